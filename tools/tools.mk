@@ -1,0 +1,19 @@
+# Commands of the team's simulator, synthesis, layout and equivalence tools.
+# Everything outside tools/ reaches them through these variables.
+
+# SIMULATION
+SIM := poppy sim
+SIM_SEED = --seed $(1)
+SIM_RANDOM_INIT = --two-state=random:$(1) --two-state-module $(2)
+SIM_PLUSARG = +$(1)
+
+# ELABORATION CHECK
+# Refuses latches, combinational loops, undriven and multiply driven nets.
+# The clock gate's latch is intended and stays a box.
+ELAB_CHECK = gatesyn lint --top $(1) --rules chip --no-latches --blackbox wh_clock_gate
+
+# SYNTHESIS, LAYOUT, EQUIVALENCE
+SYNTH := gatesyn
+LAYOUT := laypnr
+EQUIV := eqcheck
+LAYOUT_EXE := $(shell command -v laypnr 2>/dev/null)
