@@ -2,7 +2,7 @@
 module wh_ifu
   import wh_pkg::*;
 #(
-  parameter wh_cfg_t CFG = WH_CFG_LARGE,
+  parameter wh_cfg_t CFG = WH_CFG_BUILD,
   parameter type uop_t = wh_uop_t,
   parameter type redirect_t = wh_redirect_t,
   parameter type commit_t = wh_commit_t,

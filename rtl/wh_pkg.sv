@@ -130,6 +130,13 @@ package wh_pkg;
     uopq_entries: 16
   };
 
+  // The small build's file list defines WH_BUILD_SMALL.
+`ifdef WH_BUILD_SMALL
+  localparam wh_cfg_t WH_CFG_BUILD = WH_CFG_SMALL;
+`else
+  localparam wh_cfg_t WH_CFG_BUILD = WH_CFG_LARGE;
+`endif
+
   // ---------------------------------------------------------------------------
   // ARCHITECTURAL ENCODINGS
   // ---------------------------------------------------------------------------
