@@ -1,0 +1,88 @@
+# Wetterhorn-IFU: lint, elaboration check, tests, mutants, models, synthesis.
+include tools/tools.mk
+
+SHELL := /bin/bash
+TOP := wh_ifu
+BUILDS := large small
+OUT := build
+RESULTS := $(OUT)/results
+JOBS ?= $(shell nproc)
+
+RTL_F_large := rtl/wh_ifu_large.f
+RTL_F_small := rtl/wh_ifu_small.f
+
+export SIM SIM_RANDOM_TEMPLATE
+
+.PHONY: all ci lint elab test unit top mutants model synth pnr summary clean
+
+all: ci
+
+# Per-landing checks, one summary line at the end.
+ci:
+	@rm -rf $(RESULTS); mkdir -p $(RESULTS)
+	-@$(MAKE) --no-print-directory lint
+	-@$(MAKE) --no-print-directory elab
+	-@$(MAKE) --no-print-directory test
+	@$(MAKE) --no-print-directory summary
+
+# ---------------------------------------------------------------------------
+# LINT
+# ---------------------------------------------------------------------------
+lint: $(addprefix lint-,$(BUILDS))
+
+lint-%:
+	@mkdir -p $(RESULTS) $(OUT)/lint-$*
+	@if verilator --lint-only -Wall --top-module $(TOP) lint/verilator.vlt -f $(RTL_F_$*) \
+	      > $(OUT)/lint-$*/verilator.log 2>&1; then \
+	  echo "pass lint-verilator-$*" | tee -a $(RESULTS)/lint.txt; \
+	else \
+	  tail -40 $(OUT)/lint-$*/verilator.log; echo "fail lint-verilator-$*" | tee -a $(RESULTS)/lint.txt; \
+	fi
+	@if slang --top $(TOP) -f $(RTL_F_$*) > $(OUT)/lint-$*/slang.log 2>&1 \
+	      && ! grep -q "warning:" $(OUT)/lint-$*/slang.log; then \
+	  echo "pass lint-slang-$*" | tee -a $(RESULTS)/lint.txt; \
+	else \
+	  tail -40 $(OUT)/lint-$*/slang.log; echo "fail lint-slang-$*" | tee -a $(RESULTS)/lint.txt; \
+	fi
+
+# ---------------------------------------------------------------------------
+# ELABORATION CHECK
+# ---------------------------------------------------------------------------
+elab: $(addprefix elab-,$(BUILDS))
+
+elab-%:
+	@mkdir -p $(RESULTS) $(OUT)/elab-$*
+	@if $(call ELAB_CHECK,$(TOP)) -f $(RTL_F_$*) > $(OUT)/elab-$*/elab.log 2>&1; then \
+	  echo "pass elab-$*" | tee -a $(RESULTS)/elab.txt; \
+	else \
+	  tail -40 $(OUT)/elab-$*/elab.log; echo "fail elab-$*" | tee -a $(RESULTS)/elab.txt; \
+	fi
+
+# ---------------------------------------------------------------------------
+# TESTS
+# ---------------------------------------------------------------------------
+test: unit top
+
+unit:
+	@mkdir -p $(RESULTS)
+	@dv/scripts/run_units.sh $(OUT)/unit $(RESULTS)/unit.txt
+
+top:
+	@mkdir -p $(RESULTS)
+	@dv/scripts/run_tests.sh $(OUT)/top $(RESULTS)/top.txt
+
+summary:
+	@dv/scripts/summary.sh $(RESULTS)
+
+# ---------------------------------------------------------------------------
+# OUTSIDE CI
+# ---------------------------------------------------------------------------
+mutants:
+	@mkdir -p $(RESULTS)
+	@dv/mutants/run_mutants.sh $(OUT)/mutants $(RESULTS)/mutants.txt
+
+model:
+	@$(MAKE) --no-print-directory -C model OUT=$(abspath $(OUT))/model
+
+clean:
+	rm -rf $(OUT)

@@ -1,0 +1,381 @@
+#!/usr/bin/env python3
+"""Runs the front-end tests of dv/tests/list under the simulator and Verilator.
+
+Environment:
+  SIM              simulator command (compiles and runs in one call)
+  SIM_SEED         its seed option, with {seed} for the seed
+  SIM_RANDOM_INIT  its random-initial-state option, with {seed} and {module}
+  VERILATOR        Verilator command (default: verilator)
+  RTL_ROOT         RTL tree to test (default: rtl of this tree)
+"""
+
+import argparse
+import concurrent.futures
+import os
+import re
+import shlex
+import subprocess
+import sys
+import time
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parents[2]
+TOP = "wh_tb_top"
+DUT = "wh_ifu"
+ENV_DIR = ROOT / "dv" / "tb" / "env"
+REF_DIR = ROOT / "dv" / "tb" / "ref"
+CASES_DIR = ROOT / "build" / "cases"
+FAIL_PATTERNS = re.compile(r"TEST FAILED|%Error|^ERROR|Assertion failed|assertion failed",
+                           re.MULTILINE)
+MEASURE = re.compile(r"^measure: (\S+) (\S+)$", re.MULTILINE)
+
+
+class Test:
+    def __init__(self, name, program, build, seed, plusargs):
+        self.name = name
+        self.program = program
+        self.build = build
+        self.seed = seed
+        self.plusargs = plusargs
+        self.known = None
+
+    @property
+    def random_init(self):
+        return "random_init" in self.plusargs
+
+    def sim_plusargs(self):
+        args = [a for a in self.plusargs if a != "random_init"]
+        return [f"+case={CASES_DIR / self.program}", f"+seed={self.seed}"] + args
+
+
+def read_list(path):
+    tests = []
+    known = {}
+    for number, line in enumerate(path.read_text().splitlines(), 1):
+        line = line.split("#", 1)[0].strip()
+        if not line:
+            continue
+        words = line.split()
+        if words[0] == "known":
+            if len(words) < 3:
+                sys.exit(f"{path}:{number}: known needs a test name and a reason")
+            known[words[1]] = " ".join(words[2:])
+            continue
+        if len(words) < 4 or words[2] not in ("large", "small"):
+            sys.exit(f"{path}:{number}: expected: name program large|small seed plusargs")
+        tests.append(Test(words[0], words[1], words[2], int(words[3]), words[4:]))
+    names = {t.name for t in tests}
+    for name in known:
+        if name not in names:
+            sys.exit(f"{path}: known-failing test {name} is not in the list")
+    for test in tests:
+        test.known = known.get(test.name)
+    return tests
+
+
+# SOURCES
+def rtl_sources(build):
+    """The RTL file list of the build, or every RTL file with packages first."""
+    rtl = Path(os.environ.get("RTL_ROOT", ROOT / "rtl")).resolve()
+    listed = rtl / f"wh_ifu_{build}.f"
+    if listed.exists():
+        return ["-f", str(listed)]
+    files = sorted(rtl.rglob("*.sv"))
+    packages = [f for f in files if f.name.endswith("_pkg.sv")]
+    packages.sort(key=lambda f: f.name != "wh_pkg.sv")
+    others = [f for f in files if f not in packages]
+    return [str(f) for f in packages + others]
+
+
+def bench_sources():
+    files = [f"+incdir+{ENV_DIR}"]
+    if REF_DIR.exists():
+        files.append(f"+incdir+{REF_DIR}")
+        refs = sorted(REF_DIR.glob("*_pkg.sv")) + sorted(
+            f for f in REF_DIR.glob("*.sv") if not f.name.endswith("_pkg.sv"))
+        files += [str(f) for f in refs]
+    files += [str(ENV_DIR / "wh_tb_pkg.sv"), str(ENV_DIR / "wh_tb_port_checker.sv"),
+              str(ENV_DIR / "wh_tb_top.sv")]
+    return files
+
+
+def write_filelist(out, build):
+    out.mkdir(parents=True, exist_ok=True)
+    path = out / "files.f"
+    lines = []
+    if build == "small":
+        lines.append("+define+WH_BUILD_SMALL")
+    lines += rtl_sources(build) + bench_sources()
+    path.write_text("\n".join(lines) + "\n")
+    return path
+
+
+# VERILATOR
+def build_verilator(out, build, jobs):
+    filelist = write_filelist(out, build)
+    binary = out / "obj" / f"V{TOP}"
+    command = shlex.split(os.environ.get("VERILATOR", "verilator")) + [
+        "--binary", "--timing", "--assert", "--timescale", "1ns/1ps",
+        "--x-assign", "unique", "--x-initial", "unique",
+        "-Wno-fatal", "-Wno-lint", "-Wno-style",
+        "-j", str(jobs), "--top-module", TOP, "-Mdir", str(out / "obj"),
+        "-f", str(filelist)]
+    log = out / "build.log"
+    with open(log, "w") as handle:
+        handle.write(" ".join(command) + "\n")
+        handle.flush()
+        result = subprocess.run(command, cwd=ROOT, stdout=handle, stderr=subprocess.STDOUT)
+    if result.returncode != 0 or not binary.exists():
+        return None, f"Verilator build failed, see {log}"
+    return binary, None
+
+
+def verilator_command(binary, test):
+    command = [str(binary)] + test.sim_plusargs() + [
+        f"+verilator+seed+{test.seed}", "+verilator+error+limit+1000"]
+    if test.random_init:
+        command.append("+verilator+rand+reset+2")
+    return command
+
+
+# SIMULATOR
+def simulator_command(filelist, test):
+    sim = os.environ.get("SIM")
+    if not sim:
+        return None, "SIM does not name the simulator command"
+    command = shlex.split(sim) + ["-f", str(filelist), "--top", TOP]
+    seed_option = os.environ.get("SIM_SEED")
+    if seed_option:
+        command += shlex.split(seed_option.format(seed=test.seed))
+    if test.random_init:
+        template = os.environ.get("SIM_RANDOM_INIT")
+        if not template:
+            return None, "SIM_RANDOM_INIT is not set for a random-initial-state test"
+        command += shlex.split(template.format(seed=test.seed, module=DUT))
+    return command + test.sim_plusargs(), None
+
+
+# RAM INSTANCE LIST
+# The parity tests reach every RAM wrapper by its instance path. The paths
+# are read from Verilator's elaborated tree of each build.
+RAM_MODULES = ("wh_ram_1rw", "wh_ram_1r1w")
+RAM_LIST = ENV_DIR / "wh_tb_ram_list.svh"
+
+
+def tree_children(node):
+    for value in node.values():
+        if isinstance(value, list):
+            for item in value:
+                if isinstance(item, dict):
+                    yield item
+        elif isinstance(value, dict):
+            yield value
+
+
+def tree_find(node, kind):
+    if node.get("type") == kind:
+        yield node
+    for child in tree_children(node):
+        yield from tree_find(child, kind)
+
+
+def ram_instances(out, build):
+    import json
+    filelist = write_filelist(out, build)
+    command = shlex.split(os.environ.get("VERILATOR", "verilator")) + [
+        "--json-only", "--timescale", "1ns/1ps", "-Wno-fatal", "-Wno-lint", "-Wno-style",
+        "--top-module", TOP, "-Mdir", str(out), "-f", str(filelist)]
+    subprocess.run(command, cwd=ROOT, check=True, stdout=subprocess.DEVNULL)
+    tree = json.loads((out / f"V{TOP}.tree.json").read_text())
+    modules = {m["addr"]: m for m in tree_find(tree, "MODULE")}
+
+    def parameter(module, name):
+        for var in tree_find(module, "VAR"):
+            if var.get("name") == name and var.get("varType") in ("GPARAM", "LPARAM"):
+                for const in tree_find(var, "CONST"):
+                    return int(const["name"].split("h")[-1], 16)
+        return None
+
+    def cells(node, path):
+        for child in tree_children(node):
+            kind = child.get("type")
+            if kind == "CELL":
+                yield path + [child["name"]], child
+            elif kind in ("GENBLOCK", "BEGIN") and child.get("name"):
+                yield from cells(child, path + [child["name"]])
+            elif kind != "MODULE":
+                yield from cells(child, path)
+
+    found = []
+
+    def walk(module, path):
+        for cell_path, cell in cells(module, path):
+            sub = modules.get(cell.get("modp"))
+            if sub is None:
+                continue
+            if sub.get("origName") in RAM_MODULES:
+                found.append((".".join(cell_path), parameter(sub, "DEPTH"),
+                              parameter(sub, "WIDTH")))
+            else:
+                walk(sub, cell_path)
+
+    top = next(m for m in modules.values() if m.get("name") == TOP)
+    walk(top, [])
+    return found
+
+
+def write_ram_list(out):
+    sections = {}
+    for build in ("small", "large"):
+        sections[build] = ram_instances(out / f"rams_{build}", build)
+    lines = []
+    for build, define in (("small", "`ifdef WH_BUILD_SMALL"), ("large", "`else")):
+        lines.append(define)
+        lines.append(f"  localparam int unsigned RAM_COUNT = {len(sections[build])};")
+    lines += ["`endif", "",
+              "task automatic ram_flip(int unsigned which, int unsigned row, int unsigned bit_index);"]
+    for build, define in (("small", "`ifdef WH_BUILD_SMALL"), ("large", "`else")):
+        lines.append(define)
+        if sections[build]:
+            lines.append("  case (which)")
+            for number, (path, depth, width) in enumerate(sections[build]):
+                lines.append(f"    {number}: {path}.flip(row % {depth}, bit_index % {width});")
+            lines.append("    default: ;")
+            lines.append("  endcase")
+    lines += ["`endif", "endtask", ""]
+    RAM_LIST.write_text("\n".join(lines))
+    for build in sections:
+        print(f"{build}: {len(sections[build])} RAM instances")
+
+
+# RUN AND JUDGE
+def judge(log_text, returncode):
+    match = FAIL_PATTERNS.search(log_text)
+    if match:
+        line = log_text[match.start():].splitlines()[0]
+        return False, line[:200]
+    if returncode != 0:
+        return False, f"exit code {returncode}"
+    if "TEST PASSED" not in log_text:
+        return False, "no TEST PASSED line"
+    return True, ""
+
+
+def run_one(command, workdir, log, timeout):
+    start = time.time()
+    try:
+        with open(log, "w") as handle:
+            handle.write(" ".join(command) + "\n")
+            handle.flush()
+            result = subprocess.run(command, cwd=workdir, stdout=handle,
+                                    stderr=subprocess.STDOUT, timeout=timeout)
+        code = result.returncode
+    except subprocess.TimeoutExpired:
+        return False, f"timed out after {timeout} s", time.time() - start
+    except OSError as error:
+        return False, str(error), time.time() - start
+    text = Path(log).read_text(errors="replace")
+    text = text.split("\n", 1)[1] if "\n" in text else ""
+    passed, reason = judge(text, code)
+    return passed, reason, time.time() - start
+
+
+def missing_inputs(test):
+    for suffix in (".hex", ".trace"):
+        path = CASES_DIR / f"{test.program}{suffix}"
+        if not path.exists():
+            return f"missing {path}"
+    return None
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__,
+                                     formatter_class=argparse.RawDescriptionHelpFormatter)
+    parser.add_argument("--list", default=str(ROOT / "dv" / "tests" / "list"))
+    parser.add_argument("--out", default=str(ROOT / "build" / "tbenv" / "run"))
+    parser.add_argument("--simulators", default="sim,verilator",
+                        help="comma-separated: sim, verilator")
+    parser.add_argument("--only", nargs="*", help="test names")
+    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    parser.add_argument("--timeout", type=int, default=1800, help="seconds per test")
+    parser.add_argument("--cases", help="folder of the .hex and .trace files")
+    parser.add_argument("--ram-list", action="store_true",
+                        help=f"write {RAM_LIST.relative_to(ROOT)} from the RTL and stop")
+    args = parser.parse_args()
+
+    if args.cases:
+        global CASES_DIR
+        CASES_DIR = Path(args.cases).resolve()
+
+    out = Path(args.out).resolve()
+    if args.ram_list:
+        write_ram_list(out)
+        return 0
+    tests = read_list(Path(args.list))
+    if args.only:
+        tests = [t for t in tests if t.name in args.only]
+    simulators = [s for s in args.simulators.split(",") if s]
+
+    # builds, once per build and simulator
+    prepared = {}
+    for build in sorted({t.build for t in tests}):
+        if "sim" in simulators:
+            prepared[("sim", build)] = (write_filelist(out / f"sim_{build}", build), None)
+        if "verilator" in simulators:
+            prepared[("verilator", build)] = build_verilator(out / f"verilator_{build}", build,
+                                                             args.jobs)
+
+    jobs = []
+    for test in tests:
+        for simulator in simulators:
+            jobs.append((test, simulator))
+
+    def execute(job):
+        test, simulator = job
+        workdir = out / simulator / test.name
+        workdir.mkdir(parents=True, exist_ok=True)
+        log = workdir / "run.log"
+        problem = missing_inputs(test)
+        if problem:
+            return job, False, problem, 0.0, log
+        artifact, problem = prepared[(simulator, test.build)]
+        if problem:
+            return job, False, problem, 0.0, log
+        if simulator == "sim":
+            command, problem = simulator_command(artifact, test)
+            if problem:
+                return job, False, problem, 0.0, log
+        else:
+            command = verilator_command(artifact, test)
+        passed, reason, seconds = run_one(command, ROOT, log, args.timeout)
+        return job, passed, reason, seconds, log
+
+    passed_count = 0
+    failed_count = 0
+    blocking = 0
+    measures = []
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+        for job, passed, reason, seconds, log in pool.map(execute, jobs):
+            test, simulator = job
+            label = f"{test.name} [{simulator}]"
+            if passed:
+                passed_count += 1
+                print(f"PASS {label} {seconds:.0f} s", flush=True)
+            else:
+                failed_count += 1
+                if test.known:
+                    print(f"FAIL {label}: {reason} (known: {test.known})", flush=True)
+                else:
+                    blocking += 1
+                    print(f"FAIL {label}: {reason} ({log.relative_to(out)})", flush=True)
+            if log.exists():
+                for name, value in MEASURE.findall(log.read_text(errors="replace")):
+                    measures.append(f"{test.name} {simulator} {name} {value}")
+
+    (out / "measures.txt").write_text("\n".join(measures) + "\n")
+    print(f"{passed_count} passed, {failed_count} failed")
+    return 1 if blocking else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,21 @@
+# 400 MHz, ASAP7 time unit is the picosecond.
+set clock_period 2500
+set input_max [expr {0.6 * $clock_period}]
+set input_min 50
+set output_max [expr {0.6 * $clock_period}]
+set output_min 50
+
+create_clock -name clk -period $clock_period [get_ports clk]
+set_clock_uncertainty 50 [get_clocks clk]
+
+# Ports other than the clock and the asynchronous reset are timed against clk
+# with separate minimum and maximum delays.
+set data_inputs [lsearch -all -inline -not -exact [all_inputs] [get_ports clk]]
+set data_inputs [lsearch -all -inline -not -exact $data_inputs [get_ports rst_n]]
+set_input_delay -max $input_max -clock clk $data_inputs
+set_input_delay -min $input_min -clock clk $data_inputs
+set_output_delay -max $output_max -clock clk [all_outputs]
+set_output_delay -min $output_min -clock clk [all_outputs]
+
+# The reset is synchronized inside; its release is timed from the synchronizer.
+set_false_path -from [get_ports rst_n]
