@@ -1,0 +1,255 @@
+Wetterhorn-IFU microarchitecture
+================================
+
+The front end is decoupled. The branch prediction unit (BPU) runs ahead of
+fetch and writes fetch blocks into the fetch target queue (FTQ). Fetch drains
+the FTQ in program order through the ITLB, the instruction cache, the aligner
+and the decoder, and writes the micro-op queue, whose read side is the
+delivery port. The FTQ also sends run-ahead line requests to the I-cache fill
+buffers. Recovery control owns every flush and every restart.
+
+::
+
+   redirect, commit --> wh_recovery --> flush, restart to every unit
+   wh_bpu (uBTB, BTB, history) --> wh_ftq --+--> wh_itlb + wh_icache --> wh_aligner --> wh_decoder --> wh_uop_queue --> delivery
+                                            +--> run-ahead --> wh_icache MSHRs --> AXI read
+
+The micro-op cache, the TAGE and ITTAGE predictors, the return stacks, the
+call-graph prefetcher and the register block are later work (see the README's
+known issues).
+
+Units
+-----
+
+============== ============================================================ =================================
+Unit           Job                                                          Storage
+============== ============================================================ =================================
+wh_bpu         uBTB, main BTB, global and path history, stages P1 to P3     BTB in RAM, uBTB in flops
+wh_ftq         fetch blocks, four pointers, checkpoints, training dispatch  blocks in flops, metadata in RAM
+wh_itlb        fully associative TLB, demand and prefetch ports, walker     flops
+wh_icache      tags, data, probe tags, MSHRs, AXI manager, parity           RAMs, valid bits in flops
+wh_aligner     predecode, boundaries, split instructions, early redirect    flops
+wh_decoder     decode lanes, fusion                                         none
+wh_uop_queue   in-order output queue                                        flops
+wh_recovery    redirect arbitration, FENCE.I, SFENCE.VMA, watchdog          flops
+wh_ifu         top level                                                    none
+============== ============================================================ =================================
+
+RAMs go through ``wh_ram_1rw`` (one port) and ``wh_ram_1r1w`` (one read and one
+write port). Both read with one cycle of latency and write whole words.
+Arrays over 4,096 bits map to the ASAP7 fakeram macros in synthesis, and
+smaller ones to flops. RAM contents are never reset and never read before
+they are written or swept. The reset synchronizer is ``wh_reset_sync`` and the
+clock gate ``wh_clock_gate``.
+
+Configuration
+-------------
+
+``wh_cfg_t`` in ``wh_pkg`` holds every size. Two values ship.
+
+=========================== ========================= =========================
+Parameter                   Large                     Small
+=========================== ========================= =========================
+fetch window                32 B                      16 B
+decode width                6                         3
+delivery width              8                         4
+I-cache                     64 KB, 8-way, 128 sets    32 KB, 4-way, 128 sets
+fill MSHRs (prefetch cap)   16 (8)                    8 (4)
+main BTB                    2,048 sets x 4 ways       512 sets x 4 ways
+uBTB                        64                        64
+FTQ                         48                        24
+ITLB                        48                        32
+micro-op queue              32                        16
+VA, PA                      48, 48 bits               48, 48 bits
+AXI                         256-bit data, 4-bit ID    256-bit data, 4-bit ID
+=========================== ========================= =========================
+
+Fetch blocks
+------------
+
+A fetch block is a byte range from any 2-byte aligned start. It ends just
+after the first predicted-taken transfer, and otherwise after one window or at
+the 4 KB page end, whichever comes first. A block never crosses a page, so it
+needs one translation, but it may cross one 64-byte line, so a loop placed
+anywhere in a line still fits one block. A predicted-taken transfer whose first
+parcel is the window's last parcel extends the block by 2 bytes, so every
+transfer can be predicted in the block that holds its first parcel.
+
+Every instruction belongs to the block that holds its first parcel. When a
+block ends on the first parcel of a 32-bit instruction, the aligner keeps the
+parcel and completes the instruction with the first parcel of the next block,
+which is sequential by construction. A block may therefore hold no
+instruction start, and the retire-through commit port lets such a block
+retire.
+
+Delivery keeps a restart point: the FTQ block and byte offset of the next
+instruction owed to the micro-op queue. Watchdog restarts resume exactly
+there, and the aligner drops the bytes before it.
+
+Pipeline
+--------
+
+========= =====================================================================
+Stage     Work
+========= =====================================================================
+P1        uBTB lookup of the block start and the next start in one cycle; block
+          written to the FTQ; BTB index sent to its RAM
+P2        BTB tag match; an override where it disagrees with the uBTB
+P3        placeholder for the direction predictor's override; metadata and
+          checkpoint written to the FTQ once
+F0        FTQ fetch pointer (bypassed from P1 when the FTQ is empty); ITLB CAM
+          lookup; tag and data RAM addresses
+F1        tag and data RAMs of every way read; PA registered
+F2        tag compare, way select, parity check; a miss holds the block here
+F3        predecode of the window into a parcel buffer
+F4        compaction of up to DECODE_W instructions from one or two blocks;
+          early-redirect compare
+F5, F6    decode lanes; fusion and compaction
+then      micro-op queue write, visible at the delivery port a cycle later
+========= =====================================================================
+
+A backend redirect arrives in cycle 0. P1 runs at the target in cycle 1 with
+F0 bypassed from it, so the first micro-op reaches the delivery port in cycle
+9 on an I-cache hit.
+
+Unit interfaces
+---------------
+
+Flush and restart
+~~~~~~~~~~~~~~~~~
+
+Recovery drives one flush broadcast (``wh_flush_t``) and one restart
+(``wh_restart_t``). Both are combinational in the cycle their cause arrives,
+and every unit applies them at the clock edge that ends that cycle. A flush
+with ``all`` set drops every in-flight block and empties the micro-op queue.
+Otherwise it drops every item whose FTQ pointer is not older than ``ptr``, and
+the micro-op queue is left alone.
+
+=============== =========== ========================================================
+Source          Priority    Flush, restart
+=============== =========== ========================================================
+reset           1           everything; boot restart at ``boot_pc``
+backend         2           ``all``; restart at the target from block k's checkpoint
+watchdog        3           ``ptr``, ``off`` = restart point; no restart
+predecode       4           ``ptr = k+1``; restart at the corrected target
+BPU override    5           ``ptr = k``; handled inside the BPU and FTQ
+=============== =========== ========================================================
+
+A lower-priority source in the same cycle is dropped, because its block is
+flushed by the higher one. On a watchdog flush the FTQ moves its fetch pointer
+back to the restart block and keeps every entry. The aligner then drops the
+bytes before the restart offset, which may lie past the end of that block.
+
+The restart names block k, whose checkpoint the FTQ reads in the same cycle
+and returns to the BPU one cycle later. It also describes the redirecting
+instruction (offset, length, actual direction and kind), so that the BPU can
+reapply the history of block k up to that instruction.
+
+FTQ
+~~~
+
+The FTQ index, with a wrap bit for age compares, is each block's checkpoint
+ID and travels with every micro-op. The four pointers (BPU write, prefetch,
+fetch, commit) keep ``commit <= fetch <= BPU`` with the prefetch pointer
+between fetch and BPU.
+
+* A mispredict at (k, off) cuts block k after the branch and keeps the
+  resolved outcome for training. Younger blocks are dropped, and the three
+  forward pointers restart at k+1.
+* A commit-time redirect at (k, off) drops k when the offset is zero. With a
+  nonzero offset, k is cut there and retires through the redirect. The
+  pointers restart at the first dropped block.
+* A predecode redirect cuts k like a mispredict. The fetch pointer restarts at
+  k+1, because k is already fetched.
+* An override of k rewrites it and rolls the BPU pointer back to k+1. If fetch
+  has read k, the fetch pointer returns to k and recovery flushes every copy of
+  k and younger blocks from the fetch stages.
+* Retired blocks are dispatched for training at one per cycle and then freed.
+
+Fetch addresses and predictions sit in flops. Training metadata and
+checkpoints sit in RAM, split into two one-port banks by index parity with a
+one-entry write buffer, because every block is written once and read once for
+training, and a redirect's read must win.
+
+ITLB
+~~~~
+
+The demand port looks up the CAM in F0 and returns a registered result in F1:
+a translation, a fault, or a miss. A miss starts a walk when none is
+outstanding, and the I-cache looks up again when the walk ends. The prefetch
+port has the same timing, never walks, and its misses and faults drop the
+prefetch.
+
+I-cache
+~~~~~~~
+
+The cache is virtually indexed by VA[12:6] and physically tagged. The index
+has one bit above the page offset, so a synonym can hold two copies. That is
+harmless for a read-only cache, since FENCE.I clears everything.
+
+One access serves a whole block, including one that crosses a line. The tag
+array is banked by set parity so the block's two sets are read together, and
+each way's data is held as lower and upper 32-byte banks with their own index.
+The banks are one-read, one-write RAMs, so fill writes and lookups go ahead in
+the same cycle. A lookup of a row being written sees the old word, and the
+block then waits on the fill, whose wake-up replays it.
+
+Each MSHR reserves its set and way when it allocates. Victim choice skips every
+reserved way, stale ones included, and a miss waits when every way of its set
+is reserved. Beats are written straight into the reserved way. The victim's
+valid bit is cleared with the first beat, and the tag is written and made
+valid after the last beat if neither beat had an error. FENCE.I clears every
+valid bit and marks busy MSHRs stale. A stale MSHR still collects its beats, so
+its ID and way stay busy, but it installs nothing and wakes nothing.
+
+Aligner
+~~~~~~~
+
+F3 predecodes the packet: instruction lengths, boundaries from the first owed
+parcel, and the kind and direct target of every control transfer. F4 fills up
+to DECODE_W lanes, drawing from the next block when the first runs short, and
+compares the predecode result with the block's prediction. It redirects early
+when a block predicted to fall through holds a direct jump or call (JAL, C.J;
+RV64C has no C.JAL, whose encoding is C.ADDIW), when a predicted direct target
+differs from the encoded one, and when a predicted-taken slot does not sit on
+a transfer of the predicted kind.
+
+Decoder and micro-op queue
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+F5 expands compressed instructions and decodes each lane. F6 fuses adjacent
+lanes and compacts the group. The micro-op queue takes a group when it has
+room for a full one and delivers up to DELIVER_W micro-ops a cycle.
+
+Recovery and watchdog
+~~~~~~~~~~~~~~~~~~~~~
+
+FENCE.I clears the I-cache valid bits, marks busy MSHRs stale and empties the
+run-ahead filter. SFENCE.VMA drops the matching ITLB entries and discards an
+in-flight walk's response. Both then redirect like any backend redirect.
+
+The watchdog counts cycles in which nothing is delivered while something is
+owed (the fetch pointer is behind the BPU pointer, or the aligner holds a
+parcel), the micro-op queue has room, and nothing legitimate is pending: no
+fetch waiting on a fill, an MSHR or a walk. An FTQ-full or RAS-full stall
+counts as legitimate only while every FTQ block has been fetched. Otherwise a
+delivery hang would fill the FTQ and stop the count for good. At the limit it
+logs, flushes and restarts at the restart point.
+
+Errors
+------
+
+============================== ============================================ ========
+Event                          Action                                       Logged
+============================== ============================================ ========
+I-cache tag parity             that way invalidated, access is a miss       yes
+I-cache data parity            line invalidated, block fetched again        yes
+demand fill bus error          access fault on the instruction that needed  yes
+                               the line
+run-ahead or prefetch bus      nothing else                                 yes
+error
+ITLB or walker fault           page fault or access fault micro-op          no
+watchdog                       flush and restart                            yes
+predictor RAM upset            a misprediction, corrected by predecode or   no
+                               the backend
+============================== ============================================ ========

@@ -1,0 +1,373 @@
+Wetterhorn-IFU interface specification
+======================================
+
+Wetterhorn-IFU is an RV64GC instruction front end. The backend sends it
+redirects and commits, and it returns micro-ops in program order. It fetches
+code over an AXI4 read port and translates addresses through an external page
+walker. This note gives everything that can be seen at its ports, so that the
+block can be verified without its RTL.
+
+Two builds ship. The large build delivers up to 8 micro-ops per cycle and
+decodes 6 instructions per cycle; the small build delivers 4 and decodes 3.
+The build is chosen by the configuration parameter ``CFG`` of ``wh_ifu``
+(``WH_CFG_LARGE`` or ``WH_CFG_SMALL`` in ``wh_pkg``). The file lists
+``rtl/wh_ifu_large.f`` and ``rtl/wh_ifu_small.f`` select the default.
+
+Ports
+-----
+
+All ports are synchronous to ``clk``. The structs are defined in ``wh_pkg`` and
+are type parameters of the top, with the package types as defaults.
+
+================== ====== ===================== ==============================================
+Port               Dir    Type                  Use
+================== ====== ===================== ==============================================
+clk                in     logic                 the only clock
+rst_n              in     logic                 asynchronous reset, active low
+boot_pc            in     [63:0]                first fetch address after reset
+apb_req            in     wh_apb_req_t          APB4 slave request (PSEL, PENABLE, PWRITE, ...)
+apb_rsp            out    wh_apb_rsp_t          PREADY, PRDATA, PSLVERR
+m_axi_arvalid      out    logic                 AXI4 read address valid
+m_axi_arready      in     logic                 AXI4 read address ready
+m_axi_ar           out    wh_axi_ar_t           ARID, ARADDR, ARLEN, ARSIZE, ARBURST, ARCACHE, ARPROT
+m_axi_rvalid       in     logic                 AXI4 read data valid
+m_axi_rready       out    logic                 AXI4 read data ready
+m_axi_r            in     wh_axi_r_t            RID, RDATA, RRESP, RLAST
+deliver_valid      out    [DELIVER_W-1:0]       valid per delivery slot
+deliver_uop        out    wh_uop_t [DELIVER_W]  micro-ops, slot 0 oldest
+deliver_ready      in     logic                 the backend takes the whole group
+redirect_valid     in     logic                 one redirect in this cycle
+redirect           in     wh_redirect_t         cause, block, offset, target, mode
+commit_valid       in     logic                 a commit in this cycle
+commit             in     wh_commit_t           youngest fully committed FTQ block
+walk_req_valid     out    logic                 page walk request
+walk_req_ready     in     logic                 the walker takes the request
+walk_req           out    wh_walk_req_t         VPN, ASID, mode, root PPN
+walk_rsp_valid     in     logic                 walk response, one cycle
+walk_rsp           in     wh_walk_rsp_t         leaf PTE fields, level, faults
+err_irq            out    logic                 unread error-log record, while enabled
+================== ====== ===================== ==============================================
+
+Reset
+-----
+
+``rst_n`` is asserted asynchronously and released through a two-flop
+synchronizer, so the block leaves reset on the second rising edge of ``clk``
+after ``rst_n`` rises. While it is in reset no port starts or accepts a
+transfer: ``m_axi_arvalid``, ``m_axi_rready``, every ``deliver_valid`` bit,
+``walk_req_valid`` and ``apb_rsp.pready`` are low. Redirects, commits and walker
+responses presented during reset are ignored. The AXI peer and the walker are
+reset with the block, so nothing they return after reset belongs to a request
+made before it.
+
+The block is one reset domain. After reset, fetch starts at ``boot_pc`` in
+M-mode with bare translation, and every cache, predictor and buffer is empty.
+The predictor RAMs are cleared by a sweep that runs for a few thousand cycles
+after reset. Fetch does not wait for it; prediction is simply weaker meanwhile.
+
+Micro-op delivery
+-----------------
+
+The block presents up to ``DELIVER_W`` micro-ops per cycle in program order,
+slot 0 oldest, with the valid bits contiguous from slot 0. All valid slots
+transfer together when ``deliver_valid[0]`` and ``deliver_ready`` are high.
+The group and its valid bits do not change while it waits, except that a
+redirect drops it.
+
+In a cycle in which ``redirect_valid`` is high nothing transfers, whatever
+``deliver_ready`` is, and every micro-op not yet transferred is dropped. The
+first micro-op after a redirect is the instruction at its target. Micro-ops
+are speculative. After a mispredict the backend discards the wrong-path
+micro-ops it holds itself.
+
+Micro-op format
+~~~~~~~~~~~~~~~
+
+``wh_uop_t`` describes one instruction, or a fused pair of adjacent
+instructions. Every field is defined for every micro-op, so a checker can
+compare whole structs.
+
+=========== ================================================================
+Field       Content
+=========== ================================================================
+pc          address of the first parcel of the (first) instruction, low 48 bits
+ftq_ptr     FTQ block that holds the first parcel, with its wrap bit
+ftq_off     byte offset of ``pc`` in that block
+len         2 or 4, or the sum of a fused pair
+rvc         the first instruction is compressed
+fused, fuse a fused pair and its idiom (``FUSE_NONE`` otherwise)
+op          code of the instruction (of its expansion, if compressed)
+op2         code of the second instruction of a fused pair, else ``OP_ILLEGAL``
+rd, rs1-3   ``{valid, fp, idx}`` register specifiers
+imm         64-bit immediate
+rm          rounding-mode field of FP instructions that have one
+aq, rl      ordering bits of LR, SC and AMOs
+cfi         kind of control transfer
+target      encoded target of a direct transfer
+pred_taken  the front end predicted this transfer taken
+pred_npc    predicted address of the next instruction
+exc_valid   the micro-op carries an exception
+exc_cause   1 (access fault), 2 (illegal instruction) or 12 (page fault)
+tval        trap value
+instr       raw bits of the first instruction, compressed ones zero-extended
+=========== ================================================================
+
+An instruction belongs to the block that holds its first parcel, even when its
+second parcel was fetched with the next block.
+
+Registers. A source is valid when the instruction reads that operand by its
+format, a read of ``x0`` included (valid with index 0). ``rd`` is valid when
+the instruction writes a destination, except that an integer destination
+``x0`` gives ``rd.valid = 0``. ``fp`` marks the floating-point file. Fields that
+are not valid are all zero.
+
+============================================================ ============================
+Instructions                                                 Registers
+============================================================ ============================
+integer R-type, branches, stores, SC, AMOs, SFENCE.VMA       rs1, rs2 (integer)
+I-type, loads, JALR, LR, CSRRW, CSRRS, CSRRC                 rs1 (integer)
+LUI, AUIPC, JAL, CSR immediate forms                         none as source
+FENCE, FENCE.I, ECALL, EBREAK, MRET, SRET, WFI               no registers
+FLW, FLD                                                     rd fp, rs1 integer
+FSW, FSD                                                     rs1 integer, rs2 fp
+FMADD, FMSUB, FNMSUB, FNMADD                                 rd, rs1, rs2, rs3 fp
+FADD, FSUB, FMUL, FDIV, FSGNJ*, FMIN, FMAX                   rd, rs1, rs2 fp
+FSQRT, FCVT.S.D, FCVT.D.S                                    rd, rs1 fp
+FEQ, FLT, FLE                                                rd integer, rs1, rs2 fp
+FCLASS, FMV.X.W, FMV.X.D, FCVT.{W,WU,L,LU}.{S,D}             rd integer, rs1 fp
+FMV.W.X, FMV.D.X, FCVT.{S,D}.{W,WU,L,LU}                     rd fp, rs1 integer
+============================================================ ============================
+
+Immediates. ``imm`` is the sign-extended immediate of the format: I for loads,
+OP-IMM, JALR and ADDIW; S for stores; the byte offset for branches and JAL; the
+value ``imm[31:12] << 12``, sign-extended, for LUI and AUIPC. Shifts by an
+immediate carry the shift amount, zero-extended. CSR instructions carry the
+CSR address in ``imm[11:0]`` and the 5-bit immediate of the immediate forms in
+``imm[16:12]`` (zero for the register forms). FENCE carries ``instr[31:20]``
+zero-extended. Every other instruction, R-type, AMO and FP included, has
+``imm = 0``. A compressed instruction carries the immediate of its expansion.
+
+``rm`` is ``instr[14:12]`` for FADD, FSUB, FMUL, FDIV, FSQRT, the FMADD family
+and every FCVT, and zero otherwise. ``aq`` and ``rl`` are ``instr[26]`` and
+``instr[25]`` for LR, SC and AMOs, and zero otherwise.
+
+Control transfers. We use the return-address hints of the ISA, with
+``link(r)`` true for ``x1`` and ``x5``.
+
+================================================ =============
+Instruction                                      cfi
+================================================ =============
+conditional branch                               CFI_BRANCH
+JAL, C.J with ``link(rd)``                       CFI_CALL
+JAL, C.J otherwise                               CFI_JUMP
+JALR with ``link(rd)``, ``link(rs1)``, rd != rs1 CFI_CORET
+JALR with ``link(rd)`` otherwise                 CFI_ICALL
+JALR with ``link(rs1)`` and not ``link(rd)``     CFI_RET
+other JALR (C.JR, C.JALR included)               CFI_IND
+anything else                                    CFI_NONE
+================================================ =============
+
+``target`` is ``pc + offset`` (low 48 bits) for branches and JAL and zero
+otherwise. ``pred_taken`` is set when the front end predicted this
+instruction as the taken transfer that ends its block. ``pred_npc`` is the
+predicted target when ``pred_taken`` is set and ``pc + len`` otherwise.
+The backend resolves a control transfer by comparing ``pred_npc`` with the
+real next address.
+
+Illegal instructions. An encoding that RV64IMAFDC, Zicsr, Zifencei and the
+privileged instructions MRET, SRET, WFI and SFENCE.VMA do not define, or that
+the ISA manual calls reserved, is illegal. This includes the all-zero parcel,
+C.ADDI4SPN with a zero immediate, C.LWSP and C.LDSP with ``rd = x0``,
+C.ADDI16SP with a zero immediate, C.LUI with a zero immediate, C.JR with
+``rs1 = x0``, C.ADDIW with ``rd = x0``, compressed encodings that exist only in
+RV32 or RV128, W-form shifts with ``shamt[5]`` set, and FP instructions whose
+static rounding mode is 5 or 6. HINT encodings are legal and decode as their
+base instruction. CSR addresses are not checked. An illegal instruction gives
+``exc_valid``, cause 2, ``tval`` equal to its raw bits, ``op = OP_ILLEGAL``, no
+registers, ``imm = 0``, ``cfi = CFI_NONE``, ``target = 0``, ``pred_taken = 0`` and
+``pred_npc = pc + len``.
+
+Fetch faults. A page fault (cause 12) or access fault (cause 1) on a fetch
+gives a micro-op with ``op = OP_ILLEGAL``, ``instr = 0``, no registers,
+``imm = 0``, ``cfi = CFI_NONE``, ``target = 0``, ``pred_taken = 0`` and
+``pred_npc = pc + len``. ``len`` is 2 when the first parcel faulted and 4 when
+only the second parcel of a 32-bit instruction did. ``tval`` is the address of
+the parcel that faulted: ``pc``, or ``pc + 2`` for the second parcel. The
+48-bit address is sign-extended from bit 47 for a page fault and
+zero-extended for an access fault. The one exception is a redirect target
+that does not fit 48 bits (see below), whose fault carries the full 64-bit
+target.
+
+Fusion
+~~~~~~
+
+Two instructions fuse into one micro-op when they sit in adjacent lanes of
+one decode group and in the same FTQ block, neither carries an exception, and
+together they match one of the idioms below, on their expanded forms. Pairs
+are formed from lane 0 upwards, and the second instruction of a pair does not
+start another. Whether an adjacent pair lands in one decode group depends on
+timing, so an unfused pair that could have fused is correct too.
+
+In the table ``rd1`` is the first instruction's destination, which must not be
+``x0``, and ``sum`` is the 64-bit sum of both sign-extended immediates.
+
+=============== ======================================== ========================================
+Idiom           Pair                                     Micro-op
+=============== ======================================== ========================================
+LUI_ADDI        LUI rd1; ADDI rd1, rd1, i                op LUI, op2 ADDI, rd, imm = sum
+AUIPC_ADDI      AUIPC rd1; ADDI rd1, rd1, i              op AUIPC, op2 ADDI, rd, imm = sum
+AUIPC_JALR      AUIPC rd1; JALR rd1, i(rd1)              op AUIPC, op2 JALR, rd, imm = sum,
+                                                         target = pc + sum, cfi CALL or JUMP
+AUIPC_LOAD      AUIPC rd1; LB..LD, LBU..LWU rd1, i(rd1)  op AUIPC, op2 the load, rd, imm = sum
+SLLI_ADD        SLLI rd1, a, s; ADD rd1, rd1, b          op SLLI, op2 ADD, rd, rs1 = a, rs2 = b,
+                (or ADD rd1, b, rd1), b != rd1           imm = s
+SLT_BRANCH      SLT, SLTU, SLTI or SLTIU rd1;            op the compare, op2 the branch, rd = rd1,
+                BEQ or BNE rd1, x0 (either order)        sources of the compare, imm of the
+                                                         compare (0 for SLT, SLTU), target of the
+                                                         branch, cfi CFI_BRANCH
+=============== ======================================== ========================================
+
+AUIPC_JALR gives ``CFI_CALL`` when ``rd1`` is ``x1`` or ``x5`` and ``CFI_JUMP``
+otherwise. The idioms with no source listed have no valid source. A fused
+micro-op takes ``pc``, ``ftq_off``, ``rvc`` and ``instr`` from the first
+instruction, has ``len`` equal to the sum, takes ``pred_taken`` and
+``pred_npc`` from the second, and has ``rm``, ``aq``, ``rl``, ``exc_valid`` and
+``tval`` zero. Its ``cfi`` is ``CFI_NONE`` unless the idiom is a control
+transfer.
+
+Redirects
+---------
+
+The backend sends at most one redirect per cycle as a one-cycle pulse of
+``redirect_valid``. Every redirect names an FTQ block and a byte offset taken
+from the micro-ops the block delivered, gives the address where fetch resumes,
+and carries the privilege and ``satp`` in force from that address on. The
+front end keeps them until the next redirect. A change of either is always
+followed by a redirect.
+
+===================== ========================== =============================================
+Cause                 Raised                     ftq_ptr, ftq_off
+===================== ========================== =============================================
+RD_MISPREDICT         at execute                 the mispredicted transfer
+RD_TRAP               at commit                  the trapping instruction
+RD_XRET               at commit                  the instruction after the xRET
+RD_FENCE_I            at commit                  the instruction after the FENCE.I
+RD_SFENCE_VMA         at commit                  the instruction after the SFENCE.VMA
+RD_REFETCH            at commit                  the first instruction to fetch again
+===================== ========================== =============================================
+
+"The instruction after" X is named by X's ``ftq_ptr`` and ``ftq_off + len``,
+which may equal the length of the block. A mispredict gives ``taken`` (actual
+direction), ``cfi`` (actual kind) and ``len`` of the transfer, and ``target``
+is the correct next address. A commit-time redirect gives ``cfi = CFI_NONE``.
+A mispredict is sent only for a transfer whose ``pred_npc`` was wrong.
+
+For a commit-time redirect everything before the named instruction has
+committed, and everything from it on is discarded. With a nonzero offset, the
+named block retires through the redirect.
+
+``target`` has 64 bits and fetch uses its low 48. A target that does not fit
+48 bits (bits 63:48 not zero in bare translation, not copies of bit 47 under
+Sv39 or Sv48) is fetched as a fault: an access fault in bare translation and a
+page fault otherwise, with ``tval`` equal to the 64-bit target. Under Sv39 an
+address whose bits 47:38 are not all equal is a page fault.
+
+RD_FENCE_I makes fetch see every store made before it. Nothing delivered
+after the redirect comes from code cached before it. RD_SFENCE_VMA carries the
+operands of the instruction: ``sfence_va_valid`` and ``sfence_va`` when rs1 is
+not ``x0``, ``sfence_asid_valid`` and ``sfence_asid`` when rs2 is not ``x0``.
+Translations are then dropped as the ISA specifies (all; by ASID except global
+ones; by address; or both).
+
+Commit
+------
+
+The commit port is retire-through. ``commit.ftq_ptr`` names the youngest FTQ
+block all of whose instructions have committed, and every older block retires
+with it. The pointer never moves backwards. A block can hold no instruction
+start at all (a 2-byte block at a page end whose only parcel completes the
+previous block's instruction), so the backend may name block ``j-1`` as soon as
+an instruction of block ``j`` commits. Commits may be sent in the cycle of a
+redirect. A commit naming a block that the same cycle's redirect discards is
+not allowed.
+
+Page walker
+-----------
+
+At most one walk is outstanding. A request transfers when ``walk_req_valid``
+and ``walk_req_ready`` are both high, and the walker returns exactly one
+response for it, any number of cycles later, as a one-cycle
+``walk_rsp_valid`` pulse. The request carries the VPN, the ASID, the
+translation mode and the root page number from ``satp``.
+
+The response gives the leaf PTE fields, its ``level`` (0 for 4 KB, 1 for 2 MB,
+2 for 1 GB, 3 for 512 GB pages), ``page_fault`` for an invalid or malformed
+walk and ``access_fault`` for a PMA or PMP fault during the walk. The front end
+then checks that the page is executable and accessed, that U pages are not
+executed in S-mode and only U pages in U-mode, and that a superpage's low PPN
+bits are zero. A failed check is a page fault. A walker ``access_fault`` is an
+access fault.
+
+Faulting translations are not cached, so a later fetch of the same page walks
+again. SFENCE.VMA discards the response of a walk in flight, and fetch walks
+again. Prefetches never start a walk.
+
+AXI4 read manager
+-----------------
+
+Only the AR and R channels exist. Each line fill is one burst.
+
+============ =========================================================
+Signal       Value
+============ =========================================================
+ARID         number of the fill buffer (MSHR) that owns the fill
+ARADDR       64-byte aligned physical address of the line
+ARLEN        1 (two beats)
+ARSIZE       5 (32 bytes a beat)
+ARBURST      INCR
+ARCACHE      4'b1111
+ARPROT       {1 (instruction), 0 (secure), 1 in M- or S-mode else 0}
+============ =========================================================
+
+The large build has 16 fill buffers (IDs 0 to 15) and the small build 8. Each
+ID has at most one burst outstanding. The first beat carries bytes 0 to 31 of
+the line. Beats of different IDs may interleave and return in any order.
+``m_axi_rready`` is high whenever the block is out of reset.
+
+An SLVERR or DECERR on either beat of a fill leaves the line uncached. If a
+fetch needed the line, the instruction whose first parcel lies in it, or the
+32-bit instruction whose second parcel does, is delivered as an access fault
+with ``tval`` equal to that parcel's address. A fill that no fetch needed (a
+run-ahead or prefetch fill) is only logged.
+
+Requests that meet
+------------------
+
+============================================== ================================================
+Case                                           Outcome
+============================================== ================================================
+Fetch misses a line that a fill is bringing    It waits for that fill. No second burst is
+                                               issued, and no two bursts are ever outstanding
+                                               for one line.
+Two misses to one set                          Each takes its own way. When every way of the
+                                               set waits on a fill, the later miss waits.
+FENCE.I with fills in flight                   The fills complete on AXI but nothing from them
+                                               is cached or delivered. A fetch of such a line
+                                               issues a new burst after the old one ends.
+SFENCE.VMA with a walk in flight               The response is discarded and fetch walks again.
+SFENCE.VMA during a page-crossing fetch        The part of the instruction not yet translated
+                                               uses the new translation.
+Redirect in the cycle a fill lands             The fill is cached (or, with a parity or bus
+                                               error, dropped as usual). The redirect target is
+                                               fetched normally.
+I-cache data parity error                      The line is dropped and fetched again. The
+                                               delivered stream does not change.
+I-cache tag parity error                       That way counts as a miss.
+Redirect and commit in one cycle               Both take effect.
+============================================== ================================================
+
+APB4 slave and error interrupt
+------------------------------
+
+The register block has not landed yet. Until it does, every APB access
+completes in its access phase with PSLVERR, and ``err_irq`` stays low.
