@@ -1,0 +1,168 @@
+// Forms one fetch block, its next start and its history effect from a predictor entry.
+module wh_bpu_block_form
+  import wh_pkg::*;
+  import wh_bpu_pkg::*;
+#(
+    parameter wh_cfg_t CFG = WH_CFG_LARGE
+) (
+    input logic [VA_W-1:0] start,
+    input logic hit,
+    input wh_bpu_entry_t entry,
+    input logic [TGT_UP_W-1:0] far_upper,  // region table row named by slot 1
+    input logic hi_fault,
+    output wh_block_t block,
+    output logic [VA_W-1:0] next_pc,
+    output wh_bpu_hupd_t hupd,
+    output wh_bpu_conds_t conds
+);
+
+  localparam int unsigned WIN_PARCELS = CFG.fetch_bytes / 2;
+  localparam int unsigned ROOM_W = 12;
+  localparam int unsigned PAGE_BASE_W = VA_W - PAGE_OFF_W;
+
+  // ---------------------------------------------------------------------------
+  // WINDOW AND PAGE LIMITS
+  // ---------------------------------------------------------------------------
+  logic [ROOM_W-1:0] room;  // parcels left in the page, 1 to 2048
+  logic [ROOM_W-1:0] window;
+  logic [ROOM_W-1:0] fall;
+
+  assign room   = ROOM_W'(PAGE_PARCELS) - ROOM_W'(start[PAGE_OFF_W-1:1]);
+  assign window = (room < ROOM_W'(WIN_PARCELS)) ? room : ROOM_W'(WIN_PARCELS);
+
+  // A zero or oversized fall-through length can only come from an upset entry.
+  always_comb begin
+    fall = window;
+    if (hit && (entry.fall != '0) && (ROOM_W'(entry.fall) < window)) begin
+      fall = ROOM_W'(entry.fall);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // SLOT SELECTION
+  // ---------------------------------------------------------------------------
+  logic [1:0] in_block;
+  logic [1:0] wants_taken;
+  logic [1:0] is_cond;
+  logic sel;  // slot of the taken transfer
+  logic any_taken;
+  logic [ROOM_W-1:0] taken_end;
+  logic taken;
+  logic [ROOM_W-1:0] len;
+
+  always_comb begin
+    for (int s = 0; s < 2; s++) begin
+      in_block[s] = hit && entry.slot[s].valid && (ROOM_W'(entry.slot[s].off) < fall);
+      is_cond[s] = entry.slot[s].kind == CFI_BRANCH;
+      wants_taken[s] = in_block[s] && (!is_cond[s] || entry.slot[s].dir);
+    end
+    // Slot 1 follows slot 0 in the block, so slot 0 wins.
+    in_block[1] = in_block[1] && !(in_block[0] && (entry.slot[1].off <= entry.slot[0].off));
+    wants_taken[1] = wants_taken[1] && in_block[1];
+    sel = !wants_taken[0];
+    any_taken = wants_taken[0] || wants_taken[1];
+    taken_end = ROOM_W'(entry.slot[sel].off) + (entry.slot[sel].rvc ? ROOM_W'(1) : ROOM_W'(2));
+  end
+
+  // A 32-bit transfer in the page's last parcel is not predicted. The block
+  // then ends at the page and the instruction is completed from the next one.
+  assign taken = any_taken && (taken_end <= room);
+  assign len   = taken ? taken_end : fall;
+
+  // ---------------------------------------------------------------------------
+  // TARGET
+  // ---------------------------------------------------------------------------
+  logic [TGT_UP_W-1:0] upper;
+  logic [TGT_UP_W-1:0] target_upper;
+  logic [VA_W-1:0] target;
+
+  assign upper = start[VA_W-1:TGT_UP_LSB];
+
+  always_comb begin
+    unique case (entry.slot[sel].code)
+      TC_SAME:  target_upper = upper;
+      TC_PLUS:  target_upper = upper + TGT_UP_W'(1);
+      TC_MINUS: target_upper = upper - TGT_UP_W'(1);
+      default:  target_upper = far_upper;
+    endcase
+  end
+
+  assign target = {target_upper, entry.slot[sel].lo, 1'b0};
+
+  // ---------------------------------------------------------------------------
+  // FALL-THROUGH ADDRESS
+  // ---------------------------------------------------------------------------
+  logic [ROOM_W-1:0] end_parcel;
+  logic [  VA_W-1:0] fall_pc;
+
+  assign end_parcel = ROOM_W'(start[PAGE_OFF_W-1:1]) + len;
+
+  always_comb begin
+    if (end_parcel[ROOM_W-1]) begin
+      fall_pc = {start[VA_W-1:PAGE_OFF_W] + PAGE_BASE_W'(1), PAGE_OFF_W'(0)};
+    end else begin
+      fall_pc = {start[VA_W-1:PAGE_OFF_W], end_parcel[ROOM_W-2:0], 1'b0};
+    end
+  end
+
+  assign next_pc = taken ? target : fall_pc;
+
+  // ---------------------------------------------------------------------------
+  // BLOCK
+  // ---------------------------------------------------------------------------
+  always_comb begin
+    block = '0;
+    block.start = start;
+    block.len = BLOCK_OFF_W'({len, 1'b0});
+    block.taken = taken;
+    block.hi_fault = hi_fault;
+    if (taken) begin
+      block.cfi_off  = BLOCK_OFF_W'({entry.slot[sel].off, 1'b0});
+      block.cfi_kind = entry.slot[sel].kind;
+      block.target   = target;
+    end
+    if (in_block[0] && is_cond[0] && !(taken && !sel)) begin
+      block.br_valid = 1'b1;
+      block.br_off   = BLOCK_OFF_W'({entry.slot[0].off, 1'b0});
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // HISTORY EFFECT
+  // ---------------------------------------------------------------------------
+  logic [1:0] cond_in;
+  logic [1:0] cond_taken;
+
+  always_comb begin
+    cond_in[0] = in_block[0] && is_cond[0];
+    cond_in[1] = in_block[1] && is_cond[1] && !(taken && !sel);
+    cond_taken[0] = taken && !sel;
+    cond_taken[1] = taken && sel;
+
+    hupd = '0;
+    conds.valid = cond_in;
+    conds.off[0] = entry.slot[0].off;
+    conds.off[1] = entry.slot[1].off;
+    unique case (cond_in)
+      2'b01: begin
+        hupd.n = 2'd1;
+        hupd.bits = {1'b0, cond_taken[0]};
+      end
+      2'b10: begin
+        hupd.n = 2'd1;
+        hupd.bits = {1'b0, cond_taken[1]};
+      end
+      2'b11: begin
+        hupd.n = 2'd2;
+        hupd.bits = cond_taken;
+      end
+      default: begin
+        hupd.n = 2'd0;
+        hupd.bits = 2'b00;
+      end
+    endcase
+    hupd.taken  = taken;
+    hupd.cfi_lo = start[PATH_SRC_W:1] + PATH_SRC_W'(entry.slot[sel].off);
+  end
+
+endmodule

@@ -1,0 +1,306 @@
+// Main BTB: one RAM per way, post-reset sweep and a write queue for training.
+module wh_bpu_btb
+  import wh_pkg::*;
+  import wh_bpu_pkg::*;
+#(
+    parameter wh_cfg_t CFG = WH_CFG_LARGE,
+    parameter int unsigned WQ_DEPTH = 4,
+    localparam int unsigned WQ_CNT_W = $clog2(WQ_DEPTH + 1)
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // P1 read
+    input logic read_req,
+    input logic [VA_W-1:0] read_start,
+
+    // P2 match, on the word read in the previous read cycle
+    input logic [VA_W-1:0] match_start,
+    input logic match_read,
+    output logic hit,
+    output logic [WAY_W-1:0] hit_way,
+    output wh_bpu_entry_t hit_entry,
+    output logic [WAY_W-1:0] alloc_way,
+
+    // Training writes
+    input logic push_valid,
+    input logic [VA_W-1:0] push_start,
+    input logic [WAY_W-1:0] push_way,
+    input wh_bpu_entry_t push_entry,
+    output logic [WQ_CNT_W-1:0] queue_count,
+    output logic queue_full,
+
+    output logic sweep_done
+);
+
+  localparam int unsigned SETS = CFG.btb_sets;
+  localparam int unsigned WAYS = CFG.btb_ways;
+  localparam int unsigned IDX_W = $clog2(SETS);
+  localparam int unsigned WIN_BITS = $clog2(CFG.fetch_bytes);
+  localparam int unsigned LOW_W = WIN_BITS - 1;
+  localparam int unsigned UP_LSB = WIN_BITS + IDX_W;
+  localparam int unsigned UP_W = VA_W - UP_LSB;
+  localparam int unsigned FOLD_W = BTB_TAG_W - LOW_W;
+  localparam int unsigned WORD_W = $bits(wh_bpu_btb_word_t);
+  localparam int unsigned WQ_PTR_W = $clog2(WQ_DEPTH);
+
+  // ---------------------------------------------------------------------------
+  // INDEX AND TAG
+  // ---------------------------------------------------------------------------
+  // The parcel offset inside the window is folded into the top index bits, so
+  // that blocks starting after a taken transfer spread over the sets.
+  // Each hash reads its own part of the address.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic [IDX_W-1:0] set_index(input logic [VA_W-1:0] start);
+    return start[WIN_BITS+:IDX_W] ^ (IDX_W'(start[WIN_BITS-1:1]) << (IDX_W - LOW_W));
+  endfunction
+
+  function automatic logic [BTB_TAG_W-1:0] set_tag(input logic [VA_W-1:0] start);
+    logic [FOLD_W-1:0] fold;
+    fold = '0;
+    for (int i = 0; i < UP_W; i++) begin
+      fold[i%FOLD_W] ^= start[UP_LSB+i];
+    end
+    return {fold, start[WIN_BITS-1:1]};
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // ---------------------------------------------------------------------------
+  // SWEEP
+  // ---------------------------------------------------------------------------
+  logic [IDX_W-1:0] sweep_idx;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sweep_idx  <= '0;
+      sweep_done <= 1'b0;
+    end else if (!sweep_done) begin
+      sweep_idx <= sweep_idx + IDX_W'(1);
+      if (sweep_idx == IDX_W'(SETS - 1)) begin
+        sweep_done <= 1'b1;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // WRITE QUEUE
+  // ---------------------------------------------------------------------------
+  // A push for a block already waiting replaces that word and keeps its way,
+  // so a block retiring many times in a row keeps at most one write queued.
+  logic [WQ_DEPTH-1:0] q_valid;
+  logic [IDX_W-1:0] q_idx[WQ_DEPTH];
+  logic [WAY_W-1:0] q_way[WQ_DEPTH];
+  wh_bpu_btb_word_t q_word[WQ_DEPTH];
+  logic [WQ_PTR_W-1:0] q_head;
+  logic [WQ_PTR_W-1:0] q_tail;
+
+  logic [IDX_W-1:0] push_idx;
+  wh_bpu_btb_word_t push_word;
+  logic pop;
+  logic [WQ_DEPTH-1:0] merge_match;
+  logic merge;
+  logic [WQ_PTR_W-1:0] merge_slot;
+
+  assign push_idx = set_index(push_start);
+
+  always_comb begin
+    push_word.valid = 1'b1;
+    push_word.tag   = set_tag(push_start);
+    push_word.entry = push_entry;
+  end
+
+  assign pop = sweep_done && !read_req && q_valid[q_head];
+
+  always_comb begin
+    merge_slot = '0;
+    for (int i = 0; i < WQ_DEPTH; i++) begin
+      merge_match[i] = q_valid[i] && (q_idx[i] == push_idx) &&
+                       (q_word[i].tag == push_word.tag) && !(pop && (WQ_PTR_W'(i) == q_head));
+      if (merge_match[i]) begin
+        merge_slot = WQ_PTR_W'(i);
+      end
+    end
+    merge = push_valid && (|merge_match);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      q_valid <= '0;
+      q_head  <= '0;
+      q_tail  <= '0;
+    end else begin
+      if (pop) begin
+        q_valid[q_head] <= 1'b0;
+        q_head <= q_head + WQ_PTR_W'(1);
+      end
+      if (push_valid && !merge) begin
+        q_valid[q_tail] <= 1'b1;
+        q_tail <= q_tail + WQ_PTR_W'(1);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (push_valid) begin
+      if (merge) begin
+        q_word[merge_slot] <= push_word;
+      end else begin
+        q_idx[q_tail]  <= push_idx;
+        q_way[q_tail]  <= push_way;
+        q_word[q_tail] <= push_word;
+      end
+    end
+  end
+
+  always_comb begin
+    queue_count = '0;
+    for (int i = 0; i < WQ_DEPTH; i++) begin
+      queue_count = queue_count + WQ_CNT_W'(q_valid[i]);
+    end
+  end
+
+  assign queue_full = &q_valid;
+
+  // ---------------------------------------------------------------------------
+  // WAY RAMS
+  // ---------------------------------------------------------------------------
+  logic [IDX_W-1:0] read_idx;
+  wh_bpu_btb_word_t rdata[WAYS];
+
+  assign read_idx = set_index(read_start);
+
+  for (genvar w = 0; w < WAYS; w++) begin : g_way
+    logic req;
+    logic we;
+    logic [IDX_W-1:0] addr;
+    logic [WORD_W-1:0] wdata;
+    logic [WORD_W-1:0] word;
+
+    always_comb begin
+      we = !sweep_done || (pop && (q_way[q_head] == WAY_W'(w)));
+      req = read_req || we;
+      addr = read_idx;
+      wdata = '0;
+      if (!sweep_done) begin
+        addr = sweep_idx;
+      end else if (we) begin
+        addr  = q_idx[q_head];
+        wdata = q_word[q_head];
+      end
+    end
+
+    wh_ram_1rw #(
+        .DEPTH(SETS),
+        .WIDTH(WORD_W)
+    ) u_ram (
+        .clk(clk),
+        .req(req),
+        .we(we),
+        .addr(addr),
+        .wdata(wdata),
+        .rdata(word)
+    );
+
+    assign rdata[w] = wh_bpu_btb_word_t'(word);
+  end
+
+  // ---------------------------------------------------------------------------
+  // P2 MATCH
+  // ---------------------------------------------------------------------------
+  logic [BTB_TAG_W-1:0] match_tag;
+  logic [WAYS-1:0] way_match;
+  logic [WAYS-1:0] way_free;
+  logic [WAY_W-1:0] free_way;
+  logic free_found;
+  logic [WAY_W-1:0] rotate;
+
+  assign match_tag = set_tag(match_start);
+
+  // A queued write for the block is newer than the RAM word, so it is
+  // forwarded. Without it the uBTB, written at once, and the BTB would
+  // disagree until the write drains, and P2 would override with old data.
+  logic [IDX_W-1:0] match_idx;
+  logic [WQ_DEPTH-1:0] fwd_match;
+  logic fwd_hit;
+  logic [WQ_PTR_W-1:0] fwd_slot;
+
+  assign match_idx = set_index(match_start);
+
+  always_comb begin
+    fwd_slot = '0;
+    for (int i = 0; i < WQ_DEPTH; i++) begin
+      fwd_match[i] = match_read && q_valid[i] && (q_idx[i] == match_idx) &&
+                     (q_word[i].tag == match_tag);
+      if (fwd_match[i]) begin
+        fwd_slot = WQ_PTR_W'(i);
+      end
+    end
+    fwd_hit = |fwd_match;
+  end
+
+  // Duplicate tags in one set can only come from an upset or from two
+  // allocations racing, so the lowest matching way is taken.
+  always_comb begin
+    hit = 1'b0;
+    hit_way = '0;
+    free_way = '0;
+    free_found = 1'b0;
+    for (int w = WAYS - 1; w >= 0; w--) begin
+      way_match[w] = match_read && rdata[w].valid && (rdata[w].tag == match_tag);
+      way_free[w]  = match_read && !rdata[w].valid;
+      if (way_match[w]) begin
+        hit = 1'b1;
+        hit_way = WAY_W'(w);
+      end
+      if (way_free[w]) begin
+        free_found = 1'b1;
+        free_way   = WAY_W'(w);
+      end
+    end
+    hit_entry = hit ? rdata[hit_way].entry : '0;
+    if (fwd_hit) begin
+      hit = 1'b1;
+      hit_way = q_way[fwd_slot];
+      hit_entry = q_word[fwd_slot].entry;
+    end
+    alloc_way = free_found ? free_way : rotate;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rotate <= '0;
+    end else if (match_read) begin
+      rotate <= (32'(rotate) == WAYS - 1) ? '0 : rotate + WAY_W'(1);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // ASSERTIONS
+  // ---------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  initial begin
+    assert (WAYS <= MAX_BTB_WAYS && WAYS > 1);
+    assert ((1 << IDX_W) == SETS);
+    assert (IDX_W >= LOW_W);
+  end
+
+  // The reset in disable iff is not a synchronous reset of any flop.
+  /* verilator lint_off SYNCASYNCNET */
+  a_no_read_in_sweep :
+  assert property (@(posedge clk) disable iff (!rst_n) read_req |-> sweep_done);
+  a_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) push_valid && !merge |-> !queue_full || pop);
+  a_pop_not_on_read :
+  assert property (@(posedge clk) disable iff (!rst_n) pop |-> !read_req);
+  a_queue_order :
+  assert property (@(posedge clk) disable iff (!rst_n) (queue_count != '0) |-> q_valid[q_head]);
+  a_queue_count :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(queue_count) <= WQ_DEPTH);
+  a_fwd_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(fwd_match));
+  a_hit_needs_read :
+  assert property (@(posedge clk) disable iff (!rst_n) hit |-> match_read);
+  /* verilator lint_on SYNCASYNCNET */
+`endif
+
+endmodule
