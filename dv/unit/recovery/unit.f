@@ -1,0 +1,3 @@
+rtl/wh_pkg.sv
+rtl/recovery/wh_recovery.sv
+dv/unit/recovery/tb_recovery.sv

@@ -1,0 +1,3 @@
+rtl/wh_pkg.sv
+rtl/uopq/wh_uop_queue.sv
+dv/unit/uopq/tb_uop_queue.sv

@@ -1,0 +1,700 @@
+// Fetch target queue with the predicted blocks, fetch and run-ahead pointers, redirects and training dispatch.
+module wh_ftq
+  import wh_pkg::*;
+#(
+    parameter wh_cfg_t CFG = WH_CFG_LARGE,
+    parameter type commit_t = wh_commit_t
+) (
+    input logic clk,
+    input logic rst_n,
+    /* verilator lint_off UNUSEDSIGNAL */  // fields for other units
+    input wh_flush_t flush,
+    input wh_restart_t restart,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic commit_valid,
+    input commit_t commit,
+
+    // Predictor
+    input logic wr_valid,
+    output logic wr_ready,
+    input wh_block_t wr_block,
+    output wh_ftq_ptr_t wr_ptr,
+    input logic ovr_valid,
+    input wh_ftq_ptr_t ovr_ptr,
+    input wh_block_t ovr_block,
+    input logic meta_valid,
+    input wh_ftq_ptr_t meta_ptr,
+    input logic [BPU_META_W-1:0] meta,
+    input logic [BPU_CKPT_W-1:0] ckpt,
+    output logic ckpt_rd_valid,
+    output logic [BPU_CKPT_W-1:0] ckpt_rd_data,
+    output logic train_valid,
+    input logic train_ready,
+    output wh_train_t train,
+
+    // Fetch
+    output logic fetch_valid,
+    input logic fetch_ready,
+    output wh_ftq_ptr_t fetch_ptr,
+    output wh_block_t fetch_block,
+    output logic ra_valid,
+    input logic ra_ready,
+    output wh_line_req_t ra_req,
+    input logic pd_valid,
+    input wh_ftq_ptr_t pd_ptr,
+    input wh_pd_info_t pd,
+
+    output logic full,
+    output logic owed
+);
+
+  // ---------------------------------------------------------------------------
+  // SIZES AND POINTER ARITHMETIC
+  // ---------------------------------------------------------------------------
+  localparam int unsigned ENTRIES = CFG.ftq_entries;
+  localparam int unsigned IDX_W = $clog2(ENTRIES);
+  localparam int unsigned CNT_W = FTQ_IDX_W + 1;
+  localparam int unsigned LINE_W = VA_W - LINE_OFF_W;
+  localparam int unsigned PD_W = $bits(wh_pd_info_t);
+
+  typedef logic [IDX_W-1:0] idx_t;
+  typedef logic [CNT_W-1:0] cnt_t;
+  typedef logic [LINE_W-1:0] line_t;
+
+  typedef struct packed {
+    logic [BLOCK_OFF_W-1:0] off;
+    logic taken;
+    wh_cfi_e cfi;
+    logic [VA_W-1:0] target;
+  } outcome_t;
+
+  if (ENTRIES > MAX_FTQ_ENTRIES || ENTRIES < 4 || ENTRIES % 2 != 0) begin : gen_size_check
+    $error("wh_ftq: entry count out of range");
+  end
+
+  function automatic wh_ftq_ptr_t ptr_inc(wh_ftq_ptr_t p);
+    wh_ftq_ptr_t n;
+    if (32'(p[FTQ_IDX_W-1:0]) == ENTRIES - 1) begin
+      n = {~p[FTQ_IDX_W], {FTQ_IDX_W{1'b0}}};
+    end else begin
+      n = {p[FTQ_IDX_W], p[FTQ_IDX_W-1:0] + FTQ_IDX_W'(1)};
+    end
+    return n;
+  endfunction
+
+  // Entries from b up to a
+  function automatic cnt_t ptr_dist(wh_ftq_ptr_t a, wh_ftq_ptr_t b);
+    cnt_t d;
+    if (a[FTQ_IDX_W] == b[FTQ_IDX_W]) begin
+      d = cnt_t'(a[FTQ_IDX_W-1:0]) - cnt_t'(b[FTQ_IDX_W-1:0]);
+    end else begin
+      d = cnt_t'(a[FTQ_IDX_W-1:0]) + cnt_t'(ENTRIES) - cnt_t'(b[FTQ_IDX_W-1:0]);
+    end
+    return d;
+  endfunction
+
+  // Age order inside the queue. Every live pointer lies within ENTRIES
+  // positions from head, where a full queue puts the predictor pointer one
+  // whole lap ahead, so ages are compared as distances from head.
+  function automatic logic older_in_queue(wh_ftq_ptr_t a, wh_ftq_ptr_t b, wh_ftq_ptr_t head);
+    return ptr_dist(a, head) < ptr_dist(b, head);
+  endfunction
+
+  function automatic logic not_younger(wh_ftq_ptr_t a, wh_ftq_ptr_t b, wh_ftq_ptr_t head);
+    return ptr_dist(a, head) <= ptr_dist(b, head);
+  endfunction
+
+  // The pointer format fits the largest build, so index bits above IDX_W are
+  // always zero and the wrap bit is not part of the index.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic idx_t ptr_idx(wh_ftq_ptr_t p);
+    return p[IDX_W-1:0];
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // ---------------------------------------------------------------------------
+  // STATE
+  // ---------------------------------------------------------------------------
+  // Pointer order: head <= retire <= fetch + 1, fetch <= prefetch <= bpu.
+  // head is the oldest entry not yet dispatched for training, retire the
+  // oldest entry not yet retired.
+  wh_ftq_ptr_t head_q;
+  wh_ftq_ptr_t ret_q;
+  wh_ftq_ptr_t fch_q;
+  wh_ftq_ptr_t pf_q;
+  wh_ftq_ptr_t bpu_q;
+  logic pf_second_q;  // first line of the block at pf_q requested
+  logic last_line_valid_q;
+  line_t last_line_q;
+
+  // Entry contents
+  wh_block_t blk_q[ENTRIES];
+  logic [BLOCK_OFF_W-1:0] len_q[ENTRIES];  // after any cut
+  outcome_t outcome_q[ENTRIES];
+  logic [ENTRIES-1:0] mis_q;
+  logic [ENTRIES-1:0] pd_have_q;
+  logic [ENTRIES-1:0] meta_have_q;
+
+  // ---------------------------------------------------------------------------
+  // REDIRECT DECODE
+  // ---------------------------------------------------------------------------
+  // A restart from the backend or predecode beats an override in the same
+  // cycle, and also drops the predictor's write of that cycle.
+  logic rst_valid;
+  logic rst_keep_k;  // entry k survives the restart
+  logic rst_mis;  // cut after the redirecting instruction, outcome kept
+  logic rst_commit_cut;  // cut at off and retired
+  wh_ftq_ptr_t rst_k;
+  wh_ftq_ptr_t rst_next;
+  logic [BLOCK_OFF_W-1:0] rst_cut_len;
+  logic ovr_take;
+  wh_ftq_ptr_t ovr_next;
+  logic rew_take;
+
+  assign rst_valid = restart.valid;
+  assign rst_k = restart.ptr;
+  assign rst_keep_k = !(restart.commit_time && restart.off == '0);
+  assign rst_next = rst_keep_k ? ptr_inc(rst_k) : rst_k;
+  assign rst_mis = rst_valid && !restart.commit_time;
+  assign rst_commit_cut = rst_valid && restart.commit_time && rst_keep_k;
+  assign rst_cut_len = restart.commit_time ? restart.off : restart.off + BLOCK_OFF_W'(restart.len);
+
+  assign ovr_take = ovr_valid && !rst_valid;
+  assign ovr_next = ptr_inc(ovr_ptr);
+  assign rew_take = flush.valid && !rst_valid &&
+      (flush.src == FL_WATCHDOG || flush.src == FL_REFETCH);
+
+  // Entries from this pointer on leave the queue in this cycle
+  logic drop_valid;
+  wh_ftq_ptr_t drop_ptr;
+
+  assign drop_valid = rst_valid || ovr_take;
+  assign drop_ptr   = rst_valid ? rst_next : ovr_next;
+
+  // ---------------------------------------------------------------------------
+  // PREDICTOR WRITE
+  // ---------------------------------------------------------------------------
+  logic wr_take;
+
+  assign full = ptr_dist(bpu_q, head_q) == cnt_t'(ENTRIES);
+  assign wr_ready = !full;
+  assign wr_ptr = ovr_valid ? ovr_next : bpu_q;
+  assign wr_take = wr_valid && wr_ready && !rst_valid;
+
+  // ---------------------------------------------------------------------------
+  // FETCH
+  // ---------------------------------------------------------------------------
+  // With nothing left to fetch, the block the predictor writes in this cycle
+  // goes straight to F0. An override in the same cycle moves the fetch
+  // pointer back, so the bypass waits.
+  logic fetch_empty;
+  logic bypass;
+  logic fetch_fire;
+
+  assign fetch_empty = fch_q == bpu_q;
+  assign bypass = fetch_empty && wr_valid && wr_ready && !ovr_valid;
+  assign fetch_valid = !fetch_empty || bypass;
+  assign fetch_ptr = fch_q;
+  assign fetch_block = fetch_empty ? wr_block : blk_q[ptr_idx(fch_q)];
+  assign fetch_fire = fetch_valid && fetch_ready;
+  assign owed = !fetch_empty;
+
+  // ---------------------------------------------------------------------------
+  // RUN-AHEAD
+  // ---------------------------------------------------------------------------
+  // One demand-class request per line a block touches. Blocks never cross a
+  // page, so the second line differs from the first in the low index bits only.
+  logic [VA_W-1:0] pf_start;
+  logic [BLOCK_OFF_W-1:0] pf_len;
+  line_t pf_line0;
+  line_t pf_line1;
+  logic [LINE_OFF_W:0] pf_end;
+  logic pf_cross;
+  logic pf_has;
+  logic pf_dup0;
+  logic pf_req_second;
+  logic pf_skip;
+  logic pf_done_block;
+  logic ra_fire;
+  wh_ftq_ptr_t pf_adv;
+  logic pf_second_adv;
+
+  assign pf_start = blk_q[ptr_idx(pf_q)].start;
+  assign pf_len = blk_q[ptr_idx(pf_q)].len;
+  assign pf_line0 = pf_start[VA_W-1:LINE_OFF_W];
+  assign pf_line1 = {
+    pf_line0[LINE_W-1:PAGE_OFF_W-LINE_OFF_W],
+    pf_line0[PAGE_OFF_W-LINE_OFF_W-1:0] + (PAGE_OFF_W - LINE_OFF_W)'(1)
+  };
+  assign pf_end = {1'b0, pf_start[LINE_OFF_W-1:0]} + (LINE_OFF_W + 1)'(pf_len) -
+      (LINE_OFF_W + 1)'(1);
+  assign pf_cross = pf_len != '0 && pf_end[LINE_OFF_W];
+  assign pf_has = pf_q != bpu_q;
+  assign pf_dup0 = last_line_valid_q && last_line_q == pf_line0;
+
+  // The first line is skipped when it repeats the last request.
+  assign pf_req_second = pf_second_q || pf_dup0;
+  assign pf_skip = !pf_second_q && pf_dup0 && !pf_cross;
+  assign ra_valid = pf_has && !pf_skip;
+  assign ra_fire = ra_valid && ra_ready;
+
+  always_comb begin
+    ra_req = '0;
+    ra_req.va = {pf_req_second ? pf_line1 : pf_line0, {LINE_OFF_W{1'b0}}};
+    ra_req.prefetch = 1'b0;
+  end
+
+  assign pf_done_block = pf_has && (pf_skip || (ra_fire && (pf_req_second || !pf_cross)));
+
+  always_comb begin
+    pf_adv = pf_q;
+    pf_second_adv = pf_second_q;
+    if (pf_done_block) begin
+      pf_adv = ptr_inc(pf_q);
+      pf_second_adv = 1'b0;
+    end else if (ra_fire) begin
+      pf_second_adv = 1'b1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // TRAINING DISPATCH
+  // ---------------------------------------------------------------------------
+  // The youngest retired entry stays until a younger one retires, because a
+  // watchdog or refetch restart point may still name it.
+  logic t1_valid_q;
+  wh_block_t t1_blk_q;
+  logic [BLOCK_OFF_W-1:0] t1_len_q;
+  logic t1_mis_q;
+  outcome_t t1_outcome_q;
+  logic t1_pd_have_q;
+  logic [BPU_META_W-1:0] t1_meta;
+  logic [PD_W-1:0] t1_pd_raw;
+
+  logic t0_want;
+  logic t0_grant;
+  logic t0_issue;
+  idx_t head_idx;
+
+  assign head_idx = ptr_idx(head_q);
+  assign t0_want  = ptr_dist(ret_q, head_q) >= cnt_t'(2) && (!t1_valid_q || train_ready);
+  assign t0_issue = t0_want && t0_grant;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      t1_valid_q <= 1'b0;
+    end else if (t0_issue) begin
+      t1_valid_q <= 1'b1;
+    end else if (train_ready) begin
+      t1_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (t0_issue) begin
+      t1_blk_q <= blk_q[head_idx];
+      t1_len_q <= len_q[head_idx];
+      t1_mis_q <= mis_q[head_idx];
+      t1_outcome_q <= outcome_q[head_idx];
+      t1_pd_have_q <= pd_have_q[head_idx];
+    end
+  end
+
+  assign train_valid = t1_valid_q;
+
+  always_comb begin
+    train = '0;
+    train.start = t1_blk_q.start;
+    train.len = t1_len_q;
+    train.pred = t1_blk_q;
+    train.pd = t1_pd_have_q ? wh_pd_info_t'(t1_pd_raw) : '0;
+    train.pd_valid = t1_pd_have_q;
+    train.mispredict = t1_mis_q;
+    if (t1_mis_q) begin
+      train.mis_off = t1_outcome_q.off;
+      train.mis_taken = t1_outcome_q.taken;
+      train.mis_cfi = t1_outcome_q.cfi;
+      train.mis_target = t1_outcome_q.target;
+    end
+    train.meta = t1_meta;
+  end
+
+  // ---------------------------------------------------------------------------
+  // METADATA AND CHECKPOINTS
+  // ---------------------------------------------------------------------------
+  logic meta_keep;
+
+  function automatic logic allocated(wh_ftq_ptr_t p, wh_ftq_ptr_t head, wh_ftq_ptr_t bpu);
+    return ptr_dist(p, head) < ptr_dist(bpu, head);
+  endfunction
+
+  assign meta_keep = meta_valid && allocated(
+      meta_ptr, head_q, bpu_q
+  ) && !(drop_valid && not_younger(
+      drop_ptr, meta_ptr, head_q
+  ));
+
+  wh_ftq_meta #(
+      .ENTRIES(ENTRIES)
+  ) u_meta (
+      .clk(clk),
+      .rst_n(rst_n),
+      .wr_valid(meta_keep),
+      .wr_ptr(meta_ptr),
+      .wr_meta(meta),
+      .wr_ckpt(ckpt),
+      .drop_valid(drop_valid),
+      .drop_ptr(drop_ptr),
+      .head_ptr(head_q),
+      .ck_req(rst_valid),
+      .ck_ptr(rst_k),
+      .ck_have(meta_have_q[ptr_idx(rst_k)]),
+      .ck_valid(ckpt_rd_valid),
+      .ck_data(ckpt_rd_data),
+      .tr_req(t0_want),
+      .tr_idx(FTQ_IDX_W'(head_idx)),
+      .tr_have(meta_have_q[head_idx]),
+      .tr_grant(t0_grant),
+      .tr_meta(t1_meta)
+  );
+
+  // ---------------------------------------------------------------------------
+  // PREDECODE SUMMARIES
+  // ---------------------------------------------------------------------------
+  // The RAM row is read only once the summary has arrived.
+  logic pd_keep;
+
+  assign pd_keep = pd_valid && allocated(
+      pd_ptr, head_q, bpu_q
+  ) && !(rst_valid && not_younger(
+      rst_next, pd_ptr, head_q
+  )) && !(ovr_take && not_younger(
+      ovr_ptr, pd_ptr, head_q
+  ));
+
+  wh_ram_1r1w #(
+      .DEPTH(ENTRIES),
+      .WIDTH(PD_W)
+  ) u_pd_ram (
+      .clk(clk),
+      .re(t0_issue && pd_have_q[head_idx]),
+      .raddr(head_idx),
+      .rdata(t1_pd_raw),
+      .we(pd_keep),
+      .waddr(ptr_idx(pd_ptr)),
+      .wdata(pd)
+  );
+
+  // ---------------------------------------------------------------------------
+  // POINTER UPDATE
+  // ---------------------------------------------------------------------------
+  wh_ftq_ptr_t fch_n;
+  wh_ftq_ptr_t bpu_n;
+  wh_ftq_ptr_t ret_n;
+  wh_ftq_ptr_t pf_n;
+  logic pf_second_n;
+
+  always_comb begin
+    wh_ftq_ptr_t commit_next;
+
+    // Fetch: an override of a fetched entry or a rewind moves it back.
+    fch_n = fetch_fire ? ptr_inc(fch_q) : fch_q;
+    if (rst_valid) begin
+      fch_n = rst_next;
+    end else begin
+      if (ovr_take && older_in_queue(ovr_ptr, fch_n, head_q)) begin
+        fch_n = ovr_ptr;
+      end
+      if (rew_take && older_in_queue(flush.ptr, fch_n, head_q)) begin
+        fch_n = flush.ptr;
+      end
+    end
+
+    // Predictor write pointer
+    bpu_n = ovr_take ? ovr_next : bpu_q;
+    if (wr_take) begin
+      bpu_n = ptr_inc(bpu_n);
+    end
+    if (rst_valid) begin
+      bpu_n = rst_next;
+    end
+
+    // Retire-through commit. A commit-time redirect retires everything
+    // before its first dropped entry.
+    ret_n = ret_q;
+    commit_next = ptr_inc(wh_ftq_ptr_t'(commit.ftq_ptr));
+    if (commit_valid && older_in_queue(ret_n, commit_next, head_q)) begin
+      ret_n = commit_next;
+    end
+    if (rst_valid && restart.commit_time && older_in_queue(ret_n, rst_next, head_q)) begin
+      ret_n = rst_next;
+    end
+
+    // Prefetch stays between fetch and the predictor.
+    pf_n = pf_adv;
+    pf_second_n = pf_second_adv;
+    if (rst_valid) begin
+      pf_n = rst_next;
+      pf_second_n = 1'b0;
+    end else if (ovr_take) begin
+      if (older_in_queue(ovr_ptr, pf_n, head_q)) begin
+        pf_n = ovr_next;
+        pf_second_n = 1'b0;
+      end else if (pf_n == ovr_ptr) begin
+        pf_second_n = 1'b0;
+      end
+    end
+    if (older_in_queue(pf_n, fch_n, head_q)) begin
+      pf_n = fch_n;
+      pf_second_n = 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head_q <= '0;
+      ret_q <= '0;
+      fch_q <= '0;
+      pf_q <= '0;
+      bpu_q <= '0;
+      pf_second_q <= 1'b0;
+      last_line_valid_q <= 1'b0;
+      last_line_q <= '0;
+    end else begin
+      head_q <= t0_issue ? ptr_inc(head_q) : head_q;
+      ret_q <= ret_n;
+      fch_q <= fch_n;
+      pf_q <= pf_n;
+      bpu_q <= bpu_n;
+      pf_second_q <= pf_second_n;
+      // The I-cache empties its run-ahead filter on FENCE.I, which restarts.
+      if (rst_valid) begin
+        last_line_valid_q <= 1'b0;
+      end else if (ra_fire) begin
+        last_line_valid_q <= 1'b1;
+        last_line_q <= ra_req.va[VA_W-1:LINE_OFF_W];
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // ENTRY UPDATE
+  // ---------------------------------------------------------------------------
+  idx_t wr_idx;
+  idx_t ovr_idx;
+  idx_t rst_idx;
+  outcome_t rst_outcome;
+
+  assign wr_idx = ptr_idx(wr_ptr);
+  assign ovr_idx = ptr_idx(ovr_ptr);
+  assign rst_idx = ptr_idx(rst_k);
+  assign rst_outcome = '{
+          off: restart.off,
+          taken: restart.taken,
+          cfi: restart.cfi,
+          target: restart.pc
+      };
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mis_q <= '0;
+      pd_have_q <= '0;
+      meta_have_q <= '0;
+    end else begin
+      if (wr_take) begin
+        mis_q[wr_idx] <= 1'b0;
+        pd_have_q[wr_idx] <= 1'b0;
+        meta_have_q[wr_idx] <= 1'b0;
+      end
+      if (pd_keep) begin
+        pd_have_q[ptr_idx(pd_ptr)] <= 1'b1;
+      end
+      if (meta_keep) begin
+        meta_have_q[ptr_idx(meta_ptr)] <= 1'b1;
+      end
+      if (ovr_take) begin
+        mis_q[ovr_idx] <= 1'b0;
+        pd_have_q[ovr_idx] <= 1'b0;
+      end
+      if (rst_mis) begin
+        mis_q[rst_idx] <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (wr_take) begin
+      blk_q[wr_idx] <= wr_block;
+      len_q[wr_idx] <= wr_block.len;
+    end
+    if (ovr_take) begin
+      blk_q[ovr_idx] <= ovr_block;
+      len_q[ovr_idx] <= ovr_block.len;
+    end
+    if (rst_mis || rst_commit_cut) begin
+      len_q[rst_idx] <= rst_cut_len;
+    end
+    if (rst_mis) begin
+      outcome_q[rst_idx] <= rst_outcome;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // ASSERTIONS
+  // ---------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  // Every entry leaves exactly once: a shadow allocation bit per entry,
+  // set by a write and cleared by training dispatch or a flush, must agree
+  // with the pointers.
+  logic [ENTRIES-1:0] alloc_q;
+  logic [ENTRIES-1:0] drop_mask;
+  logic [ENTRIES-1:0] alloc_expect;
+
+  always_comb begin
+    cnt_t live;
+    cnt_t keep;
+    live = ptr_dist(bpu_q, head_q);
+    keep = drop_valid ? ptr_dist(drop_ptr, head_q) : live;
+    for (int i = 0; i < ENTRIES; i++) begin
+      cnt_t pos;
+      pos = (i >= 32'(head_idx)) ? cnt_t'(i) - cnt_t'(head_idx) :
+          cnt_t'(i) + cnt_t'(ENTRIES) - cnt_t'(head_idx);
+      alloc_expect[i] = pos < live;
+      drop_mask[i] = drop_valid && pos >= keep && pos < live;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      alloc_q <= '0;
+    end else begin
+      logic [ENTRIES-1:0] next;
+      next = alloc_q & ~drop_mask;
+      if (t0_issue) begin
+        next[head_idx] = 1'b0;
+      end
+      if (wr_take) begin
+        next[wr_idx] = 1'b1;
+      end
+      alloc_q <= next;
+    end
+  end
+
+  // The reset in disable iff is not a synchronous reset of any flop.
+  /* verilator lint_off SYNCASYNCNET */
+  a_alloc_matches_pointers :
+  assert property (@(posedge clk) disable iff (!rst_n) alloc_q == alloc_expect);
+  a_no_double_alloc :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    wr_take |-> !alloc_q[wr_idx] || drop_mask[wr_idx]);
+  a_no_double_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    t0_issue |-> alloc_q[head_idx] && !drop_mask[head_idx]);
+  a_drop_only_allocated :
+  assert property (@(posedge clk) disable iff (!rst_n) (drop_mask & ~alloc_q) == '0);
+  a_drop_not_retired :
+  assert property (@(posedge clk) disable iff (!rst_n) drop_valid |-> not_younger(
+      ret_n, drop_ptr, head_q
+  ));
+  a_count_range :
+  assert property (@(posedge clk) disable iff (!rst_n) ptr_dist(bpu_q, head_q) <= cnt_t'(ENTRIES));
+  a_full_consistent :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    full == (alloc_q == '1) && wr_ready == !full);
+  a_empty_consistent :
+  assert property (@(posedge clk) disable iff (!rst_n) (head_q == bpu_q) == (alloc_q == '0));
+  a_order_retire :
+  assert property (@(posedge clk) disable iff (!rst_n) ptr_dist(
+      ret_q, head_q
+  ) <= ptr_dist(
+      bpu_q, head_q
+  ));
+  a_commit_not_past_fetch :
+  assert property (@(posedge clk) disable iff (!rst_n) ptr_dist(
+      ret_q, head_q
+  ) <= ptr_dist(
+      fch_q, head_q
+  ) + cnt_t'(1));
+  a_order_fetch :
+  assert property (@(posedge clk) disable iff (!rst_n) ptr_dist(
+      fch_q, head_q
+  ) <= ptr_dist(
+      bpu_q, head_q
+  ));
+  a_order_prefetch :
+  assert property (@(posedge clk) disable iff (!rst_n) ptr_dist(
+      fch_q, head_q
+  ) <= ptr_dist(
+      pf_q, head_q
+  ) && ptr_dist(
+      pf_q, head_q
+  ) <= ptr_dist(
+      bpu_q, head_q
+  ));
+  a_pointers_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    32'(head_q[FTQ_IDX_W-1:0]) < ENTRIES && 32'(ret_q[FTQ_IDX_W-1:0]) < ENTRIES &&
+    32'(fch_q[FTQ_IDX_W-1:0]) < ENTRIES && 32'(pf_q[FTQ_IDX_W-1:0]) < ENTRIES &&
+    32'(bpu_q[FTQ_IDX_W-1:0]) < ENTRIES);
+  a_input_ptr_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (!ovr_valid || 32'(ovr_ptr[FTQ_IDX_W-1:0]) < ENTRIES) &&
+    (!meta_valid || 32'(meta_ptr[FTQ_IDX_W-1:0]) < ENTRIES) &&
+    (!pd_valid || 32'(pd_ptr[FTQ_IDX_W-1:0]) < ENTRIES) &&
+    (!rst_valid || 32'(rst_k[FTQ_IDX_W-1:0]) < ENTRIES));
+  a_owed_consistent :
+  assert property (@(posedge clk) disable iff (!rst_n) owed == (fch_q != bpu_q));
+  a_commit_monotonic :
+  assert property (@(posedge clk) disable iff (!rst_n) commit_valid |-> not_younger(
+      ret_q, ptr_inc(wh_ftq_ptr_t'(commit.ftq_ptr)), head_q
+  ));
+  a_commit_fetched :
+  assert property (@(posedge clk) disable iff (!rst_n) commit_valid |-> ptr_dist(
+      ptr_inc(wh_ftq_ptr_t'(commit.ftq_ptr)), head_q
+  ) <= ptr_dist(
+      fch_q, head_q
+  ) + cnt_t'(1));
+  a_override_allocated :
+  assert property (@(posedge clk) disable iff (!rst_n) ovr_take |-> allocated(
+      ovr_ptr, head_q, bpu_q
+  ) && not_younger(
+      ret_q, ovr_ptr, head_q
+  ));
+  a_restart_allocated :
+  assert property (@(posedge clk) disable iff (!rst_n) rst_valid |-> allocated(
+      rst_k, head_q, bpu_q
+  ) || (!rst_keep_k && rst_k == bpu_q));
+  a_rewind_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n) rew_take |-> not_younger(
+      head_q, flush.ptr, head_q
+  ) && not_younger(
+      flush.ptr, fch_q, head_q
+  ) && ptr_dist(
+      ret_q, head_q
+  ) <= ptr_dist(
+      flush.ptr, head_q
+  ) + cnt_t'(1));
+  a_fetch_handshake :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    fetch_valid && !fetch_ready && !flush.valid && !ovr_valid |=> fetch_valid && fetch_ptr == $past(
+      fetch_ptr
+  ));
+  a_train_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    train_valid && !train_ready |=> train_valid && train == $past(
+      train
+  ));
+  a_ra_demand_class :
+  assert property (@(posedge clk) disable iff (!rst_n) ra_valid |-> !ra_req.prefetch);
+  a_ra_no_repeat :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ra_valid && last_line_valid_q |-> ra_req.va[VA_W-1:LINE_OFF_W] != last_line_q);
+  a_ckpt_after_restart :
+  assert property (@(posedge clk) disable iff (!rst_n) ckpt_rd_valid |-> $past(rst_valid));
+  a_block_len_legal :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    wr_take |-> wr_block.len != '0 && 32'(wr_block.len) <= MAX_BLOCK_BYTES);
+  /* verilator lint_on SYNCASYNCNET */
+`endif
+
+endmodule

@@ -1,0 +1,331 @@
+// Redirect arbitration, flush and restart broadcast, fences, privilege state and the watchdog.
+module wh_recovery
+  import wh_pkg::*;
+#(
+    parameter wh_cfg_t CFG = WH_CFG_LARGE,
+    parameter type redirect_t = wh_redirect_t
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic [XLEN-1:0] boot_pc,
+
+    // Redirect sources
+    input logic redirect_valid,
+    input redirect_t redirect,
+    input logic pd_redirect_valid,
+    input wh_pd_redirect_t pd_redirect,
+    input logic bpu_ovr_valid,
+    input wh_ftq_ptr_t bpu_ovr_ptr,
+
+    // Micro-op queue progress
+    input logic uq_wr_fire,
+    input wh_ftq_ptr_t uq_wr_last_ptr,
+    input logic [BLOCK_OFF_W:0] uq_wr_last_end,
+    input logic uq_room,
+    input logic uq_deliver_fire,
+
+    // Stall reasons seen by the watchdog
+    input logic ftq_full,
+    input logic ftq_owed,
+    input logic aligner_holds_parcel,
+    input logic ic_demand_wait,
+    input logic itlb_walk_busy,
+    input logic ras_full_stall,
+
+    // Broadcast
+    output wh_flush_t flush,
+    output wh_restart_t restart,
+    output wh_sfence_t sfence,
+    output logic fence_i,
+    output wh_priv_e priv,
+    output wh_satp_t satp,
+    output logic [XLEN-1:0] hi_tval,
+    output wh_err_t wd_err
+);
+
+  // ---------------------------------------------------------------------------
+  // SIZES
+  // ---------------------------------------------------------------------------
+  localparam int unsigned FTQ_ENTRIES = CFG.ftq_entries;
+  localparam int unsigned WD_W = 16;
+  localparam logic [WD_W-1:0] WD_LIMIT_RESET = WD_W'(1024);
+
+  function automatic wh_ftq_ptr_t ptr_inc(wh_ftq_ptr_t p);
+    wh_ftq_ptr_t n;
+    if (32'(p[FTQ_IDX_W-1:0]) == FTQ_ENTRIES - 1) begin
+      n = {~p[FTQ_IDX_W], {FTQ_IDX_W{1'b0}}};
+    end else begin
+      n = {p[FTQ_IDX_W], p[FTQ_IDX_W-1:0] + FTQ_IDX_W'(1)};
+    end
+    return n;
+  endfunction
+
+  // Bits 63:48 must be zero under bare translation and copies of bit 47
+  // under Sv39 and Sv48.
+  function automatic logic target_hi_fault(logic [XLEN-1:0] target, wh_priv_e p, logic [3:0] mode);
+    logic bare;
+    bare = (p == PRIV_M) || (mode == SATP_BARE);
+    if (bare) begin
+      return target[XLEN-1:VA_W] != '0;
+    end
+    return target[XLEN-1:VA_W] != {(XLEN - VA_W) {target[VA_W-1]}};
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // STATE
+  // ---------------------------------------------------------------------------
+  logic boot_q;  // first cycle out of reset
+  wh_priv_e priv_q;
+  wh_satp_t satp_q;
+  logic [XLEN-1:0] hi_tval_q;
+  wh_ftq_ptr_t point_ptr_q;  // restart point
+  logic [BLOCK_OFF_W:0] point_off_q;
+  logic [WD_W-1:0] wd_count_q;
+  logic [WD_W-1:0] wd_limit_q;
+
+  // ---------------------------------------------------------------------------
+  // SOURCE DECODE
+  // ---------------------------------------------------------------------------
+  logic backend;
+  logic commit_time;
+  wh_ftq_ptr_t backend_next_ptr;
+  logic wd_fire;
+  logic take_boot;
+  logic take_backend;
+  logic take_watchdog;
+  logic take_predecode;
+  logic take_override;
+
+  assign backend = redirect_valid;
+  assign commit_time = redirect.cause != RD_MISPREDICT;
+
+  // First block of the new path: a mispredict keeps its own block, and a
+  // commit-time redirect keeps its block only if part of it committed.
+  assign backend_next_ptr = (commit_time && redirect.ftq_off == '0) ?
+      wh_ftq_ptr_t'(redirect.ftq_ptr) : ptr_inc(
+      wh_ftq_ptr_t'(redirect.ftq_ptr)
+  );
+
+  assign wd_fire = wd_count_q >= wd_limit_q;
+
+  // Priority: reset, backend, watchdog, predecode, override
+  assign take_boot = boot_q;
+  assign take_backend = !take_boot && backend;
+  assign take_watchdog = !take_boot && !backend && wd_fire;
+  assign take_predecode = !take_boot && !backend && !wd_fire && pd_redirect_valid;
+  assign take_override = !take_boot && !backend && !wd_fire && !pd_redirect_valid && bpu_ovr_valid;
+
+  // ---------------------------------------------------------------------------
+  // FLUSH AND RESTART
+  // ---------------------------------------------------------------------------
+  // Boot is a commit-time restart of an empty queue at entry 0, so every unit
+  // resynchronizes without a checkpoint. A backend restart leaves inst_pc at
+  // zero: the predictor reapplies the redirecting instruction from ptr and off.
+  always_comb begin
+    flush = '0;
+    restart = '0;
+    restart.cfi = CFI_NONE;
+    if (take_boot) begin
+      flush.valid = 1'b1;
+      flush.src = FL_BACKEND;
+      flush.all = 1'b1;
+      restart.valid = 1'b1;
+      restart.src = FL_BACKEND;
+      restart.pc = boot_pc[VA_W-1:0];
+      restart.hi_fault = boot_pc[XLEN-1:VA_W] != '0;
+      restart.commit_time = 1'b1;
+    end else if (take_backend) begin
+      flush.valid = 1'b1;
+      flush.src = FL_BACKEND;
+      flush.all = 1'b1;
+      flush.ptr = backend_next_ptr;
+      restart.valid = 1'b1;
+      restart.src = FL_BACKEND;
+      restart.ptr = wh_ftq_ptr_t'(redirect.ftq_ptr);
+      restart.off = redirect.ftq_off;
+      restart.pc = redirect.target[VA_W-1:0];
+      restart.hi_fault = target_hi_fault(redirect.target, redirect.priv, redirect.satp.mode);
+      restart.taken = redirect.taken;
+      restart.cfi = redirect.cfi;
+      restart.len = redirect.len;
+      restart.commit_time = commit_time;
+    end else if (take_watchdog) begin
+      flush.valid = 1'b1;
+      flush.src   = FL_WATCHDOG;
+      flush.ptr   = point_ptr_q;
+      flush.off   = point_off_q;
+    end else if (take_predecode) begin
+      flush.valid = 1'b1;
+      flush.src = FL_PREDECODE;
+      flush.ptr = ptr_inc(pd_redirect.ptr);
+      restart.valid = 1'b1;
+      restart.src = FL_PREDECODE;
+      restart.ptr = pd_redirect.ptr;
+      restart.off = pd_redirect.off;
+      restart.pc = pd_redirect.target;
+      restart.taken = pd_redirect.taken;
+      restart.cfi = pd_redirect.cfi;
+      restart.len = pd_redirect.len;
+      restart.inst_pc = pd_redirect.inst_pc;
+    end else if (take_override) begin
+      flush.valid = 1'b1;
+      flush.src   = FL_OVERRIDE;
+      flush.ptr   = bpu_ovr_ptr;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // FENCES
+  // ---------------------------------------------------------------------------
+  assign fence_i = take_backend && redirect.cause == RD_FENCE_I;
+
+  always_comb begin
+    sfence = '0;
+    sfence.valid = take_backend && redirect.cause == RD_SFENCE_VMA;
+    sfence.va_valid = redirect.sfence_va_valid;
+    sfence.va = redirect.sfence_va[VA_W-1:0];
+    sfence.asid_valid = redirect.sfence_asid_valid;
+    sfence.asid = redirect.sfence_asid;
+  end
+
+  // ---------------------------------------------------------------------------
+  // PRIVILEGE, SATP, TVAL
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      boot_q <= 1'b1;
+      priv_q <= PRIV_M;
+      satp_q <= '0;
+      hi_tval_q <= '0;
+    end else begin
+      boot_q <= 1'b0;
+      if (take_boot) begin
+        hi_tval_q <= boot_pc;
+      end else if (take_backend) begin
+        priv_q <= redirect.priv;
+        satp_q <= redirect.satp;
+        hi_tval_q <= redirect.target;
+      end
+    end
+  end
+
+  assign priv = priv_q;
+  assign satp = satp_q;
+  assign hi_tval = hi_tval_q;
+
+  // ---------------------------------------------------------------------------
+  // RESTART POINT
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      point_ptr_q <= '0;
+      point_off_q <= '0;
+    end else if (take_boot) begin
+      point_ptr_q <= '0;
+      point_off_q <= '0;
+    end else if (take_backend) begin
+      point_ptr_q <= backend_next_ptr;
+      point_off_q <= '0;
+    end else if (uq_wr_fire) begin
+      point_ptr_q <= uq_wr_last_ptr;
+      point_off_q <= uq_wr_last_end;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // WATCHDOG
+  // ---------------------------------------------------------------------------
+  // An FTQ-full or RAS-full stall is legitimate only once every block has been
+  // fetched. While blocks are still owed, a full FTQ is the symptom of a
+  // delivery hang rather than a cause, so it must not stop the count.
+  logic wd_owed;
+  logic wd_pending;
+  logic wd_progress;
+  logic wd_clear;
+
+  assign wd_owed = ftq_owed || aligner_holds_parcel;
+  assign wd_pending = ic_demand_wait || itlb_walk_busy || ((ftq_full || ras_full_stall) && !ftq_owed);
+  assign wd_progress = uq_wr_fire || uq_deliver_fire;
+  assign wd_clear = take_boot || take_backend || take_watchdog || take_predecode || wd_progress ||
+      !wd_owed || !uq_room;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wd_count_q <= '0;
+    end else if (wd_clear) begin
+      wd_count_q <= '0;
+    end else if (!wd_pending) begin
+      wd_count_q <= wd_count_q + WD_W'(1);
+    end
+  end
+
+  // The limit becomes a field of the register block once that lands. Until
+  // then it is a register that holds its reset value.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wd_limit_q <= WD_LIMIT_RESET;
+    end
+  end
+
+  always_comb begin
+    wd_err = '0;
+    wd_err.valid = take_watchdog;
+    wd_err.kind = ERR_WATCHDOG;
+  end
+
+  // ---------------------------------------------------------------------------
+  // ASSERTIONS
+  // ---------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  // The reset in disable iff is not a synchronous reset of any flop.
+  /* verilator lint_off SYNCASYNCNET */
+  a_one_source :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      {take_boot, take_backend, take_watchdog, take_predecode, take_override}
+  ));
+  a_flush_iff_source :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    flush.valid == (take_boot || take_backend || take_watchdog || take_predecode || take_override));
+  a_restart_with_flush :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    restart.valid == (flush.valid && (flush.src == FL_BACKEND || flush.src == FL_PREDECODE)));
+  a_restart_src :
+  assert property (@(posedge clk) disable iff (!rst_n) restart.valid |-> restart.src == flush.src);
+  a_all_iff_backend :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    flush.valid |-> (flush.all == (flush.src == FL_BACKEND)));
+  a_boot_first_cycle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    boot_q |-> (restart.valid && restart.commit_time && restart.ptr == '0 && flush.all));
+  a_boot_once :
+  assert property (@(posedge clk) disable iff (!rst_n) boot_q |=> !boot_q);
+  a_fences_with_backend :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (fence_i || sfence.valid) |-> (flush.valid && flush.src == FL_BACKEND));
+  a_one_fence :
+  assert property (@(posedge clk) disable iff (!rst_n) !(fence_i && sfence.valid));
+  a_wd_err_with_flush :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    wd_err.valid == (flush.valid && flush.src == FL_WATCHDOG));
+  a_wd_count_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n) wd_count_q <= wd_limit_q);
+  a_wd_cleared_after_fire :
+  assert property (@(posedge clk) disable iff (!rst_n) take_watchdog |=> wd_count_q == '0);
+  a_priv_legal :
+  assert property (@(posedge clk) disable iff (!rst_n) priv_q inside {PRIV_U, PRIV_S, PRIV_M});
+  a_redirect_priv_legal :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    redirect_valid |-> redirect.priv inside {PRIV_U, PRIV_S, PRIV_M});
+  a_redirect_ptr_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    redirect_valid |-> 32'(redirect.ftq_ptr[FTQ_IDX_W-1:0]) < FTQ_ENTRIES);
+  a_pd_ptr_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    pd_redirect_valid |-> 32'(pd_redirect.ptr[FTQ_IDX_W-1:0]) < FTQ_ENTRIES);
+  a_point_ptr_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    32'(point_ptr_q[FTQ_IDX_W-1:0]) < FTQ_ENTRIES);
+  /* verilator lint_on SYNCASYNCNET */
+`endif
+
+endmodule
