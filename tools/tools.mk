@@ -5,6 +5,8 @@
 SIM := poppy sim
 SIM_SEED = --seed $(1)
 SIM_RANDOM_INIT = --two-state=random:$(1) --two-state-module $(2)
+# The same with SEED and MODULE left as words for scripts to fill in.
+SIM_RANDOM_TEMPLATE := --two-state=random:SEED --two-state-module MODULE
 SIM_PLUSARG = +$(1)
 
 # ELABORATION CHECK
