@@ -8,9 +8,7 @@ module wh_uop_queue
 ) (
     input logic clk,
     input logic rst_n,
-    /* verilator lint_off UNUSEDSIGNAL */  // only whole-queue flushes apply
     input wh_flush_t flush,
-    /* verilator lint_on UNUSEDSIGNAL */
 
     // Decoder side
     input logic [WR_W-1:0] wr_valid,
@@ -64,7 +62,24 @@ module wh_uop_queue
   uop_t mem_q[BANKS][ROWS];
 
   logic flush_all;
-  assign flush_all = flush.valid && flush.all;
+  logic flush_part;
+  assign flush_all  = flush.valid && flush.all;
+  assign flush_part = flush.valid && !flush.all;
+
+  // A partial flush leaves stored micro-ops alone but drops incoming ones of
+  // the flushed blocks, and everything behind the first of them; a watchdog
+  // flush lands while the decoder still presents micro-ops past the restart
+  // point.
+  logic [WR_W-1:0] wr_keep;
+  always_comb begin
+    for (int j = 0; j < WR_W; j++) begin
+      wr_keep[j] = wr_valid[j] &&
+          !(flush_part && !ftq_older(wh_ftq_ptr_t'(wr_uop[j].ftq_ptr), flush.ptr));
+      if (j > 0) begin
+        wr_keep[j] = wr_keep[j] && wr_keep[j-1];
+      end
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // WRITE SIDE
@@ -75,7 +90,7 @@ module wh_uop_queue
   always_comb begin
     wr_count = '0;
     for (int j = 0; j < WR_W; j++) begin
-      if (wr_valid[j]) begin
+      if (wr_keep[j]) begin
         wr_count = WR_CNT_W'(j + 1);
       end
     end
@@ -83,7 +98,7 @@ module wh_uop_queue
 
   assign wr_ready = cnt_t'(DEPTH) - count_q >= cnt_t'(WR_W);
   assign room = wr_ready;
-  assign wr_fire = wr_valid[0] && wr_ready;
+  assign wr_fire = wr_keep[0] && wr_ready;
 
   // Restart point reported to recovery
   assign wr_last = wr_count - WR_CNT_W'(1);

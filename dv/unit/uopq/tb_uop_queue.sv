@@ -158,7 +158,16 @@ module tb_uop_queue;
       if (wr_ready !== (DEPTH - size >= WR_W))
         fail($sformatf("wr_ready %0b with %0d queued", wr_ready, size));
       if (room !== wr_ready) fail("room differs from wr_ready");
-      if (wr_fire !== (wr_valid[0] && wr_ready)) fail("wr_fire");
+      // A partial flush drops incoming micro-ops from the first one whose
+      // block is not older than the flush pointer.
+      n_wr = 0;
+      for (int j = 0; j < WR_W; j++) begin
+        if (wr_valid[j] && n_wr == j && !(flush.valid && !flush.all && !ftq_older(
+                wr_uop[j].ftq_ptr, flush.ptr
+            )))
+          n_wr = j + 1;
+      end
+      if (wr_fire !== (n_wr > 0 && wr_ready)) fail("wr_fire");
       if (deliver_fire !== (deliver_valid[0] && deliver_ready && !flush_all)) fail("deliver_fire");
       for (int s = 0; s < DW; s++) begin
         if (deliver_valid[s] !== (s < size))
@@ -169,10 +178,6 @@ module tb_uop_queue;
         end
       end
 
-      n_wr = 0;
-      for (int j = 0; j < WR_W; j++) begin
-        if (wr_valid[j]) n_wr = j + 1;
-      end
       if (n_wr > 0) begin
         wh_uop_t last;
         last = wr_uop[n_wr-1];
