@@ -397,13 +397,14 @@ module wh_ftq
   always_comb begin
     wh_ftq_ptr_t commit_next;
 
-    // Fetch: an override of a fetched entry or a rewind moves it back.
+    // Fetch: an override of a fetched entry updates the copy in flight, so
+    // fetch goes on after it; a rewind moves it back.
     fch_n = fetch_fire ? ptr_inc(fch_q) : fch_q;
     if (rst_valid) begin
       fch_n = rst_next;
     end else begin
       if (ovr_take && older_in_queue(ovr_ptr, fch_n, head_q)) begin
-        fch_n = ovr_ptr;
+        fch_n = ovr_next;
       end
       if (rew_take && older_in_queue(flush.ptr, fch_n, head_q)) begin
         fch_n = flush.ptr;

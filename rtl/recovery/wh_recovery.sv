@@ -170,7 +170,7 @@ module wh_recovery
     end else if (take_override) begin
       flush.valid = 1'b1;
       flush.src   = FL_OVERRIDE;
-      flush.ptr   = bpu_ovr_ptr;
+      flush.ptr   = ptr_inc(bpu_ovr_ptr);
     end
   end
 

@@ -504,7 +504,7 @@ module tb_ftq;
     end else if (ev_override) begin
       flush.valid = 1'b1;
       flush.src   = FL_OVERRIDE;
-      flush.ptr   = ptr_of(ev_ovr_k);
+      flush.ptr   = ptr_of(ev_ovr_k + 1);
     end
     if (ev_override) begin
       ovr_valid = 1'b1;
@@ -762,8 +762,9 @@ module tb_ftq;
         m_mis[s] = 0;
         m_pd_have[s] = 0;
         m_bpu = ev_ovr_k + 1;
+        // The fetched copy of k is updated in flight, so fetch goes on at k+1.
         if (ev_ovr_k < m_fch) begin
-          m_fch = ev_ovr_k;
+          m_fch = ev_ovr_k + 1;
           n_ovr_fetched++;
         end
         drop = 1;

@@ -210,7 +210,8 @@ module tb_recovery;
     @(negedge clk);
     pd_redirect_valid = 1'b0;
     @(posedge clk);
-    check(flush.valid && flush.src == FL_OVERRIDE && flush.ptr == 7'h09 && !restart.valid,
+    // The override keeps block k in flight and drops only younger blocks.
+    check(flush.valid && flush.src == FL_OVERRIDE && flush.ptr == inc(7'h09) && !restart.valid,
           "override flush");
     @(negedge clk);
     idle_inputs();
