@@ -2,52 +2,52 @@
 module wh_ifu
   import wh_pkg::*;
 #(
-  parameter wh_cfg_t CFG = WH_CFG_BUILD,
-  parameter type uop_t = wh_uop_t,
-  parameter type redirect_t = wh_redirect_t,
-  parameter type commit_t = wh_commit_t,
-  parameter type walk_req_t = wh_walk_req_t,
-  parameter type walk_rsp_t = wh_walk_rsp_t,
-  parameter type axi_ar_t = wh_axi_ar_t,
-  parameter type axi_r_t = wh_axi_r_t,
-  parameter type apb_req_t = wh_apb_req_t,
-  parameter type apb_rsp_t = wh_apb_rsp_t
+    parameter wh_cfg_t CFG = WH_CFG_BUILD,
+    parameter type uop_t = wh_uop_t,
+    parameter type redirect_t = wh_redirect_t,
+    parameter type commit_t = wh_commit_t,
+    parameter type walk_req_t = wh_walk_req_t,
+    parameter type walk_rsp_t = wh_walk_rsp_t,
+    parameter type axi_ar_t = wh_axi_ar_t,
+    parameter type axi_r_t = wh_axi_r_t,
+    parameter type apb_req_t = wh_apb_req_t,
+    parameter type apb_rsp_t = wh_apb_rsp_t
 ) (
-  input  logic clk,
-  input  logic rst_n,
-  input  logic [XLEN-1:0] boot_pc,
+    input logic clk,
+    input logic rst_n,
+    input logic [XLEN-1:0] boot_pc,
 
-  // APB4 slave
-  input  apb_req_t apb_req,
-  output apb_rsp_t apb_rsp,
+    // APB4 slave
+    input  apb_req_t apb_req,
+    output apb_rsp_t apb_rsp,
 
-  // AXI4 read manager
-  output logic m_axi_arvalid,
-  input  logic m_axi_arready,
-  output axi_ar_t m_axi_ar,
-  input  logic m_axi_rvalid,
-  output logic m_axi_rready,
-  input  axi_r_t m_axi_r,
+    // AXI4 read manager
+    output logic m_axi_arvalid,
+    input logic m_axi_arready,
+    output axi_ar_t m_axi_ar,
+    input logic m_axi_rvalid,
+    output logic m_axi_rready,
+    input axi_r_t m_axi_r,
 
-  // Micro-op delivery
-  output logic [CFG.deliver_w-1:0] deliver_valid,
-  output uop_t deliver_uop [CFG.deliver_w],
-  input  logic deliver_ready,
+    // Micro-op delivery
+    output logic [CFG.deliver_w-1:0] deliver_valid,
+    output uop_t deliver_uop[CFG.deliver_w],
+    input logic deliver_ready,
 
-  // Backend
-  input  logic redirect_valid,
-  input  redirect_t redirect,
-  input  logic commit_valid,
-  input  commit_t commit,
+    // Backend
+    input logic redirect_valid,
+    input redirect_t redirect,
+    input logic commit_valid,
+    input commit_t commit,
 
-  // Page walker
-  output logic walk_req_valid,
-  input  logic walk_req_ready,
-  output walk_req_t walk_req,
-  input  logic walk_rsp_valid,
-  input  walk_rsp_t walk_rsp,
+    // Page walker
+    output logic walk_req_valid,
+    input logic walk_req_ready,
+    output walk_req_t walk_req,
+    input logic walk_rsp_valid,
+    input walk_rsp_t walk_rsp,
 
-  output logic err_irq
+    output logic err_irq
 );
 
   // ---------------------------------------------------------------------------
@@ -56,9 +56,9 @@ module wh_ifu
   logic rst_sync_n;
 
   wh_reset_sync u_reset_sync (
-    .clk(clk),
-    .rst_n(rst_n),
-    .rst_sync_n(rst_sync_n)
+      .clk(clk),
+      .rst_n(rst_n),
+      .rst_sync_n(rst_sync_n)
   );
 
   // ---------------------------------------------------------------------------
@@ -71,6 +71,7 @@ module wh_ifu
   wh_priv_e priv;
   wh_satp_t satp;
   logic [XLEN-1:0] hi_tval;
+  logic xlate_on;
 
   // BPU to FTQ
   logic ftq_wr_valid;
@@ -126,7 +127,7 @@ module wh_ifu
 
   // Aligner to decoder
   logic [CFG.decode_w-1:0] inst_valid;
-  wh_inst_t inst [CFG.decode_w];
+  wh_inst_t inst[CFG.decode_w];
   logic inst_ready;
   logic pd_redirect_valid;
   wh_pd_redirect_t pd_redirect;
@@ -137,7 +138,7 @@ module wh_ifu
 
   // Decoder to micro-op queue
   logic [CFG.decode_w-1:0] dec_valid;
-  uop_t dec_uop [CFG.decode_w];
+  uop_t dec_uop[CFG.decode_w];
   logic dec_ready;
   logic uq_wr_fire;
   wh_ftq_ptr_t uq_wr_last_ptr;
@@ -151,244 +152,248 @@ module wh_ifu
   // RECOVERY
   // ---------------------------------------------------------------------------
   wh_recovery #(
-    .CFG(CFG),
-    .redirect_t(redirect_t)
+      .CFG(CFG),
+      .redirect_t(redirect_t)
   ) u_recovery (
-    .clk(clk),
-    .rst_n(rst_sync_n),
-    .boot_pc(boot_pc),
-    .redirect_valid(redirect_valid),
-    .redirect(redirect),
-    .pd_redirect_valid(pd_redirect_valid),
-    .pd_redirect(pd_redirect),
-    .bpu_ovr_valid(ftq_ovr_valid),
-    .bpu_ovr_ptr(ftq_ovr_ptr),
-    .uq_wr_fire(uq_wr_fire),
-    .uq_wr_last_ptr(uq_wr_last_ptr),
-    .uq_wr_last_end(uq_wr_last_end),
-    .uq_room(uq_room),
-    .uq_deliver_fire(uq_deliver_fire),
-    .ftq_full(ftq_full),
-    .ftq_owed(ftq_owed),
-    .aligner_holds_parcel(aligner_holds_parcel),
-    .ic_demand_wait(ic_demand_wait),
-    .itlb_walk_busy(itlb_walk_busy),
-    .ras_full_stall(ras_full_stall),
-    .flush(flush),
-    .restart(restart),
-    .sfence(sfence),
-    .fence_i(fence_i),
-    .priv(priv),
-    .satp(satp),
-    .hi_tval(hi_tval),
-    .wd_err(wd_err)
+      .clk(clk),
+      .rst_n(rst_sync_n),
+      .boot_pc(boot_pc),
+      .redirect_valid(redirect_valid),
+      .redirect(redirect),
+      .pd_redirect_valid(pd_redirect_valid),
+      .pd_redirect(pd_redirect),
+      .bpu_ovr_valid(ftq_ovr_valid),
+      .bpu_ovr_ptr(ftq_ovr_ptr),
+      .uq_wr_fire(uq_wr_fire),
+      .uq_wr_last_ptr(uq_wr_last_ptr),
+      .uq_wr_last_end(uq_wr_last_end),
+      .uq_room(uq_room),
+      .uq_deliver_fire(uq_deliver_fire),
+      .ftq_full(ftq_full),
+      .ftq_owed(ftq_owed),
+      .aligner_holds_parcel(aligner_holds_parcel),
+      .ic_demand_wait(ic_demand_wait),
+      .itlb_walk_busy(itlb_walk_busy),
+      .ras_full_stall(ras_full_stall),
+      .flush(flush),
+      .restart(restart),
+      .sfence(sfence),
+      .fence_i(fence_i),
+      .priv(priv),
+      .satp(satp),
+      .hi_tval(hi_tval),
+      .wd_err(wd_err)
   );
 
   // ---------------------------------------------------------------------------
   // PREDICTION
   // ---------------------------------------------------------------------------
   wh_bpu #(
-    .CFG(CFG)
+      .CFG(CFG)
   ) u_bpu (
-    .clk(clk),
-    .rst_n(rst_sync_n),
-    .flush(flush),
-    .restart(restart),
-    .ftq_wr_valid(ftq_wr_valid),
-    .ftq_wr_ready(ftq_wr_ready),
-    .ftq_wr_block(ftq_wr_block),
-    .ftq_wr_ptr(ftq_wr_ptr),
-    .ftq_ovr_valid(ftq_ovr_valid),
-    .ftq_ovr_ptr(ftq_ovr_ptr),
-    .ftq_ovr_block(ftq_ovr_block),
-    .ftq_meta_valid(ftq_meta_valid),
-    .ftq_meta_ptr(ftq_meta_ptr),
-    .ftq_meta(ftq_meta),
-    .ftq_ckpt(ftq_ckpt),
-    .ckpt_rd_valid(ckpt_rd_valid),
-    .ckpt_rd_data(ckpt_rd_data),
-    .train_valid(train_valid),
-    .train_ready(train_ready),
-    .train(train),
-    .ras_full_stall(ras_full_stall)
+      .clk(clk),
+      .rst_n(rst_sync_n),
+      .flush(flush),
+      .restart(restart),
+      .ftq_wr_valid(ftq_wr_valid),
+      .ftq_wr_ready(ftq_wr_ready),
+      .ftq_wr_block(ftq_wr_block),
+      .ftq_wr_ptr(ftq_wr_ptr),
+      .ftq_ovr_valid(ftq_ovr_valid),
+      .ftq_ovr_ptr(ftq_ovr_ptr),
+      .ftq_ovr_block(ftq_ovr_block),
+      .ftq_meta_valid(ftq_meta_valid),
+      .ftq_meta_ptr(ftq_meta_ptr),
+      .ftq_meta(ftq_meta),
+      .ftq_ckpt(ftq_ckpt),
+      .ckpt_rd_valid(ckpt_rd_valid),
+      .ckpt_rd_data(ckpt_rd_data),
+      .train_valid(train_valid),
+      .train_ready(train_ready),
+      .train(train),
+      .ras_full_stall(ras_full_stall)
   );
 
   wh_ftq #(
-    .CFG(CFG),
-    .commit_t(commit_t)
+      .CFG(CFG),
+      .commit_t(commit_t)
   ) u_ftq (
-    .clk(clk),
-    .rst_n(rst_sync_n),
-    .flush(flush),
-    .restart(restart),
-    .commit_valid(commit_valid),
-    .commit(commit),
-    .wr_valid(ftq_wr_valid),
-    .wr_ready(ftq_wr_ready),
-    .wr_block(ftq_wr_block),
-    .wr_ptr(ftq_wr_ptr),
-    .ovr_valid(ftq_ovr_valid),
-    .ovr_ptr(ftq_ovr_ptr),
-    .ovr_block(ftq_ovr_block),
-    .meta_valid(ftq_meta_valid),
-    .meta_ptr(ftq_meta_ptr),
-    .meta(ftq_meta),
-    .ckpt(ftq_ckpt),
-    .ckpt_rd_valid(ckpt_rd_valid),
-    .ckpt_rd_data(ckpt_rd_data),
-    .train_valid(train_valid),
-    .train_ready(train_ready),
-    .train(train),
-    .fetch_valid(fetch_valid),
-    .fetch_ready(fetch_ready),
-    .fetch_ptr(fetch_ptr),
-    .fetch_block(fetch_block),
-    .ra_valid(ra_valid),
-    .ra_ready(ra_ready),
-    .ra_req(ra_req),
-    .pd_valid(pd_valid),
-    .pd_ptr(pd_ptr),
-    .pd(pd),
-    .full(ftq_full),
-    .owed(ftq_owed)
+      .clk(clk),
+      .rst_n(rst_sync_n),
+      .flush(flush),
+      .restart(restart),
+      .commit_valid(commit_valid),
+      .commit(commit),
+      .wr_valid(ftq_wr_valid),
+      .wr_ready(ftq_wr_ready),
+      .wr_block(ftq_wr_block),
+      .wr_ptr(ftq_wr_ptr),
+      .ovr_valid(ftq_ovr_valid),
+      .ovr_ptr(ftq_ovr_ptr),
+      .ovr_block(ftq_ovr_block),
+      .meta_valid(ftq_meta_valid),
+      .meta_ptr(ftq_meta_ptr),
+      .meta(ftq_meta),
+      .ckpt(ftq_ckpt),
+      .ckpt_rd_valid(ckpt_rd_valid),
+      .ckpt_rd_data(ckpt_rd_data),
+      .train_valid(train_valid),
+      .train_ready(train_ready),
+      .train(train),
+      .fetch_valid(fetch_valid),
+      .fetch_ready(fetch_ready),
+      .fetch_ptr(fetch_ptr),
+      .fetch_block(fetch_block),
+      .ra_valid(ra_valid),
+      .ra_ready(ra_ready),
+      .ra_req(ra_req),
+      .pd_valid(pd_valid),
+      .pd_ptr(pd_ptr),
+      .pd(pd),
+      .full(ftq_full),
+      .owed(ftq_owed)
   );
 
   // ---------------------------------------------------------------------------
   // TRANSLATION
   // ---------------------------------------------------------------------------
   wh_itlb #(
-    .CFG(CFG),
-    .walk_req_t(walk_req_t),
-    .walk_rsp_t(walk_rsp_t)
+      .CFG(CFG),
+      .walk_req_t(walk_req_t),
+      .walk_rsp_t(walk_rsp_t)
   ) u_itlb (
-    .clk(clk),
-    .rst_n(rst_sync_n),
-    .priv(priv),
-    .satp(satp),
-    .sfence(sfence),
-    .dm_req_valid(itlb_dm_req_valid),
-    .dm_req_va(itlb_dm_req_va),
-    .dm_req_hi_fault(itlb_dm_req_hi_fault),
-    .dm_rsp(itlb_dm_rsp),
-    .pf_req_valid(itlb_pf_req_valid),
-    .pf_req_va(itlb_pf_req_va),
-    .pf_rsp(itlb_pf_rsp),
-    .walk_req_valid(walk_req_valid),
-    .walk_req_ready(walk_req_ready),
-    .walk_req(walk_req),
-    .walk_rsp_valid(walk_rsp_valid),
-    .walk_rsp(walk_rsp),
-    .walk_busy(itlb_walk_busy)
+      .clk(clk),
+      .rst_n(rst_sync_n),
+      .priv(priv),
+      .satp(satp),
+      .sfence(sfence),
+      .dm_req_valid(itlb_dm_req_valid),
+      .dm_req_va(itlb_dm_req_va),
+      .dm_req_hi_fault(itlb_dm_req_hi_fault),
+      .dm_rsp(itlb_dm_rsp),
+      .pf_req_valid(itlb_pf_req_valid),
+      .pf_req_va(itlb_pf_req_va),
+      .pf_rsp(itlb_pf_rsp),
+      .walk_req_valid(walk_req_valid),
+      .walk_req_ready(walk_req_ready),
+      .walk_req(walk_req),
+      .walk_rsp_valid(walk_rsp_valid),
+      .walk_rsp(walk_rsp),
+      .walk_busy(itlb_walk_busy)
   );
 
   // ---------------------------------------------------------------------------
   // INSTRUCTION CACHE
   // ---------------------------------------------------------------------------
   assign cgp_valid = 1'b0;
-  assign cgp_req = '0;
+  assign cgp_req   = '0;
 
   wh_icache #(
-    .CFG(CFG),
-    .axi_ar_t(axi_ar_t),
-    .axi_r_t(axi_r_t)
+      .CFG(CFG),
+      .axi_ar_t(axi_ar_t),
+      .axi_r_t(axi_r_t)
   ) u_icache (
-    .clk(clk),
-    .rst_n(rst_sync_n),
-    .flush(flush),
-    .fence_i(fence_i),
-    .priv(priv),
-    .parity_en(1'b1),
-    .fetch_valid(fetch_valid),
-    .fetch_ready(fetch_ready),
-    .fetch_ptr(fetch_ptr),
-    .fetch_block(fetch_block),
-    .itlb_dm_req_valid(itlb_dm_req_valid),
-    .itlb_dm_req_va(itlb_dm_req_va),
-    .itlb_dm_req_hi_fault(itlb_dm_req_hi_fault),
-    .itlb_dm_rsp(itlb_dm_rsp),
-    .ra_valid(ra_valid),
-    .ra_ready(ra_ready),
-    .ra_req(ra_req),
-    .cgp_valid(cgp_valid),
-    .cgp_ready(cgp_ready),
-    .cgp_req(cgp_req),
-    .itlb_pf_req_valid(itlb_pf_req_valid),
-    .itlb_pf_req_va(itlb_pf_req_va),
-    .itlb_pf_rsp(itlb_pf_rsp),
-    .fpkt_valid(fpkt_valid),
-    .fpkt_ready(fpkt_ready),
-    .fpkt(fpkt),
-    .m_axi_arvalid(m_axi_arvalid),
-    .m_axi_arready(m_axi_arready),
-    .m_axi_ar(m_axi_ar),
-    .m_axi_rvalid(m_axi_rvalid),
-    .m_axi_rready(m_axi_rready),
-    .m_axi_r(m_axi_r),
-    .demand_wait(ic_demand_wait),
-    .err(ic_err)
+      .clk(clk),
+      .rst_n(rst_sync_n),
+      .flush(flush),
+      .fence_i(fence_i),
+      .priv(priv),
+      .parity_en(1'b1),
+      .fetch_valid(fetch_valid),
+      .fetch_ready(fetch_ready),
+      .fetch_ptr(fetch_ptr),
+      .fetch_block(fetch_block),
+      .itlb_dm_req_valid(itlb_dm_req_valid),
+      .itlb_dm_req_va(itlb_dm_req_va),
+      .itlb_dm_req_hi_fault(itlb_dm_req_hi_fault),
+      .itlb_dm_rsp(itlb_dm_rsp),
+      .ra_valid(ra_valid),
+      .ra_ready(ra_ready),
+      .ra_req(ra_req),
+      .cgp_valid(cgp_valid),
+      .cgp_ready(cgp_ready),
+      .cgp_req(cgp_req),
+      .itlb_pf_req_valid(itlb_pf_req_valid),
+      .itlb_pf_req_va(itlb_pf_req_va),
+      .itlb_pf_rsp(itlb_pf_rsp),
+      .fpkt_valid(fpkt_valid),
+      .fpkt_ready(fpkt_ready),
+      .fpkt(fpkt),
+      .m_axi_arvalid(m_axi_arvalid),
+      .m_axi_arready(m_axi_arready),
+      .m_axi_ar(m_axi_ar),
+      .m_axi_rvalid(m_axi_rvalid),
+      .m_axi_rready(m_axi_rready),
+      .m_axi_r(m_axi_r),
+      .demand_wait(ic_demand_wait),
+      .err(ic_err)
   );
 
   // ---------------------------------------------------------------------------
   // ALIGNER AND DECODER
   // ---------------------------------------------------------------------------
+  // Fetch addresses are translated outside M-mode when satp selects a mode.
+  assign xlate_on = (priv != PRIV_M) && (satp.mode != 4'(SATP_BARE));
+
   wh_aligner #(
-    .CFG(CFG)
+      .CFG(CFG)
   ) u_aligner (
-    .clk(clk),
-    .rst_n(rst_sync_n),
-    .flush(flush),
-    .hi_tval(hi_tval),
-    .fpkt_valid(fpkt_valid),
-    .fpkt_ready(fpkt_ready),
-    .fpkt(fpkt),
-    .inst_valid(inst_valid),
-    .inst(inst),
-    .inst_ready(inst_ready),
-    .pd_redirect_valid(pd_redirect_valid),
-    .pd_redirect(pd_redirect),
-    .pd_valid(pd_valid),
-    .pd_ptr(pd_ptr),
-    .pd(pd),
-    .holds_parcel(aligner_holds_parcel)
+      .clk(clk),
+      .rst_n(rst_sync_n),
+      .flush(flush),
+      .hi_tval(hi_tval),
+      .xlate_on(xlate_on),
+      .fpkt_valid(fpkt_valid),
+      .fpkt_ready(fpkt_ready),
+      .fpkt(fpkt),
+      .inst_valid(inst_valid),
+      .inst(inst),
+      .inst_ready(inst_ready),
+      .pd_redirect_valid(pd_redirect_valid),
+      .pd_redirect(pd_redirect),
+      .pd_valid(pd_valid),
+      .pd_ptr(pd_ptr),
+      .pd(pd),
+      .holds_parcel(aligner_holds_parcel)
   );
 
   wh_decoder #(
-    .CFG(CFG),
-    .uop_t(uop_t)
+      .CFG  (CFG),
+      .uop_t(uop_t)
   ) u_decoder (
-    .clk(clk),
-    .rst_n(rst_sync_n),
-    .flush(flush),
-    .inst_valid(inst_valid),
-    .inst(inst),
-    .inst_ready(inst_ready),
-    .uop_valid(dec_valid),
-    .uop(dec_uop),
-    .uop_ready(dec_ready)
+      .clk(clk),
+      .rst_n(rst_sync_n),
+      .flush(flush),
+      .inst_valid(inst_valid),
+      .inst(inst),
+      .inst_ready(inst_ready),
+      .uop_valid(dec_valid),
+      .uop(dec_uop),
+      .uop_ready(dec_ready)
   );
 
   // ---------------------------------------------------------------------------
   // MICRO-OP QUEUE
   // ---------------------------------------------------------------------------
   wh_uop_queue #(
-    .CFG(CFG),
-    .WR_W(CFG.decode_w),
-    .uop_t(uop_t)
+      .CFG  (CFG),
+      .WR_W (CFG.decode_w),
+      .uop_t(uop_t)
   ) u_uop_queue (
-    .clk(clk),
-    .rst_n(rst_sync_n),
-    .flush(flush),
-    .wr_valid(dec_valid),
-    .wr_uop(dec_uop),
-    .wr_ready(dec_ready),
-    .wr_fire(uq_wr_fire),
-    .wr_last_ptr(uq_wr_last_ptr),
-    .wr_last_end(uq_wr_last_end),
-    .deliver_valid(deliver_valid),
-    .deliver_uop(deliver_uop),
-    .deliver_ready(deliver_ready),
-    .room(uq_room),
-    .deliver_fire(uq_deliver_fire)
+      .clk(clk),
+      .rst_n(rst_sync_n),
+      .flush(flush),
+      .wr_valid(dec_valid),
+      .wr_uop(dec_uop),
+      .wr_ready(dec_ready),
+      .wr_fire(uq_wr_fire),
+      .wr_last_ptr(uq_wr_last_ptr),
+      .wr_last_end(uq_wr_last_end),
+      .deliver_valid(deliver_valid),
+      .deliver_uop(deliver_uop),
+      .deliver_ready(deliver_ready),
+      .room(uq_room),
+      .deliver_fire(uq_deliver_fire)
   );
 
   // ---------------------------------------------------------------------------

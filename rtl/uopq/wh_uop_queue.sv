@@ -8,7 +8,9 @@ module wh_uop_queue
 ) (
     input logic clk,
     input logic rst_n,
+    /* verilator lint_off UNUSEDSIGNAL */  // the flush source and offset are not needed here
     input wh_flush_t flush,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // Decoder side
     input logic [WR_W-1:0] wr_valid,
