@@ -2,6 +2,7 @@
 
 import argparse
 import pathlib
+import random
 import re
 import struct
 import subprocess
@@ -22,7 +23,8 @@ EXPANSION = {
     "c.li": "addi", "c.mv": "add", "c.j": "jal", "c.jr": "jalr", "c.jalr": "jalr",
     "c.beqz": "beq", "c.bnez": "bne", "c.nop": "addi", "c.addi16sp": "addi",
     "c.addi4spn": "addi", "c.lwsp": "lw", "c.ldsp": "ld", "c.swsp": "sw", "c.sdsp": "sd",
-    "c.fldsp": "fld", "c.fsdsp": "fsd", "c.ebreak": "ebreak",
+    "c.fldsp": "fld", "c.fsdsp": "fsd", "c.ebreak": "ebreak", "c.slli64": "slli",
+    "c.srli64": "srli", "c.srai64": "srai",
     "fence.tso": "fence", "pause": "fence",
 }
 
@@ -125,7 +127,7 @@ def attach_stores(name, trace, image, base):
 def op_name(mnemonic, operands):
     if mnemonic.startswith((".insn", ".word", ".short", ".2byte", ".4byte", "0x")):
         return "OP_ILLEGAL"
-    if mnemonic == "c.unimp" or mnemonic == "unimp":
+    if mnemonic in ("c.unimp", "unimp") or operands.endswith("unknown"):
         return "OP_ILLEGAL"
     mnemonic = EXPANSION.get(mnemonic, mnemonic)
     if mnemonic.startswith("c."):
@@ -152,6 +154,43 @@ def disassemble(encodings, workdir):
         if match:
             names[int(match.group(1), 16)] = op_name(match.group(2), match.group(3))
     return [names.get(offset, "OP_UNKNOWN") for offset in offsets]
+
+
+def random_encodings(out, count, workdir):
+    """Random parcels and words named by the disassembler for an RV64GC object."""
+    generator = random.Random(1)
+    opcodes = [0x03, 0x07, 0x0F, 0x13, 0x17, 0x1B, 0x23, 0x27, 0x2F, 0x33, 0x37, 0x3B,
+               0x43, 0x47, 0x4B, 0x4F, 0x53, 0x63, 0x67, 0x6F, 0x73]
+    encodings = set()
+    while len(encodings) < count:
+        if generator.random() < 0.4:
+            parcel = generator.getrandbits(16)
+            if parcel & 3 != 3:
+                encodings.add(parcel)
+        else:
+            word = generator.getrandbits(32)
+            if generator.random() < 0.8:
+                word = (word & ~0x7F) | generator.choice(opcodes)
+            elif (word & 0x1C) == 0x1C:
+                continue
+            encodings.add(word | 3)
+    encodings = sorted(encodings)
+    source = pathlib.Path(workdir) / "encodings.S"
+    source.write_text("".join(
+        f"  .insn {2 if bits & 3 != 3 else 4}, 0x{bits:x}\n" for bits in encodings))
+    obj = pathlib.Path(workdir) / "encodings.o"
+    run([PREFIX + "gcc", "-march=rv64gc", "-mabi=lp64d", "-c", str(source), "-o", str(obj)])
+    listing = run([PREFIX + "objdump", "-d", "-M", "no-aliases", str(obj)])
+    names = {}
+    line_re = re.compile(r"^\s*([0-9a-f]+):\s+([0-9a-f]+)\s+(\S+)\s*(\S*)")
+    for line in listing.splitlines():
+        match = line_re.match(line)
+        if match:
+            names[int(match.group(2), 16)] = op_name(match.group(3), match.group(4))
+    with open(out / "encodings.ops", "w") as lines:
+        for bits in encodings:
+            lines.write(f"{0:016x} {bits:08x} {names.get(bits, 'OP_UNKNOWN')}\n")
+    print(f"encodings: {len(encodings)} random encodings named")
 
 
 def build(source, out, workdir):
@@ -197,6 +236,8 @@ def main():
                ".trace (committed instructions) and .ops (each traced encoding with the "
                "disassembler's name) for every program, and cases.txt.")
     parser.add_argument("--out", default=str(ROOT / "build" / "cases"))
+    parser.add_argument("--encodings", type=int, default=40000,
+                        help="random encodings to name with the disassembler")
     parser.add_argument("names", nargs="*", help="programs to build (default: all)")
     args = parser.parse_args()
     out = pathlib.Path(args.out)
@@ -207,6 +248,8 @@ def main():
         sources = [p for p in sources if p.stem in args.names]
     with tempfile.TemporaryDirectory() as workdir:
         built = [build(source, out, workdir) for source in sources]
+        if args.encodings and not args.names:
+            random_encodings(out, args.encodings, workdir)
     if not args.names:
         (out / "cases.txt").write_text("".join(f"{name}\n" for name in built))
 
