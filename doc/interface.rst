@@ -181,22 +181,24 @@ C.ADDI4SPN with a zero immediate, C.LWSP and C.LDSP with ``rd = x0``,
 C.ADDI16SP with a zero immediate, C.LUI with a zero immediate, C.JR with
 ``rs1 = x0``, C.ADDIW with ``rd = x0``, compressed encodings that exist only in
 RV32 or RV128, W-form shifts with ``shamt[5]`` set, and FP instructions whose
-static rounding mode is 5 or 6. HINT encodings are legal and decode as their
-base instruction. CSR addresses are not checked. An illegal instruction gives
+static rounding mode is 5 or 6. A parcel that opens a 48-bit or longer
+encoding is an illegal 4-byte instruction. HINT encodings are legal and decode
+as their base instruction, and the reserved fields of FENCE and FENCE.I are
+ignored, as the ISA manual says. CSR addresses are not checked. An illegal instruction gives
 ``exc_valid``, cause 2, ``tval`` equal to its raw bits, ``op = OP_ILLEGAL``, no
 registers, ``imm = 0``, ``cfi = CFI_NONE``, ``target = 0``, ``pred_taken = 0`` and
 ``pred_npc = pc + len``.
 
 Fetch faults. A page fault (cause 12) or access fault (cause 1) on a fetch
-gives a micro-op with ``op = OP_ILLEGAL``, ``instr = 0``, no registers,
+gives a micro-op with ``op = OP_ILLEGAL``, ``instr = 0``, ``rvc = 0``, no registers,
 ``imm = 0``, ``cfi = CFI_NONE``, ``target = 0``, ``pred_taken = 0`` and
 ``pred_npc = pc + len``. ``len`` is 2 when the first parcel faulted and 4 when
 only the second parcel of a 32-bit instruction did. ``tval`` is the address of
 the parcel that faulted: ``pc``, or ``pc + 2`` for the second parcel. The
-48-bit address is sign-extended from bit 47 for a page fault and
-zero-extended for an access fault. The one exception is a redirect target
-that does not fit 48 bits (see below), whose fault carries the full 64-bit
-target.
+48-bit address is sign-extended from bit 47 under Sv39 or Sv48 and
+zero-extended in bare translation (M-mode, or ``satp`` in bare mode). The one
+exception is a redirect target that does not fit 48 bits (see below), whose
+fault carries the full 64-bit target.
 
 Fusion
 ~~~~~~
@@ -228,7 +230,7 @@ SLT_BRANCH      SLT, SLTU, SLTI or SLTIU rd1;            op the compare, op2 the
 =============== ======================================== ========================================
 
 AUIPC_JALR gives ``CFI_CALL`` when ``rd1`` is ``x1`` or ``x5`` and ``CFI_JUMP``
-otherwise. The idioms with no source listed have no valid source. A fused
+otherwise, and its target has bit 0 cleared, as JALR's has. The idioms with no source listed have no valid source. A fused
 micro-op takes ``pc``, ``ftq_off``, ``rvc`` and ``instr`` from the first
 instruction, has ``len`` equal to the sum, takes ``pred_taken`` and
 ``pred_npc`` from the second, and has ``rm``, ``aq``, ``rl``, ``exc_valid`` and
