@@ -519,6 +519,37 @@ package wh_pkg;
     logic [PA_W-1:0] addr;
   } wh_err_t;
 
+  // Event counter increments, one struct per cycle.
+  typedef struct packed {
+    logic block;               // block written into the FTQ
+    logic [3:0] uops_ic;       // micro-ops written from the I-cache path
+    logic [3:0] uops_uc;       // micro-ops written from the micro-op cache path
+    logic demand_miss;         // demand miss that allocated or merged
+    logic pf_issued;           // prefetch fill issued
+    logic pf_used;             // first demand hit on a prefetched line
+    logic pf_dropped;          // prefetch dropped by filter, TLB, probe or MSHR match
+    logic mispredict;          // mispredict redirect from the backend
+    logic shadow_mismatch;
+    logic watchdog;
+  } wh_perf_t;
+
+  // Register-block settings, held in flops of the register block.
+  typedef struct packed {
+    logic uc_en;
+    logic cgp_en;
+    logic ftq_pf_en;
+    logic tage_en;
+    logic ittage_en;
+    logic parity_en;
+    logic wd_en;
+    logic [15:0] wd_limit;
+    logic [3:0] uc_enter;
+    logic [4:0] pf_cap;
+    logic [15:0] throttle_window;
+    logic [15:0] throttle_hi;
+    logic [15:0] throttle_lo;
+  } wh_settings_t;
+
   // ---------------------------------------------------------------------------
   // HELPERS
   // ---------------------------------------------------------------------------
