@@ -1,0 +1,1180 @@
+// Unit testbench of the instruction cache, random and directed tests selected by +test.
+module tb_icache;
+  import wh_pkg::*;
+  import wh_icache_tb_pkg::*;
+
+  localparam wh_cfg_t CFG = WH_CFG_BUILD;
+  localparam int unsigned WAYS = CFG.ic_ways;
+  localparam int unsigned SETS = CFG.ic_sets;
+  localparam int unsigned TAG_W = PA_W - PAGE_OFF_W;
+  localparam int unsigned DATA_ENTRY_W = 256 + 8;
+
+  // ---------------------------------------------------------------------------
+  // DUT
+  // ---------------------------------------------------------------------------
+  logic clk;
+  logic rst_n;
+  wh_flush_t flush;
+  logic fence_i;
+  wh_priv_e priv;
+  logic parity_en;
+  logic fetch_valid;
+  logic fetch_ready;
+  wh_ftq_ptr_t fetch_ptr;
+  wh_block_t fetch_block;
+  logic itlb_dm_req_valid;
+  logic [VA_W-1:0] itlb_dm_req_va;
+  logic itlb_dm_req_hi_fault;
+  wh_xlate_t itlb_dm_rsp;
+  logic ra_valid;
+  logic ra_ready;
+  wh_line_req_t ra_req;
+  logic cgp_valid;
+  logic cgp_ready;
+  wh_line_req_t cgp_req;
+  logic itlb_pf_req_valid;
+  logic [VA_W-1:0] itlb_pf_req_va;
+  wh_xlate_t itlb_pf_rsp;
+  logic fpkt_valid;
+  logic fpkt_ready;
+  wh_fetch_pkt_t fpkt;
+  logic m_axi_arvalid;
+  logic m_axi_arready;
+  wh_axi_ar_t m_axi_ar;
+  logic m_axi_rvalid;
+  logic m_axi_rready;
+  wh_axi_r_t m_axi_r;
+  logic demand_wait;
+  wh_err_t err;
+
+  wh_icache #(
+      .CFG(CFG),
+      .axi_ar_t(wh_axi_ar_t),
+      .axi_r_t(wh_axi_r_t)
+  ) dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .flush(flush),
+      .fence_i(fence_i),
+      .priv(priv),
+      .parity_en(parity_en),
+      .fetch_valid(fetch_valid),
+      .fetch_ready(fetch_ready),
+      .fetch_ptr(fetch_ptr),
+      .fetch_block(fetch_block),
+      .itlb_dm_req_valid(itlb_dm_req_valid),
+      .itlb_dm_req_va(itlb_dm_req_va),
+      .itlb_dm_req_hi_fault(itlb_dm_req_hi_fault),
+      .itlb_dm_rsp(itlb_dm_rsp),
+      .ra_valid(ra_valid),
+      .ra_ready(ra_ready),
+      .ra_req(ra_req),
+      .cgp_valid(cgp_valid),
+      .cgp_ready(cgp_ready),
+      .cgp_req(cgp_req),
+      .itlb_pf_req_valid(itlb_pf_req_valid),
+      .itlb_pf_req_va(itlb_pf_req_va),
+      .itlb_pf_rsp(itlb_pf_rsp),
+      .fpkt_valid(fpkt_valid),
+      .fpkt_ready(fpkt_ready),
+      .fpkt(fpkt),
+      .m_axi_arvalid(m_axi_arvalid),
+      .m_axi_arready(m_axi_arready),
+      .m_axi_ar(m_axi_ar),
+      .m_axi_rvalid(m_axi_rvalid),
+      .m_axi_rready(m_axi_rready),
+      .m_axi_r(m_axi_r),
+      .demand_wait(demand_wait),
+      .err(err)
+  );
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  // ---------------------------------------------------------------------------
+  // ENVIRONMENT
+  // ---------------------------------------------------------------------------
+  mem_model mem;
+  tlb_model tlb;
+  axi_model axi;
+  ftq_model ftq;
+
+  longint unsigned cycle;
+  int unsigned errors;
+  int unsigned packets;
+  int unsigned fault_packets;
+  int unsigned err_count[16];
+  wh_err_t err_log[$];
+  longint unsigned last_packet_cycle;
+  longint unsigned first_packet_cycle;
+
+  // Knobs, written by the tests between clock edges
+  bit random_flush;
+  bit verbose;
+  bit random_ra;
+  bit random_flips;
+  bit drain;
+  int unsigned window;
+  int unsigned p_fetch;
+  int unsigned p_fpkt_ready;
+  int unsigned p_flush;
+  int unsigned p_fence;
+  int unsigned p_ra;
+  int unsigned p_cgp;
+  int unsigned p_flip;
+  longint unsigned ra_script[$];
+  longint unsigned cgp_script[$];
+  logic ra_scripted;  // the request on the port came from ra_script
+  bit req_flush_all;
+  bit req_fence;
+  bit req_flush_part;
+  wh_ftq_ptr_t req_flush_ptr;
+  longint unsigned fence_lines[$];
+
+  // Parity injection, carried out at the falling edge
+  logic flip_req;
+  int unsigned flip_kind;  // 0 lower data, 1 upper data, 2 lookup tag, 3 probe tag
+  int unsigned flip_way;
+  int unsigned flip_set;
+  int unsigned flip_bit;
+  bit flipped[int unsigned];
+  int unsigned flips_done;
+
+  typedef struct {
+    int unsigned kind;
+    int unsigned way;
+    int unsigned set;
+    int unsigned bit_index;
+  } flip_t;
+  flip_t flip_queue[$];
+
+  function automatic void fail(string msg);
+    $display("ERROR: cycle %0d: %s", cycle, msg);
+    errors++;
+  endfunction
+
+  function automatic bit is_flushed(wh_flush_t f, wh_ftq_ptr_t p);
+    return f.valid && (f.all || !ftq_older(p, f.ptr));
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // CHECKS
+  // ---------------------------------------------------------------------------
+  // Expected bytes and faults come from the memory and translation models.
+  function automatic void check_packet(wh_fetch_pkt_t p);
+    blk_t b;
+    longint unsigned pa;
+    longint unsigned line;
+    bit exp_fault;
+    wh_exc_e exp_cause;
+    int unsigned exp_off;
+    int unsigned good;
+    bit crossing;
+
+    if (p.ptr != ftq.deliver_ptr) begin
+      fail($sformatf("packet ptr %0h, expected %0h", p.ptr, ftq.deliver_ptr));
+      return;
+    end
+    b = ftq.blk[32'(p.ptr)];
+    if (64'(p.block.start) != b.start || 32'(p.block.len) != b.len) begin
+      fail($sformatf(
+           "packet block %0h+%0d, expected %0h+%0d", p.block.start, p.block.len, b.start, b.len));
+    end
+    pa = tlb.pa_of(b.start);
+    line = pa >> 6;
+    crossing = 32'(b.start % 64) + b.len > 64;
+    exp_fault = 0;
+    exp_cause = EXC_NONE;
+    exp_off = 0;
+    if (b.hi_fault) begin
+      exp_fault = 1;
+      exp_cause = EXC_INSTR_ACCESS;
+    end else if (tlb.fault_page.exists(b.start >> 12)) begin
+      exp_fault = 1;
+      exp_cause = EXC_INSTR_PAGE;
+    end else if (mem.err_line(line)) begin
+      exp_fault = 1;
+      exp_cause = EXC_INSTR_ACCESS;
+    end else if (crossing && mem.err_line(line + 1)) begin
+      exp_fault = 1;
+      exp_cause = EXC_INSTR_ACCESS;
+      exp_off   = 64 - 32'(b.start % 64);
+    end
+    if (p.fault_valid != exp_fault
+        || (exp_fault && (p.fault_cause != exp_cause || 32'(p.fault_off) != exp_off))) begin
+      fail($sformatf(
+           "block %0h+%0d: fault %0b/%0d@%0d, expected %0b/%0d@%0d",
+           b.start,
+           b.len,
+           p.fault_valid,
+           p.fault_cause,
+           p.fault_off,
+           exp_fault,
+           exp_cause,
+           exp_off
+           ));
+    end
+    good = exp_fault ? exp_off : b.len;
+    for (int unsigned i = 0; i < good; i++) begin
+      logic [7:0] got;
+      logic [7:0] want;
+      got  = p.parcels[i/2][8*(i%2)+:8];
+      want = mem.read_byte(pa + 64'(i));
+      if (got !== want) begin
+        fail($sformatf(
+             "block %0h+%0d byte %0d: %02h, expected %02h (pa %0h)",
+             b.start,
+             b.len,
+             i,
+             got,
+             want,
+             pa + 64'(i)
+             ));
+        break;
+      end
+    end
+    if (exp_fault) begin
+      fault_packets++;
+    end
+    packets++;
+    if (first_packet_cycle == 0) begin
+      first_packet_cycle = cycle;
+    end
+    last_packet_cycle = cycle;
+    ftq.deliver_ptr   = ftq.inc(ftq.deliver_ptr);
+  endfunction
+
+  function automatic void check_ar(wh_axi_ar_t ar);
+    longint unsigned line;
+    line = 64'(ar.addr) >> 6;
+    if (ar.addr[5:0] != 0 || ar.len != 8'd1 || ar.size != 3'd5 || ar.burst != 2'b01
+        || ar.cache != 4'b1111 || ar.prot != {1'b1, 1'b0, priv != PRIV_U}) begin
+      fail($sformatf("AR fields %p", ar));
+    end
+    if (32'(ar.id) >= CFG.mshrs) begin
+      fail($sformatf("AR id %0d out of range", ar.id));
+    end
+    if (axi.id_outstanding(32'(ar.id))) begin
+      fail($sformatf("AR id %0d already outstanding", ar.id));
+    end
+    if (axi.line_outstanding(line)) begin
+      fail($sformatf("AR for line %0h already outstanding", line << 6));
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // DRIVER
+  // ---------------------------------------------------------------------------
+  // Outputs are sampled at the rising edge; every input is driven for the
+  // next cycle with a nonblocking assignment.
+  int unsigned r_idx;
+  bit r_busy;
+  longint unsigned last_fetch_line;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      cycle <= 0;
+    end else begin
+      wh_flush_t fl;
+      wh_xlate_t dm;
+      wh_xlate_t pf;
+      wh_block_t blk_out;
+      blk_t b;
+      bit fence_now;
+
+      cycle <= cycle + 1;
+      tlb.tick();
+
+      // Observe the cycle that ends here
+      if (fetch_valid && fetch_ready && !is_flushed(flush, fetch_ptr)) begin
+        last_fetch_line = 64'(fetch_block.start) >> 6;
+        ftq.fetch_ptr   = ftq.inc(ftq.fetch_ptr);
+      end
+      if (fpkt_valid && fpkt_ready && !is_flushed(flush, fpkt.ptr)) begin
+        check_packet(fpkt);
+      end
+      if (flush.valid) begin
+        if (flush.all) begin
+          ftq.flush_all();
+        end else begin
+          ftq.flush_from(flush.ptr);
+        end
+      end
+      if (m_axi_arvalid && m_axi_arready) begin
+        check_ar(m_axi_ar);
+        if (verbose) begin
+          $display("%0d: AR id %0d addr %0h", cycle, m_axi_ar.id, m_axi_ar.addr);
+        end
+        axi.accept(32'(m_axi_ar.id), 64'(m_axi_ar.addr) >> 6, mem, cycle);
+      end
+      if (m_axi_rvalid && m_axi_rready) begin
+        axi.txns[r_idx].beats++;
+        if (axi.txns[r_idx].beats == 2) begin
+          axi.txns.delete(r_idx);
+        end
+        r_busy = 0;
+      end
+      if (ra_valid && ra_ready && ra_scripted) begin
+        void'(ra_script.pop_front());
+      end
+      if (cgp_valid && cgp_ready && !random_ra && cgp_script.size() > 0) begin
+        void'(cgp_script.pop_front());
+      end
+      if (err.valid) begin
+        err_count[err.kind]++;
+        err_log.push_back(err);
+      end
+      if (random_flips && dut.fill_ins) begin
+        flipped.delete(32'(dut.fill_set) * WAYS + 32'(dut.fill_way));
+      end
+
+      // Translation responses, one cycle after the request
+      dm = '0;
+      if (itlb_dm_req_valid) begin
+        dm = tlb.lookup(64'(itlb_dm_req_va), itlb_dm_req_hi_fault, 1);
+      end
+      itlb_dm_rsp <= dm;
+      pf = '0;
+      if (itlb_pf_req_valid) begin
+        pf = tlb.lookup(64'(itlb_pf_req_va), 0, 0);
+      end
+      itlb_pf_rsp <= pf;
+
+      // Flush and FENCE.I
+      fl = '0;
+      fence_now = 0;
+      if (req_fence || (random_flush && $urandom_range(9999, 0) < p_fence)) begin
+        fence_now = 1;
+        fl.valid = 1;
+        fl.all = 1;
+        fl.src = FL_BACKEND;
+        req_fence = 0;
+      end else if (req_flush_all || (random_flush && $urandom_range(999, 0) < p_flush / 3)) begin
+        fl.valid = 1;
+        fl.all = 1;
+        fl.src = FL_BACKEND;
+        req_flush_all = 0;
+      end else if (req_flush_part) begin
+        fl.valid = 1;
+        fl.src = FL_OVERRIDE;
+        fl.ptr = req_flush_ptr;
+        req_flush_part = 0;
+      end else if (random_flush && $urandom_range(
+              999, 0
+          ) < p_flush && ftq.distance(
+              ftq.deliver_ptr, ftq.fetch_ptr
+          ) > 0) begin
+        fl.valid = 1;
+        fl.src   = $urandom_range(1, 0) ? FL_PREDECODE : FL_OVERRIDE;
+        fl.ptr   = ftq.deliver_ptr;
+        repeat ($urandom_range(
+            ftq.distance(ftq.deliver_ptr, ftq.fetch_ptr), 0
+        )) begin
+          fl.ptr = ftq.inc(fl.ptr);
+        end
+      end
+      if (fence_now) begin
+        // Stores made before the FENCE.I
+        foreach (fence_lines[i]) begin
+          mem.store(fence_lines[i]);
+        end
+        fence_lines.delete();
+        if (random_flush) begin
+          repeat (4) begin
+            mem.store(tlb.pa_of(ftq.entry_points[$urandom_range(ftq.entry_points.size()-1, 0)]
+                      ) >> 6);
+          end
+          mem.store(tlb.pa_of(last_fetch_line << 6) >> 6);
+        end
+      end
+      flush   <= fl;
+      fence_i <= fence_now;
+
+      // Fetch blocks; the flush just driven takes effect first
+      if (fl.valid) begin
+        fetch_valid <= 1'b0;
+      end else begin
+        if (ftq.fetch_ptr == ftq.write_ptr && !drain) begin
+          void'(ftq.generate_next(window));
+        end
+        if (ftq.fetch_ptr != ftq.write_ptr && $urandom_range(99, 0) < p_fetch) begin
+          b = ftq.blk[32'(ftq.fetch_ptr)];
+          blk_out = '0;
+          blk_out.start = VA_W'(b.start);
+          blk_out.len = BLOCK_OFF_W'(b.len);
+          blk_out.hi_fault = b.hi_fault;
+          fetch_valid <= 1'b1;
+          fetch_ptr   <= ftq.fetch_ptr;
+          fetch_block <= blk_out;
+        end else begin
+          fetch_valid <= 1'b0;
+        end
+      end
+      fpkt_ready <= $urandom_range(99, 0) < p_fpkt_ready;
+
+      // Run-ahead and call-graph prefetch requests
+      if (!(ra_valid && !ra_ready)) begin
+        wh_line_req_t r;
+        r = '0;
+        if (random_ra) begin
+          if ($urandom_range(99, 0) < p_ra) begin
+            if ($urandom_range(1, 0) == 0) begin
+              r.va = VA_W'((last_fetch_line + 64'($urandom_range(4, 1))) << 6);
+            end else begin
+              r.va =
+                  VA_W'(ftq.entry_points[$urandom_range(ftq.entry_points.size()-1, 0)] & ~64'h3F);
+            end
+            ra_valid <= 1'b1;
+            ra_req   <= r;
+          end else begin
+            ra_valid <= 1'b0;
+          end
+          ra_scripted <= 1'b0;
+        end else if (ra_script.size() > 0) begin
+          r.va = VA_W'(ra_script[0]);
+          ra_valid <= 1'b1;
+          ra_req <= r;
+          ra_scripted <= 1'b1;
+        end else begin
+          ra_valid <= 1'b0;
+          ra_scripted <= 1'b0;
+        end
+      end
+      if (!(cgp_valid && !cgp_ready)) begin
+        wh_line_req_t r;
+        r = '0;
+        r.prefetch = 1'b1;
+        r.va = VA_W'((ftq.region_base + 64'($urandom_range(ftq.region_bytes - 1, 0))) & ~64'h3F);
+        if (random_ra) begin
+          cgp_valid <= $urandom_range(99, 0) < p_cgp;
+        end else begin
+          cgp_valid <= cgp_script.size() > 0;
+          if (cgp_script.size() > 0) begin
+            r.va = VA_W'(cgp_script[0]);
+          end
+        end
+        cgp_req <= r;
+      end
+
+      // AXI subordinate
+      m_axi_arready <= $urandom_range(99, 0) < axi.p_arready;
+      if (!r_busy) begin
+        int unsigned idx;
+        if (axi.pick(cycle, idx)) begin
+          wh_axi_r_t r;
+          txn_t t;
+          t = axi.txns[idx];
+          r.id = AXI_ID_W'(t.id);
+          r.data = mem.half(t.line, t.beats, t.ep);
+          r.resp = (t.err && (t.beats == 32'(t.line % 2))) ? AXI_RESP_SLVERR : AXI_RESP_OKAY;
+          r.last = t.beats == 1;
+          m_axi_r <= r;
+          m_axi_rvalid <= 1'b1;
+          r_idx  = idx;
+          r_busy = 1;
+        end else begin
+          m_axi_rvalid <= 1'b0;
+        end
+      end
+
+      // Parity flips on valid lines, each (set, way) once until refilled
+      flip_req <= 1'b0;
+      if (flip_queue.size() > 0) begin
+        flip_t f;
+        f = flip_queue.pop_front();
+        flip_req  <= 1'b1;
+        flip_set  <= f.set;
+        flip_way  <= f.way;
+        flip_kind <= f.kind;
+        flip_bit  <= f.bit_index;
+      end else if (random_flips && $urandom_range(9999, 0) < p_flip) begin
+        int unsigned s;
+        int unsigned w;
+        s = $urandom_range(SETS - 1, 0);
+        w = $urandom_range(WAYS - 1, 0);
+        if (dut.u_valid.valid_q[s][w] && !flipped.exists(s * WAYS + w)) begin
+          flipped[s*WAYS+w] = 1;
+          flip_req  <= 1'b1;
+          flip_set  <= s;
+          flip_way  <= w;
+          flip_kind <= $urandom_range(3, 0);
+          flip_bit  <= $urandom_range(DATA_ENTRY_W - 1, 0);
+        end
+      end
+    end
+  end
+
+  // Flip one stored bit through the RAM models' injection function.
+  for (genvar w = 0; w < WAYS; w++) begin : g_flip
+    always @(negedge clk) begin
+      if (flip_req && flip_way == w) begin
+        flips_done++;
+        case (flip_kind)
+          0: dut.u_data.g_way[w].u_lo.flip(flip_set, flip_bit);
+          1: dut.u_data.g_way[w].u_hi.flip(flip_set, flip_bit);
+          2: begin
+            if (flip_set % 2 == 1) begin
+              dut.u_tags.g_way[w].u_odd.flip(flip_set / 2, flip_bit % (TAG_W + 1));
+            end else begin
+              dut.u_tags.g_way[w].u_even.flip(flip_set / 2, flip_bit % (TAG_W + 1));
+            end
+          end
+          default: dut.u_tags.g_way[w].u_probe.flip(flip_set, flip_bit % (TAG_W + 1));
+        endcase
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // TEST HELPERS
+  // ---------------------------------------------------------------------------
+  task automatic cycles(int unsigned n);
+    repeat (n) @(negedge clk);
+  endtask
+
+  task automatic send_block(longint unsigned start, int unsigned len);
+    blk_t b;
+    b.start = start;
+    b.len = len;
+    b.hi_fault = 0;
+    ftq.script.push_back(b);
+  endtask
+
+  task automatic wait_delivered(int unsigned limit, string what);
+    int unsigned n;
+    n = 0;
+    while ((ftq.script.size() > 0 || ftq.deliver_ptr != ftq.write_ptr) && n < limit) begin
+      @(negedge clk);
+      n++;
+    end
+    if (n >= limit) begin
+      fail($sformatf("%s: blocks not delivered after %0d cycles", what, limit));
+    end
+  endtask
+
+  // Idle means no fill for 16 cycles in a row, since a request still in the
+  // run-ahead stages can start one a few cycles later.
+  task automatic wait_idle_axi(int unsigned limit);
+    int unsigned n;
+    int unsigned quiet;
+    n = 0;
+    quiet = 0;
+    while (quiet < 16 && n < limit) begin
+      @(negedge clk);
+      n++;
+      if (axi.txns.size() > 0 || m_axi_arvalid || ra_script.size() > 0) begin
+        quiet = 0;
+      end else begin
+        quiet++;
+      end
+    end
+  endtask
+
+  task automatic wait_ar(longint unsigned line, int unsigned count, int unsigned limit,
+                         string what);
+    int unsigned n;
+    n = 0;
+    while (!(axi.ar_per_line.exists(
+        line
+    ) && axi.ar_per_line[line] >= count) && n < limit) begin
+      @(negedge clk);
+      n++;
+    end
+    if (n >= limit) begin
+      fail($sformatf("%s: no AR %0d for line %0h", what, count, line << 6));
+    end
+  endtask
+
+  function automatic int unsigned ars(longint unsigned line);
+    return axi.ar_per_line.exists(line) ? axi.ar_per_line[line] : 0;
+  endfunction
+
+  task automatic fence();
+    req_fence = 1;
+    cycles(2);
+  endtask
+
+  task automatic directed_setup();
+    mem.err_enable = 0;
+    random_ra = 0;
+    random_flush = 0;
+    random_ra = 0;
+    random_flips = 0;
+    ftq.scripted = 1;
+    p_fetch = 100;
+    p_fpkt_ready = 100;
+    tlb.identity = 1;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // DIRECTED TESTS
+  // ---------------------------------------------------------------------------
+  // FENCE.I while a run-ahead fill of the same line is in flight: the demand
+  // waits for the stale fill, then fetches the line again and sees the store.
+  task automatic test_fence_ra();
+    longint unsigned va;
+    directed_setup();
+    va = 64'h8000_4000;
+    axi.hold_all = 1;
+    ra_script.push_back(va);
+    wait_ar(va >> 6, 1, 200, "fence_ra");
+    fence_lines.push_back(va >> 6);
+    fence();
+    send_block(va + 8, 24);
+    cycles(40);
+    if (ars(va >> 6) != 1) begin
+      fail("fence_ra: a second fill started while the stale one was outstanding");
+    end
+    if (!demand_wait || packets != 0) begin
+      fail("fence_ra: demand did not wait on the stale fill");
+    end
+    axi.hold_all = 0;
+    wait_delivered(400, "fence_ra");
+    if (ars(va >> 6) != 2) begin
+      fail($sformatf("fence_ra: %0d fills of the line, expected 2", ars(va >> 6)));
+    end
+  endtask
+
+  // Demand merging into run-ahead fills, good and failing.
+  task automatic test_merge();
+    longint unsigned va;
+    longint unsigned bad;
+    longint unsigned pf_bad;
+    int unsigned count_before;
+    directed_setup();
+    va = 64'h8001_0040;
+    bad = 64'h8001_2080;
+    pf_bad = 64'h8001_3000;
+    mem.forced_err[bad>>6] = 1;
+    mem.forced_err[pf_bad>>6] = 1;
+
+    axi.hold_all = 1;
+    ra_script.push_back(va);
+    wait_ar(va >> 6, 1, 200, "merge");
+    send_block(va, CFG.fetch_bytes);
+    cycles(30);
+    if (!demand_wait) begin
+      fail("merge: demand not waiting on the run-ahead fill");
+    end
+    axi.hold_all = 0;
+    wait_delivered(400, "merge");
+    if (ars(va >> 6) != 1) begin
+      fail("merge: demand miss did not merge into the run-ahead fill");
+    end
+
+    // A merged demand turns a failing run-ahead fill into a demand fill.
+    count_before = err_count[ERR_DEMAND_BUS];
+    axi.hold_all = 1;
+    ra_script.push_back(bad);
+    wait_ar(bad >> 6, 1, 200, "merge error");
+    send_block(bad + 4, 20);
+    cycles(20);
+    axi.hold_all = 0;
+    wait_delivered(400, "merge error");
+    wait_idle_axi(400);
+    if (fault_packets != 1 || err_count[ERR_DEMAND_BUS] != count_before + 1 || ars(
+            bad >> 6
+        ) != 1) begin
+      fail($sformatf(
+           "merge error: %0d faults, %0d demand bus errors, %0d fills",
+           fault_packets,
+           err_count[ERR_DEMAND_BUS] - count_before,
+           ars(
+               bad >> 6
+           )
+           ));
+    end
+
+    // A run-ahead fill that nobody needed is only logged.
+    count_before = err_count[ERR_PREFETCH_BUS];
+    ra_script.push_back(pf_bad);
+    wait_ar(pf_bad >> 6, 1, 200, "prefetch error");
+    wait_idle_axi(400);
+    cycles(10);
+    if (err_count[ERR_PREFETCH_BUS] != count_before + 1) begin
+      fail("merge: run-ahead bus error not logged as a prefetch error");
+    end
+
+    // Call-graph prefetches stop at the cap, run-ahead requests do not.
+    axi.hold_all = 1;
+    count_before = 32'(axi.ar_count);
+    for (int unsigned k = 0; k < 2 * CFG.pf_mshr_cap; k++) begin
+      cgp_script.push_back(64'h8001_8000 + 64'(k) * 64);
+    end
+    cycles(4 * CFG.pf_mshr_cap + 20);
+    if (32'(axi.ar_count) != count_before + CFG.pf_mshr_cap) begin
+      fail($sformatf(
+           "merge: %0d prefetch fills with a cap of %0d",
+           32'(axi.ar_count) - count_before,
+           CFG.pf_mshr_cap
+           ));
+    end
+    ra_script.push_back(64'h8001_C000);
+    cycles(20);
+    if (32'(axi.ar_count) != count_before + CFG.pf_mshr_cap + 1) begin
+      fail("merge: run-ahead request held back by the prefetch cap");
+    end
+    // A demand merging into a prefetch fill makes it a demand fill.
+    send_block(64'h8001_8000, 16);
+    cycles(20);
+    axi.hold_all = 0;
+    wait_delivered(400, "merge prefetch");
+    cgp_script.delete();
+    wait_idle_axi(400);
+  endtask
+
+  // Misses to one set: every way reserved, the rest dropped or waiting, data
+  // intact, including a crossing block missing on both lines.
+  task automatic test_set_conflict();
+    longint unsigned base;
+    int unsigned n;
+    int unsigned fills;
+    directed_setup();
+    base = 64'h8002_0180;
+    n = WAYS + 3;
+    axi.hold_all = 1;
+    for (int unsigned k = 0; k < n; k++) begin
+      ra_script.push_back(base + 64'(k) * 8192);
+    end
+    cycles(60);
+    fills = 0;
+    for (int unsigned k = 0; k < n; k++) begin
+      fills += ars((base + 64'(k) * 8192) >> 6);
+    end
+    if (fills != WAYS) begin
+      fail($sformatf("set_conflict: %0d fills in one set, expected %0d", fills, WAYS));
+    end
+    // A miss to a further line of the set finds every way reserved.
+    send_block(base + 64'(n) * 8192 + 16, 16);
+    cycles(30);
+    if (!demand_wait || !dut.f2_starved_q || packets != 0) begin
+      fail("set_conflict: miss with every way reserved did not wait");
+    end
+    for (int unsigned k = 0; k < n; k++) begin
+      send_block(base + 64'(k) * 8192 + 16, 16);
+    end
+    cycles(20);
+    axi.hold_all = 0;
+    axi.lat_min  = 2;
+    axi.lat_max  = 30;
+    wait_delivered(2000, "set_conflict");
+
+    // Every MSHR busy: the demand miss waits for one, ahead of run-ahead.
+    fence();
+    axi.hold_all = 1;
+    fills = 32'(axi.ar_count);
+    for (int unsigned k = 0; k < CFG.mshrs; k++) begin
+      ra_script.push_back(base + 64'h1_0000 + 64'(k) * 64);
+    end
+    cycles(CFG.mshrs + 20);
+    send_block(base + 64'h2_0000, 16);
+    ra_script.push_back(base + 64'h3_0000);
+    cycles(30);
+    if (!demand_wait || !dut.f2_starved_q || 32'(axi.ar_count) != fills + CFG.mshrs) begin
+      fail("set_conflict: miss with every MSHR busy did not wait");
+    end
+    axi.hold_all = 0;
+    wait_delivered(2000, "set_conflict all busy");
+    wait_idle_axi(400);
+
+    // Two demand misses to one set, back to back, and a crossing block
+    fence();
+    send_block(base + 64'h4000, 8);
+    send_block(base + 64'h6000, 8);
+    send_block(base + 64'h8000 - 64 + 62, 6);
+    send_block(base + 64'hA000 - 64 + 40, 34 < CFG.fetch_bytes + 2 ? 34 : CFG.fetch_bytes + 2);
+    wait_delivered(2000, "set_conflict demand");
+  endtask
+
+  // A lookup that finds a data parity error, a fill landing, and a flush, in
+  // every alignment of the three within a few cycles.
+  task automatic test_parity_flush();
+    longint unsigned va;
+    longint unsigned other;
+    int unsigned count_before;
+    directed_setup();
+    count_before = err_count[ERR_IC_DATA_PARITY];
+    for (int unsigned f_off = 0; f_off < 5; f_off++) begin
+      for (int unsigned r_off = 0; r_off < 4; r_off++) begin
+        va = 64'h8003_0000 + 64'(f_off * 4 + r_off) * 128;
+        other = va + 64'h40000;
+        fence();
+        send_block(va, 16);
+        wait_delivered(400, "parity warm");
+        axi.hold_all = 1;
+        axi.lat_min  = 1;
+        axi.lat_max  = 1;
+        ra_script.push_back(other);
+        wait_ar(other >> 6, 1, 100, "parity fill");
+        // Corrupt one word of the warm line in every valid way of its set
+        for (int w = 0; w < WAYS; w++) begin
+          int unsigned s;
+          s = 32'((va >> 6) % SETS);
+          if (dut.u_valid.valid_q[s][w]) begin
+            flip_t f;
+            f.way = w;
+            f.set = s;
+            f.kind = 0;
+            f.bit_index = 32 + (f_off + r_off) % 32;
+            flip_queue.push_back(f);
+          end
+        end
+        cycles(WAYS + 2);
+        send_block(va, 16);
+        // F0 takes the block at the next edge; the lookup is checked two
+        // cycles later.
+        fork
+          begin
+            cycles(r_off);
+            axi.hold_all = 0;
+          end
+          begin
+            cycles(f_off);
+            req_flush_all = 1;
+          end
+        join
+        cycles(6);
+        ftq.script.delete();
+        send_block(va, 16);
+        wait_delivered(400, "parity refetch");
+        wait_idle_axi(200);
+        axi.lat_min = 2;
+        axi.lat_max = 40;
+      end
+    end
+    if (err_count[ERR_IC_DATA_PARITY] == count_before) begin
+      fail("parity_flush: no data parity error logged");
+    end
+  endtask
+
+  // Parity errors on either line of a crossing block: each is logged with
+  // its line address, and the bytes delivered are still those of memory.
+  task automatic flip_set_all(int unsigned kind, int unsigned s, int unsigned bit_index);
+    for (int w = 0; w < WAYS; w++) begin
+      if (dut.u_valid.valid_q[s][w]) begin
+        flip_t f;
+        f.way = w;
+        f.set = s;
+        f.kind = kind;
+        f.bit_index = bit_index;
+        flip_queue.push_back(f);
+      end
+    end
+    cycles(WAYS + 2);
+  endtask
+
+  task automatic test_parity_cross();
+    longint unsigned va;
+    int unsigned set_a;
+    int unsigned kinds[5];
+    int unsigned sets[5];
+    wh_err_kind_e want[5];
+    directed_setup();
+    va = 64'h8007_0000 + 64 - 10;
+    set_a = 32'((va >> 6) % SETS);
+    kinds = '{0, 1, 2, 2, 3};
+    sets = '{set_a + 1, set_a, set_a + 1, set_a, set_a + 1};
+    want = '{
+        ERR_IC_DATA_PARITY,
+        ERR_IC_DATA_PARITY,
+        ERR_IC_TAG_PARITY,
+        ERR_IC_TAG_PARITY,
+        ERR_IC_TAG_PARITY
+    };
+    fence();
+    send_block(va, 20);
+    wait_delivered(400, "parity_cross warm");
+    for (int i = 0; i < 5; i++) begin
+      err_log.delete();
+      // Word 0 of line B and word 7 of line A hold bytes of the block.
+      flip_set_all(kinds[i], sets[i], (kinds[i] == 1) ? 7 * 32 + 3 : 5);
+      if (kinds[i] == 3) begin
+        // A bad probe copy drops a run-ahead request for a line it may hold.
+        int unsigned fills_before;
+        fills_before = ars((va + 64) >> 6);
+        ra_script.push_back(va + 64);
+        cycles(10);
+        if (ars((va + 64) >> 6) != fills_before) begin
+          fail("parity_cross: run-ahead request with a bad probe tag was not dropped");
+        end
+        continue;
+      end
+      send_block(va, 20);
+      wait_delivered(400, "parity_cross");
+      wait_idle_axi(400);
+      cycles(4);
+      if (err_log.size() != 1 || err_log[0].kind != want[i]
+          || 64'(err_log[0].addr) != (va & ~64'h3F) + 64'(sets[i] - set_a) * 64) begin
+        fail($sformatf(
+             "parity_cross %0d: %0d events, first %p",
+             i,
+             err_log.size(),
+             err_log.size() > 0 ? err_log[0] : '0
+             ));
+      end
+    end
+  endtask
+
+  // A cold sequential stream with run-ahead: fills return one line every
+  // two cycles and lookups read while beats are written. The subordinate
+  // returns lines in request order; with random interleaving the fill order
+  // jitters and the figure is only reported.
+  task automatic test_stream(bit interleave);
+    longint unsigned base;
+    int unsigned nlines;
+    int unsigned overlap;
+    longint unsigned t_mid;
+    int unsigned p_mid;
+    real per_line;
+    real limit;
+    string note;
+    directed_setup();
+    base = 64'h8004_0000;
+    nlines = 96;
+    axi.lat_min = 16;
+    axi.lat_max = 16;
+    axi.p_arready = 100;
+    axi.p_rvalid = 100;
+    axi.in_order = !interleave;
+    fence();
+    for (int unsigned k = 0; k < nlines; k++) begin
+      ra_script.push_back(base + 64'(k) * 64);
+    end
+    for (int unsigned a = 0; a < nlines * 64; a += CFG.fetch_bytes) begin
+      send_block(base + 64'(a), CFG.fetch_bytes);
+    end
+    overlap = 0;
+    t_mid   = 0;
+    p_mid   = packets;
+    while (ftq.script.size() > 0 || ftq.deliver_ptr != ftq.write_ptr) begin
+      @(negedge clk);
+      if (dut.fill_wr && dut.rp_issue) begin
+        overlap++;
+      end
+      if (t_mid == 0 && packets - p_mid >= nlines * 64 / CFG.fetch_bytes / 3) begin
+        t_mid = cycle;
+        p_mid = packets;
+      end
+      if (cycle > 64'd1000000) begin
+        break;
+      end
+    end
+    per_line = real'(cycle - t_mid) / (real'(packets - p_mid) * CFG.fetch_bytes / 64.0);
+    limit = 64.0 / CFG.fetch_bytes + 0.25;
+    note = interleave ? ", interleaved beats, not checked" : "";
+    $display(
+        "stream: %0.2f cycles per line over the last two thirds (limit %0.2f%s), %0d cycles with a fill write and a lookup together",
+        per_line, limit, note, overlap);
+    if (per_line > limit && !interleave) begin
+      fail("stream: miss stream slower than one line every two cycles");
+    end
+    if (overlap == 0) begin
+      fail("stream: no cycle overlapped a fill write and a lookup");
+    end
+  endtask
+
+  // Redirect to a cached block while beats arrive every cycle: the packet
+  // still appears two cycles after F0.
+  task automatic test_latency();
+    longint unsigned warm;
+    longint unsigned t0;
+    int unsigned trials;
+    directed_setup();
+    warm = 64'h8005_0000;
+    axi.p_arready = 100;
+    axi.p_rvalid = 100;
+    fence();
+    for (int unsigned k = 0; k < 8; k++) begin
+      send_block(warm + 64'(k) * 64, 16);
+    end
+    wait_delivered(2000, "latency warm");
+    trials = 0;
+    for (int unsigned k = 0; k < 8; k++) begin
+      axi.lat_min = 2;
+      axi.lat_max = 3;
+      for (int unsigned j = 0; j < 2 * CFG.mshrs; j++) begin
+        ra_script.push_back(64'h8006_0000 + 64'(k) * 8192 + 64'(32 + j) * 64);
+      end
+      // Wait for back-to-back beats
+      while (!(m_axi_rvalid && dut.fill_wr)) begin
+        @(negedge clk);
+      end
+      req_flush_all = 1;
+      @(negedge clk);
+      send_block(warm + 64'(k) * 64 + 8, 16);
+      while (!dut.f0_take) begin
+        @(negedge clk);
+      end
+      t0 = cycle;
+      while (!fpkt_valid) begin
+        @(negedge clk);
+      end
+      if (!dut.fill_wr && axi.txns.size() == 0) begin
+        fail("latency: fill traffic ended count_before the lookup");
+      end
+      if (cycle - t0 != 2) begin
+        fail($sformatf("latency: packet %0d cycles after F0 under fill traffic", cycle - t0));
+      end
+      trials++;
+      wait_delivered(400, "latency");
+      wait_idle_axi(2000);
+    end
+    $display("latency: %0d trials, F0 to packet in 2 cycles under fill traffic", trials);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // MAIN
+  // ---------------------------------------------------------------------------
+  string test_name;
+  int unsigned run_cycles;
+
+  initial begin
+    mem = new();
+    tlb = new();
+    axi = new();
+    ftq = new(CFG.ftq_entries, CFG.fetch_bytes);
+    cycle = 0;
+    errors = 0;
+    packets = 0;
+    fault_packets = 0;
+    first_packet_cycle = 0;
+    last_packet_cycle = 0;
+    flips_done = 0;
+    foreach (err_count[i]) begin
+      err_count[i] = 0;
+    end
+    priv = PRIV_M;
+    random_flush = 1;
+    random_ra = 1;
+    random_flips = 0;
+    drain = 0;
+    window = 6;
+    p_fetch = 85;
+    p_fpkt_ready = 80;
+    p_flush = 8;
+    p_fence = 6;
+    p_ra = 30;
+    p_cgp = 10;
+    p_flip = 20;
+    req_flush_all = 0;
+    req_fence = 0;
+    req_flush_part = 0;
+    r_busy = 0;
+    last_fetch_line = ftq.region_base >> 6;
+    if (!$value$plusargs("test=%s", test_name)) begin
+      test_name = "random";
+    end
+    if (!$value$plusargs("cycles=%d", run_cycles)) begin
+      run_cycles = 20000;
+    end
+    if ($test$plusargs("errors")) begin
+      mem.err_enable = 1;
+    end
+    if ($test$plusargs("flips")) begin
+      random_flips = 1;
+    end
+    if ($test$plusargs("identity")) begin
+      tlb.identity = 1;
+    end
+    verbose = $test$plusargs("verbose");
+    // A hot region that mostly hits, with heavy flush and FENCE.I traffic
+    if ($test$plusargs("hot")) begin
+      ftq.set_region(40 * 1024);
+      p_flush = 30;
+      p_fence = 20;
+      p_fpkt_ready = 60;
+    end
+    if ($test$plusargs("user")) begin
+      priv = PRIV_U;
+    end
+    if ($test$plusargs("hi_fault")) begin
+      ftq.p_hi_fault = 3;
+    end
+    // Two faulting pages in the code region
+    tlb.fault_page[(ftq.region_base>>12)+7] = 1;
+    tlb.fault_page[(ftq.region_base>>12)+40] = 1;
+
+    rst_n = 1'b0;
+    flush = '0;
+    fence_i = 1'b0;
+    parity_en = 1'b1;
+    fetch_valid = 1'b0;
+    fetch_ptr = '0;
+    fetch_block = '0;
+    itlb_dm_rsp = '0;
+    itlb_pf_rsp = '0;
+    ra_valid = 1'b0;
+    ra_scripted = 1'b0;
+    ra_req = '0;
+    cgp_valid = 1'b0;
+    cgp_req = '0;
+    fpkt_ready = 1'b0;
+    m_axi_arready = 1'b0;
+    m_axi_rvalid = 1'b0;
+    m_axi_r = '0;
+    flip_req = 1'b0;
+    flip_kind = 0;
+    flip_way = 0;
+    flip_set = 0;
+    flip_bit = 0;
+    if (test_name != "random") begin
+      directed_setup();
+      ftq.p_hi_fault = 0;
+    end
+    repeat (5) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1'b1;
+    cycles(2);
+
+    case (test_name)
+      "fence_ra": test_fence_ra();
+      "merge": test_merge();
+      "set_conflict": test_set_conflict();
+      "parity_flush": test_parity_flush();
+      "parity_cross": test_parity_cross();
+      "stream": test_stream(0);
+      "stream_interleaved": test_stream(1);
+      "latency": test_latency();
+      default: begin
+        longint unsigned last;
+        last = 0;
+        while (cycle < 64'(run_cycles)) begin
+          @(negedge clk);
+          if (packets != last) begin
+            last = packets;
+            last_packet_cycle = cycle;
+          end
+          if (cycle - last_packet_cycle > 5000) begin
+            fail("no packet for 5000 cycles");
+            break;
+          end
+        end
+        random_flush = 0;
+        random_flips = 0;
+        drain = 1;
+        wait_delivered(20000, "drain");
+      end
+    endcase
+    random_ra = 0;
+    wait_idle_axi(5000);
+    if (axi.txns.size() != 0) begin
+      fail($sformatf("%0d fills still outstanding at the end", axi.txns.size()));
+    end
+
+    $display("%s: %0d packets (%0d with faults), %0d fills, %0d walks, %0d flips", test_name,
+             packets, fault_packets, axi.ar_count, tlb.walks, flips_done);
+    $display("errors logged: tag %0d, data %0d, demand bus %0d, prefetch bus %0d",
+             err_count[ERR_IC_TAG_PARITY], err_count[ERR_IC_DATA_PARITY],
+             err_count[ERR_DEMAND_BUS], err_count[ERR_PREFETCH_BUS]);
+    if (errors == 0) begin
+      $display("TEST PASSED");
+    end else begin
+      $display("TEST FAILED: %0d errors", errors);
+      $error("icache unit test failed");
+    end
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,104 @@
+// I-cache valid and prefetched bits, held in flops per set and way.
+module wh_icache_valid #(
+    parameter  int unsigned WAYS  = 8,
+    parameter  int unsigned SETS  = 128,
+    parameter  int unsigned NRD   = 5,
+    parameter  int unsigned NINV  = 2,
+    localparam int unsigned SET_W = $clog2(SETS),
+    localparam int unsigned WAY_W = (WAYS > 1) ? $clog2(WAYS) : 1
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic fence_i,
+
+    // Row reads
+    input  logic [NRD-1:0][SET_W-1:0] rd_set,
+    output logic [NRD-1:0][ WAYS-1:0] rd_valid,
+    output logic [NRD-1:0][ WAYS-1:0] rd_pref,
+
+    // Fill: first beat clears the victim, install sets the line
+    input logic clr_valid,
+    input logic [SET_W-1:0] clr_set,
+    input logic [WAY_W-1:0] clr_way,
+    input logic ins_valid,
+    input logic [SET_W-1:0] ins_set,
+    input logic [WAY_W-1:0] ins_way,
+    input logic ins_pref,
+
+    // Parity invalidation and demand use, by way mask
+    input logic [NINV-1:0][SET_W-1:0] inv_set,
+    input logic [NINV-1:0][ WAYS-1:0] inv_mask,
+    input logic [NINV-1:0][SET_W-1:0] use_set,
+    input logic [NINV-1:0][ WAYS-1:0] use_mask
+);
+
+  // ---------------------------------------------------------------------------
+  // STATE
+  // ---------------------------------------------------------------------------
+  logic [SETS-1:0][WAYS-1:0] valid_q;
+  logic [SETS-1:0][WAYS-1:0] pref_q;
+  logic [SETS-1:0][WAYS-1:0] valid_d;
+  logic [SETS-1:0][WAYS-1:0] pref_d;
+
+  // Clears win over an install of the same way in the same cycle.
+  always_comb begin
+    valid_d = valid_q;
+    pref_d  = pref_q;
+    for (int s = 0; s < SETS; s++) begin
+      for (int w = 0; w < WAYS; w++) begin
+        if (ins_valid && ins_set == SET_W'(s) && ins_way == WAY_W'(w)) begin
+          valid_d[s][w] = 1'b1;
+          pref_d[s][w]  = ins_pref;
+        end
+        if (clr_valid && clr_set == SET_W'(s) && clr_way == WAY_W'(w)) begin
+          valid_d[s][w] = 1'b0;
+        end
+      end
+      for (int p = 0; p < NINV; p++) begin
+        if (inv_set[p] == SET_W'(s)) begin
+          valid_d[s] = valid_d[s] & ~inv_mask[p];
+        end
+        if (use_set[p] == SET_W'(s)) begin
+          pref_d[s] = pref_d[s] & ~use_mask[p];
+        end
+      end
+    end
+    if (fence_i) begin
+      valid_d = '0;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_q <= '0;
+      pref_q  <= '0;
+    end else begin
+      valid_q <= valid_d;
+      pref_q  <= pref_d;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // READ PORTS
+  // ---------------------------------------------------------------------------
+  always_comb begin
+    for (int p = 0; p < NRD; p++) begin
+      rd_valid[p] = valid_q[rd_set[p]];
+      rd_pref[p]  = pref_q[rd_set[p]];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // ASSERTIONS
+  // ---------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  // Reset as seen by the checks, kept apart from the flops' asynchronous reset
+  logic in_reset;
+  assign in_reset = !rst_n;
+
+  a_clr_ins_apart :
+  assert property (@(posedge clk) disable iff (in_reset)
+    clr_valid && ins_valid |-> (clr_set != ins_set) || (clr_way != ins_way));
+`endif
+
+endmodule
