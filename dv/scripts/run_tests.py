@@ -3,8 +3,8 @@
 
 Environment:
   SIM              simulator command (compiles and runs in one call)
-  SIM_SEED         its seed option, with {seed} for the seed
-  SIM_RANDOM_INIT  its random-initial-state option, with {seed} and {module}
+  SIM_SEED         its seed option, with the word SEED standing for the seed
+  SIM_RANDOM_TEMPLATE  its random-initial-state options, with the words SEED and MODULE
   VERILATOR        Verilator command (default: verilator)
   RTL_ROOT         RTL tree to test (default: rtl of this tree)
 """
@@ -79,7 +79,7 @@ def rtl_sources(build):
     rtl = Path(os.environ.get("RTL_ROOT", ROOT / "rtl")).resolve()
     listed = rtl / f"wh_ifu_{build}.f"
     if listed.exists():
-        return ["-f", str(listed)]
+        return ["-F", str(listed)]
     files = sorted(rtl.rglob("*.sv"))
     packages = [f for f in files if f.name.endswith("_pkg.sv")]
     packages.sort(key=lambda f: f.name != "wh_pkg.sv")
@@ -139,6 +139,11 @@ def verilator_command(binary, test):
 
 
 # SIMULATOR
+def fill_template(text, seed):
+    text = re.sub(r"\bSEED\b", str(seed), text)
+    return re.sub(r"\bMODULE\b", DUT, text)
+
+
 def simulator_command(filelist, test):
     sim = os.environ.get("SIM")
     if not sim:
@@ -146,12 +151,12 @@ def simulator_command(filelist, test):
     command = shlex.split(sim) + ["-f", str(filelist), "--top", TOP]
     seed_option = os.environ.get("SIM_SEED")
     if seed_option:
-        command += shlex.split(seed_option.format(seed=test.seed))
+        command += shlex.split(fill_template(seed_option, test.seed))
     if test.random_init:
-        template = os.environ.get("SIM_RANDOM_INIT")
+        template = os.environ.get("SIM_RANDOM_TEMPLATE")
         if not template:
-            return None, "SIM_RANDOM_INIT is not set for a random-initial-state test"
-        command += shlex.split(template.format(seed=test.seed, module=DUT))
+            return None, "SIM_RANDOM_TEMPLATE is not set for a random-initial-state test"
+        command += shlex.split(fill_template(template, test.seed))
     return command + test.sim_plusargs(), None
 
 
@@ -281,7 +286,7 @@ def run_one(command, workdir, log, timeout):
 
 
 def missing_inputs(test):
-    for suffix in (".hex", ".trace"):
+    for suffix in (".hex", ".info", ".trace"):
         path = CASES_DIR / f"{test.program}{suffix}"
         if not path.exists():
             return f"missing {path}"
@@ -299,6 +304,8 @@ def main():
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--timeout", type=int, default=1800, help="seconds per test")
     parser.add_argument("--cases", help="folder of the .hex and .trace files")
+    parser.add_argument("--results", help="file to append pass, fail and known lines to")
+    parser.add_argument("--plusargs", default="", help="added to every test, such as +verbose=1")
     parser.add_argument("--ram-list", action="store_true",
                         help=f"write {RAM_LIST.relative_to(ROOT)} from the RTL and stop")
     args = parser.parse_args()
@@ -315,6 +322,14 @@ def main():
     if args.only:
         tests = [t for t in tests if t.name in args.only]
     simulators = [s for s in args.simulators.split(",") if s]
+    for test in tests:
+        test.plusargs = test.plusargs + args.plusargs.split()
+
+    # programs, built by the case flow when missing
+    missing = sorted({t.program for t in tests if missing_inputs(t)})
+    builder = ROOT / "dv" / "scripts" / "build_cases.py"
+    if missing and builder.exists():
+        subprocess.run([sys.executable, str(builder), "--out", str(CASES_DIR)] + missing, cwd=ROOT)
 
     # builds, once per build and simulator
     prepared = {}
@@ -354,20 +369,28 @@ def main():
     failed_count = 0
     blocking = 0
     measures = []
+    results = open(args.results, "a") if args.results else None
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
         for job, passed, reason, seconds, log in pool.map(execute, jobs):
             test, simulator = job
             label = f"{test.name} [{simulator}]"
+            result_name = f"top-{test.name}-{simulator}"
             if passed:
                 passed_count += 1
                 print(f"PASS {label} {seconds:.0f} s", flush=True)
+                result_line = f"pass {result_name}"
             else:
                 failed_count += 1
                 if test.known:
                     print(f"FAIL {label}: {reason} (known: {test.known})", flush=True)
+                    result_line = f"known {result_name}: {test.known}"
                 else:
                     blocking += 1
                     print(f"FAIL {label}: {reason} ({log.relative_to(out)})", flush=True)
+                    result_line = f"fail {result_name}"
+            if results:
+                results.write(result_line + "\n")
+                results.flush()
             if log.exists():
                 for name, value in MEASURE.findall(log.read_text(errors="replace")):
                     measures.append(f"{test.name} {simulator} {name} {value}")

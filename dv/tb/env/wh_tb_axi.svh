@@ -1,0 +1,162 @@
+// AXI4 read subordinate standing for the L2: random latency, any order of
+// IDs, interleaved beats, AR backpressure and error responses on chosen lines.
+class wh_tb_axi;
+  typedef bit [PA_W-LINE_OFF_W-1:0] line_index_t;
+
+  typedef struct {
+    bit [AXI_ID_W-1:0] id;
+    bit [PA_W-1:0] address;
+    bit [AXI_DATA_W-1:0] data0;
+    bit [AXI_DATA_W-1:0] data1;
+    bit [1:0] resp0;
+    bit [1:0] resp1;
+    int unsigned beat;
+    longint unsigned ready_cycle;
+  } fill_t;
+
+  wh_tb_options options;
+  wh_tb_random random;
+  wh_tb_memory memory;
+
+  fill_t fills[$];
+  bit [1:0] error_lines[line_index_t];  // response given on every fill of the line
+  longint unsigned last_request[line_index_t];
+
+  // next-cycle outputs
+  bit arready;
+  bit rvalid;
+  wh_axi_r_t r;
+  int unsigned presented;  // index into fills of the beat on R
+
+  int unsigned errors;
+  longint unsigned requests;
+  longint unsigned error_beats;
+
+  function new(wh_tb_options options, wh_tb_random random, wh_tb_memory memory);
+    this.options = options;
+    this.random  = random;
+    this.memory  = memory;
+    reset();
+  endfunction
+
+  function void reset();
+    fills.delete();
+    arready = 0;
+    rvalid = 0;
+    r = '0;
+  endfunction
+
+  function void mark_error(bit [PA_W-1:0] address);
+    bit [1:0] resp;
+    resp = random.percent(options.axi_err_decerr_pct) ? AXI_RESP_DECERR : AXI_RESP_SLVERR;
+    error_lines[address[PA_W-1:LINE_OFF_W]] = resp;
+  endfunction
+
+  function bit line_has_error(bit [PA_W-1:0] address);
+    return error_lines.exists(address[PA_W-1:LINE_OFF_W]);
+  endfunction
+
+  function void clear_error(bit [PA_W-1:0] address);
+    error_lines.delete(address[PA_W-1:LINE_OFF_W]);
+  endfunction
+
+  function bit line_requested_since(bit [PA_W-1:0] address, longint unsigned cycle);
+    line_index_t index = address[PA_W-1:LINE_OFF_W];
+    return last_request.exists(index) && last_request[index] >= cycle;
+  endfunction
+
+  function bit busy();
+    return fills.size() != 0;
+  endfunction
+
+  // The R beat presented in the next cycle is the last of its burst.
+  function bit last_beat_next();
+    return rvalid && r.last;
+  endfunction
+
+  // One cycle: the handshakes seen now, then the outputs of the next cycle.
+  function void step(longint unsigned cycle, bit in_reset, bit arvalid, wh_axi_ar_t ar, bit rready);
+    if (in_reset) begin
+      reset();
+      return;
+    end
+
+    // R handshake of this cycle
+    if (rvalid && rready) begin
+      fill_t fill = fills[presented];
+      fill.beat++;
+      if (fill.beat == 2) fills.delete(presented);
+      else fills[presented] = fill;
+      rvalid = 0;
+    end
+
+    // AR handshake of this cycle
+    if (arvalid && arready) accept(cycle, ar);
+
+    arready = random.percent(options.arready_pct);
+    if (!rvalid || rready) choose_beat(cycle);
+  endfunction
+
+  function void accept(longint unsigned cycle, wh_axi_ar_t ar);
+    fill_t fill;
+    bit [1:0] resp;
+    line_index_t index = ar.addr[PA_W-1:LINE_OFF_W];
+    foreach (fills[i]) begin
+      if (fills[i].id == ar.id) begin
+        $error("axi: ARID %0d reused while its burst is outstanding", ar.id);
+        errors++;
+      end
+    end
+    requests++;
+    last_request[index] = cycle;
+    fill.id = ar.id;
+    fill.address = ar.addr;
+    fill.data0 = memory.read_beat(ar.addr, 0);
+    fill.data1 = memory.read_beat(ar.addr, 1);
+    fill.resp0 = AXI_RESP_OKAY;
+    fill.resp1 = AXI_RESP_OKAY;
+    if (error_lines.exists(index)) begin
+      resp = error_lines[index];
+      case (random.below(
+          3
+      ))
+        0: fill.resp0 = resp;
+        1: fill.resp1 = resp;
+        default: begin
+          fill.resp0 = resp;
+          fill.resp1 = resp;
+        end
+      endcase
+      // Data under an error response is garbage, so any use of it shows.
+      if (fill.resp0 != AXI_RESP_OKAY) fill.data0 = {4{random.next()}};
+      if (fill.resp1 != AXI_RESP_OKAY) fill.data1 = {4{random.next()}};
+    end
+    fill.beat = 0;
+    fill.ready_cycle = cycle +
+        random.triangle(options.axi_lat_min, options.axi_lat_mode, options.axi_lat_max);
+    fills.push_back(fill);
+  endfunction
+
+  function void choose_beat(longint unsigned cycle);
+    int unsigned candidates[$];
+    fill_t fill;
+    rvalid = 0;
+    foreach (fills[i]) begin
+      if (fills[i].ready_cycle <= cycle) begin
+        candidates.push_back(i);
+        if (options.axi_in_order) break;
+      end else if (options.axi_in_order) begin
+        break;
+      end
+    end
+    if (candidates.size() == 0) return;
+    presented = candidates[random.below(candidates.size())];
+    fill = fills[presented];
+    rvalid = 1;
+    r.id = fill.id;
+    r.data = fill.beat == 0 ? fill.data0 : fill.data1;
+    r.resp = fill.beat == 0 ? fill.resp0 : fill.resp1;
+    r.last = fill.beat == 1;
+    if (r.resp != AXI_RESP_OKAY) error_beats++;
+  endfunction
+endclass

@@ -1,0 +1,525 @@
+// Backend model: takes micro-ops, follows the expected stream, resolves
+// transfers after a delay, commits in order, takes traps and fences.
+class wh_tb_backend;
+  typedef struct {
+    wh_uop_t         uop;
+    bit              on_path;
+    int              position;        // stream index of the first instruction
+    int              next_position;
+    bit              serial;          // acts at commit
+    bit              mispredict;
+    bit              resolved;
+    longint unsigned resolve_cycle;
+    longint unsigned complete_cycle;
+  } inflight_t;
+
+  wh_tb_options options;
+  wh_tb_random random;
+  wh_tb_memory memory;
+  wh_tb_stream stream_source;
+  wh_tb_walker walker;
+  wh_tb_axi axi;
+  wh_tb_check check;
+  int unsigned ftq_entries;
+
+  wh_tb_entry_t stream[$];
+  inflight_t window[$];
+  int fetch_position;
+  int commit_position;
+  bit path_ok;
+  bit done;
+
+  // retire-through state
+  bit retired_valid;
+  wh_ftq_ptr_t retired;
+
+  // next-cycle outputs
+  bit deliver_ready;
+  bit redirect_valid;
+  wh_redirect_t redirect;
+  bit commit_valid;
+  wh_commit_t commit;
+
+  longint unsigned cycle;
+  longint unsigned last_progress;
+  int unsigned errors;
+
+  // MEASUREMENTS
+  longint unsigned committed_uops;
+  longint unsigned committed_instructions;
+  longint unsigned mispredicts;
+  longint unsigned traps;
+  longint unsigned interrupts;
+  longint unsigned refetches;
+  longint unsigned redirects;
+  longint unsigned returns;
+  longint unsigned returns_right;
+  longint unsigned wrong_path_uops;
+  bit latency_armed;
+  longint unsigned latency_start;
+  bit [PA_W-1:0] latency_target_pa;
+  bit [VA_W-1:0] latency_target;
+  longint unsigned latency_walks;
+  longint unsigned latency_samples;
+  longint unsigned latency_sum;
+  longint unsigned latency_max;
+  longint unsigned latency_miss_samples;
+  int rate_start_position;
+  int rate_stop_position;
+  longint unsigned rate_start_cycle;
+  longint unsigned rate_stop_cycle;
+  longint unsigned rate_uops;
+  bit rate_running;
+  bit rate_done;
+
+  function new(wh_tb_options options, wh_tb_random random, wh_tb_memory memory,
+               wh_tb_stream stream_source, wh_tb_walker walker, wh_tb_axi axi, wh_tb_check check,
+               int unsigned ftq_entries);
+    this.options = options;
+    this.random = random;
+    this.memory = memory;
+    this.stream_source = stream_source;
+    this.walker = walker;
+    this.axi = axi;
+    this.check = check;
+    this.ftq_entries = ftq_entries;
+  endfunction
+
+  // Back to the start of the program, as after a reset of the whole system.
+  function void restart();
+    stream = stream_source.initial_stream;
+    window.delete();
+    fetch_position = 0;
+    commit_position = 0;
+    path_ok = 1;
+    done = 0;
+    retired_valid = 0;
+    deliver_ready = 0;
+    redirect_valid = 0;
+    redirect = '0;
+    commit_valid = 0;
+    commit = '0;
+    latency_armed = 0;
+    rate_start_position = stream.size() / 10;
+    rate_stop_position = stream.size() * 9 / 10;
+    rate_running = 0;
+    rate_done = 0;
+    rate_uops = 0;
+  endfunction
+
+  function void fail(string text);
+    errors++;
+    if (errors <= 20) $error("backend: cycle %0d: %s", cycle, text);
+  endfunction
+
+  function bit [63:0] boot_pc();
+    return stream_source.initial_stream[0].pc;
+  endfunction
+
+  function wh_ftq_ptr_t previous_ptr(wh_ftq_ptr_t pointer);
+    wh_ftq_ptr_t result = pointer;
+    if (pointer[FTQ_IDX_W-1:0] == 0) begin
+      result[FTQ_IDX_W-1:0] = FTQ_IDX_W'(ftq_entries - 1);
+      result[FTQ_IDX_W] = !pointer[FTQ_IDX_W];
+    end else begin
+      result[FTQ_IDX_W-1:0] = pointer[FTQ_IDX_W-1:0] - 1;
+    end
+    return result;
+  endfunction
+
+  function void retire_through(wh_ftq_ptr_t pointer, bit send);
+    if (!retired_valid) begin
+      retired = pointer;
+      retired_valid = 1;
+      return;
+    end
+    if (!ftq_older(retired, pointer)) return;
+    retired = pointer;
+    if (send) begin
+      commit_valid   = 1;
+      commit.ftq_ptr = pointer;
+      if (options.verbose > 1)
+        $display("backend: cycle %0d: commit through %h", cycle + 1, pointer);
+    end
+  endfunction
+
+  function bit entry_translated(wh_tb_entry_t entry);
+    return entry.kind == ENTRY_TRACE && options.translated();
+  endfunction
+
+  function void clear_fault(wh_tb_entry_t entry);
+    bit translated = entry_translated(entry);
+    for (int unsigned half = 0; half < entry.len / 2; half++) begin
+      bit [63:0] va = entry.pc + 2 * half;
+      if (translated) begin
+        wh_tb_walker::result_t result;
+        walker.clear_fault(va[VA_W-1:0]);
+        result = walker.translate(va);
+        axi.clear_error(result.pa);
+      end else begin
+        axi.clear_error(PA_W'(va));
+      end
+    end
+  endfunction
+
+  // REDIRECTS
+  function void send_redirect(wh_redirect_cause_e cause, wh_uop_t uop, bit after, bit [63:0] target,
+                              wh_priv_e priv);
+    redirect = '0;
+    redirect.cause = cause;
+    redirect.ftq_ptr = uop.ftq_ptr;
+    redirect.ftq_off = after ? uop.ftq_off + BLOCK_OFF_W'(uop.len) : uop.ftq_off;
+    redirect.target = target;
+    redirect.cfi = CFI_NONE;
+    redirect.priv = priv;
+    redirect.satp = options.satp();
+    redirect_valid = 1;
+    redirects++;
+    if (options.verbose != 0) begin
+      $display("backend: cycle %0d: redirect %s ptr %h off %0d target %h", cycle + 1, cause.name(),
+               redirect.ftq_ptr, redirect.ftq_off, target);
+    end
+    latency_armed  = 1;
+    latency_start  = cycle + 1;
+    latency_target = target[VA_W-1:0];
+    latency_walks  = walker.walks;
+    if (priv != PRIV_M && options.translated()) begin
+      latency_target_pa = walker.translate(target).pa;
+    end else begin
+      latency_target_pa = PA_W'(target);
+    end
+
+    // the named instruction retires through the redirect when it is not the first
+    if (cause != RD_MISPREDICT) begin
+      if (redirect.ftq_off != 0) retire_through(redirect.ftq_ptr, 0);
+      else retire_through(previous_ptr(redirect.ftq_ptr), 0);
+    end
+  endfunction
+
+  function wh_priv_e priv_at(int position);
+    return position < stream.size() ? stream[position].priv : options.priv;
+  endfunction
+
+  function bit [63:0] pc_at(int position);
+    return position < stream.size() ? stream[position].pc : 64'h0;
+  endfunction
+
+  // DELIVERY
+  function void take(wh_uop_t uop);
+    inflight_t item;
+    wh_tb_entry_t entry;
+    int count;
+    item = '{default: 0};
+    item.uop = uop;
+    item.complete_cycle = cycle + random.between(options.complete_min, options.complete_max);
+    if (!path_ok || fetch_position >= stream.size()) begin
+      wrong_path_uops++;
+      window.push_back(item);
+      return;
+    end
+    entry = stream[fetch_position];
+    if (uop.pc != entry.pc[VA_W-1:0]) begin
+      fail($sformatf("delivered %s where pc %h was expected", wh_tb_check::describe(uop), entry.pc
+           ));
+      path_ok = 0;
+      window.push_back(item);
+      return;
+    end
+    item.on_path  = 1;
+    item.position = fetch_position;
+    if (rate_running) rate_uops++;
+    if (!rate_running && !rate_done && fetch_position >= rate_start_position) begin
+      rate_running = 1;
+      rate_start_cycle = cycle;
+      rate_uops = 0;
+    end
+    if (rate_running && fetch_position >= rate_stop_position) begin
+      rate_running = 0;
+      rate_done = 1;
+      rate_stop_cycle = cycle;
+    end
+
+    if (uop.exc_valid) begin
+      item.serial = 1;
+      item.next_position = fetch_position;
+      path_ok = 0;
+    end else begin
+      count = uop.fused ? 2 : 1;
+      item.next_position = fetch_position + count;
+      if (item.next_position > stream.size()) begin
+        fail($sformatf("fused pair past the end of the stream: %s", wh_tb_check::describe(uop)));
+        item.next_position = stream.size();
+      end
+      if (wh_tb_serial_kind(entry.bits) != SERIAL_NONE) begin
+        item.serial = 1;
+        path_ok = 0;
+      end else if (item.next_position < stream.size()
+                   && uop.pred_npc != stream[item.next_position].pc[VA_W-1:0]) begin
+        item.mispredict = 1;
+        item.resolve_cycle = cycle + random.between(options.resolve_min, options.resolve_max);
+        path_ok = 0;
+        if (uop.cfi == CFI_NONE) begin
+          fail($sformatf(
+               "wrong pred_npc %h (next %h) on a non-transfer: %s",
+               uop.pred_npc,
+               stream[item.next_position].pc,
+               wh_tb_check::describe(
+                   uop
+               )
+               ));
+        end
+      end
+      fetch_position = item.next_position;
+    end
+    window.push_back(item);
+  endfunction
+
+  // RESOLUTION
+  function void resolve();
+    foreach (window[i]) begin
+      if (window[i].on_path && window[i].mispredict && !window[i].resolved) begin
+        inflight_t item = window[i];
+        bit [63:0] target;
+        if (item.resolve_cycle > cycle) return;
+        target = pc_at(item.next_position);
+        send_redirect(RD_MISPREDICT, item.uop, 0, target, priv_at(item.next_position));
+        redirect.taken = (item.uop.cfi != CFI_NONE && item.uop.cfi != CFI_BRANCH)
+                         || target[VA_W-1:0] != item.uop.pc + VA_W'(item.uop.len);
+        redirect.cfi = item.uop.cfi;
+        redirect.len = item.uop.len;
+        item.resolved = 1;
+        window[i] = item;
+        while (window.size() > i + 1) window.pop_back();
+        fetch_position = item.next_position;
+        path_ok = 1;
+        mispredicts++;
+        return;
+      end
+    end
+  endfunction
+
+  // COMMIT
+  function void commit_stage();
+    for (int unsigned n = 0; n < options.commit_width && window.size() != 0; n++) begin
+      inflight_t item = window[0];
+      if (!item.on_path) begin
+        fail($sformatf("wrong-path micro-op reached commit: %s", wh_tb_check::describe(item.uop)));
+        window.pop_front();
+        continue;
+      end
+      if (item.complete_cycle > cycle || (item.mispredict && !item.resolved)) break;
+      void'(window.pop_front());
+
+      // an interrupt taken in front of the instruction, which then runs again
+      if (!item.uop.exc_valid && stream[item.position].kind == ENTRY_TRACE && random.per_mille(
+              options.interrupt_pm
+          )) begin
+        interrupts++;
+        take_trap(item, item.position);
+        break;
+      end
+      commit_item(item);
+      if (redirect_valid || done) break;
+    end
+  endfunction
+
+  function void commit_item(inflight_t item);
+    wh_tb_entry_t  entry = stream[item.position];
+    wh_tb_serial_e kind;
+    last_progress = cycle;
+    check.check_committed(item.uop, entry, cycle);
+
+    // exceptions: an illegal instruction is skipped, a fetch fault is fixed
+    // by the handler and fetched again
+    if (item.uop.exc_valid) begin
+      if (item.uop.exc_cause == EXC_ILLEGAL) begin
+        take_trap(item, item.position + 1);
+      end else begin
+        clear_fault(entry);
+        take_trap(item, item.position);
+      end
+      return;
+    end
+
+    // an ECALL or EBREAK traps without committing
+    kind = wh_tb_serial_kind(entry.bits);
+    if (kind == SERIAL_ECALL || kind == SERIAL_EBREAK) begin
+      take_trap(item, item.position + 1);
+      return;
+    end
+
+    committed_uops++;
+    committed_instructions += item.uop.fused ? 2 : 1;
+    if (item.uop.cfi == CFI_RET || item.uop.cfi == CFI_CORET) begin
+      returns++;
+      if (!item.mispredict) returns_right++;
+    end
+    retire_through(previous_ptr(item.uop.ftq_ptr), 1);
+    commit_position = item.next_position;
+    if (commit_position >= stream.size()) begin
+      done = 1;
+      return;
+    end
+
+    case (kind)
+      SERIAL_MRET, SERIAL_SRET: begin
+        commit_at(RD_XRET, item);
+      end
+      SERIAL_FENCE_I: begin
+        stream_source.publish_writes(entry.trace_index);
+        commit_at(RD_FENCE_I, item);
+      end
+      SERIAL_SFENCE_VMA: begin
+        commit_at(RD_SFENCE_VMA, item);
+        redirect.sfence_va_valid = entry.bits[19:15] != 0;
+        redirect.sfence_asid_valid = entry.bits[24:20] != 0;
+        redirect.sfence_asid = ASID_W'(options.asid);
+      end
+      default: begin
+        if (random.per_mille(
+                options.refetch_pm
+            ) || (options.refetch_on_fill && axi.last_beat_next())) begin
+          commit_at(RD_REFETCH, item);
+          refetches++;
+        end
+      end
+    endcase
+  endfunction
+
+  // Commit-time redirect to the instruction after the committed one.
+  function void commit_at(wh_redirect_cause_e cause, inflight_t item);
+    send_redirect(cause, item.uop, 1, pc_at(item.next_position), priv_at(item.next_position));
+    window.delete();
+    fetch_position = item.next_position;
+    path_ok = 1;
+  endfunction
+
+  // Trap to the stub, which returns to resume_position. The stub runs
+  // SFENCE.VMA, so translations that the handler changed are fetched again.
+  function void take_trap(inflight_t item, int resume_position);
+    traps++;
+    window.delete();
+    if (resume_position >= stream.size()) begin
+      done = 1;
+      return;
+    end
+    if (options.trap_direct) begin
+      send_redirect(RD_TRAP, item.uop, 0, stream[resume_position].pc, stream[resume_position].priv);
+      fetch_position = resume_position;
+    end else begin
+      stream.insert(resume_position, stream_source.stub_entry(
+                    options.trap_stub_pc + 4, INSTR_MRET, ENTRY_STUB));
+      stream.insert(resume_position, stream_source.stub_entry(
+                    options.trap_stub_pc, INSTR_SFENCE_ALL, ENTRY_STUB));
+      send_redirect(RD_TRAP, item.uop, 0, options.trap_stub_pc, PRIV_M);
+      fetch_position = resume_position;
+    end
+    commit_position = resume_position;
+    path_ok = 1;
+  endfunction
+
+  // ONE CYCLE
+  // valid, uops: the delivery port in the cycle that ends now.
+  function void step(bit in_reset, bit [MAX_DELIVER_W-1:0] valid, wh_uop_t uops[MAX_DELIVER_W],
+                     int unsigned width);
+    bit took;
+    cycle++;
+    if (in_reset) begin
+      deliver_ready  = 0;
+      redirect_valid = 0;
+      commit_valid   = 0;
+      last_progress  = cycle;
+      return;
+    end
+
+    // first valid group after a redirect
+    if (latency_armed && cycle > latency_start && valid[0]) begin
+      latency_armed = 0;
+      if (!axi.line_requested_since(
+              latency_target_pa, latency_start
+          ) && walker.walks == latency_walks) begin
+        longint unsigned latency = cycle - latency_start;
+        latency_samples++;
+        latency_sum += latency;
+        if (latency > latency_max) latency_max = latency;
+        if (options.redirect_limit != 0 && latency > options.redirect_limit) begin
+          fail($sformatf("redirect to %h took %0d cycles on a cache hit", latency_target, latency));
+        end
+      end else begin
+        latency_miss_samples++;
+      end
+    end
+
+    // handshake of the cycle that ends now
+    took = valid[0] && deliver_ready && !redirect_valid;
+    if (took) begin
+      for (int unsigned slot = 0; slot < width; slot++) begin
+        if (valid[slot] && options.verbose > 1) begin
+          $display("backend: cycle %0d: take %s", cycle, wh_tb_check::describe(uops[slot]));
+        end
+        if (valid[slot]) take(uops[slot]);
+      end
+    end
+
+    // next cycle
+    redirect_valid = 0;
+    commit_valid   = 0;
+    if (!done) commit_stage();
+    if (!redirect_valid && !done) resolve();
+    deliver_ready = window.size() + width <= options.window_size &&
+        random.percent(options.deliver_ready_pct);
+
+    if (!done && cycle - last_progress > options.watchdog_cycles) begin
+      fail($sformatf(
+           "no commit for %0d cycles; expecting pc %h",
+           options.watchdog_cycles,
+           pc_at(
+               commit_position
+           )
+           ));
+      done = 1;
+    end
+  endfunction
+
+  // Traffic on the ports in the first cycle after rst_n rises, which the
+  // block must ignore.
+  function void poke();
+    redirect_valid = 1;
+    redirect = '0;
+    redirect.cause = RD_MISPREDICT;
+    redirect.target = 64'h0000_0000_dead_0000;
+    redirect.priv = PRIV_U;
+    redirect.satp = options.satp();
+    commit_valid = 1;
+    commit.ftq_ptr = wh_ftq_ptr_t'(random.below(ftq_entries));
+    deliver_ready = 1;
+  endfunction
+
+  function void report();
+    real rate;
+    $display("measure: cycles %0d", cycle);
+    $display("measure: committed_instructions %0d", committed_instructions);
+    $display("measure: committed_uops %0d", committed_uops);
+    $display("measure: mispredicts %0d", mispredicts);
+    $display("measure: traps %0d", traps);
+    $display("measure: interrupts %0d", interrupts);
+    $display("measure: refetches %0d", refetches);
+    $display("measure: wrong_path_uops %0d", wrong_path_uops);
+    if (latency_samples != 0) begin
+      $display("measure: redirect_hit_latency_max %0d", latency_max);
+      $display("measure: redirect_hit_latency_mean %0.2f",
+               real'(latency_sum) / real'(latency_samples));
+    end
+    $display("measure: redirect_hit_samples %0d", latency_samples);
+    $display("measure: redirect_miss_samples %0d", latency_miss_samples);
+    if (rate_done && rate_stop_cycle > rate_start_cycle) begin
+      rate = real'(rate_uops) / real'(rate_stop_cycle - rate_start_cycle);
+      $display("measure: uops_per_cycle %0.3f", rate);
+    end
+    if (returns != 0) begin
+      $display("measure: return_prediction_pct %0.2f",
+               100.0 * real'(returns_right) / real'(returns));
+    end
+    $display("measure: returns %0d", returns);
+  endfunction
+endclass

@@ -1,0 +1,189 @@
+// Port rules and invariants of the front end, bound to its top level.
+module wh_tb_port_checker
+  import wh_pkg::*;
+#(
+    parameter wh_cfg_t CFG = WH_CFG_LARGE
+) (
+    input logic clk,
+    input logic rst_n,
+    input wh_apb_req_t apb_req,
+    input wh_apb_rsp_t apb_rsp,
+    input logic m_axi_arvalid,
+    input logic m_axi_arready,
+    input wh_axi_ar_t m_axi_ar,
+    input logic m_axi_rvalid,
+    input logic m_axi_rready,
+    input wh_axi_r_t m_axi_r,
+    input logic [CFG.deliver_w-1:0] deliver_valid,
+    input wh_uop_t deliver_uop[CFG.deliver_w],
+    input logic deliver_ready,
+    input logic redirect_valid,
+    input logic walk_req_valid,
+    input logic walk_req_ready,
+    input logic walk_rsp_valid,
+    input logic err_irq
+);
+  localparam int unsigned IDS = 1 << AXI_ID_W;
+  localparam int unsigned LINE_W = PA_W - LINE_OFF_W;
+  localparam logic [1:0] BURST_INCR = 2'b01;
+
+  // RESET SYNCHRONISATION SEEN AT THE PORTS
+  logic [1:0] sync_count;
+  logic in_service;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) sync_count <= '0;
+    else if (sync_count != 2'd2) sync_count <= sync_count + 2'd1;
+  end
+
+  assign in_service = rst_n && sync_count == 2'd2;
+
+  // OUTSTANDING FILLS AND WALKS
+  logic [IDS-1:0] fill_busy;
+  logic [LINE_W-1:0] fill_line[IDS];
+  logic walk_busy;
+  logic ar_fire;
+  logic r_last_fire;
+  logic same_line_busy;
+
+  assign ar_fire = m_axi_arvalid && m_axi_arready;
+  assign r_last_fire = m_axi_rvalid && m_axi_rready && m_axi_r.last;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fill_busy <= '0;
+      walk_busy <= 1'b0;
+    end else begin
+      if (r_last_fire) fill_busy[m_axi_r.id] <= 1'b0;
+      if (ar_fire) fill_busy[m_axi_ar.id] <= 1'b1;
+      if (walk_rsp_valid) walk_busy <= 1'b0;
+      if (walk_req_valid && walk_req_ready) walk_busy <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ar_fire) fill_line[m_axi_ar.id] <= m_axi_ar.addr[PA_W-1:LINE_OFF_W];
+  end
+
+  // A burst whose last beat lands in this cycle no longer counts.
+  always_comb begin
+    same_line_busy = 1'b0;
+    for (int unsigned id = 0; id < IDS; id++) begin
+      if (fill_busy[id] && !(r_last_fire && m_axi_r.id == AXI_ID_W'(id))
+          && fill_line[id] == m_axi_ar.addr[PA_W-1:LINE_OFF_W]) begin
+        same_line_busy = 1'b1;
+      end
+    end
+  end
+
+  // ASSERTIONS
+  function automatic void port_error(string text);
+    wh_tb_pkg::port_failures++;
+    $error("%s", text);
+  endfunction
+
+  // reset
+  reset_arvalid_a :
+  assert property (@(posedge clk) !in_service |-> !m_axi_arvalid)
+  else port_error("port: ARVALID while the block is in reset");
+
+  reset_rready_a :
+  assert property (@(posedge clk) !in_service |-> !m_axi_rready)
+  else port_error("port: RREADY while the block is in reset");
+
+  reset_deliver_a :
+  assert property (@(posedge clk) !in_service |-> deliver_valid == '0)
+  else port_error("port: delivery while the block is in reset");
+
+  reset_walk_a :
+  assert property (@(posedge clk) !in_service |-> !walk_req_valid)
+  else port_error("port: walk request while the block is in reset");
+
+  reset_pready_a :
+  assert property (@(posedge clk) !in_service |-> !apb_rsp.pready)
+  else port_error("port: PREADY while the block is in reset");
+
+  rready_a :
+  assert property (@(posedge clk) in_service |-> m_axi_rready)
+  else port_error("port: RREADY low outside reset");
+
+  // AXI read address
+  ar_stable_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   m_axi_arvalid && !m_axi_arready |=> m_axi_arvalid && $stable(
+      m_axi_ar
+  ))
+  else port_error("port: AR changed or dropped before ARREADY");
+
+  ar_format_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   m_axi_arvalid |-> m_axi_ar.len == 8'd1 && m_axi_ar.size == 3'd5
+                   && m_axi_ar.burst == BURST_INCR && m_axi_ar.cache == 4'b1111
+                   && m_axi_ar.addr[LINE_OFF_W-1:0] == '0 && m_axi_ar.prot[2]
+                   && !m_axi_ar.prot[1] && 32'(m_axi_ar.id) < CFG.mshrs)
+  else
+    port_error($sformatf(
+               "port: AR %h id %0d len %0d size %0d burst %0d cache %h prot %b",
+               m_axi_ar.addr,
+               m_axi_ar.id,
+               m_axi_ar.len,
+               m_axi_ar.size,
+               m_axi_ar.burst,
+               m_axi_ar.cache,
+               m_axi_ar.prot
+               ));
+
+  ar_id_free_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   ar_fire |-> !fill_busy[m_axi_ar.id] || (r_last_fire && m_axi_r.id == m_axi_ar.id))
+  else port_error($sformatf("port: ARID %0d reused while its burst is outstanding", m_axi_ar.id));
+
+  ar_line_once_a :
+  assert property (@(posedge clk) disable iff (!rst_n) ar_fire |-> !same_line_busy)
+  else
+    port_error($sformatf("port: second fill of line %h while one is outstanding", m_axi_ar.addr));
+
+  // delivery
+  deliver_contiguous_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   (deliver_valid & (deliver_valid + 1'b1)) == '0)
+  else port_error($sformatf("port: deliver_valid %b not contiguous from slot 0", deliver_valid));
+
+  deliver_held_valid_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   deliver_valid[0] && !deliver_ready && !redirect_valid |=>
+                   redirect_valid || deliver_valid == $past(
+      deliver_valid
+  ))
+  else port_error("port: waiting delivery group changed its valid bits");
+
+  for (genvar slot = 0; slot < CFG.deliver_w; slot++) begin : g_held
+    wh_uop_t slot_uop;
+    assign slot_uop = deliver_uop[slot];
+
+    deliver_held_uop_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     deliver_valid[slot] && !deliver_ready && !redirect_valid |=>
+                     redirect_valid || $stable(
+        slot_uop
+    ))
+    else port_error($sformatf("port: waiting micro-op in slot %0d changed", slot));
+  end
+
+  // walker
+  walk_single_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   walk_req_valid && walk_req_ready |-> !walk_busy || walk_rsp_valid)
+  else port_error("port: second walk while one is outstanding");
+
+  // APB and interrupt
+  apb_ready_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   apb_rsp.pready |-> apb_req.psel && apb_req.penable)
+  else port_error("port: PREADY outside an access phase");
+
+  err_irq_a :
+  assert property (@(posedge clk) disable iff (!rst_n) !err_irq)
+  else port_error("port: err_irq raised with no register block");
+
+endmodule

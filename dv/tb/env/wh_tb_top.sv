@@ -1,0 +1,279 @@
+// Top level of the front-end testbench.
+module wh_tb_top;
+  timeunit 1ns; timeprecision 1ps;
+  import wh_pkg::*;
+  import wh_tb_pkg::*;
+
+`ifdef WH_BUILD_SMALL
+  localparam wh_cfg_t CFG = WH_CFG_SMALL;
+`else
+  localparam wh_cfg_t CFG = WH_CFG_LARGE;
+`endif
+  localparam int unsigned DELIVER_W = CFG.deliver_w;
+  localparam int unsigned HALF_PERIOD = 5;
+
+  // DUT PORTS
+  logic clk;
+  logic rst_n;
+  logic [XLEN-1:0] boot_pc;
+  wh_apb_req_t apb_req;
+  wh_apb_rsp_t apb_rsp;
+  logic m_axi_arvalid;
+  logic m_axi_arready;
+  wh_axi_ar_t m_axi_ar;
+  logic m_axi_rvalid;
+  logic m_axi_rready;
+  wh_axi_r_t m_axi_r;
+  logic [DELIVER_W-1:0] deliver_valid;
+  wh_uop_t deliver_uop[DELIVER_W];
+  logic deliver_ready;
+  logic redirect_valid;
+  wh_redirect_t redirect;
+  logic commit_valid;
+  wh_commit_t commit;
+  logic walk_req_valid;
+  logic walk_req_ready;
+  wh_walk_req_t walk_req;
+  logic walk_rsp_valid;
+  wh_walk_rsp_t walk_rsp;
+  logic err_irq;
+
+  wh_ifu #(
+      .CFG(CFG)
+  ) u_dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .boot_pc(boot_pc),
+      .apb_req(apb_req),
+      .apb_rsp(apb_rsp),
+      .m_axi_arvalid(m_axi_arvalid),
+      .m_axi_arready(m_axi_arready),
+      .m_axi_ar(m_axi_ar),
+      .m_axi_rvalid(m_axi_rvalid),
+      .m_axi_rready(m_axi_rready),
+      .m_axi_r(m_axi_r),
+      .deliver_valid(deliver_valid),
+      .deliver_uop(deliver_uop),
+      .deliver_ready(deliver_ready),
+      .redirect_valid(redirect_valid),
+      .redirect(redirect),
+      .commit_valid(commit_valid),
+      .commit(commit),
+      .walk_req_valid(walk_req_valid),
+      .walk_req_ready(walk_req_ready),
+      .walk_req(walk_req),
+      .walk_rsp_valid(walk_rsp_valid),
+      .walk_rsp(walk_rsp),
+      .err_irq(err_irq)
+  );
+
+  // RAM FLIPS
+  // Instance paths of every RAM wrapper, for parity injection.
+  `include "wh_tb_ram_list.svh"
+
+  // MODELS
+  wh_tb_env env;
+  longint unsigned cycle;
+  int unsigned sync_count;
+  bit rst_next;
+  bit poke_next;
+  int unsigned resets_left;
+  longint unsigned reset_at;
+  longint unsigned release_at;
+  longint unsigned flips;
+  bit finishing;
+
+  initial begin
+    clk = 1'b0;
+    forever #(HALF_PERIOD) clk = ~clk;
+  end
+
+  // The reset is asserted by an edge shortly after time zero, so that flops
+  // of a random initial state see it before the first clock edge.
+  initial begin
+    rst_n = 1'b1;
+    rst_next = 1'b0;
+    poke_next = 1'b0;
+    boot_pc = '0;
+    apb_req = '0;
+    m_axi_arready = 1'b0;
+    m_axi_rvalid = 1'b0;
+    m_axi_r = '0;
+    deliver_ready = 1'b0;
+    redirect_valid = 1'b0;
+    redirect = '0;
+    commit_valid = 1'b0;
+    commit = '0;
+    walk_req_ready = 1'b0;
+    walk_rsp_valid = 1'b0;
+    walk_rsp = '0;
+    cycle = 0;
+    sync_count = 0;
+    finishing = 1'b0;
+    env = new();
+    if (!env.build(CFG.ftq_entries)) finish_test();
+    boot_pc = env.backend.boot_pc();
+    if (env.options.flip_pm != 0 && RAM_COUNT == 0) env.fail("no RAM instances to flip");
+    resets_left = env.options.resets;
+    release_at = 64'(env.random.between(3, 12));
+    reset_at = 0;
+    #1 rst_n = 1'b0;
+  end
+
+  // Every model samples the ports in the middle of the cycle, when they have
+  // settled, and its outputs for the next cycle are driven just after the
+  // rising edge.
+  always @(negedge clk) begin
+    bit in_reset;
+    bit [MAX_DELIVER_W-1:0] valid;
+    wh_uop_t uops[MAX_DELIVER_W];
+    if (env != null && env.backend != null && !finishing) begin
+      cycle++;
+      in_reset = !rst_n || sync_count < 2;
+      valid = '0;
+      for (int unsigned slot = 0; slot < MAX_DELIVER_W; slot++) uops[slot] = '0;
+      for (int unsigned slot = 0; slot < DELIVER_W; slot++) begin
+        valid[slot] = deliver_valid[slot];
+        uops[slot]  = deliver_uop[slot];
+      end
+      env.axi.step(cycle, in_reset, m_axi_arvalid, m_axi_ar, m_axi_rready);
+      check_arprot();
+      env.walker.step(cycle, in_reset, walk_req_valid, walk_req);
+      env.apb.step(in_reset, apb_rsp);
+      env.backend.step(in_reset, valid, uops, DELIVER_W);
+      schedule_reset();
+      if (poke_next) poke();
+      if (!in_reset && env.options.flip_pm != 0 && RAM_COUNT != 0 && env.random.per_mille(
+              env.options.flip_pm
+          )) begin
+        ram_flip(env.random.below(RAM_COUNT), env.random.next(), env.random.next());
+        flips++;
+      end
+      if (env.backend.done || env.errors() > env.options.error_limit
+          || cycle >= env.options.max_cycles) begin
+        finish_test();
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) sync_count = 0;
+    else if (sync_count < 2) sync_count++;
+    #1;
+    if (env != null && env.backend != null && !finishing) begin
+      m_axi_arready = env.axi.arready;
+      m_axi_rvalid = env.axi.rvalid;
+      m_axi_r = env.axi.r;
+      walk_req_ready = env.walker.req_ready;
+      walk_rsp_valid = env.walker.rsp_valid;
+      walk_rsp = env.walker.rsp;
+      apb_req = env.apb.req;
+      deliver_ready = env.backend.deliver_ready;
+      redirect_valid = env.backend.redirect_valid;
+      redirect = env.backend.redirect;
+      commit_valid = env.backend.commit_valid;
+      commit = env.backend.commit;
+      if (rst_next != rst_n) begin
+        if (!rst_next) #(env.random.between(0, 2));
+        rst_n = rst_next;
+      end
+    end
+  end
+
+  // RESET IN TRAFFIC
+  function automatic void schedule_reset();
+    poke_next = 1'b0;
+    if (!rst_next) begin
+      if (cycle + 1 >= release_at) begin
+        rst_next  = 1'b1;
+        poke_next = env.options.reset_poke;
+        if (resets_left != 0) begin
+          resets_left--;
+          reset_at = cycle + 1 +
+              64'(env.random.between(env.options.reset_after_min, env.options.reset_after_max));
+        end else begin
+          reset_at = 0;
+        end
+      end
+    end else if (reset_at != 0 && cycle + 1 >= reset_at && !env.backend.done) begin
+      rst_next = 1'b0;
+      release_at = cycle + 1 +
+          64'(env.random.between(env.options.reset_hold_min, env.options.reset_hold_max));
+      $display("reset: asserted in cycle %0d until cycle %0d", cycle + 1, release_at);
+      env.restart();
+    end
+  endfunction
+
+  // Traffic in the first cycle after rst_n rises. The block is still in
+  // reset then and must ignore all of it.
+  function automatic void poke();
+    env.backend.poke();
+    env.apb.poke = 1'b1;
+    env.axi.arready = 1'b1;
+    env.walker.req_ready = 1'b1;
+    env.walker.rsp_valid = 1'b1;
+    env.walker.rsp = wh_walk_rsp_t'({4{env.random.next()}});
+  endfunction
+
+  // Fills for the stub page are made in M-mode, the program's in its own mode.
+  function automatic void check_arprot();
+    bit privileged;
+    if (!m_axi_arvalid || !m_axi_arready || !rst_n) return;
+    privileged = env.options.priv != PRIV_U
+                 || m_axi_ar.addr[PA_W-1:PAGE_OFF_W] == env.options.trap_stub_pc[PA_W-1:PAGE_OFF_W];
+    if (m_axi_ar.prot[0] != privileged) begin
+      env.fail($sformatf(
+               "ARPROT %b for %h, expected privileged=%0d", m_axi_ar.prot, m_axi_ar.addr, privileged
+               ));
+    end
+  endfunction
+
+  task automatic finish_test();
+    int unsigned errors;
+    finishing = 1'b1;
+    env.backend.report();
+    $display("measure: axi_requests %0d", env.axi.requests);
+    $display("measure: axi_error_beats %0d", env.axi.error_beats);
+    $display("measure: walks %0d", env.walker.walks);
+    $display("measure: apb_accesses %0d", env.apb.accesses);
+    $display("measure: ram_flips %0d", flips);
+    $display("checker: %s", env.check.reference.summary());
+    errors = env.errors();
+    if (!env.backend.done && errors == 0) begin
+      env.fail($sformatf(
+               "stopped after %0d cycles at stream position %0d of %0d",
+               cycle,
+               env.backend.commit_position,
+               env.backend.stream.size()
+               ));
+      errors = env.errors();
+    end
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED: %0d errors", errors);
+    $finish;
+  endtask
+
+  bind wh_ifu wh_tb_port_checker #(
+      .CFG(CFG)
+  ) u_port_checker (
+      .clk(clk),
+      .rst_n(rst_n),
+      .apb_req(apb_req),
+      .apb_rsp(apb_rsp),
+      .m_axi_arvalid(m_axi_arvalid),
+      .m_axi_arready(m_axi_arready),
+      .m_axi_ar(m_axi_ar),
+      .m_axi_rvalid(m_axi_rvalid),
+      .m_axi_rready(m_axi_rready),
+      .m_axi_r(m_axi_r),
+      .deliver_valid(deliver_valid),
+      .deliver_uop(deliver_uop),
+      .deliver_ready(deliver_ready),
+      .redirect_valid(redirect_valid),
+      .walk_req_valid(walk_req_valid),
+      .walk_req_ready(walk_req_ready),
+      .walk_rsp_valid(walk_rsp_valid),
+      .err_irq(err_irq)
+  );
+
+endmodule
