@@ -52,13 +52,17 @@ Reset
 -----
 
 ``rst_n`` is asserted asynchronously and released through a two-flop
-synchronizer, so the block leaves reset on the second rising edge of ``clk``
-after ``rst_n`` rises. While it is in reset no port starts or accepts a
+synchronizer. We number the rising edges of ``clk`` after ``rst_n`` rises from
+1, and call the cycle after edge n cycle n. The synchronizer releases the
+internal reset in cycle 2, and the state of the block first changes at edge 3.
+While ``rst_n`` is low and until cycle 2 ends, no port starts or accepts a
 transfer: ``m_axi_arvalid``, ``m_axi_rready``, every ``deliver_valid`` bit,
-``walk_req_valid`` and ``apb_rsp.pready`` are low. Redirects, commits and walker
-responses presented during reset are ignored. The AXI peer and the walker are
-reset with the block, so nothing they return after reset belongs to a request
-made before it.
+``walk_req_valid`` and ``apb_rsp.pready`` are low, also before the first clock
+edge. Cycle 2 is taken by the boot restart, so a redirect, commit or walker
+response presented before cycle 3 is ignored. From cycle 3 on every port works
+normally, and ``m_axi_rready`` is high. An APB access may complete in cycle 2
+already. The AXI peer and the walker are reset with the block, so nothing they
+return after reset belongs to a request made before it.
 
 The block is one reset domain. After reset, fetch starts at ``boot_pc`` in
 M-mode with bare translation, and every cache, predictor and buffer is empty.
@@ -71,8 +75,8 @@ Micro-op delivery
 The block presents up to ``DELIVER_W`` micro-ops per cycle in program order,
 slot 0 oldest, with the valid bits contiguous from slot 0. All valid slots
 transfer together when ``deliver_valid[0]`` and ``deliver_ready`` are high.
-The group and its valid bits do not change while it waits, except that a
-redirect drops it.
+While a group waits, its valid slots keep their micro-ops, and later slots may
+become valid as the queue fills behind them. Only a redirect drops the group.
 
 In a cycle in which ``redirect_valid`` is high nothing transfers, whatever
 ``deliver_ready`` is, and every micro-op not yet transferred is dropped. The

@@ -54,12 +54,18 @@ module wh_ifu
   // RESET
   // ---------------------------------------------------------------------------
   logic rst_sync_n;
+  logic port_en;
 
   wh_reset_sync u_reset_sync (
       .clk(clk),
       .rst_n(rst_n),
       .rst_sync_n(rst_sync_n)
   );
+
+  // Valids and readies leave the block through this gate, so no port starts
+  // or accepts a transfer while either reset is low, even before the first
+  // clock edge has reset the flops behind it.
+  assign port_en = rst_n & rst_sync_n;
 
   // ---------------------------------------------------------------------------
   // INTERNAL NETS
@@ -145,8 +151,12 @@ module wh_ifu
   logic [BLOCK_OFF_W:0] uq_wr_last_end;
   logic uq_room;
   logic uq_deliver_fire;
-
   wh_err_t wd_err;
+
+  logic axi_arvalid;
+  logic axi_rready;
+  logic [CFG.deliver_w-1:0] uq_deliver_valid;
+  logic itlb_walk_req_valid;
 
   // ---------------------------------------------------------------------------
   // RECOVERY
@@ -274,8 +284,8 @@ module wh_ifu
       .pf_req_valid(itlb_pf_req_valid),
       .pf_req_va(itlb_pf_req_va),
       .pf_rsp(itlb_pf_rsp),
-      .walk_req_valid(walk_req_valid),
-      .walk_req_ready(walk_req_ready),
+      .walk_req_valid(itlb_walk_req_valid),
+      .walk_req_ready(walk_req_ready && port_en),
       .walk_req(walk_req),
       .walk_rsp_valid(walk_rsp_valid),
       .walk_rsp(walk_rsp),
@@ -319,11 +329,11 @@ module wh_ifu
       .fpkt_valid(fpkt_valid),
       .fpkt_ready(fpkt_ready),
       .fpkt(fpkt),
-      .m_axi_arvalid(m_axi_arvalid),
-      .m_axi_arready(m_axi_arready),
+      .m_axi_arvalid(axi_arvalid),
+      .m_axi_arready(m_axi_arready && port_en),
       .m_axi_ar(m_axi_ar),
       .m_axi_rvalid(m_axi_rvalid),
-      .m_axi_rready(m_axi_rready),
+      .m_axi_rready(axi_rready),
       .m_axi_r(m_axi_r),
       .demand_wait(ic_demand_wait),
       .err(ic_err)
@@ -389,12 +399,16 @@ module wh_ifu
       .wr_fire(uq_wr_fire),
       .wr_last_ptr(uq_wr_last_ptr),
       .wr_last_end(uq_wr_last_end),
-      .deliver_valid(deliver_valid),
+      .deliver_valid(uq_deliver_valid),
       .deliver_uop(deliver_uop),
-      .deliver_ready(deliver_ready),
+      .deliver_ready(deliver_ready && port_en),
       .room(uq_room),
       .deliver_fire(uq_deliver_fire)
   );
+  assign m_axi_arvalid  = axi_arvalid & port_en;
+  assign m_axi_rready   = axi_rready & port_en;
+  assign deliver_valid  = uq_deliver_valid & {CFG.deliver_w{port_en}};
+  assign walk_req_valid = itlb_walk_req_valid & port_en;
 
   // ---------------------------------------------------------------------------
   // REGISTERS
@@ -403,8 +417,8 @@ module wh_ifu
   // phase with an error, so software sees a bus fault rather than a hang.
   always_comb begin
     apb_rsp = '0;
-    apb_rsp.pready = apb_req.psel & apb_req.penable & rst_sync_n;
-    apb_rsp.pslverr = apb_req.psel & apb_req.penable & rst_sync_n;
+    apb_rsp.pready = apb_req.psel & apb_req.penable & port_en;
+    apb_rsp.pslverr = apb_req.psel & apb_req.penable & port_en;
   end
 
   assign err_irq = 1'b0;
