@@ -58,10 +58,9 @@ internal reset in cycle 2, and the state of the block first changes at edge 3.
 While ``rst_n`` is low and until cycle 2 ends, no port starts or accepts a
 transfer: ``m_axi_arvalid``, ``m_axi_rready``, every ``deliver_valid`` bit,
 ``walk_req_valid`` and ``apb_rsp.pready`` are low, also before the first clock
-edge. Cycle 2 is taken by the boot restart, so a redirect, commit or walker
-response presented before cycle 3 is ignored. From cycle 3 on every port works
-normally, and ``m_axi_rready`` is high. An APB access may complete in cycle 2
-already. The AXI peer and the walker are reset with the block, so nothing they
+edge. Cycle 2 is taken by the boot restart, so a redirect, commit, walker
+response or APB access presented before cycle 3 is ignored. From cycle 3 on
+every port works normally, and ``m_axi_rready`` is high. The AXI peer and the walker are reset with the block, so nothing they
 return after reset belongs to a request made before it.
 
 The block is one reset domain. After reset, fetch starts at ``boot_pc`` in

@@ -62,10 +62,20 @@ module wh_ifu
       .rst_sync_n(rst_sync_n)
   );
 
-  // Valids and readies leave the block through this gate, so no port starts
-  // or accepts a transfer while either reset is low, even before the first
-  // clock edge has reset the flops behind it.
-  assign port_en = rst_n & rst_sync_n;
+  // Valids and readies leave the block through this gate. It opens in the
+  // cycle after the boot restart and is closed by either reset at once, even
+  // before the first clock edge has reset the flops behind it.
+  logic ports_open_q;
+
+  always_ff @(posedge clk or negedge rst_sync_n) begin
+    if (!rst_sync_n) begin
+      ports_open_q <= 1'b0;
+    end else begin
+      ports_open_q <= 1'b1;
+    end
+  end
+
+  assign port_en = rst_n & rst_sync_n & ports_open_q;
 
   // ---------------------------------------------------------------------------
   // INTERNAL NETS
