@@ -3,7 +3,8 @@
 
 # SIMULATION
 SIM := poppy sim
-SIM_SEED = --seed $(1)
+# Seed option, with SEED left as a word for scripts to fill in.
+SIM_SEED := --seed SEED
 SIM_RANDOM_INIT = --two-state=random:$(1) --two-state-module $(2)
 # The same with SEED and MODULE left as words for scripts to fill in.
 SIM_RANDOM_TEMPLATE := --two-state=random:SEED --two-state-module MODULE
