@@ -11,7 +11,7 @@ JOBS ?= $(shell nproc)
 RTL_F_large := rtl/wh_ifu_large.f
 RTL_F_small := rtl/wh_ifu_small.f
 
-export SIM SIM_RANDOM_TEMPLATE
+export SIM SIM_SEED SIM_RANDOM_TEMPLATE
 
 .PHONY: all ci lint elab test unit top mutants model synth pnr summary clean
 
@@ -32,13 +32,13 @@ lint: $(addprefix lint-,$(BUILDS))
 
 lint-%:
 	@mkdir -p $(RESULTS) $(OUT)/lint-$*
-	@if verilator --lint-only -Wall --top-module $(TOP) lint/verilator.vlt -f $(RTL_F_$*) \
+	@if verilator --lint-only -Wall --top-module $(TOP) lint/verilator.vlt -F $(RTL_F_$*) \
 	      > $(OUT)/lint-$*/verilator.log 2>&1; then \
 	  echo "pass lint-verilator-$*" | tee -a $(RESULTS)/lint.txt; \
 	else \
 	  tail -40 $(OUT)/lint-$*/verilator.log; echo "fail lint-verilator-$*" | tee -a $(RESULTS)/lint.txt; \
 	fi
-	@if slang --top $(TOP) -f $(RTL_F_$*) > $(OUT)/lint-$*/slang.log 2>&1 \
+	@if slang --top $(TOP) -F $(RTL_F_$*) > $(OUT)/lint-$*/slang.log 2>&1 \
 	      && ! grep -q "warning:" $(OUT)/lint-$*/slang.log; then \
 	  echo "pass lint-slang-$*" | tee -a $(RESULTS)/lint.txt; \
 	else \
@@ -52,7 +52,7 @@ elab: $(addprefix elab-,$(BUILDS))
 
 elab-%:
 	@mkdir -p $(RESULTS) $(OUT)/elab-$*
-	@if $(call ELAB_CHECK,$(TOP)) -f $(RTL_F_$*) > $(OUT)/elab-$*/elab.log 2>&1; then \
+	@if $(call ELAB_CHECK,$(TOP)) -F $(RTL_F_$*) > $(OUT)/elab-$*/elab.log 2>&1; then \
 	  echo "pass elab-$*" | tee -a $(RESULTS)/elab.txt; \
 	else \
 	  tail -40 $(OUT)/elab-$*/elab.log; echo "fail elab-$*" | tee -a $(RESULTS)/elab.txt; \

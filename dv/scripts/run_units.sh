@@ -71,7 +71,9 @@ for unit in "${units[@]}"; do
       template=${SIM_RANDOM_TEMPLATE//SEED/$seed}
       for w in ${template//MODULE/$dut}; do random_init+=("$w"); done
     fi
-    (cd "$dir" && timeout 900 $sim -f files.f --top "$top" --seed "$seed" "${random_init[@]}" "${args[@]}" > sim.log 2>&1)
+    seed_option=${SIM_SEED:?SIM_SEED gives the seed option with the word SEED}
+    seed_option=${seed_option//SEED/$seed}
+    (cd "$dir" && timeout 900 $sim -f files.f --top "$top" $seed_option "${random_init[@]}" "${args[@]}" > sim.log 2>&1)
     status=$?
     if [ $status -eq 0 ] && grep -qE "$pass_pattern" "$dir/sim.log" \
           && ! grep -qE "TEST FAILED|ERROR:|[Aa]ssertion failed" "$dir/sim.log"; then
