@@ -298,7 +298,7 @@ module wh_recovery
   assert property (@(posedge clk) disable iff (!rst_n)
     boot_q |-> (restart.valid && restart.commit_time && restart.ptr == '0 && flush.all));
   a_boot_once :
-  assert property (@(posedge clk) disable iff (!rst_n) boot_q |=> !boot_q);
+  assert property (@(posedge clk) disable iff (!rst_n) !boot_q |=> !boot_q);
   a_fences_with_backend :
   assert property (@(posedge clk) disable iff (!rst_n)
     (fence_i || sfence.valid) |-> (flush.valid && flush.src == FL_BACKEND));

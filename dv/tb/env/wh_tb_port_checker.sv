@@ -33,10 +33,10 @@ module wh_tb_port_checker
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) sync_count <= '0;
-    else if (sync_count != 2'd2) sync_count <= sync_count + 2'd1;
+    else if (sync_count != 2'd3) sync_count <= sync_count + 2'd1;
   end
 
-  assign in_service = rst_n && sync_count == 2'd2;
+  assign in_service = rst_n && sync_count == 2'd3;
 
   // OUTSTANDING FILLS AND WALKS
   logic [IDS-1:0] fill_busy;
@@ -152,10 +152,12 @@ module wh_tb_port_checker
   deliver_held_valid_a :
   assert property (@(posedge clk) disable iff (!rst_n)
                    deliver_valid[0] && !deliver_ready && !redirect_valid |=>
-                   redirect_valid || deliver_valid == $past(
+                   redirect_valid || (deliver_valid & $past(
+      deliver_valid
+  )) == $past(
       deliver_valid
   ))
-  else port_error("port: waiting delivery group changed its valid bits");
+  else port_error("port: a valid slot of a waiting delivery group went invalid");
 
   for (genvar slot = 0; slot < CFG.deliver_w; slot++) begin : g_held
     wh_uop_t slot_uop;

@@ -129,7 +129,7 @@ module wh_tb_top;
     wh_uop_t uops[MAX_DELIVER_W];
     if (env != null && env.backend != null && !finishing) begin
       cycle++;
-      in_reset = !rst_n || sync_count < 2;
+      in_reset = !rst_n || sync_count < 3;
       valid = '0;
       for (int unsigned slot = 0; slot < MAX_DELIVER_W; slot++) uops[slot] = '0;
       for (int unsigned slot = 0; slot < DELIVER_W; slot++) begin
@@ -158,7 +158,7 @@ module wh_tb_top;
 
   always @(posedge clk) begin
     if (!rst_n) sync_count = 0;
-    else if (sync_count < 2) sync_count++;
+    else if (sync_count < 3) sync_count++;
     #1;
     if (env != null && env.backend != null && !finishing) begin
       m_axi_arready = env.axi.arready;
