@@ -1,5 +1,6 @@
 # Wetterhorn-IFU: lint, elaboration check, tests, mutants, models, synthesis.
 include tools/tools.mk
+include tools/synth.mk
 
 SHELL := /bin/bash
 TOP := wh_ifu
@@ -13,7 +14,7 @@ RTL_F_small := rtl/wh_ifu_small.f
 
 export SIM SIM_SEED SIM_RANDOM_TEMPLATE
 
-.PHONY: all ci lint elab test unit top mutants model synth pnr summary clean
+.PHONY: all ci lint elab test unit top mutants model synth synth-unit synth-units pnr-unit summary clean
 
 all: ci
 
@@ -83,6 +84,24 @@ mutants:
 
 model:
 	@$(MAKE) --no-print-directory -C model OUT=$(abspath $(OUT))/model
+
+# Synthesis of the whole design, or of one unit with UNIT=, at the build
+# given by SYNTH_BUILD (large by default); the router on one unit.
+synth:
+	@$(call SYNTH_RUN,$(TOP),$(RTL_F_$(SYNTH_BUILD)),$(OUT)/synth/$(TOP)$(SYNTH_SUFFIX))
+
+synth-unit:
+	@test -n "$(UNIT)" || { echo "usage: make synth-unit UNIT=wh_bpu [SYNTH_BUILD=small]"; exit 2; }
+	@$(call SYNTH_RUN,$(UNIT),$(RTL_F_$(SYNTH_BUILD)),$(OUT)/synth/$(UNIT)$(SYNTH_SUFFIX))
+
+synth-units: $(addprefix synth-unit-,$(SYNTH_UNITS))
+
+synth-unit-%:
+	@$(call SYNTH_RUN,$*,$(RTL_F_$(SYNTH_BUILD)),$(OUT)/synth/$*$(SYNTH_SUFFIX))
+
+pnr-unit:
+	@test -n "$(UNIT)" || { echo "usage: make pnr-unit UNIT=wh_recovery"; exit 2; }
+	@$(call PNR_RUN,$(UNIT),$(OUT)/pnr)
 
 clean:
 	rm -rf $(OUT)

@@ -1,12 +1,23 @@
 # 400 MHz, ASAP7 time unit is the picosecond.
 set clock_period 2500
-set input_max [expr {0.6 * $clock_period}]
+
+# Port budgets. A port is given 40% of the period on the far side, so a
+# combinational path from an input to an output keeps 20% of the period.
+# The same file constrains the top and each unit, and several unit ports
+# (the flush broadcast, the FTQ write pointer) are combinational through
+# their neighbours by the interface specification, so 60% would leave such
+# paths no time at all.
+set input_max [expr {0.4 * $clock_period}]
 set input_min 50
-set output_max [expr {0.6 * $clock_period}]
+set output_max [expr {0.4 * $clock_period}]
 set output_min 50
 
 create_clock -name clk -period $clock_period [get_ports clk]
-set_clock_uncertainty 50 [get_clocks clk]
+
+# Setup keeps room for skew and jitter. Hold takes less, because launch and
+# capture share one edge and the routed clock tree is timed as built.
+set_clock_uncertainty -setup 50 [get_clocks clk]
+set_clock_uncertainty -hold 20 [get_clocks clk]
 
 # Ports other than the clock and the asynchronous reset are timed against clk
 # with separate minimum and maximum delays.

@@ -1,0 +1,45 @@
+# Layout of the instruction front end or of one of its units in ASAP7, from
+# the netlist of the synthesis step. Pick the block with DESIGN_NAME and the
+# build with WH_BUILD (large or small).
+
+WH_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+WH_BUILD ?= large
+WH_SUFFIX := $(if $(filter small,$(WH_BUILD)),-small,)
+
+export DESIGN_NAME ?= wh_uop_queue
+export DESIGN_NICKNAME = $(DESIGN_NAME)$(WH_SUFFIX)
+export PLATFORM = asap7
+
+# NETLIST AND CONSTRAINTS
+# The synthesized netlist stands in for the sources.
+export SYNTH_NETLIST_FILES = $(WH_ROOT)/build/synth/$(DESIGN_NICKNAME)/$(DESIGN_NAME).v
+export VERILOG_FILES = $(SYNTH_NETLIST_FILES)
+export SDC_FILE = $(WH_ROOT)/syn/wh_ifu.sdc
+
+# CELLS
+# RVT first, with LVT cells on the paths that need them, as in synthesis.
+export ASAP7_USE_VT = RVT LVT
+
+# MACROS
+WH_MACROS = fakeram7_64x21 fakeram7_64x25 fakeram7_64x28 fakeram7_64x256 \
+            fakeram7_128x64 fakeram7_256x32 fakeram7_256x34 fakeram7_256x256 \
+            fakeram7_2048x39 fakeram_32x46 fakeram_64x20 fakeram_64x22 \
+            fakeram_256x64 fakeram_256x128 fakeram_512x8 \
+            fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64
+export ADDITIONAL_LEFS = $(foreach macro,$(WH_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(WH_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export GDS_ALLOW_EMPTY = fake.*
+export MACRO_PLACE_HALO = 2 2
+
+# CORNERS
+# Setup is closed at the slow corner and hold at the fast one.
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# FLOORPLAN AND PLACEMENT
+export CORE_UTILIZATION ?= 40
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN = 2
+export PLACE_DENSITY ?= 0.60
