@@ -371,8 +371,163 @@ I-cache tag parity error                       That way counts as a miss.
 Redirect and commit in one cycle               Both take effect.
 ============================================== ================================================
 
-APB4 slave and error interrupt
-------------------------------
+Registers
+---------
 
-The register block has not landed yet. Until it does, every APB access
-completes in its access phase with PSLVERR, and ``err_irq`` stays low.
+The register block is an APB4 slave on ``clk`` with a 4 KB space
+(``paddr[11:0]``) and 32-bit data. It holds the enables and settings of the
+front end, a small error log that drives ``err_irq``, and event counters. The C
+header ``sw/wh_ifu_regs.h`` gives the same map.
+
+APB4 transfers
+~~~~~~~~~~~~~~
+
+We decode and read a transfer in its setup phase, so every access phase ends
+in its first cycle with ``PREADY`` high. Address bits 1:0 are ignored, as are
+``PPROT`` and, on reads, ``PSTRB``. A write changes only the byte lanes whose
+``PSTRB`` bit is set.
+
+- A read returns the value the register holds in the setup cycle.
+- A write takes effect at the clock edge that ends its access phase. The
+  ``settings`` outputs show it from the next cycle on.
+- Reserved bits read as zero, and writes to them are ignored. The
+  write-only registers read as zero.
+- ``PSLVERR`` is raised with ``PREADY`` for an address outside the map and for
+  a write to a read-only register. Such a write changes nothing, and such a
+  read returns zero.
+
+``PREADY`` stays low, and the slave sees no transfer, until the ports open in
+cycle 3 (see Reset). A setup phase in cycle 3 or later completes without a
+wait state. An access phase that already stands when the ports open is
+decoded in cycle 3 and completes in cycle 4, with one wait state.
+
+Register map
+~~~~~~~~~~~~
+
+======== ================ ====== ===========================================
+Offset   Name             Access Content
+======== ================ ====== ===========================================
+0x000    ID               RO     ``0x57480100``: ``"WH"``, version 1.0
+0x004    BUILD            RO     widths of this build
+0x010    CTRL             RW     enables
+0x014    WD_LIMIT         RW     watchdog limit in cycles
+0x018    UC_ENTER         RW     micro-op cache hits before the path switches
+0x01C    PF_CAP           RW     MSHRs open to call-graph prefetches
+0x020    THR_WINDOW       RW     prefetch throttle window
+0x024    THR_LEVEL        RW     prefetch throttle thresholds
+0x040    ERR_STATUS       RO     records held, overflow
+0x044    ERR_CMD          WO     pop the oldest record, clear the overflow
+0x048    ERR_DROPPED      RO     events lost to a full log
+0x050    ERR_INFO         RO     oldest record: kind and repeats
+0x054    ERR_ADDR_LO      RO     oldest record: address bits 31:0
+0x058    ERR_ADDR_HI      RO     oldest record: address bits 47:32
+0x080    CNT_CLEAR        WO     clear chosen counters
+0x100    CNT_n_LO         RO     counter n bits 31:0, at 0x100 + 8n
+0x104    CNT_n_HI         RO     counter n bits 47:32, at 0x104 + 8n
+======== ================ ====== ===========================================
+
+Every other offset is unmapped, and counters exist for n from 0 to 9 only
+(up to offset 0x14C).
+
+Fields
+~~~~~~
+
+=============== ======= =========== =============================================
+Register        Bits    Reset       Field
+=============== ======= =========== =============================================
+BUILD           7:0                 FETCH_BYTES, fetch window in bytes
+BUILD           11:8                DECODE_W, instructions decoded per cycle
+BUILD           15:12               DELIVER_W, micro-ops delivered per cycle
+BUILD           23:16               PF_CAP_MAX, the build's call-graph MSHR cap
+CTRL            0       1           UC_EN, micro-op cache
+CTRL            1       1           CGP_EN, call-graph prefetcher
+CTRL            2       1           FTQ_PF_EN, FTQ run-ahead
+CTRL            3       1           TAGE_EN
+CTRL            4       1           ITTAGE_EN
+CTRL            5       1           PARITY_EN, parity checking
+CTRL            6       1           WD_EN, watchdog
+CTRL            7       1           IRQ_EN, error interrupt
+WD_LIMIT        15:0    1024        LIMIT
+UC_ENTER        3:0     4           HITS
+PF_CAP          7:0     PF_CAP_MAX  CAP
+THR_WINDOW      15:0    256         WINDOW, throttle window
+THR_LEVEL       15:0    64          LO, low throttle threshold
+THR_LEVEL       31:16   192         HI, high throttle threshold
+ERR_STATUS      2:0     0           HELD, records in the log (0 to 4)
+ERR_STATUS      8       0           OVERFLOW, an event was dropped
+ERR_CMD         0                   POP, write 1 to drop the oldest record
+ERR_CMD         1                   CLEAR, write 1 to clear OVERFLOW and ERR_DROPPED
+ERR_DROPPED     31:0    0           COUNT, saturates at 0xFFFFFFFF
+ERR_INFO        3:0     0           KIND (``wh_err_kind_e``)
+ERR_INFO        31:16   0           REPEATS, saturates at 0xFFFF
+CNT_CLEAR       9:0                 one bit per counter, write 1 to clear
+=============== ======= =========== =============================================
+
+BUILD reads ``0x00088620`` in the large build and ``0x00044310`` in the small
+build. Everything is enabled after reset.
+
+A write to PF_CAP stores the smaller of byte 0 and PF_CAP_MAX, so a request
+above the build's cap saturates to it (8 in the large build, 4 in the small
+one). The throttle thresholds are not checked against each other or against
+the window.
+
+Error log
+~~~~~~~~~
+
+Four sources report errors on ``err_in``, each at most one event per cycle:
+0 is the I-cache, 1 the recovery unit (watchdog), 2 the micro-op cache and 3
+the shadow stack. The log holds up to four records. A record has a kind, a
+48-bit address and a repeat count. An event presented in cycle c is logged at
+the edge that ends cycle c+1, so a read whose setup phase is in cycle c+2 or
+later sees it.
+
+The events of one cycle are taken in source order, and each has one outcome:
+
+- It merges into the newest record when kind and address are equal, and
+  REPEATS of that record goes up by one. The newest record may be one that an
+  earlier source created in the same cycle.
+- Otherwise it takes a new record with REPEATS zero, if the log has room.
+- Otherwise it is dropped. OVERFLOW is set and ERR_DROPPED goes up by one.
+
+No event is lost without being counted. ERR_INFO, ERR_ADDR_LO and ERR_ADDR_HI
+show the oldest record, and they read as zero while the log is empty. Reading
+them has no side effect. A POP written in the access phase of cycle a removes
+the oldest record at the edge that ends cycle a. It applies before the events
+logged at that edge, so such an event never merges into the popped record and
+can use the room that the pop frees. A POP to an empty log does nothing.
+CLEAR acts at the same edge, and events dropped at that edge count after it.
+
+``err_irq`` is high in every cycle in which the log holds a record and IRQ_EN
+is set, both as a read in that cycle would see them. It comes from a flop.
+
+Event counters
+~~~~~~~~~~~~~~
+
+The counters are 48 bits wide and wrap. An event presented on ``perf`` in
+cycle c is counted at the edge that ends cycle c+1, so a read whose setup
+phase is in cycle c+2 or later sees it.
+
+=== =========================== ===================================================
+n   Counter                     Increment per cycle
+=== =========================== ===================================================
+0   BLOCKS                      ``perf.block``, blocks written into the FTQ
+1   UOPS_IC                     ``perf.uops_ic``, micro-ops from the I-cache path
+2   UOPS_UC                     ``perf.uops_uc``, micro-ops from the micro-op cache
+3   DEMAND_MISSES               ``perf.demand_miss``
+4   PF_ISSUED                   ``perf.pf_issued``
+5   PF_USED                     ``perf.pf_used``
+6   PF_DROPPED                  ``perf.pf_dropped``
+7   MISPREDICTS                 ``perf.mispredict``
+8   SHADOW_MISMATCHES           ``perf.shadow_mismatch``
+9   WATCHDOG                    ``perf.watchdog``
+=== =========================== ===================================================
+
+A read of CNT_n_LO returns bits 31:0 and, in the same setup cycle, copies bits
+47:32 into the counter's own shadow. CNT_n_HI returns the shadow, so a 64-bit
+read that takes the low word first is consistent. The shadow is zero after
+reset and after a clear.
+
+A CNT_CLEAR write in the access phase of cycle a zeroes the chosen counters
+and their shadows at the edge that ends cycle a. Events presented before
+cycle a that are not yet counted are discarded, and events from cycle a on
+are counted.

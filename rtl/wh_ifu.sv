@@ -163,6 +163,12 @@ module wh_ifu
   logic uq_deliver_fire;
   wh_err_t wd_err;
 
+  // Error sources of the register block: I-cache, watchdog, micro-op cache,
+  // shadow stack
+  localparam int unsigned REG_ERR_SOURCES = 4;
+  wh_settings_t settings;
+  wh_perf_t perf;
+
   logic axi_arvalid;
   logic axi_rready;
   logic [CFG.deliver_w-1:0] uq_deliver_valid;
@@ -318,7 +324,7 @@ module wh_ifu
       .flush(flush),
       .fence_i(fence_i),
       .priv(priv),
-      .parity_en(1'b1),
+      .parity_en(settings.parity_en),
       .fetch_valid(fetch_valid),
       .fetch_ready(fetch_ready),
       .fetch_ptr(fetch_ptr),
@@ -423,14 +429,58 @@ module wh_ifu
   // ---------------------------------------------------------------------------
   // REGISTERS
   // ---------------------------------------------------------------------------
-  // The register block has not landed. Every access completes in its access
-  // phase with an error, so software sees a bus fault rather than a hang.
+  // The slave sees no access before the ports open, so an access held off by
+  // the gate is not also taken by it.
+  apb_req_t regs_apb_req;
+  apb_rsp_t regs_apb_rsp;
+  wh_err_t reg_err[REG_ERR_SOURCES];
+  logic regs_err_irq;
+  logic [3:0] uops_written;
+
   always_comb begin
-    apb_rsp = '0;
-    apb_rsp.pready = apb_req.psel & apb_req.penable & port_en;
-    apb_rsp.pslverr = apb_req.psel & apb_req.penable & port_en;
+    regs_apb_req = apb_req;
+    regs_apb_req.psel = apb_req.psel & port_en;
+    regs_apb_req.penable = apb_req.penable & port_en;
+    apb_rsp = regs_apb_rsp;
+    apb_rsp.pready = regs_apb_rsp.pready & port_en;
   end
 
-  assign err_irq = 1'b0;
+  assign err_irq = regs_err_irq & port_en;
+
+  assign reg_err[0] = ic_err;
+  assign reg_err[1] = wd_err;
+  assign reg_err[2] = '0;
+  assign reg_err[3] = '0;
+
+  always_comb begin
+    uops_written = '0;
+    for (int slot = 0; slot < CFG.decode_w; slot++) begin
+      uops_written += 4'(dec_valid[slot]);
+    end
+  end
+
+  always_comb begin
+    perf = '0;
+    perf.block = ftq_wr_valid && ftq_wr_ready;
+    perf.uops_ic = uq_wr_fire ? uops_written : '0;
+    perf.mispredict = redirect_valid && port_en && redirect.cause == RD_MISPREDICT;
+    perf.watchdog = wd_err.valid;
+  end
+
+  wh_regs #(
+      .CFG(CFG),
+      .apb_req_t(apb_req_t),
+      .apb_rsp_t(apb_rsp_t),
+      .ERR_SOURCES(REG_ERR_SOURCES)
+  ) u_regs (
+      .clk(clk),
+      .rst_n(rst_sync_n),
+      .apb_req(regs_apb_req),
+      .apb_rsp(regs_apb_rsp),
+      .settings(settings),
+      .perf(perf),
+      .err_in(reg_err),
+      .err_irq(regs_err_irq)
+  );
 
 endmodule

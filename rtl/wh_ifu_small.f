@@ -38,4 +38,7 @@ decoder/wh_decoder_fuse.sv
 decoder/wh_decoder.sv
 uopq/wh_uop_queue.sv
 recovery/wh_recovery.sv
+regs/wh_regs_errlog.sv
+regs/wh_regs_counters.sv
+regs/wh_regs.sv
 wh_ifu.sv
