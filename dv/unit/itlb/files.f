@@ -1,0 +1,4 @@
+rtl/wh_pkg.sv
+rtl/itlb/wh_itlb_port.sv
+rtl/itlb/wh_itlb.sv
+dv/unit/itlb/tb_itlb.sv
