@@ -96,6 +96,7 @@ module wh_bpu_btb
 
   logic [IDX_W-1:0] push_idx;
   wh_bpu_btb_word_t push_word;
+  logic push_take;
   logic pop;
   logic [WQ_DEPTH-1:0] merge_match;
   logic merge;
@@ -109,6 +110,10 @@ module wh_bpu_btb
     push_word.entry = push_entry;
   end
 
+  // Training writes that arrive during the sweep are dropped. The queue
+  // cannot drain while the sweep owns the port, and a full queue would hold
+  // back training, which frees FTQ entries, until the sweep ends.
+  assign push_take = push_valid && sweep_done;
   assign pop = sweep_done && !read_req && q_valid[q_head];
 
   always_comb begin
@@ -120,7 +125,7 @@ module wh_bpu_btb
         merge_slot = WQ_PTR_W'(i);
       end
     end
-    merge = push_valid && (|merge_match);
+    merge = push_take && (|merge_match);
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -133,7 +138,7 @@ module wh_bpu_btb
         q_valid[q_head] <= 1'b0;
         q_head <= q_head + WQ_PTR_W'(1);
       end
-      if (push_valid && !merge) begin
+      if (push_take && !merge) begin
         q_valid[q_tail] <= 1'b1;
         q_tail <= q_tail + WQ_PTR_W'(1);
       end
@@ -141,7 +146,7 @@ module wh_bpu_btb
   end
 
   always_ff @(posedge clk) begin
-    if (push_valid) begin
+    if (push_take) begin
       if (merge) begin
         q_word[merge_slot] <= push_word;
       end else begin
@@ -289,7 +294,9 @@ module wh_bpu_btb
   a_no_read_in_sweep :
   assert property (@(posedge clk) disable iff (!rst_n) read_req |-> sweep_done);
   a_no_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n) push_valid && !merge |-> !queue_full || pop);
+  assert property (@(posedge clk) disable iff (!rst_n) push_take && !merge |-> !queue_full || pop);
+  a_queue_empty_in_sweep :
+  assert property (@(posedge clk) disable iff (!rst_n) !sweep_done |-> queue_count == '0);
   a_pop_not_on_read :
   assert property (@(posedge clk) disable iff (!rst_n) pop |-> !read_req);
   a_queue_order :

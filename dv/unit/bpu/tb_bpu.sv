@@ -474,6 +474,7 @@ module tb;
 
   // Loop of blocks, each ending in a transfer to the next one.
   localparam int LOOP_N = 10;
+  localparam int SWEEP_N = 12;
   logic [VA_W-1:0] loop_start[LOOP_N];
   entry_t loop_entry[LOOP_N];
 
@@ -570,6 +571,40 @@ module tb;
     do_restart(48'h0000_0040_1FFE, 7'd5, 1);
     step(20);
     if (fires < 100) fail($sformatf("only %0d blocks written in the fall-through runs", fires));
+
+    // -------------------------------------------------------------------------
+    // Training during the sweep never waits for it, and the uBTB still learns
+    // -------------------------------------------------------------------------
+    begin
+      logic [VA_W-1:0] sweep_start[SWEEP_N];
+      for (int i = 0; i < SWEEP_N; i++) begin
+        sweep_start[i] = 48'h0000_0500_0000 + VA_W'(i * 256 + 2 * $urandom_range(0, 40));
+      end
+      ftq_wr_ready = 1'b0;
+      for (int i = 0; i < SWEEP_N; i++) begin
+        entry_t e;
+        int sent_at;
+        e = make_entry(0, sweep_start[i], sweep_start[(i+1)%SWEEP_N]);
+        model.set_entry(sweep_start[i], e);
+        sent_at = cycle;
+        send_train(redirect_record(sweep_start[i], e, i % 4));
+        if (cycle - sent_at > 3) begin
+          fail($sformatf(
+               "training record %0d waited %0d cycles during the sweep", i, cycle - sent_at));
+        end
+      end
+      if (dut.btb_sweep_done) fail("the sweep ended before the training check");
+      step(4);
+      ftq_wr_ready = 1'b1;
+      fires = 0;
+      expect_no_bubble = 1;
+      do_restart(sweep_start[0], 7'd4);
+      step(2 * SWEEP_N);
+      expect_no_bubble = 0;
+      if (fires != 2 * SWEEP_N)
+        fail($sformatf("%0d blocks on the chain trained in the sweep", fires));
+      if (dut.btb_sweep_done) fail("the sweep ended before the chain ran");
+    end
 
     // Wait for the sweep; P1 stays idle so that training writes drain.
     ftq_wr_ready = 1'b0;
