@@ -4,7 +4,8 @@ module wh_icache
 #(
     parameter wh_cfg_t CFG = WH_CFG_LARGE,
     parameter type axi_ar_t = wh_axi_ar_t,
-    parameter type axi_r_t = wh_axi_r_t
+    parameter type axi_r_t = wh_axi_r_t,
+    localparam int unsigned PF_CAP_W = 5
 ) (
     input logic clk,
     input logic rst_n,
@@ -15,6 +16,7 @@ module wh_icache
     input logic fence_i,
     input wh_priv_e priv,
     input logic parity_en,
+    input logic [PF_CAP_W-1:0] pf_cap,
 
     // Fetch blocks from the FTQ
     input logic fetch_valid,
@@ -22,11 +24,17 @@ module wh_icache
     input wh_ftq_ptr_t fetch_ptr,
     input wh_block_t fetch_block,
 
+    // BPU override of a block in flight
+    input logic ovr_valid,
+    input wh_ftq_ptr_t ovr_ptr,
+    input wh_block_t ovr_block,
+
     // ITLB demand port
     output logic itlb_dm_req_valid,
     output logic [VA_W-1:0] itlb_dm_req_va,
     output logic itlb_dm_req_hi_fault,
     input wh_xlate_t itlb_dm_rsp,
+    input logic itlb_walk_busy,
 
     // Run-ahead and call-graph prefetch requests
     input logic ra_valid,
@@ -55,7 +63,13 @@ module wh_icache
     input axi_r_t m_axi_r,
 
     output logic demand_wait,
-    output wh_err_t err
+    output wh_err_t err,
+
+    // Event counter increments
+    output logic [1:0] ev_demand_miss,
+    output logic ev_pf_issued,
+    output logic ev_pf_used,
+    output logic ev_pf_dropped
 );
 
   localparam int unsigned WAYS = CFG.ic_ways;
@@ -117,6 +131,25 @@ module wh_icache
     return g;
   endfunction
 
+  // Lookup result that does not depend on the block length, so that an
+  // override can be judged against it.
+  typedef struct packed {
+    logic a_hit;
+    logic b_hit;
+    logic bad_lo;  // lower half read (line A, or line B for an upper start)
+    logic bad_hi;  // upper half of line A
+  } look_t;
+
+  // True when every line the block needs hit without a parity error or has
+  // already failed on the bus.
+  function automatic logic block_ok(geom_t g, logic [1:0] fault, look_t s);
+    logic a_ok;
+    logic b_ok;
+    a_ok = fault[0] || (s.a_hit && !(g.use_a_lo && s.bad_lo) && !(g.use_a_hi && s.bad_hi));
+    b_ok = !g.use_b || fault[1] || (s.b_hit && !s.bad_lo);
+    return a_ok && b_ok;
+  endfunction
+
   logic flush_hit_all;
   assign flush_hit_all = flush.valid && flush.all;
 
@@ -158,6 +191,7 @@ module wh_icache
   logic [1:0][WAYS-1:0] rs_mask;
   logic [MSHRS-1:0] ar_pend;
   logic [MSHRS-1:0] ar_demand;
+  logic [MSHRS-1:0] ar_ahead;
   logic [MSHRS-1:0][LINE_W-1:0] ar_line;
   logic [MSHRS-1:0] ar_priv;
   logic ar_load;
@@ -203,14 +237,17 @@ module wh_icache
   logic [LINE_W-1:0] pf_alloc_line;
   logic pf_alloc_pf;
   logic pf_alloc_grant;
+  logic pf_dropped;
   logic [SET_W-1:0] pf_vic_set;
 
   // Lookup read port
   logic rp_issue;
   logic rp_replay;
+  logic rp_spec;
+  logic [VA_W-1:0] rp_start;
+  logic rp_upper;
   logic [SET_W-1:0] rp_set_a;
   logic [SET_W-1:0] rp_set_b;
-  geom_t rp_geom;
   logic rp_skip_a;
   logic rp_skip_b;
   logic [WAYS-1:0] re_a;
@@ -225,9 +262,12 @@ module wh_icache
   logic [WAYS-1:0][HALF_W-1:0] data_hi;
   logic [WAYS-1:0] perr_lo;
   logic [WAYS-1:0] perr_hi;
+  logic bad_lo;
+  logic bad_hi;
+
 
   // ---------------------------------------------------------------------------
-  // F0: TAKE A BLOCK, ITLB LOOKUP
+  // STAGE REGISTERS
   // ---------------------------------------------------------------------------
   logic f1_valid_q;
   logic f1_first_q;
@@ -240,6 +280,18 @@ module wh_icache
   logic f0_fire;
   logic f0_take;
 
+  // Holding slot: a block that read the RAMs while F2 stayed, so it reads
+  // again before it enters F2.
+  logic h_valid_q;
+  wh_ftq_ptr_t h_ptr_q;
+  wh_block_t h_block_q;
+  geom_t h_geom_q;
+  xl_state_e h_xl_q;
+  logic [TAG_W-1:0] h_pa_tag_q;
+  wh_exc_e h_xl_cause_q;
+  logic h_load;
+  logic h_kill;
+
   logic f2_valid_q;
   wh_ftq_ptr_t f2_ptr_q;
   wh_block_t f2_block_q;
@@ -247,8 +299,8 @@ module wh_icache
   xl_state_e f2_xl_q;
   wh_exc_e f2_xl_cause_q;
   logic [TAG_W-1:0] f2_pa_tag_q;
-  logic f2_look_q;
-  logic f2_ready_q;
+  logic f2_look_q;  // the RAM words of this block are on the read ports
+  logic f2_ready_q;  // the packet waits in the capture register
   logic f2_replay_q;
   logic [WAYS-1:0] f2_vsnap_a_q;
   logic [WAYS-1:0] f2_vsnap_b_q;
@@ -257,14 +309,40 @@ module wh_icache
   logic [NLINE-1:0] f2_wait_q;
   logic [NLINE-1:0][ID_W-1:0] f2_wait_id_q;
   logic [NLINE-1:0] f2_retry_q;
+  logic [NLINE-1:0] f2_counted_q;  // demand miss already counted for the line
   logic f2_starved_q;  // a demand miss found no MSHR or way and waits for one
+  logic [MAX_PARCELS-1:0][15:0] f2_parcels_q;
+  look_t f2_stat_q;
   logic f2_fire;
   logic f2_kill;
+  logic f2_free;
   logic f2_dm_retry;
   logic dm_f2_q;
 
-  // A held block whose translation missed owns the ITLB port; the FTQ waits.
-  assign f2_dm_retry = f2_valid_q && (f2_xl_q == XL_MISS);
+  // ---------------------------------------------------------------------------
+  // OVERRIDE MATCH
+  // ---------------------------------------------------------------------------
+  // An override rewrites its block wherever the block is in flight, including
+  // a block F0 takes in the same cycle. The start stays the same, so only the
+  // geometry is computed again.
+  geom_t ovr_geom;
+  logic ovr_f0;
+  logic ovr_f1;
+  logic ovr_h;
+  logic ovr_f2;
+
+  assign ovr_geom = block_geom(ovr_block.start[LINE_OFF_W-1:0], ovr_block.len);
+  assign ovr_f0 = ovr_valid && (fetch_ptr == ovr_ptr);
+  assign ovr_f1 = ovr_valid && f1_valid_q && (f1_ptr_q == ovr_ptr);
+  assign ovr_h = ovr_valid && h_valid_q && (h_ptr_q == ovr_ptr);
+  assign ovr_f2 = ovr_valid && f2_valid_q && (f2_ptr_q == ovr_ptr);
+
+  // ---------------------------------------------------------------------------
+  // F0: TAKE A BLOCK, ITLB LOOKUP
+  // ---------------------------------------------------------------------------
+  // A held block whose translation missed owns the ITLB port once the walk is
+  // over; the FTQ waits for that cycle.
+  assign f2_dm_retry = f2_valid_q && (f2_xl_q == XL_MISS) && !itlb_walk_busy;
   assign itlb_dm_req_valid = f2_dm_retry || fetch_valid;
   assign itlb_dm_req_va = f2_dm_retry ? f2_block_q.start : fetch_block.start;
   assign itlb_dm_req_hi_fault = f2_dm_retry ? f2_block_q.hi_fault : fetch_block.hi_fault;
@@ -274,76 +352,52 @@ module wh_icache
   assign f0_take = f0_fire && !flushed(flush_hit_all, flush.valid, flush.ptr, fetch_ptr);
 
   // ---------------------------------------------------------------------------
-  // F1: RAM READ, TRANSLATION CAPTURE
+  // READ PORT
   // ---------------------------------------------------------------------------
-  // The response to the F0 lookup is valid in the block's first F1 cycle only.
-  wh_xlate_t f1_xl;
+  // A replay of the F2 block goes first. Otherwise the next block (the
+  // holding slot, else F1) reads whenever F2 is empty or may leave in this
+  // cycle, before the compare tells whether it does. Only registered state
+  // decides this, so neither the tag compare nor fpkt_ready reaches the RAM
+  // enables or fetch_ready. F2 copies its packet into the capture register
+  // in every lookup cycle, so the next read never overwrites words it needs.
+  logic f2_may_leave;
 
-  assign f1_xl   = f1_first_q ? itlb_dm_rsp : f1_xl_q;
-  assign f1_kill = flushed(flush_hit_all, flush.valid, flush.ptr, f1_ptr_q);
-  assign f1_move = f1_valid_q && (!f2_valid_q || f2_fire);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      f1_valid_q <= 1'b0;
-      f1_first_q <= 1'b0;
-      dm_f2_q <= 1'b0;
-    end else begin
-      dm_f2_q <= f2_dm_retry;
-      if (f0_take) begin
-        f1_valid_q <= 1'b1;
-        f1_first_q <= 1'b1;
-      end else begin
-        f1_first_q <= 1'b0;
-        if (f1_move || f1_kill) begin
-          f1_valid_q <= 1'b0;
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (f0_take) begin
-      f1_ptr_q   <= fetch_ptr;
-      f1_block_q <= fetch_block;
-      f1_geom_q  <= block_geom(fetch_block.start[LINE_OFF_W-1:0], fetch_block.len);
-    end
-    if (f1_first_q) begin
-      f1_xl_q <= itlb_dm_rsp;
-    end
-  end
-
-  // The read port serves F1 when its block moves to F2, and F2 itself when a
-  // held block replays. Way enables follow the valid bits, so a row that was
-  // never written is never read. The valid rows read here are kept as the
-  // snapshot that goes with the RAM words.
-  //
-  // Fill writes and lookups share no port, so neither waits for the other. A
-  // lookup of a row that a fill writes in the same cycle returns the old word,
-  // and F2 then sees the set as it was before that write. A miss found that
-  // way is replayed, and a block waiting on the fill is replayed by its
-  // wake-up.
+  assign f2_may_leave = !f2_valid_q || f2_look_q || f2_ready_q || (f2_xl_q == XL_FAULT);
   assign rp_replay = f2_replay_q;
-  assign rp_issue = rp_replay || f1_move;
-  assign rp_set_a = rp_replay ? f2_block_q.start[LINE_OFF_W+:SET_W]
-                              : f1_block_q.start[LINE_OFF_W+:SET_W];
+  assign rp_spec = !f2_replay_q && f2_may_leave && (h_valid_q || f1_valid_q);
+  assign rp_issue = rp_replay || rp_spec;
+  assign f1_move = rp_spec && !h_valid_q;
+
+  // The halves read cover 34 bytes from any start, so the words read serve
+  // the block whatever length an override gives it.
+  assign rp_start = rp_replay ? f2_block_q.start : (h_valid_q ? h_block_q.start : f1_block_q.start);
+  assign rp_upper = rp_start[LINE_OFF_W-1];
+  assign rp_set_a = rp_start[LINE_OFF_W+:SET_W];
   assign rp_set_b = rp_set_a + SET_W'(1);
-  assign rp_geom = rp_replay ? f2_geom_q : f1_geom_q;
   assign rp_skip_a = rp_replay && f2_fault_q[LA];
   assign rp_skip_b = rp_replay && f2_fault_q[LB];
 
   assign vr_set[VR_A] = rp_set_a;
   assign vr_set[VR_B] = rp_set_b;
 
+  // Way enables follow the valid bits, so a row that was never written is
+  // never read. The valid rows read here are kept as the snapshot that goes
+  // with the RAM words.
+  //
+  // Fill writes and lookups share no port, so neither waits for the other. A
+  // lookup of a row that a fill writes in the same cycle returns the old
+  // word, and F2 then sees the set as it was before that write. A miss found
+  // that way is replayed, and a block waiting on the fill is replayed by its
+  // wake-up.
   always_comb begin
     logic need_a;
     logic need_b;
     need_a = rp_issue && !rp_skip_a;
-    need_b = rp_issue && !rp_skip_b && rp_geom.use_b;
+    need_b = rp_issue && !rp_skip_b && rp_upper;
     re_a   = need_a ? vr_valid[VR_A] : '0;
     re_b   = need_b ? vr_valid[VR_B] : '0;
-    re_hi  = (need_a && rp_geom.use_a_hi) ? vr_valid[VR_A] : '0;
-    re_lo  = rp_geom.use_b ? re_b : ((need_a && rp_geom.use_a_lo) ? vr_valid[VR_A] : '0);
+    re_hi  = re_a;
+    re_lo  = rp_upper ? re_b : re_a;
   end
 
   wh_icache_tags #(
@@ -374,7 +428,7 @@ module wh_icache
       .SETS(SETS)
   ) u_data (
       .clk(clk),
-      .rd_set_lo(rp_geom.use_b ? rp_set_b : rp_set_a),
+      .rd_set_lo(rp_upper ? rp_set_b : rp_set_a),
       .rd_re_lo(re_lo),
       .rd_set_hi(rp_set_a),
       .rd_re_hi(re_hi),
@@ -390,18 +444,140 @@ module wh_icache
   );
 
   // ---------------------------------------------------------------------------
+  // F1: TRANSLATION CAPTURE
+  // ---------------------------------------------------------------------------
+  // The response to the F0 lookup is valid in the block's first F1 cycle only.
+  wh_xlate_t f1_xl;
+  xl_state_e f1_xl_state;
+  wh_block_t f1_block_eff;
+  geom_t f1_geom_eff;
+
+  assign f1_xl = f1_first_q ? itlb_dm_rsp : f1_xl_q;
+  assign f1_kill = flushed(flush_hit_all, flush.valid, flush.ptr, f1_ptr_q);
+  assign f1_block_eff = ovr_f1 ? ovr_block : f1_block_q;
+  assign f1_geom_eff = ovr_f1 ? ovr_geom : f1_geom_q;
+
+  always_comb begin
+    if (f1_xl.hit && !f1_xl.miss && !f1_xl.fault) begin
+      f1_xl_state = XL_OK;
+    end else if (f1_xl.hit && !f1_xl.miss) begin
+      f1_xl_state = XL_FAULT;
+    end else begin
+      f1_xl_state = XL_MISS;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      f1_valid_q <= 1'b0;
+      f1_first_q <= 1'b0;
+      dm_f2_q <= 1'b0;
+    end else begin
+      dm_f2_q <= f2_dm_retry;
+      if (f0_take) begin
+        f1_valid_q <= 1'b1;
+        f1_first_q <= 1'b1;
+      end else begin
+        f1_first_q <= 1'b0;
+        if (f1_move || f1_kill) begin
+          f1_valid_q <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (f0_take) begin
+      f1_ptr_q <= fetch_ptr;
+      if (ovr_f0) begin
+        f1_block_q <= ovr_block;
+        f1_geom_q  <= ovr_geom;
+      end else begin
+        f1_block_q <= fetch_block;
+        f1_geom_q  <= block_geom(fetch_block.start[LINE_OFF_W-1:0], fetch_block.len);
+      end
+    end else if (ovr_f1) begin
+      f1_block_q <= ovr_block;
+      f1_geom_q  <= ovr_geom;
+    end
+    if (f1_first_q) begin
+      f1_xl_q <= itlb_dm_rsp;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // HOLDING SLOT
+  // ---------------------------------------------------------------------------
+  wh_block_t h_block_eff;
+  geom_t h_geom_eff;
+
+  assign h_kill = flushed(flush_hit_all, flush.valid, flush.ptr, h_ptr_q);
+  assign h_block_eff = ovr_h ? ovr_block : h_block_q;
+  assign h_geom_eff = ovr_h ? ovr_geom : h_geom_q;
+
+  // ---------------------------------------------------------------------------
+  // F2 ENTRY
+  // ---------------------------------------------------------------------------
+  // The block that read this cycle enters F2 when F2 empties, else a block
+  // from F1 waits in the holding slot.
+  logic n_kill;
+  logic n_enter;
+  wh_ftq_ptr_t n_ptr;
+  wh_block_t n_block;
+  geom_t n_geom;
+  xl_state_e n_xl;
+  logic [TAG_W-1:0] n_pa_tag;
+  wh_exc_e n_xl_cause;
+
+  assign n_kill = h_valid_q ? h_kill : f1_kill;
+  assign n_enter = rp_spec && f2_free && !n_kill;
+  assign h_load = f1_move && !f1_kill && !f2_free;
+  assign n_ptr = h_valid_q ? h_ptr_q : f1_ptr_q;
+  assign n_block = h_valid_q ? h_block_eff : f1_block_eff;
+  assign n_geom = h_valid_q ? h_geom_eff : f1_geom_eff;
+  assign n_xl = h_valid_q ? h_xl_q : f1_xl_state;
+  assign n_pa_tag = h_valid_q ? h_pa_tag_q : f1_xl.pa[PA_W-1:PAGE_OFF_W];
+  assign n_xl_cause = h_valid_q ? h_xl_cause_q : f1_xl.cause;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      h_valid_q <= 1'b0;
+      h_xl_q <= XL_OK;
+    end else if (h_load) begin
+      h_valid_q <= 1'b1;
+      h_xl_q <= f1_xl_state;
+    end else if (h_kill || n_enter) begin
+      h_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (h_load) begin
+      h_ptr_q <= f1_ptr_q;
+      h_block_q <= f1_block_eff;
+      h_geom_q <= f1_geom_eff;
+      h_pa_tag_q <= f1_xl.pa[PA_W-1:PAGE_OFF_W];
+      h_xl_cause_q <= f1_xl.cause;
+    end else if (ovr_h) begin
+      h_block_q <= ovr_block;
+      h_geom_q  <= ovr_geom;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // F2: COMPARE, SELECT, CHECK
   // ---------------------------------------------------------------------------
   logic [NLINE-1:0][LINE_W-1:0] f2_line;
   logic [NLINE-1:0][SET_W-1:0] f2_set;
   logic [NLINE-1:0] f2_need;
-  logic [NLINE-1:0] f2_skip;
   logic xl_fault;
   logic xl_ok;
   logic [NLINE-1:0][WAYS-1:0] hit;
   logic [NLINE-1:0][WAYS-1:0] tperr;
   logic [NLINE-1:0] derr;
   logic [MAX_PARCELS-1:0][15:0] parcels;
+  look_t look_now;
+  look_t look_cur;
 
   // Line B is the next line of the same page, so it shares line A's tag.
   assign f2_set[LA] = f2_block_q.start[LINE_OFF_W+:SET_W];
@@ -412,7 +588,6 @@ module wh_icache
   assign f2_need[LB] = f2_geom_q.use_b;
   assign xl_fault = f2_xl_q == XL_FAULT;
   assign xl_ok = f2_xl_q == XL_OK;
-  assign f2_skip = f2_fault_q | {NLINE{xl_fault}};
 
   wh_icache_hit #(
       .WAYS(WAYS)
@@ -430,19 +605,24 @@ module wh_icache
       .hi(data_hi),
       .hi_perr(perr_hi),
       .start_parcel(f2_block_q.start[LINE_OFF_W-1:1]),
-      .use_a_lo(f2_geom_q.use_a_lo),
-      .use_a_hi(f2_geom_q.use_a_hi),
-      .use_b(f2_geom_q.use_b),
-      .skip_a(f2_skip[LA]),
-      .skip_b(f2_skip[LB]),
       .hit_a(hit[LA]),
       .hit_b(hit[LB]),
       .tperr_a(tperr[LA]),
       .tperr_b(tperr[LB]),
-      .derr_a(derr[LA]),
-      .derr_b(derr[LB]),
+      .bad_lo(bad_lo),
+      .bad_hi(bad_hi),
       .parcels(parcels)
   );
+
+  // Only the halves the block uses count for a data parity error.
+  assign derr[LA] = (f2_geom_q.use_a_lo && bad_lo) || (f2_geom_q.use_a_hi && bad_hi);
+  assign derr[LB] = f2_geom_q.use_b && bad_lo;
+
+  assign look_now.a_hit = |hit[LA];
+  assign look_now.b_hit = |hit[LB];
+  assign look_now.bad_lo = bad_lo;
+  assign look_now.bad_hi = bad_hi;
+  assign look_cur = f2_look_q ? look_now : f2_stat_q;
 
   // ---------------------------------------------------------------------------
   // F2: MISS HANDLING
@@ -459,6 +639,7 @@ module wh_icache
   logic [NLINE-1:0] dpar;
   logic [NLINE-1:0] done_match;
   logic [NLINE-1:0] want_alloc;
+  logic [NLINE-1:0] dm_event;
   logic eval_ok;
   logic alloc_line_b;
   logic f2_alloc;
@@ -557,22 +738,39 @@ module wh_icache
     end
   end
 
+  // A line counts as a demand miss once per block, when it allocates an MSHR
+  // or joins a live one. Both lines of a crossing block may count in one
+  // cycle.
+  always_comb begin
+    for (int l = 0; l < NLINE; l++) begin
+      dm_event[l] = !f2_counted_q[l]
+                 && ((f2_alloc && (alloc_line_b == 1'(l)))
+                     || (miss[l] && !f2_sstale_q[l] && m_hit[l] && !m_stale[l]));
+    end
+  end
+
+  assign ev_demand_miss = 2'(dm_event[LA]) + 2'(dm_event[LB]);
+
   // ---------------------------------------------------------------------------
   // F2: PACKET
   // ---------------------------------------------------------------------------
   // Offset of line B's first byte in the block (64 minus the start offset)
   logic [BLOCK_OFF_W-1:0] b_off;
 
+  // An override of the F2 block holds its packet for a cycle, so that it
+  // leaves with the new block.
   assign b_off = BLOCK_OFF_W'(0) - BLOCK_OFF_W'(f2_block_q.start[LINE_OFF_W-1:0]);
-  assign fpkt_valid = f2_valid_q && (xl_fault || (xl_ok && ((f2_look_q && eval_ok) || f2_ready_q)));
+  assign fpkt_valid = f2_valid_q && !ovr_f2
+                   && (xl_fault || (xl_ok && ((f2_look_q && eval_ok) || f2_ready_q)));
   assign f2_fire = fpkt_valid && fpkt_ready;
   assign f2_kill = flushed(flush_hit_all, flush.valid, flush.ptr, f2_ptr_q);
+  assign f2_free = !f2_valid_q || f2_fire || f2_kill;
 
   always_comb begin
     fpkt = '0;
     fpkt.ptr = f2_ptr_q;
     fpkt.block = f2_block_q;
-    fpkt.parcels = parcels;
+    fpkt.parcels = f2_look_q ? parcels : f2_parcels_q;
     if (xl_fault) begin
       fpkt.fault_valid = 1'b1;
       fpkt.fault_cause = f2_xl_cause_q;
@@ -581,7 +779,7 @@ module wh_icache
       fpkt.fault_valid = 1'b1;
       fpkt.fault_cause = EXC_INSTR_ACCESS;
       fpkt.fault_off   = '0;
-    end else if (f2_fault_q[LB]) begin
+    end else if (f2_fault_q[LB] && f2_geom_q.use_b) begin
       fpkt.fault_valid = 1'b1;
       fpkt.fault_cause = EXC_INSTR_ACCESS;
       fpkt.fault_off   = b_off;
@@ -594,20 +792,15 @@ module wh_icache
   // ---------------------------------------------------------------------------
   // F2: STATE
   // ---------------------------------------------------------------------------
-  logic f2_load;
-  xl_state_e f1_xl_state;
+  // An override that finds the packet complete or nearly so judges the new
+  // length against the lookup result: the packet leaves in the next cycle
+  // when every line the new block needs hit, else the block reads again and
+  // goes through miss handling with its new length.
+  logic ovr_judge;
+  logic ovr_ok;
 
-  assign f2_load = f1_move && !f1_kill;
-
-  always_comb begin
-    if (f1_xl.hit && !f1_xl.miss && !f1_xl.fault) begin
-      f1_xl_state = XL_OK;
-    end else if (f1_xl.hit && !f1_xl.miss) begin
-      f1_xl_state = XL_FAULT;
-    end else begin
-      f1_xl_state = XL_MISS;
-    end
-  end
+  assign ovr_judge = ovr_f2 && xl_ok && (f2_look_q || f2_ready_q);
+  assign ovr_ok = block_ok(ovr_geom, f2_fault_q, look_cur);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -619,18 +812,20 @@ module wh_icache
       f2_fault_q <= '0;
       f2_wait_q <= '0;
       f2_retry_q <= '0;
+      f2_counted_q <= '0;
       f2_starved_q <= 1'b0;
-    end else if (f2_load) begin
+    end else if (n_enter) begin
       f2_valid_q <= 1'b1;
-      f2_xl_q <= f1_xl_state;
+      f2_xl_q <= n_xl;
       f2_look_q <= 1'b1;
       f2_ready_q <= 1'b0;
       f2_replay_q <= 1'b0;
       f2_fault_q <= '0;
       f2_wait_q <= '0;
       f2_retry_q <= '0;
+      f2_counted_q <= '0;
       f2_starved_q <= 1'b0;
-    end else if (f2_fire || f2_kill || !f2_valid_q) begin
+    end else if (f2_free) begin
       f2_valid_q <= 1'b0;
       f2_look_q <= 1'b0;
       f2_ready_q <= 1'b0;
@@ -638,19 +833,21 @@ module wh_icache
       f2_fault_q <= '0;
       f2_wait_q <= '0;
       f2_retry_q <= '0;
+      f2_counted_q <= '0;
       f2_starved_q <= 1'b0;
     end else begin
       f2_look_q <= rp_replay;
       if (eval) begin
         f2_starved_q <= (want_alloc[LA] || want_alloc[LB]) && !f2_alloc;
       end
-      f2_ready_q  <= fpkt_valid;
-      f2_fault_q  <= nx_fault;
-      f2_wait_q   <= nx_wait;
-      f2_retry_q  <= nx_retry;
-      f2_replay_q <= nx_replay && !rp_replay;
+      f2_ready_q   <= fpkt_valid;
+      f2_fault_q   <= nx_fault;
+      f2_wait_q    <= nx_wait;
+      f2_retry_q   <= nx_retry;
+      f2_replay_q  <= nx_replay && !rp_replay;
+      f2_counted_q <= f2_counted_q | dm_event;
       // Translation retry
-      if (f2_xl_q == XL_MISS) begin
+      if (f2_dm_retry) begin
         f2_xl_q <= XL_WAIT;
       end else if (f2_xl_q == XL_WAIT && dm_f2_q) begin
         if (itlb_dm_rsp.hit && !itlb_dm_rsp.miss && !itlb_dm_rsp.fault) begin
@@ -662,22 +859,37 @@ module wh_icache
           f2_xl_q <= XL_MISS;
         end
       end
+      // Override
+      if (ovr_judge) begin
+        f2_look_q <= 1'b0;
+        f2_ready_q <= ovr_ok;
+        f2_replay_q <= !ovr_ok;
+        f2_wait_q <= '0;
+        f2_retry_q <= '0;
+        f2_starved_q <= 1'b0;
+      end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (f2_load) begin
-      f2_ptr_q <= f1_ptr_q;
-      f2_block_q <= f1_block_q;
-      f2_geom_q <= f1_geom_q;
-      f2_pa_tag_q <= f1_xl.pa[PA_W-1:PAGE_OFF_W];
-      f2_xl_cause_q <= f1_xl.cause;
-    end else if (f2_valid_q && f2_xl_q == XL_WAIT && dm_f2_q) begin
-      f2_pa_tag_q   <= itlb_dm_rsp.pa[PA_W-1:PAGE_OFF_W];
-      f2_xl_cause_q <= itlb_dm_rsp.cause;
+    if (n_enter) begin
+      f2_ptr_q <= n_ptr;
+      f2_block_q <= n_block;
+      f2_geom_q <= n_geom;
+      f2_pa_tag_q <= n_pa_tag;
+      f2_xl_cause_q <= n_xl_cause;
+    end else begin
+      if (ovr_f2) begin
+        f2_block_q <= ovr_block;
+        f2_geom_q  <= ovr_geom;
+      end
+      if (f2_valid_q && f2_xl_q == XL_WAIT && dm_f2_q) begin
+        f2_pa_tag_q   <= itlb_dm_rsp.pa[PA_W-1:PAGE_OFF_W];
+        f2_xl_cause_q <= itlb_dm_rsp.cause;
+      end
     end
-    if (f2_load || (f2_valid_q && !f2_fire && !f2_kill)) begin
-      f2_wait_id_q <= f2_load ? '0 : nx_wait_id;
+    if (n_enter || !f2_free) begin
+      f2_wait_id_q <= n_enter ? '0 : nx_wait_id;
     end
     if (rp_issue) begin
       f2_vsnap_a_q <= re_a;
@@ -685,17 +897,23 @@ module wh_icache
       f2_sstale_q[LA] <= fill_ins && (fill_set == rp_set_a);
       f2_sstale_q[LB] <= fill_ins && (fill_set == rp_set_b);
     end
+    // Capture register, written in every lookup cycle
+    if (f2_valid_q && f2_look_q) begin
+      f2_parcels_q <= parcels;
+      f2_stat_q <= look_now;
+    end
   end
 
   // ---------------------------------------------------------------------------
   // PARITY INVALIDATION, USE AND REPLACEMENT
   // ---------------------------------------------------------------------------
+  // A line counts as used when a lookup finds the whole block there, whether
+  // or not the packet leaves at once, because later cycles no longer see the
+  // hit ways.
   logic [NLINE-1:0][WAY_W-1:0] hit_way;
-  // A prefetched line taking its first demand hit counts as a used prefetch.
-  // No port carries the event yet, so it is kept for the counters to come.
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic pf_used;
-  /* verilator lint_on UNUSEDSIGNAL */
+  logic use_now;
+
+  assign use_now = eval && eval_ok && !f2_kill;
 
   always_comb begin
     for (int l = 0; l < NLINE; l++) begin
@@ -711,13 +929,14 @@ module wh_icache
         inv_mask[l] = tperr[l] | (dpar[l] ? hit[l] : '0);
       end
       use_set[l]  = f2_set[l];
-      use_mask[l] = (f2_fire && xl_ok && act[l]) ? hit[l] : '0;
+      use_mask[l] = (use_now && act[l]) ? hit[l] : '0;
     end
   end
 
   assign vr_set[VR_F2_A] = f2_set[LA];
   assign vr_set[VR_F2_B] = f2_set[LB];
-  assign pf_used = |(use_mask[LA] & vr_pref[VR_F2_A]) || |(use_mask[LB] & vr_pref[VR_F2_B]);
+  // A prefetched line taking its first demand hit counts as a used prefetch.
+  assign ev_pf_used = |(use_mask[LA] & vr_pref[VR_F2_A]) || |(use_mask[LB] & vr_pref[VR_F2_B]);
 
   assign touch_valid[0] = fill_ins;
   assign touch_set[0] = fill_set;
@@ -791,6 +1010,8 @@ module wh_icache
       .clk(clk),
       .rst_n(rst_n),
       .fence_i(fence_i),
+      .kill(flush.valid && flush.all),
+      .pf_cap(pf_cap),
       .ra_valid(ra_valid),
       .ra_ready(ra_ready),
       .ra_req(ra_req),
@@ -818,8 +1039,11 @@ module wh_icache
       .alloc_req(pf_alloc_req),
       .alloc_line(pf_alloc_line),
       .alloc_pf(pf_alloc_pf),
-      .alloc_grant(pf_alloc_grant)
+      .alloc_grant(pf_alloc_grant),
+      .dropped(pf_dropped)
   );
+
+  assign ev_pf_dropped = pf_dropped;
 
   // ---------------------------------------------------------------------------
   // MSHRS AND FILL PORT
@@ -866,6 +1090,7 @@ module wh_icache
       .rs_mask(rs_mask),
       .ar_pend(ar_pend),
       .ar_demand(ar_demand),
+      .ar_ahead(ar_ahead),
       .ar_line(ar_line),
       .ar_priv(ar_priv),
       .ar_load(ar_load),
@@ -921,6 +1146,10 @@ module wh_icache
       .beat_err(beat_err),
       .beat_last(beat_last)
   );
+
+  // A fill the run-ahead path allocated counts as a prefetch when its address
+  // is sent.
+  assign ev_pf_issued = ar_fire && ar_ahead[ar_fire_id];
 
   // ---------------------------------------------------------------------------
   // ERROR EVENTS
@@ -982,9 +1211,9 @@ module wh_icache
 
   a_fpkt_stable :
   assert property (@(posedge clk) disable iff (in_reset)
-    fpkt_valid && !fpkt_ready && !f2_kill |=> fpkt_valid && $stable(
+    fpkt_valid && !fpkt_ready && !f2_kill |=> ovr_f2 || (fpkt_valid && $stable(
       fpkt
-  ));
+  )));
   a_one_hit_a :
   assert property (@(posedge clk) disable iff (in_reset) eval |-> $onehot0(hit[LA]));
   a_one_hit_b :
@@ -1002,6 +1231,34 @@ module wh_icache
   assert property (@(posedge clk) disable iff (in_reset)
     fill_wr |-> outstanding[beat_id] && fill_way == u_mshr.way_q[beat_id]
                 && fill_set == u_mshr.set_q[beat_id]);
+  a_ovr_no_packet :
+  assert property (@(posedge clk) disable iff (in_reset) ovr_f2 |-> !fpkt_valid);
+  a_ovr_one_copy :
+  assert property (@(posedge clk) disable iff (in_reset) ovr_valid |-> $onehot0(
+      {ovr_f0 && f0_take, ovr_f1, ovr_h, ovr_f2}
+  ));
+  a_ovr_same_start_f0 :
+  assert property (@(posedge clk) disable iff (in_reset)
+    ovr_f0 && f0_take |-> ovr_block.start == fetch_block.start
+                          && ovr_block.hi_fault == fetch_block.hi_fault);
+  a_ovr_same_start_f1 :
+  assert property (@(posedge clk) disable iff (in_reset)
+    ovr_f1 |-> ovr_block.start == f1_block_q.start && ovr_block.hi_fault == f1_block_q.hi_fault);
+  a_ovr_same_start_h :
+  assert property (@(posedge clk) disable iff (in_reset)
+    ovr_h |-> ovr_block.start == h_block_q.start && ovr_block.hi_fault == h_block_q.hi_fault);
+  a_ovr_same_start_f2 :
+  assert property (@(posedge clk) disable iff (in_reset)
+    ovr_f2 |-> ovr_block.start == f2_block_q.start && ovr_block.hi_fault == f2_block_q.hi_fault);
+  a_hold_behind_f2 :
+  assert property (@(posedge clk) disable iff (in_reset) h_valid_q |-> f2_valid_q);
+  a_hold_older_than_f1 :
+  assert property (@(posedge clk) disable iff (in_reset) h_valid_q && f1_valid_q |-> ftq_older(
+      h_ptr_q, f1_ptr_q
+  ));
+  a_ovr_in_page :
+  assert property (@(posedge clk) disable iff (in_reset)
+    ovr_valid |-> (13'(ovr_block.start[PAGE_OFF_W-1:0]) + 13'(ovr_block.len)) <= 13'(4096));
   a_block_in_page :
   assert property (@(posedge clk) disable iff (in_reset)
     f0_take |-> (13'(fetch_block.start[PAGE_OFF_W-1:0]) + 13'(fetch_block.len)) <= 13'(4096));

@@ -25,20 +25,15 @@ module wh_icache_hit
     input logic [WAYS-1:0][HALF_W-1:0] hi,
     input logic [WAYS-1:0] hi_perr,
 
-    // Block geometry; skip_* drops a line that needs no data
+    // Parcel of the block start within its line
     input logic [LINE_OFF_W-2:0] start_parcel,
-    input logic use_a_lo,
-    input logic use_a_hi,
-    input logic use_b,
-    input logic skip_a,
-    input logic skip_b,
 
     output logic [WAYS-1:0] hit_a,
     output logic [WAYS-1:0] hit_b,
     output logic [WAYS-1:0] tperr_a,
     output logic [WAYS-1:0] tperr_b,
-    output logic derr_a,
-    output logic derr_b,
+    output logic bad_lo,  // parity error in the lower bank's hitting way
+    output logic bad_hi,  // parity error in the upper bank's hitting way
     output logic [MAX_PARCELS-1:0][15:0] parcels
 );
 
@@ -57,41 +52,42 @@ module wh_icache_hit
   end
 
   // ---------------------------------------------------------------------------
-  // DATA PARITY
-  // ---------------------------------------------------------------------------
-  assign derr_a = parity_en && (|(hit_a & ((use_a_lo ? lo_perr : '0) | (use_a_hi ? hi_perr : '0))));
-  assign derr_b = parity_en && use_b && (|(hit_b & lo_perr));
-
-  // ---------------------------------------------------------------------------
   // WAY SELECT
   // ---------------------------------------------------------------------------
-  // The lower bank holds line B's lower half when the block crosses, else
-  // line A's lower half.
-  logic [  WAYS-1:0] sel_lo;
-  logic [  WAYS-1:0] sel_hi;
+  // The halves read depend only on the block start: the upper half of line A,
+  // and either the lower half of line A or, for a start in the upper half,
+  // the lower half of line B. The length decides later which of them count.
+  logic start_upper;
+  logic [WAYS-1:0] sel_lo;
   logic [HALF_W-1:0] lo_data;
   logic [HALF_W-1:0] hi_data;
 
-  assign sel_lo = use_b ? (skip_b ? '0 : hit_b) : ((use_a_lo && !skip_a) ? hit_a : '0);
-  assign sel_hi = (use_a_hi && !skip_a) ? hit_a : '0;
+  assign start_upper = start_parcel[PIDX_W-1];
+  assign sel_lo = start_upper ? hit_b : hit_a;
 
   always_comb begin
     lo_data = '0;
     hi_data = '0;
     for (int w = 0; w < WAYS; w++) begin
       lo_data = lo_data | ({HALF_W{sel_lo[w]}} & lo[w]);
-      hi_data = hi_data | ({HALF_W{sel_hi[w]}} & hi[w]);
+      hi_data = hi_data | ({HALF_W{hit_a[w]}} & hi[w]);
     end
   end
 
   // ---------------------------------------------------------------------------
+  // DATA PARITY
+  // ---------------------------------------------------------------------------
+  assign bad_lo = parity_en && (|(sel_lo & lo_perr));
+  assign bad_hi = parity_en && (|(hit_a & hi_perr));
+
+  // ---------------------------------------------------------------------------
   // ROTATE
   // ---------------------------------------------------------------------------
-  // The two halves the block touches form a 64-byte window; the block starts
-  // at parcel start_parcel[3:0] of it.
+  // The two halves form a 64-byte window; the block starts at parcel
+  // start_parcel[3:0] of it.
   logic [WIN_PARCELS-1:0][15:0] window;
 
-  assign window = start_parcel[PIDX_W-1] ? {lo_data, hi_data} : {hi_data, lo_data};
+  assign window = start_upper ? {lo_data, hi_data} : {hi_data, lo_data};
 
   always_comb begin
     for (int i = 0; i < MAX_PARCELS; i++) begin

@@ -46,6 +46,7 @@ module wh_icache_mshr #(
     // Address channel
     output logic [MSHRS-1:0] ar_pend,
     output logic [MSHRS-1:0] ar_demand,
+    output logic [MSHRS-1:0] ar_ahead,
     output logic [MSHRS-1:0][LINE_W-1:0] ar_line,
     output logic [MSHRS-1:0] ar_priv,
     input logic ar_load,
@@ -87,6 +88,7 @@ module wh_icache_mshr #(
   logic [MSHRS-1:0]             err_q;
   logic [MSHRS-1:0]             demand_q;
   logic [MSHRS-1:0]             pf_q;
+  logic [MSHRS-1:0]             ahead_q;  // allocated by the run-ahead path
   logic [MSHRS-1:0]             priv_q;
   logic [MSHRS-1:0][LINE_W-1:0] line_q;
   logic [MSHRS-1:0][ SET_W-1:0] set_q;
@@ -139,6 +141,7 @@ module wh_icache_mshr #(
 
   assign ar_pend = busy_q & pend_q;
   assign ar_demand = demand_q;
+  assign ar_ahead = ahead_q;
   assign ar_line = line_q;
   assign ar_priv = priv_q;
   assign outstanding = busy_q & sent_q;
@@ -158,7 +161,7 @@ module wh_icache_mshr #(
   assign fill_way = way_q[beat_id];
   assign fill_upper = beat1_q[beat_id];
   assign fill_line = line_q[beat_id];
-  assign fill_pref = pf_q[beat_id];
+  assign fill_pref = ahead_q[beat_id] && !demand_q[beat_id];
   assign fill_wr = beat_valid && !beat_stale;
   assign fill_clr = beat_valid && !beat_stale && !beat1_q[beat_id];
   assign fill_ins = beat_valid && beat_last && !beat_stale && !beat_any_err;
@@ -182,6 +185,7 @@ module wh_icache_mshr #(
       err_q <= '0;
       demand_q <= '0;
       pf_q <= '0;
+      ahead_q <= '0;
       priv_q <= '0;
     end else begin
       for (int p = 0; p < NMERGE; p++) begin
@@ -218,6 +222,7 @@ module wh_icache_mshr #(
         err_q[free_id] <= 1'b0;
         demand_q[free_id] <= alloc_demand;
         pf_q[free_id] <= alloc_pf;
+        ahead_q[free_id] <= !alloc_demand;
         priv_q[free_id] <= alloc_priv;
       end
     end

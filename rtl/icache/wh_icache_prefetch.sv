@@ -12,11 +12,14 @@ module wh_icache_prefetch
     localparam int unsigned LINE_W = PA_W - LINE_OFF_W,
     localparam int unsigned VLINE_W = VA_W - LINE_OFF_W,
     localparam int unsigned CNT_W = $clog2(MSHRS + 1),
-    localparam int unsigned FPTR_W = (FILTER_ENTRIES > 1) ? $clog2(FILTER_ENTRIES) : 1
+    localparam int unsigned FPTR_W = (FILTER_ENTRIES > 1) ? $clog2(FILTER_ENTRIES) : 1,
+    localparam int unsigned CAP_W = 5
 ) (
     input logic clk,
     input logic rst_n,
     input logic fence_i,
+    input logic kill,  // backend flush: privilege and path change
+    input logic [CAP_W-1:0] pf_cap,  // call-graph class MSHR cap
 
     // Requests
     input logic ra_valid,
@@ -61,7 +64,10 @@ module wh_icache_prefetch
     output logic alloc_req,
     output logic [LINE_W-1:0] alloc_line,
     output logic alloc_pf,
-    input logic alloc_grant
+    input logic alloc_grant,
+
+    // A request dropped before allocation, in any stage
+    output logic dropped
 );
 
   // ---------------------------------------------------------------------------
@@ -91,10 +97,14 @@ module wh_icache_prefetch
   logic take;
   wh_line_req_t req;
 
+  // Settings above the configured cap saturate.
+  logic [CNT_W-1:0] cap;
+
+  assign cap = (32'(pf_cap) > PF_CAP) ? CNT_W'(PF_CAP) : CNT_W'(pf_cap);
   assign inflight = CNT_W'(r1_valid_q) + CNT_W'(r2_valid_q);
   assign inflight_pf = CNT_W'(r1_valid_q && r1_pf_q) + CNT_W'(r2_valid_q && r2_pf_q);
   assign dm_credit = (free_cnt > inflight) && !dm_starved;
-  assign pf_credit = dm_credit && (32'(pf_cnt) + 32'(inflight_pf) < PF_CAP);
+  assign pf_credit = dm_credit && ({1'b0, pf_cnt} + {1'b0, inflight_pf} < {1'b0, cap});
 
   assign ra_ready = ra_req.prefetch ? pf_credit : dm_credit;
   assign cgp_ready = !ra_valid && (cgp_req.prefetch ? pf_credit : dm_credit);
@@ -120,7 +130,9 @@ module wh_icache_prefetch
   end
 
   logic go;
-  assign go = take && !flt_hit && !fence_i;
+  // Requests in flight at a backend flush are dropped, because their fill
+  // would carry the privilege of the new path.
+  assign go = take && !flt_hit && !fence_i && !kill;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -167,7 +179,7 @@ module wh_icache_prefetch
   // A way with bad probe parity might hold the line, so the request is dropped.
   assign probe_hit = |(r1_vsnap_q & ~pr_perr & probe_eq);
   assign probe_bad = |(r1_vsnap_q & pr_perr);
-  assign r1_pass   = r1_valid_q && xl_ok && !probe_hit && !probe_bad && !fence_i;
+  assign r1_pass   = r1_valid_q && xl_ok && !probe_hit && !probe_bad && !fence_i && !kill;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -203,11 +215,19 @@ module wh_icache_prefetch
 
   assign m_line = r2_line_q;
   assign vic_set = r2_set_q;
-  assign class_ok = !r2_pf_q || (32'(pf_cnt) < PF_CAP);
+  assign class_ok = !r2_pf_q || (pf_cnt < cap);
   assign alloc_req = r2_valid_q && !r2_stale_q && !m_hit && class_ok && free_any && vic_found
-                  && !fence_i && !dm_starved;
+                  && !fence_i && !kill && !dm_starved;
   assign alloc_line = r2_line_q;
   assign alloc_pf = r2_pf_q;
+
+  // ---------------------------------------------------------------------------
+  // DROP EVENT
+  // ---------------------------------------------------------------------------
+  // Filter or FENCE.I in R0, translation, probe or FENCE.I in R1, MSHR match,
+  // stale probe or no MSHR in R2. Drops of several stages in one cycle count
+  // once.
+  assign dropped = (take && !go) || (r1_valid_q && !r1_pass) || (r2_valid_q && !alloc_grant);
 
   // ---------------------------------------------------------------------------
   // ASSERTIONS

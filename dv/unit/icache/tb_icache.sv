@@ -18,14 +18,19 @@ module tb_icache;
   logic fence_i;
   wh_priv_e priv;
   logic parity_en;
+  logic [4:0] pf_cap;
   logic fetch_valid;
   logic fetch_ready;
   wh_ftq_ptr_t fetch_ptr;
   wh_block_t fetch_block;
+  logic ovr_valid;
+  wh_ftq_ptr_t ovr_ptr;
+  wh_block_t ovr_block;
   logic itlb_dm_req_valid;
   logic [VA_W-1:0] itlb_dm_req_va;
   logic itlb_dm_req_hi_fault;
   wh_xlate_t itlb_dm_rsp;
+  logic itlb_walk_busy;
   logic ra_valid;
   logic ra_ready;
   wh_line_req_t ra_req;
@@ -46,6 +51,10 @@ module tb_icache;
   wh_axi_r_t m_axi_r;
   logic demand_wait;
   wh_err_t err;
+  logic [1:0] ev_demand_miss;
+  logic ev_pf_issued;
+  logic ev_pf_used;
+  logic ev_pf_dropped;
 
   wh_icache #(
       .CFG(CFG),
@@ -58,14 +67,19 @@ module tb_icache;
       .fence_i(fence_i),
       .priv(priv),
       .parity_en(parity_en),
+      .pf_cap(pf_cap),
       .fetch_valid(fetch_valid),
       .fetch_ready(fetch_ready),
       .fetch_ptr(fetch_ptr),
       .fetch_block(fetch_block),
+      .ovr_valid(ovr_valid),
+      .ovr_ptr(ovr_ptr),
+      .ovr_block(ovr_block),
       .itlb_dm_req_valid(itlb_dm_req_valid),
       .itlb_dm_req_va(itlb_dm_req_va),
       .itlb_dm_req_hi_fault(itlb_dm_req_hi_fault),
       .itlb_dm_rsp(itlb_dm_rsp),
+      .itlb_walk_busy(itlb_walk_busy),
       .ra_valid(ra_valid),
       .ra_ready(ra_ready),
       .ra_req(ra_req),
@@ -85,7 +99,11 @@ module tb_icache;
       .m_axi_rready(m_axi_rready),
       .m_axi_r(m_axi_r),
       .demand_wait(demand_wait),
-      .err(err)
+      .err(err),
+      .ev_demand_miss(ev_demand_miss),
+      .ev_pf_issued(ev_pf_issued),
+      .ev_pf_used(ev_pf_used),
+      .ev_pf_dropped(ev_pf_dropped)
   );
 
   initial begin
@@ -133,6 +151,20 @@ module tb_icache;
   wh_ftq_ptr_t req_flush_ptr;
   longint unsigned fence_lines[$];
 
+  // Overrides, events and walk retries
+  bit random_ovr;
+  int unsigned p_ovr;
+  int unsigned overrides;
+  int unsigned ovr_at[6];  // F0, F1, holding slot, F2 with data, F2 waiting, not fetched
+  int unsigned ev_dm;
+  int unsigned ev_issued;
+  int unsigned ev_used;
+  int unsigned ev_dropped;
+  int unsigned busy_lookups;  // F2 lookups sent while the walk was busy
+  longint unsigned ovr_pkt_cycle;  // cycle the last overridden block left
+  wh_ftq_ptr_t ovr_watch;
+  bit ovr_watch_valid;
+
   // Parity injection, carried out at the falling edge
   logic flip_req;
   int unsigned flip_kind;  // 0 lower data, 1 upper data, 2 lookup tag, 3 probe tag
@@ -178,9 +210,21 @@ module tb_icache;
       return;
     end
     b = ftq.blk[32'(p.ptr)];
-    if (64'(p.block.start) != b.start || 32'(p.block.len) != b.len) begin
+    if (p.block != to_block(b)) begin
       fail($sformatf(
-           "packet block %0h+%0d, expected %0h+%0d", p.block.start, p.block.len, b.start, b.len));
+           "packet block %0h+%0d taken %0b target %0h, expected %0h+%0d taken %0b target %0h",
+           p.block.start,
+           p.block.len,
+           p.block.taken,
+           p.block.target,
+           b.start,
+           b.len,
+           b.taken,
+           b.target
+           ));
+    end
+    if (ovr_watch_valid && p.ptr == ovr_watch) begin
+      ovr_pkt_cycle = cycle;
     end
     pa = tlb.pa_of(b.start);
     line = pa >> 6;
@@ -283,6 +327,7 @@ module tb_icache;
       wh_block_t blk_out;
       blk_t b;
       bit fence_now;
+      bit ovr_now;
 
       cycle <= cycle + 1;
       tlb.tick();
@@ -293,14 +338,50 @@ module tb_icache;
         ftq.fetch_ptr   = ftq.inc(ftq.fetch_ptr);
       end
       if (fpkt_valid && fpkt_ready && !is_flushed(flush, fpkt.ptr)) begin
+        if (ovr_valid && fpkt.ptr == ovr_ptr) begin
+          fail($sformatf("packet of block %0h left in the cycle of its override", ovr_ptr));
+        end
         check_packet(fpkt);
       end
-      if (flush.valid) begin
+      // The override's own flush drops only younger blocks.
+      if (ovr_valid) begin
+        blk_t nb;
+        nb = ftq.blk[32'(ovr_ptr)];
+        nb.len = 32'(ovr_block.len);
+        nb.taken = ovr_block.taken;
+        nb.cfi_off = 32'(ovr_block.cfi_off);
+        nb.cfi_kind = 32'(ovr_block.cfi_kind);
+        nb.target = 64'(ovr_block.target);
+        nb.br_valid = ovr_block.br_valid;
+        nb.br_off = 32'(ovr_block.br_off);
+        ftq.apply_override(ovr_ptr, nb);
+        overrides++;
+        if (fetch_valid && fetch_ready && fetch_ptr == ovr_ptr) begin
+          ovr_at[0]++;
+        end else if (dut.f1_valid_q && dut.f1_ptr_q == ovr_ptr) begin
+          ovr_at[1]++;
+        end else if (dut.h_valid_q && dut.h_ptr_q == ovr_ptr) begin
+          ovr_at[2]++;
+        end else if (dut.f2_valid_q && dut.f2_ptr_q == ovr_ptr) begin
+          ovr_at[(dut.f2_look_q||dut.f2_ready_q)?3 : 4]++;
+        end else begin
+          ovr_at[5]++;
+        end
+      end
+      if (flush.valid && !(ovr_valid && !flush.all && flush.ptr == ftq.inc(ovr_ptr))) begin
         if (flush.all) begin
           ftq.flush_all();
         end else begin
           ftq.flush_from(flush.ptr);
         end
+      end
+      ev_dm += 32'(ev_demand_miss);
+      ev_issued += 32'(ev_pf_issued);
+      ev_used += 32'(ev_pf_used);
+      ev_dropped += 32'(ev_pf_dropped);
+      // Without a block offered, a lookup can only be a retry of the held one.
+      if (itlb_walk_busy && itlb_dm_req_valid && !fetch_valid) begin
+        busy_lookups++;
       end
       if (m_axi_arvalid && m_axi_arready) begin
         check_ar(m_axi_ar);
@@ -336,6 +417,7 @@ module tb_icache;
         dm = tlb.lookup(64'(itlb_dm_req_va), itlb_dm_req_hi_fault, 1);
       end
       itlb_dm_rsp <= dm;
+      itlb_walk_busy <= tlb.walk_busy;
       pf = '0;
       if (itlb_pf_req_valid) begin
         pf = tlb.lookup(64'(itlb_pf_req_va), 0, 0);
@@ -345,6 +427,7 @@ module tb_icache;
       // Flush and FENCE.I
       fl = '0;
       fence_now = 0;
+      ovr_now = 0;
       if (req_fence || (random_flush && $urandom_range(9999, 0) < p_fence)) begin
         fence_now = 1;
         fl.valid = 1;
@@ -361,6 +444,27 @@ module tb_icache;
         fl.src = FL_OVERRIDE;
         fl.ptr = req_flush_ptr;
         req_flush_part = 0;
+      end else if (random_ovr && $urandom_range(
+              999, 0
+          ) < p_ovr && ftq.distance(
+              ftq.deliver_ptr, ftq.write_ptr
+          ) > 0) begin
+        // Override of any block not yet delivered, in flight or not
+        wh_ftq_ptr_t k;
+        blk_t nb;
+        k = ftq.deliver_ptr;
+        repeat ($urandom_range(
+            ftq.distance(ftq.deliver_ptr, ftq.write_ptr) - 1, 0
+        )) begin
+          k = ftq.inc(k);
+        end
+        nb = ftq.new_length(k, $urandom_range(1, 0));
+        ovr_now = 1;
+        ovr_ptr   <= k;
+        ovr_block <= to_block(nb);
+        fl.valid = 1;
+        fl.src   = FL_OVERRIDE;
+        fl.ptr   = ftq.inc(k);
       end else if (random_flush && $urandom_range(
               999, 0
           ) < p_flush && ftq.distance(
@@ -389,11 +493,14 @@ module tb_icache;
           mem.store(tlb.pa_of(last_fetch_line << 6) >> 6);
         end
       end
-      flush   <= fl;
+      flush <= fl;
       fence_i <= fence_now;
+      ovr_valid <= ovr_now;
 
-      // Fetch blocks; the flush just driven takes effect first
-      if (fl.valid) begin
+      // Fetch blocks; the flush just driven takes effect first. The block an
+      // override keeps may be offered in the override's cycle, still with its
+      // old length, as the FTQ rewrites it at the end of that cycle.
+      if (fl.valid && !(ovr_now && ftq.older(ftq.fetch_ptr, fl.ptr))) begin
         fetch_valid <= 1'b0;
       end else begin
         if (ftq.fetch_ptr == ftq.write_ptr && !drain) begin
@@ -401,10 +508,7 @@ module tb_icache;
         end
         if (ftq.fetch_ptr != ftq.write_ptr && $urandom_range(99, 0) < p_fetch) begin
           b = ftq.blk[32'(ftq.fetch_ptr)];
-          blk_out = '0;
-          blk_out.start = VA_W'(b.start);
-          blk_out.len = BLOCK_OFF_W'(b.len);
-          blk_out.hi_fault = b.hi_fault;
+          blk_out = to_block(b);
           fetch_valid <= 1'b1;
           fetch_ptr   <= ftq.fetch_ptr;
           fetch_block <= blk_out;
@@ -1025,6 +1129,399 @@ module tb_icache;
   endtask
 
   // ---------------------------------------------------------------------------
+  // DIRECTED OVERRIDE
+  // ---------------------------------------------------------------------------
+  // Raised at the falling edge once the block reaches the chosen place, with
+  // the override's flush of the younger blocks.
+  localparam int unsigned AT_F0 = 0;  // taken by F0 in this cycle
+  localparam int unsigned AT_F1 = 1;
+  localparam int unsigned AT_F2 = 2;  // in F2 with its packet offered
+  localparam int unsigned AT_F2_HELD = 3;  // offered and refused by the aligner
+  localparam int unsigned AT_F2_WAIT = 4;  // in F2 waiting on a fill
+
+  bit dir_ovr_arm;
+  int unsigned dir_ovr_where;
+  wh_ftq_ptr_t dir_ovr_ptr;
+  blk_t dir_ovr_blk;
+  longint unsigned dir_ovr_cycle;
+
+  always @(negedge clk) begin
+    if (dir_ovr_arm) begin
+      bit now;
+      case (dir_ovr_where)
+        AT_F0: now = fetch_valid && fetch_ready && fetch_ptr == dir_ovr_ptr;
+        AT_F1: now = dut.f1_valid_q && dut.f1_ptr_q == dir_ovr_ptr;
+        AT_F2: now = dut.f2_valid_q && dut.f2_ptr_q == dir_ovr_ptr && fpkt_valid;
+        AT_F2_HELD:
+        now = dut.f2_valid_q && dut.f2_ptr_q == dir_ovr_ptr && fpkt_valid && !fpkt_ready;
+        default: now = dut.f2_valid_q && dut.f2_ptr_q == dir_ovr_ptr && demand_wait;
+      endcase
+      if (now) begin
+        ovr_valid = 1'b1;
+        ovr_ptr = dir_ovr_ptr;
+        ovr_block = to_block(dir_ovr_blk);
+        flush = '0;
+        flush.valid = 1'b1;
+        flush.src = FL_OVERRIDE;
+        flush.ptr = ftq.inc(dir_ovr_ptr);
+        dir_ovr_arm = 0;
+        dir_ovr_cycle = cycle;
+      end
+    end
+  end
+
+  // One case: block k at start, first len0, overridden at where to len1. A
+  // younger block follows k and is dropped by the override. Returns the
+  // cycles from the override to k's packet.
+  task automatic override_case(longint unsigned start, int unsigned len0, int unsigned len1,
+                               int unsigned where, string what, output longint unsigned delay);
+    wh_ftq_ptr_t k;
+    int unsigned n;
+    k = ftq.write_ptr;
+    send_block(start, len0);
+    send_block(start + 64'(len0), 4);
+    dir_ovr_blk.start = start;
+    dir_ovr_blk.len = len1;
+    dir_ovr_blk.hi_fault = 0;
+    predict(dir_ovr_blk);
+    dir_ovr_ptr = k;
+    dir_ovr_where = where;
+    ovr_watch = k;
+    ovr_watch_valid = 1;
+    ovr_pkt_cycle = 0;
+    if (where == AT_F2_HELD) begin
+      p_fpkt_ready = 0;
+    end
+    dir_ovr_arm = 1;
+    n = 0;
+    while (dir_ovr_arm && n < 2000) begin
+      @(negedge clk);
+      n++;
+    end
+    if (dir_ovr_arm) begin
+      fail($sformatf("override %s: block never reached the place", what));
+      dir_ovr_arm = 0;
+    end
+    cycles(3);
+    p_fpkt_ready = 100;
+    wait_delivered(2000, what);
+    wait_idle_axi(400);
+    if (ovr_pkt_cycle == 0) begin
+      fail($sformatf("override %s: no packet for the overridden block", what));
+    end
+    delay = ovr_pkt_cycle - dir_ovr_cycle;
+    ovr_watch_valid = 0;
+    $display("override %s: packet %0d cycles after the override", what, delay);
+  endtask
+
+  // Shorter and longer overrides at F0, F1 and F2, on cached lines (the
+  // packet keeps its timing, or leaves one cycle late when F2 held it), with
+  // the new line cold or failing, and while F2 waits on a fill.
+  task automatic test_override();
+    longint unsigned base;
+    longint unsigned start;
+    longint unsigned delay;
+    int unsigned long_len;
+    int unsigned short_len;
+    int unsigned want;
+    string names[4];
+    directed_setup();
+    base = 64'h8008_0000;
+    long_len = CFG.fetch_bytes + 2;
+    short_len = 6;
+    names = '{"F0", "F1", "F2", "F2 held"};
+    for (int unsigned where = AT_F0; where <= AT_F2_HELD; where++) begin
+      for (int unsigned longer = 0; longer < 2; longer++) begin
+        string what;
+        // Start 14 bytes before the end of a line: len 12 stays in it, the
+        // window plus two crosses.
+        start = base + 64'((where * 2 + longer) * 256) + 50;
+        what  = $sformatf("%s %s", names[where], longer ? "longer" : "shorter");
+        send_block(start, long_len);
+        wait_delivered(400, "override warm");
+        wait_idle_axi(400);
+        override_case(start, longer ? 12 : CFG.fetch_bytes, longer ? long_len : short_len, where,
+                      what, delay);
+        want = (where == AT_F0) ? 2 : 1;
+        if (where != AT_F2_HELD && delay != want) begin
+          fail($sformatf(
+               "override %s: packet %0d cycles after the override, expected %0d", what, delay, want
+               ));
+        end
+      end
+    end
+
+    // Longer at F2 into a cold line: the block reads again and misses.
+    start = base + 64'h4000 + 50;
+    send_block(start, 12);
+    wait_delivered(400, "override cold warm");
+    wait_idle_axi(400);
+    override_case(start, 12, long_len, AT_F2, "F2 longer, next line cold", delay);
+    if (ars((start + 64) >> 6) != 1) begin
+      fail("override F2 longer: the new line was not filled once");
+    end
+
+    // Longer at F2 into a failing line: fault at the line boundary.
+    start = base + 64'h5000 + 50;
+    mem.forced_err[(start+64)>>6] = 1;
+    send_block(start, 12);
+    wait_delivered(400, "override error warm");
+    wait_idle_axi(400);
+    override_case(start, 12, long_len, AT_F2, "F2 longer, next line failing", delay);
+
+    // Shorter at F2 after the second line failed: no fault any more.
+    start = base + 64'h6000 + 50;
+    mem.forced_err[(start+64)>>6] = 1;
+    send_block(start, 12);
+    wait_delivered(400, "override error warm 2");
+    wait_idle_axi(400);
+    override_case(start, CFG.fetch_bytes, short_len, AT_F2, "F2 shorter, failed line dropped",
+                  delay);
+
+    // Longer and shorter while F2 waits on a fill of a cold line.
+    axi.lat_min = 20;
+    axi.lat_max = 30;
+    start = base + 64'h7000 + 50;
+    override_case(start, 12, long_len, AT_F2_WAIT, "F2 waiting, longer", delay);
+    start = base + 64'h8000 + 50;
+    override_case(start, CFG.fetch_bytes, short_len, AT_F2_WAIT, "F2 waiting, shorter", delay);
+    axi.lat_min = 2;
+    axi.lat_max = 40;
+    if (overrides != 13) begin
+      fail($sformatf("override: %0d overrides applied, expected 13", overrides));
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // DIRECTED WALK, EVENTS AND PREFETCH CAP
+  // ---------------------------------------------------------------------------
+  // Blocks in pages without a translation: the held block looks up again
+  // only after the walk, and demand_wait stays high meanwhile.
+  task automatic test_walk();
+    longint unsigned page_a;
+    longint unsigned page_b;
+    int unsigned busy_cycles;
+    int unsigned low_wait;
+    directed_setup();
+    tlb.identity = 0;
+    tlb.walk_min = 30;
+    tlb.walk_max = 40;
+    page_a = 64'h8010_0000;
+    page_b = 64'h8011_0000;
+    send_block(page_a + 64'h100, 16);
+    send_block(page_b + 64'h200, 16);
+    busy_cycles = 0;
+    low_wait = 0;
+    while (ftq.script.size() > 0 || ftq.deliver_ptr != ftq.write_ptr) begin
+      @(negedge clk);
+      if (itlb_walk_busy && dut.f2_valid_q) begin
+        busy_cycles++;
+        if (!demand_wait) begin
+          low_wait++;
+        end
+      end
+      if (cycle > 64'd100000) begin
+        break;
+      end
+    end
+    wait_delivered(10, "walk");
+    if (tlb.walks != 2 || busy_lookups != 0 || low_wait != 0 || busy_cycles < 40) begin
+      fail($sformatf(
+           "walk: %0d walks, %0d lookups during a walk, %0d of %0d walk cycles without demand_wait",
+           tlb.walks,
+           busy_lookups,
+           low_wait,
+           busy_cycles
+           ));
+    end
+  endtask
+
+  task automatic expect_events(string what, int unsigned dm, int unsigned issued, int unsigned used,
+                               int unsigned dropped);
+    if (ev_dm != dm || ev_issued != issued || ev_used != used || ev_dropped != dropped) begin
+      fail($sformatf(
+           "events %s: demand miss %0d, issued %0d, used %0d, dropped %0d; expected %0d %0d %0d %0d",
+           what,
+           ev_dm,
+           ev_issued,
+           ev_used,
+           ev_dropped,
+           dm,
+           issued,
+           used,
+           dropped
+           ));
+    end
+  endtask
+
+  // Each counter event from a known sequence of requests.
+  task automatic test_events();
+    longint unsigned base;
+    longint unsigned cross_start;
+    directed_setup();
+    fence();
+    base = 64'h8012_0000;
+    ev_dm = 0;
+    ev_issued = 0;
+    ev_used = 0;
+    ev_dropped = 0;
+
+    // Demand misses: a crossing block on two cold lines, then one cold line,
+    // then a hit.
+    cross_start = base + 64 - 8;
+    send_block(cross_start, 16);
+    wait_delivered(400, "events crossing");
+    send_block(base + 64'h400, 16);
+    wait_delivered(400, "events single");
+    send_block(base + 64'h400, 16);
+    wait_delivered(400, "events hit");
+    wait_idle_axi(400);
+    expect_events("demand", 3, 0, 0, 0);
+
+    // A run-ahead fill, then the demand hit on it and a second hit.
+    ra_script.push_back(base + 64'h800);
+    wait_ar((base + 64'h800) >> 6, 1, 200, "events run-ahead");
+    wait_idle_axi(400);
+    expect_events("run-ahead", 3, 1, 0, 0);
+    send_block(base + 64'h800 + 4, 16);
+    wait_delivered(400, "events used");
+    send_block(base + 64'h800 + 4, 16);
+    wait_delivered(400, "events used again");
+    expect_events("used", 3, 1, 1, 0);
+
+    // The same line again (filter), a cached line (probe hit).
+    ra_script.push_back(base + 64'h800);
+    ra_script.push_back(base + 64'h400);
+    wait_idle_axi(400);
+    cycles(8);
+    expect_events("dropped", 3, 1, 1, 2);
+
+    // A demand fill in flight: the run-ahead request matches its MSHR.
+    axi.hold_all = 1;
+    send_block(base + 64'hC00, 16);
+    cycles(20);
+    ra_script.push_back(base + 64'hC00);
+    cycles(20);
+    axi.hold_all = 0;
+    wait_delivered(400, "events match");
+    wait_idle_axi(400);
+    expect_events("MSHR match", 4, 1, 1, 3);
+
+    // A run-ahead fill held on the bus, joined by a demand miss.
+    axi.hold_all = 1;
+    ra_script.push_back(base + 64'h1000);
+    wait_ar((base + 64'h1000) >> 6, 1, 200, "events merge");
+    send_block(base + 64'h1000, 16);
+    cycles(20);
+    axi.hold_all = 0;
+    wait_delivered(400, "events merge");
+    wait_idle_axi(400);
+    expect_events("merge", 5, 2, 1, 3);
+
+    // A run-ahead request in a page without a translation
+    tlb.identity = 0;
+    ra_script.push_back(64'h8013_0000);
+    wait_idle_axi(400);
+    cycles(8);
+    tlb.identity = 1;
+    expect_events("translation miss", 5, 2, 1, 4);
+  endtask
+
+  // The call-graph cap follows the setting and saturates at the
+  // configuration's value.
+  task automatic test_pf_cap();
+    longint unsigned base;
+    int unsigned fills_before;
+    int unsigned issued_before;
+    directed_setup();
+    base = 64'h8014_0000;
+    axi.hold_all = 1;
+    pf_cap = 5'd2;
+    fills_before = 32'(axi.ar_count);
+    issued_before = ev_issued;
+    for (int unsigned k = 0; k < 2 * CFG.pf_mshr_cap; k++) begin
+      cgp_script.push_back(base + 64'(k) * 64);
+    end
+    cycles(60);
+    if (32'(axi.ar_count) != fills_before + 2) begin
+      fail($sformatf("pf_cap: %0d prefetch fills with a cap of 2", 32'(axi.ar_count) - fills_before
+           ));
+    end
+    pf_cap = 5'd31;
+    cycles(60);
+    if (32'(axi.ar_count) != fills_before + CFG.pf_mshr_cap) begin
+      fail($sformatf(
+           "pf_cap: %0d prefetch fills with a cap of 31, expected %0d",
+           32'(axi.ar_count) - fills_before,
+           CFG.pf_mshr_cap
+           ));
+    end
+    if (ev_issued - issued_before != CFG.pf_mshr_cap) begin
+      fail($sformatf(
+           "pf_cap: %0d prefetch events for %0d prefetch fills",
+           ev_issued - issued_before,
+           CFG.pf_mshr_cap
+           ));
+    end
+    axi.hold_all = 0;
+    cgp_script.delete();
+    wait_idle_axi(400);
+    pf_cap = 5'(CFG.pf_mshr_cap);
+  endtask
+
+  // Cached blocks back to back: one packet per cycle with the aligner always
+  // ready, and no cycle lost when it is ready only now and then.
+  task automatic test_throughput();
+    longint unsigned base;
+    longint unsigned t_first;
+    int unsigned p0;
+    int unsigned n;
+    int unsigned bubbles;
+    int unsigned pcts[2];
+    directed_setup();
+    pcts = '{100, 40};
+    base = 64'h8015_0000;
+    n = 256;
+    for (int unsigned k = 0; k < 16; k++) begin
+      send_block(base + 64'(k) * 64, CFG.fetch_bytes);
+      send_block(base + 64'(k) * 64 + 64'(CFG.fetch_bytes), CFG.fetch_bytes);
+    end
+    wait_delivered(2000, "throughput warm");
+    foreach (pcts[phase]) begin
+      int unsigned ready_pct;
+      ready_pct = pcts[phase];
+      p_fpkt_ready = ready_pct;
+      p0 = packets;
+      bubbles = 0;
+      t_first = 0;
+      for (int unsigned k = 0; k < n; k++) begin
+        send_block(base + 64'(k % 32) * 32 + 64'(k % 3) * 2, CFG.fetch_bytes - 4);
+      end
+      while (ftq.script.size() > 0 || ftq.deliver_ptr != ftq.write_ptr) begin
+        @(negedge clk);
+        if (t_first == 0 && packets > p0) begin
+          t_first = cycle - 1;
+        end
+        if (t_first != 0 && fpkt_ready && !fpkt_valid
+            && (ftq.script.size() > 0 || ftq.deliver_ptr != ftq.write_ptr)) begin
+          bubbles++;
+        end
+        if (cycle > 64'd200000) begin
+          break;
+        end
+      end
+      $display(
+          "throughput: %0d packets in %0d cycles with the aligner ready %0d%%, %0d lost cycles",
+          packets - p0, last_packet_cycle - t_first + 1, ready_pct, bubbles);
+      if (packets - p0 != n || bubbles != 0) begin
+        fail($sformatf(
+             "throughput: %0d cycles without a packet while the aligner was ready", bubbles));
+      end
+    end
+    p_fpkt_ready = 100;
+  endtask
+
+  // ---------------------------------------------------------------------------
   // MAIN
   // ---------------------------------------------------------------------------
   string test_name;
@@ -1062,6 +1559,24 @@ module tb_icache;
     req_fence = 0;
     req_flush_part = 0;
     r_busy = 0;
+    random_ovr = 0;
+    p_ovr = 40;
+    overrides = 0;
+    foreach (ovr_at[i]) begin
+      ovr_at[i] = 0;
+    end
+    ev_dm = 0;
+    ev_issued = 0;
+    ev_used = 0;
+    ev_dropped = 0;
+    busy_lookups = 0;
+    ovr_pkt_cycle = 0;
+    ovr_watch = '0;
+    ovr_watch_valid = 0;
+    dir_ovr_arm = 0;
+    dir_ovr_where = 0;
+    dir_ovr_ptr = '0;
+    dir_ovr_cycle = 0;
     last_fetch_line = ftq.region_base >> 6;
     if (!$value$plusargs("test=%s", test_name)) begin
       test_name = "random";
@@ -1086,6 +1601,9 @@ module tb_icache;
       p_fence = 20;
       p_fpkt_ready = 60;
     end
+    if ($test$plusargs("override")) begin
+      random_ovr = 1;
+    end
     if ($test$plusargs("user")) begin
       priv = PRIV_U;
     end
@@ -1100,6 +1618,11 @@ module tb_icache;
     flush = '0;
     fence_i = 1'b0;
     parity_en = 1'b1;
+    pf_cap = 5'(CFG.pf_mshr_cap);
+    ovr_valid = 1'b0;
+    ovr_ptr = '0;
+    ovr_block = '0;
+    itlb_walk_busy = 1'b0;
     fetch_valid = 1'b0;
     fetch_ptr = '0;
     fetch_block = '0;
@@ -1137,6 +1660,11 @@ module tb_icache;
       "stream": test_stream(0);
       "stream_interleaved": test_stream(1);
       "latency": test_latency();
+      "override": test_override();
+      "walk": test_walk();
+      "events": test_events();
+      "pf_cap": test_pf_cap();
+      "throughput": test_throughput();
       default: begin
         longint unsigned last;
         last = 0;
@@ -1157,14 +1685,23 @@ module tb_icache;
         wait_delivered(20000, "drain");
       end
     endcase
-    random_ra = 0;
+    random_ra  = 0;
+    random_ovr = 0;
     wait_idle_axi(5000);
+    if (busy_lookups != 0) begin
+      fail($sformatf("%0d translation retries while the walk was busy", busy_lookups));
+    end
     if (axi.txns.size() != 0) begin
       fail($sformatf("%0d fills still outstanding at the end", axi.txns.size()));
     end
 
-    $display("%s: %0d packets (%0d with faults), %0d fills, %0d walks, %0d flips", test_name,
-             packets, fault_packets, axi.ar_count, tlb.walks, flips_done);
+    $display("%s: %0d packets (%0d with faults), %0d fills, %0d walks, %0d flips, %0d overrides",
+             test_name, packets, fault_packets, axi.ar_count, tlb.walks, flips_done, overrides);
+    $display("events: demand miss %0d, prefetch issued %0d, used %0d, dropped %0d", ev_dm,
+             ev_issued, ev_used, ev_dropped);
+    $display(
+        "overrides at F0 %0d, F1 %0d, holding slot %0d, F2 with data %0d, F2 waiting %0d, not fetched %0d",
+        ovr_at[0], ovr_at[1], ovr_at[2], ovr_at[3], ovr_at[4], ovr_at[5]);
     $display("errors logged: tag %0d, data %0d, demand bus %0d, prefetch bus %0d",
              err_count[ERR_IC_TAG_PARITY], err_count[ERR_IC_DATA_PARITY],
              err_count[ERR_DEMAND_BUS], err_count[ERR_PREFETCH_BUS]);

@@ -253,7 +253,39 @@ package wh_icache_tb_pkg;
     longint unsigned start;
     int unsigned len;
     bit hi_fault;
+    // Prediction fields, carried through unchanged
+    bit taken;
+    int unsigned cfi_off;
+    int unsigned cfi_kind;
+    longint unsigned target;
+    bit br_valid;
+    int unsigned br_off;
   } blk_t;
+
+  function automatic wh_block_t to_block(blk_t b);
+    wh_block_t o;
+    o = '0;
+    o.start = VA_W'(b.start);
+    o.len = BLOCK_OFF_W'(b.len);
+    o.hi_fault = b.hi_fault;
+    o.taken = b.taken;
+    o.cfi_off = BLOCK_OFF_W'(b.cfi_off);
+    o.cfi_kind = wh_cfi_e'(b.cfi_kind);
+    o.target = VA_W'(b.target);
+    o.br_valid = b.br_valid;
+    o.br_off = BLOCK_OFF_W'(b.br_off);
+    return o;
+  endfunction
+
+  // Random prediction fields for a block of the given length
+  function automatic void predict(ref blk_t b);
+    b.taken = $urandom_range(1, 0);
+    b.cfi_off = b.len >= 2 ? 2 * $urandom_range((b.len - 2) / 2, 0) : 0;
+    b.cfi_kind = b.taken ? $urandom_range(7, 1) : 0;
+    b.target = b.taken ? 64'h8000_0000 + 64'($urandom_range(32'hFFFF, 0) * 2) : 0;
+    b.br_valid = $urandom_range(1, 0);
+    b.br_off = b.br_valid ? 2 * $urandom_range(b.len / 2, 0) : 0;
+  endfunction
 
   class ftq_model;
     int unsigned     entries;
@@ -346,6 +378,7 @@ package wh_icache_tb_pkg;
           b.len = room;
         end
         b.hi_fault = $urandom_range(99, 0) < p_hi_fault;
+        predict(b);
       end
       blk[32'(write_ptr)] = b;
       next_start = b.start + 64'(b.len);
@@ -371,6 +404,48 @@ package wh_icache_tb_pkg;
       if (older(p, deliver_ptr)) begin
         deliver_ptr = p;
       end
+    endfunction
+
+    // BPU override of entry k: k keeps its start and takes a new length and
+    // prediction, younger entries are dropped and k is not fetched again.
+    function void apply_override(wh_ftq_ptr_t k, blk_t b);
+      wh_ftq_ptr_t next;
+      next = inc(k);
+      blk[32'(k)] = b;
+      if (!older(fetch_ptr, next)) begin
+        fetch_ptr = next;
+      end
+      write_ptr  = next;
+      next_start = b.start + 64'(b.len);
+      if (next_start >= region_base + 64'(region_bytes)) begin
+        next_start = region_base;
+      end
+    endfunction
+
+    // A new length for block k, at most the window plus two and inside its
+    // page; a longer one crosses into the next line when it can.
+    function blk_t new_length(wh_ftq_ptr_t k, bit longer);
+      blk_t b;
+      int unsigned room;
+      int unsigned max_len;
+      int unsigned off;
+      b = blk[32'(k)];
+      off = 32'(b.start % 64);
+      room = PAGE - 32'(b.start % PAGE);
+      max_len = fetch_bytes + 2;
+      if (max_len > room) begin
+        max_len = room;
+      end
+      if (longer) begin
+        b.len = max_len;
+        if (off + b.len <= 64 && 64 - off + 2 <= max_len) begin
+          b.len = 2 * $urandom_range(max_len / 2, (64 - off) / 2 + 1);
+        end
+      end else begin
+        b.len = 2 * $urandom_range(max_len / 2, 1);
+      end
+      predict(b);
+      return b;
     endfunction
 
     function void flush_all();
