@@ -9,9 +9,10 @@ module wh_itlb
     input logic clk,
     input logic rst_n,
 
-    input wh_priv_e   priv,
-    input wh_satp_t   satp,
+    input wh_priv_e priv,
+    input wh_satp_t satp,
     input wh_sfence_t sfence,
+    input logic flush_all,  // backend redirect
 
     // Demand lookup
     input logic dm_req_valid,
@@ -333,8 +334,13 @@ module wh_itlb
   // ---------------------------------------------------------------------------
   // LAST FAULTING WALK RECORD
   // ---------------------------------------------------------------------------
+  // The record answers the replayed lookup of the block that waited on the
+  // walk. Faults are not cached beyond that: the backend's redirect after the
+  // trap clears it, so the handler's return walks again.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      rec_valid <= 1'b0;
+    end else if (flush_all) begin
       rec_valid <= 1'b0;
     end else if (walk_accept && walk_fault) begin
       rec_valid <= 1'b1;

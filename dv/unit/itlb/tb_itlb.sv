@@ -39,6 +39,7 @@ module tb_itlb;
       .priv(priv),
       .satp(satp),
       .sfence(sfence),
+      .flush_all(1'b0),
       .dm_req_valid(dm_req_valid),
       .dm_req_va(dm_req_va),
       .dm_req_hi_fault(dm_req_hi_fault),
