@@ -524,7 +524,7 @@ package wh_pkg;
     logic block;               // block written into the FTQ
     logic [3:0] uops_ic;       // micro-ops written from the I-cache path
     logic [3:0] uops_uc;       // micro-ops written from the micro-op cache path
-    logic demand_miss;         // demand miss that allocated or merged
+    logic [1:0] demand_miss;   // lines of demand misses that allocated or merged
     logic pf_issued;           // prefetch fill issued
     logic pf_used;             // first demand hit on a prefetched line
     logic pf_dropped;          // prefetch dropped by filter, TLB, probe or MSHR match

@@ -85,9 +85,10 @@ module wh_regs_counters
   assert property (@(posedge clk) WIDTH > 32 && WIDTH <= 64);
   a_one_latch :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(latch));
-  a_flag_increments_one :
+  // Demand misses come two lines a cycle at most, the other flags one.
+  a_flag_increments :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (inc_q[0] <= 1) && (inc_q[3] <= 1) && (inc_q[9] <= 1));
+    (inc_q[0] <= 1) && (inc_q[3] <= 2) && (inc_q[9] <= 1));
 
   for (genvar i = 0; i < COUNTERS; i++) begin : g_counter_check
     a_cleared :

@@ -465,7 +465,7 @@ module tb_regs;
     perf.block = 1'($urandom_range(1));
     perf.uops_ic = 4'($urandom_range(15));
     perf.uops_uc = ($urandom_range(99) < 50) ? 4'($urandom_range(15)) : 4'h0;
-    perf.demand_miss = $urandom_range(99) < 10;
+    perf.demand_miss = ($urandom_range(99) < 10) ? 2'($urandom_range(2, 1)) : 2'd0;
     perf.pf_issued = $urandom_range(99) < 20;
     perf.pf_used = $urandom_range(99) < 15;
     perf.pf_dropped = $urandom_range(99) < 5;
