@@ -135,6 +135,10 @@ module wh_ifu
   wh_fetch_pkt_t fpkt;
   logic ic_demand_wait;
   wh_err_t ic_err;
+  logic [1:0] ic_ev_demand_miss;
+  logic ic_ev_pf_issued;
+  logic ic_ev_pf_used;
+  logic ic_ev_pf_dropped;
 
   // Call-graph prefetch requests, until the prefetcher lands
   logic cgp_valid;
@@ -293,6 +297,7 @@ module wh_ifu
       .priv(priv),
       .satp(satp),
       .sfence(sfence),
+      .flush_all(flush.valid && flush.all),
       .dm_req_valid(itlb_dm_req_valid),
       .dm_req_va(itlb_dm_req_va),
       .dm_req_hi_fault(itlb_dm_req_hi_fault),
@@ -325,14 +330,19 @@ module wh_ifu
       .fence_i(fence_i),
       .priv(priv),
       .parity_en(settings.parity_en),
+      .pf_cap(settings.pf_cap),
       .fetch_valid(fetch_valid),
       .fetch_ready(fetch_ready),
       .fetch_ptr(fetch_ptr),
       .fetch_block(fetch_block),
+      .ovr_valid(ftq_ovr_valid),
+      .ovr_ptr(ftq_ovr_ptr),
+      .ovr_block(ftq_ovr_block),
       .itlb_dm_req_valid(itlb_dm_req_valid),
       .itlb_dm_req_va(itlb_dm_req_va),
       .itlb_dm_req_hi_fault(itlb_dm_req_hi_fault),
       .itlb_dm_rsp(itlb_dm_rsp),
+      .itlb_walk_busy(itlb_walk_busy),
       .ra_valid(ra_valid),
       .ra_ready(ra_ready),
       .ra_req(ra_req),
@@ -352,7 +362,11 @@ module wh_ifu
       .m_axi_rready(axi_rready),
       .m_axi_r(m_axi_r),
       .demand_wait(ic_demand_wait),
-      .err(ic_err)
+      .err(ic_err),
+      .ev_demand_miss(ic_ev_demand_miss),
+      .ev_pf_issued(ic_ev_pf_issued),
+      .ev_pf_used(ic_ev_pf_used),
+      .ev_pf_dropped(ic_ev_pf_dropped)
   );
 
   // ---------------------------------------------------------------------------
@@ -463,6 +477,10 @@ module wh_ifu
     perf = '0;
     perf.block = ftq_wr_valid && ftq_wr_ready;
     perf.uops_ic = uq_wr_fire ? uops_written : '0;
+    perf.demand_miss = ic_ev_demand_miss;
+    perf.pf_issued = ic_ev_pf_issued;
+    perf.pf_used = ic_ev_pf_used;
+    perf.pf_dropped = ic_ev_pf_dropped;
     perf.mispredict = redirect_valid && port_en && redirect.cause == RD_MISPREDICT;
     perf.watchdog = wd_err.valid;
   end
