@@ -64,9 +64,15 @@ elab-%:
 # ---------------------------------------------------------------------------
 test: unit top
 
+# Units run side by side, each with its own result file.
+UNITS := $(notdir $(patsubst %/unit.cfg,%,$(wildcard dv/unit/*/unit.cfg)))
+
 unit:
-	@mkdir -p $(RESULTS)
-	@dv/scripts/run_units.sh $(OUT)/unit $(RESULTS)/unit.txt
+	@mkdir -p $(RESULTS) $(OUT)/unit
+	@for u in $(UNITS); do \
+	  dv/scripts/run_units.sh $(OUT)/unit $(RESULTS)/unit-$$u.txt $$u > $(OUT)/unit/$$u.log 2>&1 & \
+	done; wait
+	@cat $(RESULTS)/unit-*.txt
 
 top:
 	@mkdir -p $(RESULTS)
