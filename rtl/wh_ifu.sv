@@ -77,6 +77,18 @@ module wh_ifu
 
   assign port_en = rst_n & rst_sync_n & ports_open_q;
 
+  // An APB access phase that already stands when the ports open reaches the
+  // register block as a setup phase first, so it completes one cycle later.
+  logic apb_open_q;
+
+  always_ff @(posedge clk or negedge rst_sync_n) begin
+    if (!rst_sync_n) begin
+      apb_open_q <= 1'b0;
+    end else begin
+      apb_open_q <= ports_open_q;
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // INTERNAL NETS
   // ---------------------------------------------------------------------------
@@ -115,6 +127,7 @@ module wh_ifu
   wh_block_t fetch_block;
   logic ra_valid;
   logic ra_ready;
+  logic ic_ra_ready;
   wh_line_req_t ra_req;
   logic ftq_full;
   logic ftq_owed;
@@ -205,6 +218,8 @@ module wh_ifu
       .ic_demand_wait(ic_demand_wait),
       .itlb_walk_busy(itlb_walk_busy),
       .ras_full_stall(ras_full_stall),
+      .wd_en(settings.wd_en),
+      .wd_limit(settings.wd_limit),
       .flush(flush),
       .restart(restart),
       .sfence(sfence),
@@ -343,8 +358,8 @@ module wh_ifu
       .itlb_dm_req_hi_fault(itlb_dm_req_hi_fault),
       .itlb_dm_rsp(itlb_dm_rsp),
       .itlb_walk_busy(itlb_walk_busy),
-      .ra_valid(ra_valid),
-      .ra_ready(ra_ready),
+      .ra_valid(ra_valid && settings.ftq_pf_en),
+      .ra_ready(ic_ra_ready),
       .ra_req(ra_req),
       .cgp_valid(cgp_valid),
       .cgp_ready(cgp_ready),
@@ -368,6 +383,10 @@ module wh_ifu
       .ev_pf_used(ic_ev_pf_used),
       .ev_pf_dropped(ic_ev_pf_dropped)
   );
+
+  // With run-ahead disabled its requests are taken and dropped, so the FTQ's
+  // prefetch pointer keeps moving.
+  assign ra_ready = settings.ftq_pf_en ? ic_ra_ready : 1'b1;
 
   // ---------------------------------------------------------------------------
   // ALIGNER AND DECODER
@@ -454,7 +473,7 @@ module wh_ifu
   always_comb begin
     regs_apb_req = apb_req;
     regs_apb_req.psel = apb_req.psel & port_en;
-    regs_apb_req.penable = apb_req.penable & port_en;
+    regs_apb_req.penable = apb_req.penable & port_en & apb_open_q;
     apb_rsp = regs_apb_rsp;
     apb_rsp.pready = regs_apb_rsp.pready & port_en;
   end

@@ -32,6 +32,10 @@ module wh_recovery
     input logic itlb_walk_busy,
     input logic ras_full_stall,
 
+    // Watchdog settings from the register block
+    input logic wd_en,
+    input logic [15:0] wd_limit,
+
     // Broadcast
     output wh_flush_t flush,
     output wh_restart_t restart,
@@ -48,7 +52,6 @@ module wh_recovery
   // ---------------------------------------------------------------------------
   localparam int unsigned FTQ_ENTRIES = CFG.ftq_entries;
   localparam int unsigned WD_W = 16;
-  localparam logic [WD_W-1:0] WD_LIMIT_RESET = WD_W'(1024);
 
   function automatic wh_ftq_ptr_t ptr_inc(wh_ftq_ptr_t p);
     wh_ftq_ptr_t n;
@@ -81,7 +84,6 @@ module wh_recovery
   wh_ftq_ptr_t point_ptr_q;  // restart point
   logic [BLOCK_OFF_W:0] point_off_q;
   logic [WD_W-1:0] wd_count_q;
-  logic [WD_W-1:0] wd_limit_q;
 
   // ---------------------------------------------------------------------------
   // SOURCE DECODE
@@ -106,7 +108,11 @@ module wh_recovery
       wh_ftq_ptr_t'(redirect.ftq_ptr)
   );
 
-  assign wd_fire = wd_count_q >= wd_limit_q;
+  // A limit of zero is taken as one, so the watchdog never fires in a cycle
+  // that did not count.
+  logic [WD_W-1:0] wd_limit_eff;
+  assign wd_limit_eff = (wd_limit == '0) ? WD_W'(1) : wd_limit;
+  assign wd_fire = wd_en && wd_count_q >= wd_limit_eff;
 
   // Priority: reset, backend, watchdog, predecode, override
   assign take_boot = boot_q;
@@ -247,7 +253,7 @@ module wh_recovery
   assign wd_pending = ic_demand_wait || itlb_walk_busy || ((ftq_full || ras_full_stall) && !ftq_owed);
   assign wd_progress = uq_wr_fire || uq_deliver_fire;
   assign wd_clear = take_boot || take_backend || take_watchdog || take_predecode || wd_progress ||
-      !wd_owed || !uq_room;
+      !wd_owed || !uq_room || !wd_en;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -256,14 +262,6 @@ module wh_recovery
       wd_count_q <= '0;
     end else if (!wd_pending) begin
       wd_count_q <= wd_count_q + WD_W'(1);
-    end
-  end
-
-  // The limit becomes a field of the register block once that lands. Until
-  // then it is a register that holds its reset value.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      wd_limit_q <= WD_LIMIT_RESET;
     end
   end
 
@@ -307,8 +305,13 @@ module wh_recovery
   a_wd_err_with_flush :
   assert property (@(posedge clk) disable iff (!rst_n)
     wd_err.valid == (flush.valid && flush.src == FL_WATCHDOG));
+  // Software may lower the limit below the count; the count then fires at once.
   a_wd_count_bounded :
-  assert property (@(posedge clk) disable iff (!rst_n) wd_count_q <= wd_limit_q);
+  assert property (@(posedge clk) disable iff (!rst_n) $stable(
+      wd_limit_eff
+  ) && $past(
+      wd_count_q <= wd_limit_eff
+  ) |-> wd_count_q <= wd_limit_eff);
   a_wd_cleared_after_fire :
   assert property (@(posedge clk) disable iff (!rst_n) take_watchdog |=> wd_count_q == '0);
   a_priv_legal :

@@ -65,6 +65,8 @@ module tb_recovery;
       .ic_demand_wait(ic_demand_wait),
       .itlb_walk_busy(itlb_walk_busy),
       .ras_full_stall(ras_full_stall),
+      .wd_en(1'b1),
+      .wd_limit(16'd1024),
       .flush(flush),
       .restart(restart),
       .sfence(sfence),
