@@ -132,7 +132,7 @@ reset           1           everything; boot restart at ``boot_pc``
 backend         2           ``all``; restart at the target from block k's checkpoint
 watchdog        3           ``ptr``, ``off`` = restart point; no restart
 predecode       4           ``ptr = k+1``; restart at the corrected target
-BPU override    5           ``ptr = k``; handled inside the BPU and FTQ
+BPU override    5           ``ptr = k+1``; k is updated in flight
 =============== =========== ========================================================
 
 A lower-priority source in the same cycle is dropped, because its block is
@@ -162,8 +162,12 @@ between fetch and BPU.
 * A predecode redirect cuts k like a mispredict. The fetch pointer restarts at
   k+1, because k is already fetched.
 * An override of k rewrites it and rolls the BPU pointer back to k+1. If fetch
-  has read k, the fetch pointer returns to k and recovery flushes every copy of
-  k and younger blocks from the fetch stages.
+  has read k, the copy of k in the I-cache stages takes the new block in
+  place, fetch goes on at k+1, and recovery flushes only younger blocks. The
+  override comes one or two cycles after k was written, so k is then in F0 to
+  F2 at the latest, and the RAM read of F1 covers any block with k's start.
+  Refetching k instead would cost two cycles after every redirect whose
+  target block the uBTB does not know.
 * Retired blocks are dispatched for training at one per cycle and then freed.
 
 Fetch addresses and predictions sit in flops. Training metadata and
@@ -178,7 +182,9 @@ The demand port looks up the CAM in F0 and returns a registered result in F1:
 a translation, a fault, or a miss. A miss starts a walk when none is
 outstanding, and the I-cache looks up again when the walk ends. The prefetch
 port has the same timing, never walks, and its misses and faults drop the
-prefetch.
+prefetch. A walk that ends in a fault leaves a one-entry record, which answers
+the replayed lookup of the waiting block. The next backend redirect clears it,
+so faults are never cached past the trap they cause.
 
 I-cache
 ~~~~~~~
@@ -187,7 +193,9 @@ The cache is virtually indexed by VA[12:6] and physically tagged. The index
 has one bit above the page offset, so a synonym can hold two copies. That is
 harmless for a read-only cache, since FENCE.I clears everything.
 
-One access serves a whole block, including one that crosses a line. The tag
+One access serves a whole block, including one that crosses a line. F1
+always reads the 64 bytes from the start's 32-byte half on, so an override
+that changes a block's length needs no second read. The tag
 array is banked by set parity so the block's two sets are read together, and
 each way's data is held as lower and upper 32-byte banks with their own index.
 The banks are one-read, one-write RAMs, so fill writes and lookups go ahead in
@@ -201,6 +209,11 @@ valid bit is cleared with the first beat, and the tag is written and made
 valid after the last beat if neither beat had an error. FENCE.I clears every
 valid bit and marks busy MSHRs stale. A stale MSHR still collects its beats, so
 its ID and way stay busy, but it installs nothing and wakes nothing.
+
+Run-ahead requests pass a recent-request filter, the ITLB prefetch port, the
+probe tags and the MSHR match before they allocate. A backend redirect drops
+the requests in that pipeline, because their fills would go out with the
+privilege of the new path.
 
 Aligner
 ~~~~~~~

@@ -371,6 +371,22 @@ I-cache tag parity error                       That way counts as a miss.
 Redirect and commit in one cycle               Both take effect.
 ============================================== ================================================
 
+Watchdog
+--------
+
+The watchdog restarts fetch when delivery has stopped for no reason. It counts
+cycles in which the front end owes micro-ops (it holds predicted blocks not yet
+fetched, or the first half of an instruction), the micro-op queue has room,
+nothing enters or leaves the queue, and fetch waits on no fill and no walk. A
+full FTQ pauses the count only while every block in it has been fetched. The
+count starts again from zero whenever one of these conditions fails. When
+WD_EN is set and the count reaches WD_LIMIT (a limit of 0 acts as 1), the
+watchdog logs a WATCHDOG record, counts it, and restarts fetch at the next
+instruction owed to the micro-op queue.
+
+A restart never changes the delivered stream, so a small limit costs
+bandwidth, not correctness. The limit is 1,024 cycles after reset.
+
 Registers
 ---------
 
@@ -474,18 +490,32 @@ the window.
 Error log
 ~~~~~~~~~
 
-Four sources report errors on ``err_in``, each at most one event per cycle:
-0 is the I-cache, 1 the recovery unit (watchdog), 2 the micro-op cache and 3
-the shadow stack. The log holds up to four records. A record has a kind, a
-48-bit address and a repeat count. An event presented in cycle c is logged at
-the edge that ends cycle c+1, so a read whose setup phase is in cycle c+2 or
-later sees it.
+The log holds up to four records of errors the front end recovered from. A
+record has a kind, a 48-bit address and a repeat count.
 
-The events of one cycle are taken in source order, and each has one outcome:
+=================== ===== ============================================ =====================
+Kind                Value Event                                        Address
+=================== ===== ============================================ =====================
+IC_TAG_PARITY       1     tag parity error in a fetch lookup           physical line address
+IC_DATA_PARITY      2     data parity error in a fetch lookup          physical line address
+UC_PARITY           3     micro-op cache parity error (not built yet)  -
+DEMAND_BUS          4     SLVERR or DECERR on a fill that a fetch      physical line address
+                          waited on, right path or wrong
+PREFETCH_BUS        5     SLVERR or DECERR on a run-ahead fill that no physical line address
+                          fetch waited on, or on a fill made stale by
+                          FENCE.I
+SHADOW_MISMATCH     6     shadow-stack mismatch (not built yet)        -
+WATCHDOG            7     the watchdog restarted fetch                 0
+=================== ===== ============================================ =====================
+
+Line addresses are 64-byte aligned. A fill logs once, even when both of its
+beats carry an error. An event reaches the log at most 12 cycles after the R
+beat or lookup that caused it, and a read whose setup phase comes later sees
+it. Events that arrive together are taken one at a time, and each has one
+outcome:
 
 - It merges into the newest record when kind and address are equal, and
-  REPEATS of that record goes up by one. The newest record may be one that an
-  earlier source created in the same cycle.
+  REPEATS of that record goes up by one.
 - Otherwise it takes a new record with REPEATS zero, if the log has room.
 - Otherwise it is dropped. OVERFLOW is set and ERR_DROPPED goes up by one.
 
@@ -503,23 +533,27 @@ is set, both as a read in that cycle would see them. It comes from a flop.
 Event counters
 ~~~~~~~~~~~~~~
 
-The counters are 48 bits wide and wrap. An event presented on ``perf`` in
-cycle c is counted at the edge that ends cycle c+1, so a read whose setup
-phase is in cycle c+2 or later sees it.
+The counters are 48 bits wide and wrap. An event is counted at most 12 cycles
+after it happens.
 
 === =========================== ===================================================
-n   Counter                     Increment per cycle
+n   Counter                     Counts
 === =========================== ===================================================
-0   BLOCKS                      ``perf.block``, blocks written into the FTQ
-1   UOPS_IC                     ``perf.uops_ic``, micro-ops from the I-cache path
-2   UOPS_UC                     ``perf.uops_uc``, micro-ops from the micro-op cache
-3   DEMAND_MISSES               ``perf.demand_miss``
-4   PF_ISSUED                   ``perf.pf_issued``
-5   PF_USED                     ``perf.pf_used``
-6   PF_DROPPED                  ``perf.pf_dropped``
-7   MISPREDICTS                 ``perf.mispredict``
-8   SHADOW_MISMATCHES           ``perf.shadow_mismatch``
-9   WATCHDOG                    ``perf.watchdog``
+0   BLOCKS                      fetch blocks predicted, wrong path included
+1   UOPS_IC                     micro-ops written into the micro-op queue from the
+                                I-cache path, at most DECODE_W a cycle
+2   UOPS_UC                     micro-ops from the micro-op cache (not built yet)
+3   DEMAND_MISSES               lines that a fetch missed and that started a fill
+                                or joined one, at most two a cycle
+4   PF_ISSUED                   run-ahead and prefetch fills sent on AR
+5   PF_USED                     first fetch hits on lines that a run-ahead fill
+                                brought in
+6   PF_DROPPED                  run-ahead requests dropped by the filter, the
+                                ITLB, the probe tags, the fill-buffer match or
+                                a lack of fill buffers
+7   MISPREDICTS                 RD_MISPREDICT redirects
+8   SHADOW_MISMATCHES           shadow-stack mismatches (not built yet)
+9   WATCHDOG                    watchdog restarts, one for each WATCHDOG event
 === =========================== ===================================================
 
 A read of CNT_n_LO returns bits 31:0 and, in the same setup cycle, copies bits
