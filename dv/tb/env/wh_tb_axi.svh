@@ -11,8 +11,16 @@ class wh_tb_axi;
     bit [1:0] resp0;
     bit [1:0] resp1;
     int unsigned beat;
+    longint unsigned request_cycle;
     longint unsigned ready_cycle;
   } fill_t;
+
+  // A fill answered with an error, for the error-log checks.
+  typedef struct {
+    line_index_t line;
+    longint unsigned request_cycle;
+    longint unsigned beat_cycle;
+  } error_fill_t;
 
   wh_tb_options options;
   wh_tb_random random;
@@ -21,6 +29,11 @@ class wh_tb_axi;
   fill_t fills[$];
   bit [1:0] error_lines[line_index_t];  // response given on every fill of the line
   longint unsigned last_request[line_index_t];
+
+  // since the last reset
+  error_fill_t error_fill_list[$];
+  longint unsigned first_error_beat[line_index_t];
+  longint unsigned fault_commits[line_index_t];  // access faults from these lines committed
 
   // next-cycle outputs
   bit arready;
@@ -41,6 +54,9 @@ class wh_tb_axi;
 
   function void reset();
     fills.delete();
+    error_fill_list.delete();
+    first_error_beat.delete();
+    fault_commits.delete();
     arready = 0;
     rvalid = 0;
     r = '0;
@@ -58,6 +74,17 @@ class wh_tb_axi;
 
   function void clear_error(bit [PA_W-1:0] address);
     error_lines.delete(address[PA_W-1:LINE_OFF_W]);
+  endfunction
+
+  // Some fill of the line had an error beat in this cycle or before.
+  function bit error_fill_before(bit [PA_W-1:0] address, longint unsigned cycle);
+    line_index_t index = address[PA_W-1:LINE_OFF_W];
+    return first_error_beat.exists(index) && first_error_beat[index] <= cycle;
+  endfunction
+
+  function void note_fault_commit(bit [PA_W-1:0] address, longint unsigned cycle);
+    line_index_t index = address[PA_W-1:LINE_OFF_W];
+    if (line_has_error(address) && !fault_commits.exists(index)) fault_commits[index] = cycle;
   endfunction
 
   function bit line_requested_since(bit [PA_W-1:0] address, longint unsigned cycle);
@@ -84,6 +111,7 @@ class wh_tb_axi;
     // R handshake of this cycle
     if (rvalid && rready) begin
       fill_t fill = fills[presented];
+      if (r.resp != AXI_RESP_OKAY) note_error_beat(fill, cycle);
       fill.beat++;
       if (fill.beat == 2) fills.delete(presented);
       else fills[presented] = fill;
@@ -95,6 +123,15 @@ class wh_tb_axi;
 
     arready = random.percent(options.arready_pct);
     if (!rvalid || rready) choose_beat(cycle);
+  endfunction
+
+  function void note_error_beat(fill_t fill, longint unsigned cycle);
+    error_fill_t entry;
+    entry.line = fill.address[PA_W-1:LINE_OFF_W];
+    entry.request_cycle = fill.request_cycle;
+    entry.beat_cycle = cycle;
+    error_fill_list.push_back(entry);
+    if (!first_error_beat.exists(entry.line)) first_error_beat[entry.line] = cycle;
   endfunction
 
   function void accept(longint unsigned cycle, wh_axi_ar_t ar);
@@ -132,6 +169,7 @@ class wh_tb_axi;
       if (fill.resp1 != AXI_RESP_OKAY) fill.data1 = {4{random.next()}};
     end
     fill.beat = 0;
+    fill.request_cycle = cycle;
     fill.ready_cycle = cycle +
         random.triangle(options.axi_lat_min, options.axi_lat_mode, options.axi_lat_max);
     fills.push_back(fill);

@@ -162,6 +162,21 @@ class wh_tb_backend;
     end
   endfunction
 
+  // An access fault from a line that answers with bus errors, for the
+  // error-log checks.
+  function void note_bus_fault(wh_uop_t uop, wh_tb_entry_t entry);
+    bit [PA_W-1:0] pa;
+    if (uop.exc_cause != EXC_INSTR_ACCESS) return;
+    if (entry_translated(entry)) begin
+      wh_tb_walker::result_t result = walker.translate(uop.tval);
+      if (result.page_fault || result.access_fault) return;
+      pa = result.pa;
+    end else begin
+      pa = PA_W'(uop.tval);
+    end
+    axi.note_fault_commit(pa, cycle);
+  endfunction
+
   // REDIRECTS
   function void send_redirect(wh_redirect_cause_e cause, wh_uop_t uop, bit after, bit [63:0] target,
                               wh_priv_e priv);
@@ -209,7 +224,7 @@ class wh_tb_backend;
     inflight_t item;
     wh_tb_entry_t entry;
     int count;
-    item = '{default: 0};
+    item = '{uop: '0, default: 0};
     item.uop = uop;
     item.complete_cycle = cycle + random.between(options.complete_min, options.complete_max);
     if (!path_ok || fetch_position >= stream.size()) begin
@@ -335,6 +350,7 @@ class wh_tb_backend;
       if (item.uop.exc_cause == EXC_ILLEGAL) begin
         take_trap(item, item.position + 1);
       end else begin
+        note_bus_fault(item.uop, entry);
         clear_fault(entry);
         take_trap(item, item.position);
       end

@@ -24,7 +24,7 @@ class wh_tb_env;
     stream = new(options, memory);
     axi = new(options, random, memory);
     walker = new(options, random);
-    apb = new(options, random);
+    apb = new(options, random, axi);
     check = new(options, walker, axi);
   endfunction
 
@@ -33,7 +33,8 @@ class wh_tb_env;
     $error("setup: %s", text);
   endfunction
 
-  function bit build(int unsigned ftq_entries);
+  function bit build(wh_cfg_t cfg);
+    apb.configure(cfg);
     if (!memory.load_hex(
             options.hex_path, wh_tb_memory::image_base(options.info_path) + options.phys_offset()
         )) begin
@@ -55,7 +56,7 @@ class wh_tb_env;
     initial_lines = memory.lines;
     initial_leaves = walker.leaves;
     initial_errors = axi.error_lines;
-    backend = new(options, random, memory, stream, walker, axi, check, ftq_entries);
+    backend = new(options, random, memory, stream, walker, axi, check, cfg.ftq_entries);
     backend.restart();
     $display("setup: %s, %0d instructions, %0s, priv %0d, %0d pages, %0d error lines",
              options.case_name, stream.trace.size(), options.mode_name, options.priv,
@@ -149,6 +150,22 @@ class wh_tb_env;
       axi.mark_error(PA_W'(code_lines[pick] << LINE_OFF_W));
       code_lines.delete(pick);
     end
+    // Lines near the code that hold none of its instructions, which only
+    // wrong-path fetches, run-ahead and prefetches reach.
+    if (options.axi_err_gap != 0) begin
+      bit [63:0] first_line = '1;
+      int unsigned planted = 0;
+      foreach (seen_line[line]) if (line < first_line) first_line = line;
+      for (
+          bit [63:0] line = first_line + 1;
+          planted < options.axi_err_gap && line < first_line + 4096;
+          line++
+      ) begin
+        if (seen_line.exists(line)) continue;
+        axi.mark_error(PA_W'(line << LINE_OFF_W));
+        planted++;
+      end
+    end
     if (options.axi_err_split) begin
       int unsigned planted = 0;
       foreach (stream.trace[i]) begin
@@ -175,7 +192,8 @@ class wh_tb_env;
   endfunction
 
   function int unsigned errors();
-    return port_failures + setup_errors + axi.errors + walker.errors + apb.errors + check.total_errors()
+    return port_failures + setup_errors + axi.errors + walker.errors + apb.total_errors()
+           + check.total_errors()
            + (backend == null ? 0 : backend.errors);
   endfunction
 endclass

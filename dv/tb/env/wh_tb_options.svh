@@ -26,6 +26,7 @@ class wh_tb_options;
   int unsigned arready_pct = 100;
   int unsigned axi_err_lines = 0;  // code lines answered with an error
   bit axi_err_split = 0;  // lines holding the second half of a split instruction
+  int unsigned axi_err_gap = 0;  // lines near the code that hold none of its instructions
   int unsigned axi_err_decerr_pct = 50;
 
   // walker
@@ -61,6 +62,13 @@ class wh_tb_options;
   // parity flips and APB traffic
   int unsigned flip_pm = 0;  // per mille of cycles with a RAM bit flip
   int unsigned apb_pm = 5;
+  int unsigned apb_irq_pct = 25;  // per cycle of err_irq, chance to start draining the log
+  int unsigned apb_close_wait = 200;  // cycles from the end of the program to the closing reads
+  string apb_write = "same,uc_enter,throttle,err_pop,err_clear,cnt_clear";  // writes allowed
+  string apb_init = "";  // settings written after every reset, name:value,...
+  string apb_expect = "";  // record kinds the log must show
+  bit apb_expect_irq_fall = 0;
+  int unsigned data_flip_period = 0;  // cycles between flips of one bit in every I-cache data row
 
   // limits and measurements
   int unsigned watchdog_cycles = 20000;
@@ -107,6 +115,7 @@ class wh_tb_options;
     void'($value$plusargs("axi_err_lines=%d", axi_err_lines));
     axi_err_split = $test$plusargs("axi_err_split");
     void'($value$plusargs("axi_err_decerr_pct=%d", axi_err_decerr_pct));
+    void'($value$plusargs("axi_err_gap=%d", axi_err_gap));
 
     void'($value$plusargs("walk_lat_min=%d", walk_lat_min));
     void'($value$plusargs("walk_lat_max=%d", walk_lat_max));
@@ -137,6 +146,13 @@ class wh_tb_options;
 
     void'($value$plusargs("flip_pm=%d", flip_pm));
     void'($value$plusargs("apb_pm=%d", apb_pm));
+    void'($value$plusargs("apb_irq_pct=%d", apb_irq_pct));
+    void'($value$plusargs("apb_close_wait=%d", apb_close_wait));
+    void'($value$plusargs("apb_write=%s", apb_write));
+    void'($value$plusargs("apb_init=%s", apb_init));
+    void'($value$plusargs("apb_expect=%s", apb_expect));
+    apb_expect_irq_fall = $test$plusargs("apb_expect_irq_fall");
+    void'($value$plusargs("data_flip_period=%d", data_flip_period));
 
     void'($value$plusargs("watchdog_cycles=%d", watchdog_cycles));
     void'($value$plusargs("max_cycles=%d", max_cycles));

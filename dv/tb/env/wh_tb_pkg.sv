@@ -12,6 +12,8 @@ package wh_tb_pkg;
   `include "wh_tb_stream.svh"
   `include "wh_tb_axi.svh"
   `include "wh_tb_walker.svh"
+  `include "wh_tb_regs.svh"
+  `include "wh_tb_reg_check.svh"
   `include "wh_tb_apb.svh"
   `include "wh_tb_check.svh"
   `include "wh_tb_backend.svh"

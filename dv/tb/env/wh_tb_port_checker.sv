@@ -184,8 +184,8 @@ module wh_tb_port_checker
                    apb_rsp.pready |-> apb_req.psel && apb_req.penable)
   else port_error("port: PREADY outside an access phase");
 
-  err_irq_a :
-  assert property (@(posedge clk) disable iff (!rst_n) !err_irq)
-  else port_error("port: err_irq raised with no register block");
+  reset_err_irq_a :
+  assert property (@(posedge clk) !in_service |-> !err_irq)
+  else port_error("port: err_irq high while the block is in reset");
 
 endmodule

@@ -75,6 +75,11 @@ module wh_tb_top;
   wh_tb_env env;
   longint unsigned cycle;
   int unsigned sync_count;
+  longint unsigned port_cycle;  // cycles since rst_n rose, numbered as the interface does
+  bit closing;
+  longint unsigned close_deadline;
+  event data_flip;
+  int unsigned data_flip_bit;
   bit rst_next;
   bit poke_next;
   int unsigned resets_left;
@@ -109,9 +114,11 @@ module wh_tb_top;
     walk_rsp = '0;
     cycle = 0;
     sync_count = 0;
+    port_cycle = 0;
+    closing = 1'b0;
     finishing = 1'b0;
     env = new();
-    if (!env.build(CFG.ftq_entries)) finish_test();
+    if (!env.build(CFG)) finish_test();
     boot_pc = env.backend.boot_pc();
     if (env.options.flip_pm != 0 && RAM_COUNT == 0) env.fail("no RAM instances to flip");
     resets_left = env.options.resets;
@@ -127,6 +134,7 @@ module wh_tb_top;
     bit in_reset;
     bit [MAX_DELIVER_W-1:0] valid;
     wh_uop_t uops[MAX_DELIVER_W];
+    wh_tb_port_events_t events;
     if (env != null && env.backend != null && !finishing) begin
       cycle++;
       in_reset = !rst_n || sync_count < 3;
@@ -139,7 +147,12 @@ module wh_tb_top;
       env.axi.step(cycle, in_reset, m_axi_arvalid, m_axi_ar, m_axi_rready);
       check_arprot();
       env.walker.step(cycle, in_reset, walk_req_valid, walk_req);
-      env.apb.step(in_reset, apb_rsp);
+      events.err_irq = err_irq;
+      events.mispredict = redirect_valid && redirect.cause == RD_MISPREDICT;
+      events.fence_i = redirect_valid && redirect.cause == RD_FENCE_I;
+      events.uops = 0;
+      if (deliver_valid[0] && deliver_ready && !redirect_valid) events.uops = $countones(valid);
+      env.apb.step(cycle, rst_n, port_cycle, apb_rsp, events);
       env.backend.step(in_reset, valid, uops, DELIVER_W);
       schedule_reset();
       if (poke_next) poke();
@@ -147,10 +160,28 @@ module wh_tb_top;
               env.options.flip_pm
           )) begin
         ram_flip(env.random.below(RAM_COUNT), env.random.next(), env.random.next());
+        env.apb.check.note_flip(4'b1110, cycle);
         flips++;
       end
-      if (env.backend.done || env.errors() > env.options.error_limit
+      if (!in_reset && env.options.data_flip_period != 0
+          && cycle % env.options.data_flip_period == 0) begin
+        data_flip_bit = env.random.below(LINE_BYTES * 4);
+        ->data_flip;
+        env.apb.check.note_flip(4'b0100, cycle);
+        flips++;
+      end
+
+      // The program is done; the register reads at the end follow.
+      if (env.backend.done && !closing) begin
+        closing = 1'b1;
+        close_deadline = cycle + env.options.apb_close_wait + 20000;
+        env.apb.close();
+      end
+      if ((closing && env.apb.closed) || env.errors() > env.options.error_limit
           || cycle >= env.options.max_cycles) begin
+        finish_test();
+      end else if (closing && cycle >= close_deadline) begin
+        env.fail("the closing register reads did not finish");
         finish_test();
       end
     end
@@ -159,6 +190,8 @@ module wh_tb_top;
   always @(posedge clk) begin
     if (!rst_n) sync_count = 0;
     else if (sync_count < 3) sync_count++;
+    if (!rst_n) port_cycle = 0;
+    else port_cycle++;
     #1;
     if (env != null && env.backend != null && !finishing) begin
       m_axi_arready = env.axi.arready;
@@ -176,6 +209,18 @@ module wh_tb_top;
       if (rst_next != rst_n) begin
         if (!rst_next) #(env.random.between(0, 2));
         rst_n = rst_next;
+      end
+    end
+  end
+
+  // I-CACHE DATA FLIPS
+  // One bit of every row of every data RAM, so that the next hit on any
+  // line cached before finds a parity error.
+  for (genvar way = 0; way < CFG.ic_ways; way++) begin : g_data_flip
+    always @(data_flip) begin
+      for (int unsigned row = 0; row < CFG.ic_sets; row++) begin
+        u_dut.u_icache.u_data.g_way[way].u_lo.flip(row, data_flip_bit);
+        u_dut.u_icache.u_data.g_way[way].u_hi.flip(row, data_flip_bit);
       end
     end
   end
@@ -208,7 +253,7 @@ module wh_tb_top;
   // reset then and must ignore all of it.
   function automatic void poke();
     env.backend.poke();
-    env.apb.poke = 1'b1;
+    env.apb.poke();
     env.axi.arready = 1'b1;
     env.walker.req_ready = 1'b1;
     env.walker.rsp_valid = 1'b1;
@@ -235,7 +280,7 @@ module wh_tb_top;
     $display("measure: axi_requests %0d", env.axi.requests);
     $display("measure: axi_error_beats %0d", env.axi.error_beats);
     $display("measure: walks %0d", env.walker.walks);
-    $display("measure: apb_accesses %0d", env.apb.accesses);
+    env.apb.report();
     $display("measure: ram_flips %0d", flips);
     $display("checker: %s", env.check.reference.summary());
     errors = env.errors();
