@@ -230,14 +230,21 @@ module wh_itlb
   end
 
   assign rsp_misaligned = rsp_low_ppn != '0;
-  assign rsp_bad_level  = (walk_req.mode == SATP_SV39) && (walk_rsp.level == 2'd3);
+
+  // A leaf that the current privilege may not execute is a fault and is not
+  // installed: faulting translations are never cached, so the handler's fix of
+  // the page table takes effect without an SFENCE.VMA.
+  logic rsp_exec_ok;
+  assign rsp_exec_ok   = walk_rsp.x && ((priv == PRIV_U) ? walk_rsp.u : !walk_rsp.u);
+  assign rsp_bad_level = (walk_req.mode == SATP_SV39) && (walk_rsp.level == 2'd3);
 
   always_comb begin
     walk_fault = 1'b1;
     walk_cause = EXC_INSTR_PAGE;
     if (walk_rsp.access_fault) begin
       walk_cause = EXC_INSTR_ACCESS;
-    end else if (!walk_rsp.page_fault && !rsp_misaligned && !rsp_bad_level && walk_rsp.a) begin
+    end else if (!walk_rsp.page_fault && !rsp_misaligned && !rsp_bad_level && walk_rsp.a
+                 && rsp_exec_ok) begin
       walk_fault = 1'b0;
       walk_cause = EXC_NONE;
     end

@@ -171,6 +171,7 @@ module tb_itlb;
     logic [PA_W-1:0] pa;
     logic [1:0]      level;
     logic            walk_fault;
+    logic            perm;        // not executable at this privilege
     logic [1:0]      kind;        // translated, bare, high bits, non-canonical
     logic [VA_W-1:0] va;
   } expect_t;
@@ -212,7 +213,10 @@ module tb_itlb;
       e.walk_fault = 1'b1;
       e.cause = EXC_INSTR_PAGE;
     end else if (!leaf.x || ((priv == PRIV_U) != leaf.u)) begin
+      // Not executable at this privilege: a fault that is not cached either.
       e.fault = 1'b1;
+      e.walk_fault = 1'b1;
+      e.perm = 1'b1;
       e.cause = EXC_INSTR_PAGE;
     end else begin
       e.pa = {leaf.ppn | (vpn & level_mask(leaf.level)), va[PAGE_OFF_W-1:0]};
@@ -337,6 +341,8 @@ module tb_itlb;
       cov_noncanon++;
     end else if (!e.fault) begin
       cov_level_hit[e.level]++;
+    end else if (e.perm) begin
+      cov_perm_fault++;
     end else if (e.walk_fault) begin
       if (e.cause == EXC_INSTR_ACCESS) cov_walk_af++;
       else cov_walk_pf++;
@@ -512,7 +518,8 @@ module tb_itlb;
       if (!w_discard && (satp.mode == w_req.mode)) begin
         known_valid = 1'b1;
         known_fault = walk_rsp.access_fault || walk_rsp.page_fault || !walk_rsp.a
-                   || ((walk_rsp.ppn & level_mask(walk_rsp.level)) != '0);
+                   || ((walk_rsp.ppn & level_mask(walk_rsp.level)) != '0) || !walk_rsp.x ||
+            ((priv == PRIV_U) != walk_rsp.u);
         known_vpn = w_req.vpn;
         known_asid = w_req.asid;
         known_mode = w_req.mode;
