@@ -28,6 +28,10 @@ class wh_tb_axi;
 
   fill_t fills[$];
   bit [1:0] error_lines[line_index_t];  // response given on every fill of the line
+  // Lines whose error was cleared while a fill with an error beat was still
+  // outstanding: a fetch may merge into that fill and fault once more. The
+  // next clear of the line, after that fault, decides again.
+  bit stale_error_lines[line_index_t];
   longint unsigned last_request[line_index_t];
 
   // since the last reset
@@ -57,6 +61,7 @@ class wh_tb_axi;
     error_fill_list.delete();
     first_error_beat.delete();
     fault_commits.delete();
+    stale_error_lines.delete();
     arready = 0;
     rvalid = 0;
     r = '0;
@@ -73,7 +78,19 @@ class wh_tb_axi;
   endfunction
 
   function void clear_error(bit [PA_W-1:0] address);
-    error_lines.delete(address[PA_W-1:LINE_OFF_W]);
+    line_index_t index = address[PA_W-1:LINE_OFF_W];
+    error_lines.delete(index);
+    stale_error_lines.delete(index);
+    foreach (fills[i]) begin
+      if (fills[i].address[PA_W-1:LINE_OFF_W] == index
+          && (fills[i].resp0 != AXI_RESP_OKAY || fills[i].resp1 != AXI_RESP_OKAY)) begin
+        stale_error_lines[index] = 1'b1;
+      end
+    end
+  endfunction
+
+  function bit line_may_error(bit [PA_W-1:0] address);
+    return stale_error_lines.exists(address[PA_W-1:LINE_OFF_W]);
   endfunction
 
   // Some fill of the line had an error beat in this cycle or before.

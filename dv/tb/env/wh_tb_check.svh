@@ -33,6 +33,10 @@ class wh_tb_fault_oracle extends wh_ref_fault_oracle;
       cause = EXC_INSTR_ACCESS;
       return FAULT_MUST;
     end
+    if (axi.line_may_error(pa)) begin
+      cause = EXC_INSTR_ACCESS;
+      return FAULT_MAY;
+    end
     return FAULT_NEVER;
   endfunction
 
