@@ -159,16 +159,23 @@ module wh_tb_port_checker
   ))
   else port_error("port: a valid slot of a waiting delivery group went invalid");
 
+  // The previous cycle's micro-op is kept in a register rather than taken
+  // from $stable, because Verilator mixes up $past of a struct across the
+  // iterations of a generate loop.
   for (genvar slot = 0; slot < CFG.deliver_w; slot++) begin : g_held
     wh_uop_t slot_uop;
+    wh_uop_t slot_uop_q;
+    logic slot_waiting_q;
     assign slot_uop = deliver_uop[slot];
+
+    always_ff @(posedge clk) begin
+      slot_uop_q <= slot_uop;
+      slot_waiting_q <= rst_n && deliver_valid[slot] && !deliver_ready && !redirect_valid;
+    end
 
     deliver_held_uop_a :
     assert property (@(posedge clk) disable iff (!rst_n)
-                     deliver_valid[slot] && !deliver_ready && !redirect_valid |=>
-                     redirect_valid || $stable(
-        slot_uop
-    ))
+                     slot_waiting_q |-> redirect_valid || slot_uop == slot_uop_q)
     else port_error($sformatf("port: waiting micro-op in slot %0d changed", slot));
   end
 

@@ -123,6 +123,11 @@ module wh_tb_top;
     if (env.options.flip_pm != 0 && RAM_COUNT == 0) env.fail("no RAM instances to flip");
     resets_left = env.options.resets;
     release_at = 64'(env.random.between(3, 12));
+    // A random start state may leave the reset synchronizer's output low, so
+    // the reset edge below would reach no flop behind it and they would hold
+    // random values until the first clock. Real flops follow the reset level
+    // at once; starting the synchronizer released gives the same effect.
+    u_dut.u_reset_sync.stage = 2'b11;
     reset_at = 0;
     #1 rst_n = 1'b0;
   end
