@@ -1,0 +1,27 @@
+// Simulation model of the platform macro fakeram7_64x25.
+module fakeram7_64x25 (
+    input logic clk,
+    input logic ce_in,
+    input logic we_in,
+    input logic [5:0] addr_in,
+    input logic [24:0] wd_in,
+    output logic [24:0] rd_out
+);
+
+  wh_sram_1rw_model #(
+      .DEPTH(64),
+      .WIDTH(25)
+  ) u_model (
+      .clk(clk),
+      .ce_in(ce_in),
+      .we_in(we_in),
+      .addr_in(addr_in),
+      .wd_in(wd_in),
+      .rd_out(rd_out)
+  );
+
+  function automatic void flip(input int unsigned row, input int unsigned bit_index);
+    u_model.flip(row, bit_index);
+  endfunction
+
+endmodule
