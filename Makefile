@@ -14,7 +14,7 @@ RTL_F_small := rtl/wh_ifu_small.f
 
 export SIM SIM_SEED SIM_RANDOM_TEMPLATE
 
-.PHONY: all ci lint elab test unit top mutants model synth synth-unit synth-units pnr-unit summary clean
+.PHONY: all ci lint elab test unit top formal mutants model synth synth-unit synth-units pnr-unit summary clean
 
 all: ci
 
@@ -24,6 +24,7 @@ ci:
 	-@$(MAKE) --no-print-directory lint
 	-@$(MAKE) --no-print-directory elab
 	-@$(MAKE) --no-print-directory test
+	-@$(MAKE) --no-print-directory formal
 	@$(MAKE) --no-print-directory summary
 
 # ---------------------------------------------------------------------------
@@ -80,6 +81,13 @@ top:
 
 summary:
 	@dv/scripts/summary.sh $(RESULTS)
+
+# ---------------------------------------------------------------------------
+# FORMAL
+# ---------------------------------------------------------------------------
+formal:
+	@mkdir -p $(RESULTS)
+	-@$(MAKE) --no-print-directory -C formal RESULTS=$(abspath $(RESULTS)) OUT=$(abspath $(OUT))/formal
 
 # ---------------------------------------------------------------------------
 # OUTSIDE CI

@@ -12,3 +12,5 @@ rtl/icache/wh_icache_hit.sv
 rtl/icache/wh_icache.sv
 dv/unit/icache/wh_icache_tb_pkg.sv
 dv/unit/icache/tb_icache.sv
+formal/sva/wh_icache_mshr_sva.sv
+formal/sva/wh_icache_axi_id_sva.sv

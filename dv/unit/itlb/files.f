@@ -2,3 +2,4 @@ rtl/wh_pkg.sv
 rtl/itlb/wh_itlb_port.sv
 rtl/itlb/wh_itlb.sv
 dv/unit/itlb/tb_itlb.sv
+formal/sva/wh_itlb_sva.sv
