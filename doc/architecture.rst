@@ -266,3 +266,43 @@ watchdog                       flush and restart                            yes
 predictor RAM upset            a misprediction, corrected by predecode or   no
                                the backend
 ============================== ============================================ ========
+
+Rules for the units still to come
+---------------------------------
+
+The micro-op cache, the TAGE and ITTAGE predictors, the return stacks and the
+call-graph prefetcher are later work. The reviews of the plan settled rules
+that they must follow, and we keep them here so that the units are built to
+them.
+
+Micro-op cache
+~~~~~~~~~~~~~~
+
+* A line stores, beside its micro-ops, the instruction boundaries, the kind of
+  every control transfer and its direct target. Before the queue write the
+  hit is compared with the block's prediction. A predicted-taken slot that
+  does not sit on a transfer of its kind, or a direct target that differs, is
+  treated as a miss at the restart point, so the I-cache path and predecode
+  correct it. Without this, a BTB entry trained by another process (or an
+  upset) makes the micro-op cache deliver an ordinary instruction as a taken
+  jump, and the wrong path commits, because the backend resolves only
+  control transfers.
+* A hit line is cut at the current block's end. A line is keyed by the
+  address of its first instruction, not by its block, so a later and shorter
+  block with that start may end inside the line. If the end falls inside a
+  fused micro-op, the lookup is a miss, because delivering the pair would run
+  its second instruction twice and cutting it would lose the first.
+* A line never holds a page-crossing instruction, lookups use the restart
+  point, and the first block after a backend redirect goes to both paths.
+
+Return stack
+~~~~~~~~~~~~
+
+* Every link between speculative RAS slots and every checkpoint carries the
+  allocation number and absolute depth of the call it names. When a link names
+  a call that has committed since, the pop reads the shadow stack at that
+  depth instead of the slot, because committed slots are freed and a wrong path
+  may reuse them while an older checkpoint still links to them.
+* After a restore, the redirecting instruction's own RAS effect is applied from
+  its actual kind, and every commit-time redirect sets the speculative side's
+  committed depth to the committed depth.
