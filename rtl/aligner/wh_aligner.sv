@@ -29,6 +29,56 @@ module wh_aligner
 
   localparam int unsigned BUFFER_DEPTH = 4;
 
+  function automatic logic flushed(wh_ftq_ptr_t ptr);
+    return flush.valid && (flush.all || !ftq_older(ptr, flush.ptr));
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // F3 INPUT REGISTER
+  // ---------------------------------------------------------------------------
+  // The packet is registered before predecode, so that the I-cache's way
+  // select and the predecode chain fall in separate cycles. A spare register
+  // takes the packet that arrives while F3 stalls, which lets fpkt_ready come
+  // straight from a flop at full rate.
+  logic pkt_valid;
+  wh_fetch_pkt_t pkt;
+  logic spare_valid;
+  wh_fetch_pkt_t spare;
+  logic accept;
+  logic pkt_free;
+
+  logic take;
+  logic take_ok;
+  logic f3_ready;
+
+  assign fpkt_ready = !spare_valid;
+  assign accept = fpkt_valid && !spare_valid && !flushed(fpkt.ptr);
+  assign take = pkt_valid && f3_ready;
+  assign take_ok = take && !flushed(pkt.ptr);
+  assign pkt_free = !pkt_valid || take;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pkt_valid   <= 1'b0;
+      spare_valid <= 1'b0;
+    end else if (pkt_free) begin
+      pkt_valid   <= spare_valid ? !flushed(spare.ptr) : accept;
+      spare_valid <= 1'b0;
+    end else begin
+      pkt_valid   <= !flushed(pkt.ptr);
+      spare_valid <= spare_valid ? !flushed(spare.ptr) : accept;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (pkt_free) begin
+      pkt <= spare_valid ? spare : fpkt;
+    end
+    if (!spare_valid) begin
+      spare <= fpkt;
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // RESTART OFFSET
   // ---------------------------------------------------------------------------
@@ -40,12 +90,7 @@ module wh_aligner
   logic skip_hit;
   logic [POS_W:0] pkt_skip;
 
-  logic take;
-  logic take_ok;
-  logic pkt_flushed;
-  logic squash_wr;
-
-  assign skip_hit = skip_valid && (fpkt.ptr == skip_ptr);
+  assign skip_hit = skip_valid && (pkt.ptr == skip_ptr);
   assign pkt_skip = skip_hit ? skip_off[BLOCK_OFF_W:1] : '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -60,9 +105,9 @@ module wh_aligner
       skip_ptr   <= flush.ptr;
       skip_off   <= flush.off;
     end else if (take_ok && skip_hit) begin
-      if (skip_off > {1'b0, fpkt.block.len}) begin
-        skip_ptr <= ptr_inc(fpkt.ptr, CFG.ftq_entries);
-        skip_off <= skip_off - {1'b0, fpkt.block.len};
+      if (skip_off > {1'b0, pkt.block.len}) begin
+        skip_ptr <= ptr_inc(pkt.ptr, CFG.ftq_entries);
+        skip_off <= skip_off - {1'b0, pkt.block.len};
       end else begin
         skip_valid <= 1'b0;
       end
@@ -80,13 +125,11 @@ module wh_aligner
   logic entry_live;
   wh_al_tail_t tail;
   wh_pd_info_t pd_info;
+  logic squash_wr;
 
   // Nothing is taken while a redirect waits for its flush or while a parcel
   // waits on a redirect of its own block.
-  assign fpkt_ready = space && !tail_blocked && !pd_redirect_valid;
-  assign take = fpkt_valid && fpkt_ready;
-  assign pkt_flushed = flush.valid && (flush.all || !ftq_older(fpkt.ptr, flush.ptr));
-  assign take_ok = take && !pkt_flushed;
+  assign f3_ready = space && !tail_blocked && !pd_redirect_valid;
 
   wh_aligner_predecode #(
       .CFG(CFG)
@@ -94,7 +137,7 @@ module wh_aligner
       .clk(clk),
       .rst_n(rst_n),
       .pkt_valid(take),
-      .pkt(fpkt),
+      .pkt(pkt),
       .skip_pos(pkt_skip),
       .tail_pending(tail_pending),
       .tail_first(tail_first),
@@ -146,7 +189,7 @@ module wh_aligner
 
   always_ff @(posedge clk) begin
     if (take_ok) begin
-      pd_ptr <= fpkt.ptr;
+      pd_ptr <= pkt.ptr;
       pd <= pd_info;
     end
   end
@@ -161,6 +204,11 @@ module wh_aligner
   assert property (@(posedge clk) disable iff (!rst_n)
     fpkt_valid && !fpkt_ready && !flush.valid |=> fpkt_valid && $stable(
       fpkt
+  ));
+
+  a_input_order :
+  assert property (@(posedge clk) disable iff (!rst_n) spare_valid |-> pkt_valid && ftq_older(
+      pkt.ptr, spare.ptr
   ));
 
   a_skip_names_packet :

@@ -82,7 +82,9 @@ module wh_aligner_compact
   always_comb begin
     holds_parcel = 1'b0;
     for (int i = 0; i < DEPTH; i++) begin
-      if ((CNT_W'(IDX_W'(i) - head) < count) && buffer[i].tail_pending) holds_parcel = 1'b1;
+      logic [IDX_W-1:0] age;
+      age = IDX_W'(i) - head;
+      if ((CNT_W'(age) < count) && buffer[i].tail_pending) holds_parcel = 1'b1;
     end
   end
 
@@ -296,6 +298,27 @@ module wh_aligner_compact
     return flush.valid && (flush.all || !ftq_older(ptr, flush.ptr));
   endfunction
 
+  // Survivors are counted on the registered buffer, in parallel with
+  // compaction. Entries are in age order, so the flushed ones are the
+  // youngest and the survivors the oldest flush_keep entries.
+  logic older_flushed;
+  logic newer_flushed;
+  logic [DEPTH-1:0] slot_live;
+  logic [CNT_W-1:0] flush_keep;
+
+  assign older_flushed = flushed(older.ptr);
+  assign newer_flushed = flushed(newer.ptr);
+
+  always_comb begin
+    flush_keep = '0;
+    for (int i = 0; i < DEPTH; i++) begin
+      logic [IDX_W-1:0] age;
+      age = IDX_W'(i) - head;
+      slot_live[i] = (CNT_W'(age) < count) && !flushed(buffer[i].ptr);
+      flush_keep = flush_keep + CNT_W'(slot_live[i]);
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // ADVANCE
   // ---------------------------------------------------------------------------
@@ -311,6 +334,20 @@ module wh_aligner_compact
   // ---------------------------------------------------------------------------
   // BUFFER UPDATE
   // ---------------------------------------------------------------------------
+  // Entries left after the flush, for each number of entries compaction
+  // retires from the front
+  logic [CNT_W-1:0] keep_drop0;
+  logic [CNT_W-1:0] keep_drop1;
+  logic [CNT_W-1:0] keep_drop2;
+  logic [CNT_W-1:0] keep_split;
+
+  always_comb begin
+    keep_drop0 = flush_keep;
+    keep_drop1 = (flush_keep > CNT_W'(1)) ? flush_keep - CNT_W'(1) : '0;
+    keep_drop2 = (flush_keep > CNT_W'(2)) ? flush_keep - CNT_W'(2) : '0;
+    keep_split = CNT_W'(fire_newer ? (flush_keep > CNT_W'(1)) : (flush_keep != '0));
+  end
+
   wh_al_entry_t buffer_next[DEPTH];
   logic [IDX_W-1:0] head_next;
   logic [CNT_W-1:0] count_next;
@@ -323,13 +360,10 @@ module wh_aligner_compact
     logic retire_older;
     logic retire_newer;
     logic [CNT_W-1:0] kept;
-    logic keeping;
-    kept = '0;
-    keeping = 1'b1;
 
     for (int i = 0; i < DEPTH; i++) buffer_next[i] = buffer[i];
-    head_next  = head;
-    count_next = count;
+    head_next = head;
+    kept = keep_drop0;
 
     used_older = '0;
     used_newer = '0;
@@ -347,12 +381,12 @@ module wh_aligner_compact
     // Compaction
     if (compact_go && older_valid) begin
       if (fire && !fire_split) begin
-        count_next = '0;
+        kept = '0;
       end else if (fire && fire_split) begin
         // The waiting parcel stays for the sequential block the redirect
         // fetches, and is checked again as part of a fall-through block.
         head_next = fire_newer ? second_idx : head;
-        count_next = CNT_W'(1);
+        kept = keep_split;
         buffer_next[head_next].rd_valid = 1'b0;
         buffer_next[head_next].slot_taken = 1'b0;
         buffer_next[head_next].starts = fire_newer ? left_newer : left_older;
@@ -360,16 +394,18 @@ module wh_aligner_compact
         buffer_next[head].starts = left_older;
         if (newer_valid) buffer_next[second_idx].starts = left_newer;
         if (retire_older && newer_valid && retire_newer) begin
-          head_next  = head + IDX_W'(2);
-          count_next = count - CNT_W'(2);
+          head_next = head + IDX_W'(2);
+          kept = keep_drop2;
         end else if (retire_older) begin
-          head_next  = head + 1'b1;
-          count_next = count - 1'b1;
+          head_next = head + 1'b1;
+          kept = keep_drop1;
         end
       end
     end
 
-    // F3 write: complete the waiting parcel, then append
+    // F3 write: complete the waiting parcel, then append. A packet that
+    // reaches this point is not flushed, so no older entry is either.
+    count_next = kept;
     if (wr_valid && !fire_go) begin
       if (tail_pending) begin
         buffer_next[youngest_idx].tail_pending = 1'b0;
@@ -391,24 +427,8 @@ module wh_aligner_compact
       end
       if (wr_live) begin
         buffer_next[append_idx] = wr_entry;
-        count_next = count_next + 1'b1;
+        count_next = kept + 1'b1;
       end
-    end
-
-    // Flush: survivors are the oldest entries
-    if (flush.valid) begin
-      kept = '0;
-      keeping = 1'b1;
-      for (int i = 0; i < DEPTH; i++) begin
-        if ((CNT_W'(i) < count_next) && keeping && !flushed(
-                buffer_next[IDX_W'(head_next+IDX_W'(i))].ptr
-            )) begin
-          kept = kept + 1'b1;
-        end else begin
-          keeping = 1'b0;
-        end
-      end
-      count_next = kept;
     end
   end
 
@@ -441,7 +461,7 @@ module wh_aligner_compact
       inst_valid_next = inst_valid;
     end
     for (int j = 0; j < W; j++) begin
-      if (compact_go ? flushed(lane_inst[j].ptr) : flushed(inst[j].ptr)) begin
+      if (compact_go ? (lane_newer[j] ? newer_flushed : older_flushed) : flushed(inst[j].ptr)) begin
         inst_valid_next[j] = 1'b0;
       end
     end
@@ -553,6 +573,29 @@ module wh_aligner_compact
 
   a_redirect_flushed :
   assert property (@(posedge clk) disable iff (!rst_n) pd_redirect_valid |-> flush.valid);
+
+  // The survivor count assumes the flushed entries are the youngest.
+  logic flush_suffix;
+
+  always_comb begin
+    flush_suffix = 1'b1;
+    for (int i = 1; i < DEPTH; i++) begin
+      if ((CNT_W'(i) < count) && !flushed(
+              buffer[IDX_W'(head+IDX_W'(i))].ptr
+          ) && flushed(
+              buffer[IDX_W'(head+IDX_W'(i-1))].ptr
+          )) begin
+        flush_suffix = 1'b0;
+      end
+    end
+  end
+
+  a_flush_suffix :
+  assert property (@(posedge clk) disable iff (!rst_n) flush_suffix);
+
+  a_write_not_flushed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    wr_valid && wr_live && !fire_go |-> flush_keep == count);
 
   a_count_in_range :
   assert property (@(posedge clk) disable iff (!rst_n) count <= CNT_W'(DEPTH));

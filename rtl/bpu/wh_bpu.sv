@@ -174,10 +174,14 @@ module wh_bpu
   logic btb_read;
 
   // A full training queue takes this cycle's BTB port, so P1 waits a cycle.
+  // The port is given without the override, which comes from this cycle's
+  // BTB compare and is too late to steer the RAM address, so an override
+  // cycle wastes its read. A restart cycle still leaves the port to the
+  // training queue, because the queue drains mostly there.
   assign btb_yield = btb_queue_full && btb_sweep_done;
   assign p1_try = p1_active && !btb_yield && !restart.valid && !ovr_fire;
   assign p1_fire = p1_try && ftq_wr_ready;
-  assign btb_read = p1_fire && btb_sweep_done;
+  assign btb_read = p1_active && btb_sweep_done && !btb_yield && ftq_wr_ready && !restart.valid;
 
   assign ftq_wr_valid = p1_try;
   assign ftq_wr_block = p1_block;

@@ -290,8 +290,11 @@ module wh_ftq
     end
   end
 
+  // The stage loads on every request, granted or not, because the grant
+  // waits on a restart's checkpoint read. A request finds the stage empty or
+  // leaving, and an ungranted one leaves it invalid.
   always_ff @(posedge clk) begin
-    if (t0_issue) begin
+    if (t0_want) begin
       t1_blk_q <= blk_q[head_idx];
       t1_len_q <= len_q[head_idx];
       t1_mis_q <= mis_q[head_idx];
@@ -377,7 +380,7 @@ module wh_ftq
       .WIDTH(PD_W)
   ) u_pd_ram (
       .clk(clk),
-      .re(t0_issue && pd_have_q[head_idx]),
+      .re(t0_want && pd_have_q[head_idx]),
       .raddr(head_idx),
       .rdata(t1_pd_raw),
       .we(pd_keep),
@@ -388,6 +391,64 @@ module wh_ftq
   // ---------------------------------------------------------------------------
   // POINTER UPDATE
   // ---------------------------------------------------------------------------
+  // Each pointer is worked out for both outcomes of this cycle's fetch or
+  // write handshake, which the bypass ties to the predictor's write, so the
+  // handshake only selects between finished results.
+  wh_ftq_ptr_t fch_inc;
+  wh_ftq_ptr_t bpu_inc;
+  wh_ftq_ptr_t ovr_next_inc;
+  wh_ftq_ptr_t pf_inc;
+  logic pf_trail;  // prefetch sits on the fetch block and stays there
+
+  assign fch_inc = ptr_inc(fch_q);
+  assign bpu_inc = ptr_inc(bpu_q);
+  assign ovr_next_inc = ptr_inc(ovr_next);
+  assign pf_inc = ptr_inc(pf_q);
+  assign pf_trail = (pf_q == fch_q) && !pf_done_block;
+
+  // Fetch: an override of a fetched entry updates the copy in flight, so
+  // fetch goes on after it; a rewind moves it back.
+  function automatic wh_ftq_ptr_t fetch_next(wh_ftq_ptr_t p);
+    wh_ftq_ptr_t n;
+    n = p;
+    if (ovr_take && older_in_queue(ovr_ptr, n, head_q)) begin
+      n = ovr_next;
+    end
+    if (rew_take && older_in_queue(flush.ptr, n, head_q)) begin
+      n = flush.ptr;
+    end
+    return n;
+  endfunction
+
+  // Prefetch returns after an override of an entry it has passed.
+  function automatic logic [FTQ_IDX_W+1:0] prefetch_next(wh_ftq_ptr_t p, logic second);
+    wh_ftq_ptr_t n;
+    logic s;
+    n = p;
+    s = second;
+    if (ovr_take) begin
+      if (older_in_queue(ovr_ptr, n, head_q)) begin
+        n = ovr_next;
+        s = 1'b0;
+      end else if (n == ovr_ptr) begin
+        s = 1'b0;
+      end
+    end
+    return {n, s};
+  endfunction
+
+  wh_ftq_ptr_t fch_hold;
+  wh_ftq_ptr_t fch_step;
+  wh_ftq_ptr_t pf_hold;
+  wh_ftq_ptr_t pf_step;
+  logic pf_second_hold;
+  logic pf_second_step;
+
+  assign fch_hold = fetch_next(fch_q);
+  assign fch_step = fetch_next(fch_inc);
+  assign {pf_hold, pf_second_hold} = prefetch_next(pf_adv, pf_second_adv);
+  assign {pf_step, pf_second_step} = prefetch_next(pf_inc, 1'b0);
+
   wh_ftq_ptr_t fch_n;
   wh_ftq_ptr_t bpu_n;
   wh_ftq_ptr_t ret_n;
@@ -397,27 +458,18 @@ module wh_ftq
   always_comb begin
     wh_ftq_ptr_t commit_next;
 
-    // Fetch: an override of a fetched entry updates the copy in flight, so
-    // fetch goes on after it; a rewind moves it back.
-    fch_n = fetch_fire ? ptr_inc(fch_q) : fch_q;
+    fch_n = fetch_fire ? fch_step : fch_hold;
     if (rst_valid) begin
       fch_n = rst_next;
-    end else begin
-      if (ovr_take && older_in_queue(ovr_ptr, fch_n, head_q)) begin
-        fch_n = ovr_next;
-      end
-      if (rew_take && older_in_queue(flush.ptr, fch_n, head_q)) begin
-        fch_n = flush.ptr;
-      end
     end
 
     // Predictor write pointer
-    bpu_n = ovr_take ? ovr_next : bpu_q;
-    if (wr_take) begin
-      bpu_n = ptr_inc(bpu_n);
-    end
     if (rst_valid) begin
       bpu_n = rst_next;
+    end else if (ovr_take) begin
+      bpu_n = wr_take ? ovr_next_inc : ovr_next;
+    end else begin
+      bpu_n = wr_take ? bpu_inc : bpu_q;
     end
 
     // Retire-through commit. A commit-time redirect retires everything
@@ -431,23 +483,17 @@ module wh_ftq
       ret_n = rst_next;
     end
 
-    // Prefetch stays between fetch and the predictor.
-    pf_n = pf_adv;
-    pf_second_n = pf_second_adv;
+    // Prefetch stays between fetch and the predictor. It can only fall
+    // behind when it waits on the block F0 takes now.
     if (rst_valid) begin
       pf_n = rst_next;
       pf_second_n = 1'b0;
-    end else if (ovr_take) begin
-      if (older_in_queue(ovr_ptr, pf_n, head_q)) begin
-        pf_n = ovr_next;
-        pf_second_n = 1'b0;
-      end else if (pf_n == ovr_ptr) begin
-        pf_second_n = 1'b0;
-      end
-    end
-    if (older_in_queue(pf_n, fch_n, head_q)) begin
-      pf_n = fch_n;
-      pf_second_n = 1'b0;
+    end else if (fetch_fire && pf_trail && !rew_take) begin
+      pf_n = pf_step;
+      pf_second_n = pf_second_step;
+    end else begin
+      pf_n = pf_hold;
+      pf_second_n = pf_second_hold;
     end
   end
 

@@ -146,20 +146,51 @@ module wh_uop_queue
   // ---------------------------------------------------------------------------
   // DELIVERY SIDE
   // ---------------------------------------------------------------------------
+  // Each bank reads its oldest row, then the banks rotate into slot order.
+  // Both selects are kept one-hot in flops, decoded from the next head, so
+  // the delivery port sees two and-or levels and no adder.
+  typedef logic [BANKS-1:0][ROWS-1:0] row_sel_t;
+  typedef logic [BANKS-1:0][BANKS-1:0] bank_sel_t;
+
+  function automatic row_sel_t row_select(pos_t head);
+    row_sel_t sel;
+    sel = '0;
+    for (int b = 0; b < BANKS; b++) begin
+      logic [ROW_W-1:0] row;
+      row = head[POS_W-1:BANK_W] + ROW_W'(BANK_W'(b) < head[BANK_W-1:0]);
+      sel[b][row] = 1'b1;
+    end
+    return sel;
+  endfunction
+
+  function automatic bank_sel_t bank_select(logic [BANK_W-1:0] head_bank);
+    bank_sel_t sel;
+    sel = '0;
+    for (int s = 0; s < BANKS; s++) begin
+      logic [BANK_W-1:0] bank;
+      bank = head_bank + BANK_W'(s);
+      sel[s][bank] = 1'b1;
+    end
+    return sel;
+  endfunction
+
+  row_sel_t row_sel_q;
+  bank_sel_t bank_sel_q;
   uop_t bank_rdata[BANKS];
   logic [DEL_CNT_W-1:0] del_count;
 
-  // Each bank reads its oldest row, then the banks rotate into slot order.
   always_comb begin
     for (int b = 0; b < BANKS; b++) begin
-      logic [ROW_W-1:0] row;
-      row = head_q[POS_W-1:BANK_W] + ROW_W'(BANK_W'(b) < head_q[BANK_W-1:0]);
-      bank_rdata[b] = mem_q[b][row];
+      bank_rdata[b] = '0;
+      for (int r = 0; r < ROWS; r++) begin
+        bank_rdata[b] = bank_rdata[b] | (mem_q[b][r] & {$bits(uop_t) {row_sel_q[b][r]}});
+      end
     end
     for (int s = 0; s < BANKS; s++) begin
-      logic [BANK_W-1:0] bank;
-      bank = head_q[BANK_W-1:0] + BANK_W'(s);
-      deliver_uop[s] = bank_rdata[bank];
+      deliver_uop[s] = '0;
+      for (int b = 0; b < BANKS; b++) begin
+        deliver_uop[s] = deliver_uop[s] | (bank_rdata[b] & {$bits(uop_t) {bank_sel_q[s][b]}});
+      end
       deliver_valid[s] = count_q > cnt_t'(s);
     end
   end
@@ -170,23 +201,38 @@ module wh_uop_queue
   // ---------------------------------------------------------------------------
   // POINTERS
   // ---------------------------------------------------------------------------
+  pos_t head_n;
+  pos_t tail_n;
+  cnt_t count_n;
+
+  always_comb begin
+    cnt_t added;
+    cnt_t removed;
+    added   = wr_fire ? cnt_t'(wr_count) : '0;
+    removed = deliver_fire ? cnt_t'(del_count) : '0;
+    head_n  = head_q + pos_t'(removed);
+    tail_n  = tail_q + pos_t'(added);
+    count_n = count_q + added - removed;
+    if (flush_all) begin
+      head_n  = '0;
+      tail_n  = '0;
+      count_n = '0;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      head_q  <= '0;
-      tail_q  <= '0;
-      count_q <= '0;
-    end else if (flush_all) begin
-      head_q  <= '0;
-      tail_q  <= '0;
-      count_q <= '0;
+      head_q     <= '0;
+      tail_q     <= '0;
+      count_q    <= '0;
+      row_sel_q  <= row_select('0);
+      bank_sel_q <= bank_select('0);
     end else begin
-      cnt_t added;
-      cnt_t removed;
-      added   = wr_fire ? cnt_t'(wr_count) : '0;
-      removed = deliver_fire ? cnt_t'(del_count) : '0;
-      head_q  <= head_q + pos_t'(removed);
-      tail_q  <= tail_q + pos_t'(added);
-      count_q <= count_q + added - removed;
+      head_q     <= head_n;
+      tail_q     <= tail_n;
+      count_q    <= count_n;
+      row_sel_q  <= row_select(head_n);
+      bank_sel_q <= bank_select(head_n[BANK_W-1:0]);
     end
   end
 
@@ -215,6 +261,12 @@ module wh_uop_queue
   a_visible_next_cycle :
   assert property (@(posedge clk) disable iff (!rst_n)
     (wr_fire && !flush_all && count_q == '0) |=> deliver_valid[0]);
+  a_select_matches_head :
+  assert property (@(posedge clk) disable iff (!rst_n) row_sel_q == row_select(
+      head_q
+  ) && bank_sel_q == bank_select(
+      head_q[BANK_W-1:0]
+  ));
   a_valid_from_state :
   assert property (@(posedge clk) disable iff (!rst_n) deliver_valid[0] == (count_q != '0));
   /* verilator lint_on SYNCASYNCNET */

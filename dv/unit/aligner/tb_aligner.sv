@@ -187,9 +187,25 @@ module tb_aligner;
   // ---------------------------------------------------------------------------
   // CHECKS
   // ---------------------------------------------------------------------------
+  // A packet waits in the F3 input register until predecode takes it, so
+  // its summary follows the handshake by one cycle or more. Summaries must
+  // come in order and none may be skipped.
+  localparam int PD_WAIT_MAX = 200;
+  int pd_wait;
+
   function automatic void check_pd();
     if (pd_valid) begin
-      if (model.exp_pd.size() > 0 && pd_ptr == ptr_of(model.exp_pd[0].seq, ENTRIES)) begin
+      int at;
+      at = -1;
+      foreach (model.exp_pd[i]) begin
+        if (at < 0 && pd_ptr == ptr_of(model.exp_pd[i].seq, ENTRIES)) at = i;
+      end
+      if (at > 0) begin
+        fail($sformatf("no summary for block %0d", model.exp_pd[0].seq));
+        repeat (at) void'(model.exp_pd.pop_front());
+        at = 0;
+      end
+      if (at == 0) begin
         if (pd !== model.exp_pd[0].pd) begin
           fail($sformatf(
                "summary of block %0d: got %p expected %p",
@@ -199,6 +215,7 @@ module tb_aligner;
                ));
         end
         void'(model.exp_pd.pop_front());
+        pd_wait = 0;
       end else begin
         bit known;
         known = 0;
@@ -207,8 +224,14 @@ module tb_aligner;
       end
     end
     if (model.exp_pd.size() > 0) begin
-      fail($sformatf("no summary for block %0d", model.exp_pd[0].seq));
-      model.exp_pd.delete();
+      pd_wait++;
+      if (pd_wait > PD_WAIT_MAX) begin
+        fail($sformatf("no summary for block %0d", model.exp_pd[0].seq));
+        model.exp_pd.delete();
+        pd_wait = 0;
+      end
+    end else begin
+      pd_wait = 0;
     end
   endfunction
 

@@ -755,6 +755,7 @@ package wh_aligner_tb_pkg;
     function void drop_from(int seq);
       while (exp_inst.size() > 0 && exp_inst[$].seq >= seq) void'(exp_inst.pop_back());
       while (exp_rd.size() > 0 && exp_rd[$].seq >= seq) void'(exp_rd.pop_back());
+      while (exp_pd.size() > 0 && exp_pd[$].seq >= seq) void'(exp_pd.pop_back());
       if (tail_valid && tail_seq >= seq) tail_valid = 0;
     endfunction
   endclass
