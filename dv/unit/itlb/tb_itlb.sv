@@ -15,6 +15,7 @@ module tb_itlb;
   wh_priv_e priv;
   wh_satp_t satp;
   wh_sfence_t sfence;
+  logic flush_all;
   logic dm_req_valid;
   logic [VA_W-1:0] dm_req_va;
   logic dm_req_hi_fault;
@@ -39,7 +40,7 @@ module tb_itlb;
       .priv(priv),
       .satp(satp),
       .sfence(sfence),
-      .flush_all(1'b0),
+      .flush_all(flush_all),
       .dm_req_valid(dm_req_valid),
       .dm_req_va(dm_req_va),
       .dm_req_hi_fault(dm_req_hi_fault),
@@ -266,6 +267,7 @@ module tb_itlb;
   int unsigned cov_sfence[4];
   int unsigned cov_kept_global;
   int unsigned cov_must_hit;
+  int unsigned cov_flush;
 
   // Walker model
   typedef enum logic [1:0] {
@@ -449,6 +451,7 @@ module tb_itlb;
     priv = PRIV_M;
     satp = '0;
     sfence = '0;
+    flush_all = 1'b0;
     dm_req_valid = 1'b0;
     dm_req_va = '0;
     dm_req_hi_fault = 1'b0;
@@ -525,6 +528,8 @@ module tb_itlb;
         known_mode = w_req.mode;
         known_level = walk_rsp.level;
         known_global = walk_rsp.g;
+        // A redirect in the response cycle keeps the fault from being recorded.
+        if (known_fault && flush_all) known_valid = 1'b0;
       end else begin
         cov_discard++;
       end
@@ -546,14 +551,18 @@ module tb_itlb;
       stuck++;
     end
 
-    // Context, fences and page-table changes for this cycle
+    // Context, fences and page-table changes for this cycle. Each comes with a
+    // backend redirect, which also arrives alone.
     sfence = '0;
+    flush_all = $urandom_range(0, 79) == 0;
     if ($urandom_range(0, 149) == 0) begin
       wh_satp_t satp_before;
+      flush_all   = 1'b1;
       satp_before = satp;
       change_context();
       if (known_fault || (satp.mode != satp_before.mode)) known_valid = 1'b0;
     end else if ($urandom_range(0, 59) == 0) begin
+      flush_all = 1'b1;
       issue_sfence();
       if (known_valid) begin
         if (fence_keeps_known()) begin
@@ -562,6 +571,10 @@ module tb_itlb;
           known_valid = 1'b0;
         end
       end
+    end
+    if (flush_all) begin
+      cov_flush++;
+      if (known_fault) known_valid = 1'b0;
     end
 
     // Walker
@@ -658,8 +671,9 @@ module tb_itlb;
     require("sfence va asid", cov_sfence[3]);
     require("global kept by asid fence", cov_kept_global);
     require("lookup after its walk", cov_must_hit);
-    if (errors == 0) $display("TEST PASSED");
-    else $display("TEST FAILED: %0d errors", errors);
+    require("backend redirect", cov_flush);
+    if (errors == 0) $display("1 passed, 0 failed");
+    else $display("0 passed, 1 failed (%0d errors)", errors);
     $finish;
   endtask
 
