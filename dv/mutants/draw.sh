@@ -23,6 +23,7 @@ for unit in "$@"; do
       /ASSERTIONS/ { stop = 1 }
       stop { next }
       /^[[:space:]]*\/\// { next }
+      /(^|[^a-z_])for[[:space:]]*\(|genvar/ { next }
       /^[[:space:]]*(logic|input|output|localparam|parameter|typedef|import|module|endmodule|function|endfunction|wire|int)\b/ { next }
       /(<=|=|\?|==|!=|&&|\|\||<|>)/ && /;|\)[[:space:]]*begin|\?/ {
         printf "%s\t%s\t%d\t%s\n", unit, file, NR, $0
@@ -76,8 +77,11 @@ draw_class() {
     result=$(mutate "$text") || continue
     local operator=${result%%$'\t'*}
     local new=${result#*$'\t'}
+    # The unit's first listed test is the one that must catch the mutant.
+    local test
+    test=$(awk '$1 == "test" { print $2; exit }' "dv/unit/$unit/unit.cfg")
     printf 'M%02d\t%s\t%s\t%s\t%s\t%s\t%s\t%s\t%s\n' "$next_id" "$unit" "$file" "$line" "$class" \
-      "$operator" "$text" "$new" "unit-$unit" >> "$table"
+      "$operator" "$text" "$new" "unit-$unit:$test" >> "$table"
     next_id=$((next_id + 1))
     picked=$((picked + 1))
   done < <(printf '%s\n' "$pattern" | shuf)
