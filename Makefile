@@ -25,6 +25,7 @@ ci:
 	-@$(MAKE) --no-print-directory elab
 	-@$(MAKE) --no-print-directory test
 	-@$(MAKE) --no-print-directory formal
+	-@$(MAKE) --no-print-directory mutants
 	@$(MAKE) --no-print-directory summary
 
 # ---------------------------------------------------------------------------
@@ -90,11 +91,15 @@ formal:
 	-@$(MAKE) --no-print-directory -C formal RESULTS=$(abspath $(RESULTS)) OUT=$(abspath $(OUT))/formal
 
 # ---------------------------------------------------------------------------
-# OUTSIDE CI
+# MUTANTS
 # ---------------------------------------------------------------------------
 mutants:
 	@mkdir -p $(RESULTS)
 	@dv/mutants/run_mutants.sh $(OUT)/mutants $(RESULTS)/mutants.txt
+
+# ---------------------------------------------------------------------------
+# OUTSIDE CI
+# ---------------------------------------------------------------------------
 
 model:
 	@$(MAKE) --no-print-directory -C model OUT=$(abspath $(OUT))/model

@@ -5,7 +5,7 @@
 # Usage: run_mutants.sh OUT_DIR RESULT_FILE
 set -u
 root=$(cd "$(dirname "$0")/../.." && pwd)
-out=${1:?out dir}
+out=$(realpath -m "${1:?out dir}")
 results=${2:?result file}
 table=$root/dv/mutants/mutants.tsv
 waivers=$root/dv/mutants/waivers.tsv

@@ -16,7 +16,7 @@ if [ ${#units[@]} -eq 0 ]; then
     units+=("$(basename "$(dirname "$cfg")")")
   done
 fi
-rtl_root=${RTL_ROOT:-$root/rtl}
+rtl_root=$(realpath -m "${RTL_ROOT:-$root/rtl}")
 sim=${SIM:?SIM names the simulator command}
 mkdir -p "$out"
 : >> "$results"
