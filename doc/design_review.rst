@@ -6,14 +6,16 @@ requirements and the plan. They worked concrete cases through it and reported
 only faults they could show. A second reading of the plan added the cases
 marked R2. Each row gives the failing case, its severity, the fix now in the
 design (or why there is none) and the test or run that covers it. A row whose
-test does not exist yet says so.
+test does not exist yet says so. Unit tests are named as ``unit/TEST`` from
+``dv/unit/*/unit.cfg``, top-level tests by their name in ``dv/tests/list``,
+proofs by their run in ``formal/`` and models by their file in ``model/``.
 
 Severity: C critical (wrong instructions, deadlock or a missed requirement),
 M major (a budget or a recovery fails), m minor.
 
 .. list-table::
    :header-rows: 1
-   :widths: 4 34 3 30 29
+   :widths: 5 36 4 30 25
 
    * - #
      - Failing case
@@ -21,147 +23,107 @@ M major (a budget or a recovery fails), m minor.
      - Fix
      - Covered by
    * - 1
-     - The uBTB predicts block k as falling through and fetch reads k from the
-       P1 bypass. The BTB or the direction predictor then finds a taken branch
-       in k and rewrites it, but only younger blocks are squashed, so the stale
-       copy of k is delivered past the branch.
+     - The uBTB predicts block k as falling through and fetch reads k from the P1 bypass. The BTB or the direction predictor then finds a taken branch in k and rewrites it, but only younger blocks are squashed, so the stale copy of k is delivered past the branch.
      - C
-     - An override of a block that fetch has read updates or squashes every
-       copy of it in the fetch stages.
-     - not yet
+     - An override of a block that fetch has read rewrites the copy in the fetch stages in place (see R2-6); younger blocks are flushed.
+     - icache/override, icache/override_small, icache/random_large_ovr; ftq/ftq_large_1; proof recovery; every top-level test
    * - 2
-     - A 2-byte block whose only parcel completes the previous block's
-       instruction is named by no micro-op. A commit port that counts blocks
-       retires the wrong ones and the FTQ fills and deadlocks.
+     - A 2-byte block whose only parcel completes the previous block's instruction is named by no micro-op. A commit port that counts blocks retires the wrong ones and the FTQ fills and deadlocks. A taken jump in the window's last parcel cannot be predicted.
      - C
-     - Retire-through commit port. A taken transfer that starts in the
-       window's last parcel extends its block by 2 bytes.
-     - not yet
+     - Retire-through commit port. A taken transfer that starts in the window's last parcel extends its block by 2 bytes.
+     - aligner/half_block_large; ftq/ftq_large_1, ftq/ftq_small_1; bpu/bpu_large_1; proof ftq; rvc_split_large, rvc_split_small
    * - 3
-     - A micro-op cache line ends with an instruction that runs into the next
-       block, whose lookup then misses, and the I-cache path decodes the second
-       parcel as an instruction.
+     - A line ends with an instruction that runs into the next block, whose lookup misses, and the I-cache path then decodes the second parcel as an instruction.
      - C
-     - A restart point (block and byte offset of the next instruction owed);
-       lookups and every restart use it.
-     - not yet
+     - A restart point (block and byte offset of the next instruction owed). Every restart resumes there, and the aligner drops the bytes before it. Micro-op cache lookups will use it too.
+     - aligner/split_restart_large; recovery/recovery_large_1; loops_watchdog_large, straight_watchdog_large; the micro-op cache side when it is built
    * - 4
-     - A page-crossing instruction cached in a micro-op line survives an
-       SFENCE.VMA that unmaps its second page.
+     - A page-crossing instruction cached in a micro-op line survives an SFENCE.VMA that unmaps its second page.
      - C
-     - A micro-op line never holds a page-crossing instruction.
-     - micro-op cache not built yet
+     - A micro-op line never holds a page-crossing instruction (a rule of the micro-op cache).
+     - not yet: the micro-op cache is not built
    * - 5
-     - Two misses to one set pick the same victim, or a stale fill writes a way
-       refilled since FENCE.I, so a valid tag sits over another line's bytes.
+     - Two misses to one set pick the same victim, or a stale fill writes a way refilled since FENCE.I, so a valid tag sits over another line's bytes.
      - C
-     - Set and way reserved per MSHR at allocation; victim choice skips
-       reserved ways, stale ones included; stale fills install nothing.
-     - not yet
+     - Set and way reserved per MSHR at allocation. Victim choice skips reserved ways, stale ones included. Stale fills install nothing.
+     - icache/set_conflict, icache/fence_ra; proof icache-mshr; model fill_protocol.m; straight_fence_i_in_flight_large
    * - 6
-     - Loop bodies placed past offset 32 of a line split into two blocks, giving
-       4.0 micro-ops per cycle.
+     - Loop bodies placed past offset 32 of a line split into two blocks, giving 4.0 micro-ops per cycle.
      - C
-     - A block may cross one line. Tags banked by set parity, data in
-       independently indexed 32-byte halves.
-     - not yet
+     - A block may cross one line. Tags are banked by set parity and data held in independently indexed 32-byte halves.
+     - icache/parity_cross, icache/stream; bpu/bpu_large_1; loops_rate_large
    * - 7
-     - The FTQ checkpoint RAM is one-port, and every block needs a write and a
-       training read, so the FTQ settles at half a block per cycle.
+     - The FTQ checkpoint RAM is one-port, and every block needs a write and a training read, so the FTQ settles at half a block per cycle.
      - C
-     - Metadata collected in flops and written once, into two one-port banks
-       by index parity with a one-entry write buffer.
-     - not yet
+     - Metadata collected in flops and written once, into two one-port banks by index parity with a one-entry write buffer. A redirect's read wins.
+     - ftq/ftq_large_1, ftq/ftq_large_2; straight_large (over 5 micro-ops per cycle)
    * - 8
-     - A return with no BTB entry mispredicts; the restore drops its pop, and
-       every later return is predicted one frame high.
+     - A return with no BTB entry mispredicts; the restore drops its pop, and every later return is predicted one frame high.
      - M
-     - After a restore, the redirecting instruction's own RAS effect is applied
-       from its actual kind.
-     - return stack not built yet
+     - After a restore, the redirecting instruction's own RAS effect is applied from its actual kind (a rule of the return stack).
+     - not yet: the return stack is not built
    * - 9
-     - After a redirect in I-cache mode, a target that hits the micro-op cache
-       waits for the hit count and misses the 6-cycle figure.
+     - After a redirect in I-cache mode, a target that hits the micro-op cache waits for the hit count and misses the 6-cycle figure.
      - M
-     - The first block after a backend redirect goes to both paths.
-     - micro-op cache not built yet
+     - The first block after a backend redirect goes to both paths (a rule of the micro-op cache).
+     - not yet: the micro-op cache is not built
    * - 10
-     - Stages held the ITLB CAM and tag compare together, and boundary finding
-       with compaction, over the 2.5 ns stage; a block of eight 32-bit
-       instructions decoded as 6 + 2.
+     - Stages held the ITLB CAM with the tag compare, and boundary finding with compaction, beyond the 2.5 ns stage; eight 32-bit instructions decoded as 6 + 2.
      - M
-     - ITLB CAM in F0 with the PA registered; predecode alone in F3; a new F4
-       compacts from two blocks.
-     - not yet
+     - ITLB CAM in F0 with the PA registered; predecode from a registered packet in F3; a new F4 compacts from two blocks.
+     - aligner/throughput_large, aligner/throughput_small; synthesis of the whole design (make synth) meets 2,500 ps
    * - 11
      - Two call-graph entries per call site leave half the call sites resident.
      - M
      - One entry per call site holds both footprints.
-     - call-graph prefetcher not built yet
+     - not yet: the call-graph prefetcher is not built
    * - 12
-     - The watchdog fired on a healthy design stalled by a full FTQ or a stale
-       MSHR, and its restart replayed a held split instruction.
+     - The watchdog fired on a healthy design stalled by a full FTQ or a stale MSHR, and its restart replayed a held split instruction.
      - M
-     - It counts only while something is owed and nothing legitimate is
-       pending, and restarts at the restart point.
-     - not yet
+     - It counts only while something is owed and nothing legitimate is pending, and restarts at the restart point.
+     - recovery/recovery_large_1; proof recovery; calls_watchdog_slow_small (limit 16 under a slow L2)
    * - 13
      - A miss stream under the prefetch cap gets one line per L2 latency.
      - M
-     - FTQ run-ahead is demand class and may use every MSHR.
-     - not yet
+     - FTQ run-ahead is demand class and may use every MSHR. Only call-graph prefetches are capped.
+     - icache/merge, icache/pf_cap, icache/stream; ftq/ftq_large_1
    * - 14
-     - C.JAL is RV32-only; in RV64 its encoding is C.ADDIW, which predecode
-       would treat as a call.
+     - C.JAL is RV32-only; in RV64 its encoding is C.ADDIW, which predecode would treat as a call.
      - m
      - Removed from the predecode list.
-     - not yet
+     - aligner/addiw_large; decoder/random_large
    * - 15
-     - Unwinding needs a refill read and a commit check of the one-port shadow
-       stack per return.
+     - Unwinding needs a refill read and a commit check of the one-port shadow stack per return.
      - m
-     - Several entries per word with the top word in flops.
-     - return stack not built yet
+     - Several entries per word with the top word in flops (a rule of the return stack).
+     - not yet: the return stack is not built
    * - R2-1
-     - A BTB entry trained by another process predicts a taken jump on an
-       ordinary instruction. The micro-op cache path skips predecode, so the
-       wrong instructions after it are delivered and never corrected.
+     - A BTB entry trained by another process predicts a taken jump on an ordinary instruction. The micro-op cache path skips predecode, so the wrong instructions after it are delivered and never corrected.
      - C
-     - Micro-op cache lines will store instruction boundaries, transfer kinds
-       and direct targets, and compare them with the block's prediction before
-       the queue write; a disagreement is a miss at the restart point.
-     - micro-op cache not built yet
+     - Micro-op lines will store boundaries, transfer kinds and direct targets and compare them with the prediction; a disagreement is a miss at the restart point. The rule stands in the microarchitecture notes.
+     - not yet: the micro-op cache is not built; on the I-cache path, aligner/slot_non_cfi_large covers the same prediction
    * - R2-2
-     - A cached fused pair straddles the end of a later, shorter block with
-       the same start, so an instruction runs twice or is lost.
+     - A cached fused pair straddles the end of a later, shorter block with the same start, so an instruction runs twice or is lost.
      - C
-     - A hit line will be cut at the block's end, and an end inside a fused
-       micro-op is a miss.
-     - micro-op cache not built yet
+     - A hit line will be cut at the block's end, and an end inside a fused micro-op is a miss.
+     - not yet: the micro-op cache is not built
    * - R2-3
-     - A delivery hang fills the FTQ; the FTQ-full stall then stops the
-       watchdog for good.
+     - A delivery hang fills the FTQ; the FTQ-full stall then stops the watchdog for good.
      - M
-     - An FTQ-full or RAS-full stall pauses the count only while every block
-       has been fetched.
-     - not yet
+     - An FTQ-full or RAS-full stall pauses the count only while every block has been fetched.
+     - recovery/recovery_large_1 (a directed hang with a full FTQ); proof recovery
    * - R2-4
-     - RAS slots are freed when their calls commit while older checkpoints still
-       link to them; a wrong path then overwrites them.
+     - RAS slots are freed when their calls commit while older checkpoints still link to them; a wrong path then overwrites them.
      - C
-     - Links and checkpoints will carry an allocation number and absolute
-       depth; a link to a committed call reads the shadow stack.
-     - return stack not built yet
+     - Links and checkpoints will carry an allocation number and absolute depth; a link to a committed call reads the shadow stack.
+     - not yet: the return stack is not built
    * - R2-5
-     - Fill writes take priority over lookups, so sixteen fills in flight push
-       the redirect latency to 41 cycles and halve the streaming rate.
+     - Fill writes take priority over lookups, so sixteen fills in flight push the redirect latency to 41 cycles and halve the streaming rate.
      - M
-     - Tag and data banks are one-read, one-write RAMs; fills and lookups go
-       ahead in the same cycle.
-     - not yet
+     - Tag and data banks are one-read, one-write RAMs; fills and lookups go ahead in the same cycle. A lookup of a row written in that cycle sees the old word and waits on the fill.
+     - icache/latency, icache/stream, icache/stream_interleaved; model fetch_pipeline.m; calls_slow_l2_small
    * - R2-6
-     - A BTB override of the redirect target's block refetches it and misses
-       both latency figures.
+     - A BTB override of the redirect target's block refetches it and misses both latency figures.
      - M
-     - to be decided
-     - not yet
+     - The in-flight copy of the overridden block is updated in the I-cache stages, fetch goes on after it, and only younger blocks are flushed.
+     - icache/override, icache/override_small; proof recovery (ap_override_ptr); cfi_redirect_latency_large (9 cycles, limit 10)
