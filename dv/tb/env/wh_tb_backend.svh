@@ -531,6 +531,14 @@ class wh_tb_backend;
     if (rate_done && rate_stop_cycle > rate_start_cycle) begin
       rate = real'(rate_uops) / real'(rate_stop_cycle - rate_start_cycle);
       $display("measure: uops_per_cycle %0.3f", rate);
+      if (options.min_rate_milli != 0 && rate * 1000.0 < real'(options.min_rate_milli)) begin
+        $error("backend: %0.3f micro-ops per cycle, below the %0.3f required", rate,
+               real'(options.min_rate_milli) / 1000.0);
+        errors++;
+      end
+    end else if (options.min_rate_milli != 0) begin
+      $error("backend: the delivery rate was not measured");
+      errors++;
     end
     if (returns != 0) begin
       $display("measure: return_prediction_pct %0.2f",

@@ -74,6 +74,7 @@ class wh_tb_options;
   int unsigned watchdog_cycles = 20000;
   longint unsigned max_cycles = 5_000_000;
   int unsigned redirect_limit = 0;  // nonzero: fail on a slower redirect on a cache hit
+  int unsigned min_rate_milli = 0;  // nonzero: fail below this many micro-ops per 1000 cycles
   int unsigned error_limit = 0;  // errors tolerated before the test stops; it fails anyway
   int unsigned verbose = 0;
 
@@ -157,6 +158,7 @@ class wh_tb_options;
     void'($value$plusargs("watchdog_cycles=%d", watchdog_cycles));
     void'($value$plusargs("max_cycles=%d", max_cycles));
     void'($value$plusargs("redirect_limit=%d", redirect_limit));
+    void'($value$plusargs("min_rate_milli=%d", min_rate_milli));
     void'($value$plusargs("error_limit=%d", error_limit));
     void'($value$plusargs("verbose=%d", verbose));
   endfunction
