@@ -5,55 +5,125 @@ branch prediction unit runs ahead of fetch and fills a fetch target queue. Fetch
 drains it through an ITLB, a non-blocking instruction cache with an AXI4 fill
 port, a predecoder and aligner and a multi-wide decoder with fusion, and writes
 a micro-op queue whose read side is the delivery port. Recovery control owns
-every flush and restart.
+every flush and restart, and an APB register block holds the settings, an
+error log and event counters.
 
 ```
  redirect, commit --> recovery --> flush and restart to every unit
  bpu (uBTB, BTB) --> ftq --+--> itlb + icache --> aligner --> decoder --> uop queue --> delivery
                            +--> run-ahead --> icache MSHRs --> AXI4 read
+ APB --> regs (settings, error log, counters) --> err_irq
 ```
 
 Two builds ship, selected by the file list: `rtl/wh_ifu_large.f` (32-byte
 window, 6-wide decode, 8 micro-ops per cycle, 64 KB 8-way I-cache, 16 MSHRs,
 48-entry FTQ and ITLB) and `rtl/wh_ifu_small.f` (16 bytes, 3, 4, 32 KB 4-way,
-8 MSHRs, 24-entry FTQ, 32-entry ITLB). Both target 400 MHz in ASAP7.
+8 MSHRs, 24-entry FTQ, 32-entry ITLB). Both target 400 MHz in ASAP7. The
+interface is specified in [doc/interface.rst](doc/interface.rst), the
+microarchitecture in [doc/architecture.rst](doc/architecture.rst), and the
+review of the plan in [doc/design_review.rst](doc/design_review.rst). The C
+register header is `sw/wh_ifu_regs.h`.
 
-## Features that work
+## Features
 
-To be filled in as the units land.
+- 64-entry zero-bubble uBTB, and a block-keyed main BTB (8K entries, 4-way)
+  that overrides it in the second cycle, with far targets through a region
+  table; global and path history with per-block checkpoints.
+- 48-block FTQ with BPU, prefetch, fetch and commit pointers, retire-through
+  commit, checkpoints in two one-port banks, and FTQ run-ahead line requests.
+- 48-entry fully associative ITLB, Sv39 and Sv48 with every page size, M/S/U
+  checks, one demand walk, SFENCE.VMA by address and ASID.
+- 64 KB 8-way I-cache, VIPT, one access per block across a line boundary, tag
+  and data parity, probe tags, tree PLRU, 16 MSHRs with way reservation,
+  merging, stale fills after FENCE.I, and AXI4 fills in two 256-bit beats.
+- Predecode of the whole window, split instructions across blocks, lines and
+  pages, the restart point, compaction from two blocks, and early redirects.
+- 6-wide RV64GC decode (RV64IMAFDC, Zicsr, Zifencei) into the micro-op
+  format, with six fusion idioms.
+- Recovery of every redirect source, FENCE.I, SFENCE.VMA, and a watchdog.
+- APB4 register block with enables, watchdog limit, error log and counters.
 
 ## Layout
 
 | Folder | Content |
 |---|---|
 | rtl/ | the design, one module per file, and the two file lists |
-| dv/ | unit testbenches, the top-level testbench, reference model, test programs, mutant table |
+| dv/ | unit testbenches, the top-level testbench and reference model, test programs, mutant table |
 | doc/ | interface specification, microarchitecture, design review |
+| formal/ | proofs at small sizes and their assertions for simulation |
 | model/ | protocol models of the I-cache fill path |
-| syn/ | constraints and RAM macro mapping |
+| syn/ | constraints, layout settings and the RAM macro mapping |
+| sw/ | the C register header |
 | lint/ | lint waivers, each with its reason |
-| tools/ | everything that names the team's simulator, synthesis, layout and equivalence tools |
+| tools/ | everything that names the team's simulator, synthesis, layout and equivalence tools ([tools/README.rst](tools/README.rst)) |
 
 ## Running
 
-The test command is `make ci`. It runs `lint` (Verilator `-Wall` and slang on
-both builds), `elab` (the synthesis front end's check for latches, loops and
-undriven or multiply driven nets) and `test` (unit and top-level tests under
-the simulator, with each testbench also built and run under Verilator), then
-prints one summary line. `.ci/run` installs the Debian packages the tests use
-and calls it. `make mutants` and `make model` run outside CI. The tools and
-their versions are listed in [tools/README.rst](tools/README.rst).
+The test command is `make ci`. It runs:
 
-Test programs are compiled with `gcc-riscv64-unknown-elf`. Spike is not served
-by any package registry these machines reach, so Debian's QEMU user-mode
-emulator (`qemu-riscv64`) stands in for it: it logs the address of every
-executed instruction, and the trace flow reads the instruction bits from the
-program image.
+- `lint`: Verilator `-Wall` and slang on both builds;
+- `elab`: the synthesis front end's check for latches, loops and undriven or
+  multiply driven nets, on both builds;
+- `test`: the unit testbenches and the top-level tests under the simulator,
+  with each testbench also built and run under Verilator;
+- `formal`: the proofs in `formal/`;
+- `mutants`: the mutant table of `dv/mutants/`;
+
+and ends with one line, `N passed, N failed`. `.ci/run` installs the Debian
+packages the tests use and calls it. `make model` checks the fill-path models
+and `make synth` (or `make synth-unit UNIT=wh_ftq`) synthesizes and times the
+design; both run outside CI.
+
+Test programs in `dv/tests/cases/` are compiled with `gcc-riscv64-unknown-elf`.
+Spike is not served by any package registry these machines reach, so Debian's
+QEMU user-mode emulator (`qemu-riscv64`, package `qemu-user`) stands in for it.
+It logs the address of every executed instruction, and the trace flow takes
+the instruction bits from the program image, with code stores applied at each
+FENCE.I. The top-level bench checks every micro-op that survives the flushes
+against the reference model's decode of that trace.
 
 ## Measured results
 
-None yet.
+| Figure | Target | Measured | Make target, test |
+|---|---|---|---|
+| Redirect to first micro-op, I-cache hit | at most 10 cycles | 9 cycles (every hit sample) | `make test`, cfi_redirect_latency_large |
+| Redirect to first micro-op, micro-op cache hit | at most 6 cycles | not measured, no micro-op cache | |
+| Loop with a taken branch every 8 instructions, large | at least 5.0 micro-ops per cycle from the micro-op cache | 5.98 from the I-cache path | `make test`, kernel8_rate_large |
+| Same loop, small build | none | 2.82 | `make test`, kernel8_rate_small |
+| Straight-line code, large | none | 5.31 | `make test`, straight_large |
+| Returns predicted, recursion to depth 400 | at least 99% | 98.7% with the BTB alone, no return stack | `make test`, recurse_returns_large |
+| Clock, whole large design, synthesis estimate with wires | 2,500 ps | met with 98 ps to spare; 427,077 cells, 126,975 µm², 109 macros | `make synth` |
+| Routed unit: wh_recovery | no violation, both corners | every net routed, 0 DRC, setup +128.6 ps, hold +4.1 ps | `make synth-unit pnr-unit UNIT=wh_recovery` |
 
 ## Known issues
 
-To be filled in.
+- The micro-op cache, the TAGE and ITTAGE predictors, the return and shadow
+  stacks and the call-graph prefetcher are not built, so neither are the
+  figures that depend on them: the 6-cycle redirect on a micro-op cache hit,
+  5.0 micro-ops per cycle from the micro-op cache, 99% of returns at depth 400
+  (98.7% measured with the BTB alone), and the prefetcher's miss reduction and
+  accuracy. Their enables, UC_ENTER and the throttle registers have no unit
+  behind them yet.
+- Line and branch coverage is not measured; the coverage target does not
+  exist yet.
+- Ten of the thirty mutants are still to be drawn, for the units above.
+- Place and route of the whole design (`make pnr`) and the equivalence check of
+  a routed netlist have not been run; only wh_recovery was routed. OpenSTA on
+  the unplaced netlist shows the reset network, which is unbuffered before
+  placement, at -27.6 ns, and -21.5 ps of hold at the fast corner before hold
+  fixing; the netlist has not been simulated from X.
+- Three flop arrays exceed 4,096 bits because the microarchitecture keeps them
+  in flops for their many ports: the micro-op queue (12,320 bits, 8 read and
+  8 write ports), the uBTB (4,928 bits, searched in one cycle) and the FTQ
+  blocks (5,760 bits, 3 read ports).
+- The RAM wrappers hold their read data through writes and idle cycles, and
+  the macro models in `syn/ram/` do too. The platform's own macro views give
+  X when disabled, so the real macros may need a hold register.
+- If software maps one page as global in one address space and not in
+  another, two ITLB entries can hit at once (an assertion fires).
+- Blocks predicted during the BTB's reset sweep carry no BTB lookup result, so
+  their training may allocate a duplicate entry early on.
+- `ev_pf_dropped` counts drops in different stages of one cycle as one, and
+  the register block ignores PPROT.
+- The formal proof of the ITLB runs at 2 entries, and the MSHR proof takes the
+  MSHR block alone with its interface assumed.
