@@ -80,6 +80,9 @@ module tb_aligner;
   int backend_percent;
   int refetch_percent;
   int override_percent;
+  bit hold_input;  // present no new packet
+  bit force_backend;  // backend redirect to force_pc in the next cycle
+  longint force_pc;
 
   // restart point: after the last instruction taken by decode
   int rp_seq;
@@ -99,6 +102,7 @@ module tb_aligner;
   int n_drop_skip;
   int n_carry;
   int idle_cycles;
+  int n_hold_checks[2];
 
   function automatic void fail(string msg);
     errors++;
@@ -320,6 +324,12 @@ module tb_aligner;
       f.valid = 1;
       f.src   = FL_PREDECODE;
       f.ptr   = ptr_inc_tb(pd_redirect.ptr);
+    end else if (force_backend) begin
+      f.valid = 1;
+      f.src = FL_BACKEND;
+      f.all = 1;
+      new_pc = force_pc;
+      force_backend = 0;
     end else if (r < backend_percent) begin
       f.valid = 1;
       f.src = FL_BACKEND;
@@ -346,7 +356,7 @@ module tb_aligner;
 
     // packet port: a presented packet stays until it is taken or flushed
     form_blocks();
-    if (!pkt_up && send_seq < gen_seq && rng.chance(valid_percent)) begin
+    if (!pkt_up && !hold_input && send_seq < gen_seq && rng.chance(valid_percent)) begin
       pkt_up = 1;
       pkt_seq = send_seq;
       fpkt = packet(blocks[send_seq]);
@@ -450,6 +460,26 @@ module tb_aligner;
   function automatic void lay32(longint from, longint to);
     for (longint a = from; a < to; a += 4) begin
       mem.put32(a, {12'(rng.below(4096)), 5'(rng.below(32)), 3'b000, 5'(rng.below(32)), 7'h13});
+    end
+  endfunction
+
+  // 16-bit and 32-bit instructions without transfers, so that blocks end on
+  // either kind of parcel
+  localparam longint HOLD_BASE = 64'h0000_0080_0000;
+  bit inst_start[longint];
+
+  function automatic void lay_mixed(longint from, longint to);
+    longint a;
+    a = from;
+    while (a < to) begin
+      inst_start[a] = 1;
+      if (rng.chance(30)) begin
+        mem.put16(a, mem.plain16());
+        a += 2;
+      end else begin
+        mem.put32(a, {12'(rng.below(4096)), 5'(rng.below(32)), 3'b000, 5'(rng.below(32)), 7'h13});
+        a += 4;
+      end
     end
   endfunction
 
@@ -575,6 +605,12 @@ module tb_aligner;
         quiet(p);
         mem.mix = MIX_ADDIW;
       end
+      "holds_parcel": begin
+        p = HOLD_BASE;
+        quiet(p);
+        mem.mix = MIX_ALU32;
+        lay_mixed(p, p + 65536);
+      end
       "throughput": begin
         p = 64'h0000_0070_0000;
         quiet(p);
@@ -616,6 +652,17 @@ module tb_aligner;
       "addiw": begin
         if (n_redirect != 0) fail("C.ADDIW redirected");
       end
+      "holds_parcel": begin
+        $display("holds_parcel: %0d pauses with a waiting parcel, %0d without", n_hold_checks[1],
+                 n_hold_checks[0]);
+        if (n_hold_checks[1] < 5 || n_hold_checks[0] < 5) begin
+          fail($sformatf(
+               "%0d pauses with a waiting parcel and %0d without, 5 of each expected",
+               n_hold_checks[1],
+               n_hold_checks[0]
+               ));
+        end
+      end
       "throughput": begin
         real rate;
         rate = real'(n_steady_insts) / real'(cycles - 20);
@@ -629,6 +676,68 @@ module tb_aligner;
       default: ;
     endcase
   endfunction
+
+  // ---------------------------------------------------------------------------
+  // WAITING PARCEL
+  // ---------------------------------------------------------------------------
+  // The input pauses until every expected instruction has gone out and the
+  // last packet has settled in the buffer. From then on the aligner holds a
+  // parcel exactly when the model waits for the next block's first parcel.
+  localparam int SETTLE_CYCLES = 6;
+  localparam int HOLD_CYCLES = 8;
+  localparam int DRAIN_MAX = 200;
+  localparam int PAUSES = 40;
+
+  task automatic pause_and_check();
+    int waited;
+    bit expect_hold;
+    bit wrong;
+    hold_input = 1;
+    waited = 0;
+    while ((pkt_up || model.exp_inst.size() != 0 || model.exp_rd.size() != 0) &&
+           waited < DRAIN_MAX) begin
+      step();
+      waited++;
+    end
+    if (waited == DRAIN_MAX) fail("stream not drained during a pause");
+    repeat (SETTLE_CYCLES) step();
+    expect_hold = model.tail_valid;
+    wrong = 0;
+    for (int c = 0; c < HOLD_CYCLES; c++) begin
+      if (holds_parcel !== expect_hold && !wrong) begin
+        wrong = 1;
+        fail($sformatf(
+             "holds_parcel %b in a pause after block %0d, expected %b",
+             holds_parcel,
+             send_seq - 1,
+             expect_hold
+             ));
+      end
+      step();
+    end
+    n_hold_checks[expect_hold]++;
+  endtask
+
+  // Pauses after a varying number of blocks, so that the waiting parcel sits
+  // at varying buffer positions. A backend redirect in some pauses drops it.
+  task automatic run_holds();
+    for (int n = 0; n < PAUSES && errors < 10; n++) begin
+      int target_seq;
+      hold_input = 0;
+      target_seq = send_seq + 1 + rng.below(6);
+      while (send_seq < target_seq && errors < 10) step();
+      pause_and_check();
+      if (rng.chance(25)) begin
+        longint pc;
+        pc = HOLD_BASE + 2 * rng.below(20000);
+        while (!inst_start.exists(pc)) pc += 2;
+        force_pc = pc;
+        force_backend = 1;
+        step();
+        pause_and_check();
+      end
+    end
+  endtask
 
   // ---------------------------------------------------------------------------
   // MAIN
@@ -652,6 +761,10 @@ module tb_aligner;
     xlate_on = 1'b0;
     rp_seq = 0;
     rp_off = 0;
+    hold_input = 0;
+    force_backend = 0;
+    force_pc = 0;
+    n_hold_checks = '{0, 0};
     setup();
     if (test_name == "throughput") n_cycles = 400;
     else if (test_name != "random" && test_name != "random_clean" && n_cycles > 2000)
@@ -667,14 +780,18 @@ module tb_aligner;
     model.hi_tval  = hi_tval;
     model.xlate_on = xlate_on;
 
-    for (int c = 0; c < n_cycles && errors < 10; c++) begin
-      step();
-      model.hi_tval  = hi_tval;
-      model.xlate_on = xlate_on;
-      if (test_name == "throughput" && c == 20) begin
-        checked = 0;
-        n_steady_insts = 0;
-        cycles = 0;
+    if (test_name == "holds_parcel") begin
+      run_holds();
+    end else begin
+      for (int c = 0; c < n_cycles && errors < 10; c++) begin
+        step();
+        model.hi_tval  = hi_tval;
+        model.xlate_on = xlate_on;
+        if (test_name == "throughput" && c == 20) begin
+          checked = 0;
+          n_steady_insts = 0;
+          cycles = 0;
+        end
       end
     end
     final_checks();

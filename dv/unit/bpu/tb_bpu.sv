@@ -223,6 +223,7 @@ module tb;
   // CHECKER
   // ---------------------------------------------------------------------------
   bpu_ref_model model;
+  string test_name;
   int errors;
   int cycle;
   int fires;
@@ -537,26 +538,8 @@ module tb;
     return e;
   endfunction
 
-  initial begin
-    errors = 0;
-    cycle = 0;
-    fires = 0;
-    overrides = 0;
-    check_on = 0;
-    expect_no_bubble = 0;
-    have_expect = 0;
-    ovr_due = 0;
-    model = new(W);
-    restart = '0;
-    flush = '0;
-    train = '0;
-    train_valid = 1'b0;
-    ftq_wr_ready = 1'b1;
-    rst_n = 1'b0;
-    step(3);
-    rst_n = 1'b1;
-    check_on = 1;
-
+  // Training, prediction, override and replay checks
+  task automatic run_main();
     // -------------------------------------------------------------------------
     // Fall-through blocks during the sweep, including a page end
     // -------------------------------------------------------------------------
@@ -818,6 +801,98 @@ module tb;
         end
       end
     end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // REGION TABLE
+  // ---------------------------------------------------------------------------
+  // Two blocks jump to each other across far regions, so both targets sit in
+  // the region table. Blocks that jump within their own region need no row,
+  // so however many of them are trained, the pair keeps its whole targets.
+  localparam int NEAR_N = 2 * REGION_N + 2;
+
+  task automatic run_region();
+    logic [VA_W-1:0] far_start[2];
+    logic [VA_W-1:0] near_start[NEAR_N];
+
+    ftq_wr_ready = 1'b0;
+    while (!dut.btb_sweep_done) step();
+    step(4);
+
+    far_start[0] = 48'h0000_0800_0000 + VA_W'(2 * $urandom_range(0, 1000));
+    far_start[1] = 48'h0200_0000_0000 + VA_W'(2 * $urandom_range(0, 1000));
+    for (int i = 0; i < 2; i++) begin
+      entry_t e;
+      e = make_entry(5, far_start[i], far_start[1-i]);
+      model.set_entry(far_start[i], e);
+      send_train(redirect_record(far_start[i], e, i));
+    end
+    step(8);
+
+    fires = 0;
+    ftq_wr_ready = 1'b1;
+    do_restart(far_start[0], wh_ftq_ptr_t'(1));
+    step(20);
+    ftq_wr_ready = 1'b0;
+    step(6);
+    if (fires < 10) fail($sformatf("%0d blocks on the far pair before the near blocks", fires));
+
+    // Near blocks, one region each, in the ways the pair does not use
+    for (int i = 0; i < NEAR_N; i++) begin
+      entry_t e;
+      near_start[i] = 48'h0000_4000_0000 + VA_W'(i) * 48'h0020_0000 +
+          VA_W'(2 * $urandom_range(0, 1000));
+      e = make_entry(0, near_start[i], near_start[i] + VA_W'(256 + 2 * $urandom_range(0, 500)));
+      model.set_entry(near_start[i], e);
+      send_train(redirect_record(near_start[i], e, 2 + i % 2));
+    end
+    step(8);
+
+    ftq_wr_ready = 1'b1;
+    for (int i = 0; i < NEAR_N; i++) begin
+      do_restart(near_start[i], wh_ftq_ptr_t'(i % FTQ_N));
+      step(3);
+    end
+    ftq_wr_ready = 1'b0;
+    step(6);
+
+    fires = 0;
+    overrides = 0;
+    ftq_wr_ready = 1'b1;
+    do_restart(far_start[0], wh_ftq_ptr_t'(2));
+    step(20);
+    do_restart(far_start[1], wh_ftq_ptr_t'(3));
+    step(20);
+    ftq_wr_ready = 1'b0;
+    step(6);
+    if (fires < 20) fail($sformatf("%0d blocks on the far pair after the near blocks", fires));
+  endtask
+
+  initial begin
+    errors = 0;
+    cycle = 0;
+    fires = 0;
+    overrides = 0;
+    check_on = 0;
+    expect_no_bubble = 0;
+    have_expect = 0;
+    ovr_due = 0;
+    model = new(W);
+    restart = '0;
+    flush = '0;
+    train = '0;
+    train_valid = 1'b0;
+    ftq_wr_ready = 1'b1;
+    rst_n = 1'b0;
+    step(3);
+    rst_n = 1'b1;
+    check_on = 1;
+    if (!$value$plusargs("test=%s", test_name)) test_name = "main";
+    case (test_name)
+      "main":   run_main();
+      "region": run_region();
+      default:  fail($sformatf("unknown test %s", test_name));
+    endcase
 
     step(10);
     $display("bpu: %0d fires, %0d overrides checked", fires, overrides);
