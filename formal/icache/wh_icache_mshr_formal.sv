@@ -25,6 +25,9 @@ module wh_icache_mshr_formal #(
     input logic [NMATCH-1:0][LINE_W-1:0] m_line,
     input logic [NMERGE-1:0] mg_valid,
     input logic [NMERGE-1:0][ID_W-1:0] mg_id,
+    input logic hold,
+    input logic [NMERGE-1:0] rel_valid,
+    input logic [NMERGE-1:0][ID_W-1:0] rel_id,
     input logic [NRES-1:0][SET_W-1:0] rs_set,
     input logic ar_load,
     input logic [ID_W-1:0] ar_load_id,
@@ -96,6 +99,9 @@ module wh_icache_mshr_formal #(
       .m_stale(m_stale),
       .mg_valid(mg_valid),
       .mg_id(mg_id),
+      .hold(hold),
+      .rel_valid(rel_valid),
+      .rel_id(rel_id),
       .rs_set(rs_set),
       .rs_mask(rs_mask),
       .ar_pend(ar_pend),
@@ -178,7 +184,7 @@ module wh_icache_mshr_formal #(
     line_checked = 1'b0;
     way_checked  = 1'b0;
     for (int p = 0; p < NMATCH; p++) begin
-      ending = beat_valid && beat_last && beat_id == m_id[p];
+      ending = beat_valid && beat_last && beat_id == m_id[p] && !u_dut.hold_now;
       if (m_line[p] == alloc_line && (!m_hit[p] || ending)) line_checked = 1'b1;
     end
     for (int p = 0; p < NRES; p++) begin
@@ -189,6 +195,11 @@ module wh_icache_mshr_formal #(
   always_comb begin
     if (rst_n) begin
       if (alloc_valid) assume (free_any && line_checked && way_checked);
+      // F2 match ports skip held entries, and F2 allocates a held line only
+      // in the cycle it releases it.
+      for (int i = 0; i < MSHRS; i++) begin
+        if (alloc_valid && u_dut.hold_q[i] && !u_dut.rel_mask[i]) assume (u_dut.line_q[i] != alloc_line);
+      end
       for (int p = 0; p < NMERGE; p++) begin
         if (mg_valid[p]) assume (u_dut.busy_q[mg_id[p]]);
       end
@@ -271,11 +282,15 @@ module wh_icache_mshr_formal #(
       assert (((axi_out_q | loaded_q) & ~u_dut.busy_q) == '0 && (loaded_q & axi_out_q) == '0);
       ap_beat_track :
       assert (((u_dut.beat1_q ^ axi_beat1_q) & axi_out_q) == '0 &&
-                              (u_dut.beat1_q & u_dut.busy_q & ~axi_out_q) == '0 &&
+                              (u_dut.beat1_q & u_dut.busy_q & ~u_dut.hold_q & ~axi_out_q) == '0 &&
                               (u_dut.err_q & u_dut.busy_q & ~axi_out_q) == '0 &&
                               (u_dut.sent_q & u_dut.busy_q) == axi_out_q &&
                               ((u_dut.pend_q & u_dut.busy_q) & (axi_out_q | loaded_q)) == '0 &&
-                              ((~u_dut.pend_q & u_dut.busy_q) & ~(axi_out_q | loaded_q)) == '0);
+                              ((~u_dut.pend_q & u_dut.busy_q & ~u_dut.hold_q) & ~(axi_out_q | loaded_q)) == '0);
+      ap_hold :
+      assert ((u_dut.hold_q & ~u_dut.busy_q) == '0 &&
+              (u_dut.hold_q & (u_dut.sent_q | u_dut.pend_q | u_dut.stale_q | u_dut.err_q |
+                               axi_out_q | loaded_q)) == '0);
       ap_stale_busy : assert ((u_dut.stale_q & ~u_dut.busy_q) == '0);
     end
   end

@@ -187,6 +187,9 @@ module wh_icache
   logic [2:0] m_stale;
   logic [NLINE-1:0] mg_valid;
   logic [NLINE-1:0][ID_W-1:0] mg_id;
+  logic hold_fill;
+  logic [NLINE-1:0] rel_valid;
+  logic [NLINE-1:0][ID_W-1:0] rel_id;
   logic [1:0][SET_W-1:0] rs_set;
   logic [1:0][WAYS-1:0] rs_mask;
   logic [MSHRS-1:0] ar_pend;
@@ -310,6 +313,8 @@ module wh_icache
   logic [NLINE-1:0][ID_W-1:0] f2_wait_id_q;
   logic [NLINE-1:0] f2_retry_q;
   logic [NLINE-1:0] f2_counted_q;  // demand miss already counted for the line
+  logic [NLINE-1:0] f2_hold_q;  // the MSHR that filled the line keeps its way
+  logic [NLINE-1:0][ID_W-1:0] f2_hold_id_q;
   logic f2_starved_q;  // a demand miss found no MSHR or way and waits for one
   logic [MAX_PARCELS-1:0][15:0] f2_parcels_q;
   look_t f2_stat_q;
@@ -647,6 +652,7 @@ module wh_icache
   logic [NLINE-1:0][ID_W-1:0] nx_wait_id;
   logic [NLINE-1:0] nx_retry;
   logic [NLINE-1:0] nx_fault;
+  logic [NLINE-1:0] nx_wake;
   logic nx_replay;
 
   assign eval = f2_valid_q && f2_look_q && xl_ok;
@@ -681,6 +687,7 @@ module wh_icache
     nx_wait_id = f2_wait_id_q;
     nx_retry = f2_retry_q;
     nx_fault = f2_fault_q;
+    nx_wake = '0;
     nx_replay = 1'b0;
     mg_valid = '0;
     mg_id = m_id[NLINE-1:0];
@@ -698,6 +705,7 @@ module wh_icache
           end else if (m_hit[l]) begin
             if (done_match[l]) begin
               nx_replay   = 1'b1;
+              nx_wake[l]  = 1'b1;
               nx_fault[l] = done_err && !done_stale;
             end else begin
               nx_wait[l] = 1'b1;
@@ -712,10 +720,15 @@ module wh_icache
       if (want_alloc[LA] && want_alloc[LB]) begin
         nx_replay = 1'b1;
       end
+      // A fill ending now frees its MSHR and way at this edge without a
+      // later wake-up, and may be the last one in flight, so a miss that
+      // found none reads again instead of waiting.
       if (want_alloc[LA] || want_alloc[LB]) begin
         if (f2_alloc) begin
           nx_wait[alloc_line_b] = 1'b1;
           nx_wait_id[alloc_line_b] = free_id;
+        end else if (done_valid || (|rel_valid)) begin
+          nx_replay = 1'b1;
         end else begin
           nx_retry[alloc_line_b] = 1'b1;
         end
@@ -725,6 +738,7 @@ module wh_icache
       for (int l = 0; l < NLINE; l++) begin
         if (f2_wait_q[l] && done_valid && done_id == f2_wait_id_q[l]) begin
           nx_wait[l] = 1'b0;
+          nx_wake[l] = 1'b1;
           nx_replay  = 1'b1;
           if (done_err && !done_stale) begin
             nx_fault[l] = 1'b1;
@@ -750,6 +764,46 @@ module wh_icache
   end
 
   assign ev_demand_miss = 2'(dm_event[LA]) + 2'(dm_event[LB]);
+
+  // ---------------------------------------------------------------------------
+  // F2: HOLD FOR REPLAY
+  // ---------------------------------------------------------------------------
+  // The MSHR whose fill wakes the block stays busy with its way reserved, so
+  // that no other fill can evict the line before the block has it. A
+  // crossing block may wait on its other line meanwhile. The hold ends when
+  // the block leaves F2 or a lookup no longer finds the line intact.
+  assign hold_fill = fill_ins && (|nx_wake) && !f2_kill;
+
+  always_comb begin
+    for (int l = 0; l < NLINE; l++) begin
+      rel_id[l] = f2_hold_id_q[l];
+      rel_valid[l] = f2_hold_q[l]
+                  && (f2_free || fence_i || (eval && !(act[l] && lhit[l] && !derr[l])));
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      f2_hold_q <= '0;
+    end else begin
+      for (int l = 0; l < NLINE; l++) begin
+        if (rel_valid[l]) begin
+          f2_hold_q[l] <= 1'b0;
+        end
+        if (hold_fill && nx_wake[l]) begin
+          f2_hold_q[l] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int l = 0; l < NLINE; l++) begin
+      if (hold_fill && nx_wake[l]) begin
+        f2_hold_id_q[l] <= done_id;
+      end
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // F2: PACKET
@@ -1086,6 +1140,9 @@ module wh_icache
       .m_stale(m_stale),
       .mg_valid(mg_valid),
       .mg_id(mg_id),
+      .hold(hold_fill),
+      .rel_valid(rel_valid),
+      .rel_id(rel_id),
       .rs_set(rs_set),
       .rs_mask(rs_mask),
       .ar_pend(ar_pend),
@@ -1262,6 +1319,13 @@ module wh_icache
   a_block_in_page :
   assert property (@(posedge clk) disable iff (in_reset)
     f0_take |-> (13'(fetch_block.start[PAGE_OFF_W-1:0]) + 13'(fetch_block.len)) <= 13'(4096));
+  a_hold_one_line :
+  assert property (@(posedge clk) disable iff (in_reset) $onehot0(nx_wake & {NLINE{done_valid}}));
+  a_hold_distinct :
+  assert property (@(posedge clk) disable iff (in_reset)
+    &f2_hold_q |-> f2_hold_id_q[LA] != f2_hold_id_q[LB]);
+  a_hold_in_f2 :
+  assert property (@(posedge clk) disable iff (in_reset) f2_hold_q != '0 |-> f2_valid_q);
   a_err_overflow :
   assert property (@(posedge clk) disable iff (in_reset) !overflow);
 `endif

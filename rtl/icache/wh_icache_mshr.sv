@@ -29,7 +29,8 @@ module wh_icache_mshr #(
     output logic [ CNT_W-1:0] free_cnt,
     output logic [ CNT_W-1:0] pf_cnt,
 
-    // Line match against every busy MSHR, stale included
+    // Line match against every busy MSHR, stale included. The first NMERGE
+    // ports serve F2 and skip held entries, which the others still match.
     input logic [NMATCH-1:0][LINE_W-1:0] m_line,
     output logic [NMATCH-1:0] m_hit,
     output logic [NMATCH-1:0][ID_W-1:0] m_id,
@@ -38,6 +39,11 @@ module wh_icache_mshr #(
     // Demand merge into a held line
     input logic [NMERGE-1:0] mg_valid,
     input logic [NMERGE-1:0][ID_W-1:0] mg_id,
+
+    // Entries held for the replay of the block their fill woke
+    input logic hold,  // the fill ending in this cycle keeps its entry and way
+    input logic [NMERGE-1:0] rel_valid,
+    input logic [NMERGE-1:0][ID_W-1:0] rel_id,
 
     // Ways reserved in a set
     input  logic [NRES-1:0][SET_W-1:0] rs_set,
@@ -89,6 +95,7 @@ module wh_icache_mshr #(
   logic [MSHRS-1:0]             demand_q;
   logic [MSHRS-1:0]             pf_q;
   logic [MSHRS-1:0]             ahead_q;  // allocated by the run-ahead path
+  logic [MSHRS-1:0]             hold_q;  // line installed, way kept for the replay
   logic [MSHRS-1:0]             priv_q;
   logic [MSHRS-1:0][LINE_W-1:0] line_q;
   logic [MSHRS-1:0][ SET_W-1:0] set_q;
@@ -116,13 +123,16 @@ module wh_icache_mshr #(
   // ---------------------------------------------------------------------------
   // MATCH AND RESERVATION
   // ---------------------------------------------------------------------------
+  // A held entry has installed its line, so F2 looks for the line in the
+  // cache and never waits on the entry. A run-ahead request that matches it
+  // is dropped.
   always_comb begin
     for (int p = 0; p < NMATCH; p++) begin
       m_hit[p] = 1'b0;
       m_id[p] = '0;
       m_stale[p] = 1'b0;
       for (int i = 0; i < MSHRS; i++) begin
-        if (busy_q[i] && line_q[i] == m_line[p]) begin
+        if (busy_q[i] && !(p < NMERGE && hold_q[i]) && line_q[i] == m_line[p]) begin
           m_hit[p] = 1'b1;
           m_id[p] = ID_W'(i);
           m_stale[p] = stale_q[i];
@@ -173,6 +183,26 @@ module wh_icache_mshr #(
   assign done_demand = demand_q[beat_id];
 
   // ---------------------------------------------------------------------------
+  // HOLD FOR REPLAY
+  // ---------------------------------------------------------------------------
+  // Only a good install that wakes a block is held, and only a held entry is
+  // released.
+  logic hold_now;
+  logic [MSHRS-1:0] rel_mask;
+
+  assign hold_now = hold && beat_valid && beat_last && !beat_stale && !beat_any_err;
+
+  always_comb begin
+    rel_mask = '0;
+    for (int p = 0; p < NMERGE; p++) begin
+      if (rel_valid[p]) begin
+        rel_mask[rel_id[p]] = 1'b1;
+      end
+    end
+    rel_mask = rel_mask & hold_q;
+  end
+
+  // ---------------------------------------------------------------------------
   // STATE UPDATE
   // ---------------------------------------------------------------------------
   always_ff @(posedge clk or negedge rst_n) begin
@@ -187,6 +217,7 @@ module wh_icache_mshr #(
       pf_q <= '0;
       ahead_q <= '0;
       priv_q <= '0;
+      hold_q <= '0;
     end else begin
       for (int p = 0; p < NMERGE; p++) begin
         if (mg_valid[p]) begin
@@ -194,8 +225,17 @@ module wh_icache_mshr #(
           pf_q[mg_id[p]] <= 1'b0;
         end
       end
+      // FENCE.I frees held entries, whose lines it invalidates.
       if (fence_i) begin
-        stale_q <= busy_q;
+        stale_q <= busy_q & ~hold_q;
+        busy_q  <= busy_q & ~hold_q;
+        hold_q  <= '0;
+      end
+      for (int i = 0; i < MSHRS; i++) begin
+        if (rel_mask[i]) begin
+          busy_q[i] <= 1'b0;
+          hold_q[i] <= 1'b0;
+        end
       end
       if (ar_load) begin
         pend_q[ar_load_id] <= 1'b0;
@@ -209,7 +249,9 @@ module wh_icache_mshr #(
           err_q[beat_id] <= 1'b1;
         end
         if (beat_last) begin
-          busy_q[beat_id]  <= 1'b0;
+          busy_q[beat_id]  <= hold_now;
+          hold_q[beat_id]  <= hold_now;
+          sent_q[beat_id]  <= 1'b0;
           stale_q[beat_id] <= 1'b0;
         end
       end
@@ -224,6 +266,7 @@ module wh_icache_mshr #(
         pf_q[free_id] <= alloc_pf;
         ahead_q[free_id] <= !alloc_demand;
         priv_q[free_id] <= alloc_priv;
+        hold_q[free_id] <= 1'b0;
       end
     end
   end
@@ -253,6 +296,16 @@ module wh_icache_mshr #(
     beat_valid |-> (beat_last == beat1_q[beat_id]));
   a_load_pending :
   assert property (@(posedge clk) disable iff (in_reset) ar_load |-> ar_pend[ar_load_id]);
+  a_hold_install :
+  assert property (@(posedge clk) disable iff (in_reset) hold |-> fill_ins);
+  for (genvar p = 0; p < NMERGE; p++) begin : g_release_check
+    a_release_held :
+    assert property (@(posedge clk) disable iff (in_reset) rel_valid[p] |-> hold_q[rel_id[p]]);
+  end
+  a_held_owes_nothing :
+  assert property (@(posedge clk) disable iff (in_reset) (hold_q & (sent_q | pend_q)) == '0);
+  a_held_busy :
+  assert property (@(posedge clk) disable iff (in_reset) (hold_q & ~busy_q) == '0);
   a_fire_once :
   assert property (@(posedge clk) disable iff (in_reset)
     ar_fire |-> busy_q[ar_fire_id] && !sent_q[ar_fire_id] && !pend_q[ar_fire_id]);
@@ -277,12 +330,13 @@ module wh_icache_mshr #(
   a_unique_lines_and_ways :
   assert property (@(posedge clk) disable iff (in_reset) unique_ok);
 
-  // A new entry must not take a line or a way another one already holds.
+  // A new entry must not take a line or a way another one already holds. A
+  // held entry released in this cycle may see its line allocated again.
   logic [MSHRS-1:0] alloc_clash;
   always_comb begin
     for (int i = 0; i < MSHRS; i++) begin
-      alloc_clash[i] = busy_q[i] && !(beat_valid && beat_last && beat_id == ID_W'(i))
-                    && (line_q[i] == alloc_line
+      alloc_clash[i] = busy_q[i] && !(beat_valid && beat_last && beat_id == ID_W'(i) && !hold_now)
+                    && ((line_q[i] == alloc_line && !rel_mask[i])
                         || (set_q[i] == alloc_set && way_q[i] == alloc_way));
     end
   end

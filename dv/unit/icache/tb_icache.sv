@@ -182,6 +182,16 @@ module tb_icache;
   } flip_t;
   flip_t flip_queue[$];
 
+  // Fill monitor: the set and way each fill was given, whether its beats are
+  // still owed, and the line each way was last filled with
+  bit fill_owed[int unsigned];
+  int unsigned fill_set_of[int unsigned];
+  int unsigned fill_way_of[int unsigned];
+  longint unsigned way_line[int unsigned];
+  bit copy_check;
+  int unsigned copy_set;
+  longint unsigned copy_line;
+
   function automatic void fail(string msg);
     $display("ERROR: cycle %0d: %s", cycle, msg);
     errors++;
@@ -390,12 +400,41 @@ module tb_icache;
         end
         axi.accept(32'(m_axi_ar.id), 64'(m_axi_ar.addr) >> 6, mem, cycle);
       end
+      // A new fill never takes a way whose fill still owes beats.
+      if (dut.alloc_valid) begin
+        int unsigned id;
+        id = 32'(dut.free_id);
+        foreach (fill_owed[j]) begin
+          if (fill_owed[j] && j != id && fill_set_of[j] == 32'(dut.alloc_set)
+              && fill_way_of[j] == 32'(dut.alloc_way)) begin
+            fail($sformatf(
+                 "fill of line %0h given set %0d way %0d while fill %0d owes beats there",
+                 64'(dut.alloc_line) << 6,
+                 dut.alloc_set,
+                 dut.alloc_way,
+                 j
+                 ));
+          end
+        end
+        fill_owed[id]   = 1;
+        fill_set_of[id] = 32'(dut.alloc_set);
+        fill_way_of[id] = 32'(dut.alloc_way);
+      end
       if (m_axi_rvalid && m_axi_rready) begin
         axi.txns[r_idx].beats++;
         if (axi.txns[r_idx].beats == 2) begin
+          fill_owed[axi.txns[r_idx].id] = 0;
           axi.txns.delete(r_idx);
+        end else begin
+          axi.txns[r_idx].ready_at = cycle + 64'(axi.beat_gap);
         end
         r_busy = 0;
+      end
+      if (dut.fill_ins) begin
+        way_line[32'(dut.fill_set)*WAYS+32'(dut.fill_way)] = 64'(dut.fill_line);
+        copy_check = 1;
+        copy_set = 32'(dut.fill_set);
+        copy_line = 64'(dut.fill_line);
       end
       if (ra_valid && ra_ready && ra_scripted) begin
         void'(ra_script.pop_front());
@@ -628,6 +667,25 @@ module tb_icache;
           default: dut.u_tags.g_way[w].u_probe.flip(flip_set, flip_bit % (TAG_W + 1));
         endcase
       end
+    end
+  end
+
+  // A line installed is valid in one way of its set at most.
+  always @(negedge clk) begin
+    if (copy_check) begin
+      int unsigned n;
+      n = 0;
+      for (int unsigned w = 0; w < WAYS; w++) begin
+        if (dut.u_valid.valid_q[copy_set][w] && way_line.exists(
+                copy_set * WAYS + w
+            ) && way_line[copy_set*WAYS+w] == copy_line) begin
+          n++;
+        end
+      end
+      if (n > 1) begin
+        fail($sformatf("line %0h valid in %0d ways of set %0d", copy_line << 6, n, copy_set));
+      end
+      copy_check = 0;
     end
   end
 
@@ -1522,6 +1580,490 @@ module tb_icache;
   endtask
 
   // ---------------------------------------------------------------------------
+  // DIRECTED FILL PROTOCOL
+  // ---------------------------------------------------------------------------
+  // Lines of one set lie 8 KB apart, since the set index is VA[12:6] and the
+  // directed tests translate one to one.
+  localparam longint unsigned SET_STRIDE = 64'h2000;
+
+  task automatic wait_ar_count(longint unsigned count, int unsigned limit, string what);
+    int unsigned n;
+    n = 0;
+    while (axi.ar_count < count && n < limit) begin
+      @(negedge clk);
+      n++;
+    end
+    if (n >= limit) begin
+      fail($sformatf("%s: %0d fills sent, expected %0d", what, axi.ar_count, count));
+    end
+  endtask
+
+  // Lets the held fill of one line return and checks that the next fill
+  // sent is the one of want_line, on the ID that the returned fill freed.
+  task automatic release_expect(longint unsigned freed_line, longint unsigned want_line,
+                                string what);
+    int id;
+    int unsigned n;
+    id = axi.line_id(freed_line);
+    n = axi.ar_log.size();
+    axi.open_line[freed_line] = 1;
+    wait_ar_count(axi.ar_count + 1, 200, what);
+    if (axi.ar_log.size() > n
+        && (axi.ar_log[n].line != want_line || int'(axi.ar_log[n].id) != id)) begin
+      fail($sformatf(
+           "%s: fill of line %0h on ID %0d came first, expected line %0h on ID %0d",
+           what,
+           axi.ar_log[n].line << 6,
+           axi.ar_log[n].id,
+           want_line << 6,
+           id
+           ));
+    end
+  endtask
+
+  // Run-ahead requests keep every MSHR busy while a demand miss waits for
+  // one: the demand takes the first MSHR that frees, for a single line and
+  // for both lines of a crossing block in turn.
+  task automatic test_demand_first();
+    longint unsigned base;
+    longint unsigned dm;
+    longint unsigned span;
+    longint unsigned count;
+    directed_setup();
+    fence();
+    base = 64'h8020_0000;
+    axi.hold_all = 1;
+    axi.p_arready = 100;
+    count = axi.ar_count;
+    for (int unsigned k = 0; k < CFG.mshrs; k++) begin
+      ra_script.push_back(base + 64'(k) * 64);
+    end
+    wait_ar_count(count + CFG.mshrs, 400, "demand_first run-ahead");
+    for (int unsigned k = 0; k < 4 * CFG.mshrs; k++) begin
+      ra_script.push_back(base + 64'h4000 + 64'(k) * 64);
+    end
+
+    dm = base + 64'h8000 + 8;
+    send_block(dm, 16);
+    cycles(30);
+    if (!demand_wait || packets != 0 || axi.ar_count != count + CFG.mshrs) begin
+      fail("demand_first: demand miss did not wait with every MSHR busy");
+    end
+    release_expect(base >> 6, dm >> 6, "demand_first single line");
+    axi.open_line[dm>>6] = 1;
+    wait_delivered(400, "demand_first single line");
+    // The MSHR freed by the demand goes back to the run-ahead requests.
+    wait_ar_count(count + CFG.mshrs + 2, 400, "demand_first refill");
+
+    span = base + 64'hA000 + 64 - 6;
+    send_block(span, 16);
+    cycles(30);
+    if (!demand_wait || packets != 1) begin
+      fail("demand_first: crossing demand miss did not wait with every MSHR busy");
+    end
+    release_expect((base + 64) >> 6, span >> 6, "demand_first crossing, line A");
+    cycles(10);
+    release_expect((base + 128) >> 6, (span >> 6) + 1, "demand_first crossing, line B");
+    axi.open_line[span>>6] = 1;
+    axi.open_line[(span>>6)+1] = 1;
+    wait_delivered(400, "demand_first crossing");
+    if (ars(dm >> 6) != 1 || ars(span >> 6) != 1 || ars((span >> 6) + 1) != 1) begin
+      fail($sformatf(
+           "demand_first: %0d, %0d and %0d fills of the demand lines, expected one each",
+           ars(
+               dm >> 6
+           ),
+           ars(
+               span >> 6
+           ),
+           ars(
+               (span >> 6) + 1
+           )
+           ));
+    end
+    axi.hold_all = 0;
+    axi.open_line.delete();
+    wait_idle_axi(4000);
+  endtask
+
+  // A demand woken by its fill replays and hits before any run-ahead fill
+  // may take the line's way. Every other way of the set is held by a
+  // run-ahead fill, so a run-ahead request of the set has only that way to
+  // take. A crossing block woken by line A still waits for line B, and line
+  // A must stay in its way until the block has both.
+  task automatic test_hold_replay();
+    longint unsigned base;
+    longint unsigned line_a;
+    longint unsigned count;
+    int unsigned taken;
+    int unsigned n;
+    int unsigned quiet;
+    directed_setup();
+    axi.p_arready = 100;
+
+    // Single line
+    base = 64'h8022_0000 + 3 * 64;
+    line_a = base >> 6;
+    fence();
+    axi.hold_all = 1;
+    count = axi.ar_count;
+    for (int unsigned k = 1; k < WAYS; k++) begin
+      ra_script.push_back(base + 64'(k) * SET_STRIDE);
+    end
+    wait_ar_count(count + WAYS - 1, 400, "hold_replay ways");
+    send_block(base + 8, 16);
+    wait_ar(line_a, 1, 200, "hold_replay demand");
+    cycles(10);
+    // One run-ahead request a cycle until well after the fill has returned
+    axi.open_line[line_a] = 1;
+    n = 0;
+    quiet = 0;
+    while (quiet < 12 && n < 200) begin
+      longint unsigned y;
+      y = base + 64'(WAYS + n) * SET_STRIDE;
+      axi.open_line[y>>6] = 1;
+      ra_script.push_back(y);
+      n++;
+      @(negedge clk);
+      if (!axi.line_outstanding(line_a)) begin
+        quiet++;
+      end
+    end
+    wait_delivered(400, "hold_replay single line");
+    wait_idle_axi(400);
+    taken = 0;
+    for (int unsigned j = 0; j < n; j++) begin
+      taken += ars((base + 64'(WAYS + j) * SET_STRIDE) >> 6);
+    end
+    $display("hold_replay: single line, %0d run-ahead fills took the way after the replay", taken);
+    if (ars(line_a) != 1) begin
+      fail($sformatf("hold_replay single line: %0d fills of the line, expected 1", ars(line_a)));
+    end
+    axi.hold_all = 0;
+    axi.open_line.delete();
+    wait_idle_axi(400);
+
+    // Crossing block, line A woken first
+    base   = 64'h8024_0000 + 10 * 64;
+    line_a = base >> 6;
+    fence();
+    axi.hold_all = 1;
+    count = axi.ar_count;
+    for (int unsigned k = 1; k < WAYS; k++) begin
+      ra_script.push_back(base + 64'(k) * SET_STRIDE);
+    end
+    wait_ar_count(count + WAYS - 1, 400, "hold_replay crossing ways");
+    send_block(base + 64 - 8, 16);
+    wait_ar(line_a, 1, 200, "hold_replay crossing line A");
+    wait_ar(line_a + 1, 1, 200, "hold_replay crossing line B");
+    cycles(10);
+    axi.open_line[line_a] = 1;
+    while (axi.line_outstanding(
+        line_a
+    )) begin
+      @(negedge clk);
+    end
+    cycles(8);
+    if (!demand_wait || packets != 1) begin
+      fail("hold_replay crossing: block not waiting on line B");
+    end
+    for (int unsigned j = 0; j < 8; j++) begin
+      longint unsigned y;
+      y = base + 64'(WAYS + j) * SET_STRIDE;
+      axi.open_line[y>>6] = 1;
+      ra_script.push_back(y);
+    end
+    cycles(60);
+    axi.open_line[line_a+1] = 1;
+    wait_delivered(400, "hold_replay crossing");
+    if (ars(line_a) != 1 || ars(line_a + 1) != 1) begin
+      fail($sformatf(
+           "hold_replay crossing: %0d and %0d fills of lines A and B, expected 1 each",
+           ars(
+               line_a
+           ),
+           ars(
+               line_a + 1
+           )
+           ));
+    end
+    axi.hold_all = 0;
+    axi.open_line.delete();
+    wait_idle_axi(400);
+  endtask
+
+  // FENCE.I with a run-ahead fill of A owing its beats: later fills of the
+  // set never take A's way until A's last beat, and every line then fetched
+  // holds its own bytes, A with the store made before the FENCE.I.
+  task automatic test_stale_ways();
+    longint unsigned base;
+    longint unsigned line_a;
+    longint unsigned dm;
+    longint unsigned count;
+    int unsigned fills;
+    directed_setup();
+    axi.p_arready = 100;
+    base = 64'h8026_0000 + 5 * 64;
+    line_a = base >> 6;
+    fence();
+    axi.hold_all = 1;
+    ra_script.push_back(base);
+    wait_ar(line_a, 1, 200, "stale_ways A");
+    fence_lines.push_back(line_a);
+    fence();
+
+    // One more request than there are free ways
+    count = axi.ar_count;
+    for (int unsigned k = 1; k <= WAYS; k++) begin
+      ra_script.push_back(base + 64'(k) * SET_STRIDE);
+    end
+    cycles(60);
+    fills = 0;
+    for (int unsigned k = 1; k <= WAYS; k++) begin
+      fills += ars((base + 64'(k) * SET_STRIDE) >> 6);
+    end
+    if (fills != WAYS - 1) begin
+      fail($sformatf("stale_ways: %0d run-ahead fills in the set, expected %0d", fills, WAYS - 1));
+    end
+
+    // A demand miss in the set waits while A's beats are owed.
+    dm = base + 64'(WAYS + 1) * SET_STRIDE;
+    send_block(dm + 4, 16);
+    cycles(30);
+    if (ars(dm >> 6) != 0 || !demand_wait) begin
+      fail("stale_ways: demand miss took a way while the stale fill owed beats");
+    end
+
+    // The run-ahead fills land, and new requests take their ways while A's
+    // beats are still owed.
+    for (int unsigned k = 1; k < WAYS; k++) begin
+      axi.open_line[(base+64'(k)*SET_STRIDE)>>6] = 1;
+    end
+    axi.open_line[dm>>6] = 1;
+    cycles(60);
+    for (int unsigned k = 0; k < WAYS; k++) begin
+      longint unsigned y;
+      y = base + 64'(2 * WAYS + k) * SET_STRIDE;
+      axi.open_line[y>>6] = 1;
+      ra_script.push_back(y);
+    end
+    cycles(60);
+    if (!axi.line_outstanding(line_a)) begin
+      fail("stale_ways: stale fill returned early");
+    end
+    axi.open_line[line_a] = 1;
+    axi.beat_gap = 6;
+    wait_delivered(400, "stale_ways demand");
+    axi.hold_all = 0;
+    axi.open_line.delete();
+    wait_idle_axi(400);
+    axi.beat_gap = 0;
+
+    // Every line of the set, fetched and checked against memory
+    send_block(base, 16);
+    for (int unsigned k = 1; k < 3 * WAYS; k++) begin
+      send_block(base + 64'(k) * SET_STRIDE + 16, 16);
+    end
+    wait_delivered(4000, "stale_ways refetch");
+    wait_idle_axi(400);
+    if (ars(line_a) != 2) begin
+      fail($sformatf("stale_ways: %0d fills of A, expected 2", ars(line_a)));
+    end
+  endtask
+
+  // FENCE.I between a fill's address and its beats: its ID is not sent again
+  // until both beats are back, then goes to the waiting demand miss.
+  task automatic test_stale_busy();
+    longint unsigned base;
+    longint unsigned line_a;
+    longint unsigned dm;
+    int id_a;
+    int unsigned n;
+    directed_setup();
+    axi.p_arready = 100;
+    base = 64'h8028_0000;
+    line_a = base >> 6;
+    fence();
+    axi.hold_all = 1;
+    ra_script.push_back(base);
+    wait_ar(line_a, 1, 200, "stale_busy A");
+    id_a = axi.line_id(line_a);
+    fence_lines.push_back(line_a);
+    fence();
+
+    n = axi.ar_log.size();
+    for (int unsigned k = 1; k <= 2 * CFG.mshrs; k++) begin
+      ra_script.push_back(base + 64'(k) * 64);
+    end
+    cycles(CFG.mshrs + 40);
+    dm = base + 64'h4000 + 4;
+    send_block(dm, 16);
+    cycles(40);
+    if (axi.ar_log.size() != n + CFG.mshrs - 1 || !demand_wait) begin
+      fail($sformatf(
+           "stale_busy: %0d fills after FENCE.I, expected %0d with the demand waiting",
+           axi.ar_log.size() - n,
+           CFG.mshrs - 1
+           ));
+    end
+    for (int unsigned i = n; i < axi.ar_log.size(); i++) begin
+      if (int'(axi.ar_log[i].id) == id_a) begin
+        fail($sformatf("stale_busy: ID %0d sent again while the stale burst was owed", id_a));
+      end
+    end
+    n = axi.ar_log.size();
+    release_expect(line_a, dm >> 6, "stale_busy demand");
+    axi.hold_all = 0;
+    axi.open_line.delete();
+    wait_delivered(400, "stale_busy");
+    wait_idle_axi(4000);
+    send_block(base + 16, 16);
+    wait_delivered(400, "stale_busy refetch");
+    if (ars(line_a) != 2) begin
+      fail($sformatf("stale_busy: %0d fills of A, expected 2", ars(line_a)));
+    end
+  endtask
+
+  // A fill of B evicts A while a stream of blocks of A is looked up. Every
+  // other way of the set is held, so B can only take A's way. Lookups in the
+  // cycles from B's first beat to its last must not hit on B's bytes. The
+  // gap between B's beats is swept.
+  task automatic test_valid_window();
+    longint unsigned base;
+    longint unsigned line_b;
+    longint unsigned count;
+    int unsigned set_a;
+    int unsigned in_window;
+    int unsigned at_last;
+    int unsigned n;
+    bit inside_fill;
+    directed_setup();
+    axi.p_arready = 100;
+    axi.p_rvalid = 100;
+    axi.lat_min = 1;
+    axi.lat_max = 1;
+    in_window = 0;
+    at_last = 0;
+    for (int unsigned g = 0; g < 4; g++) begin
+      for (int unsigned off = 0; off < 2; off++) begin
+        set_a  = 20 + g * 2 + off;
+        base   = 64'h802A_0000 + 64'(set_a) * 64;
+        line_b = (base + 64'(WAYS) * SET_STRIDE) >> 6;
+        fence();
+        send_block(base, 16);
+        wait_delivered(400, "valid_window warm");
+        axi.hold_all = 1;
+        count = axi.ar_count;
+        for (int unsigned k = 1; k < WAYS; k++) begin
+          ra_script.push_back(base + 64'(k) * SET_STRIDE);
+        end
+        wait_ar_count(count + WAYS - 1, 400, "valid_window ways");
+        for (int unsigned i = 0; i < 48; i++) begin
+          send_block(base + 64'((i + off) % 3) * 16, 16 + 2 * off);
+        end
+        cycles(6);
+        axi.beat_gap = g;
+        axi.open_line[line_b] = 1;
+        axi.open_line[base>>6] = 1;
+        ra_script.push_back(line_b << 6);
+        inside_fill = 0;
+        n = 0;
+        while ((ftq.script.size() > 0 || ftq.deliver_ptr != ftq.write_ptr) && n < 3000) begin
+          @(posedge clk);
+          if (dut.fill_wr && 32'(dut.fill_set) == set_a && 64'(dut.fill_line) == line_b) begin
+            inside_fill = !dut.fill_ins;
+            if (dut.rp_issue && 32'(dut.rp_set_a) == set_a) begin
+              in_window++;
+              if (dut.fill_ins) begin
+                at_last++;
+              end
+            end
+          end else if (inside_fill && dut.rp_issue && 32'(dut.rp_set_a) == set_a) begin
+            in_window++;
+          end
+          @(negedge clk);
+          n++;
+        end
+        if (n >= 3000) begin
+          // The other fills are held, so only B's end can free a way for A.
+          fail($sformatf(
+               "valid_window gap %0d: blocks of A not delivered after B's fill %s",
+               g,
+               axi.line_outstanding(
+                   line_b
+               ) ? "started" : "ended and freed its way"
+               ));
+          axi.hold_all = 0;
+          axi.open_line.delete();
+          axi.beat_gap = 0;
+          wait_idle_axi(4000);
+          return;
+        end
+        if (ars(line_b) != 1) begin
+          fail($sformatf("valid_window gap %0d: %0d fills of B, expected 1", g, ars(line_b)));
+        end
+        axi.hold_all = 0;
+        axi.open_line.delete();
+        axi.beat_gap = 0;
+        wait_idle_axi(400);
+      end
+    end
+    $display("valid_window: %0d lookups of the set during a fill of it, %0d at its last beat",
+             in_window, at_last);
+    if (in_window == 0 || at_last == 0) begin
+      fail("valid_window: no lookup fell between the first and last beat of the fill");
+    end
+  endtask
+
+  // A run-ahead fill of A lands while blocks of A are looked up, at every
+  // offset of the lookups against the install. A lookup that read the set
+  // before the install must not allocate a second fill of A.
+  task automatic test_install_reread();
+    longint unsigned base;
+    int unsigned rereads;
+    int unsigned wakes;
+    directed_setup();
+    axi.p_arready = 100;
+    axi.p_rvalid = 100;
+    axi.lat_min = 4;
+    axi.lat_max = 4;
+    rereads = 0;
+    wakes = 0;
+    for (int unsigned d = 0; d < 24; d++) begin
+      base = 64'h802C_0000 + 64'(d) * SET_STRIDE + 12 * 64;
+      fence();
+      ra_script.push_back(base);
+      cycles(d);
+      send_block(base, 8);
+      send_block(base + 8, 8);
+      send_block(base + 16, 24);
+      while (ftq.script.size() > 0 || ftq.deliver_ptr != ftq.write_ptr) begin
+        @(posedge clk);
+        if (dut.eval && |(dut.miss & dut.f2_sstale_q)) begin
+          rereads++;
+        end
+        if (dut.eval && |(dut.miss & dut.done_match & dut.m_hit[1:0])) begin
+          wakes++;
+        end
+        @(negedge clk);
+        if (cycle > 64'd1000000) begin
+          break;
+        end
+      end
+      wait_idle_axi(400);
+      if (ars(base >> 6) != 1) begin
+        fail($sformatf(
+             "install_reread offset %0d: %0d fills of the line, expected 1", d, ars(base >> 6)));
+      end
+    end
+    $display("install_reread: %0d lookups read in the install cycle, %0d compared in it", rereads,
+             wakes);
+    if (rereads == 0 || wakes == 0) begin
+      fail("install_reread: lookups did not meet the install in both cycles");
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
   // MAIN
   // ---------------------------------------------------------------------------
   string test_name;
@@ -1559,6 +2101,7 @@ module tb_icache;
     req_fence = 0;
     req_flush_part = 0;
     r_busy = 0;
+    copy_check = 0;
     random_ovr = 0;
     p_ovr = 40;
     overrides = 0;
@@ -1665,6 +2208,12 @@ module tb_icache;
       "events": test_events();
       "pf_cap": test_pf_cap();
       "throughput": test_throughput();
+      "demand_first": test_demand_first();
+      "hold_replay": test_hold_replay();
+      "stale_ways": test_stale_ways();
+      "stale_busy": test_stale_busy();
+      "valid_window": test_valid_window();
+      "install_reread": test_install_reread();
       default: begin
         longint unsigned last;
         last = 0;

@@ -160,13 +160,21 @@ package wh_icache_tb_pkg;
     bit err;
   } txn_t;
 
+  typedef struct {
+    int unsigned id;
+    longint unsigned line;
+  } ar_rec_t;
+
   class axi_model;
-    txn_t            txns                                                               [$];
+    txn_t            txns                                                                    [$];
     int unsigned     lat_min;
     int unsigned     lat_max;
     int unsigned     p_arready;  // percent
     int unsigned     p_rvalid;  // percent of cycles a ready beat is offered
     bit              hold_all;
+    bit              open_line[longint unsigned];  // lines that answer while hold_all is set
+    int unsigned     beat_gap;  // cycles from a first beat until its second may follow
+    ar_rec_t         ar_log                                                                  [$];
     bit              in_order;  // oldest ready transaction first, beats not interleaved
     longint unsigned ar_count;
     int unsigned     ar_per_line[longint unsigned];
@@ -177,6 +185,7 @@ package wh_icache_tb_pkg;
       p_arready = 80;
       p_rvalid  = 85;
       hold_all  = 0;
+      beat_gap  = 0;
       in_order  = 0;
       ar_count  = 0;
     endfunction
@@ -188,6 +197,16 @@ package wh_icache_tb_pkg;
         end
       end
       return 0;
+    endfunction
+
+    // ID of the burst outstanding for a line, or -1
+    function int line_id(longint unsigned line);
+      foreach (txns[i]) begin
+        if (txns[i].line == line) begin
+          return int'(txns[i].id);
+        end
+      end
+      return -1;
     endfunction
 
     function bit id_outstanding(int unsigned id);
@@ -203,6 +222,7 @@ package wh_icache_tb_pkg;
     function void accept(int unsigned id, longint unsigned line, mem_model mem,
                          longint unsigned now);
       txn_t t;
+      ar_rec_t a;
       t.id = id;
       t.line = line;
       t.ep = mem.line_epoch(line);
@@ -210,6 +230,9 @@ package wh_icache_tb_pkg;
       t.ready_at = now + 64'($urandom_range(lat_max, lat_min));
       t.err = mem.err_line(line);
       txns.push_back(t);
+      a.id   = id;
+      a.line = line;
+      ar_log.push_back(a);
       ar_count++;
       if (ar_per_line.exists(line)) begin
         ar_per_line[line]++;
@@ -221,11 +244,11 @@ package wh_icache_tb_pkg;
     // Picks any ready transaction, so beats of different IDs interleave.
     function bit pick(longint unsigned now, output int unsigned idx);
       int unsigned cand[$];
-      if (hold_all || $urandom_range(99, 0) >= p_rvalid) begin
+      if ((hold_all && open_line.num() == 0) || $urandom_range(99, 0) >= p_rvalid) begin
         return 0;
       end
       foreach (txns[i]) begin
-        if (txns[i].ready_at <= now) begin
+        if (txns[i].ready_at <= now && (!hold_all || open_line.exists(txns[i].line))) begin
           cand.push_back(i);
         end
       end
