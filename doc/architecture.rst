@@ -210,6 +210,14 @@ valid after the last beat if neither beat had an error. FENCE.I clears every
 valid bit and marks busy MSHRs stale. A stale MSHR still collects its beats, so
 its ID and way stay busy, but it installs nothing and wakes nothing.
 
+The MSHR whose fill wakes the block waiting at F2 stays busy, with its way
+reserved, until that block leaves F2, so that no other fill can take the way
+and clear the line before the replayed lookup reads it. A miss that finds no
+free MSHR or way in the cycle a fill ends looks up again at once rather than
+waiting for a later fill, which might never come. The fill-path models in
+``model/`` check these rules and the ones above, and the I-cache unit tests
+replay each of their counterexamples.
+
 Run-ahead requests pass a recent-request filter, the ITLB prefetch port, the
 probe tags and the MSHR match before they allocate. A backend redirect drops
 the requests in that pipeline, because their fills would go out with the
