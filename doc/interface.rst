@@ -369,6 +369,10 @@ I-cache data parity error                      The line is dropped and fetched a
                                                delivered stream does not change.
 I-cache tag parity error                       That way counts as a miss.
 Redirect and commit in one cycle               Both take effect.
+Demand miss while run-ahead fills hold every   The demand takes the first fill buffer that
+fill buffer                                    frees; run-ahead requests wait behind it.
+Fill buffer made stale by FENCE.I              Its ID is not reused until both of its beats
+                                               have returned.
 ============================================== ================================================
 
 Watchdog
