@@ -94,6 +94,9 @@ def bench_sources():
         refs = sorted(REF_DIR.glob("*_pkg.sv")) + sorted(
             f for f in REF_DIR.glob("*.sv") if not f.name.endswith("_pkg.sv"))
         files += [str(f) for f in refs]
+    # The invariants proved in formal/ are bound into every instance of their
+    # units, so the top-level runs check them too.
+    files += sorted(str(f) for f in (ROOT / "formal" / "sva").glob("*.sv"))
     files += [str(ENV_DIR / "wh_tb_pkg.sv"), str(ENV_DIR / "wh_tb_port_checker.sv"),
               str(ENV_DIR / "wh_tb_top.sv")]
     return files
