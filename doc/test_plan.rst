@@ -1,0 +1,132 @@
+Test plan
+=========
+
+We check the front end at three levels. Each unit that carries hard state has
+its own testbench with an independent model written from this specification.
+The top-level bench runs RISC-V programs against a backend model and checks
+every micro-op that survives the flushes against the transaction-level
+reference model. Proofs at small sizes and protocol models cover what random
+simulation reaches least often. Every test runs under the simulator and is
+built and run under Verilator, from fixed seeds, and a planted fault in a copy
+of the RTL (the mutant table) must be caught by the test its row names.
+
+Top-level bench
+---------------
+
+The bench (``dv/tb/env``) holds an AXI4 memory and L2 model, a page walker
+model, an APB agent with a register model, and a backend model. The backend
+follows the instruction trace of the program, resolves control transfers after
+a random delay, which builds wrong-path depth, commits retire-through, takes
+traps on fault micro-ops and issues FENCE.I and SFENCE.VMA where the trace has
+them. The reference model (``dv/tb/ref``) decodes the trace, fuses pairs and
+keeps the committed call stack. Port checks bound to the top cover the AXI,
+walker, APB and delivery handshakes, and the invariants proved in
+``formal/`` are bound into their units.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Group (``dv/tests/list``)
+     - What it shows
+   * - every program, both builds
+     - the stream is right under random latency, out-of-order IDs and
+       backpressure on every port
+   * - in-order, slow and fast L2, pressure
+     - fill ordering and the MSHRs under extreme latencies
+   * - random initial state
+     - nothing relies on initial values
+   * - Sv39, Sv48, superpages, user mode, page faults, direct traps
+     - translation, permission checks and fault micro-ops
+   * - bus errors, split bus errors, gap bus errors
+     - a demand bus error faults exactly that instruction; a run-ahead error is
+       only logged
+   * - parity flips, data parity
+     - flips in every RAM leave the stream unchanged and are logged
+   * - reset in traffic, access after reset
+     - reset of the block alone, mid-traffic, and the first cycle after it
+   * - corner cases
+     - a split instruction whose second page faults, FENCE.I with a fill of the
+       line in flight, SFENCE.VMA during a page-crossing fetch, a redirect in
+       the cycle a fill with a parity error lands
+   * - registers, error log, interrupt, counters, watchdog
+     - the register map, log records, ``err_irq`` and the mispredict count at
+       the ports; a small watchdog limit leaves the stream unchanged
+   * - measurements
+     - redirect latency on an I-cache hit (limit 10), micro-ops per cycle on
+       the loop kernel (at least 5.0 in the large build), returns predicted
+
+Unit tests
+----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Unit
+     - Directed cases beside the random runs
+   * - bpu
+     - one block per cycle from the uBTB, override timing, block formation at
+       page and window ends, the 2-byte extension, training that writes only
+       changes, training during the reset sweep, far-target regions
+   * - ftq
+     - every redirect kind, overrides of fetched blocks, rewinds, bypass, full
+       queue, checkpoints, run-ahead lines, retire-through commit
+   * - itlb
+     - both ports, every page size, permission and canonical checks, walks,
+       SFENCE.VMA by address and ASID, faults never cached
+   * - icache
+     - crossing blocks, merging, set conflicts, FENCE.I with fills in flight,
+       parity on both lines, streaming, latency under fills, overrides in
+       flight, walk retry, events, the prefetch cap, and the six fill-path
+       decisions of the protocol models
+   * - aligner
+     - splits across block, line and page, split faults, half blocks, every
+       early-redirect case, C.ADDIW, throughput, the held-parcel signal
+   * - decoder
+     - every compressed form, reserved encodings, every fusion idiom and its
+       near misses, random words against an independent decode table
+   * - uopq, recovery, regs, ram
+     - queue order under flushes; source priority and the watchdog hang with
+       a full FTQ; the register map, log and counters; the RAM tiling
+
+Planned cases for units not built yet
+-------------------------------------
+
+These come from the reviews of the plan. Each becomes a directed test when
+its unit lands.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 85
+
+   * - Unit
+     - Case
+   * - micro-op cache
+     - A BTB entry from another address space predicts a taken jump at an
+       ordinary instruction of a cached line: the hit must turn into a miss and
+       predecode must correct it.
+   * - micro-op cache
+     - A fused pair cached from a block that starts at its first instruction
+       is looked up by a later block that ends between the two instructions:
+       the lookup must miss, and each instruction must be delivered once.
+   * - micro-op cache
+     - A page-crossing instruction is never cached; after SFENCE.VMA unmaps its
+       second page, the fetch faults.
+   * - micro-op cache
+     - A backend redirect to a block that hits the micro-op cache delivers
+       within 6 cycles.
+   * - return stack
+     - Two calls commit and their slots are freed while an older branch's
+       checkpoint links to them; a wrong path of 32 calls reuses the slots; the
+       restore must give back both return addresses.
+   * - return stack
+     - A return with no BTB entry mispredicts; after the restore every later
+       return is predicted at the right depth.
+   * - return stack
+     - Recursion to depth 400 predicts at least 99% of returns, and a long
+       unwind keeps one return per cycle.
+   * - call-graph prefetcher
+     - The 2,000-function program with a footprint of four I-caches: at least
+       60% fewer demand misses than with the prefetcher disabled, and at least
+       half of its prefetches used.

@@ -21,7 +21,7 @@ window, 6-wide decode, 8 micro-ops per cycle, 64 KB 8-way I-cache, 16 MSHRs,
 8 MSHRs, 24-entry FTQ, 32-entry ITLB). Both target 400 MHz in ASAP7. The
 interface is specified in [doc/interface.rst](doc/interface.rst), the
 microarchitecture in [doc/architecture.rst](doc/architecture.rst), and the
-review of the plan in [doc/design_review.rst](doc/design_review.rst). The C
+review of the plan in [doc/design_review.rst](doc/design_review.rst) and the test plan in [doc/test_plan.rst](doc/test_plan.rst). The C
 register header is `sw/wh_ifu_regs.h`.
 
 ## Features
