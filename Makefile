@@ -14,7 +14,7 @@ RTL_F_small := rtl/wh_ifu_small.f
 
 export SIM SIM_SEED SIM_RANDOM_TEMPLATE
 
-.PHONY: all ci lint elab test unit top formal mutants model synth synth-unit synth-units pnr-unit summary clean
+.PHONY: all ci lint elab test unit top formal mutants coverage model synth synth-unit synth-units pnr-unit summary clean
 
 all: ci
 
@@ -96,6 +96,19 @@ formal:
 mutants:
 	@mkdir -p $(RESULTS)
 	@dv/mutants/run_mutants.sh $(OUT)/mutants $(RESULTS)/mutants.txt
+
+# ---------------------------------------------------------------------------
+# COVERAGE
+# ---------------------------------------------------------------------------
+# Line and branch coverage of the RTL and the benches' cover points, under
+# Verilator, over every unit and front-end test.
+coverage:
+	@mkdir -p $(RESULTS) $(OUT)/coverage
+	@python3 dv/coverage/run_coverage.py --out $(OUT)/coverage \
+	  --results $(RESULTS)/coverage.txt --jobs $(JOBS) > $(OUT)/coverage/run.log 2>&1; \
+	  status=$$?; sed -n '/^file /,$$p' $(OUT)/coverage/report.txt 2>/dev/null; \
+	  cat $(RESULTS)/coverage.txt 2>/dev/null || echo "fail coverage-lines: no result" | tee $(RESULTS)/coverage.txt; \
+	  exit $$status
 
 # ---------------------------------------------------------------------------
 # OUTSIDE CI

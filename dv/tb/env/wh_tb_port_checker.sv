@@ -18,9 +18,12 @@ module wh_tb_port_checker
     input wh_uop_t deliver_uop[CFG.deliver_w],
     input logic deliver_ready,
     input logic redirect_valid,
+    input wh_redirect_t redirect,
+    input logic commit_valid,
     input logic walk_req_valid,
     input logic walk_req_ready,
     input logic walk_rsp_valid,
+    input wh_walk_rsp_t walk_rsp,
     input logic err_irq
 );
   localparam int unsigned IDS = 1 << AXI_ID_W;
@@ -194,5 +197,75 @@ module wh_tb_port_checker
   reset_err_irq_a :
   assert property (@(posedge clk) !in_service |-> !err_irq)
   else port_error("port: err_irq high while the block is in reset");
+
+  // ---------------------------------------------------------------------------
+  // COVER POINTS
+  // ---------------------------------------------------------------------------
+  // The cover points of the test plan, as seen at the ports. The coverage run
+  // sums them over every test.
+  wh_uop_t first_uop;
+  assign first_uop = deliver_uop[0];
+
+  c_ar_backpressure :
+  cover property (@(posedge clk) disable iff (!rst_n) m_axi_arvalid && !m_axi_arready);
+  c_r_error :
+  cover property (@(posedge clk) disable iff (!rst_n)
+                  m_axi_rvalid && m_axi_r.resp != AXI_RESP_OKAY);
+  c_r_back_to_back_ids :
+  cover property (@(posedge clk) disable iff (!rst_n)
+                  m_axi_rvalid && !m_axi_r.last ##1 m_axi_rvalid && m_axi_r.id != $past(
+      m_axi_r.id
+  ));
+  c_full_group :
+  cover property (@(posedge clk) disable iff (!rst_n) &deliver_valid && deliver_ready);
+  c_group_waits :
+  cover property (@(posedge clk) disable iff (!rst_n) deliver_valid[0] && !deliver_ready);
+  c_redirect_drops_group :
+  cover property (@(posedge clk) disable iff (!rst_n) redirect_valid && deliver_valid[0]);
+  c_redirect_mispredict :
+  cover property (@(posedge clk) disable iff (!rst_n)
+                  redirect_valid && redirect.cause == RD_MISPREDICT);
+  c_redirect_trap :
+  cover property (@(posedge clk) disable iff (!rst_n) redirect_valid && redirect.cause == RD_TRAP);
+  c_redirect_xret :
+  cover property (@(posedge clk) disable iff (!rst_n) redirect_valid && redirect.cause == RD_XRET);
+  c_redirect_fence_i :
+  cover property (@(posedge clk) disable iff (!rst_n)
+                  redirect_valid && redirect.cause == RD_FENCE_I);
+  c_redirect_sfence :
+  cover property (@(posedge clk) disable iff (!rst_n)
+                  redirect_valid && redirect.cause == RD_SFENCE_VMA);
+  c_redirect_refetch :
+  cover property (@(posedge clk) disable iff (!rst_n)
+                  redirect_valid && redirect.cause == RD_REFETCH);
+  c_commit_with_redirect :
+  cover property (@(posedge clk) disable iff (!rst_n) commit_valid && redirect_valid);
+  c_walk_waits :
+  cover property (@(posedge clk) disable iff (!rst_n) walk_req_valid && !walk_req_ready);
+  c_walk_page_fault :
+  cover property (@(posedge clk) disable iff (!rst_n) walk_rsp_valid && walk_rsp.page_fault);
+  c_apb_error :
+  cover property (@(posedge clk) disable iff (!rst_n) apb_rsp.pready && apb_rsp.pslverr);
+  c_err_irq :
+  cover property (@(posedge clk) disable iff (!rst_n) err_irq);
+  c_uop_access_fault :
+  cover property (@(posedge clk) disable iff (!rst_n)
+                  deliver_valid[0] && first_uop.exc_valid && first_uop.exc_cause == EXC_INSTR_ACCESS);
+  c_uop_page_fault :
+  cover property (@(posedge clk) disable iff (!rst_n)
+                  deliver_valid[0] && first_uop.exc_valid && first_uop.exc_cause == EXC_INSTR_PAGE);
+  c_uop_split_fault :
+  cover property (@(posedge clk) disable iff (!rst_n)
+                  deliver_valid[0] && first_uop.exc_valid && first_uop.len == 4'd4);
+  c_uop_fused :
+  cover property (@(posedge clk) disable iff (!rst_n) deliver_valid[0] && first_uop.fused);
+  c_uop_line_crossing :
+  cover property (@(posedge clk) disable iff (!rst_n)
+                  deliver_valid[0] && !first_uop.exc_valid && first_uop.len == 4'd4
+                  && first_uop.pc[5:0] == 6'd62);
+  c_uop_page_crossing :
+  cover property (@(posedge clk) disable iff (!rst_n)
+                  deliver_valid[0] && !first_uop.exc_valid && first_uop.len == 4'd4
+                  && first_uop.pc[11:0] == 12'hffe);
 
 endmodule

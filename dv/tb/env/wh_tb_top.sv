@@ -320,9 +320,12 @@ module wh_tb_top;
       .deliver_uop(deliver_uop),
       .deliver_ready(deliver_ready),
       .redirect_valid(redirect_valid),
+      .redirect(redirect),
+      .commit_valid(commit_valid),
       .walk_req_valid(walk_req_valid),
       .walk_req_ready(walk_req_ready),
       .walk_rsp_valid(walk_rsp_valid),
+      .walk_rsp(walk_rsp),
       .err_irq(err_irq)
   );
 
