@@ -56,6 +56,23 @@ walker, APB and delivery handshakes, and the invariants proved in
      - redirect latency on an I-cache hit (limit 10), micro-ops per cycle on
        the loop kernel (at least 5.0 in the large build), returns predicted
 
+Cover points
+~~~~~~~~~~~~
+
+The port checker carries the cover points, and ``make coverage`` sums them
+over every test. Each must be reached:
+
+- AR held by backpressure, an R beat with an error, beats of two IDs back to
+  back within a burst;
+- a full delivery group taken, a group waiting, a redirect dropping a waiting
+  group;
+- a redirect of each cause, a commit in the cycle of a redirect;
+- a walk request waiting, a walk answered with a page fault;
+- an APB error response, ``err_irq`` high;
+- micro-ops with an access fault, a page fault, and a fault on the second
+  parcel only; a fused micro-op; a 32-bit instruction across a line and
+  across a page.
+
 Unit tests
 ----------
 
