@@ -26,6 +26,7 @@ ci:
 	-@$(MAKE) --no-print-directory test
 	-@$(MAKE) --no-print-directory formal
 	-@$(MAKE) --no-print-directory mutants
+	-@$(MAKE) --no-print-directory coverage
 	@$(MAKE) --no-print-directory summary
 
 # ---------------------------------------------------------------------------

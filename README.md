@@ -68,6 +68,8 @@ The test command is `make ci`. It runs:
   with each testbench also built and run under Verilator;
 - `formal`: the proofs in `formal/`;
 - `mutants`: the mutant table of `dv/mutants/`;
+- `coverage`: line and branch coverage of the RTL and the cover points of the
+  test plan, under Verilator;
 
 and ends with one line, `N passed, N failed`. `.ci/run` installs the Debian
 packages the tests use and calls it. `make model` checks the fill-path models
@@ -93,6 +95,7 @@ against the reference model's decode of that trace.
 | Straight-line code, large | none | 5.31 | `make test`, straight_large |
 | Returns predicted, recursion to depth 400 | at least 99% | 98.7% with the BTB alone, no return stack | `make test`, recurse_returns_large |
 | Clock, whole large design, synthesis estimate with wires | 2,500 ps | met with 98 ps to spare; 427,077 cells, 126,975 µm², 109 macros | `make synth` |
+| Line and branch coverage of the RTL, both builds | 90% each | 99.3% of lines, 98.9% of branches, 23 of 23 cover points | `make coverage` |
 | Routed unit: wh_recovery | no violation, both corners | every net routed, 0 DRC, setup +128.6 ps, hold +4.1 ps | `make synth-unit pnr-unit UNIT=wh_recovery` |
 
 ## Known issues
@@ -104,8 +107,8 @@ against the reference model's decode of that trace.
   (98.7% measured with the BTB alone), and the prefetcher's miss reduction and
   accuracy. Their enables, UC_ENTER and the throttle registers have no unit
   behind them yet.
-- Line and branch coverage is not measured; the coverage target does not
-  exist yet.
+- Verilator counts coverage on procedural code only, so continuous
+  assignments without a condition and package functions carry no points.
 - Ten of the thirty mutants are still to be drawn, for the units above.
 - Place and route of the whole design (`make pnr`) and the equivalence check of
   a routed netlist have not been run; only wh_recovery was routed. OpenSTA on
