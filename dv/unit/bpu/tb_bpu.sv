@@ -607,14 +607,33 @@ module tb;
     // Block 8 and block 9 lie in a far region.
     loop_start[8] = loop_start[8] + 48'h0100_0000_0000;
     loop_start[9] = loop_start[9] + 48'h0100_0000_0000;
-    // Loop blocks take ways 0 and 1 and the later blocks ways 2 and 3, so
-    // that the later ones never evict the loop from the main BTB.
+    // Each loop block is predicted once before it is trained, and its record
+    // carries the metadata of that lookup, so the BTB picks the way. Random
+    // starts can share a set, and a fixed way would let one loop block evict
+    // another. The sets are empty after the sweep, so the loop takes the low
+    // ways, and the later blocks use ways 2 and 3 so that they never evict it.
     for (int i = 0; i < LOOP_N; i++) begin
       int kind;
+      wh_train_t t;
+      wh_bpu_meta_t meta;
       kind = (i == 7 || i == 8 || i == 9) ? (i == 7 ? 0 : 5) : (i % 5);
       loop_entry[i] = make_entry(kind, loop_start[i], loop_start[(i+1)%LOOP_N]);
+
+      ftq_wr_ready = 1'b1;
+      do_restart(loop_start[i], '0);
+      step();
+      ftq_wr_ready = 1'b0;
+      step(6);
+      meta = wh_bpu_meta_t'(ftq_meta_mem[1][$bits(wh_bpu_meta_t)-1:0]);
+      if (!ftq_meta_written[1] || ftq_block[1].start != loop_start[i] || !meta.btb_read) begin
+        fail($sformatf("no lookup metadata for loop block %0d", i));
+      end
+
       model.set_entry(loop_start[i], loop_entry[i]);
-      send_train(redirect_record(loop_start[i], loop_entry[i], i % 2));
+      t = redirect_record(loop_start[i], loop_entry[i], 0);
+      t.meta = ftq_meta_mem[1];
+      send_train(t);
+      step(4);
     end
     step(8);
 
