@@ -1,44 +1,2 @@
 +define+WH_BUILD_SMALL
-wh_pkg.sv
-bpu/wh_bpu_pkg.sv
-aligner/wh_aligner_pkg.sv
-decoder/wh_decoder_pkg.sv
-common/wh_ram_1rw.sv
-common/wh_ram_1r1w.sv
-common/wh_reset_sync.sv
-common/wh_clock_gate.sv
-bpu/wh_bpu_block_form.sv
-bpu/wh_bpu_ubtb.sv
-bpu/wh_bpu_region.sv
-bpu/wh_bpu_btb.sv
-bpu/wh_bpu_hist.sv
-bpu/wh_bpu_train.sv
-bpu/wh_bpu.sv
-ftq/wh_ftq_meta.sv
-ftq/wh_ftq.sv
-itlb/wh_itlb_port.sv
-itlb/wh_itlb.sv
-icache/wh_icache_plru.sv
-icache/wh_icache_valid.sv
-icache/wh_icache_tags.sv
-icache/wh_icache_data.sv
-icache/wh_icache_hit.sv
-icache/wh_icache_err.sv
-icache/wh_icache_axi.sv
-icache/wh_icache_mshr.sv
-icache/wh_icache_prefetch.sv
-icache/wh_icache.sv
-aligner/wh_aligner_predecode.sv
-aligner/wh_aligner_compact.sv
-aligner/wh_aligner.sv
-decoder/wh_decoder_rvc.sv
-decoder/wh_decoder_fp.sv
-decoder/wh_decoder_lane.sv
-decoder/wh_decoder_fuse.sv
-decoder/wh_decoder.sv
-uopq/wh_uop_queue.sv
-recovery/wh_recovery.sv
-regs/wh_regs_errlog.sv
-regs/wh_regs_counters.sv
-regs/wh_regs.sv
-wh_ifu.sv
+-F wh_ifu_large.f
