@@ -174,6 +174,7 @@ module wh_ifu
   uop_t dec_uop[CFG.decode_w];
   logic dec_ready;
   logic uq_wr_fire;
+  logic [3:0] uq_wr_written;
   wh_ftq_ptr_t uq_wr_last_ptr;
   logic [BLOCK_OFF_W:0] uq_wr_last_end;
   logic uq_room;
@@ -446,6 +447,7 @@ module wh_ifu
       .wr_uop(dec_uop),
       .wr_ready(dec_ready),
       .wr_fire(uq_wr_fire),
+      .wr_written(uq_wr_written),
       .wr_last_ptr(uq_wr_last_ptr),
       .wr_last_end(uq_wr_last_end),
       .deliver_valid(uq_deliver_valid),
@@ -468,7 +470,6 @@ module wh_ifu
   apb_rsp_t regs_apb_rsp;
   wh_err_t reg_err[REG_ERR_SOURCES];
   logic regs_err_irq;
-  logic [3:0] uops_written;
 
   always_comb begin
     regs_apb_req = apb_req;
@@ -486,16 +487,9 @@ module wh_ifu
   assign reg_err[3] = '0;
 
   always_comb begin
-    uops_written = '0;
-    for (int slot = 0; slot < CFG.decode_w; slot++) begin
-      uops_written += 4'(dec_valid[slot]);
-    end
-  end
-
-  always_comb begin
     perf = '0;
     perf.block = ftq_wr_valid && ftq_wr_ready;
-    perf.uops_ic = uq_wr_fire ? uops_written : '0;
+    perf.uops_ic = uq_wr_written;
     perf.demand_miss = ic_ev_demand_miss;
     perf.pf_issued = ic_ev_pf_issued;
     perf.pf_used = ic_ev_pf_used;

@@ -106,6 +106,7 @@ module wh_uop_queue_formal
       .wr_uop(wr_uop),
       .wr_ready(wr_ready),
       .wr_fire(wr_fire),
+      .wr_written(),
       .wr_last_ptr(wr_last_ptr),
       .wr_last_end(wr_last_end),
       .deliver_valid(deliver_valid),

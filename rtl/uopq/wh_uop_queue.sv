@@ -17,6 +17,7 @@ module wh_uop_queue
     input uop_t wr_uop[WR_W],
     output logic wr_ready,
     output logic wr_fire,
+    output logic [3:0] wr_written,  // micro-ops taken in this cycle
     output wh_ftq_ptr_t wr_last_ptr,
     output logic [BLOCK_OFF_W:0] wr_last_end,
 
@@ -104,6 +105,7 @@ module wh_uop_queue
 
   // Restart point reported to recovery
   assign wr_last = wr_count - WR_CNT_W'(1);
+  assign wr_written = (wr_fire && !flush_all) ? 4'(wr_count) : 4'd0;
   always_comb begin
     wr_last_ptr = '0;
     wr_last_end = '0;

@@ -24,6 +24,7 @@ module tb_uop_queue;
   wh_uop_t wr_uop[WR_W];
   logic wr_ready;
   logic wr_fire;
+  logic [3:0] wr_written;
   wh_ftq_ptr_t wr_last_ptr;
   logic [BLOCK_OFF_W:0] wr_last_end;
   logic [DW-1:0] deliver_valid;
@@ -44,6 +45,7 @@ module tb_uop_queue;
       .wr_uop(wr_uop),
       .wr_ready(wr_ready),
       .wr_fire(wr_fire),
+      .wr_written(wr_written),
       .wr_last_ptr(wr_last_ptr),
       .wr_last_end(wr_last_end),
       .deliver_valid(deliver_valid),
@@ -168,6 +170,7 @@ module tb_uop_queue;
           n_wr = j + 1;
       end
       if (wr_fire !== (n_wr > 0 && wr_ready)) fail("wr_fire");
+      if (wr_written !== ((wr_fire && !flush_all) ? 4'(n_wr) : 4'd0)) fail("wr_written");
       if (deliver_fire !== (deliver_valid[0] && deliver_ready && !flush_all)) fail("deliver_fire");
       for (int s = 0; s < DW; s++) begin
         if (deliver_valid[s] !== (s < size))
