@@ -13,23 +13,50 @@ SYNTH_SDC := syn/wh_ifu.sdc
 SYNTH_STA := syn/wh_sta.tcl
 SYNTH_UNITS := wh_recovery wh_uop_queue wh_itlb wh_decoder wh_aligner wh_ftq wh_bpu wh_icache
 SYNTH_SUFFIX = $(if $(filter small,$(SYNTH_BUILD)),-small,)
+# Inner stages of the build, kept beside the netlist for the equivalence check.
+SYNTH_STAGES ?= yes
 
 # $(call SYNTH_RUN,top,file list,folder)
 define SYNTH_RUN
 rm -rf $(3) && mkdir -p $(3) && \
 gatesyn tools/synth.tcl top=$(1) files=$(2) out=$(3) sdc=$(SYNTH_SDC) \
   vt="$(SYNTH_VT)" threads=$(SYNTH_THREADS) effort=$(SYNTH_EFFORT) \
-  mem_max=$(SYNTH_MEM_MAX_BITS) > $(3)/synth.log 2>&1 && \
+  mem_max=$(SYNTH_MEM_MAX_BITS) $(if $(filter yes,$(SYNTH_STAGES)),stages=$(3)/stages) \
+  > $(3)/synth.log 2>&1 && \
 STA_TOP=$(1) STA_NETLIST=$(3)/$(1).v STA_SDC=$(SYNTH_SDC) STA_OUT=$(3) \
   STA_VT="$(SYNTH_VT)" sta -no_init -exit $(SYNTH_STA) > $(3)/sta.log 2>&1 && \
 tools/synth_summary.sh $(1) $(3) || { tail -20 $(3)/synth.log; exit 1; }
 endef
 
 # LAYOUT
-# The stock flow on laypnr, from the netlist of SYNTH_RUN and syn/config.mk.
+# The stock flow on laypnr, from the netlist of SYNTH_RUN under $(OUT)/synth
+# and syn/config.mk, then tools/pnr_report.tcl on the routed unit. A rerun
+# starts from a clean unit folder.
+PNR_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+  DESIGN_CONFIG=$(CURDIR)/syn/config.mk DESIGN_NAME=$(1) WH_BUILD=$(SYNTH_BUILD) \
+  WH_SYNTH_DIR=$(abspath $(OUT))/synth \
+  WORK_HOME=$(abspath $(2)) OPENROAD_EXE=$(LAYOUT_EXE) NUM_CORES=$(SYNTH_THREADS)
+
 # $(call PNR_RUN,top,work folder)
 define PNR_RUN
-$(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
-  DESIGN_CONFIG=$(CURDIR)/syn/config.mk DESIGN_NAME=$(1) WH_BUILD=$(SYNTH_BUILD) \
-  WORK_HOME=$(CURDIR)/$(2) OPENROAD_EXE=$(LAYOUT_EXE) NUM_CORES=$(SYNTH_THREADS)
+rm -rf $(foreach kind,logs objects reports results,$(2)/$(kind)/asap7/$(1)$(SYNTH_SUFFIX)) && \
+$(PNR_FLOW) && \
+$(PNR_FLOW) run RUN_SCRIPT=$(CURDIR)/tools/pnr_report.tcl RUN_LOG_NAME_STEM=wh_signoff \
+  > /dev/null 2>&1 && \
+cat $(2)/reports/asap7/$(1)$(SYNTH_SUFFIX)/base/wh_signoff.txt
 endef
+
+# RELEASE LAYOUT CHECK
+# Every net routed, no router violation, setup met at the slow corner and hold
+# at the fast one, and the routed netlist proved equal to the RTL.
+# $(call PNR_CHECK,top)
+PNR_CHECK = tools/pnr_check.sh $(1) $(OUT) $(SYNTH_BUILD)
+
+# Units of the release layout check, in the order they are run. The whole
+# design is far past the size that the flow takes in one piece.
+PNR_UNITS := wh_recovery wh_itlb wh_decoder wh_aligner wh_ftq wh_bpu wh_uop_queue wh_regs wh_icache
+
+# GATE-LEVEL RESET
+# The routed recovery netlist from unknown register values.
+# $(call PNR_GATE_SIM,top,testbench,testbench top)
+PNR_GATE_SIM = tools/pnr_gate_sim.sh $(1) $(2) $(3) $(OUT) $(SYNTH_BUILD)

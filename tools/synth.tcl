@@ -14,6 +14,7 @@ array set opt {
   threads 2
   effort 2
   mem_max 4096
+  stages ""
 }
 set defines {}
 foreach word $argv {
@@ -145,7 +146,13 @@ read_sdc $opt(sdc)
 # ---------------------------------------------------------------------------
 # BUILD
 # ---------------------------------------------------------------------------
-synthesize -effort $opt(effort)
+# The inner stages only guide the equivalence checker; the netlist is the same
+# with or without them.
+set build_args [list -effort $opt(effort)]
+if {$opt(stages) ne ""} {
+  lappend build_args -stages $opt(stages)
+}
+synthesize {*}$build_args
 
 # ---------------------------------------------------------------------------
 # RESULTS

@@ -1,0 +1,75 @@
+#!/bin/bash
+set -euo pipefail
+
+# ARGUMENTS
+# UNIT TESTBENCH TOP BUILD_FOLDER [large|small]
+
+unit=$1
+bench=$2
+top=$3
+build=$4
+size=${5:-large}
+suffix=""
+if [ "$size" = small ]; then
+  suffix=-small
+fi
+root=$(pwd -P)
+build=$(cd "$build" && pwd -P)
+netlist=$build/pnr/results/asap7/$unit$suffix/base/6_final.v
+work=$build/gate/$unit$suffix
+models=${TMPDIR:-/tmp}/wh_asap7_cell_models
+
+if [ ! -s "$netlist" ]; then
+  echo "pnr_gate_sim: $netlist is missing" >&2
+  exit 5
+fi
+
+# CELL MODELS
+# The platform models only the RVT cells. The LVT cells behave alike, so a
+# renamed copy of the RVT models is made outside the repository at run time.
+stdcell=$FLOW_HOME/platforms/asap7/verilog/stdcell
+mkdir -p "$models"
+model_files=()
+for path in "$stdcell"/*RVT*.v "$stdcell/empty.v"; do
+  model_files+=("$path")
+done
+for path in "$stdcell"/*RVT*.v; do
+  name=$(basename "$path" | sed 's/RVT/LVT/')
+  # Cells only: the primitives are shared with the RVT files.
+  awk '/^primitive/ { skip = 1 } !skip { print } /^endprimitive/ { skip = 0 }' "$path" |
+    sed 's/_ASAP7_75t_R\b/_ASAP7_75t_L/g' > "$models/$name"
+  model_files+=("$models/$name")
+done
+sed 's/_ASAP7_75t_R\b/_ASAP7_75t_L/g' "$stdcell/empty.v" > "$models/empty_lvt.v"
+model_files+=("$models/empty_lvt.v")
+
+# RUN
+rm -rf "$work"
+mkdir -p "$work"
+cp "$netlist" "$work/$unit.v"
+{
+  echo "$root/rtl/wh_pkg.sv"
+  for path in "${model_files[@]}"; do
+    echo "-v $path"
+  done
+  echo "$work/$unit.v"
+} > "$work/files.f"
+
+# poppy runs from X. Verilator runs the same bench from a random start state,
+# which checks that it builds there too.
+status=0
+poppy sim -nospecify --timescale 1ns/1ps -f "$work/files.f" "$root/$bench" --top "$top" --seed 1 \
+  > "$work/sim.log" 2>&1 || status=$?
+grep -E 'PASS|FAIL|rror' "$work/sim.log" | tail -3
+
+vl_status=0
+verilator --binary --timing -j 4 -Wno-fatal -Wno-lint -Wno-style --x-initial unique \
+  --x-assign unique --top-module "$top" -Mdir "$work/verilator" -f "$work/files.f" \
+  "$root/$bench" > "$work/verilator_build.log" 2>&1 &&
+  "$work/verilator/V$top" +verilator+rand+reset+2 +verilator+seed+1 \
+    > "$work/verilator.log" 2>&1 || vl_status=$?
+grep -E 'PASS|FAIL|rror' "$work/verilator.log" | tail -3
+
+if [ "$status" != 0 ] || [ "$vl_status" != 0 ]; then
+  exit 1
+fi
