@@ -14,7 +14,7 @@ RTL_F_small := rtl/wh_ifu_small.f
 
 export SIM SIM_SEED SIM_RANDOM_TEMPLATE
 
-.PHONY: all ci lint elab test unit top formal mutants coverage model synth synth-unit synth-units pnr-unit summary clean
+.PHONY: all ci lint elab test unit top formal mutants coverage model synth synth-unit synth-units pnr-unit pnr pnr-gate summary clean
 
 all: ci
 
@@ -135,6 +135,30 @@ synth-unit-%:
 pnr-unit:
 	@test -n "$(UNIT)" || { echo "usage: make pnr-unit UNIT=wh_recovery"; exit 2; }
 	@$(call PNR_RUN,$(UNIT),$(OUT)/pnr)
+
+# Release layout: each unit of PNR_UNITS synthesized, placed and routed,
+# timed at both corners and proved equal to its RTL, one line a unit. The
+# whole design is too large for one layout, so the units go one by one from
+# one configuration and one constraint file.
+pnr:
+	@mkdir -p $(RESULTS) $(OUT); rm -f $(RESULTS)/pnr.txt
+	@for u in $(PNR_UNITS); do \
+	  { $(MAKE) --no-print-directory synth-unit UNIT=$$u && \
+	    $(MAKE) --no-print-directory pnr-unit UNIT=$$u; } > $(OUT)/pnr-$$u.log 2>&1; \
+	  $(call PNR_CHECK,$$u) | tee -a $(RESULTS)/pnr.txt; \
+	done
+	@! grep -q '^fail' $(RESULTS)/pnr.txt
+
+# The routed recovery netlist leaves reset from X with its controls known.
+pnr-gate:
+	@mkdir -p $(RESULTS) $(OUT)
+	@if $(call PNR_GATE_SIM,wh_recovery,syn/gate/tb_recovery_gate.sv,tb_recovery_gate) \
+	      > $(OUT)/pnr-gate.log 2>&1; then \
+	  echo "pass pnr-gate-wh_recovery" | tee -a $(RESULTS)/pnr.txt; \
+	else \
+	  tail -20 $(OUT)/pnr-gate.log; echo "fail pnr-gate-wh_recovery" | tee -a $(RESULTS)/pnr.txt; \
+	  exit 1; \
+	fi
 
 clean:
 	rm -rf $(OUT)

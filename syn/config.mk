@@ -11,8 +11,10 @@ export DESIGN_NICKNAME = $(DESIGN_NAME)$(WH_SUFFIX)
 export PLATFORM = asap7
 
 # NETLIST AND CONSTRAINTS
-# The synthesized netlist stands in for the sources.
-export SYNTH_NETLIST_FILES = $(WH_ROOT)/build/synth/$(DESIGN_NICKNAME)/$(DESIGN_NAME).v
+# The synthesized netlist stands in for the sources. WH_SYNTH_DIR is the
+# synthesis folder of the build folder in use.
+WH_SYNTH_DIR ?= $(WH_ROOT)/build/synth
+export SYNTH_NETLIST_FILES = $(WH_SYNTH_DIR)/$(DESIGN_NICKNAME)/$(DESIGN_NAME).v
 export VERILOG_FILES = $(SYNTH_NETLIST_FILES)
 export SDC_FILE = $(WH_ROOT)/syn/wh_ifu.sdc
 
@@ -43,3 +45,8 @@ export CORE_UTILIZATION ?= 40
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY ?= 0.60
+
+# PINS
+# Several units have more port bits than every second track of the die edge
+# holds, so pins may take every track.
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks

@@ -1,0 +1,158 @@
+// Reset of the routed recovery netlist from unknown register values.
+module tb_recovery_gate;
+  import wh_pkg::*;
+
+  localparam int RESET_CYCLES = 4;
+  localparam int RUN_CYCLES = 32;
+  localparam logic [XLEN-1:0] BOOT_PC = 64'h0000_0000_8000_0000;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b1;
+  always #5 clk = ~clk;
+
+  // ---------------------------------------------------------------------------
+  // DUT
+  // ---------------------------------------------------------------------------
+  logic [XLEN-1:0] boot_pc;
+  logic redirect_valid;
+  wh_redirect_t redirect;
+  logic pd_redirect_valid;
+  wh_pd_redirect_t pd_redirect;
+  logic bpu_ovr_valid;
+  wh_ftq_ptr_t bpu_ovr_ptr;
+  logic uq_wr_fire;
+  wh_ftq_ptr_t uq_wr_last_ptr;
+  logic [BLOCK_OFF_W:0] uq_wr_last_end;
+  logic uq_room;
+  logic uq_deliver_fire;
+  logic ftq_full;
+  logic ftq_owed;
+  logic aligner_holds_parcel;
+  logic ic_demand_wait;
+  logic itlb_walk_busy;
+  logic ras_full_stall;
+  logic wd_en;
+  logic [15:0] wd_limit;
+  wh_flush_t flush;
+  wh_restart_t restart;
+  wh_sfence_t sfence;
+  logic fence_i;
+  logic [$bits(wh_priv_e)-1:0] priv;  // a plain vector at the netlist port
+  wh_satp_t satp;
+  logic [XLEN-1:0] hi_tval;
+  wh_err_t wd_err;
+
+  wh_recovery dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .boot_pc(boot_pc),
+      .redirect_valid(redirect_valid),
+      .redirect(redirect),
+      .pd_redirect_valid(pd_redirect_valid),
+      .pd_redirect(pd_redirect),
+      .bpu_ovr_valid(bpu_ovr_valid),
+      .bpu_ovr_ptr(bpu_ovr_ptr),
+      .uq_wr_fire(uq_wr_fire),
+      .uq_wr_last_ptr(uq_wr_last_ptr),
+      .uq_wr_last_end(uq_wr_last_end),
+      .uq_room(uq_room),
+      .uq_deliver_fire(uq_deliver_fire),
+      .ftq_full(ftq_full),
+      .ftq_owed(ftq_owed),
+      .aligner_holds_parcel(aligner_holds_parcel),
+      .ic_demand_wait(ic_demand_wait),
+      .itlb_walk_busy(itlb_walk_busy),
+      .ras_full_stall(ras_full_stall),
+      .wd_en(wd_en),
+      .wd_limit(wd_limit),
+      .flush(flush),
+      .restart(restart),
+      .sfence(sfence),
+      .fence_i(fence_i),
+      .priv(priv),
+      .satp(satp),
+      .hi_tval(hi_tval),
+      .wd_err(wd_err)
+  );
+
+  // ---------------------------------------------------------------------------
+  // IDLE INPUTS
+  // ---------------------------------------------------------------------------
+  initial begin
+    boot_pc = BOOT_PC;
+    redirect_valid = 1'b0;
+    redirect = '0;
+    pd_redirect_valid = 1'b0;
+    pd_redirect = '0;
+    bpu_ovr_valid = 1'b0;
+    bpu_ovr_ptr = '0;
+    uq_wr_fire = 1'b0;
+    uq_wr_last_ptr = '0;
+    uq_wr_last_end = '0;
+    uq_room = 1'b1;
+    uq_deliver_fire = 1'b0;
+    ftq_full = 1'b0;
+    ftq_owed = 1'b0;
+    aligner_holds_parcel = 1'b0;
+    ic_demand_wait = 1'b0;
+    itlb_walk_busy = 1'b0;
+    ras_full_stall = 1'b0;
+    wd_en = 1'b1;
+    wd_limit = 16'd1024;
+  end
+
+  // ---------------------------------------------------------------------------
+  // CHECKS
+  // ---------------------------------------------------------------------------
+  // Every valid, the privilege state and the fence pulse must be known from
+  // the reset edge on, and a payload whenever its valid is high.
+  int errors = 0;
+  bit checking = 1'b0;
+  int restarts = 0;
+
+  task automatic check_known(input string what, input logic unknown);
+    if (unknown) begin
+      errors++;
+      $error("%s is unknown at %0t", what, $time);
+    end
+  endtask
+
+  always @(negedge clk) begin
+    if (checking) begin
+      check_known("flush.valid", $isunknown(flush.valid));
+      check_known("restart.valid", $isunknown(restart.valid));
+      check_known("sfence.valid", $isunknown(sfence.valid));
+      check_known("wd_err.valid", $isunknown(wd_err.valid));
+      check_known("fence_i", $isunknown(fence_i));
+      check_known("priv", $isunknown(priv));
+      check_known("satp", $isunknown(satp));
+      if (flush.valid === 1'b1) check_known("flush", $isunknown(flush));
+      if (restart.valid === 1'b1) begin
+        check_known("restart", $isunknown(restart));
+        restarts++;
+      end
+      if (sfence.valid === 1'b1) check_known("sfence", $isunknown(sfence));
+      if (wd_err.valid === 1'b1) check_known("wd_err", $isunknown(wd_err));
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // SEQUENCE
+  // ---------------------------------------------------------------------------
+  initial begin
+    #2 rst_n = 1'b0;
+    #1 checking = 1'b1;
+    repeat (RESET_CYCLES) @(posedge clk);
+    @(negedge clk) rst_n = 1'b1;
+    repeat (RUN_CYCLES) @(posedge clk);
+    @(negedge clk);
+    if (restarts == 0) begin
+      errors++;
+      $error("no restart after reset");
+    end
+    if (errors == 0)
+      $display("PASS tb_recovery_gate: control outputs known, %0d restart cycles", restarts);
+    else $error("FAIL tb_recovery_gate: %0d unknown control outputs", errors);
+    $finish;
+  end
+endmodule
