@@ -96,7 +96,23 @@ against the reference model's decode of that trace.
 | Returns predicted, recursion to depth 400 | at least 99% | 98.7% with the BTB alone, no return stack | `make test`, recurse_returns_large |
 | Clock, whole large design, synthesis estimate with wires | 2,500 ps | met with 98 ps to spare; 427,077 cells, 126,975 µm², 109 macros | `make synth` |
 | Line and branch coverage of the RTL, both builds | 90% each | 99.3% of lines, 98.9% of branches, 23 of 23 cover points | `make coverage` |
-| Routed unit: wh_recovery | no violation, both corners | every net routed, 0 DRC, setup +128.6 ps, hold +4.1 ps | `make synth-unit pnr-unit UNIT=wh_recovery` |
+
+Units laid out one by one (large build, one configuration and one constraint
+file, `make pnr`): every net routed, no router DRC violation, the routed
+netlist proved equal to the RTL, slack after routing at the slow (WC) and fast
+(BC) corners.
+
+| Unit | Routed cells | Setup, WC | Hold, BC | Result |
+|---|---|---|---|---|
+| wh_recovery | 1,800 | +45.5 ps | +20.6 ps | pass; also leaves reset from X with known controls (`make pnr-gate`) |
+| wh_itlb | 30,947 | +473.9 ps | +16.4 ps | pass |
+| wh_decoder | 34,166 | +37.3 ps | +8.5 ps | pass |
+| wh_aligner | 38,777 | +152.8 ps | +15.2 ps | pass |
+| wh_uop_queue | 100,651 | +25.0 ps | +21.6 ps | pass |
+| wh_regs | 7,519 | +324.3 ps | +13.5 ps | pass |
+| wh_ftq | 71,648 | -43.6 ps | +17.0 ps | setup missed |
+| wh_bpu | 63,966 | -127.5 ps | +10.9 ps | setup missed |
+| wh_icache | - | - | - | does not route cleanly |
 
 ## Known issues
 
@@ -110,11 +126,20 @@ against the reference model's decode of that trace.
 - Verilator counts coverage on procedural code only, so continuous
   assignments without a condition and package functions carry no points.
 - Ten of the thirty mutants are still to be drawn, for the units above.
-- Place and route of the whole design (`make pnr`) and the equivalence check of
-  a routed netlist have not been run; only wh_recovery was routed. OpenSTA on
-  the unplaced netlist shows the reset network, which is unbuffered before
-  placement, at -27.6 ns, and -21.5 ps of hold at the fast corner before hold
-  fixing; the netlist has not been simulated from X.
+- Layout, unit by unit: wh_ftq misses setup by 43.6 ps and wh_bpu by 127.5 ps
+  after routing, on input-to-register and register-to-output paths. The
+  constraint file times ports against the clock at its pin, so a register
+  clocked one insertion delay (150 to 375 ps) later loses that time, and hold
+  buffers fill the input paths. A port model on a virtual clock with 200 ps of
+  source latency closed both units in a trial layout (+229.6 ps and +97.2 ps)
+  but has not been tried on the other units, so the constraint file is
+  unchanged. wh_icache does not route cleanly: its 88 register-file macros
+  carry all their pins on one edge, and a wider halo moved the violations
+  elsewhere. Nothing was laid out at the small build, and only the recovery
+  netlist was simulated from X.
+- OpenSTA on the unplaced whole-design netlist shows the reset network, which
+  is unbuffered before placement, at -27.6 ns, and -21.5 ps of hold at the
+  fast corner before hold fixing.
 - Three flop arrays exceed 4,096 bits because the microarchitecture keeps them
   in flops for their many ports: the micro-op queue (12,320 bits, 8 read and
   8 write ports), the uBTB (4,928 bits, searched in one cycle) and the FTQ
