@@ -467,6 +467,7 @@ CTRL            4       1           ITTAGE_EN
 CTRL            5       1           PARITY_EN, parity checking
 CTRL            6       1           WD_EN, watchdog
 CTRL            7       1           IRQ_EN, error interrupt
+CTRL            8       1           RAS_EN, return stack
 WD_LIMIT        15:0    1024        LIMIT
 UC_ENTER        3:0     4           HITS
 PF_CAP          7:0     PF_CAP_MAX  CAP

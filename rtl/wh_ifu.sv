@@ -493,7 +493,7 @@ module wh_ifu
     perf.demand_miss = ic_ev_demand_miss;
     perf.pf_issued = ic_ev_pf_issued;
     perf.pf_used = ic_ev_pf_used;
-    perf.pf_dropped = ic_ev_pf_dropped;
+    perf.pf_dropped = 3'(ic_ev_pf_dropped);
     perf.mispredict = redirect_valid && port_en && redirect.cause == RD_MISPREDICT;
     perf.watchdog = wd_err.valid;
   end

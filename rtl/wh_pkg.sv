@@ -34,8 +34,14 @@ package wh_pkg;
   localparam int unsigned APB_DATA_W = 32;
 
   // Opaque predictor state kept per FTQ entry. The BPU owns the layout.
-  localparam int unsigned BPU_META_W = 192;
-  localparam int unsigned BPU_CKPT_W = 320;
+  localparam int unsigned BPU_META_W = 448;
+  localparam int unsigned BPU_CKPT_W = 640;
+
+  // Return-stack state inside a checkpoint. Only wh_ras reads the state field.
+  localparam int unsigned RAS_STATE_W = 112;
+
+  // I-cache set index of the large build, the widest
+  localparam int unsigned MAX_IC_SET_W = 7;
 
   // ---------------------------------------------------------------------------
   // CONFIGURATION
@@ -527,7 +533,7 @@ package wh_pkg;
     logic [1:0] demand_miss;   // lines of demand misses that allocated or merged
     logic pf_issued;           // prefetch fill issued
     logic pf_used;             // first demand hit on a prefetched line
-    logic pf_dropped;          // prefetch dropped by filter, TLB, probe or MSHR match
+    logic [2:0] pf_dropped;    // prefetches dropped in this cycle, every stage counted
     logic mispredict;          // mispredict redirect from the backend
     logic shadow_mismatch;
     logic watchdog;
@@ -540,6 +546,7 @@ package wh_pkg;
     logic ftq_pf_en;
     logic tage_en;
     logic ittage_en;
+    logic ras_en;
     logic parity_en;
     logic wd_en;
     logic [15:0] wd_limit;
@@ -549,6 +556,70 @@ package wh_pkg;
     logic [15:0] throttle_hi;
     logic [15:0] throttle_lo;
   } wh_settings_t;
+
+  // ---------------------------------------------------------------------------
+  // RETURN STACK
+  // ---------------------------------------------------------------------------
+  // Return-stack effect of one control transfer. A co-routine return pops and
+  // then pushes.
+  typedef enum logic [1:0] {
+    RAS_NONE = 2'd0,
+    RAS_PUSH = 2'd1,
+    RAS_POP = 2'd2,
+    RAS_POP_PUSH = 2'd3
+  } wh_ras_op_e;
+
+  typedef struct packed {
+    wh_ras_op_e op;
+    logic [VA_W-1:0] ret_addr;  // address after the call, for a push
+  } wh_ras_act_t;
+
+  // Return stack ahead of one block. A pop at this point predicts top_addr
+  // when top_valid is set. The BPU carries the whole struct in its
+  // checkpoint and passes it back on an override or a restart.
+  typedef struct packed {
+    logic top_valid;
+    logic [VA_W-1:0] top_addr;
+    logic [RAS_STATE_W-1:0] state;
+  } wh_ras_ckpt_t;
+
+  function automatic wh_ras_op_e ras_op_of(input wh_cfi_e kind);
+    case (kind)
+      CFI_CALL, CFI_ICALL: return RAS_PUSH;
+      CFI_RET: return RAS_POP;
+      CFI_CORET: return RAS_POP_PUSH;
+      default: return RAS_NONE;
+    endcase
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // CALL-GRAPH PREFETCH
+  // ---------------------------------------------------------------------------
+  // A call predicted at P3, after the last override of its block.
+  typedef struct packed {
+    wh_ftq_ptr_t ptr;           // block that ends with the call
+    logic [VA_W-1:0] site;      // address of the call instruction
+    logic [VA_W-1:0] callee;    // predicted target
+    logic [VA_W-1:0] ret_addr;  // address after the call
+  } wh_call_pred_t;
+
+  // Prefetch-class events of the I-cache, for the throttle.
+  typedef struct packed {
+    logic issued;               // call-graph fill sent on AR
+    logic used;                 // first demand hit on a line it brought in
+    logic unused;               // such a line evicted or invalidated before any hit
+  } wh_cgp_events_t;
+
+  // ---------------------------------------------------------------------------
+  // MICRO-OP CACHE INCLUSION
+  // ---------------------------------------------------------------------------
+  // An I-cache line lost its valid bit (eviction at a fill's first beat, or
+  // parity). FENCE.I is not reported here; it reaches the micro-op cache
+  // directly.
+  typedef struct packed {
+    logic valid;
+    logic [MAX_IC_SET_W-1:0] set;  // I-cache set, VA[12:6] of the line
+  } wh_ic_inval_t;
 
   // ---------------------------------------------------------------------------
   // HELPERS

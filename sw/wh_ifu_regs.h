@@ -24,7 +24,8 @@
 #define WH_IFU_CTRL_PARITY_EN         (1u << 5)
 #define WH_IFU_CTRL_WD_EN             (1u << 6)
 #define WH_IFU_CTRL_IRQ_EN            (1u << 7)
-#define WH_IFU_CTRL_RESET             0x000000ffu
+#define WH_IFU_CTRL_RAS_EN            (1u << 8)
+#define WH_IFU_CTRL_RESET             0x000001ffu
 
 /* Settings */
 #define WH_IFU_WD_LIMIT               0x014u

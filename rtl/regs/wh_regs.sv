@@ -84,6 +84,7 @@ module wh_regs
 
   // CTRL bit 0 is uc_en.
   typedef struct packed {
+    logic ras_en;
     logic irq_en;
     logic wd_en;
     logic parity_en;
@@ -348,7 +349,7 @@ module wh_regs
     unique case (wr_sel)
       SEL_CTRL: begin
         merged = merge_bytes(32'(ctrl_q), wdata, wstrb);
-        ctrl_d = ctrl_t'(merged[7:0]);
+        ctrl_d = ctrl_t'(merged[8:0]);
       end
       SEL_WD_LIMIT: begin
         merged = merge_bytes(32'(wd_limit_q), wdata, wstrb);
@@ -412,6 +413,7 @@ module wh_regs
     settings.ftq_pf_en = ctrl_q.ftq_pf_en;
     settings.tage_en = ctrl_q.tage_en;
     settings.ittage_en = ctrl_q.ittage_en;
+    settings.ras_en = ctrl_q.ras_en;
     settings.parity_en = ctrl_q.parity_en;
     settings.wd_en = ctrl_q.wd_en;
     settings.wd_limit = wd_limit_q;

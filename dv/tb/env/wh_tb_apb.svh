@@ -520,7 +520,8 @@ class wh_tb_apb;
         held   = regs.setting(offset);
         // reserved bits take random values; they are ignored
         case (offset)
-          REG_CTRL, REG_PF_CAP: data[7:0] = held[7:0];
+          REG_CTRL: data[8:0] = held[8:0];
+          REG_PF_CAP: data[7:0] = held[7:0];
           REG_WD_LIMIT, REG_THR_WINDOW: data[15:0] = held[15:0];
           REG_UC_ENTER: data[3:0] = held[3:0];
           default: data = held;
@@ -529,7 +530,7 @@ class wh_tb_apb;
       1: offset = REG_CTRL;
       2: begin
         offset = REG_CTRL;
-        data[7:0] = regs.ctrl ^ 8'h80;
+        data[8:0] = regs.ctrl ^ 9'h080;
       end
       3: begin
         // a limit below the restart latency would restart fetch for ever

@@ -45,7 +45,7 @@ class wh_tb_regs;
   bit [ 7:0] pf_cap_max;
 
   // SETTINGS
-  bit [ 7:0] ctrl;
+  bit [ 8:0] ctrl;
   bit [15:0] wd_limit;
   bit [ 3:0] uc_enter;
   bit [ 7:0] pf_cap;
@@ -61,7 +61,7 @@ class wh_tb_regs;
   endfunction
 
   function void reset();
-    ctrl = 8'hff;
+    ctrl = 9'h1ff;
     wd_limit = 16'd1024;
     uc_enter = 4'd4;
     pf_cap = pf_cap_max;
@@ -169,7 +169,7 @@ class wh_tb_regs;
     case (word(
         offset
     ))
-      REG_CTRL: ctrl = value[7:0];
+      REG_CTRL: ctrl = value[8:0];
       REG_WD_LIMIT: wd_limit = value[15:0];
       REG_UC_ENTER: uc_enter = value[3:0];
       REG_PF_CAP: if (strb[0]) pf_cap = data[7:0] < pf_cap_max ? data[7:0] : pf_cap_max;

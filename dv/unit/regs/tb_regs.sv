@@ -140,7 +140,7 @@ module tb_regs;
   // MODEL FUNCTIONS
   // ---------------------------------------------------------------------------
   function automatic void model_reset();
-    m_ctrl = 'hff;
+    m_ctrl = 'h1ff;
     m_wd_limit = 1024;
     m_uc_enter = 4;
     m_pf_cap = PF_CAP_MAX;
@@ -221,6 +221,7 @@ module tb_regs;
     s.ittage_en = m_ctrl[4];
     s.parity_en = m_ctrl[5];
     s.wd_en = m_ctrl[6];
+    s.ras_en = m_ctrl[8];
     s.wd_limit = 16'(m_wd_limit);
     s.uc_enter = 4'(m_uc_enter);
     s.pf_cap = 5'(m_pf_cap);
@@ -606,7 +607,7 @@ module tb_regs;
       if (apb_req.pwrite && !m_exp_err) begin
         eff = merge_lanes(0, apb_req.pwdata, apb_req.pstrb);
         case (apb_req.paddr & 'hffc)
-          A_CTRL: m_ctrl = merge_lanes(m_ctrl, apb_req.pwdata, apb_req.pstrb) & 'hff;
+          A_CTRL: m_ctrl = merge_lanes(m_ctrl, apb_req.pwdata, apb_req.pstrb) & 'h1ff;
           A_WD_LIMIT: m_wd_limit = merge_lanes(m_wd_limit, apb_req.pwdata, apb_req.pstrb) & 'hffff;
           A_UC_ENTER: m_uc_enter = merge_lanes(m_uc_enter, apb_req.pwdata, apb_req.pstrb) & 'hf;
           A_PF_CAP: begin
