@@ -503,13 +503,16 @@ Kind                Value Event                                        Address
 =================== ===== ============================================ =====================
 IC_TAG_PARITY       1     tag parity error in a fetch lookup           physical line address
 IC_DATA_PARITY      2     data parity error in a fetch lookup          physical line address
-UC_PARITY           3     micro-op cache parity error (not built yet)  -
+UC_PARITY           3     parity error in a micro-op cache lookup      physical address of
+                                                                   the line's first
+                                                                   instruction
 DEMAND_BUS          4     SLVERR or DECERR on a fill that a fetch      physical line address
                           waited on, right path or wrong
 PREFETCH_BUS        5     SLVERR or DECERR on a run-ahead fill that no physical line address
                           fetch waited on, or on a fill made stale by
                           FENCE.I
-SHADOW_MISMATCH     6     shadow-stack mismatch (not built yet)        -
+SHADOW_MISMATCH     6     a committed return whose target differs from virtual address of the
+                          the committed call stack, once per unwind    return instruction
 WATCHDOG            7     the watchdog restarted fetch                 0
 =================== ===== ============================================ =====================
 
@@ -547,17 +550,20 @@ n   Counter                     Counts
 0   BLOCKS                      fetch blocks predicted, wrong path included
 1   UOPS_IC                     micro-ops written into the micro-op queue from the
                                 I-cache path, at most DECODE_W a cycle
-2   UOPS_UC                     micro-ops from the micro-op cache (not built yet)
+2   UOPS_UC                     micro-ops written into the micro-op queue from the
+                                micro-op cache, at most DELIVER_W a cycle
 3   DEMAND_MISSES               lines that a fetch missed and that started a fill
                                 or joined one, at most two a cycle
-4   PF_ISSUED                   run-ahead and prefetch fills sent on AR
-5   PF_USED                     first fetch hits on lines that a run-ahead fill
-                                brought in
-6   PF_DROPPED                  run-ahead requests dropped by the filter, the
-                                ITLB, the probe tags, the fill-buffer match or
-                                a lack of fill buffers
+4   PF_ISSUED                   run-ahead and call-graph fills sent on AR
+5   PF_USED                     first fetch hits on lines that a run-ahead or
+                                call-graph fill brought in
+6   PF_DROPPED                  run-ahead and call-graph requests dropped by the
+                                filter, the ITLB, the probe tags, the
+                                fill-buffer match, a lack of fill buffers or
+                                the throttle; drops in several stages of one
+                                cycle each count
 7   MISPREDICTS                 RD_MISPREDICT redirects
-8   SHADOW_MISMATCHES           shadow-stack mismatches (not built yet)
+8   SHADOW_MISMATCHES           SHADOW_MISMATCH events, one for each
 9   WATCHDOG                    watchdog restarts, one for each WATCHDOG event
 === =========================== ===================================================
 

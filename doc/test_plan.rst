@@ -107,6 +107,27 @@ Unit tests
      - queue order under flushes; source priority and the watchdog hang with
        a full FTQ; the register map, log and counters; the RAM tiling
 
+Prediction accuracy targets
+---------------------------
+
+These thresholds were fixed before the predictors were first run, and are
+never lowered from results. Each is measured after a warm-up of the first
+quarter of the program's dynamic control transfers, by the backend model, and
+each test also runs the program with the predictor disabled through CTRL and
+requires the enabled run to do better.
+
+================================== ===================================== ==========
+Program                            Measure                               Target
+================================== ===================================== ==========
+branches correlated with earlier   mispredicted conditional branches     at most 5%
+branches
+loops with trip counts up to 32    mispredicted conditional branches     at most 5%
+interpreter dispatch loop          mispredicted indirect jumps           at most 10%
+recursion to depth 400, large      returns predicted                     at least 99%
+recursion through several call     returns predicted                     at least 99%
+sites to depth 400, large
+================================== ===================================== ==========
+
 Planned cases for units not built yet
 -------------------------------------
 
