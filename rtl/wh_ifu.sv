@@ -120,6 +120,22 @@ module wh_ifu
   wh_train_t train;
   logic ras_full_stall;
 
+  // BPU to return stack and call-graph prefetcher. The units behind them are
+  // not built yet.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wh_ras_ckpt_t ras_ckpt;
+  logic ras_full;
+  logic ras_act_valid;
+  wh_ras_act_t ras_act;
+  logic ras_ovr_valid;
+  wh_ras_ckpt_t ras_ovr_ckpt;
+  wh_ras_act_t ras_ovr_act;
+  logic ras_ckpt_rd_valid;
+  wh_ras_ckpt_t ras_ckpt_rd;
+  logic call_pred_valid;
+  wh_call_pred_t call_pred;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // FTQ to fetch
   logic fetch_valid;
   logic fetch_ready;
@@ -152,6 +168,10 @@ module wh_ifu
   logic ic_ev_pf_issued;
   logic ic_ev_pf_used;
   logic ic_ev_pf_dropped;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wh_ic_inval_t [1:0] ic_uc_inval;
+  wh_cgp_events_t ic_cgp_ev;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Call-graph prefetch requests, until the prefetcher lands
   logic cgp_valid;
@@ -257,8 +277,25 @@ module wh_ifu
       .train_valid(train_valid),
       .train_ready(train_ready),
       .train(train),
-      .ras_full_stall(ras_full_stall)
+      .ras_full_stall(ras_full_stall),
+      .tage_en(settings.tage_en),
+      .ittage_en(settings.ittage_en),
+      .ras_ckpt(ras_ckpt),
+      .ras_full(ras_full),
+      .ras_act_valid(ras_act_valid),
+      .ras_act(ras_act),
+      .ras_ovr_valid(ras_ovr_valid),
+      .ras_ovr_ckpt(ras_ovr_ckpt),
+      .ras_ovr_act(ras_ovr_act),
+      .ras_ckpt_rd_valid(ras_ckpt_rd_valid),
+      .ras_ckpt_rd(ras_ckpt_rd),
+      .call_pred_valid(call_pred_valid),
+      .call_pred(call_pred)
   );
+
+  // The return stack is not built yet.
+  assign ras_ckpt = '0;
+  assign ras_full = 1'b0;
 
   wh_ftq #(
       .CFG(CFG),
@@ -382,7 +419,9 @@ module wh_ifu
       .ev_demand_miss(ic_ev_demand_miss),
       .ev_pf_issued(ic_ev_pf_issued),
       .ev_pf_used(ic_ev_pf_used),
-      .ev_pf_dropped(ic_ev_pf_dropped)
+      .ev_pf_dropped(ic_ev_pf_dropped),
+      .uc_inval(ic_uc_inval),
+      .cgp_ev(ic_cgp_ev)
   );
 
   // With run-ahead disabled its requests are taken and dropped, so the FTQ's

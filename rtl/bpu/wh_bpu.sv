@@ -41,7 +41,28 @@ module wh_bpu
     output logic train_ready,
     input wh_train_t train,
 
-    output logic ras_full_stall
+    output logic ras_full_stall,
+
+    // Settings
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic tage_en,
+    input logic ittage_en,
+
+    // Return stack: state ahead of the P1 block, and each block's effect on it
+    input wh_ras_ckpt_t ras_ckpt,
+    input logic ras_full,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic ras_act_valid,
+    output wh_ras_act_t ras_act,
+    output logic ras_ovr_valid,
+    output wh_ras_ckpt_t ras_ovr_ckpt,
+    output wh_ras_act_t ras_ovr_act,
+    output logic ras_ckpt_rd_valid,
+    output wh_ras_ckpt_t ras_ckpt_rd,
+
+    // Calls predicted at P3, for the call-graph prefetcher
+    output logic call_pred_valid,
+    output wh_call_pred_t call_pred
 );
 
   localparam int unsigned UBTB_IDX_W = $clog2(CFG.ubtb_entries);
@@ -80,6 +101,15 @@ module wh_bpu
 
   // No return stack is built yet, so prediction never waits for a free slot.
   assign ras_full_stall = 1'b0;
+  assign ras_act_valid = 1'b0;
+  assign ras_act = '0;
+  assign ras_ovr_valid = 1'b0;
+  assign ras_ovr_ckpt = '0;
+  assign ras_ovr_act = '0;
+  assign ras_ckpt_rd_valid = 1'b0;
+  assign ras_ckpt_rd = '0;
+  assign call_pred_valid = 1'b0;
+  assign call_pred = '0;
 
   // ---------------------------------------------------------------------------
   // P1 STATE

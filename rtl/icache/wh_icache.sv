@@ -69,7 +69,13 @@ module wh_icache
     output logic [1:0] ev_demand_miss,
     output logic ev_pf_issued,
     output logic ev_pf_used,
-    output logic ev_pf_dropped
+    output logic ev_pf_dropped,
+
+    // Lines that lost their valid bit, for micro-op cache inclusion
+    output wh_ic_inval_t [1:0] uc_inval,
+
+    // Call-graph class events, for the throttle
+    output wh_cgp_events_t cgp_ev
 );
 
   localparam int unsigned WAYS = CFG.ic_ways;
@@ -1098,6 +1104,8 @@ module wh_icache
   );
 
   assign ev_pf_dropped = pf_dropped;
+  assign uc_inval = '0;
+  assign cgp_ev = '0;
 
   // ---------------------------------------------------------------------------
   // MSHRS AND FILL PORT
