@@ -446,8 +446,8 @@ Offset   Name             Access Content
 0x104    CNT_n_HI         RO     counter n bits 47:32, at 0x104 + 8n
 ======== ================ ====== ===========================================
 
-Every other offset is unmapped, and counters exist for n from 0 to 9 only
-(up to offset 0x14C).
+Every other offset is unmapped, and counters exist for n from 0 to 11 only
+(up to offset 0x15C).
 
 Fields
 ~~~~~~
@@ -481,7 +481,7 @@ ERR_CMD         1                   CLEAR, write 1 to clear OVERFLOW and ERR_DRO
 ERR_DROPPED     31:0    0           COUNT, saturates at 0xFFFFFFFF
 ERR_INFO        3:0     0           KIND (``wh_err_kind_e``)
 ERR_INFO        31:16   0           REPEATS, saturates at 0xFFFF
-CNT_CLEAR       9:0                 one bit per counter, write 1 to clear
+CNT_CLEAR       11:0                one bit per counter, write 1 to clear
 =============== ======= =========== =============================================
 
 BUILD reads ``0x00088620`` in the large build and ``0x00044310`` in the small
@@ -565,6 +565,9 @@ n   Counter                     Counts
 7   MISPREDICTS                 RD_MISPREDICT redirects
 8   SHADOW_MISMATCHES           SHADOW_MISMATCH events, one for each
 9   WATCHDOG                    watchdog restarts, one for each WATCHDOG event
+10  CGP_ISSUED                  call-graph fills sent on AR
+11  CGP_USED                    first fetch hits on lines that a call-graph fill
+                                brought in
 === =========================== ===================================================
 
 A read of CNT_n_LO returns bits 31:0 and, in the same setup cycle, copies bits

@@ -535,6 +535,8 @@ module wh_ifu
     perf.pf_dropped = 3'(ic_ev_pf_dropped);
     perf.mispredict = redirect_valid && port_en && redirect.cause == RD_MISPREDICT;
     perf.watchdog = wd_err.valid;
+    perf.cgp_issued = ic_cgp_ev.issued;
+    perf.cgp_used = ic_cgp_ev.used;
   end
 
   wh_regs #(

@@ -537,6 +537,8 @@ package wh_pkg;
     logic mispredict;          // mispredict redirect from the backend
     logic shadow_mismatch;
     logic watchdog;
+    logic cgp_issued;          // call-graph fill sent on AR
+    logic cgp_used;            // first demand hit on a line a call-graph fill brought in
   } wh_perf_t;
 
   // Register-block settings, held in flops of the register block.

@@ -82,7 +82,7 @@
 #define WH_IFU_CNT_LO(n)              (WH_IFU_CNT_BASE + 8u * (n))
 #define WH_IFU_CNT_HI(n)              (WH_IFU_CNT_BASE + 8u * (n) + 4u)
 #define WH_IFU_CNT_HI_MASK            0x0000ffffu
-#define WH_IFU_CNT_COUNT              10u
+#define WH_IFU_CNT_COUNT              12u
 
 #define WH_IFU_CNT_BLOCKS             0u
 #define WH_IFU_CNT_UOPS_IC            1u
@@ -94,6 +94,8 @@
 #define WH_IFU_CNT_MISPREDICTS        7u
 #define WH_IFU_CNT_SHADOW_MISMATCHES  8u
 #define WH_IFU_CNT_WATCHDOG           9u
-#define WH_IFU_CNT_CLEAR_ALL          0x000003ffu
+#define WH_IFU_CNT_CGP_ISSUED         10u
+#define WH_IFU_CNT_CGP_USED           11u
+#define WH_IFU_CNT_CLEAR_ALL          0x00000fffu
 
 #endif

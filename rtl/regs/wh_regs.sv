@@ -29,7 +29,7 @@ module wh_regs
   localparam int unsigned HELD_W = $clog2(ERR_RECORDS + 1);
   localparam int unsigned REPEAT_W = 16;
   localparam int unsigned DROPPED_W = 32;
-  localparam int unsigned COUNTERS = 10;
+  localparam int unsigned COUNTERS = 12;
   localparam int unsigned COUNTER_W = 48;
   localparam int unsigned HIGH_W = COUNTER_W - 32;
   localparam int unsigned CNT_IDX_W = $clog2(COUNTERS);

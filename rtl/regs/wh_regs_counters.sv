@@ -3,7 +3,7 @@ module wh_regs_counters
   import wh_pkg::*;
 #(
     parameter  int unsigned WIDTH    = 48,
-    localparam int unsigned COUNTERS = 10,
+    localparam int unsigned COUNTERS = 12,
     localparam int unsigned HIGH_W   = WIDTH - 32
 ) (
     input logic clk,
@@ -40,6 +40,8 @@ module wh_regs_counters
   assign inc[7] = INC_W'(perf.mispredict);
   assign inc[8] = INC_W'(perf.shadow_mismatch);
   assign inc[9] = INC_W'(perf.watchdog);
+  assign inc[10] = INC_W'(perf.cgp_issued);
+  assign inc[11] = INC_W'(perf.cgp_used);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

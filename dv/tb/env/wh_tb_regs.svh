@@ -18,7 +18,7 @@ localparam bit [11:0] REG_CNT_BASE = 12'h100;
 
 localparam bit [31:0] REG_ID_VALUE = 32'h5748_0100;
 localparam int unsigned ERR_RECORDS = 4;
-localparam int unsigned CNT_COUNT = 10;
+localparam int unsigned CNT_COUNT = 12;
 localparam int unsigned CNT_UOPS_IC = 1;
 localparam int unsigned CNT_UOPS_UC = 2;
 localparam int unsigned CNT_MISPREDICTS = 7;

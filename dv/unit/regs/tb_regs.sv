@@ -8,7 +8,7 @@ module tb_regs;
   localparam wh_cfg_t CFG = WH_CFG_BUILD;
   localparam int SOURCES = 4;
   localparam int RECORDS = 4;
-  localparam int COUNTERS = 10;
+  localparam int COUNTERS = 12;
   localparam int STORM_CYCLES = 16600;  // enough identical events to saturate REPEATS
   localparam longint unsigned CNT_MASK = 64'h0000_ffff_ffff_ffff;
   localparam int unsigned REPEATS_MAX = 'hffff;
@@ -473,6 +473,10 @@ module tb_regs;
     perf.mispredict = $urandom_range(99) < 5;
     perf.shadow_mismatch = $urandom_range(99) < 2;
     perf.watchdog = $urandom_range(999) < 5;
+    // Drawn from the other events, so the random sequence of the older
+    // fields stays as it was.
+    perf.cgp_issued = perf.pf_issued ^ perf.mispredict;
+    perf.cgp_used = perf.pf_used ^ perf.block;
   endtask
 
   function automatic int unsigned increment_of(int n);
@@ -486,7 +490,9 @@ module tb_regs;
       6: return perf.pf_dropped;
       7: return perf.mispredict;
       8: return perf.shadow_mismatch;
-      default: return perf.watchdog;
+      9: return perf.watchdog;
+      10: return perf.cgp_issued;
+      default: return perf.cgp_used;
     endcase
   endfunction
 
