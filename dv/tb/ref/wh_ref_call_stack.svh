@@ -1,6 +1,16 @@
-// Committed call stack and return-prediction statistics.
+// Committed call stack, the front end's shadow stack, and return-prediction statistics.
 class wh_ref_call_stack;
 
+  typedef enum int {
+    RETURN_NONE,        // the micro-op was not a return
+    RETURN_MATCHED,     // went to the top shadow entry
+    RETURN_MISMATCH,    // logged a SHADOW_MISMATCH record
+    RETURN_RESYNC,      // found again while unsynchronized, no record
+    RETURN_LOST,        // still unsynchronized, no record
+    RETURN_UNCHECKED    // below the surviving window, or an empty stack
+  } return_class_e;
+
+  // IDEAL STACK
   logic        [VA_W-1:0] frames                                                             [$];
   int unsigned            calls;
   int unsigned            returns;
@@ -9,6 +19,19 @@ class wh_ref_call_stack;
   int unsigned            unwinds;  // went to a deeper frame
   int unsigned            strays;  // went to an address not on the stack
   int unsigned            max_depth;
+
+  // SHADOW STACK
+  int unsigned            shadow_entries;  // zero: not modelled
+  int unsigned            shadow_scan;
+  logic        [VA_W-1:0] shadow                                                             [$];
+  bit                     synchronized;
+  logic        [VA_W-1:0] mismatch_pc                                                        [$];
+  int unsigned            overwrites;
+  int unsigned            resyncs;
+  int unsigned            unchecked;
+  int unsigned            window_returns;  // returns checked against the shadow stack
+  int unsigned            window_predicted;
+  return_class_e          last_class;
 
   function void reset();
     frames.delete();
@@ -19,10 +42,26 @@ class wh_ref_call_stack;
     unwinds = 0;
     strays = 0;
     max_depth = 0;
+    shadow.delete();
+    synchronized = 1;
+    mismatch_pc.delete();
+    overwrites = 0;
+    resyncs = 0;
+    unchecked = 0;
+    window_returns = 0;
+    window_predicted = 0;
+    last_class = RETURN_NONE;
   endfunction
 
-  function new();
+  function new(int unsigned entries = 0, int unsigned scan = 4);
+    shadow_entries = entries;
+    shadow_scan = scan;
     reset();
+  endfunction
+
+  function void configure(int unsigned entries, int unsigned scan);
+    shadow_entries = entries;
+    shadow_scan = scan;
   endfunction
 
   function int depth();
@@ -34,15 +73,68 @@ class wh_ref_call_stack;
     return frames.size() > 0 ? frames[$] : '0;
   endfunction
 
+  function int unsigned mismatches();
+    return mismatch_pc.size();
+  endfunction
+
+  // Position of target in the shadow stack, searched from the top over at
+  // most limit entries; -1 when absent.
+  function int shadow_find(logic [VA_W-1:0] target, int unsigned limit);
+    for (int i = shadow.size() - 1; i >= 0 && shadow.size() - i <= limit; i--) begin
+      if (shadow[i] == target) return i;
+    end
+    return -1;
+  endfunction
+
+  // SHADOW STACK RULES
+  function return_class_e shadow_return(logic [VA_W-1:0] pc, logic [VA_W-1:0] target);
+    int found;
+    if (shadow.size() == 0) return RETURN_UNCHECKED;
+    if (!synchronized) begin
+      found = shadow_find(target, shadow.size());
+      if (found < 0) return RETURN_LOST;
+      while (shadow.size() > found) void'(shadow.pop_back());
+      synchronized = 1;
+      resyncs++;
+      return RETURN_RESYNC;
+    end
+    if (shadow[$] == target) begin
+      void'(shadow.pop_back());
+      return RETURN_MATCHED;
+    end
+
+    // one record per unwind, then drop the skipped frames or lose sync
+    mismatch_pc.push_back(pc);
+    found = shadow_find(target, shadow_scan);
+    if (found >= 0) begin
+      while (shadow.size() > found) void'(shadow.pop_back());
+    end else begin
+      synchronized = 0;
+    end
+    return RETURN_MISMATCH;
+  endfunction
+
+  function void shadow_call(logic [VA_W-1:0] link);
+    if (shadow_entries == 0) return;
+    if (shadow.size() == shadow_entries) begin
+      void'(shadow.pop_front());
+      overwrites++;
+    end
+    shadow.push_back(link);
+  endfunction
+
   // Commit one micro-op; next_pc is the address of the instruction after it
   // in the trace.
   function void commit(wh_uop_t uop, logic [VA_W-1:0] next_pc);
     int found;
+    bit predicted;
 
+    last_class = RETURN_NONE;
     if (uop.exc_valid) return;
     if (uop.cfi == CFI_RET || uop.cfi == CFI_CORET) begin
       returns++;
-      if (uop.pred_taken && uop.pred_npc == next_pc) returns_predicted++;
+      predicted = uop.pred_taken && uop.pred_npc == next_pc;
+      if (predicted) returns_predicted++;
       found = -1;
       for (int i = frames.size() - 1; i >= 0; i--) begin
         if (frames[i] == next_pc) begin
@@ -57,10 +149,20 @@ class wh_ref_call_stack;
         else unwinds++;
         while (frames.size() > found) void'(frames.pop_back());
       end
+      if (shadow_entries != 0) begin
+        last_class = shadow_return(uop.pc, next_pc);
+        if (last_class == RETURN_UNCHECKED) begin
+          unchecked++;
+        end else begin
+          window_returns++;
+          if (predicted) window_predicted++;
+        end
+      end
     end
     if (uop.cfi == CFI_CALL || uop.cfi == CFI_ICALL || uop.cfi == CFI_CORET) begin
       calls++;
       frames.push_back(uop.pc + VA_W'(uop.len));
+      shadow_call(uop.pc + VA_W'(uop.len));
       if (frames.size() > max_depth) max_depth = frames.size();
     end
   endfunction
@@ -71,7 +173,8 @@ class wh_ref_call_stack;
   endfunction
 
   function string summary();
-    return $sformatf(
+    string text;
+    text = $sformatf(
         "calls %0d returns %0d predicted %0d (%.2f%%) on top %0d unwinds %0d strays %0d depth %0d",
         calls,
         returns,
@@ -82,6 +185,20 @@ class wh_ref_call_stack;
         strays,
         max_depth
     );
+    if (shadow_entries != 0) begin
+      text = {
+        text,
+        $sformatf(
+            "; shadow %0d entries: mismatches %0d resyncs %0d overwritten %0d unchecked %0d",
+            shadow_entries,
+            mismatch_pc.size(),
+            resyncs,
+            overwrites,
+            unchecked
+        )
+      };
+    end
+    return text;
   endfunction
 
 endclass
