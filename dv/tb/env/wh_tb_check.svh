@@ -48,6 +48,13 @@ endclass
 // Checks every committed micro-op: trace instructions against the reference
 // checker, stub instructions against the reference decoder.
 class wh_tb_check;
+  localparam int unsigned CNT_SHADOW_MISMATCHES = 8;
+
+  typedef struct {
+    bit [47:0] address;
+    int unsigned repeats;
+  } shadow_record_t;
+
   wh_tb_options options;
   wh_ref_trace trace;
   wh_tb_fault_oracle oracle;
@@ -55,11 +62,24 @@ class wh_tb_check;
   int unsigned errors;
   int unsigned max_reports = 20;
 
+  // SHADOW-STACK RECORDS READ OVER APB
+  bit shadow_check;  // compare the log and counter with the reference
+  bit info_known;
+  bit lo_known;
+  bit hi_known;
+  bit [31:0] info_value;
+  bit [31:0] lo_value;
+  bit [31:0] hi_value;
+  shadow_record_t shadow_records[$];
+
   function new(wh_tb_options options, wh_tb_walker walker, wh_tb_axi axi);
     this.options = options;
     trace = new();
     oracle = new(options, walker, axi);
     reference = new(trace, oracle, options.seed);
+    reference.call_stack.configure(WH_CFG_BUILD.shadow_entries, WH_CFG_BUILD.shadow_scan);
+    shadow_check = $test$plusargs("shadow_check");
+    forget_record();
   endfunction
 
   function bit load();
@@ -69,6 +89,8 @@ class wh_tb_check;
   function void restart();
     reference.index = 0;
     reference.call_stack.reset();
+    shadow_records.delete();
+    forget_record();
   endfunction
 
   function void fail(string text);
@@ -112,5 +134,115 @@ class wh_tb_check;
 
   function int unsigned total_errors();
     return errors + reference.mismatches;
+  endfunction
+
+  // APB MONITOR
+  function void forget_record();
+    info_known = 0;
+    lo_known = 0;
+    hi_known = 0;
+  endfunction
+
+  // The oldest record is taken as read when it is popped.
+  function void take_record();
+    shadow_record_t record;
+    if (info_known && lo_known && hi_known && info_value[3:0] == 4'(ERR_SHADOW_MISMATCH)) begin
+      record.address = {hi_value[15:0], lo_value};
+      record.repeats = int'(info_value[31:16]);
+      shadow_records.push_back(record);
+      if (options.verbose != 0) begin
+        $display("check: SHADOW_MISMATCH record at %h, repeats %0d", record.address,
+                 record.repeats);
+      end
+    end
+    forget_record();
+  endfunction
+
+  // Ports in the middle of a cycle; an access ends where PREADY is high.
+  function void observe_apb(bit rst_n, wh_apb_req_t req, wh_apb_rsp_t rsp);
+    bit [11:0] address;
+    if (!rst_n) begin
+      forget_record();
+      return;
+    end
+    if (!(req.psel && req.penable && rsp.pready) || rsp.pslverr) return;
+    address = wh_tb_regs::word(req.paddr);
+    if (req.pwrite) begin
+      if (address == REG_ERR_CMD && wh_tb_regs::lanes('0, req.pwdata, req.pstrb)[ERR_CMD_POP]) begin
+        take_record();
+      end
+      return;
+    end
+    case (address)
+      REG_ERR_INFO: begin
+        info_known = 1;
+        info_value = rsp.prdata;
+      end
+      REG_ERR_ADDR_LO: begin
+        lo_known = 1;
+        lo_value = rsp.prdata;
+      end
+      REG_ERR_ADDR_HI: begin
+        hi_known = 1;
+        hi_value = rsp.prdata;
+      end
+      default: ;
+    endcase
+  endfunction
+
+  // END OF TEST
+  // The SHADOW_MISMATCH records and counter of the last run of the program
+  // against the mismatches the reference's shadow stack predicts.
+  function void finish(wh_tb_reg_check registers);
+    wh_ref_call_stack stack = reference.call_stack;
+    int unsigned expected = stack.mismatches();
+    int unsigned recorded = 0;
+    bit expected_at[bit [47:0]];
+    bit seen_at[bit [47:0]];
+
+    $display("measure: shadow_mismatches_expected %0d", expected);
+    $display("measure: shadow_records %0d", shadow_records.size());
+    if (!shadow_check) return;
+    take_record();
+    foreach (stack.mismatch_pc[i]) expected_at[48'(stack.mismatch_pc[i])] = 1;
+
+    // counter
+    if (registers == null || !registers.final_valid[CNT_SHADOW_MISMATCHES]) begin
+      fail("SHADOW_MISMATCHES was not read at the end of the test");
+    end else if (!registers.since_reset[CNT_SHADOW_MISMATCHES]) begin
+      fail("SHADOW_MISMATCHES was cleared during the test, so it cannot be compared");
+    end else if (registers.final_value[CNT_SHADOW_MISMATCHES] != expected) begin
+      fail($sformatf(
+           "SHADOW_MISMATCHES read %0d, the reference expects %0d",
+           registers.final_value[CNT_SHADOW_MISMATCHES],
+           expected
+           ));
+    end
+
+    // records
+    foreach (shadow_records[i]) begin
+      recorded += shadow_records[i].repeats + 1;
+      seen_at[shadow_records[i].address] = 1;
+      if (!expected_at.exists(shadow_records[i].address)) begin
+        fail($sformatf(
+             "SHADOW_MISMATCH record at %h, where the reference expects none",
+             shadow_records[i].address
+             ));
+      end
+    end
+    if (recorded > expected) begin
+      fail($sformatf(
+           "the log holds %0d SHADOW_MISMATCH events, the reference expects %0d", recorded, expected
+           ));
+    end
+    if (registers != null && registers.drops_seen) begin
+      $display("check: log events were dropped, so a record for every mismatch is not required");
+      return;
+    end
+    foreach (expected_at[address]) begin
+      if (!seen_at.exists(address)) begin
+        fail($sformatf("no SHADOW_MISMATCH record of the return at %h was read", address));
+      end
+    end
   endfunction
 endclass
