@@ -72,6 +72,42 @@ class wh_tb_backend;
   bit rate_running;
   bit rate_done;
 
+  // PREDICTION ACCURACY
+  // Counted at commit once the first quarter of the program's control
+  // transfers has committed.
+  typedef struct {
+    longint unsigned transfers;
+    longint unsigned branches;
+    longint unsigned branch_misses;
+    longint unsigned indirects;
+    longint unsigned indirect_misses;
+    longint unsigned returns;
+    longint unsigned return_hits;
+    longint unsigned window_returns;
+    longint unsigned window_hits;
+    longint unsigned unwinds;
+    longint unsigned unwind_returns;  // returns committed after an unwind
+    longint unsigned unwind_misses;
+    longint unsigned unwind_worst;  // most mispredicted returns after one unwind
+    longint unsigned unwind_current;
+  } accuracy_t;
+
+  bit measure_accuracy;
+  longint unsigned program_transfers;
+  bit transfers_counted;
+  accuracy_t accuracy;
+  accuracy_t baseline;
+  bit baseline_pass;  // the program runs first with the predictors set by baseline_ctrl
+  bit baseline_done;
+  bit [31:0] baseline_ctrl;
+  int unsigned branch_miss_max_pm;
+  int unsigned indirect_miss_max_pm;
+  int unsigned return_hit_min_pm;
+  int unsigned window_hit_min_pm;
+  int unsigned unwind_miss_max;
+  int shadow_expect;
+  int unsigned refetch_return_pm;  // per mille of committed returns followed by a refetch
+
   function new(wh_tb_options options, wh_tb_random random, wh_tb_memory memory,
                wh_tb_stream stream_source, wh_tb_walker walker, wh_tb_axi axi, wh_tb_check check,
                int unsigned ftq_entries);
@@ -83,6 +119,32 @@ class wh_tb_backend;
     this.axi = axi;
     this.check = check;
     this.ftq_entries = ftq_entries;
+    read_accuracy_plusargs();
+  endfunction
+
+  function void read_accuracy_plusargs();
+    branch_miss_max_pm = 0;
+    indirect_miss_max_pm = 0;
+    return_hit_min_pm = 0;
+    window_hit_min_pm = 0;
+    unwind_miss_max = 0;
+    shadow_expect = -1;
+    refetch_return_pm = 0;
+    baseline_ctrl = '0;
+    void'($value$plusargs("branch_miss_max_pm=%d", branch_miss_max_pm));
+    void'($value$plusargs("indirect_miss_max_pm=%d", indirect_miss_max_pm));
+    void'($value$plusargs("return_hit_min_pm=%d", return_hit_min_pm));
+    void'($value$plusargs("window_hit_min_pm=%d", window_hit_min_pm));
+    void'($value$plusargs("unwind_miss_max=%d", unwind_miss_max));
+    void'($value$plusargs("shadow_expect=%d", shadow_expect));
+    void'($value$plusargs("refetch_return_pm=%d", refetch_return_pm));
+    baseline_pass = $value$plusargs("baseline_ctrl=%h", baseline_ctrl);
+    measure_accuracy = $test$plusargs("accuracy") || baseline_pass || branch_miss_max_pm != 0
+        || indirect_miss_max_pm != 0 || return_hit_min_pm != 0 || window_hit_min_pm != 0
+        || $test$plusargs("unwind_miss_max");
+    baseline_done = 0;
+    transfers_counted = 0;
+    program_transfers = 0;
   endfunction
 
   // Back to the start of the program, as after a reset of the whole system.
@@ -105,6 +167,7 @@ class wh_tb_backend;
     rate_running = 0;
     rate_done = 0;
     rate_uops = 0;
+    accuracy = '{default: 0};
   endfunction
 
   function void fail(string text);
@@ -370,6 +433,7 @@ class wh_tb_backend;
       returns++;
       if (!item.mispredict) returns_right++;
     end
+    if (measure_accuracy) count_transfer(item);
     retire_through(previous_ptr(item.uop.ftq_ptr), 1);
     commit_position = item.next_position;
     if (commit_position >= stream.size()) begin
@@ -394,12 +458,199 @@ class wh_tb_backend;
       default: begin
         if (random.per_mille(
                 options.refetch_pm
-            ) || (options.refetch_on_fill && axi.last_beat_next())) begin
+            ) || (options.refetch_on_fill && axi.last_beat_next()) || (is_return(
+                item.uop
+            ) && random.per_mille(
+                refetch_return_pm
+            ))) begin
           commit_at(RD_REFETCH, item);
           refetches++;
         end
       end
     endcase
+  endfunction
+
+  // ACCURACY
+  static function bit is_return(wh_uop_t uop);
+    return uop.cfi == CFI_RET || uop.cfi == CFI_CORET;
+  endfunction
+
+  function void count_program_transfers();
+    wh_uop_t decoded;
+    program_transfers = 0;
+    foreach (stream_source.initial_stream[i]) begin
+      wh_tb_entry_t entry = stream_source.initial_stream[i];
+      if (entry.kind != ENTRY_TRACE) continue;
+      decoded = check.reference.decoder.decode(entry.bits, entry.pc[VA_W-1:0]);
+      if (!decoded.exc_valid && decoded.cfi != CFI_NONE) program_transfers++;
+    end
+    transfers_counted = 1;
+  endfunction
+
+  // Called after the reference has taken the committed micro-op.
+  function void count_transfer(inflight_t item);
+    wh_uop_t uop = item.uop;
+    wh_ref_call_stack::return_class_e kind = check.reference.call_stack.last_class;
+    bit miss = item.mispredict;
+    if (!transfers_counted) count_program_transfers();
+    if (uop.cfi == CFI_NONE) return;
+    accuracy.transfers++;
+
+    // returns after an unwind, whole program
+    if (kind == wh_ref_call_stack::RETURN_MISMATCH) begin
+      accuracy.unwinds++;
+      accuracy.unwind_current = 0;
+    end else if (is_return(uop) && accuracy.unwinds != 0) begin
+      accuracy.unwind_returns++;
+      if (miss) begin
+        accuracy.unwind_misses++;
+        accuracy.unwind_current++;
+        if (accuracy.unwind_current > accuracy.unwind_worst) begin
+          accuracy.unwind_worst = accuracy.unwind_current;
+        end
+      end
+    end
+
+    // rates after the warm-up
+    if (accuracy.transfers <= program_transfers / 4) return;
+    case (uop.cfi)
+      CFI_BRANCH: begin
+        accuracy.branches++;
+        if (miss) accuracy.branch_misses++;
+      end
+      CFI_IND, CFI_ICALL: begin
+        accuracy.indirects++;
+        if (miss) accuracy.indirect_misses++;
+      end
+      default: ;
+    endcase
+    if (is_return(uop)) begin
+      accuracy.returns++;
+      if (!miss) accuracy.return_hits++;
+      if (kind != wh_ref_call_stack::RETURN_UNCHECKED && kind != wh_ref_call_stack::RETURN_NONE)
+      begin
+        accuracy.window_returns++;
+        if (!miss) accuracy.window_hits++;
+      end
+    end
+  endfunction
+
+  // PREDICTOR COMPARISON
+  // The first run of the program writes baseline_ctrl after its reset; the
+  // second run, after another reset, keeps the enables of the test.
+  function void prepare_passes(wh_tb_apb apb);
+    wh_tb_apb::op_t op;
+    if (!baseline_pass) return;
+    op = apb.blank(wh_tb_apb::USE_INIT);
+    op.write = 1;
+    op.offset = REG_CTRL;
+    op.data = baseline_ctrl;
+    op.strb = 4'hf;
+    apb.init_ops.push_back(op);
+    $display("backend: first run with CTRL %h", baseline_ctrl);
+  endfunction
+
+  // The program is done. Returns 1 when it must run again after a reset.
+  function bit next_pass(wh_tb_apb apb);
+    if (!baseline_pass || baseline_done) return 0;
+    baseline = accuracy;
+    baseline_done = 1;
+    void'(apb.init_ops.pop_back());
+    report_accuracy("baseline_", baseline);
+    return 1;
+  endfunction
+
+  static function real share(longint unsigned part, longint unsigned whole);
+    return whole == 0 ? 0.0 : 1000.0 * real'(part) / real'(whole);
+  endfunction
+
+  function void report_accuracy(string prefix, accuracy_t figures);
+    $display("measure: %stransfers %0d", prefix, figures.transfers);
+    $display("measure: %sbranches %0d", prefix, figures.branches);
+    $display("measure: %sbranch_miss_pm %0.1f", prefix, share(figures.branch_misses,
+                                                              figures.branches));
+    $display("measure: %sindirects %0d", prefix, figures.indirects);
+    $display("measure: %sindirect_miss_pm %0.1f", prefix, share(figures.indirect_misses,
+                                                                figures.indirects));
+    $display("measure: %sreturns_after_warmup %0d", prefix, figures.returns);
+    $display("measure: %sreturn_hit_pm %0.1f", prefix, share(figures.return_hits, figures.returns));
+    $display("measure: %swindow_returns %0d", prefix, figures.window_returns);
+    $display("measure: %swindow_hit_pm %0.1f", prefix, share(figures.window_hits,
+                                                             figures.window_returns));
+    $display("measure: %sunwinds %0d", prefix, figures.unwinds);
+    $display("measure: %sunwind_return_misses %0d", prefix, figures.unwind_misses);
+    $display("measure: %sunwind_worst_misses %0d", prefix, figures.unwind_worst);
+  endfunction
+
+  function void fail_report(string text);
+    $error("backend: %s", text);
+    errors++;
+  endfunction
+
+  // A miss rate at most limit per mille, and below the baseline's.
+  function void check_miss(string name, longint unsigned misses, longint unsigned total,
+                           longint unsigned base_misses, longint unsigned base_total,
+                           int unsigned limit);
+    real rate = share(misses, total);
+    if (limit == 0) return;
+    if (total == 0) begin
+      fail_report($sformatf("no %s were measured after the warm-up", name));
+      return;
+    end
+    if (rate > real'(limit)) begin
+      fail_report($sformatf("%0.1f per mille of %s mispredicted, above the %0d allowed", rate,
+                            name, limit));
+    end
+    if (baseline_done && !(rate < share(base_misses, base_total))) begin
+      fail_report($sformatf("%0.1f per mille of %s mispredicted, no better than %0.1f with CTRL %h",
+                            rate, name, share(base_misses, base_total), baseline_ctrl));
+    end
+  endfunction
+
+  // A hit rate at least limit per mille, and above the baseline's.
+  function void check_hit(string name, longint unsigned hits, longint unsigned total,
+                          longint unsigned base_hits, longint unsigned base_total,
+                          int unsigned limit);
+    real rate = share(hits, total);
+    if (limit == 0) return;
+    if (total == 0) begin
+      fail_report($sformatf("no %s were measured after the warm-up", name));
+      return;
+    end
+    if (rate < real'(limit)) begin
+      fail_report($sformatf("%0.1f per mille of %s predicted, below the %0d required", rate, name,
+                            limit));
+    end
+    if (baseline_done && !(rate > share(base_hits, base_total))) begin
+      fail_report($sformatf("%0.1f per mille of %s predicted, no better than %0.1f with CTRL %h",
+                            rate, name, share(base_hits, base_total), baseline_ctrl));
+    end
+  endfunction
+
+  function void check_accuracy();
+    wh_ref_call_stack stack = check.reference.call_stack;
+    if (!measure_accuracy) return;
+    report_accuracy("", accuracy);
+    if (baseline_pass && !baseline_done) fail_report("the baseline run did not finish");
+    check_miss("conditional branches", accuracy.branch_misses, accuracy.branches,
+               baseline.branch_misses, baseline.branches, branch_miss_max_pm);
+    check_miss("indirect jumps", accuracy.indirect_misses, accuracy.indirects,
+               baseline.indirect_misses, baseline.indirects, indirect_miss_max_pm);
+    check_hit("returns", accuracy.return_hits, accuracy.returns, baseline.return_hits,
+              baseline.returns, return_hit_min_pm);
+    check_hit("returns inside the shadow window", accuracy.window_hits, accuracy.window_returns,
+              baseline.window_hits, baseline.window_returns, window_hit_min_pm);
+    if ($test$plusargs("unwind_miss_max")) begin
+      if (accuracy.unwinds == 0) fail_report("no unwind committed");
+      if (accuracy.unwind_worst > unwind_miss_max) begin
+        fail_report($sformatf("%0d returns mispredicted after one unwind, at most %0d allowed",
+                              accuracy.unwind_worst, unwind_miss_max));
+      end
+    end
+    if (shadow_expect >= 0 && stack.mismatches() != shadow_expect) begin
+      fail_report($sformatf("the reference shadow stack has %0d mismatches, the program is built for %0d",
+                            stack.mismatches(), shadow_expect));
+    end
   endfunction
 
   // Commit-time redirect to the instruction after the committed one.
@@ -545,5 +796,6 @@ class wh_tb_backend;
                100.0 * real'(returns_right) / real'(returns));
     end
     $display("measure: returns %0d", returns);
+    check_accuracy();
   endfunction
 endclass
