@@ -120,6 +120,7 @@ module wh_tb_top;
     env = new();
     if (!env.build(CFG)) finish_test();
     boot_pc = env.backend.boot_pc();
+    env.backend.prepare_passes(env.apb);
     if (env.options.flip_pm != 0 && RAM_COUNT == 0) env.fail("no RAM instances to flip");
     resets_left = env.options.resets;
     release_at = 64'(env.random.between(3, 12));
@@ -158,6 +159,7 @@ module wh_tb_top;
       events.uops = 0;
       if (deliver_valid[0] && deliver_ready && !redirect_valid) events.uops = $countones(valid);
       env.apb.step(cycle, rst_n, port_cycle, apb_rsp, events);
+      env.check.observe_apb(rst_n, apb_req, apb_rsp);
       env.backend.step(in_reset, valid, uops, DELIVER_W);
       schedule_reset();
       if (poke_next) poke();
@@ -176,8 +178,15 @@ module wh_tb_top;
         flips++;
       end
 
-      // The program is done; the register reads at the end follow.
-      if (env.backend.done && !closing) begin
+      // The program is done; the register reads at the end follow, unless
+      // it runs again after a reset with other settings.
+      if (env.backend.done && !closing && rst_next && env.backend.next_pass(env.apb)) begin
+        rst_next = 1'b0;
+        release_at = cycle + 1 +
+            64'(env.random.between(env.options.reset_hold_min, env.options.reset_hold_max));
+        $display("reset: asserted in cycle %0d for the second run", cycle + 1);
+        env.restart();
+      end else if (env.backend.done && !closing) begin
         closing = 1'b1;
         close_deadline = cycle + env.options.apb_close_wait + 20000;
         env.apb.close();
@@ -288,6 +297,7 @@ module wh_tb_top;
     env.apb.report();
     $display("measure: ram_flips %0d", flips);
     $display("checker: %s", env.check.reference.summary());
+    env.check.finish(env.apb.check);
     errors = env.errors();
     if (!env.backend.done && errors == 0) begin
       env.fail($sformatf(
@@ -302,6 +312,23 @@ module wh_tb_top;
     else $display("TEST FAILED: %0d errors", errors);
     $finish;
   endtask
+
+  // RETURN COVER POINTS
+  // a return delivered predicted taken, a return that mispredicted, and a
+  // refetch sent with a commit in the same cycle
+  function automatic bit return_delivered();
+    for (int unsigned slot = 0; slot < DELIVER_W; slot++) begin
+      if (deliver_valid[slot] && deliver_uop[slot].cfi == CFI_RET && deliver_uop[slot].pred_taken)
+        return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  cover property (@(posedge clk) disable iff (!rst_n) deliver_ready && return_delivered());
+  cover property (@(posedge clk) disable iff (!rst_n)
+      redirect_valid && redirect.cause == RD_MISPREDICT && redirect.cfi == CFI_RET);
+  cover property (@(posedge clk) disable iff (!rst_n)
+      redirect_valid && redirect.cause == RD_REFETCH && commit_valid);
 
   bind wh_ifu wh_tb_port_checker #(
       .CFG(CFG)
