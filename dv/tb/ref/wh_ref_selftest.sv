@@ -491,6 +491,81 @@ module wh_ref_selftest;
   endtask
 
   // ---------------------------------------------------------------------------
+  // SHADOW STACK
+  // ---------------------------------------------------------------------------
+  function automatic wh_uop_t transfer(wh_cfi_e cfi, logic [VA_W-1:0] pc);
+    wh_uop_t u = '0;
+    u.cfi = cfi;
+    u.pc = pc;
+    u.len = 4'd4;
+    return u;
+  endfunction
+
+  task automatic expect_shadow(wh_ref_call_stack stack, string step, int unsigned events,
+                               int unsigned depth, bit synchronized);
+    if (stack.mismatches() != events || stack.shadow.size() != depth
+        || stack.synchronized != synchronized) begin
+      fail($sformatf(
+           "shadow stack after %s: %0d events, %0d entries, synchronized %0d; expected %0d, %0d, %0d",
+           step,
+           stack.mismatches(),
+           stack.shadow.size(),
+           stack.synchronized,
+           events,
+           depth,
+           synchronized
+           ));
+    end else begin
+      passes++;
+    end
+  endtask
+
+  task automatic shadow_rules();
+    wh_ref_call_stack stack = new(8, 4);
+    logic [VA_W-1:0] link[10];
+    for (int i = 0; i < 10; i++) link[i] = 48'h8000_1000 + 48'(16 * i);
+
+    // matched returns, then a return to the entry below the top
+    for (int i = 0; i < 3; i++) stack.commit(transfer(CFI_CALL, link[i] - 4), 48'h8000_2000);
+    stack.commit(transfer(CFI_RET, 48'h8000_3000), link[2]);
+    expect_shadow(stack, "a matched return", 0, 2, 1);
+    stack.commit(transfer(CFI_RET, 48'h8000_3004), link[0]);
+    expect_shadow(stack, "a return that skips one frame", 1, 0, 1);
+    if (stack.mismatch_pc[0] != 48'h8000_3004) fail("mismatch logged at the wrong address");
+
+    // a target beyond the scan, then the next return finds its own
+    for (int i = 0; i < 6; i++) stack.commit(transfer(CFI_CALL, link[i] - 4), 48'h8000_2000);
+    stack.commit(transfer(CFI_RET, 48'h8000_3008), link[0]);
+    expect_shadow(stack, "a return past the scanned entries", 2, 6, 0);
+    stack.commit(transfer(CFI_RET, 48'h8000_300c), link[3]);
+    expect_shadow(stack, "the return that resynchronizes", 2, 3, 1);
+    stack.commit(transfer(CFI_RET, 48'h8000_3010), link[2]);
+    expect_shadow(stack, "a return after the resync", 2, 2, 1);
+
+    // a target that was popped: unsynchronized until a target is found
+    stack.reset();
+    for (int i = 0; i < 3; i++) stack.commit(transfer(CFI_CALL, link[i] - 4), 48'h8000_2000);
+    stack.commit(transfer(CFI_RET, 48'h8000_3014), link[9]);
+    stack.commit(transfer(CFI_RET, 48'h8000_3018), link[8]);
+    expect_shadow(stack, "a longjmp and a lost return", 1, 3, 0);
+    stack.commit(transfer(CFI_RET, 48'h8000_301c), link[0]);
+    expect_shadow(stack, "a deep resync", 1, 0, 1);
+
+    // deeper than the stack: the oldest entries are lost and not checked
+    stack.reset();
+    for (int i = 0; i < 10; i++) stack.commit(transfer(CFI_CALL, link[i] - 4), 48'h8000_2000);
+    for (int i = 9; i >= 0; i--) stack.commit(transfer(CFI_RET, 48'h8000_3020), link[i]);
+    expect_shadow(stack, "recursion deeper than the stack", 0, 0, 1);
+    if (stack.unchecked != 2 || stack.overwrites != 2) fail("overwritten entries miscounted");
+
+    // a return that pops and pushes
+    stack.commit(transfer(CFI_CALL, link[0] - 4), 48'h8000_2000);
+    stack.commit(transfer(CFI_CORET, 48'h8000_3024), link[0]);
+    expect_shadow(stack, "a coroutine swap", 0, 1, 1);
+    if (stack.shadow[0] != 48'h8000_3028) fail("coroutine swap pushed the wrong link");
+  endtask
+
+  // ---------------------------------------------------------------------------
   // MAIN
   // ---------------------------------------------------------------------------
   initial begin
@@ -509,6 +584,7 @@ module wh_ref_selftest;
 
     directed();
     fusion();
+    shadow_rules();
 
     fd = $fopen({cases_dir, "/cases.txt"}, "r");
     if (fd == 0) begin
