@@ -55,6 +55,13 @@ walker, APB and delivery handshakes, and the invariants proved in
    * - measurements
      - redirect latency on an I-cache hit (limit 10), micro-ops per cycle on
        the loop kernel (at least 5.0 in the large build), returns predicted
+       on recursion to depth 400 (at least 99% in the large build), one
+       SHADOW_MISMATCH per unwind
+   * - return stack and predictors
+     - the accuracy targets below, the shadow-stack records and counter
+       against the reference, recursion deeper than the shadow stack, and
+       deep calls, unwinds and wrong-path calls under random latency,
+       backpressure and redirects
 
 Cover points
 ~~~~~~~~~~~~
@@ -71,7 +78,10 @@ over every test. Each must be reached:
 - an APB error response, ``err_irq`` high;
 - micro-ops with an access fault, a page fault, and a fault on the second
   parcel only; a fused micro-op; a 32-bit instruction across a line and
-  across a page.
+  across a page;
+- a return delivered predicted taken, a mispredict redirect of a return, and
+  a refetch redirect sent in the cycle of a commit (these three are in the
+  top-level bench itself).
 
 Unit tests
 ----------
@@ -128,6 +138,80 @@ recursion through several call     returns predicted                     at leas
 sites to depth 400, large
 ================================== ===================================== ==========
 
+We measure each target in one simulation. The program runs first with the
+predictor under test disabled through CTRL (``+baseline_ctrl``), the block is
+reset, and the program runs again with every enable set. Both runs are
+checked against the reference, and only the second is held to the target.
+It must also do strictly better than the first. TAGE is disabled with CTRL
+0x1F7, ITTAGE with 0x1EF and the return stack with 0x0FF.
+
+Return stack and predictor tests
+--------------------------------
+
+The reference keeps the front end's shadow stack beside the ideal call
+stack: 512 entries in the large build and 128 in the small one, fed by
+committed calls and returns, with the oldest entry overwritten when it is
+full. A committed return whose target is not the top entry is one
+SHADOW_MISMATCH event at the address of the return. If the target is one of
+the top four entries, that entry and the ones above it are dropped.
+Otherwise the stack is unsynchronized, and the next committed return
+searches the whole stack for its target without a second event. A return
+that finds the stack empty, because the program went deeper than the stack
+or never called, is not checked. With ``+shadow_check`` the bench counts the
+events and compares them at the end of the test with SHADOW_MISMATCHES,
+read over APB, and with the SHADOW_MISMATCH records popped from the log.
+Every record must name a return the reference flagged, the records may not
+hold more events than the reference, and unless events were dropped every
+flagged return must have a record.
+
+A return is predicted again after an unwind when at most 2 of the returns
+that commit after the unwind, and before the next one, are mispredicted
+(``+unwind_miss_max=2``). Inside the shadow window of the deep recursion at
+least 99% of the returns after the warm-up must be predicted.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - What it shows
+   * - ``recurse_returns_large``
+     - recursion to depth 400, at least 99% of returns predicted
+   * - ``recurse_sites_large``
+     - recursion to depth 400 through several call sites chosen by data,
+       which the BTB alone predicts at about 50%. At least 99% of returns
+       must be predicted
+   * - ``correlate_large``, ``correlate_small``
+     - branches taken exactly when two earlier branches were, at most 5%
+       conditional branches mispredicted
+   * - ``trips_large``, ``trips_small``
+     - inner loops with trip counts from 2 to 32, at most 5% mispredicted
+   * - ``interp_large``, ``interp_small``
+     - a bytecode dispatch loop whose jump target follows the opcode
+       sequence, at most 10% indirect jumps mispredicted
+   * - ``unwind_returns_large``
+     - ``__builtin_longjmp`` across 8 to 28 frames, one SHADOW_MISMATCH per
+       unwind (6 in all), returns predicted again after each
+   * - ``shadow_unwind_large``, ``shadow_unwind_small``
+     - returns that skip 1, 2 and 3 frames (inside the scanned entries), one
+       that skips 21 frames, and a longjmp across 21 frames whose entry was
+       popped. That is 20 events, and returns are predicted again after each
+   * - ``shadow_call_before_commit_large``
+     - commits held back 40 to 60 cycles, so the call that follows a
+       skipping return is fetched and predicted before that return commits,
+       and its own return must still be predicted
+   * - ``shadow_return_refetch_large``, ``recurse_sites_return_refetch_small``
+     - a refetch redirect naming the instruction after every committed
+       return, sent in the cycle the return's block commits
+   * - ``deep_large``, ``deep_small``
+     - recursion to 200 and 600 levels, deeper than the shadow stack of
+       either build. The stream is right, no SHADOW_MISMATCH is logged, and
+       returns inside the window are predicted
+   * - ``*_pressure_*``, ``recurse_sites_init_large``
+     - the new programs under backpressure, long resolve delays (wrong paths
+       through many calls), random refetches and interrupts, Sv39, and a
+       random initial state, matched one for one with the reference
+
 Planned cases for units not built yet
 -------------------------------------
 
@@ -157,14 +241,18 @@ its unit lands.
    * - return stack
      - Two calls commit and their slots are freed while an older branch's
        checkpoint links to them; a wrong path of 32 calls reuses the slots; the
-       restore must give back both return addresses.
-   * - return stack
-     - A return with no BTB entry mispredicts; after the restore every later
-       return is predicted at the right depth.
-   * - return stack
-     - Recursion to depth 400 predicts at least 99% of returns, and a long
-       unwind keeps one return per cycle.
+       restore must give back both return addresses. At the top this is
+       reached only at random, by ``recurse_sites_pressure_small`` and
+       ``shadow_call_before_commit_large``. The directed case stays with the
+       unit's bench.
    * - call-graph prefetcher
      - The 2,000-function program with a footprint of four I-caches: at least
        60% fewer demand misses than with the prefetcher disabled, and at least
        half of its prefetches used.
+
+The other planned cases of the return stack are now top-level tests. A
+return with no BTB entry that mispredicts, with every later return predicted
+at the right depth, is covered by ``recurse_sites_large`` (the first return
+to each site has no entry) and by the unwind tests. Recursion to depth 400 is
+covered by ``recurse_returns_large`` and ``recurse_sites_large``. One return
+per cycle during a long unwind is not measured at the top yet.
