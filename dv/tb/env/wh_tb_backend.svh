@@ -107,6 +107,7 @@ class wh_tb_backend;
   int unsigned unwind_miss_max;
   int shadow_expect;
   int unsigned refetch_return_pm;  // per mille of committed returns followed by a refetch
+  bit refetch_return_next;  // that refetch names the next block, not the return's
 
   function new(wh_tb_options options, wh_tb_random random, wh_tb_memory memory,
                wh_tb_stream stream_source, wh_tb_walker walker, wh_tb_axi axi, wh_tb_check check,
@@ -138,6 +139,7 @@ class wh_tb_backend;
     void'($value$plusargs("unwind_miss_max=%d", unwind_miss_max));
     void'($value$plusargs("shadow_expect=%d", shadow_expect));
     void'($value$plusargs("refetch_return_pm=%d", refetch_return_pm));
+    refetch_return_next = $test$plusargs("refetch_return_next");
     baseline_pass = $value$plusargs("baseline_ctrl=%h", baseline_ctrl);
     measure_accuracy = $test$plusargs("accuracy") || baseline_pass || branch_miss_max_pm != 0
         || indirect_miss_max_pm != 0 || return_hit_min_pm != 0 || window_hit_min_pm != 0
@@ -456,13 +458,12 @@ class wh_tb_backend;
         redirect.sfence_asid = ASID_W'(options.asid);
       end
       default: begin
-        if (random.per_mille(
+        if (is_return(item.uop) && random.per_mille(refetch_return_pm)) begin
+          refetch_after_return(item);
+          refetches++;
+        end else if (random.per_mille(
                 options.refetch_pm
-            ) || (options.refetch_on_fill && axi.last_beat_next()) || (is_return(
-                item.uop
-            ) && random.per_mille(
-                refetch_return_pm
-            ))) begin
+            ) || (options.refetch_on_fill && axi.last_beat_next())) begin
           commit_at(RD_REFETCH, item);
           refetches++;
         end
@@ -651,6 +652,26 @@ class wh_tb_backend;
       fail_report($sformatf("the reference shadow stack has %0d mismatches, the program is built for %0d",
                             stack.mismatches(), shadow_expect));
     end
+  endfunction
+
+  // Refetch in the cycle the return's block commits. With refetch_return_next
+  // the redirect names the next instruction by its own block, when it has
+  // been taken, so the return's block retires only by implication.
+  function void refetch_after_return(inflight_t item);
+    inflight_t next;
+    if (!refetch_return_next || window.size() == 0) begin
+      commit_at(RD_REFETCH, item);
+      return;
+    end
+    next = window[0];
+    if (!next.on_path || next.position != item.next_position || next.uop.exc_valid) begin
+      commit_at(RD_REFETCH, item);
+      return;
+    end
+    send_redirect(RD_REFETCH, next.uop, 0, pc_at(next.position), priv_at(next.position));
+    window.delete();
+    fetch_position = next.position;
+    path_ok = 1;
   endfunction
 
   // Commit-time redirect to the instruction after the committed one.
