@@ -203,6 +203,11 @@ least 99% of the returns after the warm-up must be predicted.
    * - ``shadow_return_refetch_large``, ``recurse_sites_return_refetch_small``
      - a refetch redirect naming the instruction after every committed
        return, sent in the cycle the return's block commits
+   * - ``shadow_return_refetch_next_small``,
+       ``recurse_sites_return_refetch_next_large``
+     - the same refetch naming the next instruction by its own block and
+       offset (``+refetch_return_next``), so the return's block retires only
+       because everything before the named instruction has committed
    * - ``deep_large``, ``deep_small``
      - recursion to 200 and 600 levels, deeper than the shadow stack of
        either build. The stream is right, no SHADOW_MISMATCH is logged, and
