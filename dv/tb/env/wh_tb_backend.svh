@@ -458,7 +458,7 @@ class wh_tb_backend;
         redirect.sfence_asid = ASID_W'(options.asid);
       end
       default: begin
-        if (is_return(item.uop) && random.per_mille(refetch_return_pm)) begin
+        if (refetch_return_pm != 0 && is_return(item.uop) && random.per_mille(refetch_return_pm)) begin
           refetch_after_return(item);
           refetches++;
         end else if (random.per_mille(
