@@ -213,6 +213,21 @@ module wh_itlb_formal
   // ---------------------------------------------------------------------------
   logic held;
   logic global_held;
+  logic pair_overlap;  // the two entries meet in an address space where both apply
+  always_comb begin
+    logic [VPN_W-1:0] care;
+    care = '1;
+    if ((u_dut.entry[0].level >= 2'd1) || (u_dut.entry[1].level >= 2'd1)) care[SEG_W-1:0] = '0;
+    if ((u_dut.entry[0].level >= 2'd2) || (u_dut.entry[1].level >= 2'd2)) begin
+      care[2*SEG_W-1:SEG_W] = '0;
+    end
+    if ((u_dut.entry[0].level >= 2'd3) || (u_dut.entry[1].level >= 2'd3)) begin
+      care[3*SEG_W-1:2*SEG_W] = '0;
+    end
+    pair_overlap = (&u_dut.entry_valid) && (((u_dut.entry[0].vpn ^ u_dut.entry[1].vpn) & care) == '0)
+        && (u_dut.entry[0].g || u_dut.entry[1].g || (u_dut.entry[0].asid == u_dut.entry[1].asid));
+  end
+
   always_comb begin
     held = 1'b0;
     global_held = 1'b0;
@@ -244,6 +259,11 @@ module wh_itlb_formal
                                                  walk_asid_q == walk_req.asid)));
       ap_stale_discard : assert (!stale_q || (u_dut.walk_discard && walk_busy));
       ap_walk_state_legal : assert (u_dut.walk_state != 2'd3);
+
+      // No lookup can match two entries, whatever software maps
+      ap_no_overlap : assert (!pair_overlap);
+      ap_one_hit_dm : assert (!(&u_dut.dm_hit_vec));
+      ap_one_hit_pf : assert (!(&u_dut.pf_hit_vec));
     end
   end
 
@@ -260,6 +280,7 @@ module wh_itlb_formal
       ) == 1'b0 && no_global);
       cp_stale_response : cover (walk_rsp_valid && stale_q && clean_q);
       cp_fenced_hit_before : cover (dm_check_q && $past(fence_covers, 2) && $past(held, 2));
+      cp_overlap_dropped : cover (u_dut.install && (u_dut.overlap_hit != '0) && !no_global);
     end
   end
 

@@ -302,17 +302,41 @@ module wh_itlb
   end
 
   // ---------------------------------------------------------------------------
+  // INSTALL OVERLAP
+  // ---------------------------------------------------------------------------
+  // Software may map one page as global in one address space and as private
+  // in another, or change a page's size without a fence. An install therefore
+  // drops every entry whose page overlaps the new one in an address space
+  // where both apply, so no lookup can match two entries.
+  logic [ENTRIES-1:0] overlap_hit;
+
+  always_comb begin
+    for (int unsigned i = 0; i < ENTRIES; i++) begin
+      logic [VPN_W-1:0] care;
+      care = '1;
+      if ((entry[i].level >= 2'd1) || (walk_rsp.level >= 2'd1)) care[SEG_W-1:0] = '0;
+      if ((entry[i].level >= 2'd2) || (walk_rsp.level >= 2'd2)) care[2*SEG_W-1:SEG_W] = '0;
+      if ((entry[i].level >= 2'd3) || (walk_rsp.level >= 2'd3)) care[3*SEG_W-1:2*SEG_W] = '0;
+      overlap_hit[i] = install && entry_valid[i]
+                     && (((entry[i].vpn ^ walk_req.vpn) & care) == '0)
+                     && (entry[i].g || walk_rsp.g || (entry[i].asid == walk_req.asid));
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // ENTRY UPDATE
   // ---------------------------------------------------------------------------
   logic [ENTRIES-1:0] install_vec;
   logic [ENTRIES-1:0] touch_vec;
+  logic [ENTRIES-1:0] drop_vec;
   logic [ENTRIES-1:0] used_next;
 
   assign install_vec = install ? (ENTRIES'(1) << victim) : '0;
   assign touch_vec   = (translate ? (dm_hit_vec | pf_hit_vec) : '0) | install_vec;
+  assign drop_vec    = fence_hit | overlap_hit;
 
   always_comb begin
-    used_next = (entry_used | touch_vec) & ~fence_hit;
+    used_next = (entry_used | touch_vec) & ~(drop_vec & ~install_vec);
     if (&used_next) used_next = touch_vec;
   end
 
@@ -321,7 +345,7 @@ module wh_itlb
       entry_valid <= '0;
       entry_used  <= '0;
     end else begin
-      entry_valid <= (entry_valid & ~fence_hit) | install_vec;
+      entry_valid <= (entry_valid & ~drop_vec) | install_vec;
       entry_used  <= used_next;
     end
   end
@@ -369,6 +393,28 @@ module wh_itlb
   // ASSERTIONS
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
+  // Two valid entries overlap when their pages meet in an address space where
+  // both apply. The install rule keeps this false whatever software maps.
+  logic entries_overlap;
+
+  always_comb begin
+    entries_overlap = 1'b0;
+    for (int unsigned i = 0; i < ENTRIES; i++) begin
+      for (int unsigned j = i + 1; j < ENTRIES; j++) begin
+        logic [VPN_W-1:0] care;
+        care = '1;
+        if ((entry[i].level >= 2'd1) || (entry[j].level >= 2'd1)) care[SEG_W-1:0] = '0;
+        if ((entry[i].level >= 2'd2) || (entry[j].level >= 2'd2)) care[2*SEG_W-1:SEG_W] = '0;
+        if ((entry[i].level >= 2'd3) || (entry[j].level >= 2'd3)) care[3*SEG_W-1:2*SEG_W] = '0;
+        if (entry_valid[i] && entry_valid[j]
+            && (((entry[i].vpn ^ entry[j].vpn) & care) == '0)
+            && (entry[i].g || entry[j].g || (entry[i].asid == entry[j].asid))) begin
+          entries_overlap = 1'b1;
+        end
+      end
+    end
+  end
+
   // The reset in disable iff is not a synchronous reset of any flop.
   /* verilator lint_off SYNCASYNCNET */
   a_req_stable :
@@ -396,6 +442,8 @@ module wh_itlb
   a_idle_quiet :
   assert property (@(posedge clk) disable iff (!rst_n)
     !dm_req_valid |=> !(dm_rsp.hit || dm_rsp.miss));
+  a_no_overlap :
+  assert property (@(posedge clk) disable iff (!rst_n) !entries_overlap);
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

@@ -194,8 +194,8 @@ module wh_itlb_port
 `ifndef SYNTHESIS
   // The reset in disable iff is not a synchronous reset of any flop.
   /* verilator lint_off SYNCASYNCNET */
-  // Global pages are global in every address space, so a VA matches at most
-  // one entry.
+  // An install drops every entry that overlaps the new one, so a VA matches at
+  // most one entry even where software maps a page both globally and privately.
   a_single_hit :
   assert property (@(posedge clk) disable iff (!rst_n) (req_valid && translate) |-> $onehot0(
       hit_vec
