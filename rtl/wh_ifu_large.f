@@ -2,6 +2,7 @@ wh_pkg.sv
 bpu/wh_bpu_pkg.sv
 aligner/wh_aligner_pkg.sv
 decoder/wh_decoder_pkg.sv
+common/wh_ram_pkg.sv
 common/wh_ram_1rw.sv
 common/wh_ram_1r1w.sv
 common/wh_reset_sync.sv
