@@ -13,80 +13,43 @@ module wh_ram_1r1w #(
     input logic [WIDTH-1:0] wdata
 );
 
-`ifndef WH_ASAP7_MACROS
   // ---------------------------------------------------------------------------
-  // STORAGE
+  // STORAGE CHOICE
   // ---------------------------------------------------------------------------
-  logic [WIDTH-1:0] mem[DEPTH];
-
-  always_ff @(posedge clk) begin
-    if (we) begin
-      mem[waddr] <= wdata;
-    end
-  end
-
-  // A read of the row being written in the same cycle returns the old word.
-  always_ff @(posedge clk) begin
-    if (re) begin
-      rdata <= mem[raddr];
-    end
-  end
+  // The synthesis script and the macro bench define WH_ASAP7_MACROS, and
+  // arrays over the flop limit are then tiled from platform macros. Every
+  // other array, and every array without the define, is the flop model.
+`ifdef WH_ASAP7_MACROS
+  localparam bit USE_MACROS = (DEPTH * WIDTH) > wh_ram_pkg::FLOP_LIMIT;
+`else
+  localparam bit USE_MACROS = 1'b0;
+`endif
 
 `ifndef SYNTHESIS
-  // Fault injection for the testbench: flip one stored bit.
-  function automatic void flip(input int unsigned row, input int unsigned bit_index);
-    mem[row][bit_index] = ~mem[row][bit_index];
+  function automatic logic [WIDTH-1:0] random_word();
+    logic [WIDTH-1:0] word;
+    logic [31:0] chunk;
+    chunk = '0;
+    for (int unsigned i = 0; i < WIDTH; i++) begin
+      if (i % 32 == 0) begin
+        chunk = $urandom();
+      end
+      word[i] = chunk[i%32];
+    end
+    return word;
   endfunction
 `endif
 
-`else
-  // ---------------------------------------------------------------------------
-  // MACRO SELECTION
-  // ---------------------------------------------------------------------------
-  // Register-file macros of the ASAP7 platform, one read and one write port.
-  // The tiling with the smallest total macro area wins, and of equal areas
-  // the one with fewer macros. Areas are the LEF outlines grown by the 2 um
-  // placement halo on every side, in units of 0.01 square micrometres.
-  localparam int unsigned SHAPES = 3;
-  localparam int unsigned FLOP_LIMIT = 4096;
-
-  typedef int unsigned shape_table_t[SHAPES];
-
-  localparam shape_table_t SHAPE_DEPTH = '{32, 64, 128};
-  localparam shape_table_t SHAPE_WIDTH = '{46, 64, 64};
-
-  localparam shape_table_t SHAPE_AREA = '{20966, 39552, 46474};
-
-  function automatic int unsigned pick_shape();
-    longint unsigned best_area;
-    int unsigned best_count;
-    int unsigned best;
-    best_area = '1;
-    best_count = '1;
-    best = 0;
-    for (int unsigned i = 0; i < SHAPES; i++) begin
-      int unsigned rows;
-      int unsigned cols;
-      longint unsigned area;
-      rows = (DEPTH + SHAPE_DEPTH[i] - 1) / SHAPE_DEPTH[i];
-      cols = (WIDTH + SHAPE_WIDTH[i] - 1) / SHAPE_WIDTH[i];
-      area = longint'(rows) * cols * SHAPE_AREA[i];
-      if ((area < best_area) || ((area == best_area) && (rows * cols < best_count))) begin
-        best_area = area;
-        best_count = rows * cols;
-        best = i;
-      end
-    end
-    return best;
-  endfunction
-
-  localparam bit USE_MACROS = (DEPTH * WIDTH) > FLOP_LIMIT;
-
   generate
     if (USE_MACROS) begin : g_store
-      localparam int unsigned SHAPE = pick_shape();
-      localparam int unsigned M_DEPTH = SHAPE_DEPTH[SHAPE];
-      localparam int unsigned M_WIDTH = SHAPE_WIDTH[SHAPE];
+`ifdef WH_ASAP7_MACROS
+      // -----------------------------------------------------------------------
+      // MACRO TILING
+      // -----------------------------------------------------------------------
+      localparam logic TWO_PORT = 1'b1;
+      localparam wh_ram_pkg::ram_macro_e MACRO = wh_ram_pkg::pick_macro(TWO_PORT, DEPTH, WIDTH);
+      localparam int unsigned M_DEPTH = wh_ram_pkg::SHAPE[MACRO].depth;
+      localparam int unsigned M_WIDTH = wh_ram_pkg::SHAPE[MACRO].width;
       localparam int unsigned M_ADDR_W = $clog2(M_DEPTH);
       localparam int unsigned ROWS = (DEPTH + M_DEPTH - 1) / M_DEPTH;
       localparam int unsigned COLS = (WIDTH + M_WIDTH - 1) / M_WIDTH;
@@ -152,8 +115,8 @@ module wh_ram_1r1w #(
           assign wd = wdata_pad[c*M_WIDTH+:M_WIDTH];
           assign row_rdata[r][c*M_WIDTH+:M_WIDTH] = rd;
 
-          case (SHAPE)
-            0: begin : g_cell
+          case (MACRO)
+            wh_ram_pkg::FAKEREGFILE_32X46: begin : g_cell
               fakeregfile_32x46 u_macro (
                   .rclk(clk),
                   .ren_in(ren),
@@ -166,7 +129,7 @@ module wh_ram_1r1w #(
                   .wmask_in('1)
               );
             end
-            1: begin : g_cell
+            wh_ram_pkg::FAKEREGFILE_64X64: begin : g_cell
               fakeregfile_64x64 u_macro (
                   .rclk(clk),
                   .ren_in(ren),
@@ -179,8 +142,7 @@ module wh_ram_1r1w #(
                   .wmask_in('1)
               );
             end
-            default:
-            begin : g_cell
+            default: begin : g_cell
               fakeregfile_128x64 u_macro (
                   .rclk(clk),
                   .ren_in(ren),
@@ -205,7 +167,11 @@ module wh_ram_1r1w #(
 `endif
         end
       end
+`endif
     end else begin : g_store
+      // -----------------------------------------------------------------------
+      // FLOP MODEL
+      // -----------------------------------------------------------------------
       logic [WIDTH-1:0] mem[DEPTH];
 
       always_ff @(posedge clk) begin
@@ -214,10 +180,19 @@ module wh_ram_1r1w #(
         end
       end
 
+      // Read data is valid only in the cycle after a read of a row that is not
+      // written at the same edge. In simulation every other cycle gives random
+      // data, as the platform register files do, so that a unit that reuses a
+      // stale word or reads a row while writing it fails its tests.
       always_ff @(posedge clk) begin
         if (re) begin
           rdata <= mem[raddr];
         end
+`ifndef SYNTHESIS
+        if (!re || (we && (waddr == raddr))) begin
+          rdata <= random_word();
+        end
+`endif
       end
 
 `ifndef SYNTHESIS
@@ -234,8 +209,6 @@ module wh_ram_1r1w #(
   function automatic void flip(input int unsigned row, input int unsigned bit_index);
     g_store.flip_store(row, bit_index);
   endfunction
-`endif
-
 `endif
 
   // ---------------------------------------------------------------------------

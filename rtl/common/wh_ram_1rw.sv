@@ -12,131 +12,47 @@ module wh_ram_1rw #(
     output logic [WIDTH-1:0] rdata
 );
 
-`ifndef WH_ASAP7_MACROS
   // ---------------------------------------------------------------------------
-  // STORAGE
+  // STORAGE CHOICE
   // ---------------------------------------------------------------------------
-  // Arrays over 4,096 bits become platform macros in synthesis through the
-  // tiling further down, which the synthesis script selects with
-  // WH_ASAP7_MACROS. Without it, the model below is what both the simulator
-  // and the synthesis front end read.
-  logic [WIDTH-1:0] mem[DEPTH];
+  // The synthesis script and the macro bench define WH_ASAP7_MACROS, and
+  // arrays over the flop limit are then tiled from platform macros. Every
+  // other array, and every array without the define, is the flop model.
+`ifdef WH_ASAP7_MACROS
+  localparam bit USE_MACROS = (DEPTH * WIDTH) > wh_ram_pkg::FLOP_LIMIT;
+`else
+  localparam bit USE_MACROS = 1'b0;
+`endif
 
-  always_ff @(posedge clk) begin
-    if (req && we) begin
-      mem[addr] <= wdata;
-    end
-  end
+  logic read;
 
-  always_ff @(posedge clk) begin
-    if (req && !we) begin
-      rdata <= mem[addr];
-    end
-  end
+  assign read = req && !we;
 
 `ifndef SYNTHESIS
-  // Fault injection for the testbench: flip one stored bit.
-  function automatic void flip(input int unsigned row, input int unsigned bit_index);
-    mem[row][bit_index] = ~mem[row][bit_index];
+  function automatic logic [WIDTH-1:0] random_word();
+    logic [WIDTH-1:0] word;
+    logic [31:0] chunk;
+    chunk = '0;
+    for (int unsigned i = 0; i < WIDTH; i++) begin
+      if (i % 32 == 0) begin
+        chunk = $urandom();
+      end
+      word[i] = chunk[i%32];
+    end
+    return word;
   endfunction
 `endif
 
-`else
-  // ---------------------------------------------------------------------------
-  // MACRO SELECTION
-  // ---------------------------------------------------------------------------
-  // One-port macros of the ASAP7 platform.
-  // The tiling with the smallest total macro area wins, and of equal areas
-  // the one with fewer macros. Areas are the LEF outlines grown by the 2 um
-  // placement halo on every side, in units of 0.01 square micrometres.
-  localparam int unsigned SHAPES = 15;
-  localparam int unsigned FLOP_LIMIT = 4096;
-
-  typedef int unsigned shape_table_t[SHAPES];
-
-  localparam shape_table_t SHAPE_DEPTH = '{
-      64,
-      64,
-      64,
-      64,
-      128,
-      256,
-      256,
-      256,
-      2048,
-      32,
-      64,
-      64,
-      256,
-      256,
-      512
-  };
-  localparam shape_table_t SHAPE_WIDTH = '{
-      21,
-      25,
-      28,
-      256,
-      64,
-      32,
-      34,
-      256,
-      39,
-      46,
-      20,
-      22,
-      64,
-      128,
-      8
-  };
-
-  localparam shape_table_t SHAPE_AREA = '{
-      14455,
-      17110,
-      18630,
-      189230,
-      53043,
-      56856,
-      59478,
-      327800,
-      415070,
-      15322,
-      14166,
-      15033,
-      95312,
-      182336,
-      37628
-  };
-
-  function automatic int unsigned pick_shape();
-    longint unsigned best_area;
-    int unsigned best_count;
-    int unsigned best;
-    best_area = '1;
-    best_count = '1;
-    best = 0;
-    for (int unsigned i = 0; i < SHAPES; i++) begin
-      int unsigned rows;
-      int unsigned cols;
-      longint unsigned area;
-      rows = (DEPTH + SHAPE_DEPTH[i] - 1) / SHAPE_DEPTH[i];
-      cols = (WIDTH + SHAPE_WIDTH[i] - 1) / SHAPE_WIDTH[i];
-      area = longint'(rows) * cols * SHAPE_AREA[i];
-      if ((area < best_area) || ((area == best_area) && (rows * cols < best_count))) begin
-        best_area = area;
-        best_count = rows * cols;
-        best = i;
-      end
-    end
-    return best;
-  endfunction
-
-  localparam bit USE_MACROS = (DEPTH * WIDTH) > FLOP_LIMIT;
-
   generate
     if (USE_MACROS) begin : g_store
-      localparam int unsigned SHAPE = pick_shape();
-      localparam int unsigned M_DEPTH = SHAPE_DEPTH[SHAPE];
-      localparam int unsigned M_WIDTH = SHAPE_WIDTH[SHAPE];
+`ifdef WH_ASAP7_MACROS
+      // -----------------------------------------------------------------------
+      // MACRO TILING
+      // -----------------------------------------------------------------------
+      localparam logic TWO_PORT = 1'b0;
+      localparam wh_ram_pkg::ram_macro_e MACRO = wh_ram_pkg::pick_macro(TWO_PORT, DEPTH, WIDTH);
+      localparam int unsigned M_DEPTH = wh_ram_pkg::SHAPE[MACRO].depth;
+      localparam int unsigned M_WIDTH = wh_ram_pkg::SHAPE[MACRO].width;
       localparam int unsigned M_ADDR_W = $clog2(M_DEPTH);
       localparam int unsigned ROWS = (DEPTH + M_DEPTH - 1) / M_DEPTH;
       localparam int unsigned COLS = (WIDTH + M_WIDTH - 1) / M_WIDTH;
@@ -161,7 +77,7 @@ module wh_ram_1rw #(
       assign wdata_pad = PAD_W'(wdata);
 
       always_ff @(posedge clk) begin
-        if (req && !we) begin
+        if (read) begin
           read_row <= row;
         end
       end
@@ -194,8 +110,8 @@ module wh_ram_1rw #(
           assign wd = wdata_pad[c*M_WIDTH+:M_WIDTH];
           assign row_rdata[r][c*M_WIDTH+:M_WIDTH] = rd;
 
-          case (SHAPE)
-            0: begin : g_cell
+          case (MACRO)
+            wh_ram_pkg::FAKERAM7_64X21: begin : g_cell
               fakeram7_64x21 u_macro (
                   .clk(clk),
                   .ce_in(ce),
@@ -205,7 +121,7 @@ module wh_ram_1rw #(
                   .rd_out(rd)
               );
             end
-            1: begin : g_cell
+            wh_ram_pkg::FAKERAM7_64X25: begin : g_cell
               fakeram7_64x25 u_macro (
                   .clk(clk),
                   .ce_in(ce),
@@ -215,7 +131,7 @@ module wh_ram_1rw #(
                   .rd_out(rd)
               );
             end
-            2: begin : g_cell
+            wh_ram_pkg::FAKERAM7_64X28: begin : g_cell
               fakeram7_64x28 u_macro (
                   .clk(clk),
                   .ce_in(ce),
@@ -225,7 +141,7 @@ module wh_ram_1rw #(
                   .rd_out(rd)
               );
             end
-            3: begin : g_cell
+            wh_ram_pkg::FAKERAM7_64X256: begin : g_cell
               fakeram7_64x256 u_macro (
                   .clk(clk),
                   .ce_in(ce),
@@ -235,7 +151,7 @@ module wh_ram_1rw #(
                   .rd_out(rd)
               );
             end
-            4: begin : g_cell
+            wh_ram_pkg::FAKERAM7_128X64: begin : g_cell
               fakeram7_128x64 u_macro (
                   .clk(clk),
                   .ce_in(ce),
@@ -245,7 +161,7 @@ module wh_ram_1rw #(
                   .rd_out(rd)
               );
             end
-            5: begin : g_cell
+            wh_ram_pkg::FAKERAM7_256X32: begin : g_cell
               fakeram7_256x32 u_macro (
                   .clk(clk),
                   .ce_in(ce),
@@ -255,7 +171,7 @@ module wh_ram_1rw #(
                   .rd_out(rd)
               );
             end
-            6: begin : g_cell
+            wh_ram_pkg::FAKERAM7_256X34: begin : g_cell
               fakeram7_256x34 u_macro (
                   .clk(clk),
                   .ce_in(ce),
@@ -265,7 +181,7 @@ module wh_ram_1rw #(
                   .rd_out(rd)
               );
             end
-            7: begin : g_cell
+            wh_ram_pkg::FAKERAM7_256X256: begin : g_cell
               fakeram7_256x256 u_macro (
                   .clk(clk),
                   .ce_in(ce),
@@ -275,7 +191,7 @@ module wh_ram_1rw #(
                   .rd_out(rd)
               );
             end
-            8: begin : g_cell
+            wh_ram_pkg::FAKERAM7_2048X39: begin : g_cell
               fakeram7_2048x39 u_macro (
                   .clk(clk),
                   .ce_in(ce),
@@ -285,7 +201,7 @@ module wh_ram_1rw #(
                   .rd_out(rd)
               );
             end
-            9: begin : g_cell
+            wh_ram_pkg::FAKERAM_32X46: begin : g_cell
               fakeram_32x46 u_macro (
                   .clk(clk),
                   .ce_in(ce),
@@ -295,7 +211,7 @@ module wh_ram_1rw #(
                   .rd_out(rd)
               );
             end
-            10: begin : g_cell
+            wh_ram_pkg::FAKERAM_64X20: begin : g_cell
               fakeram_64x20 u_macro (
                   .clk(clk),
                   .ce_in(ce),
@@ -305,7 +221,7 @@ module wh_ram_1rw #(
                   .rd_out(rd)
               );
             end
-            11: begin : g_cell
+            wh_ram_pkg::FAKERAM_64X22: begin : g_cell
               fakeram_64x22 u_macro (
                   .clk(clk),
                   .ce_in(ce),
@@ -315,7 +231,7 @@ module wh_ram_1rw #(
                   .rd_out(rd)
               );
             end
-            12: begin : g_cell
+            wh_ram_pkg::FAKERAM_256X64: begin : g_cell
               fakeram_256x64 u_macro (
                   .clk(clk),
                   .ce_in(ce),
@@ -325,7 +241,7 @@ module wh_ram_1rw #(
                   .rd_out(rd)
               );
             end
-            13: begin : g_cell
+            wh_ram_pkg::FAKERAM_256X128: begin : g_cell
               fakeram_256x128 u_macro (
                   .clk(clk),
                   .ce_in(ce),
@@ -335,8 +251,7 @@ module wh_ram_1rw #(
                   .rd_out(rd)
               );
             end
-            default:
-            begin : g_cell
+            default: begin : g_cell
               fakeram_512x8 u_macro (
                   .clk(clk),
                   .ce_in(ce),
@@ -358,7 +273,11 @@ module wh_ram_1rw #(
 `endif
         end
       end
+`endif
     end else begin : g_store
+      // -----------------------------------------------------------------------
+      // FLOP MODEL
+      // -----------------------------------------------------------------------
       logic [WIDTH-1:0] mem[DEPTH];
 
       always_ff @(posedge clk) begin
@@ -367,10 +286,18 @@ module wh_ram_1rw #(
         end
       end
 
+      // Read data is valid only in the cycle after a read. In simulation every
+      // other cycle gives random data, as the platform macros do, so that a
+      // unit that reuses a stale word fails its tests.
       always_ff @(posedge clk) begin
-        if (req && !we) begin
+        if (read) begin
           rdata <= mem[addr];
         end
+`ifndef SYNTHESIS
+        else begin
+          rdata <= random_word();
+        end
+`endif
       end
 
 `ifndef SYNTHESIS
@@ -387,8 +314,6 @@ module wh_ram_1rw #(
   function automatic void flip(input int unsigned row, input int unsigned bit_index);
     g_store.flip_store(row, bit_index);
   endfunction
-`endif
-
 `endif
 
   // ---------------------------------------------------------------------------

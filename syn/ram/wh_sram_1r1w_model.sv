@@ -17,16 +17,33 @@ module wh_sram_1r1w_model #(
 
   logic [WIDTH-1:0] mem[DEPTH];
 
+  function automatic logic [WIDTH-1:0] random_word();
+    logic [WIDTH-1:0] word;
+    logic [31:0] chunk;
+    chunk = '0;
+    for (int unsigned i = 0; i < WIDTH; i++) begin
+      if (i % 32 == 0) begin
+        chunk = $urandom();
+      end
+      word[i] = chunk[i%32];
+    end
+    return word;
+  endfunction
+
   always @(posedge wclk) begin
     if (wen_in) begin
       mem[waddr_in] <= (mem[waddr_in] & ~wmask_in) | (wdata_in & wmask_in);
     end
   end
 
-  // A read of the row written at the same edge returns the old word.
+  // The output is defined only after a read of a row that is not written at
+  // the same edge. Both clocks are the same clock in this design. Every other
+  // cycle gives a new random word, drawn from the simulator's seed.
   always @(posedge rclk) begin
-    if (ren_in) begin
+    if (ren_in && !(wen_in && (waddr_in == raddr_in))) begin
       rdata_out <= mem[raddr_in];
+    end else begin
+      rdata_out <= random_word();
     end
   end
 

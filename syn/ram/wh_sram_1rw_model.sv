@@ -14,17 +14,32 @@ module wh_sram_1rw_model #(
 
   logic [WIDTH-1:0] mem[DEPTH];
 
-  // The output changes only on a read, so it holds through writes and idle
-  // cycles as the RAM wrapper requires.
+  function automatic logic [WIDTH-1:0] random_word();
+    logic [WIDTH-1:0] word;
+    logic [31:0] chunk;
+    chunk = '0;
+    for (int unsigned i = 0; i < WIDTH; i++) begin
+      if (i % 32 == 0) begin
+        chunk = $urandom();
+      end
+      word[i] = chunk[i%32];
+    end
+    return word;
+  endfunction
+
   always @(posedge clk) begin
     if (ce_in && we_in) begin
       mem[addr_in] <= wd_in;
     end
   end
 
+  // The output is defined only after a read. Writes and idle cycles give a
+  // new random word, drawn from the simulator's seed.
   always @(posedge clk) begin
     if (ce_in && !we_in) begin
       rd_out <= mem[addr_in];
+    end else begin
+      rd_out <= random_word();
     end
   end
 

@@ -34,6 +34,9 @@ module tb_ram_1r1w_check #(
   logic [WIDTH-1:0] shadow[DEPTH];
   logic [WIDTH-1:0] expected;
   logic expect_valid;
+  logic [WIDTH-1:0] last_rdata;
+  int unsigned idle_cycles;  // cycles that follow no read
+  int unsigned idle_changes;  // of those, cycles whose data differs from the cycle before
 
   function automatic logic [WIDTH-1:0] random_word();
     logic [WIDTH-1:0] word;
@@ -44,6 +47,9 @@ module tb_ram_1r1w_check #(
   initial begin
     errors = 0;
     done = 1'b0;
+    idle_cycles = 0;
+    idle_changes = 0;
+    last_rdata = '0;
     expect_valid = 1'b0;
     re = 1'b0;
     we = 1'b0;
@@ -63,6 +69,14 @@ module tb_ram_1r1w_check #(
         errors++;
         $error("ERROR: %0dx%0d: rdata %h expected %h", DEPTH, WIDTH, rdata, expected);
       end
+      // Read data is defined only in the cycle after a read. Every other
+      // cycle must give new data, so that a unit that keeps using it fails.
+      if (!expect_valid) begin
+        idle_cycles++;
+        if (rdata !== last_rdata) idle_changes++;
+      end
+      last_rdata = rdata;
+      expect_valid = 1'b0;
       if ($urandom_range(0, 49) == 0) begin
         int unsigned row;
         int unsigned bit_index;
@@ -74,14 +88,20 @@ module tb_ram_1r1w_check #(
       re = $urandom_range(0, 9) < 6;
       we = $urandom_range(0, 9) < 6;
       raddr = ADDR_W'($urandom_range(0, DEPTH - 1));
-      // Often the row being read, to check that the old word is returned
+      // Often the row being read. That read's data is undefined and is not
+      // checked, but the cycle counts as one that follows no read.
       waddr = ($urandom_range(0, 3) == 0) ? raddr : ADDR_W'($urandom_range(0, DEPTH - 1));
       wdata = random_word();
-      if (re) begin
+      if (re && !(we && (waddr == raddr))) begin
         expected = shadow[raddr];
         expect_valid = 1'b1;
       end
       if (we) shadow[waddr] = wdata;
+    end
+    if ((idle_cycles == 0) || (idle_changes * 10 < idle_cycles * 9)) begin
+      errors++;
+      $error("ERROR: %0dx%0d: data changed in %0d of %0d cycles after no read", DEPTH, WIDTH,
+             idle_changes, idle_cycles);
     end
     @(negedge clk);
     re   = 1'b0;

@@ -33,6 +33,9 @@ module tb_ram_1rw_check #(
   logic [DEPTH-1:0] written;
   logic [WIDTH-1:0] expected;
   logic expect_valid;
+  logic [WIDTH-1:0] last_rdata;
+  int unsigned idle_cycles;  // cycles that follow no read
+  int unsigned idle_changes;  // of those, cycles whose data differs from the cycle before
 
   function automatic logic [WIDTH-1:0] random_word();
     logic [WIDTH-1:0] word;
@@ -43,6 +46,9 @@ module tb_ram_1rw_check #(
   initial begin
     errors = 0;
     done = 1'b0;
+    idle_cycles = 0;
+    idle_changes = 0;
+    last_rdata = '0;
     written = '0;
     expect_valid = 1'b0;
     req = 1'b0;
@@ -65,6 +71,14 @@ module tb_ram_1rw_check #(
         errors++;
         $error("ERROR: %0dx%0d: rdata %h expected %h", DEPTH, WIDTH, rdata, expected);
       end
+      // Read data is defined only in the cycle after a read. Every other
+      // cycle must give new data, so that a unit that keeps using it fails.
+      if (!expect_valid) begin
+        idle_cycles++;
+        if (rdata !== last_rdata) idle_changes++;
+      end
+      last_rdata = rdata;
+      expect_valid = 1'b0;
       if ($urandom_range(0, 49) == 0) begin
         int unsigned row;
         int unsigned bit_index;
@@ -83,6 +97,11 @@ module tb_ram_1rw_check #(
         expected = shadow[addr];
         expect_valid = 1'b1;
       end
+    end
+    if ((idle_cycles == 0) || (idle_changes * 10 < idle_cycles * 9)) begin
+      errors++;
+      $error("ERROR: %0dx%0d: data changed in %0d of %0d cycles after no read", DEPTH, WIDTH,
+             idle_changes, idle_cycles);
     end
     @(negedge clk);
     req  = 1'b0;
