@@ -303,6 +303,28 @@ module wh_ftq
     end
   end
 
+  // RAM read data is valid only in the cycle after the read, so a stalled
+  // stage takes the predecode word from a hold register.
+  logic t1_pd_fresh_q;
+  logic [PD_W-1:0] t1_pd_hold_q;
+  logic [PD_W-1:0] t1_pd_word;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      t1_pd_fresh_q <= 1'b0;
+    end else begin
+      t1_pd_fresh_q <= t0_want;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (t1_pd_fresh_q) begin
+      t1_pd_hold_q <= t1_pd_raw;
+    end
+  end
+
+  assign t1_pd_word  = t1_pd_fresh_q ? t1_pd_raw : t1_pd_hold_q;
+
   assign train_valid = t1_valid_q;
 
   always_comb begin
@@ -310,7 +332,7 @@ module wh_ftq
     train.start = t1_blk_q.start;
     train.len = t1_len_q;
     train.pred = t1_blk_q;
-    train.pd = t1_pd_have_q ? wh_pd_info_t'(t1_pd_raw) : '0;
+    train.pd = t1_pd_have_q ? wh_pd_info_t'(t1_pd_word) : '0;
     train.pd_valid = t1_pd_have_q;
     train.mispredict = t1_mis_q;
     if (t1_mis_q) begin
