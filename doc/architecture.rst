@@ -186,6 +186,14 @@ prefetch. A walk that ends in a fault leaves a one-entry record, which answers
 the replayed lookup of the waiting block. The next backend redirect clears it,
 so faults are never cached past the trap they cause.
 
+An install drops, in the same cycle, every entry whose page overlaps the new
+one in an address space where both apply (either page is global, or the
+ASIDs are equal). Software can map one page as global in one address space
+and private in another, or change a page's size without SFENCE.VMA, and the
+CAM would otherwise match two entries and OR their translations. The compare
+is one more pass over the CAM with the walked VPN, level and ASID, the same
+shape as the SFENCE.VMA match.
+
 I-cache
 ~~~~~~~
 

@@ -317,6 +317,18 @@ Faulting translations are not cached, so a later fetch of the same page walks
 again. SFENCE.VMA discards the response of a walk in flight, and fetch walks
 again. Prefetches never start a walk.
 
+The privileged architecture leaves the result unspecified when software maps
+one page as global in one address space and non-global in another, or
+changes a page's size without SFENCE.VMA. The front end still gives one
+defined translation, and the most recent walk wins:
+
+- Installing a translation removes every held translation whose page
+  overlaps it in an address space where both apply, that is, either one is
+  global or both have the same ASID.
+- A lookup therefore matches at most one held translation. It returns the
+  most recently walked translation that covers the address and applies to the
+  current ASID, or it misses and walks again.
+
 AXI4 read manager
 -----------------
 
