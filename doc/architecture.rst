@@ -36,7 +36,9 @@ wh_ifu         top level                                                    none
 ============== ============================================================ =================================
 
 RAMs go through ``wh_ram_1rw`` (one port) and ``wh_ram_1r1w`` (one read and one
-write port). Both read with one cycle of latency and write whole words.
+write port). Both read with one cycle of latency and write whole words. Read
+data is valid only in the cycle after the read, as with the platform macros,
+so a unit that needs the word longer keeps it in a register of its own.
 Arrays over 4,096 bits map to the ASAP7 fakeram macros in synthesis, and
 smaller ones to flops. RAM contents are never reset and never read before
 they are written or swept. The reset synchronizer is ``wh_reset_sync`` and the
