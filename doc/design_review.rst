@@ -127,3 +127,30 @@ M major (a budget or a recovery fails), m minor.
      - M
      - The in-flight copy of the overridden block is updated in the I-cache stages, fetch goes on after it, and only younger blocks are flushed.
      - icache/override, icache/override_small; proof recovery (ap_override_ptr); cfi_redirect_latency_large (9 cycles, limit 10)
+
+Review of the landed RTL
+------------------------
+
+The RTL of the main fetch path was read against the interface specification
+and the platform's macro views. Each row gives a case that the landed RTL
+got wrong, in the same form as above.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 36 4 30 25
+
+   * - #
+     - Failing case
+     - Sev
+     - Fix
+     - Covered by
+   * - ITLB-1
+     - Software maps a page as private in one address space and as global in another (or changes its size without SFENCE.VMA). Both walks install, a lookup matches two entries, the one-hot assertion fires and the returned PA is the OR of two translations.
+     - C
+     - An install drops every valid entry whose page overlaps the new one in an address space where both apply, so the most recent walk wins. An assertion checks that no two valid entries overlap.
+     - itlb_alias/directed_large, itlb_alias/directed_small, itlb_alias/mixed_large, itlb_alias/mixed_small; proof itlb (ap_no_overlap, ap_one_hit_dm, ap_one_hit_pf)
+   * - RAM-1
+     - The RAM wrappers and macro models held the last read word through idle and write cycles, but a macro that is not enabled gives undefined data. The FTQ's training stage kept sending the predecode word from its RAM while the BPU stalled it, so the silicon would train on garbage.
+     - M
+     - The models of both wrappers and of every macro give a new random word in every cycle that follows no read. The FTQ holds the predecode word in a register from the cycle after the read.
+     - ram/ram_macros_large, ram/ram_macros_small (idle data must change); ftq/ftq_large_1, ftq/ftq_small_1 (a_train_stable); every top-level test
