@@ -91,7 +91,9 @@ Unit tests
        queue, checkpoints, run-ahead lines, retire-through commit
    * - itlb
      - both ports, every page size, permission and canonical checks, walks,
-       SFENCE.VMA by address and ASID, faults never cached
+       SFENCE.VMA by address and ASID, faults never cached; in ``itlb_alias``,
+       one page mapped globally and privately and at two sizes, against a
+       list of the held translations in install order
    * - icache
      - crossing blocks, merging, set conflicts, FENCE.I with fills in flight,
        parity on both lines, streaming, latency under fills, overrides in
@@ -105,7 +107,8 @@ Unit tests
        near misses, random words against an independent decode table
    * - uopq, recovery, regs, ram
      - queue order under flushes; source priority and the watchdog hang with
-       a full FTQ; the register map, log and counters; the RAM tiling
+       a full FTQ; the register map, log and counters; the RAM tiling, and
+       read data that changes in every cycle after no read
 
 Prediction accuracy targets
 ---------------------------
