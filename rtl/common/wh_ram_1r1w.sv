@@ -180,16 +180,16 @@ module wh_ram_1r1w #(
         end
       end
 
-      // Read data is valid only in the cycle after a read of a row that is not
-      // written at the same edge. In simulation every other cycle gives random
-      // data, as the platform register files do, so that a unit that reuses a
-      // stale word or reads a row while writing it fails its tests.
+      // A read of the row being written in the same cycle returns the old word.
+      // Read data is valid only in the cycle after a read. In simulation every
+      // other cycle gives random data, as the platform macros do, so that a
+      // unit that reuses a stale word fails its tests.
       always_ff @(posedge clk) begin
         if (re) begin
           rdata <= mem[raddr];
         end
 `ifndef SYNTHESIS
-        if (!re || (we && (waddr == raddr))) begin
+        else begin
           rdata <= random_word();
         end
 `endif

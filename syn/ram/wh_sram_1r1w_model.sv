@@ -36,11 +36,11 @@ module wh_sram_1r1w_model #(
     end
   end
 
-  // The output is defined only after a read of a row that is not written at
-  // the same edge. Both clocks are the same clock in this design. Every other
-  // cycle gives a new random word, drawn from the simulator's seed.
+  // The output is defined only after a read, and a read of the row written at
+  // the same edge returns the old word. Every other cycle gives a new random
+  // word, drawn from the simulator's seed.
   always @(posedge rclk) begin
-    if (ren_in && !(wen_in && (waddr_in == raddr_in))) begin
+    if (ren_in) begin
       rdata_out <= mem[raddr_in];
     end else begin
       rdata_out <= random_word();

@@ -75,7 +75,7 @@ module tb_ram_1r1w_check #(
         idle_cycles++;
         if (rdata !== last_rdata) idle_changes++;
       end
-      last_rdata = rdata;
+      last_rdata   = rdata;
       expect_valid = 1'b0;
       if ($urandom_range(0, 49) == 0) begin
         int unsigned row;
@@ -88,11 +88,10 @@ module tb_ram_1r1w_check #(
       re = $urandom_range(0, 9) < 6;
       we = $urandom_range(0, 9) < 6;
       raddr = ADDR_W'($urandom_range(0, DEPTH - 1));
-      // Often the row being read. That read's data is undefined and is not
-      // checked, but the cycle counts as one that follows no read.
+      // Often the row being read, to check that the old word is returned
       waddr = ($urandom_range(0, 3) == 0) ? raddr : ADDR_W'($urandom_range(0, DEPTH - 1));
       wdata = random_word();
-      if (re && !(we && (waddr == raddr))) begin
+      if (re) begin
         expected = shadow[raddr];
         expect_valid = 1'b1;
       end

@@ -77,7 +77,7 @@ module tb_ram_1rw_check #(
         idle_cycles++;
         if (rdata !== last_rdata) idle_changes++;
       end
-      last_rdata = rdata;
+      last_rdata   = rdata;
       expect_valid = 1'b0;
       if ($urandom_range(0, 49) == 0) begin
         int unsigned row;
