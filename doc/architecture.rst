@@ -36,7 +36,9 @@ wh_ifu         top level                                                    none
 ============== ============================================================ =================================
 
 RAMs go through ``wh_ram_1rw`` (one port) and ``wh_ram_1r1w`` (one read and one
-write port). Both read with one cycle of latency and write whole words.
+write port). Both read with one cycle of latency and write whole words. Read
+data is valid only in the cycle after the read, as with the platform macros,
+so a unit that needs the word longer keeps it in a register of its own.
 Arrays over 4,096 bits map to the ASAP7 fakeram macros in synthesis, and
 smaller ones to flops. RAM contents are never reset and never read before
 they are written or swept. The reset synchronizer is ``wh_reset_sync`` and the
@@ -185,6 +187,14 @@ port has the same timing, never walks, and its misses and faults drop the
 prefetch. A walk that ends in a fault leaves a one-entry record, which answers
 the replayed lookup of the waiting block. The next backend redirect clears it,
 so faults are never cached past the trap they cause.
+
+An install drops, in the same cycle, every entry whose page overlaps the new
+one in an address space where both apply (either page is global, or the
+ASIDs are equal). Software can map one page as global in one address space
+and private in another, or change a page's size without SFENCE.VMA, and the
+CAM would otherwise match two entries and OR their translations. The compare
+is one more pass over the CAM with the walked VPN, level and ASID, the same
+shape as the SFENCE.VMA match.
 
 I-cache
 ~~~~~~~
