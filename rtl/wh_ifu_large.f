@@ -17,6 +17,7 @@ ftq/wh_ftq_meta.sv
 ftq/wh_ftq.sv
 itlb/wh_itlb_port.sv
 itlb/wh_itlb.sv
+icache/wh_icache_pkg.sv
 icache/wh_icache_plru.sv
 icache/wh_icache_valid.sv
 icache/wh_icache_tags.sv
@@ -26,6 +27,8 @@ icache/wh_icache_err.sv
 icache/wh_icache_axi.sv
 icache/wh_icache_mshr.sv
 icache/wh_icache_prefetch.sv
+icache/wh_icache_front.sv
+icache/wh_icache_f2.sv
 icache/wh_icache.sv
 aligner/wh_aligner_predecode.sv
 aligner/wh_aligner_compact.sv

@@ -1,5 +1,6 @@
 rtl/wh_pkg.sv
 rtl/common/wh_ram_1r1w.sv
+rtl/icache/wh_icache_pkg.sv
 rtl/icache/wh_icache_tags.sv
 rtl/icache/wh_icache_data.sv
 rtl/icache/wh_icache_valid.sv
@@ -9,6 +10,8 @@ rtl/icache/wh_icache_axi.sv
 rtl/icache/wh_icache_prefetch.sv
 rtl/icache/wh_icache_err.sv
 rtl/icache/wh_icache_hit.sv
+rtl/icache/wh_icache_front.sv
+rtl/icache/wh_icache_f2.sv
 rtl/icache/wh_icache.sv
 dv/unit/icache/wh_icache_tb_pkg.sv
 dv/unit/icache/tb_icache.sv

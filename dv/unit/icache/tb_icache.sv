@@ -368,9 +368,9 @@ module tb_icache;
         overrides++;
         if (fetch_valid && fetch_ready && fetch_ptr == ovr_ptr) begin
           ovr_at[0]++;
-        end else if (dut.f1_valid_q && dut.f1_ptr_q == ovr_ptr) begin
+        end else if (dut.u_front.f1_valid_q && dut.u_front.f1_ptr_q == ovr_ptr) begin
           ovr_at[1]++;
-        end else if (dut.h_valid_q && dut.h_ptr_q == ovr_ptr) begin
+        end else if (dut.u_front.h_valid_q && dut.u_front.h_ptr_q == ovr_ptr) begin
           ovr_at[2]++;
         end else if (dut.f2_valid_q && dut.f2_ptr_q == ovr_ptr) begin
           ovr_at[(dut.f2_look_q||dut.f2_ready_q)?3 : 4]++;
@@ -1166,7 +1166,7 @@ module tb_icache;
       req_flush_all = 1;
       @(negedge clk);
       send_block(warm + 64'(k) * 64 + 8, 16);
-      while (!dut.f0_take) begin
+      while (!dut.u_front.f0_take) begin
         @(negedge clk);
       end
       t0 = cycle;
@@ -1208,7 +1208,7 @@ module tb_icache;
       bit now;
       case (dir_ovr_where)
         AT_F0: now = fetch_valid && fetch_ready && fetch_ptr == dir_ovr_ptr;
-        AT_F1: now = dut.f1_valid_q && dut.f1_ptr_q == dir_ovr_ptr;
+        AT_F1: now = dut.u_front.f1_valid_q && dut.u_front.f1_ptr_q == dir_ovr_ptr;
         AT_F2: now = dut.f2_valid_q && dut.f2_ptr_q == dir_ovr_ptr && fpkt_valid;
         AT_F2_HELD:
         now = dut.f2_valid_q && dut.f2_ptr_q == dir_ovr_ptr && fpkt_valid && !fpkt_ready;
@@ -2039,10 +2039,10 @@ module tb_icache;
       send_block(base + 16, 24);
       while (ftq.script.size() > 0 || ftq.deliver_ptr != ftq.write_ptr) begin
         @(posedge clk);
-        if (dut.eval && |(dut.miss & dut.f2_sstale_q)) begin
+        if (dut.u_f2.eval && |(dut.u_f2.miss & dut.u_f2.f2_sstale_q)) begin
           rereads++;
         end
-        if (dut.eval && |(dut.miss & dut.done_match & dut.m_hit[1:0])) begin
+        if (dut.u_f2.eval && |(dut.u_f2.miss & dut.u_f2.done_match & dut.m_hit[1:0])) begin
           wakes++;
         end
         @(negedge clk);
