@@ -4,6 +4,7 @@ module wh_icache_mshr_formal #(
     parameter  int unsigned WAYS   = 4,
     parameter  int unsigned SETS   = 4,
     parameter  int unsigned LINE_W = 5,
+    parameter  int unsigned PF_CAP = 4,
     localparam int unsigned NMATCH = 3,
     localparam int unsigned NMERGE = 2,
     localparam int unsigned NRES   = 3,
@@ -52,6 +53,7 @@ module wh_icache_mshr_formal #(
   logic [MSHRS-1:0] ar_pend;
   logic [MSHRS-1:0] ar_demand;
   logic [MSHRS-1:0] ar_ahead;
+  logic [MSHRS-1:0] ar_pf;
   logic [MSHRS-1:0][LINE_W-1:0] ar_line;
   logic [MSHRS-1:0] ar_priv;
   logic [MSHRS-1:0] outstanding;
@@ -64,6 +66,7 @@ module wh_icache_mshr_formal #(
   logic fill_ins;
   logic [LINE_W-1:0] fill_line;
   logic fill_pref;
+  logic fill_cgp;
   logic done_valid;
   logic [ID_W-1:0] done_id;
   logic done_err;
@@ -107,6 +110,7 @@ module wh_icache_mshr_formal #(
       .ar_pend(ar_pend),
       .ar_demand(ar_demand),
       .ar_ahead(ar_ahead),
+      .ar_pf(ar_pf),
       .ar_line(ar_line),
       .ar_priv(ar_priv),
       .ar_load(ar_load),
@@ -126,6 +130,7 @@ module wh_icache_mshr_formal #(
       .fill_ins(fill_ins),
       .fill_line(fill_line),
       .fill_pref(fill_pref),
+      .fill_cgp(fill_cgp),
       .done_valid(done_valid),
       .done_id(done_id),
       .done_err(done_err),
@@ -195,6 +200,9 @@ module wh_icache_mshr_formal #(
   always_comb begin
     if (rst_n) begin
       if (alloc_valid) assume (free_any && line_checked && way_checked);
+      // Prefetch-class requests come from the run-ahead path only, under the
+      // cap, and a demand miss never allocates in that class.
+      if (alloc_valid && alloc_pf) assume (!alloc_demand && 32'(pf_cnt) < PF_CAP);
       // F2 match ports skip held entries, and F2 allocates a held line only
       // in the cycle it releases it.
       for (int i = 0; i < MSHRS; i++) begin
@@ -292,6 +300,13 @@ module wh_icache_mshr_formal #(
               (u_dut.hold_q & (u_dut.sent_q | u_dut.pend_q | u_dut.stale_q | u_dut.err_q |
                                axi_out_q | loaded_q)) == '0);
       ap_stale_busy : assert ((u_dut.stale_q & ~u_dut.busy_q) == '0);
+
+      // Prefetch class: under the cap, left by a demand merge, and never
+      // installed as a call-graph line once a demand waits on it
+      ap_pf_cap : assert (32'(pf_cnt) <= PF_CAP);
+      ap_pf_not_demand : assert ((ar_pf & ar_demand & u_dut.busy_q) == '0);
+      ap_pf_ahead : assert ((ar_pf & ~ar_ahead & u_dut.busy_q) == '0);
+      if (fill_ins && fill_cgp) ap_cgp_fill : assert (!ar_demand[beat_id] && fill_pref);
     end
   end
 
@@ -299,6 +314,8 @@ module wh_icache_mshr_formal #(
   always_ff @(posedge clk) begin
     if (rst_n) begin
       cp_all_busy : cover (!free_any && outstanding != '0 && fill_ins);
+      cp_merge_into_pf : cover (mg_valid[0] && ar_pf[mg_id[0]] && outstanding[mg_id[0]]);
+      cp_cgp_install : cover (fill_ins && fill_cgp);
       cp_stale_realloc :
       cover (alloc_valid && m_hit != '0 && m_stale != '0 && beat_valid && beat_last);
     end

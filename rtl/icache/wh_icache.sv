@@ -70,7 +70,7 @@ module wh_icache
     output logic [1:0] ev_demand_miss,
     output logic ev_pf_issued,
     output logic ev_pf_used,
-    output logic ev_pf_dropped,
+    output logic [1:0] ev_pf_dropped,
 
     // Lines that lost their valid bit, for micro-op cache inclusion
     output wh_ic_inval_t [1:0] uc_inval,
@@ -120,6 +120,10 @@ module wh_icache
   logic [NLINE-1:0][WAYS-1:0] inv_mask;
   logic [NLINE-1:0][SET_W-1:0] use_set;
   logic [NLINE-1:0][WAYS-1:0] use_mask;
+  logic clr_lost;
+  logic [NLINE-1:0] inv_lost;
+  logic cgp_used;
+  logic cgp_unused;
 
   // MSHRs
   logic alloc_valid;
@@ -149,6 +153,7 @@ module wh_icache
   logic [MSHRS-1:0] ar_pend;
   logic [MSHRS-1:0] ar_demand;
   logic [MSHRS-1:0] ar_ahead;
+  logic [MSHRS-1:0] ar_pf;
   logic [MSHRS-1:0][LINE_W-1:0] ar_line;
   logic [MSHRS-1:0] ar_priv;
   logic ar_load;
@@ -169,6 +174,7 @@ module wh_icache
   logic fill_ins;
   logic [LINE_W-1:0] fill_line;
   logic fill_pref;
+  logic fill_cgp;
   logic done_valid;
   logic [ID_W-1:0] done_id;
   logic done_err;
@@ -194,7 +200,7 @@ module wh_icache
   logic [LINE_W-1:0] pf_alloc_line;
   logic pf_alloc_pf;
   logic pf_alloc_grant;
-  logic pf_dropped;
+  logic [1:0] pf_dropped;
   logic [SET_W-1:0] pf_vic_set;
 
   // Lookup read port
@@ -506,11 +512,52 @@ module wh_icache
       .ins_set(fill_set),
       .ins_way(fill_way),
       .ins_pref(fill_pref),
+      .ins_cgp(fill_cgp),
       .inv_set(inv_set),
       .inv_mask(inv_mask),
       .use_set(use_set),
-      .use_mask(use_mask)
+      .use_mask(use_mask),
+      .clr_lost(clr_lost),
+      .inv_lost(inv_lost),
+      .cgp_used(cgp_used),
+      .cgp_unused(cgp_unused)
   );
+
+  // ---------------------------------------------------------------------------
+  // MICRO-OP CACHE INCLUSION
+  // ---------------------------------------------------------------------------
+  // Port 0 reports the victim of a fill and port 1 a parity invalidation.
+  // When both lines of a block are invalidated together, line B goes out a
+  // cycle later. The block replays after a parity invalidation, so no new
+  // one comes in that cycle (checked below).
+  logic inv_pend_q;
+  logic [SET_W-1:0] inv_pend_set_q;
+
+  always_comb begin
+    uc_inval = '0;
+    uc_inval[0].valid = clr_lost;
+    uc_inval[0].set = MAX_IC_SET_W'(fill_set);
+    uc_inval[1].valid = inv_pend_q || (|inv_lost);
+    if (inv_pend_q) begin
+      uc_inval[1].set = MAX_IC_SET_W'(inv_pend_set_q);
+    end else begin
+      uc_inval[1].set = MAX_IC_SET_W'(inv_lost[LA] ? f2_set[LA] : f2_set[LB]);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      inv_pend_q <= 1'b0;
+    end else begin
+      inv_pend_q <= &inv_lost;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (&inv_lost) begin
+      inv_pend_set_q <= f2_set[LB];
+    end
+  end
 
   wh_icache_plru #(
       .WAYS  (WAYS),
@@ -583,8 +630,6 @@ module wh_icache
   );
 
   assign ev_pf_dropped = pf_dropped;
-  assign uc_inval = '0;
-  assign cgp_ev = '0;
 
   // ---------------------------------------------------------------------------
   // MSHRS AND FILL PORT
@@ -635,6 +680,7 @@ module wh_icache
       .ar_pend(ar_pend),
       .ar_demand(ar_demand),
       .ar_ahead(ar_ahead),
+      .ar_pf(ar_pf),
       .ar_line(ar_line),
       .ar_priv(ar_priv),
       .ar_load(ar_load),
@@ -654,6 +700,7 @@ module wh_icache
       .fill_ins(fill_ins),
       .fill_line(fill_line),
       .fill_pref(fill_pref),
+      .fill_cgp(fill_cgp),
       .done_valid(done_valid),
       .done_id(done_id),
       .done_err(done_err),
@@ -694,6 +741,9 @@ module wh_icache
   // A fill the run-ahead path allocated counts as a prefetch when its address
   // is sent.
   assign ev_pf_issued = ar_fire && ar_ahead[ar_fire_id];
+  assign cgp_ev.issued = ar_fire && ar_pf[ar_fire_id];
+  assign cgp_ev.used = cgp_used;
+  assign cgp_ev.unused = cgp_unused;
 
   // ---------------------------------------------------------------------------
   // ERROR EVENTS
@@ -757,6 +807,10 @@ module wh_icache
   assert property (@(posedge clk) disable iff (in_reset)
     fill_wr |-> outstanding[beat_id] && fill_way == u_mshr.way_q[beat_id]
                 && fill_set == u_mshr.set_q[beat_id]);
+  a_inval_no_pile_up :
+  assert property (@(posedge clk) disable iff (in_reset) inv_pend_q |-> inv_lost == '0);
+  a_cgp_issue_is_prefetch :
+  assert property (@(posedge clk) disable iff (in_reset) cgp_ev.issued |-> ev_pf_issued);
   a_err_overflow :
   assert property (@(posedge clk) disable iff (in_reset) !overflow);
 `endif

@@ -53,6 +53,7 @@ module wh_icache_mshr #(
     output logic [MSHRS-1:0] ar_pend,
     output logic [MSHRS-1:0] ar_demand,
     output logic [MSHRS-1:0] ar_ahead,
+    output logic [MSHRS-1:0] ar_pf,  // call-graph class, not merged by a demand
     output logic [MSHRS-1:0][LINE_W-1:0] ar_line,
     output logic [MSHRS-1:0] ar_priv,
     input logic ar_load,
@@ -76,6 +77,7 @@ module wh_icache_mshr #(
     output logic fill_ins,
     output logic [LINE_W-1:0] fill_line,
     output logic fill_pref,
+    output logic fill_cgp,
     output logic done_valid,
     output logic [ID_W-1:0] done_id,
     output logic done_err,
@@ -152,6 +154,7 @@ module wh_icache_mshr #(
   assign ar_pend = busy_q & pend_q;
   assign ar_demand = demand_q;
   assign ar_ahead = ahead_q;
+  assign ar_pf = pf_q;
   assign ar_line = line_q;
   assign ar_priv = priv_q;
   assign outstanding = busy_q & sent_q;
@@ -172,6 +175,7 @@ module wh_icache_mshr #(
   assign fill_upper = beat1_q[beat_id];
   assign fill_line = line_q[beat_id];
   assign fill_pref = ahead_q[beat_id] && !demand_q[beat_id];
+  assign fill_cgp = pf_q[beat_id];
   assign fill_wr = beat_valid && !beat_stale;
   assign fill_clr = beat_valid && !beat_stale && !beat1_q[beat_id];
   assign fill_ins = beat_valid && beat_last && !beat_stale && !beat_any_err;
@@ -306,6 +310,8 @@ module wh_icache_mshr #(
   assert property (@(posedge clk) disable iff (in_reset) (hold_q & (sent_q | pend_q)) == '0);
   a_held_busy :
   assert property (@(posedge clk) disable iff (in_reset) (hold_q & ~busy_q) == '0);
+  a_pf_not_demand :
+  assert property (@(posedge clk) disable iff (in_reset) (pf_q & demand_q & busy_q) == '0);
   a_fire_once :
   assert property (@(posedge clk) disable iff (in_reset)
     ar_fire |-> busy_q[ar_fire_id] && !sent_q[ar_fire_id] && !pend_q[ar_fire_id]);

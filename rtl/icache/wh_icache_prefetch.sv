@@ -66,8 +66,8 @@ module wh_icache_prefetch
     output logic alloc_pf,
     input logic alloc_grant,
 
-    // A request dropped before allocation, in any stage
-    output logic dropped
+    // Requests dropped before allocation in this cycle, one per stage
+    output logic [1:0] dropped
 );
 
   // ---------------------------------------------------------------------------
@@ -225,9 +225,9 @@ module wh_icache_prefetch
   // DROP EVENT
   // ---------------------------------------------------------------------------
   // Filter or FENCE.I in R0, translation, probe or FENCE.I in R1, MSHR match,
-  // stale probe or no MSHR in R2. Drops of several stages in one cycle count
-  // once.
-  assign dropped = (take && !go) || (r1_valid_q && !r1_pass) || (r2_valid_q && !alloc_grant);
+  // stale probe or no MSHR in R2. Each stage holds one request, so the count
+  // is at most three.
+  assign dropped = 2'(take && !go) + 2'(r1_valid_q && !r1_pass) + 2'(r2_valid_q && !alloc_grant);
 
   // ---------------------------------------------------------------------------
   // ASSERTIONS

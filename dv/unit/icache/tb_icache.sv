@@ -54,7 +54,9 @@ module tb_icache;
   logic [1:0] ev_demand_miss;
   logic ev_pf_issued;
   logic ev_pf_used;
-  logic ev_pf_dropped;
+  logic [1:0] ev_pf_dropped;
+  wh_ic_inval_t [1:0] uc_inval;
+  wh_cgp_events_t cgp_ev;
 
   wh_icache #(
       .CFG(CFG),
@@ -103,7 +105,9 @@ module tb_icache;
       .ev_demand_miss(ev_demand_miss),
       .ev_pf_issued(ev_pf_issued),
       .ev_pf_used(ev_pf_used),
-      .ev_pf_dropped(ev_pf_dropped)
+      .ev_pf_dropped(ev_pf_dropped),
+      .uc_inval(uc_inval),
+      .cgp_ev(cgp_ev)
   );
 
   initial begin
@@ -160,6 +164,11 @@ module tb_icache;
   int unsigned ev_issued;
   int unsigned ev_used;
   int unsigned ev_dropped;
+  int unsigned ev_drop_pairs;  // cycles with drops in two or more stages
+  int unsigned ev_cgp_issued;
+  int unsigned ev_cgp_used;
+  int unsigned ev_cgp_unused;
+  int unsigned inval_sets[2][$];  // sets reported on each inclusion port
   int unsigned busy_lookups;  // F2 lookups sent while the walk was busy
   longint unsigned ovr_pkt_cycle;  // cycle the last overridden block left
   wh_ftq_ptr_t ovr_watch;
@@ -389,6 +398,15 @@ module tb_icache;
       ev_issued += 32'(ev_pf_issued);
       ev_used += 32'(ev_pf_used);
       ev_dropped += 32'(ev_pf_dropped);
+      ev_drop_pairs += 32'(ev_pf_dropped >= 2'd2);
+      ev_cgp_issued += 32'(cgp_ev.issued);
+      ev_cgp_used += 32'(cgp_ev.used);
+      ev_cgp_unused += 32'(cgp_ev.unused);
+      for (int p = 0; p < 2; p++) begin
+        if (uc_inval[p].valid) begin
+          inval_sets[p].push_back(32'(uc_inval[p].set));
+        end
+      end
       // Without a block offered, a lookup can only be a retry of the held one.
       if (itlb_walk_busy && itlb_dm_req_valid && !fetch_valid) begin
         busy_lookups++;
@@ -768,6 +786,235 @@ module tb_icache;
     p_fetch = 100;
     p_fpkt_ready = 100;
     tlb.identity = 1;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // CALL-GRAPH CLASS, INCLUSION AND DROPS
+  // ---------------------------------------------------------------------------
+  task automatic expect_cgp(string what, int unsigned issued, int unsigned used,
+                            int unsigned unused);
+    if (ev_cgp_issued != issued || ev_cgp_used != used || ev_cgp_unused != unused) begin
+      fail($sformatf(
+           "%s: call-graph issued %0d, used %0d, unused %0d; expected %0d %0d %0d",
+           what,
+           ev_cgp_issued,
+           ev_cgp_used,
+           ev_cgp_unused,
+           issued,
+           used,
+           unused
+           ));
+    end
+  endtask
+
+  function automatic int unsigned set_of(longint unsigned va);
+    return 32'((va >> 6) % SETS);
+  endfunction
+
+  task automatic expect_inval(string what, int unsigned port, int unsigned want[$]);
+    if (inval_sets[port].size() != want.size()) begin
+      fail($sformatf("%s: %0d lines reported on port %0d, expected %0d", what,
+                     inval_sets[port].size(), port, want.size()));
+    end else begin
+      foreach (want[i]) begin
+        if (inval_sets[port][i] != want[i]) begin
+          fail($sformatf("%s: report %0d names set %0d, expected %0d", what, i,
+                         inval_sets[port][i], want[i]));
+        end
+      end
+    end
+    inval_sets[port].delete();
+  endtask
+
+  // Call-graph fills are told apart from run-ahead fills: issued, used on the
+  // first demand hit, and unused when evicted first.
+  task automatic test_cgp_class();
+    longint unsigned base;
+    longint unsigned victim;
+    int unsigned want[$];
+    directed_setup();
+    fence();
+    base = 64'h8020_0000;
+    inval_sets[0].delete();
+    inval_sets[1].delete();
+
+    cgp_script.push_back(base);
+    wait_ar(base >> 6, 1, 200, "cgp_class issue");
+    wait_idle_axi(400);
+    expect_cgp("issued", 1, 0, 0);
+    if (ev_issued != 1) begin
+      fail("cgp_class: a call-graph fill is not counted as a prefetch fill");
+    end
+    send_block(base + 4, 16);
+    wait_delivered(400, "cgp_class use");
+    send_block(base + 4, 16);
+    wait_delivered(400, "cgp_class use again");
+    expect_cgp("used", 1, 1, 0);
+
+    // A run-ahead fill counts for PF_USED only.
+    ra_script.push_back(base + 64'h100);
+    wait_ar((base + 64'h100) >> 6, 1, 200, "cgp_class run-ahead");
+    wait_idle_axi(400);
+    send_block(base + 64'h100, 16);
+    wait_delivered(400, "cgp_class run-ahead use");
+    expect_cgp("run-ahead", 1, 1, 0);
+    if (ev_used != 2) begin
+      fail($sformatf("cgp_class: %0d prefetch uses, expected 2", ev_used));
+    end
+
+    // A call-graph line no demand touches, then WAYS + 3 demand lines of its
+    // set: every fill past the ways evicts a valid line.
+    victim = base + 64'h200;
+    cgp_script.push_back(victim);
+    wait_ar(victim >> 6, 1, 200, "cgp_class victim");
+    wait_idle_axi(400);
+    for (int unsigned k = 1; k <= WAYS + 3; k++) begin
+      send_block(victim + 64'(k) * 64'(SETS * 64), 16);
+      wait_delivered(400, "cgp_class evict");
+    end
+    wait_idle_axi(400);
+    expect_cgp("evicted", 2, 1, 1);
+    for (int unsigned k = 0; k < 4; k++) begin
+      want.push_back(set_of(victim));
+    end
+    expect_inval("cgp_class evictions", 0, want);
+    want.delete();
+    expect_inval("cgp_class parity", 1, want);
+  endtask
+
+  // Parity invalidations are reported on port 1, both lines of a crossing
+  // block one cycle apart, and a call-graph line lost this way is unused.
+  task automatic test_cgp_inval();
+    longint unsigned va;
+    int unsigned want[$];
+    directed_setup();
+    fence();
+    va = 64'h8021_0000 + 64 - 8;
+    inval_sets[0].delete();
+    inval_sets[1].delete();
+    cgp_script.push_back(va & ~64'h3F);
+    cgp_script.push_back((va & ~64'h3F) + 64);
+    wait_ar(((va & ~64'h3F) + 64) >> 6, 1, 200, "cgp_inval fill");
+    wait_idle_axi(400);
+    expect_cgp("cgp_inval fills", 2, 0, 0);
+    flip_set_all(2, set_of(va), 5);
+    flip_set_all(2, set_of(va) + 1, 5);
+    err_log.delete();
+    send_block(va, 16);
+    wait_delivered(400, "cgp_inval refetch");
+    wait_idle_axi(400);
+    cycles(4);
+    // Both lines are lost in one cycle and count as one unused prefetch.
+    expect_cgp("cgp_inval", 2, 0, 1);
+    want.push_back(set_of(va));
+    want.push_back(set_of(va) + 1);
+    expect_inval("cgp_inval parity", 1, want);
+    want.delete();
+    expect_inval("cgp_inval victims", 0, want);
+    if (err_log.size() != 2) begin
+      fail($sformatf("cgp_inval: %0d parity records, expected 2", err_log.size()));
+    end
+  endtask
+
+  // The request paths: ITLB miss and fault, drops in two stages of one
+  // cycle, the MSHR match both ways, and FENCE.I with the fill in flight.
+  task automatic test_cgp_paths();
+    longint unsigned base;
+    longint unsigned fault_va;
+    int unsigned drops;
+    int unsigned fills;
+    directed_setup();
+    fence();
+    base = 64'h8022_0000;
+    fault_va = 64'h8023_0000;
+    tlb.fault_page[fault_va >> 12] = 1;
+
+    // A fault and a translation miss drop the request, without a fill.
+    fills = 32'(axi.ar_count);
+    drops = ev_dropped;
+    cgp_script.push_back(fault_va);
+    cycles(10);
+    tlb.identity = 0;
+    cgp_script.push_back(64'h8024_0000);
+    cycles(10);
+    tlb.identity = 1;
+    if (32'(axi.ar_count) != fills || ev_dropped != drops + 2) begin
+      fail($sformatf("cgp_paths: ITLB drops gave %0d fills and %0d drops",
+                     32'(axi.ar_count) - fills, ev_dropped - drops));
+    end
+
+    // A fault in R1 while the filter drops the next request in R0
+    cgp_script.push_back(base);
+    wait_ar(base >> 6, 1, 200, "cgp_paths warm");
+    wait_idle_axi(400);
+    drops = ev_dropped;
+    cgp_script.push_back(fault_va + 64);
+    cgp_script.push_back(base);
+    cycles(10);
+    if (ev_dropped != drops + 2 || ev_drop_pairs != 1) begin
+      fail($sformatf("cgp_paths: %0d drops in %0d two-stage cycles, expected 2 in 1",
+                     ev_dropped - drops, ev_drop_pairs));
+    end
+
+    // A call-graph request for a line a demand miss holds is dropped at the
+    // MSHR match.
+    axi.hold_all = 1;
+    send_block(base + 64'h400, 16);
+    wait_ar((base + 64'h400) >> 6, 1, 200, "cgp_paths demand");
+    drops = ev_dropped;
+    cgp_script.push_back(base + 64'h400);
+    cycles(10);
+    axi.hold_all = 0;
+    wait_delivered(400, "cgp_paths demand");
+    wait_idle_axi(400);
+    if (ars((base + 64'h400) >> 6) != 1 || ev_dropped != drops + 1) begin
+      fail("cgp_paths: call-graph request to a held line not dropped at the match");
+    end
+
+    // A demand miss merges into a call-graph fill, which becomes a demand
+    // fill: it leaves the prefetch class and its line is not a call-graph line.
+    axi.hold_all = 1;
+    cgp_script.push_back(base + 64'h800);
+    wait_ar((base + 64'h800) >> 6, 1, 200, "cgp_paths prefetch");
+    cycles(2);
+    if (dut.pf_cnt != 1) begin
+      fail("cgp_paths: call-graph fill not in the prefetch class");
+    end
+    send_block(base + 64'h800, 16);
+    cycles(20);
+    if (dut.pf_cnt != 0) begin
+      fail("cgp_paths: merged fill still in the prefetch class");
+    end
+    axi.hold_all = 0;
+    wait_delivered(400, "cgp_paths merge");
+    send_block(base + 64'h800, 16);
+    wait_delivered(400, "cgp_paths merge hit");
+    wait_idle_axi(400);
+    if (ars((base + 64'h800) >> 6) != 1) begin
+      fail("cgp_paths: demand miss did not merge into the call-graph fill");
+    end
+    expect_cgp("merge", 2, 0, 0);
+
+    // FENCE.I while a call-graph fill of the same line is in flight: the
+    // demand waits for the stale fill, then fetches the line again.
+    axi.hold_all = 1;
+    cgp_script.push_back(base + 64'hC00);
+    wait_ar((base + 64'hC00) >> 6, 1, 200, "cgp_paths fence");
+    fence_lines.push_back((base + 64'hC00) >> 6);
+    fence();
+    send_block(base + 64'hC00 + 8, 24);
+    cycles(40);
+    if (ars((base + 64'hC00) >> 6) != 1 || !demand_wait) begin
+      fail("cgp_paths: demand did not wait for the stale call-graph fill");
+    end
+    axi.hold_all = 0;
+    wait_delivered(400, "cgp_paths fence");
+    wait_idle_axi(400);
+    if (ars((base + 64'hC00) >> 6) != 2) begin
+      fail($sformatf("cgp_paths: %0d fills of the fenced line, expected 2",
+                     ars((base + 64'hC00) >> 6)));
+    end
+    expect_cgp("fence", 3, 0, 0);
   endtask
 
   // ---------------------------------------------------------------------------
@@ -2112,6 +2359,10 @@ module tb_icache;
     ev_issued = 0;
     ev_used = 0;
     ev_dropped = 0;
+    ev_drop_pairs = 0;
+    ev_cgp_issued = 0;
+    ev_cgp_used = 0;
+    ev_cgp_unused = 0;
     busy_lookups = 0;
     ovr_pkt_cycle = 0;
     ovr_watch = '0;
@@ -2214,6 +2465,9 @@ module tb_icache;
       "stale_busy": test_stale_busy();
       "valid_window": test_valid_window();
       "install_reread": test_install_reread();
+      "cgp_class": test_cgp_class();
+      "cgp_inval": test_cgp_inval();
+      "cgp_paths": test_cgp_paths();
       default: begin
         longint unsigned last;
         last = 0;
