@@ -117,6 +117,8 @@ module wh_ifu
   logic [BPU_CKPT_W-1:0] ckpt_rd_data;
   logic train_valid;
   logic train_ready;
+  logic bpu_train_ready;
+  logic cgp_train_ready;
   wh_train_t train;
   logic ras_full_stall;
 
@@ -132,9 +134,9 @@ module wh_ifu
   wh_ras_act_t ras_ovr_act;
   logic ras_ckpt_rd_valid;
   wh_ras_ckpt_t ras_ckpt_rd;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic call_pred_valid;
   wh_call_pred_t call_pred;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // FTQ to fetch
   logic fetch_valid;
@@ -168,15 +170,17 @@ module wh_ifu
   logic ic_ev_pf_issued;
   logic ic_ev_pf_used;
   logic [1:0] ic_ev_pf_dropped;
+  // The micro-op cache that takes the inclusion port is not built yet.
   /* verilator lint_off UNUSEDSIGNAL */
   wh_ic_inval_t [1:0] ic_uc_inval;
-  wh_cgp_events_t ic_cgp_ev;
   /* verilator lint_on UNUSEDSIGNAL */
+  wh_cgp_events_t ic_cgp_ev;
 
-  // Call-graph prefetch requests, until the prefetcher lands
+  // Call-graph prefetch requests
   logic cgp_valid;
   logic cgp_ready;
   wh_line_req_t cgp_req;
+  logic [4:0] cgp_pf_cap;
 
   // Aligner to decoder
   logic [CFG.decode_w-1:0] inst_valid;
@@ -274,8 +278,8 @@ module wh_ifu
       .ftq_ckpt(ftq_ckpt),
       .ckpt_rd_valid(ckpt_rd_valid),
       .ckpt_rd_data(ckpt_rd_data),
-      .train_valid(train_valid),
-      .train_ready(train_ready),
+      .train_valid(train_valid && cgp_train_ready),
+      .train_ready(bpu_train_ready),
       .train(train),
       .ras_full_stall(ras_full_stall),
       .tage_en(settings.tage_en),
@@ -292,6 +296,9 @@ module wh_ifu
       .call_pred_valid(call_pred_valid),
       .call_pred(call_pred)
   );
+
+  // Every consumer of the training stream takes a record in the same cycle.
+  assign train_ready = bpu_train_ready && cgp_train_ready;
 
   // The return stack is not built yet.
   assign ras_ckpt = '0;
@@ -367,11 +374,38 @@ module wh_ifu
   );
 
   // ---------------------------------------------------------------------------
+  // CALL-GRAPH PREFETCH
+  // ---------------------------------------------------------------------------
+  wh_cgp #(
+      .CFG(CFG),
+      .line_req_t(wh_line_req_t)
+  ) u_cgp (
+      .clk(clk),
+      .rst_n(rst_sync_n),
+      .enable(settings.cgp_en),
+      .fence_i(fence_i),
+      .flush(flush),
+      .call_pred_valid(call_pred_valid),
+      .call_pred(call_pred),
+      .fetch_fire(fetch_valid && fetch_ready),
+      .fetch_ptr(fetch_ptr),
+      .train_valid(train_valid && bpu_train_ready),
+      .train_ready(cgp_train_ready),
+      .train(train),
+      .cgp_valid(cgp_valid),
+      .cgp_ready(cgp_ready),
+      .cgp_req(cgp_req),
+      .cgp_ev(ic_cgp_ev),
+      .throttle_window(settings.throttle_window),
+      .throttle_hi(settings.throttle_hi),
+      .throttle_lo(settings.throttle_lo),
+      .pf_cap_setting(settings.pf_cap),
+      .pf_cap(cgp_pf_cap)
+  );
+
+  // ---------------------------------------------------------------------------
   // INSTRUCTION CACHE
   // ---------------------------------------------------------------------------
-  assign cgp_valid = 1'b0;
-  assign cgp_req   = '0;
-
   wh_icache #(
       .CFG(CFG),
       .axi_ar_t(axi_ar_t),
@@ -383,7 +417,7 @@ module wh_ifu
       .fence_i(fence_i),
       .priv(priv),
       .parity_en(settings.parity_en),
-      .pf_cap(settings.pf_cap),
+      .pf_cap(cgp_pf_cap),
       .fetch_valid(fetch_valid),
       .fetch_ready(fetch_ready),
       .fetch_ptr(fetch_ptr),

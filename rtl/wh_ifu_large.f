@@ -17,6 +17,7 @@ ftq/wh_ftq_meta.sv
 ftq/wh_ftq.sv
 itlb/wh_itlb_port.sv
 itlb/wh_itlb.sv
+cgp/wh_cgp_pkg.sv
 icache/wh_icache_pkg.sv
 icache/wh_icache_plru.sv
 icache/wh_icache_valid.sv
@@ -30,6 +31,9 @@ icache/wh_icache_prefetch.sv
 icache/wh_icache_front.sv
 icache/wh_icache_f2.sv
 icache/wh_icache.sv
+cgp/wh_cgp_learn.sv
+cgp/wh_cgp_throttle.sv
+cgp/wh_cgp.sv
 aligner/wh_aligner_predecode.sv
 aligner/wh_aligner_compact.sv
 aligner/wh_aligner.sv
