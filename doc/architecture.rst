@@ -6,17 +6,19 @@ fetch and writes fetch blocks into the fetch target queue (FTQ). Fetch drains
 the FTQ in program order through the ITLB, the instruction cache, the aligner
 and the decoder, and writes the micro-op queue, whose read side is the
 delivery port. The FTQ also sends run-ahead line requests to the I-cache fill
-buffers. Recovery control owns every flush and every restart.
+buffers, and the call-graph prefetcher requests the lines of predicted
+callees and their return sites. Recovery control owns every flush and every
+restart.
 
 ::
 
    redirect, commit --> wh_recovery --> flush, restart to every unit
    wh_bpu (uBTB, BTB, history) --> wh_ftq --+--> wh_itlb + wh_icache --> wh_aligner --> wh_decoder --> wh_uop_queue --> delivery
                                             +--> run-ahead --> wh_icache MSHRs --> AXI read
+   wh_bpu call at P3, wh_ftq retired blocks --> wh_cgp --> wh_icache MSHRs
 
-The micro-op cache, the TAGE and ITTAGE predictors, the return stacks, the
-call-graph prefetcher and the register block are later work (see the README's
-known issues).
+The micro-op cache, the TAGE and ITTAGE predictors and the return stacks are
+later work (see the README's known issues).
 
 Units
 -----
@@ -28,6 +30,8 @@ wh_bpu         uBTB, main BTB, global and path history, stages P1 to P3     BTB 
 wh_ftq         fetch blocks, four pointers, checkpoints, training dispatch  blocks in flops, metadata in RAM
 wh_itlb        fully associative TLB, demand and prefetch ports, walker     flops
 wh_icache      tags, data, probe tags, MSHRs, AXI manager, parity           RAMs, valid bits in flops
+wh_cgp         call-site table, footprint learning, prefetch queues,        table in RAM, queues in flops
+               throttle
 wh_aligner     predecode, boundaries, split instructions, early redirect    flops
 wh_decoder     decode lanes, fusion                                         none
 wh_uop_queue   in-order output queue                                        flops
@@ -55,6 +59,7 @@ decode width                6                         3
 delivery width              8                         4
 I-cache                     64 KB, 8-way, 128 sets    32 KB, 4-way, 128 sets
 fill MSHRs (prefetch cap)   16 (8)                    8 (4)
+call-graph table            2,048 (512 x 4 ways)      512 (128 x 4 ways)
 main BTB                    2,048 sets x 4 ways       512 sets x 4 ways
 uBTB                        64                        64
 FTQ                         48                        24
@@ -218,10 +223,43 @@ waiting for a later fill, which might never come. The fill-path models in
 ``model/`` check these rules and the ones above, and the I-cache unit tests
 replay each of their counterexamples.
 
-Run-ahead requests pass a recent-request filter, the ITLB prefetch port, the
-probe tags and the MSHR match before they allocate. A backend redirect drops
-the requests in that pipeline, because their fills would go out with the
-privilege of the new path.
+Run-ahead and call-graph requests pass, in order, a recent-request filter,
+the ITLB prefetch port, the probe tags and the MSHR match before they
+allocate. A miss or a fault in the ITLB drops the request silently. A backend
+redirect drops the requests in that pipeline, because their fills would go
+out with the privilege of the new path. Every drop is counted, so a cycle with
+drops in two stages adds two to PF_DROPPED.
+
+Run-ahead requests are the demand class and may use every MSHR. Call-graph
+requests are the prefetch class and hold at most ``pf_cap`` MSHRs. A demand
+miss to a line that a prefetch-class MSHR holds merges into it, and the MSHR
+becomes a demand fill and leaves the prefetch class. No two MSHRs ever hold
+one line, whatever their class (an assertion and the MSHR proof check this).
+
+Each line carries two bits beside its valid bit. The prefetched bit is set by
+any fill that no demand waited on, and the call-graph bit only by such a fill
+of the prefetch class. A demand hit clears both. The call-graph bit drives
+the ``cgp_ev`` events the throttle counts:
+
+* issued, when a prefetch-class fill is sent on AR;
+* used, on the first demand hit on a call-graph line;
+* unused, when a call-graph line is evicted or loses its valid bit to a
+  parity error before any demand hit.
+
+Both lines of a block can be used, or lost, in one cycle, and such a pair
+counts once. FENCE.I clears the call-graph bits without counting them, since
+the throttle needs a sample, not every line.
+
+The I-cache reports every line that loses its valid bit to the micro-op
+cache on ``uc_inval``, with its set (VA[12:6]). Port 0 carries the victim
+cleared at a fill's first beat and port 1 a parity invalidation. When both
+lines of a crossing block are invalidated in one cycle, line B is reported a
+cycle later. FENCE.I is not reported, because the micro-op cache takes it
+directly.
+
+The top level of the I-cache only connects its parts. ``wh_icache_front``
+holds F0, F1, the holding slot and the choice of each lookup, and
+``wh_icache_f2`` the compare, miss handling, hold for replay and packet.
 
 Aligner
 ~~~~~~~
@@ -242,11 +280,118 @@ F5 expands compressed instructions and decodes each lane. F6 fuses adjacent
 lanes and compacts the group. The micro-op queue takes a group when it has
 room for a full one and delivers up to DELIVER_W micro-ops a cycle.
 
+Call-graph prefetcher
+~~~~~~~~~~~~~~~~~~~~~
+
+The prefetcher learns, for each call site, which lines the callee touches
+from its entry and which lines the caller touches after the return. When the
+BPU predicts the call again, it requests the callee's lines at once and the
+return site's lines once fetch reaches the callee. We keep one entry per call
+site, holding both footprints, so that 2,000 functions fit the 2,048-entry
+table.
+
+The table is a ``wh_ram_1rw`` of 512 rows (128 in the small build), each
+holding the four ways of a set. The set is bits 9:1 of the call site's
+address (7:1 in the small build), and the 14-bit tag is the next 14 bits
+XORed with bits 47:34. An entry holds:
+
+============ ====== ===================================================
+Field        Bits   Content
+============ ====== ===================================================
+valid        1      entry in use
+tag          14     call-site tag
+callee       42     line of the callee entry (VA[47:6])
+callee_fp    8      lines callee + 0 to callee + 7 that the callee touched
+ret_fp       8      lines ret + 0 to ret + 7 touched after the return
+============ ====== ===================================================
+
+After reset a sweep clears one row per cycle, and the table predicts and
+learns nothing until it ends.
+
+Learning
+^^^^^^^^
+
+Learning takes the FTQ's retired blocks. ``train_ready`` is always high, so it
+never stalls the BPU's training. For each block we take its final transfer
+(the mispredicted one when the block was redirected) and follow frames:
+
+* a taken call or indirect call pushes a frame (call site, callee line,
+  return line) on an 8-deep commit-side stack and opens the callee's
+  footprint, based at the callee line;
+* a return pops a frame and, when its target is in the frame's return line,
+  opens the return site's footprint for that call site, based at the return
+  line;
+* a co-routine return closes the footprint and empties the stack.
+
+Every block adds the lines it touches (its first and last byte) that lie
+0 to 7 lines past the base. The block that ends a footprint still belongs to
+it. The closed footprint goes into a 4-entry queue. A footprint that finds
+the queue full is not learned, since learning is only a hint.
+
+An update reads the row, builds the new row in the next cycle and writes it
+only if it changed. A callee footprint on a miss allocates an invalid way, or
+else a way chosen by an 8-bit LFSR. A return-site footprint allocates only
+when it holds a line. A callee footprint with a new callee replaces the callee
+and its footprint and keeps the return site's. The table has one port, so
+learning reads and writes only in cycles without a lookahead read, and one
+update is in flight at a time.
+
+Lookahead and the return-directed queue
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+A call predicted at P3 (``call_pred``) is registered, reads its row in the
+next cycle, and is compared in the one after. On a hit:
+
+* if the entry's callee is the predicted callee, the callee footprint goes to
+  the issue queue;
+* the return site's footprint, based at the line of ``ret_addr``, waits in a
+  4-entry return queue with the call's FTQ pointer.
+
+The head of the return queue moves to the issue queue when the FTQ hands
+fetch a block younger than the call's block (the callee's entry block or a
+later one). A callee footprint going to the issue queue in the same cycle
+goes first, and the return site's waits a cycle.
+
+The issue queue holds 4 footprints. Its head sends its lowest remaining line
+on the I-cache's call-graph port (``cgp_req.prefetch`` set) and leaves when
+its last line is taken. A footprint that finds the queue full is dropped.
+Requests the throttle holds back wait in the queue.
+
+================================ ===============================================
+Event                            Effect on the prefetcher
+================================ ===============================================
+FENCE.I                          lookahead, return queue and issue queue emptied
+backend redirect (``flush.all``) the same, so no fill carries the old privilege
+other flush from block p         lookahead and return-queue entries of calls
+                                 in block p or younger dropped
+CGP_EN clear                     queues emptied and nothing issued, while
+                                 learning goes on
+reset                            everything emptied, table swept
+================================ ===============================================
+
+Throttle
+^^^^^^^^
+
+The throttle keeps an allowance A of prefetch-class MSHRs, from 1 to the
+build's cap (8 large, 4 small), and starts at the cap. The I-cache's
+``pf_cap`` is the smaller of A and the PF_CAP register. The rule is:
+
+* every cycle, the used and unused events of call-graph lines are added to a
+  count of outcomes, and the used events to a count of uses;
+* when the outcomes reach THR_WINDOW (a window of 0 acts as 1), the window
+  closes and both counts restart from zero;
+* at the close, A grows by one if the uses are at least THR_LEVEL.HI and A is
+  below the cap, and shrinks by one if the uses are below THR_LEVEL.LO and A
+  is above 1.
+
+A never goes below 1. With no prefetch issued no line could be used or
+unused, so no window would close again and prefetch would stay off.
+
 Recovery and watchdog
 ~~~~~~~~~~~~~~~~~~~~~
 
 FENCE.I clears the I-cache valid bits, marks busy MSHRs stale and empties the
-run-ahead filter. SFENCE.VMA drops the matching ITLB entries and discards an
+run-ahead filter and the call-graph queues. SFENCE.VMA drops the matching ITLB entries and discards an
 in-flight walk's response. Both then redirect like any backend redirect.
 
 The watchdog counts cycles in which nothing is delivered while something is
@@ -267,8 +412,8 @@ I-cache tag parity             that way invalidated, access is a miss       yes
 I-cache data parity            line invalidated, block fetched again        yes
 demand fill bus error          access fault on the instruction that needed  yes
                                the line
-run-ahead or prefetch bus      nothing else                                 yes
-error
+run-ahead or call-graph        nothing else                                 yes
+prefetch bus error
 ITLB or walker fault           page fault or access fault micro-op          no
 watchdog                       flush and restart                            yes
 predictor RAM upset            a misprediction, corrected by predecode or   no
@@ -278,8 +423,8 @@ predictor RAM upset            a misprediction, corrected by predecode or   no
 Rules for the units still to come
 ---------------------------------
 
-The micro-op cache, the TAGE and ITTAGE predictors, the return stacks and the
-call-graph prefetcher are later work. The reviews of the plan settled rules
+The micro-op cache, the TAGE and ITTAGE predictors and the return stacks are
+later work. The reviews of the plan settled rules
 that they must follow, and we keep them here so that the units are built to
 them.
 

@@ -492,6 +492,14 @@ above the build's cap saturates to it (8 in the large build, 4 in the small
 one). The throttle thresholds are not checked against each other or against
 the window.
 
+The throttle moves the number of fill buffers open to call-graph prefetches
+between 1 and PF_CAP_MAX. A window closes after THR_WINDOW call-graph lines
+have been either hit by a fetch for the first time or lost unused (a window of
+0 acts as 1). If at least HI of them were hit, one more fill buffer opens, and
+if fewer than LO were, one closes. The fill buffers open are the smaller of
+that number and PF_CAP. The microarchitecture's "Call-graph prefetcher"
+section gives the details.
+
 Error log
 ~~~~~~~~~
 
@@ -508,9 +516,9 @@ UC_PARITY           3     parity error in a micro-op cache lookup      physical 
                                                                    instruction
 DEMAND_BUS          4     SLVERR or DECERR on a fill that a fetch      physical line address
                           waited on, right path or wrong
-PREFETCH_BUS        5     SLVERR or DECERR on a run-ahead fill that no physical line address
-                          fetch waited on, or on a fill made stale by
-                          FENCE.I
+PREFETCH_BUS        5     SLVERR or DECERR on a run-ahead or           physical line address
+                          call-graph fill that no fetch waited on, or
+                          on a fill made stale by FENCE.I
 SHADOW_MISMATCH     6     a committed return whose target differs from virtual address of the
                           the committed call stack, once per unwind    return instruction
 WATCHDOG            7     the watchdog restarted fetch                 0
@@ -559,9 +567,9 @@ n   Counter                     Counts
                                 call-graph fill brought in
 6   PF_DROPPED                  run-ahead and call-graph requests dropped by the
                                 filter, the ITLB, the probe tags, the
-                                fill-buffer match, a lack of fill buffers or
-                                the throttle; drops in several stages of one
-                                cycle each count
+                                fill-buffer match or a lack of fill buffers;
+                                drops in several stages of one cycle each
+                                count
 7   MISPREDICTS                 RD_MISPREDICT redirects
 8   SHADOW_MISMATCHES           SHADOW_MISMATCH events, one for each
 9   WATCHDOG                    watchdog restarts, one for each WATCHDOG event
