@@ -11,7 +11,7 @@ SYNTH_EFFORT ?= 2
 SYNTH_MEM_MAX_BITS ?= 16384
 SYNTH_SDC := syn/wh_ifu.sdc
 SYNTH_STA := syn/wh_sta.tcl
-SYNTH_UNITS := wh_recovery wh_uop_queue wh_itlb wh_decoder wh_aligner wh_ftq wh_bpu wh_icache
+SYNTH_UNITS := wh_recovery wh_uop_queue wh_itlb wh_decoder wh_aligner wh_ftq wh_bpu wh_icache wh_cgp
 SYNTH_SUFFIX = $(if $(filter small,$(SYNTH_BUILD)),-small,)
 # Inner stages of the build, kept beside the netlist for the equivalence check.
 SYNTH_STAGES ?= yes
