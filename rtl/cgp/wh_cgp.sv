@@ -386,7 +386,9 @@ module wh_cgp
   // ---------------------------------------------------------------------------
   // A callee footprint goes first; a return-site footprint that fires in the
   // same cycle stays at the head of its queue for a cycle. A footprint that
-  // finds the issue queue full is dropped.
+  // finds the issue queue full is dropped. The line sent to the I-cache comes
+  // from a register, because its address drives the I-cache's filter and
+  // probe read in the same cycle.
   cgp_fp_req_t [ISSUE_DEPTH-1:0] iq_q;
   logic [IQ_W-1:0] iq_cnt_q;
   logic iq_push;
@@ -396,6 +398,9 @@ module wh_cgp
   logic iq_room;
   logic [FP_OFF_W-1:0] pick;
   footprint_t head_left;
+  logic take_line;
+  logic out_valid_q;
+  logic [VA_W-1:0] out_va_q;
 
   always_comb begin
     pick = '0;
@@ -408,10 +413,30 @@ module wh_cgp
     head_left[pick] = 1'b0;
   end
 
-  assign cgp_valid = (iq_cnt_q != '0) && enable;
-  assign cgp_req.va = {iq_q[0].base + vline_t'(pick), {LINE_OFF_W{1'b0}}};
+  assign take_line = (iq_cnt_q != '0) && (!out_valid_q || cgp_ready);
+  assign iq_done = take_line && (head_left == '0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_valid_q <= 1'b0;
+    end else if (clear) begin
+      out_valid_q <= 1'b0;
+    end else if (take_line) begin
+      out_valid_q <= 1'b1;
+    end else if (cgp_ready) begin
+      out_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (take_line) begin
+      out_va_q <= {iq_q[0].base + vline_t'(pick), {LINE_OFF_W{1'b0}}};
+    end
+  end
+
+  assign cgp_valid = out_valid_q && enable;
+  assign cgp_req.va = out_va_q;
   assign cgp_req.prefetch = 1'b1;
-  assign iq_done = cgp_valid && cgp_ready && (head_left == '0);
 
   assign iq_base = iq_cnt_q - IQ_W'(iq_done);
   assign iq_room = 32'(iq_base) < ISSUE_DEPTH;
@@ -434,7 +459,7 @@ module wh_cgp
       for (int i = 0; i < ISSUE_DEPTH - 1; i++) begin
         iq_q[i] <= iq_q[i+1];
       end
-    end else if (cgp_valid && cgp_ready) begin
+    end else if (take_line) begin
       iq_q[0].fp <= head_left;
     end
     if (iq_push) begin
