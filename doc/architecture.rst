@@ -241,8 +241,8 @@ any fill that no demand waited on, and the call-graph bit only by such a fill
 of the prefetch class. A demand hit clears both. The call-graph bit drives
 the ``cgp_ev`` events the throttle counts:
 
-* issued, when a prefetch-class fill is sent on AR;
-* used, on the first demand hit on a call-graph line;
+* issued, when a prefetch-class fill is sent on AR,
+* used, on the first demand hit on a call-graph line,
 * unused, when a call-graph line is evicted or loses its valid bit to a
   parity error before any demand hit.
 
@@ -317,10 +317,10 @@ never stalls the BPU's training. For each block we take its final transfer
 
 * a taken call or indirect call pushes a frame (call site, callee line,
   return line) on an 8-deep commit-side stack and opens the callee's
-  footprint, based at the callee line;
+  footprint, based at the callee line.
 * a return pops a frame and, when its target is in the frame's return line,
   opens the return site's footprint for that call site, based at the return
-  line;
+  line.
 * a co-routine return closes the footprint and empties the stack.
 
 Every block adds the lines it touches (its first and last byte) that lie
@@ -343,7 +343,7 @@ A call predicted at P3 (``call_pred``) is registered, reads its row in the
 next cycle, and is compared in the one after. On a hit:
 
 * if the entry's callee is the predicted callee, the callee footprint goes to
-  the issue queue;
+  the issue queue.
 * the return site's footprint, based at the line of ``ret_addr``, waits in a
   4-entry return queue with the call's FTQ pointer.
 
@@ -377,9 +377,9 @@ build's cap (8 large, 4 small), and starts at the cap. The I-cache's
 ``pf_cap`` is the smaller of A and the PF_CAP register. The rule is:
 
 * every cycle, the used and unused events of call-graph lines are added to a
-  count of outcomes, and the used events to a count of uses;
+  count of outcomes, and the used events to a count of uses.
 * when the outcomes reach THR_WINDOW (a window of 0 acts as 1), the window
-  closes and both counts restart from zero;
+  closes and both counts restart from zero.
 * at the close, A grows by one if the uses are at least THR_LEVEL.HI and A is
   below the cap, and shrinks by one if the uses are below THR_LEVEL.LO and A
   is above 1.

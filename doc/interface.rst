@@ -567,9 +567,9 @@ n   Counter                     Counts
                                 call-graph fill brought in
 6   PF_DROPPED                  run-ahead and call-graph requests dropped by the
                                 filter, the ITLB, the probe tags, the
-                                fill-buffer match or a lack of fill buffers;
-                                drops in several stages of one cycle each
-                                count
+                                fill-buffer match or a lack of fill buffers.
+                                Drops in several stages of one cycle each
+                                count.
 7   MISPREDICTS                 RD_MISPREDICT redirects
 8   SHADOW_MISMATCHES           SHADOW_MISMATCH events, one for each
 9   WATCHDOG                    watchdog restarts, one for each WATCHDOG event
