@@ -18,6 +18,8 @@ ftq/wh_ftq_meta.sv
 ftq/wh_ftq.sv
 itlb/wh_itlb_port.sv
 itlb/wh_itlb.sv
+cgp/wh_cgp_pkg.sv
+icache/wh_icache_pkg.sv
 icache/wh_icache_plru.sv
 icache/wh_icache_valid.sv
 icache/wh_icache_tags.sv
@@ -27,7 +29,12 @@ icache/wh_icache_err.sv
 icache/wh_icache_axi.sv
 icache/wh_icache_mshr.sv
 icache/wh_icache_prefetch.sv
+icache/wh_icache_front.sv
+icache/wh_icache_f2.sv
 icache/wh_icache.sv
+cgp/wh_cgp_learn.sv
+cgp/wh_cgp_throttle.sv
+cgp/wh_cgp.sv
 aligner/wh_aligner_predecode.sv
 aligner/wh_aligner_compact.sv
 aligner/wh_aligner.sv
