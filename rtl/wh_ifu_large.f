@@ -13,6 +13,8 @@ bpu/wh_bpu_btb.sv
 bpu/wh_bpu_hist.sv
 bpu/wh_bpu_train.sv
 bpu/wh_bpu.sv
+ras/wh_ras_shadow.sv
+ras/wh_ras.sv
 ftq/wh_ftq_meta.sv
 ftq/wh_ftq.sv
 itlb/wh_itlb_port.sv
