@@ -1,0 +1,992 @@
+// Return-stack streams with wrong paths, overrides and restarts, checked against a stack model at every prediction and restore.
+module tb_ras;
+  import wh_pkg::*;
+
+  // ---------------------------------------------------------------------------
+  // CONFIGURATION
+  // ---------------------------------------------------------------------------
+  localparam wh_cfg_t CFG = WH_CFG_BUILD;
+  localparam int SLOTS = int'(CFG.ras_entries);
+  localparam int SHADOW = int'(CFG.shadow_entries);
+  localparam int ALLOC_W = $clog2(SLOTS) + 3;
+  localparam int DEPTH_W = $clog2(SHADOW) + 2;
+  localparam int BLOCK_LEN = 8;
+  localparam int INST_OFF = 4;
+  localparam int RANDOM_CYCLES = 40000;
+  localparam int WALK_LIMIT = 48;
+  localparam bit LARGE = CFG.ras_entries == WH_CFG_LARGE.ras_entries;
+
+  typedef logic [VA_W-1:0] addr_t;
+  typedef addr_t stack_t[$];
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #5 clk = ~clk;
+
+  // ---------------------------------------------------------------------------
+  // DUT
+  // ---------------------------------------------------------------------------
+  wh_restart_t restart;
+  logic ras_en;
+  logic act_valid;
+  wh_ras_act_t act;
+  logic ovr_valid;
+  wh_ras_ckpt_t ovr_ckpt;
+  wh_ras_act_t ovr_act;
+  logic ckpt_rd_valid;
+  wh_ras_ckpt_t ckpt_rd;
+  wh_ras_ckpt_t ckpt;
+  logic full;
+  logic train_valid;
+  logic train_ready;
+  wh_train_t train;
+  wh_err_t err;
+  logic ev_mismatch;
+
+  wh_ras #(
+      .CFG(CFG)
+  ) dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .restart(restart),
+      .ras_en(ras_en),
+      .act_valid(act_valid),
+      .act(act),
+      .ovr_valid(ovr_valid),
+      .ovr_ckpt(ovr_ckpt),
+      .ovr_act(ovr_act),
+      .ckpt_rd_valid(ckpt_rd_valid),
+      .ckpt_rd(ckpt_rd),
+      .ckpt(ckpt),
+      .full(full),
+      .train_valid(train_valid),
+      .train_ready(train_ready),
+      .train(train),
+      .err(err),
+      .ev_mismatch(ev_mismatch)
+  );
+
+  // ---------------------------------------------------------------------------
+  // MODEL
+  // ---------------------------------------------------------------------------
+  // The stack model is a list of return addresses, top last. Every block
+  // keeps the stack ahead of it, so a restore is compared with the stack
+  // before any speculation past the block.
+  class block_c;
+    int seq;
+    stack_t pre;
+    wh_ras_ckpt_t ckpt;
+    wh_ras_op_e pred_op;
+    wh_ras_op_e op;
+    addr_t start;
+    addr_t target;
+    bit right;
+    bit mispredicted;
+    bit resolved;
+    bit ovr_planned;
+    int born;
+  endclass
+
+  block_c blocks[$];
+  wh_train_t train_q[$];
+  block_c train_blocks[$];  // blocks of the records in train_q
+  stack_t committed;  // committed stack of a well-formed program
+  int committed_floor;  // entries below this depth were overwritten
+  bit check_committed;
+  stack_t spec;
+  bit on_wrong;
+  int cycle_count;
+  int seq_count;
+  int errors;
+  addr_t next_addr;
+
+  // Stimulus knobs
+  int p_p1;
+  int p_call;
+  int p_ret;
+  int p_coret;
+  int p_mis;
+  int p_ovr;
+  int p_commit_restart;
+  int p_train_gap;
+  int retire_lat;
+  bit hold_retire;
+  bit hold_train;
+  bit allow_restart;
+
+  // Statistics
+  int n_p1;
+  int n_pops;
+  int n_pops_predicted;
+  int n_mis;
+  int n_ovr;
+  int n_commit_restart;
+  int n_walks;
+  int n_walk_entries;
+  int n_walk_lost;
+  int n_errs_logged;
+  int n_train_stall;
+  int n_full;
+
+  bit trace;
+
+  function automatic void fail(string msg);
+    errors++;
+    $display("ERROR: cycle %0d: %s", cycle_count, msg);
+  endfunction
+
+  function automatic addr_t fresh_addr();
+    next_addr = next_addr + addr_t'(64);
+    return next_addr;
+  endfunction
+
+  function automatic wh_cfi_e kind_of(wh_ras_op_e op);
+    case (op)
+      RAS_PUSH: return CFI_CALL;
+      RAS_POP: return CFI_RET;
+      RAS_POP_PUSH: return CFI_CORET;
+      default: return CFI_BRANCH;
+    endcase
+  endfunction
+
+  function automatic void apply_op(ref stack_t s, input wh_ras_op_e op, input addr_t push_addr);
+    if ((op == RAS_POP || op == RAS_POP_PUSH) && s.size() > 0) begin
+      void'(s.pop_back());
+    end
+    if (op == RAS_PUSH || op == RAS_POP_PUSH) begin
+      s.push_back(push_addr);
+    end
+  endfunction
+
+  function automatic addr_t push_addr_of(block_c b);
+    return b.start + addr_t'(BLOCK_LEN);
+  endfunction
+
+  // Training record of a retired block, formed as the FTQ forms it
+  function automatic wh_train_t record_of(block_c b);
+    wh_train_t t;
+    t = '0;
+    t.start = b.start;
+    t.len = BLOCK_OFF_W'(BLOCK_LEN);
+    t.pred.start = b.start;
+    t.pred.len = BLOCK_OFF_W'(BLOCK_LEN);
+    t.pred.cfi_off = BLOCK_OFF_W'(INST_OFF);
+    if (b.resolved) begin
+      t.mispredict = 1'b1;
+      t.mis_off = BLOCK_OFF_W'(INST_OFF);
+      t.mis_cfi = kind_of(b.op);
+      t.mis_taken = b.op != RAS_NONE;
+      t.mis_target = b.target;
+      t.pred.taken = $urandom_range(1, 0);
+      t.pred.cfi_kind = wh_cfi_e'($urandom_range(7, 0));
+      t.pred.target = addr_t'({$urandom(), $urandom()});
+    end else begin
+      t.pred.taken = b.op != RAS_NONE || $urandom_range(1, 0) == 1;
+      t.pred.cfi_kind = b.op == RAS_NONE ? CFI_JUMP : kind_of(b.op);
+      t.pred.target = b.target;
+    end
+    return t;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // RESTORED STACK
+  // ---------------------------------------------------------------------------
+  // Follows the links of a checkpoint through the slots and the shadow RAM
+  // and compares every entry reachable in the shadow window with the model.
+  function automatic void walk_check(wh_ras_ckpt_t c, stack_t model, string what);
+    logic [ALLOC_W-1:0] alloc;
+    logic [DEPTH_W-1:0] depth;
+    logic [ALLOC_W-1:0] next_alloc;
+    logic [ALLOC_W-1:0] commit_alloc;
+    logic [ALLOC_W+DEPTH_W-1:0] link;
+    logic [DEPTH_W-1:0] own;
+    logic [DEPTH_W-1:0] below_top;
+    logic [4*VA_W-1:0] word;
+    addr_t got;
+    int n;
+    {alloc, depth, next_alloc} = c.state[2*ALLOC_W+DEPTH_W-1:0];
+    commit_alloc = dut.commit_alloc_q;
+    n_walks++;
+    for (int i = 0; i < model.size() && i < WALK_LIMIT; i++) begin
+      if (ALLOC_W'(alloc - commit_alloc) < ALLOC_W'(next_alloc - commit_alloc)) begin
+        // A restart's call past a full stack takes the oldest slot.
+        if (dut.slot_alloc_q[alloc%SLOTS] != alloc) begin
+          n_walk_lost++;
+          break;
+        end
+        got = dut.slot_addr_q[alloc%SLOTS];
+        link = dut.slot_link_q[alloc%SLOTS];
+        {alloc, depth} = link;
+      end else begin
+        own = depth - dut.sh_offset;
+        below_top = dut.sh_depth - own;
+        if (32'(below_top) >= 32'(dut.sh_count)) break;
+        if (dut.sh_unsynced && below_top >= dut.sh_depth - dut.sh_floor) break;
+        word  = dut.u_shadow.u_ram.mem[(int'(own)%SHADOW)/4];
+        got   = word[(int'(own)%4)*VA_W+:VA_W];
+        alloc = commit_alloc - 1'b1;
+        depth = depth - 1'b1;
+      end
+      n = model.size() - 1 - i;
+      n_walk_entries++;
+      if (got !== model[n]) begin
+        fail($sformatf(
+             "%s: restored entry %0d below the top is %h, model %h", what, i, got, model[n]));
+        break;
+      end
+    end
+  endfunction
+
+  // The shadow stack against the committed model, while no update is queued
+  function automatic void committed_check();
+    logic [DEPTH_W-1:0] d;
+    logic [4*VA_W-1:0] word;
+    addr_t got;
+    int n;
+    if (32'(dut.sh_depth) != committed.size() % (1 << DEPTH_W)) begin
+      fail($sformatf("committed depth %0d, model %0d", dut.sh_depth, committed.size()));
+      check_committed = 0;
+      return;
+    end
+    n = committed.size() - committed_floor;
+    if (32'(dut.sh_count) != n) begin
+      fail($sformatf("committed window %0d, model %0d", dut.sh_count, n));
+      check_committed = 0;
+      return;
+    end
+    for (int i = 0; i < 4 && i < n; i++) begin
+      d = dut.sh_depth - DEPTH_W'(i);
+      word = dut.u_shadow.u_ram.mem[(int'(d)%SHADOW)/4];
+      got = word[(int'(d)%4)*VA_W+:VA_W];
+      if (got !== committed[committed.size()-1-i]) begin
+        fail($sformatf(
+             "committed entry %0d below the top is %h, model %h",
+             i,
+             got,
+             committed[committed.size()-1-i]
+             ));
+        check_committed = 0;
+      end
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // ONE CYCLE
+  // ---------------------------------------------------------------------------
+  // Requests for the cycle, set by the random driver or a directed test
+  bit req_p1;
+  wh_ras_op_e req_op;  // actual kind of the block
+  wh_ras_op_e req_pred_op;  // kind the BPU predicts
+  addr_t req_target;
+  bit req_target_top;  // a return to the top of the model stack at P1
+  bit req_ovr_planned;
+  bit req_wrong;  // block of a wrong path, random kind
+  int req_mis_restart;  // block number, or -1
+  int req_commit_restart;  // block number, or -1
+  bit must_predict;  // a return issued in this cycle must be predicted
+  bit must_not_predict;
+  bit check_top;  // off while the model runs ahead of a resynchronization
+  wh_ras_op_e req_wrong_op;
+  bit req_wrong_op_set;
+
+  bit rd_pending;
+  bit walk_pending;
+  wh_ras_ckpt_t walk_ckpt;
+  stack_t walk_model;
+  block_c rd_block;
+  bit p1_done;
+
+  function automatic int find_block(int seq);
+    foreach (blocks[i]) begin
+      if (blocks[i].seq == seq) return i;
+    end
+    return -1;
+  endfunction
+
+  task automatic tick();
+    int k;
+    block_c b;
+    bit restart_now;
+    bit ovr_now;
+    bit bypass;
+    p1_done = 0;
+
+    // Inputs of this cycle
+    @(negedge clk);
+    cycle_count++;
+    restart = '0;
+    ovr_valid = 1'b0;
+    ovr_ckpt = '0;
+    ovr_act = '0;
+    act_valid = 1'b0;
+    act = '0;
+    ckpt_rd_valid = 1'b0;
+    ckpt_rd = '0;
+    restart_now = 0;
+    ovr_now = 0;
+    bypass = rd_pending;
+
+    if (rd_pending) begin
+      ckpt_rd_valid = rd_block != null;
+      if (rd_block != null) ckpt_rd = rd_block.ckpt;
+      rd_pending = 0;
+    end
+
+    // Restarts
+    if (!bypass && req_commit_restart >= 0) begin
+      k = find_block(req_commit_restart);
+      b = blocks[k];
+      restart.valid = 1'b1;
+      restart.src = FL_BACKEND;
+      restart.ptr = wh_ftq_ptr_t'(b.seq);
+      restart.commit_time = 1'b1;
+      restart.off = '0;
+      restart.cfi = CFI_NONE;
+      restart.pc = b.start;
+      restart.inst_pc = b.start;
+      spec = b.pre;
+      on_wrong = 0;
+      rd_pending = 1;
+      rd_block = b;
+      // An empty slice is written out, since q[0:-1] is not read alike by
+      // every simulator.
+      if (k == 0) blocks.delete();
+      else blocks = blocks[0:k-1];
+      restart_now = 1;
+      n_commit_restart++;
+    end else if (!bypass && req_mis_restart >= 0) begin
+      k = find_block(req_mis_restart);
+      b = blocks[k];
+      restart.valid = 1'b1;
+      restart.src = FL_BACKEND;
+      restart.ptr = wh_ftq_ptr_t'(b.seq);
+      restart.commit_time = 1'b0;
+      restart.off = BLOCK_OFF_W'(INST_OFF);
+      restart.cfi = kind_of(b.op);
+      restart.taken = b.op != RAS_NONE;
+      restart.len = 4'd4;
+      restart.inst_pc = b.start + addr_t'(INST_OFF);
+      restart.pc = b.target;
+      spec = b.pre;
+      apply_op(spec, b.op, push_addr_of(b));
+      on_wrong = 0;
+      b.mispredicted = 0;
+      b.resolved = 1;
+      b.pred_op = b.op;
+      rd_pending = 1;
+      rd_block = b;
+      blocks = blocks[0:k];
+      restart_now = 1;
+      n_mis++;
+    end
+
+    // Override of the block written in the last cycle
+    if (!restart_now && !bypass && blocks.size() > 0 &&
+        blocks[$].ovr_planned && blocks[$].born == cycle_count - 1) begin
+      b = blocks[$];
+      ovr_valid = 1'b1;
+      ovr_ckpt = b.ckpt;
+      ovr_act.op = b.op;
+      ovr_act.ret_addr = push_addr_of(b);
+      spec = b.pre;
+      apply_op(spec, b.op, push_addr_of(b));
+      b.pred_op = b.op;
+      b.ovr_planned = 0;
+      ovr_now = 1;
+      n_ovr++;
+    end
+
+    // An override that a restart preempted turns into a mispredict.
+    if (!ovr_now && blocks.size() > 0 && blocks[$].ovr_planned &&
+        blocks[$].born < cycle_count - 1) begin
+      blocks[$].ovr_planned = 0;
+      blocks[$].mispredicted = 1;
+      on_wrong = 1;
+    end
+
+    // Training
+    train_valid = !hold_train && train_q.size() > 0 && ($urandom_range(99, 0) >= p_train_gap);
+    train = train_q.size() > 0 ? train_q[0] : '0;
+
+    #1;
+
+    // Stack ahead of the P1 block
+    if (check_top && ckpt.top_valid && !restart_now) begin
+      if (spec.size() == 0) begin
+        fail($sformatf("top %h predicted from an empty model stack", ckpt.top_addr));
+      end else if (ckpt.top_addr !== spec[$]) begin
+        fail($sformatf("top %h, model %h", ckpt.top_addr, spec[$]));
+      end
+    end
+    // Restored stacks are walked after the edge that writes their slots.
+    walk_pending = bypass || ovr_now;
+    walk_ckpt = ckpt;
+    walk_model = spec;
+
+    // P1, while the FTQ has room
+    if (!restart_now && req_p1 && blocks.size() < int'(CFG.ftq_entries)) begin
+      b = new();
+      b.seq = seq_count;
+      b.pre = spec;
+      b.ckpt = ckpt;
+      b.right = !on_wrong && !req_wrong;
+      b.born = cycle_count;
+      b.ovr_planned = 0;
+      b.resolved = 0;
+      if (b.right) begin
+        b.op = req_op;
+        b.pred_op = req_pred_op;
+        // An override in this cycle may have changed the top.
+        if (req_target_top && (req_op == RAS_POP || req_op == RAS_POP_PUSH)) begin
+          if (spec.size() == 0) b.op = RAS_NONE;
+          else req_target = spec[$];
+        end
+        if (req_pred_op == req_op) b.pred_op = b.op;
+        b.target = req_target;
+        b.mispredicted = b.pred_op != b.op && !req_ovr_planned;
+        b.ovr_planned = req_ovr_planned && b.pred_op != b.op;
+      end else begin
+        b.op = req_wrong_op_set ? req_wrong_op : wh_ras_op_e'($urandom_range(3, 0));
+        b.pred_op = b.op;
+        b.target = fresh_addr();
+        b.mispredicted = 0;
+      end
+      b.start = fresh_addr() - addr_t'(BLOCK_LEN);
+      if ((b.pred_op == RAS_PUSH || b.pred_op == RAS_POP_PUSH) && full) begin
+        n_full++;
+      end else begin
+        act_valid = 1'b1;
+        act.op = b.pred_op;
+        act.ret_addr = push_addr_of(b);
+        if (b.op == RAS_POP && b.right) begin
+          n_pops++;
+          if (ckpt.top_valid) n_pops_predicted++;
+          else if (must_predict) fail("return not predicted");
+          if (ckpt.top_valid && must_not_predict) fail("return predicted");
+        end
+        apply_op(spec, b.pred_op, push_addr_of(b));
+        if (b.mispredicted) on_wrong = 1;
+        blocks.push_back(b);
+        seq_count++;
+        n_p1++;
+        p1_done = 1;
+      end
+    end
+
+    if (trace) begin
+      $display(
+          "%0d: rs %0d/%0d ovr %0d act %0d op %0d ret %h top %0d %h model %0d %h st %h full %0d tv %0d tr %0d",
+          cycle_count, restart.valid, restart.commit_time, ovr_valid, act_valid, act.op,
+          act.ret_addr, ckpt.top_valid, ckpt.top_addr, spec.size(), spec.size() > 0 ? spec[$] : '0,
+          ckpt.state[31:0], full, train_valid, train_ready);
+    end
+    @(posedge clk);
+    #1;
+    if (walk_pending) begin
+      walk_check(walk_ckpt, walk_model, bypass ? "restart" : "override");
+    end
+    if (check_committed && !dut.u_shadow.c1_valid_q) committed_check();
+    if (train_valid && train_ready) begin
+      void'(train_q.pop_front());
+      b = train_blocks.pop_front();
+      apply_op(committed, b.op, push_addr_of(b));
+      if (committed.size() < committed_floor) committed_floor = committed.size();
+      if (committed.size() - SHADOW > committed_floor) committed_floor = committed.size() - SHADOW;
+      if (trace)
+        $display(
+            "   train seq %0d op %0d mis %0d push %h", b.seq, b.op, b.resolved, push_addr_of(b)
+        );
+    end else if (train_valid) begin
+      n_train_stall++;
+    end
+    if (err.valid) begin
+      n_errs_logged++;
+      if (err.kind != ERR_SHADOW_MISMATCH) fail("wrong error kind");
+      if (!ev_mismatch) fail("mismatch logged without its event");
+    end else if (ev_mismatch) begin
+      fail("mismatch event without a log record");
+    end
+
+    // Retire the oldest block when resolved and old enough
+    if (!hold_retire && blocks.size() > 0 && blocks[0].right && !blocks[0].mispredicted &&
+        !blocks[0].ovr_planned && cycle_count - blocks[0].born >= retire_lat) begin
+      train_q.push_back(record_of(blocks[0]));
+      train_blocks.push_back(blocks.pop_front());
+    end
+  endtask
+
+  task automatic clear_requests();
+    req_p1 = 0;
+    req_wrong = 0;
+    req_wrong_op_set = 0;
+    req_wrong_op = RAS_NONE;
+    req_ovr_planned = 0;
+    req_mis_restart = -1;
+    req_commit_restart = -1;
+    req_op = RAS_NONE;
+    req_pred_op = RAS_NONE;
+    req_target = '0;
+    req_target_top = 0;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // RANDOM DRIVER
+  // ---------------------------------------------------------------------------
+  // The program is well formed on the right path: a return goes to the top
+  // of the model stack, so no mismatch may be logged.
+  task automatic random_cycle();
+    int r;
+    int m;
+    clear_requests();
+
+    // A mispredicted block is resolved a few cycles after its P1.
+    m = -1;
+    foreach (blocks[i]) begin
+      if (m < 0 && blocks[i].right && blocks[i].mispredicted) m = i;
+    end
+    if (allow_restart && m >= 0 && cycle_count - blocks[m].born > 2 && $urandom_range(
+            7, 0
+        ) == 0) begin
+      req_mis_restart = blocks[m].seq;
+    end else if (allow_restart && blocks.size() > 0 && $urandom_range(
+            999, 0
+        ) < p_commit_restart) begin
+      req_commit_restart = blocks[0].seq;
+    end
+
+    req_p1 = $urandom_range(99, 0) < p_p1;
+    r = $urandom_range(99, 0);
+    if (spec.size() > 0 && !on_wrong && r < p_ret) begin
+      req_op = RAS_POP;
+      req_target = spec[$];
+    end else if (spec.size() > 0 && !on_wrong && r < p_ret + p_coret) begin
+      req_op = RAS_POP_PUSH;
+      req_target = spec[$];
+    end else if (r < p_ret + p_coret + p_call) begin
+      req_op = RAS_PUSH;
+      req_target = fresh_addr();
+    end else begin
+      req_op = RAS_NONE;
+      req_target = fresh_addr();
+    end
+    req_pred_op = req_op;
+    req_target_top = 1;
+    if ($urandom_range(99, 0) < p_mis) begin
+      req_pred_op = wh_ras_op_e'($urandom_range(3, 0));
+      req_ovr_planned = $urandom_range(99, 0) < p_ovr;
+    end
+  endtask
+
+  // Retirement pauses now and then, so that calls pile up to a full stack.
+  task automatic run_random(int cycles);
+    int call_share;
+    int ret_share;
+    call_share = p_call;
+    ret_share  = p_ret;
+    for (int c = 0; c < cycles; c++) begin
+      hold_retire = (c % 2000) >= 1700;
+      p_call = hold_retire ? 85 : call_share;
+      p_ret = hold_retire ? 5 : ret_share;
+      random_cycle();
+      tick();
+    end
+    p_call = call_share;
+    p_ret  = ret_share;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // DIRECTED STEPS
+  // ---------------------------------------------------------------------------
+  // One right-path block, retried while the stack is full
+  task automatic block(wh_ras_op_e op, wh_ras_op_e pred_op, addr_t target = '0);
+    do begin
+      clear_requests();
+      req_p1 = 1;
+      req_op = op;
+      req_pred_op = pred_op;
+      req_target = target;
+      req_target_top = target == '0;
+      tick();
+    end while (!p1_done);
+  endtask
+
+  task automatic call();
+    block(RAS_PUSH, RAS_PUSH, fresh_addr());
+  endtask
+
+  // A return to the top of the model stack, or to the given target
+  task automatic ret(addr_t target = '0);
+    block(RAS_POP, RAS_POP, target);
+  endtask
+
+  task automatic wrong_block(wh_ras_op_e op);
+    do begin
+      clear_requests();
+      req_p1 = 1;
+      req_wrong = 1;
+      req_wrong_op_set = 1;
+      req_wrong_op = op;
+      tick();
+    end while (!p1_done);
+  endtask
+
+  task automatic idle(int n);
+    for (int i = 0; i < n; i++) begin
+      clear_requests();
+      tick();
+    end
+  endtask
+
+  task automatic drain();
+    int guard;
+    int m;
+    guard = 0;
+    while ((blocks.size() > 0 || train_q.size() > 0) && guard < 20000) begin
+      m = -1;
+      foreach (blocks[i]) begin
+        if (m < 0 && blocks[i].right && blocks[i].mispredicted) m = i;
+      end
+      if (m >= 0 && !rd_pending) mis_restart(blocks[m].seq);
+      else idle(1);
+      guard++;
+    end
+    idle(8);
+    if (blocks.size() > 0 || train_q.size() > 0) fail("stream did not drain");
+  endtask
+
+  task automatic mis_restart(int seq);
+    clear_requests();
+    req_mis_restart = seq;
+    tick();
+  endtask
+
+  task automatic commit_restart(int seq);
+    clear_requests();
+    req_commit_restart = seq;
+    tick();
+  endtask
+
+  task automatic expect_top(addr_t value, string what);
+    if (!ckpt.top_valid) fail($sformatf("%s: nothing predicted, %h expected", what, value));
+    else if (ckpt.top_addr !== value) begin
+      fail($sformatf("%s: %h predicted, %h expected", what, ckpt.top_addr, value));
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // RESET
+  // ---------------------------------------------------------------------------
+  task automatic reset_all();
+    clear_requests();
+    restart = '0;
+    act_valid = 1'b0;
+    act = '0;
+    ovr_valid = 1'b0;
+    ovr_ckpt = '0;
+    ovr_act = '0;
+    ckpt_rd_valid = 1'b0;
+    ckpt_rd = '0;
+    train_valid = 1'b0;
+    train = '0;
+    ras_en = 1'b1;
+    blocks.delete();
+    train_q.delete();
+    train_blocks.delete();
+    committed.delete();
+    committed_floor = 0;
+    check_committed = 1;
+    spec.delete();
+    on_wrong = 0;
+    rd_pending = 0;
+    hold_retire = 0;
+    hold_train = 0;
+    allow_restart = 1;
+    must_predict = 0;
+    must_not_predict = 0;
+    check_top = 1;
+    retire_lat = 6;
+    p_train_gap = 0;
+    rst_n = 1'b0;
+    repeat (3) @(posedge clk);
+    #2 rst_n = 1'b1;
+    // Boot restart, with no checkpoint to restore
+    @(negedge clk);
+    restart.valid = 1'b1;
+    restart.commit_time = 1'b1;
+    @(negedge clk);
+    restart = '0;
+    @(negedge clk);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // TESTS
+  // ---------------------------------------------------------------------------
+  // Wrong paths, overrides and restarts at random depth
+  task automatic test_random();
+    int logged;
+    $display("ras: random streams");
+    reset_all();
+    logged = n_errs_logged;
+    p_p1 = 85;
+    p_call = 30;
+    p_ret = 30;
+    p_coret = 4;
+    p_mis = 12;
+    p_ovr = 40;
+    p_commit_restart = 8;
+    p_train_gap = 20;
+    retire_lat = 8;
+    run_random(RANDOM_CYCLES / 2);
+    // Deeper stacks, over the shadow window in the large build
+    p_call = 45;
+    p_ret  = 25;
+    run_random(RANDOM_CYCLES / 2);
+    p_mis = 0;
+    p_p1 = 0;
+    p_commit_restart = 0;
+    run_random(200);
+    hold_retire = 0;
+    drain();
+    if (n_errs_logged != logged) fail("mismatch logged on a well-formed program");
+    if (n_full == 0 || n_walk_lost == 0 || n_mis == 0 || n_ovr == 0 || n_commit_restart == 0) begin
+      fail("a stimulus class was never reached");
+    end
+  endtask
+
+  // Two calls commit and free their slots while an older branch's checkpoint
+  // links to them; a wrong path of calls reuses every slot.
+  task automatic test_freed_slot();
+    int br;
+    addr_t ret_g;
+    addr_t ret_h;
+    $display("ras: freed slots under a live checkpoint");
+    reset_all();
+    call();
+    call();
+    ret_g = spec[$-1];
+    ret_h = spec[$];
+    block(RAS_NONE, RAS_PUSH);  // mispredicted branch
+    br = blocks[$].seq;
+    // Let the two calls retire and commit, then reuse their slots
+    while (blocks.size() > 1 || train_q.size() > 0) idle(1);
+    idle(4);
+    for (int i = 0; i < 2 * SLOTS && !full; i++) wrong_block(RAS_PUSH);
+    if (!full) fail("wrong path did not fill the slots");
+    mis_restart(br);
+    must_predict = 1;
+    ret();
+    if (blocks[$].pre[$] !== ret_h) fail("model stack lost h");
+    ret();
+    must_predict = 0;
+    if (blocks[$].pre[$] !== ret_g) fail("model stack lost g");
+    drain();
+  endtask
+
+  // A return retires in the cycle of a commit-time redirect of the next
+  // block, before its shadow update; a call after it commits and its return
+  // is predicted from the shadow stack.
+  task automatic test_commit_redirect();
+    int next;
+    $display("ras: return retiring with a commit-time redirect");
+    reset_all();
+    for (int i = 0; i < 3; i++) call();
+    drain();
+    hold_train = 1;
+    ret();
+    block(RAS_NONE, RAS_NONE);
+    next = blocks[$].seq;
+    while (blocks.size() > 1) idle(1);
+    // The return's record waits in the training queue.
+    hold_train = 0;
+    commit_restart(next);
+    idle(1);
+    call();
+    drain();
+    must_predict = 1;
+    ret();
+    ret();
+    ret();
+    must_predict = 0;
+    drain();
+  endtask
+
+  // An unwinding return to the frame three levels down mispredicts; a call
+  // made before it commits has its return predicted after the call commits.
+  task automatic test_call_after_unwind();
+    int r;
+    addr_t landing;
+    addr_t below_landing;
+    int logged;
+    $display("ras: call after an unwinding return");
+    reset_all();
+    check_committed = 0;
+    logged = n_errs_logged;
+    for (int i = 0; i < 6; i++) call();
+    drain();
+    landing = spec[$-2];
+    below_landing = spec[$-3];
+    hold_retire = 1;
+    block(RAS_POP, RAS_NONE, landing);
+    r = blocks[$].seq;
+    idle(2);
+    mis_restart(r);
+    idle(1);
+    // The landing frame is three levels down: drop two more in the model.
+    // Until the return commits, the stack still shows the old frames.
+    void'(spec.pop_back());
+    void'(spec.pop_back());
+    check_top = 0;
+    call();
+    hold_retire = 0;
+    drain();
+    check_top = 1;
+    if (n_errs_logged != logged + 1) begin
+      fail($sformatf("%0d mismatches logged, 1 expected", n_errs_logged - logged));
+    end
+    must_predict = 1;
+    ret();
+    ret(below_landing);
+    must_predict = 0;
+    drain();
+    if (n_errs_logged != logged + 1) fail("a later return logged again");
+  endtask
+
+  // longjmp across 20 frames to a setjmp whose entry was popped
+  task automatic test_longjmp();
+    addr_t setjmp_site;
+    addr_t main_site;
+    int logged;
+    $display("ras: longjmp across 20 frames");
+    reset_all();
+    check_committed = 0;
+    call();  // main calls A
+    main_site = spec[$];
+    call();  // A calls setjmp
+    setjmp_site = spec[$];
+    ret();
+    for (int i = 0; i < 20; i++) call();
+    call();  // longjmp
+    drain();
+    logged = n_errs_logged;
+    // The longjmp's return lands after setjmp, whose entry is on no stack.
+    check_top = 0;
+    ret(setjmp_site);
+    spec.delete();
+    spec.push_back(main_site);
+    drain();
+    if (n_errs_logged != logged + 1) fail("longjmp did not log exactly once");
+    // A returns to main: resynchronized by the search, without a log record
+    ret(main_site);
+    drain();
+    check_top = 1;
+    for (int i = 0; i < 4; i++) call();
+    drain();
+    must_predict = 1;
+    for (int i = 0; i < 4; i++) ret();
+    must_predict = 0;
+    drain();
+    if (n_errs_logged != logged + 1) fail("longjmp logged more than once");
+  endtask
+
+  // Recursion past the shadow stack: no false mismatch, returns in the window
+  // predicted
+  task automatic test_deep();
+    int levels;
+    int predicted;
+    int logged;
+    levels = LARGE ? 600 : 200;
+    $display("ras: recursion to depth %0d", levels);
+    reset_all();
+    logged = n_errs_logged;
+    retire_lat = 4;
+    for (int i = 0; i < levels; i++) call();
+    drain();
+    predicted = n_pops_predicted;
+    for (int i = 0; i < levels; i++) begin
+      must_predict = i < SHADOW;
+      ret();
+    end
+    must_predict = 0;
+    drain();
+    predicted = n_pops_predicted - predicted;
+    $display("ras: %0d of %0d returns predicted", predicted, levels);
+    if (predicted != SHADOW) fail("returns inside the window were not all predicted");
+    if (n_errs_logged != logged) fail("false mismatch past the shadow stack");
+  endtask
+
+  // Recursion to depth 400, unwound at one return per cycle from the shadow
+  // stack
+  task automatic test_unwind_rate();
+    int levels;
+    int predicted;
+    int pops;
+    int start_cycle;
+    int stalls;
+    levels = LARGE ? 400 : 120;
+    $display("ras: unwind from depth %0d", levels);
+    reset_all();
+    retire_lat = 4;
+    for (int i = 0; i < levels; i++) call();
+    drain();
+    predicted = n_pops_predicted;
+    pops = n_pops;
+    start_cycle = cycle_count;
+    stalls = n_train_stall;
+    for (int i = 0; i < levels; i++) ret();
+    if (cycle_count - start_cycle != levels) fail("returns did not issue one per cycle");
+    drain();
+    predicted = n_pops_predicted - predicted;
+    pops = n_pops - pops;
+    stalls = n_train_stall - stalls;
+    $display("ras: %0d of %0d returns predicted, %0d training stalls", predicted, pops, stalls);
+    if (predicted * 100 < pops * 99) fail("fewer than 99% of the returns predicted");
+    if (stalls * 100 > levels) fail("the shadow stack held the training stream");
+  endtask
+
+  // RAS_EN clear: nothing predicted, the shadow stack still runs
+  task automatic test_disabled();
+    $display("ras: disabled");
+    reset_all();
+    ras_en = 1'b0;
+    for (int i = 0; i < 8; i++) call();
+    drain();
+    must_not_predict = 1;
+    for (int i = 0; i < 8; i++) ret();
+    must_not_predict = 0;
+    drain();
+    if (dut.sh_depth != '0) fail("shadow stack stopped while disabled");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // MAIN
+  // ---------------------------------------------------------------------------
+  initial begin
+    string name;
+    errors = 0;
+    cycle_count = 0;
+    seq_count = 0;
+    next_addr = addr_t'(48'h0000_4000_0000);
+    if (!$value$plusargs("test=%s", name)) name = "all";
+    trace = $test$plusargs("trace");
+    if (name == "random" || name == "all") test_random();
+    if (name == "freed_slot" || name == "all") test_freed_slot();
+    if (name == "commit_redirect" || name == "all") test_commit_redirect();
+    if (name == "call_after_unwind" || name == "all") test_call_after_unwind();
+    if (name == "longjmp" || name == "all") test_longjmp();
+    if (name == "deep" || name == "all") test_deep();
+    if (name == "unwind_rate" || name == "all") test_unwind_rate();
+    if (name == "disabled" || name == "all") test_disabled();
+    $display("ras: %0d blocks, %0d of %0d returns predicted, %0d mispredicts, %0d overrides", n_p1,
+             n_pops_predicted, n_pops, n_mis, n_ovr);
+    $display(
+        "ras: %0d commit-time restarts, %0d restores walked (%0d entries, %0d lost slots), %0d full stalls",
+        n_commit_restart, n_walks, n_walk_entries, n_walk_lost, n_full);
+    if (errors == 0) begin
+      $display("TEST PASSED");
+    end else begin
+      $display("TEST FAILED: %0d errors", errors);
+    end
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,5 @@
+rtl/wh_pkg.sv
+rtl/common/wh_ram_1r1w.sv
+rtl/ras/wh_ras_shadow.sv
+rtl/ras/wh_ras.sv
+dv/unit/ras/tb_ras.sv
