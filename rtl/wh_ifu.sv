@@ -117,12 +117,12 @@ module wh_ifu
   logic [BPU_CKPT_W-1:0] ckpt_rd_data;
   logic train_valid;
   logic train_ready;
+  logic bpu_train_ready;
+  logic ras_train_ready;
   wh_train_t train;
   logic ras_full_stall;
 
-  // BPU to return stack and call-graph prefetcher. The units behind them are
-  // not built yet.
-  /* verilator lint_off UNUSEDSIGNAL */
+  // BPU and return stack
   wh_ras_ckpt_t ras_ckpt;
   logic ras_full;
   logic ras_act_valid;
@@ -132,6 +132,11 @@ module wh_ifu
   wh_ras_act_t ras_ovr_act;
   logic ras_ckpt_rd_valid;
   wh_ras_ckpt_t ras_ckpt_rd;
+  wh_err_t ras_err;
+  logic ras_ev_mismatch;
+
+  // BPU to call-graph prefetcher, which is not built yet
+  /* verilator lint_off UNUSEDSIGNAL */
   logic call_pred_valid;
   wh_call_pred_t call_pred;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -274,8 +279,8 @@ module wh_ifu
       .ftq_ckpt(ftq_ckpt),
       .ckpt_rd_valid(ckpt_rd_valid),
       .ckpt_rd_data(ckpt_rd_data),
-      .train_valid(train_valid),
-      .train_ready(train_ready),
+      .train_valid(train_valid && ras_train_ready),
+      .train_ready(bpu_train_ready),
       .train(train),
       .ras_full_stall(ras_full_stall),
       .tage_en(settings.tage_en),
@@ -293,9 +298,32 @@ module wh_ifu
       .call_pred(call_pred)
   );
 
-  // The return stack is not built yet.
-  assign ras_ckpt = '0;
-  assign ras_full = 1'b0;
+  wh_ras #(
+      .CFG(CFG)
+  ) u_ras (
+      .clk(clk),
+      .rst_n(rst_sync_n),
+      .restart(restart),
+      .ras_en(settings.ras_en),
+      .act_valid(ras_act_valid),
+      .act(ras_act),
+      .ovr_valid(ras_ovr_valid),
+      .ovr_ckpt(ras_ovr_ckpt),
+      .ovr_act(ras_ovr_act),
+      .ckpt_rd_valid(ras_ckpt_rd_valid),
+      .ckpt_rd(ras_ckpt_rd),
+      .ckpt(ras_ckpt),
+      .full(ras_full),
+      .train_valid(train_valid && bpu_train_ready),
+      .train_ready(ras_train_ready),
+      .train(train),
+      .err(ras_err),
+      .ev_mismatch(ras_ev_mismatch)
+  );
+
+  // A retired block leaves the FTQ when both consumers take it. Neither
+  // ready depends on its valid, so the cross gating has no loop.
+  assign train_ready = bpu_train_ready && ras_train_ready;
 
   wh_ftq #(
       .CFG(CFG),
@@ -523,7 +551,7 @@ module wh_ifu
   assign reg_err[0] = ic_err;
   assign reg_err[1] = wd_err;
   assign reg_err[2] = '0;
-  assign reg_err[3] = '0;
+  assign reg_err[3] = ras_err;
 
   always_comb begin
     perf = '0;
@@ -534,6 +562,7 @@ module wh_ifu
     perf.pf_used = ic_ev_pf_used;
     perf.pf_dropped = 3'(ic_ev_pf_dropped);
     perf.mispredict = redirect_valid && port_en && redirect.cause == RD_MISPREDICT;
+    perf.shadow_mismatch = ras_ev_mismatch;
     perf.watchdog = wd_err.valid;
     perf.cgp_issued = ic_cgp_ev.issued;
     perf.cgp_used = ic_cgp_ev.used;
