@@ -32,6 +32,7 @@ wh_aligner     predecode, boundaries, split instructions, early redirect    flop
 wh_decoder     decode lanes, fusion                                         none
 wh_uop_queue   in-order output queue                                        flops
 wh_recovery    redirect arbitration, FENCE.I, SFENCE.VMA, watchdog          flops
+wh_ras         speculative return stack, shadow call stack                  slots in flops, shadow in RAM
 wh_ifu         top level                                                    none
 ============== ============================================================ =================================
 
@@ -306,11 +307,114 @@ Micro-op cache
 Return stack
 ~~~~~~~~~~~~
 
-* Every link between speculative RAS slots and every checkpoint carries the
-  allocation number and absolute depth of the call it names. When a link names
-  a call that has committed since, the pop reads the shadow stack at that
-  depth instead of the slot, because committed slots are freed and a wrong path
-  may reuse them while an older checkpoint still links to them.
-* After a restore, the redirecting instruction's own RAS effect is applied from
-  its actual kind, and every commit-time redirect sets the speculative side's
-  committed depth to the committed depth.
+``wh_ras`` keeps two stacks. The speculative stack holds, in flops, the calls
+that the BPU has predicted and that have not committed. The shadow call stack
+holds the committed calls in RAM, indexed by absolute depth, and follows the
+training stream of retired blocks. A return pops the speculative stack, and
+once it passes the oldest call in flight it reads the shadow stack.
+
+========================== ================ ================
+Parameter                  Large            Small
+========================== ================ ================
+speculative slots          32               16
+shadow entries             512              128
+shadow RAM                 128 x 192 bits   32 x 192 bits
+held shadow words          8                8
+resynchronization scan     4                4
+checkpoint state           27 bits          23 bits
+========================== ================ ================
+
+Speculative stack
+^^^^^^^^^^^^^^^^^
+
+We name a call by its allocation number and its absolute depth, and call the
+pair a link. A push takes the next slot in allocation order and writes the
+return address, the link to the call below and its own allocation number. The
+state ahead of a block is the link of its top call and the next allocation
+number, and this state is the checkpoint that the BPU keeps per block, next to
+the top entry (``top_valid``, ``top_addr``).
+
+A link is live while its allocation number lies between the oldest call that
+has not committed and the next allocation number of the state that holds it.
+A live link reads its slot. Every other link names a committed call, and reads
+the shadow stack at its depth, and below a committed call lies the committed
+stack. Slots are freed in allocation order, one for each committed call, so a
+slot is reused only after its call has committed. No slot that a live
+checkpoint can reach is ever overwritten, and restoring a checkpoint gives back
+the stack as it was before the block. This covers the case where two calls
+commit and a wrong path then reuses their slots: an older checkpoint that links
+to them finds them committed and reads the shadow stack. Allocation numbers
+are three bits wider than the slot index, so ages compare exactly over every
+call a live checkpoint can name (the slots plus one call for each FTQ block).
+
+``ras_full`` is set when every slot holds a call that has not committed, and
+the BPU then holds a predicted call. The own call of a restart or override is
+pushed regardless. It takes the slot of the oldest call in flight, which is
+the next to commit. Each slot keeps its allocation number, so a link to the
+displaced call predicts nothing instead of a wrong address.
+
+The stack is updated at these edges:
+
+* P1: the block's action (push, pop, pop then push, or nothing).
+* BPU override of block k: k's checkpoint is restored, the new action of k
+  is applied, and then the action of the P1 block of that cycle.
+* Restart: in the next cycle, block k's checkpoint arrives from the FTQ and
+  is used at once. A mispredict or predecode restart then applies the
+  redirecting instruction's own effect from its actual kind, so a return that
+  the BPU missed still pops and a call pushes ``inst_pc + len``. A commit-time
+  restart names the first instruction that did not commit and applies nothing.
+  The boot restart has no checkpoint and starts from the committed depth.
+
+``ras_ckpt`` describes the stack ahead of the P1 block of the same cycle, with
+the override or the restored checkpoint bypassed into it. With RAS_EN clear
+``top_valid`` stays low and both stacks keep running.
+
+Shadow stack
+^^^^^^^^^^^^
+
+A retired block holds at most one call or return, its last instruction. Its
+committed effect comes from the mispredict outcome when a redirect named the
+block, and otherwise from the predicted taken transfer. Either counts only
+when it lies inside the retired length. The return address of a call is the
+end of the block, and the target of a return is the mispredict target, or the
+predicted target when the return was not mispredicted. A committed call
+pushes, and a committed return pops and compares its target with the popped
+entry. The update of a retired block waits one cycle in a decode register.
+
+The RAM holds four entries per word in a one-read, one-write wrapper. Every
+write goes through a copy of its word in one of eight held words and on to the
+RAM in the same cycle, so the RAM is never behind. The commit side keeps the
+word of the committed top and the two below it held, and once the stack has
+wrapped also the word above it, whose entries from the last lap are still in
+the window. The speculative side keeps held the three words below its own top.
+The read port serves a resynchronization search first, then the commit side,
+then the speculative side. A long unwind pops one entry a cycle on each side,
+so each side needs one read every four returns, and commit pops, checks and
+refills never hold each other up.
+
+When a committed return's target differs from the popped entry, a
+SHADOW_MISMATCH record is logged and the stack resynchronizes. If the target
+equals one of the three entries below the popped one, the entries above it are
+dropped with it. The speculative side keeps its own depth numbering, and the
+shadow stack keeps the offset between the two. The speculative side popped
+one level at the unwinding return, so the offset grows by the extra levels
+dropped. Every depth made since the unwinding return, in slots and in the
+checkpoints of the blocks behind it, then maps to the right frame, including
+calls made after the return and before it committed.
+
+A longjmp returns to a call site whose entry was popped when setjmp returned,
+so the scan finds nothing. The depth left after the pop becomes the floor of
+an unsynchronized region. Returns are not predicted from it, and returns above
+it are checked as usual. The next committed return that reaches the floor
+stops the training stream and searches the whole window, one RAM word a cycle
+from the top down. A hit at depth j leaves depth j - 1 and moves the offset as
+above. A miss pops one level and lowers the floor. Neither logs.
+
+The shadow stack is circular. Past 512 levels (128 in the small build) the
+oldest entries are overwritten, and a return below the surviving window is
+neither predicted nor checked and logs nothing.
+
+A commit-time redirect restores block k's checkpoint. Everything before k has
+committed, so the checkpoint's depth is the committed depth, including
+retired blocks whose shadow update is still in the training stream or the
+decode register.

@@ -538,6 +538,41 @@ CLEAR acts at the same edge, and events dropped at that edge count after it.
 ``err_irq`` is high in every cycle in which the log holds a record and IRQ_EN
 is set, both as a read in that cycle would see them. It comes from a flop.
 
+Shadow call stack
+~~~~~~~~~~~~~~~~~
+
+The front end keeps the call stack of the committed instruction stream. A
+committed call (``CFI_CALL``, ``CFI_ICALL``) pushes its return address, the
+address after the call. A committed return (``CFI_RET``) pops an entry and
+compares it with the return's actual target. A co-routine return
+(``CFI_CORET``) pops and compares, and then pushes its own return address.
+Calls and returns on discarded paths have no effect, and neither does RAS_EN.
+
+A return whose target differs from the popped entry logs one SHADOW_MISMATCH
+record with the virtual address of the return, and SHADOW_MISMATCHES goes up
+by one. The stack then resynchronizes without further records:
+
+- If the target equals one of the three entries below the popped one, the
+  entries above the matching one are dropped and the matching one is popped
+  too, as an unwinding return would. The returns that follow are compared
+  with the entries below it.
+- Otherwise (a longjmp, for example) the entries left are unknown from the
+  current depth down. Calls and returns above that depth are compared as
+  usual. The first return that pops at that depth logs nothing and is looked
+  for in all the remaining entries, nearest first. On a match the stack is cut
+  below the matching entry and is known again. Without one it loses one more
+  level and stays unknown.
+
+The stack holds the specification's 512 levels in the large build and 128 in
+the small one. Deeper calls overwrite the oldest entries, and a return that
+pops below the entries left is not compared and logs nothing.
+
+A record follows the commit of the block that ends with the return. The FTQ
+passes a retired block on for training only when a younger block retires, and
+the record reaches the log at most 12 cycles after that. A longjmp search
+reads one RAM word (four entries) a cycle, so a search of a full stack holds
+the training stream for up to 130 cycles in the large build.
+
 Event counters
 ~~~~~~~~~~~~~~
 
