@@ -21,7 +21,9 @@ RUNS := \
   recovery:recovery/recovery.sby:prove \
   recovery-cover:recovery/recovery.sby:cover \
   itlb:itlb/itlb.sby:prove \
-  itlb-cover:itlb/itlb.sby:cover
+  itlb-cover:itlb/itlb.sby:cover \
+  ras:ras/ras.sby:bmc \
+  ras-cover:ras/ras.sby:cover
 
 NAMES := $(foreach r,$(RUNS),$(word 1,$(subst :, ,$(r))))
 

@@ -338,14 +338,29 @@ module wh_ras
   // Slots, written by the restart or override push and by the P1 push
   always_ff @(posedge clk) begin
     if (eff_push) begin
-      slot_addr_q[slot_of(base.next_alloc)]  <= eff_addr;
-      slot_link_q[slot_of(base.next_alloc)]  <= eff_mid;
-      slot_alloc_q[slot_of(base.next_alloc)] <= base.next_alloc;
+      slot_addr_q[slot_of(base.next_alloc)] <= eff_addr;
+      slot_link_q[slot_of(base.next_alloc)] <= eff_mid;
     end
     if (act_push) begin
-      slot_addr_q[slot_of(out.next_alloc)]  <= act.ret_addr;
-      slot_link_q[slot_of(out.next_alloc)]  <= act_mid;
-      slot_alloc_q[slot_of(out.next_alloc)] <= out.next_alloc;
+      slot_addr_q[slot_of(out.next_alloc)] <= act.ret_addr;
+      slot_link_q[slot_of(out.next_alloc)] <= act_mid;
+    end
+  end
+
+  // A slot's call number starts one lap behind, so it names no call in
+  // flight before the slot is first written.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int i = 0; i < SLOTS; i++) begin
+        slot_alloc_q[i] <= alloc_t'(i) - alloc_t'(SLOTS);
+      end
+    end else begin
+      if (eff_push) begin
+        slot_alloc_q[slot_of(base.next_alloc)] <= base.next_alloc;
+      end
+      if (act_push) begin
+        slot_alloc_q[slot_of(out.next_alloc)] <= out.next_alloc;
+      end
     end
   end
 

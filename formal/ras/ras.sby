@@ -1,0 +1,24 @@
+[tasks]
+bmc
+cover
+
+[options]
+bmc: mode bmc
+bmc: depth 14
+cover: mode cover
+cover: depth 14
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang -DSYNTHESIS wh_pkg.sv wh_ram_1r1w.sv wh_ras_shadow.sv wh_ras.sv wh_ras_formal.sv --top wh_ras_formal
+prep -top wh_ras_formal
+memory_map
+
+[files]
+../../rtl/wh_pkg.sv
+../../rtl/common/wh_ram_1r1w.sv
+../../rtl/ras/wh_ras_shadow.sv
+../../rtl/ras/wh_ras.sv
+wh_ras_formal.sv

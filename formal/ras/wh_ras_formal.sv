@@ -1,0 +1,212 @@
+// Formal harness of the return stack: the live top slot of a watched checkpoint is kept, and restoring the checkpoint gives its top back.
+module wh_ras_formal
+  import wh_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input wh_restart_t restart,
+    input logic ras_en,
+    input logic act_valid,
+    input wh_ras_act_t act,
+    input logic ovr_valid,
+    input logic ovr_watched,  // the override restores the watched checkpoint
+    input wh_ras_ckpt_t ovr_free,
+    input wh_ras_act_t ovr_act,
+    input logic ckpt_rd_valid,
+    input logic rd_watched,
+    input wh_ras_ckpt_t rd_free,
+    input logic train_valid,
+    input wh_train_t train,
+    input logic watch_now
+);
+
+  function automatic wh_cfg_t formal_cfg();
+    wh_cfg_t c;
+    c = WH_CFG_SMALL;
+    c.ras_entries = 4;
+    c.shadow_entries = 16;
+    c.ftq_entries = 4;
+    return c;
+  endfunction
+
+  localparam wh_cfg_t CFG = formal_cfg();
+  localparam int unsigned SLOTS = CFG.ras_entries;
+  localparam int unsigned SLOT_W = $clog2(SLOTS);
+  localparam int unsigned ALLOC_W = SLOT_W + 3;
+  localparam int unsigned DEPTH_W = $clog2(CFG.shadow_entries) + 2;
+  localparam int unsigned LINK_W = ALLOC_W + DEPTH_W;
+
+  typedef logic [ALLOC_W-1:0] alloc_t;
+
+  // ---------------------------------------------------------------------------
+  // DESIGN UNDER TEST
+  // ---------------------------------------------------------------------------
+  wh_ras_ckpt_t ovr_ckpt;
+  wh_ras_ckpt_t ckpt_rd;
+  wh_ras_ckpt_t ckpt;
+  logic full;
+  logic train_ready;
+  wh_err_t err;
+  logic ev_mismatch;
+
+  wh_ras #(
+      .CFG(CFG)
+  ) u_dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .restart(restart),
+      .ras_en(ras_en),
+      .act_valid(act_valid),
+      .act(act),
+      .ovr_valid(ovr_valid),
+      .ovr_ckpt(ovr_ckpt),
+      .ovr_act(ovr_act),
+      .ckpt_rd_valid(ckpt_rd_valid),
+      .ckpt_rd(ckpt_rd),
+      .ckpt(ckpt),
+      .full(full),
+      .train_valid(train_valid),
+      .train_ready(train_ready),
+      .train(train),
+      .err(err),
+      .ev_mismatch(ev_mismatch)
+  );
+
+  // ---------------------------------------------------------------------------
+  // WATCHED CHECKPOINT
+  // ---------------------------------------------------------------------------
+  logic watching;
+  logic watch_settled;  // the slot write of the capture cycle is done
+  wh_ras_ckpt_t watch;
+  alloc_t watch_top;
+  alloc_t watch_next;
+  logic watch_live;  // its top named a call in a slot at capture
+  logic watch_committed;  // that call has committed since
+  logic [VA_W-1:0] watch_link_addr;
+  logic [LINK_W-1:0] watch_link;
+  alloc_t commit_alloc;
+  alloc_t cur_next;
+
+  assign commit_alloc = u_dut.commit_alloc_q;
+  assign cur_next = u_dut.cur_q.next_alloc;
+  assign ovr_ckpt = ovr_watched ? watch : ovr_free;
+  assign ckpt_rd = rd_watched ? watch : rd_free;
+
+  function automatic alloc_t in_flight(alloc_t next_alloc);
+    return next_alloc - commit_alloc;
+  endfunction
+
+  function automatic alloc_t top_of(wh_ras_ckpt_t c);
+    return c.state[LINK_W+ALLOC_W-1:LINK_W];
+  endfunction
+
+  function automatic alloc_t next_of(wh_ras_ckpt_t c);
+    return c.state[ALLOC_W-1:0];
+  endfunction
+
+  function automatic logic pushes(wh_ras_op_e op);
+    return op == RAS_PUSH || op == RAS_POP_PUSH;
+  endfunction
+
+  logic capture;
+
+  assign capture = watch_now && !watching && rst_n && !restart.valid;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      watching <= 1'b0;
+      watch_settled <= 1'b0;
+      watch_committed <= 1'b0;
+      watch_live <= 1'b0;
+    end else begin
+      if (capture) begin
+        watching <= 1'b1;
+        watch <= ckpt;
+        watch_top <= top_of(ckpt);
+        watch_next <= next_of(ckpt);
+        watch_live <= ckpt.top_valid && (top_of(ckpt) - commit_alloc) < in_flight(next_of(ckpt));
+      end
+      if (watching && !watch_settled) begin
+        watch_settled <= 1'b1;
+        watch_link_addr <= u_dut.slot_addr_q[watch_top[SLOT_W-1:0]];
+        watch_link <= u_dut.slot_link_q[watch_top[SLOT_W-1:0]];
+      end
+      if ((watching || capture) && u_dut.call_commit &&
+          commit_alloc == (watching ? watch_top : top_of(ckpt)) &&
+          in_flight(u_dut.restart.valid ? cur_next : u_dut.next_state.next_alloc) != '0) begin
+        watch_committed <= 1'b1;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // ENVIRONMENT
+  // ---------------------------------------------------------------------------
+  logic init = 1'b1;
+
+  always_ff @(posedge clk) init <= 1'b0;
+
+  alloc_t ovr_in_flight;
+  alloc_t rd_in_flight;
+  alloc_t watch_in_flight;
+  alloc_t cur_in_flight;
+
+  assign ovr_in_flight = next_of(ovr_ckpt) - commit_alloc;
+  assign rd_in_flight = next_of(ckpt_rd) - commit_alloc;
+  assign watch_in_flight = watch_next - commit_alloc;
+  assign cur_in_flight = cur_next - commit_alloc;
+
+  always_comb if (init) assume (!rst_n);
+  always_comb assume (ras_en);
+
+  // The BPU holds a predicted call while the stack is full.
+  always_comb assume (!(act_valid && pushes(act.op)) || !full);
+
+  // Restored checkpoints are legal, and while the watch lasts none is older
+  // than the watched one, whose block would then be flushed.
+  always_comb
+    assume (!ovr_valid || 32'(ovr_in_flight) + 32'(pushes(ovr_act.op)) <= SLOTS);
+  always_comb assume (!(ovr_valid && watching) || ovr_in_flight >= watch_in_flight);
+  always_comb assume (!ovr_watched || watching);
+  always_comb assume (!ckpt_rd_valid || 32'(rd_in_flight) < SLOTS);
+  always_comb assume (!(ckpt_rd_valid && watching) || rd_in_flight >= watch_in_flight);
+  always_comb assume (!rd_watched || watching);
+  always_comb assume (!(u_dut.rs_valid_q && watching) || ckpt_rd_valid);
+
+  // Calls older than the watch point commit first.
+  always_comb assume (!watching || cur_in_flight >= watch_in_flight || watch_committed);
+
+  // ---------------------------------------------------------------------------
+  // PROPERTIES
+  // ---------------------------------------------------------------------------
+  logic restore_watch;
+
+  assign restore_watch = (ovr_valid && ovr_watched && ovr_act.op == RAS_NONE && !u_dut.rs_valid_q) ||
+      (u_dut.rs_valid_q && ckpt_rd_valid && rd_watched && u_dut.rs_commit_q);
+
+  always_comb begin
+    if (rst_n && !init && watching && watch_settled && watch_live && !watch_committed) begin
+      ap_slot_kept :
+      assert (u_dut.slot_addr_q[watch_top[SLOT_W-1:0]] == watch_link_addr &&
+              u_dut.slot_link_q[watch_top[SLOT_W-1:0]] == watch_link &&
+              u_dut.slot_alloc_q[watch_top[SLOT_W-1:0]] == watch_top);
+      ap_slot_is_top :
+      assert (watch_link_addr == watch.top_addr);
+      if (restore_watch) begin
+        ap_restore_top :
+        assert (ckpt.top_valid && ckpt.top_addr == watch.top_addr);
+      end
+    end
+  end
+
+  always_comb begin
+    if (rst_n && !init) begin
+      cp_restore_live :
+      cover (watching && watch_settled && watch_live && !watch_committed && restore_watch &&
+             in_flight(cur_next) > in_flight(watch_next));
+      cp_full :
+      cover (full && watching && watch_live);
+    end
+  end
+
+endmodule

@@ -1,0 +1,60 @@
+// Concurrent checks that no push overwrites a slot a live checkpoint can reach, bound into wh_ras.
+module wh_ras_sva
+  import wh_pkg::*;
+#(
+    parameter wh_cfg_t CFG = WH_CFG_LARGE,
+    localparam int unsigned SLOTS = CFG.ras_entries,
+    localparam int unsigned SLOT_W = $clog2(SLOTS),
+    localparam int unsigned ALLOC_W = SLOT_W + 3,
+    localparam int unsigned DEPTH_W = $clog2(CFG.shadow_entries) + 2,
+    localparam int unsigned STATE_W = 2 * ALLOC_W + DEPTH_W
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic eff_push,
+    input logic act_push,
+    // Only the next allocation number of a state is checked.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic [STATE_W-1:0] base,
+    input logic [STATE_W-1:0] out,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic [ALLOC_W-1:0] commit_alloc_q,
+    input logic [ALLOC_W-1:0] slot_alloc_q[SLOTS]
+);
+
+  typedef logic [ALLOC_W-1:0] alloc_t;
+
+  // The next allocation number sits in the low bits of a state.
+  alloc_t base_next;
+  alloc_t out_next;
+  alloc_t base_in_flight;
+  alloc_t out_in_flight;
+  alloc_t base_old;  // call held by the slot a restore push takes
+  alloc_t out_old;  // call held by the slot a P1 push takes
+
+  assign base_next = base[ALLOC_W-1:0];
+  assign out_next = out[ALLOC_W-1:0];
+  assign base_in_flight = base_next - commit_alloc_q;
+  assign out_in_flight = out_next - commit_alloc_q;
+  assign base_old = slot_alloc_q[base_next[SLOT_W-1:0]];
+  assign out_old = slot_alloc_q[out_next[SLOT_W-1:0]];
+
+  // A slot is taken only from a call that has committed, or from a path the
+  // state has dropped (numbers from its next allocation on).
+  sva_p1_push_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    act_push |-> (alloc_t'(out_old - commit_alloc_q) >= out_in_flight));
+
+  // A restart's own call past a full stack takes the oldest call's slot by
+  // design; below that every restore push takes a free slot.
+  sva_restore_push_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    eff_push && 32'(base_in_flight) < SLOTS |-> (alloc_t'(base_old - commit_alloc_q) >= base_in_flight));
+
+  sva_out_in_flight :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    32'(out_in_flight) <= SLOTS + CFG.ftq_entries);
+
+endmodule
+
+bind wh_ras wh_ras_sva #(.CFG(CFG)) u_ras_sva (.*);
