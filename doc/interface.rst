@@ -567,11 +567,13 @@ The stack holds the specification's 512 levels in the large build and 128 in
 the small one. Deeper calls overwrite the oldest entries, and a return that
 pops below the entries left is not compared and logs nothing.
 
-A record follows the commit of the block that ends with the return. The FTQ
-passes a retired block on for training only when a younger block retires, and
-the record reaches the log at most 12 cycles after that. A longjmp search
-reads one RAM word (four entries) a cycle, so a search of a full stack holds
-the training stream for up to 130 cycles in the large build.
+A record follows the commit of the block that ends with the return, in
+commit order. It does not follow within the 12 cycles of the other error
+kinds, because the FTQ passes a retired block on for training only when a
+younger block retires, and the training stream takes one block a cycle at
+most. A longjmp search reads one RAM word (four entries) a cycle, so a search
+of a full stack holds the training stream for up to 130 cycles in the large
+build.
 
 Event counters
 ~~~~~~~~~~~~~~
