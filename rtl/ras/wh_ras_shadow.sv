@@ -329,7 +329,7 @@ module wh_ras_shadow
         next_depth = depth_q - depth_t'(1);
         next_count = count_q - count_t'(1);
       end else begin
-        mismatch = !unsynced_q;
+        mismatch = 1'b1;
         if (scan_found) begin
           next_depth  = depth_q - scan_levels - depth_t'(1);
           next_count  = count_q - count_t'(scan_levels) - count_t'(1);
@@ -672,7 +672,7 @@ module wh_ras_shadow
     entry_write && !held_write_hit |-> low_free_valid);
 
   a_one_log_per_step :
-  assert property (@(posedge clk) disable iff (!rst_n) mismatch |-> c1_go && !unsynced_q);
+  assert property (@(posedge clk) disable iff (!rst_n) mismatch |-> c1_go && pop_op);
 
   a_search_holds_stream :
   assert property (@(posedge clk) disable iff (!rst_n) searching |-> c1_valid_q && !c1_go);
