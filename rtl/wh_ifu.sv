@@ -118,13 +118,12 @@ module wh_ifu
   logic train_valid;
   logic train_ready;
   logic bpu_train_ready;
+  logic ras_train_ready;
   logic cgp_train_ready;
   wh_train_t train;
   logic ras_full_stall;
 
-  // BPU to return stack and call-graph prefetcher. The units behind them are
-  // not built yet.
-  /* verilator lint_off UNUSEDSIGNAL */
+  // BPU and return stack
   wh_ras_ckpt_t ras_ckpt;
   logic ras_full;
   logic ras_act_valid;
@@ -134,7 +133,10 @@ module wh_ifu
   wh_ras_act_t ras_ovr_act;
   logic ras_ckpt_rd_valid;
   wh_ras_ckpt_t ras_ckpt_rd;
-  /* verilator lint_on UNUSEDSIGNAL */
+  wh_err_t ras_err;
+  logic ras_ev_mismatch;
+
+  // BPU to call-graph prefetcher
   logic call_pred_valid;
   wh_call_pred_t call_pred;
 
@@ -278,7 +280,7 @@ module wh_ifu
       .ftq_ckpt(ftq_ckpt),
       .ckpt_rd_valid(ckpt_rd_valid),
       .ckpt_rd_data(ckpt_rd_data),
-      .train_valid(train_valid && cgp_train_ready),
+      .train_valid(train_valid && ras_train_ready && cgp_train_ready),
       .train_ready(bpu_train_ready),
       .train(train),
       .ras_full_stall(ras_full_stall),
@@ -297,12 +299,32 @@ module wh_ifu
       .call_pred(call_pred)
   );
 
-  // Every consumer of the training stream takes a record in the same cycle.
-  assign train_ready = bpu_train_ready && cgp_train_ready;
+  wh_ras #(
+      .CFG(CFG)
+  ) u_ras (
+      .clk(clk),
+      .rst_n(rst_sync_n),
+      .restart(restart),
+      .ras_en(settings.ras_en),
+      .act_valid(ras_act_valid),
+      .act(ras_act),
+      .ovr_valid(ras_ovr_valid),
+      .ovr_ckpt(ras_ovr_ckpt),
+      .ovr_act(ras_ovr_act),
+      .ckpt_rd_valid(ras_ckpt_rd_valid),
+      .ckpt_rd(ras_ckpt_rd),
+      .ckpt(ras_ckpt),
+      .full(ras_full),
+      .train_valid(train_valid && bpu_train_ready && cgp_train_ready),
+      .train_ready(ras_train_ready),
+      .train(train),
+      .err(ras_err),
+      .ev_mismatch(ras_ev_mismatch)
+  );
 
-  // The return stack is not built yet.
-  assign ras_ckpt = '0;
-  assign ras_full = 1'b0;
+  // A retired block leaves the FTQ when every consumer takes it. No ready
+  // depends on its valid, so the cross gating has no loop.
+  assign train_ready = bpu_train_ready && ras_train_ready && cgp_train_ready;
 
   wh_ftq #(
       .CFG(CFG),
@@ -389,7 +411,7 @@ module wh_ifu
       .call_pred(call_pred),
       .fetch_fire(fetch_valid && fetch_ready),
       .fetch_ptr(fetch_ptr),
-      .train_valid(train_valid && bpu_train_ready),
+      .train_valid(train_valid && bpu_train_ready && ras_train_ready),
       .train_ready(cgp_train_ready),
       .train(train),
       .cgp_valid(cgp_valid),
@@ -557,7 +579,7 @@ module wh_ifu
   assign reg_err[0] = ic_err;
   assign reg_err[1] = wd_err;
   assign reg_err[2] = '0;
-  assign reg_err[3] = '0;
+  assign reg_err[3] = ras_err;
 
   always_comb begin
     perf = '0;
@@ -568,6 +590,7 @@ module wh_ifu
     perf.pf_used = ic_ev_pf_used;
     perf.pf_dropped = 3'(ic_ev_pf_dropped);
     perf.mispredict = redirect_valid && port_en && redirect.cause == RD_MISPREDICT;
+    perf.shadow_mismatch = ras_ev_mismatch;
     perf.watchdog = wd_err.valid;
     perf.cgp_issued = ic_cgp_ev.issued;
     perf.cgp_used = ic_cgp_ev.used;
