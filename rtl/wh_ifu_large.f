@@ -12,6 +12,10 @@ bpu/wh_bpu_region.sv
 bpu/wh_bpu_btb.sv
 bpu/wh_bpu_hist.sv
 bpu/wh_bpu_train.sv
+bpu/wh_bpu_fold.sv
+bpu/wh_bpu_tage.sv
+bpu/wh_bpu_ittage.sv
+bpu/wh_bpu_pred_train.sv
 bpu/wh_bpu.sv
 ftq/wh_ftq_meta.sv
 ftq/wh_ftq.sv

@@ -1,4 +1,4 @@
-// Branch prediction unit: uBTB at P1, main BTB override at P2, P3 hand-off, history and training.
+// Branch prediction unit: uBTB at P1, main BTB override at P2, TAGE and ITTAGE override at P3, history and training.
 module wh_bpu
   import wh_pkg::*;
   import wh_bpu_pkg::*;
@@ -44,14 +44,12 @@ module wh_bpu
     output logic ras_full_stall,
 
     // Settings
-    /* verilator lint_off UNUSEDSIGNAL */
     input logic tage_en,
     input logic ittage_en,
 
     // Return stack: state ahead of the P1 block, and each block's effect on it
     input wh_ras_ckpt_t ras_ckpt,
     input logic ras_full,
-    /* verilator lint_on UNUSEDSIGNAL */
     output logic ras_act_valid,
     output wh_ras_act_t ras_act,
     output logic ras_ovr_valid,
@@ -68,27 +66,34 @@ module wh_bpu
   localparam int unsigned UBTB_IDX_W = $clog2(CFG.ubtb_entries);
   localparam int unsigned WQ_DEPTH = 4;
   localparam int unsigned WQ_CNT_W = $clog2(WQ_DEPTH + 1);
+  localparam int unsigned PQ_DEPTH = 2;
 
   typedef struct packed {
     wh_ftq_ptr_t ptr;
     logic [VA_W-1:0] start;
     wh_block_t block;
-    wh_bpu_hupd_t hupd;
     wh_bpu_conds_t conds;
     logic [GH_PTR_W-1:0] gh_ptr;
     logic [PATH_W-1:0] path;
+    wh_bpu_folds_t folds;
+    wh_ras_ckpt_t ras;
     logic ubtb_hit;
     wh_bpu_entry_t ubtb_entry;
+    logic [TGT_UP_W-1:0] far_upper;
     logic btb_read;
   } p2_t;
 
   typedef struct packed {
     wh_ftq_ptr_t ptr;
     wh_block_t block;
-    wh_bpu_hupd_t hupd;
     wh_bpu_conds_t conds;
     logic [GH_PTR_W-1:0] gh_ptr;
     logic [PATH_W-1:0] path;
+    wh_bpu_folds_t folds;
+    wh_ras_ckpt_t ras;
+    logic hit;  // entry below came from the uBTB or the BTB
+    wh_bpu_entry_t entry;
+    logic [TGT_UP_W-1:0] far_upper;
     wh_bpu_meta_t meta;
   } p3_t;
 
@@ -99,17 +104,24 @@ module wh_bpu
     return ftq_older(ptr, restart_ptr) || ((ptr == restart_ptr) && !whole_dropped);
   endfunction
 
-  // No return stack is built yet, so prediction never waits for a free slot.
-  assign ras_full_stall = 1'b0;
-  assign ras_act_valid = 1'b0;
-  assign ras_act = '0;
-  assign ras_ovr_valid = 1'b0;
-  assign ras_ovr_ckpt = '0;
-  assign ras_ovr_act = '0;
-  assign ras_ckpt_rd_valid = 1'b0;
-  assign ras_ckpt_rd = '0;
-  assign call_pred_valid = 1'b0;
-  assign call_pred = '0;
+  function automatic logic is_ret(input wh_cfi_e kind);
+    return (kind == CFI_RET) || (kind == CFI_CORET);
+  endfunction
+
+  function automatic logic is_ind(input wh_cfi_e kind);
+    return (kind == CFI_IND) || (kind == CFI_ICALL);
+  endfunction
+
+  // Return-stack effect of a block; a taken block ends right after its transfer.
+  // The check reads the start, length and transfer fields only.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic wh_ras_act_t ras_act_of(input wh_block_t b);
+    wh_ras_act_t act;
+    act.op = b.taken ? ras_op_of(b.cfi_kind) : RAS_NONE;
+    act.ret_addr = b.start + VA_W'(b.len);
+    return act;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // ---------------------------------------------------------------------------
   // P1 STATE
@@ -153,6 +165,10 @@ module wh_bpu
   logic [TGT_UP_W-1:0] p1_far_upper;
   logic [GH_PTR_W-1:0] hist_gh_ptr;
   logic [PATH_W-1:0] hist_path;
+  wh_bpu_folds_t hist_folds;
+  logic hist_replay;
+  logic [PATH_W-1:0] idx_path;
+  wh_bpu_folds_t idx_folds;
 
   logic ubtb_train_hit;
   logic [UBTB_IDX_W-1:0] ubtb_train_idx;
@@ -189,6 +205,8 @@ module wh_bpu
       .entry(ubtb_entry),
       .far_upper(p1_far_upper),
       .hi_fault(p1_hi_fault),
+      .tgt_valid(ras_ckpt.top_valid && is_ret(ubtb_entry.slot[1].kind)),
+      .tgt(ras_ckpt.top_addr),
       .block(p1_block),
       .next_pc(p1_next_pc),
       .hupd(p1_hupd),
@@ -202,19 +220,30 @@ module wh_bpu
   logic btb_sweep_done;
   logic btb_yield;
   logic btb_read;
+  logic pred_queue_full;
+  logic pred_ready;
+  logic pred_read;
+  logic p1_push;
 
-  // A full training queue takes this cycle's BTB port, so P1 waits a cycle.
-  // The port is given without the override, which comes from this cycle's
-  // BTB compare and is too late to steer the RAM address, so an override
-  // cycle wastes its read. A restart cycle still leaves the port to the
-  // training queue, because the queue drains mostly there.
-  assign btb_yield = btb_queue_full && btb_sweep_done;
-  assign p1_try = p1_active && !btb_yield && !restart.valid && !ovr_fire;
+  // A full training queue takes this cycle's table ports, so P1 waits a
+  // cycle. The port is given without the override, which comes from this
+  // cycle's BTB compare and is too late to steer the RAM address, so an
+  // override cycle wastes its read. A restart cycle still leaves the port to
+  // the training queue, because the queue drains mostly there.
+  assign btb_yield = (btb_queue_full || pred_queue_full) && btb_sweep_done;
+  assign p1_push = p1_block.taken && (ras_op_of(p1_block.cfi_kind) == RAS_PUSH);
+  assign ras_full_stall = p1_active && !btb_yield && !restart.valid && !ovr_fire && p1_push &&
+      ras_full;
+  assign p1_try = p1_active && !btb_yield && !restart.valid && !ovr_fire && !ras_full_stall;
   assign p1_fire = p1_try && ftq_wr_ready;
   assign btb_read = p1_active && btb_sweep_done && !btb_yield && ftq_wr_ready && !restart.valid;
+  assign pred_read = btb_read && pred_ready;
 
   assign ftq_wr_valid = p1_try;
   assign ftq_wr_block = p1_block;
+
+  assign ras_act_valid = p1_fire;
+  assign ras_act = ras_act_of(p1_block);
 
   // ---------------------------------------------------------------------------
   // P2 STAGE
@@ -236,12 +265,14 @@ module wh_bpu
       p2.ptr <= ftq_wr_ptr;
       p2.start <= p1_pc;
       p2.block <= p1_block;
-      p2.hupd <= p1_hupd;
       p2.conds <= p1_conds;
       p2.gh_ptr <= hist_gh_ptr;
       p2.path <= hist_path;
+      p2.folds <= hist_folds;
+      p2.ras <= ras_ckpt;
       p2.ubtb_hit <= ubtb_hit;
       p2.ubtb_entry <= ubtb_entry;
+      p2.far_upper <= p1_far_upper;
       p2.btb_read <= btb_read;
     end
   end
@@ -253,10 +284,16 @@ module wh_bpu
   logic [WAY_W-1:0] btb_way;
   wh_bpu_entry_t btb_entry;
   logic [WAY_W-1:0] btb_alloc_way;
+  logic btb_hit_known;
+  logic btb_dup;
+  logic [WAY_W-1:0] btb_dup_way;
   logic [WQ_CNT_W-1:0] btb_queue_count;
   logic btb_push;
   logic [VA_W-1:0] btb_push_start;
   logic [WAY_W-1:0] btb_push_way;
+  logic btb_push_alloc;
+  logic btb_push_clear;
+  logic [WAY_W-1:0] btb_push_clear_way;
   wh_bpu_entry_t btb_push_entry;
 
   wh_bpu_btb #(
@@ -273,9 +310,15 @@ module wh_bpu
       .hit_way(btb_way),
       .hit_entry(btb_entry),
       .alloc_way(btb_alloc_way),
+      .hit_known(btb_hit_known),
+      .dup(btb_dup),
+      .dup_way(btb_dup_way),
       .push_valid(btb_push),
       .push_start(btb_push_start),
       .push_way(btb_push_way),
+      .push_alloc(btb_push_alloc),
+      .push_clear(btb_push_clear),
+      .push_clear_way(btb_push_clear_way),
       .push_entry(btb_push_entry),
       .queue_count(btb_queue_count),
       .queue_full(btb_queue_full),
@@ -311,6 +354,8 @@ module wh_bpu
       .entry(p2_entry),
       .far_upper(p2_far_upper),
       .hi_fault(p2.block.hi_fault),
+      .tgt_valid(p2.ras.top_valid && is_ret(p2_entry.slot[1].kind)),
+      .tgt(p2.ras.top_addr),
       .block(p2_btb_block),
       .next_pc(p2_btb_next_pc),
       .hupd(p2_btb_hupd),
@@ -319,12 +364,10 @@ module wh_bpu
 
   logic p2_ovr;
   wh_block_t p2_block;
-  wh_bpu_hupd_t p2_hupd;
   wh_bpu_conds_t p2_conds;
 
   assign p2_ovr   = p2_valid && btb_hit && (p2_btb_block != p2.block);
   assign p2_block = btb_hit ? p2_btb_block : p2.block;
-  assign p2_hupd  = btb_hit ? p2_btb_hupd : p2.hupd;
   assign p2_conds = btb_hit ? p2_btb_conds : p2.conds;
 
   // ---------------------------------------------------------------------------
@@ -349,34 +392,139 @@ module wh_bpu
     if (p2_valid) begin
       p3.ptr <= p2.ptr;
       p3.block <= p2_block;
-      p3.hupd <= p2_hupd;
       p3.conds <= p2_conds;
       p3.gh_ptr <= p2.gh_ptr;
       p3.path <= p2.path;
+      p3.folds <= p2.folds;
+      p3.ras <= p2.ras;
+      p3.hit <= btb_hit || p2.ubtb_hit;
+      p3.entry <= btb_hit ? p2_entry : p2.ubtb_entry;
+      p3.far_upper <= btb_hit ? p2_far_upper : p2.far_upper;
+      p3.meta.tage <= '0;
+      p3.meta.ittage <= '0;
       p3.meta.btb_read <= p2.btb_read;
-      p3.meta.btb_hit <= btb_hit;
+      p3.meta.btb_hit <= btb_hit && btb_hit_known;
       p3.meta.btb_way <= btb_way;
       p3.meta.btb_alloc_way <= btb_alloc_way;
+      p3.meta.btb_dup <= btb_dup;
+      p3.meta.btb_dup_way <= btb_dup_way;
       p3.meta.btb_entry <= btb_entry;
     end
   end
 
   // ---------------------------------------------------------------------------
+  // DIRECTION AND INDIRECT PREDICTORS
+  // ---------------------------------------------------------------------------
+  logic tage_sweep_done;
+  logic ittage_sweep_done;
+  logic [EPOCH_W-1:0] epoch;
+  logic [USE_ALT_W-1:0] use_alt;
+  logic pred_wr_valid;
+  wh_pred_wr_t pred_wr;
+  logic tage_p3_read;
+  logic [1:0] tage_p3_dir;
+  wh_tage_meta_t tage_p3_meta;
+  logic ittage_p3_hit;
+  logic [VA_W-1:0] ittage_p3_target;
+  wh_ittage_meta_t ittage_p3_meta;
+
+  assign pred_ready = tage_sweep_done && ittage_sweep_done;
+
+  wh_bpu_tage #(
+      .CFG(CFG)
+  ) u_tage (
+      .clk(clk),
+      .rst_n(rst_n),
+      .read_req(pred_read),
+      .read_tagged(!hist_replay),
+      .read_start(p1_pc),
+      .read_folds(idx_folds),
+      .p2_advance(p2_valid),
+      .epoch(epoch),
+      .tage_en(tage_en),
+      .use_alt(use_alt),
+      .p3_read(tage_p3_read),
+      .p3_dir(tage_p3_dir),
+      .p3_meta(tage_p3_meta),
+      .wr_valid(pred_wr_valid),
+      .wr(pred_wr),
+      .sweep_done(tage_sweep_done)
+  );
+
+  wh_bpu_ittage #(
+      .CFG(CFG)
+  ) u_ittage (
+      .clk(clk),
+      .rst_n(rst_n),
+      .read_req(pred_read && !hist_replay),
+      .read_start(p1_pc),
+      .read_path(idx_path),
+      .read_folds(idx_folds),
+      .p2_advance(p2_valid),
+      .epoch(epoch),
+      .p3_hit(ittage_p3_hit),
+      .p3_target(ittage_p3_target),
+      .p3_meta(ittage_p3_meta),
+      .wr_valid(pred_wr_valid),
+      .wr(pred_wr),
+      .sweep_done(ittage_sweep_done)
+  );
+
+  // ---------------------------------------------------------------------------
   // P3 SELECT
   // ---------------------------------------------------------------------------
-  // The direction and indirect-target predictors replace p3_block and
-  // p3_hupd here. Until they exist P3 agrees with P2 and never overrides.
+  // The block is formed again from its entry, with the directions of the
+  // direction predictor and the target of ITTAGE or the carried return stack.
+  wh_bpu_entry_t p3_entry;
+  logic p3_tgt_valid;
+  logic [VA_W-1:0] p3_tgt;
   wh_block_t p3_block;
   wh_bpu_hupd_t p3_hupd;
   wh_bpu_conds_t p3_conds;
   logic p3_ovr;
+  logic p3_take;
   logic [VA_W-1:0] p3_next_pc;
+  // Call prediction reads the transfer fields only.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wh_block_t p3_final;
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  assign p3_block = p3.block;
-  assign p3_hupd = p3.hupd;
-  assign p3_conds = p3.conds;
+  always_comb begin
+    p3_entry = p3.entry;
+    for (int s = 0; s < 2; s++) begin
+      if (tage_p3_read && (p3.entry.slot[s].kind == CFI_BRANCH)) begin
+        p3_entry.slot[s].dir = tage_p3_dir[s];
+      end
+    end
+    p3_tgt_valid = 1'b0;
+    p3_tgt = p3.ras.top_addr;
+    if (is_ret(p3.entry.slot[1].kind)) begin
+      p3_tgt_valid = p3.ras.top_valid;
+    end else if (is_ind(p3.entry.slot[1].kind) && ittage_en && ittage_p3_hit) begin
+      p3_tgt_valid = 1'b1;
+      p3_tgt = ittage_p3_target;
+    end
+  end
+
+  wh_bpu_block_form #(
+      .CFG(CFG)
+  ) u_p3_form (
+      .start(p3.block.start),
+      .hit(p3.hit),
+      .entry(p3_entry),
+      .far_upper(p3.far_upper),
+      .hi_fault(p3.block.hi_fault),
+      .tgt_valid(p3_tgt_valid),
+      .tgt(p3_tgt),
+      .block(p3_block),
+      .next_pc(p3_next_pc),
+      .hupd(p3_hupd),
+      .conds(p3_conds)
+  );
+
   assign p3_ovr = p3_valid && !p3_quiet && (p3_block != p3.block);
-  assign p3_next_pc = p3_block.taken ? p3_block.target : p3_block.start + VA_W'(p3_block.len);
+  assign p3_take = p3_ovr && !restart.valid;
+  assign p3_final = p3_take ? p3_block : p3.block;
 
   // ---------------------------------------------------------------------------
   // OVERRIDE
@@ -389,6 +537,8 @@ module wh_bpu
 
   assign ovr_fire = (p3_ovr || p2_ovr) && !restart.valid;
 
+  wh_bpu_folds_t ovr_folds;
+
   always_comb begin
     if (p3_ovr) begin
       ftq_ovr_ptr = p3.ptr;
@@ -396,18 +546,24 @@ module wh_bpu
       ovr_next_pc = p3_next_pc;
       ovr_gh_ptr = p3.gh_ptr;
       ovr_path = p3.path;
+      ovr_folds = p3.folds;
       ovr_hupd = p3_hupd;
+      ras_ovr_ckpt = p3.ras;
     end else begin
       ftq_ovr_ptr = p2.ptr;
       ftq_ovr_block = p2_btb_block;
       ovr_next_pc = p2_btb_next_pc;
       ovr_gh_ptr = p2.gh_ptr;
       ovr_path = p2.path;
+      ovr_folds = p2.folds;
       ovr_hupd = p2_btb_hupd;
+      ras_ovr_ckpt = p2.ras;
     end
   end
 
   assign ftq_ovr_valid = ovr_fire;
+  assign ras_ovr_valid = ovr_fire;
+  assign ras_ovr_act = ras_act_of(ftq_ovr_block);
 
   logic restart_drops_block;
 
@@ -416,6 +572,16 @@ module wh_bpu
       p2.ptr, restart.ptr, restart_drops_block
   )) || (p3_ovr && !restart.valid);
   assign p3_kill = restart.valid && !survives(p3.ptr, restart.ptr, restart_drops_block);
+
+  // ---------------------------------------------------------------------------
+  // CALL PREDICTION
+  // ---------------------------------------------------------------------------
+  assign call_pred_valid = p3_valid && !p3_kill && p3_final.taken &&
+      ((p3_final.cfi_kind == CFI_CALL) || (p3_final.cfi_kind == CFI_ICALL));
+  assign call_pred.ptr = p3.ptr;
+  assign call_pred.site = p3_final.start + VA_W'(p3_final.cfi_off);
+  assign call_pred.callee = p3_final.target;
+  assign call_pred.ret_addr = p3_final.start + VA_W'(p3_final.len);
 
   // ---------------------------------------------------------------------------
   // METADATA WRITE
@@ -435,9 +601,13 @@ module wh_bpu
     if (p3_valid) begin
       ftq_meta_ptr <= p3.ptr;
       p4_meta <= p3.meta;
+      p4_meta.tage <= tage_p3_meta;
+      p4_meta.ittage <= ittage_p3_meta;
+      p4_ckpt.ras <= p3.ras;
+      p4_ckpt.folds <= p3.folds;
       p4_ckpt.gh_ptr <= p3.gh_ptr;
       p4_ckpt.path <= p3.path;
-      p4_ckpt.conds <= p3_conds;
+      p4_ckpt.conds <= p3_take ? p3_conds : p3.conds;
     end
   end
 
@@ -447,6 +617,12 @@ module wh_bpu
   // ---------------------------------------------------------------------------
   // HISTORY
   // ---------------------------------------------------------------------------
+  wh_bpu_ckpt_t ckpt_rd;
+
+  assign ckpt_rd = wh_bpu_ckpt_t'(ckpt_rd_data[$bits(wh_bpu_ckpt_t)-1:0]);
+  assign ras_ckpt_rd_valid = ckpt_rd_valid;
+  assign ras_ckpt_rd = ckpt_rd.ras;
+
   wh_bpu_hist #(
       .CFG(CFG)
   ) u_hist (
@@ -454,14 +630,19 @@ module wh_bpu
       .rst_n(rst_n),
       .restart(restart),
       .ckpt_rd_valid(ckpt_rd_valid),
-      .ckpt_rd(wh_bpu_ckpt_t'(ckpt_rd_data[$bits(wh_bpu_ckpt_t)-1:0])),
+      .ckpt_rd(ckpt_rd),
       .cur_gh_ptr(hist_gh_ptr),
       .cur_path(hist_path),
+      .cur_folds(hist_folds),
+      .replay(hist_replay),
+      .idx_path(idx_path),
+      .idx_folds(idx_folds),
       .p1_fire(p1_fire),
       .p1_hupd(p1_hupd),
       .ovr_valid(ovr_fire),
       .ovr_gh_ptr(ovr_gh_ptr),
       .ovr_path(ovr_path),
+      .ovr_folds(ovr_folds),
       .ovr_hupd(ovr_hupd)
   );
 
@@ -471,6 +652,17 @@ module wh_bpu
   logic [TGT_UP_W-1:0] region_upper;
   logic [REGION_W-1:0] region_idx;
   logic region_alloc;
+  logic pred_room;
+  logic rec_held;
+  logic rec_usable;
+  wh_tage_meta_t train_tage_meta;
+  wh_ittage_meta_t train_ittage_meta;
+  logic [1:0] train_cond_valid;
+  logic [1:0] train_cond_taken;
+  logic train_ind_valid;
+  logic [VA_W-1:0] train_ind_target;
+  logic [1:0] train_dir_valid;
+  logic [1:0] train_dir;
 
   wh_bpu_region u_region (
       .clk(clk),
@@ -507,13 +699,60 @@ module wh_bpu
       .btb_push(btb_push),
       .btb_push_start(btb_push_start),
       .btb_push_way(btb_push_way),
-      .btb_push_entry(btb_push_entry)
+      .btb_push_alloc(btb_push_alloc),
+      .btb_push_clear(btb_push_clear),
+      .btb_push_clear_way(btb_push_clear_way),
+      .btb_push_entry(btb_push_entry),
+      .pred_room(pred_room),
+      .rec_held(rec_held),
+      .rec_usable(rec_usable),
+      .tage_meta(train_tage_meta),
+      .ittage_meta(train_ittage_meta),
+      .cond_valid(train_cond_valid),
+      .cond_taken(train_cond_taken),
+      .ind_valid(train_ind_valid),
+      .ind_target(train_ind_target),
+      .dir_valid(train_dir_valid),
+      .dir(train_dir)
+  );
+
+  wh_bpu_pred_train #(
+      .CFG(CFG),
+      .PQ_DEPTH(PQ_DEPTH)
+  ) u_pred_train (
+      .clk(clk),
+      .rst_n(rst_n),
+      .ready(pred_ready),
+      .tage_en(tage_en),
+      .ittage_en(ittage_en),
+      .rec_held(rec_held),
+      .rec_valid(rec_usable),
+      .tage_meta(train_tage_meta),
+      .ittage_meta(train_ittage_meta),
+      .cond_valid(train_cond_valid),
+      .cond_taken(train_cond_taken),
+      .ind_valid(train_ind_valid),
+      .ind_target(train_ind_target),
+      .dir_valid(train_dir_valid),
+      .dir(train_dir),
+      .epoch(epoch),
+      .use_alt(use_alt),
+      .read_req(pred_read),
+      .wr_valid(pred_wr_valid),
+      .wr(pred_wr),
+      .queue_full(pred_queue_full),
+      .room(pred_room)
   );
 
   // ---------------------------------------------------------------------------
   // ASSERTIONS
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
+  initial begin
+    assert ($bits(wh_bpu_meta_t) <= BPU_META_W);
+    assert ($bits(wh_bpu_ckpt_t) <= BPU_CKPT_W);
+  end
+
   // The check reads only the size fields of the block.
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic block_ok(input wh_block_t b);
@@ -553,6 +792,12 @@ module wh_bpu
     ftq_ovr_valid && !p3_ovr |-> p2.btb_read && $past(
       p1_fire
   ));
+  a_ras_wait :
+  assert property (@(posedge clk) disable iff (!rst_n) ras_full_stall |-> !p1_fire);
+  a_ras_ovr_every_override :
+  assert property (@(posedge clk) disable iff (!rst_n) ras_ovr_valid == ftq_ovr_valid);
+  a_call_on_p3 :
+  assert property (@(posedge clk) disable iff (!rst_n) call_pred_valid |-> p3_valid && !p3_kill);
   a_wr_stable_start :
   assert property (@(posedge clk) disable iff (!rst_n)
     ftq_wr_valid && !ftq_wr_ready && !ovr_fire |=> restart.valid || ovr_fire ||

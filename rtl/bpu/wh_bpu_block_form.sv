@@ -10,6 +10,8 @@ module wh_bpu_block_form
     input wh_bpu_entry_t entry,
     input logic [TGT_UP_W-1:0] far_upper,  // region table row named by slot 1
     input logic hi_fault,
+    input logic tgt_valid,  // slot 1 target from the return stack or ITTAGE
+    input logic [VA_W-1:0] tgt,
     output wh_block_t block,
     output logic [VA_W-1:0] next_pc,
     output wh_bpu_hupd_t hupd,
@@ -87,7 +89,7 @@ module wh_bpu_block_form
     endcase
   end
 
-  assign target = {target_upper, entry.slot[sel].lo, 1'b0};
+  assign target = (sel && tgt_valid) ? tgt : {target_upper, entry.slot[sel].lo, 1'b0};
 
   // ---------------------------------------------------------------------------
   // FALL-THROUGH ADDRESS

@@ -1,4 +1,4 @@
-// Main BTB: one RAM per way, post-reset sweep and a write queue for training.
+// Main BTB: one RAM per way, post-reset sweep, and a write queue for training that checks the set before it allocates.
 module wh_bpu_btb
   import wh_pkg::*;
   import wh_bpu_pkg::*;
@@ -21,11 +21,17 @@ module wh_bpu_btb
     output logic [WAY_W-1:0] hit_way,
     output wh_bpu_entry_t hit_entry,
     output logic [WAY_W-1:0] alloc_way,
+    output logic hit_known,  // hit_way is where the block will be written
+    output logic dup,
+    output logic [WAY_W-1:0] dup_way,
 
     // Training writes
     input logic push_valid,
     input logic [VA_W-1:0] push_start,
     input logic [WAY_W-1:0] push_way,
+    input logic push_alloc,
+    input logic push_clear,
+    input logic [WAY_W-1:0] push_clear_way,
     input wh_bpu_entry_t push_entry,
     output logic [WQ_CNT_W-1:0] queue_count,
     output logic queue_full,
@@ -90,6 +96,9 @@ module wh_bpu_btb
   logic [WQ_DEPTH-1:0] q_valid;
   logic [IDX_W-1:0] q_idx[WQ_DEPTH];
   logic [WAY_W-1:0] q_way[WQ_DEPTH];
+  logic [WQ_DEPTH-1:0] q_probe;  // the set must be read before the write
+  logic [WQ_DEPTH-1:0] q_clear;
+  logic [WAY_W-1:0] q_clear_way[WQ_DEPTH];
   wh_bpu_btb_word_t q_word[WQ_DEPTH];
   logic [WQ_PTR_W-1:0] q_head;
   logic [WQ_PTR_W-1:0] q_tail;
@@ -113,8 +122,25 @@ module wh_bpu_btb
   // Training writes that arrive during the sweep are dropped. The queue
   // cannot drain while the sweep owns the port, and a full queue would hold
   // back training, which frees FTQ entries, until the sweep ends.
+  logic probe_rd;
+  logic probe_wait;
+  logic probe_done;
+  logic [WAY_W-1:0] probe_way;
+  logic probe_dup;
+  logic [WAY_W-1:0] probe_dup_way;
+
   assign push_take = push_valid && sweep_done;
-  assign pop = sweep_done && !read_req && q_valid[q_head];
+  assign probe_rd = sweep_done && !read_req && q_valid[q_head] && q_probe[q_head] && !probe_wait;
+  assign pop = sweep_done && !read_req && q_valid[q_head] && !q_probe[q_head] && !probe_wait;
+  assign probe_done = probe_wait;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      probe_wait <= 1'b0;
+    end else begin
+      probe_wait <= probe_rd;
+    end
+  end
 
   always_comb begin
     merge_slot = '0;
@@ -150,10 +176,20 @@ module wh_bpu_btb
       if (merge) begin
         q_word[merge_slot] <= push_word;
       end else begin
-        q_idx[q_tail]  <= push_idx;
-        q_way[q_tail]  <= push_way;
+        q_idx[q_tail] <= push_idx;
+        q_way[q_tail] <= push_way;
         q_word[q_tail] <= push_word;
+        q_probe[q_tail] <= push_alloc;
+        q_clear[q_tail] <= push_clear && (push_clear_way != push_way);
+        q_clear_way[q_tail] <= push_clear_way;
       end
+    end
+    // The probe result names the way, and any second copy is cleared.
+    if (probe_done) begin
+      q_probe[q_head] <= 1'b0;
+      q_way[q_head] <= probe_way;
+      q_clear[q_head] <= probe_dup;
+      q_clear_way[q_head] <= probe_dup_way;
     end
   end
 
@@ -181,16 +217,23 @@ module wh_bpu_btb
     logic [WORD_W-1:0] wdata;
     logic [WORD_W-1:0] word;
 
+    logic keep;
+    logic clear;
+
     always_comb begin
-      we = !sweep_done || (pop && (q_way[q_head] == WAY_W'(w)));
-      req = read_req || we;
+      keep = pop && (q_way[q_head] == WAY_W'(w));
+      clear = pop && q_clear[q_head] && (q_clear_way[q_head] == WAY_W'(w));
+      we = !sweep_done || keep || clear;
+      req = read_req || we || probe_rd;
       addr = read_idx;
       wdata = '0;
       if (!sweep_done) begin
         addr = sweep_idx;
-      end else if (we) begin
-        addr  = q_idx[q_head];
-        wdata = q_word[q_head];
+      end else if (we || probe_rd) begin
+        addr = q_idx[q_head];
+        if (keep) begin
+          wdata = q_word[q_head];
+        end
       end
     end
 
@@ -243,17 +286,22 @@ module wh_bpu_btb
     fwd_hit = |fwd_match;
   end
 
-  // Duplicate tags in one set can only come from an upset or from two
-  // allocations racing, so the lowest matching way is taken.
+  // Training reads the set before it allocates, so a set never holds a
+  // block twice. Should an upset make two ways match, the lowest wins and
+  // the block's training clears the other.
   always_comb begin
     hit = 1'b0;
     hit_way = '0;
     free_way = '0;
     free_found = 1'b0;
+    dup = 1'b0;
+    dup_way = '0;
     for (int w = WAYS - 1; w >= 0; w--) begin
       way_match[w] = match_read && rdata[w].valid && (rdata[w].tag == match_tag);
       way_free[w]  = match_read && !rdata[w].valid;
       if (way_match[w]) begin
+        dup = hit;
+        dup_way = hit ? hit_way : dup_way;
         hit = 1'b1;
         hit_way = WAY_W'(w);
       end
@@ -263,12 +311,51 @@ module wh_bpu_btb
       end
     end
     hit_entry = hit ? rdata[hit_way].entry : '0;
+    hit_known = 1'b1;
     if (fwd_hit) begin
       hit = 1'b1;
       hit_way = q_way[fwd_slot];
       hit_entry = q_word[fwd_slot].entry;
+      hit_known = !q_probe[fwd_slot];
+      dup = 1'b0;
     end
     alloc_way = free_found ? free_way : rotate;
+  end
+
+  // ---------------------------------------------------------------------------
+  // PROBE BEFORE ALLOCATION
+  // ---------------------------------------------------------------------------
+  logic [BTB_TAG_W-1:0] probe_tag;
+  logic [WAYS-1:0] probe_match;
+  logic probe_hit;
+  logic probe_free_found;
+  logic [WAY_W-1:0] probe_free_way;
+
+  assign probe_tag = q_word[q_head].tag;
+
+  always_comb begin
+    probe_hit = 1'b0;
+    probe_way = q_way[q_head];
+    probe_dup = 1'b0;
+    probe_dup_way = '0;
+    probe_free_found = 1'b0;
+    probe_free_way = '0;
+    for (int w = WAYS - 1; w >= 0; w--) begin
+      probe_match[w] = rdata[w].valid && (rdata[w].tag == probe_tag);
+      if (probe_match[w]) begin
+        probe_dup = probe_hit;
+        probe_dup_way = probe_hit ? probe_way : probe_dup_way;
+        probe_hit = 1'b1;
+        probe_way = WAY_W'(w);
+      end
+      if (!rdata[w].valid) begin
+        probe_free_found = 1'b1;
+        probe_free_way   = WAY_W'(w);
+      end
+    end
+    if (!probe_hit && probe_free_found) begin
+      probe_way = probe_free_way;
+    end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -307,6 +394,15 @@ module wh_bpu_btb
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(fwd_match));
   a_hit_needs_read :
   assert property (@(posedge clk) disable iff (!rst_n) hit |-> match_read);
+  a_no_duplicate :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(way_match));
+  a_probe_no_duplicate :
+  assert property (@(posedge clk) disable iff (!rst_n) probe_done |-> $onehot0(probe_match));
+  a_probe_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) probe_done |-> !match_read && !pop);
+  a_clear_other_way :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    pop && q_clear[q_head] |-> q_clear_way[q_head] != q_way[q_head]);
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

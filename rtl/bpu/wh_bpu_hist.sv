@@ -1,4 +1,4 @@
-// Speculative global and path history with checkpoint restore and replay of the redirecting block.
+// Speculative global, path and folded histories with checkpoint restore and replay of the redirecting block.
 module wh_bpu_hist
   import wh_pkg::*;
   import wh_bpu_pkg::*;
@@ -13,11 +13,19 @@ module wh_bpu_hist
     input wh_restart_t restart,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic ckpt_rd_valid,
+    // The return-stack part of the checkpoint goes to the return stack.
+    /* verilator lint_off UNUSEDSIGNAL */
     input wh_bpu_ckpt_t ckpt_rd,
 
     // History ahead of the P1 block
     output logic [GH_PTR_W-1:0] cur_gh_ptr,
-    output logic [  PATH_W-1:0] cur_path,
+    output logic [PATH_W-1:0] cur_path,
+    output wh_bpu_folds_t cur_folds,
+
+    // Registered copies for the table indices, without the replay
+    output logic replay,
+    output logic [PATH_W-1:0] idx_path,
+    output wh_bpu_folds_t idx_folds,
 
     input logic p1_fire,
     input wh_bpu_hupd_t p1_hupd,
@@ -26,6 +34,8 @@ module wh_bpu_hist
     input logic ovr_valid,
     input logic [GH_PTR_W-1:0] ovr_gh_ptr,
     input logic [PATH_W-1:0] ovr_path,
+    input wh_bpu_folds_t ovr_folds,  // the small build has no folds 4 and 5
+    /* verilator lint_on UNUSEDSIGNAL */
     input wh_bpu_hupd_t ovr_hupd
 );
 
@@ -125,6 +135,8 @@ module wh_bpu_hist
   assign now_path = replay_path;
   assign cur_gh_ptr = GH_PTR_W'(now_ptr);
   assign cur_path = now_path;
+  assign replay = replay_pending;
+  assign idx_path = path;
 
   always_comb begin
     next_ptr = now_ptr;
@@ -170,10 +182,7 @@ module wh_bpu_hist
   logic [GH_IDX_W-1:0] pend_base;
   logic [CNT_W-1:0] pend_n;
   logic [MAX_HIST_BITS-1:0] pend_bits;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // Read by the tagged direction predictor, which is not built yet.
   logic [GH_LEN-1:0] ghist;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -211,6 +220,124 @@ module wh_bpu_hist
       end
     end
   end
+
+  // ---------------------------------------------------------------------------
+  // FOLDED HISTORIES
+  // ---------------------------------------------------------------------------
+  // Every fold takes the same bits as the buffer write of this cycle. The
+  // bits that leave a window lie at least 11 places behind the write, so
+  // they have already landed in the buffer.
+  wh_bpu_folds_t folds;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wh_bpu_folds_t base_folds;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wh_bpu_folds_t now_folds;
+  wh_bpu_folds_t step_folds;
+
+  assign base_folds = use_ckpt ? ckpt_rd.folds : folds;
+
+  for (genvar f = 0; f < FOLDS_N; f++) begin : g_fold
+    localparam bit USED = (f < CFG.tage_tables) || (f >= MAX_TAGE_TABLES);
+    localparam int unsigned IDX_W = (f < MAX_TAGE_TABLES) ? $clog2(
+        CFG.tage_entries
+    ) : $clog2(
+        CFG.ittage_entries
+    );
+    localparam int unsigned LEN = fold_len(CFG.tage_tables, f);
+
+    if (USED) begin : g_used
+      logic [MAX_HIST_BITS-1:0] outs;
+      wh_bpu_fold_t from;
+
+      always_comb begin
+        for (int j = 0; j < MAX_HIST_BITS; j++) begin
+          outs[j] = ghist[GH_IDX_W'(write_base+GH_IDX_W'(j)-GH_IDX_W'(LEN))];
+        end
+        from = ovr_valid ? ovr_folds[f] : base_folds[f];
+      end
+
+      if (IDX_W < FOLD_IDX_W) begin : g_pad
+        assign now_folds[f].idx[FOLD_IDX_W-1:IDX_W]  = '0;
+        assign step_folds[f].idx[FOLD_IDX_W-1:IDX_W] = '0;
+      end
+
+      wh_bpu_fold #(
+          .WIDTH (IDX_W),
+          .LENGTH(LEN)
+      ) u_now_idx (
+          .fold_in(base_folds[f].idx[IDX_W-1:0]),
+          .n(replay_n),
+          .bits(replay_bits),
+          .outs(outs),
+          .fold_out(now_folds[f].idx[IDX_W-1:0])
+      );
+      wh_bpu_fold #(
+          .WIDTH (PRED_TAG_W),
+          .LENGTH(LEN)
+      ) u_now_tag_a (
+          .fold_in(base_folds[f].tag_a),
+          .n(replay_n),
+          .bits(replay_bits),
+          .outs(outs),
+          .fold_out(now_folds[f].tag_a)
+      );
+      wh_bpu_fold #(
+          .WIDTH (PRED_TAG_W - 1),
+          .LENGTH(LEN)
+      ) u_now_tag_b (
+          .fold_in(base_folds[f].tag_b),
+          .n(replay_n),
+          .bits(replay_bits),
+          .outs(outs),
+          .fold_out(now_folds[f].tag_b)
+      );
+
+      wh_bpu_fold #(
+          .WIDTH (IDX_W),
+          .LENGTH(LEN)
+      ) u_step_idx (
+          .fold_in(from.idx[IDX_W-1:0]),
+          .n(write_n),
+          .bits(write_bits),
+          .outs(outs),
+          .fold_out(step_folds[f].idx[IDX_W-1:0])
+      );
+      wh_bpu_fold #(
+          .WIDTH (PRED_TAG_W),
+          .LENGTH(LEN)
+      ) u_step_tag_a (
+          .fold_in(from.tag_a),
+          .n(write_n),
+          .bits(write_bits),
+          .outs(outs),
+          .fold_out(step_folds[f].tag_a)
+      );
+      wh_bpu_fold #(
+          .WIDTH (PRED_TAG_W - 1),
+          .LENGTH(LEN)
+      ) u_step_tag_b (
+          .fold_in(from.tag_b),
+          .n(write_n),
+          .bits(write_bits),
+          .outs(outs),
+          .fold_out(step_folds[f].tag_b)
+      );
+    end else begin : g_unused
+      assign now_folds[f]  = '0;
+      assign step_folds[f] = '0;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      folds <= '0;
+    end else if (!restart.valid) begin
+      folds <= step_folds;
+    end
+  end
+
+  assign cur_folds = now_folds;
+  assign idx_folds = folds;
 
   // ---------------------------------------------------------------------------
   // ASSERTIONS

@@ -57,13 +57,109 @@ package wh_bpu_pkg;
   } wh_bpu_btb_word_t;
 
   // ---------------------------------------------------------------------------
+  // DIRECTION AND INDIRECT PREDICTORS
+  // ---------------------------------------------------------------------------
+  localparam int unsigned MAX_TAGE_TABLES = 6;
+  localparam int unsigned MAX_ITTAGE_TABLES = 4;
+  localparam int unsigned FOLDS_N = MAX_TAGE_TABLES + MAX_ITTAGE_TABLES;
+  localparam int unsigned FOLD_IDX_W = 10;  // widest table index
+  localparam int unsigned PRED_TAG_W = 9;
+  localparam int unsigned PROV_W = 3;  // provider table plus one, zero for none
+  localparam int unsigned TAGE_CTR_W = 3;
+  localparam int unsigned BIM_CTR_W = 2;
+  localparam int unsigned CONF_W = 2;
+  localparam int unsigned EPOCH_W = 2;
+  localparam int unsigned USE_ALT_W = 4;
+  localparam int unsigned AGE_PERIOD_W = 11;  // epoch advances every 2,048 records
+  localparam int unsigned TGT_W = VA_W - 1;  // target[47:1]
+  localparam int unsigned BIM_BANKS = 8;
+  localparam int unsigned MAX_BIM_IDX_W = 13;
+
+  typedef struct packed {
+    logic [FOLD_IDX_W-1:0] idx;
+    logic [PRED_TAG_W-1:0] tag_a;
+    logic [PRED_TAG_W-2:0] tag_b;
+  } wh_bpu_fold_t;
+
+  // Folds 0 to 5 serve the TAGE tables, 6 to 9 the ITTAGE tables.
+  typedef wh_bpu_fold_t [FOLDS_N-1:0] wh_bpu_folds_t;
+
+  typedef struct packed {
+    logic valid;
+    logic [PRED_TAG_W-1:0] tag;
+    logic [TAGE_CTR_W-1:0] ctr;
+    logic u;
+    logic [EPOCH_W-1:0] epoch;
+  } wh_tage_row_t;
+
+  typedef struct packed {
+    logic valid;
+    logic [PRED_TAG_W-1:0] tag;
+    logic [TGT_W-1:0] target;
+    logic [CONF_W-1:0] conf;
+    logic u;
+    logic [EPOCH_W-1:0] epoch;
+  } wh_ittage_row_t;
+
+  typedef logic [1:0][BIM_CTR_W-1:0] wh_bim_row_t;
+
+  typedef struct packed {
+    logic [PROV_W-1:0] prov;
+    logic [TAGE_CTR_W-1:0] prov_ctr;
+    logic prov_u;  // as stored, before aging
+    logic [EPOCH_W-1:0] prov_epoch;
+    logic alt_dir;
+    logic dir;  // final direction
+    logic [MAX_TAGE_TABLES-1:0] useful;  // aged usefulness of each table's row
+    logic [BIM_CTR_W-1:0] bim_ctr;
+  } wh_tage_slot_meta_t;
+
+  typedef struct packed {
+    logic bim_read;
+    logic [MAX_BIM_IDX_W-1:0] bim_idx;
+    logic tage_read;
+    logic [MAX_TAGE_TABLES-1:0][FOLD_IDX_W-1:0] idx;
+    logic [MAX_TAGE_TABLES-1:0][PRED_TAG_W-1:0] tag;
+    wh_tage_slot_meta_t [1:0] slot;
+  } wh_tage_meta_t;
+
+  typedef struct packed {
+    logic read;
+    logic [PROV_W-1:0] prov;
+    logic [CONF_W-1:0] prov_conf;
+    logic prov_u;
+    logic [EPOCH_W-1:0] prov_epoch;
+    logic [TGT_W-1:0] prov_target;
+    logic [MAX_ITTAGE_TABLES-1:0] useful;
+    logic [MAX_ITTAGE_TABLES-1:0][FOLD_IDX_W-1:0] idx;
+    logic [MAX_ITTAGE_TABLES-1:0][PRED_TAG_W-1:0] tag;
+  } wh_ittage_meta_t;
+
+  // Table writes of one training record.
+  typedef struct packed {
+    logic bim_we;
+    logic [MAX_BIM_IDX_W-1:0] bim_idx;
+    wh_bim_row_t bim_row;
+    logic [MAX_TAGE_TABLES-1:0][1:0] tage_we;
+    logic [MAX_TAGE_TABLES-1:0][FOLD_IDX_W-1:0] tage_idx;
+    wh_tage_row_t [MAX_TAGE_TABLES-1:0][1:0] tage_row;
+    logic [MAX_ITTAGE_TABLES-1:0] ittage_we;
+    logic [MAX_ITTAGE_TABLES-1:0][FOLD_IDX_W-1:0] ittage_idx;
+    wh_ittage_row_t [MAX_ITTAGE_TABLES-1:0] ittage_row;
+  } wh_pred_wr_t;
+
+  // ---------------------------------------------------------------------------
   // PER-BLOCK STATE KEPT BY THE FTQ
   // ---------------------------------------------------------------------------
   typedef struct packed {
+    wh_tage_meta_t tage;
+    wh_ittage_meta_t ittage;
     logic btb_read;  // the main BTB was looked up for this block
     logic btb_hit;
     logic [WAY_W-1:0] btb_way;
     logic [WAY_W-1:0] btb_alloc_way;
+    logic btb_dup;  // a second way matched, which training clears
+    logic [WAY_W-1:0] btb_dup_way;
     wh_bpu_entry_t btb_entry;  // main BTB entry as read
   } wh_bpu_meta_t;
 
@@ -76,6 +172,8 @@ package wh_bpu_pkg;
   // History before the block, plus the conditional branches the block was
   // predicted to hold, so that a redirect inside it can replay them.
   typedef struct packed {
+    wh_ras_ckpt_t ras;
+    wh_bpu_folds_t folds;
     logic [GH_PTR_W-1:0] gh_ptr;
     logic [PATH_W-1:0] path;
     wh_bpu_conds_t conds;
@@ -93,6 +191,15 @@ package wh_bpu_pkg;
   // ---------------------------------------------------------------------------
   // HELPERS
   // ---------------------------------------------------------------------------
+  // History length of fold f: TAGE tables first, then the ITTAGE tables.
+  function automatic int unsigned fold_len(input int unsigned tage_tables, input int unsigned f);
+    int unsigned large_len[MAX_TAGE_TABLES] = '{16, 28, 48, 84, 147, 256};
+    int unsigned small_len[MAX_TAGE_TABLES] = '{16, 40, 102, 256, 256, 256};
+    int unsigned ind_len[MAX_ITTAGE_TABLES] = '{16, 28, 48, 84};
+    if (f >= MAX_TAGE_TABLES) return ind_len[f-MAX_TAGE_TABLES];
+    return (tage_tables > 4) ? large_len[f] : small_len[f];
+  endfunction
+
   // Rotate by two and fold in the low address bits of a taken transfer.
   function automatic logic [PATH_W-1:0] path_next(input logic [PATH_W-1:0] path,
                                                   input logic [PATH_SRC_W-1:0] src);

@@ -34,7 +34,23 @@ module wh_bpu_train
     output logic btb_push,
     output logic [VA_W-1:0] btb_push_start,
     output logic [WAY_W-1:0] btb_push_way,
-    output wh_bpu_entry_t btb_push_entry
+    output logic btb_push_alloc,  // no lookup hit, so the set is read first
+    output logic btb_push_clear,  // the lookup found a second matching way
+    output logic [WAY_W-1:0] btb_push_clear_way,
+    output wh_bpu_entry_t btb_push_entry,
+
+    // Direction and indirect predictors
+    input logic pred_room,
+    output logic rec_held,
+    output logic rec_usable,
+    output wh_tage_meta_t tage_meta,
+    output wh_ittage_meta_t ittage_meta,
+    output logic [1:0] cond_valid,
+    output logic [1:0] cond_taken,
+    output logic ind_valid,
+    output logic [VA_W-1:0] ind_target,
+    input logic [1:0] dir_valid,
+    input logic [1:0] dir
 );
 
   localparam int unsigned WIN_PARCELS = CFG.fetch_bytes / 2;
@@ -58,7 +74,8 @@ module wh_bpu_train
   logic accept;
 
   // Every record in flight may need one queue row.
-  assign train_ready = (WQ_CNT_W'(queue_count) + WQ_CNT_W'(rec_valid)) < WQ_CNT_W'(WQ_DEPTH);
+  assign train_ready = ((WQ_CNT_W'(queue_count) + WQ_CNT_W'(rec_valid)) < WQ_CNT_W'(WQ_DEPTH)) &&
+      pred_room;
   assign accept = train_valid && train_ready;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -210,6 +227,22 @@ module wh_bpu_train
   end
 
   assign start_upper  = rec.start[VA_W-1:TGT_UP_LSB];
+
+  // Outcomes for the direction and indirect predictors, by slot
+  always_comb begin
+    for (int s = 0; s < 2; s++) begin
+      cond_valid[s] = seen_slot[s].valid && (seen_slot[s].kind == CFI_BRANCH);
+      cond_taken[s] = seen_slot[s].taken;
+    end
+    ind_valid = seen_slot[1].valid && seen_slot[1].taken &&
+        ((seen_slot[1].kind == CFI_IND) || (seen_slot[1].kind == CFI_ICALL));
+    ind_target = seen_slot[1].target;
+  end
+
+  assign rec_held = rec_valid;
+  assign rec_usable = rec_valid && usable;
+  assign tage_meta = meta.tage;
+  assign ittage_meta = meta.ittage;
   assign region_upper = seen_slot[1].target[VA_W-1:TGT_UP_LSB];
 
   always_comb begin
@@ -221,7 +254,10 @@ module wh_bpu_train
       enc_slot[s].off = seen_slot[s].off;
       enc_slot[s].kind = seen_slot[s].kind;
       enc_slot[s].rvc = seen_slot[s].rvc;
-      enc_slot[s].dir = (seen_slot[s].kind == CFI_BRANCH) && seen_slot[s].taken;
+      // The direction bit follows the bimodal counter once the tables run,
+      // so that P3 agrees with it on a steady loop.
+      enc_slot[s].dir = (seen_slot[s].kind == CFI_BRANCH) &&
+          (dir_valid[s] ? dir[s] : seen_slot[s].taken);
       enc_slot[s].lo = seen_slot[s].target[TGT_LO_W:1];
       far[s] = 1'b0;
       if (up == start_upper) begin
@@ -336,6 +372,9 @@ module wh_bpu_train
   assign btb_push = rec_valid && usable && (btb_hit ? (btb_new != btb_old) : alloc_ok);
   assign btb_push_start = rec.start;
   assign btb_push_way = btb_hit ? meta.btb_way : meta.btb_alloc_way;
+  assign btb_push_alloc = !btb_hit;
+  assign btb_push_clear = btb_hit && meta.btb_dup;
+  assign btb_push_clear_way = meta.btb_dup_way;
   assign btb_push_entry = btb_new;
 
   assign region_alloc = far[1] && (ubtb_write || btb_push);

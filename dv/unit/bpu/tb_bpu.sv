@@ -131,6 +131,19 @@ module tb;
   logic train_ready;
   wh_train_t train;
   logic ras_full_stall;
+  logic tage_en;
+  logic ittage_en;
+  wh_ras_ckpt_t ras_ckpt;
+  logic ras_full;
+  logic ras_act_valid;
+  wh_ras_act_t ras_act;
+  logic ras_ovr_valid;
+  wh_ras_ckpt_t ras_ovr_ckpt;
+  wh_ras_act_t ras_ovr_act;
+  logic ras_ckpt_rd_valid;
+  wh_ras_ckpt_t ras_ckpt_rd;
+  logic call_pred_valid;
+  wh_call_pred_t call_pred;
 
   wh_bpu #(
       .CFG(CFG)
@@ -155,7 +168,20 @@ module tb;
       .train_valid(train_valid),
       .train_ready(train_ready),
       .train(train),
-      .ras_full_stall(ras_full_stall)
+      .ras_full_stall(ras_full_stall),
+      .tage_en(tage_en),
+      .ittage_en(ittage_en),
+      .ras_ckpt(ras_ckpt),
+      .ras_full(ras_full),
+      .ras_act_valid(ras_act_valid),
+      .ras_act(ras_act),
+      .ras_ovr_valid(ras_ovr_valid),
+      .ras_ovr_ckpt(ras_ovr_ckpt),
+      .ras_ovr_act(ras_ovr_act),
+      .ras_ckpt_rd_valid(ras_ckpt_rd_valid),
+      .ras_ckpt_rd(ras_ckpt_rd),
+      .call_pred_valid(call_pred_valid),
+      .call_pred(call_pred)
   );
 
   initial begin
@@ -378,11 +404,15 @@ module tb;
     flush   = '0;
   endtask
 
+  // Ready is sampled before the edge that takes the record.
   task automatic send_train(wh_train_t record);
+    bit taken;
     train = record;
     train_valid = 1'b1;
-    step();
-    while (!train_ready) step();
+    do begin
+      taken = train_ready;
+      step();
+    end while (!taken);
     train_valid = 1'b0;
     train = '0;
   endtask
@@ -902,6 +932,10 @@ module tb;
     train = '0;
     train_valid = 1'b0;
     ftq_wr_ready = 1'b1;
+    tage_en = 1'b1;
+    ittage_en = 1'b1;
+    ras_ckpt = '0;
+    ras_full = 1'b0;
     rst_n = 1'b0;
     step(3);
     rst_n = 1'b1;

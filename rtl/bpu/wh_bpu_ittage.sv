@@ -1,0 +1,242 @@
+// ITTAGE indirect target predictor: tagged tables read at P1, matched at P2, selected at P3.
+module wh_bpu_ittage
+  import wh_pkg::*;
+  import wh_bpu_pkg::*;
+#(
+    parameter wh_cfg_t CFG = WH_CFG_LARGE
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // P1 read
+    input logic read_req,
+    // The hashes read the low parcel address bits only.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic [VA_W-1:0] read_start,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic [PATH_W-1:0] read_path,
+    // Folds 0 to 5 belong to the TAGE tables.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input wh_bpu_folds_t read_folds,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // P2 to P3
+    input logic p2_advance,
+    input logic [EPOCH_W-1:0] epoch,
+
+    // P3 selection
+    output logic p3_hit,
+    output logic [VA_W-1:0] p3_target,
+    output wh_ittage_meta_t p3_meta,
+
+    // Training writes, never in a read cycle
+    input logic wr_valid,
+    // The TAGE part of the write belongs to the other table set.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input wh_pred_wr_t wr,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    output logic sweep_done
+);
+
+  localparam int unsigned TABLES = CFG.ittage_tables;
+  localparam int unsigned ENTRIES = CFG.ittage_entries;
+  localparam int unsigned IDX_W = $clog2(ENTRIES);
+  localparam int unsigned ROW_W = $bits(wh_ittage_row_t);
+
+  // ---------------------------------------------------------------------------
+  // SWEEP
+  // ---------------------------------------------------------------------------
+  logic [IDX_W-1:0] sweep_idx;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sweep_idx  <= '0;
+      sweep_done <= 1'b0;
+    end else if (!sweep_done) begin
+      sweep_idx <= sweep_idx + IDX_W'(1);
+      if (sweep_idx == IDX_W'(ENTRIES - 1)) begin
+        sweep_done <= 1'b1;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // P1 INDEX AND TAG
+  // ---------------------------------------------------------------------------
+  localparam int unsigned HASH_W = IDX_W + PRED_TAG_W;
+
+  logic [HASH_W-1:0] parcel;
+  logic [IDX_W-1:0] path_hash;
+  logic [IDX_W-1:0] idx[TABLES];
+  logic [PRED_TAG_W-1:0] tag[TABLES];
+
+  assign parcel = read_start[HASH_W:1];
+
+  always_comb begin
+    path_hash = '0;
+    for (int i = 0; i < PATH_W; i++) begin
+      path_hash[i%IDX_W] ^= read_path[i];
+    end
+  end
+
+  always_comb begin
+    for (int t = 0; t < TABLES; t++) begin
+      idx[t] = parcel[IDX_W-1:0] ^ parcel[2*IDX_W-1:IDX_W] ^ path_hash ^
+          read_folds[MAX_TAGE_TABLES+t].idx[IDX_W-1:0];
+      tag[t] = parcel[IDX_W+:PRED_TAG_W] ^ read_folds[MAX_TAGE_TABLES+t].tag_a ^
+          {read_folds[MAX_TAGE_TABLES+t].tag_b, 1'b0};
+    end
+  end
+
+  logic rd_valid;
+  logic [IDX_W-1:0] rd_idx[TABLES];
+  logic [PRED_TAG_W-1:0] rd_tag[TABLES];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_valid <= 1'b0;
+    end else begin
+      rd_valid <= read_req;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (read_req) begin
+      for (int t = 0; t < TABLES; t++) begin
+        rd_idx[t] <= idx[t];
+        rd_tag[t] <= tag[t];
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // TABLES
+  // ---------------------------------------------------------------------------
+  wh_ittage_row_t rdata[TABLES];
+
+  for (genvar t = 0; t < TABLES; t++) begin : g_table
+    logic req;
+    logic we;
+    logic [IDX_W-1:0] addr;
+    logic [ROW_W-1:0] wdata;
+    logic [ROW_W-1:0] word;
+
+    always_comb begin
+      we = !sweep_done || (wr_valid && wr.ittage_we[t]);
+      req = we || read_req;
+      addr = idx[t];
+      wdata = '0;
+      if (!sweep_done) begin
+        addr = sweep_idx;
+      end else if (we) begin
+        addr  = wr.ittage_idx[t][IDX_W-1:0];
+        wdata = wr.ittage_row[t];
+      end
+    end
+
+    wh_ram_1rw #(
+        .DEPTH(ENTRIES),
+        .WIDTH(ROW_W)
+    ) u_ram (
+        .clk(clk),
+        .req(req),
+        .we(we),
+        .addr(addr),
+        .wdata(wdata),
+        .rdata(word)
+    );
+
+    assign rdata[t] = wh_ittage_row_t'(word);
+  end
+
+  // ---------------------------------------------------------------------------
+  // P2 MATCH AND P3 STAGE
+  // ---------------------------------------------------------------------------
+  logic [TABLES-1:0] p2_hit;
+  logic [TABLES-1:0] p2_useful;
+
+  always_comb begin
+    for (int t = 0; t < TABLES; t++) begin
+      p2_hit[t] = rd_valid && rdata[t].valid && (rdata[t].tag == rd_tag[t]);
+      p2_useful[t] = rd_valid && rdata[t].u && (rdata[t].epoch == epoch);
+    end
+  end
+
+  logic q_valid;
+  logic [IDX_W-1:0] q_idx[TABLES];
+  logic [PRED_TAG_W-1:0] q_tag[TABLES];
+  logic [TABLES-1:0] q_hit;
+  logic [TABLES-1:0] q_useful;
+  wh_ittage_row_t q_row[TABLES];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      q_valid <= 1'b0;
+    end else if (p2_advance) begin
+      q_valid <= rd_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (p2_advance) begin
+      q_hit <= p2_hit;
+      q_useful <= p2_useful;
+      for (int t = 0; t < TABLES; t++) begin
+        q_idx[t] <= rd_idx[t];
+        q_tag[t] <= rd_tag[t];
+        q_row[t] <= rd_valid ? rdata[t] : '0;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // P3 SELECT
+  // ---------------------------------------------------------------------------
+  always_comb begin
+    logic [PROV_W-1:0] prov;
+    prov = '0;
+    for (int t = 0; t < TABLES; t++) begin
+      if (q_hit[t]) begin
+        prov = PROV_W'(t + 1);
+      end
+    end
+
+    p3_meta = '0;
+    p3_meta.read = q_valid;
+    p3_meta.prov = prov;
+    p3_meta.useful = MAX_ITTAGE_TABLES'(q_useful);
+    for (int t = 0; t < TABLES; t++) begin
+      p3_meta.idx[t] = FOLD_IDX_W'(q_idx[t]);
+      p3_meta.tag[t] = q_tag[t];
+    end
+    p3_hit = prov != '0;
+    p3_target = '0;
+    if (p3_hit) begin
+      p3_meta.prov_conf = q_row[prov-1].conf;
+      p3_meta.prov_u = q_row[prov-1].u;
+      p3_meta.prov_epoch = q_row[prov-1].epoch;
+      p3_meta.prov_target = q_row[prov-1].target;
+      p3_target = {q_row[prov-1].target, 1'b0};
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // ASSERTIONS
+  // ---------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  initial begin
+    assert (TABLES == MAX_ITTAGE_TABLES);
+    assert (IDX_W <= FOLD_IDX_W);
+  end
+
+  // The reset in disable iff is not a synchronous reset of any flop.
+  /* verilator lint_off SYNCASYNCNET */
+  a_no_read_in_sweep :
+  assert property (@(posedge clk) disable iff (!rst_n) read_req |-> sweep_done);
+  a_no_write_on_read :
+  assert property (@(posedge clk) disable iff (!rst_n) wr_valid |-> !read_req && sweep_done);
+  /* verilator lint_on SYNCASYNCNET */
+`endif
+
+endmodule

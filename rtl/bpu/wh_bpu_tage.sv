@@ -1,0 +1,350 @@
+// TAGE direction predictor: bimodal base and tagged tables, read at P1, matched at P2, selected at P3.
+module wh_bpu_tage
+  import wh_pkg::*;
+  import wh_bpu_pkg::*;
+#(
+    parameter wh_cfg_t CFG = WH_CFG_LARGE
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // P1 read
+    input logic read_req,
+    input logic read_tagged,  // low for the first block after a restart
+    // The hashes read the low parcel address bits only.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic [VA_W-1:0] read_start,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input wh_bpu_folds_t read_folds,
+
+    // P2 to P3
+    input logic p2_advance,
+    input logic [EPOCH_W-1:0] epoch,
+
+    // P3 selection
+    input logic tage_en,
+    input logic [USE_ALT_W-1:0] use_alt,
+    output logic p3_read,
+    output logic [1:0] p3_dir,
+    output wh_tage_meta_t p3_meta,
+
+    // Training writes, never in a read cycle
+    input logic wr_valid,
+    // The ITTAGE part of the write belongs to the other table set.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input wh_pred_wr_t wr,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    output logic sweep_done
+);
+
+  localparam int unsigned TABLES = CFG.tage_tables;
+  localparam int unsigned ENTRIES = CFG.tage_entries;
+  localparam int unsigned IDX_W = $clog2(ENTRIES);
+  localparam int unsigned BIM_IDX_W = $clog2(CFG.bim_entries);
+  localparam int unsigned BANK_W = $clog2(BIM_BANKS);
+  localparam int unsigned ROW_W = $bits(wh_tage_row_t);
+  localparam int unsigned BIM_W = $bits(wh_bim_row_t);
+  localparam wh_bim_row_t BIM_INIT = {2'b01, 2'b01};  // weakly not taken
+
+  // ---------------------------------------------------------------------------
+  // SWEEP
+  // ---------------------------------------------------------------------------
+  logic [IDX_W-1:0] sweep_idx;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sweep_idx  <= '0;
+      sweep_done <= 1'b0;
+    end else if (!sweep_done) begin
+      sweep_idx <= sweep_idx + IDX_W'(1);
+      if (sweep_idx == IDX_W'(ENTRIES - 1)) begin
+        sweep_done <= 1'b1;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // P1 INDEX AND TAG
+  // ---------------------------------------------------------------------------
+  localparam int unsigned HASH_W = (2 * BIM_IDX_W > IDX_W + PRED_TAG_W) ? 2 * BIM_IDX_W :
+      IDX_W + PRED_TAG_W;
+
+  logic [HASH_W-1:0] parcel;
+  logic [BIM_IDX_W-1:0] bim_idx;
+  logic [IDX_W-1:0] idx[TABLES];
+  logic [PRED_TAG_W-1:0] tag[TABLES];
+
+  assign parcel  = read_start[HASH_W:1];
+  assign bim_idx = parcel[BIM_IDX_W-1:0] ^ parcel[2*BIM_IDX_W-1:BIM_IDX_W];
+
+  always_comb begin
+    for (int t = 0; t < TABLES; t++) begin
+      idx[t] = parcel[IDX_W-1:0] ^ parcel[2*IDX_W-1:IDX_W] ^ read_folds[t].idx[IDX_W-1:0];
+      tag[t] = parcel[IDX_W+:PRED_TAG_W] ^ read_folds[t].tag_a ^ {read_folds[t].tag_b, 1'b0};
+    end
+  end
+
+  logic rd_bim;
+  logic rd_tagged;
+  logic [BIM_IDX_W-1:0] rd_bim_idx;
+  logic [IDX_W-1:0] rd_idx[TABLES];
+  logic [PRED_TAG_W-1:0] rd_tag[TABLES];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_bim <= 1'b0;
+      rd_tagged <= 1'b0;
+    end else begin
+      rd_bim <= read_req;
+      rd_tagged <= read_req && read_tagged;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (read_req) begin
+      rd_bim_idx <= bim_idx;
+      for (int t = 0; t < TABLES; t++) begin
+        rd_idx[t] <= idx[t];
+        rd_tag[t] <= tag[t];
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // BIMODAL BANKS
+  // ---------------------------------------------------------------------------
+  // Eight banks, so that the sweep of the bimodal table takes as long as
+  // the sweep of a tagged table.
+  wh_bim_row_t bim_rdata[BIM_BANKS];
+  logic [BANK_W-1:0] wr_bank;
+
+  assign wr_bank = wr.bim_idx[BANK_W-1:0];
+
+  for (genvar b = 0; b < BIM_BANKS; b++) begin : g_bank
+    logic req;
+    logic we;
+    logic [IDX_W-1:0] addr;
+    logic [BIM_W-1:0] wdata;
+    logic [BIM_W-1:0] word;
+
+    always_comb begin
+      we = !sweep_done || (wr_valid && wr.bim_we && (wr_bank == BANK_W'(b)));
+      req = we || (read_req && (bim_idx[BANK_W-1:0] == BANK_W'(b)));
+      addr = bim_idx[BIM_IDX_W-1:BANK_W];
+      wdata = BIM_INIT;
+      if (!sweep_done) begin
+        addr = sweep_idx;
+      end else if (we) begin
+        addr  = wr.bim_idx[BIM_IDX_W-1:BANK_W];
+        wdata = wr.bim_row;
+      end
+    end
+
+    wh_ram_1rw #(
+        .DEPTH(ENTRIES),
+        .WIDTH(BIM_W)
+    ) u_ram (
+        .clk(clk),
+        .req(req),
+        .we(we),
+        .addr(addr),
+        .wdata(wdata),
+        .rdata(word)
+    );
+
+    assign bim_rdata[b] = wh_bim_row_t'(word);
+  end
+
+  // ---------------------------------------------------------------------------
+  // TAGGED TABLES
+  // ---------------------------------------------------------------------------
+  // One RAM per table and slot, so that a training write of one slot needs
+  // nothing of the other.
+  wh_tage_row_t rdata[TABLES][2];
+
+  for (genvar t = 0; t < TABLES; t++) begin : g_table
+    for (genvar s = 0; s < 2; s++) begin : g_slot
+      logic req;
+      logic we;
+      logic [IDX_W-1:0] addr;
+      logic [ROW_W-1:0] wdata;
+      logic [ROW_W-1:0] word;
+
+      always_comb begin
+        we = !sweep_done || (wr_valid && wr.tage_we[t][s]);
+        req = we || (read_req && read_tagged);
+        addr = idx[t];
+        wdata = '0;
+        if (!sweep_done) begin
+          addr = sweep_idx;
+        end else if (we) begin
+          addr  = wr.tage_idx[t][IDX_W-1:0];
+          wdata = wr.tage_row[t][s];
+        end
+      end
+
+      wh_ram_1rw #(
+          .DEPTH(ENTRIES),
+          .WIDTH(ROW_W)
+      ) u_ram (
+          .clk(clk),
+          .req(req),
+          .we(we),
+          .addr(addr),
+          .wdata(wdata),
+          .rdata(word)
+      );
+
+      assign rdata[t][s] = wh_tage_row_t'(word);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // P2 MATCH
+  // ---------------------------------------------------------------------------
+  logic [1:0][TABLES-1:0] p2_hit;
+  logic [1:0][TABLES-1:0] p2_useful;
+  wh_bim_row_t p2_bim;
+
+  always_comb begin
+    for (int s = 0; s < 2; s++) begin
+      for (int t = 0; t < TABLES; t++) begin
+        p2_hit[s][t] = rd_tagged && rdata[t][s].valid && (rdata[t][s].tag == rd_tag[t]);
+        p2_useful[s][t] = rd_tagged && rdata[t][s].u && (rdata[t][s].epoch == epoch);
+      end
+    end
+    p2_bim = rd_bim ? bim_rdata[rd_bim_idx[BANK_W-1:0]] : BIM_INIT;
+  end
+
+  // ---------------------------------------------------------------------------
+  // P3 STAGE
+  // ---------------------------------------------------------------------------
+  logic q_bim;
+  logic q_tagged;
+  logic [BIM_IDX_W-1:0] q_bim_idx;
+  logic [IDX_W-1:0] q_idx[TABLES];
+  logic [PRED_TAG_W-1:0] q_tag[TABLES];
+  logic [1:0][TABLES-1:0] q_hit;
+  logic [1:0][TABLES-1:0] q_useful;
+  wh_tage_row_t q_row[TABLES][2];
+  wh_bim_row_t q_bim_row;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      q_bim <= 1'b0;
+      q_tagged <= 1'b0;
+    end else if (p2_advance) begin
+      q_bim <= rd_bim;
+      q_tagged <= rd_tagged;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (p2_advance) begin
+      q_bim_idx <= rd_bim_idx;
+      q_hit <= p2_hit;
+      q_useful <= p2_useful;
+      q_bim_row <= p2_bim;
+      for (int t = 0; t < TABLES; t++) begin
+        q_idx[t] <= rd_idx[t];
+        q_tag[t] <= rd_tag[t];
+        for (int s = 0; s < 2; s++) begin
+          q_row[t][s] <= rd_tagged ? rdata[t][s] : '0;
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // P3 SELECT
+  // ---------------------------------------------------------------------------
+  always_comb begin
+    p3_meta = '0;
+    p3_dir = '0;
+    p3_meta.bim_read = q_bim;
+    p3_meta.bim_idx = MAX_BIM_IDX_W'(q_bim_idx);
+    p3_meta.tage_read = q_tagged;
+    for (int t = 0; t < TABLES; t++) begin
+      p3_meta.idx[t] = FOLD_IDX_W'(q_idx[t]);
+      p3_meta.tag[t] = q_tag[t];
+    end
+
+    for (int s = 0; s < 2; s++) begin
+      logic [PROV_W-1:0] prov;
+      logic [PROV_W-1:0] alt;
+      logic bim_dir;
+      logic prov_dir;
+      logic alt_dir;
+      logic weak_ctr;
+      logic newish;
+      logic [TAGE_CTR_W-1:0] prov_ctr;
+
+      prov = '0;
+      alt  = '0;
+      for (int t = 0; t < TABLES; t++) begin
+        if (q_hit[s][t]) begin
+          alt  = prov;
+          prov = PROV_W'(t + 1);
+        end
+      end
+
+      bim_dir = q_bim_row[s][BIM_CTR_W-1];
+      prov_ctr = '0;
+      prov_dir = bim_dir;
+      alt_dir = bim_dir;
+      newish = 1'b0;
+      weak_ctr = 1'b0;
+      if (alt != '0) begin
+        alt_dir = q_row[alt-1][s].ctr[TAGE_CTR_W-1];
+      end
+      if (prov != '0) begin
+        prov_ctr = q_row[prov-1][s].ctr;
+        prov_dir = prov_ctr[TAGE_CTR_W-1];
+        weak_ctr = (prov_ctr == TAGE_CTR_W'(3)) || (prov_ctr == TAGE_CTR_W'(4));
+        newish = weak_ctr && !q_useful[s][prov-1];
+        p3_meta.slot[s].prov_u = q_row[prov-1][s].u;
+        p3_meta.slot[s].prov_epoch = q_row[prov-1][s].epoch;
+      end
+
+      p3_meta.slot[s].prov = prov;
+      p3_meta.slot[s].prov_ctr = prov_ctr;
+      p3_meta.slot[s].alt_dir = alt_dir;
+      p3_meta.slot[s].useful = MAX_TAGE_TABLES'(q_useful[s]);
+      p3_meta.slot[s].bim_ctr = q_bim_row[s];
+      if (!tage_en) begin
+        p3_dir[s] = bim_dir;
+      end else if (newish && use_alt[USE_ALT_W-1]) begin
+        p3_dir[s] = alt_dir;
+      end else begin
+        p3_dir[s] = prov_dir;
+      end
+      p3_meta.slot[s].dir = p3_dir[s];
+    end
+  end
+
+  assign p3_read = q_bim;
+
+  // ---------------------------------------------------------------------------
+  // ASSERTIONS
+  // ---------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  initial begin
+    assert (TABLES <= MAX_TAGE_TABLES && TABLES + 1 < (1 << PROV_W));
+    assert (IDX_W <= FOLD_IDX_W && BIM_IDX_W <= MAX_BIM_IDX_W);
+    assert (CFG.bim_entries == BIM_BANKS * ENTRIES);
+    assert (HASH_W < VA_W);
+  end
+
+  // The reset in disable iff is not a synchronous reset of any flop.
+  /* verilator lint_off SYNCASYNCNET */
+  a_no_read_in_sweep :
+  assert property (@(posedge clk) disable iff (!rst_n) read_req |-> sweep_done);
+  a_no_write_on_read :
+  assert property (@(posedge clk) disable iff (!rst_n) wr_valid |-> !read_req && sweep_done);
+  a_tagged_needs_read :
+  assert property (@(posedge clk) disable iff (!rst_n) q_tagged |-> q_bim);
+  /* verilator lint_on SYNCASYNCNET */
+`endif
+
+endmodule
