@@ -229,8 +229,11 @@ module wh_bpu
   // cycle. The port is given without the override, which comes from this
   // cycle's BTB compare and is too late to steer the RAM address, so an
   // override cycle wastes its read. A restart cycle still leaves the port to
-  // the training queue, because the queue drains mostly there.
-  assign btb_yield = (btb_queue_full || pred_queue_full) && btb_sweep_done;
+  // the training queue, because the queue drains mostly there. The cycle
+  // after a restart never yields, to keep the redirect latency. The BTB
+  // queue cannot overflow then, because training takes a record only when
+  // the queue has a row for it, and the predictor queue drops the record.
+  assign btb_yield = (btb_queue_full || pred_queue_full) && btb_sweep_done && !hist_replay;
   assign p1_push = p1_block.taken && (ras_op_of(p1_block.cfi_kind) == RAS_PUSH);
   assign ras_full_stall = p1_active && !btb_yield && !restart.valid && !ovr_fire && p1_push &&
       ras_full;
@@ -652,8 +655,6 @@ module wh_bpu
   logic [TGT_UP_W-1:0] region_upper;
   logic [REGION_W-1:0] region_idx;
   logic region_alloc;
-  logic pred_room;
-  logic rec_held;
   logic rec_usable;
   wh_tage_meta_t train_tage_meta;
   wh_ittage_meta_t train_ittage_meta;
@@ -703,8 +704,6 @@ module wh_bpu
       .btb_push_clear(btb_push_clear),
       .btb_push_clear_way(btb_push_clear_way),
       .btb_push_entry(btb_push_entry),
-      .pred_room(pred_room),
-      .rec_held(rec_held),
       .rec_usable(rec_usable),
       .tage_meta(train_tage_meta),
       .ittage_meta(train_ittage_meta),
@@ -725,7 +724,6 @@ module wh_bpu
       .ready(pred_ready),
       .tage_en(tage_en),
       .ittage_en(ittage_en),
-      .rec_held(rec_held),
       .rec_valid(rec_usable),
       .tage_meta(train_tage_meta),
       .ittage_meta(train_ittage_meta),
@@ -740,8 +738,7 @@ module wh_bpu
       .read_req(pred_read),
       .wr_valid(pred_wr_valid),
       .wr(pred_wr),
-      .queue_full(pred_queue_full),
-      .room(pred_room)
+      .queue_full(pred_queue_full)
   );
 
   // ---------------------------------------------------------------------------

@@ -15,7 +15,6 @@ module wh_bpu_pred_train
     input logic ittage_en,
 
     // Record in the training stage
-    input logic rec_held,  // a record is held, usable or not
     input logic rec_valid,
     input wh_tage_meta_t tage_meta,
     input wh_ittage_meta_t ittage_meta,
@@ -39,8 +38,7 @@ module wh_bpu_pred_train
     input logic read_req,
     output logic wr_valid,
     output wh_pred_wr_t wr,
-    output logic queue_full,
-    output logic room
+    output logic queue_full
 );
 
   localparam int unsigned TAGE_N = CFG.tage_tables;
@@ -247,7 +245,9 @@ module wh_bpu_pred_train
   // ---------------------------------------------------------------------------
   // WRITE QUEUE
   // ---------------------------------------------------------------------------
+  logic push_req;
   logic push;
+  logic drop;
   logic pop;
   logic [PQ_DEPTH-1:0] q_valid;
   wh_pred_wr_t q_wr[PQ_DEPTH];
@@ -255,8 +255,13 @@ module wh_bpu_pred_train
   logic [PQ_PTR_W-1:0] q_tail;
   logic [PQ_CNT_W-1:0] q_count;
 
-  assign push = counted && (w.bim_we || (|w.tage_we) || (|w.ittage_we));
+  // A full queue makes P1 yield, so it drains in the next cycle. Only in the
+  // cycle after a restart, which never yields, can a record find it full,
+  // and its writes are then dropped.
+  assign push_req = counted && (w.bim_we || (|w.tage_we) || (|w.ittage_we));
   assign pop = !read_req && q_valid[q_head];
+  assign drop = push_req && queue_full && !pop;
+  assign push = push_req && !drop;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -291,8 +296,6 @@ module wh_bpu_pred_train
   assign wr_valid = pop;
   assign wr = q_wr[q_head];
   assign queue_full = &q_valid;
-  // Every record in flight may need one row.
-  assign room = (PQ_CNT_W'(q_count) + PQ_CNT_W'(rec_held)) < PQ_CNT_W'(PQ_DEPTH);
 
   // ---------------------------------------------------------------------------
   // ASSERTIONS

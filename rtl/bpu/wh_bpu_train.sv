@@ -40,8 +40,6 @@ module wh_bpu_train
     output wh_bpu_entry_t btb_push_entry,
 
     // Direction and indirect predictors
-    input logic pred_room,
-    output logic rec_held,
     output logic rec_usable,
     output wh_tage_meta_t tage_meta,
     output wh_ittage_meta_t ittage_meta,
@@ -74,8 +72,7 @@ module wh_bpu_train
   logic accept;
 
   // Every record in flight may need one queue row.
-  assign train_ready = ((WQ_CNT_W'(queue_count) + WQ_CNT_W'(rec_valid)) < WQ_CNT_W'(WQ_DEPTH)) &&
-      pred_room;
+  assign train_ready = (WQ_CNT_W'(queue_count) + WQ_CNT_W'(rec_valid)) < WQ_CNT_W'(WQ_DEPTH);
   assign accept = train_valid && train_ready;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -239,7 +236,6 @@ module wh_bpu_train
     ind_target = seen_slot[1].target;
   end
 
-  assign rec_held = rec_valid;
   assign rec_usable = rec_valid && usable;
   assign tage_meta = meta.tage;
   assign ittage_meta = meta.ittage;

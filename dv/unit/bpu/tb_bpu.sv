@@ -917,6 +917,1066 @@ module tb;
     if (fires < 20) fail($sformatf("%0d blocks on the far pair after the near blocks", fires));
   endtask
 
+  // ---------------------------------------------------------------------------
+  // DIRECTION AND INDIRECT PREDICTOR MODEL
+  // ---------------------------------------------------------------------------
+  localparam int TAGE_N = CFG.tage_tables;
+  localparam int TAGE_IW = $clog2(CFG.tage_entries);
+  localparam int IT_N = CFG.ittage_tables;
+  localparam int IT_IW = $clog2(CFG.ittage_entries);
+  localparam int BIM_IW = $clog2(CFG.bim_entries);
+  localparam int HBITS = 300;
+
+  typedef struct {
+    bit [HBITS-1:0] h;  // newest bit at 0
+    int unsigned ptr;
+    logic [15:0] path;
+  } hstate_t;
+
+  function automatic int m_len(int f);
+    int large_len[6] = '{16, 28, 48, 84, 147, 256};
+    int small_len[6] = '{16, 40, 102, 256, 0, 0};
+    int ind_len[4] = '{16, 28, 48, 84};
+    if (f >= 6) return ind_len[f-6];
+    return (TAGE_N == 6) ? large_len[f] : small_len[f];
+  endfunction
+
+  function automatic longint unsigned m_fold(hstate_t st, int len, int width);
+    longint unsigned r = 0;
+    for (int i = 0; i < len; i++) begin
+      if (st.h[i]) r ^= longint'(1) << (i % width);
+    end
+    return r;
+  endfunction
+
+  function automatic hstate_t m_push(hstate_t st, bit b);
+    st.h = {st.h[HBITS-2:0], b};
+    st.ptr = (st.ptr + 1) % 512;
+    return st;
+  endfunction
+
+  function automatic logic [15:0] m_path(logic [15:0] p, logic [3:0] src);
+    return {p[13:0], p[15:14]} ^ {12'b0, src};
+  endfunction
+
+  function automatic hstate_t m_apply_block(hstate_t st, wh_block_t b);
+    if (b.br_valid) st = m_push(st, 1'b0);
+    if (b.taken && b.cfi_kind == CFI_BRANCH) st = m_push(st, 1'b1);
+    if (b.taken) st.path = m_path(st.path, b.start[4:1] + 4'(b.cfi_off >> 1));
+    return st;
+  endfunction
+
+  function automatic hstate_t m_replay(hstate_t st, wh_block_t b, wh_restart_t r);
+    if (b.br_valid && b.br_off < r.off) st = m_push(st, 1'b0);
+    if (b.taken && b.cfi_kind == CFI_BRANCH && b.cfi_off < r.off) st = m_push(st, 1'b1);
+    if (r.cfi == CFI_BRANCH) st = m_push(st, r.taken);
+    if (r.taken && r.cfi != CFI_NONE) st.path = m_path(st.path, r.inst_pc[4:1]);
+    return st;
+  endfunction
+
+  function automatic longint unsigned mask(int w);
+    return (longint'(1) << w) - 1;
+  endfunction
+
+  function automatic int m_bim_idx(logic [VA_W-1:0] s);
+    longint unsigned p = longint'(s) >> 1;
+    return int'((p ^ (p >> BIM_IW)) & mask(BIM_IW));
+  endfunction
+
+  function automatic int m_tage_idx(logic [VA_W-1:0] s, hstate_t st, int t);
+    longint unsigned p = longint'(s) >> 1;
+    return int'((p ^ (p >> TAGE_IW) ^ m_fold(st, m_len(t), TAGE_IW)) & mask(TAGE_IW));
+  endfunction
+
+  function automatic int m_tage_tag(logic [VA_W-1:0] s, hstate_t st, int t);
+    longint unsigned p = longint'(s) >> 1;
+    return int'(((p >> TAGE_IW) ^ m_fold(st, m_len(t), 9) ^ (m_fold(st, m_len(t), 8) << 1)) & 511);
+  endfunction
+
+  function automatic int m_it_idx(logic [VA_W-1:0] s, hstate_t st, int t);
+    longint unsigned p;
+    longint unsigned ph;
+    logic [15:0] pv;
+    p  = longint'(s) >> 1;
+    ph = 0;
+    pv = st.path;
+    for (int i = 0; i < 16; i++) begin
+      ph = ph ^ (longint'(pv[i]) << (i % IT_IW));
+    end
+    return int'((p ^ (p >> IT_IW) ^ ph ^ m_fold(st, m_len(6 + t), IT_IW)) & mask(IT_IW));
+  endfunction
+
+  function automatic int m_it_tag(logic [VA_W-1:0] s, hstate_t st, int t);
+    longint unsigned p = longint'(s) >> 1;
+    return int'(((p >> IT_IW) ^ m_fold(st, m_len(6 + t), 9) ^ (m_fold(st, m_len(6 + t), 8) << 1)) &
+                 511);
+  endfunction
+
+  // Tables
+  wh_bim_row_t m_bim[int];
+  wh_tage_row_t m_tage[int];  // key: table, slot, row
+  wh_ittage_row_t m_it[int];  // key: table, row
+  int m_epoch;
+  int m_use_alt;
+  int m_age;
+
+  function automatic int tkey(int t, int s, int row);
+    return (t * 2 + s) * 65536 + row;
+  endfunction
+
+  function automatic wh_bim_row_t m_bim_row(int idx);
+    return m_bim.exists(idx) ? m_bim[idx] : {2'b01, 2'b01};
+  endfunction
+
+  function automatic wh_tage_row_t m_tage_row(int t, int s, int row);
+    return m_tage.exists(tkey(t, s, row)) ? m_tage[tkey(t, s, row)] : '0;
+  endfunction
+
+  function automatic wh_ittage_row_t m_it_row(int t, int row);
+    return m_it.exists(tkey(t, 0, row)) ? m_it[tkey(t, 0, row)] : '0;
+  endfunction
+
+  // Expected metadata of a lookup
+  function automatic wh_tage_meta_t m_tage_meta(logic [VA_W-1:0] s, hstate_t st, bit tag_read);
+    wh_tage_meta_t m;
+    wh_bim_row_t brow;
+    m = '0;
+    m.bim_read = 1'b1;
+    m.bim_idx = MAX_BIM_IDX_W'(m_bim_idx(s));
+    m.tage_read = tag_read;
+    brow = m_bim_row(m_bim_idx(s));
+    if (tag_read) begin
+      for (int t = 0; t < TAGE_N; t++) begin
+        m.idx[t] = FOLD_IDX_W'(m_tage_idx(s, st, t));
+        m.tag[t] = PRED_TAG_W'(m_tage_tag(s, st, t));
+      end
+    end
+    for (int sl = 0; sl < 2; sl++) begin
+      int prov;
+      int alt;
+      bit bim_dir;
+      bit alt_dir;
+      bit prov_dir;
+      bit newish;
+      wh_tage_row_t rows[6];
+      prov = 0;
+      alt = 0;
+      for (int t = 0; t < TAGE_N; t++) begin
+        rows[t] = tag_read ? m_tage_row(t, sl, int'(m.idx[t])) : '0;
+        m.slot[sl].useful[t] = tag_read && rows[t].u && (int'(rows[t].epoch) == m_epoch);
+        if (tag_read && rows[t].valid && rows[t].tag == m.tag[t]) begin
+          alt  = prov;
+          prov = t + 1;
+        end
+      end
+      bim_dir = brow[sl][1];
+      alt_dir = (alt != 0) ? rows[alt-1].ctr[2] : bim_dir;
+      prov_dir = bim_dir;
+      newish = 0;
+      if (prov != 0) begin
+        m.slot[sl].prov_ctr = rows[prov-1].ctr;
+        m.slot[sl].prov_u = rows[prov-1].u;
+        m.slot[sl].prov_epoch = rows[prov-1].epoch;
+        prov_dir = rows[prov-1].ctr[2];
+        newish = (rows[prov-1].ctr == 3 || rows[prov-1].ctr == 4) && !m.slot[sl].useful[prov-1];
+      end
+      m.slot[sl].prov = PROV_W'(prov);
+      m.slot[sl].alt_dir = alt_dir;
+      m.slot[sl].bim_ctr = brow[sl];
+      if (!tage_en) m.slot[sl].dir = bim_dir;
+      else if (newish && m_use_alt >= 8) m.slot[sl].dir = alt_dir;
+      else m.slot[sl].dir = prov_dir;
+    end
+    return m;
+  endfunction
+
+  function automatic wh_ittage_meta_t m_it_meta(logic [VA_W-1:0] s, hstate_t st, bit tag_read);
+    wh_ittage_meta_t m;
+    wh_ittage_row_t rows[4];
+    int prov;
+    m = '0;
+    if (!tag_read) return m;
+    m.read = 1'b1;
+    prov = 0;
+    for (int t = 0; t < IT_N; t++) begin
+      m.idx[t] = FOLD_IDX_W'(m_it_idx(s, st, t));
+      m.tag[t] = PRED_TAG_W'(m_it_tag(s, st, t));
+      rows[t] = m_it_row(t, int'(m.idx[t]));
+      m.useful[t] = rows[t].u && (int'(rows[t].epoch) == m_epoch);
+      if (rows[t].valid && rows[t].tag == m.tag[t]) prov = t + 1;
+    end
+    m.prov = PROV_W'(prov);
+    if (prov != 0) begin
+      m.prov_conf = rows[prov-1].conf;
+      m.prov_u = rows[prov-1].u;
+      m.prov_epoch = rows[prov-1].epoch;
+      m.prov_target = rows[prov-1].target;
+    end
+    return m;
+  endfunction
+
+  // Expected table writes of one training record; the model tables and
+  // counters move on as the design's do.
+  function automatic wh_pred_wr_t m_train(wh_tage_meta_t tm, wh_ittage_meta_t im, bit [1:0] cv,
+                                          bit [1:0] ct, bit iv, logic [VA_W-1:0] itgt,
+                                          bit dropped);
+    wh_pred_wr_t w;
+    wh_bim_row_t bnew;
+    w = '0;
+    bnew = {tm.slot[1].bim_ctr, tm.slot[0].bim_ctr};
+    for (int sl = 0; sl < 2; sl++) begin
+      if (cv[sl]) begin
+        if (ct[sl] && bnew[sl] != 3) bnew[sl] = bnew[sl] + 1;
+        if (!ct[sl] && bnew[sl] != 0) bnew[sl] = bnew[sl] - 1;
+      end
+    end
+    if (tm.bim_read && bnew != {tm.slot[1].bim_ctr, tm.slot[0].bim_ctr}) begin
+      w.bim_we  = 1;
+      w.bim_idx = tm.bim_idx;
+      w.bim_row = bnew;
+    end
+
+    if (tm.tage_read && tage_en) begin
+      for (int sl = 0; sl < 2; sl++) begin
+        int prov;
+        bit o;
+        bit pdir;
+        if (!cv[sl]) continue;
+        prov = int'(tm.slot[sl].prov);
+        o = ct[sl];
+        pdir = tm.slot[sl].prov_ctr[2];
+        if (prov != 0) begin
+          wh_tage_row_t r;
+          wh_tage_row_t n;
+          r.valid = 1;
+          r.tag = tm.tag[prov-1];
+          r.ctr = tm.slot[sl].prov_ctr;
+          r.u = tm.slot[sl].prov_u;
+          r.epoch = tm.slot[sl].prov_epoch;
+          n = r;
+          if (o && r.ctr != 7) n.ctr = r.ctr + 1;
+          if (!o && r.ctr != 0) n.ctr = r.ctr - 1;
+          if (pdir != tm.slot[sl].alt_dir) begin
+            n.u = (pdir == o);
+            n.epoch = EPOCH_W'(m_epoch);
+          end
+          if (n != r) begin
+            w.tage_we[prov-1][sl]  = 1;
+            w.tage_row[prov-1][sl] = n;
+          end
+          if ((r.ctr == 3 || r.ctr == 4) && !tm.slot[sl].useful[prov-1] &&
+              pdir != tm.slot[sl].alt_dir) begin
+            if (tm.slot[sl].alt_dir == o && m_use_alt < 15) m_use_alt++;
+            if (tm.slot[sl].alt_dir != o && m_use_alt > 0) m_use_alt--;
+          end
+        end
+        if (tm.slot[sl].dir != o) begin
+          for (int t = prov; t < TAGE_N; t++) begin
+            if (!tm.slot[sl].useful[t]) begin
+              w.tage_we[t][sl] = 1;
+              w.tage_row[t][sl].valid = 1;
+              w.tage_row[t][sl].tag = tm.tag[t];
+              w.tage_row[t][sl].ctr = o ? 4 : 3;
+              w.tage_row[t][sl].epoch = EPOCH_W'(m_epoch);
+              break;
+            end
+          end
+        end
+      end
+    end
+
+    if (im.read && ittage_en && iv) begin
+      logic [TGT_W-1:0] a;
+      int prov;
+      bit miss;
+      a = itgt[VA_W-1:1];
+      prov = int'(im.prov);
+      miss = (prov == 0) || (im.prov_target != a);
+      if (prov != 0) begin
+        wh_ittage_row_t r;
+        wh_ittage_row_t n;
+        r.valid = 1;
+        r.tag = im.tag[prov-1];
+        r.target = im.prov_target;
+        r.conf = im.prov_conf;
+        r.u = im.prov_u;
+        r.epoch = im.prov_epoch;
+        n = r;
+        if (!miss) begin
+          if (r.conf != 3) n.conf = r.conf + 1;
+          n.u = 1;
+          n.epoch = EPOCH_W'(m_epoch);
+        end else if (r.conf == 0) begin
+          n.target = a;
+        end else begin
+          n.conf = r.conf - 1;
+        end
+        if (n != r) begin
+          w.ittage_we[prov-1]  = 1;
+          w.ittage_row[prov-1] = n;
+        end
+      end
+      if (miss) begin
+        for (int t = prov; t < IT_N; t++) begin
+          if (!im.useful[t]) begin
+            w.ittage_we[t] = 1;
+            w.ittage_row[t].valid = 1;
+            w.ittage_row[t].tag = im.tag[t];
+            w.ittage_row[t].target = a;
+            w.ittage_row[t].epoch = EPOCH_W'(m_epoch);
+            break;
+          end
+        end
+      end
+    end
+
+    // Apply the writes, unless the design dropped them on a full queue, and age
+    if (w.bim_we && !dropped) m_bim[int'(w.bim_idx)] = w.bim_row;
+    for (int t = 0; t < TAGE_N; t++) begin
+      for (int sl = 0; sl < 2; sl++) begin
+        if (w.tage_we[t][sl] && !dropped) m_tage[tkey(t, sl, int'(tm.idx[t]))] = w.tage_row[t][sl];
+      end
+    end
+    for (int t = 0; t < IT_N; t++) begin
+      if (w.ittage_we[t] && !dropped) m_it[tkey(t, 0, int'(im.idx[t]))] = w.ittage_row[t];
+    end
+    m_age++;
+    if (m_age == 2048) begin
+      m_age   = 0;
+      m_epoch = (m_epoch + 1) % 4;
+    end
+    return w;
+  endfunction
+
+  function automatic bit wr_any(wh_pred_wr_t w);
+    return w.bim_we || (|w.tage_we) || (|w.ittage_we);
+  endfunction
+
+  // Fields that the writes use
+  function automatic bit wr_same(wh_pred_wr_t a, wh_pred_wr_t b);
+    if (a.bim_we != b.bim_we || a.tage_we != b.tage_we || a.ittage_we != b.ittage_we) return 0;
+    if (a.bim_we && (a.bim_idx != b.bim_idx || a.bim_row != b.bim_row)) return 0;
+    for (int t = 0; t < MAX_TAGE_TABLES; t++) begin
+      for (int sl = 0; sl < 2; sl++) begin
+        if (a.tage_we[t][sl] && a.tage_row[t][sl] != b.tage_row[t][sl]) return 0;
+      end
+    end
+    for (int t = 0; t < MAX_ITTAGE_TABLES; t++) begin
+      if (a.ittage_we[t] && a.ittage_row[t] != b.ittage_row[t]) return 0;
+    end
+    return 1;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // PREDICTOR MONITOR
+  // ---------------------------------------------------------------------------
+  // Histories before each block, from the blocks as written and overridden,
+  // and replayed from the surviving block on every restart.
+  bit pred_mon;
+  hstate_t chain;
+  hstate_t pre_state[1 << FTQ_IDX_W];
+  bit pre_tagged[1 << FTQ_IDX_W];
+  bit quiet_p3[1 << FTQ_IDX_W];
+  int last_restart_cycle;
+  bit model_booted;
+  int hist_checks;
+  int meta_checks;
+  int wr_checks;
+
+  typedef struct {
+    wh_tage_meta_t tm;
+    wh_ittage_meta_t im;
+    bit [1:0] cv;
+    bit [1:0] ct;
+    bit iv;
+    logic [VA_W-1:0] itgt;
+  } exp_rec_t;
+  exp_rec_t exp_q[$];
+
+  function automatic void check_ckpt(int idx, wh_bpu_ckpt_t ck);
+    hstate_t st;
+    st = pre_state[idx];
+    hist_checks++;
+    if (int'(ck.gh_ptr) != int'(st.ptr)) begin
+      fail($sformatf("entry %0d: history pointer %0d, model %0d", idx, ck.gh_ptr, st.ptr));
+    end
+    if (ck.path !== st.path) begin
+      fail($sformatf("entry %0d: path %h, model %h", idx, ck.path, st.path));
+    end
+    for (int f = 0; f < FOLDS_N; f++) begin
+      wh_bpu_fold_t e;
+      int iw;
+      e = '0;
+      iw = (f < 6) ? TAGE_IW : IT_IW;
+      if (f < TAGE_N || f >= 6) begin
+        e.idx = FOLD_IDX_W'(m_fold(st, m_len(f), iw));
+        e.tag_a = PRED_TAG_W'(m_fold(st, m_len(f), 9));
+        e.tag_b = (PRED_TAG_W - 1)'(m_fold(st, m_len(f), 8));
+      end
+      if (ck.folds[f] !== e) begin
+        fail($sformatf("entry %0d: fold %0d is %h, model %h", idx, f, ck.folds[f], e));
+      end
+    end
+  endfunction
+
+  function automatic void check_meta(int idx, wh_bpu_meta_t m);
+    wh_tage_meta_t et;
+    wh_ittage_meta_t ei;
+    wh_tage_meta_t gt;
+    wh_ittage_meta_t gi;
+    et = m_tage_meta(ftq_block[idx].start, pre_state[idx], pre_tagged[idx]);
+    ei = m_it_meta(ftq_block[idx].start, pre_state[idx], pre_tagged[idx]);
+    gt = m.tage;
+    gi = m.ittage;
+    if (!gt.tage_read) begin
+      gt.idx = '0;
+      gt.tag = '0;
+    end
+    if (!gi.read) begin
+      gi.idx = '0;
+      gi.tag = '0;
+    end
+    meta_checks++;
+    if (gt !== et) fail($sformatf("entry %0d: TAGE lookup %h, model %h", idx, gt, et));
+    if (gi !== ei) fail($sformatf("entry %0d: ITTAGE lookup %h, model %h", idx, gi, ei));
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n && !pred_mon && dut.u_pred_train.counted) m_age++;
+    if (rst_n && pred_mon) begin
+      if (dut.p3_valid && dut.p3_quiet) quiet_p3[dut.p3.ptr[FTQ_IDX_W-1:0]] = 1;
+      if (ftq_meta_valid) begin
+        check_ckpt(int'(ftq_meta_ptr[FTQ_IDX_W-1:0]), wh_bpu_ckpt_t'(
+                   ftq_ckpt[$bits(wh_bpu_ckpt_t)-1:0]));
+        check_meta(int'(ftq_meta_ptr[FTQ_IDX_W-1:0]), wh_bpu_meta_t'(
+                   ftq_meta[$bits(wh_bpu_meta_t)-1:0]));
+      end
+      if (restart.valid) begin
+        if (model_booted) begin
+          chain = m_replay(pre_state[restart.ptr[FTQ_IDX_W-1:0]],
+                           ftq_block[restart.ptr[FTQ_IDX_W-1:0]], restart);
+        end
+        model_booted = 1;
+        last_restart_cycle = cycle;
+      end else if (ftq_ovr_valid) begin
+        chain = m_apply_block(pre_state[ftq_ovr_ptr[FTQ_IDX_W-1:0]], ftq_ovr_block);
+      end else if (ftq_wr_valid && ftq_wr_ready) begin
+        pre_state[ftq_wr_ptr[FTQ_IDX_W-1:0]] = chain;
+        pre_tagged[ftq_wr_ptr[FTQ_IDX_W-1:0]] = (cycle != last_restart_cycle + 1);
+        quiet_p3[ftq_wr_ptr[FTQ_IDX_W-1:0]] = 0;
+        chain = m_apply_block(chain, ftq_wr_block);
+      end
+      if (dut.u_pred_train.counted) begin
+        exp_rec_t r;
+        wh_pred_wr_t w;
+        if (exp_q.size() == 0) begin
+          fail("predictor training without a record");
+        end else begin
+          r = exp_q.pop_front();
+          w = m_train(r.tm, r.im, r.cv, r.ct, r.iv, r.itgt, dut.u_pred_train.drop);
+          wr_checks++;
+          if (dut.u_pred_train.push_req != wr_any(w) ||
+              (wr_any(w) && !wr_same(w, dut.u_pred_train.w))) begin
+            fail($sformatf("table writes %h, model %h", dut.u_pred_train.w, w));
+          end
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // PREDICTOR TEST PROGRAM
+  // ---------------------------------------------------------------------------
+  // Segments of three blocks: two conditionals in the window's last four
+  // bytes, whose fall-through is the next block, then a jump or an indirect
+  // jump. Conditionals follow per-block periods, and indirect jumps pick one
+  // of three targets.
+  localparam int SEG_N = 8;
+
+  typedef struct {
+    int id;
+    int kind;  // 0 conditional, 1 jump, 2 indirect
+    logic [VA_W-1:0] target[3];
+    int count;
+  } prog_t;
+
+  prog_t prog[longint unsigned];
+  logic [VA_W-1:0] seg_base[SEG_N];
+  logic [VA_W-1:0] btb_tgt[longint unsigned];
+  bit steady;
+
+  typedef struct {
+    wh_block_t blk;
+    wh_bpu_meta_t meta;
+    bit correct;
+    bit o;
+    logic [VA_W-1:0] next;
+    int kind;
+  } resolved_t;
+  resolved_t resolved_q[$];
+
+  function automatic bit cond_outcome(ref prog_t p);
+    int period;
+    bit o;
+    period = 1 + p.id % 4;
+    if (steady) o = 1;
+    else if (p.id % 5 == 4) o = $urandom_range(0, 1);
+    else o = (p.count % (period + 1)) != period;
+    p.count++;
+    return o;
+  endfunction
+
+  task automatic build_program();
+    for (int i = 0; i < SEG_N; i++) begin
+      seg_base[i] = 48'h0000_1000_0000 + VA_W'(i) * 48'h3000 + VA_W'(2 * $urandom_range(0, 1400));
+    end
+    for (int i = 0; i < SEG_N; i++) begin
+      for (int b = 0; b < 3; b++) begin
+        prog_t p;
+        entry_t e;
+        logic [VA_W-1:0] s;
+        s = seg_base[i] + VA_W'(b * W);
+        p.id = i * 3 + b;
+        p.count = 0;
+        p.kind = (b < 2) ? 0 : ((i % 2) ? 2 : 1);
+        p.target[0] = seg_base[(i+(b == 0 ? 1 : 3))%SEG_N];
+        p.target[1] = seg_base[(i+2)%SEG_N];
+        p.target[2] = seg_base[(i+5)%SEG_N];
+        if (b == 2) p.target[0] = seg_base[(i+1)%SEG_N];
+        prog[longint'(s)] = p;
+        e = make_entry(0, s, p.target[0]);
+        e.jump_valid = 0;
+        if (p.kind == 0) begin
+          e.cond_valid = 1;
+          e.cond_off = W - 4;
+          e.cond_taken = 1;
+          e.cond_target = p.target[0];
+        end else begin
+          e.jump_valid = 1;
+          e.jump_off = W - 4;
+          e.jump_kind = (p.kind == 2) ? CFI_IND : CFI_JUMP;
+          e.jump_target = p.target[0];
+        end
+        model.set_entry(s, e);
+        btb_tgt[longint'(s)] = p.target[0];
+        send_train(redirect_record(s, e, b));
+      end
+    end
+  endtask
+
+  function automatic wh_train_t pred_record(resolved_t r);
+    wh_train_t t;
+    prog_t p;
+    p = prog[longint'(r.blk.start)];
+    t = '0;
+    t.start = r.blk.start;
+    t.len = BLOCK_OFF_W'(W);
+    t.pred = r.blk;
+    t.pd_valid = 1'b1;
+    t.pd.cfi_valid[0] = 1'b1;
+    t.pd.cfi_off[0] = BLOCK_OFF_W'(W - 4);
+    t.pd.cfi_kind[0] = (r.kind == 0) ? CFI_BRANCH : (r.kind == 2 ? CFI_IND : CFI_JUMP);
+    t.pd.cfi_target[0] = (r.kind == 2) ? r.next : p.target[0];
+    t.pd.cfi_len[0] = 4'd4;
+    if (r.kind == 0) t.pd.br_mask[(W-4)/2] = 1'b1;
+    t.mispredict = !r.correct;
+    t.mis_off = BLOCK_OFF_W'(W - 4);
+    t.mis_cfi = t.pd.cfi_kind[0];
+    t.mis_taken = (r.kind == 0) ? r.o : 1'b1;
+    t.mis_target = r.next;
+    t.meta = BPU_META_W'(r.meta);
+    return t;
+  endfunction
+
+  task automatic train_resolved();
+    while (resolved_q.size() > 0) begin
+      resolved_t r;
+      exp_rec_t x;
+      r = resolved_q.pop_front();
+      x.tm = r.meta.tage;
+      x.im = r.meta.ittage;
+      x.cv = {1'b0, r.kind == 0};
+      x.ct = {1'b0, r.o};
+      x.iv = r.kind == 2;
+      x.itgt = r.next;
+      exp_q.push_back(x);
+      if (r.kind != 0) btb_tgt[longint'(r.blk.start)] = r.next;
+      send_train(pred_record(r));
+    end
+  endtask
+
+  // Resolves the oldest unresolved block like a backend, and restarts
+  // prediction where the block went another way.
+  wh_ftq_ptr_t rp;
+  logic [VA_W-1:0] act_pc;
+  int mispredicts;
+  int resolved_n;
+
+  task automatic resolve_one();
+    int idx;
+    wh_block_t blk;
+    wh_bpu_meta_t meta;
+    prog_t p;
+    resolved_t r;
+    bit pred_cond_taken;
+    idx = int'(rp[FTQ_IDX_W-1:0]);
+    if (!ftq_meta_written[idx]) return;
+    blk = ftq_block[idx];
+    meta = wh_bpu_meta_t'(ftq_meta_mem[idx][$bits(wh_bpu_meta_t)-1:0]);
+    if (blk.start != act_pc) begin
+      fail($sformatf("entry %0d starts at %h, the program is at %h", idx, blk.start, act_pc));
+      act_pc = blk.start;
+    end
+    if (!prog.exists(longint'(blk.start))) begin
+      fail($sformatf("block %h is not in the program", blk.start));
+      return;
+    end
+    p = prog[longint'(blk.start)];
+    r.blk = blk;
+    r.meta = meta;
+    r.kind = p.kind;
+    pred_cond_taken = blk.taken && blk.cfi_kind == CFI_BRANCH && int'(blk.cfi_off) == W - 4;
+    if (p.kind == 0) begin
+      r.o = cond_outcome(p);
+      r.next = r.o ? p.target[0] : blk.start + VA_W'(W);
+      r.correct = r.o ? (pred_cond_taken && blk.target == p.target[0]) :
+          (!blk.taken && int'(blk.len) == W);
+      if (!quiet_p3[idx] && blk.br_valid + pred_cond_taken == 1 &&
+          pred_cond_taken != meta.tage.slot[0].dir) begin
+        fail($sformatf("block %h: direction %0d, predictor %0d", blk.start, pred_cond_taken,
+                       meta.tage.slot[0].dir));
+      end
+    end else begin
+      r.o = 1;
+      r.next = (p.kind == 2) ? p.target[(p.count/2)%3] : p.target[0];
+      p.count++;
+      r.correct = blk.taken && int'(blk.cfi_off) == W - 4 && blk.target == r.next;
+      if (p.kind == 2 && !quiet_p3[idx] && blk.taken) begin
+        logic [VA_W-1:0] expect_tgt;
+        expect_tgt = (ittage_en && meta.ittage.prov != 0) ? {meta.ittage.prov_target, 1'b0} :
+            btb_tgt[longint'(blk.start)];
+        if (blk.target != expect_tgt) begin
+          fail($sformatf("block %h: target %h, expected %h", blk.start, blk.target, expect_tgt));
+        end
+      end
+    end
+    prog[longint'(blk.start)] = p;
+    resolved_q.push_back(r);
+    resolved_n++;
+    act_pc = r.next;
+    if (r.correct) begin
+      rp = ptr_inc(rp);
+    end else begin
+      mispredicts++;
+      restart = '0;
+      restart.valid = 1'b1;
+      restart.src = FL_BACKEND;
+      restart.ptr = rp;
+      restart.off = BLOCK_OFF_W'(W - 4);
+      restart.pc = r.next;
+      restart.taken = (p.kind == 0) ? r.o : 1'b1;
+      restart.cfi = (p.kind == 0) ? CFI_BRANCH : (p.kind == 2 ? CFI_IND : CFI_JUMP);
+      restart.len = 4'd4;
+      restart.inst_pc = blk.start + VA_W'(W - 4);
+      flush = '0;
+      flush.valid = 1'b1;
+      flush.src = FL_BACKEND;
+      flush.all = 1'b1;
+      for (int i = 0; i < (1 << FTQ_IDX_W); i++) ftq_meta_written[i] = 0;
+      step();
+      restart = '0;
+      flush = '0;
+      // Metadata written at the restart edge belongs to dropped blocks.
+      for (int i = 0; i < (1 << FTQ_IDX_W); i++) ftq_meta_written[i] = 0;
+      rp = ptr_inc(rp);
+    end
+  endtask
+
+  function automatic int in_flight();
+    int d;
+    d = int'(ptr_q[FTQ_IDX_W-1:0]) - int'(rp[FTQ_IDX_W-1:0]);
+    if (ptr_q[FTQ_IDX_W] != rp[FTQ_IDX_W]) d += FTQ_N;
+    return d;
+  endfunction
+
+  // One round: predict and resolve for a while, then stop and train.
+  task automatic pred_round(int cycles, int ready_pct);
+    for (int c = 0; c < cycles; c++) begin
+      ftq_wr_ready = (in_flight() < FTQ_N - 8) && ($urandom_range(0, 99) < ready_pct);
+      resolve_one();
+      step();
+    end
+    ftq_wr_ready = 1'b0;
+    step(4);
+    for (int c = 0; c < 8; c++) begin
+      resolve_one();
+      step();
+    end
+    train_resolved();
+    step(4);
+  endtask
+
+  task automatic run_pred();
+    check_on = 0;
+    ftq_wr_ready = 1'b0;
+    while (!dut.btb_sweep_done || !dut.pred_ready) step();
+    step(4);
+    build_program();
+    step(10);
+
+    pred_mon = 1;
+    chain.h = '0;
+    chain.ptr = 0;
+    chain.path = '0;
+    act_pc = seg_base[0];
+    // The first restart sets no history, so the first block starts at zero.
+    do_restart(act_pc, '0);
+    rp = '0;
+    for (int round = 0; round < 90; round++) begin
+      if (round == 30) ittage_en = 1'b0;
+      if (round == 40) tage_en = 1'b0;
+      if (round == 50) begin
+        tage_en   = 1'b1;
+        ittage_en = 1'b1;
+      end
+      pred_round(60, (round % 3 == 0) ? 100 : 80);
+    end
+    if (m_epoch == 0) fail("the usefulness epoch never advanced");
+
+    // Steady loop: every conditional taken, so the eight first blocks of
+    // the segments form a loop that must run at one block per cycle.
+    steady = 1;
+    for (int round = 0; round < 10; round++) pred_round(60, 100);
+    begin
+      int fires0;
+      int ovr0;
+      int mis0;
+      fires0 = 0;
+      ovr0 = 0;
+      mis0 = mispredicts;
+      for (int c = 0; c < 100; c++) begin
+        ftq_wr_ready = 1'b1;
+        resolve_one();
+        if (ftq_wr_valid && ftq_wr_ready) fires0++;
+        if (ftq_ovr_valid) ovr0++;
+        step();
+      end
+      if (fires0 < 99 || ovr0 != 0 || mispredicts != mis0) begin
+        fail($sformatf("steady loop: %0d blocks, %0d overrides, %0d restarts in 100 cycles",
+                       fires0, ovr0, mispredicts - mis0));
+      end
+      ftq_wr_ready = 1'b0;
+      step(4);
+      for (int c = 0; c < 8; c++) begin
+        resolve_one();
+        step();
+      end
+      train_resolved();
+    end
+    step(10);
+    if (exp_q.size() != 0) fail($sformatf("%0d training records never reached the tables",
+                                          exp_q.size()));
+    $display("pred: %0d resolved, %0d restarts, %0d history, %0d lookup and %0d write checks",
+             resolved_n, mispredicts, hist_checks, meta_checks, wr_checks);
+    if (hist_checks < 500 || wr_checks < 500) fail("too few predictor checks");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // RETURN STACK
+  // ---------------------------------------------------------------------------
+  // A behavioral stack. Each cycle's state gets a snapshot number, which is
+  // what the design carries in its checkpoints and hands back.
+  typedef logic [VA_W-1:0] addr_q_t[$];
+  addr_q_t ras_live;
+  addr_q_t ras_snap[int];
+  int ras_snap_n;
+  bit ras_on;
+  wh_restart_t last_restart;
+  int ras_acts;
+  int ras_ovrs;
+  int calls_seen;
+
+  function automatic addr_q_t ras_apply(addr_q_t st, wh_ras_op_e op, logic [VA_W-1:0] ret_addr);
+    if ((op == RAS_POP || op == RAS_POP_PUSH) && st.size() > 0) void'(st.pop_back());
+    if (op == RAS_PUSH || op == RAS_POP_PUSH) st.push_back(ret_addr);
+    return st;
+  endfunction
+
+  task automatic ras_drive();
+    ras_snap_n++;
+    ras_snap[ras_snap_n] = ras_live;
+    ras_ckpt = '0;
+    ras_ckpt.state = RAS_STATE_W'(ras_snap_n);
+    if (ras_live.size() > 0) begin
+      ras_ckpt.top_valid = 1'b1;
+      ras_ckpt.top_addr  = ras_live[$];
+    end
+  endtask
+
+  always @(posedge clk) begin
+    if (rst_n && ras_on) begin
+      if (restart.valid) last_restart = restart;
+      if (ras_act_valid) begin
+        ras_acts++;
+        if (ras_act != '{op: (ftq_wr_block.taken ? ras_op_of(ftq_wr_block.cfi_kind) : RAS_NONE),
+                          ret_addr: ftq_wr_block.start + VA_W'(ftq_wr_block.len)}) begin
+          fail($sformatf("return-stack action %p for block %s", ras_act, block_str(ftq_wr_block)));
+        end
+        if (ftq_wr_block.taken && (ftq_wr_block.cfi_kind == CFI_RET) &&
+            ftq_wr_block.target != (ras_live.size() > 0 ? ras_live[$] : ftq_wr_block.target)) begin
+          fail($sformatf("return at %h predicted to %h, the stack holds %h", ftq_wr_block.start,
+                         ftq_wr_block.target, ras_live[$]));
+        end
+        ras_live = ras_apply(ras_live, ras_act.op, ras_act.ret_addr);
+      end
+      if (ras_ovr_valid) begin
+        ras_ovrs++;
+        if (!ras_snap.exists(int'(ras_ovr_ckpt.state))) begin
+          fail("override names an unknown return-stack state");
+        end else begin
+          ras_live = ras_apply(ras_snap[int'(ras_ovr_ckpt.state)], ras_ovr_act.op,
+                               ras_ovr_act.ret_addr);
+        end
+      end
+      if (call_pred_valid) begin
+        wh_block_t b;
+        b = ftq_block[call_pred.ptr[FTQ_IDX_W-1:0]];
+        if (ftq_ovr_valid && ftq_ovr_ptr == call_pred.ptr) b = ftq_ovr_block;
+        calls_seen++;
+        if (!b.taken || !(b.cfi_kind == CFI_CALL || b.cfi_kind == CFI_ICALL) ||
+            call_pred.site != b.start + VA_W'(b.cfi_off) || call_pred.callee != b.target ||
+            call_pred.ret_addr != b.start + VA_W'(b.len)) begin
+          fail($sformatf("call prediction %p for block %s", call_pred, block_str(b)));
+        end
+      end
+    end
+  end
+
+  always @(negedge clk) begin
+    if (rst_n && ras_on) begin
+      if (ras_ckpt_rd_valid) begin
+        if (!ras_snap.exists(int'(ras_ckpt_rd.state))) begin
+          fail("checkpoint names an unknown return-stack state");
+        end else begin
+          ras_live = ras_apply(ras_snap[int'(ras_ckpt_rd.state)], ras_op_of(last_restart.cfi),
+                               last_restart.inst_pc + VA_W'(last_restart.len));
+        end
+      end
+      ras_drive();
+    end
+  end
+
+  // Callers A[i] call F, which returns to the block after each call site,
+  // which jumps to the next caller.
+  localparam int CALLER_N = 4;
+
+  task automatic run_ras();
+    logic [VA_W-1:0] caller[CALLER_N];
+    logic [VA_W-1:0] after[CALLER_N];
+    logic [VA_W-1:0] callee;
+    logic [VA_W-1:0] expect_seq[$];
+    int call_off;
+    int seen;
+    int stall_cycles;
+
+    check_on = 0;
+    ftq_wr_ready = 1'b0;
+    while (!dut.btb_sweep_done || !dut.pred_ready) step();
+    step(4);
+    call_off = 6;
+    callee = 48'h0000_0900_0100;
+    for (int i = 0; i < CALLER_N; i++) begin
+      caller[i] = 48'h0000_0800_0000 + VA_W'(i * 48'h1000) + VA_W'(2 * $urandom_range(0, 500));
+      after[i]  = caller[i] + VA_W'(call_off + 4);
+    end
+    for (int i = 0; i < CALLER_N; i++) begin
+      entry_t e;
+      e = make_entry(0, caller[i], callee);
+      e.jump_off = call_off;
+      e.jump_kind = CFI_CALL;
+      model.set_entry(caller[i], e);
+      send_train(redirect_record(caller[i], e, 0));
+      e = make_entry(0, after[i], caller[(i+1)%CALLER_N]);
+      e.jump_off = 2;
+      model.set_entry(after[i], e);
+      send_train(redirect_record(after[i], e, 1));
+    end
+    begin
+      entry_t e;
+      e = make_entry(0, callee, after[0]);
+      e.jump_off = 8;
+      e.jump_kind = CFI_RET;
+      model.set_entry(callee, e);
+      send_train(redirect_record(callee, e, 2));
+    end
+    step(10);
+
+    ras_on = 1;
+    ras_live.delete();
+    ftq_wr_ready = 1'b1;
+    do_restart(caller[0], '0);
+    for (int lap = 0; lap < 6; lap++) begin
+      for (int i = 0; i < CALLER_N; i++) begin
+        expect_seq.push_back(caller[i]);
+        expect_seq.push_back(callee);
+        expect_seq.push_back(after[i]);
+      end
+    end
+    // Stall on a full stack whenever a call block is at P1.
+    seen = 0;
+    stall_cycles = 0;
+    while (seen < expect_seq.size() - 4) begin
+      ras_full = ($urandom_range(0, 3) == 0);
+      @(posedge clk);
+      if (ras_full_stall) begin
+        stall_cycles++;
+        if (ftq_wr_valid) fail("a call block was offered while the stack was full");
+        if (!(ftq_wr_block.taken && ftq_wr_block.cfi_kind == CFI_CALL)) begin
+          fail("stall for a block that does not push");
+        end
+      end
+      if (ftq_wr_valid && ftq_wr_ready) begin
+        if (ftq_wr_block.start != expect_seq[seen]) begin
+          fail($sformatf("block %0d at %h, expected %h", seen, ftq_wr_block.start,
+                         expect_seq[seen]));
+        end
+        seen++;
+      end
+      @(negedge clk);
+      if (cycle > 100000) break;
+    end
+    ras_full = 1'b0;
+
+    // A restart inside a call block restores the stack from its checkpoint
+    // and pushes the call's own return address.
+    ftq_wr_ready = 1'b0;
+    step(6);
+    begin
+      int k;
+      k = -1;
+      for (int i = 0; i < FTQ_N; i++) begin
+        if (ftq_block[i].start == caller[2] && ftq_meta_written[i]) k = i;
+      end
+      if (k < 0) begin
+        fail("no call block of caller 2 in the queue");
+      end else begin
+        ftq_wr_ready = 1'b1;
+        restart = '0;
+        restart.valid = 1'b1;
+        restart.src = FL_BACKEND;
+        restart.ptr = wh_ftq_ptr_t'(k);
+        restart.off = BLOCK_OFF_W'(call_off);
+        restart.pc = callee;
+        restart.taken = 1'b1;
+        restart.cfi = CFI_CALL;
+        restart.len = 4'd4;
+        restart.inst_pc = caller[2] + VA_W'(call_off);
+        step();
+        restart = '0;
+        expect_seq.delete();
+        expect_seq.push_back(callee);
+        expect_seq.push_back(after[2]);
+        expect_seq.push_back(caller[3]);
+        expect_seq.push_back(callee);
+        expect_seq.push_back(after[3]);
+        seen = 0;
+        for (int c = 0; c < 30 && seen < expect_seq.size(); c++) begin
+          @(posedge clk);
+          if (ftq_wr_valid && ftq_wr_ready) begin
+            if (ftq_wr_block.start != expect_seq[seen]) begin
+              fail($sformatf("after the restart block %0d at %h, expected %h", seen,
+                             ftq_wr_block.start, expect_seq[seen]));
+            end
+            seen++;
+          end
+          @(negedge clk);
+        end
+        if (seen < expect_seq.size()) fail("the path after the restart stopped");
+      end
+    end
+    ftq_wr_ready = 1'b0;
+    step(8);
+    $display("ras: %0d actions, %0d overrides, %0d calls, %0d stall cycles", ras_acts, ras_ovrs,
+             calls_seen, stall_cycles);
+    if (ras_acts < 60 || calls_seen < 20 || stall_cycles == 0) fail("too few return-stack events");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // BTB DUPLICATES
+  // ---------------------------------------------------------------------------
+  function automatic int btb_set(logic [VA_W-1:0] s);
+    int win_bits;
+    int idx_w;
+    int low;
+    win_bits = $clog2(W);
+    idx_w = $clog2(CFG.btb_sets);
+    low = int'(s[5:1]) & ((1 << (win_bits - 1)) - 1);
+    return (int'(s >> win_bits) ^ (low << (idx_w - win_bits + 1))) & ((1 << idx_w) - 1);
+  endfunction
+
+  // Training starts in the first cycles after reset, and every record of
+  // one block names another way, as blocks predicted during the sweep do.
+  task automatic run_dup();
+    logic [VA_W-1:0] s;
+    entry_t e;
+    int set;
+    int copies;
+    check_on = 0;
+    s = 48'h0000_0600_0000 + VA_W'(2 * $urandom_range(0, 1000));
+    e = make_entry(3, s, s + VA_W'(48'h400));
+    model.set_entry(s, e);
+    ftq_wr_ready = 1'b1;
+    do_restart(s, '0);
+    for (int i = 0; i < 12; i++) begin
+      wh_train_t t;
+      wh_bpu_meta_t m;
+      t = redirect_record(s, e, i % 4);
+      if (i % 3 == 2) begin
+        do_restart(s, wh_ftq_ptr_t'(i));
+        step(3);
+        m = wh_bpu_meta_t'(ftq_meta_mem[(i+1)%FTQ_N][$bits(wh_bpu_meta_t)-1:0]);
+        if (m.btb_read && !dut.btb_sweep_done) fail("a lookup during the sweep");
+        m.btb_alloc_way = WAY_W'(i % 4);
+        t.meta = BPU_META_W'(m);
+      end
+      send_train(t);
+      step($urandom_range(0, 3));
+    end
+    ftq_wr_ready = 1'b0;
+    while (!dut.btb_sweep_done) begin
+      send_train(redirect_record(s, e, $urandom_range(0, 3)));
+      step(20);
+    end
+    // Racing allocations after the sweep, each with its own way
+    for (int i = 0; i < 8; i++) begin
+      send_train(redirect_record(s, e, i % 4));
+      step($urandom_range(0, 4));
+    end
+    step(20);
+    set = btb_set(s);
+    copies = 0;
+    for (int w = 0; w < CFG.btb_ways; w++) begin
+      wh_bpu_btb_word_t word;
+      case (w)
+        0: word = wh_bpu_btb_word_t'(dut.u_btb.g_way[0].u_ram.mem[set]);
+        1: word = wh_bpu_btb_word_t'(dut.u_btb.g_way[1].u_ram.mem[set]);
+        2: word = wh_bpu_btb_word_t'(dut.u_btb.g_way[2].u_ram.mem[set]);
+        default: word = wh_bpu_btb_word_t'(dut.u_btb.g_way[3].u_ram.mem[set]);
+      endcase
+      if (word.valid && word.entry.slot[0].valid && word.entry.slot[0].kind == CFI_BRANCH &&
+          int'(word.entry.slot[0].off) * 2 == e.cond_off) begin
+        copies++;
+      end
+    end
+    if (copies != 1) fail($sformatf("the BTB holds %0d copies of block %h", copies, s));
+    ftq_wr_ready = 1'b1;
+    do_restart(s, wh_ftq_ptr_t'(1));
+    step(6);
+    ftq_wr_ready = 1'b0;
+    step(4);
+    $display("dup: %0d copies of the block in its set", copies);
+  endtask
+
   initial begin
     errors = 0;
     cycle = 0;
@@ -936,6 +1996,14 @@ module tb;
     ittage_en = 1'b1;
     ras_ckpt = '0;
     ras_full = 1'b0;
+    pred_mon = 0;
+    ras_on = 0;
+    steady = 0;
+    m_epoch = 0;
+    m_use_alt = 0;
+    m_age = 0;
+    model_booted = 0;
+    last_restart_cycle = -10;
     rst_n = 1'b0;
     step(3);
     rst_n = 1'b1;
@@ -944,6 +2012,9 @@ module tb;
     case (test_name)
       "main":   run_main();
       "region": run_region();
+      "pred":   run_pred();
+      "ras":    run_ras();
+      "dup":    run_dup();
       default:  fail($sformatf("unknown test %s", test_name));
     endcase
 
