@@ -283,10 +283,10 @@ module tb;
     );
   endfunction
 
-  task automatic fail(string msg);
+  function automatic void fail(string msg);
     errors++;
     $error("cycle %0d: %s", cycle, msg);
-  endtask
+  endfunction
 
   always @(posedge clk) begin
     if (rst_n) begin
