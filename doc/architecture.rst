@@ -11,20 +11,19 @@ buffers. Recovery control owns every flush and every restart.
 ::
 
    redirect, commit --> wh_recovery --> flush, restart to every unit
-   wh_bpu (uBTB, BTB, history) --> wh_ftq --+--> wh_itlb + wh_icache --> wh_aligner --> wh_decoder --> wh_uop_queue --> delivery
+   wh_bpu (uBTB, BTB, TAGE, ITTAGE) --> wh_ftq --+--> wh_itlb + wh_icache --> wh_aligner --> wh_decoder --> wh_uop_queue --> delivery
                                             +--> run-ahead --> wh_icache MSHRs --> AXI read
 
-The micro-op cache, the TAGE and ITTAGE predictors, the return stacks, the
-call-graph prefetcher and the register block are later work (see the README's
-known issues).
+The micro-op cache, the return stacks, the call-graph prefetcher and the
+register block are later work (see the README's known issues).
 
 Units
 -----
 
-============== ============================================================ =================================
+============== ============================================================ =========================================
 Unit           Job                                                          Storage
-============== ============================================================ =================================
-wh_bpu         uBTB, main BTB, global and path history, stages P1 to P3     BTB in RAM, uBTB in flops
+============== ============================================================ =========================================
+wh_bpu         uBTB, main BTB, TAGE, ITTAGE, histories, stages P1 to P3     BTB and predictors in RAM, uBTB in flops
 wh_ftq         fetch blocks, four pointers, checkpoints, training dispatch  blocks in flops, metadata in RAM
 wh_itlb        fully associative TLB, demand and prefetch ports, walker     flops
 wh_icache      tags, data, probe tags, MSHRs, AXI manager, parity           RAMs, valid bits in flops
@@ -33,7 +32,7 @@ wh_decoder     decode lanes, fusion                                         none
 wh_uop_queue   in-order output queue                                        flops
 wh_recovery    redirect arbitration, FENCE.I, SFENCE.VMA, watchdog          flops
 wh_ifu         top level                                                    none
-============== ============================================================ =================================
+============== ============================================================ =========================================
 
 RAMs go through ``wh_ram_1rw`` (one port) and ``wh_ram_1r1w`` (one read and one
 write port). Both read with one cycle of latency and write whole words.
@@ -57,6 +56,9 @@ I-cache                     64 KB, 8-way, 128 sets    32 KB, 4-way, 128 sets
 fill MSHRs (prefetch cap)   16 (8)                    8 (4)
 main BTB                    2,048 sets x 4 ways       512 sets x 4 ways
 uBTB                        64                        64
+bimodal table               8,192                     4,096
+TAGE tagged tables          6 x 1,024 per slot        4 x 512 per slot
+ITTAGE tables               4 x 256                   4 x 128
 FTQ                         48                        24
 ITLB                        48                        32
 micro-op queue              32                        16
@@ -93,10 +95,11 @@ Pipeline
 Stage     Work
 ========= =====================================================================
 P1        uBTB lookup of the block start and the next start in one cycle; block
-          written to the FTQ; BTB index sent to its RAM
-P2        BTB tag match; an override where it disagrees with the uBTB
-P3        placeholder for the direction predictor's override; metadata and
-          checkpoint written to the FTQ once
+          written to the FTQ; BTB and predictor indices sent to their RAMs
+P2        BTB tag match; an override where it disagrees with the uBTB;
+          predictor tags compared
+P3        TAGE and ITTAGE selection; an override where the block changes;
+          metadata and checkpoint written to the FTQ once
 F0        FTQ fetch pointer (bypassed from P1 when the FTQ is empty); ITLB CAM
           lookup; tag and data RAM addresses
 F1        tag and data RAMs of every way read; PA registered
@@ -111,6 +114,183 @@ then      micro-op queue write, visible at the delivery port a cycle later
 A backend redirect arrives in cycle 0. P1 runs at the target in cycle 1 with
 F0 bypassed from it, so the first micro-op reaches the delivery port in cycle
 9 on an I-cache hit.
+
+Direction and indirect predictors
+---------------------------------
+
+The direction predictor is a TAGE predictor: a bimodal base table and
+``tage_tables`` tagged tables indexed with geometric lengths of global
+history. The indirect target predictor is an ITTAGE predictor with
+``ittage_tables`` tagged tables that also hash the path history. Both are
+looked up for every block, by block start, and predict per slot in the BTB's
+keying: slot 0 holds a conditional, slot 1 any transfer. Returns keep the
+return stack's prediction and never use ITTAGE.
+
+Tables
+~~~~~~
+
+Every table is a one-port RAM behind ``wh_ram_1rw``. Each tagged direction
+table has one RAM per slot.
+
+=============== ============================ ============================ =====================================================
+Table           Large                        Small                        Row
+=============== ============================ ============================ =====================================================
+bimodal         8,192 rows in 8 banks        4,096 rows in 8 banks        two 2-bit counters, one per slot
+TAGE tagged     6 x 1,024 rows, per slot     4 x 512 rows, per slot       valid, 9-bit tag, 3-bit counter, u bit, 2-bit epoch
+ITTAGE          4 x 256 rows                 4 x 128 rows                 valid, 9-bit tag, target[47:1], 2-bit confidence,
+                                                                          u bit, 2-bit epoch
+=============== ============================ ============================ =====================================================
+
+=============== =============================== ===============================
+History length  Large                           Small
+=============== =============================== ===============================
+TAGE T1 to Tn   16, 28, 48, 84, 147, 256        16, 40, 102, 256
+ITTAGE I1 to I4 16, 28, 48, 84                  16, 28, 48, 84
+=============== =============================== ===============================
+
+After reset a sweep writes every row in ``tage_entries`` cycles, with both
+bimodal counters at 1 (weakly not taken) and the tagged rows invalid. The
+tables are neither read nor trained before the sweep ends, and P3 keeps the
+BTB's prediction until then.
+
+Histories and hashes
+~~~~~~~~~~~~~~~~~~~~
+
+The global history gets one bit per predicted conditional branch (1 when
+taken), in program order. We write h[i] for the bit i places back, so h[0] is
+the newest. The path history is 16 bits, and every taken transfer at address
+a turns it into ``{path[13:0], path[15:14]} ^ a[4:1]``.
+
+Each tagged table keeps three folded histories in flops: an index fold as
+wide as the table index (10 and 9 bits for TAGE, 8 and 7 for ITTAGE), tag
+fold A of 9 bits and tag fold B of 8 bits. A fold of history length L and
+width W is the XOR over i < L of h[i] shifted left by i mod W. It is updated
+bit by bit, by rotating left by one, XORing the new bit into bit 0 and the bit
+that leaves the window (h[L-1] before the shift) into bit L mod W. Up to five
+bits enter in one cycle.
+
+With p = start[47:1], n the index width of the table and F the table's folds:
+
+============ =========================================================================
+Hash         Value
+============ =========================================================================
+bimodal      i = p[B-1:0] ^ p[2B-1:B] with B = 13 (large) or 12 (small); bank i[2:0],
+             row i[B-1:3]
+TAGE index   p[n-1:0] ^ p[2n-1:n] ^ F.index
+ITTAGE index p[n-1:0] ^ p[2n-1:n] ^ F.index ^ P, where P folds path bit i into bit i mod n
+tag          p[n+8:n] ^ F.tagA ^ (F.tagB << 1), for both predictors
+============ =========================================================================
+
+Lookup
+~~~~~~
+
+P1 forms every index from the block start and the fold registers, so the
+history update and the hash never share a cycle with the RAM address. P2
+compares the tags, and P3 selects. The first block after a restart reads the
+bimodal table only, because its folds are being restored in that cycle.
+
+For each slot, the provider is the longest table whose row is valid and
+matches the tag, and the alternate is the next longest match, or the bimodal
+counter when there is none. A row is useful when its u bit is set and its
+epoch equals the current epoch. A provider whose counter is 3 or 4 and whose
+row is not useful counts as newly allocated.
+
+* Without a provider, the direction is the bimodal counter's upper bit.
+* With a provider, it is the provider counter's upper bit, except that a newly
+  allocated provider gives way to the alternate while the 4-bit use-alternate
+  counter is 8 or more.
+* With ``tage_en`` low, the bimodal counter alone decides.
+
+The ITTAGE provider is the longest matching table, and its target is the
+prediction. Without a match, or with ``ittage_en`` low, the BTB's stored target
+stands. A return (CFI_RET or CFI_CORET) predicts the return stack's top when
+the block's ``ras_ckpt.top_valid`` is set, at P1, P2 and P3 alike, each with
+the checkpoint carried with that block.
+
+P3 forms the block again from the entry that P2 used, with the directions of
+its conditional slots and the slot 1 target replaced as above. When the
+result differs from the block that P2 left in the FTQ, P3 overrides it
+through ``ftq_ovr_*`` in the third cycle, exactly like the P2 override, and
+the P2 block is dropped. Blocks that reach P3 in the cycle after a restart
+never override.
+
+Training
+~~~~~~~~
+
+The metadata of a block holds a snapshot of its lookup: the indices and tags,
+the provider's row, the alternate and final directions, the useful bits of
+every table, the bimodal counters and the ITTAGE provider's row. Training
+computes new rows from the snapshot and the outcome, and writes only rows
+that change. A slot has an outcome when it holds a conditional that executed
+in the block. The indirect outcome is the target of a taken CFI_IND or
+CFI_ICALL in slot 1.
+
+* Bimodal: each counter with an outcome moves one step toward it (0 to 3).
+* Provider (TAGE enabled and read): its counter moves one step toward the
+  outcome (0 to 7). When the provider and alternate directions differ, u is
+  set to whether the provider was right and the epoch to the current one.
+* Use-alternate counter (reset 0): when a newly allocated provider and the
+  alternate disagree, it counts up if the alternate was right and down
+  otherwise (0 to 15). Slot 0 goes first.
+* Allocation: when the final direction was wrong, the shortest table longer
+  than the provider whose row is not useful gets a valid row with the tag,
+  counter 4 (taken) or 3 (not taken), u clear and the current epoch. When no
+  such row exists, nothing is allocated.
+* ITTAGE provider (enabled and read): on a correct target, confidence counts
+  up to 3, u is set and the epoch is refreshed. On a wrong target, a
+  confidence of 0 takes the new target, otherwise confidence counts down.
+* ITTAGE allocation: without a provider or with a wrong provider target, the
+  shortest table longer than the provider whose row is not useful gets the
+  tag and target with confidence 0 and u clear.
+
+The 2-bit epoch advances after every 2,048 training records, which ages
+every u bit at once. A row written four epochs ago looks useful again, and
+we accept that rare case. The direction bit written to the uBTB and the BTB
+is the upper bit of the updated bimodal counter when the bimodal table was
+read, and the outcome otherwise. P2 therefore agrees with P3 on a steady loop,
+and the loop runs at one block per cycle without overrides.
+
+Writes wait in a queue of two records and drain in cycles when P1 does not
+read the tables. A full queue makes P1 skip one cycle. The cycle after a
+restart never skips, so a record that finds the queue full then is dropped.
+Lookups do not see queued writes.
+
+Checkpoints and restarts
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The checkpoint of a block holds the history pointer, the path, all ten folds
+(index, tag A and tag B, each zero-extended to 10, 9 and 8 bits), the
+conditional slots it was predicted to hold and its ``wh_ras_ckpt_t``. A
+restart at block k restores k's checkpoint and reapplies k's conditionals
+before the redirect offset and the redirecting branch's outcome. The folds
+take the same bits as the history buffer. An override restores the state
+carried with the overridden block and applies its new effect.
+
+Return stack and call prediction
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+======================= ========================================================================
+Port                    Meaning
+======================= ========================================================================
+``ras_act``             effect of the block written by P1 (``ras_op_of`` of its taken transfer,
+                        RAS_NONE when it falls through), return address start + len
+``ras_full``            a P1 block that pushes (RAS_PUSH) waits, with ``ras_full_stall`` high
+``ras_ovr_*``           in every override cycle, the checkpoint carried with the block and its
+                        new effect
+``ras_ckpt_rd``         with ``ckpt_rd_valid``, the return-stack checkpoint stored with block k
+``call_pred``           at P3, once per unkilled block whose final prediction is a taken
+                        CFI_CALL or CFI_ICALL: pointer, call address, target, return address
+======================= ========================================================================
+
+BTB allocation
+~~~~~~~~~~~~~~
+
+A lookup that finds two matching ways takes the lower one and records the
+other, and that block's training clears it. Training without a lookup hit (a
+miss, a block predicted during the BTB sweep, or a hit forwarded from a write
+still waiting for its way) reads the set in an idle port cycle before it
+writes. It then writes the way that holds the block, else the lowest free
+way, else the way chosen at lookup. A set never holds a block twice.
 
 Unit interfaces
 ---------------
@@ -278,8 +458,8 @@ predictor RAM upset            a misprediction, corrected by predecode or   no
 Rules for the units still to come
 ---------------------------------
 
-The micro-op cache, the TAGE and ITTAGE predictors, the return stacks and the
-call-graph prefetcher are later work. The reviews of the plan settled rules
+The micro-op cache, the return stacks and the call-graph prefetcher are later
+work. The reviews of the plan settled rules
 that they must follow, and we keep them here so that the units are built to
 them.
 
