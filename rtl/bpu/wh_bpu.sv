@@ -64,7 +64,7 @@ module wh_bpu
 );
 
   localparam int unsigned UBTB_IDX_W = $clog2(CFG.ubtb_entries);
-  localparam int unsigned WQ_DEPTH = 4;
+  localparam int unsigned WQ_DEPTH = 8;
   localparam int unsigned WQ_CNT_W = $clog2(WQ_DEPTH + 1);
   localparam int unsigned PQ_DEPTH = 2;
 

@@ -128,11 +128,19 @@ module wh_bpu_btb
   logic [WAY_W-1:0] probe_way;
   logic probe_dup;
   logic [WAY_W-1:0] probe_dup_way;
+  logic [WAY_W-1:0] head_way;
+  logic head_clear;
+  logic [WAY_W-1:0] head_clear_way;
 
+  // The probe result is used in the cycle after the probe read, and the
+  // write goes out in that same cycle when the port is free.
   assign push_take = push_valid && sweep_done;
-  assign probe_rd = sweep_done && !read_req && q_valid[q_head] && q_probe[q_head] && !probe_wait;
-  assign pop = sweep_done && !read_req && q_valid[q_head] && !q_probe[q_head] && !probe_wait;
   assign probe_done = probe_wait;
+  assign probe_rd = sweep_done && !read_req && q_valid[q_head] && q_probe[q_head] && !probe_wait;
+  assign pop = sweep_done && !read_req && q_valid[q_head] && (!q_probe[q_head] || probe_done);
+  assign head_way = probe_done ? probe_way : q_way[q_head];
+  assign head_clear = probe_done ? probe_dup : q_clear[q_head];
+  assign head_clear_way = probe_done ? probe_dup_way : q_clear_way[q_head];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -185,7 +193,7 @@ module wh_bpu_btb
       end
     end
     // The probe result names the way, and any second copy is cleared.
-    if (probe_done) begin
+    if (probe_done && !pop) begin
       q_probe[q_head] <= 1'b0;
       q_way[q_head] <= probe_way;
       q_clear[q_head] <= probe_dup;
@@ -221,8 +229,8 @@ module wh_bpu_btb
     logic clear;
 
     always_comb begin
-      keep = pop && (q_way[q_head] == WAY_W'(w));
-      clear = pop && q_clear[q_head] && (q_clear_way[q_head] == WAY_W'(w));
+      keep = pop && (head_way == WAY_W'(w));
+      clear = pop && head_clear && (head_clear_way == WAY_W'(w));
       we = !sweep_done || keep || clear;
       req = read_req || we || probe_rd;
       addr = read_idx;
@@ -399,10 +407,9 @@ module wh_bpu_btb
   a_probe_no_duplicate :
   assert property (@(posedge clk) disable iff (!rst_n) probe_done |-> $onehot0(probe_match));
   a_probe_alone :
-  assert property (@(posedge clk) disable iff (!rst_n) probe_done |-> !match_read && !pop);
+  assert property (@(posedge clk) disable iff (!rst_n) probe_done |-> !match_read);
   a_clear_other_way :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    pop && q_clear[q_head] |-> q_clear_way[q_head] != q_way[q_head]);
+  assert property (@(posedge clk) disable iff (!rst_n) pop && head_clear |-> head_clear_way != head_way);
   /* verilator lint_on SYNCASYNCNET */
 `endif
 
