@@ -33,9 +33,10 @@ package wh_pkg;
   localparam int unsigned APB_ADDR_W = 12;
   localparam int unsigned APB_DATA_W = 32;
 
-  // Opaque predictor state kept per FTQ entry. The BPU owns the layout.
-  localparam int unsigned BPU_META_W = 448;
-  localparam int unsigned BPU_CKPT_W = 640;
+  // Opaque predictor state kept per FTQ entry. The BPU owns the layout, and
+  // both widths are whole 32-bit words.
+  localparam int unsigned BPU_META_W = 416;
+  localparam int unsigned BPU_CKPT_W = 480;
 
   // Return-stack state inside a checkpoint. Only wh_ras reads the state field.
   localparam int unsigned RAS_STATE_W = 112;
