@@ -135,7 +135,7 @@ table has one RAM per slot.
 =============== ============================ ============================ =====================================================
 Table           Large                        Small                        Row
 =============== ============================ ============================ =====================================================
-bimodal         8,192 rows in 8 banks        4,096 rows in 8 banks        two 2-bit counters, one per slot
+bimodal         8,192 rows in 2 banks        4,096 rows in 2 banks        two 2-bit counters, one per slot
 TAGE tagged     6 x 1,024 rows, per slot     4 x 512 rows, per slot       valid, 9-bit tag, 3-bit counter, u bit, 2-bit epoch
 ITTAGE          4 x 256 rows                 4 x 128 rows                 valid, 9-bit tag, target[47:1], 2-bit confidence,
                                                                           u bit, 2-bit epoch
@@ -148,7 +148,7 @@ TAGE T1 to Tn   16, 28, 48, 84, 147, 256        16, 40, 102, 256
 ITTAGE I1 to I4 16, 28, 48, 84                  16, 28, 48, 84
 =============== =============================== ===============================
 
-After reset a sweep writes every row in ``tage_entries`` cycles, with both
+After reset a sweep writes every row in ``bim_entries / 2`` cycles, with both
 bimodal counters at 1 (weakly not taken) and the tagged rows invalid. The
 tables are neither read nor trained before the sweep ends, and P3 keeps the
 BTB's prediction until then.
@@ -174,8 +174,8 @@ With p = start[47:1], n the index width of the table and F the table's folds:
 ============ =========================================================================
 Hash         Value
 ============ =========================================================================
-bimodal      i = p[B-1:0] ^ p[2B-1:B] with B = 13 (large) or 12 (small); bank i[2:0],
-             row i[B-1:3]
+bimodal      i = p[B-1:0] ^ p[2B-1:B] with B = 13 (large) or 12 (small); bank i[0],
+             row i[B-1:1]
 TAGE index   p[n-1:0] ^ p[2n-1:n] ^ F.index
 ITTAGE index p[n-1:0] ^ p[2n-1:n] ^ F.index ^ P, where P folds path bit i into bit i mod n
 tag          p[n+8:n] ^ F.tagA ^ (F.tagB << 1), for both predictors
@@ -199,7 +199,8 @@ row is not useful counts as newly allocated.
 * With a provider, it is the provider counter's upper bit, except that a newly
   allocated provider gives way to the alternate while the 4-bit use-alternate
   counter is 8 or more.
-* With ``tage_en`` low, the bimodal counter alone decides.
+* With ``tage_en`` low, the bimodal counter alone decides. Both enables are
+  registered, so a change takes effect one cycle later.
 
 The ITTAGE provider is the longest matching table, and its target is the
 prediction. Without a match, or with ``ittage_en`` low, the BTB's stored target

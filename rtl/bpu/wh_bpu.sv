@@ -76,6 +76,7 @@ module wh_bpu
     logic [GH_PTR_W-1:0] gh_ptr;
     logic [PATH_W-1:0] path;
     wh_bpu_folds_t folds;
+    wh_bpu_outs_t outs;
     wh_ras_ckpt_t ras;
     logic ubtb_hit;
     wh_bpu_entry_t ubtb_entry;
@@ -90,6 +91,7 @@ module wh_bpu
     logic [GH_PTR_W-1:0] gh_ptr;
     logic [PATH_W-1:0] path;
     wh_bpu_folds_t folds;
+    wh_bpu_outs_t outs;
     wh_ras_ckpt_t ras;
     logic hit;  // entry below came from the uBTB or the BTB
     wh_bpu_entry_t entry;
@@ -166,6 +168,7 @@ module wh_bpu
   logic [GH_PTR_W-1:0] hist_gh_ptr;
   logic [PATH_W-1:0] hist_path;
   wh_bpu_folds_t hist_folds;
+  wh_bpu_outs_t hist_outs;
   logic hist_replay;
   logic [PATH_W-1:0] idx_path;
   wh_bpu_folds_t idx_folds;
@@ -272,6 +275,7 @@ module wh_bpu
       p2.gh_ptr <= hist_gh_ptr;
       p2.path <= hist_path;
       p2.folds <= hist_folds;
+      p2.outs <= hist_outs;
       p2.ras <= ras_ckpt;
       p2.ubtb_hit <= ubtb_hit;
       p2.ubtb_entry <= ubtb_entry;
@@ -399,6 +403,7 @@ module wh_bpu
       p3.gh_ptr <= p2.gh_ptr;
       p3.path <= p2.path;
       p3.folds <= p2.folds;
+      p3.outs <= p2.outs;
       p3.ras <= p2.ras;
       p3.hit <= btb_hit || p2.ubtb_hit;
       p3.entry <= btb_hit ? p2_entry : p2.ubtb_entry;
@@ -433,6 +438,20 @@ module wh_bpu
 
   assign pred_ready = tage_sweep_done && ittage_sweep_done;
 
+  // The enables come from the register block and take effect a cycle later.
+  logic tage_en_q;
+  logic ittage_en_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tage_en_q   <= 1'b0;
+      ittage_en_q <= 1'b0;
+    end else begin
+      tage_en_q   <= tage_en;
+      ittage_en_q <= ittage_en;
+    end
+  end
+
   wh_bpu_tage #(
       .CFG(CFG)
   ) u_tage (
@@ -444,7 +463,7 @@ module wh_bpu
       .read_folds(idx_folds),
       .p2_advance(p2_valid),
       .epoch(epoch),
-      .tage_en(tage_en),
+      .tage_en(tage_en_q),
       .use_alt(use_alt),
       .p3_read(tage_p3_read),
       .p3_dir(tage_p3_dir),
@@ -503,7 +522,7 @@ module wh_bpu
     p3_tgt = p3.ras.top_addr;
     if (is_ret(p3.entry.slot[1].kind)) begin
       p3_tgt_valid = p3.ras.top_valid;
-    end else if (is_ind(p3.entry.slot[1].kind) && ittage_en && ittage_p3_hit) begin
+    end else if (is_ind(p3.entry.slot[1].kind) && ittage_en_q && ittage_p3_hit) begin
       p3_tgt_valid = 1'b1;
       p3_tgt = ittage_p3_target;
     end
@@ -525,8 +544,8 @@ module wh_bpu
       .conds(p3_conds)
   );
 
-  assign p3_ovr = p3_valid && !p3_quiet && (p3_block != p3.block);
-  assign p3_take = p3_ovr && !restart.valid;
+  assign p3_ovr   = p3_valid && !p3_quiet && (p3_block != p3.block);
+  assign p3_take  = p3_ovr && !restart.valid;
   assign p3_final = p3_take ? p3_block : p3.block;
 
   // ---------------------------------------------------------------------------
@@ -541,6 +560,7 @@ module wh_bpu
   assign ovr_fire = (p3_ovr || p2_ovr) && !restart.valid;
 
   wh_bpu_folds_t ovr_folds;
+  wh_bpu_outs_t  ovr_outs;
 
   always_comb begin
     if (p3_ovr) begin
@@ -550,6 +570,7 @@ module wh_bpu
       ovr_gh_ptr = p3.gh_ptr;
       ovr_path = p3.path;
       ovr_folds = p3.folds;
+      ovr_outs = p3.outs;
       ovr_hupd = p3_hupd;
       ras_ovr_ckpt = p3.ras;
     end else begin
@@ -559,6 +580,7 @@ module wh_bpu
       ovr_gh_ptr = p2.gh_ptr;
       ovr_path = p2.path;
       ovr_folds = p2.folds;
+      ovr_outs = p2.outs;
       ovr_hupd = p2_btb_hupd;
       ras_ovr_ckpt = p2.ras;
     end
@@ -566,7 +588,7 @@ module wh_bpu
 
   assign ftq_ovr_valid = ovr_fire;
   assign ras_ovr_valid = ovr_fire;
-  assign ras_ovr_act = ras_act_of(ftq_ovr_block);
+  assign ras_ovr_act   = ras_act_of(ftq_ovr_block);
 
   logic restart_drops_block;
 
@@ -637,6 +659,7 @@ module wh_bpu
       .cur_gh_ptr(hist_gh_ptr),
       .cur_path(hist_path),
       .cur_folds(hist_folds),
+      .cur_outs(hist_outs),
       .replay(hist_replay),
       .idx_path(idx_path),
       .idx_folds(idx_folds),
@@ -646,6 +669,7 @@ module wh_bpu
       .ovr_gh_ptr(ovr_gh_ptr),
       .ovr_path(ovr_path),
       .ovr_folds(ovr_folds),
+      .ovr_outs(ovr_outs),
       .ovr_hupd(ovr_hupd)
   );
 
@@ -722,8 +746,8 @@ module wh_bpu
       .clk(clk),
       .rst_n(rst_n),
       .ready(pred_ready),
-      .tage_en(tage_en),
-      .ittage_en(ittage_en),
+      .tage_en(tage_en_q),
+      .ittage_en(ittage_en_q),
       .rec_valid(rec_usable),
       .tage_meta(train_tage_meta),
       .ittage_meta(train_ittage_meta),

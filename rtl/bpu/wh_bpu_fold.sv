@@ -2,9 +2,9 @@
 module wh_bpu_fold
   import wh_bpu_pkg::*;
 #(
-    parameter int unsigned WIDTH = 8,
-    parameter int unsigned LENGTH = 16,
-    localparam int unsigned CNT_W = $clog2(MAX_HIST_BITS + 1)
+    parameter  int unsigned WIDTH  = 8,
+    parameter  int unsigned LENGTH = 16,
+    localparam int unsigned CNT_W  = $clog2(MAX_HIST_BITS + 1)
 ) (
     input logic [WIDTH-1:0] fold_in,
     input logic [CNT_W-1:0] n,

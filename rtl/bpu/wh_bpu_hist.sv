@@ -21,6 +21,7 @@ module wh_bpu_hist
     output logic [GH_PTR_W-1:0] cur_gh_ptr,
     output logic [PATH_W-1:0] cur_path,
     output wh_bpu_folds_t cur_folds,
+    output wh_bpu_outs_t cur_outs,
 
     // Registered copies for the table indices, without the replay
     output logic replay,
@@ -35,6 +36,7 @@ module wh_bpu_hist
     input logic [GH_PTR_W-1:0] ovr_gh_ptr,
     input logic [PATH_W-1:0] ovr_path,
     input wh_bpu_folds_t ovr_folds,  // the small build has no folds 4 and 5
+    input wh_bpu_outs_t ovr_outs,
     /* verilator lint_on UNUSEDSIGNAL */
     input wh_bpu_hupd_t ovr_hupd
 );
@@ -226,15 +228,31 @@ module wh_bpu_hist
   // ---------------------------------------------------------------------------
   // Every fold takes the same bits as the buffer write of this cycle. The
   // bits that leave a window lie at least 11 places behind the write, so
-  // they have already landed in the buffer.
+  // they have already landed in the buffer. Each block carries the bits
+  // that leave at its own pointer, and an override uses that copy, so that
+  // no buffer read waits for the override decision.
+  localparam int unsigned WIN_N = MAX_HIST_BITS + 3;
+
   wh_bpu_folds_t folds;
   /* verilator lint_off UNUSEDSIGNAL */
   wh_bpu_folds_t base_folds;
   /* verilator lint_on UNUSEDSIGNAL */
   wh_bpu_folds_t now_folds;
-  wh_bpu_folds_t step_folds;
+  wh_bpu_folds_t base_step;
+  wh_bpu_folds_t ovr_step;
+  logic [CNT_W-1:0] base_n;
+  logic [MAX_HIST_BITS-1:0] base_bits;
 
   assign base_folds = use_ckpt ? ckpt_rd.folds : folds;
+
+  always_comb begin
+    base_n = replay_n;
+    base_bits = replay_bits;
+    if (p1_fire) begin
+      base_n = replay_n + CNT_W'(p1_hupd.n);
+      base_bits = replay_bits | (MAX_HIST_BITS'(p1_hupd.bits) << replay_n);
+    end
+  end
 
   for (genvar f = 0; f < FOLDS_N; f++) begin : g_fold
     localparam bit USED = (f < CFG.tage_tables) || (f >= MAX_TAGE_TABLES);
@@ -246,19 +264,23 @@ module wh_bpu_hist
     localparam int unsigned LEN = fold_len(CFG.tage_tables, f);
 
     if (USED) begin : g_used
+      logic [WIN_N-1:0] win;
       logic [MAX_HIST_BITS-1:0] outs;
-      wh_bpu_fold_t from;
 
       always_comb begin
-        for (int j = 0; j < MAX_HIST_BITS; j++) begin
-          outs[j] = ghist[GH_IDX_W'(write_base+GH_IDX_W'(j)-GH_IDX_W'(LEN))];
+        for (int j = 0; j < WIN_N; j++) begin
+          win[j] = ghist[GH_IDX_W'(base_ptr+GH_IDX_W'(j)-GH_IDX_W'(LEN))];
         end
-        from = ovr_valid ? ovr_folds[f] : base_folds[f];
+        outs = win[MAX_HIST_BITS-1:0];
+        for (int j = 0; j < MAX_HIST_BITS; j++) begin
+          cur_outs[f][j] = win[32'(replay_n)+j];
+        end
       end
 
       if (IDX_W < FOLD_IDX_W) begin : g_pad
-        assign now_folds[f].idx[FOLD_IDX_W-1:IDX_W]  = '0;
-        assign step_folds[f].idx[FOLD_IDX_W-1:IDX_W] = '0;
+        assign now_folds[f].idx[FOLD_IDX_W-1:IDX_W] = '0;
+        assign base_step[f].idx[FOLD_IDX_W-1:IDX_W] = '0;
+        assign ovr_step[f].idx[FOLD_IDX_W-1:IDX_W]  = '0;
       end
 
       wh_bpu_fold #(
@@ -295,44 +317,79 @@ module wh_bpu_hist
       wh_bpu_fold #(
           .WIDTH (IDX_W),
           .LENGTH(LEN)
-      ) u_step_idx (
-          .fold_in(from.idx[IDX_W-1:0]),
-          .n(write_n),
-          .bits(write_bits),
+      ) u_base_idx (
+          .fold_in(base_folds[f].idx[IDX_W-1:0]),
+          .n(base_n),
+          .bits(base_bits),
           .outs(outs),
-          .fold_out(step_folds[f].idx[IDX_W-1:0])
+          .fold_out(base_step[f].idx[IDX_W-1:0])
       );
       wh_bpu_fold #(
           .WIDTH (PRED_TAG_W),
           .LENGTH(LEN)
-      ) u_step_tag_a (
-          .fold_in(from.tag_a),
-          .n(write_n),
-          .bits(write_bits),
+      ) u_base_tag_a (
+          .fold_in(base_folds[f].tag_a),
+          .n(base_n),
+          .bits(base_bits),
           .outs(outs),
-          .fold_out(step_folds[f].tag_a)
+          .fold_out(base_step[f].tag_a)
       );
       wh_bpu_fold #(
           .WIDTH (PRED_TAG_W - 1),
           .LENGTH(LEN)
-      ) u_step_tag_b (
-          .fold_in(from.tag_b),
-          .n(write_n),
-          .bits(write_bits),
+      ) u_base_tag_b (
+          .fold_in(base_folds[f].tag_b),
+          .n(base_n),
+          .bits(base_bits),
           .outs(outs),
-          .fold_out(step_folds[f].tag_b)
+          .fold_out(base_step[f].tag_b)
+      );
+
+      wh_bpu_fold #(
+          .WIDTH (IDX_W),
+          .LENGTH(LEN)
+      ) u_ovr_idx (
+          .fold_in(ovr_folds[f].idx[IDX_W-1:0]),
+          .n(CNT_W'(ovr_hupd.n)),
+          .bits(MAX_HIST_BITS'(ovr_hupd.bits)),
+          .outs(ovr_outs[f]),
+          .fold_out(ovr_step[f].idx[IDX_W-1:0])
+      );
+      wh_bpu_fold #(
+          .WIDTH (PRED_TAG_W),
+          .LENGTH(LEN)
+      ) u_ovr_tag_a (
+          .fold_in(ovr_folds[f].tag_a),
+          .n(CNT_W'(ovr_hupd.n)),
+          .bits(MAX_HIST_BITS'(ovr_hupd.bits)),
+          .outs(ovr_outs[f]),
+          .fold_out(ovr_step[f].tag_a)
+      );
+      wh_bpu_fold #(
+          .WIDTH (PRED_TAG_W - 1),
+          .LENGTH(LEN)
+      ) u_ovr_tag_b (
+          .fold_in(ovr_folds[f].tag_b),
+          .n(CNT_W'(ovr_hupd.n)),
+          .bits(MAX_HIST_BITS'(ovr_hupd.bits)),
+          .outs(ovr_outs[f]),
+          .fold_out(ovr_step[f].tag_b)
       );
     end else begin : g_unused
-      assign now_folds[f]  = '0;
-      assign step_folds[f] = '0;
+      assign now_folds[f] = '0;
+      assign base_step[f] = '0;
+      assign ovr_step[f]  = '0;
+      assign cur_outs[f]  = '0;
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       folds <= '0;
+    end else if (ovr_valid) begin
+      folds <= ovr_step;
     end else if (!restart.valid) begin
-      folds <= step_folds;
+      folds <= base_step;
     end
   end
 

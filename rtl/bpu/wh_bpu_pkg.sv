@@ -72,7 +72,7 @@ package wh_bpu_pkg;
   localparam int unsigned USE_ALT_W = 4;
   localparam int unsigned AGE_PERIOD_W = 11;  // epoch advances every 2,048 records
   localparam int unsigned TGT_W = VA_W - 1;  // target[47:1]
-  localparam int unsigned BIM_BANKS = 8;
+  localparam int unsigned BIM_BANKS = 2;
   localparam int unsigned MAX_BIM_IDX_W = 13;
 
   typedef struct packed {
@@ -83,6 +83,9 @@ package wh_bpu_pkg;
 
   // Folds 0 to 5 serve the TAGE tables, 6 to 9 the ITTAGE tables.
   typedef wh_bpu_fold_t [FOLDS_N-1:0] wh_bpu_folds_t;
+
+  // History bits that leave each table's window as a block's bits enter.
+  typedef logic [FOLDS_N-1:0][MAX_HIST_BITS-1:0] wh_bpu_outs_t;
 
   typedef struct packed {
     logic valid;
@@ -193,9 +196,9 @@ package wh_bpu_pkg;
   // ---------------------------------------------------------------------------
   // History length of fold f: TAGE tables first, then the ITTAGE tables.
   function automatic int unsigned fold_len(input int unsigned tage_tables, input int unsigned f);
-    int unsigned large_len[MAX_TAGE_TABLES] = '{16, 28, 48, 84, 147, 256};
-    int unsigned small_len[MAX_TAGE_TABLES] = '{16, 40, 102, 256, 256, 256};
-    int unsigned ind_len[MAX_ITTAGE_TABLES] = '{16, 28, 48, 84};
+    int unsigned large_len[  MAX_TAGE_TABLES] = '{16, 28, 48, 84, 147, 256};
+    int unsigned small_len[  MAX_TAGE_TABLES] = '{16, 40, 102, 256, 256, 256};
+    int unsigned ind_len  [MAX_ITTAGE_TABLES] = '{16, 28, 48, 84};
     if (f >= MAX_TAGE_TABLES) return ind_len[f-MAX_TAGE_TABLES];
     return (tage_tables > 4) ? large_len[f] : small_len[f];
   endfunction

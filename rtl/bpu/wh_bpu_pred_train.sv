@@ -31,7 +31,7 @@ module wh_bpu_pred_train
     output logic [1:0] dir,
 
     // Shared predictor state
-    output logic [EPOCH_W-1:0] epoch,
+    output logic [  EPOCH_W-1:0] epoch,
     output logic [USE_ALT_W-1:0] use_alt,
 
     // Write queue

@@ -43,6 +43,8 @@ module wh_bpu_tage
   localparam int unsigned IDX_W = $clog2(ENTRIES);
   localparam int unsigned BIM_IDX_W = $clog2(CFG.bim_entries);
   localparam int unsigned BANK_W = $clog2(BIM_BANKS);
+  localparam int unsigned BIM_ROWS = CFG.bim_entries / BIM_BANKS;
+  localparam int unsigned ROW_IDX_W = BIM_IDX_W - BANK_W;
   localparam int unsigned ROW_W = $bits(wh_tage_row_t);
   localparam int unsigned BIM_W = $bits(wh_bim_row_t);
   localparam wh_bim_row_t BIM_INIT = {2'b01, 2'b01};  // weakly not taken
@@ -50,15 +52,17 @@ module wh_bpu_tage
   // ---------------------------------------------------------------------------
   // SWEEP
   // ---------------------------------------------------------------------------
-  logic [IDX_W-1:0] sweep_idx;
+  // The bimodal banks are deeper than the tagged tables, which take the low
+  // bits of the sweep index and are written several times over.
+  logic [ROW_IDX_W-1:0] sweep_idx;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sweep_idx  <= '0;
       sweep_done <= 1'b0;
     end else if (!sweep_done) begin
-      sweep_idx <= sweep_idx + IDX_W'(1);
-      if (sweep_idx == IDX_W'(ENTRIES - 1)) begin
+      sweep_idx <= sweep_idx + ROW_IDX_W'(1);
+      if (sweep_idx == ROW_IDX_W'(BIM_ROWS - 1)) begin
         sweep_done <= 1'b1;
       end
     end
@@ -114,8 +118,7 @@ module wh_bpu_tage
   // ---------------------------------------------------------------------------
   // BIMODAL BANKS
   // ---------------------------------------------------------------------------
-  // Eight banks, so that the sweep of the bimodal table takes as long as
-  // the sweep of a tagged table.
+  // Two banks halve the sweep and keep each bank a RAM macro.
   wh_bim_row_t bim_rdata[BIM_BANKS];
   logic [BANK_W-1:0] wr_bank;
 
@@ -124,7 +127,7 @@ module wh_bpu_tage
   for (genvar b = 0; b < BIM_BANKS; b++) begin : g_bank
     logic req;
     logic we;
-    logic [IDX_W-1:0] addr;
+    logic [ROW_IDX_W-1:0] addr;
     logic [BIM_W-1:0] wdata;
     logic [BIM_W-1:0] word;
 
@@ -142,7 +145,7 @@ module wh_bpu_tage
     end
 
     wh_ram_1rw #(
-        .DEPTH(ENTRIES),
+        .DEPTH(BIM_ROWS),
         .WIDTH(BIM_W)
     ) u_ram (
         .clk(clk),
@@ -177,7 +180,7 @@ module wh_bpu_tage
         addr = idx[t];
         wdata = '0;
         if (!sweep_done) begin
-          addr = sweep_idx;
+          addr = sweep_idx[IDX_W-1:0];
         end else if (we) begin
           addr  = wr.tage_idx[t][IDX_W-1:0];
           wdata = wr.tage_row[t][s];
@@ -289,11 +292,11 @@ module wh_bpu_tage
         end
       end
 
-      bim_dir = q_bim_row[s][BIM_CTR_W-1];
+      bim_dir  = q_bim_row[s][BIM_CTR_W-1];
       prov_ctr = '0;
       prov_dir = bim_dir;
-      alt_dir = bim_dir;
-      newish = 1'b0;
+      alt_dir  = bim_dir;
+      newish   = 1'b0;
       weak_ctr = 1'b0;
       if (alt != '0) begin
         alt_dir = q_row[alt-1][s].ctr[TAGE_CTR_W-1];
@@ -332,7 +335,7 @@ module wh_bpu_tage
   initial begin
     assert (TABLES <= MAX_TAGE_TABLES && TABLES + 1 < (1 << PROV_W));
     assert (IDX_W <= FOLD_IDX_W && BIM_IDX_W <= MAX_BIM_IDX_W);
-    assert (CFG.bim_entries == BIM_BANKS * ENTRIES);
+    assert (BIM_ROWS >= ENTRIES && (1 << BANK_W) == BIM_BANKS);
     assert (HASH_W < VA_W);
   end
 

@@ -223,7 +223,7 @@ module wh_bpu_train
     end
   end
 
-  assign start_upper  = rec.start[VA_W-1:TGT_UP_LSB];
+  assign start_upper = rec.start[VA_W-1:TGT_UP_LSB];
 
   // Outcomes for the direction and indirect predictors, by slot
   always_comb begin

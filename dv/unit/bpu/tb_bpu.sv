@@ -619,9 +619,9 @@ module tb;
       if (dut.btb_sweep_done) fail("the sweep ended before the chain ran");
     end
 
-    // Wait for the sweep; P1 stays idle so that training writes drain.
+    // Wait for the sweeps; P1 stays idle so that training writes drain.
     ftq_wr_ready = 1'b0;
-    while (!dut.btb_sweep_done) step();
+    while (!dut.btb_sweep_done || !dut.pred_ready) step();
     step(4);
 
     // -------------------------------------------------------------------------
@@ -865,7 +865,7 @@ module tb;
     logic [VA_W-1:0] near_start[NEAR_N];
 
     ftq_wr_ready = 1'b0;
-    while (!dut.btb_sweep_done) step();
+    while (!dut.btb_sweep_done || !dut.pred_ready) step();
     step(4);
 
     far_start[0] = 48'h0000_0800_0000 + VA_W'(2 * $urandom_range(0, 1000));
@@ -936,7 +936,7 @@ module tb;
   function automatic int m_len(int f);
     int large_len[6] = '{16, 28, 48, 84, 147, 256};
     int small_len[6] = '{16, 40, 102, 256, 0, 0};
-    int ind_len[4] = '{16, 28, 48, 84};
+    int ind_len  [4] = '{16, 28, 48, 84};
     if (f >= 6) return ind_len[f-6];
     return (TAGE_N == 6) ? large_len[f] : small_len[f];
   endfunction
@@ -950,7 +950,7 @@ module tb;
   endfunction
 
   function automatic hstate_t m_push(hstate_t st, bit b);
-    st.h = {st.h[HBITS-2:0], b};
+    st.h   = {st.h[HBITS-2:0], b};
     st.ptr = (st.ptr + 1) % 512;
     return st;
   endfunction
@@ -1008,8 +1008,11 @@ module tb;
 
   function automatic int m_it_tag(logic [VA_W-1:0] s, hstate_t st, int t);
     longint unsigned p = longint'(s) >> 1;
-    return int'(((p >> IT_IW) ^ m_fold(st, m_len(6 + t), 9) ^ (m_fold(st, m_len(6 + t), 8) << 1)) &
-                 511);
+    return int'(((p >> IT_IW) ^ m_fold(
+        st, m_len(6 + t), 9
+    ) ^ (m_fold(
+        st, m_len(6 + t), 8
+    ) << 1)) & 511);
   endfunction
 
   // Tables
@@ -1039,7 +1042,7 @@ module tb;
   // Expected metadata of a lookup
   function automatic wh_tage_meta_t m_tage_meta(logic [VA_W-1:0] s, hstate_t st, bit tag_read);
     wh_tage_meta_t m;
-    wh_bim_row_t brow;
+    wh_bim_row_t   brow;
     m = '0;
     m.bim_read = 1'b1;
     m.bim_idx = MAX_BIM_IDX_W'(m_bim_idx(s));
@@ -1060,7 +1063,7 @@ module tb;
       bit newish;
       wh_tage_row_t rows[6];
       prov = 0;
-      alt = 0;
+      alt  = 0;
       for (int t = 0; t < TAGE_N; t++) begin
         rows[t] = tag_read ? m_tage_row(t, sl, int'(m.idx[t])) : '0;
         m.slot[sl].useful[t] = tag_read && rows[t].u && (int'(rows[t].epoch) == m_epoch);
@@ -1069,10 +1072,10 @@ module tb;
           prov = t + 1;
         end
       end
-      bim_dir = brow[sl][1];
-      alt_dir = (alt != 0) ? rows[alt-1].ctr[2] : bim_dir;
+      bim_dir  = brow[sl][1];
+      alt_dir  = (alt != 0) ? rows[alt-1].ctr[2] : bim_dir;
       prov_dir = bim_dir;
-      newish = 0;
+      newish   = 0;
       if (prov != 0) begin
         m.slot[sl].prov_ctr = rows[prov-1].ctr;
         m.slot[sl].prov_u = rows[prov-1].u;
@@ -1097,7 +1100,7 @@ module tb;
     m = '0;
     if (!tag_read) return m;
     m.read = 1'b1;
-    prov = 0;
+    prov   = 0;
     for (int t = 0; t < IT_N; t++) begin
       m.idx[t] = FOLD_IDX_W'(m_it_idx(s, st, t));
       m.tag[t] = PRED_TAG_W'(m_it_tag(s, st, t));
@@ -1118,8 +1121,7 @@ module tb;
   // Expected table writes of one training record; the model tables and
   // counters move on as the design's do.
   function automatic wh_pred_wr_t m_train(wh_tage_meta_t tm, wh_ittage_meta_t im, bit [1:0] cv,
-                                          bit [1:0] ct, bit iv, logic [VA_W-1:0] itgt,
-                                          bit dropped);
+                                          bit [1:0] ct, bit iv, logic [VA_W-1:0] itgt, bit dropped);
     wh_pred_wr_t w;
     wh_bim_row_t bnew;
     w = '0;
@@ -1306,10 +1308,10 @@ module tb;
     for (int f = 0; f < FOLDS_N; f++) begin
       wh_bpu_fold_t e;
       int iw;
-      e = '0;
+      e  = '0;
       iw = (f < 6) ? TAGE_IW : IT_IW;
       if (f < TAGE_N || f >= 6) begin
-        e.idx = FOLD_IDX_W'(m_fold(st, m_len(f), iw));
+        e.idx   = FOLD_IDX_W'(m_fold(st, m_len(f), iw));
         e.tag_a = PRED_TAG_W'(m_fold(st, m_len(f), 9));
         e.tag_b = (PRED_TAG_W - 1)'(m_fold(st, m_len(f), 8));
       end
@@ -1320,9 +1322,9 @@ module tb;
   endfunction
 
   function automatic void check_meta(int idx, wh_bpu_meta_t m);
-    wh_tage_meta_t et;
+    wh_tage_meta_t   et;
     wh_ittage_meta_t ei;
-    wh_tage_meta_t gt;
+    wh_tage_meta_t   gt;
     wh_ittage_meta_t gi;
     et = m_tage_meta(ftq_block[idx].start, pre_state[idx], pre_tagged[idx]);
     ei = m_it_meta(ftq_block[idx].start, pre_state[idx], pre_tagged[idx]);
@@ -1346,10 +1348,10 @@ module tb;
     if (rst_n && pred_mon) begin
       if (dut.p3_valid && dut.p3_quiet) quiet_p3[dut.p3.ptr[FTQ_IDX_W-1:0]] = 1;
       if (ftq_meta_valid) begin
-        check_ckpt(int'(ftq_meta_ptr[FTQ_IDX_W-1:0]), wh_bpu_ckpt_t'(
-                   ftq_ckpt[$bits(wh_bpu_ckpt_t)-1:0]));
-        check_meta(int'(ftq_meta_ptr[FTQ_IDX_W-1:0]), wh_bpu_meta_t'(
-                   ftq_meta[$bits(wh_bpu_meta_t)-1:0]));
+        check_ckpt(int'(ftq_meta_ptr[FTQ_IDX_W-1:0]), wh_bpu_ckpt_t'(ftq_ckpt[$bits(wh_bpu_ckpt_t
+                   )-1:0]));
+        check_meta(int'(ftq_meta_ptr[FTQ_IDX_W-1:0]), wh_bpu_meta_t'(ftq_meta[$bits(wh_bpu_meta_t
+                   )-1:0]));
       end
       if (restart.valid) begin
         if (model_booted) begin
@@ -1375,8 +1377,13 @@ module tb;
           r = exp_q.pop_front();
           w = m_train(r.tm, r.im, r.cv, r.ct, r.iv, r.itgt, dut.u_pred_train.drop);
           wr_checks++;
-          if (dut.u_pred_train.push_req != wr_any(w) ||
-              (wr_any(w) && !wr_same(w, dut.u_pred_train.w))) begin
+          if (dut.u_pred_train.push_req != wr_any(
+                  w
+              ) || (wr_any(
+                  w
+              ) && !wr_same(
+                  w, dut.u_pred_train.w
+              ))) begin
             fail($sformatf("table writes %h, model %h", dut.u_pred_train.w, w));
           end
         end
@@ -1439,7 +1446,7 @@ module tb;
         p.id = i * 3 + b;
         p.count = 0;
         p.kind = (b < 2) ? 0 : ((i % 2) ? 2 : 1);
-        p.target[0] = seg_base[(i+(b == 0 ? 1 : 3))%SEG_N];
+        p.target[0] = seg_base[(i+(b==0?1 : 3))%SEG_N];
         p.target[1] = seg_base[(i+2)%SEG_N];
         p.target[2] = seg_base[(i+5)%SEG_N];
         if (b == 2) p.target[0] = seg_base[(i+1)%SEG_N];
@@ -1491,7 +1498,7 @@ module tb;
   task automatic train_resolved();
     while (resolved_q.size() > 0) begin
       resolved_t r;
-      exp_rec_t x;
+      exp_rec_t  x;
       r = resolved_q.pop_front();
       x.tm = r.meta.tage;
       x.im = r.meta.ittage;
@@ -1521,7 +1528,7 @@ module tb;
     bit pred_cond_taken;
     idx = int'(rp[FTQ_IDX_W-1:0]);
     if (!ftq_meta_written[idx]) return;
-    blk = ftq_block[idx];
+    blk  = ftq_block[idx];
     meta = wh_bpu_meta_t'(ftq_meta_mem[idx][$bits(wh_bpu_meta_t)-1:0]);
     if (blk.start != act_pc) begin
       fail($sformatf("entry %0d starts at %h, the program is at %h", idx, blk.start, act_pc));
@@ -1543,8 +1550,12 @@ module tb;
           (!blk.taken && int'(blk.len) == W);
       if (!quiet_p3[idx] && blk.br_valid + pred_cond_taken == 1 &&
           pred_cond_taken != meta.tage.slot[0].dir) begin
-        fail($sformatf("block %h: direction %0d, predictor %0d", blk.start, pred_cond_taken,
-                       meta.tage.slot[0].dir));
+        fail($sformatf(
+             "block %h: direction %0d, predictor %0d",
+             blk.start,
+             pred_cond_taken,
+             meta.tage.slot[0].dir
+             ));
       end
     end else begin
       r.o = 1;
@@ -1585,7 +1596,7 @@ module tb;
       for (int i = 0; i < (1 << FTQ_IDX_W); i++) ftq_meta_written[i] = 0;
       step();
       restart = '0;
-      flush = '0;
+      flush   = '0;
       // Metadata written at the restart edge belongs to dropped blocks.
       for (int i = 0; i < (1 << FTQ_IDX_W); i++) ftq_meta_written[i] = 0;
       rp = ptr_inc(rp);
@@ -1652,8 +1663,8 @@ module tb;
       int ovr0;
       int mis0;
       fires0 = 0;
-      ovr0 = 0;
-      mis0 = mispredicts;
+      ovr0   = 0;
+      mis0   = mispredicts;
       for (int c = 0; c < 100; c++) begin
         ftq_wr_ready = 1'b1;
         resolve_one();
@@ -1662,8 +1673,12 @@ module tb;
         step();
       end
       if (fires0 < 99 || ovr0 != 0 || mispredicts != mis0) begin
-        fail($sformatf("steady loop: %0d blocks, %0d overrides, %0d restarts in 100 cycles",
-                       fires0, ovr0, mispredicts - mis0));
+        fail($sformatf(
+             "steady loop: %0d blocks, %0d overrides, %0d restarts in 100 cycles",
+             fires0,
+             ovr0,
+             mispredicts - mis0
+             ));
       end
       ftq_wr_ready = 1'b0;
       step(4);
@@ -1674,8 +1689,8 @@ module tb;
       train_resolved();
     end
     step(10);
-    if (exp_q.size() != 0) fail($sformatf("%0d training records never reached the tables",
-                                          exp_q.size()));
+    if (exp_q.size() != 0)
+      fail($sformatf("%0d training records never reached the tables", exp_q.size()));
     $display("pred: %0d resolved, %0d restarts, %0d history, %0d lookup and %0d write checks",
              resolved_n, mispredicts, hist_checks, meta_checks, wr_checks);
     if (hist_checks < 500 || wr_checks < 500) fail("too few predictor checks");
@@ -1718,14 +1733,22 @@ module tb;
       if (restart.valid) last_restart = restart;
       if (ras_act_valid) begin
         ras_acts++;
-        if (ras_act != '{op: (ftq_wr_block.taken ? ras_op_of(ftq_wr_block.cfi_kind) : RAS_NONE),
-                          ret_addr: ftq_wr_block.start + VA_W'(ftq_wr_block.len)}) begin
+        if (ras_act !=
+            '{
+                op: (ftq_wr_block.taken ? ras_op_of(ftq_wr_block.cfi_kind) : RAS_NONE),
+                ret_addr: ftq_wr_block.start + VA_W'(ftq_wr_block.len)
+            }
+            ) begin
           fail($sformatf("return-stack action %p for block %s", ras_act, block_str(ftq_wr_block)));
         end
         if (ftq_wr_block.taken && (ftq_wr_block.cfi_kind == CFI_RET) &&
             ftq_wr_block.target != (ras_live.size() > 0 ? ras_live[$] : ftq_wr_block.target)) begin
-          fail($sformatf("return at %h predicted to %h, the stack holds %h", ftq_wr_block.start,
-                         ftq_wr_block.target, ras_live[$]));
+          fail($sformatf(
+               "return at %h predicted to %h, the stack holds %h",
+               ftq_wr_block.start,
+               ftq_wr_block.target,
+               ras_live[$]
+               ));
         end
         ras_live = ras_apply(ras_live, ras_act.op, ras_act.ret_addr);
       end
@@ -1734,8 +1757,8 @@ module tb;
         if (!ras_snap.exists(int'(ras_ovr_ckpt.state))) begin
           fail("override names an unknown return-stack state");
         end else begin
-          ras_live = ras_apply(ras_snap[int'(ras_ovr_ckpt.state)], ras_ovr_act.op,
-                               ras_ovr_act.ret_addr);
+          ras_live =
+              ras_apply(ras_snap[int'(ras_ovr_ckpt.state)], ras_ovr_act.op, ras_ovr_act.ret_addr);
         end
       end
       if (call_pred_valid) begin
@@ -1758,8 +1781,13 @@ module tb;
         if (!ras_snap.exists(int'(ras_ckpt_rd.state))) begin
           fail("checkpoint names an unknown return-stack state");
         end else begin
-          ras_live = ras_apply(ras_snap[int'(ras_ckpt_rd.state)], ras_op_of(last_restart.cfi),
-                               last_restart.inst_pc + VA_W'(last_restart.len));
+          ras_live = ras_apply(
+            ras_snap[int'(ras_ckpt_rd.state)],
+            ras_op_of(
+              last_restart.cfi
+            ),
+            last_restart.inst_pc + VA_W'(last_restart.len)
+          );
         end
       end
       ras_drive();
@@ -1784,7 +1812,7 @@ module tb;
     while (!dut.btb_sweep_done || !dut.pred_ready) step();
     step(4);
     call_off = 6;
-    callee = 48'h0000_0900_0100;
+    callee   = 48'h0000_0900_0100;
     for (int i = 0; i < CALLER_N; i++) begin
       caller[i] = 48'h0000_0800_0000 + VA_W'(i * 48'h1000) + VA_W'(2 * $urandom_range(0, 500));
       after[i]  = caller[i] + VA_W'(call_off + 4);
@@ -1837,8 +1865,8 @@ module tb;
       end
       if (ftq_wr_valid && ftq_wr_ready) begin
         if (ftq_wr_block.start != expect_seq[seen]) begin
-          fail($sformatf("block %0d at %h, expected %h", seen, ftq_wr_block.start,
-                         expect_seq[seen]));
+          fail($sformatf("block %0d at %h, expected %h", seen, ftq_wr_block.start, expect_seq[seen]
+               ));
         end
         seen++;
       end
@@ -1884,8 +1912,12 @@ module tb;
           @(posedge clk);
           if (ftq_wr_valid && ftq_wr_ready) begin
             if (ftq_wr_block.start != expect_seq[seen]) begin
-              fail($sformatf("after the restart block %0d at %h, expected %h", seen,
-                             ftq_wr_block.start, expect_seq[seen]));
+              fail($sformatf(
+                   "after the restart block %0d at %h, expected %h",
+                   seen,
+                   ftq_wr_block.start,
+                   expect_seq[seen]
+                   ));
             end
             seen++;
           end
