@@ -36,7 +36,7 @@ package wh_pkg;
   // Opaque predictor state kept per FTQ entry. The BPU owns the layout, and
   // both widths are whole 32-bit words.
   localparam int unsigned BPU_META_W = 416;
-  localparam int unsigned BPU_CKPT_W = 480;
+  localparam int unsigned BPU_CKPT_W = 544;
 
   // Return-stack state inside a checkpoint. Only wh_ras reads the state field.
   localparam int unsigned RAS_STATE_W = 112;
