@@ -291,7 +291,9 @@ other, and that block's training clears it. Training without a lookup hit (a
 miss, a block predicted during the BTB sweep, or a hit forwarded from a write
 still waiting for its way) reads the set in an idle port cycle before it
 writes. It then writes the way that holds the block, else the lowest free
-way, else the way chosen at lookup. A set never holds a block twice.
+way, else the way chosen at lookup. A set never holds a block twice. BTB
+writes wait in a queue of eight, which a lookup of a waiting block reads
+first, and training takes a record only when the queue has a row for it.
 
 Unit interfaces
 ---------------

@@ -630,6 +630,7 @@ module wh_bpu
       p4_meta.ittage <= ittage_p3_meta;
       p4_ckpt.ras <= p3.ras;
       p4_ckpt.folds <= p3.folds;
+      p4_ckpt.outs <= p3.outs;
       p4_ckpt.gh_ptr <= p3.gh_ptr;
       p4_ckpt.path <= p3.path;
       p4_ckpt.conds <= p3_take ? p3_conds : p3.conds;

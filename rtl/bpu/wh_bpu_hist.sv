@@ -229,8 +229,8 @@ module wh_bpu_hist
   // Every fold takes the same bits as the buffer write of this cycle. The
   // bits that leave a window lie at least 11 places behind the write, so
   // they have already landed in the buffer. Each block carries the bits
-  // that leave at its own pointer, and an override uses that copy, so that
-  // no buffer read waits for the override decision.
+  // that leave at its own pointer, and an override or a restart uses that
+  // copy, so that no fold update waits for a buffer read at a late pointer.
   localparam int unsigned WIN_N = MAX_HIST_BITS + 3;
 
   wh_bpu_folds_t folds;
@@ -264,14 +264,18 @@ module wh_bpu_hist
     localparam int unsigned LEN = fold_len(CFG.tage_tables, f);
 
     if (USED) begin : g_used
+      logic [WIN_N-1:0] win_live;
+      logic [WIN_N-1:0] win_ckpt;
       logic [WIN_N-1:0] win;
       logic [MAX_HIST_BITS-1:0] outs;
 
       always_comb begin
         for (int j = 0; j < WIN_N; j++) begin
-          win[j] = ghist[GH_IDX_W'(base_ptr+GH_IDX_W'(j)-GH_IDX_W'(LEN))];
+          win_live[j] = ghist[GH_IDX_W'(gh_ptr+GH_IDX_W'(j)-GH_IDX_W'(LEN))];
+          win_ckpt[j] = ghist[GH_IDX_W'(GH_IDX_W'(ckpt_rd.gh_ptr)+GH_IDX_W'(j)-GH_IDX_W'(LEN))];
         end
-        outs = win[MAX_HIST_BITS-1:0];
+        win  = use_ckpt ? win_ckpt : win_live;
+        outs = use_ckpt ? ckpt_rd.outs[f] : win_live[MAX_HIST_BITS-1:0];
         for (int j = 0; j < MAX_HIST_BITS; j++) begin
           cur_outs[f][j] = win[32'(replay_n)+j];
         end

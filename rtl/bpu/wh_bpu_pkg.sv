@@ -177,6 +177,7 @@ package wh_bpu_pkg;
   typedef struct packed {
     wh_ras_ckpt_t ras;
     wh_bpu_folds_t folds;
+    wh_bpu_outs_t outs;
     logic [GH_PTR_W-1:0] gh_ptr;
     logic [PATH_W-1:0] path;
     wh_bpu_conds_t conds;

@@ -70,6 +70,20 @@ module wh_bpu_ubtb
     end
   end
 
+  // A training write sets its used bit a cycle late, to keep the write
+  // decision off the path into the used bits. Until then the entry is
+  // counted as used here, so that the next write does not pick it.
+  logic used_wr_valid;
+  logic [IDX_W-1:0] used_wr_idx;
+  logic [ENTRIES-1:0] used_seen;
+
+  always_comb begin
+    used_seen = used;
+    if (used_wr_valid) begin
+      used_seen[used_wr_idx] = 1'b1;
+    end
+  end
+
   // First invalid entry, else the first one not used since the last sweep of
   // the used bits.
   always_comb begin
@@ -82,7 +96,7 @@ module wh_bpu_ubtb
       end
     end
     for (int i = 0; i < ENTRIES; i++) begin
-      if (!used[i] && !victim_found) begin
+      if (!used_seen[i] && !victim_found) begin
         victim_idx   = IDX_W'(i);
         victim_found = 1'b1;
       end
@@ -104,8 +118,8 @@ module wh_bpu_ubtb
     if (lookup_fire) begin
       used_set = lookup_match;
     end
-    if (write_valid) begin
-      used_set[write_idx] = 1'b1;
+    if (used_wr_valid) begin
+      used_set[used_wr_idx] = 1'b1;
     end
     used_next = used | used_set;
     if (&used_next) begin
@@ -116,12 +130,20 @@ module wh_bpu_ubtb
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid <= '0;
-      used  <= '0;
+      used <= '0;
+      used_wr_valid <= 1'b0;
     end else begin
       used <= used_next;
+      used_wr_valid <= write_valid;
       if (write_valid) begin
         valid[write_idx] <= 1'b1;
       end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (write_valid) begin
+      used_wr_idx <= write_idx;
     end
   end
 
