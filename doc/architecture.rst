@@ -260,12 +260,15 @@ Checkpoints and restarts
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
 The checkpoint of a block holds the history pointer, the path, all ten folds
-(index, tag A and tag B, each zero-extended to 10, 9 and 8 bits), the
+(index, tag A and tag B, each zero-extended to 10, 9 and 8 bits), the five
+history bits that leave each table's window at the block's pointer, the
 conditional slots it was predicted to hold and its ``wh_ras_ckpt_t``. A
 restart at block k restores k's checkpoint and reapplies k's conditionals
 before the redirect offset and the redirecting branch's outcome. The folds
 take the same bits as the history buffer. An override restores the state
-carried with the overridden block and applies its new effect.
+carried with the overridden block and applies its new effect. Restarts and
+overrides take the leaving bits from the carried copy, so that no fold
+update waits for a history buffer read at a pointer that arrives late.
 
 Return stack and call prediction
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
