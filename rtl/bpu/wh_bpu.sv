@@ -76,7 +76,6 @@ module wh_bpu
     logic [GH_PTR_W-1:0] gh_ptr;
     logic [PATH_W-1:0] path;
     wh_bpu_folds_t folds;
-    wh_bpu_outs_t outs;
     wh_ras_ckpt_t ras;
     logic ubtb_hit;
     wh_bpu_entry_t ubtb_entry;
@@ -168,7 +167,7 @@ module wh_bpu
   logic [GH_PTR_W-1:0] hist_gh_ptr;
   logic [PATH_W-1:0] hist_path;
   wh_bpu_folds_t hist_folds;
-  wh_bpu_outs_t hist_outs;
+  wh_bpu_outs_t p2_outs;
   logic hist_replay;
   logic [PATH_W-1:0] idx_path;
   wh_bpu_folds_t idx_folds;
@@ -275,7 +274,6 @@ module wh_bpu
       p2.gh_ptr <= hist_gh_ptr;
       p2.path <= hist_path;
       p2.folds <= hist_folds;
-      p2.outs <= hist_outs;
       p2.ras <= ras_ckpt;
       p2.ubtb_hit <= ubtb_hit;
       p2.ubtb_entry <= ubtb_entry;
@@ -403,7 +401,7 @@ module wh_bpu
       p3.gh_ptr <= p2.gh_ptr;
       p3.path <= p2.path;
       p3.folds <= p2.folds;
-      p3.outs <= p2.outs;
+      p3.outs <= p2_outs;
       p3.ras <= p2.ras;
       p3.hit <= btb_hit || p2.ubtb_hit;
       p3.entry <= btb_hit ? p2_entry : p2.ubtb_entry;
@@ -580,7 +578,7 @@ module wh_bpu
       ovr_gh_ptr = p2.gh_ptr;
       ovr_path = p2.path;
       ovr_folds = p2.folds;
-      ovr_outs = p2.outs;
+      ovr_outs = p2_outs;
       ovr_hupd = p2_btb_hupd;
       ras_ovr_ckpt = p2.ras;
     end
@@ -660,7 +658,8 @@ module wh_bpu
       .cur_gh_ptr(hist_gh_ptr),
       .cur_path(hist_path),
       .cur_folds(hist_folds),
-      .cur_outs(hist_outs),
+      .p2_gh_ptr(p2.gh_ptr),
+      .p2_outs(p2_outs),
       .replay(hist_replay),
       .idx_path(idx_path),
       .idx_folds(idx_folds),

@@ -21,7 +21,10 @@ module wh_bpu_hist
     output logic [GH_PTR_W-1:0] cur_gh_ptr,
     output logic [PATH_W-1:0] cur_path,
     output wh_bpu_folds_t cur_folds,
-    output wh_bpu_outs_t cur_outs,
+
+    // Leaving bits at the pointer of the P2 block, read from a flop
+    input logic [GH_PTR_W-1:0] p2_gh_ptr,
+    output wh_bpu_outs_t p2_outs,
 
     // Registered copies for the table indices, without the replay
     output logic replay,
@@ -228,10 +231,10 @@ module wh_bpu_hist
   // ---------------------------------------------------------------------------
   // Every fold takes the same bits as the buffer write of this cycle. The
   // bits that leave a window lie at least 11 places behind the write, so
-  // they have already landed in the buffer. Each block carries the bits
-  // that leave at its own pointer, and an override or a restart uses that
-  // copy, so that no fold update waits for a buffer read at a late pointer.
-  localparam int unsigned WIN_N = MAX_HIST_BITS + 3;
+  // they have already landed in the buffer. Each block reads the bits that
+  // leave at its own pointer in P2 and carries them, and an override or a
+  // restart uses that copy, so that no fold update waits for a buffer read
+  // at a late pointer.
 
   wh_bpu_folds_t folds;
   /* verilator lint_off UNUSEDSIGNAL */
@@ -264,21 +267,15 @@ module wh_bpu_hist
     localparam int unsigned LEN = fold_len(CFG.tage_tables, f);
 
     if (USED) begin : g_used
-      logic [WIN_N-1:0] win_live;
-      logic [WIN_N-1:0] win_ckpt;
-      logic [WIN_N-1:0] win;
+      logic [MAX_HIST_BITS-1:0] live;
       logic [MAX_HIST_BITS-1:0] outs;
 
       always_comb begin
-        for (int j = 0; j < WIN_N; j++) begin
-          win_live[j] = ghist[GH_IDX_W'(gh_ptr+GH_IDX_W'(j)-GH_IDX_W'(LEN))];
-          win_ckpt[j] = ghist[GH_IDX_W'(GH_IDX_W'(ckpt_rd.gh_ptr)+GH_IDX_W'(j)-GH_IDX_W'(LEN))];
-        end
-        win  = use_ckpt ? win_ckpt : win_live;
-        outs = use_ckpt ? ckpt_rd.outs[f] : win_live[MAX_HIST_BITS-1:0];
         for (int j = 0; j < MAX_HIST_BITS; j++) begin
-          cur_outs[f][j] = win[32'(replay_n)+j];
+          live[j] = ghist[GH_IDX_W'(gh_ptr+GH_IDX_W'(j)-GH_IDX_W'(LEN))];
+          p2_outs[f][j] = ghist[GH_IDX_W'(GH_IDX_W'(p2_gh_ptr)+GH_IDX_W'(j)-GH_IDX_W'(LEN))];
         end
+        outs = use_ckpt ? ckpt_rd.outs[f] : live;
       end
 
       if (IDX_W < FOLD_IDX_W) begin : g_pad
@@ -383,7 +380,7 @@ module wh_bpu_hist
       assign now_folds[f] = '0;
       assign base_step[f] = '0;
       assign ovr_step[f]  = '0;
-      assign cur_outs[f]  = '0;
+      assign p2_outs[f]   = '0;
     end
   end
 
