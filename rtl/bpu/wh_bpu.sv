@@ -113,8 +113,9 @@ module wh_bpu
     return (kind == CFI_IND) || (kind == CFI_ICALL);
   endfunction
 
-  // Return-stack effect of a block; a taken block ends right after its transfer.
-  // The check reads the start, length and transfer fields only.
+  // A taken block ends right after its transfer, so start + len is the
+  // return address. The function reads the start, length and transfer
+  // fields only.
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic wh_ras_act_t ras_act_of(input wh_block_t b);
     wh_ras_act_t act;

@@ -207,8 +207,8 @@ module wh_bpu_ittage
     p3_meta.prov = prov;
     p3_meta.useful = MAX_ITTAGE_TABLES'(q_useful);
     for (int t = 0; t < TABLES; t++) begin
-      p3_meta.idx[t] = FOLD_IDX_W'(q_idx[t]);
-      p3_meta.tag[t] = q_tag[t];
+      p3_meta.idx[t] = q_valid ? FOLD_IDX_W'(q_idx[t]) : '0;
+      p3_meta.tag[t] = q_valid ? q_tag[t] : '0;
     end
     p3_hit = prov != '0;
     p3_target = '0;

@@ -265,12 +265,14 @@ module wh_bpu_tage
   always_comb begin
     p3_meta = '0;
     p3_dir = '0;
+    // Fields of tables that were not read stay zero, so the metadata
+    // carries no stale or unknown bits.
     p3_meta.bim_read = q_bim;
-    p3_meta.bim_idx = MAX_BIM_IDX_W'(q_bim_idx);
+    p3_meta.bim_idx = q_bim ? MAX_BIM_IDX_W'(q_bim_idx) : '0;
     p3_meta.tage_read = q_tagged;
     for (int t = 0; t < TABLES; t++) begin
-      p3_meta.idx[t] = FOLD_IDX_W'(q_idx[t]);
-      p3_meta.tag[t] = q_tag[t];
+      p3_meta.idx[t] = q_tagged ? FOLD_IDX_W'(q_idx[t]) : '0;
+      p3_meta.tag[t] = q_tagged ? q_tag[t] : '0;
     end
 
     for (int s = 0; s < 2; s++) begin
