@@ -123,7 +123,7 @@ The direction predictor is a TAGE predictor: a bimodal base table and
 history. The indirect target predictor is an ITTAGE predictor with
 ``ittage_tables`` tagged tables that also hash the path history. Both are
 looked up for every block, by block start, and predict per slot in the BTB's
-keying: slot 0 holds a conditional, slot 1 any transfer. Returns keep the
+keying, where slot 0 holds a conditional and slot 1 any transfer. Returns keep the
 return stack's prediction and never use ITTAGE.
 
 Tables
@@ -174,7 +174,7 @@ With p = start[47:1], n the index width of the table and F the table's folds:
 ============ =========================================================================
 Hash         Value
 ============ =========================================================================
-bimodal      i = p[B-1:0] ^ p[2B-1:B] with B = 13 (large) or 12 (small); bank i[0],
+bimodal      i = p[B-1:0] ^ p[2B-1:B] with B = 13 (large) or 12 (small), bank i[0] and
              row i[B-1:1]
 TAGE index   p[n-1:0] ^ p[2n-1:n] ^ F.index
 ITTAGE index p[n-1:0] ^ p[2n-1:n] ^ F.index ^ P, where P folds path bit i into bit i mod n
@@ -226,23 +226,23 @@ that change. A slot has an outcome when it holds a conditional that executed
 in the block. The indirect outcome is the target of a taken CFI_IND or
 CFI_ICALL in slot 1.
 
-* Bimodal: each counter with an outcome moves one step toward it (0 to 3).
-* Provider (TAGE enabled and read): its counter moves one step toward the
-  outcome (0 to 7). When the provider and alternate directions differ, u is
-  set to whether the provider was right and the epoch to the current one.
-* Use-alternate counter (reset 0): when a newly allocated provider and the
-  alternate disagree, it counts up if the alternate was right and down
-  otherwise (0 to 15). Slot 0 goes first.
-* Allocation: when the final direction was wrong, the shortest table longer
-  than the provider whose row is not useful gets a valid row with the tag,
-  counter 4 (taken) or 3 (not taken), u clear and the current epoch. When no
-  such row exists, nothing is allocated.
-* ITTAGE provider (enabled and read): on a correct target, confidence counts
-  up to 3, u is set and the epoch is refreshed. On a wrong target, a
-  confidence of 0 takes the new target, otherwise confidence counts down.
-* ITTAGE allocation: without a provider or with a wrong provider target, the
-  shortest table longer than the provider whose row is not useful gets the
-  tag and target with confidence 0 and u clear.
+* Each bimodal counter with an outcome moves one step toward it (0 to 3).
+* With TAGE enabled and read, the provider's counter moves one step toward
+  the outcome (0 to 7). When the provider and alternate directions differ, u
+  is set to whether the provider was right and the epoch to the current one.
+* The use-alternate counter (reset 0) counts up when a newly allocated
+  provider and the alternate disagree and the alternate was right, and down
+  when they disagree and the provider was right (0 to 15). Slot 0 goes first.
+* When the final direction was wrong, the shortest table longer than the
+  provider whose row is not useful gets a valid row with the tag, counter 4
+  (taken) or 3 (not taken), u clear and the current epoch. When no such row
+  exists, nothing is allocated.
+* With ITTAGE enabled and read, a correct provider target counts its
+  confidence up to 3, sets u and refreshes the epoch. A wrong target with
+  confidence 0 is replaced by the new one, otherwise confidence counts down.
+* Without a provider, or with a wrong provider target, the shortest ITTAGE
+  table longer than the provider whose row is not useful gets the tag and
+  target with confidence 0 and u clear.
 
 The 2-bit epoch advances after every 2,048 training records, which ages
 every u bit at once. A row written four epochs ago looks useful again, and
@@ -283,7 +283,8 @@ Port                    Meaning
                         new effect
 ``ras_ckpt_rd``         with ``ckpt_rd_valid``, the return-stack checkpoint stored with block k
 ``call_pred``           at P3, once per unkilled block whose final prediction is a taken
-                        CFI_CALL or CFI_ICALL: pointer, call address, target, return address
+                        CFI_CALL or CFI_ICALL, with its pointer, call address, target and
+                        return address
 ======================= ========================================================================
 
 BTB allocation
