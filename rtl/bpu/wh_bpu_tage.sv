@@ -133,7 +133,8 @@ module wh_bpu_tage
 
     always_comb begin
       we = !sweep_done || (wr_valid && wr.bim_we && (wr_bank == BANK_W'(b)));
-      req = we || (read_req && (bim_idx[BANK_W-1:0] == BANK_W'(b)));
+      // Both banks are read, so the late read decision meets no bank select.
+      req = we || read_req;
       addr = bim_idx[BIM_IDX_W-1:BANK_W];
       wdata = BIM_INIT;
       if (!sweep_done) begin

@@ -373,7 +373,9 @@ module wh_bpu_train
   assign btb_push_clear_way = meta.btb_dup_way;
   assign btb_push_entry = btb_new;
 
-  assign region_alloc = far[1] && (ubtb_write || btb_push);
+  // A far target takes a region row whether or not its entries change, which
+  // keeps the allocation off the entry compare.
+  assign region_alloc = far[1] && rec_valid && usable;
 
   // ---------------------------------------------------------------------------
   // ASSERTIONS

@@ -56,9 +56,8 @@ module wh_bpu_ubtb
   // TRAINING SEARCH AND VICTIM
   // ---------------------------------------------------------------------------
   logic [ENTRIES-1:0] train_match;
-  logic [IDX_W-1:0] hit_idx;
-  logic [IDX_W-1:0] victim_idx;
-  logic victim_found;
+  logic [  IDX_W-1:0] hit_idx;
+  logic [  IDX_W-1:0] victim_idx;
 
   always_comb begin
     hit_idx = '0;
@@ -85,20 +84,30 @@ module wh_bpu_ubtb
   end
 
   // First invalid entry, else the first one not used since the last sweep of
-  // the used bits.
+  // the used bits. The search runs in groups of eight, then across groups.
+  localparam int unsigned GROUP = 8;
+  localparam int unsigned GROUPS = ENTRIES / GROUP;
+  localparam int unsigned IN_W = $clog2(GROUP);
+
+  logic [ENTRIES-1:0] cand;
+  logic [GROUPS-1:0] group_any;
+  logic [IN_W-1:0] group_first[GROUPS];
+
   always_comb begin
-    victim_idx   = '0;
-    victim_found = 1'b0;
-    for (int i = 0; i < ENTRIES; i++) begin
-      if (!valid[i] && !victim_found) begin
-        victim_idx   = IDX_W'(i);
-        victim_found = 1'b1;
+    cand = (&valid) ? ~used_seen : ~valid;
+    for (int g = 0; g < GROUPS; g++) begin
+      group_any[g]   = |cand[g*GROUP+:GROUP];
+      group_first[g] = '0;
+      for (int i = GROUP - 1; i >= 0; i--) begin
+        if (cand[g*GROUP+i]) begin
+          group_first[g] = IN_W'(i);
+        end
       end
     end
-    for (int i = 0; i < ENTRIES; i++) begin
-      if (!used_seen[i] && !victim_found) begin
-        victim_idx   = IDX_W'(i);
-        victim_found = 1'b1;
+    victim_idx = '0;
+    for (int g = GROUPS - 1; g >= 0; g--) begin
+      if (group_any[g]) begin
+        victim_idx = {(IDX_W - IN_W)'(g), group_first[g]};
       end
     end
   end
@@ -158,6 +167,10 @@ module wh_bpu_ubtb
   // ASSERTIONS
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
+  initial begin
+    assert (ENTRIES % GROUP == 0 && IDX_W > IN_W);
+  end
+
   // The reset in disable iff is not a synchronous reset of any flop.
   /* verilator lint_off SYNCASYNCNET */
   a_lookup_onehot :
