@@ -1294,6 +1294,8 @@ module tb;
     logic [VA_W-1:0] itgt;
   } exp_rec_t;
   exp_rec_t exp_q[$];
+  int it_provider;
+  int it_wrong;
 
   function automatic void check_ckpt(int idx, wh_bpu_ckpt_t ck);
     hstate_t st;
@@ -1375,6 +1377,10 @@ module tb;
           fail("predictor training without a record");
         end else begin
           r = exp_q.pop_front();
+          if (r.iv && r.im.prov != 0) begin
+            it_provider++;
+            if (r.im.prov_target != r.itgt[VA_W-1:1]) it_wrong++;
+          end
           w = m_train(r.tm, r.im, r.cv, r.ct, r.iv, r.itgt, dut.u_pred_train.drop);
           wr_checks++;
           if (dut.u_pred_train.push_req != wr_any(
@@ -1396,8 +1402,9 @@ module tb;
   // ---------------------------------------------------------------------------
   // Segments of three blocks: two conditionals in the window's last four
   // bytes, whose fall-through is the next block, then a jump or an indirect
-  // jump. Conditionals follow per-block periods, and indirect jumps pick one
-  // of three targets.
+  // jump. The first conditional of a segment jumps to the last block of the
+  // next one. Conditionals follow per-block periods, and indirect jumps pick
+  // one of three targets.
   localparam int SEG_N = 8;
 
   typedef struct {
@@ -1411,6 +1418,7 @@ module tb;
   logic [VA_W-1:0] seg_base[SEG_N];
   logic [VA_W-1:0] btb_tgt[longint unsigned];
   bit steady;
+  int steady_tgt;
 
   typedef struct {
     wh_block_t blk;
@@ -1445,8 +1453,8 @@ module tb;
         s = seg_base[i] + VA_W'(b * W);
         p.id = i * 3 + b;
         p.count = 0;
-        p.kind = (b < 2) ? 0 : ((i % 2) ? 2 : 1);
-        p.target[0] = seg_base[(i+(b==0?1 : 3))%SEG_N];
+        p.kind = (b < 2) ? 0 : ((i % 4 < 2) ? 2 : 1);
+        p.target[0] = (b == 0) ? seg_base[(i+1)%SEG_N] + VA_W'(2 * W) : seg_base[(i+3)%SEG_N];
         p.target[1] = seg_base[(i+2)%SEG_N];
         p.target[2] = seg_base[(i+5)%SEG_N];
         if (b == 2) p.target[0] = seg_base[(i+1)%SEG_N];
@@ -1559,7 +1567,9 @@ module tb;
       end
     end else begin
       r.o = 1;
-      r.next = (p.kind == 2) ? p.target[(p.count/2)%3] : p.target[0];
+      if (p.kind != 2) r.next = p.target[0];
+      else if (steady) r.next = p.target[steady_tgt];
+      else r.next = p.target[(p.count/2)%3];
       p.count++;
       r.correct = blk.taken && int'(blk.cfi_off) == W - 4 && blk.target == r.next;
       if (p.kind == 2 && !quiet_p3[idx] && blk.taken) begin
@@ -1654,9 +1664,15 @@ module tb;
     end
     if (m_epoch == 0) fail("the usefulness epoch never advanced");
 
-    // Steady loop: every conditional taken, so the eight first blocks of
-    // the segments form a loop that must run at one block per cycle.
+    // Steady loop: every conditional taken and every indirect jump to its
+    // first target, so the segments form a loop of eight blocks that must
+    // run at one block per cycle.
+    // The indirect jumps then move to their second target, so that ITTAGE
+    // providers turn wrong and longer tables take over.
     steady = 1;
+    steady_tgt = 0;
+    for (int round = 0; round < 10; round++) pred_round(60, 100);
+    steady_tgt = 1;
     for (int round = 0; round < 10; round++) pred_round(60, 100);
     begin
       int fires0;
@@ -1693,7 +1709,9 @@ module tb;
       fail($sformatf("%0d training records never reached the tables", exp_q.size()));
     $display("pred: %0d resolved, %0d restarts, %0d history, %0d lookup and %0d write checks",
              resolved_n, mispredicts, hist_checks, meta_checks, wr_checks);
-    if (hist_checks < 500 || wr_checks < 500) fail("too few predictor checks");
+    $display("pred: %0d indirect jumps with an ITTAGE provider, %0d of them wrong", it_provider,
+             it_wrong);
+    if (hist_checks < 500 || wr_checks < 500 || it_provider < 50) fail("too few predictor checks");
   endtask
 
   // ---------------------------------------------------------------------------
@@ -2031,6 +2049,9 @@ module tb;
     pred_mon = 0;
     ras_on = 0;
     steady = 0;
+    steady_tgt = 0;
+    it_provider = 0;
+    it_wrong = 0;
     m_epoch = 0;
     m_use_alt = 0;
     m_age = 0;
