@@ -1983,8 +1983,9 @@ module tb;
       t = redirect_record(s, e, i % 4);
       if (i % 3 == 2) begin
         do_restart(s, wh_ftq_ptr_t'(i));
-        step(3);
+        step(6);
         m = wh_bpu_meta_t'(ftq_meta_mem[(i+1)%FTQ_N][$bits(wh_bpu_meta_t)-1:0]);
+        if (!ftq_meta_written[(i+1)%FTQ_N]) fail("no metadata for a block predicted in the sweep");
         if (m.btb_read && !dut.btb_sweep_done) fail("a lookup during the sweep");
         m.btb_alloc_way = WAY_W'(i % 4);
         t.meta = BPU_META_W'(m);
