@@ -60,8 +60,8 @@ M major (a budget or a recovery fails), m minor.
    * - 8
      - A return with no BTB entry mispredicts; the restore drops its pop, and every later return is predicted one frame high.
      - M
-     - After a restore, the redirecting instruction's own RAS effect is applied from its actual kind (a rule of the return stack).
-     - not yet: the return stack is not built
+     - After block k's checkpoint is restored, a mispredict or predecode restart applies the redirecting instruction's own effect from its actual kind (pop, push of its address plus length, or both); an override applies the block's new effect.
+     - ras/ras_large_1, ras/ras_small_1 (every restored stack walked against a model); bpu/bpu_ras_large, bpu/bpu_ras_small
    * - 9
      - After a redirect in I-cache mode, a target that hits the micro-op cache waits for the hit count and misses the 6-cycle figure.
      - M
@@ -75,8 +75,8 @@ M major (a budget or a recovery fails), m minor.
    * - 11
      - Two call-graph entries per call site leave half the call sites resident.
      - M
-     - One entry per call site holds both footprints.
-     - not yet: the call-graph prefetcher is not built
+     - One entry per call site holds the callee line, the callee footprint and the return-site footprint.
+     - cgp/table, cgp/relearn, cgp/random, cgp/random_small
    * - 12
      - The watchdog fired on a healthy design stalled by a full FTQ or a stale MSHR, and its restart replayed a held split instruction.
      - M
@@ -85,8 +85,8 @@ M major (a budget or a recovery fails), m minor.
    * - 13
      - A miss stream under the prefetch cap gets one line per L2 latency.
      - M
-     - FTQ run-ahead is demand class and may use every MSHR. Only call-graph prefetches are capped.
-     - icache/merge, icache/pf_cap, icache/stream; ftq/ftq_large_1
+     - FTQ run-ahead is demand class and may use every MSHR. Only call-graph prefetches are capped and throttled, and a demand merge turns such a fill into a demand fill.
+     - icache/merge, icache/pf_cap, icache/stream, icache/cgp_paths, icache/cgp_paths_small; ftq/ftq_large_1; proof icache-mshr (ap_pf_cap)
    * - 14
      - C.JAL is RV32-only; in RV64 its encoding is C.ADDIW, which predecode would treat as a call.
      - m
@@ -95,8 +95,8 @@ M major (a budget or a recovery fails), m minor.
    * - 15
      - Unwinding needs a refill read and a commit check of the one-port shadow stack per return.
      - m
-     - Several entries per word with the top word in flops (a rule of the return stack).
-     - not yet: the return stack is not built
+     - Four entries per word of a one-read, one-write RAM, with the held words in flops written through, so each side needs one read per four returns.
+     - ras/ras_large_1 (unwind of 400 frames: every return predicted, one per cycle, no training stall)
    * - R2-1
      - A BTB entry trained by another process predicts a taken jump on an ordinary instruction. The micro-op cache path skips predecode, so the wrong instructions after it are delivered and never corrected.
      - C
@@ -115,8 +115,8 @@ M major (a budget or a recovery fails), m minor.
    * - R2-4
      - RAS slots are freed when their calls commit while older checkpoints still link to them; a wrong path then overwrites them.
      - C
-     - Links and checkpoints will carry an allocation number and absolute depth; a link to a committed call reads the shadow stack.
-     - not yet: the return stack is not built
+     - Links and checkpoints carry an allocation number and absolute depth, and a link to a committed call reads the shadow stack.
+     - ras/ras_large_1 (freed-slot case), random restore walks; proof ras (ap_slot_kept, bounded at depth 14)
    * - R2-5
      - Fill writes take priority over lookups, so sixteen fills in flight push the redirect latency to 41 cycles and halve the streaming rate.
      - M
@@ -127,6 +127,49 @@ M major (a budget or a recovery fails), m minor.
      - M
      - The in-flight copy of the overridden block is updated in the I-cache stages, fetch goes on after it, and only younger blocks are flushed.
      - icache/override, icache/override_small; proof recovery (ap_override_ptr); cfi_redirect_latency_large (9 cycles, limit 10)
+
+Review of the units still to come
+---------------------------------
+
+After the main fetch path was built, the plan for the direction and indirect
+predictors, the return stack, the micro-op cache and the call-graph
+prefetcher was read again against the specification. These rows are its
+findings.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 36 4 30 25
+
+   * - #
+     - Failing case
+     - Sev
+     - Fix
+     - Covered by
+   * - 16
+     - A 32-bit branch at S+30 is predicted taken, so the line keyed S is built from block [S,S+34). Later the branch is predicted not taken, the block is [S,S+32), the line hits and is cut after the branch, and the next block restarts at offset 0, so its second parcel is decoded as an instruction. The mirror case drops the target's first instruction.
+     - C
+     - UOPC_16_FIX
+     - UOPC_16_TEST
+   * - 17
+     - A return retires in the same cycle as a FENCE.I redirect of the next block. Its shadow-stack pop still waits for training, so the speculative depth is set one too deep and later returns read the wrong shadow entry.
+     - C
+     - A commit-time restart restores block k's checkpoint, whose depth already counts the retired blocks whose shadow update is queued. Slots are freed only when their own call commits.
+     - ras/ras_large_1 (commit_redirect case); shadow_return_refetch_large, shadow_return_refetch_next_small
+   * - 18
+     - An unwinding return mispredicts, and the landing code calls h before the return commits. h is numbered in the old depth, so its return reads a stale shadow entry after the call commits.
+     - C
+     - The shadow stack keeps an offset between the speculative numbering and its own. A resynchronization adds the dropped levels, so every depth made after the return maps to the right frame.
+     - ras/ras_large_1 (call_after_unwind case); shadow_call_before_commit_large
+   * - 19
+     - longjmp returns to setjmp's call site, whose entry was popped, so no search finds it. Every following return mismatches and the error log overflows.
+     - M
+     - A failed scan marks the region below unsynchronized and nothing is predicted from it. The next return that reaches it searches the whole window a word per cycle and resynchronizes without a second record.
+     - ras/ras_large_1 (longjmp across 20 frames); shadow_unwind_large, shadow_unwind_small
+   * - 20
+     - A phase of low accuracy throttles call-graph prefetch to zero MSHRs. Nothing is issued, so no accuracy is measured again and prefetch stays off.
+     - M
+     - The allowance never goes below one MSHR and climbs back one MSHR per good window.
+     - cgp/throttle, cgp/throttle_small (floor, then a climb to the cap); assertion a_allow_floor
 
 Review of the landed RTL
 ------------------------
@@ -154,3 +197,23 @@ got wrong, in the same form as above.
      - M
      - The models of both wrappers and of every macro give a new random word in every cycle that follows no read. The FTQ holds the predecode word in a register from the cycle after the read.
      - ram/ram_macros_large, ram/ram_macros_small (idle data must change); ftq/ftq_large_1, ftq/ftq_small_1 (a_train_stable); every top-level test
+   * - BTB-1
+     - Blocks predicted during the BTB's reset sweep carry no lookup result, so their training allocates a second entry for a block that is already in the set.
+     - M
+     - A record without a valid lookup result reads its set first and writes the matching way. Should two ways ever match, the lowest wins and training clears the other, and an assertion checks that no set holds two matching valid entries.
+     - bpu/bpu_dup_large, bpu/bpu_dup_small (training from the first cycles after reset)
+   * - CNT-1
+     - A prefetch dropped in two stages of one cycle counted once in PF_DROPPED.
+     - m
+     - The prefetch pipeline reports a count of drops per cycle and the counter adds it.
+     - icache/cgp_paths, icache/cgp_paths_small (a cycle with drops in two stages)
+   * - FILE-1
+     - The I-cache's top module held about 1,000 lines of logic.
+     - m
+     - The F0 and F1 stages moved to their own module and the F2 compare, miss, hold and packet logic to another.
+     - every icache unit test, unchanged
+   * - TEST-1
+     - The top-level recursion test reported the share of returns predicted and asserted nothing, so a missed target passed.
+     - M
+     - Every measured target at the top level fails its test when missed. The recursion and unwind tests assert their targets.
+     - recurse_returns_large, recurse_sites_large, unwind_returns_large
