@@ -229,6 +229,24 @@ def build(source, out, workdir):
     return name
 
 
+def generated_sources(workdir, wanted):
+    """Programs written by the generators in the cases folder.
+
+    A generator NAME.py prints the programs it writes with --list and writes
+    one with "NAME.py PROGRAM OUTPUT.S". Its random seed is fixed inside it.
+    """
+    sources = []
+    for generator in sorted(CASES.glob("*.py")):
+        listed = run([sys.executable, str(generator), "--list"]).split()
+        for name in listed:
+            if wanted and name not in wanted:
+                continue
+            source = pathlib.Path(workdir) / f"{name}.S"
+            run([sys.executable, str(generator), name, str(source)])
+            sources.append(source)
+    return sources
+
+
 def main():
     parser = argparse.ArgumentParser(
         description="Build the test programs, memory images and instruction traces.",
@@ -247,6 +265,9 @@ def main():
     if args.names:
         sources = [p for p in sources if p.stem in args.names]
     with tempfile.TemporaryDirectory() as workdir:
+        generated = pathlib.Path(workdir) / "generated"
+        generated.mkdir()
+        sources += generated_sources(generated, args.names)
         built = [build(source, out, workdir) for source in sources]
         if args.encodings and not args.names:
             random_encodings(out, args.encodings, workdir)
