@@ -95,7 +95,7 @@ def program(name):
     # sizes around the mean, scaled so that the functions fill the footprint
     mean = code_bytes // FUNCTIONS // 4
     sizes = [generator.randint(mean // 2, mean * 3 // 2) for _ in range(FUNCTIONS)]
-    scale = (code_bytes // 4 - 4 * len(roots)) / sum(sizes)
+    scale = code_bytes // 4 / sum(sizes)
     sizes = [max(2, round(size * scale)) for size in sizes]
 
     lines = [
