@@ -306,6 +306,15 @@ class wh_tb_apb;
   endfunction
 
   function void next_op(bit err_irq);
+    if (check.window_clear_due) begin
+      op_t clear = blank(USE_INIT);
+      check.window_clear_due = 0;
+      clear.write = 1;
+      clear.offset = REG_CNT_CLEAR;
+      clear.data = 32'((1 << CNT_COUNT) - 1);
+      clear.strb = 4'hf;
+      ops.push_front(clear);
+    end
     if (ops.size() == 0 && !closing) begin
       if (err_pop && err_irq && random.percent(options.apb_irq_pct)) begin
         add_drain();
@@ -542,6 +551,17 @@ class wh_tb_apb;
       default: offset = random.percent(50) ? REG_THR_WINDOW : REG_THR_LEVEL;
     endcase
     add_write(offset, data, random_strobe(), USE_RANDOM);
+  endfunction
+
+  // RESULTS OF THE CLOSING READS
+  // Valid once closed is set: every counter and every log record read at the
+  // end of the run, as the register checks accepted them.
+  function bit closing_counter(int unsigned n, output longint unsigned value);
+    return check.closing_counter(n, value);
+  endfunction
+
+  function void closing_records(ref wh_tb_err_record_t list[$]);
+    check.closing_records(list);
   endfunction
 
   function void report();

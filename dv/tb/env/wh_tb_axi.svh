@@ -45,6 +45,13 @@ class wh_tb_axi;
   wh_axi_r_t r;
   int unsigned presented;  // index into fills of the beat on R
 
+  // LATE ERRORS
+  // Once the measurement window opens, the next lines requested on AR
+  // answer with errors from then on, so that warmed-up prefetches meet them.
+  int unsigned late_error_lines;
+  bit window_open;
+  line_index_t late_lines[$];
+
   int unsigned errors;
   longint unsigned requests;
   longint unsigned error_beats;
@@ -53,6 +60,7 @@ class wh_tb_axi;
     this.options = options;
     this.random  = random;
     this.memory  = memory;
+    void'($value$plusargs("axi_err_late=%d", late_error_lines));
     reset();
   endfunction
 
@@ -62,6 +70,8 @@ class wh_tb_axi;
     first_error_beat.delete();
     fault_commits.delete();
     stale_error_lines.delete();
+    window_open = 0;
+    late_lines.delete();
     arready = 0;
     rvalid = 0;
     r = '0;
@@ -71,6 +81,10 @@ class wh_tb_axi;
     bit [1:0] resp;
     resp = random.percent(options.axi_err_decerr_pct) ? AXI_RESP_DECERR : AXI_RESP_SLVERR;
     error_lines[address[PA_W-1:LINE_OFF_W]] = resp;
+  endfunction
+
+  function void open_window();
+    window_open = 1;
   endfunction
 
   function bit line_has_error(bit [PA_W-1:0] address);
@@ -163,6 +177,11 @@ class wh_tb_axi;
     end
     requests++;
     last_request[index] = cycle;
+    if (window_open && late_lines.size() < late_error_lines && !error_lines.exists(index)) begin
+      late_lines.push_back(index);
+      mark_error(ar.addr);
+      $display("axi: cycle %0d: line %h answers with errors from now on", cycle, ar.addr);
+    end
     fill.id = ar.id;
     fill.address = ar.addr;
     fill.data0 = memory.read_beat(ar.addr, 0);

@@ -4,7 +4,17 @@ typedef struct {
   bit mispredict;  // RD_MISPREDICT redirect
   bit fence_i;  // RD_FENCE_I redirect
   int unsigned uops;  // micro-ops the backend took
+  int position;  // stream position the backend has committed up to
+  int positions;  // length of the expected stream
 } wh_tb_port_events_t;
+
+// A log record as the closing reads and the drains saw it.
+typedef struct {
+  bit [3:0] kind;
+  bit [PA_W-1:0] address;
+  bit [15:0] repeats;
+  longint unsigned cycle;
+} wh_tb_err_record_t;
 
 // Values the error log, the event counters and err_irq may show, from the
 // faults the test planted, the settings it wrote and the port events.
@@ -67,6 +77,19 @@ class wh_tb_reg_check;
   int unsigned irq_falls;
   int unsigned pops;
   bit mispredicts_checked;
+  wh_tb_err_record_t record_list[$];  // since the last reset
+  bit final_hi_valid[CNT_COUNT];
+  bit [15:0] final_hi[CNT_COUNT];
+
+  // MEASUREMENT WINDOW
+  // The counters are cleared once the backend has committed this share of
+  // the stream, so that a measurement leaves out the warm-up.
+  int unsigned window_start_pm;
+  bit window_open;
+  bit window_clear_due;  // the requester owes the CNT_CLEAR write
+  longint unsigned window_cycle;
+  int unsigned min_cgp_used_pct;  // CGP_USED against CGP_ISSUED
+  int unsigned min_uc_pct;  // UOPS_UC against both micro-op counters
 
   function new(wh_tb_options options, wh_tb_axi axi, wh_tb_regs regs);
     this.options = options;
@@ -79,6 +102,9 @@ class wh_tb_reg_check;
     end
     mispredict_total = 0;
     uop_total = 0;
+    void'($value$plusargs("window_start_pm=%d", window_start_pm));
+    void'($value$plusargs("min_cgp_used_pct=%d", min_cgp_used_pct));
+    void'($value$plusargs("min_uc_pct=%d", min_uc_pct));
     enter_reset(0);
   endfunction
 
@@ -99,6 +125,9 @@ class wh_tb_reg_check;
     dropped_min = 0;
     drops_seen = 0;
     bus_lines_seen.delete();
+    record_list.delete();
+    window_open = 0;
+    window_clear_due = 0;
     reset_mispredicts = mispredict_total;
     reset_uops = uop_total;
     for (int unsigned n = 0; n < CNT_COUNT; n++) begin
@@ -106,6 +135,7 @@ class wh_tb_reg_check;
       since_reset[n] = 1;
       last_valid[n]  = 0;
       final_valid[n] = 0;
+      final_hi_valid[n] = 0;
     end
   endfunction
 
@@ -152,6 +182,16 @@ class wh_tb_reg_check;
       else fail("err_irq fell with no POP in the cycle before");
     end
     irq_last = events.err_irq;
+
+    if (window_start_pm != 0 && !window_open && events.positions > 0
+        && 64'(events.position) * 1000 >= 64'(window_start_pm) * 64'(events.positions)) begin
+      window_open = 1;
+      window_clear_due = 1;
+      window_cycle = now;
+      axi.open_window();
+      $display("registers: cycle %0d: measurement window opens at stream position %0d of %0d",
+               now, events.position, events.positions);
+    end
   endfunction
 
   function bit irq_at(longint unsigned when);
@@ -334,6 +374,8 @@ class wh_tb_reg_check;
     line = address[PA_W-1:LINE_OFF_W];
     records++;
     kinds_seen[oldest_kind]++;
+    record_list.push_back('{kind: oldest_kind, address: address, repeats: oldest_repeats,
+                            cycle: setup});
     if (options.verbose != 0) begin
       $display("registers: cycle %0d: record kind %0d address %h repeats %0d", cycle, oldest_kind,
                address, oldest_repeats);
@@ -375,6 +417,10 @@ class wh_tb_reg_check;
     if (high) begin
       if (bound < 64'h1_0000_0000 && value != 0) begin
         fail($sformatf("%s read %h, but bits 47:32 of the counter were never set", name, value));
+      end
+      if (final_read) begin
+        final_hi_valid[n] = 1;
+        final_hi[n] = value[15:0];
       end
       return;
     end
@@ -498,6 +544,58 @@ class wh_tb_reg_check;
     end
     check_expected_kinds(expected_kinds);
     if (expect_irq_fall && irq_falls == 0) fail("err_irq never fell after a POP");
+    check_window_targets();
+  endfunction
+
+  // CLOSING VALUES
+  // For other checks at the end of a run: the counters and records that the
+  // closing reads took over APB. A counter reads as not valid when its
+  // closing read did not complete.
+  function bit closing_counter(int unsigned n, output longint unsigned value);
+    value = 0;
+    if (n >= CNT_COUNT || !final_valid[n] || !final_hi_valid[n]) return 0;
+    value = {16'(final_hi[n]), final_value[n]};
+    return 1;
+  endfunction
+
+  function void closing_records(ref wh_tb_err_record_t list[$]);
+    list = record_list;
+  endfunction
+
+  // TARGETS OVER THE MEASUREMENT WINDOW
+  function void check_window_targets();
+    longint unsigned issued, used, from_ic, from_uc;
+    bit have;
+    if (window_start_pm != 0 && !window_open) fail("the measurement window never opened");
+    if (min_cgp_used_pct != 0) begin
+      have = closing_counter(CNT_CGP_ISSUED, issued) && closing_counter(CNT_CGP_USED, used);
+      if (!have) begin
+        fail("CGP_ISSUED and CGP_USED were not read at the end");
+      end else if (issued == 0) begin
+        fail($sformatf("no call-graph prefetch was issued, so at least %0d%% used is not met",
+                       min_cgp_used_pct));
+      end else begin
+        $display("measure: cgp_used_pct %0.2f", 100.0 * real'(used) / real'(issued));
+        if (used * 100 < issued * 64'(min_cgp_used_pct)) begin
+          fail($sformatf("%0d of %0d call-graph prefetches used, below %0d%%", used, issued,
+                         min_cgp_used_pct));
+        end
+      end
+    end
+    if (min_uc_pct != 0) begin
+      have = closing_counter(CNT_UOPS_IC, from_ic) && closing_counter(CNT_UOPS_UC, from_uc);
+      if (!have) begin
+        fail("UOPS_IC and UOPS_UC were not read at the end");
+      end else if (from_ic + from_uc == 0) begin
+        fail("no micro-op was counted in the measurement window");
+      end else begin
+        $display("measure: uc_share_pct %0.2f", 100.0 * real'(from_uc) / real'(from_ic + from_uc));
+        if (from_uc * 100 < (from_ic + from_uc) * 64'(min_uc_pct)) begin
+          fail($sformatf("%0d of %0d micro-ops came from the micro-op cache, below %0d%%",
+                         from_uc, from_ic + from_uc, min_uc_pct));
+        end
+      end
+    end
   endfunction
 
   // A fill in flight across a FENCE.I is not cached, and whether it is logged is left open.
@@ -572,6 +670,8 @@ class wh_tb_reg_check;
       7: return "mispredicts";
       8: return "shadow_mismatches";
       9: return "watchdog";
+      10: return "cgp_issued";
+      11: return "cgp_used";
       default: return $sformatf("counter%0d", n);
     endcase
   endfunction
