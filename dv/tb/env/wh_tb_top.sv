@@ -157,6 +157,8 @@ module wh_tb_top;
       events.fence_i = redirect_valid && redirect.cause == RD_FENCE_I;
       events.uops = 0;
       if (deliver_valid[0] && deliver_ready && !redirect_valid) events.uops = $countones(valid);
+      events.position = env.backend.commit_position;
+      events.positions = env.backend.stream.size();
       env.apb.step(cycle, rst_n, port_cycle, apb_rsp, events);
       env.backend.step(in_reset, valid, uops, DELIVER_W);
       schedule_reset();
