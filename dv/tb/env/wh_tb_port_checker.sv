@@ -199,6 +199,123 @@ module wh_tb_port_checker
   else port_error("port: err_irq high while the block is in reset");
 
   // ---------------------------------------------------------------------------
+  // REDIRECT LATENCY
+  // ---------------------------------------------------------------------------
+  // Cycles from a backend redirect to the first micro-op valid at the port,
+  // which must be the instruction at the target. A hot target was delivered
+  // first after an earlier redirect to it, with no FENCE.I since, so it is
+  // held in the micro-op cache. An I-cache hit is a target whose line no AR
+  // fetched before the micro-op came. Only bare translation is classified,
+  // where the target is its own physical address.
+  int unsigned uc_redirect_limit;
+  int unsigned ic_redirect_limit;
+  bit latency_armed;
+  bit latency_hot;
+  bit latency_line_fetched;
+  bit latency_bare;
+  longint unsigned latency_cycle;
+  longint unsigned latency_start;
+  logic [VA_W-1:0] latency_target;
+  bit hot_targets[logic [VA_W-1:0]];
+  longint unsigned hot_samples;
+  longint unsigned hot_max;
+  longint unsigned hot_sum;
+  longint unsigned ic_samples;
+  longint unsigned ic_max;
+  longint unsigned ic_sum;
+  longint unsigned miss_samples;
+
+  initial begin
+    uc_redirect_limit = 0;
+    ic_redirect_limit = 0;
+    void'($value$plusargs("uc_redirect_limit=%d", uc_redirect_limit));
+    void'($value$plusargs("ic_redirect_limit=%d", ic_redirect_limit));
+    latency_cycle = 0;
+    hot_samples = 0;
+    hot_max = 0;
+    hot_sum = 0;
+    ic_samples = 0;
+    ic_max = 0;
+    ic_sum = 0;
+    miss_samples = 0;
+  end
+
+  always @(posedge clk) begin
+    latency_cycle++;
+    if (!in_service) begin
+      latency_armed = 0;
+      hot_targets.delete();
+    end else if (redirect_valid) begin
+      if (redirect.cause == RD_FENCE_I) hot_targets.delete();
+      latency_armed = 1;
+      latency_start = latency_cycle;
+      latency_target = redirect.target[VA_W-1:0];
+      latency_bare = (redirect.priv == PRIV_M || redirect.satp.mode == SATP_BARE)
+                     && redirect.target[XLEN-1:VA_W] == '0;
+      latency_hot = latency_bare && hot_targets.exists(latency_target);
+      latency_line_fetched = 0;
+    end else if (latency_armed) begin
+      if (ar_fire && m_axi_ar.addr[PA_W-1:LINE_OFF_W] == latency_target[PA_W-1:LINE_OFF_W]) begin
+        latency_line_fetched = 1;
+      end
+      if (deliver_valid[0]) begin
+        latency_armed = 0;
+        redirect_sample(latency_cycle - latency_start, deliver_uop[0].pc);
+      end
+    end
+  end
+
+  function automatic void redirect_sample(longint unsigned latency, logic [VA_W-1:0] pc);
+    if (!latency_bare) return;
+    if (pc != latency_target) begin
+      port_error($sformatf("port: first micro-op after a redirect to %h is at %h", latency_target,
+                           pc));
+      return;
+    end
+    if (latency_hot) begin
+      hot_samples++;
+      hot_sum += latency;
+      if (latency > hot_max) hot_max = latency;
+      if (uc_redirect_limit != 0 && latency > 64'(uc_redirect_limit)) begin
+        port_error($sformatf("port: redirect to hot target %h took %0d cycles, limit %0d",
+                             latency_target, latency, uc_redirect_limit));
+      end
+    end else if (!latency_line_fetched) begin
+      ic_samples++;
+      ic_sum += latency;
+      if (latency > ic_max) ic_max = latency;
+      if (ic_redirect_limit != 0 && latency > 64'(ic_redirect_limit)) begin
+        port_error($sformatf("port: redirect to %h took %0d cycles on an I-cache hit, limit %0d",
+                             latency_target, latency, ic_redirect_limit));
+      end
+    end else begin
+      miss_samples++;
+    end
+    hot_targets[latency_target] = 1;
+  endfunction
+
+  final begin
+    $display("measure: redirect_hot_samples %0d", hot_samples);
+    if (hot_samples != 0) begin
+      $display("measure: redirect_hot_latency_max %0d", hot_max);
+      $display("measure: redirect_hot_latency_mean %0.2f", real'(hot_sum) / real'(hot_samples));
+    end
+    $display("measure: redirect_ic_samples %0d", ic_samples);
+    if (ic_samples != 0) begin
+      $display("measure: redirect_ic_latency_max %0d", ic_max);
+      $display("measure: redirect_ic_latency_mean %0.2f", real'(ic_sum) / real'(ic_samples));
+    end
+    $display("measure: redirect_fill_samples %0d", miss_samples);
+    // A limit with nothing to apply it to is a check that did not run.
+    if (uc_redirect_limit != 0 && hot_samples == 0) begin
+      $display("ERROR: no redirect to a hot target was measured");
+    end
+    if (ic_redirect_limit != 0 && ic_samples == 0) begin
+      $display("ERROR: no redirect on an I-cache hit was measured");
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // COVER POINTS
   // ---------------------------------------------------------------------------
   // The cover points of the test plan, as seen at the ports. The coverage run
