@@ -48,8 +48,31 @@ class Test:
         return [f"+case={CASES_DIR / self.program}", f"+seed={self.seed}"] + args
 
 
+class Comparison:
+    """A figure of one test against the same figure of another.
+
+    "compare NAME TEST BASELINE MEASURE MIN_PCT" passes when MEASURE of TEST
+    is at least MIN_PCT percent below MEASURE of BASELINE, and both tests
+    passed under the same simulator.
+    """
+
+    def __init__(self, name, test, baseline, measure, min_pct):
+        self.name = name
+        self.test = test
+        self.baseline = baseline
+        self.measure = measure
+        self.min_pct = min_pct
+        self.known = None
+
+
 def read_list(path):
+    return read_entries(path)[0]
+
+
+def read_entries(path):
+    """The tests and the comparisons of the list."""
     tests = []
+    comparisons = []
     known = {}
     for number, line in enumerate(path.read_text().splitlines(), 1):
         line = line.split("#", 1)[0].strip()
@@ -61,16 +84,52 @@ def read_list(path):
                 sys.exit(f"{path}:{number}: known needs a test name and a reason")
             known[words[1]] = " ".join(words[2:])
             continue
+        if words[0] == "compare":
+            if len(words) != 6:
+                sys.exit(f"{path}:{number}: expected: compare name test baseline measure min_pct")
+            comparisons.append(Comparison(words[1], words[2], words[3], words[4],
+                                          float(words[5])))
+            continue
         if len(words) < 4 or words[2] not in ("large", "small"):
             sys.exit(f"{path}:{number}: expected: name program large|small seed plusargs")
         tests.append(Test(words[0], words[1], words[2], int(words[3]), words[4:]))
     names = {t.name for t in tests}
+    for comparison in comparisons:
+        for name in (comparison.test, comparison.baseline):
+            if name not in names:
+                sys.exit(f"{path}: comparison {comparison.name} names no test {name}")
+    names |= {c.name for c in comparisons}
     for name in known:
         if name not in names:
             sys.exit(f"{path}: known-failing test {name} is not in the list")
-    for test in tests:
-        test.known = known.get(test.name)
-    return tests
+    for item in tests + comparisons:
+        item.known = known.get(item.name)
+    return tests, comparisons
+
+
+def compare(comparison, simulator, outcomes, out):
+    """Returns (passed, reason) of one comparison under one simulator."""
+    values = {}
+    for name in (comparison.test, comparison.baseline):
+        outcome = outcomes.get((name, simulator))
+        if outcome is None:
+            return False, f"{name} did not run"
+        if not outcome:
+            return False, f"{name} failed"
+        log = out / simulator / name / "run.log"
+        found = dict(MEASURE.findall(log.read_text(errors="replace"))) if log.exists() else {}
+        if comparison.measure not in found:
+            return False, f"{name} reports no {comparison.measure}"
+        values[name] = float(found[comparison.measure])
+    baseline = values[comparison.baseline]
+    if baseline <= 0:
+        return False, f"{comparison.measure} of {comparison.baseline} is {baseline:g}"
+    reduction = 100.0 * (1.0 - values[comparison.test] / baseline)
+    print(f"measure: {comparison.name} {simulator} {comparison.measure} "
+          f"{values[comparison.test]:g} against {baseline:g}, {reduction:.1f}% lower", flush=True)
+    if reduction < comparison.min_pct:
+        return False, f"{reduction:.1f}% lower, {comparison.min_pct:g}% required"
+    return True, ""
 
 
 # SOURCES
@@ -87,8 +146,15 @@ def rtl_sources(build):
     return [str(f) for f in packages + others]
 
 
+# The RAM list of the RTL under test, written before the benches are built so
+# that new RAM wrappers take part in the parity flips. It is searched before
+# the bench folder, whose copy serves lint.
+RAM_LIST_DIR = None
+
+
 def bench_sources():
-    files = [f"+incdir+{ENV_DIR}"]
+    files = [f"+incdir+{RAM_LIST_DIR}"] if RAM_LIST_DIR else []
+    files.append(f"+incdir+{ENV_DIR}")
     if REF_DIR.exists():
         files.append(f"+incdir+{REF_DIR}")
         refs = sorted(REF_DIR.glob("*_pkg.sv")) + sorted(
@@ -193,7 +259,8 @@ def ram_instances(out, build):
     command = shlex.split(os.environ.get("VERILATOR", "verilator")) + [
         "--json-only", "--timescale", "1ns/1ps", "-Wno-fatal", "-Wno-lint", "-Wno-style",
         "--top-module", TOP, "-Mdir", str(out), "-f", str(filelist)]
-    subprocess.run(command, cwd=ROOT, check=True, stdout=subprocess.DEVNULL)
+    subprocess.run(command, cwd=ROOT, check=True, stdout=subprocess.DEVNULL,
+                   stderr=subprocess.DEVNULL)
     tree = json.loads((out / f"V{TOP}.tree.json").read_text())
     modules = {m["addr"]: m for m in tree_find(tree, "MODULE")}
 
@@ -232,7 +299,7 @@ def ram_instances(out, build):
     return found
 
 
-def write_ram_list(out):
+def write_ram_list(out, target=RAM_LIST):
     sections = {}
     for build in ("small", "large"):
         sections[build] = ram_instances(out / f"rams_{build}", build)
@@ -251,7 +318,8 @@ def write_ram_list(out):
             lines.append("    default: ;")
             lines.append("  endcase")
     lines += ["`endif", "endtask", ""]
-    RAM_LIST.write_text("\n".join(lines))
+    target.parent.mkdir(parents=True, exist_ok=True)
+    target.write_text("\n".join(lines))
     for build in sections:
         print(f"{build}: {len(sections[build])} RAM instances")
 
@@ -321,9 +389,13 @@ def main():
     if args.ram_list:
         write_ram_list(out)
         return 0
-    tests = read_list(Path(args.list))
+    tests, comparisons = read_entries(Path(args.list))
     if args.only:
-        tests = [t for t in tests if t.name in args.only]
+        comparisons = [c for c in comparisons if c.name in args.only]
+        wanted = set(args.only)
+        for comparison in comparisons:
+            wanted |= {comparison.test, comparison.baseline}
+        tests = [t for t in tests if t.name in wanted]
     simulators = [s for s in args.simulators.split(",") if s]
     for test in tests:
         test.plusargs = test.plusargs + args.plusargs.split()
@@ -333,6 +405,14 @@ def main():
     builder = ROOT / "dv" / "scripts" / "build_cases.py"
     if missing and builder.exists():
         subprocess.run([sys.executable, str(builder), "--out", str(CASES_DIR)] + missing, cwd=ROOT)
+
+    # the RAM list of this RTL
+    global RAM_LIST_DIR
+    try:
+        write_ram_list(out, out / "ram_list" / RAM_LIST.name)
+        RAM_LIST_DIR = out / "ram_list"
+    except (subprocess.CalledProcessError, OSError, StopIteration, ValueError) as error:
+        print(f"RAM list not regenerated ({error}); the parity tests use {RAM_LIST}", flush=True)
 
     # builds, once per build and simulator
     prepared = {}
@@ -372,10 +452,12 @@ def main():
     failed_count = 0
     blocking = 0
     measures = []
+    outcomes = {}
     results = open(args.results, "a") if args.results else None
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
         for job, passed, reason, seconds, log in pool.map(execute, jobs):
             test, simulator = job
+            outcomes[(test.name, simulator)] = passed
             label = f"{test.name} [{simulator}]"
             result_name = f"top-{test.name}-{simulator}"
             if passed:
@@ -397,6 +479,28 @@ def main():
             if log.exists():
                 for name, value in MEASURE.findall(log.read_text(errors="replace")):
                     measures.append(f"{test.name} {simulator} {name} {value}")
+
+    for comparison in comparisons:
+        for simulator in simulators:
+            passed, reason = compare(comparison, simulator, outcomes, out)
+            label = f"{comparison.name} [{simulator}]"
+            result_name = f"top-{comparison.name}-{simulator}"
+            if passed:
+                passed_count += 1
+                print(f"PASS {label}", flush=True)
+                result_line = f"pass {result_name}"
+            else:
+                failed_count += 1
+                if comparison.known:
+                    print(f"FAIL {label}: {reason} (known: {comparison.known})", flush=True)
+                    result_line = f"known {result_name}: {comparison.known}"
+                else:
+                    blocking += 1
+                    print(f"FAIL {label}: {reason}", flush=True)
+                    result_line = f"fail {result_name}"
+            if results:
+                results.write(result_line + "\n")
+                results.flush()
 
     (out / "measures.txt").write_text("\n".join(measures) + "\n")
     print(f"{passed_count} passed, {failed_count} failed")
