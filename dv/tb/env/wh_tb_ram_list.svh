@@ -11,8 +11,8 @@ task automatic ram_flip(int unsigned which, int unsigned row, int unsigned bit_i
     1: u_dut.u_bpu.u_btb.g_way[1].u_ram.flip(row % 512, bit_index % 98);
     2: u_dut.u_bpu.u_btb.g_way[2].u_ram.flip(row % 512, bit_index % 98);
     3: u_dut.u_bpu.u_btb.g_way[3].u_ram.flip(row % 512, bit_index % 98);
-    4: u_dut.u_ftq.u_meta.gen_bank[0].u_ram.flip(row % 12, bit_index % 512);
-    5: u_dut.u_ftq.u_meta.gen_bank[1].u_ram.flip(row % 12, bit_index % 512);
+    4: u_dut.u_ftq.u_meta.gen_bank[0].u_ram.flip(row % 12, bit_index % 1088);
+    5: u_dut.u_ftq.u_meta.gen_bank[1].u_ram.flip(row % 12, bit_index % 1088);
     6: u_dut.u_ftq.u_pd_ram.flip(row % 24, bit_index % 141);
     7: u_dut.u_icache.u_tags.g_way[0].u_even.flip(row % 64, bit_index % 37);
     8: u_dut.u_icache.u_tags.g_way[0].u_odd.flip(row % 64, bit_index % 37);
@@ -42,8 +42,8 @@ task automatic ram_flip(int unsigned which, int unsigned row, int unsigned bit_i
     1: u_dut.u_bpu.u_btb.g_way[1].u_ram.flip(row % 2048, bit_index % 98);
     2: u_dut.u_bpu.u_btb.g_way[2].u_ram.flip(row % 2048, bit_index % 98);
     3: u_dut.u_bpu.u_btb.g_way[3].u_ram.flip(row % 2048, bit_index % 98);
-    4: u_dut.u_ftq.u_meta.gen_bank[0].u_ram.flip(row % 24, bit_index % 512);
-    5: u_dut.u_ftq.u_meta.gen_bank[1].u_ram.flip(row % 24, bit_index % 512);
+    4: u_dut.u_ftq.u_meta.gen_bank[0].u_ram.flip(row % 24, bit_index % 1088);
+    5: u_dut.u_ftq.u_meta.gen_bank[1].u_ram.flip(row % 24, bit_index % 1088);
     6: u_dut.u_ftq.u_pd_ram.flip(row % 48, bit_index % 141);
     7: u_dut.u_icache.u_tags.g_way[0].u_even.flip(row % 64, bit_index % 37);
     8: u_dut.u_icache.u_tags.g_way[0].u_odd.flip(row % 64, bit_index % 37);
