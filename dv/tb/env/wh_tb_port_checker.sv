@@ -224,6 +224,7 @@ module wh_tb_port_checker
   longint unsigned ic_max;
   longint unsigned ic_sum;
   longint unsigned miss_samples;
+  bit hot_redirect;  // the last redirect went to a hot target
 
   initial begin
     uc_redirect_limit = 0;
@@ -238,6 +239,7 @@ module wh_tb_port_checker
     ic_max = 0;
     ic_sum = 0;
     miss_samples = 0;
+    hot_redirect = 0;
   end
 
   always @(posedge clk) begin
@@ -253,6 +255,7 @@ module wh_tb_port_checker
       latency_bare = (redirect.priv == PRIV_M || redirect.satp.mode == SATP_BARE)
                      && redirect.target[XLEN-1:VA_W] == '0;
       latency_hot = latency_bare && hot_targets.exists(latency_target);
+      hot_redirect = latency_hot;
       latency_line_fetched = 0;
     end else if (latency_armed) begin
       if (ar_fire && m_axi_ar.addr[PA_W-1:LINE_OFF_W] == latency_target[PA_W-1:LINE_OFF_W]) begin
@@ -384,5 +387,12 @@ module wh_tb_port_checker
   cover property (@(posedge clk) disable iff (!rst_n)
                   deliver_valid[0] && !first_uop.exc_valid && first_uop.len == 4'd4
                   && first_uop.pc[11:0] == 12'hffe);
+  c_redirect_hot_target :
+  cover property (@(posedge clk) disable iff (!rst_n) hot_redirect);
+  c_fence_i_fill_in_flight :
+  cover property (@(posedge clk) disable iff (!rst_n)
+                  redirect_valid && redirect.cause == RD_FENCE_I && fill_busy != '0);
+  c_redirect_on_last_beat :
+  cover property (@(posedge clk) disable iff (!rst_n) redirect_valid && r_last_fire);
 
 endmodule
