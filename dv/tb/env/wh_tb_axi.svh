@@ -83,6 +83,13 @@ class wh_tb_axi;
     error_lines[address[PA_W-1:LINE_OFF_W]] = resp;
   endfunction
 
+  // The boot and trap stubs stay clean, because the backend cannot take a
+  // fault inside them.
+  function bit stub_page(bit [PA_W-1:0] address);
+    return address[PA_W-1:PAGE_OFF_W] == options.trap_stub_pc[PA_W-1:PAGE_OFF_W]
+           || address[PA_W-1:PAGE_OFF_W] == options.boot_stub_pc[PA_W-1:PAGE_OFF_W];
+  endfunction
+
   function void open_window();
     window_open = 1;
   endfunction
@@ -177,7 +184,8 @@ class wh_tb_axi;
     end
     requests++;
     last_request[index] = cycle;
-    if (window_open && late_lines.size() < late_error_lines && !error_lines.exists(index)) begin
+    if (window_open && late_lines.size() < late_error_lines && !error_lines.exists(index)
+        && !stub_page(ar.addr)) begin
       late_lines.push_back(index);
       mark_error(ar.addr);
       $display("axi: cycle %0d: line %h answers with errors from now on", cycle, ar.addr);
