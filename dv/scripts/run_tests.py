@@ -110,12 +110,13 @@ def read_entries(path):
 def compare(comparison, simulator, outcomes, out):
     """Returns (passed, reason) of one comparison under one simulator."""
     values = {}
+    failed = []
     for name in (comparison.test, comparison.baseline):
         outcome = outcomes.get((name, simulator))
         if outcome is None:
             return False, f"{name} did not run"
         if not outcome:
-            return False, f"{name} failed"
+            failed.append(name)
         log = out / simulator / name / "run.log"
         found = dict(MEASURE.findall(log.read_text(errors="replace"))) if log.exists() else {}
         if comparison.measure not in found:
@@ -127,6 +128,8 @@ def compare(comparison, simulator, outcomes, out):
     reduction = 100.0 * (1.0 - values[comparison.test] / baseline)
     print(f"measure: {comparison.name} {simulator} {comparison.measure} "
           f"{values[comparison.test]:g} against {baseline:g}, {reduction:.1f}% lower", flush=True)
+    if failed:
+        return False, f"{' and '.join(failed)} failed"
     if reduction < comparison.min_pct:
         return False, f"{reduction:.1f}% lower, {comparison.min_pct:g}% required"
     return True, ""
