@@ -55,6 +55,89 @@ walker, APB and delivery handshakes, and the invariants proved in
    * - measurements
      - redirect latency on an I-cache hit (limit 10), micro-ops per cycle on
        the loop kernel (at least 5.0 in the large build), returns predicted
+   * - micro-op cache and prefetch: the I-cache path alone
+     - calls, loops, rvc_split and fuse in both builds with UC_EN clear, so
+       that the I-cache path keeps its own runs now that the micro-op cache is
+       on after reset
+   * - micro-op cache and prefetch: loop kernel at six offsets
+     - 5.0 micro-ops per cycle from the micro-op cache, large build
+   * - micro-op cache and prefetch: redirect latency
+     - 6 cycles to a hot target, 10 on an I-cache hit with UC_EN clear
+   * - micro-op cache and prefetch: instruction misses
+     - the call-graph prefetcher removes 60% of the demand misses and half of
+       its prefetches are used; the same programs under random latency,
+       out-of-order IDs, backpressure and bus errors match the reference
+   * - micro-op cache and prefetch: corner cases
+     - code stores with FENCE.I while micro-op lines are built, FENCE.I with
+       prefetches of the patched line in flight, parity flips in the micro-op
+       cache, a redirect in the cycle a fill with a parity error lands,
+       SFENCE.VMA during a page-crossing fetch
+
+Micro-op cache and prefetch measurements
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Two programs come from generators in ``dv/tests/cases``, which the case flow
+runs with a fixed seed before it compiles them.
+
+- ``callgraph.py`` writes 2,000 functions in a random call graph with no
+  cycle, in a random order in memory. A driver calls every root once a round
+  and ``main`` runs four rounds, so every function runs at least four times.
+  ``callgraph256`` has 256 KB of code for the large build and ``callgraph128``
+  128 KB for the small one (463,000 and 227,000 instructions).
+  ``callgraph128_fence`` also rewrites an instruction and executes FENCE.I
+  before each round, then calls a function whose callee is the patched one.
+- ``kernel8_at.py`` writes the loop of eight blocks, each of seven operations
+  and a taken branch, with every block at byte offset 0, 2, 16, 32, 48 or 62
+  of its line.
+
+The warm-up is a share of the expected stream, given by
+``+window_start_pm``. When the backend has committed that share, the APB
+requester writes CNT_CLEAR for every counter, and the closing reads at the end
+of the run give the counts over the rest. For the call-graph programs the
+warm-up is 250 per mille, which is the first of the four rounds. Random APB
+traffic is off (``+apb_pm=0``) in these runs, because it may clear counters.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Figure
+     - How it is measured
+   * - micro-ops per cycle from the micro-op cache
+     - the backend's delivery rate between 10% and 90% of the stream must be
+       at least 5.0 (``+min_rate_milli=5000``), and UOPS_UC must be at least
+       90% of UOPS_IC plus UOPS_UC after a warm-up of 10% (``+min_uc_pct=90``)
+   * - redirect to a hot target
+     - the port checker counts the cycles from a backend redirect to the first
+       micro-op valid at the port, which must be the target instruction. A
+       target is hot when an earlier redirect to it was followed by its
+       delivery and no FENCE.I came since. Each hot sample must take at most
+       ``+uc_redirect_limit`` cycles
+   * - redirect on an I-cache hit
+     - a target that is not hot and whose line no AR fetched before its
+       micro-op came must take at most ``+ic_redirect_limit`` cycles. Only bare
+       translation is classified
+   * - demand misses removed by the prefetcher
+     - two runs from one seed, with CGP_EN clear (``+apb_init=ctrl:0x1fd``) and
+       set, FTQ run-ahead on in both. The line ``compare NAME TEST BASELINE
+       MEASURE PCT`` of ``dv/tests/list`` then requires DEMAND_MISSES of the
+       enabled run to be at least 60% below the disabled one. It fails when
+       either run failed
+   * - prefetches used
+     - CGP_USED at least 50% of CGP_ISSUED in the enabled run
+       (``+min_cgp_used_pct=50``). No prefetch issued is a failure
+
+A limit with no sample to apply it to fails the run. For the bus errors on
+prefetched lines, ``+axi_err_late`` makes the first lines requested after the
+warm-up answer with SLVERR from then on. Warmed-up prefetches tend to reach
+them first, but the ports do not tell a prefetch from a demand fill, so the
+run requires at least one PREFETCH_BUS record, a DEMAND_BUS record for every
+line whose access fault committed, and the stream to match the reference.
+
+``run_tests.py`` writes the RAM list of the RTL under test into its output
+folder before it builds the benches, so a RAM wrapper that a new unit adds
+takes part in the ``+flip_pm`` flips with no further step. The copy in
+``dv/tb/env`` is used only when that step fails, and the run says so.
 
 Cover points
 ~~~~~~~~~~~~
@@ -71,7 +154,9 @@ over every test. Each must be reached:
 - an APB error response, ``err_irq`` high;
 - micro-ops with an access fault, a page fault, and a fault on the second
   parcel only; a fused micro-op; a 32-bit instruction across a line and
-  across a page.
+  across a page;
+- a redirect to a hot target, FENCE.I with a fill in flight, a redirect in
+  the cycle a fill's last beat lands.
 
 Unit tests
 ----------
@@ -132,7 +217,13 @@ Planned cases for units not built yet
 -------------------------------------
 
 These come from the reviews of the plan. Each becomes a directed test when
-its unit lands.
+its unit lands. The redirect to a micro-op cache hit is now
+``cfi_redirect_latency_uc_large`` and ``calls_redirect_latency_uc_large``, and
+the 2,000-function program is ``callgraph256_miss_reduction_large`` and
+``callgraph128_miss_reduction_small``. For the page-crossing case,
+``rvc_split_sfence_crossing_uc_large`` runs the micro-op cache with pages that
+fault first and are mapped by the trap handler, not yet the reverse order
+that the case asks for.
 
 .. list-table::
    :header-rows: 1
@@ -151,9 +242,6 @@ its unit lands.
    * - micro-op cache
      - A page-crossing instruction is never cached; after SFENCE.VMA unmaps its
        second page, the fetch faults.
-   * - micro-op cache
-     - A backend redirect to a block that hits the micro-op cache delivers
-       within 6 cycles.
    * - return stack
      - Two calls commit and their slots are freed while an older branch's
        checkpoint links to them; a wrong path of 32 calls reuses the slots; the
@@ -164,7 +252,3 @@ its unit lands.
    * - return stack
      - Recursion to depth 400 predicts at least 99% of returns, and a long
        unwind keeps one return per cycle.
-   * - call-graph prefetcher
-     - The 2,000-function program with a footprint of four I-caches: at least
-       60% fewer demand misses than with the prefetcher disabled, and at least
-       half of its prefetches used.
