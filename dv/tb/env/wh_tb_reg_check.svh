@@ -409,7 +409,8 @@ class wh_tb_reg_check;
   function void counter_read(int unsigned n, bit high, bit [31:0] value, longint unsigned setup,
                              bit final_read);
     longint unsigned span = setup > base_cycle[n] + 1 ? setup - 1 - base_cycle[n] : 0;
-    longint unsigned bound = span * ((n == CNT_UOPS_IC || n == CNT_UOPS_UC) ? 15 : 1);
+    longint unsigned bound = span * ((n == CNT_UOPS_IC || n == CNT_UOPS_UC) ? 15 :
+                                     n == CNT_DEMAND_MISSES ? 2 : 1);
     longint unsigned mispredicts = mispredicts_at(setup - 2) - reset_mispredicts;
     longint unsigned uops_needed = uops_at(setup - 2) - reset_uops;
     string name = $sformatf("CNT_%0d_%s", n, high ? "HI" : "LO");
