@@ -225,6 +225,8 @@ module wh_tb_port_checker
   longint unsigned ic_sum;
   longint unsigned miss_samples;
   bit hot_redirect;  // the last redirect went to a hot target
+  longint unsigned fence_redirects;
+  longint unsigned fence_fills_in_flight;  // FENCE.I redirects with a fill outstanding
 
   initial begin
     uc_redirect_limit = 0;
@@ -240,6 +242,8 @@ module wh_tb_port_checker
     ic_sum = 0;
     miss_samples = 0;
     hot_redirect = 0;
+    fence_redirects = 0;
+    fence_fills_in_flight = 0;
   end
 
   always @(posedge clk) begin
@@ -248,7 +252,11 @@ module wh_tb_port_checker
       latency_armed = 0;
       hot_targets.delete();
     end else if (redirect_valid) begin
-      if (redirect.cause == RD_FENCE_I) hot_targets.delete();
+      if (redirect.cause == RD_FENCE_I) begin
+        hot_targets.delete();
+        fence_redirects++;
+        if (fill_busy != '0) fence_fills_in_flight++;
+      end
       latency_armed = 1;
       latency_start = latency_cycle;
       latency_target = redirect.target[VA_W-1:0];
@@ -309,6 +317,8 @@ module wh_tb_port_checker
       $display("measure: redirect_ic_latency_mean %0.2f", real'(ic_sum) / real'(ic_samples));
     end
     $display("measure: redirect_fill_samples %0d", miss_samples);
+    $display("measure: fence_i_redirects %0d", fence_redirects);
+    $display("measure: fence_i_with_fills_in_flight %0d", fence_fills_in_flight);
     // A limit with nothing to apply it to is a check that did not run.
     if (uc_redirect_limit != 0 && hot_samples == 0) begin
       $display("ERROR: no redirect to a hot target was measured");
