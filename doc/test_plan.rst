@@ -66,7 +66,8 @@ walker, APB and delivery handshakes, and the invariants proved in
    * - micro-op cache and prefetch: instruction misses
      - the call-graph prefetcher removes 60% of the demand misses and half of
        its prefetches are used; the same programs under random latency,
-       out-of-order IDs, backpressure and bus errors match the reference
+       out-of-order IDs, backpressure, bus errors, TLB faults, parity flips
+       and reset in traffic match the reference
    * - micro-op cache and prefetch: corner cases
      - code stores with FENCE.I while micro-op lines are built, FENCE.I with
        prefetches of the patched line in flight, parity flips in the micro-op
