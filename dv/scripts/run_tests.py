@@ -311,7 +311,28 @@ def write_ram_list(out, target=RAM_LIST):
         lines.append(define)
         lines.append(f"  localparam int unsigned RAM_COUNT = {len(sections[build])};")
     lines += ["`endif", "",
-              "task automatic ram_flip(int unsigned which, int unsigned row, int unsigned bit_index);"]
+              "function automatic string ram_path(int unsigned which);"]
+    for build, define in (("small", "`ifdef WH_BUILD_SMALL"), ("large", "`else")):
+        lines.append(define)
+        lines.append("  case (which)")
+        for number, (path, _, _) in enumerate(sections[build]):
+            lines.append(f'    {number}: return "{path}";')
+        lines.append("    default: return \"\";")
+        lines.append("  endcase")
+    lines += ["`endif", "endfunction", "",
+              "// +flip_ram=TEXT limits the flips to the RAMs whose path holds TEXT.",
+              "function automatic bit ram_chosen(int unsigned which);",
+              "  string only;",
+              "  string path;",
+              "  if (!$value$plusargs(\"flip_ram=%s\", only)) return 1;",
+              "  path = ram_path(which);",
+              "  for (int start = 0; start + only.len() <= path.len(); start++) begin",
+              "    if (path.substr(start, start + only.len() - 1) == only) return 1;",
+              "  end",
+              "  return 0;",
+              "endfunction", "",
+              "task automatic ram_flip(int unsigned which, int unsigned row, int unsigned bit_index);",
+              "  if (!ram_chosen(which)) return;"]
     for build, define in (("small", "`ifdef WH_BUILD_SMALL"), ("large", "`else")):
         lines.append(define)
         if sections[build]:
