@@ -139,6 +139,8 @@ line whose access fault committed, and the stream to match the reference.
 folder before it builds the benches, so a RAM wrapper that a new unit adds
 takes part in the ``+flip_pm`` flips with no further step. The copy in
 ``dv/tb/env`` is used only when that step fails, and the run says so.
+``+flip_ram=TEXT`` limits the flips to the RAMs whose instance path holds
+TEXT, such as ``u_bpu`` for the BTB.
 
 Cover points
 ~~~~~~~~~~~~
