@@ -3,23 +3,25 @@ static unsigned char path[512];
 
 __attribute__((noinline)) static int walk(int n);
 
+// A site function is a frame of its own, so it takes two levels off n and
+// the call depth stays at most n.
 __attribute__((noinline)) static int site_a(int n)
 {
-  int r = walk(n - 1);
+  int r = walk(n - 2);
   __asm__ volatile("" ::: "memory");
   return r + 1;
 }
 
 __attribute__((noinline)) static int site_b(int n)
 {
-  int r = walk(n - 1);
+  int r = walk(n - 2);
   __asm__ volatile("" ::: "memory");
   return r ^ n;
 }
 
 __attribute__((noinline)) static int site_c(int n)
 {
-  int r = walk(n - 1);
+  int r = walk(n - 2);
   __asm__ volatile("" ::: "memory");
   return r - 3;
 }
