@@ -421,7 +421,7 @@ module wh_aligner_compact
         buffer_next[youngest_idx].rd_check = 1'b0;
         buffer_next[youngest_idx].rd_pos = buffer[youngest_idx].last_pos;
         buffer_next[youngest_idx].rd_target = wr_tail.rd_target;
-        buffer_next[youngest_idx].rd_taken = 1'b1;
+        buffer_next[youngest_idx].rd_taken = wr_tail.rd_taken;
         buffer_next[youngest_idx].rd_cfi = wr_tail.rd_cfi;
         buffer_next[youngest_idx].rd_len = 4'd4;
       end

@@ -58,6 +58,7 @@ package wh_aligner_pkg;
     logic hi_fault;
     logic page_cross;
     logic rd_valid;
+    logic rd_taken;
     logic [VA_W-1:0] rd_target;
     wh_cfi_e rd_cfi;
   } wh_al_tail_t;

@@ -194,7 +194,9 @@ module wh_aligner_predecode
         rd_pos = last_plain;
         rd_len = len32[last_plain] ? 4'd4 : 4'd2;
         rd_cfi = q_kind;
-        if (q_kind == pkt.block.cfi_kind) begin
+        // An upset BTB entry can predict kind CFI_NONE taken. Such a slot
+        // never matches, or the ordinary instruction would carry pred_taken.
+        if ((q_kind == pkt.block.cfi_kind) && (q_kind != CFI_NONE)) begin
           slot_taken = 1'b1;
           rd_valid = q_direct;
           rd_check = 1'b1;
@@ -289,21 +291,34 @@ module wh_aligner_predecode
   // ---------------------------------------------------------------------------
   // SPLIT COMPLETION
   // ---------------------------------------------------------------------------
-  // Parcel 0 completes the previous block's last instruction. Only a direct
-  // jump needs a redirect there, because that block falls through.
+  // Parcel 0 completes the previous block's last instruction. A direct jump
+  // there needs a redirect, because that block falls through. So does a slot
+  // at offset 0, which lies on the second parcel of that instruction: an
+  // indirect jump keeps the predicted target and anything else falls through.
   always_comb begin
     wh_al_cfi_t d;
     logic [VA_W-1:0] tail_pc;
+    logic jump;
+    logic slot_inside;
     d = cfi_decode({pkt.parcels[0], tail_first});
     tail_pc = pkt.block.start - VA_W'(2);
+    jump = d.direct && ((d.kind == CFI_JUMP) || (d.kind == CFI_CALL));
+    slot_inside = pkt.block.taken && (pkt.block.cfi_off == '0);
     tail = '0;
     tail.parcel = pkt.parcels[0];
     tail.exc = faulted[0];
     tail.cause = faulted[0] ? pkt.fault_cause : EXC_NONE;
     tail.hi_fault = pkt.block.hi_fault;
     tail.page_cross = pkt.block.start[PAGE_OFF_W-1:0] == '0;
-    tail.rd_valid = !faulted[0] && d.direct && ((d.kind == CFI_JUMP) || (d.kind == CFI_CALL));
-    tail.rd_target = tail_pc + VA_W'($signed(d.imm));
+    tail.rd_valid = !faulted[0] && (jump || slot_inside);
+    tail.rd_taken = jump || ((d.kind != CFI_NONE) && !d.direct);
+    if (jump) begin
+      tail.rd_target = tail_pc + VA_W'($signed(d.imm));
+    end else if (tail.rd_taken) begin
+      tail.rd_target = pkt.block.target;
+    end else begin
+      tail.rd_target = pkt.block.start + VA_W'(2);
+    end
     tail.rd_cfi = d.kind;
   end
 
@@ -361,6 +376,16 @@ module wh_aligner_predecode
 
   a_one_exception :
   assert property (@(posedge clk) disable iff (!rst_n) pkt_valid |-> $onehot0(live & ~plain));
+
+  // Exceptions aside, a taken slot at or past the first owed parcel is
+  // either confirmed or redirected.
+  a_taken_slot_resolved :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    pkt_valid && pkt.block.taken && !exc_valid && (slot >= first_pos) |-> rd_valid || slot_taken);
+
+  a_slot_taken_is_transfer :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    pkt_valid && slot_taken |-> cfi[rd_pos].kind != CFI_NONE);
 
   a_dangling_is_last :
   assert property (@(posedge clk) disable iff (!rst_n)
