@@ -264,7 +264,13 @@ module tb_aligner;
     taken_now = 0;
     for (int j = 0; j < W; j++) begin
       tb_exp_t e;
+      wh_cfi_e kind;
+      longint  offset;
       if (!inst_valid[j] || ptr_flushed(f, inst[j].ptr)) continue;
+      ref_decode(inst[j].bits, kind, offset);
+      if (inst[j].pred_taken && (inst[j].exc_valid || kind == CFI_NONE)) begin
+        fail($sformatf("pred_taken on a non-transfer %s", show(inst[j])));
+      end
       taken_now++;
       if (model.exp_inst.size() == 0) begin
         fail($sformatf("unexpected instruction %s", show(inst[j])));
@@ -600,6 +606,66 @@ module tb_aligner;
         b.target = p + 500;
         former.fixed[p+52] = b;
       end
+      "slot_none": begin
+        // taken slots of kind CFI_NONE, as an upset BTB entry gives them
+        tb_block_t b;
+        p = 64'h0000_0050_0000;
+        quiet(p);
+        mem.mix = MIX_ALU32;
+        lay32(p, p + 1024);
+        // on the block's first instruction
+        b = fall_block(p, 4);
+        b.taken = 1;
+        b.kind = CFI_NONE;
+        b.target = 64'h8000_0000;
+        former.fixed[p] = b;
+        // on a later instruction
+        b = fall_block(p + 4, 12);
+        b.taken = 1;
+        b.cfi_off = 8;
+        b.kind = CFI_NONE;
+        b.target = 64'h8000_0000;
+        former.fixed[p+4] = b;
+        // on a second parcel
+        b = fall_block(p + 16, 10);
+        b.taken = 1;
+        b.cfi_off = 6;
+        b.kind = CFI_NONE;
+        b.target = 64'h8000_0000;
+        former.fixed[p+16] = b;
+        // on an instruction that the block cuts
+        b = fall_block(p + 24, 10);
+        b.taken = 1;
+        b.cfi_off = 8;
+        b.kind = CFI_NONE;
+        b.target = 64'h8000_0000;
+        former.fixed[p+24] = b;
+      end
+      "slot_spill": begin
+        // slot at offset 0 of the block that completes a split instruction
+        tb_block_t b;
+        p = 64'h0000_0050_0000;
+        quiet(p);
+        mem.mix = MIX_ALU32;
+        mem.put16(p, 16'h0001);
+        lay32(p + 2, p + 65536);
+        mem.put32(p + 10, enc_jalr(5'd0, 5'd6, 0));
+        // an ordinary instruction falls through
+        former.fixed[p] = fall_block(p, 4);
+        b = fall_block(p + 4, 4);
+        b.taken = 1;
+        b.kind = CFI_JUMP;
+        b.target = 64'h8000_0000;
+        former.fixed[p+4] = b;
+        // an indirect jump keeps the predicted target
+        former.fixed[p+6] = fall_block(p + 6, 4);
+        former.fixed[p+10] = fall_block(p + 10, 2);
+        b = fall_block(p + 12, 4);
+        b.taken = 1;
+        b.kind = CFI_BRANCH;
+        b.target = p + 602;
+        former.fixed[p+12] = b;
+      end
       "addiw": begin
         p = 64'h0000_0060_0000;
         quiet(p);
@@ -648,6 +714,14 @@ module tb_aligner;
       end
       "slot_non_cfi": begin
         if (n_redirect_fall < 3) fail("taken slots on ordinary instructions not redirected");
+      end
+      "slot_none": begin
+        if (n_redirect_fall < 4) fail("taken slots of kind CFI_NONE not redirected");
+      end
+      "slot_spill": begin
+        if (n_redirect_fall < 1 || n_redirect_taken < 1) begin
+          fail("slots inside split instructions not redirected");
+        end
       end
       "addiw": begin
         if (n_redirect != 0) fail("C.ADDIW redirected");

@@ -566,6 +566,9 @@ package wh_aligner_tb_pkg;
         bit [31:0] w;
         wh_cfi_e k;
         longint o;
+        bit tail_rd;
+        bit tail_taken;
+        longint tail_target;
         w = {mem.rd(b.start), tail_first};
         e.seq = tail_seq;
         e.inst = '0;
@@ -586,11 +589,22 @@ package wh_aligner_tb_pkg;
         end else begin
           e.inst.bits = w;
           ref_decode(w, k, o);
+          // a slot at offset 0 lies inside the completed instruction
+          tail_rd = 0;
           if (k inside {CFI_JUMP, CFI_CALL}) begin
-            e.inst.pred_taken = 1;
-            e.inst.pred_npc   = VA_W'(tail_pc + o);
+            tail_rd = 1;
+            tail_taken = 1;
+            tail_target = tail_pc + o;
+          end else if (b.taken && b.cfi_off == 0) begin
+            tail_rd = 1;
+            tail_taken = k != CFI_NONE && !is_direct(k);
+            tail_target = tail_taken ? b.target : tail_pc + 4;
+          end
+          if (tail_rd) begin
+            e.inst.pred_taken = tail_taken;
+            if (tail_taken) e.inst.pred_npc = VA_W'(tail_target);
             exp_inst.push_back(e);
-            add_redirect(b, 0, 4, tail_pc + o, 1, k);
+            add_redirect(b, 0, 4, tail_target, tail_taken, k);
             exp_rd[$].seq = tail_seq;
             exp_rd[$].rd.ptr = ptr_of(tail_seq, entries);
             exp_rd[$].rd.off = BLOCK_OFF_W'(tail_off);
@@ -688,7 +702,7 @@ package wh_aligner_tb_pkg;
           tb_item_t q;
           q = items[$];
           if (q.off == b.cfi_off) begin
-            if (q.kind == b.kind) begin
+            if (q.kind == b.kind && q.kind != CFI_NONE) begin
               slot_idx = items.size() - 1;
               if (is_direct(q.kind) && ((b.start + q.off + q.offset) & VA_MASK) != b.target) begin
                 rd_idx = slot_idx;
