@@ -80,6 +80,7 @@ module wh_tb_top;
   longint unsigned close_deadline;
   event data_flip;
   int unsigned data_flip_bit;
+  int unsigned data_flip_group;  // parity group of the next flip, in turn
   bit rst_next;
   bit poke_next;
   int unsigned resets_left;
@@ -174,7 +175,11 @@ module wh_tb_top;
       end
       if (!in_reset && env.options.data_flip_period != 0
           && cycle % env.options.data_flip_period == 0) begin
-        data_flip_bit = env.random.below(LINE_BYTES * 4);
+        // Each flip takes the next 32-bit parity group in turn, so a line
+        // left unread across several flips never holds two flipped bits in
+        // one group, which a single parity bit cannot see.
+        data_flip_bit = data_flip_group * 32 + env.random.below(32);
+        data_flip_group = (data_flip_group + 1) % (LINE_BYTES * 4 / 32);
         ->data_flip;
         env.apb.check.note_flip(4'b0100, cycle);
         flips++;
