@@ -2009,10 +2009,10 @@ module tb;
     for (int w = 0; w < CFG.btb_ways; w++) begin
       wh_bpu_btb_word_t word;
       case (w)
-        0: word = wh_bpu_btb_word_t'(dut.u_btb.g_way[0].u_ram.mem[set]);
-        1: word = wh_bpu_btb_word_t'(dut.u_btb.g_way[1].u_ram.mem[set]);
-        2: word = wh_bpu_btb_word_t'(dut.u_btb.g_way[2].u_ram.mem[set]);
-        default: word = wh_bpu_btb_word_t'(dut.u_btb.g_way[3].u_ram.mem[set]);
+        0: word = wh_bpu_btb_word_t'(dut.u_btb.g_way[0].u_ram.g_store.mem[set]);
+        1: word = wh_bpu_btb_word_t'(dut.u_btb.g_way[1].u_ram.g_store.mem[set]);
+        2: word = wh_bpu_btb_word_t'(dut.u_btb.g_way[2].u_ram.g_store.mem[set]);
+        default: word = wh_bpu_btb_word_t'(dut.u_btb.g_way[3].u_ram.g_store.mem[set]);
       endcase
       if (word.valid && word.entry.slot[0].valid && word.entry.slot[0].kind == CFI_BRANCH &&
           int'(word.entry.slot[0].off) * 2 == e.cond_off) begin
