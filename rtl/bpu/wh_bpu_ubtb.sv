@@ -38,6 +38,42 @@ module wh_bpu_ubtb
   wh_bpu_entry_t entry[ENTRIES];
 
   // ---------------------------------------------------------------------------
+  // WRITE REGISTER
+  // ---------------------------------------------------------------------------
+  // A training write waits here one cycle and then writes tag, entry and
+  // valid bit together, which keeps the entry compare off the 64 write
+  // enables. The lookup does not see the waiting write and reads the whole
+  // old entry or misses. The training search does see it.
+  logic pend_valid;
+  logic [IDX_W-1:0] pend_idx;
+  logic [UBTB_TAG_W-1:0] pend_tag;
+  wh_bpu_entry_t pend_entry;
+  logic [ENTRIES-1:0] pend_onehot;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pend_valid <= 1'b0;
+    end else begin
+      pend_valid <= write_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (write_valid) begin
+      pend_idx   <= write_idx;
+      pend_tag   <= write_tag;
+      pend_entry <= write_entry;
+    end
+  end
+
+  always_comb begin
+    pend_onehot = '0;
+    if (pend_valid) begin
+      pend_onehot[pend_idx] = 1'b1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // PREDICTION LOOKUP
   // ---------------------------------------------------------------------------
   logic [ENTRIES-1:0] lookup_match;
@@ -56,32 +92,34 @@ module wh_bpu_ubtb
   // TRAINING SEARCH AND VICTIM
   // ---------------------------------------------------------------------------
   logic [ENTRIES-1:0] train_match;
-  logic [  IDX_W-1:0] hit_idx;
-  logic [  IDX_W-1:0] victim_idx;
+  logic [ENTRIES-1:0] search_valid;
+  logic pend_match;
+  logic [IDX_W-1:0] hit_idx;
+  logic [IDX_W-1:0] victim_idx;
+  wh_bpu_entry_t hit_entry;
+
+  // The entry under the waiting write answers for its new tag only. Its old
+  // tag is gone once the write lands, so it must not be found.
+  assign search_valid = valid & ~pend_onehot;
+  assign pend_match = pend_valid && (pend_tag == train_tag);
 
   always_comb begin
-    hit_idx = '0;
+    hit_idx   = pend_match ? pend_idx : '0;
+    hit_entry = pend_match ? pend_entry : '0;
     for (int i = 0; i < ENTRIES; i++) begin
-      train_match[i] = valid[i] && (tag[i] == train_tag);
-      if (train_match[i]) begin
-        hit_idx = IDX_W'(i);
-      end
+      train_match[i] = search_valid[i] && (tag[i] == train_tag);
+      hit_idx = hit_idx | (train_match[i] ? IDX_W'(i) : '0);
+      hit_entry = hit_entry | (train_match[i] ? entry[i] : '0);
     end
   end
 
-  // A training write sets its used bit a cycle late, to keep the write
-  // decision off the path into the used bits. Until then the entry is
-  // counted as used here, so that the next write does not pick it.
-  logic used_wr_valid;
-  logic [IDX_W-1:0] used_wr_idx;
+  // Until the waiting write lands, its entry counts as valid and used here,
+  // so that the next allocation does not pick it.
+  logic [ENTRIES-1:0] valid_seen;
   logic [ENTRIES-1:0] used_seen;
 
-  always_comb begin
-    used_seen = used;
-    if (used_wr_valid) begin
-      used_seen[used_wr_idx] = 1'b1;
-    end
-  end
+  assign valid_seen = valid | pend_onehot;
+  assign used_seen  = used | pend_onehot;
 
   // First invalid entry, else the first one not used since the last sweep of
   // the used bits. The search runs in groups of eight, then across groups.
@@ -94,7 +132,12 @@ module wh_bpu_ubtb
   logic [IN_W-1:0] group_first[GROUPS];
 
   always_comb begin
-    cand = (&valid) ? ~used_seen : ~valid;
+    cand = (&valid_seen) ? ~used_seen : ~valid_seen;
+    // Every other entry can be used while one write waits. Any entry but the
+    // waiting one will do then.
+    if (cand == '0) begin
+      cand = ~pend_onehot;
+    end
     for (int g = 0; g < GROUPS; g++) begin
       group_any[g]   = |cand[g*GROUP+:GROUP];
       group_first[g] = '0;
@@ -112,9 +155,9 @@ module wh_bpu_ubtb
     end
   end
 
-  assign train_hit   = |train_match;
+  assign train_hit   = pend_match || (|train_match);
   assign train_idx   = train_hit ? hit_idx : victim_idx;
-  assign train_entry = train_hit ? entry[hit_idx] : '0;
+  assign train_entry = hit_entry;
 
   // ---------------------------------------------------------------------------
   // UPDATE
@@ -127,9 +170,7 @@ module wh_bpu_ubtb
     if (lookup_fire) begin
       used_set = lookup_match;
     end
-    if (used_wr_valid) begin
-      used_set[used_wr_idx] = 1'b1;
-    end
+    used_set  = used_set | pend_onehot;
     used_next = used | used_set;
     if (&used_next) begin
       used_next = used_set;
@@ -139,27 +180,17 @@ module wh_bpu_ubtb
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid <= '0;
-      used <= '0;
-      used_wr_valid <= 1'b0;
+      used  <= '0;
     end else begin
-      used <= used_next;
-      used_wr_valid <= write_valid;
-      if (write_valid) begin
-        valid[write_idx] <= 1'b1;
-      end
+      used  <= used_next;
+      valid <= valid_seen;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (write_valid) begin
-      used_wr_idx <= write_idx;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (write_valid) begin
-      tag[write_idx]   <= write_tag;
-      entry[write_idx] <= write_entry;
+    if (pend_valid) begin
+      tag[pend_idx]   <= pend_tag;
+      entry[pend_idx] <= pend_entry;
     end
   end
 
@@ -176,7 +207,7 @@ module wh_bpu_ubtb
   a_lookup_onehot :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(lookup_match));
   a_train_onehot :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(train_match));
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0({train_match, pend_match}));
   a_write_idx :
   assert property (@(posedge clk) disable iff (!rst_n) write_valid |-> (32'(write_idx) < ENTRIES));
   // A write names the entry that holds its start or one that holds no other
@@ -184,6 +215,19 @@ module wh_bpu_ubtb
   a_write_unique :
   assert property (@(posedge clk) disable iff (!rst_n)
     write_valid && (write_tag == train_tag) |-> (write_idx == train_idx));
+  // The landing write leaves no other valid copy of its tag behind.
+  logic [ENTRIES-1:0] pend_dup;
+  always_comb begin
+    for (int i = 0; i < ENTRIES; i++) begin
+      pend_dup[i] = valid[i] && !pend_onehot[i] && (tag[i] == pend_tag);
+    end
+  end
+  a_pend_unique :
+  assert property (@(posedge clk) disable iff (!rst_n) pend_valid |-> (pend_dup == '0));
+  // Two writes in a row to one entry must come from one search that saw the first.
+  a_pend_chain :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    pend_valid && write_valid && (write_idx == pend_idx) |-> (write_tag == pend_tag));
   /* verilator lint_on SYNCASYNCNET */
 `endif
 
