@@ -262,10 +262,11 @@ and the loop runs at one block per cycle without overrides.
 The uBTB write is registered. The index, tag and entry wait one cycle and
 are then written together with the valid bit, so a lookup reads either the
 old entry or a miss and never a mix. The training search in the waiting cycle
-does see the pending write. Its tag hits at its index with its entry, and the
-old tag of that index is no longer found. Until the write lands, its index
-also counts as valid and used for the victim choice, so the uBTB never holds
-a tag twice.
+does see the pending write, whose tag hits at its index with its entry. The
+tag it replaces is still found there, and the write that follows overwrites
+the pending one, which costs only a later miss. Until the write lands, its
+index also counts as valid and used for the victim choice, so the uBTB never
+holds a tag twice.
 
 Writes wait in a queue of two records and drain in cycles when P1 does not
 read the tables. A full queue makes P1 skip one cycle. The cycle after a

@@ -92,24 +92,24 @@ module wh_bpu_ubtb
   // TRAINING SEARCH AND VICTIM
   // ---------------------------------------------------------------------------
   logic [ENTRIES-1:0] train_match;
-  logic [ENTRIES-1:0] search_valid;
   logic pend_match;
   logic [IDX_W-1:0] hit_idx;
   logic [IDX_W-1:0] victim_idx;
-  wh_bpu_entry_t hit_entry;
+  wh_bpu_entry_t array_entry;
 
-  // The entry under the waiting write answers for its new tag only. Its old
-  // tag is gone once the write lands, so it must not be found.
-  assign search_valid = valid & ~pend_onehot;
+  // The waiting write wins over the old entry of its index. The old tag of
+  // that index is still found, and the write it causes lands after the
+  // waiting one and replaces it. The decoded index stays off this search,
+  // because it also drives every write enable.
   assign pend_match = pend_valid && (pend_tag == train_tag);
 
   always_comb begin
-    hit_idx   = pend_match ? pend_idx : '0;
-    hit_entry = pend_match ? pend_entry : '0;
+    hit_idx = pend_match ? pend_idx : '0;
+    array_entry = '0;
     for (int i = 0; i < ENTRIES; i++) begin
-      train_match[i] = search_valid[i] && (tag[i] == train_tag);
+      train_match[i] = valid[i] && (tag[i] == train_tag);
       hit_idx = hit_idx | (train_match[i] ? IDX_W'(i) : '0);
-      hit_entry = hit_entry | (train_match[i] ? entry[i] : '0);
+      array_entry = array_entry | (train_match[i] ? entry[i] : '0);
     end
   end
 
@@ -157,7 +157,7 @@ module wh_bpu_ubtb
 
   assign train_hit   = pend_match || (|train_match);
   assign train_idx   = train_hit ? hit_idx : victim_idx;
-  assign train_entry = hit_entry;
+  assign train_entry = pend_match ? pend_entry : array_entry;
 
   // ---------------------------------------------------------------------------
   // UPDATE
@@ -207,7 +207,10 @@ module wh_bpu_ubtb
   a_lookup_onehot :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(lookup_match));
   a_train_onehot :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0({train_match, pend_match}));
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(train_match));
+  a_train_pend_same :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    pend_match && (train_match != '0) |-> (train_match == pend_onehot));
   a_write_idx :
   assert property (@(posedge clk) disable iff (!rst_n) write_valid |-> (32'(write_idx) < ENTRIES));
   // A write names the entry that holds its start or one that holds no other
@@ -224,10 +227,6 @@ module wh_bpu_ubtb
   end
   a_pend_unique :
   assert property (@(posedge clk) disable iff (!rst_n) pend_valid |-> (pend_dup == '0));
-  // Two writes in a row to one entry must come from one search that saw the first.
-  a_pend_chain :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    pend_valid && write_valid && (write_idx == pend_idx) |-> (write_tag == pend_tag));
   /* verilator lint_on SYNCASYNCNET */
 `endif
 
