@@ -126,14 +126,15 @@ module wh_bpu_ittage
       we = !sweep_done || (wr_valid && wr.ittage_we[t]);
       req = we || read_req;
       addr = idx[t];
-      wdata = '0;
       if (!sweep_done) begin
         addr = sweep_idx;
       end else if (we) begin
-        addr  = wr.ittage_idx[t][IDX_W-1:0];
-        wdata = wr.ittage_row[t];
+        addr = wr.ittage_idx[t][IDX_W-1:0];
       end
     end
+
+    // The data does not wait for the late write decision.
+    assign wdata = sweep_done ? wr.ittage_row[t] : '0;
 
     wh_ram_1rw #(
         .DEPTH(ENTRIES),

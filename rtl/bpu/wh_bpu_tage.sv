@@ -136,14 +136,16 @@ module wh_bpu_tage
       // Both banks are read, so the late read decision meets no bank select.
       req = we || read_req;
       addr = bim_idx[BIM_IDX_W-1:BANK_W];
-      wdata = BIM_INIT;
       if (!sweep_done) begin
         addr = sweep_idx;
       end else if (we) begin
-        addr  = wr.bim_idx[BIM_IDX_W-1:BANK_W];
-        wdata = wr.bim_row;
+        addr = wr.bim_idx[BIM_IDX_W-1:BANK_W];
       end
     end
+
+    // The data does not wait for the write decision, which arrives late
+    // from the restart and is left to steer only the address.
+    assign wdata = sweep_done ? wr.bim_row : BIM_INIT;
 
     wh_ram_1rw #(
         .DEPTH(BIM_ROWS),
@@ -179,14 +181,14 @@ module wh_bpu_tage
         we = !sweep_done || (wr_valid && wr.tage_we[t][s]);
         req = we || (read_req && read_tagged);
         addr = idx[t];
-        wdata = '0;
         if (!sweep_done) begin
           addr = sweep_idx[IDX_W-1:0];
         end else if (we) begin
-          addr  = wr.tage_idx[t][IDX_W-1:0];
-          wdata = wr.tage_row[t][s];
+          addr = wr.tage_idx[t][IDX_W-1:0];
         end
       end
+
+      assign wdata = sweep_done ? wr.tage_row[t][s] : '0;
 
       wh_ram_1rw #(
           .DEPTH(ENTRIES),
