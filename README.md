@@ -1,41 +1,62 @@
 # Wetterhorn-IFU
 
 Wetterhorn-IFU is a decoupled RV64GC instruction front end in SystemVerilog. A
-branch prediction unit runs ahead of fetch and fills a fetch target queue. Fetch
-drains it through an ITLB, a non-blocking instruction cache with an AXI4 fill
-port, a predecoder and aligner and a multi-wide decoder with fusion, and writes
-a micro-op queue whose read side is the delivery port. Recovery control owns
-every flush and restart, and an APB register block holds the settings, an
-error log and event counters.
+branch prediction unit with a uBTB, a main BTB, a TAGE direction predictor, an
+ITTAGE indirect predictor and a return stack backed by a shadow call stack
+runs ahead of fetch and fills a fetch target queue. Fetch drains it through an
+ITLB, a non-blocking instruction cache with an AXI4 fill port, a predecoder
+and aligner and a multi-wide decoder with fusion, and writes a micro-op queue
+whose read side is the delivery port. FTQ run-ahead and a call-graph
+prefetcher fill the I-cache ahead of demand. Recovery control owns every flush
+and restart, and an APB register block holds the settings, an error log and
+event counters.
 
 ```
  redirect, commit --> recovery --> flush and restart to every unit
- bpu (uBTB, BTB) --> ftq --+--> itlb + icache --> aligner --> decoder --> uop queue --> delivery
-                           +--> run-ahead --> icache MSHRs --> AXI4 read
+ bpu (uBTB, BTB, TAGE, ITTAGE) <--> ras (speculative stack, shadow call stack)
+ bpu --> ftq --+--> itlb + icache --> aligner --> decoder --> uop queue --> delivery
+               +--> run-ahead ------+
+ bpu calls --> call-graph prefetcher +--> icache MSHRs --> AXI4 read
+ ftq retired blocks --> training of bpu, ras, call-graph prefetcher
  APB --> regs (settings, error log, counters) --> err_irq
 ```
 
 Two builds ship, selected by the file list: `rtl/wh_ifu_large.f` (32-byte
 window, 6-wide decode, 8 micro-ops per cycle, 64 KB 8-way I-cache, 16 MSHRs,
-48-entry FTQ and ITLB) and `rtl/wh_ifu_small.f` (16 bytes, 3, 4, 32 KB 4-way,
-8 MSHRs, 24-entry FTQ, 32-entry ITLB). Both target 400 MHz in ASAP7. The
-interface is specified in [doc/interface.rst](doc/interface.rst), the
-microarchitecture in [doc/architecture.rst](doc/architecture.rst), and the
-review of the plan in [doc/design_review.rst](doc/design_review.rst) and the test plan in [doc/test_plan.rst](doc/test_plan.rst). The C
-register header is `sw/wh_ifu_regs.h`.
+48-entry FTQ and ITLB, six tagged TAGE tables, 32-entry RAS over a 512-entry
+shadow stack, 2,048 call-graph entries) and `rtl/wh_ifu_small.f` (16 bytes, 3,
+4, 32 KB 4-way, 8 MSHRs, 24-entry FTQ, 32-entry ITLB, four tagged tables, 16
+over 128, 512). Both target 400 MHz in ASAP7. The interface is specified in
+[doc/interface.rst](doc/interface.rst), the microarchitecture in
+[doc/architecture.rst](doc/architecture.rst), the reviews in
+[doc/design_review.rst](doc/design_review.rst) and the test plan in
+[doc/test_plan.rst](doc/test_plan.rst). The C register header is
+`sw/wh_ifu_regs.h`.
 
 ## Features
 
 - 64-entry zero-bubble uBTB, and a block-keyed main BTB (8K entries, 4-way)
   that overrides it in the second cycle, with far targets through a region
-  table; global and path history with per-block checkpoints.
+  table.
+- TAGE direction predictor (bimodal base and six tagged tables up to 256 bits
+  of global history, four in the small build) and ITTAGE indirect target
+  predictor (four tagged tables), overriding in the third cycle, with global,
+  path and folded histories restored from per-block checkpoints.
+- Return stack: 32 speculative slots linked in allocation order, checkpointed
+  per block, over a 512-entry shadow call stack of committed state that
+  refills underflow, checks every committed return, logs a mismatch and
+  resynchronizes after an unwind or a longjmp.
 - 48-block FTQ with BPU, prefetch, fetch and commit pointers, retire-through
   commit, checkpoints in two one-port banks, and FTQ run-ahead line requests.
 - 48-entry fully associative ITLB, Sv39 and Sv48 with every page size, M/S/U
-  checks, one demand walk, SFENCE.VMA by address and ASID.
+  checks, one demand walk, SFENCE.VMA by address and ASID, and a defined
+  result for overlapping mappings.
 - 64 KB 8-way I-cache, VIPT, one access per block across a line boundary, tag
   and data parity, probe tags, tree PLRU, 16 MSHRs with way reservation,
   merging, stale fills after FENCE.I, and AXI4 fills in two 256-bit beats.
+- Call-graph prefetcher: 2,048 call sites with callee and return-site
+  footprints, lookahead on predicted calls, return-directed prefetch, and an
+  accuracy throttle that never closes below one MSHR.
 - Predecode of the whole window, split instructions across blocks, lines and
   pages, the restart point, compaction from two blocks, and early redirects.
 - 6-wide RV64GC decode (RV64IMAFDC, Zicsr, Zifencei) into the micro-op
