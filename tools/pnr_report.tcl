@@ -66,6 +66,25 @@ report_checks -path_delay max -corner WC -group_path_count 5 -fields $fields \
 report_checks -path_delay min -corner BC -group_path_count 5 -fields $fields \
   -digits 1 > $reports/wh_hold_fast.txt
 
+# CLOCK INSERTION
+# The routed tree at the register and macro clock pins of each corner, to set
+# beside the source latency of the port clock.
+foreach corner {WC BC} {
+  sta::redirect_string_begin
+  report_clock_latency -clock [get_clocks clk] -corner $corner -digits 1
+  set latency($corner) [sta::redirect_string_end]
+  set insertion($corner) "? ?"
+  if {[regexp {([-0-9.]+)\s+([-0-9.]+) latency\n} $latency($corner) -> early late]} {
+    set insertion($corner) "$early $late"
+  }
+}
+set channel [open $reports/wh_clock_latency.txt w]
+foreach corner {WC BC} {
+  puts $channel "corner $corner"
+  puts $channel $latency($corner)
+}
+close $channel
+
 # AREA
 set std_area 0.0
 set std_count 0
@@ -118,6 +137,8 @@ puts $out "hold_ws_fast_ps [ps $hold_fast]"
 puts $out "hold_tns_fast_ps [ps $tns_hold]"
 puts $out "setup_ws_fast_ps [ps $setup_fast]"
 puts $out "hold_ws_slow_ps [ps $hold_slow]"
+puts $out "clock_insertion_slow_ps $insertion(WC)"
+puts $out "clock_insertion_fast_ps $insertion(BC)"
 foreach name [lrange $unrouted 0 19] {
   puts $out "unrouted $name"
 }
