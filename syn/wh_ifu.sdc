@@ -12,21 +12,38 @@ set input_min 50
 set output_max [expr {0.4 * $clock_period}]
 set output_min 50
 
+# Clock insertion delay of the neighbouring flops. On the chip the flops on
+# the far side of a port hang on the same balanced tree as the block's own,
+# so port delays are taken from a virtual clock that arrives as late as that
+# tree. Every unit uses one figure, 200 ps, because the units' neighbours are
+# each other. It lies inside the spread of arrivals measured on the routed
+# units at the slow corner, from 158 ps at the earliest macro to 352 ps at the
+# latest flop, and close to the early end, where the RAM macros sit.
+set clock_insertion 200
+
 create_clock -name clk -period $clock_period [get_ports clk]
+create_clock -name clk_port -period $clock_period
+
+# The source latency stays after the clock tree is built. Before it, the
+# block's own clock is given the same figure as ideal latency, which is
+# replaced by the propagated tree, so that synthesis sees the port budgets
+# as the layout will.
+set_clock_latency -source $clock_insertion [get_clocks clk_port]
+set_clock_latency $clock_insertion [get_clocks clk]
 
 # Setup keeps room for skew and jitter. Hold takes less, because launch and
 # capture share one edge and the routed clock tree is timed as built.
-set_clock_uncertainty -setup 50 [get_clocks clk]
-set_clock_uncertainty -hold 20 [get_clocks clk]
+set_clock_uncertainty -setup 50 [get_clocks {clk clk_port}]
+set_clock_uncertainty -hold 20 [get_clocks {clk clk_port}]
 
-# Ports other than the clock and the asynchronous reset are timed against clk
-# with separate minimum and maximum delays.
+# Ports other than the clock and the asynchronous reset are timed against the
+# port clock with separate minimum and maximum delays.
 set data_inputs [lsearch -all -inline -not -exact [all_inputs] [get_ports clk]]
 set data_inputs [lsearch -all -inline -not -exact $data_inputs [get_ports rst_n]]
-set_input_delay -max $input_max -clock clk $data_inputs
-set_input_delay -min $input_min -clock clk $data_inputs
-set_output_delay -max $output_max -clock clk [all_outputs]
-set_output_delay -min $output_min -clock clk [all_outputs]
+set_input_delay -max $input_max -clock clk_port $data_inputs
+set_input_delay -min $input_min -clock clk_port $data_inputs
+set_output_delay -max $output_max -clock clk_port [all_outputs]
+set_output_delay -min $output_min -clock clk_port [all_outputs]
 
 # The reset is synchronized inside; its release is timed from the synchronizer.
 set_false_path -from [get_ports rst_n]
