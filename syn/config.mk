@@ -41,10 +41,26 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # FLOORPLAN AND PLACEMENT
+ifneq ($(DESIGN_NAME),wh_icache)
 export CORE_UTILIZATION ?= 40
+endif
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY ?= 0.60
+
+# I-CACHE FLOORPLAN
+# The register files go in columns by syn/wh_icache_macros.tcl, which needs a
+# fixed core: eleven macros a column set its height, the ways its width.
+ifeq ($(DESIGN_NAME),wh_icache)
+ifeq ($(WH_BUILD),small)
+export DIE_AREA = 0 0 300 420
+export CORE_AREA = 2 2 298 418
+else
+export DIE_AREA = 0 0 440 440
+export CORE_AREA = 2 2 438 438
+endif
+export MACRO_PLACEMENT_TCL = $(WH_ROOT)/syn/wh_icache_macros.tcl
+endif
 
 # PINS
 # Several units have more port bits than every second track of the die edge
