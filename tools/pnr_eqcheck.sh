@@ -13,8 +13,10 @@ wall=${EQ_WALL_S:-1800}
 threads=${EQ_THREADS:-4}
 
 suffix=""
+params=()
 if [ "$size" = small ]; then
   suffix=-small
+  params=(-G CFG=wh_pkg::WH_CFG_BUILD)
 fi
 root=$(pwd -P)
 build=$(cd "$build" && pwd -P)
@@ -57,7 +59,7 @@ lib_args=()
 for path in "${libs[@]}"; do
   lib_args+=(--lib "$path")
 done
-gatesyn ref --top "$unit" "${lib_args[@]}" --ignore-assertions \
+gatesyn ref --top "$unit" "${params[@]}" "${lib_args[@]}" --ignore-assertions \
   -D WH_ASAP7_MACROS -F "$files" \
   --findings "$work/in/findings.txt" -o "$work/in/ref.v" > "$work/ref.log" 2>&1
 

@@ -13,6 +13,8 @@ SYNTH_SDC := syn/wh_ifu.sdc
 SYNTH_STA := syn/wh_sta.tcl
 SYNTH_UNITS := wh_recovery wh_uop_queue wh_itlb wh_decoder wh_aligner wh_ftq wh_bpu wh_icache
 SYNTH_SUFFIX = $(if $(filter small,$(SYNTH_BUILD)),-small,)
+# Every unit's configuration parameter defaults to the large build.
+SYNTH_PARAMS = $(if $(filter small,$(SYNTH_BUILD)),CFG=wh_pkg::WH_CFG_BUILD,)
 # Inner stages of the build, kept beside the netlist for the equivalence check.
 SYNTH_STAGES ?= yes
 
@@ -22,6 +24,7 @@ rm -rf $(3) && mkdir -p $(3) && \
 gatesyn tools/synth.tcl top=$(1) files=$(2) out=$(3) sdc=$(SYNTH_SDC) \
   vt="$(SYNTH_VT)" threads=$(SYNTH_THREADS) effort=$(SYNTH_EFFORT) \
   mem_max=$(SYNTH_MEM_MAX_BITS) $(if $(filter yes,$(SYNTH_STAGES)),stages=$(3)/stages) \
+  $(if $(SYNTH_PARAMS),params="$(SYNTH_PARAMS)") \
   > $(3)/synth.log 2>&1 && \
 STA_TOP=$(1) STA_NETLIST=$(3)/$(1).v STA_SDC=$(SYNTH_SDC) STA_OUT=$(3) \
   STA_VT="$(SYNTH_VT)" sta -no_init -exit $(SYNTH_STA) > $(3)/sta.log 2>&1 && \

@@ -15,6 +15,7 @@ array set opt {
   effort 2
   mem_max 4096
   stages ""
+  params ""
 }
 set defines {}
 foreach word $argv {
@@ -138,6 +139,11 @@ set_design_rules -same_polarity -no_loops
 set rtl_args [list -top $opt(top) -ignore_assertions]
 foreach def $defines {
   lappend rtl_args -define $def
+}
+# A unit alone takes its parameters' defaults, which are the large build's,
+# so the small build names its configuration here.
+foreach param $opt(params) {
+  lappend rtl_args -parameter $param
 }
 read_rtl {*}$rtl_args $sources
 
