@@ -24,7 +24,8 @@ proc snap {value step} {
 
 # COLUMNS
 # A column holds one way: the lower-half data bank, the upper-half data bank,
-# then the probe tag copy, each in column order of its wrapper.
+# then the probe tag copy, each in column order of its wrapper. The database
+# keeps the brackets of the names escaped.
 proc macro_rank {name} {
   set bank 2
   if {[string match "*u_lo.*" $name]} {
@@ -33,7 +34,7 @@ proc macro_rank {name} {
     set bank 1
   }
   set col 0
-  regexp {g_col\[([0-9]+)\]} $name -> col
+  regexp {g_col\\?\[([0-9]+)\\?\]} $name -> col
   return [expr {$bank * 100 + $col}]
 }
 
@@ -46,7 +47,7 @@ foreach inst [$block getInsts] {
     continue
   }
   set name [$inst getName]
-  if {![regexp {g_way\[([0-9]+)\]} $name -> way]} {
+  if {![regexp {g_way\\?\[([0-9]+)\\?\]} $name -> way]} {
     error "wh_icache_macros: no way in macro name $name"
   }
   lappend column($way) [list [macro_rank $name] $name]
@@ -59,7 +60,10 @@ set pairs [expr {([llength $ways] + 1) / 2}]
 # CHANNELS
 # The inner channels take two pin edges each and the outer ones one, so an
 # outer channel is half as wide as an inner one.
-set pair_w [expr {2 * $macro_w}]
+# The backs of a pair stay a micron apart, because the placer snaps each
+# macro to its own pin grid and abutted outlines would then overlap.
+set back_gap 1.0
+set pair_w [expr {2 * $macro_w + $back_gap}]
 set core_w [expr {$core_x1 - $core_x0}]
 set core_h [expr {$core_y1 - $core_y0}]
 set inner [expr {($core_w - $pairs * $pair_w) / $pairs}]
@@ -84,7 +88,7 @@ foreach way $ways {
   set pair [expr {$index / 2}]
   set right [expr {$index % 2}]
   set pair_x [expr {$core_x0 + $inner / 2 + $pair * ($pair_w + $inner)}]
-  set x [snap [expr {$pair_x + $right * $macro_w}] $site_w]
+  set x [snap [expr {$pair_x + $right * ($macro_w + $back_gap)}] $site_w]
   set orientation [expr {$right ? "MY" : "R0"}]
   set y $y_start
   foreach entry [lsort -integer -index 0 $column($way)] {
