@@ -15,11 +15,21 @@ set core_y0 [expr {double([$core yMin]) / $units}]
 set core_x1 [expr {double([$core xMax]) / $units}]
 set core_y1 [expr {double([$core yMax]) / $units}]
 
-# Placement grid of the standard cell site
-set site_w 0.054
+# Row height of the standard cell site
 set row_h 0.270
 proc snap {value step} {
   return [expr {round($value / $step) * $step}]
+}
+
+# Every macro's x is put on the site grid at the one offset from the M5
+# tracks (0.030 um past a track) at which a column routed with no violation
+# at its pins. At other offsets the router ends its M4 wires at the pin edge
+# too close to the macro's own M4 obstruction, a fixed-spacing violation at
+# every pin. The site grid and the M5 pitch meet every 0.432 um.
+set pin_grid 0.432
+set pin_offset 0.270
+proc snap_x {value} {
+  return [expr {$::pin_offset + round(($value - $::pin_offset) / $::pin_grid) * $::pin_grid}]
 }
 
 # COLUMNS
@@ -88,7 +98,7 @@ foreach way $ways {
   set pair [expr {$index / 2}]
   set right [expr {$index % 2}]
   set pair_x [expr {$core_x0 + $inner / 2 + $pair * ($pair_w + $inner)}]
-  set x [snap [expr {$pair_x + $right * ($macro_w + $back_gap)}] $site_w]
+  set x [snap_x [expr {$pair_x + $right * ($macro_w + $back_gap)}]]
   set orientation [expr {$right ? "MY" : "R0"}]
   set y $y_start
   foreach entry [lsort -integer -index 0 $column($way)] {
