@@ -15,10 +15,10 @@ set output_min 50
 # Clock insertion delay of the neighbouring flops. On the chip the flops on
 # the far side of a port hang on the same balanced tree as the block's own,
 # so port delays are taken from a virtual clock that arrives as late as that
-# tree. Every unit uses one figure, 200 ps, because the units' neighbours are
-# each other. It lies inside the spread of arrivals measured on the routed
-# units at the slow corner, from 158 ps at the earliest macro to 352 ps at the
-# latest flop, and close to the early end, where the RAM macros sit.
+# tree. Every unit uses one figure, 200 ps, because the units are each
+# other's neighbours. It lies at the early end of the arrivals measured on the
+# routed units at the slow corner (158 to 365 ps), where the RAM macros and
+# the smaller units sit.
 set clock_insertion 200
 
 create_clock -name clk -period $clock_period [get_ports clk]
