@@ -97,22 +97,37 @@ against the reference model's decode of that trace.
 | Clock, whole large design, synthesis estimate with wires | 2,500 ps | met with 98 ps to spare; 427,077 cells, 126,975 µm², 109 macros | `make synth` |
 | Line and branch coverage of the RTL, both builds | 90% each | 99.3% of lines, 98.9% of branches, 23 of 23 cover points | `make coverage` |
 
-Units laid out one by one (large build, one configuration and one constraint
-file, `make pnr`): every net routed, no router DRC violation, the routed
-netlist proved equal to the RTL, slack after routing at the slow (WC) and fast
-(BC) corners.
+Units laid out one by one (one configuration and one constraint file; the
+steps of `make pnr`, that is `synth-unit`, `pnr-unit` and the release check,
+unit by unit; the small build with `SYNTH_BUILD=small`): every net routed, no
+router DRC violation, the routed netlist proved equal to the RTL, slack after
+routing at the slow (WC) and fast (BC) corners. Unit ports are timed against a
+virtual clock with 200 ps of source latency, and the last column gives the
+earliest and latest clock arrival of the unit's own routed tree at the slow
+corner. The layouts are of the RTL before the new predictors and the I-cache
+changes were merged, so wh_bpu and wh_icache must be laid out again after the
+merge.
+
+| Unit | Routed cells | Setup, WC | Hold, BC | Result | Clock tree, WC |
+|---|---|---|---|---|---|
+| wh_ftq | 68,820 | +103.2 ps | +14.6 ps | pass | 193 to 352 ps |
+| wh_bpu | 57,674 | +123.9 ps | +2.3 ps | pass | 158 to 240 ps |
+| wh_recovery | 1,869 | +42.2 ps | +9.3 ps | pass; also leaves reset from X with known controls (`make pnr-gate`) | 184 to 195 ps |
+| wh_regs | 7,278 | +277.4 ps | +3.3 ps | pass | 178 to 194 ps |
+| wh_icache | 221,979 | -213.1 ps | +11.4 ps | setup missed on input-to-output paths; routed with no violation and proved equal | 325 to 365 ps |
+| wh_bpu, small build | 56,720 | +94.9 ps | +10.7 ps | pass | 209 to 250 ps |
+| wh_ftq, small build | 51,055 | +208.0 ps | +10.9 ps | pass | 175 to 273 ps |
+
+The units below were not laid out again with the virtual clock. Their figures
+are from the earlier constraint file, which timed ports against the clock at
+its pin.
 
 | Unit | Routed cells | Setup, WC | Hold, BC | Result |
 |---|---|---|---|---|
-| wh_recovery | 1,800 | +45.5 ps | +20.6 ps | pass; also leaves reset from X with known controls (`make pnr-gate`) |
 | wh_itlb | 30,947 | +473.9 ps | +16.4 ps | pass |
 | wh_decoder | 34,166 | +37.3 ps | +8.5 ps | pass |
 | wh_aligner | 38,777 | +152.8 ps | +15.2 ps | pass |
 | wh_uop_queue | 100,651 | +25.0 ps | +21.6 ps | pass |
-| wh_regs | 7,519 | +324.3 ps | +13.5 ps | pass |
-| wh_ftq | 71,648 | -43.6 ps | +17.0 ps | setup missed |
-| wh_bpu | 63,966 | -127.5 ps | +10.9 ps | setup missed |
-| wh_icache | - | - | - | does not route cleanly |
 
 ## Known issues
 
@@ -126,17 +141,31 @@ netlist proved equal to the RTL, slack after routing at the slow (WC) and fast
 - Verilator counts coverage on procedural code only, so continuous
   assignments without a condition and package functions carry no points.
 - Ten of the thirty mutants are still to be drawn, for the units above.
-- Layout, unit by unit: wh_ftq misses setup by 43.6 ps and wh_bpu by 127.5 ps
-  after routing, on input-to-register and register-to-output paths. The
-  constraint file times ports against the clock at its pin, so a register
-  clocked one insertion delay (150 to 375 ps) later loses that time, and hold
-  buffers fill the input paths. A port model on a virtual clock with 200 ps of
-  source latency closed both units in a trial layout (+229.6 ps and +97.2 ps)
-  but has not been tried on the other units, so the constraint file is
-  unchanged. wh_icache does not route cleanly: its 88 register-file macros
-  carry all their pins on one edge, and a wider halo moved the violations
-  elsewhere. Nothing was laid out at the small build, and only the recovery
-  netlist was simulated from X.
+- Layout, unit by unit: wh_icache routes with no violation but misses setup
+  at the slow corner by 213.1 ps, on combinational paths from the `parity_en`
+  input to the `fpkt` and `ev_demand_miss` outputs (worst `parity_en` to
+  `fpkt[142]`, -213.1 ps), and by 4.8 ps from `parity_en` to `f2_xl_q[0]`.
+  Synthesis also shows `ra_valid` to `ev_pf_dropped` as a combinational path
+  (-160.9 ps before placement). Such a path has 20% of the period, so the
+  I-cache RTL must register `parity_en` (and the prefetch drop count) before
+  use. Hold and the other paths are met.
+- I-cache floorplan: its 88 register files carry all their pins on the left
+  edge, on M4. `syn/wh_icache_macros.tcl` places them in columns, one way per
+  column, paired back to back so that every pin edge faces a channel of
+  standard cells, on a fixed 440 um core. With the columns on the site grid
+  alone, three of the four pairs left 6,651 router violations after four
+  passes (stopped), nearly all M4 spacing violations at their pin edges, while
+  the fourth pair was clean. Its offset from the M5 tracks (0.030 um) is now
+  used for every column, and the unit routes with none. The array RTL is
+  unchanged.
+- The port clock's 200 ps latency is the early end of the measured trees
+  (158 to 365 ps at the slow corner). The I-cache's own tree arrives at 325
+  to 365 ps, so its input paths are credited up to 165 ps and its outputs
+  charged as much, compared with a neighbour on a tree of its own delay.
+- Not laid out again with the virtual port clock: wh_itlb, wh_decoder,
+  wh_aligner and wh_uop_queue, and the small build's wh_icache. Their figures
+  are from the earlier constraint file. Only the recovery netlist was
+  simulated from X.
 - OpenSTA on the unplaced whole-design netlist shows the reset network, which
   is unbuffered before placement, at -27.6 ns, and -21.5 ps of hold at the
   fast corner before hold fixing.
