@@ -115,6 +115,7 @@ merge.
 | wh_recovery | 1,869 | +42.2 ps | +9.3 ps | pass; also leaves reset from X with known controls (`make pnr-gate`) | 184 to 195 ps |
 | wh_regs | 7,278 | +277.4 ps | +3.3 ps | pass | 178 to 194 ps |
 | wh_itlb | 29,579 | +437.9 ps | +4.6 ps | pass | 180 to 201 ps |
+| wh_decoder | 30,571 | +190.8 ps | +0.1 ps | pass | 168 to 190 ps |
 | wh_icache | 221,979 | -213.1 ps | +11.4 ps | setup missed on input-to-output paths; routed with no violation and proved equal | 325 to 365 ps |
 | wh_bpu, small build | 56,720 | +94.9 ps | +10.7 ps | pass | 209 to 250 ps |
 | wh_ftq, small build | 51,055 | +208.0 ps | +10.9 ps | pass | 175 to 273 ps |
@@ -125,7 +126,6 @@ its pin.
 
 | Unit | Routed cells | Setup, WC | Hold, BC | Result |
 |---|---|---|---|---|
-| wh_decoder | 34,166 | +37.3 ps | +8.5 ps | pass |
 | wh_aligner | 38,777 | +152.8 ps | +15.2 ps | pass |
 | wh_uop_queue | 100,651 | +25.0 ps | +21.6 ps | pass |
 
@@ -162,7 +162,7 @@ its pin.
   (158 to 365 ps at the slow corner). The I-cache's own tree arrives at 325
   to 365 ps, so its input paths are credited up to 165 ps and its outputs
   charged as much, compared with a neighbour on a tree of its own delay.
-- Not laid out again with the virtual port clock: wh_decoder, wh_aligner and
+- Not laid out again with the virtual port clock: wh_aligner and
   wh_uop_queue, whose figures are from the earlier constraint file, and the
   small build's wh_icache, whose floorplan settings are written but untried.
   Only the recovery netlist was simulated from X.
