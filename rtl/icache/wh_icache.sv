@@ -203,6 +203,21 @@ module wh_icache
   logic [1:0] pf_dropped;
   logic [SET_W-1:0] pf_vic_set;
 
+  // Settings and event counts pass through flops, so that no port reaches
+  // another port or the F2 compare in the same cycle.
+  logic parity_en_q;
+  logic [1:0] pf_dropped_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      parity_en_q  <= 1'b1;
+      pf_dropped_q <= '0;
+    end else begin
+      parity_en_q  <= parity_en;
+      pf_dropped_q <= pf_dropped;
+    end
+  end
+
   // Lookup read port
   logic rp_issue;
   logic rp_replay;
@@ -391,7 +406,7 @@ module wh_icache
       .rst_n(rst_n),
       .flush(flush),
       .fence_i(fence_i),
-      .parity_en(parity_en),
+      .parity_en(parity_en_q),
       .rp_issue(rp_issue),
       .rp_replay(rp_replay),
       .rp_set_a(rp_set_a),
@@ -629,7 +644,7 @@ module wh_icache
       .dropped(pf_dropped)
   );
 
-  assign ev_pf_dropped = pf_dropped;
+  assign ev_pf_dropped = pf_dropped_q;
 
   // ---------------------------------------------------------------------------
   // MSHRS AND FILL PORT

@@ -107,16 +107,27 @@ against the reference model's decode of that trace.
 
 ## Measured results
 
+Figures from the simulator runs of `make test`, unless the last column names
+another target. Accuracy is measured after the first quarter of the program.
+
 | Figure | Target | Measured | Make target, test |
 |---|---|---|---|
 | Redirect to first micro-op, I-cache hit | at most 10 cycles | 9 cycles (every hit sample) | `make test`, cfi_redirect_latency_large |
-| Redirect to first micro-op, micro-op cache hit | at most 6 cycles | not measured, no micro-op cache | |
-| Loop with a taken branch every 8 instructions, large | at least 5.0 micro-ops per cycle from the micro-op cache | 5.98 from the I-cache path | `make test`, kernel8_rate_large |
-| Same loop, small build | none | 2.82 | `make test`, kernel8_rate_small |
+| Redirect to first micro-op, micro-op cache hit | at most 6 cycles | not measured, the micro-op cache is not in the design | `make test`, cfi_redirect_latency_uc_large (known) |
+| Loop with a taken branch every 8 instructions, large | at least 5.0 micro-ops per cycle from the micro-op cache | 5.98 from the I-cache path | `make test`, kernel8_rate_large; kernel8_at*_uc_large (known) |
+| Same loop, small build | none | 2.81 | `make test`, kernel8_rate_small |
 | Straight-line code, large | none | 5.31 | `make test`, straight_large |
-| Returns predicted, recursion to depth 400 | at least 99% | 98.7% with the BTB alone, no return stack | `make test`, recurse_returns_large |
-| Clock, whole large design, synthesis estimate with wires | 2,500 ps | met with 98 ps to spare; 427,077 cells, 126,975 µm², 109 macros | `make synth` |
-| Line and branch coverage of the RTL, both builds | 90% each | 99.3% of lines, 98.9% of branches, 23 of 23 cover points | `make coverage` |
+| Returns predicted, recursion to depth 400, large | at least 99% | 99.42% | `make test`, recurse_returns_large |
+| Returns predicted, recursion through five call sites chosen by data, to depth 400, large | at least 99% | 99.00% | `make test`, recurse_sites_large |
+| Returns predicted inside the shadow stack's window, recursion to depth 600 | at least 99% | 99.68% large, 99.54% small | `make test`, deep_large, deep_small |
+| Mispredicted branches, branches correlated with earlier ones | at most 5% | 0.44% large, 0.40% small (23.1% and 22.7% with TAGE off) | `make test`, correlate_large, correlate_small |
+| Mispredicted branches, loops with trip counts up to 32 | at most 5% | 3.08% large, 1.79% small (11.9% and 11.5% with TAGE off) | `make test`, trips_large, trips_small |
+| Mispredicted dispatch jumps, bytecode interpreter | at most 10% | 18.9% large, 91.9% small (93.8% and 95.0% with ITTAGE off) | `make test`, interp_large, interp_small (known) |
+| Demand misses removed by the call-graph prefetcher, 2,000 functions over four I-caches | at least 60% | none (6,608 with it, 6,572 without, large) | `make test`, callgraph256_miss_reduction_large (known) |
+| Call-graph prefetches used | at least 50% | met in the large build; 34% in the small build | `make test`, callgraph256_cgp_on_large, callgraph128_cgp_on_small (known) |
+| Clock, unit synthesis estimate with wires | 2,500 ps | wh_cgp +257.8 ps, wh_ftq +2 ps; wh_bpu -97.7 ps, wh_ras -335.3 ps | `make synth-unit UNIT=...` |
+| Clock, whole large design, synthesis estimate with wires | 2,500 ps | not run on the merged design; 98 ps to spare before the predictors, return stack and prefetcher | `make synth` |
+| Line and branch coverage of the RTL, both builds | 90% each | COVERAGE_FIGURE | `make coverage` |
 
 Units laid out one by one (one configuration and one constraint file; the
 steps of `make pnr`, that is `synth-unit`, `pnr-unit` and the release check,
@@ -152,24 +163,52 @@ its pin.
 
 ## Known issues
 
-- The micro-op cache, the TAGE and ITTAGE predictors, the return and shadow
-  stacks and the call-graph prefetcher are not built, so neither are the
-  figures that depend on them: the 6-cycle redirect on a micro-op cache hit,
-  5.0 micro-ops per cycle from the micro-op cache, 99% of returns at depth 400
-  (98.7% measured with the BTB alone), and the prefetcher's miss reduction and
-  accuracy. Their enables, UC_ENTER and the throttle registers have no unit
-  behind them yet.
+Failing tests stay in `dv/tests/list` with a `known` line and their reason,
+and `make ci` reports them without failing.
+
+- The micro-op cache is not in the design, so neither are its figures: the
+  6-cycle redirect on a micro-op cache hit and 5.0 micro-ops per cycle from
+  it. UC_EN, UC_ENTER, UOPS_UC and UC_PARITY have no unit behind them, and
+  the micro-op cache tests (`*_uc_*`) are listed as known.
+- The call-graph prefetcher removes no demand misses on the 2,000-function
+  program (6,608 with it, 6,572 without in the large build; 18,663 and 18,559
+  in the small one), against the 60% target, after two attempts. FTQ
+  run-ahead already requests most lines the prefetcher finds, so few of its
+  requests pass the probe tags and the filter. In the small build only 34% of
+  its prefetches are used (50 of 149), against 50%. Its return-site queue can
+  keep a younger entry behind a flushed older one under FENCE.I
+  (callgraph128_fence_in_flight_large, assertion `a_kept_prefix`).
+- ITTAGE mispredicts 18.9% of the interpreter's dispatch jumps in the large
+  build and 91.9% in the small build, against 10%.
+- After an unwind the return stack mispredicts 4 returns before it predicts
+  again, where the test plan allows 2 (shadow_unwind_large,
+  shadow_unwind_small, shadow_call_before_commit_large). The mismatch records
+  and counter match the reference.
+- Under RAM upsets with bus errors and TLB faults
+  (callgraph256_faults_large), the stream matches the reference but the
+  assertions `a_one_hit_a` (two tag hits in one I-cache set) and
+  `a_no_duplicate` (two matching BTB ways) fire. A BTB upset can give two
+  matching ways, which the lookup resolves to the lowest; whether the I-cache
+  case comes from the upsets or from a prefetch installing a line that a
+  demand fill installed since its probe is not yet known.
+- Synthesis of the units misses 2,500 ps in wh_bpu by 97.7 ps (training
+  record through the predictor row update into the write queue, and the
+  restart into the TAGE RAM address) and in wh_ras by 335.3 ps (the override
+  and restart bypass of a pop, from `ovr_valid` to the checkpoint output,
+  which holds a slot read and a shadow lookup between ports). The whole
+  design was not synthesized after the merge.
+- Some redirects in other programs take up to 10 cycles in the large build
+  and 11 in the small build to the first micro-op (correlate_small), where
+  the 10-cycle limit is asserted only by cfi_redirect_latency_large.
+- wh_icache misses setup by 213.1 ps after routing, on combinational paths
+  from the `parity_en` input to the `fpkt` and `ev_demand_miss` outputs, and
+  synthesis shows `ra_valid` to `ev_pf_dropped` at -160.9 ps. Both now pass
+  through a flop in the I-cache, but the unit was not laid out again, nor was
+  wh_bpu after the predictors were merged.
+- The return-stack proof is bounded (depth 14, 4 slots, 16 shadow entries);
+  committed-entry reads are checked by the unit bench only.
 - Verilator counts coverage on procedural code only, so continuous
   assignments without a condition and package functions carry no points.
-- Ten of the thirty mutants are still to be drawn, for the units above.
-- Layout, unit by unit: wh_icache routes with no violation but misses setup
-  at the slow corner by 213.1 ps, on combinational paths from the `parity_en`
-  input to the `fpkt` and `ev_demand_miss` outputs (worst `parity_en` to
-  `fpkt[142]`, -213.1 ps), and by 4.8 ps from `parity_en` to `f2_xl_q[0]`.
-  Synthesis also shows `ra_valid` to `ev_pf_dropped` as a combinational path
-  (-160.9 ps before placement). Such a path has 20% of the period, so the
-  I-cache RTL must register `parity_en` (and the prefetch drop count) before
-  use. Hold and the other paths are met.
 - I-cache floorplan: its 88 register files carry all their pins on the left
   edge, on M4. `syn/wh_icache_macros.tcl` places them in columns, one way per
   column, paired back to back so that every pin edge faces a channel of
@@ -194,14 +233,5 @@ its pin.
   in flops for their many ports: the micro-op queue (12,320 bits, 8 read and
   8 write ports), the uBTB (4,928 bits, searched in one cycle) and the FTQ
   blocks (5,760 bits, 3 read ports).
-- The RAM wrappers hold their read data through writes and idle cycles, and
-  the macro models in `syn/ram/` do too. The platform's own macro views give
-  X when disabled, so the real macros may need a hold register.
-- If software maps one page as global in one address space and not in
-  another, two ITLB entries can hit at once (an assertion fires).
-- Blocks predicted during the BTB's reset sweep carry no BTB lookup result, so
-  their training may allocate a duplicate entry early on.
-- `ev_pf_dropped` counts drops in different stages of one cycle as one, and
-  the register block ignores PPROT.
 - The formal proof of the ITLB runs at 2 entries, and the MSHR proof takes the
   MSHR block alone with its interface assumed.
