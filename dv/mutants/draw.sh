@@ -59,7 +59,8 @@ mutate() {
   return 1
 }
 
-next_id=$(( $(grep -c '^M' "$table" 2>/dev/null || echo 0) + 1 ))
+# Ids are never reused, so a row that left the table keeps its number.
+next_id=$(( $(grep -o '^M[0-9]*' "$table" 2>/dev/null | tr -d M | sort -n | tail -1 | sed 's/^0*//') + 1 ))
 [ -f "$table" ] || printf 'id\tunit\tfile\tline\tclass\toperator\told\tnew\ttest\n' > "$table"
 
 draw_class() {
