@@ -222,7 +222,7 @@ module tb_ras;
         below_top = dut.sh_depth - own;
         if (32'(below_top) >= 32'(dut.sh_count)) break;
         if (dut.sh_unsynced && below_top >= dut.sh_depth - dut.sh_floor) break;
-        word  = dut.u_shadow.u_ram.mem[(int'(own)%SHADOW)/4];
+        word  = dut.u_shadow.u_ram.g_store.mem[(int'(own)%SHADOW)/4];
         got   = word[(int'(own)%4)*VA_W+:VA_W];
         alloc = commit_alloc - 1'b1;
         depth = depth - 1'b1;
@@ -256,7 +256,7 @@ module tb_ras;
     end
     for (int i = 0; i < 4 && i < n; i++) begin
       d = dut.sh_depth - DEPTH_W'(i);
-      word = dut.u_shadow.u_ram.mem[(int'(d)%SHADOW)/4];
+      word = dut.u_shadow.u_ram.g_store.mem[(int'(d)%SHADOW)/4];
       got = word[(int'(d)%4)*VA_W+:VA_W];
       if (got !== committed[committed.size()-1-i]) begin
         fail($sformatf(
