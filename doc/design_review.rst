@@ -217,3 +217,19 @@ got wrong, in the same form as above.
      - M
      - Every measured target at the top level fails its test when missed. The recursion and unwind tests assert their targets.
      - recurse_returns_large, recurse_sites_large, unwind_returns_large
+   * - PORT-1
+     - Unit ports were timed against the clock at its pin, so a register clocked one insertion delay later lost that time, and wh_ftq (-43.6 ps) and wh_bpu (-127.5 ps) missed setup after routing.
+     - M
+     - Ports are timed on a virtual clock whose source latency is the measured clock insertion delay (200 ps), with the 40% budgets and separate minimum and maximum delays kept.
+     - make pnr steps for wh_ftq and wh_bpu, large and small builds: both meet setup and hold at both corners
+   * - LAYOUT-1
+     - The I-cache's 88 register files carry every pin on one edge, and the unit did not route cleanly.
+     - M
+     - The macros stand in back-to-back columns with their pin edges on channels of standard cells, at the M5 track offset that routes cleanly. The unit now routes with no violation and is proved equal to its RTL. It still missed setup on input-to-output paths from the parity enable, which now passes through a flop; the layout was not run again.
+     - make pnr steps for wh_icache (routing and equivalence pass, setup not yet)
+   * - ALIGN-1
+     - A BTB upset gives a predicted-taken slot of kind none, or a taken slot at offset 0 of the block that completes a split instruction. An ordinary instruction is delivered with pred_taken set and a wrong pred_npc, or fetch leaves the path with no redirect, and the backend never corrects it because it resolves only control transfers.
+     - C
+     - A slot matches only a real transfer of its kind and otherwise falls through, and the completing parcel of a split instruction redirects a slot that sits on it. Both are in F3, with two new assertions.
+     - aligner/slot_none, aligner/slot_spill (both builds); callgraph256_btb_flip_large
+
