@@ -195,8 +195,11 @@ and `make ci` reports them without failing.
   record through the predictor row update into the write queue, and the
   restart into the TAGE RAM address) and in wh_ras by 335.3 ps (the override
   and restart bypass of a pop, from `ovr_valid` to the checkpoint output,
-  which holds a slot read and a shadow lookup between ports). The whole
-  design was not synthesized after the merge.
+  which holds a slot read and a shadow lookup between ports). A second
+  attempt, which keeps a copy of the entry below in every slot and presents an
+  override from the flops a cycle later, reached -166.2 ps, but its bounded
+  proof did not finish within the 600 s limit, so it is not in the design.
+  The whole design was not synthesized after the merge.
 - Some redirects in other programs take up to 10 cycles in the large build
   and 11 in the small build to the first micro-op (correlate_small), where
   the 10-cycle limit is asserted only by cfi_redirect_latency_large.
