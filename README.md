@@ -208,8 +208,11 @@ and `make ci` reports them without failing.
   synthesis shows `ra_valid` to `ev_pf_dropped` at -160.9 ps. Both now pass
   through a flop in the I-cache, but the unit was not laid out again, nor was
   wh_bpu after the predictors were merged.
-- Mutant M23 (the carry code of a BTB target in the next 2 MB region) is
-  waived: no test has a direct transfer whose target crosses a 2 MB boundary.
+- Two mutants are waived, the most the mutant rules allow: M23 (the carry
+  code of a BTB target in the next 2 MB region), because no test has a direct
+  transfer whose target crosses a 2 MB boundary, and M26 (the shadow stack's
+  read enable set by default), because no test writes shadow-stack word 0 in
+  a cycle that reads it when idle. Neither is proved equivalent.
 - The return-stack proof is bounded (depth 14, 4 slots, 16 shadow entries);
   committed-entry reads are checked by the unit bench only.
 - Verilator counts coverage on procedural code only, so continuous
