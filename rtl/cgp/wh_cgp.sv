@@ -348,10 +348,16 @@ module wh_cgp
   logic rq_room;
   logic [RQ_W-1:0] rq_base;
 
+  // An entry stays only behind kept entries. A call whose block has long
+  // been fetched can carry a pointer that aliases after the FTQ wraps, and
+  // then compares as younger than the flush while an older entry does not.
   always_comb begin
     rq_kept = '0;
     for (int i = 0; i < RET_DEPTH; i++) begin
       rq_keep[i] = (RQ_W'(i) < rq_cnt_q) && !ptr_flushed(flush.valid, flush.all, flush.ptr, rq_q[i].ptr);
+      if (i > 0) begin
+        rq_keep[i] = rq_keep[i] && rq_keep[i-1];
+      end
       rq_kept = rq_kept + RQ_W'(rq_keep[i]);
     end
   end

@@ -126,7 +126,7 @@ another target. Accuracy is measured after the first quarter of the program.
 | Demand misses removed by the call-graph prefetcher, 2,000 functions over four I-caches | at least 60% | none (6,608 with it, 6,572 without, large) | `make test`, callgraph256_miss_reduction_large (known) |
 | Call-graph prefetches used | at least 50% | met in the large build; 34% in the small build | `make test`, callgraph256_cgp_on_large, callgraph128_cgp_on_small (known) |
 | Clock, unit synthesis estimate with wires | 2,500 ps | wh_cgp +257.8 ps, wh_ftq +2 ps; wh_bpu -97.7 ps, wh_ras -335.3 ps | `make synth-unit UNIT=...` |
-| Clock, whole large design, synthesis estimate with wires | 2,500 ps | not run on the merged design; 98 ps to spare before the predictors, return stack and prefetcher | `make synth` |
+| Clock, whole large design, synthesis estimate with wires | 2,500 ps | missed by 102.4 ps (aligner F4 register to decoder F5); 527,522 cells, 164,205 µm² | `make synth` |
 | Line and branch coverage of the RTL, both builds | 90% each | COVERAGE_FIGURE | `make coverage` |
 
 Units laid out one by one (one configuration and one constraint file; the
@@ -174,10 +174,14 @@ and `make ci` reports them without failing.
   program (6,608 with it, 6,572 without in the large build; 18,663 and 18,559
   in the small one), against the 60% target, after two attempts. FTQ
   run-ahead already requests most lines the prefetcher finds, so few of its
-  requests pass the probe tags and the filter. In the small build only 34% of
-  its prefetches are used (50 of 149), against 50%. Its return-site queue can
-  keep a younger entry behind a flushed older one under FENCE.I
-  (callgraph128_fence_in_flight_large, assertion `a_kept_prefix`).
+  requests pass the probe tags and the filter, and the I-cache takes a
+  call-graph request only when run-ahead has none to send. Most of the
+  remaining misses are fetches that reach a line while its run-ahead fill is
+  still in flight. In the small build only 34% of its prefetches are used
+  (50 of 149), against 50%. A second attempt that follows links from each
+  call site to the next one retired, up to four deep, removed 1.2% of the
+  misses and is not in the design. A way for call-graph requests to pass
+  run-ahead at the I-cache, or MSHRs of their own, is the likely next step.
 - ITTAGE mispredicts 18.9% of the interpreter's dispatch jumps in the large
   build and 91.9% in the small build, against 10%.
 - After an unwind the return stack mispredicts 4 returns before it predicts
@@ -199,7 +203,12 @@ and `make ci` reports them without failing.
   attempt, which keeps a copy of the entry below in every slot and presents an
   override from the flops a cycle later, reached -166.2 ps, but its bounded
   proof did not finish within the 600 s limit, so it is not in the design.
-  The whole design was not synthesized after the merge.
+- Synthesis of the whole large design (`make synth`) misses 2,500 ps by
+  102.4 ps in its layout estimate: the aligner's F4 register to the decoder's
+  F5 (-102.4 ps), paths into the FTQ's fetch pointer (-92.1 ps) and the
+  redirect into the return stack's restart registers (-26.8 ps). Before
+  repair, the fill beat's parity tree into the I-cache data macros shows
+  -1,499 ps from its unbuffered fan-out.
 - Some redirects in other programs take up to 10 cycles in the large build
   and 11 in the small build to the first micro-op (correlate_small), where
   the 10-cycle limit is asserted only by cfi_redirect_latency_large.
