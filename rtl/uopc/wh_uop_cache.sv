@@ -159,6 +159,7 @@ module wh_uop_cache
   logic [SET_W-1:0] line_set;
   logic [TAG_W-1:0] line_tag;
   logic [DATA_W-1:0] line_data;
+  logic line_written;
   logic [3:0] clr_set_valid;
   logic [3:0][SET_W-1:0] clr_set;
   logic [1:0] clr_ways_valid;
@@ -201,6 +202,7 @@ module wh_uop_cache
       .wr_set(line_set),
       .wr_tag(line_tag),
       .wr_data(line_data),
+      .wr_done(line_written),
       .clr_all(fence_i),
       .clr_set_valid(clr_set_valid),
       .clr_set(clr_set),
@@ -444,7 +446,7 @@ module wh_uop_cache
       u1_off_q <= u0_off[BLOCK_OFF_W-1:0];
       u1_va_q <= u0_va;
       u1_vsnap_q <= tag_set_valid;
-      u1_conflict_q <= line_valid && line_set == tag_set;
+      u1_conflict_q <= line_written && line_set == tag_set;
       u1_probe_q <= mode_q == M_PROBE && probe_first_q;
       u1_resync_q <= resync_q;
       u1_uc_q <= mode_q == M_UC;
@@ -907,27 +909,6 @@ module wh_uop_cache
     end
   end
 
-
-  // DEBUG
-  int dbg_req_cont, dbg_req_miss, dbg_req_enter, dbg_req_ho, dbg_req_rew, dbg_cyc_uc, dbg_cyc_ic, dbg_writes, dbg_lookups, dbg_u3hit, dbg_u1hit, dbg_wruops;
-  int dbg_miss_xl, dbg_miss_tag, dbg_miss_pred, dbg_miss_strad, dbg_miss_jump, dbg_miss_other;
-  always_ff @(posedge clk) if (rst_n) begin
-    if (req_valid && mode_q==M_UC && u3_valid_q && !u3_cont) dbg_req_cont++;
-    if (req_valid && mode_q==M_UC && u3_valid_q && u3_cont && !u3_hit_q) dbg_req_miss++;
-    if (req_valid && mode_q==M_IC) dbg_req_enter++;
-    if (req_valid && mode_q==M_HANDOVER) dbg_req_ho++;
-    if (req_valid && mode_q==M_UC && need_rewind_q && !u3_valid_q) dbg_req_rew++;
-    if (mode_q==M_UC) dbg_cyc_uc++; else dbg_cyc_ic++;
-    if (u3_fire) begin dbg_writes++; dbg_wruops += int'(u3_count); end
-    if (u0_lookup) dbg_lookups++;
-    if (u2_valid_q && u2_hit) dbg_u3hit++;
-    if (u1_valid_q && u1_hit) dbg_u1hit++;
-    if (u2_valid_q && u2_hit_q && !u2_hit) begin
-      if (!u2_pred_ok) dbg_miss_pred++; else if (u2_straddle) dbg_miss_strad++; else dbg_miss_other++;
-    end
-    if (u1_valid_q && !u1_hit) begin if (!u1_xl_ok) dbg_miss_xl++; else dbg_miss_tag++; end
-  end
-  final $display("UCDBG cont=%0d miss=%0d enter=%0d ho=%0d rew=%0d cyc_uc=%0d cyc_ic=%0d writes=%0d wruops=%0d lookups=%0d u1hit=%0d u2hit=%0d mxl=%0d mtag=%0d mpred=%0d mstrad=%0d mjump=%0d mother=%0d", dbg_req_cont, dbg_req_miss, dbg_req_enter, dbg_req_ho, dbg_req_rew, dbg_cyc_uc, dbg_cyc_ic, dbg_writes, dbg_wruops, dbg_lookups, dbg_u1hit, dbg_u3hit, dbg_miss_xl, dbg_miss_tag, dbg_miss_pred, dbg_miss_strad, dbg_miss_jump, dbg_miss_other);
   // ---------------------------------------------------------------------------
   // ASSERTIONS
   // ---------------------------------------------------------------------------

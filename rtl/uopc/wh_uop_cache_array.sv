@@ -33,6 +33,7 @@ module wh_uop_cache_array #(
     input logic [SET_W-1:0] wr_set,
     input logic [TAG_W-1:0] wr_tag,
     input logic [DATA_W-1:0] wr_data,
+    output logic wr_done,  // the line was new and is written
 
     // Clears
     input logic clr_all,
@@ -78,6 +79,7 @@ module wh_uop_cache_array #(
   end
 
   assign install = wr_valid && !wr_dup;
+  assign wr_done = install;
 
   assign tag_set_valid = valid_q[tag_set];
   assign chk_valid = valid_q[chk_set];
