@@ -89,10 +89,9 @@ module wh_uop_cache
   typedef logic [BLOCK_OFF_W:0] off_t;
 
   typedef enum logic [1:0] {
-    M_IC = 2'd0,         // I-cache path delivers, lookups count hits
-    M_PROBE = 2'd1,      // first block after a backend redirect goes to both paths
-    M_HANDOVER = 2'd2,   // refetch requested at the restart point, entering micro-op mode
-    M_UC = 2'd3          // micro-op path delivers
+    M_IC = 2'd0,         // blocks go to the I-cache path, lookups count hits
+    M_PROBE = 2'd1,      // after a backend redirect, blocks go to both paths
+    M_UC = 2'd3          // blocks go to the micro-op path
   } mode_e;
 
   if (SLOTS > (1 << (SLOT_CNT_W - 1)) || SLOTS < 2) begin : gen_slot_check
@@ -127,7 +126,8 @@ module wh_uop_cache
   // micro-op path wrote last, so that the next block's offset can be checked.
   wh_ftq_ptr_t exp_ptr_q;
   off_t exp_end_q;
-  logic exp_own_q;
+  logic exp_fresh_q;  // set by a flush, nothing written since
+  logic exp_len_ok_q;
   logic [BLOCK_OFF_W-1:0] exp_len_q;
   logic need_rewind_q;
 
@@ -165,7 +165,8 @@ module wh_uop_cache
   logic [1:0] clr_ways_valid;
   logic [1:0][SET_W-1:0] clr_ways_set;
   logic [1:0][WAYS-1:0] clr_ways;
-  logic at_boundary;
+  logic [BLOCK_OFF_W-1:0] ic_last_len;
+  logic ic_last_len_ok;
   logic first_valid;
   logic [NEXT_IDX_W+NEXT_TAG_W:1] first_idx;
   logic first_in;
@@ -228,7 +229,7 @@ module wh_uop_cache
   ) u_build (
       .clk(clk),
       .rst_n(rst_n),
-      .en(uc_en && mode_q == M_IC),
+      .en(uc_en),
       .flush(flush),
       .ic_inval(ic_inval),
       .info_valid(info_valid),
@@ -243,10 +244,11 @@ module wh_uop_cache
       .line_set(line_set),
       .line_tag(line_tag),
       .line_data(line_data),
+      .wr_last_len(ic_last_len),
+      .wr_last_len_ok(ic_last_len_ok),
       .first_valid(first_valid),
       .first_idx(first_idx),
-      .first_in(first_in),
-      .at_boundary(at_boundary)
+      .first_in(first_in)
   );
 
   // ---------------------------------------------------------------------------
@@ -255,6 +257,8 @@ module wh_uop_cache
   logic u1_valid_q;
   logic u2_valid_q;
   logic u3_valid_q;
+  logic [5:0] wait_q;
+  logic u3_waits;
   logic req_valid;
   logic issue_ok;
   off_t u0_off;
@@ -330,10 +334,15 @@ module wh_uop_cache
 
   // The small build delivers a line over two cycles, so it looks up one block
   // at a time rather than lose lookups behind a busy write stage.
+  // Nothing is looked up for the micro-op path while the I-cache path still
+  // owes older blocks, so that no lookup waits in U3 and is lost behind it.
+  logic ic_busy_q;
+
   if (DELIVER_W >= SLOTS) begin : gen_issue_full
-    assign issue_ok = !u3_blocked && !need_rewind_q && !req_valid;
+    assign issue_ok = !u3_blocked && !need_rewind_q && !req_valid && !ic_busy_q;
   end else begin : gen_issue_one
-    assign issue_ok = !u1_valid_q && !u2_valid_q && !u3_valid_q && !need_rewind_q && !req_valid;
+    assign issue_ok = !u1_valid_q && !u2_valid_q && !u3_valid_q && !need_rewind_q && !req_valid &&
+        !ic_busy_q;
     logic unused_blocked;
     assign unused_blocked = u3_blocked;
   end
@@ -342,10 +351,6 @@ module wh_uop_cache
     unique case (mode_q)
       M_UC: begin
         fetch_ready = issue_ok && uc_en && !u0_stay;
-        ic_fetch_valid = 1'b0;
-      end
-      M_HANDOVER: begin
-        fetch_ready = 1'b0;
         ic_fetch_valid = 1'b0;
       end
       default: begin
@@ -449,7 +454,7 @@ module wh_uop_cache
       u1_conflict_q <= line_written && line_set == tag_set;
       u1_probe_q <= mode_q == M_PROBE && probe_first_q;
       u1_resync_q <= resync_q;
-      u1_uc_q <= mode_q == M_UC;
+      u1_uc_q <= mode_q == M_UC || mode_q == M_PROBE;
     end else if (ovr_valid && ovr_ptr == u1_ptr_q) begin
       u1_block_q <= ovr_block;
     end
@@ -625,16 +630,16 @@ module wh_uop_cache
 
   assign u3_kill = killed(flush.valid, flush.all, flush.ptr, u3_ptr_q) || (ovr_valid && ovr_ptr == u3_ptr_q);
 
-  // The entry continues the restart point directly, follows the micro-op
-  // path's last block into the next one, or is the first lookup after a
-  // refetch, which started at the restart point itself.
+  // The entry continues the restart point directly, follows the last written
+  // block into the next one, or is the first lookup after a refetch, which
+  // started at the restart point itself.
   always_comb begin
     off_t next_off;
     next_off = exp_end_q - off_t'(exp_len_q);
     u3_cont = (u3_ptr_q == exp_ptr_q && {1'b0, u3_off_q} == exp_end_q) ||
-        (exp_own_q && exp_end_q >= {1'b0, exp_len_q} && u3_ptr_q == ptr_inc(exp_ptr_q) &&
+        (exp_len_ok_q && exp_end_q >= {1'b0, exp_len_q} && u3_ptr_q == ptr_inc(exp_ptr_q) &&
          {1'b0, u3_off_q} == next_off) ||
-        (u3_resync_q && !exp_own_q) || u3_started_q;
+        (u3_resync_q && exp_fresh_q) || u3_started_q;
   end
 
   assign u3_left = u3_nkeep_q - u3_done_q;
@@ -652,9 +657,13 @@ module wh_uop_cache
   end
 
   assign u3_fire = u3_write && uq_ready;
+
+  // An entry of the micro-op path that waits for the I-cache path to catch up
+  logic u3_hold;
+  assign u3_hold = mode_q == M_UC && u3_uc_q && u3_hit_q && !u3_cont && u3_waits && !u3_kill;
   assign u3_finish = u3_fire && u3_count == u3_left;
-  assign u3_blocked = u3_valid_q && !uq_ready;
-  assign u3_free = !u3_valid_q || u3_finish || !u3_write;
+  assign u3_blocked = u3_valid_q && (!uq_ready || u3_hold);
+  assign u3_free = !u3_valid_q || u3_finish || (!u3_write && !u3_hold);
   assign u3_load = u2_valid_q && !u2_kill && !u2_ovr && u3_free;
 
   always_comb begin
@@ -710,7 +719,7 @@ module wh_uop_cache
         u3_valid_q <= 1'b1;
         u3_started_q <= 1'b0;
         u3_done_q <= '0;
-      end else if (u3_valid_q && (u3_kill || u3_finish || !u3_write || req_valid)) begin
+      end else if (u3_valid_q && (u3_kill || u3_finish || req_valid || (!u3_write && !u3_hold))) begin
         u3_valid_q <= 1'b0;
         u3_started_q <= 1'b0;
       end else if (u3_fire) begin
@@ -757,61 +766,110 @@ module wh_uop_cache
   // ---------------------------------------------------------------------------
   // PATH SWITCHING
   // ---------------------------------------------------------------------------
-  // Every switch and every resynchronization is a refetch at the restart
-  // point. It drops whatever either path holds from that block on, so the
-  // I-cache path needs no drain, and no queue write may happen in its cycle.
+  // Both paths write the queue in restart-point order. A micro-op cache entry
+  // is written only when it continues the restart point, and a group from the
+  // I-cache path only when it does not lie before it, so copies that the other
+  // path has already delivered are dropped and no path needs draining. A
+  // refetch at the restart point leaves micro-op mode and resynchronizes a
+  // lookup that went astray.
   logic enter_ready;
-
-  // A setting of zero is taken as one, and the I-cache path must have written
-  // up to a block end since the last switch, so that a line that just missed
-  // is built before the next attempt.
   logic [HIT_CNT_W-1:0] enter_hits;
+  logic [IN_W-1:0] ic_stale;
+  logic ic_mixed;
+
   assign enter_hits = (uc_enter == '0) ? HIT_CNT_W'(1) : HIT_CNT_W'(uc_enter);
-  assign enter_ready = uc_en && hits_q >= enter_hits && at_boundary;
+  assign enter_ready = uc_en && hits_q >= enter_hits;
+
+  always_comb begin
+    for (int j = 0; j < IN_W; j++) begin
+      wh_ftq_ptr_t p;
+      p = wh_ftq_ptr_t'(ic_uop[j].ftq_ptr);
+      ic_stale[j] = ftq_older(p, exp_ptr_q) ||
+          (p == exp_ptr_q && {1'b0, ic_uop[j].ftq_off} < exp_end_q);
+    end
+  end
+
+  // In micro-op mode the I-cache path writes only while it owes older blocks;
+  // anything else it still holds is a copy of what the micro-op path writes.
+  logic ic_owes;
+  assign ic_owes = mode_q != M_UC || ic_busy_q;
+  assign ic_mixed = ic_owes && ic_uop_valid[0] && ic_stale[0] &&
+      ((ic_uop_valid & ~ic_stale) != '0);
+
+  // An entry ahead of the restart point waits while the I-cache path owes
+  // older blocks, for a bounded time.
+  assign u3_waits = ic_busy_q && wait_q != '1;
 
   always_comb begin
     req_valid = 1'b0;
     req_to_uc = 1'b0;
-    unique case (mode_q)
-      M_IC: begin
-        req_valid = enter_ready;
-        req_to_uc = 1'b1;
-      end
-      M_HANDOVER: begin
+    if (ic_mixed) begin
+      req_valid = 1'b1;
+      req_to_uc = mode_q == M_UC;
+    end else if (mode_q == M_UC) begin
+      if (!uc_en && !u3_started_q) begin
         req_valid = 1'b1;
-        req_to_uc = uc_en;
-      end
-      M_UC: begin
-        if (!uc_en && !u3_started_q) begin
-          req_valid = 1'b1;
-        end else if (u3_valid_q && u3_uc_q && !u3_started_q) begin
-          if (!u3_cont) begin
-            req_valid = 1'b1;
-            req_to_uc = 1'b1;
-          end else if (!u3_hit_q) begin
-            req_valid = 1'b1;
-          end
-        end else if (need_rewind_q && !u3_valid_q) begin
+      end else if (u3_valid_q && u3_uc_q && !u3_started_q) begin
+        if (!u3_cont && !u3_waits) begin
           req_valid = 1'b1;
           req_to_uc = 1'b1;
+        end else if (u3_cont && !u3_hit_q) begin
+          req_valid = 1'b1;
         end
+      end else if (need_rewind_q && !u3_valid_q && !ic_busy_q) begin
+        req_valid = 1'b1;
+        req_to_uc = 1'b1;
       end
-      default: ;
-    endcase
+    end
   end
 
   assign refetch_valid = req_valid;
   assign refetch_ptr = exp_ptr_q;
   assign refetch_off = exp_end_q;
 
-  assign ic_wr_en = (mode_q == M_IC || mode_q == M_PROBE) && !req_valid && !u3_write;
-  assign ic_drop = mode_q == M_UC;
+  assign ic_wr_en = ic_owes && !ic_stale[0] && !req_valid && !u3_write;
+  assign ic_drop = !ic_owes || (ic_stale[0] && !ic_mixed);
 
-  assign busy = u1_valid_q || u2_valid_q || u3_valid_q || need_rewind_q || mode_q == M_HANDOVER;
+  assign busy = u1_valid_q || u2_valid_q || u3_valid_q || need_rewind_q || ic_busy_q;
 
   // Hits on the I-cache path, counted once per lookup
   logic u3_counted;
   assign u3_counted = u3_valid_q && !u3_uc_q && !u3_started_q;
+
+  // The I-cache path owes blocks from its last take until the restart point
+  // passes the end of that block, or a flush. A bounded wait covers a block
+  // that owes no micro-op of its own.
+  wh_ftq_ptr_t ic_last_q;
+  logic [BLOCK_OFF_W-1:0] ic_last_len_q;
+  logic ic_take;
+  logic ic_done;
+
+  assign ic_take = ic_fetch_valid && ic_fetch_ready && !killed(flush.valid, flush.all, flush.ptr,
+                                                               fetch_ptr);
+  assign ic_done = ftq_older(ic_last_q, exp_ptr_q) ||
+      (ic_last_q == exp_ptr_q && exp_end_q >= {1'b0, ic_last_len_q});
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ic_busy_q <= 1'b0;
+      ic_last_q <= '0;
+      ic_last_len_q <= '0;
+      wait_q <= '0;
+    end else begin
+      if (ic_take) begin
+        ic_busy_q <= 1'b1;
+        ic_last_q <= fetch_ptr;
+        ic_last_len_q <= u0_block.len;
+      end else if (flush.valid || u3_fire || ic_done || wait_q == '1) begin
+        ic_busy_q <= 1'b0;
+      end
+      if (mode_q == M_UC && ic_busy_q && !uq_wr_fire && !flush.valid) begin
+        wait_q <= wait_q + 6'd1;
+      end else begin
+        wait_q <= '0;
+      end
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -835,19 +893,22 @@ module wh_uop_cache
           probe_first_q <= 1'b0;
         end
         if (mode_q == M_PROBE && u3_valid_q && u3_probe_q) begin
-          if (u3_finish) begin
-            mode_q <= M_HANDOVER;
-          end else if (!u3_fire) begin
+          if (u3_fire) begin
+            mode_q <= M_UC;
+          end else begin
             mode_q <= M_IC;
           end
         end else if (mode_q == M_PROBE && !probe_first_q && !u1_valid_q && !u2_valid_q &&
                      !u3_valid_q) begin
           mode_q <= M_IC;
+        end else if (mode_q == M_IC && enter_ready) begin
+          mode_q <= M_UC;
         end
         if (mode_q == M_UC && u2_valid_q && u2_uc_q && (u2_ovr || (!u2_kill && !u3_free))) begin
           need_rewind_q <= 1'b1;
         end
-        if (mode_q == M_UC && u3_valid_q && u3_uc_q && u3_kill && !killed(flush.valid, flush.all, flush.ptr, u3_ptr_q)) begin
+        if (mode_q == M_UC && u3_valid_q && u3_uc_q && u3_kill &&
+            !killed(flush.valid, flush.all, flush.ptr, u3_ptr_q)) begin
           need_rewind_q <= 1'b1;
         end
         if (u3_counted) begin
@@ -868,7 +929,8 @@ module wh_uop_cache
     if (!rst_n) begin
       exp_ptr_q <= '0;
       exp_end_q <= '0;
-      exp_own_q <= 1'b0;
+      exp_fresh_q <= 1'b1;
+      exp_len_ok_q <= 1'b0;
       exp_len_q <= '0;
       off_ptr_q <= '0;
       off_q <= '0;
@@ -877,14 +939,16 @@ module wh_uop_cache
       if (flush_backend) begin
         exp_ptr_q <= flush.ptr;
         exp_end_q <= '0;
-        exp_own_q <= 1'b0;
+        exp_fresh_q <= 1'b1;
+        exp_len_ok_q <= 1'b0;
         off_ptr_q <= flush.ptr;
         off_q <= '0;
         resync_q <= 1'b0;
       end else if (flush_rewind) begin
         exp_ptr_q <= flush.ptr;
         exp_end_q <= flush.off;
-        exp_own_q <= 1'b0;
+        exp_fresh_q <= 1'b1;
+        exp_len_ok_q <= 1'b0;
         off_ptr_q <= flush.ptr;
         off_q <= flush.off;
         resync_q <= 1'b1;
@@ -892,8 +956,9 @@ module wh_uop_cache
         if (uq_wr_fire) begin
           exp_ptr_q <= uq_wr_last_ptr;
           exp_end_q <= uq_wr_last_end;
-          exp_own_q <= u3_fire;
-          exp_len_q <= u3_len_q;
+          exp_fresh_q <= 1'b0;
+          exp_len_ok_q <= u3_fire || ic_last_len_ok;
+          exp_len_q <= u3_fire ? u3_len_q : ic_last_len;
         end
         if (u0_take && u0_skip) begin
           off_ptr_q <= ptr_inc(fetch_ptr);

@@ -38,15 +38,17 @@ module wh_uop_cache_build
     output logic [TAG_W-1:0] line_tag,
     output logic [DATA_W-1:0] line_data,
 
+    // Block of the last micro-op taken in this cycle
+    output logic [BLOCK_OFF_W-1:0] wr_last_len,
+    output logic wr_last_len_ok,
+
     // First instruction of a block, seen from the I-cache path
     output logic first_valid,
     output logic [14:1] first_idx,  // VA[14:1] of the block start
-    output logic first_in,  // the block's first instruction starts 2 bytes in
-
-    output logic at_boundary  // the last micro-op written ended its block
+    output logic first_in  // the block's first instruction starts 2 bytes in
 );
 
-  localparam int unsigned INFO_N = 8;
+  localparam int unsigned INFO_N = 16;  // blocks between the I-cache lookup and the queue write
   localparam int unsigned INFO_W = $clog2(INFO_N);
   localparam int unsigned CNT_W = $clog2(SLOTS + 1);
 
@@ -154,6 +156,17 @@ module wh_uop_cache_build
     end
   end
 
+  always_comb begin
+    wr_last_len = '0;
+    wr_last_len_ok = 1'b0;
+    for (int j = 0; j < IN_W; j++) begin
+      if (in_valid[j]) begin
+        wr_last_len = in_info[j].len;
+        wr_last_len_ok = in_found[j];
+      end
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // LINE ASSEMBLY
   // ---------------------------------------------------------------------------
@@ -172,8 +185,6 @@ module wh_uop_cache_build
   /* verilator lint_off UNUSEDSIGNAL */  // the assembly state of a closed line
   line_buf_t emit_buf[2];
   /* verilator lint_on UNUSEDSIGNAL */
-  logic at_boundary_q;
-  logic at_boundary_n;
   logic first_n;
   logic [14:1] first_idx_n;
   logic first_in_n;
@@ -214,7 +225,6 @@ module wh_uop_cache_build
     emit = '0;
     emit_buf[0] = '0;
     emit_buf[1] = '0;
-    at_boundary_n = at_boundary_q;
     first_n = 1'b0;
     first_idx_n = '0;
     first_in_n = 1'b0;
@@ -233,8 +243,10 @@ module wh_uop_cache_build
         cont = b.open && !new_blk && in_uop[j].pc == b.next_pc;
         full = b.cnt == CNT_W'(SLOTS);
         can_start = !bad && (new_blk || (cont && full));
+        // A line whose block lost its translation record is dropped rather
+        // than installed short, since a shorter copy would block the full one.
         if (b.open && (!cont || full || bad)) begin
-          if (!b.skip && b.cnt != '0) begin
+          if (!b.skip && b.cnt != '0 && (in_found[j] || new_blk)) begin
             if (!emit[0]) begin
               emit[0] = 1'b1;
               emit_buf[0] = b;
@@ -273,7 +285,6 @@ module wh_uop_cache_build
             b.open = 1'b0;
           end
         end
-        at_boundary_n = in_found[j] && in_last[j];
       end
     end
 
@@ -292,9 +303,6 @@ module wh_uop_cache_build
       emit = '0;
       sv = 1'b0;
       first_n = 1'b0;
-    end
-    if (flush.valid && (flush.src == FL_REFETCH || flush.src == FL_WATCHDOG)) begin
-      at_boundary_n = 1'b0;
     end
 
     buf_n = b;
@@ -352,14 +360,12 @@ module wh_uop_cache_build
     if (!rst_n) begin
       buf_open_q <= 1'b0;
       seen_valid_q <= 1'b0;
-      at_boundary_q <= 1'b1;
       out_valid_q <= '0;
       first_valid <= 1'b0;
     end else begin
       first_valid <= first_n;
       buf_open_q <= buf_n.open;
       seen_valid_q <= seen_valid_n;
-      at_boundary_q <= at_boundary_n;
       out_valid_q <= out_valid_n;
     end
   end
@@ -378,7 +384,6 @@ module wh_uop_cache_build
   assign line_tag = out_q[0].tag;
   assign line_data = out_q[0].data;
 
-  assign at_boundary = at_boundary_q;
 
   // ---------------------------------------------------------------------------
   // ASSERTIONS

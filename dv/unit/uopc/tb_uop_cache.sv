@@ -400,7 +400,9 @@ module tb_uop_cache;
           ic_ptr <= exp_ptr;
         end
       end else if (ic_drop && ic_uop_valid != '0) begin
-        ic_off <= ic_off + 1000;  // stale copies drain into nothing
+        // Copies the micro-op path has already written drain into nothing.
+        ic_ptr <= exp_ptr;
+        ic_off <= exp_off;
       end
 
       if (from_uc && ic_uop_valid != '0 && ic_wr_en) begin
@@ -640,7 +642,10 @@ module tb_uop_cache;
         s = BASE + 48'h500;
         for (int i = 0; i < 11; i++) put_alu(s + VA_W'(2 * i), 1'b1);
         put_cfi(s + 22, 1'b1, CFI_BRANCH, s);
-        for (int i = 0; i < 16; i++) push_block(make_block(s, 24, 1'b1, 22, CFI_BRANCH, s));
+        for (int i = 0; i < 16; i++) begin
+          push_block(make_block(s, 24, 1'b1, 22, CFI_BRANCH, s));
+          repeat (6) @(negedge clk);
+        end
         run_until_idle(600);
         uc_before = n_uc_uops;
         for (int i = 0; i < 10; i++) push_block(make_block(s, 24, 1'b1, 22, CFI_BRANCH, s));
