@@ -305,7 +305,8 @@ module wh_recovery
                     take_override));
   a_refetch_at_point :
   assert property (@(posedge clk) disable iff (!rst_n)
-    take_refetch |-> (uc_refetch_ptr == point_ptr_q && uc_refetch_off == point_off_q));
+    take_refetch |-> (uc_refetch_ptr == point_ptr_q && uc_refetch_off == point_off_q) ||
+        (uc_refetch_ptr == ptr_inc(point_ptr_q) && uc_refetch_off == '0));
   a_refetch_ptr_range :
   assert property (@(posedge clk) disable iff (!rst_n)
     uc_refetch_valid |-> 32'(uc_refetch_ptr[FTQ_IDX_W-1:0]) < FTQ_ENTRIES);

@@ -11,6 +11,9 @@ module wh_uop_cache
     input logic clk,
     input logic rst_n,
     input wh_flush_t flush,
+    /* verilator lint_off UNUSEDSIGNAL */  // only the cut of a predecode restart is used
+    input wh_restart_t restart,
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic fence_i,
 
     // Settings
@@ -91,6 +94,7 @@ module wh_uop_cache
   typedef enum logic [1:0] {
     M_IC = 2'd0,         // blocks go to the I-cache path, lookups count hits
     M_PROBE = 2'd1,      // after a backend redirect, blocks go to both paths
+    M_HANDOVER = 2'd2,   // the probe hit; refetch at the restart point
     M_UC = 2'd3          // blocks go to the micro-op path
   } mode_e;
 
@@ -353,6 +357,10 @@ module wh_uop_cache
         fetch_ready = issue_ok && uc_en && !u0_stay;
         ic_fetch_valid = 1'b0;
       end
+      M_HANDOVER: begin
+        fetch_ready = 1'b0;
+        ic_fetch_valid = 1'b0;
+      end
       default: begin
         fetch_ready = ic_fetch_ready;
         ic_fetch_valid = fetch_valid;
@@ -488,7 +496,9 @@ module wh_uop_cache
   logic [SLOTS-1:0] u2_pred;
   logic [SLOTS-1:0] u2_on_slot;
   logic u2_straddle;
+  logic u2_bad_jump;
   logic u2_pred_ok;
+  logic u2_last_pred;  // the last kept micro-op is the predicted transfer
   logic [CNT_W-1:0] u2_nkeep;
   off_t u2_last_end;
   off_t u2_start[SLOTS];
@@ -509,6 +519,8 @@ module wh_uop_cache
     u2_nkeep = '0;
     u2_last_end = '0;
     u2_straddle = 1'b0;
+    u2_last_pred = 1'b0;
+    u2_bad_jump = 1'b0;
     line_va = u2_va_q;
     u2_cnt_ok = u2_head.cnt != '0 && u2_head.cnt <= SLOT_CNT_W'(SLOTS);
     for (int i = 0; i < SLOTS; i++) begin
@@ -526,20 +538,29 @@ module wh_uop_cache
           (!is_direct(u.cfi) || (u.tgt_rel && u.delta == u2_exp_delta_q));
       if (u2_kept[i]) begin
         u2_nkeep = CNT_W'(i + 1);
+        u2_last_pred = u2_pred[i];
         u2_last_end = u2_start[i] + off_t'(u.len);
         if (u.fused && u2_start[i] + (u.rvc ? off_t'(2) : off_t'(4)) >= {1'b0, u2_block_q.len}) begin
           u2_straddle = 1'b1;
+        end
+        if ((u.cfi == CFI_JUMP || u.cfi == CFI_CALL) && !u2_on_slot[i]) begin
+          u2_bad_jump = 1'b1;
         end
       end
     end
     u2_dperr = parity_en && any_perr;
 
     // A predicted-taken slot inside the part of the block this line covers
-    // must sit on a transfer of its kind and, if direct, of its target.
-    u2_pred_ok = !u2_block_q.taken || (u2_pred != '0) ||
+    // must sit on a transfer of its kind and, if direct, of its target. A
+    // direct jump or call anywhere else was not predicted; predecode on the
+    // I-cache path redirects it, and the backend expects it to.
+    // The taken transfer must also be the last micro-op kept, or the block's
+    // end disagrees with the transfer's length.
+    u2_pred_ok = !u2_block_q.taken ||
+        (u2_last_pred && u2_last_end == {1'b0, u2_block_q.len}) ||
         ({1'b0, u2_block_q.cfi_off} >= u2_last_end && (u2_on_slot == '0));
     u2_hit = u2_hit_q && !u2_dperr && u2_cnt_ok && u2_nkeep != '0 && !u2_straddle && u2_pred_ok &&
-        chk_valid[u2_way_q];
+        !u2_bad_jump && chk_valid[u2_way_q];
   end
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -803,7 +824,10 @@ module wh_uop_cache
   always_comb begin
     req_valid = 1'b0;
     req_to_uc = 1'b0;
-    if (ic_mixed) begin
+    if (mode_q == M_HANDOVER) begin
+      req_valid = 1'b1;
+      req_to_uc = uc_en;
+    end else if (ic_mixed) begin
       req_valid = 1'b1;
       req_to_uc = mode_q == M_UC;
     end else if (mode_q == M_UC) begin
@@ -823,14 +847,54 @@ module wh_uop_cache
     end
   end
 
+  // Predecode cuts a block in the FTQ's training copy only, so a refetch of
+  // that block would fetch it uncut and deliver past the cut. A restart point
+  // at a cut block's new end is therefore moved to the start of the next
+  // block.
+  localparam int unsigned CUTS = 4;
+  logic [CUTS-1:0] cut_valid_q;
+  wh_ftq_ptr_t cut_ptr_q[CUTS];
+  logic [BLOCK_OFF_W-1:0] cut_len_q[CUTS];
+  logic [$clog2(CUTS)-1:0] cut_rr_q;
+  logic exp_cut;
+
+  always_comb begin
+    exp_cut = 1'b0;
+    for (int i = 0; i < CUTS; i++) begin
+      if (cut_valid_q[i] && cut_ptr_q[i] == exp_ptr_q && exp_end_q == {1'b0, cut_len_q[i]}) begin
+        exp_cut = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cut_valid_q <= '0;
+      cut_rr_q <= '0;
+    end else if (flush_backend) begin
+      cut_valid_q <= '0;
+    end else if (restart.valid && restart.src == FL_PREDECODE) begin
+      cut_valid_q[cut_rr_q] <= 1'b1;
+      cut_rr_q <= cut_rr_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (restart.valid && restart.src == FL_PREDECODE) begin
+      cut_ptr_q[cut_rr_q] <= restart.ptr;
+      cut_len_q[cut_rr_q] <= restart.off + BLOCK_OFF_W'(restart.len);
+    end
+  end
+
   assign refetch_valid = req_valid;
-  assign refetch_ptr = exp_ptr_q;
-  assign refetch_off = exp_end_q;
+  assign refetch_ptr = exp_cut ? ptr_inc(exp_ptr_q) : exp_ptr_q;
+  assign refetch_off = exp_cut ? '0 : exp_end_q;
 
   assign ic_wr_en = ic_owes && !ic_stale[0] && !req_valid && !u3_write;
   assign ic_drop = !ic_owes || (ic_stale[0] && !ic_mixed);
 
-  assign busy = u1_valid_q || u2_valid_q || u3_valid_q || need_rewind_q || ic_busy_q;
+  assign busy = u1_valid_q || u2_valid_q || u3_valid_q || need_rewind_q || ic_busy_q ||
+      mode_q == M_HANDOVER;
 
   // Hits on the I-cache path, counted once per lookup
   logic u3_counted;
@@ -892,10 +956,13 @@ module wh_uop_cache
         if (u0_lookup) begin
           probe_first_q <= 1'b0;
         end
+        // The I-cache path holds copies of the blocks after the probe. The
+        // refetch drops them, so no copy older than a later refetch point
+        // can reach the aligner.
         if (mode_q == M_PROBE && u3_valid_q && u3_probe_q) begin
-          if (u3_fire) begin
-            mode_q <= M_UC;
-          end else begin
+          if (u3_finish) begin
+            mode_q <= M_HANDOVER;
+          end else if (!u3_fire) begin
             mode_q <= M_IC;
           end
         end else if (mode_q == M_PROBE && !probe_first_q && !u1_valid_q && !u2_valid_q &&
