@@ -316,14 +316,18 @@ Mode        Blocks go to                  Leaves when
 I-cache     I-cache path; lookups count   UC_ENTER consecutive hits (0 acts as
             hits                          1): micro-op mode
 probe       both paths                    the first block's lookup is written
-                                          (micro-op mode) or misses (I-cache)
+                                          (a refetch into micro-op mode) or
+                                          misses (I-cache)
 micro-op    micro-op cache                a miss at the restart point, a parity
                                           error, a failed prediction check, an
                                           ITLB miss or fault, UC_EN cleared
 =========== ============================= =====================================
 
 Every backend redirect enters the probe mode, so the first block after it is
-delivered from the micro-op cache in cycle 5 when it hits.
+delivered from the micro-op cache in cycle 5 when it hits. The refetch that
+follows at the restart point drops the I-cache path's copies of the blocks
+after the probe, so no copy older than a later refetch point can reach the
+aligner.
 Leaving micro-op mode is a refetch at the restart point: recovery broadcasts a
 flush with source FL_REFETCH and the restart point, which the FTQ and the
 aligner handle as they handle the watchdog's. The I-cache path then walks and
