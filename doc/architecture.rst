@@ -7,39 +7,43 @@ drain the FTQ in program order. The I-cache path goes through the ITLB, the
 instruction cache, the aligner and the decoder. The micro-op cache path reads
 decoded lines that the I-cache path built earlier. Both write the micro-op
 queue, whose read side is the delivery port. The FTQ also sends run-ahead line
-requests to the I-cache fill buffers. Recovery control owns every flush and
-every restart.
+requests to the I-cache fill buffers, and the call-graph prefetcher requests
+the lines of predicted callees and their return sites. Recovery control owns
+every flush and every restart.
 
 ::
 
    redirect, commit --> wh_recovery --> flush, restart to every unit
-   wh_bpu (uBTB, BTB, history) --> wh_ftq --+--> wh_uop_cache ------------------------------------------+
-                                            +--> wh_itlb + wh_icache --> wh_aligner --> wh_decoder ---+--> wh_uop_queue --> delivery
+   wh_bpu (uBTB, BTB, TAGE, ITTAGE) --> wh_ftq --+--> wh_uop_cache ------------------------------------------+
+                                                 +--> wh_itlb + wh_icache --> wh_aligner --> wh_decoder ---+--> wh_uop_queue --> delivery
                                             +--> run-ahead --> wh_icache MSHRs --> AXI read
-
-The TAGE and ITTAGE predictors, the return stacks and the call-graph
-prefetcher are later work (see the README's known issues).
+   wh_bpu call at P3, wh_ftq retired blocks --> wh_cgp --> wh_icache MSHRs
 
 Units
 -----
 
-============== ============================================================ =================================
+============== ============================================================ =========================================
 Unit           Job                                                          Storage
-============== ============================================================ =================================
-wh_bpu         uBTB, main BTB, global and path history, stages P1 to P3     BTB in RAM, uBTB in flops
+============== ============================================================ =========================================
+wh_bpu         uBTB, main BTB, TAGE, ITTAGE, histories, stages P1 to P3     BTB and predictors in RAM, uBTB in flops
 wh_ftq         fetch blocks, four pointers, checkpoints, training dispatch  blocks in flops, metadata in RAM
 wh_itlb        fully associative TLB, demand and prefetch ports, walker     flops
 wh_icache      tags, data, probe tags, MSHRs, AXI manager, parity           RAMs, valid bits in flops
+wh_cgp         call-site table, footprint learning, prefetch queues,        table in RAM, queues in flops
+               throttle
 wh_aligner     predecode, boundaries, split instructions, early redirect    flops
 wh_decoder     decode lanes, fusion                                         none
 wh_uop_cache   decoded lines, lookup pipeline, line build, path switching   RAMs, valid bits in flops
 wh_uop_queue   in-order output queue, one write port for both paths         flops
 wh_recovery    redirect arbitration, FENCE.I, SFENCE.VMA, watchdog          flops
+wh_ras         speculative return stack, shadow call stack                  slots in flops, shadow in RAM
 wh_ifu         top level                                                    none
-============== ============================================================ =================================
+============== ============================================================ =========================================
 
 RAMs go through ``wh_ram_1rw`` (one port) and ``wh_ram_1r1w`` (one read and one
-write port). Both read with one cycle of latency and write whole words.
+write port). Both read with one cycle of latency and write whole words. Read
+data is valid only in the cycle after the read, as with the platform macros,
+so a unit that needs the word longer keeps it in a register of its own.
 Arrays over 4,096 bits map to the ASAP7 fakeram macros in synthesis, and
 smaller ones to flops. RAM contents are never reset and never read before
 they are written or swept. The reset synchronizer is ``wh_reset_sync`` and the
@@ -58,10 +62,14 @@ decode width                6                         3
 delivery width              8                         4
 I-cache                     64 KB, 8-way, 128 sets    32 KB, 4-way, 128 sets
 fill MSHRs (prefetch cap)   16 (8)                    8 (4)
+call-graph table            2,048 (512 x 4 ways)      512 (128 x 4 ways)
 main BTB                    2,048 sets x 4 ways       512 sets x 4 ways
 uBTB                        64                        64
 micro-op cache              64 sets x 8 ways          32 sets x 4 ways
                             (4,096 micro-ops)         (1,024 micro-ops)
+bimodal table               8,192                     4,096
+TAGE tagged tables          6 x 1,024 per slot        4 x 512 per slot
+ITTAGE tables               4 x 256                   4 x 128
 FTQ                         48                        24
 ITLB                        48                        32
 micro-op queue              32                        16
@@ -98,10 +106,11 @@ Pipeline
 Stage     Work
 ========= =====================================================================
 P1        uBTB lookup of the block start and the next start in one cycle; block
-          written to the FTQ; BTB index sent to its RAM
-P2        BTB tag match; an override where it disagrees with the uBTB
-P3        placeholder for the direction predictor's override; metadata and
-          checkpoint written to the FTQ once
+          written to the FTQ; BTB and predictor indices sent to their RAMs
+P2        BTB tag match; an override where it disagrees with the uBTB;
+          predictor tags compared
+P3        TAGE and ITTAGE selection; an override where the block changes;
+          metadata and checkpoint written to the FTQ once
 F0        FTQ fetch pointer (bypassed from P1 when the FTQ is empty); ITLB CAM
           lookup; tag and data RAM addresses
 F1        tag and data RAMs of every way read; PA registered
@@ -122,6 +131,190 @@ U3        micro-op queue write, visible at the delivery port a cycle later
 A backend redirect arrives in cycle 0. P1 runs at the target in cycle 1 with
 F0 and U0 bypassed from it, so the first micro-op reaches the delivery port in
 cycle 5 on a micro-op cache hit and in cycle 9 on an I-cache hit.
+
+Direction and indirect predictors
+---------------------------------
+
+The direction predictor is a TAGE predictor: a bimodal base table and
+``tage_tables`` tagged tables indexed with geometric lengths of global
+history. The indirect target predictor is an ITTAGE predictor with
+``ittage_tables`` tagged tables that also hash the path history. Both are
+looked up for every block, by block start, and predict per slot in the BTB's
+keying, where slot 0 holds a conditional and slot 1 any transfer. Returns keep the
+return stack's prediction and never use ITTAGE.
+
+Tables
+~~~~~~
+
+Every table is a one-port RAM behind ``wh_ram_1rw``. Each tagged direction
+table has one RAM per slot.
+
+=============== ============================ ============================ =====================================================
+Table           Large                        Small                        Row
+=============== ============================ ============================ =====================================================
+bimodal         8,192 rows in 2 banks        4,096 rows in 2 banks        two 2-bit counters, one per slot
+TAGE tagged     6 x 1,024 rows, per slot     4 x 512 rows, per slot       valid, 9-bit tag, 3-bit counter, u bit, 2-bit epoch
+ITTAGE          4 x 256 rows                 4 x 128 rows                 valid, 9-bit tag, target[47:1], 2-bit confidence,
+                                                                          u bit, 2-bit epoch
+=============== ============================ ============================ =====================================================
+
+=============== =============================== ===============================
+History length  Large                           Small
+=============== =============================== ===============================
+TAGE T1 to Tn   16, 28, 48, 84, 147, 256        16, 40, 102, 256
+ITTAGE I1 to I4 16, 28, 48, 84                  16, 28, 48, 84
+=============== =============================== ===============================
+
+After reset a sweep writes every row in ``bim_entries / 2`` cycles, with both
+bimodal counters at 1 (weakly not taken) and the tagged rows invalid. The
+tables are neither read nor trained before the sweep ends, and P3 keeps the
+BTB's prediction until then.
+
+Histories and hashes
+~~~~~~~~~~~~~~~~~~~~
+
+The global history gets one bit per predicted conditional branch (1 when
+taken), in program order. We write h[i] for the bit i places back, so h[0] is
+the newest. The path history is 16 bits, and every taken transfer at address
+a turns it into ``{path[13:0], path[15:14]} ^ a[4:1]``.
+
+Each tagged table keeps three folded histories in flops: an index fold as
+wide as the table index (10 and 9 bits for TAGE, 8 and 7 for ITTAGE), tag
+fold A of 9 bits and tag fold B of 8 bits. A fold of history length L and
+width W is the XOR over i < L of h[i] shifted left by i mod W. It is updated
+bit by bit, by rotating left by one, XORing the new bit into bit 0 and the bit
+that leaves the window (h[L-1] before the shift) into bit L mod W. Up to five
+bits enter in one cycle.
+
+With p = start[47:1], n the index width of the table and F the table's folds:
+
+============ =========================================================================
+Hash         Value
+============ =========================================================================
+bimodal      i = p[B-1:0] ^ p[2B-1:B] with B = 13 (large) or 12 (small), bank i[0] and
+             row i[B-1:1]
+TAGE index   p[n-1:0] ^ p[2n-1:n] ^ F.index
+ITTAGE index p[n-1:0] ^ p[2n-1:n] ^ F.index ^ P, where P folds path bit i into bit i mod n
+tag          p[n+8:n] ^ F.tagA ^ (F.tagB << 1), for both predictors
+============ =========================================================================
+
+Lookup
+~~~~~~
+
+P1 forms every index from the block start and the fold registers, so the
+history update and the hash never share a cycle with the RAM address. P2
+compares the tags, and P3 selects. The first block after a restart reads the
+bimodal table only, because its folds are being restored in that cycle.
+
+For each slot, the provider is the longest table whose row is valid and
+matches the tag, and the alternate is the next longest match, or the bimodal
+counter when there is none. A row is useful when its u bit is set and its
+epoch equals the current epoch. A provider whose counter is 3 or 4 and whose
+row is not useful counts as newly allocated.
+
+* Without a provider, the direction is the bimodal counter's upper bit.
+* With a provider, it is the provider counter's upper bit, except that a newly
+  allocated provider gives way to the alternate while the 4-bit use-alternate
+  counter is 8 or more.
+* With ``tage_en`` low, the bimodal counter alone decides. Both enables are
+  registered, so a change takes effect one cycle later.
+
+The ITTAGE provider is the longest matching table, and its target is the
+prediction. Without a match, or with ``ittage_en`` low, the BTB's stored target
+stands. A return (CFI_RET or CFI_CORET) predicts the return stack's top when
+the block's ``ras_ckpt.top_valid`` is set, at P1, P2 and P3 alike, each with
+the checkpoint carried with that block.
+
+P3 forms the block again from the entry that P2 used, with the directions of
+its conditional slots and the slot 1 target replaced as above. When the
+result differs from the block that P2 left in the FTQ, P3 overrides it
+through ``ftq_ovr_*`` in the third cycle, exactly like the P2 override, and
+the P2 block is dropped. Blocks that reach P3 in the cycle after a restart
+never override.
+
+Training
+~~~~~~~~
+
+The metadata of a block holds a snapshot of its lookup: the indices and tags,
+the provider's row, the alternate and final directions, the useful bits of
+every table, the bimodal counters and the ITTAGE provider's row. Training
+computes new rows from the snapshot and the outcome, and writes only rows
+that change. A slot has an outcome when it holds a conditional that executed
+in the block. The indirect outcome is the target of a taken CFI_IND or
+CFI_ICALL in slot 1.
+
+* Each bimodal counter with an outcome moves one step toward it (0 to 3).
+* With TAGE enabled and read, the provider's counter moves one step toward
+  the outcome (0 to 7). When the provider and alternate directions differ, u
+  is set to whether the provider was right and the epoch to the current one.
+* The use-alternate counter (reset 0) counts up when a newly allocated
+  provider and the alternate disagree and the alternate was right, and down
+  when they disagree and the provider was right (0 to 15). Slot 0 goes first.
+* When the final direction was wrong, the shortest table longer than the
+  provider whose row is not useful gets a valid row with the tag, counter 4
+  (taken) or 3 (not taken), u clear and the current epoch. When no such row
+  exists, nothing is allocated.
+* With ITTAGE enabled and read, a correct provider target counts its
+  confidence up to 3, sets u and refreshes the epoch. A wrong target with
+  confidence 0 is replaced by the new one, otherwise confidence counts down.
+* Without a provider, or with a wrong provider target, the shortest ITTAGE
+  table longer than the provider whose row is not useful gets the tag and
+  target with confidence 0 and u clear.
+
+The 2-bit epoch advances after every 2,048 training records, which ages
+every u bit at once. A row written four epochs ago looks useful again, and
+we accept that rare case. The direction bit written to the uBTB and the BTB
+is the upper bit of the updated bimodal counter when the bimodal table was
+read, and the outcome otherwise. P2 therefore agrees with P3 on a steady loop,
+and the loop runs at one block per cycle without overrides.
+
+Writes wait in a queue of two records and drain in cycles when P1 does not
+read the tables. A full queue makes P1 skip one cycle. The cycle after a
+restart never skips, so a record that finds the queue full then is dropped.
+Lookups do not see queued writes.
+
+Checkpoints and restarts
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The checkpoint of a block holds the history pointer, the path, all ten folds
+(index, tag A and tag B, each zero-extended to 10, 9 and 8 bits), the five
+history bits that leave each table's window at the block's pointer, the
+conditional slots it was predicted to hold and its ``wh_ras_ckpt_t``. A
+restart at block k restores k's checkpoint and reapplies k's conditionals
+before the redirect offset and the redirecting branch's outcome. The folds
+take the same bits as the history buffer. An override restores the state
+carried with the overridden block and applies its new effect. Restarts and
+overrides take the leaving bits from the carried copy, so that no fold
+update waits for a history buffer read at a pointer that arrives late.
+
+Return stack and call prediction
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+======================= ========================================================================
+Port                    Meaning
+======================= ========================================================================
+``ras_act``             effect of the block written by P1 (``ras_op_of`` of its taken transfer,
+                        RAS_NONE when it falls through), return address start + len
+``ras_full``            a P1 block that pushes (RAS_PUSH) waits, with ``ras_full_stall`` high
+``ras_ovr_*``           in every override cycle, the checkpoint carried with the block and its
+                        new effect
+``ras_ckpt_rd``         with ``ckpt_rd_valid``, the return-stack checkpoint stored with block k
+``call_pred``           at P3, once per unkilled block whose final prediction is a taken
+                        CFI_CALL or CFI_ICALL, with its pointer, call address, target and
+                        return address
+======================= ========================================================================
+
+BTB allocation
+~~~~~~~~~~~~~~
+
+A lookup that finds two matching ways takes the lower one and records the
+other, and that block's training clears it. Training without a lookup hit (a
+miss, a block predicted during the BTB sweep, or a hit forwarded from a write
+still waiting for its way) reads the set in an idle port cycle before it
+writes. It then writes the way that holds the block, else the lowest free
+way, else the way chosen at lookup. A set never holds a block twice. BTB
+writes wait in a queue of eight, which a lookup of a waiting block reads
+first, and training takes a record only when the queue has a row for it.
 
 Unit interfaces
 ---------------
@@ -197,6 +390,14 @@ prefetch. A walk that ends in a fault leaves a one-entry record, which answers
 the replayed lookup of the waiting block. The next backend redirect clears it,
 so faults are never cached past the trap they cause.
 
+An install drops, in the same cycle, every entry whose page overlaps the new
+one in an address space where both apply (either page is global, or the
+ASIDs are equal). Software can map one page as global in one address space
+and private in another, or change a page's size without SFENCE.VMA, and the
+CAM would otherwise match two entries and OR their translations. The compare
+is one more pass over the CAM with the walked VPN, level and ASID, the same
+shape as the SFENCE.VMA match.
+
 I-cache
 ~~~~~~~
 
@@ -229,10 +430,43 @@ waiting for a later fill, which might never come. The fill-path models in
 ``model/`` check these rules and the ones above, and the I-cache unit tests
 replay each of their counterexamples.
 
-Run-ahead requests pass a recent-request filter, the ITLB prefetch port, the
-probe tags and the MSHR match before they allocate. A backend redirect drops
-the requests in that pipeline, because their fills would go out with the
-privilege of the new path.
+Run-ahead and call-graph requests pass, in order, a recent-request filter,
+the ITLB prefetch port, the probe tags and the MSHR match before they
+allocate. A miss or a fault in the ITLB drops the request silently. A backend
+redirect drops the requests in that pipeline, because their fills would go
+out with the privilege of the new path. Every drop is counted, so a cycle with
+drops in two stages adds two to PF_DROPPED.
+
+Run-ahead requests are the demand class and may use every MSHR. Call-graph
+requests are the prefetch class and hold at most ``pf_cap`` MSHRs. A demand
+miss to a line that a prefetch-class MSHR holds merges into it, and the MSHR
+becomes a demand fill and leaves the prefetch class. No two MSHRs ever hold
+one line, whatever their class (an assertion and the MSHR proof check this).
+
+Each line carries two bits beside its valid bit. The prefetched bit is set by
+any fill that no demand waited on, and the call-graph bit only by such a fill
+of the prefetch class. A demand hit clears both. The call-graph bit drives
+the ``cgp_ev`` events the throttle counts:
+
+* issued, when a prefetch-class fill is sent on AR,
+* used, on the first demand hit on a call-graph line,
+* unused, when a call-graph line is evicted or loses its valid bit to a
+  parity error before any demand hit.
+
+Both lines of a block can be used, or lost, in one cycle, and such a pair
+counts once. FENCE.I clears the call-graph bits without counting them, since
+the throttle needs a sample, not every line.
+
+The I-cache reports every line that loses its valid bit to the micro-op
+cache on ``uc_inval``, with its set (VA[12:6]). Port 0 carries the victim
+cleared at a fill's first beat and port 1 a parity invalidation. When both
+lines of a crossing block are invalidated in one cycle, line B is reported a
+cycle later. FENCE.I is not reported, because the micro-op cache takes it
+directly.
+
+The top level of the I-cache only connects its parts. ``wh_icache_front``
+holds F0, F1, the holding slot and the choice of each lookup, and
+``wh_icache_f2`` the compare, miss handling, hold for replay and packet.
 
 Aligner
 ~~~~~~~
@@ -310,7 +544,7 @@ cycle.
 Path switching
 ^^^^^^^^^^^^^^
 
-=========== ============================= =====================================
+=========== ============================= ==============================
 Mode        Blocks go to                  Leaves when
 =========== ============================= =====================================
 I-cache     I-cache path; lookups count   UC_ENTER consecutive hits (0 acts as
@@ -359,12 +593,119 @@ A parity error invalidates the way (tag) or line (data), logs a UC_PARITY
 record with the physical address of the lookup, and the lookup misses.
 Parity is checked while PARITY_EN is set. UOPS_UC counts the micro-ops written
 from the micro-op path.
+=======
+Call-graph prefetcher
+~~~~~~~~~~~~~~~~~~~~~
+
+The prefetcher learns, for each call site, which lines the callee touches
+from its entry and which lines the caller touches after the return. When the
+BPU predicts the call again, it requests the callee's lines at once and the
+return site's lines once fetch reaches the callee. We keep one entry per call
+site, holding both footprints, so that 2,000 functions fit the 2,048-entry
+table.
+
+The table is a ``wh_ram_1rw`` of 512 rows (128 in the small build), each
+holding the four ways of a set. The set is bits 9:1 of the call site's
+address (7:1 in the small build), and the 14-bit tag is the next 14 bits
+XORed with bits 47:34. An entry holds:
+
+============ ====== ===================================================
+Field        Bits   Content
+============ ====== ===================================================
+valid        1      entry in use
+tag          14     call-site tag
+callee       42     line of the callee entry (VA[47:6])
+callee_fp    8      lines callee + 0 to callee + 7 that the callee touched
+ret_fp       8      lines ret + 0 to ret + 7 touched after the return
+============ ====== ===================================================
+
+After reset a sweep clears one row per cycle, and the table predicts and
+learns nothing until it ends.
+
+Learning
+^^^^^^^^
+
+Learning takes the FTQ's retired blocks. ``train_ready`` is always high, so it
+never stalls the BPU's training. For each block we take its final transfer
+(the mispredicted one when the block was redirected) and follow frames:
+
+* a taken call or indirect call pushes a frame (call site, callee line,
+  return line) on an 8-deep commit-side stack and opens the callee's
+  footprint, based at the callee line.
+* a return pops a frame and, when its target is in the frame's return line,
+  opens the return site's footprint for that call site, based at the return
+  line.
+* a co-routine return closes the footprint and empties the stack.
+
+Every block adds the lines it touches (its first and last byte) that lie
+0 to 7 lines past the base. The block that ends a footprint still belongs to
+it. The closed footprint goes into a 4-entry queue. A footprint that finds
+the queue full is not learned, since learning is only a hint.
+
+An update reads the row, builds the new row in the next cycle and writes it
+only if it changed. A callee footprint on a miss allocates an invalid way, or
+else a way chosen by an 8-bit LFSR. A return-site footprint allocates only
+when it holds a line. A callee footprint with a new callee replaces the callee
+and its footprint and keeps the return site's. The table has one port, so
+learning reads and writes only in cycles without a lookahead read, and one
+update is in flight at a time.
+
+Lookahead and the return-directed queue
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+A call predicted at P3 (``call_pred``) is registered, reads its row in the
+next cycle, and is compared in the one after. On a hit:
+
+* if the entry's callee is the predicted callee, the callee footprint goes to
+  the issue queue.
+* the return site's footprint, based at the line of ``ret_addr``, waits in a
+  4-entry return queue with the call's FTQ pointer.
+
+The head of the return queue moves to the issue queue when the FTQ hands
+fetch a block younger than the call's block (the callee's entry block or a
+later one). A callee footprint going to the issue queue in the same cycle
+goes first, and the return site's waits a cycle.
+
+The issue queue holds 4 footprints. Its head sends its lowest remaining line
+on the I-cache's call-graph port (``cgp_req.prefetch`` set) and leaves when
+its last line is taken. A footprint that finds the queue full is dropped.
+Requests the throttle holds back wait in the queue.
+
+================================ ===============================================
+Event                            Effect on the prefetcher
+================================ ===============================================
+FENCE.I                          lookahead, return queue and issue queue emptied
+backend redirect (``flush.all``) the same, so no fill carries the old privilege
+other flush from block p         lookahead and return-queue entries of calls
+                                 in block p or younger dropped
+CGP_EN clear                     queues emptied and nothing issued, while
+                                 learning goes on
+reset                            everything emptied, table swept
+================================ ===============================================
+
+Throttle
+^^^^^^^^
+
+The throttle keeps an allowance A of prefetch-class MSHRs, from 1 to the
+build's cap (8 large, 4 small), and starts at the cap. The I-cache's
+``pf_cap`` is the smaller of A and the PF_CAP register. The rule is:
+
+* every cycle, the used and unused events of call-graph lines are added to a
+  count of outcomes, and the used events to a count of uses.
+* when the outcomes reach THR_WINDOW (a window of 0 acts as 1), the window
+  closes and both counts restart from zero.
+* at the close, A grows by one if the uses are at least THR_LEVEL.HI and A is
+  below the cap, and shrinks by one if the uses are below THR_LEVEL.LO and A
+  is above 1.
+
+A never goes below 1. With no prefetch issued no line could be used or
+unused, so no window would close again and prefetch would stay off.
 
 Recovery and watchdog
 ~~~~~~~~~~~~~~~~~~~~~
 
 FENCE.I clears the I-cache and micro-op cache valid bits, marks busy MSHRs
-stale and empties the run-ahead filter. SFENCE.VMA drops the matching ITLB entries and discards an
+stale and empties the run-ahead filter and the call-graph queues. SFENCE.VMA drops the matching ITLB entries and discards an
 in-flight walk's response. Both then redirect like any backend redirect.
 
 The watchdog counts cycles in which nothing is delivered while something is
@@ -388,29 +729,131 @@ micro-op cache parity          way or line invalidated, delivery goes on    yes
                                from the I-cache at the restart point
 demand fill bus error          access fault on the instruction that needed  yes
                                the line
-run-ahead or prefetch bus      nothing else                                 yes
-error
+run-ahead or call-graph        nothing else                                 yes
+prefetch bus error
 ITLB or walker fault           page fault or access fault micro-op          no
 watchdog                       flush and restart                            yes
 predictor RAM upset            a misprediction, corrected by predecode or   no
                                the backend
 ============================== ============================================ ========
 
-Rules for the units still to come
----------------------------------
+Return stack rules
+------------------
 
-The TAGE and ITTAGE predictors, the return stacks and the call-graph
-prefetcher are later work. The reviews of the plan settled rules that they
-must follow, and we keep them here so that the units are built to them.
+The reviews of the plan settled rules for the return stack, and we keep them
+here with its design.
 
 Return stack
 ~~~~~~~~~~~~
 
-* Every link between speculative RAS slots and every checkpoint carries the
-  allocation number and absolute depth of the call it names. When a link names
-  a call that has committed since, the pop reads the shadow stack at that
-  depth instead of the slot, because committed slots are freed and a wrong path
-  may reuse them while an older checkpoint still links to them.
-* After a restore, the redirecting instruction's own RAS effect is applied from
-  its actual kind, and every commit-time redirect sets the speculative side's
-  committed depth to the committed depth.
+``wh_ras`` keeps two stacks. The speculative stack holds, in flops, the calls
+that the BPU has predicted and that have not committed. The shadow call stack
+holds the committed calls in RAM, indexed by absolute depth, and follows the
+training stream of retired blocks. A return pops the speculative stack, and
+once it passes the oldest call in flight it reads the shadow stack.
+
+========================== ================ ================
+Parameter                  Large            Small
+========================== ================ ================
+speculative slots          32               16
+shadow entries             512              128
+shadow RAM                 128 x 192 bits   32 x 192 bits
+held shadow words          8                8
+resynchronization scan     4                4
+checkpoint state           27 bits          23 bits
+========================== ================ ================
+
+Speculative stack
+^^^^^^^^^^^^^^^^^
+
+We name a call by its allocation number and its absolute depth, and call the
+pair a link. A push takes the next slot in allocation order and writes the
+return address, the link to the call below and its own allocation number. The
+state ahead of a block is the link of its top call and the next allocation
+number, and this state is the checkpoint that the BPU keeps per block, next to
+the top entry (``top_valid``, ``top_addr``).
+
+A link is live while its allocation number lies between the oldest call that
+has not committed and the next allocation number of the state that holds it.
+A live link reads its slot. Every other link names a committed call, and reads
+the shadow stack at its depth, and below a committed call lies the committed
+stack. Slots are freed in allocation order, one for each committed call, so a
+slot is reused only after its call has committed. No slot that a live
+checkpoint can reach is ever overwritten, and restoring a checkpoint gives back
+the stack as it was before the block. This covers the case where two calls
+commit and a wrong path then reuses their slots: an older checkpoint that links
+to them finds them committed and reads the shadow stack. Allocation numbers
+are three bits wider than the slot index, so ages compare exactly over every
+call a live checkpoint can name (the slots plus one call for each FTQ block).
+
+``ras_full`` is set when every slot holds a call that has not committed, and
+the BPU then holds a predicted call. The own call of a restart or override is
+pushed regardless. It takes the slot of the oldest call in flight, which is
+the next to commit. Each slot keeps its allocation number, so a link to the
+displaced call predicts nothing instead of a wrong address.
+
+The stack is updated at these edges:
+
+* P1: the block's action (push, pop, pop then push, or nothing).
+* BPU override of block k: k's checkpoint is restored, the new action of k
+  is applied, and then the action of the P1 block of that cycle.
+* Restart: in the next cycle, block k's checkpoint arrives from the FTQ and
+  is used at once. A mispredict or predecode restart then applies the
+  redirecting instruction's own effect from its actual kind, so a return that
+  the BPU missed still pops and a call pushes ``inst_pc + len``. A commit-time
+  restart names the first instruction that did not commit and applies nothing.
+  The boot restart has no checkpoint and starts from the committed depth.
+
+``ras_ckpt`` describes the stack ahead of the P1 block of the same cycle, with
+the override or the restored checkpoint bypassed into it. With RAS_EN clear
+``top_valid`` stays low and both stacks keep running.
+
+Shadow stack
+^^^^^^^^^^^^
+
+A retired block holds at most one call or return, its last instruction. Its
+committed effect comes from the mispredict outcome when a redirect named the
+block, and otherwise from the predicted taken transfer. Either counts only
+when it lies inside the retired length. The return address of a call is the
+end of the block, and the target of a return is the mispredict target, or the
+predicted target when the return was not mispredicted. A committed call
+pushes, and a committed return pops and compares its target with the popped
+entry. The update of a retired block waits one cycle in a decode register.
+
+The RAM holds four entries per word in a one-read, one-write wrapper. Every
+write goes through a copy of its word in one of eight held words and on to the
+RAM in the same cycle, so the RAM is never behind. The commit side keeps the
+word of the committed top and the two below it held, and once the stack has
+wrapped also the word above it, whose entries from the last lap are still in
+the window. The speculative side keeps held the three words below its own top.
+The read port serves a resynchronization search first, then the commit side,
+then the speculative side. A long unwind pops one entry a cycle on each side,
+so each side needs one read every four returns, and commit pops, checks and
+refills never hold each other up.
+
+When a committed return's target differs from the popped entry, a
+SHADOW_MISMATCH record is logged and the stack resynchronizes. If the target
+equals one of the three entries below the popped one, the entries above it are
+dropped with it. The speculative side keeps its own depth numbering, and the
+shadow stack keeps the offset between the two. The speculative side popped
+one level at the unwinding return, so the offset grows by the extra levels
+dropped. Every depth made since the unwinding return, in slots and in the
+checkpoints of the blocks behind it, then maps to the right frame, including
+calls made after the return and before it committed.
+
+A longjmp returns to a call site whose entry was popped when setjmp returned,
+so the scan finds nothing. The depth left after the pop becomes the floor of
+an unsynchronized region. Returns are not predicted from it, and returns above
+it are checked as usual. The next committed return that reaches the floor
+stops the training stream and searches the whole window, one RAM word a cycle
+from the top down. A hit at depth j leaves depth j - 1 and moves the offset as
+above. A miss pops one level and lowers the floor. Neither logs.
+
+The shadow stack is circular. Past 512 levels (128 in the small build) the
+oldest entries are overwritten, and a return below the surviving window is
+neither predicted nor checked and logs nothing.
+
+A commit-time redirect restores block k's checkpoint. Everything before k has
+committed, so the checkpoint's depth is the committed depth, including
+retired blocks whose shadow update is still in the training stream or the
+decode register.

@@ -324,6 +324,18 @@ Faulting translations are not cached, so a later fetch of the same page walks
 again. SFENCE.VMA discards the response of a walk in flight, and fetch walks
 again. Prefetches never start a walk.
 
+The privileged architecture leaves the result unspecified when software maps
+one page as global in one address space and non-global in another, or
+changes a page's size without SFENCE.VMA. The front end still gives one
+defined translation, and the most recent walk wins:
+
+- Installing a translation removes every held translation whose page
+  overlaps it in an address space where both apply, that is, either one is
+  global or both have the same ASID.
+- A lookup therefore matches at most one held translation. It returns the
+  most recently walked translation that covers the address and applies to the
+  current ASID, or it misses and walks again.
+
 AXI4 read manager
 -----------------
 
@@ -501,6 +513,14 @@ above the build's cap saturates to it (8 in the large build, 4 in the small
 one). The throttle thresholds are not checked against each other or against
 the window.
 
+The throttle moves the number of fill buffers open to call-graph prefetches
+between 1 and PF_CAP_MAX. A window closes after THR_WINDOW call-graph lines
+have been either hit by a fetch for the first time or lost unused (a window of
+0 acts as 1). If at least HI of them were hit, one more fill buffer opens, and
+if fewer than LO were, one closes. The fill buffers open are the smaller of
+that number and PF_CAP. The microarchitecture's "Call-graph prefetcher"
+section gives the details.
+
 Error log
 ~~~~~~~~~
 
@@ -517,9 +537,9 @@ UC_PARITY           3     parity error in a micro-op cache lookup      physical 
                                                                        instruction
 DEMAND_BUS          4     SLVERR or DECERR on a fill that a fetch      physical line address
                           waited on, right path or wrong
-PREFETCH_BUS        5     SLVERR or DECERR on a run-ahead fill that no physical line address
-                          fetch waited on, or on a fill made stale by
-                          FENCE.I
+PREFETCH_BUS        5     SLVERR or DECERR on a run-ahead or           physical line address
+                          call-graph fill that no fetch waited on, or
+                          on a fill made stale by FENCE.I
 SHADOW_MISMATCH     6     a committed return whose target differs from virtual address of the
                           the committed call stack, once per unwind    return instruction
 WATCHDOG            7     the watchdog restarted fetch                 0
@@ -547,6 +567,43 @@ CLEAR acts at the same edge, and events dropped at that edge count after it.
 ``err_irq`` is high in every cycle in which the log holds a record and IRQ_EN
 is set, both as a read in that cycle would see them. It comes from a flop.
 
+Shadow call stack
+~~~~~~~~~~~~~~~~~
+
+The front end keeps the call stack of the committed instruction stream. A
+committed call (``CFI_CALL``, ``CFI_ICALL``) pushes its return address, the
+address after the call. A committed return (``CFI_RET``) pops an entry and
+compares it with the return's actual target. A co-routine return
+(``CFI_CORET``) pops and compares, and then pushes its own return address.
+Calls and returns on discarded paths have no effect, and neither does RAS_EN.
+
+A return whose target differs from the popped entry logs one SHADOW_MISMATCH
+record with the virtual address of the return, and SHADOW_MISMATCHES goes up
+by one. The stack then resynchronizes without further records:
+
+- If the target equals one of the three entries below the popped one, the
+  entries above the matching one are dropped and the matching one is popped
+  too, as an unwinding return would. The returns that follow are compared
+  with the entries below it.
+- Otherwise (a longjmp, for example) the entries left are unknown from the
+  current depth down. Calls and returns above that depth are compared as
+  usual. The first return that pops at that depth logs nothing and is looked
+  for in all the remaining entries, nearest first. On a match the stack is cut
+  below the matching entry and is known again. Without one it loses one more
+  level and stays unknown.
+
+The stack holds the specification's 512 levels in the large build and 128 in
+the small one. Deeper calls overwrite the oldest entries, and a return that
+pops below the entries left is not compared and logs nothing.
+
+A record follows the commit of the block that ends with the return, in
+commit order. It does not follow within the 12 cycles of the other error
+kinds, because the FTQ passes a retired block on for training only when a
+younger block retires, and the training stream takes one block a cycle at
+most. A longjmp search reads one RAM word (four entries) a cycle, so a search
+of a full stack holds the training stream for up to 130 cycles in the large
+build.
+
 Event counters
 ~~~~~~~~~~~~~~
 
@@ -568,9 +625,9 @@ n   Counter                     Counts
                                 call-graph fill brought in
 6   PF_DROPPED                  run-ahead and call-graph requests dropped by the
                                 filter, the ITLB, the probe tags, the
-                                fill-buffer match, a lack of fill buffers or
-                                the throttle; drops in several stages of one
-                                cycle each count
+                                fill-buffer match or a lack of fill buffers.
+                                Drops in several stages of one cycle each
+                                count.
 7   MISPREDICTS                 RD_MISPREDICT redirects
 8   SHADOW_MISMATCHES           SHADOW_MISMATCH events, one for each
 9   WATCHDOG                    watchdog restarts, one for each WATCHDOG event

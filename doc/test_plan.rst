@@ -55,6 +55,99 @@ walker, APB and delivery handshakes, and the invariants proved in
    * - measurements
      - redirect latency on an I-cache hit (limit 10), micro-ops per cycle on
        the loop kernel (at least 5.0 in the large build), returns predicted
+       on recursion to depth 400 (at least 99% in the large build), one
+       SHADOW_MISMATCH per unwind
+   * - return stack and predictors
+     - the accuracy targets below, the shadow-stack records and counter
+       against the reference, recursion deeper than the shadow stack, and
+       deep calls, unwinds and wrong-path calls under random latency,
+       backpressure and redirects
+   * - micro-op cache and prefetch: the I-cache path alone
+     - calls, loops, rvc_split and fuse in both builds with UC_EN clear, so
+       that the I-cache path keeps its own runs now that the micro-op cache is
+       on after reset
+   * - micro-op cache and prefetch: loop kernel at six offsets
+     - 5.0 micro-ops per cycle from the micro-op cache, large build
+   * - micro-op cache and prefetch: redirect latency
+     - 6 cycles to a hot target, 10 on an I-cache hit with UC_EN clear
+   * - micro-op cache and prefetch: instruction misses
+     - the call-graph prefetcher removes 60% of the demand misses and half of
+       its prefetches are used; the same programs under random latency,
+       out-of-order IDs, backpressure, bus errors, TLB faults, parity flips
+       and reset in traffic match the reference
+   * - micro-op cache and prefetch: corner cases
+     - code stores with FENCE.I while micro-op lines are built, FENCE.I with
+       prefetches of the patched line in flight, parity flips in the micro-op
+       cache, a redirect in the cycle a fill with a parity error lands,
+       SFENCE.VMA during a page-crossing fetch
+
+Micro-op cache and prefetch measurements
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Two programs come from generators in ``dv/tests/cases``, which the case flow
+runs with a fixed seed before it compiles them.
+
+- ``callgraph.py`` writes 2,000 functions in a random call graph with no
+  cycle, in a random order in memory. A driver calls every root once a round
+  and ``main`` runs four rounds, so every function runs at least four times.
+  ``callgraph256`` has 256 KB of code for the large build and ``callgraph128``
+  128 KB for the small one (463,000 and 227,000 instructions).
+  ``callgraph128_fence`` also rewrites an instruction and executes FENCE.I
+  before each round, then calls a function whose callee is the patched one.
+- ``kernel8_at.py`` writes the loop of eight blocks, each of seven operations
+  and a taken branch, with every block at byte offset 0, 2, 16, 32, 48 or 62
+  of its line.
+
+The warm-up is a share of the expected stream, given by
+``+window_start_pm``. When the backend has committed that share, the APB
+requester writes CNT_CLEAR for every counter, and the closing reads at the end
+of the run give the counts over the rest. For the call-graph programs the
+warm-up is 250 per mille, which is the first of the four rounds. Random APB
+traffic is off (``+apb_pm=0``) in these runs, because it may clear counters.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Figure
+     - How it is measured
+   * - micro-ops per cycle from the micro-op cache
+     - the backend's delivery rate between 10% and 90% of the stream must be
+       at least 5.0 (``+min_rate_milli=5000``), and UOPS_UC must be at least
+       90% of UOPS_IC plus UOPS_UC after a warm-up of 10% (``+min_uc_pct=90``)
+   * - redirect to a hot target
+     - the port checker counts the cycles from a backend redirect to the first
+       micro-op valid at the port, which must be the target instruction. A
+       target is hot when an earlier redirect to it was followed by its
+       delivery and no FENCE.I came since. Each hot sample must take at most
+       ``+uc_redirect_limit`` cycles
+   * - redirect on an I-cache hit
+     - a target that is not hot and whose line no AR fetched before its
+       micro-op came must take at most ``+ic_redirect_limit`` cycles. Only bare
+       translation is classified
+   * - demand misses removed by the prefetcher
+     - two runs from one seed, with CGP_EN clear (``+apb_init=ctrl:0x1fd``) and
+       set, FTQ run-ahead on in both. The line ``compare NAME TEST BASELINE
+       MEASURE PCT`` of ``dv/tests/list`` then requires DEMAND_MISSES of the
+       enabled run to be at least 60% below the disabled one. It fails when
+       either run failed
+   * - prefetches used
+     - CGP_USED at least 50% of CGP_ISSUED in the enabled run
+       (``+min_cgp_used_pct=50``). No prefetch issued is a failure
+
+A limit with no sample to apply it to fails the run. For the bus errors on
+prefetched lines, ``+axi_err_late`` makes the first lines requested after the
+warm-up answer with SLVERR from then on. Warmed-up prefetches tend to reach
+them first, but the ports do not tell a prefetch from a demand fill, so the
+run requires at least one PREFETCH_BUS record, a DEMAND_BUS record for every
+line whose access fault committed, and the stream to match the reference.
+
+``run_tests.py`` writes the RAM list of the RTL under test into its output
+folder before it builds the benches, so a RAM wrapper that a new unit adds
+takes part in the ``+flip_pm`` flips with no further step. The copy in
+``dv/tb/env`` is used only when that step fails, and the run says so.
+``+flip_ram=TEXT`` limits the flips to the RAMs whose instance path holds
+TEXT, such as ``u_bpu`` for the BTB.
 
 Cover points
 ~~~~~~~~~~~~
@@ -71,7 +164,12 @@ over every test. Each must be reached:
 - an APB error response, ``err_irq`` high;
 - micro-ops with an access fault, a page fault, and a fault on the second
   parcel only; a fused micro-op; a 32-bit instruction across a line and
-  across a page.
+  across a page;
+- a return delivered predicted taken, a mispredict redirect of a return, and
+  a refetch redirect sent in the cycle of a commit (these three are in the
+  top-level bench itself);
+- a redirect to a hot target, FENCE.I with a fill in flight, a redirect in
+  the cycle a fill's last beat lands.
 
 Unit tests
 ----------
@@ -91,7 +189,9 @@ Unit tests
        queue, checkpoints, run-ahead lines, retire-through commit
    * - itlb
      - both ports, every page size, permission and canonical checks, walks,
-       SFENCE.VMA by address and ASID, faults never cached
+       SFENCE.VMA by address and ASID, faults never cached; in ``itlb_alias``,
+       one page mapped globally and privately and at two sizes, against a
+       list of the held translations in install order
    * - icache
      - crossing blocks, merging, set conflicts, FENCE.I with fills in flight,
        parity on both lines, streaming, latency under fills, overrides in
@@ -105,7 +205,8 @@ Unit tests
        near misses, random words against an independent decode table
    * - uopq, recovery, regs, ram
      - queue order under flushes; source priority and the watchdog hang with
-       a full FTQ; the register map, log and counters; the RAM tiling
+       a full FTQ; the register map, log and counters; the RAM tiling, and
+       read data that changes in every cycle after no read
 
 Prediction accuracy targets
 ---------------------------
@@ -128,11 +229,96 @@ recursion through several call     returns predicted                     at leas
 sites to depth 400, large
 ================================== ===================================== ==========
 
+We measure each target in one simulation. The program runs first with the
+predictor under test disabled through CTRL (``+baseline_ctrl``), the block is
+reset, and the program runs again with every enable set. Both runs are
+checked against the reference, and only the second is held to the target.
+It must also do strictly better than the first. TAGE is disabled with CTRL
+0x1F7, ITTAGE with 0x1EF and the return stack with 0x0FF.
+
+Return stack and predictor tests
+--------------------------------
+
+The reference keeps the front end's shadow stack beside the ideal call
+stack: 512 entries in the large build and 128 in the small one, fed by
+committed calls and returns, with the oldest entry overwritten when it is
+full. A committed return whose target is not the top entry is one
+SHADOW_MISMATCH event at the address of the return. If the target is one of
+the top four entries, that entry and the ones above it are dropped.
+Otherwise the stack is unsynchronized, and the next committed return
+searches the whole stack for its target without a second event. A return
+that finds the stack empty, because the program went deeper than the stack
+or never called, is not checked. With ``+shadow_check`` the bench counts the
+events and compares them at the end of the test with SHADOW_MISMATCHES,
+read over APB, and with the SHADOW_MISMATCH records popped from the log.
+Every record must name a return the reference flagged, the records may not
+hold more events than the reference, and unless events were dropped every
+flagged return must have a record.
+
+A return is predicted again after an unwind when at most 2 of the returns
+that commit after the unwind, and before the next one, are mispredicted
+(``+unwind_miss_max=2``). Inside the shadow window of the deep recursion at
+least 99% of the returns after the warm-up must be predicted.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - What it shows
+   * - ``recurse_returns_large``
+     - recursion to depth 400, at least 99% of returns predicted
+   * - ``recurse_sites_large``
+     - recursion to depth 400 through several call sites chosen by data,
+       which the BTB alone predicts at about 50%. At least 99% of returns
+       must be predicted
+   * - ``correlate_large``, ``correlate_small``
+     - branches taken exactly when two earlier branches were, at most 5%
+       conditional branches mispredicted
+   * - ``trips_large``, ``trips_small``
+     - inner loops with trip counts from 2 to 32, at most 5% mispredicted
+   * - ``interp_large``, ``interp_small``
+     - a bytecode dispatch loop whose jump target follows the opcode
+       sequence, at most 10% indirect jumps mispredicted
+   * - ``unwind_returns_large``
+     - ``__builtin_longjmp`` across 8 to 28 frames, one SHADOW_MISMATCH per
+       unwind (6 in all), returns predicted again after each
+   * - ``shadow_unwind_large``, ``shadow_unwind_small``
+     - returns that skip 1, 2 and 3 frames (inside the scanned entries), one
+       that skips 21 frames, and a longjmp across 21 frames whose entry was
+       popped. That is 20 events, and returns are predicted again after each
+   * - ``shadow_call_before_commit_large``
+     - commits held back 40 to 60 cycles, so the call that follows a
+       skipping return is fetched and predicted before that return commits,
+       and its own return must still be predicted
+   * - ``shadow_return_refetch_large``, ``recurse_sites_return_refetch_small``
+     - a refetch redirect naming the instruction after every committed
+       return, sent in the cycle the return's block commits
+   * - ``shadow_return_refetch_next_small``,
+       ``recurse_sites_return_refetch_next_large``
+     - the same refetch naming the next instruction by its own block and
+       offset (``+refetch_return_next``), so the return's block retires only
+       because everything before the named instruction has committed
+   * - ``deep_large``, ``deep_small``
+     - recursion to 200 and 600 levels, deeper than the shadow stack of
+       either build. The stream is right, no SHADOW_MISMATCH is logged, and
+       returns inside the window are predicted
+   * - ``*_pressure_*``, ``recurse_sites_init_large``
+     - the new programs under backpressure, long resolve delays (wrong paths
+       through many calls), random refetches and interrupts, Sv39, and a
+       random initial state, matched one for one with the reference
+
 Planned cases for units not built yet
 -------------------------------------
 
 These come from the reviews of the plan. Each becomes a directed test when
-its unit lands.
+its unit lands. The redirect to a micro-op cache hit is now
+``cfi_redirect_latency_uc_large`` and ``calls_redirect_latency_uc_large``, and
+the 2,000-function program is ``callgraph256_miss_reduction_large`` and
+``callgraph128_miss_reduction_small``. For the page-crossing case,
+``rvc_split_sfence_crossing_uc_large`` runs the micro-op cache with pages that
+fault first and are mapped by the trap handler, not yet the reverse order
+that the case asks for.
 
 .. list-table::
    :header-rows: 1
@@ -151,20 +337,17 @@ its unit lands.
    * - micro-op cache
      - A page-crossing instruction is never cached; after SFENCE.VMA unmaps its
        second page, the fetch faults.
-   * - micro-op cache
-     - A backend redirect to a block that hits the micro-op cache delivers
-       within 6 cycles.
    * - return stack
      - Two calls commit and their slots are freed while an older branch's
        checkpoint links to them; a wrong path of 32 calls reuses the slots; the
-       restore must give back both return addresses.
-   * - return stack
-     - A return with no BTB entry mispredicts; after the restore every later
-       return is predicted at the right depth.
-   * - return stack
-     - Recursion to depth 400 predicts at least 99% of returns, and a long
-       unwind keeps one return per cycle.
-   * - call-graph prefetcher
-     - The 2,000-function program with a footprint of four I-caches: at least
-       60% fewer demand misses than with the prefetcher disabled, and at least
-       half of its prefetches used.
+       restore must give back both return addresses. At the top this is
+       reached only at random, by ``recurse_sites_pressure_small`` and
+       ``shadow_call_before_commit_large``. The directed case stays with the
+       unit's bench.
+
+The other planned cases of the return stack are now top-level tests. A
+return with no BTB entry that mispredicts, with every later return predicted
+at the right depth, is covered by ``recurse_sites_large`` (the first return
+to each site has no entry) and by the unwind tests. Recursion to depth 400 is
+covered by ``recurse_returns_large`` and ``recurse_sites_large``. One return
+per cycle during a long unwind is not measured at the top yet.

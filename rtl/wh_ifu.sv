@@ -117,12 +117,13 @@ module wh_ifu
   logic [BPU_CKPT_W-1:0] ckpt_rd_data;
   logic train_valid;
   logic train_ready;
+  logic bpu_train_ready;
+  logic ras_train_ready;
+  logic cgp_train_ready;
   wh_train_t train;
   logic ras_full_stall;
 
-  // BPU to return stack and call-graph prefetcher. The units behind them are
-  // not built yet.
-  /* verilator lint_off UNUSEDSIGNAL */
+  // BPU and return stack
   wh_ras_ckpt_t ras_ckpt;
   logic ras_full;
   logic ras_act_valid;
@@ -132,9 +133,12 @@ module wh_ifu
   wh_ras_act_t ras_ovr_act;
   logic ras_ckpt_rd_valid;
   wh_ras_ckpt_t ras_ckpt_rd;
+  wh_err_t ras_err;
+  logic ras_ev_mismatch;
+
+  // BPU to call-graph prefetcher
   logic call_pred_valid;
   wh_call_pred_t call_pred;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // FTQ to fetch
   logic fetch_valid;
@@ -190,16 +194,15 @@ module wh_ifu
   logic [1:0] ic_ev_demand_miss;
   logic ic_ev_pf_issued;
   logic ic_ev_pf_used;
-  logic ic_ev_pf_dropped;
+  logic [1:0] ic_ev_pf_dropped;
   wh_ic_inval_t [1:0] ic_uc_inval;
-  /* verilator lint_off UNUSEDSIGNAL */
   wh_cgp_events_t ic_cgp_ev;
-  /* verilator lint_on UNUSEDSIGNAL */
 
-  // Call-graph prefetch requests, until the prefetcher lands
+  // Call-graph prefetch requests
   logic cgp_valid;
   logic cgp_ready;
   wh_line_req_t cgp_req;
+  logic [4:0] cgp_pf_cap;
 
   // Aligner to decoder
   logic [CFG.decode_w-1:0] inst_valid;
@@ -304,8 +307,8 @@ module wh_ifu
       .ftq_ckpt(ftq_ckpt),
       .ckpt_rd_valid(ckpt_rd_valid),
       .ckpt_rd_data(ckpt_rd_data),
-      .train_valid(train_valid),
-      .train_ready(train_ready),
+      .train_valid(train_valid && ras_train_ready && cgp_train_ready),
+      .train_ready(bpu_train_ready),
       .train(train),
       .ras_full_stall(ras_full_stall),
       .tage_en(settings.tage_en),
@@ -323,9 +326,32 @@ module wh_ifu
       .call_pred(call_pred)
   );
 
-  // The return stack is not built yet.
-  assign ras_ckpt = '0;
-  assign ras_full = 1'b0;
+  wh_ras #(
+      .CFG(CFG)
+  ) u_ras (
+      .clk(clk),
+      .rst_n(rst_sync_n),
+      .restart(restart),
+      .ras_en(settings.ras_en),
+      .act_valid(ras_act_valid),
+      .act(ras_act),
+      .ovr_valid(ras_ovr_valid),
+      .ovr_ckpt(ras_ovr_ckpt),
+      .ovr_act(ras_ovr_act),
+      .ckpt_rd_valid(ras_ckpt_rd_valid),
+      .ckpt_rd(ras_ckpt_rd),
+      .ckpt(ras_ckpt),
+      .full(ras_full),
+      .train_valid(train_valid && bpu_train_ready && cgp_train_ready),
+      .train_ready(ras_train_ready),
+      .train(train),
+      .err(ras_err),
+      .ev_mismatch(ras_ev_mismatch)
+  );
+
+  // A retired block leaves the FTQ when every consumer takes it. No ready
+  // depends on its valid, so the cross gating has no loop.
+  assign train_ready = bpu_train_ready && ras_train_ready && cgp_train_ready;
 
   wh_ftq #(
       .CFG(CFG),
@@ -452,11 +478,38 @@ module wh_ifu
   );
 
   // ---------------------------------------------------------------------------
+  // CALL-GRAPH PREFETCH
+  // ---------------------------------------------------------------------------
+  wh_cgp #(
+      .CFG(CFG),
+      .line_req_t(wh_line_req_t)
+  ) u_cgp (
+      .clk(clk),
+      .rst_n(rst_sync_n),
+      .enable(settings.cgp_en),
+      .fence_i(fence_i),
+      .flush(flush),
+      .call_pred_valid(call_pred_valid),
+      .call_pred(call_pred),
+      .fetch_fire(fetch_valid && fetch_ready),
+      .fetch_ptr(fetch_ptr),
+      .train_valid(train_valid && bpu_train_ready && ras_train_ready),
+      .train_ready(cgp_train_ready),
+      .train(train),
+      .cgp_valid(cgp_valid),
+      .cgp_ready(cgp_ready),
+      .cgp_req(cgp_req),
+      .cgp_ev(ic_cgp_ev),
+      .throttle_window(settings.throttle_window),
+      .throttle_hi(settings.throttle_hi),
+      .throttle_lo(settings.throttle_lo),
+      .pf_cap_setting(settings.pf_cap),
+      .pf_cap(cgp_pf_cap)
+  );
+
+  // ---------------------------------------------------------------------------
   // INSTRUCTION CACHE
   // ---------------------------------------------------------------------------
-  assign cgp_valid = 1'b0;
-  assign cgp_req   = '0;
-
   wh_icache #(
       .CFG(CFG),
       .axi_ar_t(axi_ar_t),
@@ -468,7 +521,7 @@ module wh_ifu
       .fence_i(fence_i),
       .priv(priv),
       .parity_en(settings.parity_en),
-      .pf_cap(settings.pf_cap),
+      .pf_cap(cgp_pf_cap),
       .fetch_valid(ic_fetch_valid),
       .fetch_ready(ic_fetch_ready),
       .fetch_ptr(fetch_ptr),
@@ -623,7 +676,7 @@ module wh_ifu
   assign reg_err[0] = ic_err;
   assign reg_err[1] = wd_err;
   assign reg_err[2] = uc_err;
-  assign reg_err[3] = '0;
+  assign reg_err[3] = ras_err;
 
   always_comb begin
     perf = '0;
@@ -635,6 +688,7 @@ module wh_ifu
     perf.pf_used = ic_ev_pf_used;
     perf.pf_dropped = 3'(ic_ev_pf_dropped);
     perf.mispredict = redirect_valid && port_en && redirect.cause == RD_MISPREDICT;
+    perf.shadow_mismatch = ras_ev_mismatch;
     perf.watchdog = wd_err.valid;
     perf.cgp_issued = ic_cgp_ev.issued;
     perf.cgp_used = ic_cgp_ev.used;

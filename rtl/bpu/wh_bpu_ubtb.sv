@@ -56,9 +56,8 @@ module wh_bpu_ubtb
   // TRAINING SEARCH AND VICTIM
   // ---------------------------------------------------------------------------
   logic [ENTRIES-1:0] train_match;
-  logic [IDX_W-1:0] hit_idx;
-  logic [IDX_W-1:0] victim_idx;
-  logic victim_found;
+  logic [  IDX_W-1:0] hit_idx;
+  logic [  IDX_W-1:0] victim_idx;
 
   always_comb begin
     hit_idx = '0;
@@ -70,21 +69,45 @@ module wh_bpu_ubtb
     end
   end
 
-  // First invalid entry, else the first one not used since the last sweep of
-  // the used bits.
+  // A training write sets its used bit a cycle late, to keep the write
+  // decision off the path into the used bits. Until then the entry is
+  // counted as used here, so that the next write does not pick it.
+  logic used_wr_valid;
+  logic [IDX_W-1:0] used_wr_idx;
+  logic [ENTRIES-1:0] used_seen;
+
   always_comb begin
-    victim_idx   = '0;
-    victim_found = 1'b0;
-    for (int i = 0; i < ENTRIES; i++) begin
-      if (!valid[i] && !victim_found) begin
-        victim_idx   = IDX_W'(i);
-        victim_found = 1'b1;
+    used_seen = used;
+    if (used_wr_valid) begin
+      used_seen[used_wr_idx] = 1'b1;
+    end
+  end
+
+  // First invalid entry, else the first one not used since the last sweep of
+  // the used bits. The search runs in groups of eight, then across groups.
+  localparam int unsigned GROUP = 8;
+  localparam int unsigned GROUPS = ENTRIES / GROUP;
+  localparam int unsigned IN_W = $clog2(GROUP);
+
+  logic [ENTRIES-1:0] cand;
+  logic [GROUPS-1:0] group_any;
+  logic [IN_W-1:0] group_first[GROUPS];
+
+  always_comb begin
+    cand = (&valid) ? ~used_seen : ~valid;
+    for (int g = 0; g < GROUPS; g++) begin
+      group_any[g]   = |cand[g*GROUP+:GROUP];
+      group_first[g] = '0;
+      for (int i = GROUP - 1; i >= 0; i--) begin
+        if (cand[g*GROUP+i]) begin
+          group_first[g] = IN_W'(i);
+        end
       end
     end
-    for (int i = 0; i < ENTRIES; i++) begin
-      if (!used[i] && !victim_found) begin
-        victim_idx   = IDX_W'(i);
-        victim_found = 1'b1;
+    victim_idx = '0;
+    for (int g = GROUPS - 1; g >= 0; g--) begin
+      if (group_any[g]) begin
+        victim_idx = {(IDX_W - IN_W)'(g), group_first[g]};
       end
     end
   end
@@ -104,8 +127,8 @@ module wh_bpu_ubtb
     if (lookup_fire) begin
       used_set = lookup_match;
     end
-    if (write_valid) begin
-      used_set[write_idx] = 1'b1;
+    if (used_wr_valid) begin
+      used_set[used_wr_idx] = 1'b1;
     end
     used_next = used | used_set;
     if (&used_next) begin
@@ -116,12 +139,20 @@ module wh_bpu_ubtb
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid <= '0;
-      used  <= '0;
+      used <= '0;
+      used_wr_valid <= 1'b0;
     end else begin
       used <= used_next;
+      used_wr_valid <= write_valid;
       if (write_valid) begin
         valid[write_idx] <= 1'b1;
       end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (write_valid) begin
+      used_wr_idx <= write_idx;
     end
   end
 
@@ -136,6 +167,10 @@ module wh_bpu_ubtb
   // ASSERTIONS
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
+  initial begin
+    assert (ENTRIES % GROUP == 0 && IDX_W > IN_W);
+  end
+
   // The reset in disable iff is not a synchronous reset of any flop.
   /* verilator lint_off SYNCASYNCNET */
   a_lookup_onehot :
