@@ -213,6 +213,18 @@ module wh_ifu
   logic pd_valid;
   wh_ftq_ptr_t pd_ptr;
   wh_pd_info_t pd;
+  logic uc_pd_valid;
+  wh_ftq_ptr_t uc_pd_ptr;
+  wh_pd_info_t uc_pd;
+  logic ftq_pd_valid;
+  wh_ftq_ptr_t ftq_pd_ptr;
+  wh_pd_info_t ftq_pd;
+
+  // The micro-op path's summary wins a collision, because in micro-op mode
+  // the aligner sees only copies that are dropped.
+  assign ftq_pd_valid = uc_pd_valid || pd_valid;
+  assign ftq_pd_ptr = uc_pd_valid ? uc_pd_ptr : pd_ptr;
+  assign ftq_pd = uc_pd_valid ? uc_pd : pd;
   logic aligner_holds_parcel;
 
   // Decoder to micro-op queue
@@ -386,9 +398,9 @@ module wh_ifu
       .ra_valid(ra_valid),
       .ra_ready(ra_ready),
       .ra_req(ra_req),
-      .pd_valid(pd_valid),
-      .pd_ptr(pd_ptr),
-      .pd(pd),
+      .pd_valid(ftq_pd_valid),
+      .pd_ptr(ftq_pd_ptr),
+      .pd(ftq_pd),
       .full(ftq_full),
       .owed(ftq_owed)
   );
@@ -473,6 +485,9 @@ module wh_ifu
       .refetch_ptr(uc_refetch_ptr),
       .refetch_off(uc_refetch_off),
       .busy(uc_busy),
+      .pd_valid(uc_pd_valid),
+      .pd_ptr(uc_pd_ptr),
+      .pd(uc_pd),
       .err(uc_err),
       .uops_written(uc_uops_written)
   );

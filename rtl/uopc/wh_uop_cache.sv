@@ -68,6 +68,11 @@ module wh_uop_cache
     output logic [BLOCK_OFF_W:0] refetch_off,
     output logic busy,
 
+    // Predecode summary of every block the micro-op path delivers, for training
+    output logic pd_valid,
+    output wh_ftq_ptr_t pd_ptr,
+    output wh_pd_info_t pd,
+
     output wh_err_t err,
     output logic [3:0] uops_written
 );
@@ -768,6 +773,66 @@ module wh_uop_cache
         u3_pc_q[i] <= u2_pc[i];
         u3_cfi_pc_q[i] <= u2_cfi_pc[i];
       end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // PREDECODE SUMMARY
+  // ---------------------------------------------------------------------------
+  // Training needs the transfers of a block as predecode would report them.
+  // Without them a block from this path trains as if it held no transfer and
+  // wears its own BTB entry out. A block that takes two lines is summed over
+  // both.
+  logic pd_acc_valid_q;
+  wh_ftq_ptr_t pd_acc_ptr_q;
+  wh_pd_info_t pd_acc_q;
+  wh_pd_info_t u3_pd;
+
+  always_comb begin
+    logic [1:0] seen;
+    u3_pd = (pd_acc_valid_q && pd_acc_ptr_q == u3_ptr_q && u3_off_q != '0) ? pd_acc_q : '0;
+    seen = u3_pd.cfi_valid;
+    for (int i = 0; i < SLOTS; i++) begin
+      logic [BLOCK_OFF_W-1:0] cpos;
+      logic [3:0] clen;
+      cpos = u3_start_q[i] + BLOCK_OFF_W'(cfi_pos(u3_uop_q[i].fused, u3_uop_q[i].rvc, u3_uop_q[i].cfi));
+      clen = u3_uop_q[i].len - cfi_pos(u3_uop_q[i].fused, u3_uop_q[i].rvc, u3_uop_q[i].cfi);
+      if (CNT_W'(i) < u3_nkeep_q && u3_uop_q[i].cfi != CFI_NONE) begin
+        if (u3_uop_q[i].cfi == CFI_BRANCH) begin
+          u3_pd.br_mask[cpos[BLOCK_OFF_W-1:1]] = 1'b1;
+        end
+        if (!seen[1]) begin
+          u3_pd.cfi_valid[seen[0]] = 1'b1;
+          u3_pd.cfi_off[seen[0]] = cpos;
+          u3_pd.cfi_kind[seen[0]] = u3_uop_q[i].cfi;
+          u3_pd.cfi_len[seen[0]] = clen;
+          u3_pd.cfi_target[seen[0]] = u3_uop_q[i].tgt_rel ? u3_cfi_pc_q[i] + u3_uop_q[i].delta : '0;
+          seen = {seen[0], 1'b1};
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pd_valid <= 1'b0;
+      pd_acc_valid_q <= 1'b0;
+    end else begin
+      pd_valid <= u3_finish;
+      if (flush.valid) begin
+        pd_acc_valid_q <= 1'b0;
+      end else if (u3_finish) begin
+        pd_acc_valid_q <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (u3_finish) begin
+      pd_ptr <= u3_ptr_q;
+      pd <= u3_pd;
+      pd_acc_ptr_q <= u3_ptr_q;
+      pd_acc_q <= u3_pd;
     end
   end
 
