@@ -524,6 +524,15 @@ as recovery tracks it. We keep these rules:
 * A line never holds an instruction that crosses a page. Its second half was
   translated separately, and an SFENCE.VMA would not reach it.
 
+For every block it delivers, the micro-op path sends the FTQ the predecode
+summary that the aligner would have sent: the first two transfers with their
+offsets, kinds, lengths and direct targets, and the conditional-branch mask.
+It is built from the kept micro-ops and summed over both lines of a long
+block. Without it a block from the micro-op cache trains as if it held no
+transfer, so its BTB entry wears out and a loop branch mispredicts on every
+pass. When both paths send a summary in the same cycle, the micro-op path's
+is kept.
+
 U0 cannot wait for U2 to learn where the next lookup starts, so it predicts
 it. A 256-entry table, tagged with VA[14:9], gives the distance from a lookup
 address to the next lookup, learned at every hit. A second table, filled from
@@ -544,7 +553,7 @@ cycle.
 Path switching
 ^^^^^^^^^^^^^^
 
-=========== ============================= ==============================
+=========== ============================= =====================================
 Mode        Blocks go to                  Leaves when
 =========== ============================= =====================================
 I-cache     I-cache path; lookups count   UC_ENTER consecutive hits (0 acts as
@@ -593,7 +602,7 @@ A parity error invalidates the way (tag) or line (data), logs a UC_PARITY
 record with the physical address of the lookup, and the lookup misses.
 Parity is checked while PARITY_EN is set. UOPS_UC counts the micro-ops written
 from the micro-op path.
-=======
+
 Call-graph prefetcher
 ~~~~~~~~~~~~~~~~~~~~~
 
@@ -705,8 +714,9 @@ Recovery and watchdog
 ~~~~~~~~~~~~~~~~~~~~~
 
 FENCE.I clears the I-cache and micro-op cache valid bits, marks busy MSHRs
-stale and empties the run-ahead filter and the call-graph queues. SFENCE.VMA drops the matching ITLB entries and discards an
-in-flight walk's response. Both then redirect like any backend redirect.
+stale and empties the run-ahead filter and the call-graph queues. SFENCE.VMA
+drops the matching ITLB entries and discards an in-flight walk's response.
+Both then redirect like any backend redirect.
 
 The watchdog counts cycles in which nothing is delivered while something is
 owed (the fetch pointer is behind the BPU pointer, the aligner holds a
