@@ -1128,6 +1128,9 @@ module wh_uop_cache
   a_fetch_held :
   assert property (@(posedge clk) disable iff (!rst_n)
     fetch_valid && !fetch_ready && !flush.valid && !ovr_valid |=> fetch_valid);
+  a_pd_order :
+  assert property (@(posedge clk) disable iff (!rst_n) pd_valid && pd.cfi_valid[1] |->
+    pd.cfi_valid[0] && pd.cfi_off[1] > pd.cfi_off[0]);
   a_err_kind :
   assert property (@(posedge clk) disable iff (!rst_n) err.valid |-> err.kind == ERR_UC_PARITY);
   /* verilator lint_on SYNCASYNCNET */
