@@ -451,7 +451,6 @@ module wh_ifu
       .clk(clk),
       .rst_n(rst_sync_n),
       .flush(flush),
-      .restart(restart),
       .fence_i(fence_i),
       .uc_en(settings.uc_en),
       .parity_en(settings.parity_en),

@@ -11,9 +11,6 @@ module wh_uop_cache
     input logic clk,
     input logic rst_n,
     input wh_flush_t flush,
-    /* verilator lint_off UNUSEDSIGNAL */  // only the cut of a predecode restart is used
-    input wh_restart_t restart,
-    /* verilator lint_on UNUSEDSIGNAL */
     input logic fence_i,
 
     // Settings
@@ -912,48 +909,9 @@ module wh_uop_cache
     end
   end
 
-  // Predecode cuts a block in the FTQ's training copy only, so a refetch of
-  // that block would fetch it uncut and deliver past the cut. A restart point
-  // at a cut block's new end is therefore moved to the start of the next
-  // block.
-  localparam int unsigned CUTS = 4;
-  logic [CUTS-1:0] cut_valid_q;
-  wh_ftq_ptr_t cut_ptr_q[CUTS];
-  logic [BLOCK_OFF_W-1:0] cut_len_q[CUTS];
-  logic [$clog2(CUTS)-1:0] cut_rr_q;
-  logic exp_cut;
-
-  always_comb begin
-    exp_cut = 1'b0;
-    for (int i = 0; i < CUTS; i++) begin
-      if (cut_valid_q[i] && cut_ptr_q[i] == exp_ptr_q && exp_end_q == {1'b0, cut_len_q[i]}) begin
-        exp_cut = 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      cut_valid_q <= '0;
-      cut_rr_q <= '0;
-    end else if (flush_backend) begin
-      cut_valid_q <= '0;
-    end else if (restart.valid && restart.src == FL_PREDECODE) begin
-      cut_valid_q[cut_rr_q] <= 1'b1;
-      cut_rr_q <= cut_rr_q + 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (restart.valid && restart.src == FL_PREDECODE) begin
-      cut_ptr_q[cut_rr_q] <= restart.ptr;
-      cut_len_q[cut_rr_q] <= restart.off + BLOCK_OFF_W'(restart.len);
-    end
-  end
-
   assign refetch_valid = req_valid;
-  assign refetch_ptr = exp_cut ? ptr_inc(exp_ptr_q) : exp_ptr_q;
-  assign refetch_off = exp_cut ? '0 : exp_end_q;
+  assign refetch_ptr = exp_ptr_q;
+  assign refetch_off = exp_end_q;
 
   assign ic_wr_en = ic_owes && !ic_stale[0] && !req_valid && !u3_write;
   assign ic_drop = !ic_owes || (ic_stale[0] && !ic_mixed);

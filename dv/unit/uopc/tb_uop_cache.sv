@@ -64,7 +64,6 @@ module tb_uop_cache;
       .clk(clk),
       .rst_n(rst_n),
       .flush(flush),
-      .restart('0),
       .fence_i(fence_i),
       .uc_en(uc_en),
       .parity_en(parity_en),
