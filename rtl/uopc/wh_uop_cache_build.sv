@@ -298,6 +298,12 @@ module wh_uop_cache_build
       end
     end
 
+    // The output queue fills from its first entry.
+    if (emit == 2'b10) begin
+      emit = 2'b01;
+      emit_buf[0] = emit_buf[1];
+    end
+
     if (!en || flush.valid) begin
       b.open = 1'b0;
       emit = '0;
