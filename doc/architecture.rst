@@ -374,6 +374,10 @@ between fetch and BPU.
   pointers restart at the first dropped block.
 * A predecode redirect cuts k like a mispredict. The fetch pointer restarts at
   k+1, because k is already fetched.
+* A block that a mispredict or predecode redirect cut is fetched again only
+  by a refetch or watchdog rewind to a restart point inside it, and then as
+  cut, ending at the redirecting transfer with its resolved direction and
+  target. The uncut copy could end inside that instruction or run past it.
 * An override of k rewrites it and rolls the BPU pointer back to k+1. If fetch
   has read k, the copy of k in the I-cache stages takes the new block in
   place, fetch goes on at k+1, and recovery flushes only younger blocks. The
