@@ -339,9 +339,6 @@ module wh_cgp
   // ---------------------------------------------------------------------------
   // Entries are in program order, so a partial flush removes a tail. The
   // head leaves once fetch takes a block younger than its call's block.
-  // A head that fetch passed long ago can lie outside the FTQ window, where
-  // the pointer compare wraps, so every entry behind a dropped one is dropped
-  // too.
   ret_wait_t [RET_DEPTH-1:0] rq_q;
   logic [RQ_W-1:0] rq_cnt_q;
   logic [RET_DEPTH-1:0] rq_keep;
@@ -355,13 +352,12 @@ module wh_cgp
   // been fetched can carry a pointer that aliases after the FTQ wraps, and
   // then compares as younger than the flush while an older entry does not.
   always_comb begin
-    logic run;
     rq_kept = '0;
-    run = 1'b1;
     for (int i = 0; i < RET_DEPTH; i++) begin
-      run = run && (RQ_W'(i) < rq_cnt_q) &&
-          !ptr_flushed(flush.valid, flush.all, flush.ptr, rq_q[i].ptr);
-      rq_keep[i] = run;
+      rq_keep[i] = (RQ_W'(i) < rq_cnt_q) && !ptr_flushed(flush.valid, flush.all, flush.ptr, rq_q[i].ptr);
+      if (i > 0) begin
+        rq_keep[i] = rq_keep[i] && rq_keep[i-1];
+      end
       rq_kept = rq_kept + RQ_W'(rq_keep[i]);
     end
   end
