@@ -637,6 +637,9 @@ them.
 Micro-op cache
 ~~~~~~~~~~~~~~
 
+The unit itself (``wh_uop_cache`` in ``rtl/uopc``) is built and has its own
+bench, but it is not yet connected at the top. These rules bind it.
+
 * A line stores, beside its micro-ops, the instruction boundaries, the kind of
   every control transfer and its direct target. Before the queue write the
   hit is compared with the block's prediction. A predicted-taken slot that

@@ -1,0 +1,827 @@
+// Directed tests of the micro-op cache against a model of the FTQ, the I-cache path, recovery and the queue.
+module tb_uop_cache;
+  import wh_pkg::*;
+
+  localparam wh_cfg_t CFG = WH_CFG_BUILD;
+  localparam int unsigned IN_W = CFG.decode_w;
+  localparam int unsigned DW = CFG.deliver_w;
+  localparam int unsigned SETS = CFG.uc_sets;
+  localparam int unsigned WAYS = CFG.uc_ways;
+  localparam int unsigned SET_W = $clog2(SETS);
+  localparam int unsigned IC_LATENCY = 5;
+  localparam logic [VA_W-1:0] BASE = 48'h0000_8000_1000;
+  localparam logic [PA_W-1:PAGE_OFF_W] PA_FLIP = 36'h0_0005_0;  // PA page = VA page ^ PA_FLIP
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #5 clk = ~clk;
+
+  // ---------------------------------------------------------------------------
+  // DUT
+  // ---------------------------------------------------------------------------
+  wh_flush_t flush;
+  logic fence_i;
+  logic uc_en;
+  logic parity_en;
+  logic [3:0] uc_enter;
+  logic fetch_valid;
+  logic fetch_ready;
+  wh_ftq_ptr_t fetch_ptr;
+  wh_block_t fetch_block;
+  logic ic_fetch_valid;
+  logic ic_fetch_ready;
+  logic ovr_valid;
+  wh_ftq_ptr_t ovr_ptr;
+  wh_block_t ovr_block;
+  logic itlb_own;
+  logic itlb_req_valid;
+  logic [VA_W-1:0] itlb_req_va;
+  logic itlb_req_hi_fault;
+  wh_xlate_t itlb_rsp;
+  logic [IN_W-1:0] ic_uop_valid;
+  wh_uop_t ic_uop[IN_W];
+  logic ic_wr_en;
+  logic ic_drop;
+  logic uq_ready;
+  logic uq_wr_fire;
+  wh_ftq_ptr_t uq_wr_last_ptr;
+  logic [BLOCK_OFF_W:0] uq_wr_last_end;
+  logic [DW-1:0] wr_valid;
+  wh_uop_t wr_uop[DW];
+  wh_ic_inval_t [1:0] ic_inval;
+  logic refetch_valid;
+  wh_ftq_ptr_t refetch_ptr;
+  logic [BLOCK_OFF_W:0] refetch_off;
+  logic busy;
+  wh_err_t err;
+  logic [3:0] uops_written;
+
+  wh_uop_cache #(
+      .CFG  (CFG),
+      .IN_W (IN_W),
+      .uop_t(wh_uop_t)
+  ) dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .flush(flush),
+      .fence_i(fence_i),
+      .uc_en(uc_en),
+      .parity_en(parity_en),
+      .uc_enter(uc_enter),
+      .fetch_valid(fetch_valid),
+      .fetch_ready(fetch_ready),
+      .fetch_ptr(fetch_ptr),
+      .fetch_block(fetch_block),
+      .ic_fetch_valid(ic_fetch_valid),
+      .ic_fetch_ready(ic_fetch_ready),
+      .ovr_valid(ovr_valid),
+      .ovr_ptr(ovr_ptr),
+      .ovr_block(ovr_block),
+      .itlb_own(itlb_own),
+      .itlb_req_valid(itlb_req_valid),
+      .itlb_req_va(itlb_req_va),
+      .itlb_req_hi_fault(itlb_req_hi_fault),
+      .itlb_rsp(itlb_rsp),
+      .ic_uop_valid(ic_uop_valid),
+      .ic_uop(ic_uop),
+      .ic_wr_en(ic_wr_en),
+      .ic_drop(ic_drop),
+      .uq_ready(uq_ready),
+      .uq_wr_fire(uq_wr_fire),
+      .uq_wr_last_ptr(uq_wr_last_ptr),
+      .uq_wr_last_end(uq_wr_last_end),
+      .wr_valid(wr_valid),
+      .wr_uop(wr_uop),
+      .ic_inval(ic_inval),
+      .refetch_valid(refetch_valid),
+      .refetch_ptr(refetch_ptr),
+      .refetch_off(refetch_off),
+      .busy(busy),
+      .err(err),
+      .uops_written(uops_written)
+  );
+
+  // ---------------------------------------------------------------------------
+  // PROGRAM IMAGE
+  // ---------------------------------------------------------------------------
+  typedef struct {
+    int len;
+    bit rvc;
+    bit fused;
+    wh_op_e op;
+    wh_op_e op2;
+    wh_cfi_e cfi;
+    logic [VA_W-1:0] target;
+  } inst_t;
+
+  inst_t prog[logic [VA_W-1:0]];
+
+  int errors = 0;
+
+  task automatic fail(input string what);
+    errors++;
+    if (errors <= 30) begin
+      $display("ERROR: %0t: %s", $time, what);
+    end
+  endtask
+
+  function automatic void put_alu(logic [VA_W-1:0] pc, bit rvc);
+    prog[pc] = '{rvc ? 2 : 4, rvc, 1'b0, OP_ADD, OP_ILLEGAL, CFI_NONE, '0};
+  endfunction
+
+  function automatic void put_fused(logic [VA_W-1:0] pc);
+    prog[pc] = '{8, 1'b0, 1'b1, OP_LUI, OP_ADDI, CFI_NONE, '0};
+  endfunction
+
+  function automatic void put_cfi(logic [VA_W-1:0] pc, bit rvc, wh_cfi_e kind,
+                                  logic [VA_W-1:0] target);
+    prog[pc] = '{rvc ? 2 : 4, rvc, 1'b0, (kind == CFI_BRANCH) ? OP_BEQ : OP_JAL, OP_ILLEGAL, kind,
+                 target};
+  endfunction
+
+  // Straight code of n 4-byte instructions from pc
+  function automatic void put_run(logic [VA_W-1:0] pc, int n);
+    for (int i = 0; i < n; i++) begin
+      put_alu(pc + VA_W'(4 * i), 1'b0);
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // FTQ MODEL
+  // ---------------------------------------------------------------------------
+  wh_block_t blk[wh_ftq_ptr_t];
+  wh_ftq_ptr_t bpu_ptr;
+  wh_ftq_ptr_t fch_ptr;
+
+  function automatic wh_ftq_ptr_t inc(wh_ftq_ptr_t p);
+    if (32'(p[FTQ_IDX_W-1:0]) == CFG.ftq_entries - 1) begin
+      return {~p[FTQ_IDX_W], {FTQ_IDX_W{1'b0}}};
+    end
+    return p + 1'b1;
+  endfunction
+
+  function automatic wh_block_t make_block(logic [VA_W-1:0] start, int len, bit taken, int cfi_off,
+                                           wh_cfi_e kind, logic [VA_W-1:0] target);
+    wh_block_t b;
+    b = '0;
+    b.start = start;
+    b.len = BLOCK_OFF_W'(len);
+    b.taken = taken;
+    b.cfi_off = BLOCK_OFF_W'(cfi_off);
+    b.cfi_kind = taken ? kind : CFI_NONE;
+    b.target = taken ? target : '0;
+    return b;
+  endfunction
+
+  task automatic push_block(wh_block_t b);
+    blk[bpu_ptr] = b;
+    bpu_ptr = inc(bpu_ptr);
+  endtask
+
+  assign fetch_valid = rst_n && fch_ptr != bpu_ptr;
+  assign fetch_ptr = fch_ptr;
+  assign fetch_block = blk.exists(fch_ptr) ? blk[fch_ptr] : '0;
+
+  // ---------------------------------------------------------------------------
+  // RECOVERY MODEL
+  // ---------------------------------------------------------------------------
+  logic backend_valid;
+  wh_ftq_ptr_t backend_ptr;
+
+  always_comb begin
+    flush = '0;
+    if (backend_valid) begin
+      flush.valid = 1'b1;
+      flush.src = FL_BACKEND;
+      flush.all = 1'b1;
+      flush.ptr = backend_ptr;
+    end else if (refetch_valid) begin
+      flush.valid = 1'b1;
+      flush.src = FL_REFETCH;
+      flush.ptr = refetch_ptr;
+      flush.off = refetch_off;
+    end
+  end
+
+  function automatic logic killed(wh_ftq_ptr_t p);
+    return flush.valid && (flush.all || !ftq_older(p, flush.ptr));
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // TRANSLATION MODEL
+  // ---------------------------------------------------------------------------
+  logic [VPN_W-1:0] miss_vpn;  // one page that misses
+  logic miss_vpn_valid;
+
+  always_ff @(posedge clk) begin
+    logic req;
+    logic [VA_W-1:0] va;
+    req = itlb_own ? itlb_req_valid : (ic_fetch_valid && ic_fetch_ready);
+    va = itlb_own ? itlb_req_va : fetch_block.start;
+    itlb_rsp <= '0;
+    if (req) begin
+      if (miss_vpn_valid && va[VA_W-1:PAGE_OFF_W] == miss_vpn) begin
+        itlb_rsp.miss <= 1'b1;
+      end else begin
+        itlb_rsp.hit <= 1'b1;
+        itlb_rsp.pa <= {va[VA_W-1:PAGE_OFF_W] ^ PA_FLIP, va[PAGE_OFF_W-1:0]};
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // EXPECTED STREAM
+  // ---------------------------------------------------------------------------
+  // Position of the next instruction owed, as block and byte offset
+  wh_ftq_ptr_t exp_ptr;
+  int exp_off;
+
+  task automatic normalize(inout wh_ftq_ptr_t p, inout int off);
+    while (blk.exists(p) && p != bpu_ptr && off >= int'(blk[p].len)) begin
+      off -= int'(blk[p].len);
+      p = inc(p);
+    end
+  endtask
+
+  function automatic wh_uop_t expected_uop(wh_ftq_ptr_t p, int off);
+    wh_uop_t u;
+    inst_t in;
+    logic [VA_W-1:0] pc;
+    int cpos;
+    pc = blk[p].start + VA_W'(off);
+    u = '0;
+    if (!prog.exists(pc)) begin
+      return u;
+    end
+    in = prog[pc];
+    u.pc = pc;
+    u.ftq_ptr = p;
+    u.ftq_off = BLOCK_OFF_W'(off);
+    u.len = 4'(in.len);
+    u.rvc = in.rvc;
+    u.fused = in.fused;
+    u.fuse = in.fused ? FUSE_LUI_ADDI : FUSE_NONE;
+    u.op = in.op;
+    u.op2 = in.op2;
+    u.rd = '{1'b1, 1'b0, 5'(pc[6:2])};
+    u.rs1 = '{1'b1, 1'b0, 5'(pc[7:3])};
+    u.imm = 64'(pc) ^ 64'h5a5a;
+    u.cfi = in.cfi;
+    u.target = in.target;
+    u.instr = 32'(pc) ^ 32'hdead_0000;
+    cpos = off;
+    u.pred_taken = blk[p].taken && int'(blk[p].cfi_off) == cpos;
+    u.pred_npc = u.pred_taken ? blk[p].target : pc + VA_W'(in.len);
+    return u;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // I-CACHE PATH MODEL
+  // ---------------------------------------------------------------------------
+  // Blocks the I-cache took, with the cycle they may be delivered from
+  longint ic_taken[wh_ftq_ptr_t];
+  wh_ftq_ptr_t ic_ptr;
+  int ic_off;
+  longint cycle = 0;
+  int ic_group_n;
+
+  always_comb begin
+    wh_ftq_ptr_t p;
+    int off;
+    ic_uop_valid = '0;
+    for (int j = 0; j < IN_W; j++) begin
+      ic_uop[j] = '0;
+    end
+    ic_group_n = 0;
+    p = ic_ptr;
+    off = ic_off;
+    while (blk.exists(p) && p != bpu_ptr && off >= int'(blk[p].len)) begin
+      off -= int'(blk[p].len);
+      p = inc(p);
+    end
+    if (rst_n && ic_taken.exists(p) && ic_taken[p] <= cycle) begin
+      for (int j = 0; j < IN_W; j++) begin
+        logic [VA_W-1:0] pc;
+        pc = blk[p].start + VA_W'(off);
+        if (off < int'(blk[p].len) && prog.exists(pc)) begin
+          ic_uop[j] = expected_uop(p, off);
+          ic_uop_valid[j] = 1'b1;
+          ic_group_n = j + 1;
+          off += prog[pc].len;
+        end else begin
+          break;
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // QUEUE MODEL AND CHECKS
+  // ---------------------------------------------------------------------------
+  int n_uc_uops;
+  int n_ic_uops;
+  int n_refetch_uc;
+  int n_refetch_ic;
+  int n_err;
+  wh_err_t last_err;
+  logic [VA_W-1:0] forbid_pc;  // never delivered from the micro-op cache
+
+  wh_uop_t q_uop[DW];
+  logic [DW-1:0] q_valid;
+  logic from_uc;
+
+  always_comb begin
+    from_uc = wr_valid != '0;
+    for (int j = 0; j < DW; j++) begin
+      q_uop[j] = wr_uop[j];
+      q_valid[j] = wr_valid[j];
+      if (!from_uc && j < IN_W) begin
+        q_uop[j] = ic_uop[j];
+        q_valid[j] = ic_uop_valid[j] && ic_wr_en;
+      end
+    end
+  end
+
+  logic [DW-1:0] q_keep;
+  always_comb begin
+    for (int j = 0; j < DW; j++) begin
+      q_keep[j] = q_valid[j] && !killed(wh_ftq_ptr_t'(q_uop[j].ftq_ptr)) && (j == 0 || q_keep[j-1]);
+    end
+  end
+
+  assign uq_wr_fire = q_keep[0] && uq_ready;
+  always_comb begin
+    uq_wr_last_ptr = '0;
+    uq_wr_last_end = '0;
+    for (int j = 0; j < DW; j++) begin
+      if (q_keep[j]) begin
+        uq_wr_last_ptr = q_uop[j].ftq_ptr;
+        uq_wr_last_end = {1'b0, q_uop[j].ftq_off} + (BLOCK_OFF_W + 1)'(q_uop[j].len);
+      end
+    end
+  end
+
+  function automatic bit same_uop(wh_uop_t a, wh_uop_t b);
+    return a.pc == b.pc && a.ftq_ptr == b.ftq_ptr && a.ftq_off == b.ftq_off && a.len == b.len &&
+        a.rvc == b.rvc && a.fused == b.fused && a.fuse == b.fuse && a.op == b.op &&
+        a.op2 == b.op2 && a.rd == b.rd && a.rs1 == b.rs1 && a.imm == b.imm && a.cfi == b.cfi &&
+        a.target == b.target && a.pred_taken == b.pred_taken && a.pred_npc == b.pred_npc &&
+        a.exc_valid == b.exc_valid && a.instr == b.instr;
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      cycle <= cycle + 1;
+
+      // Written micro-ops against the stream
+      if (uq_wr_fire) begin
+        for (int j = 0; j < DW; j++) begin
+          if (q_keep[j]) begin
+            wh_uop_t e;
+            normalize(exp_ptr, exp_off);
+            e = expected_uop(exp_ptr, exp_off);
+            if (!same_uop(q_uop[j], e)) begin
+              fail($sformatf("%s slot %0d: pc %h ptr %0d off %0d op %0d taken %0d npc %h tgt %h, expected pc %h ptr %0d off %0d op %0d taken %0d npc %h tgt %h",
+                             from_uc ? "micro-op path" : "I-cache path", j, q_uop[j].pc,
+                             q_uop[j].ftq_ptr, q_uop[j].ftq_off, q_uop[j].op,
+                             q_uop[j].pred_taken, q_uop[j].pred_npc, q_uop[j].target, e.pc,
+                             e.ftq_ptr, e.ftq_off, e.op, e.pred_taken, e.pred_npc, e.target));
+            end
+            if (from_uc && q_uop[j].pc == forbid_pc) begin
+              fail($sformatf("micro-op at %h delivered from the micro-op cache", forbid_pc));
+            end
+            exp_off += int'(q_uop[j].len);
+            if (from_uc) n_uc_uops++;
+            else n_ic_uops++;
+          end
+        end
+        if (!from_uc) begin
+          ic_off <= exp_off;
+          ic_ptr <= exp_ptr;
+        end
+      end else if (ic_drop && ic_uop_valid != '0) begin
+        // Copies the micro-op path has already written drain into nothing.
+        ic_ptr <= exp_ptr;
+        ic_off <= exp_off;
+      end
+
+      if (from_uc && ic_uop_valid != '0 && ic_wr_en) begin
+        fail("both paths write in one cycle");
+      end
+      if (err.valid) begin
+        n_err++;
+        last_err <= err;
+      end
+
+      // FTQ fetch pointer
+      if (fetch_valid && fetch_ready) begin
+        fch_ptr <= inc(fch_ptr);
+        if (ic_fetch_valid) begin
+          ic_taken[fch_ptr] = cycle + IC_LATENCY;
+        end
+      end
+
+      // Flushes
+      if (flush.valid && flush.all) begin
+        fch_ptr <= flush.ptr;
+        exp_ptr <= flush.ptr;
+        exp_off <= 0;
+        ic_ptr <= flush.ptr;
+        ic_off <= 0;
+        ic_taken.delete();
+      end else if (flush.valid) begin
+        fch_ptr <= flush.ptr;
+        exp_ptr <= flush.ptr;
+        exp_off <= int'(flush.off);
+        ic_ptr <= flush.ptr;
+        ic_off <= int'(flush.off);
+        foreach (ic_taken[p]) begin
+          if (!ftq_older(p, flush.ptr)) begin
+            ic_taken.delete(p);
+          end
+        end
+        if (refetch_valid) begin
+          if (dut.req_to_uc) n_refetch_uc++;
+          else n_refetch_ic++;
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // SEQUENCES
+  // ---------------------------------------------------------------------------
+  task automatic backend_restart();
+    @(negedge clk);
+    backend_valid = 1'b1;
+    backend_ptr = bpu_ptr;
+    @(negedge clk);
+    backend_valid = 1'b0;
+  endtask
+
+  task automatic run_until_idle(int max_cycles);
+    int idle;
+    idle = 0;
+    for (int c = 0; c < max_cycles && idle < 20; c++) begin
+      @(negedge clk);
+      if (fch_ptr == bpu_ptr && !busy && !uq_wr_fire && ic_uop_valid == '0) idle++;
+      else idle = 0;
+    end
+    normalize(exp_ptr, exp_off);
+    if (exp_ptr != bpu_ptr) begin
+      fail($sformatf("stream stopped at block %0d offset %0d, %0d blocks pushed", exp_ptr,
+                     exp_off, bpu_ptr));
+    end
+  endtask
+
+  task automatic reset_dut();
+    rst_n = 1'b0;
+    backend_valid = 1'b0;
+    fence_i = 1'b0;
+    ovr_valid = 1'b0;
+    ovr_ptr = '0;
+    ovr_block = '0;
+    ic_inval = '0;
+    bpu_ptr = '0;
+    fch_ptr = '0;
+    exp_ptr = '0;
+    exp_off = 0;
+    ic_ptr = '0;
+    ic_off = 0;
+    blk.delete();
+    ic_taken.delete();
+    repeat (3) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1'b1;
+    backend_restart();
+  endtask
+
+  // A loop body at s of n 4-byte instructions ending in a taken branch to s,
+  // looped m times; the last pass falls through to a jump back to the loop.
+  task automatic loop_blocks(logic [VA_W-1:0] s, int n, int m);
+    for (int i = 0; i < m; i++) begin
+      push_block(make_block(s, 4 * n, 1'b1, 4 * (n - 1), CFI_BRANCH, s));
+    end
+  endtask
+
+  task automatic put_loop(logic [VA_W-1:0] s, int n);
+    put_run(s, n - 1);
+    put_cfi(s + VA_W'(4 * (n - 1)), 1'b0, CFI_BRANCH, s);
+  endtask
+
+  // Loops a block, one pass every few cycles as a backend would see it, until
+  // the micro-op path delivers it
+  task automatic warm(logic [VA_W-1:0] s, int n);
+    int start;
+    start = n_uc_uops;
+    for (int i = 0; i < 40 && n_uc_uops - start < n; i++) begin
+      loop_blocks(s, n, 1);
+      repeat (6) @(negedge clk);
+    end
+    run_until_idle(400);
+    if (n_uc_uops - start < n) fail($sformatf("the loop at %h never reached the micro-op path", s));
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // TESTS
+  // ---------------------------------------------------------------------------
+  string test_name;
+  int uc_before;
+  int refetch_before;
+
+  initial begin
+    if (!$value$plusargs("test=%s", test_name)) test_name = "loop";
+    uc_en = 1'b1;
+    parity_en = 1'b1;
+    uc_enter = 4'd2;
+    uq_ready = 1'b1;
+    ic_fetch_ready = 1'b1;
+    miss_vpn_valid = 1'b0;
+    miss_vpn = '0;
+    n_uc_uops = 0;
+    n_ic_uops = 0;
+    n_refetch_uc = 0;
+    n_refetch_ic = 0;
+    n_err = 0;
+    forbid_pc = '1;
+    reset_dut();
+
+    case (test_name)
+      // Build from the I-cache path, switch over, and deliver a full line per block
+      "loop": begin
+        put_loop(BASE, 8);
+        warm(BASE, 8);
+        uc_before = n_uc_uops;
+        loop_blocks(BASE, 8, 20);
+        run_until_idle(400);
+        if (n_uc_uops - uc_before != 20 * 8) begin
+          fail($sformatf("%0d of %0d micro-ops came from the micro-op cache",
+                         n_uc_uops - uc_before, 20 * 8));
+        end
+        if (dut.mode_q != 2'd3) fail("not in micro-op mode after a warm loop");
+      end
+
+      // A line built from [S, S+34) with the branch at S+30 taken serves the
+      // block [S, S+32) with it not taken; the next block restarts 2 bytes in.
+      // Then the mirror: built from [S, S+32), served to [S, S+34).
+      "restart_offset": begin
+        logic [VA_W-1:0] s;
+        logic [VA_W-1:0] t;
+        s = BASE + 48'h100;
+        t = BASE + 48'h400;
+        put_fused(s);
+        put_run(s + 8, 5);
+        put_alu(s + 28, 1'b1);
+        put_cfi(s + 30, 1'b0, CFI_BRANCH, t);
+        put_run(s + 34, 3);
+        put_run(t, 3);
+        put_cfi(t + 12, 1'b0, CFI_BRANCH, s);
+        for (int i = 0; i < 6; i++) begin
+          push_block(make_block(s, 34, 1'b1, 30, CFI_BRANCH, t));
+          push_block(make_block(t, 16, 1'b1, 12, CFI_BRANCH, s));
+        end
+        run_until_idle(400);
+        uc_before = n_uc_uops;
+        for (int i = 0; i < 4; i++) begin
+          push_block(make_block(s, 32, 1'b0, 0, CFI_NONE, '0));
+          push_block(make_block(s + 32, 16, 1'b1, 14, CFI_JUMP, t));
+          put_cfi(s + 46, 1'b1, CFI_JUMP, t);
+          push_block(make_block(t, 16, 1'b1, 12, CFI_BRANCH, s));
+        end
+        run_until_idle(600);
+        if (n_uc_uops == uc_before) fail("no micro-op cache delivery with the shorter block");
+        // Mirror: the longer block again, now served from a line built while short
+        uc_before = n_uc_uops;
+        for (int i = 0; i < 4; i++) begin
+          push_block(make_block(s, 34, 1'b1, 30, CFI_BRANCH, t));
+          push_block(make_block(t, 16, 1'b1, 12, CFI_BRANCH, s));
+        end
+        run_until_idle(600);
+        if (n_uc_uops == uc_before) fail("no micro-op cache delivery with the longer block");
+      end
+
+      // A later, shorter block with the same start ends inside a fused pair.
+      "fused_cut": begin
+        logic [VA_W-1:0] s;
+        s = BASE + 48'h200;
+        put_run(s, 5);
+        put_fused(s + 20);
+        put_cfi(s + 28, 1'b0, CFI_BRANCH, s);
+        warm(s, 8);
+        refetch_before = n_refetch_ic;
+        uc_before = n_uc_uops;
+        // Block ends at S+24, between the two halves of the pair
+        push_block(make_block(s, 24, 1'b0, 0, CFI_NONE, '0));
+        push_block(make_block(s + 24, 8, 1'b0, 0, CFI_NONE, '0));
+        run_until_idle(400);
+        if (n_refetch_ic == refetch_before) fail("a cut inside a fused pair did not miss");
+      end
+
+      // A predicted-taken slot on an ordinary instruction, then a wrong direct target
+      "pred_check": begin
+        logic [VA_W-1:0] s;
+        s = BASE + 48'h300;
+        put_loop(s, 8);
+        warm(s, 8);
+        refetch_before = n_refetch_ic;
+        push_block(make_block(s, 12, 1'b1, 8, CFI_JUMP, s));
+        run_until_idle(400);
+        if (n_refetch_ic == refetch_before) fail("a taken slot on an ALU instruction hit");
+        warm(s, 8);
+        refetch_before = n_refetch_ic;
+        push_block(make_block(s, 32, 1'b1, 28, CFI_BRANCH, s + 48'h40));
+        put_run(s + 48'h40, 2);
+        push_block(make_block(s + 48'h40, 8, 1'b0, 0, CFI_NONE, '0));
+        run_until_idle(400);
+        if (n_refetch_ic == refetch_before) fail("a wrong direct target hit");
+      end
+
+      // Twelve compressed instructions need two lines, looked up in turn
+      "multi_line": begin
+        logic [VA_W-1:0] s;
+        s = BASE + 48'h500;
+        for (int i = 0; i < 11; i++) put_alu(s + VA_W'(2 * i), 1'b1);
+        put_cfi(s + 22, 1'b1, CFI_BRANCH, s);
+        for (int i = 0; i < 16; i++) begin
+          push_block(make_block(s, 24, 1'b1, 22, CFI_BRANCH, s));
+          repeat (6) @(negedge clk);
+        end
+        run_until_idle(600);
+        uc_before = n_uc_uops;
+        for (int i = 0; i < 10; i++) push_block(make_block(s, 24, 1'b1, 22, CFI_BRANCH, s));
+        run_until_idle(600);
+        if (n_uc_uops - uc_before != 120) begin
+          fail($sformatf("%0d of 120 micro-ops of two-line blocks from the micro-op cache",
+                         n_uc_uops - uc_before));
+        end
+      end
+
+      // An I-cache line drop clears its own set and the set before it
+      "inclusion": begin
+        logic [VA_W-1:0] s;
+        s = BASE + 48'h640;
+        put_loop(s, 8);
+        warm(s, 8);
+        for (int k = 0; k < 2; k++) begin
+          @(negedge clk);
+          ic_inval[0].valid = 1'b1;
+          ic_inval[0].set = 7'(s[12:6] + 7'(k));
+          @(negedge clk);
+          ic_inval = '0;
+          if (dut.u_array.valid_q[s[LINE_OFF_W+:SET_W]] != '0) begin
+            fail($sformatf("line survived a drop of I-cache set %0d", s[12:6] + 7'(k)));
+          end
+          warm(s, 8);
+        end
+        // A drop two sets away leaves it
+        @(negedge clk);
+        ic_inval[1].valid = 1'b1;
+        ic_inval[1].set = 7'(s[12:6] + 7'd2);
+        @(negedge clk);
+        ic_inval = '0;
+        if (dut.u_array.valid_q[s[LINE_OFF_W+:SET_W]] == '0) fail("unrelated drop cleared the line");
+      end
+
+      // FENCE.I while a line is being built leaves nothing behind
+      "fence_build": begin
+        logic [VA_W-1:0] s;
+        s = BASE + 48'h700;
+        put_loop(s, 8);
+        loop_blocks(s, 8, 1);
+        while (!(ic_uop_valid != '0 && ic_wr_en)) @(negedge clk);
+        @(negedge clk);
+        fence_i = 1'b1;
+        backend_restart();
+        fence_i = 1'b0;
+        repeat (10) @(negedge clk);
+        if (dut.u_array.valid_q != '0) fail("a line survived FENCE.I");
+        warm(s, 8);
+        @(negedge clk);
+        fence_i = 1'b1;
+        backend_restart();
+        fence_i = 1'b0;
+        uc_before = n_uc_uops;
+        loop_blocks(s, 8, 1);
+        run_until_idle(200);
+        if (n_uc_uops != uc_before) fail("code cached before FENCE.I was delivered after it");
+      end
+
+      // Parity flips in the tag and data arrays of every way
+      "parity": begin
+        logic [VA_W-1:0] s;
+        s = BASE + 48'h800;
+        put_loop(s, 8);
+        for (int w = 0; w < WAYS; w++) begin
+          for (int kind = 0; kind < 2; kind++) begin
+            int way;
+            int errs;
+            warm(s, 8);
+            way = -1;
+            for (int v = 0; v < WAYS; v++) begin
+              if (dut.u_array.valid_q[s[LINE_OFF_W+:SET_W]][v]) way = v;
+            end
+            if (way < 0) begin
+              fail("no line to flip");
+              break;
+            end
+            flip(way, kind, s[LINE_OFF_W+:SET_W], w * 7 + kind);
+            errs = n_err;
+            refetch_before = n_refetch_ic;
+            loop_blocks(s, 8, 2);
+            run_until_idle(400);
+            if (n_err == errs) fail($sformatf("%s parity flip not logged", kind ? "data" : "tag"));
+            else if (last_err.kind != ERR_UC_PARITY ||
+                     last_err.addr != {s[VA_W-1:PAGE_OFF_W] ^ PA_FLIP, s[PAGE_OFF_W-1:0]}) begin
+              fail($sformatf("parity record kind %0d address %h", last_err.kind, last_err.addr));
+            end
+            if (n_refetch_ic == refetch_before) fail("parity error did not hand over");
+          end
+        end
+      end
+
+      // Reset in the middle of micro-op delivery
+      "reset": begin
+        logic [VA_W-1:0] s;
+        s = BASE + 48'h900;
+        put_loop(s, 8);
+        warm(s, 8);
+        loop_blocks(s, 8, 10);
+        repeat (7) @(negedge clk);
+        reset_dut();
+        if (dut.u_array.valid_q != '0 || dut.mode_q == 2'd3) fail("state survived reset");
+        warm(s, 8);
+        uc_before = n_uc_uops;
+        loop_blocks(s, 8, 4);
+        run_until_idle(200);
+        if (n_uc_uops - uc_before != 32) fail("no micro-op delivery after reset");
+      end
+
+      // The last instruction of a page runs into the next page and is never
+      // cached; the line before it ends short.
+      "page_cross": begin
+        logic [VA_W-1:0] s;
+        s = BASE + 48'hfe0;
+        put_fused(s);
+        put_fused(s + 8);
+        put_fused(s + 16);
+        put_alu(s + 24, 1'b0);
+        put_alu(s + 28, 1'b1);
+        put_alu(s + 30, 1'b0);
+        put_run(s + 34, 3);
+        put_cfi(s + 46, 1'b1, CFI_JUMP, s);
+        forbid_pc = s + 30;
+        for (int i = 0; i < 30; i++) begin
+          push_block(make_block(s, 32, 1'b0, 0, CFI_NONE, '0));
+          push_block(make_block(s + 32, 16, 1'b1, 14, CFI_JUMP, s));
+          repeat (6) @(negedge clk);
+        end
+        run_until_idle(800);
+        if (n_uc_uops == 0) fail("nothing of the page's code came from the micro-op cache");
+      end
+
+      default: fail($sformatf("unknown test %s", test_name));
+    endcase
+
+    run_until_idle(200);
+    $display("uops: micro-op path %0d, I-cache path %0d; refetches to micro-op mode %0d, to I-cache mode %0d; parity errors %0d",
+             n_uc_uops, n_ic_uops, n_refetch_uc, n_refetch_ic, n_err);
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED: %0d errors", errors);
+    $finish;
+  end
+
+  // Flips one stored bit of the tag (kind 0) or data (kind 1) word of a way
+  task automatic flip(int way, int kind, int row, int bit_index);
+    case (way)
+      0: if (kind == 0) dut.u_array.g_way[0].u_tag.flip(row, bit_index % 8);
+         else dut.u_array.g_way[0].u_data.flip(row, bit_index);
+      1: if (kind == 0) dut.u_array.g_way[1].u_tag.flip(row, bit_index % 8);
+         else dut.u_array.g_way[1].u_data.flip(row, bit_index);
+      2: if (kind == 0) dut.u_array.g_way[2].u_tag.flip(row, bit_index % 8);
+         else dut.u_array.g_way[2].u_data.flip(row, bit_index);
+      3: if (kind == 0) dut.u_array.g_way[3].u_tag.flip(row, bit_index % 8);
+         else dut.u_array.g_way[3].u_data.flip(row, bit_index);
+      default: ;
+    endcase
+    if (WAYS > 4) begin
+      case (way)
+        4: if (kind == 0) dut.u_array.g_way[4 % WAYS].u_tag.flip(row, bit_index % 8);
+           else dut.u_array.g_way[4 % WAYS].u_data.flip(row, bit_index);
+        5: if (kind == 0) dut.u_array.g_way[5 % WAYS].u_tag.flip(row, bit_index % 8);
+           else dut.u_array.g_way[5 % WAYS].u_data.flip(row, bit_index);
+        6: if (kind == 0) dut.u_array.g_way[6 % WAYS].u_tag.flip(row, bit_index % 8);
+           else dut.u_array.g_way[6 % WAYS].u_data.flip(row, bit_index);
+        7: if (kind == 0) dut.u_array.g_way[7 % WAYS].u_tag.flip(row, bit_index % 8);
+           else dut.u_array.g_way[7 % WAYS].u_data.flip(row, bit_index);
+        default: ;
+      endcase
+    end
+  endtask
+
+  initial begin
+    #20000000;
+    $display("TEST FAILED: time-out");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,7 @@
+rtl/wh_pkg.sv
+rtl/uopc/wh_uop_cache_pkg.sv
+rtl/common/wh_ram_1r1w.sv
+rtl/uopc/wh_uop_cache_array.sv
+rtl/uopc/wh_uop_cache_build.sv
+rtl/uopc/wh_uop_cache.sv
+dv/unit/uopc/tb_uop_cache.sv

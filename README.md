@@ -166,10 +166,16 @@ its pin.
 Failing tests stay in `dv/tests/list` with a `known` line and their reason,
 and `make ci` reports them without failing.
 
-- The micro-op cache is not in the design, so neither are its figures: the
-  6-cycle redirect on a micro-op cache hit and 5.0 micro-ops per cycle from
-  it. UC_EN, UC_ENTER, UOPS_UC and UC_PARITY have no unit behind them, and
-  the micro-op cache tests (`*_uc_*`) are listed as known.
+- The micro-op cache unit (`rtl/uopc`) and its bench (`dv/unit/uopc`) are in
+  the tree, but the unit is not connected at the top, so neither are its
+  figures: the 6-cycle redirect on a micro-op cache hit and 5.0 micro-ops per
+  cycle from it. Connected, it delivered the loop kernel at 6.2 micro-ops per
+  cycle and kept the reference stream, but raised the mispredicted branches
+  of the correlated-branch program to 7.7% to 9.4% (target 5%) and left 6 of
+  46 redirects to hot targets at 9 cycles. It also misses 2,500 ps in
+  synthesis by 882 ps, and `wh_uop_cache.sv` holds about 1,100 lines and
+  must be split. UC_EN, UC_ENTER, UOPS_UC and UC_PARITY have no unit behind
+  them yet, and the micro-op cache tests (`*_uc_*`) are listed as known.
 - The call-graph prefetcher removes no demand misses on the 2,000-function
   program (6,608 with it, 6,572 without in the large build; 18,663 and 18,559
   in the small one), against the 60% target, after two attempts. FTQ
