@@ -113,7 +113,7 @@ another target. Accuracy is measured after the first quarter of the program.
 | Figure | Target | Measured | Make target, test |
 |---|---|---|---|
 | Redirect to first micro-op, I-cache hit | at most 10 cycles | 9 cycles (every hit sample) | `make test`, cfi_redirect_latency_large |
-| Redirect to first micro-op, micro-op cache hit | at most 6 cycles | not measured, the micro-op cache is not in the design | `make test`, cfi_redirect_latency_uc_large (known) |
+| Redirect to first micro-op, micro-op cache hit | at most 6 cycles | not measured, the micro-op cache is not connected at the top | `make test`, cfi_redirect_latency_uc_large (known) |
 | Loop with a taken branch every 8 instructions, large | at least 5.0 micro-ops per cycle from the micro-op cache | 5.98 from the I-cache path | `make test`, kernel8_rate_large; kernel8_at*_uc_large (known) |
 | Same loop, small build | none | 2.81 | `make test`, kernel8_rate_small |
 | Straight-line code, large | none | 5.31 | `make test`, straight_large |
@@ -127,7 +127,7 @@ another target. Accuracy is measured after the first quarter of the program.
 | Call-graph prefetches used | at least 50% | met in the large build; 34% in the small build | `make test`, callgraph256_cgp_on_large, callgraph128_cgp_on_small (known) |
 | Clock, unit synthesis estimate with wires | 2,500 ps | wh_cgp +257.8 ps, wh_ftq +2 ps; wh_bpu -97.7 ps, wh_ras -335.3 ps | `make synth-unit UNIT=...` |
 | Clock, whole large design, synthesis estimate with wires | 2,500 ps | missed by 102.4 ps (aligner F4 register to decoder F5); 527,522 cells, 164,205 µm² | `make synth` |
-| Line and branch coverage of the RTL, both builds | 90% each | COVERAGE_FIGURE | `make coverage` |
+| Line and branch coverage of the RTL, both builds | 90% each | not yet read for this RTL; 99.3% of lines and 98.9% of branches before the predictors, return stack and prefetcher | `make coverage` |
 
 Units laid out one by one (one configuration and one constraint file; the
 steps of `make pnr`, that is `synth-unit`, `pnr-unit` and the release check,
