@@ -472,34 +472,39 @@ def main():
         passed, reason, seconds = run_one(command, ROOT, log, args.timeout)
         return job, passed, reason, seconds, log
 
-    passed_count = 0
-    failed_count = 0
-    blocking = 0
+    counts = {"passed": 0, "failed": 0, "blocking": 0}
     measures = []
     outcomes = {}
     results = open(args.results, "a") if args.results else None
+
+    def record(label, result_name, passed, reason, known, where):
+        if passed:
+            counts["passed"] += 1
+            print(f"PASS {label}", flush=True)
+            result_line = f"pass {result_name}"
+        else:
+            counts["failed"] += 1
+            if known:
+                print(f"FAIL {label}: {reason} (known: {known})", flush=True)
+                result_line = f"known {result_name}: {known}"
+            else:
+                counts["blocking"] += 1
+                suffix = f" ({where})" if where else ""
+                print(f"FAIL {label}: {reason}{suffix}", flush=True)
+                result_line = f"fail {result_name}"
+        if results:
+            results.write(result_line + "\n")
+            results.flush()
+
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
         for job, passed, reason, seconds, log in pool.map(execute, jobs):
             test, simulator = job
             outcomes[(test.name, simulator)] = passed
             label = f"{test.name} [{simulator}]"
-            result_name = f"top-{test.name}-{simulator}"
             if passed:
-                passed_count += 1
-                print(f"PASS {label} {seconds:.0f} s", flush=True)
-                result_line = f"pass {result_name}"
-            else:
-                failed_count += 1
-                if test.known:
-                    print(f"FAIL {label}: {reason} (known: {test.known})", flush=True)
-                    result_line = f"known {result_name}: {test.known}"
-                else:
-                    blocking += 1
-                    print(f"FAIL {label}: {reason} ({log.relative_to(out)})", flush=True)
-                    result_line = f"fail {result_name}"
-            if results:
-                results.write(result_line + "\n")
-                results.flush()
+                label += f" {seconds:.0f} s"
+            record(label, f"top-{test.name}-{simulator}", passed, reason, test.known,
+                   log.relative_to(out))
             if log.exists():
                 for name, value in MEASURE.findall(log.read_text(errors="replace")):
                     measures.append(f"{test.name} {simulator} {name} {value}")
@@ -507,28 +512,12 @@ def main():
     for comparison in comparisons:
         for simulator in simulators:
             passed, reason = compare(comparison, simulator, outcomes, out)
-            label = f"{comparison.name} [{simulator}]"
-            result_name = f"top-{comparison.name}-{simulator}"
-            if passed:
-                passed_count += 1
-                print(f"PASS {label}", flush=True)
-                result_line = f"pass {result_name}"
-            else:
-                failed_count += 1
-                if comparison.known:
-                    print(f"FAIL {label}: {reason} (known: {comparison.known})", flush=True)
-                    result_line = f"known {result_name}: {comparison.known}"
-                else:
-                    blocking += 1
-                    print(f"FAIL {label}: {reason}", flush=True)
-                    result_line = f"fail {result_name}"
-            if results:
-                results.write(result_line + "\n")
-                results.flush()
+            record(f"{comparison.name} [{simulator}]", f"top-{comparison.name}-{simulator}",
+                   passed, reason, comparison.known, None)
 
     (out / "measures.txt").write_text("\n".join(measures) + "\n")
-    print(f"{passed_count} passed, {failed_count} failed")
-    return 1 if blocking else 0
+    print(f"{counts['passed']} passed, {counts['failed']} failed")
+    return 1 if counts["blocking"] else 0
 
 
 if __name__ == "__main__":
