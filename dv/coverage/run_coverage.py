@@ -92,7 +92,10 @@ def unit_filelist(unit, sources, build, dest):
         path = path.strip()
         if not path or path.startswith("#"):
             continue
-        lines.append(path if path[0] in "+-" else str(ROOT / path))
+        if path.startswith("+incdir+"):
+            lines.append("+incdir+" + str(ROOT / path[len("+incdir+"):]))
+        else:
+            lines.append(path if path[0] in "+-" else str(ROOT / path))
     dest.write_text("\n".join(lines) + "\n")
 
 

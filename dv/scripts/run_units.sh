@@ -36,6 +36,7 @@ make_filelist() {
     case "$path" in
       ''|'#'*) ;;
       rtl/*) echo "$rtl_root/${path#rtl/}" >> "$dest" ;;
+      +incdir+*) echo "+incdir+$root/${path#+incdir+}" >> "$dest" ;;
       +*|-*) echo "$path" >> "$dest" ;;
       *) echo "$root/$path" >> "$dest" ;;
     esac

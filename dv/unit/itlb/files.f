@@ -1,3 +1,4 @@
++incdir+dv/unit/itlb
 rtl/wh_pkg.sv
 rtl/itlb/wh_itlb_port.sv
 rtl/itlb/wh_itlb.sv
