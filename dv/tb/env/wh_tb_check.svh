@@ -72,6 +72,17 @@ class wh_tb_check;
   bit [31:0] hi_value;
   shadow_record_t shadow_records[$];
 
+  // WATCHED MICRO-OPS
+  // Each PC of +watch_taken must commit at least +watch_min times predicted
+  // taken and as often predicted not taken, and each of +watch_fused as
+  // often fused and unfused, so a directed program shows that it reached
+  // both forms.
+  int unsigned watch_min = 1;
+  int unsigned taken_count[bit [VA_W-1:0]];
+  int unsigned not_taken_count[bit [VA_W-1:0]];
+  int unsigned fused_count[bit [VA_W-1:0]];
+  int unsigned unfused_count[bit [VA_W-1:0]];
+
   function new(wh_tb_options options, wh_tb_walker walker, wh_tb_axi axi);
     this.options = options;
     trace = new();
@@ -80,6 +91,61 @@ class wh_tb_check;
     reference.call_stack.configure(WH_CFG_BUILD.shadow_entries, WH_CFG_BUILD.shadow_scan);
     shadow_check = $test$plusargs("shadow_check");
     forget_record();
+    read_watch_plusargs();
+  endfunction
+
+  function void read_watch_plusargs();
+    string text;
+    string words[$];
+    bit [63:0] pc;
+    void'($value$plusargs("watch_min=%d", watch_min));
+    if ($value$plusargs("watch_taken=%s", text)) begin
+      wh_tb_split(text, words);
+      foreach (words[i]) begin
+        void'($sscanf(words[i], "%h", pc));
+        taken_count[VA_W'(pc)] = 0;
+        not_taken_count[VA_W'(pc)] = 0;
+      end
+    end
+    if ($value$plusargs("watch_fused=%s", text)) begin
+      wh_tb_split(text, words);
+      foreach (words[i]) begin
+        void'($sscanf(words[i], "%h", pc));
+        fused_count[VA_W'(pc)] = 0;
+        unfused_count[VA_W'(pc)] = 0;
+      end
+    end
+  endfunction
+
+  function void watch(wh_uop_t uop);
+    if (uop.exc_valid) return;
+    if (taken_count.exists(uop.pc)) begin
+      if (uop.pred_taken) taken_count[uop.pc]++;
+      else not_taken_count[uop.pc]++;
+    end
+    if (fused_count.exists(uop.pc)) begin
+      if (uop.fused) fused_count[uop.pc]++;
+      else unfused_count[uop.pc]++;
+    end
+  endfunction
+
+  function void finish_watch();
+    foreach (taken_count[pc]) begin
+      $display("measure: watch_%h_taken %0d", pc, taken_count[pc]);
+      $display("measure: watch_%h_not_taken %0d", pc, not_taken_count[pc]);
+      if (taken_count[pc] < watch_min || not_taken_count[pc] < watch_min) begin
+        fail($sformatf("the micro-op at %h committed %0d times predicted taken and %0d not taken, below %0d",
+                       pc, taken_count[pc], not_taken_count[pc], watch_min));
+      end
+    end
+    foreach (fused_count[pc]) begin
+      $display("measure: watch_%h_fused %0d", pc, fused_count[pc]);
+      $display("measure: watch_%h_unfused %0d", pc, unfused_count[pc]);
+      if (fused_count[pc] < watch_min || unfused_count[pc] < watch_min) begin
+        fail($sformatf("the micro-op at %h committed %0d times fused and %0d unfused, below %0d",
+                       pc, fused_count[pc], unfused_count[pc], watch_min));
+      end
+    end
   endfunction
 
   function bit load();
@@ -111,6 +177,7 @@ class wh_tb_check;
              "reference at trace index %0d, stream at %0d", reference.index, entry.trace_index));
       end
       void'(reference.check(uop, cycle));
+      watch(uop);
     end else begin
       expected = reference.decoder.decode(entry.bits, entry.pc[VA_W-1:0]);
       fields   = wh_ref_checker::differences(expected, uop);
@@ -200,6 +267,7 @@ class wh_tb_check;
     bit expected_at[bit [47:0]];
     bit seen_at[bit [47:0]];
 
+    finish_watch();
     $display("measure: shadow_mismatches_expected %0d", expected);
     $display("measure: shadow_records %0d", shadow_records.size());
     if (!shadow_check) return;
