@@ -80,6 +80,11 @@ walker, APB and delivery handshakes, and the invariants proved in
        prefetches of the patched line in flight, parity flips in the micro-op
        cache, a redirect in the cycle a fill with a parity error lands,
        SFENCE.VMA during a page-crossing fetch
+   * - micro-op cache: directed cases
+     - a line hit by blocks with other ends, a BTB entry that predicts a
+       taken jump on an ordinary instruction of a cached line, a fused pair
+       cut by a shorter block, inclusion after I-cache evictions, and path
+       switches inside a block and inside split instructions
 
 Micro-op cache and prefetch measurements
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -148,6 +153,75 @@ takes part in the ``+flip_pm`` flips with no further step. The copy in
 ``dv/tb/env`` is used only when that step fails, and the run says so.
 ``+flip_ram=TEXT`` limits the flips to the RAMs whose instance path holds
 TEXT, such as ``u_bpu`` for the BTB.
+
+Micro-op cache directed cases
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each case is a small assembly program in ``dv/tests/cases`` whose loop runs
+the case several thousand times, with UC_ENTER at 1 (``+apb_init=uc_enter:1``)
+so that lines are built and hit early. The plain runs add backpressure,
+latency, random refetches or translation and must match the reference one for
+one. The ``_share`` runs have random APB traffic off and require UOPS_UC to be
+at least 20% of UOPS_IC plus UOPS_UC after a warm-up of 10%
+(``+min_uc_pct=20``). That floor is not a performance figure. It only shows
+that the micro-op cache delivered the case, which the stream match alone
+cannot tell.
+
+Two plain runs also show that the program reached both forms of its case.
+``+watch_taken=PC,...`` requires the micro-op at each PC to commit at least
+``+watch_min`` times predicted taken and as often predicted not taken, and
+``+watch_fused=PC,...`` as often fused and unfused. The PCs are those of the
+linked programs (``.dis`` in ``build/cases``), so they must follow any change
+of a program's layout.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Program
+     - Case
+   * - ``uc_beq_end``
+     - A 32-bit BEQ at byte 30 of a block started by a jump, so its first
+       parcel is the last parcel of the 32-byte window, and of the second
+       16-byte window in the small build. Its direction is taken for 256
+       iterations, not taken for 256 and then follows an LFSR, so the line is
+       built with the branch predicted taken and hit with it predicted not
+       taken. A second copy starts not taken, and its BEQ also crosses an
+       I-cache line. A wrong restart after the BEQ decodes its second parcel or
+       drops the first instruction of its target.
+   * - ``uc_btb_stale``
+     - A loop whose fourth instruction is rewritten between a JAL and an ADDI
+       every 96 iterations, with FENCE.I. The BTB keeps the taken jump that
+       the JAL rounds trained, so the ADDI rounds look up a line of the same
+       address with a taken slot on an ordinary instruction. Long commit
+       delays keep the entry stale for many iterations, and one run adds BTB
+       upsets (``+flip_ram=u_bpu``).
+   * - ``uc_fuse_cut``
+     - A 32-bit instruction that ends a block 2 bytes into the next one, so
+       that block starts 2 bytes before its first instruction and ends
+       between a LUI and its ADDI. A jump to that first instruction gives a
+       block 2 bytes longer, which holds the fused pair. Entries alternate in
+       rounds and at random, once for each window size.
+   * - ``uc_evict``
+     - A loop from byte 54 of one I-cache line into the next, with an ADDI
+       across the line end. After each round, twelve lines of the same
+       I-cache set, twice over, evict the loop's second line, and in the next
+       round its first line. The loop is then hit again.
+   * - ``uc_switch``
+     - Eight compressed instructions from byte 52 of a line and then 32-bit
+       ones, running into a second and third I-cache line, with an XORI
+       across the end of the second line and an ADDI across the page end.
+       Every other round evicts the third line, which clears the micro-op
+       lines of the second. In the large build the first block then hits its
+       first micro-op line and misses its second. The page-crossing ADDI is
+       never cached, so every iteration switches paths inside a block and
+       inside that instruction. Two runs use Sv39 with 4 KB pages.
+
+We could not build the address-space case with QEMU user mode, which runs no
+SFENCE.VMA or ASID change, and the specification does not give the BTB tag
+width that two aliasing regions need. ``uc_btb_stale`` reaches the same
+state, a taken BTB entry on an ordinary instruction of a cached line, with
+code written at one address instead.
 
 Cover points
 ~~~~~~~~~~~~
