@@ -206,7 +206,9 @@ of a program's layout.
      - A loop from byte 54 of one I-cache line into the next, with an ADDI
        across the line end. After each round, twelve lines of the same
        I-cache set, twice over, evict the loop's second line, and in the next
-       round its first line. The loop is then hit again.
+       round its first line. The loop is then hit again. The code never
+       changes, so the stream shows that the line is built again and hit
+       correctly, but not that the eviction cleared it.
    * - ``uc_switch``
      - Eight compressed instructions from byte 52 of a line and then 32-bit
        ones, running into a second and third I-cache line, with an XORI
@@ -389,7 +391,10 @@ These come from the reviews of the plan. Each becomes a directed test when
 its unit lands. The redirect to a micro-op cache hit is now
 ``cfi_redirect_latency_uc_large`` and ``calls_redirect_latency_uc_large``, and
 the 2,000-function program is ``callgraph256_miss_reduction_large`` and
-``callgraph128_miss_reduction_small``. For the page-crossing case,
+``callgraph128_miss_reduction_small``. The BTB entry from another address
+space is reached by ``uc_btb_stale`` with code rewritten at one address, and
+the fused pair by ``uc_fuse_cut`` (see Micro-op cache directed cases). For
+the page-crossing case,
 ``rvc_split_sfence_crossing_uc_large`` runs the micro-op cache with pages that
 fault first and are mapped by the trap handler, not yet the reverse order
 that the case asks for.
