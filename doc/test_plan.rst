@@ -207,6 +207,28 @@ Unit tests
      - queue order under flushes; source priority and the watchdog hang with
        a full FTQ; the register map, log and counters; the RAM tiling, and
        read data that changes in every cycle after no read
+   * - cgp
+     - set conflicts and victim choice, flushes and FENCE.I at each lookahead
+       stage, returns with no frame and co-routine returns, a random nested
+       call graph, the return-directed queue, the throttle
+
+Call-graph prefetcher
+~~~~~~~~~~~~~~~~~~~~~
+
+The bench keeps its own model of the table as sets of four unordered ways,
+indexed and tagged like the design, and feeds it the same retired blocks. The
+model follows the frames of the learning stack, builds each footprint from the
+first and last line of every block, and writes it with the allocation rules of
+the table. Expected requests come from the model: a predicted call must bring
+the callee's lines in order and, once fetch passes the call, the return
+site's. After learning, every entry of the model is looked up through the
+ports, with its own callee and with another, so a footprint learned into the
+wrong entry or with a wrong bitmap fails. Four call sites in one set must all
+stay. Because the LFSR's victim is not specified, a fifth is checked to replace
+exactly one of them, which the bench finds by looking up all four. Flushes and
+FENCE.I are applied one to six cycles after a predicted call while the I-cache
+holds back requests, and a call dropped while registered, read or compared
+must request nothing.
 
 Prediction accuracy targets
 ---------------------------
