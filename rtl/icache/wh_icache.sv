@@ -828,6 +828,15 @@ module wh_icache
   assert property (@(posedge clk) disable iff (in_reset) cgp_ev.issued |-> ev_pf_issued);
   a_err_overflow :
   assert property (@(posedge clk) disable iff (in_reset) !overflow);
+
+  // A line found in two ways is gone from every one of them a cycle later, so
+  // the set holds at most the one copy its refill brings.
+  for (genvar l = 0; l < NLINE; l++) begin : g_multi_gone
+    a_multi_cleared :
+    assert property (@(posedge clk) disable iff (in_reset)
+      u_f2.eval && u_f2.act[l] && u_f2.multi[l]
+      |=> (u_valid.valid_q[$past(f2_set[l])] & $past(u_f2.match[l])) == '0);
+  end
 `endif
 
 endmodule

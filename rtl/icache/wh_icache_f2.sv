@@ -146,6 +146,8 @@ module wh_icache_f2
   logic [NLINE-1:0] f2_need;
   logic xl_fault;
   logic xl_ok;
+  logic [NLINE-1:0][WAYS-1:0] match;  // tag equal, valid and parity good
+  logic [NLINE-1:0] multi;  // two or more ways match
   logic [NLINE-1:0][WAYS-1:0] hit;
   logic [NLINE-1:0][WAYS-1:0] tperr;
   logic [NLINE-1:0] derr;
@@ -179,14 +181,24 @@ module wh_icache_f2
       .hi(data_hi),
       .hi_perr(perr_hi),
       .start_parcel(f2_block_q.start[LINE_OFF_W-1:1]),
-      .hit_a(hit[LA]),
-      .hit_b(hit[LB]),
+      .hit_a(match[LA]),
+      .hit_b(match[LB]),
       .tperr_a(tperr[LA]),
       .tperr_b(tperr[LB]),
       .bad_lo(bad_lo),
       .bad_hi(bad_hi),
       .parcels(parcels)
   );
+
+  // A line found in two ways can only come from an upset that kept parity,
+  // so neither copy is trusted. The lookup is a miss on that line, both ways
+  // are invalidated and the error is logged as a tag parity error.
+  always_comb begin
+    for (int l = 0; l < NLINE; l++) begin
+      multi[l] = (match[l] & (match[l] - WAYS'(1))) != '0;
+      hit[l]   = multi[l] ? '0 : match[l];
+    end
+  end
 
   // Only the halves the block uses count for a data parity error.
   assign derr[LA] = (f2_geom_q.use_a_lo && bad_lo) || (f2_geom_q.use_a_hi && bad_hi);
@@ -542,7 +554,7 @@ module wh_icache_f2
       end
       inv_mask[l] = '0;
       if (eval && act[l]) begin
-        inv_mask[l] = tperr[l] | (dpar[l] ? hit[l] : '0);
+        inv_mask[l] = tperr[l] | (multi[l] ? match[l] : '0) | (dpar[l] ? hit[l] : '0);
       end
       use_mask[l] = (use_now && act[l]) ? hit[l] : '0;
     end
@@ -553,7 +565,7 @@ module wh_icache_f2
   // ---------------------------------------------------------------------------
   always_comb begin
     for (int l = 0; l < NLINE; l++) begin
-      tag_err[l] = eval && act[l] && |tperr[l];
+      tag_err[l] = eval && act[l] && (|tperr[l] || multi[l]);
     end
   end
 
@@ -572,10 +584,30 @@ module wh_icache_f2
     fpkt_valid && !fpkt_ready && !f2_kill |=> ovr_f2 || (fpkt_valid && $stable(
       fpkt
   )));
-  a_one_hit_a :
-  assert property (@(posedge clk) disable iff (in_reset) eval |-> $onehot0(hit[LA]));
-  a_one_hit_b :
-  assert property (@(posedge clk) disable iff (in_reset) eval |-> $onehot0(hit[LB]));
+
+  // Benches that flip RAM bits can give two matching ways, so the one-match
+  // check runs only without them. The checks after it hold in every run.
+  bit upsets;
+  initial upsets = $test$plusargs("flip_pm") || $test$plusargs("plant_dup");
+
+  a_one_match_a :
+  assert property (@(posedge clk) disable iff (in_reset) eval && !upsets |-> $onehot0(match[LA]));
+  a_one_match_b :
+  assert property (@(posedge clk) disable iff (in_reset) eval && !upsets |-> $onehot0(match[LB]));
+  a_one_hit :
+  assert property (@(posedge clk) disable iff (in_reset) $onehot0(hit[LA]) && $onehot0(hit[LB]));
+
+  // A line found in two ways neither leaves in a packet nor counts as a hit,
+  // and every matching way is invalidated and logged.
+  for (genvar l = 0; l < NLINE; l++) begin : g_multi_check
+    a_multi_no_hit :
+    assert property (@(posedge clk) disable iff (in_reset)
+      eval && act[l] && multi[l] |-> !eval_ok && !fpkt_valid && use_mask[l] == '0);
+    a_multi_invalidated :
+    assert property (@(posedge clk) disable iff (in_reset)
+      eval && act[l] && multi[l] |-> tag_err[l] && (inv_mask[l] & match[l]) == match[l]);
+  end
+
   a_ovr_no_packet :
   assert property (@(posedge clk) disable iff (in_reset) ovr_f2 |-> !fpkt_valid);
   a_hold_one_line :

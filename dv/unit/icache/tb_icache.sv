@@ -2311,6 +2311,111 @@ module tb_icache;
   endtask
 
   // ---------------------------------------------------------------------------
+  // DUPLICATE TAGS
+  // ---------------------------------------------------------------------------
+  function automatic int way_of(int unsigned s, longint unsigned line);
+    for (int w = 0; w < WAYS; w++) begin
+      if (dut.u_valid.valid_q[s][w] && way_line.exists(s * WAYS + w)
+          && way_line[s*WAYS+w] == line) begin
+        return w;
+      end
+    end
+    return -1;
+  endfunction
+
+  // A line and a second line of its set whose tag differs in the bits of
+  // diff. Flipping those bits of the second way's lookup tag makes it equal
+  // to the first: with an even count parity still holds and both ways match,
+  // with an odd count the flipped way fails parity and must not hit. Tag bit
+  // 0 is also an index bit, so diff leaves it alone.
+  task automatic dup_case(string what, longint unsigned start, int unsigned len,
+                          longint unsigned line, longint unsigned diff);
+    longint unsigned other;
+    int unsigned s;
+    int way_keep;
+    int way_dup;
+    int unsigned fills_before;
+    int unsigned copies;
+    bit good_parity;
+    other = line ^ (diff << (PAGE_OFF_W - LINE_OFF_W));
+    s = 32'(line % SETS);
+    good_parity = ($countones(diff) % 2) == 0;
+    fence();
+    send_block(start, len);
+    send_block(other << 6, 16);
+    wait_delivered(400, {what, " warm"});
+    wait_idle_axi(400);
+    way_keep = way_of(s, line);
+    way_dup  = way_of(s, other);
+    if (way_keep < 0 || way_dup < 0) begin
+      fail($sformatf("%s: lines %0h and %0h not both cached", what, line << 6, other << 6));
+      return;
+    end
+    for (int b = 0; b < TAG_W; b++) begin
+      if (diff[b]) begin
+        flip_t f;
+        f.kind = 2;
+        f.way = way_dup;
+        f.set = s;
+        f.bit_index = b;
+        flip_queue.push_back(f);
+      end
+    end
+    cycles(8);
+    err_log.delete();
+    fills_before = ars(line);
+    send_block(start, len);
+    wait_delivered(400, what);
+    wait_idle_axi(400);
+    cycles(4);
+
+    // One tag error names the line; only a good-parity match refetches it.
+    if (err_log.size() != 1 || err_log[0].kind != ERR_IC_TAG_PARITY
+        || 64'(err_log[0].addr) != line << 6) begin
+      fail($sformatf("%s: %0d error records, first %p", what, err_log.size(),
+                     err_log.size() > 0 ? err_log[0] : '0));
+    end
+    if (ars(line) != fills_before + (good_parity ? 1 : 0)) begin
+      fail($sformatf("%s: %0d fills of line %0h, expected %0d", what, ars(line) - fills_before,
+                     line << 6, good_parity ? 1 : 0));
+    end
+    if (dut.u_valid.valid_q[s][way_dup] && way_line[s*WAYS+way_dup] == other) begin
+      fail($sformatf("%s: the flipped way %0d is still valid", what, way_dup));
+    end
+    copies = 0;
+    for (int w = 0; w < WAYS; w++) begin
+      if (dut.u_valid.valid_q[s][w] && way_line[s*WAYS+w] == line) begin
+        copies++;
+      end
+    end
+    if (copies != 1) begin
+      fail($sformatf("%s: line %0h valid in %0d ways", what, line << 6, copies));
+    end
+
+    // The next lookup hits the one copy left.
+    err_log.delete();
+    fills_before = ars(line);
+    send_block(start, len);
+    wait_delivered(400, {what, " again"});
+    wait_idle_axi(400);
+    if (err_log.size() != 0 || ars(line) != fills_before) begin
+      fail($sformatf("%s: %0d errors and %0d fills on the lookup after the repair", what,
+                     err_log.size(), ars(line) - fills_before));
+    end
+  endtask
+
+  task automatic test_dup_tag();
+    longint unsigned crossing;
+    directed_setup();
+    crossing = 64'h800A_0000 + 64 - 10;
+    dup_case("dup_tag line A, good parity", 64'h8009_0140, 16, 64'h8009_0140 >> 6, 'h6);
+    dup_case("dup_tag line A, bad parity", 64'h8009_0180, 16, 64'h8009_0180 >> 6, 'h4);
+    dup_case("dup_tag line A, four bits", 64'h8009_01C0, 16, 64'h8009_01C0 >> 6, 'h1E);
+    dup_case("dup_tag line B, good parity", crossing, 20, (crossing >> 6) + 1, 'hA);
+    dup_case("dup_tag line B, bad parity", crossing, 20, (crossing >> 6) + 1, 'h10);
+  endtask
+
+  // ---------------------------------------------------------------------------
   // MAIN
   // ---------------------------------------------------------------------------
   string test_name;
@@ -2468,6 +2573,7 @@ module tb_icache;
       "cgp_class": test_cgp_class();
       "cgp_inval": test_cgp_inval();
       "cgp_paths": test_cgp_paths();
+      "dup_tag": test_dup_tag();
       default: begin
         longint unsigned last;
         last = 0;
