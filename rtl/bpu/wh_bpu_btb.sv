@@ -211,6 +211,50 @@ module wh_bpu_btb
   assign queue_full = &q_valid;
 
   // ---------------------------------------------------------------------------
+  // DUPLICATE REPAIR
+  // ---------------------------------------------------------------------------
+  // Training reads the set before it allocates, so only an upset can make two
+  // ways of a set match one block. The lookup that sees it takes the lowest
+  // way and records the others here, and they are cleared in the next cycle
+  // the port is idle. One set is repaired at a time; a duplicate found while
+  // another waits is caught again at its next lookup.
+  logic repair_q;
+  logic [IDX_W-1:0] repair_idx_q;
+  logic [WAYS-1:0] repair_mask_q;
+  logic repair_go;
+  logic repair_take;
+  logic [WAYS-1:0] match_extra;  // matching ways above the lowest
+  logic [IDX_W-1:0] match_idx;
+
+  assign repair_go = repair_q && sweep_done && !read_req && !pop && !probe_rd;
+  assign repair_take = match_read && (match_extra != '0) && (!repair_q || repair_go);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      repair_q <= 1'b0;
+    end else if (repair_take) begin
+      repair_q <= 1'b1;
+    end else if (repair_go) begin
+      repair_q <= 1'b0;
+    end
+  end
+
+  // A training write that lands in a recorded way first is newer than the
+  // duplicate, so that way is dropped from the repair.
+  always_ff @(posedge clk) begin
+    if (repair_take) begin
+      repair_idx_q  <= match_idx;
+      repair_mask_q <= match_extra;
+    end else if (pop && q_idx[q_head] == repair_idx_q) begin
+      for (int w = 0; w < WAYS; w++) begin
+        if (head_way == WAY_W'(w)) begin
+          repair_mask_q[w] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // WAY RAMS
   // ---------------------------------------------------------------------------
   logic [IDX_W-1:0] read_idx;
@@ -227,16 +271,20 @@ module wh_bpu_btb
 
     logic keep;
     logic clear;
+    logic repair;
 
     always_comb begin
       keep = pop && (head_way == WAY_W'(w));
       clear = pop && head_clear && (head_clear_way == WAY_W'(w));
-      we = !sweep_done || keep || clear;
+      repair = repair_go && repair_mask_q[w];
+      we = !sweep_done || keep || clear || repair;
       req = read_req || we || probe_rd;
       addr = read_idx;
       wdata = '0;
       if (!sweep_done) begin
         addr = sweep_idx;
+      end else if (repair) begin
+        addr = repair_idx_q;
       end else if (we || probe_rd) begin
         addr = q_idx[q_head];
         if (keep) begin
@@ -275,7 +323,6 @@ module wh_bpu_btb
   // A queued write for the block is newer than the RAM word, so it is
   // forwarded. Without it the uBTB, written at once, and the BTB would
   // disagree until the write drains, and P2 would override with old data.
-  logic [IDX_W-1:0] match_idx;
   logic [WQ_DEPTH-1:0] fwd_match;
   logic fwd_hit;
   logic [WQ_PTR_W-1:0] fwd_slot;
@@ -294,9 +341,8 @@ module wh_bpu_btb
     fwd_hit = |fwd_match;
   end
 
-  // Training reads the set before it allocates, so a set never holds a
-  // block twice. Should an upset make two ways match, the lowest wins and
-  // the block's training clears the other.
+  // Should an upset make two ways match, the lowest wins. The block's
+  // training also clears the second one if the repair has not yet done so.
   always_comb begin
     hit = 1'b0;
     hit_way = '0;
@@ -328,6 +374,13 @@ module wh_bpu_btb
       dup = 1'b0;
     end
     alloc_way = free_found ? free_way : rotate;
+  end
+
+  always_comb begin
+    match_extra = '0;
+    for (int w = 0; w < WAYS; w++) begin
+      match_extra[w] = way_match[w] && ((way_match & ((WAYS'(1) << w) - WAYS'(1))) != '0);
+    end
   end
 
   // ---------------------------------------------------------------------------
@@ -402,10 +455,32 @@ module wh_bpu_btb
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(fwd_match));
   a_hit_needs_read :
   assert property (@(posedge clk) disable iff (!rst_n) hit |-> match_read);
+
+  // Benches that flip RAM bits can make two ways match, so the checks for no
+  // duplicate at all run only without them. The prediction checks after them
+  // hold in every run.
+  bit upsets;
+  initial upsets = $test$plusargs("flip_pm") || $test$plusargs("plant_dup");
+
   a_no_duplicate :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(way_match));
+  assert property (@(posedge clk) disable iff (!rst_n) !upsets |-> $onehot0(way_match));
   a_probe_no_duplicate :
-  assert property (@(posedge clk) disable iff (!rst_n) probe_done |-> $onehot0(probe_match));
+  assert property (@(posedge clk) disable iff (!rst_n)
+    probe_done && !upsets |-> $onehot0(probe_match));
+  a_hit_lowest :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    hit && !fwd_hit |-> way_match[hit_way] && (way_match & ((WAYS'(1) << hit_way) - WAYS'(1))) == '0);
+  a_hit_one_word :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    hit && !fwd_hit |-> hit_entry == rdata[hit_way].entry);
+  a_dup_recorded :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    match_read && match_extra != '0 |=> repair_q);
+  a_repair_keeps_hit :
+  assert property (@(posedge clk) disable iff (!rst_n) repair_take |-> !match_extra[hit_way] || fwd_hit);
+  a_probe_lowest :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    probe_done && probe_hit |-> (probe_match & ((WAYS'(1) << probe_way) - WAYS'(1))) == '0);
   a_probe_alone :
   assert property (@(posedge clk) disable iff (!rst_n) probe_done |-> !match_read);
   a_clear_other_way :

@@ -2028,9 +2028,201 @@ module tb;
     $display("dup: %0d copies of the block in its set", copies);
   endtask
 
+  // ---------------------------------------------------------------------------
+  // PLANTED BTB DUPLICATES
+  // ---------------------------------------------------------------------------
+  localparam int BTB_ENTRY_W = $bits(wh_bpu_entry_t);
+
+  function automatic wh_bpu_btb_word_t btb_word(int w, int set);
+    case (w)
+      0: return wh_bpu_btb_word_t'(dut.u_btb.g_way[0].u_ram.g_store.mem[set]);
+      1: return wh_bpu_btb_word_t'(dut.u_btb.g_way[1].u_ram.g_store.mem[set]);
+      2: return wh_bpu_btb_word_t'(dut.u_btb.g_way[2].u_ram.g_store.mem[set]);
+      default: return wh_bpu_btb_word_t'(dut.u_btb.g_way[3].u_ram.g_store.mem[set]);
+    endcase
+  endfunction
+
+  function automatic void btb_flip(int w, int set, int bit_index);
+    case (w)
+      0: dut.u_btb.g_way[0].u_ram.flip(set, bit_index);
+      1: dut.u_btb.g_way[1].u_ram.flip(set, bit_index);
+      2: dut.u_btb.g_way[2].u_ram.flip(set, bit_index);
+      default: dut.u_btb.g_way[3].u_ram.flip(set, bit_index);
+    endcase
+  endfunction
+
+  function automatic int btb_way_of(int set, logic [BTB_TAG_W-1:0] tag);
+    for (int w = 0; w < CFG.btb_ways; w++) begin
+      wh_bpu_btb_word_t word;
+      word = btb_word(w, set);
+      if (word.valid && word.tag == tag) return w;
+    end
+    return -1;
+  endfunction
+
+  function automatic int btb_copies(int set, logic [BTB_TAG_W-1:0] tag);
+    int n;
+    n = 0;
+    for (int w = 0; w < CFG.btb_ways; w++) begin
+      wh_bpu_btb_word_t word;
+      word = btb_word(w, set);
+      if (word.valid && word.tag == tag) n++;
+    end
+    return n;
+  endfunction
+
+  // In the plant test every lookup is watched. Two matching ways are an
+  // error unless the test planted them in that set and the repair has not
+  // yet been written. The lookup of the planted block must take the lowest
+  // matching way whole.
+  bit plant_on;
+  bit plant_live;
+  int plant_set;
+  logic [VA_W-1:0] plant_start;
+  int plant_way;
+  wh_bpu_entry_t plant_entry;
+  int plant_lookups;
+  int plant_repairs;
+
+  always @(posedge clk) begin
+    if (rst_n && plant_on) begin
+      if (dut.u_btb.match_read && dut.u_btb.match_extra != '0
+          && !(plant_live && btb_set(dut.u_btb.match_start) == plant_set)) begin
+        fail($sformatf("two BTB ways match for block %h with no upset planted",
+                       dut.u_btb.match_start));
+      end
+      if (plant_live && dut.u_btb.match_read && dut.u_btb.match_start == plant_start) begin
+        plant_lookups++;
+        if (!dut.u_btb.hit || 32'(dut.u_btb.hit_way) != plant_way
+            || dut.u_btb.hit_entry != plant_entry) begin
+          fail($sformatf("lookup of %h: hit %0b way %0d, expected way %0d and its whole entry",
+                         plant_start, dut.u_btb.hit, dut.u_btb.hit_way, plant_way));
+        end
+      end
+      if (plant_live && dut.u_btb.repair_go) begin
+        plant_repairs++;
+        plant_live = 0;
+      end
+    end
+  end
+
+  // Training reaches the write queue a few cycles after the record.
+  task automatic btb_drain();
+    int n;
+    n = 0;
+    step(6);
+    while ((dut.u_btb.queue_count != 0 || dut.u_btb.repair_q) && n < 200) begin
+      step();
+      n++;
+    end
+    if (n >= 200) fail("BTB writes did not drain");
+  endtask
+
+  // Blocks a and b share a set and are trained into two ways. The tag of
+  // way from is then flipped to the tag of way to, and block_to is looked up.
+  task automatic plant_case(logic [VA_W-1:0] a, logic [VA_W-1:0] b, bit flip_a);
+    entry_t ea;
+    entry_t eb;
+    int set;
+    int way_a;
+    int way_b;
+    int way_from;
+    int way_to;
+    logic [VA_W-1:0] start_to;
+    wh_bpu_btb_word_t word_from;
+    wh_bpu_btb_word_t word_to;
+    logic [BTB_TAG_W-1:0] diff;
+    set = btb_set(a);
+    if (btb_set(b) != set) fail("planted blocks in different sets");
+    ea = make_entry(3, a, a + VA_W'(48'h800));
+    eb = make_entry(0, b, b + VA_W'(48'h1200));
+    ftq_wr_ready = 1'b0;
+    send_train(redirect_record(a, ea, 0));
+    btb_drain();
+    way_a = -1;
+    way_b = -1;
+    for (int w = 0; w < CFG.btb_ways; w++) begin
+      if (btb_word(w, set).valid) way_a = w;
+    end
+    send_train(redirect_record(b, eb, 0));
+    btb_drain();
+    for (int w = 0; w < CFG.btb_ways; w++) begin
+      if (btb_word(w, set).valid && w != way_a) way_b = w;
+    end
+    if (way_a < 0 || way_b < 0 || btb_copies(set, btb_word(way_a, set).tag) != 1) begin
+      fail($sformatf("blocks %h and %h not trained into two ways of set %0d", a, b, set));
+      return;
+    end
+    way_from = flip_a ? way_a : way_b;
+    way_to = flip_a ? way_b : way_a;
+    start_to = flip_a ? b : a;
+    word_from = btb_word(way_from, set);
+    word_to = btb_word(way_to, set);
+    diff = word_from.tag ^ word_to.tag;
+    for (int i = 0; i < BTB_TAG_W; i++) begin
+      if (diff[i]) btb_flip(way_from, set, BTB_ENTRY_W + i);
+    end
+    if (btb_copies(set, word_to.tag) != 2) fail("planted duplicate not in the RAM");
+
+    // The expected way is the lowest holding the tag, whole.
+    plant_set = set;
+    plant_start = start_to;
+    plant_way = (way_from < way_to) ? way_from : way_to;
+    plant_entry = btb_word(plant_way, set).entry;
+    plant_live = 1;
+    plant_lookups = 0;
+    ftq_wr_ready = 1'b1;
+    do_restart(start_to, '0);
+    step(3);
+    ftq_wr_ready = 1'b0;
+    btb_drain();
+    if (plant_lookups == 0) fail($sformatf("no lookup of planted block %h", start_to));
+    if (plant_live) fail("planted duplicate not repaired");
+    plant_live = 0;
+    if (btb_copies(set, word_to.tag) != 1 || btb_way_of(set, word_to.tag) != plant_way
+        || btb_word(plant_way, set).entry != plant_entry) begin
+      fail($sformatf("after the repair set %0d holds %0d copies, first in way %0d", set,
+                     btb_copies(set, word_to.tag), btb_way_of(set, word_to.tag)));
+    end
+
+    // Lookups and training of the block leave one copy.
+    for (int i = 0; i < 6; i++) begin
+      ftq_wr_ready = 1'b1;
+      do_restart(start_to, wh_ftq_ptr_t'(i));
+      step(4);
+      ftq_wr_ready = 1'b0;
+      send_train(redirect_record(start_to, flip_a ? eb : ea, i % CFG.btb_ways));
+      btb_drain();
+    end
+    if (btb_copies(set, word_to.tag) != 1) begin
+      fail($sformatf("set %0d holds %0d copies after further training", set,
+                     btb_copies(set, word_to.tag)));
+    end
+  endtask
+
+  task automatic run_plant();
+    logic [VA_W-1:0] a;
+    logic [VA_W-1:0] stride;
+    check_on = 0;
+    plant_on = 1;
+    ftq_wr_ready = 1'b0;
+    while (!dut.btb_sweep_done) step();
+    stride = VA_W'(CFG.btb_sets) * VA_W'(W);
+    // The duplicate above the genuine way, then below it
+    a = 48'h0000_0700_0000 + VA_W'(W * $urandom_range(0, 200));
+    plant_case(a, a + stride, 1'b0);
+    a = 48'h0000_0740_0000 + VA_W'(W * $urandom_range(0, 200));
+    plant_case(a, a + 2 * stride, 1'b1);
+    $display("plant: %0d repairs", plant_repairs);
+    if (plant_repairs != 2) fail($sformatf("%0d repairs, expected 2", plant_repairs));
+  endtask
+
   initial begin
     errors = 0;
     cycle = 0;
+    plant_on = 0;
+    plant_live = 0;
+    plant_repairs = 0;
     fires = 0;
     overrides = 0;
     check_on = 0;
@@ -2069,6 +2261,7 @@ module tb;
       "pred":   run_pred();
       "ras":    run_ras();
       "dup":    run_dup();
+      "plant":  run_plant();
       default:  fail($sformatf("unknown test %s", test_name));
     endcase
 
