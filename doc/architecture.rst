@@ -307,14 +307,23 @@ Port                    Meaning
 BTB allocation
 ~~~~~~~~~~~~~~
 
-A lookup that finds two matching ways takes the lower one and records the
-other, and that block's training clears it. Training without a lookup hit (a
-miss, a block predicted during the BTB sweep, or a hit forwarded from a write
-still waiting for its way) reads the set in an idle port cycle before it
-writes. It then writes the way that holds the block, else the lowest free
-way, else the way chosen at lookup. A set never holds a block twice. BTB
+Training without a lookup hit (a miss, a block predicted during the BTB
+sweep, or a hit forwarded from a write still waiting for its way) reads the
+set in an idle port cycle before it writes. It then writes the way that holds
+the block, else the lowest free way, else the way chosen at lookup. BTB
 writes wait in a queue of eight, which a lookup of a waiting block reads
 first, and training takes a record only when the queue has a row for it.
+
+Training never puts a block in a set twice, but the BTB has no parity, and an
+upset in a tag can make two ways match one block. The lookup then predicts
+from the lowest matching way alone, never mixing fields of two ways, and
+records the higher ones. They are cleared in the next cycle the port is free
+of lookups and queued writes. One set waits for this repair at a time, and a
+duplicate found meanwhile is recorded again at its next lookup. A queued
+write that lands in a recorded way first takes it out of the repair, and the
+block's training also clears the second way its lookup saw. Should the lowest
+way hold another block's entry, the result is a misprediction that predecode
+or the backend corrects.
 
 Unit interfaces
 ---------------
@@ -463,6 +472,23 @@ cleared at a fill's first beat and port 1 a parity invalidation. When both
 lines of a crossing block are invalidated in one cycle, line B is reported a
 cycle later. FENCE.I is not reported, because the micro-op cache takes it
 directly.
+
+Every tag and every 32-byte data half carries a parity bit. A valid way whose
+tag fails parity never hits. It is invalidated and logged as a tag parity
+error with the address of the line looked up. A parity error in a data half
+the block uses invalidates the hitting way, is logged, and replays the block,
+which then misses and fetches the line again.
+
+Parity sees only an odd number of flipped bits. An even number can leave a
+tag with good parity that equals another way's tag, and a lookup then finds
+its line in two ways. Fills never install a line twice, so we take such a
+lookup as an upset and trust neither copy. Nothing from it is delivered or
+counts as a hit, every matching way is invalidated, a tag parity error is
+logged, and the block misses. The refill brings back one copy. Assertions
+check that a lookup with two matching ways never completes as a hit or leaves
+in a packet, and that none of those ways is valid in the next cycle. A flip
+that turns a tag into that of a line held nowhere else gives a wrong hit,
+which parity cannot detect.
 
 The top level of the I-cache only connects its parts. ``wh_icache_front``
 holds F0, F1, the holding slot and the choice of each lookup, and
@@ -616,6 +642,8 @@ Errors
 Event                          Action                                       Logged
 ============================== ============================================ ========
 I-cache tag parity             that way invalidated, access is a miss       yes
+I-cache line in two ways       both ways invalidated, access is a miss,     yes
+                               logged as tag parity
 I-cache data parity            line invalidated, block fetched again        yes
 demand fill bus error          access fault on the instruction that needed  yes
                                the line
@@ -625,6 +653,7 @@ ITLB or walker fault           page fault or access fault micro-op          no
 watchdog                       flush and restart                            yes
 predictor RAM upset            a misprediction, corrected by predecode or   no
                                the backend
+BTB block in two ways          lowest way predicts, the others cleared      no
 ============================== ============================================ ========
 
 Rules for the units still to come

@@ -380,6 +380,9 @@ Redirect in the cycle a fill lands             The fill is cached (or, with a pa
 I-cache data parity error                      The line is dropped and fetched again. The
                                                delivered stream does not change.
 I-cache tag parity error                       That way counts as a miss.
+I-cache line found in two ways                 Both ways are dropped and the line is fetched
+                                               again, with an IC_TAG_PARITY record. The
+                                               delivered stream does not change.
 Redirect and commit in one cycle               Both take effect.
 Demand miss while run-ahead fills hold every   The demand takes the first fill buffer that
 fill buffer                                    frees; run-ahead requests wait behind it.
@@ -521,7 +524,8 @@ record has a kind, a 48-bit address and a repeat count.
 =================== ===== ============================================ =====================
 Kind                Value Event                                        Address
 =================== ===== ============================================ =====================
-IC_TAG_PARITY       1     tag parity error in a fetch lookup           physical line address
+IC_TAG_PARITY       1     tag parity error in a fetch lookup, or a     physical line address
+                          line found in two ways
 IC_DATA_PARITY      2     data parity error in a fetch lookup          physical line address
 UC_PARITY           3     parity error in a micro-op cache lookup      physical address of
                                                                    the line's first
