@@ -239,19 +239,22 @@ module wh_bpu_btb
     end
   end
 
-  // A training write that lands in a recorded way first is newer than the
-  // duplicate, so that way is dropped from the repair.
-  always_ff @(posedge clk) begin
-    if (repair_take) begin
-      repair_idx_q  <= match_idx;
-      repair_mask_q <= match_extra;
-    end else if (pop && q_idx[q_head] == repair_idx_q) begin
-      for (int w = 0; w < WAYS; w++) begin
-        if (head_way == WAY_W'(w)) begin
-          repair_mask_q[w] <= 1'b0;
-        end
-      end
+  // A queued write that lands in a recorded way is newer than the duplicate,
+  // so that way is dropped from the repair.
+  logic [IDX_W-1:0] repair_idx_d;
+  logic [WAYS-1:0] repair_mask_d;
+
+  always_comb begin
+    repair_idx_d  = repair_take ? match_idx : repair_idx_q;
+    repair_mask_d = repair_take ? match_extra : repair_mask_q;
+    if (pop && q_idx[q_head] == repair_idx_d) begin
+      repair_mask_d[head_way] = 1'b0;
     end
+  end
+
+  always_ff @(posedge clk) begin
+    repair_idx_q  <= repair_idx_d;
+    repair_mask_q <= repair_mask_d;
   end
 
   // ---------------------------------------------------------------------------
