@@ -194,13 +194,6 @@ and `make ci` reports them without failing.
   again, where the test plan allows 2 (shadow_unwind_large,
   shadow_unwind_small, shadow_call_before_commit_large). The mismatch records
   and counter match the reference.
-- Under RAM upsets with bus errors and TLB faults
-  (callgraph256_faults_large), the stream matches the reference but the
-  assertions `a_one_hit_a` (two tag hits in one I-cache set) and
-  `a_no_duplicate` (two matching BTB ways) fire. A BTB upset can give two
-  matching ways, which the lookup resolves to the lowest; whether the I-cache
-  case comes from the upsets or from a prefetch installing a line that a
-  demand fill installed since its probe is not yet known.
 - Synthesis of the units misses 2,500 ps in wh_bpu by 97.7 ps (training
   record through the predictor row update into the write queue, and the
   restart into the TAGE RAM address) and in wh_ras by 335.3 ps (the override
