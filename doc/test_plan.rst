@@ -183,7 +183,9 @@ Unit tests
    * - bpu
      - one block per cycle from the uBTB, override timing, block formation at
        page and window ends, the 2-byte extension, training that writes only
-       changes, training during the reset sweep, far-target regions
+       changes, training during the reset sweep, far-target regions, two
+       ways given one tag (the lookup takes the lowest way whole and the other
+       is cleared and stays clear)
    * - ftq
      - every redirect kind, overrides of fetched blocks, rewinds, bypass, full
        queue, checkpoints, run-ahead lines, retire-through commit
@@ -194,7 +196,8 @@ Unit tests
        list of the held translations in install order
    * - icache
      - crossing blocks, merging, set conflicts, FENCE.I with fills in flight,
-       parity on both lines, streaming, latency under fills, overrides in
+       parity on both lines, a tag flipped to equal another way's with good
+       and bad parity, streaming, latency under fills, overrides in
        flight, walk retry, events, the prefetch cap, and the six fill-path
        decisions of the protocol models
    * - aligner
