@@ -832,10 +832,17 @@ module wh_icache
   // A line found in two ways is gone from every one of them a cycle later, so
   // the set holds at most the one copy its refill brings.
   for (genvar l = 0; l < NLINE; l++) begin : g_multi_gone
+    logic [SET_W-1:0] set_q;
+    logic [ WAYS-1:0] ways_q;
+
+    always_ff @(posedge clk) begin
+      set_q  <= f2_set[l];
+      ways_q <= u_f2.match[l];
+    end
+
     a_multi_cleared :
     assert property (@(posedge clk) disable iff (in_reset)
-      u_f2.eval && u_f2.act[l] && u_f2.multi[l]
-      |=> (u_valid.valid_q[$past(f2_set[l])] & $past(u_f2.match[l])) == '0);
+      u_f2.eval && u_f2.act[l] && u_f2.multi[l] |=> (u_valid.valid_q[set_q] & ways_q) == '0);
   end
 `endif
 
