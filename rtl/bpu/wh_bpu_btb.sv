@@ -226,7 +226,7 @@ module wh_bpu_btb
   logic [WAYS-1:0] match_extra;  // matching ways above the lowest
   logic [IDX_W-1:0] match_idx;
 
-  assign repair_go = repair_q && sweep_done && !read_req && !pop && !probe_rd;
+  assign repair_go   = repair_q && sweep_done && !read_req && !pop && !probe_rd;
   assign repair_take = match_read && (match_extra != '0) && (!repair_q || repair_go);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -242,7 +242,7 @@ module wh_bpu_btb
   // A queued write that lands in a recorded way is newer than the duplicate,
   // so that way is dropped from the repair.
   logic [IDX_W-1:0] repair_idx_d;
-  logic [WAYS-1:0] repair_mask_d;
+  logic [ WAYS-1:0] repair_mask_d;
 
   always_comb begin
     repair_idx_d  = repair_take ? match_idx : repair_idx_q;
@@ -468,8 +468,9 @@ module wh_bpu_btb
   a_no_duplicate :
   assert property (@(posedge clk) disable iff (!rst_n) !upsets |-> $onehot0(way_match));
   a_probe_no_duplicate :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    probe_done && !upsets |-> $onehot0(probe_match));
+  assert property (@(posedge clk) disable iff (!rst_n) probe_done && !upsets |-> $onehot0(
+      probe_match
+  ));
   a_hit_lowest :
   assert property (@(posedge clk) disable iff (!rst_n)
     hit && !fwd_hit |-> way_match[hit_way] && (way_match & ((WAYS'(1) << hit_way) - WAYS'(1))) == '0);
