@@ -116,18 +116,28 @@ module wh_icache_prefetch
   logic [FILTER_ENTRIES-1:0][VLINE_W-1:0] flt_line_q;
   logic [FPTR_W-1:0] flt_ptr_q;
   logic flt_hit;
+  logic flt_hit_ra;
+  logic flt_hit_cgp;
   logic [VLINE_W-1:0] req_line;
 
   assign req_line = req.va[VA_W-1:LINE_OFF_W];
 
+  // Both requests are compared and ra_valid picks the result, which keeps the
+  // request mux off the input-to-output path into the ITLB port.
   always_comb begin
-    flt_hit = 1'b0;
+    flt_hit_ra  = 1'b0;
+    flt_hit_cgp = 1'b0;
     for (int i = 0; i < FILTER_ENTRIES; i++) begin
-      if (flt_valid_q[i] && flt_line_q[i] == req_line) begin
-        flt_hit = 1'b1;
+      if (flt_valid_q[i] && flt_line_q[i] == ra_req.va[VA_W-1:LINE_OFF_W]) begin
+        flt_hit_ra = 1'b1;
+      end
+      if (flt_valid_q[i] && flt_line_q[i] == cgp_req.va[VA_W-1:LINE_OFF_W]) begin
+        flt_hit_cgp = 1'b1;
       end
     end
   end
+
+  assign flt_hit = ra_valid ? flt_hit_ra : flt_hit_cgp;
 
   logic go;
   // Requests in flight at a backend flush are dropped, because their fill
