@@ -167,7 +167,10 @@ Histories and hashes
 The global history gets one bit per predicted conditional branch (1 when
 taken), in program order. We write h[i] for the bit i places back, so h[0] is
 the newest. The path history is 16 bits, and every taken transfer at address
-a turns it into ``{path[13:0], path[15:14]} ^ a[4:1]``.
+a turns it into ``{path[13:0], 2'b00} ^ a[4:1]``. A transfer has left the
+path eight taken transfers later, so a program that repeats also repeats its
+ITTAGE indices. A rotating path would keep every transfer since reset, and
+a dispatch jump would then see a new index on most passes through its loop.
 
 Each tagged table keeps three folded histories in flops: an index fold as
 wide as the table index (10 and 9 bits for TAGE, 8 and 7 for ITTAGE), tag

@@ -204,10 +204,12 @@ package wh_bpu_pkg;
     return (tage_tables > 4) ? large_len[f] : small_len[f];
   endfunction
 
-  // Rotate by two and fold in the low address bits of a taken transfer.
+  // Shift by two and fold in the low address bits of a taken transfer. A
+  // transfer leaves the path after eight more, so a repeating program repeats
+  // its ITTAGE indices.
   function automatic logic [PATH_W-1:0] path_next(input logic [PATH_W-1:0] path,
                                                   input logic [PATH_SRC_W-1:0] src);
-    return {path[PATH_W-3:0], path[PATH_W-1:PATH_W-2]} ^ PATH_W'(src);
+    return {path[PATH_W-3:0], 2'b00} ^ PATH_W'(src);
   endfunction
 
 endpackage

@@ -956,7 +956,7 @@ module tb;
   endfunction
 
   function automatic logic [15:0] m_path(logic [15:0] p, logic [3:0] src);
-    return {p[13:0], p[15:14]} ^ {12'b0, src};
+    return {p[13:0], 2'b00} ^ {12'b0, src};
   endfunction
 
   function automatic hstate_t m_apply_block(hstate_t st, wh_block_t b);
@@ -1420,6 +1420,23 @@ module tb;
   bit steady;
   int steady_tgt;
 
+  // Dispatch loop: one indirect jump picks the next op block from a bytecode
+  // sequence, and every op block jumps back to it.
+  localparam int OP_N = 6;
+  localparam int OP_SEQ_N = 13;
+  localparam int OP_SEQ[OP_SEQ_N] = '{0, 1, 2, 0, 3, 1, 4, 0, 2, 5, 1, 3, 5};
+  bit interp;
+  int op_seq[OP_SEQ_N];
+  logic [VA_W-1:0] op_start[OP_N];
+  logic [VA_W-1:0] disp_start;
+  int op_recent[4];  // newest in [3]
+  int op_count;
+  bit op_warm;
+  int disp_n;
+  int disp_misses;
+  int ctx_checks;
+  logic [MAX_ITTAGE_TABLES-1:0][FOLD_IDX_W-1:0] ctx_idx[int];
+
   typedef struct {
     wh_block_t blk;
     wh_bpu_meta_t meta;
@@ -1515,7 +1532,10 @@ module tb;
       x.iv = r.kind == 2;
       x.itgt = r.next;
       exp_q.push_back(x);
-      if (r.kind != 0) btb_tgt[longint'(r.blk.start)] = r.next;
+      // Training compares with the entry as it was read for the prediction.
+      if (r.kind != 0 && (!r.meta.btb_hit || r.meta.btb_entry.slot[1].lo != r.next[TGT_LO_W:1])) begin
+        btb_tgt[longint'(r.blk.start)] = r.next;
+      end
       send_train(pred_record(r));
     end
   endtask
@@ -1527,6 +1547,13 @@ module tb;
   int mispredicts;
   int resolved_n;
 
+  function automatic int in_flight();
+    int d;
+    d = int'(ptr_q[FTQ_IDX_W-1:0]) - int'(rp[FTQ_IDX_W-1:0]);
+    if (ptr_q[FTQ_IDX_W] != rp[FTQ_IDX_W]) d += FTQ_N;
+    return d;
+  endfunction
+
   task automatic resolve_one();
     int idx;
     wh_block_t blk;
@@ -1535,7 +1562,8 @@ module tb;
     resolved_t r;
     bit pred_cond_taken;
     idx = int'(rp[FTQ_IDX_W-1:0]);
-    if (!ftq_meta_written[idx]) return;
+    // The written flag of an entry outlives its lap.
+    if (in_flight() == 0 || !ftq_meta_written[idx]) return;
     blk  = ftq_block[idx];
     meta = wh_bpu_meta_t'(ftq_meta_mem[idx][$bits(wh_bpu_meta_t)-1:0]);
     if (blk.start != act_pc) begin
@@ -1569,9 +1597,15 @@ module tb;
       r.o = 1;
       if (p.kind != 2) r.next = p.target[0];
       else if (steady) r.next = p.target[steady_tgt];
+      else if (interp) r.next = op_start[op_seq[p.count%OP_SEQ_N]];
       else r.next = p.target[(p.count/2)%3];
       p.count++;
       r.correct = blk.taken && int'(blk.cfi_off) == W - 4 && blk.target == r.next;
+      if (interp && p.kind == 2) interp_dispatch(meta, r.correct);
+      if (interp && p.kind == 1) begin
+        for (int i = 0; i < 3; i++) op_recent[i] = op_recent[i+1];
+        op_recent[3] = p.id;
+      end
       if (p.kind == 2 && !quiet_p3[idx] && blk.taken) begin
         logic [VA_W-1:0] expect_tgt;
         expect_tgt = (ittage_en && meta.ittage.prov != 0) ? {meta.ittage.prov_target, 1'b0} :
@@ -1613,13 +1647,6 @@ module tb;
     end
   endtask
 
-  function automatic int in_flight();
-    int d;
-    d = int'(ptr_q[FTQ_IDX_W-1:0]) - int'(rp[FTQ_IDX_W-1:0]);
-    if (ptr_q[FTQ_IDX_W] != rp[FTQ_IDX_W]) d += FTQ_N;
-    return d;
-  endfunction
-
   // One round: predict and resolve for a while, then stop and train.
   task automatic pred_round(int cycles, int ready_pct);
     for (int c = 0; c < cycles; c++) begin
@@ -1635,6 +1662,101 @@ module tb;
     end
     train_resolved();
     step(4);
+  endtask
+
+  // The dispatch block sees no conditional, so the op blocks of its last
+  // four rounds fix its path and every ITTAGE index.
+  function automatic void interp_dispatch(wh_bpu_meta_t meta, bit correct);
+    int key;
+    key = 0;
+    for (int i = 0; i < 4; i++) key = key * OP_N + op_recent[i];
+    op_count++;
+    if (op_count > 4 && meta.ittage.read) begin
+      ctx_checks++;
+      if (!ctx_idx.exists(key)) begin
+        ctx_idx[key] = meta.ittage.idx;
+      end else if (ctx_idx[key] != meta.ittage.idx) begin
+        fail($sformatf("dispatch after ops %p: ITTAGE indices %h, earlier %h", op_recent,
+                       meta.ittage.idx, ctx_idx[key]));
+      end
+    end
+    if (op_warm) begin
+      disp_n++;
+      if (!correct) disp_misses++;
+    end
+  endfunction
+
+  task automatic build_interp();
+    entry_t e;
+    prog_t p;
+    disp_start = 48'h0000_2000_0100 + VA_W'(W * $urandom_range(0, 8));
+    for (int k = 0; k < OP_N; k++) begin
+      op_start[k] = 48'h0000_2000_1000 + VA_W'(k) * 48'h1000 + VA_W'(W * $urandom_range(0, 8)) +
+          VA_W'(2 * k);
+    end
+    for (int i = 0; i < OP_SEQ_N; i++) op_seq[i] = OP_SEQ[i];
+
+    p.id = 0;
+    p.kind = 2;
+    p.count = 0;
+    p.target[0] = op_start[op_seq[0]];
+    p.target[1] = p.target[0];
+    p.target[2] = p.target[0];
+    prog[longint'(disp_start)] = p;
+    e = make_entry(0, disp_start, p.target[0]);
+    e.jump_off = W - 4;
+    e.jump_kind = CFI_IND;
+    model.set_entry(disp_start, e);
+    btb_tgt[longint'(disp_start)] = p.target[0];
+    send_train(redirect_record(disp_start, e, 0));
+
+    for (int k = 0; k < OP_N; k++) begin
+      p.id = k;
+      p.kind = 1;
+      p.target[0] = disp_start;
+      prog[longint'(op_start[k])] = p;
+      e = make_entry(0, op_start[k], disp_start);
+      e.jump_off = W - 4;
+      model.set_entry(op_start[k], e);
+      btb_tgt[longint'(op_start[k])] = disp_start;
+      send_train(redirect_record(op_start[k], e, 1));
+    end
+  endtask
+
+  // Every ITTAGE index must repeat with the ops before the dispatch, and
+  // after the warm-up at most 10% of the dispatch jumps may miss, as the
+  // specification requires of the interpreter loop.
+  task automatic run_interp();
+    check_on = 0;
+    ftq_wr_ready = 1'b0;
+    while (!dut.btb_sweep_done || !dut.pred_ready) step();
+    step(4);
+    interp = 1;
+    build_interp();
+    step(10);
+
+    pred_mon = 1;
+    chain.h = '0;
+    chain.ptr = 0;
+    chain.path = '0;
+    act_pc = disp_start;
+    do_restart(act_pc, '0);
+    rp = '0;
+    for (int round = 0; round < 60; round++) begin
+      if (round == 20) op_warm = 1;
+      pred_round(60, (round % 3 == 0) ? 100 : 80);
+    end
+    step(10);
+    if (exp_q.size() != 0)
+      fail($sformatf("%0d training records never reached the tables", exp_q.size()));
+    $display("interp: %0d resolved, %0d restarts, %0d history, %0d lookup and %0d write checks",
+             resolved_n, mispredicts, hist_checks, meta_checks, wr_checks);
+    $display("interp: %0d dispatch jumps after the warm-up, %0d mispredicted; %0d index checks",
+             disp_n, disp_misses, ctx_checks);
+    if (ctx_checks < 200 || disp_n < 200) fail("too few dispatch jumps");
+    if (disp_misses * 10 > disp_n) begin
+      fail($sformatf("%0d of %0d dispatch jumps mispredicted, above 10%%", disp_misses, disp_n));
+    end
   endtask
 
   task automatic run_pred();
@@ -2051,6 +2173,13 @@ module tb;
     ras_on = 0;
     steady = 0;
     steady_tgt = 0;
+    interp = 0;
+    op_recent = '{default: 0};
+    op_count = 0;
+    op_warm = 0;
+    disp_n = 0;
+    disp_misses = 0;
+    ctx_checks = 0;
     it_provider = 0;
     it_wrong = 0;
     m_epoch = 0;
@@ -2067,6 +2196,7 @@ module tb;
       "main":   run_main();
       "region": run_region();
       "pred":   run_pred();
+      "interp": run_interp();
       "ras":    run_ras();
       "dup":    run_dup();
       default:  fail($sformatf("unknown test %s", test_name));
