@@ -188,7 +188,8 @@ Hash         Value
 bimodal      i = p[B-1:0] ^ p[2B-1:B] with B = 13 (large) or 12 (small), bank i[0] and
              row i[B-1:1]
 TAGE index   p[n-1:0] ^ p[2n-1:n] ^ F.index
-ITTAGE index p[n-1:0] ^ p[2n-1:n] ^ F.index ^ P, where P folds path bit i into bit i mod n
+ITTAGE index p[n-1:0] ^ p[2n-1:n] ^ F.index ^ P, where table t folds path bit i into bit
+             (i + t * floor(i / n)) mod n
 tag          p[n+8:n] ^ F.tagA ^ (F.tagB << 1), for both predictors
 ============ =========================================================================
 
@@ -251,9 +252,17 @@ CFI_ICALL in slot 1.
 * With ITTAGE enabled and read, a correct provider target counts its
   confidence up to 3, sets u and refreshes the epoch. A wrong target with
   confidence 0 is replaced by the new one, otherwise confidence counts down.
-* Without a provider, or with a wrong provider target, the shortest ITTAGE
-  table longer than the provider whose row is not useful gets the tag and
-  target with confidence 0 and u clear.
+* Without a provider, or with a wrong provider target, an ITTAGE table
+  longer than the provider whose row is not useful gets the tag and target
+  with confidence 0 and u clear. It is the shortest such table, except that
+  every second allocation takes the next one where there is one. A pass bit
+  (reset 0) toggles on each allocation.
+
+Each ITTAGE table folds the path in its own way, so two paths that share a
+row in one table seldom share it in the others. Two dispatch contexts that
+still meet in the shortest free row would replace each other on every pass,
+because neither turns useful before the other comes back. The alternating
+allocation moves one of them to a longer table.
 
 The 2-bit epoch advances after every 2,048 training records, which ages
 every u bit at once. A row written four epochs ago looks useful again, and

@@ -67,22 +67,27 @@ module wh_bpu_ittage
   localparam int unsigned HASH_W = IDX_W + PRED_TAG_W;
 
   logic [HASH_W-1:0] parcel;
-  logic [IDX_W-1:0] path_hash;
+  logic [IDX_W-1:0] path_idx[TABLES];
   logic [IDX_W-1:0] idx[TABLES];
   logic [PRED_TAG_W-1:0] tag[TABLES];
 
   assign parcel = read_start[HASH_W:1];
 
+  // Table t rotates the k-th index-wide piece of the path by k * t before
+  // folding it in, so that two paths that meet in one table's row part in
+  // the others.
   always_comb begin
-    path_hash = '0;
-    for (int i = 0; i < PATH_W; i++) begin
-      path_hash[i%IDX_W] ^= read_path[i];
+    for (int t = 0; t < TABLES; t++) begin
+      path_idx[t] = '0;
+      for (int i = 0; i < PATH_W; i++) begin
+        path_idx[t][(i+t*(i/IDX_W))%IDX_W] ^= read_path[i];
+      end
     end
   end
 
   always_comb begin
     for (int t = 0; t < TABLES; t++) begin
-      idx[t] = parcel[IDX_W-1:0] ^ parcel[2*IDX_W-1:IDX_W] ^ path_hash ^
+      idx[t] = parcel[IDX_W-1:0] ^ parcel[2*IDX_W-1:IDX_W] ^ path_idx[t] ^
           read_folds[MAX_TAGE_TABLES+t].idx[IDX_W-1:0];
       tag[t] = parcel[IDX_W+:PRED_TAG_W] ^ read_folds[MAX_TAGE_TABLES+t].tag_a ^
           {read_folds[MAX_TAGE_TABLES+t].tag_b, 1'b0};

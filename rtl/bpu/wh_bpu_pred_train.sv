@@ -163,21 +163,41 @@ module wh_bpu_pred_train
   // INDIRECT TABLES
   // ---------------------------------------------------------------------------
   logic [TGT_W-1:0] actual;
+  logic it_miss;
+  logic [ITTAGE_N-1:0] it_cand;  // longer than the provider and not useful
+  logic [ITTAGE_N-1:0] it_later;  // a candidate lies in a longer table
+  logic it_alloc;
+  logic alloc_pass;  // allocate in the second candidate
 
   assign actual = ind_target[VA_W-1:1];
+  assign it_miss = (ittage_meta.prov == '0) || (ittage_meta.prov_target != actual);
+
+  always_comb begin
+    for (int t = 0; t < ITTAGE_N; t++) begin
+      it_cand[t] = (PROV_W'(t) >= ittage_meta.prov) && !ittage_meta.useful[t];
+    end
+    it_later[ITTAGE_N-1] = 1'b0;
+    for (int t = ITTAGE_N - 2; t >= 0; t--) begin
+      it_later[t] = it_later[t+1] || it_cand[t+1];
+    end
+  end
+
+  assign it_alloc = ittage_meta.read && ittage_en && ind_valid && it_miss && (|it_cand);
 
   always_comb begin
     wh_ittage_row_t old_row;
     wh_ittage_row_t new_row;
     logic miss;
     logic alloc_done;
+    logic pass;
 
     it_we = '0;
     it_row = '0;
     old_row = '0;
     new_row = '0;
-    miss = (ittage_meta.prov == '0) || (ittage_meta.prov_target != actual);
+    miss = it_miss;
     alloc_done = 1'b0;
+    pass = alloc_pass;
 
     if (ittage_meta.read && ittage_en && ind_valid) begin
       if (ittage_meta.prov != '0) begin
@@ -205,9 +225,13 @@ module wh_bpu_pred_train
         end
       end
 
+      // Every other allocation passes over the first candidate, so that two
+      // jumps whose rows meet in one table do not evict each other forever.
       if (miss) begin
         for (int t = 0; t < ITTAGE_N; t++) begin
-          if ((PROV_W'(t) >= ittage_meta.prov) && !ittage_meta.useful[t] && !alloc_done) begin
+          if (it_cand[t] && pass && it_later[t]) begin
+            pass = 1'b0;
+          end else if (it_cand[t] && !alloc_done) begin
             alloc_done = 1'b1;
             it_we[t] = 1'b1;
             it_row[t].valid = 1'b1;
@@ -233,12 +257,16 @@ module wh_bpu_pred_train
       age_count <= '0;
       epoch <= '0;
       use_alt <= '0;
+      alloc_pass <= 1'b0;
     end else if (counted) begin
       age_count <= age_count + AGE_PERIOD_W'(1);
       if (age_count == '1) begin
         epoch <= epoch + EPOCH_W'(1);
       end
       use_alt <= use_alt_next;
+      if (it_alloc) begin
+        alloc_pass <= !alloc_pass;
+      end
     end
   end
 

@@ -1001,7 +1001,7 @@ module tb;
     ph = 0;
     pv = st.path;
     for (int i = 0; i < 16; i++) begin
-      ph = ph ^ (longint'(pv[i]) << (i % IT_IW));
+      ph = ph ^ (longint'(pv[i]) << ((i + t * (i / IT_IW)) % IT_IW));
     end
     return int'((p ^ (p >> IT_IW) ^ ph ^ m_fold(st, m_len(6 + t), IT_IW)) & mask(IT_IW));
   endfunction
@@ -1022,6 +1022,7 @@ module tb;
   int m_epoch;
   int m_use_alt;
   int m_age;
+  bit m_alloc_pass;
 
   function automatic int tkey(int t, int s, int row);
     return (t * 2 + s) * 65536 + row;
@@ -1219,14 +1220,20 @@ module tb;
         end
       end
       if (miss) begin
+        int cands[$];
+        int pick;
         for (int t = prov; t < IT_N; t++) begin
-          if (!im.useful[t]) begin
+          if (!im.useful[t]) cands.push_back(t);
+        end
+        pick = (m_alloc_pass && cands.size() > 1) ? 1 : 0;
+        if (cands.size() > 0) m_alloc_pass = !m_alloc_pass;
+        for (int t = prov; t < IT_N; t++) begin
+          if (cands.size() > 0 && t == cands[pick]) begin
             w.ittage_we[t] = 1;
             w.ittage_row[t].valid = 1;
             w.ittage_row[t].tag = im.tag[t];
             w.ittage_row[t].target = a;
             w.ittage_row[t].epoch = EPOCH_W'(m_epoch);
-            break;
           end
         end
       end
@@ -2185,6 +2192,7 @@ module tb;
     m_epoch = 0;
     m_use_alt = 0;
     m_age = 0;
+    m_alloc_pass = 0;
     model_booted = 0;
     last_restart_cycle = -10;
     rst_n = 1'b0;
