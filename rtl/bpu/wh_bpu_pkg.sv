@@ -207,9 +207,12 @@ package wh_bpu_pkg;
   // Shift by two and fold in the low address bits of a taken transfer. A
   // transfer leaves the path after eight more, so a repeating program repeats
   // its ITTAGE indices.
+  // The two oldest bits leave the path.
+  /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic [PATH_W-1:0] path_next(input logic [PATH_W-1:0] path,
                                                   input logic [PATH_SRC_W-1:0] src);
     return {path[PATH_W-3:0], 2'b00} ^ PATH_W'(src);
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
 endpackage
