@@ -602,10 +602,22 @@ module wh_bpu
   // ---------------------------------------------------------------------------
   assign call_pred_valid = p3_valid && !p3_kill && p3_final.taken &&
       ((p3_final.cfi_kind == CFI_CALL) || (p3_final.cfi_kind == CFI_ICALL));
+  // Both blocks' addresses are summed ahead of the choice, so that a late
+  // restart only steers a multiplexer on its way to the port.
+  logic [VA_W-1:0] p3_kept_site;
+  logic [VA_W-1:0] p3_kept_ret;
+  logic [VA_W-1:0] p3_new_site;
+  logic [VA_W-1:0] p3_new_ret;
+
+  assign p3_kept_site = p3.block.start + VA_W'(p3.block.cfi_off);
+  assign p3_kept_ret = p3.block.start + VA_W'(p3.block.len);
+  assign p3_new_site = p3_block.start + VA_W'(p3_block.cfi_off);
+  assign p3_new_ret = p3_block.start + VA_W'(p3_block.len);
+
   assign call_pred.ptr = p3.ptr;
-  assign call_pred.site = p3_final.start + VA_W'(p3_final.cfi_off);
+  assign call_pred.site = p3_take ? p3_new_site : p3_kept_site;
   assign call_pred.callee = p3_final.target;
-  assign call_pred.ret_addr = p3_final.start + VA_W'(p3_final.len);
+  assign call_pred.ret_addr = p3_take ? p3_new_ret : p3_kept_ret;
 
   // ---------------------------------------------------------------------------
   // METADATA WRITE

@@ -187,7 +187,6 @@ module wh_bpu_pred_train
   always_comb begin
     wh_ittage_row_t old_row;
     wh_ittage_row_t new_row;
-    logic miss;
     logic alloc_done;
     logic pass;
 
@@ -195,7 +194,6 @@ module wh_bpu_pred_train
     it_row = '0;
     old_row = '0;
     new_row = '0;
-    miss = it_miss;
     alloc_done = 1'b0;
     pass = alloc_pass;
 
@@ -208,7 +206,7 @@ module wh_bpu_pred_train
         old_row.u = ittage_meta.prov_u;
         old_row.epoch = ittage_meta.prov_epoch;
         new_row = old_row;
-        if (!miss) begin
+        if (!it_miss) begin
           if (old_row.conf != '1) begin
             new_row.conf = old_row.conf + CONF_W'(1);
           end
@@ -227,7 +225,7 @@ module wh_bpu_pred_train
 
       // Every other allocation passes over the first candidate, so that two
       // jumps whose rows meet in one table do not evict each other forever.
-      if (miss) begin
+      if (it_miss) begin
         for (int t = 0; t < ITTAGE_N; t++) begin
           if (it_cand[t] && pass && it_later[t]) begin
             pass = 1'b0;
