@@ -167,7 +167,10 @@ Histories and hashes
 The global history gets one bit per predicted conditional branch (1 when
 taken), in program order. We write h[i] for the bit i places back, so h[0] is
 the newest. The path history is 16 bits, and every taken transfer at address
-a turns it into ``{path[13:0], path[15:14]} ^ a[4:1]``.
+a turns it into ``{path[13:0], 2'b00} ^ a[4:1]``. A transfer has left the
+path eight taken transfers later, so a program that repeats also repeats its
+ITTAGE indices. A rotating path would keep every transfer since reset, and
+a dispatch jump would then see a new index on most passes through its loop.
 
 Each tagged table keeps three folded histories in flops: an index fold as
 wide as the table index (10 and 9 bits for TAGE, 8 and 7 for ITTAGE), tag
@@ -185,7 +188,8 @@ Hash         Value
 bimodal      i = p[B-1:0] ^ p[2B-1:B] with B = 13 (large) or 12 (small), bank i[0] and
              row i[B-1:1]
 TAGE index   p[n-1:0] ^ p[2n-1:n] ^ F.index
-ITTAGE index p[n-1:0] ^ p[2n-1:n] ^ F.index ^ P, where P folds path bit i into bit i mod n
+ITTAGE index p[n-1:0] ^ p[2n-1:n] ^ F.index ^ P, where table t folds path bit i into bit
+             (i + t * floor(i / n)) mod n
 tag          p[n+8:n] ^ F.tagA ^ (F.tagB << 1), for both predictors
 ============ =========================================================================
 
@@ -248,9 +252,17 @@ CFI_ICALL in slot 1.
 * With ITTAGE enabled and read, a correct provider target counts its
   confidence up to 3, sets u and refreshes the epoch. A wrong target with
   confidence 0 is replaced by the new one, otherwise confidence counts down.
-* Without a provider, or with a wrong provider target, the shortest ITTAGE
-  table longer than the provider whose row is not useful gets the tag and
-  target with confidence 0 and u clear.
+* Without a provider, or with a wrong provider target, an ITTAGE table
+  longer than the provider whose row is not useful gets the tag and target
+  with confidence 0 and u clear. It is the shortest such table, except that
+  every second allocation takes the next one where there is one. A pass bit
+  (reset 0) toggles on each allocation.
+
+Each ITTAGE table folds the path in its own way, so two paths that share a
+row in one table seldom share it in the others. Two dispatch contexts that
+still meet in the shortest free row would replace each other on every pass,
+because neither turns useful before the other comes back. The alternating
+allocation moves one of them to a longer table.
 
 The 2-bit epoch advances after every 2,048 training records, which ages
 every u bit at once. A row written four epochs ago looks useful again, and
