@@ -261,7 +261,10 @@ Unit tests
        page and window ends, the 2-byte extension, training that writes only
        changes, training during the reset sweep, far-target regions, two
        ways given one tag (the lookup takes the lowest way whole and the other
-       is cleared and stays clear)
+       is cleared and stays clear), and an indirect dispatch that follows a
+       13-op bytecode sequence, whose ITTAGE indices must repeat whenever the
+       last four ops repeat and which at most 10% of dispatches may miss after
+       warm-up (``bpu_interp_large``, ``bpu_interp_small``)
    * - ftq
      - every redirect kind, overrides of fetched blocks, rewinds, bypass, full
        queue, checkpoints, run-ahead lines, retire-through commit

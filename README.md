@@ -122,10 +122,10 @@ another target. Accuracy is measured after the first quarter of the program.
 | Returns predicted inside the shadow stack's window, recursion to depth 600 | at least 99% | 99.68% large, 99.54% small | `make test`, deep_large, deep_small |
 | Mispredicted branches, branches correlated with earlier ones | at most 5% | 0.44% large, 0.40% small (23.1% and 22.7% with TAGE off) | `make test`, correlate_large, correlate_small |
 | Mispredicted branches, loops with trip counts up to 32 | at most 5% | 3.08% large, 1.79% small (11.9% and 11.5% with TAGE off) | `make test`, trips_large, trips_small |
-| Mispredicted dispatch jumps, bytecode interpreter | at most 10% | 18.9% large, 91.9% small (93.8% and 95.0% with ITTAGE off) | `make test`, interp_large, interp_small (known) |
+| Mispredicted dispatch jumps, bytecode interpreter | at most 10% | 4.2% large, 2.9% small under the simulator, 6.3% and 4.1% under Verilator (94.4% and 95.0% with ITTAGE off) | `make test`, interp_large, interp_small |
 | Demand misses removed by the call-graph prefetcher, 2,000 functions over four I-caches | at least 60% | none (6,608 with it, 6,572 without, large) | `make test`, callgraph256_miss_reduction_large (known) |
 | Call-graph prefetches used | at least 50% | met in the large build; 34% in the small build | `make test`, callgraph256_cgp_on_large, callgraph128_cgp_on_small (known) |
-| Clock, unit synthesis estimate with wires | 2,500 ps | wh_cgp +257.8 ps, wh_ftq +2 ps; wh_bpu -97.7 ps, wh_ras -335.3 ps | `make synth-unit UNIT=...` |
+| Clock, unit synthesis estimate with wires | 2,500 ps | wh_cgp +257.8 ps, wh_ftq +2 ps; wh_bpu -79.8 ps, wh_ras -335.3 ps | `make synth-unit UNIT=...` |
 | Clock, whole large design, synthesis estimate with wires | 2,500 ps | missed by 102.4 ps (aligner F4 register to decoder F5); 527,522 cells, 164,205 µm² | `make synth` |
 | Line and branch coverage of the RTL, both builds | 90% each | not yet read for this RTL; 99.3% of lines and 98.9% of branches before the predictors, return stack and prefetcher | `make coverage` |
 
@@ -188,15 +188,13 @@ and `make ci` reports them without failing.
   call site to the next one retired, up to four deep, removed 1.2% of the
   misses and is not in the design. A way for call-graph requests to pass
   run-ahead at the I-cache, or MSHRs of their own, is the likely next step.
-- ITTAGE mispredicts 18.9% of the interpreter's dispatch jumps in the large
-  build and 91.9% in the small build, against 10%.
 - After an unwind the return stack mispredicts 4 returns before it predicts
   again, where the test plan allows 2 (shadow_unwind_large,
   shadow_unwind_small, shadow_call_before_commit_large). The mismatch records
   and counter match the reference.
-- Synthesis of the units misses 2,500 ps in wh_bpu by 97.7 ps (training
-  record through the predictor row update into the write queue, and the
-  restart into the TAGE RAM address) and in wh_ras by 335.3 ps (the override
+- Synthesis of the units misses 2,500 ps in wh_bpu by 79.8 ps (the restart
+  into the `call_pred` port, after two earlier attempts at the training and
+  TAGE address paths) and in wh_ras by 335.3 ps (the override
   and restart bypass of a pop, from `ovr_valid` to the checkpoint output,
   which holds a slot read and a shadow lookup between ports). A second
   attempt, which keeps a copy of the entry below in every slot and presents an
