@@ -232,9 +232,13 @@ got wrong, in the same form as above.
      - C
      - A slot matches only a real transfer of its kind and otherwise falls through, and the completing parcel of a split instruction redirects a slot that sits on it. Both are in F3, with two new assertions.
      - aligner/slot_none, aligner/slot_spill (both builds); callgraph256_btb_flip_large
-
    * - UPSET-1
      - A RAM upset that keeps parity gives an I-cache tag equal to another way's, so a lookup hits in two ways and the data of both are ORed into the packet. An upset in a BTB tag makes two ways match one block, and the duplicate stays until that block is trained with a changed entry.
      - C
      - An I-cache lookup that matches two ways is a tag error: no hit and no packet from it, every matching way invalidated, IC_TAG_PARITY logged, and the block refetched. A BTB lookup predicts from the lowest matching way alone and clears the others in the next idle port cycle. The one-match assertions now hold in runs without flips, and new ones check the outcome under upsets.
      - icache/dup_tag, icache/dup_tag_small; bpu/bpu_plant_large, bpu/bpu_plant_small; callgraph256_faults_large
+   * - ITTAGE-1
+     - The ITTAGE path history rotated instead of shifting, so it kept every taken transfer since reset and a dispatch jump never saw the same index twice in one context. The small build mispredicted 92% of an interpreter's dispatch jumps, close to its figure with ITTAGE off.
+     - M
+     - The path history is a shift register, so a transfer leaves it after eight more. Each table folds the path into its index in its own way, and every second allocation goes to the next free longer table, so two contexts that share a row in one table rarely share it in the others.
+     - bpu/bpu_interp_large, bpu/bpu_interp_small; interp_large, interp_small
