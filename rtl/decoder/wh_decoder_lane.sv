@@ -11,10 +11,13 @@ module wh_decoder_lane
     input wh_inst_t inst,
     /* verilator lint_on UNUSEDSIGNAL */
     output wh_uop_t uop,
-    output logic [VA_W-1:0] pc_imm_sum  // pc + immediate of any format, for fusion
+    output logic [VA_W-1:0] pc_imm_sum  // pc + U immediate, for AUIPC fusion
 );
 
   localparam int unsigned LEN_W = 4;
+  localparam int unsigned OFFSET_W = 21;  // widest direct offset (JAL)
+  localparam int unsigned UPPER_IMM_LO = 12;  // U immediate, bits 31:12
+  localparam int unsigned UPPER_IMM_HI = 32;
 
   // ---------------------------------------------------------------------------
   // EXPANSION
@@ -461,9 +464,104 @@ module wh_decoder_lane
     end
   end
 
-  assign pc_imm_sum = inst.pc + imm[VA_W-1:0];
   assign len = inst.rvc ? LEN_W'(2) : LEN_W'(4);
   assign next_pc = inst.pc + VA_W'(len);
+
+  // ---------------------------------------------------------------------------
+  // DIRECT TARGET
+  // ---------------------------------------------------------------------------
+  // The offset is taken from the raw bits by format, not from the decoded
+  // immediate, so the adder runs in parallel with the decode. The upper part
+  // is the PC's upper bits, incremented or decremented by the low carry.
+  logic [OFFSET_W-1:0] branch_offset;
+  logic [OFFSET_W-1:0] jump_offset;
+  logic [OFFSET_W-1:0] rvc_branch_offset;
+  logic [OFFSET_W-1:0] rvc_jump_offset;
+  logic [OFFSET_W-1:0] offset;
+  logic [OFFSET_W:0] offset_low;
+  logic [VA_W-1:OFFSET_W] pc_upper;
+  logic [VA_W-1:OFFSET_W] pc_upper_inc;
+  logic [VA_W-1:OFFSET_W] pc_upper_dec;
+  logic [VA_W-1:0] direct_target;
+  logic [11:0] rvc_jump_field;
+  logic [8:0] rvc_branch_field;
+  logic [12:0] branch_field;
+
+  assign branch_field = {inst.bits[31], inst.bits[7], inst.bits[30:25], inst.bits[11:8], 1'b0};
+  assign rvc_branch_field = {
+    inst.bits[12], inst.bits[6:5], inst.bits[2], inst.bits[11:10], inst.bits[4:3], 1'b0
+  };
+  assign rvc_jump_field = {
+    inst.bits[12],
+    inst.bits[8],
+    inst.bits[10:9],
+    inst.bits[6],
+    inst.bits[7],
+    inst.bits[2],
+    inst.bits[11],
+    inst.bits[5:3],
+    1'b0
+  };
+
+  assign branch_offset = OFFSET_W'($signed(branch_field));
+  assign jump_offset = {inst.bits[31], inst.bits[19:12], inst.bits[20], inst.bits[30:21], 1'b0};
+  assign rvc_branch_offset = OFFSET_W'($signed(rvc_branch_field));
+  assign rvc_jump_offset = OFFSET_W'($signed(rvc_jump_field));
+
+  // Format select
+  always_comb begin
+    unique case ({
+      inst.rvc, inst.rvc ? inst.bits[14] : inst.bits[3]
+    })
+      2'b00:   offset = branch_offset;
+      2'b01:   offset = jump_offset;
+      2'b10:   offset = rvc_jump_offset;
+      default: offset = rvc_branch_offset;
+    endcase
+  end
+
+  assign offset_low = {1'b0, inst.pc[OFFSET_W-1:0]} + {1'b0, offset};
+  assign pc_upper = inst.pc[VA_W-1:OFFSET_W];
+  assign pc_upper_inc = pc_upper + 1'b1;
+  assign pc_upper_dec = pc_upper - 1'b1;
+
+  always_comb begin
+    direct_target[OFFSET_W-1:0] = offset_low[OFFSET_W-1:0];
+    unique case ({
+      offset_low[OFFSET_W], offset[OFFSET_W-1]
+    })
+      2'b10:   direct_target[VA_W-1:OFFSET_W] = pc_upper_inc;
+      2'b01:   direct_target[VA_W-1:OFFSET_W] = pc_upper_dec;
+      default: direct_target[VA_W-1:OFFSET_W] = pc_upper;
+    endcase
+  end
+
+  // ---------------------------------------------------------------------------
+  // AUIPC SUM
+  // ---------------------------------------------------------------------------
+  logic [UPPER_IMM_HI-UPPER_IMM_LO-1:0] upper_imm;
+  logic [UPPER_IMM_HI-UPPER_IMM_LO:0] auipc_mid;
+  logic [VA_W-1:UPPER_IMM_HI] auipc_top;
+  logic [VA_W-1:UPPER_IMM_HI] auipc_top_inc;
+  logic [VA_W-1:UPPER_IMM_HI] auipc_top_dec;
+
+  assign upper_imm = inst.bits[UPPER_IMM_HI-1:UPPER_IMM_LO];
+  assign auipc_mid = {1'b0, inst.pc[UPPER_IMM_HI-1:UPPER_IMM_LO]} + {1'b0, upper_imm};
+  assign auipc_top = inst.pc[VA_W-1:UPPER_IMM_HI];
+  assign auipc_top_inc = auipc_top + 1'b1;
+  assign auipc_top_dec = auipc_top - 1'b1;
+
+  always_comb begin
+    pc_imm_sum[UPPER_IMM_LO-1:0] = inst.pc[UPPER_IMM_LO-1:0];
+    pc_imm_sum[UPPER_IMM_HI-1:UPPER_IMM_LO] = auipc_mid[UPPER_IMM_HI-UPPER_IMM_LO-1:0];
+    unique case ({
+      auipc_mid[UPPER_IMM_HI-UPPER_IMM_LO], inst.bits[31]
+    })
+      2'b10:   pc_imm_sum[VA_W-1:UPPER_IMM_HI] = auipc_top_inc;
+      2'b01:   pc_imm_sum[VA_W-1:UPPER_IMM_HI] = auipc_top_dec;
+      default: pc_imm_sum[VA_W-1:UPPER_IMM_HI] = auipc_top;
+    endcase
+  end
 
   // ---------------------------------------------------------------------------
   // MICRO-OP
@@ -502,7 +600,7 @@ module wh_decoder_lane
       uop.instr = raw;
       uop.imm = imm;
       uop.cfi = cfi;
-      uop.target = is_branch || is_jal ? pc_imm_sum : '0;
+      uop.target = is_branch || is_jal ? direct_target : '0;
       uop.pred_taken = inst.pred_taken;
       uop.pred_npc = inst.pred_taken ? inst.pred_npc : next_pc;
       uop.rm = has_rm ? funct3 : 3'b000;
@@ -545,6 +643,14 @@ module wh_decoder_lane
   // Lengths follow the compressed flag
   assert property (@(posedge clk) disable iff (!rst_n)
                    valid |-> uop.len == (inst.rvc ? LEN_W'(2) : LEN_W'(4)));
+
+  // The split adders agree with a plain sum of the decoded immediate
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   valid && !uop.exc_valid && (is_branch || is_jal)
+                   |-> uop.target == inst.pc + imm[VA_W-1:0]);
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   valid && !uop.exc_valid && uop.op == OP_AUIPC
+                   |-> pc_imm_sum == inst.pc + imm[VA_W-1:0]);
 
   // Only the low half of a compressed instruction is kept
   assert property (@(posedge clk) disable iff (!rst_n)
