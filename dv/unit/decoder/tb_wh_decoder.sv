@@ -247,6 +247,22 @@ module tb;
     };
   endfunction
 
+  function automatic logic [31:0] c_jump(logic [11:1] offset);
+    return {
+      16'h0,
+      3'b101,
+      offset[11],
+      offset[4],
+      offset[9:8],
+      offset[10],
+      offset[6],
+      offset[7],
+      offset[3:1],
+      offset[5],
+      2'b01
+    };
+  endfunction
+
   function automatic logic [31:0] c_load(bit dbl, int rd_prime, int rs1_prime,
                                          logic [4:0] offset_bits);
     return {
@@ -441,6 +457,39 @@ module tb;
         for (int n = 0; n < 4; n++) push(rand_reserved16(k));
       end
       end_block(coin());
+    end
+    drain();
+  endtask
+
+  // Direct targets and AUIPC sums whose carry or borrow crosses bit 21 or 32
+  task automatic directed_targets();
+    logic [VA_W-1:0] starts[$];
+    starts.push_back('0);
+    starts.push_back({{(VA_W - 6) {1'b1}}, 6'h00});
+    for (int rep = 0; rep < 6; rep++) begin
+      logic [VA_W-1:0] upper;
+      upper = rand_va();
+      starts.push_back({upper[VA_W-1:21], 21'h1f_ffc0});
+      starts.push_back({upper[VA_W-1:21], 21'h00_0010});
+      starts.push_back({upper[VA_W-1:32], 32'hffff_ffc0});
+      starts.push_back({upper[VA_W-1:32], 32'h0000_0010});
+    end
+
+    foreach (starts[s]) begin
+      for (int rep = 0; rep < 2; rep++) begin
+        int r = $urandom_range(31, 1);
+        begin_block(starts[s]);
+        push(a(OP_JAL, coin() ? 1 : 0, 0, 0, coin() ? 1048574 : -1048576), coin());
+        push(a(OP_JAL, 5, 0, 0, 2 * (int'($urandom_range(1048575, 0)) - 524288)));
+        push(a(coin() ? OP_BEQ : OP_BLTU, 0, r, 0, coin() ? 4094 : -4096), coin());
+        push(c_jump(coin() ? 11'h3ff : 11'h400), coin());
+        push(c_jump(11'($urandom)));
+        push(c_branch(coin(), $urandom_range(7, 0), {coin(), 7'($urandom)}), coin());
+        push(a(OP_AUIPC, r, 0, 0, coin() ? 32'h7fff_f000 : 32'h8000_0000), coin());
+        push(a(OP_AUIPC, r, 0, 0, int'($urandom)));
+        push(a(OP_JALR, r, r, 0, rand_imm12()));
+        end_block(coin());
+      end
     end
     drain();
   endtask
@@ -841,6 +890,7 @@ module tb;
     bubble_pct = 0;
     directed_rvc();
     directed_illegal();
+    directed_targets();
     ready_pct = 60;
     directed_fusion();
     random_phase(RANDOM_BLOCKS / 4, 100, 0, 0, 35, 1'b1);
