@@ -487,6 +487,16 @@ F5 expands compressed instructions and decodes each lane. F6 fuses adjacent
 lanes and compacts the group. The micro-op queue takes a group when it has
 room for a full one and delivers up to DELIVER_W micro-ops a cycle.
 
+The direct target of a branch or jump is formed in F5 without waiting for the
+decode. Each lane picks the offset field by format from the raw bits (B, J,
+CB or CJ, told apart by the compressed flag and one opcode bit) and adds it
+to PC bits 20:0. The upper PC bits are incremented when that sum carries out
+and the offset is positive, and decremented when it does not carry and the
+offset is negative. The decode then only chooses whether the target is kept.
+The AUIPC sum used by AUIPC-JALR fusion is split the same way at bit 32. We
+do this because a plain 48-bit adder after the decode missed the period on
+the path from the aligner's output register to F5 in the full design.
+
 Call-graph prefetcher
 ~~~~~~~~~~~~~~~~~~~~~
 
