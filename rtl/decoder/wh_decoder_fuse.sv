@@ -110,16 +110,34 @@ module wh_decoder_fuse
   // ---------------------------------------------------------------------------
   // FUSED MICRO-OPS
   // ---------------------------------------------------------------------------
-  localparam int unsigned UPPER_W = XLEN - 12;
+  localparam int unsigned LOW_W = 12;  // I immediate
+  localparam int unsigned UPPER_W = XLEN - LOW_W;
 
   wh_uop_t merged[LANES];
   logic [UPPER_W-1:0] address_upper[PAIRS];
+  logic [LOW_W:0] jump_low[PAIRS];
+  logic [VA_W-1:LOW_W] jump_upper[PAIRS];
+  logic [VA_W-1:0] jump_target[PAIRS];
 
   // The U immediate has a zero low part and the I immediate is a sign-extended
   // 12 bits, so their sum only decrements the upper part.
   always_comb begin
     for (int i = 0; i < PAIRS; i++) begin
       address_upper[i] = lane_uop[i].imm[XLEN-1:12] - UPPER_W'(lane_uop[i+1].imm[11]);
+    end
+  end
+
+  // AUIPC-JALR target. The AUIPC sum's upper bits only move by one, so they
+  // are stepped by the low carry instead of sitting behind a 48-bit adder.
+  always_comb begin
+    for (int i = 0; i < PAIRS; i++) begin
+      jump_low[i] = {1'b0, lane_sum[i][LOW_W-1:0]} + {1'b0, lane_uop[i+1].imm[LOW_W-1:0]};
+      jump_upper[i] = (VA_W - LOW_W)'(step_by_one(
+        VA_W'(lane_sum[i][VA_W-1:LOW_W]),
+        jump_low[i][LOW_W] && !lane_uop[i+1].imm[LOW_W-1],
+        !jump_low[i][LOW_W] && lane_uop[i+1].imm[LOW_W-1]
+      ));
+      jump_target[i] = {jump_upper[i], jump_low[i][LOW_W-1:0]};
     end
   end
 
@@ -157,7 +175,7 @@ module wh_decoder_fuse
             merged[i].imm = {address_upper[i], lane_uop[i+1].imm[11:0]};
             if (pair_kind[i] == FUSE_AUIPC_JALR) begin
               merged[i].cfi = is_link(lane_uop[i].rd.idx) ? CFI_CALL : CFI_JUMP;
-              merged[i].target = lane_sum[i] + lane_uop[i+1].imm[VA_W-1:0];
+              merged[i].target = jump_target[i];
             end
           end
         endcase
@@ -217,6 +235,11 @@ module wh_decoder_fuse
                                                      FUSE_AUIPC_LOAD}
                      |-> lane_uop[i].imm[11:0] == '0
                      && lane_uop[i+1].imm[XLEN-1:11] == {(XLEN - 11) {lane_uop[i+1].imm[11]}});
+
+    // The split AUIPC-JALR target agrees with a plain sum
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     lead[i] && pair_kind[i] == FUSE_AUIPC_JALR
+                     |-> jump_target[i] == lane_sum[i] + lane_uop[i+1].imm[VA_W-1:0]);
 
     // A fused micro-op never carries an exception
     assert property (@(posedge clk) disable iff (!rst_n) lead[i] |-> !merged[i].exc_valid);

@@ -472,7 +472,7 @@ module wh_decoder_lane
   // ---------------------------------------------------------------------------
   // The offset is taken from the raw bits by format, not from the decoded
   // immediate, so the adder runs in parallel with the decode. The upper part
-  // is the PC's upper bits, incremented or decremented by the low carry.
+  // is the PC's upper bits, stepped by one from the low carry and the sign.
   logic [OFFSET_W-1:0] branch_offset;
   logic [OFFSET_W-1:0] jump_offset;
   logic [OFFSET_W-1:0] rvc_branch_offset;
@@ -480,8 +480,6 @@ module wh_decoder_lane
   logic [OFFSET_W-1:0] offset;
   logic [OFFSET_W:0] offset_low;
   logic [VA_W-1:OFFSET_W] pc_upper;
-  logic [VA_W-1:OFFSET_W] pc_upper_inc;
-  logic [VA_W-1:OFFSET_W] pc_upper_dec;
   logic [VA_W-1:0] direct_target;
   logic [11:0] rvc_jump_field;
   logic [8:0] rvc_branch_field;
@@ -522,19 +520,12 @@ module wh_decoder_lane
 
   assign offset_low = {1'b0, inst.pc[OFFSET_W-1:0]} + {1'b0, offset};
   assign pc_upper = inst.pc[VA_W-1:OFFSET_W];
-  assign pc_upper_inc = pc_upper + 1'b1;
-  assign pc_upper_dec = pc_upper - 1'b1;
-
-  always_comb begin
-    direct_target[OFFSET_W-1:0] = offset_low[OFFSET_W-1:0];
-    unique case ({
-      offset_low[OFFSET_W], offset[OFFSET_W-1]
-    })
-      2'b10:   direct_target[VA_W-1:OFFSET_W] = pc_upper_inc;
-      2'b01:   direct_target[VA_W-1:OFFSET_W] = pc_upper_dec;
-      default: direct_target[VA_W-1:OFFSET_W] = pc_upper;
-    endcase
-  end
+  assign direct_target[OFFSET_W-1:0] = offset_low[OFFSET_W-1:0];
+  assign direct_target[VA_W-1:OFFSET_W] = (VA_W - OFFSET_W)'(step_by_one(
+      VA_W'(pc_upper),
+      offset_low[OFFSET_W] && !offset[OFFSET_W-1],
+      !offset_low[OFFSET_W] && offset[OFFSET_W-1]
+  ));
 
   // ---------------------------------------------------------------------------
   // AUIPC SUM
@@ -542,26 +533,17 @@ module wh_decoder_lane
   logic [UPPER_IMM_HI-UPPER_IMM_LO-1:0] upper_imm;
   logic [UPPER_IMM_HI-UPPER_IMM_LO:0] auipc_mid;
   logic [VA_W-1:UPPER_IMM_HI] auipc_top;
-  logic [VA_W-1:UPPER_IMM_HI] auipc_top_inc;
-  logic [VA_W-1:UPPER_IMM_HI] auipc_top_dec;
 
   assign upper_imm = inst.bits[UPPER_IMM_HI-1:UPPER_IMM_LO];
   assign auipc_mid = {1'b0, inst.pc[UPPER_IMM_HI-1:UPPER_IMM_LO]} + {1'b0, upper_imm};
   assign auipc_top = inst.pc[VA_W-1:UPPER_IMM_HI];
-  assign auipc_top_inc = auipc_top + 1'b1;
-  assign auipc_top_dec = auipc_top - 1'b1;
-
-  always_comb begin
-    pc_imm_sum[UPPER_IMM_LO-1:0] = inst.pc[UPPER_IMM_LO-1:0];
-    pc_imm_sum[UPPER_IMM_HI-1:UPPER_IMM_LO] = auipc_mid[UPPER_IMM_HI-UPPER_IMM_LO-1:0];
-    unique case ({
-      auipc_mid[UPPER_IMM_HI-UPPER_IMM_LO], inst.bits[31]
-    })
-      2'b10:   pc_imm_sum[VA_W-1:UPPER_IMM_HI] = auipc_top_inc;
-      2'b01:   pc_imm_sum[VA_W-1:UPPER_IMM_HI] = auipc_top_dec;
-      default: pc_imm_sum[VA_W-1:UPPER_IMM_HI] = auipc_top;
-    endcase
-  end
+  assign pc_imm_sum[UPPER_IMM_LO-1:0] = inst.pc[UPPER_IMM_LO-1:0];
+  assign pc_imm_sum[UPPER_IMM_HI-1:UPPER_IMM_LO] = auipc_mid[UPPER_IMM_HI-UPPER_IMM_LO-1:0];
+  assign pc_imm_sum[VA_W-1:UPPER_IMM_HI] = (VA_W - UPPER_IMM_HI)'(step_by_one(
+      VA_W'(auipc_top),
+      auipc_mid[UPPER_IMM_HI-UPPER_IMM_LO] && !upper_imm[UPPER_IMM_HI-UPPER_IMM_LO-1],
+      !auipc_mid[UPPER_IMM_HI-UPPER_IMM_LO] && upper_imm[UPPER_IMM_HI-UPPER_IMM_LO-1]
+  ));
 
   // ---------------------------------------------------------------------------
   // MICRO-OP

@@ -1,5 +1,6 @@
 // Opcodes, encoders and decode controls shared by the decoder's submodules.
 package wh_decoder_pkg;
+  import wh_pkg::VA_W;
 
   // ---------------------------------------------------------------------------
   // WIDTHS
@@ -93,6 +94,27 @@ package wh_decoder_pkg;
 
   function automatic logic [INSTR_W-1:0] enc_j(logic [20:1] offset, logic [4:0] rd);
     return {offset[20], offset[10:1], offset[11], offset[19:12], rd, OPC_JAL};
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // CARRY SELECT
+  // ---------------------------------------------------------------------------
+  // Adds one (up) or subtracts one (down) by flipping the trailing ones or
+  // zeros. It is written as masks rather than with + and - so that synthesis
+  // does not fold the step back into the carry chain of the low adder. Up
+  // and down must not both be set, and a narrower value is zero-extended.
+  function automatic logic [VA_W-1:0] step_by_one(logic [VA_W-1:0] value, logic up, logic down);
+    logic [VA_W-1:0] flip;
+    logic ones;
+    logic zeros;
+    ones  = 1'b1;
+    zeros = 1'b1;
+    for (int i = 0; i < VA_W; i++) begin
+      flip[i] = (up && ones) || (down && zeros);
+      ones = ones && value[i];
+      zeros = zeros && !value[i];
+    end
+    return value ^ flip;
   endfunction
 
   // Return-address-stack link registers
