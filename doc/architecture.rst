@@ -493,9 +493,14 @@ CB or CJ, told apart by the compressed flag and one opcode bit) and adds it
 to PC bits 20:0. The upper PC bits are incremented when that sum carries out
 and the offset is positive, and decremented when it does not carry and the
 offset is negative. The decode then only chooses whether the target is kept.
-The AUIPC sum used by AUIPC-JALR fusion is split the same way at bit 32. We
-do this because a plain 48-bit adder after the decode missed the period on
-the path from the aligner's output register to F5 in the full design.
+The AUIPC sum used by AUIPC-JALR fusion is split the same way at bit 32, and
+F6 adds the JALR's I immediate to its low 12 bits only. We do this because a
+plain 48-bit adder after the decode missed the period on the path from the
+aligner's output register to F5 in the full design.
+
+The step of the upper bits is written as a flip of the trailing ones (up) or
+zeros (down) rather than with an adder, because synthesis otherwise merges
+the selected increment and decrement back into one long carry chain.
 
 Call-graph prefetcher
 ~~~~~~~~~~~~~~~~~~~~~
