@@ -284,7 +284,9 @@ Unit tests
        early-redirect case, C.ADDIW, throughput, the held-parcel signal
    * - decoder
      - every compressed form, reserved encodings, every fusion idiom and its
-       near misses, random words against an independent decode table
+       near misses, random words against an independent decode table, and
+       direct targets and AUIPC sums from PCs on both sides of the bit 21 and
+       bit 32 carries and at both ends of the address space
    * - uopq, recovery, regs, ram
      - queue order under flushes; source priority and the watchdog hang with
        a full FTQ; the register map, log and counters; the RAM tiling, and

@@ -126,7 +126,7 @@ another target. Accuracy is measured after the first quarter of the program.
 | Demand misses removed by the call-graph prefetcher, 2,000 functions over four I-caches | at least 60% | none (6,608 with it, 6,572 without, large) | `make test`, callgraph256_miss_reduction_large (known) |
 | Call-graph prefetches used | at least 50% | met in the large build; 34% in the small build | `make test`, callgraph256_cgp_on_large, callgraph128_cgp_on_small (known) |
 | Clock, unit synthesis estimate with wires | 2,500 ps | wh_cgp +257.8 ps, wh_ftq +2 ps; wh_bpu -79.8 ps, wh_ras -335.3 ps | `make synth-unit UNIT=...` |
-| Clock, whole large design, synthesis estimate with wires | 2,500 ps | missed by 102.4 ps (aligner F4 register to decoder F5); 527,522 cells, 164,205 µm² | `make synth` |
+| Clock, whole large design, synthesis estimate with wires | 2,500 ps | missed by 36.8 ps (BPU P2 register to the FTQ's fetch pointer); 532,400 cells, 164,502 µm² | `make synth` |
 | Line and branch coverage of the RTL, both builds | 90% each | not yet read for this RTL; 99.3% of lines and 98.9% of branches before the predictors, return stack and prefetcher | `make coverage` |
 
 Units laid out one by one (one configuration and one constraint file; the
@@ -201,11 +201,13 @@ and `make ci` reports them without failing.
   override from the flops a cycle later, reached -166.2 ps, but its bounded
   proof did not finish within the 600 s limit, so it is not in the design.
 - Synthesis of the whole large design (`make synth`) misses 2,500 ps by
-  102.4 ps in its layout estimate: the aligner's F4 register to the decoder's
-  F5 (-102.4 ps), paths into the FTQ's fetch pointer (-92.1 ps) and the
-  redirect into the return stack's restart registers (-26.8 ps). Before
-  repair, the fill beat's parity tree into the I-cache data macros shows
-  -1,499 ps from its unbuffered fan-out.
+  36.8 ps in its layout estimate, on paths from the BPU's P2 register into the
+  FTQ's fetch pointer. The aligner-to-decoder path that missed by 102.4 ps
+  before the decoder's target adders were split no longer shows among the
+  worst paths, but the estimate lists only the four worst register paths, so
+  its own slack there is not measured. Before repair, the fill beat's parity
+  tree into the I-cache data macros shows -1,499 ps from its unbuffered
+  fan-out.
 - Some redirects in other programs take up to 10 cycles in the large build
   and 11 in the small build to the first micro-op (correlate_small), where
   the 10-cycle limit is asserted only by cfi_redirect_latency_large.
