@@ -2,22 +2,22 @@ Wetterhorn-IFU microarchitecture
 ================================
 
 The front end is decoupled. The branch prediction unit (BPU) runs ahead of
-fetch and writes fetch blocks into the fetch target queue (FTQ). Fetch drains
-the FTQ in program order through the ITLB, the instruction cache, the aligner
-and the decoder, and writes the micro-op queue, whose read side is the
-delivery port. The FTQ also sends run-ahead line requests to the I-cache fill
-buffers, and the call-graph prefetcher requests the lines of predicted
-callees and their return sites. Recovery control owns every flush and every
-restart.
+fetch and writes fetch blocks into the fetch target queue (FTQ). Two paths
+drain the FTQ in program order. The I-cache path goes through the ITLB, the
+instruction cache, the aligner and the decoder. The micro-op cache path reads
+decoded lines that the I-cache path built earlier. Both write the micro-op
+queue, whose read side is the delivery port. The FTQ also sends run-ahead line
+requests to the I-cache fill buffers, and the call-graph prefetcher requests
+the lines of predicted callees and their return sites. Recovery control owns
+every flush and every restart.
 
 ::
 
    redirect, commit --> wh_recovery --> flush, restart to every unit
-   wh_bpu (uBTB, BTB, TAGE, ITTAGE) --> wh_ftq --+--> wh_itlb + wh_icache --> wh_aligner --> wh_decoder --> wh_uop_queue --> delivery
+   wh_bpu (uBTB, BTB, TAGE, ITTAGE) --> wh_ftq --+--> wh_uop_cache ------------------------------------------+
+                                                 +--> wh_itlb + wh_icache --> wh_aligner --> wh_decoder ---+--> wh_uop_queue --> delivery
                                             +--> run-ahead --> wh_icache MSHRs --> AXI read
    wh_bpu call at P3, wh_ftq retired blocks --> wh_cgp --> wh_icache MSHRs
-
-The micro-op cache is later work (see the README's known issues).
 
 Units
 -----
@@ -33,7 +33,8 @@ wh_cgp         call-site table, footprint learning, prefetch queues,        tabl
                throttle
 wh_aligner     predecode, boundaries, split instructions, early redirect    flops
 wh_decoder     decode lanes, fusion                                         none
-wh_uop_queue   in-order output queue                                        flops
+wh_uop_cache   decoded lines, lookup pipeline, line build, path switching   RAMs, valid bits in flops
+wh_uop_queue   in-order output queue, one write port for both paths         flops
 wh_recovery    redirect arbitration, FENCE.I, SFENCE.VMA, watchdog          flops
 wh_ras         speculative return stack, shadow call stack                  slots in flops, shadow in RAM
 wh_ifu         top level                                                    none
@@ -64,6 +65,8 @@ fill MSHRs (prefetch cap)   16 (8)                    8 (4)
 call-graph table            2,048 (512 x 4 ways)      512 (128 x 4 ways)
 main BTB                    2,048 sets x 4 ways       512 sets x 4 ways
 uBTB                        64                        64
+micro-op cache              64 sets x 8 ways          32 sets x 4 ways
+                            (4,096 micro-ops)         (1,024 micro-ops)
 bimodal table               8,192                     4,096
 TAGE tagged tables          6 x 1,024 per slot        4 x 512 per slot
 ITTAGE tables               4 x 256                   4 x 128
@@ -117,11 +120,17 @@ F4        compaction of up to DECODE_W instructions from one or two blocks;
           early-redirect compare
 F5, F6    decode lanes; fusion and compaction
 then      micro-op queue write, visible at the delivery port a cycle later
+U0        FTQ fetch pointer (bypassed from P1, as F0 is); lookup address at the
+          restart point; ITLB CAM lookup in micro-op mode; tag RAMs read
+U1        tag compare against the registered PA, tag parity; hit way's data
+          RAM read
+U2        data parity, cut at the block end, prediction check, next offset
+U3        micro-op queue write, visible at the delivery port a cycle later
 ========= =====================================================================
 
 A backend redirect arrives in cycle 0. P1 runs at the target in cycle 1 with
-F0 bypassed from it, so the first micro-op reaches the delivery port in cycle
-9 on an I-cache hit.
+F0 and U0 bypassed from it, so the first micro-op reaches the delivery port in
+cycle 5 on a micro-op cache hit and in cycle 9 on an I-cache hit.
 
 Direction and indirect predictors
 ---------------------------------
@@ -365,6 +374,10 @@ between fetch and BPU.
   pointers restart at the first dropped block.
 * A predecode redirect cuts k like a mispredict. The fetch pointer restarts at
   k+1, because k is already fetched.
+* A block that a mispredict or predecode redirect cut is fetched again only
+  by a refetch or watchdog rewind to a restart point inside it, and then as
+  cut, ending at the redirecting transfer with its resolved direction and
+  target. The uncut copy could end inside that instruction or run past it.
 * An override of k rewrites it and rolls the BPU pointer back to k+1. If fetch
   has read k, the copy of k in the I-cache stages takes the new block in
   place, fetch goes on at k+1, and recovery flushes only younger blocks. The
@@ -487,6 +500,122 @@ F5 expands compressed instructions and decodes each lane. F6 fuses adjacent
 lanes and compacts the group. The micro-op queue takes a group when it has
 room for a full one and delivers up to DELIVER_W micro-ops a cycle.
 
+Micro-op cache
+~~~~~~~~~~~~~~
+
+The micro-op cache holds up to 8 micro-ops of consecutive instructions of one
+block per line. A line is keyed by the physical address of its first
+instruction and indexed by VA[11:6] (large) or VA[10:6] (small), which lie in
+the page offset. It stores, for every micro-op, its byte offset in the line,
+its length and kind, the decoded fields, and the distance from the transfer to
+its direct target, so that one line serves every virtual alias of its code.
+Tags and lines sit in one-read, one-write RAMs per way, each with parity
+(one bit per tag, one per micro-op slot and one for the count). Valid bits are
+flops and are reset.
+
+Both paths write the queue through one port in restart-point order. The
+restart point is the block and byte offset after the last micro-op written,
+as recovery tracks it. We keep these rules:
+
+* Lookups use the restart point, never the block start. A block that starts
+  inside the previous block's last instruction is looked up 2 bytes in.
+* A hit is cut at the current block's end. An end that falls inside a fused
+  micro-op is a miss, because delivering the pair would run its second
+  instruction twice and cutting it would lose the first.
+* The offset of the next block is computed at every hit from the kept
+  micro-ops (end of the last kept instruction minus the block's end), never
+  from a flag fixed when the line was built, because one line serves blocks
+  with different ends.
+* Before the queue write, a predicted-taken slot must sit on a transfer of the
+  predicted kind, and a direct transfer must have the predicted target.
+  Otherwise the lookup is a miss. The micro-op path skips predecode, and the
+  backend resolves only control transfers, so without this check a BTB entry
+  trained by another process would deliver an ordinary instruction as a taken
+  jump and the wrong path would commit.
+* A block that needs more than one line looks them up one after another at
+  the next instruction address.
+* A line never holds an instruction that crosses a page. Its second half was
+  translated separately, and an SFENCE.VMA would not reach it.
+
+For every block it delivers, the micro-op path sends the FTQ the predecode
+summary that the aligner would have sent: the first two transfers with their
+offsets, kinds, lengths and direct targets, and the conditional-branch mask.
+It is built from the kept micro-ops and summed over both lines of a long
+block. Without it a block from the micro-op cache trains as if it held no
+transfer, so its BTB entry wears out and a loop branch mispredicts on every
+pass. When both paths send a summary in the same cycle, the micro-op path's
+is kept.
+
+U0 cannot wait for U2 to learn where the next lookup starts, so it predicts
+it. A 256-entry table, tagged with VA[14:9], gives the distance from a lookup
+address to the next lookup, learned at every hit. A second table, filled from
+the I-cache path, tells whether a block's first instruction starts 2 bytes in.
+U3 writes an entry only when it continues the restart point. A wrong guess
+costs a refetch at the restart point, which stays in micro-op mode.
+
+Lines are built from the micro-ops that the I-cache path writes into the queue.
+The physical page of each block comes from the translation seen at its lookup
+on the I-cache path, kept for 16 blocks. A line starts at the first micro-op
+of a block or right after a full line, so it begins where a lookup will ask
+for it. It ends at the block end, when full, and before a page-crossing
+instruction. A block with a fault micro-op is not built from that micro-op on.
+A line whose tag matches a valid way (compared on an 8-bit fold held in flops)
+is not installed again. Up to two lines close in a cycle and install one per
+cycle.
+
+Path switching
+^^^^^^^^^^^^^^
+
+=========== ============================= =====================================
+Mode        Blocks go to                  Leaves when
+=========== ============================= =====================================
+I-cache     I-cache path; lookups count   UC_ENTER consecutive hits (0 acts as
+            hits                          1): micro-op mode
+probe       both paths                    the first block's lookup is written
+                                          (a refetch into micro-op mode) or
+                                          misses (I-cache)
+micro-op    micro-op cache                a miss at the restart point, a parity
+                                          error, a failed prediction check, an
+                                          ITLB miss or fault, UC_EN cleared
+=========== ============================= =====================================
+
+Every backend redirect enters the probe mode, so the first block after it is
+delivered from the micro-op cache in cycle 5 when it hits. The refetch that
+follows at the restart point drops the I-cache path's copies of the blocks
+after the probe, so no copy older than a later refetch point can reach the
+aligner.
+Leaving micro-op mode is a refetch at the restart point: recovery broadcasts a
+flush with source FL_REFETCH and the restart point, which the FTQ and the
+aligner handle as they handle the watchdog's. The I-cache path then walks and
+faults as before.
+
+Entering micro-op mode needs neither a refetch nor a drain. The micro-op path
+looks up nothing while the I-cache path still owes blocks it took, and U3
+writes only at the restart point, so delivery stays in program order. A group
+from the decoder that lies before the restart point is a copy that the micro-op
+path has already written and is dropped. In micro-op mode, once the I-cache
+path owes nothing, whatever it still holds is dropped. A group that starts
+before the restart point and ends after it is dropped with a refetch.
+
+An override of a block in U0 or U1 rewrites it in place, as in the I-cache
+stages. An override of a block in U2 drops the entry and refetches at the
+restart point.
+
+Inclusion and fences
+^^^^^^^^^^^^^^^^^^^^
+
+When an I-cache line loses its valid bit, ``uc_inval`` clears every line in
+the micro-op cache sets of that line and of the line before it, which may hold
+an instruction that ends in this one. A line being built in those sets is
+dropped. FENCE.I clears every valid bit, also against an install in the same
+cycle, and drops the line being built, so nothing delivered after a FENCE.I
+comes from code cached before it.
+
+A parity error invalidates the way (tag) or line (data), logs a UC_PARITY
+record with the physical address of the lookup, and the lookup misses.
+Parity is checked while PARITY_EN is set. UOPS_UC counts the micro-ops written
+from the micro-op path.
+
 Call-graph prefetcher
 ~~~~~~~~~~~~~~~~~~~~~
 
@@ -597,13 +726,15 @@ unused, so no window would close again and prefetch would stay off.
 Recovery and watchdog
 ~~~~~~~~~~~~~~~~~~~~~
 
-FENCE.I clears the I-cache valid bits, marks busy MSHRs stale and empties the
-run-ahead filter and the call-graph queues. SFENCE.VMA drops the matching ITLB entries and discards an
-in-flight walk's response. Both then redirect like any backend redirect.
+FENCE.I clears the I-cache and micro-op cache valid bits, marks busy MSHRs
+stale and empties the run-ahead filter and the call-graph queues. SFENCE.VMA
+drops the matching ITLB entries and discards an in-flight walk's response.
+Both then redirect like any backend redirect.
 
 The watchdog counts cycles in which nothing is delivered while something is
-owed (the fetch pointer is behind the BPU pointer, or the aligner holds a
-parcel), the micro-op queue has room, and nothing legitimate is pending: no
+owed (the fetch pointer is behind the BPU pointer, the aligner holds a
+parcel, or the micro-op path holds a lookup or a pending refetch), the
+micro-op queue has room, and nothing legitimate is pending: no
 fetch waiting on a fill, an MSHR or a walk. An FTQ-full or RAS-full stall
 counts as legitimate only while every FTQ block has been fetched. Otherwise a
 delivery hang would fill the FTQ and stop the count for good. At the limit it
@@ -617,6 +748,8 @@ Event                          Action                                       Logg
 ============================== ============================================ ========
 I-cache tag parity             that way invalidated, access is a miss       yes
 I-cache data parity            line invalidated, block fetched again        yes
+micro-op cache parity          way or line invalidated, delivery goes on    yes
+                               from the I-cache at the restart point
 demand fill bus error          access fault on the instruction that needed  yes
                                the line
 run-ahead or call-graph        nothing else                                 yes
@@ -627,35 +760,11 @@ predictor RAM upset            a misprediction, corrected by predecode or   no
                                the backend
 ============================== ============================================ ========
 
-Rules for the units still to come
----------------------------------
+Return stack rules
+------------------
 
-The micro-op cache is later work. The reviews of the plan settled rules
-that they must follow, and we keep them here so that the units are built to
-them.
-
-Micro-op cache
-~~~~~~~~~~~~~~
-
-The unit itself (``wh_uop_cache`` in ``rtl/uopc``) is built and has its own
-bench, but it is not yet connected at the top. These rules bind it.
-
-* A line stores, beside its micro-ops, the instruction boundaries, the kind of
-  every control transfer and its direct target. Before the queue write the
-  hit is compared with the block's prediction. A predicted-taken slot that
-  does not sit on a transfer of its kind, or a direct target that differs, is
-  treated as a miss at the restart point, so the I-cache path and predecode
-  correct it. Without this, a BTB entry trained by another process (or an
-  upset) makes the micro-op cache deliver an ordinary instruction as a taken
-  jump, and the wrong path commits, because the backend resolves only
-  control transfers.
-* A hit line is cut at the current block's end. A line is keyed by the
-  address of its first instruction, not by its block, so a later and shorter
-  block with that start may end inside the line. If the end falls inside a
-  fused micro-op, the lookup is a miss, because delivering the pair would run
-  its second instruction twice and cutting it would lose the first.
-* A line never holds a page-crossing instruction, lookups use the restart
-  point, and the first block after a backend redirect goes to both paths.
+The reviews of the plan settled rules for the return stack, and we keep them
+here with its design.
 
 Return stack
 ~~~~~~~~~~~~

@@ -35,13 +35,13 @@ M major (a budget or a recovery fails), m minor.
    * - 3
      - A line ends with an instruction that runs into the next block, whose lookup misses, and the I-cache path then decodes the second parcel as an instruction.
      - C
-     - A restart point (block and byte offset of the next instruction owed). Every restart resumes there, and the aligner drops the bytes before it. Micro-op cache lookups will use it too.
-     - aligner/split_restart_large; recovery/recovery_large_1; loops_watchdog_large, straight_watchdog_large; the micro-op cache side when it is built
+     - A restart point (block and byte offset of the next instruction owed). Every restart resumes there, and the aligner drops the bytes before it. Micro-op cache lookups use it, both paths write the queue only in restart-point order, and every switch is a refetch there.
+     - aligner/split_restart_large; recovery/recovery_large_1; loops_watchdog_large, straight_watchdog_large; uopc/uopc_restart_offset_large, uopc/uopc_restart_offset_small, uopc/uopc_page_cross_large
    * - 4
      - A page-crossing instruction cached in a micro-op line survives an SFENCE.VMA that unmaps its second page.
      - C
-     - A micro-op line never holds a page-crossing instruction (a rule of the micro-op cache).
-     - not yet: the micro-op cache is not built
+     - A micro-op line never holds a page-crossing instruction; the line ends before it.
+     - uopc/uopc_page_cross_large, uopc/uopc_page_cross_small (the instruction never comes from the micro-op cache); the SFENCE.VMA half by the I-cache path's rvc_split_sfence_crossing_large
    * - 5
      - Two misses to one set pick the same victim, or a stale fill writes a way refilled since FENCE.I, so a valid tag sits over another line's bytes.
      - C
@@ -65,8 +65,8 @@ M major (a budget or a recovery fails), m minor.
    * - 9
      - After a redirect in I-cache mode, a target that hits the micro-op cache waits for the hit count and misses the 6-cycle figure.
      - M
-     - The first block after a backend redirect goes to both paths (a rule of the micro-op cache).
-     - not yet: the micro-op cache is not built
+     - The first block after a backend redirect goes to both paths; a hit is written in cycle 4 and enters micro-op mode.
+     - calls_redirect_latency_uc_large (every redirect to a hot target within 6 cycles); cfi_redirect_latency_uc_large, known: 6 of 46 redirects to a hot target take 9 cycles from the I-cache path; cfi_redirect_latency_large (limit 10 on the I-cache path)
    * - 10
      - Stages held the ITLB CAM with the tag compare, and boundary finding with compaction, beyond the 2.5 ns stage; eight 32-bit instructions decoded as 6 + 2.
      - M
@@ -100,13 +100,13 @@ M major (a budget or a recovery fails), m minor.
    * - R2-1
      - A BTB entry trained by another process predicts a taken jump on an ordinary instruction. The micro-op cache path skips predecode, so the wrong instructions after it are delivered and never corrected.
      - C
-     - Micro-op lines will store boundaries, transfer kinds and direct targets and compare them with the prediction; a disagreement is a miss at the restart point. The rule stands in the microarchitecture notes.
-     - not yet: the micro-op cache is not built; on the I-cache path, aligner/slot_non_cfi_large covers the same prediction
+     - Micro-op lines store boundaries, transfer kinds and direct targets. A predicted-taken slot must be the last kept micro-op and a transfer of the predicted kind and target, and a direct jump anywhere else is a miss at the restart point.
+     - uopc/uopc_pred_check_large, uopc/uopc_pred_check_small; on the I-cache path, aligner/slot_non_cfi_large
    * - R2-2
      - A cached fused pair straddles the end of a later, shorter block with the same start, so an instruction runs twice or is lost.
      - C
-     - A hit line will be cut at the block's end, and an end inside a fused micro-op is a miss.
-     - not yet: the micro-op cache is not built
+     - A hit line is cut at the block's end, and an end inside a fused micro-op is a miss.
+     - uopc/uopc_fused_cut_large, uopc/uopc_fused_cut_small
    * - R2-3
      - A delivery hang fills the FTQ; the FTQ-full stall then stops the watchdog for good.
      - M
@@ -148,8 +148,8 @@ findings.
    * - 16
      - A 32-bit branch at S+30 is predicted taken, so the line keyed S is built from block [S,S+34). Later the branch is predicted not taken, the block is [S,S+32), the line hits and is cut after the branch, and the next block restarts at offset 0, so its second parcel is decoded as an instruction. The mirror case drops the target's first instruction.
      - C
-     - UOPC_16_FIX
-     - UOPC_16_TEST
+     - The next block's offset is computed at every hit from the kept micro-ops: end of the last kept instruction minus the block's end.
+     - uopc/uopc_restart_offset_large, uopc/uopc_restart_offset_small (both directions)
    * - 17
      - A return retires in the same cycle as a FENCE.I redirect of the next block. Its shadow-stack pop still waits for training, so the speculative depth is set one too deep and later returns read the wrong shadow entry.
      - C

@@ -83,6 +83,13 @@ first micro-op after a redirect is the instruction at its target. Micro-ops
 are speculative. After a mispredict the backend discards the wrong-path
 micro-ops it holds itself.
 
+Micro-ops come from the I-cache path or, while UC_EN is set, from the
+micro-op cache. Both give the same struct for the same instruction and
+prediction, so the stream does not show which path delivered it, apart from
+timing and the UOPS_IC and UOPS_UC counters. The first micro-op after a
+redirect is at the delivery port in cycle 5 when its block hits the micro-op
+cache, and in cycle 9 when it hits the I-cache (the redirect in cycle 0).
+
 Micro-op format
 ~~~~~~~~~~~~~~~
 
@@ -471,7 +478,8 @@ BUILD           7:0                 FETCH_BYTES, fetch window in bytes
 BUILD           11:8                DECODE_W, instructions decoded per cycle
 BUILD           15:12               DELIVER_W, micro-ops delivered per cycle
 BUILD           23:16               PF_CAP_MAX, the build's call-graph MSHR cap
-CTRL            0       1           UC_EN, micro-op cache
+CTRL            0       1           UC_EN, micro-op cache; 0 delivers from the
+                                    I-cache path only
 CTRL            1       1           CGP_EN, call-graph prefetcher
 CTRL            2       1           FTQ_PF_EN, FTQ run-ahead
 CTRL            3       1           TAGE_EN
@@ -481,7 +489,8 @@ CTRL            6       1           WD_EN, watchdog
 CTRL            7       1           IRQ_EN, error interrupt
 CTRL            8       1           RAS_EN, return stack
 WD_LIMIT        15:0    1024        LIMIT
-UC_ENTER        3:0     4           HITS
+UC_ENTER        3:0     4           HITS, consecutive lookup hits on the I-cache
+                                    path before micro-op mode; 0 acts as 1
 PF_CAP          7:0     PF_CAP_MAX  CAP
 THR_WINDOW      15:0    256         WINDOW, throttle window
 THR_LEVEL       15:0    64          LO, low throttle threshold
@@ -524,8 +533,8 @@ Kind                Value Event                                        Address
 IC_TAG_PARITY       1     tag parity error in a fetch lookup           physical line address
 IC_DATA_PARITY      2     data parity error in a fetch lookup          physical line address
 UC_PARITY           3     parity error in a micro-op cache lookup      physical address of
-                                                                   the line's first
-                                                                   instruction
+                                                                       the line's first
+                                                                       instruction
 DEMAND_BUS          4     SLVERR or DECERR on a fill that a fetch      physical line address
                           waited on, right path or wrong
 PREFETCH_BUS        5     SLVERR or DECERR on a run-ahead or           physical line address

@@ -152,6 +152,29 @@ module wh_ifu
   logic ftq_full;
   logic ftq_owed;
 
+  // Micro-op cache
+  logic ic_fetch_valid;
+  logic ic_fetch_ready;
+  logic uc_itlb_own;
+  logic uc_itlb_req_valid;
+  logic [VA_W-1:0] uc_itlb_req_va;
+  logic uc_itlb_req_hi_fault;
+  logic ic_itlb_req_valid;
+  logic [VA_W-1:0] ic_itlb_req_va;
+  logic ic_itlb_req_hi_fault;
+  logic uc_ic_wr_en;
+  logic uc_ic_drop;
+  logic [CFG.deliver_w-1:0] uc_wr_valid;
+  uop_t uc_wr_uop[CFG.deliver_w];
+  logic uc_refetch_valid;
+  wh_ftq_ptr_t uc_refetch_ptr;
+  logic [BLOCK_OFF_W:0] uc_refetch_off;
+  logic uc_busy;
+  wh_err_t uc_err;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [3:0] uc_uops_written;  // the queue's own count is used
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // Translation
   logic itlb_dm_req_valid;
   logic [VA_W-1:0] itlb_dm_req_va;
@@ -172,10 +195,7 @@ module wh_ifu
   logic ic_ev_pf_issued;
   logic ic_ev_pf_used;
   logic [1:0] ic_ev_pf_dropped;
-  // The micro-op cache that takes the inclusion port is not built yet.
-  /* verilator lint_off UNUSEDSIGNAL */
   wh_ic_inval_t [1:0] ic_uc_inval;
-  /* verilator lint_on UNUSEDSIGNAL */
   wh_cgp_events_t ic_cgp_ev;
 
   // Call-graph prefetch requests
@@ -193,12 +213,27 @@ module wh_ifu
   logic pd_valid;
   wh_ftq_ptr_t pd_ptr;
   wh_pd_info_t pd;
+  logic uc_pd_valid;
+  wh_ftq_ptr_t uc_pd_ptr;
+  wh_pd_info_t uc_pd;
+  logic ftq_pd_valid;
+  wh_ftq_ptr_t ftq_pd_ptr;
+  wh_pd_info_t ftq_pd;
+
+  // The micro-op path's summary wins a collision, because in micro-op mode
+  // the aligner sees only copies that are dropped.
+  assign ftq_pd_valid = uc_pd_valid || pd_valid;
+  assign ftq_pd_ptr = uc_pd_valid ? uc_pd_ptr : pd_ptr;
+  assign ftq_pd = uc_pd_valid ? uc_pd : pd;
   logic aligner_holds_parcel;
 
   // Decoder to micro-op queue
   logic [CFG.decode_w-1:0] dec_valid;
   uop_t dec_uop[CFG.decode_w];
   logic dec_ready;
+  logic [CFG.deliver_w-1:0] uq_wr_valid;
+  uop_t uq_wr_uop[CFG.deliver_w];
+  logic uq_wr_ready;
   logic uq_wr_fire;
   logic [3:0] uq_wr_written;
   wh_ftq_ptr_t uq_wr_last_ptr;
@@ -234,6 +269,9 @@ module wh_ifu
       .pd_redirect(pd_redirect),
       .bpu_ovr_valid(ftq_ovr_valid),
       .bpu_ovr_ptr(ftq_ovr_ptr),
+      .uc_refetch_valid(uc_refetch_valid),
+      .uc_refetch_ptr(uc_refetch_ptr),
+      .uc_refetch_off(uc_refetch_off),
       .uq_wr_fire(uq_wr_fire),
       .uq_wr_last_ptr(uq_wr_last_ptr),
       .uq_wr_last_end(uq_wr_last_end),
@@ -245,6 +283,7 @@ module wh_ifu
       .ic_demand_wait(ic_demand_wait),
       .itlb_walk_busy(itlb_walk_busy),
       .ras_full_stall(ras_full_stall),
+      .uc_busy(uc_busy),
       .wd_en(settings.wd_en),
       .wd_limit(settings.wd_limit),
       .flush(flush),
@@ -359,9 +398,9 @@ module wh_ifu
       .ra_valid(ra_valid),
       .ra_ready(ra_ready),
       .ra_req(ra_req),
-      .pd_valid(pd_valid),
-      .pd_ptr(pd_ptr),
-      .pd(pd),
+      .pd_valid(ftq_pd_valid),
+      .pd_ptr(ftq_pd_ptr),
+      .pd(ftq_pd),
       .full(ftq_full),
       .owed(ftq_owed)
   );
@@ -393,6 +432,63 @@ module wh_ifu
       .walk_rsp_valid(walk_rsp_valid),
       .walk_rsp(walk_rsp),
       .walk_busy(itlb_walk_busy)
+  );
+
+  // The micro-op cache owns the demand port in micro-op mode, when the I-cache
+  // takes no blocks.
+  assign itlb_dm_req_valid = uc_itlb_own ? uc_itlb_req_valid : ic_itlb_req_valid;
+  assign itlb_dm_req_va = uc_itlb_own ? uc_itlb_req_va : ic_itlb_req_va;
+  assign itlb_dm_req_hi_fault = uc_itlb_own ? uc_itlb_req_hi_fault : ic_itlb_req_hi_fault;
+
+  // ---------------------------------------------------------------------------
+  // MICRO-OP CACHE
+  // ---------------------------------------------------------------------------
+  wh_uop_cache #(
+      .CFG  (CFG),
+      .IN_W (CFG.decode_w),
+      .uop_t(uop_t)
+  ) u_uop_cache (
+      .clk(clk),
+      .rst_n(rst_sync_n),
+      .flush(flush),
+      .fence_i(fence_i),
+      .uc_en(settings.uc_en),
+      .parity_en(settings.parity_en),
+      .uc_enter(settings.uc_enter),
+      .fetch_valid(fetch_valid),
+      .fetch_ready(fetch_ready),
+      .fetch_ptr(fetch_ptr),
+      .fetch_block(fetch_block),
+      .ic_fetch_valid(ic_fetch_valid),
+      .ic_fetch_ready(ic_fetch_ready),
+      .ovr_valid(ftq_ovr_valid),
+      .ovr_ptr(ftq_ovr_ptr),
+      .ovr_block(ftq_ovr_block),
+      .itlb_own(uc_itlb_own),
+      .itlb_req_valid(uc_itlb_req_valid),
+      .itlb_req_va(uc_itlb_req_va),
+      .itlb_req_hi_fault(uc_itlb_req_hi_fault),
+      .itlb_rsp(itlb_dm_rsp),
+      .ic_uop_valid(dec_valid),
+      .ic_uop(dec_uop),
+      .ic_wr_en(uc_ic_wr_en),
+      .ic_drop(uc_ic_drop),
+      .uq_ready(uq_wr_ready),
+      .uq_wr_fire(uq_wr_fire),
+      .uq_wr_last_ptr(uq_wr_last_ptr),
+      .uq_wr_last_end(uq_wr_last_end),
+      .wr_valid(uc_wr_valid),
+      .wr_uop(uc_wr_uop),
+      .ic_inval(ic_uc_inval),
+      .refetch_valid(uc_refetch_valid),
+      .refetch_ptr(uc_refetch_ptr),
+      .refetch_off(uc_refetch_off),
+      .busy(uc_busy),
+      .pd_valid(uc_pd_valid),
+      .pd_ptr(uc_pd_ptr),
+      .pd(uc_pd),
+      .err(uc_err),
+      .uops_written(uc_uops_written)
   );
 
   // ---------------------------------------------------------------------------
@@ -440,16 +536,16 @@ module wh_ifu
       .priv(priv),
       .parity_en(settings.parity_en),
       .pf_cap(cgp_pf_cap),
-      .fetch_valid(fetch_valid),
-      .fetch_ready(fetch_ready),
+      .fetch_valid(ic_fetch_valid),
+      .fetch_ready(ic_fetch_ready),
       .fetch_ptr(fetch_ptr),
       .fetch_block(fetch_block),
       .ovr_valid(ftq_ovr_valid),
       .ovr_ptr(ftq_ovr_ptr),
       .ovr_block(ftq_ovr_block),
-      .itlb_dm_req_valid(itlb_dm_req_valid),
-      .itlb_dm_req_va(itlb_dm_req_va),
-      .itlb_dm_req_hi_fault(itlb_dm_req_hi_fault),
+      .itlb_dm_req_valid(ic_itlb_req_valid),
+      .itlb_dm_req_va(ic_itlb_req_va),
+      .itlb_dm_req_hi_fault(ic_itlb_req_hi_fault),
       .itlb_dm_rsp(itlb_dm_rsp),
       .itlb_walk_busy(itlb_walk_busy),
       .ra_valid(ra_valid && settings.ftq_pf_en),
@@ -530,17 +626,32 @@ module wh_ifu
   // ---------------------------------------------------------------------------
   // MICRO-OP QUEUE
   // ---------------------------------------------------------------------------
+  // One write port for both paths. The decoder is held while the micro-op
+  // cache writes or refetches, and drained into nothing in micro-op mode.
+  always_comb begin
+    for (int j = 0; j < CFG.deliver_w; j++) begin
+      uq_wr_valid[j] = uc_wr_valid[j];
+      uq_wr_uop[j]   = uc_wr_uop[j];
+      if (j < CFG.decode_w && uc_wr_valid == '0) begin
+        uq_wr_valid[j] = dec_valid[j] && uc_ic_wr_en;
+        uq_wr_uop[j]   = dec_uop[j];
+      end
+    end
+  end
+
+  assign dec_ready = uc_ic_wr_en ? uq_wr_ready : uc_ic_drop;
+
   wh_uop_queue #(
       .CFG  (CFG),
-      .WR_W (CFG.decode_w),
+      .WR_W (CFG.deliver_w),
       .uop_t(uop_t)
   ) u_uop_queue (
       .clk(clk),
       .rst_n(rst_sync_n),
       .flush(flush),
-      .wr_valid(dec_valid),
-      .wr_uop(dec_uop),
-      .wr_ready(dec_ready),
+      .wr_valid(uq_wr_valid),
+      .wr_uop(uq_wr_uop),
+      .wr_ready(uq_wr_ready),
       .wr_fire(uq_wr_fire),
       .wr_written(uq_wr_written),
       .wr_last_ptr(uq_wr_last_ptr),
@@ -578,13 +689,14 @@ module wh_ifu
 
   assign reg_err[0] = ic_err;
   assign reg_err[1] = wd_err;
-  assign reg_err[2] = '0;
+  assign reg_err[2] = uc_err;
   assign reg_err[3] = ras_err;
 
   always_comb begin
     perf = '0;
     perf.block = ftq_wr_valid && ftq_wr_ready;
-    perf.uops_ic = uq_wr_written;
+    perf.uops_ic = (uc_wr_valid == '0) ? uq_wr_written : 4'd0;
+    perf.uops_uc = (uc_wr_valid == '0) ? 4'd0 : uq_wr_written;
     perf.demand_miss = ic_ev_demand_miss;
     perf.pf_issued = ic_ev_pf_issued;
     perf.pf_used = ic_ev_pf_used;

@@ -3,6 +3,7 @@ bpu/wh_bpu_pkg.sv
 aligner/wh_aligner_pkg.sv
 decoder/wh_decoder_pkg.sv
 common/wh_ram_pkg.sv
+uopc/wh_uop_cache_pkg.sv
 common/wh_ram_1rw.sv
 common/wh_ram_1r1w.sv
 common/wh_reset_sync.sv
@@ -49,6 +50,9 @@ decoder/wh_decoder_fp.sv
 decoder/wh_decoder_lane.sv
 decoder/wh_decoder_fuse.sv
 decoder/wh_decoder.sv
+uopc/wh_uop_cache_array.sv
+uopc/wh_uop_cache_build.sv
+uopc/wh_uop_cache.sv
 uopq/wh_uop_queue.sv
 recovery/wh_recovery.sv
 regs/wh_regs_errlog.sv

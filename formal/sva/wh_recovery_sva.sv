@@ -14,6 +14,9 @@ module wh_recovery_sva
     input wh_pd_redirect_t pd_redirect,
     input logic bpu_ovr_valid,
     input wh_ftq_ptr_t bpu_ovr_ptr,
+    input logic uc_refetch_valid,
+    input wh_ftq_ptr_t uc_refetch_ptr,
+    input logic [BLOCK_OFF_W:0] uc_refetch_off,
     input logic uq_wr_fire,
     input wh_ftq_ptr_t uq_wr_last_ptr,
     input logic [BLOCK_OFF_W:0] uq_wr_last_end,
@@ -25,6 +28,7 @@ module wh_recovery_sva
     input logic ic_demand_wait,
     input logic itlb_walk_busy,
     input logic ras_full_stall,
+    input logic uc_busy,
     input wh_flush_t flush,
     input wh_restart_t restart,
     input wh_sfence_t sfence,
@@ -56,6 +60,7 @@ module wh_recovery_sva
   logic wd_expect;
   logic any_redirect;
   logic take_backend;
+  logic take_refetch;
   logic take_predecode;
   logic take_override;
 
@@ -69,16 +74,18 @@ module wh_recovery_sva
   logic [RUN_W-1:0] limit;
 
   assign limit = (wd_limit == '0) ? RUN_W'(1) : wd_limit;
-  assign wd_holds = wd_en && (ftq_owed || aligner_holds_parcel) && uq_room && !uq_wr_fire &&
+  assign wd_holds = wd_en && (ftq_owed || aligner_holds_parcel || uc_busy) && uq_room && !uq_wr_fire &&
       !uq_deliver_fire;
   assign wd_pause = ic_demand_wait || itlb_walk_busy || ((ftq_full || ras_full_stall) && !ftq_owed);
   assign wd_counts = wd_holds && !wd_pause;
   assign wd_expect = wd_en && !boot_q && !redirect_valid && run_q >= limit;
   assign any_redirect = boot_q || redirect_valid || wd_err.valid || pd_redirect_valid;
   assign take_backend = !boot_q && redirect_valid;
-  assign take_predecode = !boot_q && !redirect_valid && !wd_err.valid && pd_redirect_valid;
-  assign take_override = !boot_q && !redirect_valid && !wd_err.valid && !pd_redirect_valid &&
-      bpu_ovr_valid;
+  assign take_refetch = !boot_q && !redirect_valid && !wd_err.valid && uc_refetch_valid;
+  assign take_predecode = !boot_q && !redirect_valid && !wd_err.valid && !uc_refetch_valid &&
+      pd_redirect_valid;
+  assign take_override = !boot_q && !redirect_valid && !wd_err.valid && !uc_refetch_valid &&
+      !pd_redirect_valid && bpu_ovr_valid;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -94,6 +101,9 @@ module wh_recovery_sva
       end else if (redirect_valid) begin
         point_ptr_q <= backend_first;
         point_off_q <= '0;
+      end else if (take_refetch) begin
+        point_ptr_q <= uc_refetch_ptr;
+        point_off_q <= uc_refetch_off;
       end else if (uq_wr_fire) begin
         point_ptr_q <= uq_wr_last_ptr;
         point_off_q <= uq_wr_last_end;
@@ -127,6 +137,10 @@ module wh_recovery_sva
     wd_expect || (wd_err.valid && !boot_q && !redirect_valid) |-> flush.valid && !flush.all && flush.src == FL_WATCHDOG &&
         flush.ptr == point_ptr_q && flush.off == point_off_q && !restart.valid &&
         wd_err.valid && wd_err.kind == ERR_WATCHDOG);
+  sva_rec_refetch :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    take_refetch |-> flush.valid && !flush.all && flush.src == FL_REFETCH &&
+        flush.ptr == uc_refetch_ptr && flush.off == uc_refetch_off && !restart.valid);
   sva_rec_predecode :
   assert property (@(posedge clk) disable iff (!rst_n)
     take_predecode |-> flush.valid && !flush.all && flush.src == FL_PREDECODE &&
@@ -144,7 +158,8 @@ module wh_recovery_sva
         !wd_err.valid);
   sva_rec_quiet :
   assert property (@(posedge clk) disable iff (!rst_n)
-    !boot_q && !redirect_valid && !wd_err.valid && !pd_redirect_valid && !bpu_ovr_valid |->
+    !boot_q && !redirect_valid && !wd_err.valid && !uc_refetch_valid && !pd_redirect_valid &&
+        !bpu_ovr_valid |->
         !flush.valid && !restart.valid && !wd_err.valid);
 
   // Restart goes with a backend or predecode flush only

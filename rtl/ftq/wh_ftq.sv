@@ -195,7 +195,24 @@ module wh_ftq
   assign bypass = fetch_empty && wr_valid && wr_ready && !ovr_valid;
   assign fetch_valid = !fetch_empty || bypass;
   assign fetch_ptr = fch_q;
-  assign fetch_block = fetch_empty ? wr_block : blk_q[ptr_idx(fch_q)];
+  // A block that a restart cut is fetched again only by a rewind to a restart
+  // point inside it. It must then be fetched as cut, because the uncut copy
+  // can end inside the redirecting instruction or run past it.
+  always_comb begin
+    idx_t fch_idx;
+    fch_idx = ptr_idx(fch_q);
+    fetch_block = fetch_empty ? wr_block : blk_q[fch_idx];
+    if (!fetch_empty && mis_q[fch_idx]) begin
+      fetch_block.len = len_q[fch_idx];
+      fetch_block.taken = outcome_q[fch_idx].taken;
+      fetch_block.cfi_off = outcome_q[fch_idx].off;
+      fetch_block.cfi_kind = outcome_q[fch_idx].cfi;
+      fetch_block.target = outcome_q[fch_idx].target;
+      fetch_block.br_valid = blk_q[fch_idx].br_valid &&
+          (blk_q[fch_idx].br_off < outcome_q[fch_idx].off ||
+           (blk_q[fch_idx].br_off == outcome_q[fch_idx].off && !outcome_q[fch_idx].taken));
+    end
+  end
   assign fetch_fire = fetch_valid && fetch_ready;
   assign owed = !fetch_empty;
 

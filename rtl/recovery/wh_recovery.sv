@@ -16,6 +16,9 @@ module wh_recovery
     input wh_pd_redirect_t pd_redirect,
     input logic bpu_ovr_valid,
     input wh_ftq_ptr_t bpu_ovr_ptr,
+    input logic uc_refetch_valid,  // hand delivery over at the restart point
+    input wh_ftq_ptr_t uc_refetch_ptr,
+    input logic [BLOCK_OFF_W:0] uc_refetch_off,
 
     // Micro-op queue progress
     input logic uq_wr_fire,
@@ -31,6 +34,7 @@ module wh_recovery
     input logic ic_demand_wait,
     input logic itlb_walk_busy,
     input logic ras_full_stall,
+    input logic uc_busy,
 
     // Watchdog settings from the register block
     input logic wd_en,
@@ -95,6 +99,7 @@ module wh_recovery
   logic take_boot;
   logic take_backend;
   logic take_watchdog;
+  logic take_refetch;
   logic take_predecode;
   logic take_override;
 
@@ -114,12 +119,17 @@ module wh_recovery
   assign wd_limit_eff = (wd_limit == '0) ? WD_W'(1) : wd_limit;
   assign wd_fire = wd_en && wd_count_q >= wd_limit_eff;
 
-  // Priority: reset, backend, watchdog, predecode, override
+  // Priority: reset, backend, watchdog, refetch, predecode, override. A
+  // predecode redirect lost to a refetch is raised again when its block is
+  // fetched again.
+  logic refetch_or_higher;
   assign take_boot = boot_q;
   assign take_backend = !take_boot && backend;
   assign take_watchdog = !take_boot && !backend && wd_fire;
-  assign take_predecode = !take_boot && !backend && !wd_fire && pd_redirect_valid;
-  assign take_override = !take_boot && !backend && !wd_fire && !pd_redirect_valid && bpu_ovr_valid;
+  assign take_refetch = !take_boot && !backend && !wd_fire && uc_refetch_valid;
+  assign refetch_or_higher = take_boot || backend || wd_fire || uc_refetch_valid;
+  assign take_predecode = !refetch_or_higher && pd_redirect_valid;
+  assign take_override = !refetch_or_higher && !pd_redirect_valid && bpu_ovr_valid;
 
   // ---------------------------------------------------------------------------
   // FLUSH AND RESTART
@@ -160,6 +170,11 @@ module wh_recovery
       flush.src   = FL_WATCHDOG;
       flush.ptr   = point_ptr_q;
       flush.off   = point_off_q;
+    end else if (take_refetch) begin
+      flush.valid = 1'b1;
+      flush.src   = FL_REFETCH;
+      flush.ptr   = uc_refetch_ptr;
+      flush.off   = uc_refetch_off;
     end else if (take_predecode) begin
       flush.valid = 1'b1;
       flush.src = FL_PREDECODE;
@@ -232,6 +247,9 @@ module wh_recovery
     end else if (take_backend) begin
       point_ptr_q <= backend_next_ptr;
       point_off_q <= '0;
+    end else if (take_refetch) begin
+      point_ptr_q <= uc_refetch_ptr;
+      point_off_q <= uc_refetch_off;
     end else if (uq_wr_fire) begin
       point_ptr_q <= uq_wr_last_ptr;
       point_off_q <= uq_wr_last_end;
@@ -249,7 +267,7 @@ module wh_recovery
   logic wd_progress;
   logic wd_clear;
 
-  assign wd_owed = ftq_owed || aligner_holds_parcel;
+  assign wd_owed = ftq_owed || aligner_holds_parcel || uc_busy;
   assign wd_pending = ic_demand_wait || itlb_walk_busy || ((ftq_full || ras_full_stall) && !ftq_owed);
   assign wd_progress = uq_wr_fire || uq_deliver_fire;
   assign wd_clear = take_boot || take_backend || take_watchdog || take_predecode || wd_progress ||
@@ -279,11 +297,19 @@ module wh_recovery
   /* verilator lint_off SYNCASYNCNET */
   a_one_source :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
-      {take_boot, take_backend, take_watchdog, take_predecode, take_override}
+      {take_boot, take_backend, take_watchdog, take_refetch, take_predecode, take_override}
   ));
   a_flush_iff_source :
   assert property (@(posedge clk) disable iff (!rst_n)
-    flush.valid == (take_boot || take_backend || take_watchdog || take_predecode || take_override));
+    flush.valid == (take_boot || take_backend || take_watchdog || take_refetch || take_predecode ||
+                    take_override));
+  a_refetch_at_point :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    take_refetch |-> (uc_refetch_ptr == point_ptr_q && uc_refetch_off == point_off_q) ||
+        (uc_refetch_ptr == ptr_inc(point_ptr_q) && uc_refetch_off == '0));
+  a_refetch_ptr_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    uc_refetch_valid |-> 32'(uc_refetch_ptr[FTQ_IDX_W-1:0]) < FTQ_ENTRIES);
   a_restart_with_flush :
   assert property (@(posedge clk) disable iff (!rst_n)
     restart.valid == (flush.valid && (flush.src == FL_BACKEND || flush.src == FL_PREDECODE)));

@@ -641,6 +641,19 @@ module tb_ftq;
     if (fetch_valid) begin
       wh_block_t exp_blk;
       exp_blk = exp_bypass ? wr_block : m_blk[slot(m_fch)];
+      // A block that a mispredict or predecode redirect cut is fetched again,
+      // after a rewind, as cut: the redirecting transfer ends it.
+      if (!exp_bypass && m_mis[slot(m_fch)]) begin
+        int s;
+        s = slot(m_fch);
+        exp_blk.len = 6'(m_len[s]);
+        exp_blk.taken = m_mis_taken[s];
+        exp_blk.cfi_off = m_mis_off[s];
+        exp_blk.cfi_kind = m_mis_cfi[s];
+        exp_blk.target = m_mis_target[s];
+        exp_blk.br_valid = m_blk[s].br_valid && (m_blk[s].br_off < m_mis_off[s] ||
+                           (m_blk[s].br_off == m_mis_off[s] && !m_mis_taken[s]));
+      end
       if (fetch_ptr !== ptr_of(m_fch))
         fail($sformatf("fetch_ptr %0h, expected block %0d", fetch_ptr, m_fch));
       if (fetch_block !== exp_blk) fail($sformatf("fetch_block of block %0d", m_fch));

@@ -32,6 +32,10 @@ module tb_recovery;
   logic ic_demand_wait;
   logic itlb_walk_busy;
   logic ras_full_stall;
+  logic uc_refetch_valid;
+  wh_ftq_ptr_t uc_refetch_ptr;
+  logic [BLOCK_OFF_W:0] uc_refetch_off;
+  logic uc_busy;
   wh_flush_t flush;
   wh_restart_t restart;
   wh_sfence_t sfence;
@@ -54,6 +58,9 @@ module tb_recovery;
       .pd_redirect(pd_redirect),
       .bpu_ovr_valid(bpu_ovr_valid),
       .bpu_ovr_ptr(bpu_ovr_ptr),
+      .uc_refetch_valid(uc_refetch_valid),
+      .uc_refetch_ptr(uc_refetch_ptr),
+      .uc_refetch_off(uc_refetch_off),
       .uq_wr_fire(uq_wr_fire),
       .uq_wr_last_ptr(uq_wr_last_ptr),
       .uq_wr_last_end(uq_wr_last_end),
@@ -65,6 +72,7 @@ module tb_recovery;
       .ic_demand_wait(ic_demand_wait),
       .itlb_walk_busy(itlb_walk_busy),
       .ras_full_stall(ras_full_stall),
+      .uc_busy(uc_busy),
       .wd_en(1'b1),
       .wd_limit(16'd1024),
       .flush(flush),
@@ -96,6 +104,9 @@ module tb_recovery;
     pd_redirect = '0;
     bpu_ovr_valid = 1'b0;
     bpu_ovr_ptr = '0;
+    uc_refetch_valid = 1'b0;
+    uc_refetch_ptr = '0;
+    uc_refetch_off = '0;
     uq_wr_fire = 1'b0;
     uq_wr_last_ptr = '0;
     uq_wr_last_end = '0;
@@ -145,6 +156,7 @@ module tb_recovery;
     ic_demand_wait = 1'b0;
     itlb_walk_busy = 1'b0;
     ras_full_stall = 1'b0;
+    uc_busy = 1'b0;
     repeat (3) @(posedge clk);
     @(negedge clk);
     rst_n = 1'b1;
@@ -287,7 +299,57 @@ module tb_recovery;
     run_until_watchdog(3 * WD_LIMIT, waited);
     check(waited == WD_LIMIT + 1, $sformatf("watchdog after progress: %0d cycles", waited));
 
+    // A micro-op cache refetch at the restart point beats predecode and an
+    // override, loses to a backend redirect, and moves nothing but the fetch
+    // side.
+    uq_wr_fire = 1'b1;
+    uq_wr_last_ptr = 7'h0e;
+    uq_wr_last_end = 7'd34;
+    @(negedge clk);
+    idle_inputs();
+    uc_refetch_valid = 1'b1;
+    uc_refetch_ptr = 7'h0e;
+    uc_refetch_off = 7'd34;
+    pd_redirect_valid = 1'b1;
+    pd_redirect.ptr = 7'h0f;
+    bpu_ovr_valid = 1'b1;
+    bpu_ovr_ptr = 7'h10;
+    @(posedge clk);
+    check(flush.valid && !flush.all && flush.src == FL_REFETCH && flush.ptr == 7'h0e &&
+          flush.off == 7'd34, "refetch flush at the restart point");
+    check(!restart.valid && !wd_err.valid && !fence_i && !sfence.valid, "refetch side effects");
+    @(negedge clk);
+    pd_redirect_valid = 1'b0;
+    bpu_ovr_valid = 1'b0;
+    redirect_valid = 1'b1;
+    redirect.cause = RD_MISPREDICT;
+    redirect.ftq_ptr = 7'h0e;
+    redirect.ftq_off = 6'd4;
+    redirect.priv = PRIV_M;
+    @(posedge clk);
+    check(flush.src == FL_BACKEND && flush.all, "backend beats a refetch");
+    @(negedge clk);
+    idle_inputs();
+
+    // Blocks held by the micro-op path are owed, so a hang there is caught.
+    uc_busy = 1'b1;
+    run_until_watchdog(3 * WD_LIMIT, waited);
+    check(waited == WD_LIMIT + 1, $sformatf("hang in the micro-op path: %0d cycles", waited));
+    check(fired_ptr == 7'h0f && fired_off == 7'd0, "watchdog after a mispredict restarts at k+1");
+
+    // A refetch in the cycle the watchdog fires loses to it.
+    run_until_watchdog(WD_LIMIT, waited);
+    check(waited < 0, "watchdog fired early");
+    uc_refetch_valid = 1'b1;
+    uc_refetch_ptr = 7'h0f;
+    @(posedge clk);
+    check(flush.src == FL_WATCHDOG && wd_err.valid, "watchdog beats a refetch");
+    @(negedge clk);
+    idle_inputs();
+    uc_busy = 1'b0;
+
     // A backend redirect in the firing cycle wins.
+    ftq_owed = 1'b1;
     run_until_watchdog(WD_LIMIT - 1, waited);
     redirect_valid = 1'b1;
     redirect.cause = RD_TRAP;

@@ -6,7 +6,7 @@ module tb_uop_queue;
   // CONFIGURATION
   // ---------------------------------------------------------------------------
   localparam wh_cfg_t CFG = WH_CFG_BUILD;
-  localparam int unsigned WR_W = CFG.decode_w;
+  localparam int unsigned WR_W = CFG.deliver_w;  // the top shares one port between both paths
   localparam int unsigned DW = CFG.deliver_w;
   localparam int unsigned DEPTH = CFG.uopq_entries;
   localparam int unsigned CYCLES = 40000;

@@ -5,8 +5,9 @@ branch prediction unit with a uBTB, a main BTB, a TAGE direction predictor, an
 ITTAGE indirect predictor and a return stack backed by a shadow call stack
 runs ahead of fetch and fills a fetch target queue. Fetch drains it through an
 ITLB, a non-blocking instruction cache with an AXI4 fill port, a predecoder
-and aligner and a multi-wide decoder with fusion, and writes a micro-op queue
-whose read side is the delivery port. FTQ run-ahead and a call-graph
+and aligner and a multi-wide decoder with fusion, or from a micro-op cache
+built from the decoder's output, and writes a micro-op queue whose read side
+is the delivery port. FTQ run-ahead and a call-graph
 prefetcher fill the I-cache ahead of demand. Recovery control owns every flush
 and restart, and an APB register block holds the settings, an error log and
 event counters.
@@ -14,7 +15,8 @@ event counters.
 ```
  redirect, commit --> recovery --> flush and restart to every unit
  bpu (uBTB, BTB, TAGE, ITTAGE) <--> ras (speculative stack, shadow call stack)
- bpu --> ftq --+--> itlb + icache --> aligner --> decoder --> uop queue --> delivery
+ bpu --> ftq --+--> uop cache ---------------------------------+
+               +--> itlb + icache --> aligner --> decoder ---+--> uop queue --> delivery
                +--> run-ahead ------+
  bpu calls --> call-graph prefetcher +--> icache MSHRs --> AXI4 read
  ftq retired blocks --> training of bpu, ras, call-graph prefetcher
@@ -57,6 +59,10 @@ over 128, 512). Both target 400 MHz in ASAP7. The interface is specified in
 - Call-graph prefetcher: 2,048 call sites with callee and return-site
   footprints, lookahead on predicted calls, return-directed prefetch, and an
   accuracy throttle that never closes below one MSHR.
+- Micro-op cache of 4,096 micro-ops (8-way, 8 per line, physically tagged,
+  parity on every line), built from the decoder's output, looked up at the
+  restart point, checked against the block's prediction, inclusive of the
+  I-cache, with hysteresis between the two delivery paths.
 - Predecode of the whole window, split instructions across blocks, lines and
   pages, the restart point, compaction from two blocks, and early redirects.
 - 6-wide RV64GC decode (RV64IMAFDC, Zicsr, Zifencei) into the micro-op
