@@ -22,6 +22,7 @@ bpu/wh_bpu.sv
 ras/wh_ras_shadow.sv
 ras/wh_ras.sv
 ftq/wh_ftq_meta.sv
+ftq/wh_ftq_pd_merge.sv
 ftq/wh_ftq.sv
 itlb/wh_itlb_port.sv
 itlb/wh_itlb.sv

@@ -56,6 +56,7 @@ module wh_ftq
   localparam int unsigned CNT_W = FTQ_IDX_W + 1;
   localparam int unsigned LINE_W = VA_W - LINE_OFF_W;
   localparam int unsigned PD_W = $bits(wh_pd_info_t);
+  localparam int unsigned PD_MERGE_DEPTH = 4;  // recent blocks whose summary can be merged
 
   typedef logic [IDX_W-1:0] idx_t;
   typedef logic [CNT_W-1:0] cnt_t;
@@ -134,6 +135,8 @@ module wh_ftq
   logic [ENTRIES-1:0] mis_q;
   logic [ENTRIES-1:0] pd_have_q;
   logic [ENTRIES-1:0] meta_have_q;
+  idx_t wr_idx;
+  idx_t ovr_idx;
 
   // ---------------------------------------------------------------------------
   // REDIRECT DECODE
@@ -414,6 +417,27 @@ module wh_ftq
       ovr_ptr, pd_ptr, head_q
   ));
 
+  // A block that both paths deliver in parts gets a summary from each. The
+  // later one covers only its own part, so it is merged with the earlier one
+  // rather than written over it. Training would otherwise lose the block's
+  // first transfers, and the BTB entry with them the history bits they add.
+  wh_pd_info_t pd_merged;
+
+  wh_ftq_pd_merge #(
+      .DEPTH(PD_MERGE_DEPTH)
+  ) u_pd_merge (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(pd_keep),
+      .in_ptr(pd_ptr),
+      .in_pd(pd),
+      .clr_a_valid(wr_take),
+      .clr_a_idx(FTQ_IDX_W'(wr_idx)),
+      .clr_b_valid(ovr_take),
+      .clr_b_idx(FTQ_IDX_W'(ovr_idx)),
+      .out_pd(pd_merged)
+  );
+
   wh_ram_1r1w #(
       .DEPTH(ENTRIES),
       .WIDTH(PD_W)
@@ -424,7 +448,7 @@ module wh_ftq
       .rdata(t1_pd_raw),
       .we(pd_keep),
       .waddr(ptr_idx(pd_ptr)),
-      .wdata(pd)
+      .wdata(pd_merged)
   );
 
   // ---------------------------------------------------------------------------
@@ -566,8 +590,6 @@ module wh_ftq
   // ---------------------------------------------------------------------------
   // ENTRY UPDATE
   // ---------------------------------------------------------------------------
-  idx_t wr_idx;
-  idx_t ovr_idx;
   idx_t rst_idx;
   outcome_t rst_outcome;
 
