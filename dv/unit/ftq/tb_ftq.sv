@@ -111,6 +111,18 @@ module tb_ftq;
   logic [VA_W-1:0] m_mis_target[N];
   bit m_pd_have[N];
   wh_pd_info_t m_pd[N];
+
+  // Summary merging
+  localparam int MERGE_DEPTH = 4;
+  typedef struct {
+    int off;
+    wh_cfi_e kind;
+    logic [VA_W-1:0] target;
+    logic [3:0] len;
+  } xfer_t;
+  int m_recent[MERGE_DEPTH];
+  bit m_recent_valid[MERGE_DEPTH] = '{default: 0};
+  int m_recent_next = 0;
   bit m_meta_have[N];
   logic [BPU_META_W-1:0] m_meta[N];
   logic [BPU_CKPT_W-1:0] m_ckpt[N];
@@ -167,6 +179,7 @@ module tb_ftq;
   int n_buffered = 0;
   int n_forwarded = 0;
   int n_pd = 0;
+  int n_pd_merged = 0;
 
   // Phase knobs, in percent
   int p_write = 80;
@@ -229,19 +242,100 @@ module tb_ftq;
     return b;
   endfunction
 
+  // Summaries as predecode sends them: transfers in address order, unused
+  // fields zero.
   function automatic wh_pd_info_t random_pd();
     wh_pd_info_t p;
+    int first;
+    p = '0;
     p.br_mask = 17'($urandom());
-    p.cfi_valid = 2'($urandom());
-    p.cfi_off[0] = 6'($urandom());
-    p.cfi_off[1] = 6'($urandom());
-    p.cfi_kind[0] = wh_cfi_e'($urandom() % 8);
-    p.cfi_kind[1] = wh_cfi_e'($urandom() % 8);
-    p.cfi_target[0] = {rand32(), rand32()};
-    p.cfi_target[1] = {rand32(), rand32()};
-    p.cfi_len[0] = 4'($urandom());
-    p.cfi_len[1] = 4'($urandom());
+    first = $urandom() % 24;
+    p.cfi_off[0] = 6'(first);
+    p.cfi_off[1] = 6'(first + 1 + $urandom() % 8);
+    for (int i = 0; i < 2; i++) begin
+      p.cfi_kind[i] = wh_cfi_e'($urandom() % 8);
+      p.cfi_target[i] = {rand32(), rand32()};
+      p.cfi_len[i] = 4'($urandom());
+    end
+    case ($urandom() % 3)
+      0: p.cfi_valid = 2'b00;
+      1: p.cfi_valid = 2'b01;
+      default: p.cfi_valid = 2'b11;
+    endcase
+    for (int i = 0; i < 2; i++) begin
+      if (!p.cfi_valid[i]) begin
+        p.cfi_off[i] = '0;
+        p.cfi_kind[i] = CFI_NONE;
+        p.cfi_target[i] = '0;
+        p.cfi_len[i] = '0;
+      end
+    end
     return p;
+  endfunction
+
+  // A summary for a block among the last MERGE_DEPTH blocks that received one
+  // is merged with the stored one: the first two transfers of both in address
+  // order, the newer where both name an offset, and every branch of either.
+  function automatic wh_pd_info_t union_pd(wh_pd_info_t older, wh_pd_info_t newer);
+    xfer_t list[$];
+    wh_pd_info_t u;
+    for (int i = 0; i < 2; i++) begin
+      if (newer.cfi_valid[i]) begin
+        list.push_back('{int'(newer.cfi_off[i]), newer.cfi_kind[i], newer.cfi_target[i],
+                         newer.cfi_len[i]});
+      end
+    end
+    for (int i = 0; i < 2; i++) begin
+      bit named;
+      named = 0;
+      foreach (list[j]) if (list[j].off == int'(older.cfi_off[i])) named = 1;
+      if (older.cfi_valid[i] && !named) begin
+        list.push_back('{int'(older.cfi_off[i]), older.cfi_kind[i], older.cfi_target[i],
+                         older.cfi_len[i]});
+      end
+    end
+    for (int i = 1; i < list.size(); i++) begin
+      for (int j = i; j > 0 && list[j].off < list[j-1].off; j--) begin
+        xfer_t t;
+        t = list[j];
+        list[j] = list[j-1];
+        list[j-1] = t;
+      end
+    end
+    u = '0;
+    u.br_mask = older.br_mask | newer.br_mask;
+    for (int i = 0; i < 2 && i < list.size(); i++) begin
+      u.cfi_valid[i] = 1'b1;
+      u.cfi_off[i] = 6'(list[i].off);
+      u.cfi_kind[i] = list[i].kind;
+      u.cfi_target[i] = list[i].target;
+      u.cfi_len[i] = list[i].len;
+    end
+    return u;
+  endfunction
+
+  function automatic void forget_summary(int s);
+    for (int i = 0; i < MERGE_DEPTH; i++) begin
+      if (m_recent_valid[i] && slot(m_recent[i]) == s) m_recent_valid[i] = 0;
+    end
+  endfunction
+
+  function automatic void store_summary(int seq, wh_pd_info_t p);
+    int hit;
+    hit = -1;
+    for (int i = 0; i < MERGE_DEPTH; i++) begin
+      if (m_recent_valid[i] && m_recent[i] == seq) hit = i;
+    end
+    if (hit >= 0) begin
+      m_pd[slot(seq)] = union_pd(m_pd[slot(seq)], p);
+      n_pd_merged++;
+    end else begin
+      m_pd[slot(seq)] = p;
+      m_recent[m_recent_next] = seq;
+      m_recent_valid[m_recent_next] = 1;
+      m_recent_next = (m_recent_next + 1) % MERGE_DEPTH;
+    end
+    m_pd_have[slot(seq)] = 1;
   endfunction
 
   function automatic wh_train_t expected_record(int seq);
@@ -774,6 +868,7 @@ module tb_ftq;
         m_len[s] = int'(ovr_block.len);
         m_mis[s] = 0;
         m_pd_have[s] = 0;
+        forget_summary(s);
         m_bpu = ev_ovr_k + 1;
         // The fetched copy of k is updated in flight, so fetch goes on at k+1.
         if (ev_ovr_k < m_fch) begin
@@ -793,6 +888,7 @@ module tb_ftq;
         m_mis[s] = 0;
         m_pd_have[s] = 0;
         m_meta_have[s] = 0;
+        forget_summary(s);
         m_gen[s] = ++gen_count;
         m_wcycle[s] = cycle;
         j.seq = m_bpu;
@@ -816,8 +912,7 @@ module tb_ftq;
     // Predecode summaries and metadata of blocks that survive this cycle
     if (ev_pd) begin
       if (!(drop && ev_pd_seq >= drop_from) && !(ev_override && ev_pd_seq >= ev_ovr_k)) begin
-        m_pd_have[slot(ev_pd_seq)] = 1;
-        m_pd[slot(ev_pd_seq)] = pd;
+        store_summary(ev_pd_seq, pd);
         n_pd++;
       end
     end
@@ -889,15 +984,15 @@ module tb_ftq;
     $display("ftq: %0d mispredicts, %0d predecode, %0d commit-time cut, %0d commit-time drop",
              n_mispredicts, n_predecode, n_commit_cut, n_commit_drop);
     $display(
-        "ftq: %0d rewinds (%0d to the held entry), %0d commits, %0d trained, %0d run-ahead, %0d checkpoints, %0d summaries",
-        n_rewinds, n_rewind_held, n_commits, n_trained, n_ra, n_ckpt, n_pd);
+        "ftq: %0d rewinds (%0d to the held entry), %0d commits, %0d trained, %0d run-ahead, %0d checkpoints, %0d summaries (%0d merged)",
+        n_rewinds, n_rewind_held, n_commits, n_trained, n_ra, n_ckpt, n_pd, n_pd_merged);
     $display(
         "ftq: %0d run-ahead completeness checks, %0d buffered metadata writes, %0d forwarded checkpoints",
         n_stall_checks, n_buffered, n_forwarded);
     if (n_bypass == 0 || n_full == 0 || n_overrides == 0 || n_ovr_fetched == 0 || n_mispredicts == 0 ||
         n_predecode == 0 || n_commit_cut == 0 || n_commit_drop == 0 || n_rewinds == 0 ||
         n_rewind_held == 0 || n_trained == 0 || n_ra == 0 || n_ckpt == 0 || n_pd == 0 ||
-        n_stall_checks == 0) begin
+        n_pd_merged == 0 || n_stall_checks == 0) begin
       fail("a stimulus class was never reached");
     end
     if (errors == 0) begin
