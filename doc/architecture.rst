@@ -546,6 +546,15 @@ transfer, so its BTB entry wears out and a loop branch mispredicts on every
 pass. When both paths send a summary in the same cycle, the micro-op path's
 is kept.
 
+A refetch inside a block hands the rest of it to the other path, and each
+path then sends a summary of its own part only. The FTQ merges a summary with
+the stored one when its block is among the last four blocks that received a
+summary. The merged summary holds the first two transfers of both in address
+order and the branches of both. If the later summary replaced the earlier
+one, training would drop the block's first transfers from its BTB entry, so
+their history bits would leave the global history and the branches that
+correlate with them would be mispredicted.
+
 U0 cannot wait for U2 to learn where the next lookup starts, so it predicts
 it. A 256-entry table, tagged with VA[14:9], gives the distance from a lookup
 address to the next lookup, learned at every hit. A second table, filled from
