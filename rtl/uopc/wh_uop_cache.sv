@@ -396,6 +396,7 @@ module wh_uop_cache
   logic u1_probe_q;
   logic u1_resync_q;
   logic u1_uc_q;
+  logic u1_ic_q;  // the I-cache path takes the block too
 
   wh_block_t u1_block;
   logic u1_kill;
@@ -438,8 +439,10 @@ module wh_uop_cache
   assign clr_ways_set[0] = u1_va_q[LINE_OFF_W+:SET_W];
   assign clr_ways[0] = u1_tperr;
 
-  // Block translations for the build, from lookups on the I-cache path
-  assign info_valid = u1_valid_q && !u1_uc_q && !u1_kill;
+  // Block translations for the build, from lookups of blocks that the
+  // I-cache path takes. The probe after a redirect is one of them, or a
+  // target reached only by redirects would never be built.
+  assign info_valid = u1_valid_q && u1_ic_q && !u1_kill;
   assign info_ptr = u1_ptr_q;
   assign info_ppn = itlb_rsp.pa[PA_W-1:PAGE_OFF_W];
   assign info_ok = u1_xl_ok;
@@ -465,6 +468,7 @@ module wh_uop_cache
       u1_probe_q <= mode_q == M_PROBE && probe_first_q;
       u1_resync_q <= resync_q;
       u1_uc_q <= mode_q == M_UC || mode_q == M_PROBE;
+      u1_ic_q <= mode_q != M_UC;
     end else if (ovr_valid && ovr_ptr == u1_ptr_q) begin
       u1_block_q <= ovr_block;
     end
