@@ -304,10 +304,18 @@ module wh_uop_cache_build
       emit_buf[0] = emit_buf[1];
     end
 
+    // A partial flush keeps the line of an older block open, because that
+    // block is still being delivered. A block cut by a predecode redirect
+    // would otherwise never be built, and a target first reached that way
+    // would miss again on the next redirect to it.
     if (!en || flush.valid) begin
-      b.open = 1'b0;
+      if (!en || flush.all || !ftq_older(b.ptr, flush.ptr)) begin
+        b.open = 1'b0;
+      end
+      if (!en || flush.all || !ftq_older(sp, flush.ptr)) begin
+        sv = 1'b0;
+      end
       emit = '0;
-      sv = 1'b0;
       first_n = 1'b0;
     end
 
