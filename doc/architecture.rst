@@ -569,7 +569,10 @@ redirect is such a lookup, so a target that is only ever reached by redirects
 is built too. A line starts at the first micro-op
 of a block or right after a full line, so it begins where a lookup will ask
 for it. It ends at the block end, when full, and before a page-crossing
-instruction. A block with a fault micro-op is not built from that micro-op on.
+instruction. A block with a fault micro-op is not built from that micro-op on. A flush
+closes the line being built without installing it, unless it is a partial
+flush that keeps the line's block. A predecode redirect is such a flush, and
+the block it cuts is built as usual.
 A line whose tag matches a valid way (compared on an 8-bit fold held in flops)
 is not installed again. Up to two lines close in a cycle and install one per
 cycle.
