@@ -65,8 +65,8 @@ M major (a budget or a recovery fails), m minor.
    * - 9
      - After a redirect in I-cache mode, a target that hits the micro-op cache waits for the hit count and misses the 6-cycle figure.
      - M
-     - The first block after a backend redirect goes to both paths; a hit is written in cycle 4 and enters micro-op mode.
-     - calls_redirect_latency_uc_large (every redirect to a hot target within 6 cycles); cfi_redirect_latency_uc_large, known: 6 of 46 redirects to a hot target take 9 cycles from the I-cache path; cfi_redirect_latency_large (limit 10 on the I-cache path)
+     - The first block after a backend redirect goes to both paths; a hit is written in cycle 4 and enters micro-op mode. The probe lookup gives the line build its translation, and a predecode redirect no longer drops the line of the block it cuts, so a target reached by redirects is built on its first visit.
+     - calls_redirect_latency_uc_large (every redirect to a hot target within 6 cycles); cfi_redirect_latency_uc_large, known: 1 of 18 redirects to a hot target takes 9 cycles from the I-cache path; cfi_redirect_latency_large (limit 10 on the I-cache path)
    * - 10
      - Stages held the ITLB CAM with the tag compare, and boundary finding with compaction, beyond the 2.5 ns stage; eight 32-bit instructions decoded as 6 + 2.
      - M

@@ -186,7 +186,8 @@ Unit tests
        changes, training during the reset sweep, far-target regions
    * - ftq
      - every redirect kind, overrides of fetched blocks, rewinds, bypass, full
-       queue, checkpoints, run-ahead lines, retire-through commit
+       queue, checkpoints, run-ahead lines, retire-through commit, a block's
+       summaries merged
    * - itlb
      - both ports, every page size, permission and canonical checks, walks,
        SFENCE.VMA by address and ASID, faults never cached; in ``itlb_alias``,

@@ -119,14 +119,14 @@ another target. Accuracy is measured after the first quarter of the program.
 | Figure | Target | Measured | Make target, test |
 |---|---|---|---|
 | Redirect to first micro-op, I-cache hit | at most 10 cycles | 9 cycles (every hit sample) | `make test`, cfi_redirect_latency_large |
-| Redirect to first micro-op, micro-op cache hit | at most 6 cycles | not measured, the micro-op cache is not connected at the top | `make test`, cfi_redirect_latency_uc_large (known) |
-| Loop with a taken branch every 8 instructions, large | at least 5.0 micro-ops per cycle from the micro-op cache | 5.98 from the I-cache path | `make test`, kernel8_rate_large; kernel8_at*_uc_large (known) |
+| Redirect to first micro-op, micro-op cache hit | at most 6 cycles | 5 cycles on 96 of 96 hot redirects (calls); 17 of 18 (control-flow program), one at 9 | `make test`, calls_redirect_latency_uc_large, cfi_redirect_latency_uc_large (known) |
+| Loop with a taken branch every 8 instructions, large | at least 5.0 micro-ops per cycle from the micro-op cache | 6.20 | `make test`, kernel8_rate_large, kernel8_at*_uc_large |
 | Same loop, small build | none | 2.81 | `make test`, kernel8_rate_small |
 | Straight-line code, large | none | 5.31 | `make test`, straight_large |
 | Returns predicted, recursion to depth 400, large | at least 99% | 99.42% | `make test`, recurse_returns_large |
 | Returns predicted, recursion through five call sites chosen by data, to depth 400, large | at least 99% | 99.00% | `make test`, recurse_sites_large |
-| Returns predicted inside the shadow stack's window, recursion to depth 600 | at least 99% | 99.68% large, 99.54% small | `make test`, deep_large, deep_small |
-| Mispredicted branches, branches correlated with earlier ones | at most 5% | 0.44% large, 0.40% small (23.1% and 22.7% with TAGE off) | `make test`, correlate_large, correlate_small |
+| Returns predicted inside the shadow stack's window, recursion to depth 600 | at least 99% | 99.72% large, 99.58% small | `make test`, deep_large, deep_small |
+| Mispredicted branches, branches correlated with earlier ones | at most 5% | 0.41% large, 1.05% small (23.1% and 22.6% with TAGE off) | `make test`, correlate_large, correlate_small |
 | Mispredicted branches, loops with trip counts up to 32 | at most 5% | 3.08% large, 1.79% small (11.9% and 11.5% with TAGE off) | `make test`, trips_large, trips_small |
 | Mispredicted dispatch jumps, bytecode interpreter | at most 10% | 18.9% large, 91.9% small (93.8% and 95.0% with ITTAGE off) | `make test`, interp_large, interp_small (known) |
 | Demand misses removed by the call-graph prefetcher, 2,000 functions over four I-caches | at least 60% | none (6,608 with it, 6,572 without, large) | `make test`, callgraph256_miss_reduction_large (known) |
@@ -172,16 +172,15 @@ its pin.
 Failing tests stay in `dv/tests/list` with a `known` line and their reason,
 and `make ci` reports them without failing.
 
-- The micro-op cache unit (`rtl/uopc`) and its bench (`dv/unit/uopc`) are in
-  the tree, but the unit is not connected at the top, so neither are its
-  figures: the 6-cycle redirect on a micro-op cache hit and 5.0 micro-ops per
-  cycle from it. Connected, it delivered the loop kernel at 6.2 micro-ops per
-  cycle and kept the reference stream, but raised the mispredicted branches
-  of the correlated-branch program to 7.7% to 9.4% (target 5%) and left 6 of
-  46 redirects to hot targets at 9 cycles. It also misses 2,500 ps in
-  synthesis by 882 ps, and `wh_uop_cache.sv` holds about 1,100 lines and
-  must be split. UC_EN, UC_ENTER, UOPS_UC and UC_PARITY have no unit behind
-  them yet, and the micro-op cache tests (`*_uc_*`) are listed as known.
+- One redirect of 18 to a hot target in the control-flow program takes 9
+  cycles from the I-cache path (cfi_redirect_latency_uc_large). Its first
+  visit ended in a mispredicted branch, and the backend flush dropped the
+  micro-op cache line of that block before it closed.
+- The micro-op cache misses 2,500 ps in synthesis by 882 ps, and
+  `wh_uop_cache.sv` holds about 1,100 lines and must be split.
+- With the micro-op cache enabled, correlate_small mispredicts 1.05% of its
+  branches, against 0.47% with UC_EN cleared. Both meet the 5%
+  target.
 - The call-graph prefetcher removes no demand misses on the 2,000-function
   program (6,608 with it, 6,572 without in the large build; 18,663 and 18,559
   in the small one), against the 60% target, after two attempts. FTQ
