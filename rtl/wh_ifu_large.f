@@ -3,6 +3,7 @@ bpu/wh_bpu_pkg.sv
 aligner/wh_aligner_pkg.sv
 decoder/wh_decoder_pkg.sv
 common/wh_ram_pkg.sv
+uopc/wh_uop_cache_pkg.sv
 common/wh_ram_1rw.sv
 common/wh_ram_1r1w.sv
 common/wh_reset_sync.sv
@@ -21,6 +22,7 @@ bpu/wh_bpu.sv
 ras/wh_ras_shadow.sv
 ras/wh_ras.sv
 ftq/wh_ftq_meta.sv
+ftq/wh_ftq_pd_merge.sv
 ftq/wh_ftq.sv
 itlb/wh_itlb_port.sv
 itlb/wh_itlb.sv
@@ -49,6 +51,9 @@ decoder/wh_decoder_fp.sv
 decoder/wh_decoder_lane.sv
 decoder/wh_decoder_fuse.sv
 decoder/wh_decoder.sv
+uopc/wh_uop_cache_array.sv
+uopc/wh_uop_cache_build.sv
+uopc/wh_uop_cache.sv
 uopq/wh_uop_queue.sv
 recovery/wh_recovery.sv
 regs/wh_regs_errlog.sv

@@ -5,8 +5,9 @@ branch prediction unit with a uBTB, a main BTB, a TAGE direction predictor, an
 ITTAGE indirect predictor and a return stack backed by a shadow call stack
 runs ahead of fetch and fills a fetch target queue. Fetch drains it through an
 ITLB, a non-blocking instruction cache with an AXI4 fill port, a predecoder
-and aligner and a multi-wide decoder with fusion, and writes a micro-op queue
-whose read side is the delivery port. FTQ run-ahead and a call-graph
+and aligner and a multi-wide decoder with fusion, or from a micro-op cache
+built from the decoder's output, and writes a micro-op queue whose read side
+is the delivery port. FTQ run-ahead and a call-graph
 prefetcher fill the I-cache ahead of demand. Recovery control owns every flush
 and restart, and an APB register block holds the settings, an error log and
 event counters.
@@ -14,7 +15,8 @@ event counters.
 ```
  redirect, commit --> recovery --> flush and restart to every unit
  bpu (uBTB, BTB, TAGE, ITTAGE) <--> ras (speculative stack, shadow call stack)
- bpu --> ftq --+--> itlb + icache --> aligner --> decoder --> uop queue --> delivery
+ bpu --> ftq --+--> uop cache ---------------------------------+
+               +--> itlb + icache --> aligner --> decoder ---+--> uop queue --> delivery
                +--> run-ahead ------+
  bpu calls --> call-graph prefetcher +--> icache MSHRs --> AXI4 read
  ftq retired blocks --> training of bpu, ras, call-graph prefetcher
@@ -57,6 +59,10 @@ over 128, 512). Both target 400 MHz in ASAP7. The interface is specified in
 - Call-graph prefetcher: 2,048 call sites with callee and return-site
   footprints, lookahead on predicted calls, return-directed prefetch, and an
   accuracy throttle that never closes below one MSHR.
+- Micro-op cache of 4,096 micro-ops (8-way, 8 per line, physically tagged,
+  parity on every line), built from the decoder's output, looked up at the
+  restart point, checked against the block's prediction, inclusive of the
+  I-cache, with hysteresis between the two delivery paths.
 - Predecode of the whole window, split instructions across blocks, lines and
   pages, the restart point, compaction from two blocks, and early redirects.
 - 6-wide RV64GC decode (RV64IMAFDC, Zicsr, Zifencei) into the micro-op
@@ -113,14 +119,14 @@ another target. Accuracy is measured after the first quarter of the program.
 | Figure | Target | Measured | Make target, test |
 |---|---|---|---|
 | Redirect to first micro-op, I-cache hit | at most 10 cycles | 9 cycles (every hit sample) | `make test`, cfi_redirect_latency_large |
-| Redirect to first micro-op, micro-op cache hit | at most 6 cycles | not measured, the micro-op cache is not connected at the top | `make test`, cfi_redirect_latency_uc_large (known) |
-| Loop with a taken branch every 8 instructions, large | at least 5.0 micro-ops per cycle from the micro-op cache | 5.98 from the I-cache path | `make test`, kernel8_rate_large; kernel8_at*_uc_large (known) |
+| Redirect to first micro-op, micro-op cache hit | at most 6 cycles | 5 cycles on 96 of 96 hot redirects (calls); 17 of 18 (control-flow program), one at 9 | `make test`, calls_redirect_latency_uc_large, cfi_redirect_latency_uc_large (known) |
+| Loop with a taken branch every 8 instructions, large | at least 5.0 micro-ops per cycle from the micro-op cache | 6.20 | `make test`, kernel8_rate_large, kernel8_at*_uc_large |
 | Same loop, small build | none | 2.81 | `make test`, kernel8_rate_small |
 | Straight-line code, large | none | 5.31 | `make test`, straight_large |
 | Returns predicted, recursion to depth 400, large | at least 99% | 99.42% | `make test`, recurse_returns_large |
 | Returns predicted, recursion through five call sites chosen by data, to depth 400, large | at least 99% | 99.00% | `make test`, recurse_sites_large |
-| Returns predicted inside the shadow stack's window, recursion to depth 600 | at least 99% | 99.68% large, 99.54% small | `make test`, deep_large, deep_small |
-| Mispredicted branches, branches correlated with earlier ones | at most 5% | 0.44% large, 0.40% small (23.1% and 22.7% with TAGE off) | `make test`, correlate_large, correlate_small |
+| Returns predicted inside the shadow stack's window, recursion to depth 600 | at least 99% | 99.72% large, 99.58% small | `make test`, deep_large, deep_small |
+| Mispredicted branches, branches correlated with earlier ones | at most 5% | 0.41% large, 1.05% small (23.1% and 22.6% with TAGE off) | `make test`, correlate_large, correlate_small |
 | Mispredicted branches, loops with trip counts up to 32 | at most 5% | 3.08% large, 1.79% small (11.9% and 11.5% with TAGE off) | `make test`, trips_large, trips_small |
 | Mispredicted dispatch jumps, bytecode interpreter | at most 10% | 4.2% large, 2.9% small under the simulator, 6.3% and 4.1% under Verilator (94.4% and 95.0% with ITTAGE off) | `make test`, interp_large, interp_small |
 | Demand misses removed by the call-graph prefetcher, 2,000 functions over four I-caches | at least 60% | none (6,608 with it, 6,572 without, large) | `make test`, callgraph256_miss_reduction_large (known) |
@@ -166,16 +172,15 @@ its pin.
 Failing tests stay in `dv/tests/list` with a `known` line and their reason,
 and `make ci` reports them without failing.
 
-- The micro-op cache unit (`rtl/uopc`) and its bench (`dv/unit/uopc`) are in
-  the tree, but the unit is not connected at the top, so neither are its
-  figures: the 6-cycle redirect on a micro-op cache hit and 5.0 micro-ops per
-  cycle from it. Connected, it delivered the loop kernel at 6.2 micro-ops per
-  cycle and kept the reference stream, but raised the mispredicted branches
-  of the correlated-branch program to 7.7% to 9.4% (target 5%) and left 6 of
-  46 redirects to hot targets at 9 cycles. It also misses 2,500 ps in
-  synthesis by 882 ps, and `wh_uop_cache.sv` holds about 1,100 lines and
-  must be split. UC_EN, UC_ENTER, UOPS_UC and UC_PARITY have no unit behind
-  them yet, and the micro-op cache tests (`*_uc_*`) are listed as known.
+- One redirect of 18 to a hot target in the control-flow program takes 9
+  cycles from the I-cache path (cfi_redirect_latency_uc_large). Its first
+  visit ended in a mispredicted branch, and the backend flush dropped the
+  micro-op cache line of that block before it closed.
+- The micro-op cache misses 2,500 ps in synthesis by 882 ps, and
+  `wh_uop_cache.sv` holds about 1,100 lines and must be split.
+- With the micro-op cache enabled, correlate_small mispredicts 1.05% of its
+  branches, against 0.47% with UC_EN cleared. Both meet the 5%
+  target.
 - The call-graph prefetcher removes no demand misses on the 2,000-function
   program (6,608 with it, 6,572 without in the large build; 18,663 and 18,559
   in the small one), against the 60% target, after two attempts. FTQ
