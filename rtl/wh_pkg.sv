@@ -39,7 +39,7 @@ package wh_pkg;
   localparam int unsigned BPU_CKPT_W = 544;
 
   // Return-stack state inside a checkpoint. Only wh_ras reads the state field.
-  localparam int unsigned RAS_STATE_W = 112;
+  localparam int unsigned RAS_STATE_W = 64;
 
   // I-cache set index of the large build, the widest
   localparam int unsigned MAX_IC_SET_W = 7;
@@ -579,10 +579,12 @@ package wh_pkg;
 
   // Return stack ahead of one block. A pop at this point predicts top_addr
   // when top_valid is set. The BPU carries the whole struct in its
-  // checkpoint and passes it back on an override or a restart.
+  // checkpoint, with the start of the block filled in, and passes it back on
+  // an override or a restart.
   typedef struct packed {
     logic top_valid;
     logic [VA_W-1:0] top_addr;
+    logic [VA_W-1:0] start;
     logic [RAS_STATE_W-1:0] state;
   } wh_ras_ckpt_t;
 

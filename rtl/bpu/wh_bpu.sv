@@ -276,6 +276,7 @@ module wh_bpu
       p2.path <= hist_path;
       p2.folds <= hist_folds;
       p2.ras <= ras_ckpt;
+      p2.ras.start <= p1_pc;
       p2.ubtb_hit <= ubtb_hit;
       p2.ubtb_entry <= ubtb_entry;
       p2.far_upper <= p1_far_upper;
