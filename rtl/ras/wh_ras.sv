@@ -123,7 +123,7 @@ module wh_ras
   logic rs_valid_q;
   logic rs_commit_q;
   wh_cfi_e rs_cfi_q;
-  logic [VA_W-1:0] rs_ret_addr_q;
+  logic [BLOCK_OFF_W:0] rs_end_off_q;  // end of the redirecting instruction in its block
 
   // Allocation numbers run three bits past the slot index so that age
   // compares stay exact over every reference a live checkpoint can hold.
@@ -201,7 +201,9 @@ module wh_ras
   // ---------------------------------------------------------------------------
   // In the cycle after a restart the restored checkpoint is bypassed, with
   // the redirecting instruction's own effect. A commit-time redirect names
-  // the first instruction that did not commit, so it has none.
+  // the first instruction that did not commit, so it has none. A backend
+  // restart carries no instruction address, so a call's return address is
+  // formed from the block start kept in the checkpoint.
   state_t clamp_state;
   state_t base;
   wh_ras_op_e eff_op;
@@ -215,7 +217,7 @@ module wh_ras
   always_comb begin
     base = cur_q;
     eff_op = RAS_NONE;
-    eff_addr = rs_ret_addr_q;
+    eff_addr = ckpt_rd.start + VA_W'(rs_end_off_q);
     if (rs_valid_q) begin
       base   = ckpt_rd_valid ? state_t'(ckpt_rd.state[STATE_USED-1:0]) : clamp_state;
       eff_op = rs_commit_q ? RAS_NONE : ras_op_of(rs_cfi_q);
@@ -331,7 +333,7 @@ module wh_ras
 
   always_ff @(posedge clk) begin
     if (restart.valid) begin
-      rs_ret_addr_q <= restart.inst_pc + VA_W'(restart.len);
+      rs_end_off_q <= (BLOCK_OFF_W + 1)'(restart.off) + (BLOCK_OFF_W + 1)'(restart.len);
     end
   end
 

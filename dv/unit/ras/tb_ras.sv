@@ -452,6 +452,8 @@ module tb_ras;
         b.mispredicted = 0;
       end
       b.start = fresh_addr() - addr_t'(BLOCK_LEN);
+      // The BPU keeps the block start in the checkpoint it stores.
+      b.ckpt.start = b.start;
       if ((b.pred_op == RAS_PUSH || b.pred_op == RAS_POP_PUSH) && full) begin
         n_full++;
       end else begin
