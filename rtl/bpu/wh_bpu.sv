@@ -178,6 +178,11 @@ module wh_bpu
   wh_bpu_entry_t ubtb_train_entry;
   logic [UBTB_TAG_W-1:0] train_tag;
   logic ubtb_write;
+  logic [UBTB_TAG_W-1:0] ubtb_search_tag;
+  logic ubtb_wr_valid;
+  logic [UBTB_IDX_W-1:0] ubtb_wr_idx;
+  wh_bpu_entry_t ubtb_wr_entry;
+  logic learn_q;
   logic [UBTB_IDX_W-1:0] ubtb_write_idx;
   wh_bpu_entry_t ubtb_write_entry;
 
@@ -190,14 +195,14 @@ module wh_bpu
       .lookup_fire(p1_fire),
       .lookup_hit(ubtb_hit),
       .lookup_entry(ubtb_entry),
-      .train_tag(train_tag),
+      .train_tag(ubtb_search_tag),
       .train_hit(ubtb_train_hit),
       .train_idx(ubtb_train_idx),
       .train_entry(ubtb_train_entry),
-      .write_valid(ubtb_write),
-      .write_idx(ubtb_write_idx),
-      .write_tag(train_tag),
-      .write_entry(ubtb_write_entry)
+      .write_valid(ubtb_wr_valid),
+      .write_idx(ubtb_wr_idx),
+      .write_tag(ubtb_search_tag),
+      .write_entry(ubtb_wr_entry)
   );
 
   wh_bpu_block_form #(
@@ -676,6 +681,114 @@ module wh_bpu
   );
 
   // ---------------------------------------------------------------------------
+  // RETURNS LEARNED AT A RESTART
+  // ---------------------------------------------------------------------------
+  // A return that redirected is written into the uBTB from its restart, with
+  // the block start from the checkpoint read, ahead of commit training. A
+  // function first run after an unwind is otherwise called again before its
+  // first return trains, and each of those returns is missed too. The write
+  // takes the training port in a cycle without a record, and training takes
+  // no record while one waits.
+  logic learn_wait_q;
+  logic [VA_W-1:1] learn_start_q;
+  logic [PARCEL_W-1:0] learn_off_q;
+  wh_cfi_e learn_kind_q;
+  logic learn_rvc_q;
+  logic [VA_W-1:1] learn_target_q;
+  logic train_rec_q;  // a training record is in its register
+  logic learn_capture;
+  logic learn_take;
+  logic learn_known;
+  logic learn_near;
+  wh_bpu_tcode_e learn_code;
+  logic [TGT_UP_W-1:0] learn_upper;
+  logic [TGT_UP_W-1:0] learn_start_upper;
+  logic [PAGE_OFF_W-1:0] learn_room;
+  logic [PARCEL_W-1:0] learn_fall_default;
+  wh_bpu_entry_t learn_entry;
+
+  assign learn_capture = restart.valid && !restart.commit_time && restart.taken &&
+      is_ret(restart.cfi);
+  assign learn_take = learn_q && !train_rec_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      learn_wait_q <= 1'b0;
+      learn_q <= 1'b0;
+      train_rec_q <= 1'b0;
+    end else begin
+      learn_wait_q <= learn_capture;
+      if (learn_capture) begin
+        learn_q <= 1'b0;
+      end else if (learn_wait_q && ckpt_rd_valid) begin
+        learn_q <= 1'b1;
+      end else if (learn_take) begin
+        learn_q <= 1'b0;
+      end
+      train_rec_q <= train_valid && train_ready;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (learn_capture) begin
+      learn_off_q <= PARCEL_W'(restart.off >> 1);
+      learn_kind_q <= restart.cfi;
+      learn_rvc_q <= restart.len == 4'd2;
+      learn_target_q <= restart.pc[VA_W-1:1];
+    end
+    if (learn_wait_q) begin
+      learn_start_q <= ckpt_rd.ras.start[VA_W-1:1];
+    end
+  end
+
+  assign learn_upper = learn_target_q[VA_W-1:TGT_UP_LSB];
+  assign learn_start_upper = learn_start_q[VA_W-1:TGT_UP_LSB];
+  assign learn_room = PAGE_OFF_W'(PAGE_PARCELS) - PAGE_OFF_W'(learn_start_q[PAGE_OFF_W-1:1]);
+  assign learn_fall_default = (learn_room < PAGE_OFF_W'(CFG.fetch_bytes / 2)) ?
+      PARCEL_W'(learn_room) : PARCEL_W'(CFG.fetch_bytes / 2);
+
+  // Far targets need a region row, which only training allocates.
+  always_comb begin
+    learn_near = 1'b1;
+    learn_code = TC_SAME;
+    if (learn_upper == learn_start_upper + TGT_UP_W'(1)) begin
+      learn_code = TC_PLUS;
+    end else if (learn_upper == learn_start_upper - TGT_UP_W'(1)) begin
+      learn_code = TC_MINUS;
+    end else if (learn_upper != learn_start_upper) begin
+      learn_near = 1'b0;
+    end
+  end
+
+  // An entry that already holds the return, as after a stack misprediction,
+  // is left alone.
+  assign learn_known = ubtb_train_hit && ubtb_train_entry.slot[1].valid &&
+      (ubtb_train_entry.slot[1].off == learn_off_q) && is_ret(ubtb_train_entry.slot[1].kind);
+
+  always_comb begin
+    learn_entry = ubtb_train_hit ? ubtb_train_entry : '0;
+    learn_entry.slot[1] = '0;
+    learn_entry.slot[1].valid = 1'b1;
+    learn_entry.slot[1].off = learn_off_q;
+    learn_entry.slot[1].kind = learn_kind_q;
+    learn_entry.slot[1].rvc = learn_rvc_q;
+    learn_entry.slot[1].code = learn_code;
+    learn_entry.slot[1].lo = learn_target_q[TGT_LO_W:1];
+    if (learn_entry.slot[0].valid && (learn_entry.slot[0].off >= learn_off_q)) begin
+      learn_entry.slot[0] = '0;
+    end
+    if ((learn_entry.fall == '0) || (learn_entry.fall > learn_fall_default) ||
+        (learn_entry.fall <= learn_off_q)) begin
+      learn_entry.fall = learn_fall_default;
+    end
+  end
+
+  assign ubtb_search_tag = learn_take ? learn_start_q : train_tag;
+  assign ubtb_wr_valid = ubtb_write || (learn_take && learn_near && !learn_known);
+  assign ubtb_wr_idx = learn_take ? ubtb_train_idx : ubtb_write_idx;
+  assign ubtb_wr_entry = learn_take ? learn_entry : ubtb_write_entry;
+
+  // ---------------------------------------------------------------------------
   // TRAINING
   // ---------------------------------------------------------------------------
   logic [TGT_UP_W-1:0] region_upper;
@@ -709,6 +822,7 @@ module wh_bpu
   ) u_train (
       .clk(clk),
       .rst_n(rst_n),
+      .hold(learn_q),
       .train_valid(train_valid),
       .train_ready(train_ready),
       .train(train),
@@ -771,6 +885,9 @@ module wh_bpu
   // ASSERTIONS
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
+  a_learn_port_free :
+  assert property (@(posedge clk) disable iff (!rst_n) learn_take |-> !ubtb_write);
+
   initial begin
     assert ($bits(wh_bpu_meta_t) <= BPU_META_W);
     assert ($bits(wh_bpu_ckpt_t) <= BPU_CKPT_W);

@@ -11,6 +11,7 @@ module wh_bpu_train
     input logic clk,
     input logic rst_n,
 
+    input logic hold,  // the uBTB port is kept for a return learned at a restart
     input logic train_valid,
     output logic train_ready,
     input wh_train_t train,
@@ -72,7 +73,8 @@ module wh_bpu_train
   logic accept;
 
   // Every record in flight may need one queue row.
-  assign train_ready = (WQ_CNT_W'(queue_count) + WQ_CNT_W'(rec_valid)) < WQ_CNT_W'(WQ_DEPTH);
+  assign train_ready = !hold &&
+      ((WQ_CNT_W'(queue_count) + WQ_CNT_W'(rec_valid)) < WQ_CNT_W'(WQ_DEPTH));
   assign accept = train_valid && train_ready;
 
   always_ff @(posedge clk or negedge rst_n) begin
