@@ -15,6 +15,7 @@ module tb_ras;
   localparam int RANDOM_CYCLES = 40000;
   localparam int WALK_LIMIT = 48;
   localparam bit LARGE = CFG.ras_entries == WH_CFG_LARGE.ras_entries;
+  localparam int UNWIND_MISS_MAX = 2;  // test plan, returns after an unwind
 
   typedef logic [VA_W-1:0] addr_t;
   typedef addr_t stack_t[$];
@@ -127,6 +128,8 @@ module tb_ras;
   int n_errs_logged;
   int n_train_stall;
   int n_full;
+  bit count_misses;
+  int n_return_misses;  // right-path returns whose predicted top is not the model's
 
   bit trace;
 
@@ -462,6 +465,7 @@ module tb_ras;
         act.ret_addr = push_addr_of(b);
         if (b.op == RAS_POP && b.right) begin
           n_pops++;
+          if (count_misses && (!ckpt.top_valid || ckpt.top_addr !== b.target)) n_return_misses++;
           if (ckpt.top_valid) n_pops_predicted++;
           else if (must_predict) fail("return not predicted");
           if (ckpt.top_valid && must_not_predict) fail("return predicted");
@@ -706,6 +710,7 @@ module tb_ras;
     must_predict = 0;
     must_not_predict = 0;
     check_top = 1;
+    count_misses = 0;
     retire_lat = 6;
     p_train_gap = 0;
     rst_n = 1'b0;
@@ -890,6 +895,89 @@ module tb_ras;
     if (n_errs_logged != logged + 1) fail("longjmp logged more than once");
   endtask
 
+  // Returns after an unwind, counted against the model. Commits are held
+  // back, so the landing code calls and returns before the unwinding return
+  // commits, and the frames below are then returned from.
+  task automatic unwind_misses(int skipped, int held_cycles, string what);
+    int r;
+    addr_t landing;
+    $display("ras: returns after an unwind across %0d frames, %s", skipped + 1, what);
+    reset_all();
+    check_committed = 0;
+    for (int i = 0; i < 8; i++) call();
+    drain();
+    landing = spec[$-skipped];
+    hold_retire = 1;
+    block(RAS_POP, RAS_NONE, landing);
+    r = blocks[$].seq;
+    idle(2);
+    mis_restart(r);
+    idle(1);
+    for (int i = 0; i < skipped; i++) void'(spec.pop_back());
+    check_top = 0;
+    count_misses = 1;
+    n_return_misses = 0;
+    call();
+    ret();
+    ret();
+    idle(held_cycles);
+    hold_retire = 0;
+    drain();
+    while (spec.size() > 0) ret();
+    drain();
+    unwind_verdict();
+  endtask
+
+  task automatic unwind_verdict();
+    count_misses = 0;
+    check_top = 1;
+    $display("ras: %0d returns mispredicted after the unwind", n_return_misses);
+    if (n_return_misses > UNWIND_MISS_MAX) begin
+      fail($sformatf("%0d returns mispredicted after an unwind, at most %0d allowed",
+                     n_return_misses, UNWIND_MISS_MAX));
+    end
+  endtask
+
+  // longjmp to a popped setjmp entry. The return after it reaches the
+  // unsynchronized region, and the calls and returns that follow run during
+  // the search.
+  task automatic longjmp_misses();
+    addr_t setjmp_site;
+    addr_t main_site;
+    $display("ras: returns after a longjmp across 21 frames");
+    reset_all();
+    check_committed = 0;
+    call();
+    main_site = spec[$];
+    call();
+    setjmp_site = spec[$];
+    ret();
+    for (int i = 0; i < 21; i++) call();
+    drain();
+    check_top = 0;
+    ret(setjmp_site);
+    spec.delete();
+    spec.push_back(main_site);
+    count_misses = 1;
+    n_return_misses = 0;
+    ret(main_site);
+    for (int i = 0; i < 4; i++) call();
+    for (int i = 0; i < 4; i++) ret();
+    drain();
+    for (int i = 0; i < 4; i++) call();
+    drain();
+    for (int i = 0; i < 4; i++) ret();
+    drain();
+    unwind_verdict();
+  endtask
+
+  task automatic test_unwind_misses();
+    unwind_misses(1, 0, "landing code before the commit");
+    unwind_misses(3, 0, "landing code before the commit");
+    unwind_misses(2, 60, "commit held 60 cycles");
+    longjmp_misses();
+  endtask
+
   // Recursion past the shadow stack: no false mismatch, returns in the window
   // predicted
   task automatic test_deep();
@@ -978,6 +1066,7 @@ module tb_ras;
     if (name == "deep" || name == "all") test_deep();
     if (name == "unwind_rate" || name == "all") test_unwind_rate();
     if (name == "disabled" || name == "all") test_disabled();
+    if (name == "unwind_misses" || name == "all") test_unwind_misses();
     $display("ras: %0d blocks, %0d of %0d returns predicted, %0d mispredicts, %0d overrides", n_p1,
              n_pops_predicted, n_pops, n_mis, n_ovr);
     $display(
