@@ -714,9 +714,15 @@ The stack is updated at these edges:
 * Restart: in the next cycle, block k's checkpoint arrives from the FTQ and
   is used at once. A mispredict or predecode restart then applies the
   redirecting instruction's own effect from its actual kind, so a return that
-  the BPU missed still pops and a call pushes ``inst_pc + len``. A commit-time
+  the BPU missed still pops and a call pushes its return address. A commit-time
   restart names the first instruction that did not commit and applies nothing.
   The boot restart has no checkpoint and starts from the committed depth.
+
+A backend restart carries no instruction address, so the return address of a
+redirecting call is the block start plus the end of the call in the block
+(``off + len``). The BPU writes the block start into the ``start`` field of
+every return-stack checkpoint it keeps, and the restart reads it back with
+the state.
 
 ``ras_ckpt`` describes the stack ahead of the P1 block of the same cycle, with
 the override or the restored checkpoint bypassed into it. With RAS_EN clear
@@ -754,6 +760,16 @@ one level at the unwinding return, so the offset grows by the extra levels
 dropped. Every depth made since the unwinding return, in slots and in the
 checkpoints of the blocks behind it, then maps to the right frame, including
 calls made after the return and before it committed.
+
+Until the unwinding return commits, the speculative side still shows the
+dropped frames. Calls and returns of the landing code are predicted from
+their slots, but a return of the landing frame fetched before the commit is
+mispredicted. The landing code often runs a function for the first time, and
+no BTB holds its return yet. The BPU therefore writes a return that
+redirected into the uBTB at its restart, with the block start from the
+checkpoint read, instead of waiting for the block to train. A function
+called again before its first return trains is then predicted the second
+time.
 
 A longjmp returns to a call site whose entry was popped when setjmp returned,
 so the scan finds nothing. The depth left after the pop becomes the floor of

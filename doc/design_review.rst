@@ -159,12 +159,12 @@ findings.
      - An unwinding return mispredicts, and the landing code calls h before the return commits. h is numbered in the old depth, so its return reads a stale shadow entry after the call commits.
      - C
      - The shadow stack keeps an offset between the speculative numbering and its own. A resynchronization adds the dropped levels, so every depth made after the return maps to the right frame.
-     - ras/ras_large_1 (call_after_unwind case); shadow_call_before_commit_large
+     - ras/ras_large_1 (call_after_unwind and unwind_misses cases); shadow_call_before_commit_large
    * - 19
      - longjmp returns to setjmp's call site, whose entry was popped, so no search finds it. Every following return mismatches and the error log overflows.
      - M
      - A failed scan marks the region below unsynchronized and nothing is predicted from it. The next return that reaches it searches the whole window a word per cycle and resynchronizes without a second record.
-     - ras/ras_large_1 (longjmp across 20 frames); shadow_unwind_large, shadow_unwind_small
+     - ras/ras_large_1 (longjmp across 20 frames, and the returns after it in the unwind_misses case); shadow_unwind_large, shadow_unwind_small
    * - 20
      - A phase of low accuracy throttles call-graph prefetch to zero MSHRs. Nothing is issued, so no accuracy is measured again and prefetch stays off.
      - M

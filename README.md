@@ -190,10 +190,6 @@ and `make ci` reports them without failing.
   run-ahead at the I-cache, or MSHRs of their own, is the likely next step.
 - ITTAGE mispredicts 18.9% of the interpreter's dispatch jumps in the large
   build and 91.9% in the small build, against 10%.
-- After an unwind the return stack mispredicts 4 returns before it predicts
-  again, where the test plan allows 2 (shadow_unwind_large,
-  shadow_unwind_small, shadow_call_before_commit_large). The mismatch records
-  and counter match the reference.
 - Under RAM upsets with bus errors and TLB faults
   (callgraph256_faults_large), the stream matches the reference but the
   assertions `a_one_hit_a` (two tag hits in one I-cache set) and
