@@ -268,6 +268,15 @@ the pending one, which costs only a later miss. Until the write lands, its
 index also counts as valid and used for the victim choice, so the uBTB never
 holds a tag twice.
 
+A return that redirects (a mispredict restart of kind CFI_RET or CFI_CORET)
+is also written into the uBTB without waiting for its block to train. The
+restart gives its offset, length and target, and the checkpoint read of the
+next cycle gives the block start. The write then takes the training search
+and write port in the first cycle without a training record, and training
+accepts no record while it waits. It keeps slot 0 of an existing entry when
+that branch lies before the return, and it is skipped when the entry already
+holds the return or when the target needs a region row.
+
 Writes wait in a queue of two records and drain in cycles when P1 does not
 read the tables. A full queue makes P1 skip one cycle. The cycle after a
 restart never skips, so a record that finds the queue full then is dropped.
@@ -279,7 +288,8 @@ Checkpoints and restarts
 The checkpoint of a block holds the history pointer, the path, all ten folds
 (index, tag A and tag B, each zero-extended to 10, 9 and 8 bits), the five
 history bits that leave each table's window at the block's pointer, the
-conditional slots it was predicted to hold and its ``wh_ras_ckpt_t``. A
+conditional slots it was predicted to hold and its ``wh_ras_ckpt_t``, whose
+``start`` field the BPU sets to the block start. A
 restart at block k restores k's checkpoint and reapplies k's conditionals
 before the redirect offset and the redirecting branch's outcome. The folds
 take the same bits as the history buffer. An override restores the state
@@ -765,11 +775,9 @@ Until the unwinding return commits, the speculative side still shows the
 dropped frames. Calls and returns of the landing code are predicted from
 their slots, but a return of the landing frame fetched before the commit is
 mispredicted. The landing code often runs a function for the first time, and
-no BTB holds its return yet. The BPU therefore writes a return that
-redirected into the uBTB at its restart, with the block start from the
-checkpoint read, instead of waiting for the block to train. A function
-called again before its first return trains is then predicted the second
-time.
+no BTB holds its return yet. Because the BPU writes a return that redirected
+into the uBTB at its restart, a function called again before its first
+return trains is predicted the second time.
 
 A longjmp returns to a call site whose entry was popped when setjmp returned,
 so the scan finds nothing. The depth left after the pop becomes the floor of
