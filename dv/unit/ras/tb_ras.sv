@@ -368,7 +368,8 @@ module tb_ras;
       restart.cfi = kind_of(b.op);
       restart.taken = b.op != RAS_NONE;
       restart.len = 4'd4;
-      restart.inst_pc = b.start + addr_t'(INST_OFF);
+      // Recovery leaves inst_pc at zero on a backend restart.
+      restart.inst_pc = '0;
       restart.pc = b.target;
       spec = b.pre;
       apply_op(spec, b.op, push_addr_of(b));
