@@ -232,4 +232,14 @@ got wrong, in the same form as above.
      - C
      - A slot matches only a real transfer of its kind and otherwise falls through, and the completing parcel of a split instruction redirects a slot that sits on it. Both are in F3, with two new assertions.
      - aligner/slot_none, aligner/slot_spill (both builds); callgraph256_btb_flip_large
+   * - RAS-1
+     - The backend redirects a call, such as an indirect call with a wrong target. Recovery leaves inst_pc at zero on a backend restart, so the return stack pushed the call's length as its return address, and the call's return was mispredicted (calls_large predicted 89.5% of its returns).
+     - M
+     - The BPU writes the block start into every return-stack checkpoint it keeps, and the restart pushes that start plus the end of the call in the block.
+     - ras/ras_large_1, ras/ras_small_1 (mispredict restarts with inst_pc at zero, restored stacks walked against the model); calls_large (98.0% of returns predicted)
+   * - RAS-2
+     - After an unwind the landing code calls a function three times that has never run. No BTB holds its return, and each call is fetched before the first return trains, about twenty cycles after it commits, so four returns in a row are mispredicted where the test plan allows two.
+     - M
+     - A return that redirects is written into the uBTB at its restart, with the block start from the checkpoint read, in a cycle without a training record.
+     - shadow_unwind_large, shadow_unwind_small, shadow_call_before_commit_large
 
