@@ -125,7 +125,7 @@ another target. Accuracy is measured after the first quarter of the program.
 | Mispredicted dispatch jumps, bytecode interpreter | at most 10% | 18.9% large, 91.9% small (93.8% and 95.0% with ITTAGE off) | `make test`, interp_large, interp_small (known) |
 | Demand misses removed by the call-graph prefetcher, 2,000 functions over four I-caches | at least 60% | none (6,608 with it, 6,572 without, large) | `make test`, callgraph256_miss_reduction_large (known) |
 | Call-graph prefetches used | at least 50% | met in the large build; 34% in the small build | `make test`, callgraph256_cgp_on_large, callgraph128_cgp_on_small (known) |
-| Clock, unit synthesis estimate with wires | 2,500 ps | wh_cgp +257.8 ps, wh_ftq +2 ps; wh_bpu -97.7 ps, wh_ras -335.3 ps | `make synth-unit UNIT=...` |
+| Clock, unit synthesis estimate with wires | 2,500 ps | wh_cgp +257.8 ps, wh_ftq +2 ps; wh_bpu -97.7 ps, wh_ras -403.5 ps | `make synth-unit UNIT=...` |
 | Clock, whole large design, synthesis estimate with wires | 2,500 ps | missed by 102.4 ps (aligner F4 register to decoder F5); 527,522 cells, 164,205 µm² | `make synth` |
 | Line and branch coverage of the RTL, both builds | 90% each | not yet read for this RTL; 99.3% of lines and 98.9% of branches before the predictors, return stack and prefetcher | `make coverage` |
 
@@ -199,12 +199,17 @@ and `make ci` reports them without failing.
   demand fill installed since its probe is not yet known.
 - Synthesis of the units misses 2,500 ps in wh_bpu by 97.7 ps (training
   record through the predictor row update into the write queue, and the
-  restart into the TAGE RAM address) and in wh_ras by 335.3 ps (the override
+  restart into the TAGE RAM address) and in wh_ras by 403.5 ps (the override
   and restart bypass of a pop, from `ovr_valid` to the checkpoint output,
-  which holds a slot read and a shadow lookup between ports). A second
-  attempt, which keeps a copy of the entry below in every slot and presents an
-  override from the flops a cycle later, reached -166.2 ps, but its bounded
-  proof did not finish within the 600 s limit, so it is not in the design.
+  which holds a slot read and a shadow lookup between ports). The RTL from
+  before the restart return address came from the checkpoint gives -348.7 ps
+  with the same synthesis, and the worst path does not pass through the new
+  address adder. A second attempt, which keeps a copy of the entry below in
+  every slot and presents an override from the flops a cycle later, reaches
+  -160.2 ps on top of the current RTL and passes the return-stack bench and
+  the return tests, but its bounded proof still does not finish within the
+  600 s limit (yices, bitwuzla, boolector and ABC's bmc3 all stall at depth 7
+  to 9 of 14, and PDR does not converge), so it is not in the design.
 - Synthesis of the whole large design (`make synth`) misses 2,500 ps by
   102.4 ps in its layout estimate: the aligner's F4 register to the decoder's
   F5 (-102.4 ps), paths into the FTQ's fetch pointer (-92.1 ps) and the
