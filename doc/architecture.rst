@@ -289,6 +289,15 @@ the pending one, which costs only a later miss. Until the write lands, its
 index also counts as valid and used for the victim choice, so the uBTB never
 holds a tag twice.
 
+A return that redirects (a mispredict restart of kind CFI_RET or CFI_CORET)
+is also written into the uBTB without waiting for its block to train. The
+restart gives its offset, length and target, and the checkpoint read of the
+next cycle gives the block start. The write then takes the training search
+and write port in the first cycle without a training record, and training
+accepts no record while it waits. It keeps slot 0 of an existing entry when
+that branch lies before the return, and it is skipped when the entry already
+holds the return or when the target needs a region row.
+
 Writes wait in a queue of two records and drain in cycles when P1 does not
 read the tables. A full queue makes P1 skip one cycle. The cycle after a
 restart never skips, so a record that finds the queue full then is dropped.
@@ -300,7 +309,8 @@ Checkpoints and restarts
 The checkpoint of a block holds the history pointer, the path, all ten folds
 (index, tag A and tag B, each zero-extended to 10, 9 and 8 bits), the five
 history bits that leave each table's window at the block's pointer, the
-conditional slots it was predicted to hold and its ``wh_ras_ckpt_t``. A
+conditional slots it was predicted to hold and its ``wh_ras_ckpt_t``, whose
+``start`` field the BPU sets to the block start. A
 restart at block k restores k's checkpoint and reapplies k's conditionals
 before the redirect offset and the redirecting branch's outcome. The folds
 take the same bits as the history buffer. An override restores the state
@@ -893,9 +903,15 @@ The stack is updated at these edges:
 * Restart: in the next cycle, block k's checkpoint arrives from the FTQ and
   is used at once. A mispredict or predecode restart then applies the
   redirecting instruction's own effect from its actual kind, so a return that
-  the BPU missed still pops and a call pushes ``inst_pc + len``. A commit-time
+  the BPU missed still pops and a call pushes its return address. A commit-time
   restart names the first instruction that did not commit and applies nothing.
   The boot restart has no checkpoint and starts from the committed depth.
+
+A backend restart carries no instruction address, so the return address of a
+redirecting call is the block start plus the end of the call in the block
+(``off + len``). The BPU writes the block start into the ``start`` field of
+every return-stack checkpoint it keeps, and the restart reads it back with
+the state.
 
 ``ras_ckpt`` describes the stack ahead of the P1 block of the same cycle, with
 the override or the restored checkpoint bypassed into it. With RAS_EN clear
@@ -933,6 +949,14 @@ one level at the unwinding return, so the offset grows by the extra levels
 dropped. Every depth made since the unwinding return, in slots and in the
 checkpoints of the blocks behind it, then maps to the right frame, including
 calls made after the return and before it committed.
+
+Until the unwinding return commits, the speculative side still shows the
+dropped frames. Calls and returns of the landing code are predicted from
+their slots, but a return of the landing frame fetched before the commit is
+mispredicted. The landing code often runs a function for the first time, and
+no BTB holds its return yet. Because the BPU writes a return that redirected
+into the uBTB at its restart, a function called again before its first
+return trains is predicted the second time.
 
 A longjmp returns to a call site whose entry was popped when setjmp returned,
 so the scan finds nothing. The depth left after the pop becomes the floor of

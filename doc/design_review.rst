@@ -159,12 +159,12 @@ findings.
      - An unwinding return mispredicts, and the landing code calls h before the return commits. h is numbered in the old depth, so its return reads a stale shadow entry after the call commits.
      - C
      - The shadow stack keeps an offset between the speculative numbering and its own. A resynchronization adds the dropped levels, so every depth made after the return maps to the right frame.
-     - ras/ras_large_1 (call_after_unwind case); shadow_call_before_commit_large
+     - ras/ras_large_1 (call_after_unwind and unwind_misses cases); shadow_call_before_commit_large
    * - 19
      - longjmp returns to setjmp's call site, whose entry was popped, so no search finds it. Every following return mismatches and the error log overflows.
      - M
      - A failed scan marks the region below unsynchronized and nothing is predicted from it. The next return that reaches it searches the whole window a word per cycle and resynchronizes without a second record.
-     - ras/ras_large_1 (longjmp across 20 frames); shadow_unwind_large, shadow_unwind_small
+     - ras/ras_large_1 (longjmp across 20 frames, and the returns after it in the unwind_misses case); shadow_unwind_large, shadow_unwind_small
    * - 20
      - A phase of low accuracy throttles call-graph prefetch to zero MSHRs. Nothing is issued, so no accuracy is measured again and prefetch stays off.
      - M
@@ -242,3 +242,14 @@ got wrong, in the same form as above.
      - M
      - The path history is a shift register, so a transfer leaves it after eight more. Each table folds the path into its index in its own way, and every second allocation goes to the next free longer table, so two contexts that share a row in one table rarely share it in the others.
      - bpu/bpu_interp_large, bpu/bpu_interp_small; interp_large, interp_small
+   * - RAS-1
+     - The backend redirects a call, such as an indirect call with a wrong target. Recovery leaves inst_pc at zero on a backend restart, so the return stack pushed the call's length as its return address, and the call's return was mispredicted (calls_large predicted 89.5% of its returns).
+     - M
+     - The BPU writes the block start into every return-stack checkpoint it keeps, and the restart pushes that start plus the end of the call in the block.
+     - ras/ras_large_1, ras/ras_small_1 (mispredict restarts with inst_pc at zero, restored stacks walked against the model); calls_large (98.0% of returns predicted)
+   * - RAS-2
+     - After an unwind the landing code calls a function three times that has never run. No BTB holds its return, and each call is fetched before the first return trains, about twenty cycles after it commits, so four returns in a row are mispredicted where the test plan allows two.
+     - M
+     - A return that redirects is written into the uBTB at its restart, with the block start from the checkpoint read, in a cycle without a training record.
+     - shadow_unwind_large, shadow_unwind_small, shadow_call_before_commit_large
+

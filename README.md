@@ -131,7 +131,7 @@ another target. Accuracy is measured after the first quarter of the program.
 | Mispredicted dispatch jumps, bytecode interpreter | at most 10% | 4.2% large, 2.9% small under the simulator, 6.3% and 4.1% under Verilator (94.4% and 95.0% with ITTAGE off) | `make test`, interp_large, interp_small |
 | Demand misses removed by the call-graph prefetcher, 2,000 functions over four I-caches | at least 60% | none (6,608 with it, 6,572 without, large) | `make test`, callgraph256_miss_reduction_large (known) |
 | Call-graph prefetches used | at least 50% | met in the large build; 34% in the small build | `make test`, callgraph256_cgp_on_large, callgraph128_cgp_on_small (known) |
-| Clock, unit synthesis estimate with wires | 2,500 ps | wh_cgp +257.8 ps, wh_ftq +2 ps; wh_bpu -79.8 ps, wh_ras -335.3 ps | `make synth-unit UNIT=...` |
+| Clock, unit synthesis estimate with wires | 2,500 ps | wh_cgp +257.8 ps, wh_ftq +2 ps; wh_bpu -79.8 ps, wh_ras -403.5 ps | `make synth-unit UNIT=...` |
 | Clock, whole large design, synthesis estimate with wires | 2,500 ps | missed by 36.8 ps (BPU P2 register to the FTQ's fetch pointer); 532,400 cells, 164,502 µm² | `make synth` |
 | Line and branch coverage of the RTL, both builds | 90% each | not yet read for this RTL; 99.3% of lines and 98.9% of branches before the predictors, return stack and prefetcher | `make coverage` |
 
@@ -193,18 +193,19 @@ and `make ci` reports them without failing.
   call site to the next one retired, up to four deep, removed 1.2% of the
   misses and is not in the design. A way for call-graph requests to pass
   run-ahead at the I-cache, or MSHRs of their own, is the likely next step.
-- After an unwind the return stack mispredicts 4 returns before it predicts
-  again, where the test plan allows 2 (shadow_unwind_large,
-  shadow_unwind_small, shadow_call_before_commit_large). The mismatch records
-  and counter match the reference.
 - Synthesis of the units misses 2,500 ps in wh_bpu by 79.8 ps (the restart
   into the `call_pred` port, after two earlier attempts at the training and
-  TAGE address paths) and in wh_ras by 335.3 ps (the override
+  TAGE address paths) and in wh_ras by 403.5 ps (the override
   and restart bypass of a pop, from `ovr_valid` to the checkpoint output,
-  which holds a slot read and a shadow lookup between ports). A second
-  attempt, which keeps a copy of the entry below in every slot and presents an
-  override from the flops a cycle later, reached -166.2 ps, but its bounded
-  proof did not finish within the 600 s limit, so it is not in the design.
+  which holds a slot read and a shadow lookup between ports). The RTL from
+  before the restart return address came from the checkpoint gives -348.7 ps
+  with the same synthesis, and the worst path does not pass through the new
+  address adder. A second attempt, which keeps a copy of the entry below in
+  every slot and presents an override from the flops a cycle later, reaches
+  -160.2 ps on top of the current RTL and passes the return-stack bench and
+  the return tests, but its bounded proof still does not finish within the
+  600 s limit (yices, bitwuzla, boolector and ABC's bmc3 all stall at depth 7
+  to 9 of 14, and PDR does not converge), so it is not in the design.
 - Synthesis of the whole large design (`make synth`) misses 2,500 ps by
   36.8 ps in its layout estimate, on paths from the BPU's P2 register into the
   FTQ's fetch pointer. The aligner-to-decoder path that missed by 102.4 ps
