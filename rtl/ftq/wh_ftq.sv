@@ -291,13 +291,16 @@ module wh_ftq
   logic [BPU_META_W-1:0] t1_meta;
   logic [PD_W-1:0] t1_pd_raw;
 
+  logic t0_room;
   logic t0_want;
   logic t0_grant;
+  logic pd_reload_rd_q;  // the predecode read port reloads a summary
   logic t0_issue;
   idx_t head_idx;
 
   assign head_idx = ptr_idx(head_q);
-  assign t0_want  = ptr_dist(ret_q, head_q) >= cnt_t'(2) && (!t1_valid_q || train_ready);
+  assign t0_room  = ptr_dist(ret_q, head_q) >= cnt_t'(2) && (!t1_valid_q || train_ready);
+  assign t0_want  = t0_room && !pd_reload_rd_q;
   assign t0_issue = t0_want && t0_grant;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -423,6 +426,41 @@ module wh_ftq
   // first transfers, and the BTB entry with them the history bits they add.
   wh_pd_info_t pd_merged;
 
+  // A rewind inside a block hands the rest of it to a path that summarizes
+  // only that part, and the stored summary may have left the merge buffer by
+  // then. The row is read back into the buffer two cycles after the rewind,
+  // before either path can send the part, and takes the training read port
+  // for that cycle.
+  logic pd_reload_q;
+  wh_ftq_ptr_t pd_reload_ptr_q;
+  wh_ftq_ptr_t pd_load_ptr_q;
+  idx_t pd_load_idx;
+  logic pd_reload_valid;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pd_reload_rd_q <= 1'b0;
+      pd_reload_q <= 1'b0;
+    end else begin
+      pd_reload_rd_q <= rew_take && flush.off != '0;
+      pd_reload_q <= pd_reload_rd_q && pd_have_q[ptr_idx(pd_reload_ptr_q)];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rew_take) begin
+      pd_reload_ptr_q <= flush.ptr;
+    end
+    if (pd_reload_rd_q) begin
+      pd_load_ptr_q <= pd_reload_ptr_q;
+    end
+  end
+
+  // A row rewritten in the reload cycle is no longer the block's.
+  assign pd_load_idx = ptr_idx(pd_load_ptr_q);
+  assign pd_reload_valid = pd_reload_q && !rst_valid && !(wr_take && wr_idx == pd_load_idx) &&
+      !(ovr_take && ovr_idx == pd_load_idx);
+
   wh_ftq_pd_merge #(
       .DEPTH(PD_MERGE_DEPTH)
   ) u_pd_merge (
@@ -431,6 +469,9 @@ module wh_ftq
       .in_valid(pd_keep),
       .in_ptr(pd_ptr),
       .in_pd(pd),
+      .ld_valid(pd_reload_valid),
+      .ld_ptr(pd_load_ptr_q),
+      .ld_pd(wh_pd_info_t'(t1_pd_raw)),
       .clr_a_valid(wr_take),
       .clr_a_idx(FTQ_IDX_W'(wr_idx)),
       .clr_b_valid(ovr_take),
@@ -443,8 +484,8 @@ module wh_ftq
       .WIDTH(PD_W)
   ) u_pd_ram (
       .clk(clk),
-      .re(t0_want && pd_have_q[head_idx]),
-      .raddr(head_idx),
+      .re(pd_reload_rd_q || (t0_want && pd_have_q[head_idx])),
+      .raddr(pd_reload_rd_q ? ptr_idx(pd_reload_ptr_q) : head_idx),
       .rdata(t1_pd_raw),
       .we(pd_keep),
       .waddr(ptr_idx(pd_ptr)),

@@ -12,6 +12,11 @@ module wh_ftq_pd_merge
     input wh_ftq_ptr_t in_ptr,
     input wh_pd_info_t in_pd,
 
+    // Stored summary read back after a rewind inside its block
+    input logic ld_valid,
+    input wh_ftq_ptr_t ld_ptr,
+    input wh_pd_info_t ld_pd,
+
     // Entries whose block was rewritten
     input logic clr_a_valid,
     input logic [FTQ_IDX_W-1:0] clr_a_idx,
@@ -23,6 +28,10 @@ module wh_ftq_pd_merge
 );
 
   localparam int unsigned SEL_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
+
+  if (DEPTH < 2) begin : gen_depth_check
+    $error("wh_ftq_pd_merge: a reload and a new summary need two slots");
+  end
 
   typedef struct packed {
     logic valid;
@@ -41,22 +50,30 @@ module wh_ftq_pd_merge
   logic [SEL_W-1:0] victim_q;
 
   logic [DEPTH-1:0] match;
+  logic [DEPTH-1:0] ld_match;
+  logic held;
+  logic [SEL_W-1:0] held_sel;
+  logic ld_same;
   logic found;
-  logic [SEL_W-1:0] found_sel;
   wh_pd_info_t old_pd;
 
   always_comb begin
-    found = 1'b0;
-    found_sel = '0;
+    held = 1'b0;
+    held_sel = '0;
     for (int i = 0; i < DEPTH; i++) begin
       match[i] = valid_q[i] && ptr_q[i] == in_ptr;
-      if (match[i] && !found) begin
-        found = 1'b1;
-        found_sel = SEL_W'(i);
+      ld_match[i] = valid_q[i] && ptr_q[i] == ld_ptr;
+      if (match[i] && !held) begin
+        held = 1'b1;
+        held_sel = SEL_W'(i);
       end
     end
-    old_pd = pd_q[found_sel];
   end
+
+  // A buffered copy is never older than the stored row, so it wins.
+  assign ld_same = ld_valid && ld_ptr == in_ptr;
+  assign found   = held || ld_same;
+  assign old_pd  = held ? pd_q[held_sel] : ld_pd;
 
   // ---------------------------------------------------------------------------
   // UNION
@@ -120,8 +137,23 @@ module wh_ftq_pd_merge
   // ---------------------------------------------------------------------------
   // UPDATE
   // ---------------------------------------------------------------------------
+  // A reloaded row takes the victim slot, or the slot after it when the
+  // summary of this cycle writes the victim.
+  logic in_new;
+  logic ld_new;
+  logic [SEL_W-1:0] next_sel;
   logic [SEL_W-1:0] wr_sel;
-  assign wr_sel = found ? found_sel : victim_q;
+  logic [SEL_W-1:0] ld_sel;
+
+  function automatic logic [SEL_W-1:0] sel_inc(logic [SEL_W-1:0] s);
+    return (32'(s) == DEPTH - 1) ? '0 : s + SEL_W'(1);
+  endfunction
+
+  assign in_new   = in_valid && !held;
+  assign ld_new   = ld_valid && ld_match == '0 && !(in_valid && ld_same);
+  assign next_sel = sel_inc(victim_q);
+  assign wr_sel   = held ? held_sel : victim_q;
+  assign ld_sel   = (in_valid && wr_sel == victim_q) ? next_sel : victim_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -136,9 +168,12 @@ module wh_ftq_pd_merge
       end
       if (in_valid) begin
         valid_q[wr_sel] <= 1'b1;
-        if (!found) begin
-          victim_q <= (32'(victim_q) == DEPTH - 1) ? '0 : victim_q + SEL_W'(1);
-        end
+      end
+      if (ld_new) begin
+        valid_q[ld_sel] <= 1'b1;
+        victim_q <= sel_inc(ld_sel);
+      end else if (in_new) begin
+        victim_q <= next_sel;
       end
     end
   end
@@ -147,6 +182,10 @@ module wh_ftq_pd_merge
     if (in_valid) begin
       ptr_q[wr_sel] <= in_ptr;
       pd_q[wr_sel]  <= out_pd;
+    end
+    if (ld_new) begin
+      ptr_q[ld_sel] <= ld_ptr;
+      pd_q[ld_sel]  <= ld_pd;
     end
   end
 
@@ -158,6 +197,8 @@ module wh_ftq_pd_merge
   /* verilator lint_off SYNCASYNCNET */
   a_one_match :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(match));
+  a_one_load_match :
+  assert property (@(posedge clk) disable iff (!rst_n) ld_valid |-> $onehot0(ld_match));
   a_victim_range :
   assert property (@(posedge clk) disable iff (!rst_n) 32'(victim_q) < DEPTH);
   a_union_ordered :
