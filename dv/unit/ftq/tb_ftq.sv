@@ -123,6 +123,14 @@ module tb_ftq;
   int m_recent[MERGE_DEPTH];
   bit m_recent_valid[MERGE_DEPTH] = '{default: 0};
   int m_recent_next = 0;
+
+  // Reload of a block's stored summary after a rewind inside it: the row is
+  // read in the cycle after the rewind and enters the buffer in the next.
+  bit rl_read = 0;
+  int rl_read_seq;
+  bit rl_load = 0;
+  int rl_load_seq;
+  wh_pd_info_t rl_load_pd;
   bit m_meta_have[N];
   logic [BPU_META_W-1:0] m_meta[N];
   logic [BPU_CKPT_W-1:0] m_ckpt[N];
@@ -180,6 +188,7 @@ module tb_ftq;
   int n_forwarded = 0;
   int n_pd = 0;
   int n_pd_merged = 0;
+  int n_pd_reloaded = 0;
 
   // Phase knobs, in percent
   int p_write = 80;
@@ -320,22 +329,56 @@ module tb_ftq;
     end
   endfunction
 
-  function automatic void store_summary(int seq, wh_pd_info_t p);
+  function automatic int recent_hit(int seq);
     int hit;
     hit = -1;
     for (int i = 0; i < MERGE_DEPTH; i++) begin
       if (m_recent_valid[i] && m_recent[i] == seq) hit = i;
     end
-    if (hit >= 0) begin
-      m_pd[slot(seq)] = union_pd(m_pd[slot(seq)], p);
-      n_pd_merged++;
-    end else begin
-      m_pd[slot(seq)] = p;
-      m_recent[m_recent_next] = seq;
-      m_recent_valid[m_recent_next] = 1;
+    return hit;
+  endfunction
+
+  // A summary merges with a buffered one, or with the row reloaded in the
+  // same cycle. A reloaded row not yet buffered takes the next free turn.
+  function automatic void store_summary(bit in_valid, int seq, wh_pd_info_t p, bit ld_valid,
+                                        int ld_seq, wh_pd_info_t ld_pd);
+    int hit;
+    int ld_hit;
+    int wr_sel;
+    bit ld_same;
+    hit = in_valid ? recent_hit(seq) : -1;
+    ld_hit = ld_valid ? recent_hit(ld_seq) : -1;
+    ld_same = ld_valid && in_valid && ld_seq == seq;
+    wr_sel = m_recent_next;
+    if (in_valid) begin
+      if (hit >= 0) begin
+        m_pd[slot(seq)] = union_pd(m_pd[slot(seq)], p);
+        wr_sel = hit;
+        n_pd_merged++;
+      end else if (ld_same) begin
+        m_pd[slot(seq)] = union_pd(ld_pd, p);
+        m_recent[m_recent_next] = seq;
+        m_recent_valid[m_recent_next] = 1;
+        n_pd_merged++;
+        n_pd_reloaded++;
+      end else begin
+        m_pd[slot(seq)] = p;
+        m_recent[m_recent_next] = seq;
+        m_recent_valid[m_recent_next] = 1;
+      end
+      m_pd_have[slot(seq)] = 1;
+    end
+    if (ld_valid && ld_hit < 0 && !ld_same) begin
+      int ld_sel;
+      ld_sel = (in_valid && wr_sel == m_recent_next) ? (m_recent_next + 1) % MERGE_DEPTH :
+          m_recent_next;
+      m_recent[ld_sel] = ld_seq;
+      m_recent_valid[ld_sel] = 1;
+      m_recent_next = (ld_sel + 1) % MERGE_DEPTH;
+      n_pd_reloaded++;
+    end else if (in_valid && hit < 0) begin
       m_recent_next = (m_recent_next + 1) % MERGE_DEPTH;
     end
-    m_pd_have[slot(seq)] = 1;
   endfunction
 
   function automatic wh_train_t expected_record(int seq);
@@ -814,7 +857,18 @@ module tb_ftq;
     int old_ret;
     int drop_from;
     bit drop;
+    bit ld_valid;
+    bit in_valid;
+    bit next_load;
+    wh_pd_info_t next_load_pd;
     old_ret = m_ret;
+
+    // The reload reads the row as the previous cycle left it.
+    next_load = rl_read && m_pd_have[slot(rl_read_seq)];
+    next_load_pd = m_pd[slot(rl_read_seq)];
+    ld_valid = rl_load && ev_restart == EV_NONE &&
+        !(wr_valid && wr_ready && slot(ev_override ? ev_ovr_k + 1 : m_bpu) == slot(rl_load_seq)) &&
+        !(ev_override && slot(ev_ovr_k) == slot(rl_load_seq));
     drop = 0;
     drop_from = 0;
     ck_expect_valid = 0;
@@ -910,12 +964,15 @@ module tb_ftq;
     end
 
     // Predecode summaries and metadata of blocks that survive this cycle
-    if (ev_pd) begin
-      if (!(drop && ev_pd_seq >= drop_from) && !(ev_override && ev_pd_seq >= ev_ovr_k)) begin
-        store_summary(ev_pd_seq, pd);
-        n_pd++;
-      end
-    end
+    in_valid = ev_pd && !(drop && ev_pd_seq >= drop_from) &&
+        !(ev_override && ev_pd_seq >= ev_ovr_k);
+    if (in_valid) n_pd++;
+    store_summary(in_valid, ev_pd_seq, pd, ld_valid, rl_load_seq, rl_load_pd);
+    rl_load = next_load;
+    rl_load_seq = rl_read_seq;
+    rl_load_pd = next_load_pd;
+    rl_read = ev_rewind && ev_restart == EV_NONE && flush.off != '0;
+    if (ev_rewind && ev_restart == EV_NONE) rl_read_seq = ev_rew_p;
     if (ev_meta) begin
       if (!(drop && ev_meta_job.seq >= drop_from)) begin
         m_meta_have[slot(ev_meta_job.seq)] = 1;
@@ -984,15 +1041,16 @@ module tb_ftq;
     $display("ftq: %0d mispredicts, %0d predecode, %0d commit-time cut, %0d commit-time drop",
              n_mispredicts, n_predecode, n_commit_cut, n_commit_drop);
     $display(
-        "ftq: %0d rewinds (%0d to the held entry), %0d commits, %0d trained, %0d run-ahead, %0d checkpoints, %0d summaries (%0d merged)",
-        n_rewinds, n_rewind_held, n_commits, n_trained, n_ra, n_ckpt, n_pd, n_pd_merged);
+        "ftq: %0d rewinds (%0d to the held entry), %0d commits, %0d trained, %0d run-ahead, %0d checkpoints, %0d summaries (%0d merged, %0d reloaded)",
+        n_rewinds, n_rewind_held, n_commits, n_trained, n_ra, n_ckpt, n_pd, n_pd_merged,
+        n_pd_reloaded);
     $display(
         "ftq: %0d run-ahead completeness checks, %0d buffered metadata writes, %0d forwarded checkpoints",
         n_stall_checks, n_buffered, n_forwarded);
     if (n_bypass == 0 || n_full == 0 || n_overrides == 0 || n_ovr_fetched == 0 || n_mispredicts == 0 ||
         n_predecode == 0 || n_commit_cut == 0 || n_commit_drop == 0 || n_rewinds == 0 ||
         n_rewind_held == 0 || n_trained == 0 || n_ra == 0 || n_ckpt == 0 || n_pd == 0 ||
-        n_pd_merged == 0 || n_stall_checks == 0) begin
+        n_pd_merged == 0 || n_pd_reloaded == 0 || n_stall_checks == 0) begin
       fail("a stimulus class was never reached");
     end
     if (errors == 0) begin
