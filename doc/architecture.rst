@@ -602,11 +602,16 @@ is kept.
 A refetch inside a block hands the rest of it to the other path, and each
 path then sends a summary of its own part only. The FTQ merges a summary with
 the stored one when its block is among the last four blocks that received a
-summary. The merged summary holds the first two transfers of both in address
-order and the branches of both. If the later summary replaced the earlier
-one, training would drop the block's first transfers from its BTB entry, so
-their history bits would leave the global history and the branches that
-correlate with them would be mispredicted.
+summary. The I-cache path often runs several blocks ahead of the restart
+point, so by the time a refetch or watchdog restart lands inside a block, its
+summary may have left those four. Two cycles after such a rewind, the FTQ
+reads the block's stored summary back into the four, which is before either
+path can send the rest of the block. The read uses the training port, and
+training waits that cycle. The merged summary holds the first two transfers of
+both in address order and the branches of both. If the later summary replaced
+the earlier one, training would drop the block's first transfers from its BTB
+entry, so their history bits would leave the global history and the branches
+that correlate with them would be mispredicted.
 
 U0 cannot wait for U2 to learn where the next lookup starts, so it predicts
 it. A 256-entry table, tagged with VA[14:9], gives the distance from a lookup

@@ -268,7 +268,8 @@ Unit tests
    * - ftq
      - every redirect kind, overrides of fetched blocks, rewinds, bypass, full
        queue, checkpoints, run-ahead lines, retire-through commit, a block's
-       summaries merged
+       summaries merged, and a stored summary read back after a rewind inside
+       its block
    * - itlb
      - both ports, every page size, permission and canonical checks, walks,
        SFENCE.VMA by address and ASID, faults never cached; in ``itlb_alias``,
