@@ -126,9 +126,9 @@ another target. Accuracy is measured after the first quarter of the program.
 | Returns predicted, recursion to depth 400, large | at least 99% | 99.42% | `make test`, recurse_returns_large |
 | Returns predicted, recursion through five call sites chosen by data, to depth 400, large | at least 99% | 99.00% | `make test`, recurse_sites_large |
 | Returns predicted inside the shadow stack's window, recursion to depth 600 | at least 99% | 99.72% large, 99.58% small | `make test`, deep_large, deep_small |
-| Mispredicted branches, branches correlated with earlier ones | at most 5% | 0.41% large, 1.05% small (23.1% and 22.6% with TAGE off) | `make test`, correlate_large, correlate_small |
+| Mispredicted branches, branches correlated with earlier ones | at most 5% | 0.42% large, 0.48% small (24.1% and 22.7% with TAGE off) | `make test`, correlate_large, correlate_small |
 | Mispredicted branches, loops with trip counts up to 32 | at most 5% | 3.08% large, 1.79% small (11.9% and 11.5% with TAGE off) | `make test`, trips_large, trips_small |
-| Mispredicted dispatch jumps, bytecode interpreter | at most 10% | 4.2% large, 2.9% small under the simulator, 6.3% and 4.1% under Verilator (94.4% and 95.0% with ITTAGE off) | `make test`, interp_large, interp_small |
+| Mispredicted dispatch jumps, bytecode interpreter | at most 10% | 5.1% large, 0.9% small under the simulator, 4.3% and 3.2% under Verilator (94.4% and 95.0% with ITTAGE off) | `make test`, interp_large, interp_small |
 | Demand misses removed by the call-graph prefetcher, 2,000 functions over four I-caches | at least 60% | none (6,608 with it, 6,572 without, large) | `make test`, callgraph256_miss_reduction_large (known) |
 | Call-graph prefetches used | at least 50% | met in the large build; 34% in the small build | `make test`, callgraph256_cgp_on_large, callgraph128_cgp_on_small (known) |
 | Clock, unit synthesis estimate with wires | 2,500 ps | wh_cgp +257.8 ps, wh_ftq +2 ps; wh_bpu -79.8 ps, wh_ras -335.3 ps | `make synth-unit UNIT=...` |
@@ -178,9 +178,6 @@ and `make ci` reports them without failing.
   micro-op cache line of that block before it closed.
 - The micro-op cache misses 2,500 ps in synthesis by 882 ps, and
   `wh_uop_cache.sv` holds about 1,100 lines and must be split.
-- With the micro-op cache enabled, correlate_small mispredicts 1.05% of its
-  branches, against 0.47% with UC_EN cleared. Both meet the 5%
-  target.
 - The call-graph prefetcher removes no demand misses on the 2,000-function
   program (6,608 with it, 6,572 without in the large build; 18,663 and 18,559
   in the small one), against the 60% target, after two attempts. FTQ
