@@ -564,7 +564,9 @@ costs a refetch at the restart point, which stays in micro-op mode.
 
 Lines are built from the micro-ops that the I-cache path writes into the queue.
 The physical page of each block comes from the translation seen at its lookup
-on the I-cache path, kept for 16 blocks. A line starts at the first micro-op
+by a block that the I-cache path takes, kept for 16 blocks. The probe after a
+redirect is such a lookup, so a target that is only ever reached by redirects
+is built too. A line starts at the first micro-op
 of a block or right after a full line, so it begins where a lookup will ask
 for it. It ends at the block end, when full, and before a page-crossing
 instruction. A block with a fault micro-op is not built from that micro-op on.
