@@ -1,4 +1,4 @@
-// Micro-op cache: lookup pipeline, delivery into the micro-op queue and switching between the two paths.
+// Micro-op cache: path switching, restart point, and the lookup, delivery and install stages.
 module wh_uop_cache
   import wh_pkg::*;
   import wh_uop_cache_pkg::*;
@@ -26,7 +26,7 @@ module wh_uop_cache
 
     // Fetch port passed on to the I-cache
     output logic ic_fetch_valid,
-    input logic ic_fetch_ready,
+    input  logic ic_fetch_ready,
 
     // BPU override
     input logic ovr_valid,
@@ -85,20 +85,7 @@ module wh_uop_cache
   localparam int unsigned TAG_W = PA_W - SET_W - 1;
   localparam int unsigned DATA_W = $bits(uc_head_t) + SLOTS * $bits(uc_slot_t);
   localparam int unsigned CNT_W = $clog2(SLOTS + 1);
-  localparam int unsigned FTQ_ENTRIES = CFG.ftq_entries;
   localparam int unsigned HIT_CNT_W = 4;
-  localparam int unsigned NEXT_IDX_W = 8;  // position tables, indexed by VA[8:1]
-  localparam int unsigned NEXT_N = 1 << NEXT_IDX_W;
-  localparam int unsigned NEXT_TAG_W = 6;  // and tagged with VA[14:9]
-
-  typedef logic [BLOCK_OFF_W:0] off_t;
-
-  typedef enum logic [1:0] {
-    M_IC = 2'd0,         // blocks go to the I-cache path, lookups count hits
-    M_PROBE = 2'd1,      // after a backend redirect, blocks go to both paths
-    M_HANDOVER = 2'd2,   // the probe hit; refetch at the restart point
-    M_UC = 2'd3          // blocks go to the micro-op path
-  } mode_e;
 
   if (SLOTS > (1 << (SLOT_CNT_W - 1)) || SLOTS < 2) begin : gen_slot_check
     $error("wh_uop_cache: line size out of range");
@@ -107,45 +94,26 @@ module wh_uop_cache
     $error("wh_uop_cache: set index must lie in the page offset");
   end
 
-  function automatic wh_ftq_ptr_t ptr_inc(wh_ftq_ptr_t p);
-    wh_ftq_ptr_t n;
-    if (32'(p[FTQ_IDX_W-1:0]) == FTQ_ENTRIES - 1) begin
-      n = {~p[FTQ_IDX_W], {FTQ_IDX_W{1'b0}}};
-    end else begin
-      n = {p[FTQ_IDX_W], p[FTQ_IDX_W-1:0] + FTQ_IDX_W'(1)};
-    end
-    return n;
-  endfunction
-
-  function automatic logic killed(logic valid, logic all, wh_ftq_ptr_t first, wh_ftq_ptr_t ptr);
-    return valid && (all || !ftq_older(ptr, first));
-  endfunction
-
   // ---------------------------------------------------------------------------
   // MODE AND RESTART POINT
   // ---------------------------------------------------------------------------
-  mode_e mode_q;
+  uc_mode_e mode_q;
   logic probe_first_q;  // the next lookup is the probe
   logic [HIT_CNT_W-1:0] hits_q;
 
   // Restart point as recovery tracks it, plus the block length when the
   // micro-op path wrote last, so that the next block's offset can be checked.
   wh_ftq_ptr_t exp_ptr_q;
-  off_t exp_end_q;
+  uc_off_t exp_end_q;
   logic exp_fresh_q;  // set by a flush, nothing written since
   logic exp_len_ok_q;
   logic [BLOCK_OFF_W-1:0] exp_len_q;
   logic need_rewind_q;
 
-  // Offset of the next lookup: zero unless a flush or a skipped block set it
-  wh_ftq_ptr_t off_ptr_q;
-  off_t off_q;
-  logic resync_q;
-
   logic flush_backend;
   logic flush_rewind;
   assign flush_backend = flush.valid && flush.all;
-  assign flush_rewind = flush.valid && (flush.src == FL_REFETCH || flush.src == FL_WATCHDOG);
+  assign flush_rewind  = flush.valid && (flush.src == FL_REFETCH || flush.src == FL_WATCHDOG);
 
   // ---------------------------------------------------------------------------
   // ARRAYS AND BUILD
@@ -154,7 +122,7 @@ module wh_uop_cache
   logic [SET_W-1:0] tag_set;
   logic [WAYS-1:0] tag_set_valid;
   logic [WAYS-1:0][TAG_W-1:0] tag_rd;
-  logic [WAYS-1:0] tag_perr_raw;
+  logic [WAYS-1:0] tag_perr;
   logic data_re;
   logic [SET_W-1:0] data_set;
   logic [WAY_W-1:0] data_way;
@@ -177,6 +145,7 @@ module wh_uop_cache
   logic [NEXT_IDX_W+NEXT_TAG_W:1] first_idx;
   logic first_in;
 
+  // An I-cache line drop clears its own set and the one before
   always_comb begin
     for (int i = 0; i < 2; i++) begin
       clr_set_valid[2*i] = ic_inval[i].valid;
@@ -187,9 +156,9 @@ module wh_uop_cache
   end
 
   wh_uop_cache_array #(
-      .SETS(SETS),
-      .WAYS(WAYS),
-      .TAG_W(TAG_W),
+      .SETS  (SETS),
+      .WAYS  (WAYS),
+      .TAG_W (TAG_W),
       .DATA_W(DATA_W)
   ) u_array (
       .clk(clk),
@@ -198,7 +167,7 @@ module wh_uop_cache
       .tag_set(tag_set),
       .tag_set_valid(tag_set_valid),
       .tag_rd(tag_rd),
-      .tag_perr(tag_perr_raw),
+      .tag_perr(tag_perr),
       .data_re(data_re),
       .data_set(data_set),
       .data_way(data_way),
@@ -258,593 +227,251 @@ module wh_uop_cache
   );
 
   // ---------------------------------------------------------------------------
-  // U0: TAKE A BLOCK, ITLB LOOKUP, TAG READ
+  // LOOKUP AND TAG COMPARE
   // ---------------------------------------------------------------------------
-  logic u1_valid_q;
-  logic u2_valid_q;
-  logic u3_valid_q;
-  logic [5:0] wait_q;
-  logic u3_waits;
-  logic req_valid;
   logic issue_ok;
-  off_t u0_off;
-  wh_block_t u0_block;
-  logic u0_skip;
-  logic [VA_W-1:0] u0_va;
-  logic u0_fire;
-  logic u0_go;
-  logic u0_take;
-  logic u0_lookup;
-  logic u0_stay;
-  off_t u0_next_off;
-  logic u3_blocked;
-
-  // Straight code in mixed lengths starts half its blocks 2 bytes in. The
-  // offset is known from the block before when that block was looked up;
-  // otherwise it comes from what the I-cache path saw at this address.
-  logic [NEXT_N-1:0] first_in_q;
-  logic [NEXT_TAG_W-1:0] first_tag_q[NEXT_N];
-  logic [NEXT_IDX_W-1:0] u0_first_idx;
-  logic u0_first_in;
-
-  assign u0_first_idx = fetch_block.start[1+:NEXT_IDX_W];
-  assign u0_first_in = first_in_q[u0_first_idx] &&
-      first_tag_q[u0_first_idx] == fetch_block.start[1+NEXT_IDX_W+:NEXT_TAG_W];
-  assign u0_off = (fetch_ptr == off_ptr_q) ? off_q : (u0_first_in ? off_t'(2) : '0);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      first_in_q <= '0;
-    end else if (first_valid) begin
-      first_in_q[first_idx[NEXT_IDX_W:1]] <= first_in;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (first_valid) begin
-      first_tag_q[first_idx[NEXT_IDX_W:1]] <= first_idx[NEXT_IDX_W+NEXT_TAG_W:NEXT_IDX_W+1];
-    end
-  end
-  assign u0_block = (ovr_valid && ovr_ptr == fetch_ptr) ? ovr_block : fetch_block;
-  assign u0_skip = u0_off >= {1'b0, u0_block.len};
-  assign u0_va = {
-    u0_block.start[VA_W-1:PAGE_OFF_W],
-    u0_block.start[PAGE_OFF_W-1:0] + PAGE_OFF_W'(u0_off)
-  };
-
-  // Where the lookup after this one starts, learned from earlier hits at the
-  // same address. Without it every fall-through block that starts inside an
-  // instruction, and every second line of a block, would cost a refetch.
-  logic [NEXT_N-1:0] next_valid_q;
-  off_t next_adv_q[NEXT_N];
-  logic [NEXT_TAG_W-1:0] next_tag_q[NEXT_N];
-  logic [NEXT_IDX_W-1:0] u0_next_idx;
-  logic u0_next_hit;
-  off_t u0_adv;
-
-  assign u0_next_idx = u0_va[1+:NEXT_IDX_W];
-  assign u0_next_hit = next_valid_q[u0_next_idx] &&
-      next_tag_q[u0_next_idx] == u0_va[1+NEXT_IDX_W+:NEXT_TAG_W];
-  assign u0_adv = u0_next_hit ? next_adv_q[u0_next_idx] :
-      off_t'(u0_block.len) - u0_off;
-
-  always_comb begin
-    off_t reach;
-    reach = u0_off + u0_adv;
-    u0_stay = mode_q == M_UC && reach < {1'b0, u0_block.len} && !u0_skip;
-    u0_next_off = u0_stay ? reach : reach - off_t'(u0_block.len);
-    if (reach < {1'b0, u0_block.len}) begin
-      u0_next_off = u0_stay ? reach : '0;
-    end
-  end
-
-  // The small build delivers a line over two cycles, so it looks up one block
-  // at a time rather than lose lookups behind a busy write stage.
-  // Nothing is looked up for the micro-op path while the I-cache path still
-  // owes older blocks, so that no lookup waits in U3 and is lost behind it.
-  logic ic_busy_q;
-
-  if (DELIVER_W >= SLOTS) begin : gen_issue_full
-    assign issue_ok = !u3_blocked && !need_rewind_q && !req_valid && !ic_busy_q;
-  end else begin : gen_issue_one
-    assign issue_ok = !u1_valid_q && !u2_valid_q && !u3_valid_q && !need_rewind_q && !req_valid &&
-        !ic_busy_q;
-    logic unused_blocked;
-    assign unused_blocked = u3_blocked;
-  end
-
-  always_comb begin
-    unique case (mode_q)
-      M_UC: begin
-        fetch_ready = issue_ok && uc_en && !u0_stay;
-        ic_fetch_valid = 1'b0;
-      end
-      M_HANDOVER: begin
-        fetch_ready = 1'b0;
-        ic_fetch_valid = 1'b0;
-      end
-      default: begin
-        fetch_ready = ic_fetch_ready;
-        ic_fetch_valid = fetch_valid;
-      end
-    endcase
-  end
-
-  // A second line of the same block is looked up without taking the block.
-  assign u0_fire = fetch_valid && fetch_ready;
-  assign u0_go = (mode_q == M_UC) ? fetch_valid && issue_ok && uc_en : u0_fire;
-  assign u0_take = u0_go && !killed(flush.valid, flush.all, flush.ptr, fetch_ptr);
-  assign u0_lookup = u0_take && !u0_skip;
-
-  assign itlb_own = mode_q == M_UC;
-  assign itlb_req_valid = u0_go && !u0_skip;
-  assign itlb_req_va = u0_va;
-  assign itlb_req_hi_fault = u0_block.hi_fault;
-
-  assign tag_re = fetch_valid;
-  assign tag_set = u0_va[LINE_OFF_W+:SET_W];
-
-  // ---------------------------------------------------------------------------
-  // U1: TAG COMPARE
-  // ---------------------------------------------------------------------------
-  wh_ftq_ptr_t u1_ptr_q;
-  wh_block_t u1_block_q;
-  logic [BLOCK_OFF_W-1:0] u1_off_q;
-  logic [VA_W-1:0] u1_va_q;
-  logic [WAYS-1:0] u1_vsnap_q;
-  logic u1_conflict_q;
-  logic u1_probe_q;
-  logic u1_resync_q;
-  logic u1_uc_q;
-
-  wh_block_t u1_block;
-  logic u1_kill;
-  logic u1_xl_ok;
-  logic [PA_W-1:0] u1_pa;
-  logic [WAYS-1:0] u1_match;
-  logic [WAYS-1:0] u1_tperr;
-  logic u1_hit;
-  logic [WAY_W-1:0] u1_way;
-  logic [VA_W-1:0] u1_exp_delta;
-  logic [TAG_W-1:0] u1_key;
-
-  assign u1_key = {u1_pa[PA_W-1:LINE_OFF_W+SET_W], u1_pa[LINE_OFF_W-1:1]};
-
-  assign u1_block = (ovr_valid && ovr_ptr == u1_ptr_q) ? ovr_block : u1_block_q;
-  assign u1_kill = killed(flush.valid, flush.all, flush.ptr, u1_ptr_q);
-  assign u1_xl_ok = itlb_rsp.hit && !itlb_rsp.miss && !itlb_rsp.fault && !u1_block_q.hi_fault;
-  assign u1_pa = {itlb_rsp.pa[PA_W-1:PAGE_OFF_W], u1_va_q[PAGE_OFF_W-1:0]};
-
-  always_comb begin
-    u1_way = '0;
-    for (int w = WAYS - 1; w >= 0; w--) begin
-      u1_match[w] = u1_vsnap_q[w] && tag_rd[w] == u1_key;
-      u1_tperr[w] = parity_en && u1_vsnap_q[w] && tag_perr_raw[w];
-      if (u1_match[w]) begin
-        u1_way = WAY_W'(w);
-      end
-    end
-  end
-
-  assign u1_hit = u1_xl_ok && (u1_match != '0) && (u1_tperr == '0) && !u1_conflict_q;
-  assign u1_exp_delta = u1_block.target - (u1_block.start + VA_W'(u1_block.cfi_off));
-
-  assign data_re = u1_valid_q && u1_hit;
-  assign data_set = u1_va_q[LINE_OFF_W+:SET_W];
-  assign data_way = u1_way;
-
-  // A tag parity error drops every way that shows it.
-  assign clr_ways_valid[0] = u1_valid_q && (u1_tperr != '0);
-  assign clr_ways_set[0] = u1_va_q[LINE_OFF_W+:SET_W];
-  assign clr_ways[0] = u1_tperr;
-
-  // Block translations for the build, from lookups on the I-cache path
-  assign info_valid = u1_valid_q && !u1_uc_q && !u1_kill;
-  assign info_ptr = u1_ptr_q;
-  assign info_ppn = itlb_rsp.pa[PA_W-1:PAGE_OFF_W];
-  assign info_ok = u1_xl_ok;
-  assign info_hit = u1_hit && u1_off_q == '0;
-  assign info_len = u1_block.len;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      u1_valid_q <= 1'b0;
-    end else begin
-      u1_valid_q <= u0_lookup;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (u0_lookup) begin
-      u1_ptr_q <= fetch_ptr;
-      u1_block_q <= u0_block;
-      u1_off_q <= u0_off[BLOCK_OFF_W-1:0];
-      u1_va_q <= u0_va;
-      u1_vsnap_q <= tag_set_valid;
-      u1_conflict_q <= line_written && line_set == tag_set;
-      u1_probe_q <= mode_q == M_PROBE && probe_first_q;
-      u1_resync_q <= resync_q;
-      u1_uc_q <= mode_q == M_UC || mode_q == M_PROBE;
-    end else if (ovr_valid && ovr_ptr == u1_ptr_q) begin
-      u1_block_q <= ovr_block;
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // U2: DATA READ, PARITY, CUT AND PREDICTION CHECK
-  // ---------------------------------------------------------------------------
-  wh_ftq_ptr_t u2_ptr_q;
-  /* verilator lint_off UNUSEDSIGNAL */  // start and fall-through slot are not needed past U1
-  wh_block_t u2_block_q;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic [BLOCK_OFF_W-1:0] u2_off_q;
-  logic [VA_W-1:0] u2_va_q;
-  logic [PA_W-1:0] u2_pa_q;
-  logic u2_hit_q;
-  logic u2_tperr_q;
-  logic [WAY_W-1:0] u2_way_q;
-  logic [VA_W-1:0] u2_exp_delta_q;
-  logic u2_probe_q;
-  logic u2_resync_q;
-  logic u2_uc_q;
-
-  uc_head_t u2_head;
-  uc_slot_t [SLOTS-1:0] u2_slot;
-  logic u2_kill;
-  logic u2_ovr;
-  logic u2_dperr;
-  logic u2_cnt_ok;
-  logic [SLOTS-1:0] u2_kept;
-  logic [SLOTS-1:0] u2_pred;
-  logic [SLOTS-1:0] u2_on_slot;
-  logic u2_straddle;
-  logic u2_bad_jump;
-  logic u2_pred_ok;
-  logic u2_last_pred;  // the last kept micro-op is the predicted transfer
-  logic [CNT_W-1:0] u2_nkeep;
-  off_t u2_last_end;
-  off_t u2_start[SLOTS];
-  logic [VA_W-1:0] u2_pc[SLOTS];
-  logic [VA_W-1:0] u2_cfi_pc[SLOTS];
-  logic u2_hit;
-
-  assign {u2_head, u2_slot} = data_rd;
-  assign u2_kill = killed(flush.valid, flush.all, flush.ptr, u2_ptr_q);
-  assign u2_ovr = ovr_valid && ovr_ptr == u2_ptr_q;
-  assign chk_set = u2_va_q[LINE_OFF_W+:SET_W];
-
-  /* verilator lint_off UNUSEDSIGNAL */  // U2 uses the slot's position and transfer fields
-  always_comb begin
-    logic any_perr;
-    logic [VA_W-1:0] line_va;
-    any_perr = ^u2_head;
-    u2_nkeep = '0;
-    u2_last_end = '0;
-    u2_straddle = 1'b0;
-    u2_last_pred = 1'b0;
-    u2_bad_jump = 1'b0;
-    line_va = u2_va_q;
-    u2_cnt_ok = u2_head.cnt != '0 && u2_head.cnt <= SLOT_CNT_W'(SLOTS);
-    for (int i = 0; i < SLOTS; i++) begin
-      uc_uop_t u;
-      off_t cpos;
-      u = u2_slot[i].uop;
-      any_perr = any_perr || ^u2_slot[i];
-      u2_start[i] = {1'b0, u2_off_q} + off_t'(u.rel);
-      u2_pc[i] = line_va + VA_W'(u.rel);
-      u2_cfi_pc[i] = line_va + VA_W'({1'b0, u.rel} + 7'(cfi_pos(u.fused, u.rvc, u.cfi)));
-      cpos = u2_start[i] + off_t'(cfi_pos(u.fused, u.rvc, u.cfi));
-      u2_kept[i] = SLOT_CNT_W'(i) < u2_head.cnt && u2_start[i] < {1'b0, u2_block_q.len};
-      u2_on_slot[i] = u2_kept[i] && u2_block_q.taken && cpos == {1'b0, u2_block_q.cfi_off};
-      u2_pred[i] = u2_on_slot[i] && u.cfi == u2_block_q.cfi_kind &&
-          (!is_direct(u.cfi) || (u.tgt_rel && u.delta == u2_exp_delta_q));
-      if (u2_kept[i]) begin
-        u2_nkeep = CNT_W'(i + 1);
-        u2_last_pred = u2_pred[i];
-        u2_last_end = u2_start[i] + off_t'(u.len);
-        if (u.fused && u2_start[i] + (u.rvc ? off_t'(2) : off_t'(4)) >= {1'b0, u2_block_q.len}) begin
-          u2_straddle = 1'b1;
-        end
-        if ((u.cfi == CFI_JUMP || u.cfi == CFI_CALL) && !u2_on_slot[i]) begin
-          u2_bad_jump = 1'b1;
-        end
-      end
-    end
-    u2_dperr = parity_en && any_perr;
-
-    // A predicted-taken slot inside the part of the block this line covers
-    // must sit on a transfer of its kind and, if direct, of its target. A
-    // direct jump or call anywhere else was not predicted; predecode on the
-    // I-cache path redirects it, and the backend expects it to.
-    // The taken transfer must also be the last micro-op kept, or the block's
-    // end disagrees with the transfer's length.
-    u2_pred_ok = !u2_block_q.taken ||
-        (u2_last_pred && u2_last_end == {1'b0, u2_block_q.len}) ||
-        ({1'b0, u2_block_q.cfi_off} >= u2_last_end && (u2_on_slot == '0));
-    u2_hit = u2_hit_q && !u2_dperr && u2_cnt_ok && u2_nkeep != '0 && !u2_straddle && u2_pred_ok &&
-        !u2_bad_jump && chk_valid[u2_way_q];
-  end
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  // Next-position training from every hit
+  logic lookup;
+  logic [BLOCK_OFF_W-1:0] take_len;
   logic next_wr;
   logic [NEXT_IDX_W-1:0] next_wr_idx;
-  off_t next_wr_adv;
+  logic [NEXT_TAG_W-1:0] next_wr_tag;
+  uc_off_t next_wr_adv;
+  logic u1_valid;
+  logic u1_kill;
+  wh_ftq_ptr_t u1_ptr;
+  wh_block_t u1_block;
+  logic [BLOCK_OFF_W-1:0] u1_off;
+  logic [VA_W-1:0] u1_va;
+  logic [PA_W-1:0] u1_pa;
+  logic u1_hit;
+  logic u1_tperr;
+  logic [WAY_W-1:0] u1_way;
+  logic [VA_W-1:0] u1_exp_delta;
+  logic u1_probe;
+  logic u1_resync;
+  logic u1_uc;
 
-  assign next_wr = u2_valid_q && u2_hit;
-  assign next_wr_idx = u2_va_q[1+:NEXT_IDX_W];
-  assign next_wr_adv = u2_last_end - off_t'(u2_off_q);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      next_valid_q <= '0;
-    end else if (next_wr) begin
-      next_valid_q[next_wr_idx] <= 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (next_wr) begin
-      next_adv_q[next_wr_idx] <= next_wr_adv;
-      next_tag_q[next_wr_idx] <= u2_va_q[1+NEXT_IDX_W+:NEXT_TAG_W];
-    end
-  end
-
-  // A data parity error drops the line.
-  assign clr_ways_valid[1] = u2_valid_q && u2_hit_q && u2_dperr;
-  assign clr_ways_set[1] = u2_va_q[LINE_OFF_W+:SET_W];
-  assign clr_ways[1] = WAYS'(1) << u2_way_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      u2_valid_q <= 1'b0;
-    end else begin
-      u2_valid_q <= u1_valid_q && !u1_kill;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (u1_valid_q) begin
-      u2_ptr_q <= u1_ptr_q;
-      u2_block_q <= u1_block;
-      u2_off_q <= u1_off_q;
-      u2_va_q <= u1_va_q;
-      u2_pa_q <= u1_pa;
-      u2_hit_q <= u1_hit;
-      u2_tperr_q <= u1_tperr != '0;
-      u2_way_q <= u1_way;
-      u2_exp_delta_q <= u1_exp_delta;
-      u2_probe_q <= u1_probe_q;
-      u2_resync_q <= u1_resync_q;
-      u2_uc_q <= u1_uc_q;
-    end
-  end
+  wh_uop_cache_lookup #(
+      .CFG(CFG)
+  ) u_lookup (
+      .clk(clk),
+      .rst_n(rst_n),
+      .flush(flush),
+      .uc_en(uc_en),
+      .parity_en(parity_en),
+      .mode(mode_q),
+      .probe_first(probe_first_q),
+      .issue_ok(issue_ok),
+      .lookup(lookup),
+      .take_len(take_len),
+      .fetch_valid(fetch_valid),
+      .fetch_ready(fetch_ready),
+      .fetch_ptr(fetch_ptr),
+      .fetch_block(fetch_block),
+      .ic_fetch_valid(ic_fetch_valid),
+      .ic_fetch_ready(ic_fetch_ready),
+      .ovr_valid(ovr_valid),
+      .ovr_ptr(ovr_ptr),
+      .ovr_block(ovr_block),
+      .itlb_own(itlb_own),
+      .itlb_req_valid(itlb_req_valid),
+      .itlb_req_va(itlb_req_va),
+      .itlb_req_hi_fault(itlb_req_hi_fault),
+      .itlb_rsp(itlb_rsp),
+      .tag_re(tag_re),
+      .tag_set(tag_set),
+      .tag_set_valid(tag_set_valid),
+      .tag_rd(tag_rd),
+      .tag_perr(tag_perr),
+      .line_written(line_written),
+      .line_set(line_set),
+      .data_re(data_re),
+      .data_set(data_set),
+      .data_way(data_way),
+      .tperr_clr_valid(clr_ways_valid[0]),
+      .tperr_clr_set(clr_ways_set[0]),
+      .tperr_clr_ways(clr_ways[0]),
+      .info_valid(info_valid),
+      .info_ptr(info_ptr),
+      .info_ppn(info_ppn),
+      .info_ok(info_ok),
+      .info_hit(info_hit),
+      .info_len(info_len),
+      .first_valid(first_valid),
+      .first_idx(first_idx),
+      .first_in(first_in),
+      .next_wr(next_wr),
+      .next_wr_idx(next_wr_idx),
+      .next_wr_tag(next_wr_tag),
+      .next_wr_adv(next_wr_adv),
+      .u1_valid(u1_valid),
+      .u1_kill(u1_kill),
+      .u1_ptr(u1_ptr),
+      .u1_block(u1_block),
+      .u1_off(u1_off),
+      .u1_va(u1_va),
+      .u1_pa(u1_pa),
+      .u1_hit(u1_hit),
+      .u1_tperr(u1_tperr),
+      .u1_way(u1_way),
+      .u1_exp_delta(u1_exp_delta),
+      .u1_probe(u1_probe),
+      .u1_resync(u1_resync),
+      .u1_uc(u1_uc)
+  );
 
   // ---------------------------------------------------------------------------
-  // U3: QUEUE WRITE
+  // DATA CHECK
   // ---------------------------------------------------------------------------
-  wh_ftq_ptr_t u3_ptr_q;
-  logic [BLOCK_OFF_W-1:0] u3_off_q;
-  logic [BLOCK_OFF_W-1:0] u3_len_q;
-  logic [VA_W-1:0] u3_target_q;
-  logic u3_hit_q;
-  logic u3_probe_q;
-  logic u3_resync_q;
-  logic u3_uc_q;
-  logic u3_started_q;
-  logic [CNT_W-1:0] u3_nkeep_q;
-  logic [CNT_W-1:0] u3_done_q;
-  uc_uop_t u3_uop_q[SLOTS];
-  logic [BLOCK_OFF_W-1:0] u3_start_q[SLOTS];
-  logic [VA_W-1:0] u3_pc_q[SLOTS];
-  logic [VA_W-1:0] u3_cfi_pc_q[SLOTS];
-  logic [SLOTS-1:0] u3_pred_q;
+  logic u2_valid;
+  logic u2_kill;
+  logic u2_ovr;
+  wh_ftq_ptr_t u2_ptr;
+  logic [BLOCK_OFF_W-1:0] u2_off;
+  logic [BLOCK_OFF_W-1:0] u2_len;
+  logic [VA_W-1:0] u2_target;
+  logic u2_hit;
+  logic u2_probe;
+  logic u2_resync;
+  logic u2_uc;
+  logic [CNT_W-1:0] u2_nkeep;
+  logic [SLOTS-1:0] u2_pred;
+  uc_uop_t [SLOTS-1:0] u2_uop;
+  uc_off_t [SLOTS-1:0] u2_start;
+  logic [SLOTS-1:0][VA_W-1:0] u2_pc;
+  logic [SLOTS-1:0][VA_W-1:0] u2_cfi_pc;
 
-  logic u3_kill;
+  wh_uop_cache_check #(
+      .CFG(CFG)
+  ) u_check (
+      .clk(clk),
+      .rst_n(rst_n),
+      .flush(flush),
+      .parity_en(parity_en),
+      .ovr_valid(ovr_valid),
+      .ovr_ptr(ovr_ptr),
+      .u1_valid(u1_valid),
+      .u1_kill(u1_kill),
+      .u1_ptr(u1_ptr),
+      .u1_block(u1_block),
+      .u1_off(u1_off),
+      .u1_va(u1_va),
+      .u1_pa(u1_pa),
+      .u1_hit(u1_hit),
+      .u1_tperr(u1_tperr),
+      .u1_way(u1_way),
+      .u1_exp_delta(u1_exp_delta),
+      .u1_probe(u1_probe),
+      .u1_resync(u1_resync),
+      .u1_uc(u1_uc),
+      .data_rd(data_rd),
+      .chk_set(chk_set),
+      .chk_valid(chk_valid),
+      .dperr_clr_valid(clr_ways_valid[1]),
+      .dperr_clr_set(clr_ways_set[1]),
+      .dperr_clr_ways(clr_ways[1]),
+      .next_wr(next_wr),
+      .next_wr_idx(next_wr_idx),
+      .next_wr_tag(next_wr_tag),
+      .next_wr_adv(next_wr_adv),
+      .u2_valid(u2_valid),
+      .u2_kill(u2_kill),
+      .u2_ovr(u2_ovr),
+      .u2_ptr(u2_ptr),
+      .u2_off(u2_off),
+      .u2_len(u2_len),
+      .u2_target(u2_target),
+      .u2_hit(u2_hit),
+      .u2_probe(u2_probe),
+      .u2_resync(u2_resync),
+      .u2_uc(u2_uc),
+      .u2_nkeep(u2_nkeep),
+      .u2_pred(u2_pred),
+      .u2_uop(u2_uop),
+      .u2_start(u2_start),
+      .u2_pc(u2_pc),
+      .u2_cfi_pc(u2_cfi_pc),
+      .err(err)
+  );
+
+  // ---------------------------------------------------------------------------
+  // DELIVERY
+  // ---------------------------------------------------------------------------
+  logic req_valid;
+  logic req_to_uc;
+  logic u3_waits;
+  logic u3_valid;
+  wh_ftq_ptr_t u3_ptr;
+  logic [BLOCK_OFF_W-1:0] u3_len;
+  logic u3_hit;
+  logic u3_probe;
+  logic u3_uc;
+  logic u3_started;
   logic u3_cont;
+  logic u3_kill;
   logic u3_write;
   logic u3_fire;
   logic u3_finish;
   logic u3_free;
-  logic u3_load;
-  logic [CNT_W-1:0] u3_left;
-  logic [CNT_W-1:0] u3_count;
-  logic req_to_uc;
+  logic u3_blocked;
 
-  assign u3_kill = killed(flush.valid, flush.all, flush.ptr, u3_ptr_q) || (ovr_valid && ovr_ptr == u3_ptr_q);
-
-  // The entry continues the restart point directly, follows the last written
-  // block into the next one, or is the first lookup after a refetch, which
-  // started at the restart point itself.
-  always_comb begin
-    off_t next_off;
-    next_off = exp_end_q - off_t'(exp_len_q);
-    u3_cont = (u3_ptr_q == exp_ptr_q && {1'b0, u3_off_q} == exp_end_q) ||
-        (exp_len_ok_q && exp_end_q >= {1'b0, exp_len_q} && u3_ptr_q == ptr_inc(exp_ptr_q) &&
-         {1'b0, u3_off_q} == next_off) ||
-        (u3_resync_q && exp_fresh_q) || u3_started_q;
-  end
-
-  assign u3_left = u3_nkeep_q - u3_done_q;
-  assign u3_count = (u3_left > CNT_W'(DELIVER_W)) ? CNT_W'(DELIVER_W) : u3_left;
-
-  always_comb begin
-    u3_write = 1'b0;
-    if (u3_valid_q && u3_hit_q && u3_cont && uc_en && !u3_kill) begin
-      if (mode_q == M_UC) begin
-        u3_write = u3_uc_q;
-      end else if (mode_q == M_PROBE) begin
-        u3_write = u3_probe_q;
-      end
-    end
-  end
-
-  assign u3_fire = u3_write && uq_ready;
-
-  // An entry of the micro-op path that waits for the I-cache path to catch up
-  logic u3_hold;
-  assign u3_hold = mode_q == M_UC && u3_uc_q && u3_hit_q && !u3_cont && u3_waits && !u3_kill;
-  assign u3_finish = u3_fire && u3_count == u3_left;
-  assign u3_blocked = u3_valid_q && (!uq_ready || u3_hold);
-  assign u3_free = !u3_valid_q || u3_finish || (!u3_write && !u3_hold);
-  assign u3_load = u2_valid_q && !u2_kill && !u2_ovr && u3_free;
-
-  always_comb begin
-    for (int s = 0; s < DELIVER_W; s++) begin
-      int unsigned idx;
-      /* verilator lint_off UNUSEDSIGNAL */  // the line offset is already in the start and pc
-      uc_uop_t u;
-      /* verilator lint_on UNUSEDSIGNAL */
-      idx = (DELIVER_W >= SLOTS) ? s : s + int'(u3_done_q);
-      if (idx >= SLOTS) begin
-        idx = SLOTS - 1;
-      end
-      u = u3_uop_q[idx];
-      wr_valid[s] = u3_fire && CNT_W'(s) < u3_count;
-      wr_uop[s] = '0;
-      wr_uop[s].pc = u3_pc_q[idx];
-      wr_uop[s].ftq_ptr = u3_ptr_q;
-      wr_uop[s].ftq_off = u3_start_q[idx];
-      wr_uop[s].len = u.len;
-      wr_uop[s].rvc = u.rvc;
-      wr_uop[s].fused = u.fused;
-      wr_uop[s].fuse = u.fuse;
-      wr_uop[s].op = u.op;
-      wr_uop[s].op2 = u.op2;
-      wr_uop[s].rd = u.rd;
-      wr_uop[s].rs1 = u.rs1;
-      wr_uop[s].rs2 = u.rs2;
-      wr_uop[s].rs3 = u.rs3;
-      wr_uop[s].imm = u.imm;
-      wr_uop[s].rm = u.rm;
-      wr_uop[s].aq = u.aq;
-      wr_uop[s].rl = u.rl;
-      wr_uop[s].cfi = u.cfi;
-      wr_uop[s].target = u.tgt_rel ? u3_cfi_pc_q[idx] + u.delta : '0;
-      wr_uop[s].pred_taken = u3_pred_q[idx];
-      wr_uop[s].pred_npc = u3_pred_q[idx] ? u3_target_q : u3_pc_q[idx] + VA_W'(u.len);
-      wr_uop[s].exc_valid = 1'b0;
-      wr_uop[s].exc_cause = EXC_NONE;
-      wr_uop[s].tval = '0;
-      wr_uop[s].instr = u.instr;
-    end
-  end
-
-  assign uops_written = u3_fire ? 4'(u3_count) : 4'd0;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      u3_valid_q <= 1'b0;
-      u3_started_q <= 1'b0;
-      u3_done_q <= '0;
-    end else begin
-      if (u3_load) begin
-        u3_valid_q <= 1'b1;
-        u3_started_q <= 1'b0;
-        u3_done_q <= '0;
-      end else if (u3_valid_q && (u3_kill || u3_finish || req_valid || (!u3_write && !u3_hold))) begin
-        u3_valid_q <= 1'b0;
-        u3_started_q <= 1'b0;
-      end else if (u3_fire) begin
-        u3_started_q <= 1'b1;
-        u3_done_q <= u3_done_q + u3_count;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (u3_load) begin
-      u3_ptr_q <= u2_ptr_q;
-      u3_off_q <= u2_off_q;
-      u3_len_q <= u2_block_q.len;
-      u3_target_q <= u2_block_q.target;
-      u3_hit_q <= u2_hit;
-      u3_probe_q <= u2_probe_q;
-      u3_resync_q <= u2_resync_q;
-      u3_uc_q <= u2_uc_q;
-      u3_nkeep_q <= u2_nkeep;
-      u3_pred_q <= u2_pred;
-      for (int i = 0; i < SLOTS; i++) begin
-        u3_uop_q[i] <= u2_slot[i].uop;
-        u3_start_q[i] <= u2_start[i][BLOCK_OFF_W-1:0];
-        u3_pc_q[i] <= u2_pc[i];
-        u3_cfi_pc_q[i] <= u2_cfi_pc[i];
-      end
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // PREDECODE SUMMARY
-  // ---------------------------------------------------------------------------
-  // Training needs the transfers of a block as predecode would report them.
-  // Without them a block from this path trains as if it held no transfer and
-  // wears its own BTB entry out. A block that takes two lines is summed over
-  // both.
-  logic pd_acc_valid_q;
-  wh_ftq_ptr_t pd_acc_ptr_q;
-  wh_pd_info_t pd_acc_q;
-  wh_pd_info_t u3_pd;
-
-  always_comb begin
-    logic [1:0] seen;
-    u3_pd = (pd_acc_valid_q && pd_acc_ptr_q == u3_ptr_q && u3_off_q != '0) ? pd_acc_q : '0;
-    seen = u3_pd.cfi_valid;
-    for (int i = 0; i < SLOTS; i++) begin
-      logic [BLOCK_OFF_W-1:0] cpos;
-      logic [3:0] clen;
-      cpos = u3_start_q[i] + BLOCK_OFF_W'(cfi_pos(u3_uop_q[i].fused, u3_uop_q[i].rvc, u3_uop_q[i].cfi));
-      clen = u3_uop_q[i].len - cfi_pos(u3_uop_q[i].fused, u3_uop_q[i].rvc, u3_uop_q[i].cfi);
-      if (CNT_W'(i) < u3_nkeep_q && u3_uop_q[i].cfi != CFI_NONE) begin
-        if (u3_uop_q[i].cfi == CFI_BRANCH) begin
-          u3_pd.br_mask[cpos[BLOCK_OFF_W-1:1]] = 1'b1;
-        end
-        if (!seen[1]) begin
-          u3_pd.cfi_valid[seen[0]] = 1'b1;
-          u3_pd.cfi_off[seen[0]] = cpos;
-          u3_pd.cfi_kind[seen[0]] = u3_uop_q[i].cfi;
-          u3_pd.cfi_len[seen[0]] = clen;
-          u3_pd.cfi_target[seen[0]] = u3_uop_q[i].tgt_rel ? u3_cfi_pc_q[i] + u3_uop_q[i].delta : '0;
-          seen = {seen[0], 1'b1};
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      pd_valid <= 1'b0;
-      pd_acc_valid_q <= 1'b0;
-    end else begin
-      pd_valid <= u3_finish;
-      if (flush.valid) begin
-        pd_acc_valid_q <= 1'b0;
-      end else if (u3_finish) begin
-        pd_acc_valid_q <= 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (u3_finish) begin
-      pd_ptr <= u3_ptr_q;
-      pd <= u3_pd;
-      pd_acc_ptr_q <= u3_ptr_q;
-      pd_acc_q <= u3_pd;
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // ERRORS
-  // ---------------------------------------------------------------------------
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      err <= '0;
-    end else begin
-      err.valid <= u2_valid_q && (u2_tperr_q || (u2_hit_q && u2_dperr));
-      err.kind <= ERR_UC_PARITY;
-      err.addr <= u2_pa_q;
-    end
-  end
+  wh_uop_cache_deliver #(
+      .CFG  (CFG),
+      .uop_t(uop_t)
+  ) u_deliver (
+      .clk(clk),
+      .rst_n(rst_n),
+      .flush(flush),
+      .uc_en(uc_en),
+      .ovr_valid(ovr_valid),
+      .ovr_ptr(ovr_ptr),
+      .u2_valid(u2_valid),
+      .u2_kill(u2_kill),
+      .u2_ovr(u2_ovr),
+      .u2_ptr(u2_ptr),
+      .u2_off(u2_off),
+      .u2_len(u2_len),
+      .u2_target(u2_target),
+      .u2_hit(u2_hit),
+      .u2_probe(u2_probe),
+      .u2_resync(u2_resync),
+      .u2_uc(u2_uc),
+      .u2_nkeep(u2_nkeep),
+      .u2_pred(u2_pred),
+      .u2_uop(u2_uop),
+      .u2_start(u2_start),
+      .u2_pc(u2_pc),
+      .u2_cfi_pc(u2_cfi_pc),
+      .mode(mode_q),
+      .exp_ptr(exp_ptr_q),
+      .exp_end(exp_end_q),
+      .exp_fresh(exp_fresh_q),
+      .exp_len_ok(exp_len_ok_q),
+      .exp_len(exp_len_q),
+      .req_valid(req_valid),
+      .waits(u3_waits),
+      .u3_valid(u3_valid),
+      .u3_ptr(u3_ptr),
+      .u3_len(u3_len),
+      .u3_hit(u3_hit),
+      .u3_probe(u3_probe),
+      .u3_uc(u3_uc),
+      .u3_started(u3_started),
+      .u3_cont(u3_cont),
+      .u3_kill(u3_kill),
+      .u3_write(u3_write),
+      .u3_fire(u3_fire),
+      .u3_finish(u3_finish),
+      .u3_free(u3_free),
+      .u3_blocked(u3_blocked),
+      .uq_ready(uq_ready),
+      .wr_valid(wr_valid),
+      .wr_uop(wr_uop),
+      .uops_written(uops_written),
+      .pd_valid(pd_valid),
+      .pd_ptr(pd_ptr),
+      .pd(pd)
+  );
 
   // ---------------------------------------------------------------------------
   // PATH SWITCHING
@@ -855,12 +482,27 @@ module wh_uop_cache
   // path has already delivered are dropped and no path needs draining. A
   // refetch at the restart point leaves micro-op mode and resynchronizes a
   // lookup that went astray.
+  logic [5:0] wait_q;
+  logic ic_busy_q;
   logic enter_ready;
   logic [HIT_CNT_W-1:0] enter_hits;
   logic [IN_W-1:0] ic_stale;
   logic ic_mixed;
 
-  assign enter_hits = (uc_enter == '0) ? HIT_CNT_W'(1) : HIT_CNT_W'(uc_enter);
+  // The small build delivers a line over two cycles, so it looks up one block
+  // at a time rather than lose lookups behind a busy write stage.
+  // Nothing is looked up for the micro-op path while the I-cache path still
+  // owes older blocks, so that no lookup waits in U3 and is lost behind it.
+  if (DELIVER_W >= SLOTS) begin : gen_issue_full
+    assign issue_ok = !u3_blocked && !need_rewind_q && !req_valid && !ic_busy_q;
+  end else begin : gen_issue_one
+    assign issue_ok = !u1_valid && !u2_valid && !u3_valid && !need_rewind_q && !req_valid &&
+        !ic_busy_q;
+    logic unused_blocked;
+    assign unused_blocked = u3_blocked;
+  end
+
+  assign enter_hits  = (uc_enter == '0) ? HIT_CNT_W'(1) : HIT_CNT_W'(uc_enter);
   assign enter_ready = uc_en && hits_q >= enter_hits;
 
   always_comb begin
@@ -875,9 +517,8 @@ module wh_uop_cache
   // In micro-op mode the I-cache path writes only while it owes older blocks;
   // anything else it still holds is a copy of what the micro-op path writes.
   logic ic_owes;
-  assign ic_owes = mode_q != M_UC || ic_busy_q;
-  assign ic_mixed = ic_owes && ic_uop_valid[0] && ic_stale[0] &&
-      ((ic_uop_valid & ~ic_stale) != '0);
+  assign ic_owes = mode_q != MODE_UC || ic_busy_q;
+  assign ic_mixed = ic_owes && ic_uop_valid[0] && ic_stale[0] && ((ic_uop_valid & ~ic_stale) != '0);
 
   // An entry ahead of the restart point waits while the I-cache path owes
   // older blocks, for a bounded time.
@@ -886,23 +527,23 @@ module wh_uop_cache
   always_comb begin
     req_valid = 1'b0;
     req_to_uc = 1'b0;
-    if (mode_q == M_HANDOVER) begin
+    if (mode_q == MODE_HANDOVER) begin
       req_valid = 1'b1;
       req_to_uc = uc_en;
     end else if (ic_mixed) begin
       req_valid = 1'b1;
-      req_to_uc = mode_q == M_UC;
-    end else if (mode_q == M_UC) begin
-      if (!uc_en && !u3_started_q) begin
+      req_to_uc = mode_q == MODE_UC;
+    end else if (mode_q == MODE_UC) begin
+      if (!uc_en && !u3_started) begin
         req_valid = 1'b1;
-      end else if (u3_valid_q && u3_uc_q && !u3_started_q) begin
+      end else if (u3_valid && u3_uc && !u3_started) begin
         if (!u3_cont && !u3_waits) begin
           req_valid = 1'b1;
           req_to_uc = 1'b1;
-        end else if (u3_cont && !u3_hit_q) begin
+        end else if (u3_cont && !u3_hit) begin
           req_valid = 1'b1;
         end
-      end else if (need_rewind_q && !u3_valid_q && !ic_busy_q) begin
+      end else if (need_rewind_q && !u3_valid && !ic_busy_q) begin
         req_valid = 1'b1;
         req_to_uc = 1'b1;
       end
@@ -916,12 +557,12 @@ module wh_uop_cache
   assign ic_wr_en = ic_owes && !ic_stale[0] && !req_valid && !u3_write;
   assign ic_drop = !ic_owes || (ic_stale[0] && !ic_mixed);
 
-  assign busy = u1_valid_q || u2_valid_q || u3_valid_q || need_rewind_q || ic_busy_q ||
-      mode_q == M_HANDOVER;
+  assign busy = u1_valid || u2_valid || u3_valid || need_rewind_q || ic_busy_q ||
+      mode_q == MODE_HANDOVER;
 
   // Hits on the I-cache path, counted once per lookup
   logic u3_counted;
-  assign u3_counted = u3_valid_q && !u3_uc_q && !u3_started_q;
+  assign u3_counted = u3_valid && !u3_uc && !u3_started;
 
   // The I-cache path owes blocks from its last take until the restart point
   // passes the end of that block, or a flush. A bounded wait covers a block
@@ -931,10 +572,10 @@ module wh_uop_cache
   logic ic_take;
   logic ic_done;
 
-  assign ic_take = ic_fetch_valid && ic_fetch_ready && !killed(flush.valid, flush.all, flush.ptr,
-                                                               fetch_ptr);
-  assign ic_done = ftq_older(ic_last_q, exp_ptr_q) ||
-      (ic_last_q == exp_ptr_q && exp_end_q >= {1'b0, ic_last_len_q});
+  assign ic_take = ic_fetch_valid && ic_fetch_ready && !uc_killed(flush, fetch_ptr);
+  assign ic_done = ftq_older(
+      ic_last_q, exp_ptr_q
+  ) || (ic_last_q == exp_ptr_q && exp_end_q >= {1'b0, ic_last_len_q});
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -946,11 +587,11 @@ module wh_uop_cache
       if (ic_take) begin
         ic_busy_q <= 1'b1;
         ic_last_q <= fetch_ptr;
-        ic_last_len_q <= u0_block.len;
+        ic_last_len_q <= take_len;
       end else if (flush.valid || u3_fire || ic_done || wait_q == '1) begin
         ic_busy_q <= 1'b0;
       end
-      if (mode_q == M_UC && ic_busy_q && !uq_wr_fire && !flush.valid) begin
+      if (mode_q == MODE_UC && ic_busy_q && !uq_wr_fire && !flush.valid) begin
         wait_q <= wait_q + 6'd1;
       end else begin
         wait_q <= '0;
@@ -960,49 +601,48 @@ module wh_uop_cache
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      mode_q <= M_IC;
+      mode_q <= MODE_IC;
       probe_first_q <= 1'b0;
       hits_q <= '0;
       need_rewind_q <= 1'b0;
     end else begin
       if (flush_backend) begin
-        mode_q <= uc_en ? M_PROBE : M_IC;
+        mode_q <= uc_en ? MODE_PROBE : MODE_IC;
         probe_first_q <= 1'b1;
         hits_q <= '0;
         need_rewind_q <= 1'b0;
       end else if (flush_rewind) begin
-        mode_q <= (flush.src == FL_REFETCH && req_valid && req_to_uc) ? M_UC : M_IC;
+        mode_q <= (flush.src == FL_REFETCH && req_valid && req_to_uc) ? MODE_UC : MODE_IC;
         probe_first_q <= 1'b0;
         hits_q <= '0;
         need_rewind_q <= 1'b0;
       end else begin
-        if (u0_lookup) begin
+        if (lookup) begin
           probe_first_q <= 1'b0;
         end
         // The I-cache path holds copies of the blocks after the probe. The
         // refetch drops them, so no copy older than a later refetch point
         // can reach the aligner.
-        if (mode_q == M_PROBE && u3_valid_q && u3_probe_q) begin
+        if (mode_q == MODE_PROBE && u3_valid && u3_probe) begin
           if (u3_finish) begin
-            mode_q <= M_HANDOVER;
+            mode_q <= MODE_HANDOVER;
           end else if (!u3_fire) begin
-            mode_q <= M_IC;
+            mode_q <= MODE_IC;
           end
-        end else if (mode_q == M_PROBE && !probe_first_q && !u1_valid_q && !u2_valid_q &&
-                     !u3_valid_q) begin
-          mode_q <= M_IC;
-        end else if (mode_q == M_IC && enter_ready) begin
-          mode_q <= M_UC;
+        end else if (mode_q == MODE_PROBE && !probe_first_q && !u1_valid && !u2_valid &&
+                     !u3_valid) begin
+          mode_q <= MODE_IC;
+        end else if (mode_q == MODE_IC && enter_ready) begin
+          mode_q <= MODE_UC;
         end
-        if (mode_q == M_UC && u2_valid_q && u2_uc_q && (u2_ovr || (!u2_kill && !u3_free))) begin
+        if (mode_q == MODE_UC && u2_valid && u2_uc && (u2_ovr || (!u2_kill && !u3_free))) begin
           need_rewind_q <= 1'b1;
         end
-        if (mode_q == M_UC && u3_valid_q && u3_uc_q && u3_kill &&
-            !killed(flush.valid, flush.all, flush.ptr, u3_ptr_q)) begin
+        if (mode_q == MODE_UC && u3_valid && u3_uc && u3_kill && !uc_killed(flush, u3_ptr)) begin
           need_rewind_q <= 1'b1;
         end
         if (u3_counted) begin
-          if (u3_hit_q) begin
+          if (u3_hit) begin
             if (hits_q != '1) begin
               hits_q <= hits_q + HIT_CNT_W'(1);
             end
@@ -1014,7 +654,7 @@ module wh_uop_cache
     end
   end
 
-  // Restart point and lookup offset
+  // Restart point
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       exp_ptr_q <= '0;
@@ -1022,45 +662,22 @@ module wh_uop_cache
       exp_fresh_q <= 1'b1;
       exp_len_ok_q <= 1'b0;
       exp_len_q <= '0;
-      off_ptr_q <= '0;
-      off_q <= '0;
-      resync_q <= 1'b0;
-    end else begin
-      if (flush_backend) begin
-        exp_ptr_q <= flush.ptr;
-        exp_end_q <= '0;
-        exp_fresh_q <= 1'b1;
-        exp_len_ok_q <= 1'b0;
-        off_ptr_q <= flush.ptr;
-        off_q <= '0;
-        resync_q <= 1'b0;
-      end else if (flush_rewind) begin
-        exp_ptr_q <= flush.ptr;
-        exp_end_q <= flush.off;
-        exp_fresh_q <= 1'b1;
-        exp_len_ok_q <= 1'b0;
-        off_ptr_q <= flush.ptr;
-        off_q <= flush.off;
-        resync_q <= 1'b1;
-      end else begin
-        if (uq_wr_fire) begin
-          exp_ptr_q <= uq_wr_last_ptr;
-          exp_end_q <= uq_wr_last_end;
-          exp_fresh_q <= 1'b0;
-          exp_len_ok_q <= u3_fire || ic_last_len_ok;
-          exp_len_q <= u3_fire ? u3_len_q : ic_last_len;
-        end
-        if (u0_take && u0_skip) begin
-          off_ptr_q <= ptr_inc(fetch_ptr);
-          off_q <= u0_off - off_t'(u0_block.len);
-        end else if (u0_take && (u0_stay || u0_next_hit)) begin
-          off_ptr_q <= u0_stay ? fetch_ptr : ptr_inc(fetch_ptr);
-          off_q <= u0_next_off;
-        end
-        if (u0_lookup) begin
-          resync_q <= 1'b0;
-        end
-      end
+    end else if (flush_backend) begin
+      exp_ptr_q <= flush.ptr;
+      exp_end_q <= '0;
+      exp_fresh_q <= 1'b1;
+      exp_len_ok_q <= 1'b0;
+    end else if (flush_rewind) begin
+      exp_ptr_q <= flush.ptr;
+      exp_end_q <= flush.off;
+      exp_fresh_q <= 1'b1;
+      exp_len_ok_q <= 1'b0;
+    end else if (uq_wr_fire) begin
+      exp_ptr_q <= uq_wr_last_ptr;
+      exp_end_q <= uq_wr_last_end;
+      exp_fresh_q <= 1'b0;
+      exp_len_ok_q <= u3_fire || ic_last_len_ok;
+      exp_len_q <= u3_fire ? u3_len : ic_last_len;
     end
   end
 
@@ -1072,25 +689,14 @@ module wh_uop_cache
   /* verilator lint_off SYNCASYNCNET */
   a_one_writer :
   assert property (@(posedge clk) disable iff (!rst_n) (wr_valid != '0) |-> !ic_wr_en);
-  a_wr_contiguous :
-  assert property (@(posedge clk) disable iff (!rst_n) (wr_valid & (wr_valid + 1'b1)) == '0);
   a_no_write_with_refetch :
   assert property (@(posedge clk) disable iff (!rst_n) refetch_valid |-> (wr_valid == '0));
-  a_uc_mode_no_ic_fetch :
-  assert property (@(posedge clk) disable iff (!rst_n) mode_q == M_UC |-> !ic_fetch_valid);
-  a_done_in_range :
-  assert property (@(posedge clk) disable iff (!rst_n) u3_valid_q |-> u3_done_q <= u3_nkeep_q);
-  a_line_fits :
-  assert property (@(posedge clk) disable iff (!rst_n) u3_valid_q && u3_hit_q |->
-    u3_nkeep_q != '0 && u3_nkeep_q <= CNT_W'(SLOTS));
-  a_fetch_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    fetch_valid && !fetch_ready && !flush.valid && !ovr_valid |=> fetch_valid);
-  a_pd_order :
-  assert property (@(posedge clk) disable iff (!rst_n) pd_valid && pd.cfi_valid[1] |->
-    pd.cfi_valid[0] && pd.cfi_off[1] > pd.cfi_off[0]);
-  a_err_kind :
-  assert property (@(posedge clk) disable iff (!rst_n) err.valid |-> err.kind == ERR_UC_PARITY);
+  a_handover_refetches :
+  assert property (@(posedge clk) disable iff (!rst_n) mode_q == MODE_HANDOVER |-> refetch_valid);
+  a_wait_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n) wait_q == '1 |=> !ic_busy_q || $past(
+      ic_take
+  ));
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

@@ -1,12 +1,12 @@
 // Tag and data arrays of the micro-op cache, with valid bits, victim choice and parity.
 module wh_uop_cache_array #(
-    parameter int unsigned SETS = 64,
-    parameter int unsigned WAYS = 8,
-    parameter int unsigned TAG_W = 41,
-    parameter int unsigned DATA_W = 1024,
-    localparam int unsigned SET_W = $clog2(SETS),
-    localparam int unsigned WAY_W = (WAYS > 1) ? $clog2(WAYS) : 1,
-  localparam int unsigned HASH_W = 8
+    parameter  int unsigned SETS   = 64,
+    parameter  int unsigned WAYS   = 8,
+    parameter  int unsigned TAG_W  = 41,
+    parameter  int unsigned DATA_W = 1024,
+    localparam int unsigned SET_W  = $clog2(SETS),
+    localparam int unsigned WAY_W  = (WAYS > 1) ? $clog2(WAYS) : 1,
+    localparam int unsigned HASH_W = 8
 ) (
     input logic clk,
     input logic rst_n,
@@ -25,8 +25,8 @@ module wh_uop_cache_array #(
     output logic [DATA_W-1:0] data_rd,
 
     // Current valid bits of a set
-    input logic [SET_W-1:0] chk_set,
-    output logic [WAYS-1:0] chk_valid,
+    input  logic [SET_W-1:0] chk_set,
+    output logic [ WAYS-1:0] chk_valid,
 
     // Line install
     input logic wr_valid,
@@ -200,7 +200,11 @@ module wh_uop_cache_array #(
   a_install_sets_valid :
   assert property (@(posedge clk) disable iff (!rst_n)
     (install && !clr_all && clr_set_valid == '0 && clr_ways_valid == '0)
-    |=> valid_q[$past(wr_set)][$past(wr_way)]);
+    |=> valid_q[$past(
+      wr_set
+  )][$past(
+      wr_way
+  )]);
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

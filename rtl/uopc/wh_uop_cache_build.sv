@@ -319,15 +319,15 @@ module wh_uop_cache_build
   // Up to two lines close in a cycle, the second when a block ends right
   // after a full line. They wait here and install one per cycle.
   typedef struct packed {
-    logic [SET_W-1:0] set;
-    logic [TAG_W-1:0] tag;
+    logic [SET_W-1:0]  set;
+    logic [TAG_W-1:0]  tag;
     logic [DATA_W-1:0] data;
   } out_line_t;
 
   /* verilator lint_off UNUSEDSIGNAL */  // the assembly state of a closed line
   function automatic out_line_t out_of(input line_buf_t lb);
     out_line_t o;
-    uc_head_t head;
+    uc_head_t  head;
     head.cnt = SLOT_CNT_W'(lb.cnt);
     head.cnt_par = ^head.cnt;
     o.set = lb.base[LINE_OFF_W+:SET_W];
@@ -364,31 +364,31 @@ module wh_uop_cache_build
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      buf_open_q <= 1'b0;
+      buf_open_q   <= 1'b0;
       seen_valid_q <= 1'b0;
-      out_valid_q <= '0;
-      first_valid <= 1'b0;
+      out_valid_q  <= '0;
+      first_valid  <= 1'b0;
     end else begin
-      first_valid <= first_n;
-      buf_open_q <= buf_n.open;
+      first_valid  <= first_n;
+      buf_open_q   <= buf_n.open;
       seen_valid_q <= seen_valid_n;
-      out_valid_q <= out_valid_n;
+      out_valid_q  <= out_valid_n;
     end
   end
 
   always_ff @(posedge clk) begin
     buf_data_q <= buf_n;
     seen_ptr_q <= seen_ptr_n;
-    first_idx <= first_idx_n;
-    first_in <= first_in_n;
-    out_q[0] <= out_n[0];
-    out_q[1] <= out_n[1];
+    first_idx  <= first_idx_n;
+    first_in   <= first_in_n;
+    out_q[0]   <= out_n[0];
+    out_q[1]   <= out_n[1];
   end
 
   assign line_valid = out_valid_q[0];
-  assign line_set = out_q[0].set;
-  assign line_tag = out_q[0].tag;
-  assign line_data = out_q[0].data;
+  assign line_set   = out_q[0].set;
+  assign line_tag   = out_q[0].tag;
+  assign line_data  = out_q[0].data;
 
 
   // ---------------------------------------------------------------------------

@@ -5,32 +5,45 @@ package wh_uop_cache_pkg;
   localparam int unsigned REL_W = 6;  // byte offset of a micro-op from the line's first instruction
   localparam int unsigned SLOT_CNT_W = 4;
 
+  typedef logic [BLOCK_OFF_W:0] uc_off_t;
+
+  typedef enum logic [1:0] {
+    MODE_IC       = 2'd0,  // blocks go to the I-cache path, lookups count hits
+    MODE_PROBE    = 2'd1,  // after a backend redirect, blocks go to both paths
+    MODE_HANDOVER = 2'd2,  // the probe hit; refetch at the restart point
+    MODE_UC       = 2'd3   // blocks go to the micro-op path
+  } uc_mode_e;
+
+  // Next position tables, indexed by VA[8:1] and tagged with VA[14:9]
+  localparam int unsigned NEXT_IDX_W = 8;
+  localparam int unsigned NEXT_TAG_W = 6;
+
   // One stored micro-op. The address fields are rebuilt at delivery from the
   // lookup address, so a line serves every virtual alias of its code.
   typedef struct packed {
     logic [REL_W-1:0] rel;
-    logic [3:0] len;
-    logic rvc;
-    logic fused;
-    wh_fuse_e fuse;
-    wh_op_e op;
-    wh_op_e op2;
-    wh_reg_t rd;
-    wh_reg_t rs1;
-    wh_reg_t rs2;
-    wh_reg_t rs3;
-    logic [XLEN-1:0] imm;
-    logic [2:0] rm;
-    logic aq;
-    logic rl;
-    wh_cfi_e cfi;
-    logic tgt_rel;               // target is cfi_pc + delta, else zero
-    logic [VA_W-1:0] delta;      // target minus the address of the transfer
-    logic [31:0] instr;
+    logic [3:0]       len;
+    logic             rvc;
+    logic             fused;
+    wh_fuse_e         fuse;
+    wh_op_e           op;
+    wh_op_e           op2;
+    wh_reg_t          rd;
+    wh_reg_t          rs1;
+    wh_reg_t          rs2;
+    wh_reg_t          rs3;
+    logic [XLEN-1:0]  imm;
+    logic [2:0]       rm;
+    logic             aq;
+    logic             rl;
+    wh_cfi_e          cfi;
+    logic             tgt_rel;  // target is cfi_pc + delta, else zero
+    logic [VA_W-1:0]  delta;    // target minus the address of the transfer
+    logic [31:0]      instr;
   } uc_uop_t;
 
   typedef struct packed {
-    logic par;                   // even parity over the slot
+    logic    par;  // even parity over the slot
     uc_uop_t uop;
   } uc_slot_t;
 
@@ -51,5 +64,22 @@ package wh_uop_cache_pkg;
   function automatic logic is_direct(input wh_cfi_e kind);
     return kind == CFI_BRANCH || kind == CFI_JUMP || kind == CFI_CALL;
   endfunction
+
+  function automatic wh_ftq_ptr_t uc_ptr_inc(input wh_ftq_ptr_t p, input int unsigned entries);
+    wh_ftq_ptr_t n;
+    if (32'(p[FTQ_IDX_W-1:0]) == entries - 1) begin
+      n = {~p[FTQ_IDX_W], {FTQ_IDX_W{1'b0}}};
+    end else begin
+      n = {p[FTQ_IDX_W], p[FTQ_IDX_W-1:0] + FTQ_IDX_W'(1)};
+    end
+    return n;
+  endfunction
+
+  // The flush removes the block at ptr
+  /* verilator lint_off UNUSEDSIGNAL */  // only the scope of the flush matters here
+  function automatic logic uc_killed(input wh_flush_t flush, input wh_ftq_ptr_t ptr);
+    return flush.valid && (flush.all || !ftq_older(ptr, flush.ptr));
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
 endpackage

@@ -1,0 +1,316 @@
+// Micro-op cache U3: queue write of a hit line and its predecode summary.
+module wh_uop_cache_deliver
+  import wh_pkg::*;
+  import wh_uop_cache_pkg::*;
+#(
+    parameter wh_cfg_t CFG = WH_CFG_LARGE,
+    parameter type uop_t = wh_uop_t,
+    localparam int unsigned SLOTS = CFG.uc_line_uops,
+    localparam int unsigned DELIVER_W = CFG.deliver_w,
+    localparam int unsigned CNT_W = $clog2(SLOTS + 1)
+) (
+    input logic clk,
+    input logic rst_n,
+    input wh_flush_t flush,
+    input logic uc_en,
+    input logic ovr_valid,
+    input wh_ftq_ptr_t ovr_ptr,
+
+    // U2 result
+    input logic u2_valid,
+    input logic u2_kill,
+    input logic u2_ovr,
+    input wh_ftq_ptr_t u2_ptr,
+    input logic [BLOCK_OFF_W-1:0] u2_off,
+    input logic [BLOCK_OFF_W-1:0] u2_len,
+    input logic [VA_W-1:0] u2_target,
+    input logic u2_hit,
+    input logic u2_probe,
+    input logic u2_resync,
+    input logic u2_uc,
+    input logic [CNT_W-1:0] u2_nkeep,
+    input logic [SLOTS-1:0] u2_pred,
+    input uc_uop_t [SLOTS-1:0] u2_uop,
+    input uc_off_t [SLOTS-1:0] u2_start,
+    input logic [SLOTS-1:0][VA_W-1:0] u2_pc,
+    input logic [SLOTS-1:0][VA_W-1:0] u2_cfi_pc,
+
+    // Restart point and path switching
+    input uc_mode_e mode,
+    input wh_ftq_ptr_t exp_ptr,
+    input uc_off_t exp_end,
+    input logic exp_fresh,  // set by a flush, nothing written since
+    input logic exp_len_ok,
+    input logic [BLOCK_OFF_W-1:0] exp_len,
+    input logic req_valid,
+    input logic waits,  // an entry ahead of the restart point may wait
+
+    // U3 state
+    output logic u3_valid,
+    output wh_ftq_ptr_t u3_ptr,
+    output logic [BLOCK_OFF_W-1:0] u3_len,
+    output logic u3_hit,
+    output logic u3_probe,
+    output logic u3_uc,
+    output logic u3_started,
+    output logic u3_cont,
+    output logic u3_kill,
+    output logic u3_write,
+    output logic u3_fire,
+    output logic u3_finish,
+    output logic u3_free,
+    output logic u3_blocked,
+
+    // Micro-op queue
+    input logic uq_ready,
+    output logic [DELIVER_W-1:0] wr_valid,
+    output uop_t wr_uop[DELIVER_W],
+    output logic [3:0] uops_written,
+
+    // Predecode summary
+    output logic pd_valid,
+    output wh_ftq_ptr_t pd_ptr,
+    output wh_pd_info_t pd
+);
+
+  // ---------------------------------------------------------------------------
+  // U3 REGISTERS
+  // ---------------------------------------------------------------------------
+  logic u3_valid_q;
+  wh_ftq_ptr_t u3_ptr_q;
+  logic [BLOCK_OFF_W-1:0] u3_off_q;
+  logic [BLOCK_OFF_W-1:0] u3_len_q;
+  logic [VA_W-1:0] u3_target_q;
+  logic u3_hit_q;
+  logic u3_probe_q;
+  logic u3_resync_q;
+  logic u3_uc_q;
+  logic u3_started_q;
+  logic [CNT_W-1:0] u3_nkeep_q;
+  logic [CNT_W-1:0] u3_done_q;
+  uc_uop_t u3_uop_q[SLOTS];
+  logic [BLOCK_OFF_W-1:0] u3_start_q[SLOTS];
+  logic [VA_W-1:0] u3_pc_q[SLOTS];
+  logic [VA_W-1:0] u3_cfi_pc_q[SLOTS];
+  logic [SLOTS-1:0] u3_pred_q;
+
+  logic u3_hold;
+  logic u3_load;
+  logic [CNT_W-1:0] u3_left;
+  logic [CNT_W-1:0] u3_count;
+
+  assign u3_kill = uc_killed(flush, u3_ptr_q) || (ovr_valid && ovr_ptr == u3_ptr_q);
+
+  // The entry continues the restart point directly, follows the last written
+  // block into the next one, or is the first lookup after a refetch, which
+  // started at the restart point itself.
+  always_comb begin
+    uc_off_t next_off;
+    next_off = exp_end - uc_off_t'(exp_len);
+    u3_cont = (u3_ptr_q == exp_ptr && {1'b0, u3_off_q} == exp_end) ||
+        (exp_len_ok && exp_end >= {1'b0, exp_len} &&
+         u3_ptr_q == uc_ptr_inc(exp_ptr, CFG.ftq_entries) && {1'b0, u3_off_q} == next_off) ||
+        (u3_resync_q && exp_fresh) || u3_started_q;
+  end
+
+  assign u3_left  = u3_nkeep_q - u3_done_q;
+  assign u3_count = (u3_left > CNT_W'(DELIVER_W)) ? CNT_W'(DELIVER_W) : u3_left;
+
+  always_comb begin
+    u3_write = 1'b0;
+    if (u3_valid_q && u3_hit_q && u3_cont && uc_en && !u3_kill) begin
+      if (mode == MODE_UC) begin
+        u3_write = u3_uc_q;
+      end else if (mode == MODE_PROBE) begin
+        u3_write = u3_probe_q;
+      end
+    end
+  end
+
+  assign u3_fire = u3_write && uq_ready;
+
+  // An entry of the micro-op path that waits for the I-cache path to catch up
+  assign u3_hold = mode == MODE_UC && u3_uc_q && u3_hit_q && !u3_cont && waits && !u3_kill;
+  assign u3_finish = u3_fire && u3_count == u3_left;
+  assign u3_blocked = u3_valid_q && (!uq_ready || u3_hold);
+  assign u3_free = !u3_valid_q || u3_finish || (!u3_write && !u3_hold);
+  assign u3_load = u2_valid && !u2_kill && !u2_ovr && u3_free;
+
+  assign u3_valid = u3_valid_q;
+  assign u3_ptr = u3_ptr_q;
+  assign u3_len = u3_len_q;
+  assign u3_hit = u3_hit_q;
+  assign u3_probe = u3_probe_q;
+  assign u3_uc = u3_uc_q;
+  assign u3_started = u3_started_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      u3_valid_q <= 1'b0;
+      u3_started_q <= 1'b0;
+      u3_done_q <= '0;
+    end else begin
+      if (u3_load) begin
+        u3_valid_q <= 1'b1;
+        u3_started_q <= 1'b0;
+        u3_done_q <= '0;
+      end else if (u3_valid_q && (u3_kill || u3_finish || req_valid || (!u3_write && !u3_hold))) begin
+        u3_valid_q   <= 1'b0;
+        u3_started_q <= 1'b0;
+      end else if (u3_fire) begin
+        u3_started_q <= 1'b1;
+        u3_done_q <= u3_done_q + u3_count;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (u3_load) begin
+      u3_ptr_q <= u2_ptr;
+      u3_off_q <= u2_off;
+      u3_len_q <= u2_len;
+      u3_target_q <= u2_target;
+      u3_hit_q <= u2_hit;
+      u3_probe_q <= u2_probe;
+      u3_resync_q <= u2_resync;
+      u3_uc_q <= u2_uc;
+      u3_nkeep_q <= u2_nkeep;
+      u3_pred_q <= u2_pred;
+      for (int i = 0; i < SLOTS; i++) begin
+        u3_uop_q[i] <= u2_uop[i];
+        u3_start_q[i] <= u2_start[i][BLOCK_OFF_W-1:0];
+        u3_pc_q[i] <= u2_pc[i];
+        u3_cfi_pc_q[i] <= u2_cfi_pc[i];
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // QUEUE WRITE
+  // ---------------------------------------------------------------------------
+  always_comb begin
+    for (int s = 0; s < DELIVER_W; s++) begin
+      int unsigned idx;
+      /* verilator lint_off UNUSEDSIGNAL */  // the line offset is already in the start and pc
+      uc_uop_t u;
+      /* verilator lint_on UNUSEDSIGNAL */
+      idx = (DELIVER_W >= SLOTS) ? s : s + int'(u3_done_q);
+      if (idx >= SLOTS) begin
+        idx = SLOTS - 1;
+      end
+      u = u3_uop_q[idx];
+      wr_valid[s] = u3_fire && CNT_W'(s) < u3_count;
+      wr_uop[s] = '0;
+      wr_uop[s].pc = u3_pc_q[idx];
+      wr_uop[s].ftq_ptr = u3_ptr_q;
+      wr_uop[s].ftq_off = u3_start_q[idx];
+      wr_uop[s].len = u.len;
+      wr_uop[s].rvc = u.rvc;
+      wr_uop[s].fused = u.fused;
+      wr_uop[s].fuse = u.fuse;
+      wr_uop[s].op = u.op;
+      wr_uop[s].op2 = u.op2;
+      wr_uop[s].rd = u.rd;
+      wr_uop[s].rs1 = u.rs1;
+      wr_uop[s].rs2 = u.rs2;
+      wr_uop[s].rs3 = u.rs3;
+      wr_uop[s].imm = u.imm;
+      wr_uop[s].rm = u.rm;
+      wr_uop[s].aq = u.aq;
+      wr_uop[s].rl = u.rl;
+      wr_uop[s].cfi = u.cfi;
+      wr_uop[s].target = u.tgt_rel ? u3_cfi_pc_q[idx] + u.delta : '0;
+      wr_uop[s].pred_taken = u3_pred_q[idx];
+      wr_uop[s].pred_npc = u3_pred_q[idx] ? u3_target_q : u3_pc_q[idx] + VA_W'(u.len);
+      wr_uop[s].exc_valid = 1'b0;
+      wr_uop[s].exc_cause = EXC_NONE;
+      wr_uop[s].tval = '0;
+      wr_uop[s].instr = u.instr;
+    end
+  end
+
+  assign uops_written = u3_fire ? 4'(u3_count) : 4'd0;
+
+  // ---------------------------------------------------------------------------
+  // PREDECODE SUMMARY
+  // ---------------------------------------------------------------------------
+  // Training needs the transfers of a block as predecode would report them.
+  // Without them a block from this path trains as if it held no transfer and
+  // wears its own BTB entry out. A block that takes two lines is summed over
+  // both.
+  logic pd_acc_valid_q;
+  wh_ftq_ptr_t pd_acc_ptr_q;
+  wh_pd_info_t pd_acc_q;
+  wh_pd_info_t u3_pd;
+
+  always_comb begin
+    logic [1:0] seen;
+    u3_pd = (pd_acc_valid_q && pd_acc_ptr_q == u3_ptr_q && u3_off_q != '0) ? pd_acc_q : '0;
+    seen  = u3_pd.cfi_valid;
+    for (int i = 0; i < SLOTS; i++) begin
+      logic [BLOCK_OFF_W-1:0] cpos;
+      logic [3:0] clen;
+      cpos = u3_start_q[i] +
+          BLOCK_OFF_W'(cfi_pos(u3_uop_q[i].fused, u3_uop_q[i].rvc, u3_uop_q[i].cfi));
+      clen = u3_uop_q[i].len - cfi_pos(u3_uop_q[i].fused, u3_uop_q[i].rvc, u3_uop_q[i].cfi);
+      if (CNT_W'(i) < u3_nkeep_q && u3_uop_q[i].cfi != CFI_NONE) begin
+        if (u3_uop_q[i].cfi == CFI_BRANCH) begin
+          u3_pd.br_mask[cpos[BLOCK_OFF_W-1:1]] = 1'b1;
+        end
+        if (!seen[1]) begin
+          u3_pd.cfi_valid[seen[0]] = 1'b1;
+          u3_pd.cfi_off[seen[0]] = cpos;
+          u3_pd.cfi_kind[seen[0]] = u3_uop_q[i].cfi;
+          u3_pd.cfi_len[seen[0]] = clen;
+          u3_pd.cfi_target[seen[0]] = u3_uop_q[i].tgt_rel ? u3_cfi_pc_q[i] + u3_uop_q[i].delta : '0;
+          seen = {seen[0], 1'b1};
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pd_valid <= 1'b0;
+      pd_acc_valid_q <= 1'b0;
+    end else begin
+      pd_valid <= u3_finish;
+      if (flush.valid) begin
+        pd_acc_valid_q <= 1'b0;
+      end else if (u3_finish) begin
+        pd_acc_valid_q <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (u3_finish) begin
+      pd_ptr <= u3_ptr_q;
+      pd <= u3_pd;
+      pd_acc_ptr_q <= u3_ptr_q;
+      pd_acc_q <= u3_pd;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // ASSERTIONS
+  // ---------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  // The reset in disable iff is not a synchronous reset of any flop.
+  /* verilator lint_off SYNCASYNCNET */
+  a_wr_contiguous :
+  assert property (@(posedge clk) disable iff (!rst_n) (wr_valid & (wr_valid + 1'b1)) == '0);
+  a_done_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n) u3_valid_q |-> u3_done_q <= u3_nkeep_q);
+  a_line_fits :
+  assert property (@(posedge clk) disable iff (!rst_n) u3_valid_q && u3_hit_q |->
+    u3_nkeep_q != '0 && u3_nkeep_q <= CNT_W'(SLOTS));
+  a_write_needs_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) (wr_valid != '0) |-> uq_ready);
+  a_pd_order :
+  assert property (@(posedge clk) disable iff (!rst_n) pd_valid && pd.cfi_valid[1] |->
+    pd.cfi_valid[0] && pd.cfi_off[1] > pd.cfi_off[0]);
+  /* verilator lint_on SYNCASYNCNET */
+`endif
+
+endmodule

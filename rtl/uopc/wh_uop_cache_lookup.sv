@@ -1,0 +1,367 @@
+// Micro-op cache lookup: block take, lookup offset, translation and tag compare (U0 and U1).
+module wh_uop_cache_lookup
+  import wh_pkg::*;
+  import wh_uop_cache_pkg::*;
+#(
+    parameter wh_cfg_t CFG = WH_CFG_LARGE,
+    localparam int unsigned WAYS = CFG.uc_ways,
+    localparam int unsigned SET_W = $clog2(CFG.uc_sets),
+    localparam int unsigned WAY_W = (WAYS > 1) ? $clog2(WAYS) : 1,
+    localparam int unsigned TAG_W = PA_W - SET_W - 1
+) (
+    input logic clk,
+    input logic rst_n,
+    input wh_flush_t flush,
+    input logic uc_en,
+    input logic parity_en,
+
+    // Path switching
+    input uc_mode_e mode,
+    input logic probe_first,
+    input logic issue_ok,  // the micro-op path may start a lookup
+    output logic lookup,  // a lookup enters U1
+    output logic [BLOCK_OFF_W-1:0] take_len,  // length of the block at the fetch port
+
+    // FTQ fetch port and the I-cache path
+    input logic fetch_valid,
+    output logic fetch_ready,
+    input wh_ftq_ptr_t fetch_ptr,
+    input wh_block_t fetch_block,
+    output logic ic_fetch_valid,
+    input logic ic_fetch_ready,
+
+    // BPU override
+    input logic ovr_valid,
+    input wh_ftq_ptr_t ovr_ptr,
+    input wh_block_t ovr_block,
+
+    // ITLB
+    output logic itlb_own,
+    output logic itlb_req_valid,
+    output logic [VA_W-1:0] itlb_req_va,
+    output logic itlb_req_hi_fault,
+    /* verilator lint_off UNUSEDSIGNAL */  // the fault cause matters to the I-cache path only
+    input wh_xlate_t itlb_rsp,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // Tag array
+    output logic tag_re,
+    output logic [SET_W-1:0] tag_set,
+    input logic [WAYS-1:0] tag_set_valid,
+    input logic [WAYS-1:0][TAG_W-1:0] tag_rd,
+    input logic [WAYS-1:0] tag_perr,
+    input logic line_written,
+    input logic [SET_W-1:0] line_set,
+
+    // Data read of the hit way
+    output logic data_re,
+    output logic [SET_W-1:0] data_set,
+    output logic [WAY_W-1:0] data_way,
+
+    // Tag parity clear
+    output logic tperr_clr_valid,
+    output logic [SET_W-1:0] tperr_clr_set,
+    output logic [WAYS-1:0] tperr_clr_ways,
+
+    // Block translations for the build
+    output logic info_valid,
+    output wh_ftq_ptr_t info_ptr,
+    output logic [PPN_W-1:0] info_ppn,
+    output logic info_ok,
+    output logic info_hit,
+    output logic [BLOCK_OFF_W-1:0] info_len,
+
+    // First-instruction table, written from the build
+    input logic first_valid,
+    input logic [NEXT_IDX_W+NEXT_TAG_W:1] first_idx,
+    input logic first_in,
+
+    // Next-position table, written at every hit
+    input logic next_wr,
+    input logic [NEXT_IDX_W-1:0] next_wr_idx,
+    input logic [NEXT_TAG_W-1:0] next_wr_tag,
+    input uc_off_t next_wr_adv,
+
+    // U1 result
+    output logic u1_valid,
+    output logic u1_kill,
+    output wh_ftq_ptr_t u1_ptr,
+    output wh_block_t u1_block,
+    output logic [BLOCK_OFF_W-1:0] u1_off,
+    output logic [VA_W-1:0] u1_va,
+    output logic [PA_W-1:0] u1_pa,
+    output logic u1_hit,
+    output logic u1_tperr,
+    output logic [WAY_W-1:0] u1_way,
+    output logic [VA_W-1:0] u1_exp_delta,
+    output logic u1_probe,
+    output logic u1_resync,
+    output logic u1_uc
+);
+
+  localparam int unsigned NEXT_N = 1 << NEXT_IDX_W;
+
+  // ---------------------------------------------------------------------------
+  // LOOKUP OFFSET
+  // ---------------------------------------------------------------------------
+  // Zero unless a flush or a skipped block set it
+  wh_ftq_ptr_t off_ptr_q;
+  uc_off_t off_q;
+  logic resync_q;
+
+  uc_off_t u0_off;
+  wh_block_t u0_block;
+  logic u0_skip;
+  logic [VA_W-1:0] u0_va;
+  logic u0_go;
+  logic u0_take;
+  logic u0_stay;
+  uc_off_t u0_next_off;
+
+  // Straight code in mixed lengths starts half its blocks 2 bytes in. The
+  // offset is known from the block before when that block was looked up;
+  // otherwise it comes from what the I-cache path saw at this address.
+  logic [NEXT_N-1:0] first_in_q;
+  logic [NEXT_TAG_W-1:0] first_tag_q[NEXT_N];
+  logic [NEXT_IDX_W-1:0] u0_first_idx;
+  logic u0_first_in;
+
+  assign u0_first_idx = fetch_block.start[1+:NEXT_IDX_W];
+  assign u0_first_in = first_in_q[u0_first_idx] &&
+      first_tag_q[u0_first_idx] == fetch_block.start[1+NEXT_IDX_W+:NEXT_TAG_W];
+  assign u0_off = (fetch_ptr == off_ptr_q) ? off_q : (u0_first_in ? uc_off_t'(2) : '0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      first_in_q <= '0;
+    end else if (first_valid) begin
+      first_in_q[first_idx[NEXT_IDX_W:1]] <= first_in;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (first_valid) begin
+      first_tag_q[first_idx[NEXT_IDX_W:1]] <= first_idx[NEXT_IDX_W+NEXT_TAG_W:NEXT_IDX_W+1];
+    end
+  end
+
+  assign u0_block = (ovr_valid && ovr_ptr == fetch_ptr) ? ovr_block : fetch_block;
+  assign u0_skip = u0_off >= {1'b0, u0_block.len};
+  assign u0_va = {
+    u0_block.start[VA_W-1:PAGE_OFF_W], u0_block.start[PAGE_OFF_W-1:0] + PAGE_OFF_W'(u0_off)
+  };
+  assign take_len = u0_block.len;
+
+  // ---------------------------------------------------------------------------
+  // NEXT POSITION
+  // ---------------------------------------------------------------------------
+  // Where the lookup after this one starts, learned from earlier hits at the
+  // same address. Without it every fall-through block that starts inside an
+  // instruction, and every second line of a block, would cost a refetch.
+  logic [NEXT_N-1:0] next_valid_q;
+  uc_off_t next_adv_q[NEXT_N];
+  logic [NEXT_TAG_W-1:0] next_tag_q[NEXT_N];
+  logic [NEXT_IDX_W-1:0] u0_next_idx;
+  logic u0_next_hit;
+  uc_off_t u0_adv;
+
+  assign u0_next_idx = u0_va[1+:NEXT_IDX_W];
+  assign u0_next_hit = next_valid_q[u0_next_idx] &&
+      next_tag_q[u0_next_idx] == u0_va[1+NEXT_IDX_W+:NEXT_TAG_W];
+  assign u0_adv = u0_next_hit ? next_adv_q[u0_next_idx] : uc_off_t'(u0_block.len) - u0_off;
+
+  always_comb begin
+    uc_off_t reach;
+    reach = u0_off + u0_adv;
+    u0_stay = mode == MODE_UC && reach < {1'b0, u0_block.len} && !u0_skip;
+    u0_next_off = u0_stay ? reach : reach - uc_off_t'(u0_block.len);
+    if (reach < {1'b0, u0_block.len}) begin
+      u0_next_off = u0_stay ? reach : '0;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      next_valid_q <= '0;
+    end else if (next_wr) begin
+      next_valid_q[next_wr_idx] <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (next_wr) begin
+      next_adv_q[next_wr_idx] <= next_wr_adv;
+      next_tag_q[next_wr_idx] <= next_wr_tag;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // U0: TAKE A BLOCK, ITLB LOOKUP, TAG READ
+  // ---------------------------------------------------------------------------
+  always_comb begin
+    unique case (mode)
+      MODE_UC: begin
+        fetch_ready = issue_ok && uc_en && !u0_stay;
+        ic_fetch_valid = 1'b0;
+      end
+      MODE_HANDOVER: begin
+        fetch_ready = 1'b0;
+        ic_fetch_valid = 1'b0;
+      end
+      default: begin
+        fetch_ready = ic_fetch_ready;
+        ic_fetch_valid = fetch_valid;
+      end
+    endcase
+  end
+
+  // A second line of the same block is looked up without taking the block.
+  assign u0_go = (mode == MODE_UC) ? fetch_valid && issue_ok && uc_en : fetch_valid && fetch_ready;
+  assign u0_take = u0_go && !uc_killed(flush, fetch_ptr);
+  assign lookup = u0_take && !u0_skip;
+
+  assign itlb_own = mode == MODE_UC;
+  assign itlb_req_valid = u0_go && !u0_skip;
+  assign itlb_req_va = u0_va;
+  assign itlb_req_hi_fault = u0_block.hi_fault;
+
+  assign tag_re = fetch_valid;
+  assign tag_set = u0_va[LINE_OFF_W+:SET_W];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      off_ptr_q <= '0;
+      off_q <= '0;
+      resync_q <= 1'b0;
+    end else if (flush.valid && flush.all) begin
+      off_ptr_q <= flush.ptr;
+      off_q <= '0;
+      resync_q <= 1'b0;
+    end else if (flush.valid && (flush.src == FL_REFETCH || flush.src == FL_WATCHDOG)) begin
+      off_ptr_q <= flush.ptr;
+      off_q <= flush.off;
+      resync_q <= 1'b1;
+    end else begin
+      if (u0_take && u0_skip) begin
+        off_ptr_q <= uc_ptr_inc(fetch_ptr, CFG.ftq_entries);
+        off_q <= u0_off - uc_off_t'(u0_block.len);
+      end else if (u0_take && (u0_stay || u0_next_hit)) begin
+        off_ptr_q <= u0_stay ? fetch_ptr : uc_ptr_inc(fetch_ptr, CFG.ftq_entries);
+        off_q <= u0_next_off;
+      end
+      if (lookup) begin
+        resync_q <= 1'b0;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // U1: TAG COMPARE
+  // ---------------------------------------------------------------------------
+  logic u1_valid_q;
+  wh_ftq_ptr_t u1_ptr_q;
+  wh_block_t u1_block_q;
+  logic [BLOCK_OFF_W-1:0] u1_off_q;
+  logic [VA_W-1:0] u1_va_q;
+  logic [WAYS-1:0] u1_vsnap_q;
+  logic u1_conflict_q;
+  logic u1_probe_q;
+  logic u1_resync_q;
+  logic u1_uc_q;
+
+  logic u1_xl_ok;
+  logic [WAYS-1:0] u1_match;
+  logic [WAYS-1:0] u1_tperr_way;
+  logic [TAG_W-1:0] u1_key;
+
+  assign u1_key = {u1_pa[PA_W-1:LINE_OFF_W+SET_W], u1_pa[LINE_OFF_W-1:1]};
+
+  assign u1_block = (ovr_valid && ovr_ptr == u1_ptr_q) ? ovr_block : u1_block_q;
+  assign u1_kill = uc_killed(flush, u1_ptr_q);
+  assign u1_xl_ok = itlb_rsp.hit && !itlb_rsp.miss && !itlb_rsp.fault && !u1_block_q.hi_fault;
+  assign u1_pa = {itlb_rsp.pa[PA_W-1:PAGE_OFF_W], u1_va_q[PAGE_OFF_W-1:0]};
+
+  always_comb begin
+    u1_way = '0;
+    for (int w = WAYS - 1; w >= 0; w--) begin
+      u1_match[w] = u1_vsnap_q[w] && tag_rd[w] == u1_key;
+      u1_tperr_way[w] = parity_en && u1_vsnap_q[w] && tag_perr[w];
+      if (u1_match[w]) begin
+        u1_way = WAY_W'(w);
+      end
+    end
+  end
+
+  assign u1_hit = u1_xl_ok && (u1_match != '0) && (u1_tperr_way == '0) && !u1_conflict_q;
+  assign u1_tperr = u1_tperr_way != '0;
+  assign u1_exp_delta = u1_block.target - (u1_block.start + VA_W'(u1_block.cfi_off));
+
+  assign u1_valid = u1_valid_q;
+  assign u1_ptr = u1_ptr_q;
+  assign u1_off = u1_off_q;
+  assign u1_va = u1_va_q;
+  assign u1_probe = u1_probe_q;
+  assign u1_resync = u1_resync_q;
+  assign u1_uc = u1_uc_q;
+
+  assign data_re = u1_valid_q && u1_hit;
+  assign data_set = u1_va_q[LINE_OFF_W+:SET_W];
+  assign data_way = u1_way;
+
+  // A tag parity error drops every way that shows it.
+  assign tperr_clr_valid = u1_valid_q && u1_tperr;
+  assign tperr_clr_set = u1_va_q[LINE_OFF_W+:SET_W];
+  assign tperr_clr_ways = u1_tperr_way;
+
+  // Block translations for the build, from lookups on the I-cache path
+  assign info_valid = u1_valid_q && !u1_uc_q && !u1_kill;
+  assign info_ptr = u1_ptr_q;
+  assign info_ppn = itlb_rsp.pa[PA_W-1:PAGE_OFF_W];
+  assign info_ok = u1_xl_ok;
+  assign info_hit = u1_hit && u1_off_q == '0;
+  assign info_len = u1_block.len;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      u1_valid_q <= 1'b0;
+    end else begin
+      u1_valid_q <= lookup;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (lookup) begin
+      u1_ptr_q <= fetch_ptr;
+      u1_block_q <= u0_block;
+      u1_off_q <= u0_off[BLOCK_OFF_W-1:0];
+      u1_va_q <= u0_va;
+      u1_vsnap_q <= tag_set_valid;
+      u1_conflict_q <= line_written && line_set == tag_set;
+      u1_probe_q <= mode == MODE_PROBE && probe_first;
+      u1_resync_q <= resync_q;
+      u1_uc_q <= mode == MODE_UC || mode == MODE_PROBE;
+    end else if (ovr_valid && ovr_ptr == u1_ptr_q) begin
+      u1_block_q <= ovr_block;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // ASSERTIONS
+  // ---------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  // The reset in disable iff is not a synchronous reset of any flop.
+  /* verilator lint_off SYNCASYNCNET */
+  a_fetch_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    fetch_valid && !fetch_ready && !flush.valid && !ovr_valid |=> fetch_valid);
+  a_uc_mode_no_ic_fetch :
+  assert property (@(posedge clk) disable iff (!rst_n) mode == MODE_UC |-> !ic_fetch_valid);
+  a_one_way_hit :
+  assert property (@(posedge clk) disable iff (!rst_n) u1_valid_q |-> $onehot0(u1_match));
+  a_stay_in_block :
+  assert property (@(posedge clk) disable iff (!rst_n) u0_take && u0_stay |->
+    u0_next_off < {1'b0, u0_block.len});
+  /* verilator lint_on SYNCASYNCNET */
+`endif
+
+endmodule
