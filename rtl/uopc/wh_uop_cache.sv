@@ -134,6 +134,7 @@ module wh_uop_cache
   logic [TAG_W-1:0] line_tag;
   logic [DATA_W-1:0] line_data;
   logic line_written;
+  logic [SET_W-1:0] line_written_set;
   logic [3:0] clr_set_valid;
   logic [3:0][SET_W-1:0] clr_set;
   logic [1:0] clr_ways_valid;
@@ -179,6 +180,7 @@ module wh_uop_cache
       .wr_tag(line_tag),
       .wr_data(line_data),
       .wr_done(line_written),
+      .wr_done_set(line_written_set),
       .clr_all(fence_i),
       .clr_set_valid(clr_set_valid),
       .clr_set(clr_set),
@@ -246,7 +248,6 @@ module wh_uop_cache
   logic u1_hit;
   logic u1_tperr;
   logic [WAY_W-1:0] u1_way;
-  logic [VA_W-1:0] u1_exp_delta;
   logic u1_probe;
   logic u1_resync;
   logic u1_uc;
@@ -284,7 +285,7 @@ module wh_uop_cache
       .tag_rd(tag_rd),
       .tag_perr(tag_perr),
       .line_written(line_written),
-      .line_set(line_set),
+      .line_set(line_written_set),
       .data_re(data_re),
       .data_set(data_set),
       .data_way(data_way),
@@ -314,7 +315,6 @@ module wh_uop_cache
       .u1_hit(u1_hit),
       .u1_tperr(u1_tperr),
       .u1_way(u1_way),
-      .u1_exp_delta(u1_exp_delta),
       .u1_probe(u1_probe),
       .u1_resync(u1_resync),
       .u1_uc(u1_uc)
@@ -339,7 +339,8 @@ module wh_uop_cache
   uc_uop_t [SLOTS-1:0] u2_uop;
   uc_off_t [SLOTS-1:0] u2_start;
   logic [SLOTS-1:0][VA_W-1:0] u2_pc;
-  logic [SLOTS-1:0][VA_W-1:0] u2_cfi_pc;
+  logic [SLOTS-1:0][VA_W-1:0] u2_target_of;
+  logic [SLOTS-1:0][VA_W-1:0] u2_npc;
 
   wh_uop_cache_check #(
       .CFG(CFG)
@@ -360,7 +361,6 @@ module wh_uop_cache
       .u1_hit(u1_hit),
       .u1_tperr(u1_tperr),
       .u1_way(u1_way),
-      .u1_exp_delta(u1_exp_delta),
       .u1_probe(u1_probe),
       .u1_resync(u1_resync),
       .u1_uc(u1_uc),
@@ -390,7 +390,8 @@ module wh_uop_cache
       .u2_uop(u2_uop),
       .u2_start(u2_start),
       .u2_pc(u2_pc),
-      .u2_cfi_pc(u2_cfi_pc),
+      .u2_target_of(u2_target_of),
+      .u2_npc(u2_npc),
       .err(err)
   );
 
@@ -441,7 +442,8 @@ module wh_uop_cache
       .u2_uop(u2_uop),
       .u2_start(u2_start),
       .u2_pc(u2_pc),
-      .u2_cfi_pc(u2_cfi_pc),
+      .u2_target_of(u2_target_of),
+      .u2_npc(u2_npc),
       .mode(mode_q),
       .exp_ptr(exp_ptr_q),
       .exp_end(exp_end_q),

@@ -33,7 +33,8 @@ module wh_uop_cache_array #(
     input logic [SET_W-1:0] wr_set,
     input logic [TAG_W-1:0] wr_tag,
     input logic [DATA_W-1:0] wr_data,
-    output logic wr_done,  // the line was new and is written
+    output logic wr_done,  // a line is written in this cycle
+    output logic [SET_W-1:0] wr_done_set,
 
     // Clears
     input logic clr_all,
@@ -45,15 +46,28 @@ module wh_uop_cache_array #(
 );
 
   // ---------------------------------------------------------------------------
-  // VALID BITS
+  // VALID BITS AND VICTIM CHOICE
   // ---------------------------------------------------------------------------
+  // A line is checked for a copy and given a way in one cycle and written in
+  // the next. The line written in the same cycle as a check is forwarded into
+  // it, and a clear of the line's set or of every set drops it.
   logic [SETS-1:0][WAYS-1:0] valid_q;
   logic [WAY_W-1:0] rr_q;  // round-robin victim when the set is full
-  logic [WAY_W-1:0] wr_way;
   logic [SETS-1:0][WAYS-1:0][HASH_W-1:0] hash_q;
+
+  logic ins_valid_q;
+  logic [SET_W-1:0] ins_set_q;
+  logic [WAY_W-1:0] ins_way_q;
+  logic [HASH_W-1:0] ins_hash_q;
+  logic [TAG_W:0] ins_entry_q;
+  logic [DATA_W-1:0] ins_data_q;
+
   logic [HASH_W-1:0] wr_hash;
+  logic [WAYS-1:0] wr_view;
+  logic wr_same_set;
   logic wr_dup;
-  logic install;
+  logic wr_cleared;
+  logic [WAY_W-1:0] wr_way;
 
   function automatic logic [HASH_W-1:0] fold(input logic [TAG_W-1:0] tag);
     logic [HASH_W-1:0] h;
@@ -68,9 +82,14 @@ module wh_uop_cache_array #(
   // copy of each tag in flops finds the copy already installed, so the ways of
   // a set are not filled with duplicates. A false match only skips a build.
   assign wr_hash = fold(wr_tag);
+  assign wr_same_set = ins_valid_q && ins_set_q == wr_set;
 
   always_comb begin
-    wr_dup = 1'b0;
+    wr_view = valid_q[wr_set];
+    if (wr_same_set) begin
+      wr_view[ins_way_q] = 1'b1;
+    end
+    wr_dup = wr_same_set && ins_hash_q == wr_hash;
     for (int w = 0; w < WAYS; w++) begin
       if (valid_q[wr_set][w] && hash_q[wr_set][w] == wr_hash) begin
         wr_dup = 1'b1;
@@ -78,29 +97,38 @@ module wh_uop_cache_array #(
     end
   end
 
-  assign install = wr_valid && !wr_dup;
-  assign wr_done = install;
-
-  assign tag_set_valid = valid_q[tag_set];
-  assign chk_valid = valid_q[chk_set];
-
   // First invalid way, else the rotating one
   always_comb begin
-    wr_way = rr_q;
+    wr_way = rr_q + WAY_W'(ins_valid_q);
     for (int w = WAYS - 1; w >= 0; w--) begin
-      if (!valid_q[wr_set][w]) begin
+      if (!wr_view[w]) begin
         wr_way = WAY_W'(w);
       end
     end
   end
+
+  always_comb begin
+    wr_cleared = clr_all;
+    for (int i = 0; i < 4; i++) begin
+      if (clr_set_valid[i] && clr_set[i] == wr_set) begin
+        wr_cleared = 1'b1;
+      end
+    end
+  end
+
+  assign wr_done = ins_valid_q;
+  assign wr_done_set = ins_set_q;
+
+  assign tag_set_valid = valid_q[tag_set];
+  assign chk_valid = valid_q[chk_set];
 
   // A clear in the same cycle as an install wins.
   logic [SETS-1:0][WAYS-1:0] valid_n;
 
   always_comb begin
     valid_n = valid_q;
-    if (install) begin
-      valid_n[wr_set][wr_way] = 1'b1;
+    if (ins_valid_q) begin
+      valid_n[ins_set_q][ins_way_q] = 1'b1;
     end
     for (int i = 0; i < 2; i++) begin
       if (clr_ways_valid[i]) begin
@@ -121,33 +149,39 @@ module wh_uop_cache_array #(
     if (!rst_n) begin
       valid_q <= '0;
       rr_q <= '0;
+      ins_valid_q <= 1'b0;
     end else begin
       valid_q <= valid_n;
-      if (install) begin
+      if (ins_valid_q) begin
         rr_q <= rr_q + WAY_W'(1);
       end
+      ins_valid_q <= wr_valid && !wr_dup && !wr_cleared;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (install) begin
-      hash_q[wr_set][wr_way] <= wr_hash;
+    if (wr_valid) begin
+      ins_set_q <= wr_set;
+      ins_way_q <= wr_way;
+      ins_hash_q <= wr_hash;
+      ins_entry_q <= {^wr_tag, wr_tag};
+      ins_data_q <= wr_data;
+    end
+    if (ins_valid_q) begin
+      hash_q[ins_set_q][ins_way_q] <= ins_hash_q;
     end
   end
 
   // ---------------------------------------------------------------------------
   // ARRAYS
   // ---------------------------------------------------------------------------
-  logic [TAG_W:0] wr_entry;
   logic [WAYS-1:0][TAG_W:0] tag_word;
   logic [WAYS-1:0][DATA_W-1:0] data_word;
   logic [WAY_W-1:0] data_way_q;
 
-  assign wr_entry = {^wr_tag, wr_tag};
-
   for (genvar w = 0; w < WAYS; w++) begin : g_way
     logic we_way;
-    assign we_way = install && (wr_way == WAY_W'(w));
+    assign we_way = ins_valid_q && (ins_way_q == WAY_W'(w));
 
     wh_ram_1r1w #(
         .DEPTH(SETS),
@@ -158,8 +192,8 @@ module wh_uop_cache_array #(
         .raddr(tag_set),
         .rdata(tag_word[w]),
         .we(we_way),
-        .waddr(wr_set),
-        .wdata(wr_entry)
+        .waddr(ins_set_q),
+        .wdata(ins_entry_q)
     );
 
     wh_ram_1r1w #(
@@ -171,8 +205,8 @@ module wh_uop_cache_array #(
         .raddr(data_set),
         .rdata(data_word[w]),
         .we(we_way),
-        .waddr(wr_set),
-        .wdata(wr_data)
+        .waddr(ins_set_q),
+        .wdata(ins_data_q)
     );
 
     assign tag_rd[w]   = tag_word[w][TAG_W-1:0];
@@ -195,15 +229,18 @@ module wh_uop_cache_array #(
   /* verilator lint_off SYNCASYNCNET */
   a_wr_way_range :
   assert property (@(posedge clk) disable iff (!rst_n) wr_valid |-> 32'(wr_way) < WAYS);
+  a_no_second_copy :
+  assert property (@(posedge clk) disable iff (!rst_n) ins_valid_q |->
+    !(valid_q[ins_set_q][ins_way_q] && hash_q[ins_set_q][ins_way_q] == ins_hash_q));
   a_clear_all_empties :
   assert property (@(posedge clk) disable iff (!rst_n) clr_all |=> valid_q == '0);
   a_install_sets_valid :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (install && !clr_all && clr_set_valid == '0 && clr_ways_valid == '0)
+    (ins_valid_q && !clr_all && clr_set_valid == '0 && clr_ways_valid == '0)
     |=> valid_q[$past(
-      wr_set
+      ins_set_q
   )][$past(
-      wr_way
+      ins_way_q
   )]);
   /* verilator lint_on SYNCASYNCNET */
 `endif

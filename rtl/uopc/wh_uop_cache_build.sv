@@ -110,60 +110,167 @@ module wh_uop_cache_build
   // ---------------------------------------------------------------------------
   // INCOMING MICRO-OPS
   // ---------------------------------------------------------------------------
-  info_t in_info[IN_W];
-  logic [IN_W-1:0] in_found;
-  logic [IN_W-1:0] in_page_cross;
-  logic [IN_W-1:0] in_last;
-  uc_uop_t in_pack[IN_W];
+  // The micro-ops reach this port late in the cycle, so they are registered
+  // first and prepared in a second stage. A line installs two cycles later
+  // than it closes in the queue. A flush or a change of the enable drops what
+  // is in flight. I-cache line drops are kept for the two cycles and applied
+  // in the assembly, so that no line fetched before a drop installs after it.
+  typedef struct packed {
+    uc_uop_t pack;  // without its position and target
+    logic [VA_W-1:0] pc;
+    logic [VA_W-1:0] target;
+    wh_ftq_ptr_t ptr;
+    logic [BLOCK_OFF_W-1:0] off;
+    logic exc;
+  } staged_t;
+
+  typedef struct packed {
+    uc_uop_t pack;  // without its position
+    logic par;  // parity of the packed micro-op
+    logic [VA_W-1:0] pc;
+    logic [VA_W-1:0] next_pc;
+    wh_ftq_ptr_t ptr;
+    logic [PPN_W-1:0] ppn;
+    logic found;  // the block's translation is known
+    logic hit;  // the block's first lookup hit
+    logic bad;
+    logic last;  // last micro-op of its block
+    logic same_ptr;  // same block as the micro-op before it in the group
+    logic contig;  // starts where the micro-op before it in the group ends
+    logic [14:1] first_idx;
+    logic first_in;
+  } prepared_t;
+
+  function automatic info_t info_of(input info_t table_q[INFO_N], input wh_ftq_ptr_t ptr);
+    info_t found;
+    found = '0;
+    for (int i = 0; i < INFO_N; i++) begin
+      if (table_q[i].valid && table_q[i].ptr == ptr) begin
+        found = table_q[i];
+      end
+    end
+    return found;
+  endfunction
+
+  wh_ic_inval_t [1:0] inval_stage_q;
+  wh_ic_inval_t [1:0] inval_prep_q;
+  logic [IN_W-1:0] stage_valid_q;
+  staged_t stage_q[IN_W];
+  logic [IN_W-1:0] prep_valid_q;
+  prepared_t prep_q[IN_W];
+  prepared_t prep_n[IN_W];
+
+  // Block of the last micro-op of this cycle, for the restart point
+  wh_ftq_ptr_t last_ptr;
+  /* verilator lint_off UNUSEDSIGNAL */  // only the length and the match are needed
+  info_t last_info;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   always_comb begin
-    for (int j = 0; j < IN_W; j++) begin
-      logic [VA_W-1:0] cfi_pc;
-      logic [BLOCK_OFF_W:0] end_off;
-      in_info[j]  = '0;
-      in_found[j] = 1'b0;
-      for (int i = 0; i < INFO_N; i++) begin
-        if (info_q[i].valid && info_q[i].ptr == wh_ftq_ptr_t'(in_uop[j].ftq_ptr)) begin
-          in_info[j]  = info_q[i];
-          in_found[j] = 1'b1;
-        end
+    last_ptr = wh_ftq_ptr_t'(in_uop[0].ftq_ptr);
+    for (int j = 1; j < IN_W; j++) begin
+      if (in_valid[j]) begin
+        last_ptr = wh_ftq_ptr_t'(in_uop[j].ftq_ptr);
       end
-      in_page_cross[j] = ({1'b0, in_uop[j].pc[PAGE_OFF_W-1:0]} + (PAGE_OFF_W + 1)'(in_uop[j].len))
-          > (PAGE_OFF_W + 1)'(1 << PAGE_OFF_W);
-      end_off = {1'b0, in_uop[j].ftq_off} + (BLOCK_OFF_W + 1)'(in_uop[j].len);
-      in_last[j] = end_off >= {1'b0, in_info[j].len};
-
-      in_pack[j] = '0;
-      in_pack[j].len = in_uop[j].len;
-      in_pack[j].rvc = in_uop[j].rvc;
-      in_pack[j].fused = in_uop[j].fused;
-      in_pack[j].fuse = in_uop[j].fuse;
-      in_pack[j].op = in_uop[j].op;
-      in_pack[j].op2 = in_uop[j].op2;
-      in_pack[j].rd = in_uop[j].rd;
-      in_pack[j].rs1 = in_uop[j].rs1;
-      in_pack[j].rs2 = in_uop[j].rs2;
-      in_pack[j].rs3 = in_uop[j].rs3;
-      in_pack[j].imm = in_uop[j].imm;
-      in_pack[j].rm = in_uop[j].rm;
-      in_pack[j].aq = in_uop[j].aq;
-      in_pack[j].rl = in_uop[j].rl;
-      in_pack[j].cfi = in_uop[j].cfi;
-      in_pack[j].instr = in_uop[j].instr;
-      cfi_pc = in_uop[j].pc + VA_W'(cfi_pos(in_uop[j].fused, in_uop[j].rvc, in_uop[j].cfi));
-      in_pack[j].tgt_rel = in_uop[j].target != '0;
-      in_pack[j].delta = in_uop[j].target - cfi_pc;
     end
   end
 
-  always_comb begin
-    wr_last_len = '0;
-    wr_last_len_ok = 1'b0;
+  assign last_info = info_of(info_q, last_ptr);
+  assign wr_last_len = in_valid[0] ? last_info.len : '0;
+  assign wr_last_len_ok = in_valid[0] && last_info.valid;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stage_valid_q <= '0;
+      prep_valid_q  <= '0;
+    end else if (!en || flush.valid) begin
+      stage_valid_q <= '0;
+      prep_valid_q  <= '0;
+    end else begin
+      stage_valid_q <= in_valid;
+      prep_valid_q  <= stage_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      inval_stage_q <= '0;
+      inval_prep_q  <= '0;
+    end else begin
+      inval_stage_q <= ic_inval;
+      inval_prep_q  <= inval_stage_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
     for (int j = 0; j < IN_W; j++) begin
-      if (in_valid[j]) begin
-        wr_last_len = in_info[j].len;
-        wr_last_len_ok = in_found[j];
+      stage_q[j].pack <= '0;
+      stage_q[j].pack.len <= in_uop[j].len;
+      stage_q[j].pack.rvc <= in_uop[j].rvc;
+      stage_q[j].pack.fused <= in_uop[j].fused;
+      stage_q[j].pack.fuse <= in_uop[j].fuse;
+      stage_q[j].pack.op <= in_uop[j].op;
+      stage_q[j].pack.op2 <= in_uop[j].op2;
+      stage_q[j].pack.rd <= in_uop[j].rd;
+      stage_q[j].pack.rs1 <= in_uop[j].rs1;
+      stage_q[j].pack.rs2 <= in_uop[j].rs2;
+      stage_q[j].pack.rs3 <= in_uop[j].rs3;
+      stage_q[j].pack.imm <= in_uop[j].imm;
+      stage_q[j].pack.rm <= in_uop[j].rm;
+      stage_q[j].pack.aq <= in_uop[j].aq;
+      stage_q[j].pack.rl <= in_uop[j].rl;
+      stage_q[j].pack.cfi <= in_uop[j].cfi;
+      stage_q[j].pack.tgt_rel <= in_uop[j].target != '0;
+      stage_q[j].pack.instr <= in_uop[j].instr;
+      stage_q[j].pc <= in_uop[j].pc;
+      stage_q[j].target <= in_uop[j].target;
+      stage_q[j].ptr <= wh_ftq_ptr_t'(in_uop[j].ftq_ptr);
+      stage_q[j].off <= in_uop[j].ftq_off;
+      stage_q[j].exc <= in_uop[j].exc_valid;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // PREPARATION
+  // ---------------------------------------------------------------------------
+  always_comb begin
+    for (int j = 0; j < IN_W; j++) begin
+      /* verilator lint_off UNUSEDSIGNAL */  // the block pointer is the match
+      info_t info;
+      /* verilator lint_on UNUSEDSIGNAL */
+      logic [VA_W-1:0] cfi_pc;
+      logic page_cross;
+      staged_t st;
+      st = stage_q[j];
+      info = info_of(info_q, st.ptr);
+      cfi_pc = uc_add(st.pc, VA_W'(cfi_pos(st.pack.fused, st.pack.rvc, st.pack.cfi)), 1'b0);
+      page_cross = ({1'b0, st.pc[PAGE_OFF_W-1:0]} + (PAGE_OFF_W + 1)'(st.pack.len)) >
+          (PAGE_OFF_W + 1)'(1 << PAGE_OFF_W);
+      prep_n[j].pack = st.pack;
+      prep_n[j].pack.delta = uc_add(st.target, ~cfi_pc, 1'b1);
+      prep_n[j].par = ^prep_n[j].pack;
+      prep_n[j].pc = st.pc;
+      prep_n[j].next_pc = uc_add(st.pc, VA_W'(st.pack.len), 1'b0);
+      prep_n[j].ptr = st.ptr;
+      prep_n[j].ppn = info.ppn;
+      prep_n[j].found = info.valid;
+      prep_n[j].hit = info.hit;
+      prep_n[j].bad = !info.valid || !info.ok || st.exc || page_cross;
+      prep_n[j].last = {1'b0, st.off} + (BLOCK_OFF_W + 1)'(st.pack.len) >= {1'b0, info.len};
+      prep_n[j].same_ptr = 1'b0;
+      prep_n[j].contig = 1'b0;
+      if (j > 0) begin
+        prep_n[j].same_ptr = st.ptr == stage_q[j-1].ptr;
+        prep_n[j].contig = st.pc == prep_n[j-1].next_pc;
       end
+      prep_n[j].first_idx = 14'(st.pc[14:1] - 14'(st.off[BLOCK_OFF_W-1:1]));
+      prep_n[j].first_in = st.off == BLOCK_OFF_W'(2);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int j = 0; j < IN_W; j++) begin
+      prep_q[j] <= prep_n[j];
     end
   end
 
@@ -202,26 +309,28 @@ module wh_uop_cache_build
     return hit;
   endfunction
 
+  function automatic logic inval_recent(input logic [SET_W-1:0] set);
+    return inval_hits(ic_inval, set) || inval_hits(inval_stage_q, set) ||
+        inval_hits(inval_prep_q, set);
+  endfunction
+
   always_comb begin
     line_buf_t b;
-    logic sv;
-    wh_ftq_ptr_t sp;
     logic new_blk;
-    logic bad;
     logic cont;
     logic full;
     logic can_start;
     uc_slot_t s;
+    prepared_t pr;
     new_blk = 1'b0;
-    bad = 1'b0;
     cont = 1'b0;
     full = 1'b0;
     can_start = 1'b0;
     s = '0;
     b = buf_data_q;
     b.open = buf_open_q;
-    sv = seen_valid_q;
-    sp = seen_ptr_q;
+    seen_valid_n = seen_valid_q;
+    seen_ptr_n = seen_ptr_q;
     emit = '0;
     emit_buf[0] = '0;
     emit_buf[1] = '0;
@@ -230,23 +339,30 @@ module wh_uop_cache_build
     first_in_n = 1'b0;
 
     for (int j = 0; j < IN_W; j++) begin
-      if (in_valid[j]) begin
-        new_blk = !(sv && sp == wh_ftq_ptr_t'(in_uop[j].ftq_ptr));
+      pr = prep_q[j];
+      if (prep_valid_q[j]) begin
+        // The group is contiguous, so the micro-op before this one was the
+        // last one seen and the last one appended to an open line.
+        if (j == 0) begin
+          new_blk = !(seen_valid_q && seen_ptr_q == pr.ptr);
+          cont = b.open && !new_blk && pr.pc == b.next_pc;
+        end else begin
+          new_blk = !pr.same_ptr;
+          cont = b.open && !new_blk && pr.contig;
+        end
         if (new_blk && !first_n) begin
           first_n = 1'b1;
-          first_idx_n = 14'(in_uop[j].pc[14:1] - 14'(in_uop[j].ftq_off[BLOCK_OFF_W-1:1]));
-          first_in_n = in_uop[j].ftq_off == BLOCK_OFF_W'(2);
+          first_idx_n = pr.first_idx;
+          first_in_n = pr.first_in;
         end
-        sv = 1'b1;
-        sp = wh_ftq_ptr_t'(in_uop[j].ftq_ptr);
-        bad = !in_found[j] || !in_info[j].ok || in_uop[j].exc_valid || in_page_cross[j];
-        cont = b.open && !new_blk && in_uop[j].pc == b.next_pc;
+        seen_valid_n = 1'b1;
+        seen_ptr_n = pr.ptr;
         full = b.cnt == CNT_W'(SLOTS);
-        can_start = !bad && (new_blk || (cont && full));
+        can_start = !pr.bad && (new_blk || (cont && full));
         // A line whose block lost its translation record is dropped rather
         // than installed short, since a shorter copy would block the full one.
-        if (b.open && (!cont || full || bad)) begin
-          if (!b.skip && b.cnt != '0 && (in_found[j] || new_blk)) begin
+        if (b.open && (!cont || full || pr.bad)) begin
+          if (!b.skip && b.cnt != '0 && (pr.found || new_blk)) begin
             if (!emit[0]) begin
               emit[0] = 1'b1;
               emit_buf[0] = b;
@@ -260,19 +376,19 @@ module wh_uop_cache_build
         if (!b.open && can_start) begin
           b = '0;
           b.open = 1'b1;
-          b.skip = new_blk && in_info[j].hit;
-          b.ptr = wh_ftq_ptr_t'(in_uop[j].ftq_ptr);
-          b.base = in_uop[j].pc;
-          b.pa = {in_info[j].ppn, in_uop[j].pc[PAGE_OFF_W-1:0]};
+          b.skip = new_blk && pr.hit;
+          b.ptr = pr.ptr;
+          b.base = pr.pc;
+          b.pa = {pr.ppn, pr.pc[PAGE_OFF_W-1:0]};
         end
         if (b.open) begin
-          s.uop = in_pack[j];
-          s.uop.rel = REL_W'(in_uop[j].pc - b.base);
-          s.par = ^s.uop;
+          s.uop = pr.pack;
+          s.uop.rel = pr.pc[REL_W-1:0] - b.base[REL_W-1:0];
+          s.par = pr.par ^ (^s.uop.rel);
           b.slot[b.cnt[CNT_W-2:0]] = s;
           b.cnt = b.cnt + CNT_W'(1);
-          b.next_pc = in_uop[j].pc + VA_W'(in_uop[j].len);
-          if (in_last[j]) begin
+          b.next_pc = pr.next_pc;
+          if (pr.last) begin
             if (!b.skip) begin
               if (!emit[0]) begin
                 emit[0] = 1'b1;
@@ -288,12 +404,13 @@ module wh_uop_cache_build
       end
     end
 
-    // Lines of an I-cache line that was just dropped are not installed.
-    if (b.open && inval_hits(ic_inval, b.base[LINE_OFF_W+:SET_W])) begin
+    // Lines of an I-cache line dropped since their micro-ops reached the
+    // queue are not installed.
+    if (b.open && inval_recent(b.base[LINE_OFF_W+:SET_W])) begin
       b.open = 1'b0;
     end
     for (int e = 0; e < 2; e++) begin
-      if (emit[e] && inval_hits(ic_inval, emit_buf[e].base[LINE_OFF_W+:SET_W])) begin
+      if (emit[e] && inval_recent(emit_buf[e].base[LINE_OFF_W+:SET_W])) begin
         emit[e] = 1'b0;
       end
     end
@@ -307,13 +424,11 @@ module wh_uop_cache_build
     if (!en || flush.valid) begin
       b.open = 1'b0;
       emit = '0;
-      sv = 1'b0;
+      seen_valid_n = 1'b0;
       first_n = 1'b0;
     end
 
     buf_n = b;
-    seen_valid_n = sv;
-    seen_ptr_n = sp;
   end
 
   // Up to two lines close in a cycle, the second when a block ends right
@@ -401,6 +516,9 @@ module wh_uop_cache_build
   assert property (@(posedge clk) disable iff (!rst_n) buf_open_q |-> buf_data_q.cnt <= CNT_W'(SLOTS));
   a_in_contiguous :
   assert property (@(posedge clk) disable iff (!rst_n) (in_valid & (in_valid + 1'b1)) == '0);
+  a_prep_contiguous :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (prep_valid_q & (prep_valid_q + 1'b1)) == '0);
   a_line_not_empty :
   assert property (@(posedge clk) disable iff (!rst_n) emit[0] |-> emit_buf[0].cnt != '0);
   a_second_after_first :

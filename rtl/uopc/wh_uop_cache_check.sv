@@ -29,7 +29,6 @@ module wh_uop_cache_check
     input logic u1_hit,
     input logic u1_tperr,
     input logic [WAY_W-1:0] u1_way,
-    input logic [VA_W-1:0] u1_exp_delta,
     input logic u1_probe,
     input logic u1_resync,
     input logic u1_uc,
@@ -67,7 +66,8 @@ module wh_uop_cache_check
     output uc_uop_t [SLOTS-1:0] u2_uop,
     output uc_off_t [SLOTS-1:0] u2_start,
     output logic [SLOTS-1:0][VA_W-1:0] u2_pc,
-    output logic [SLOTS-1:0][VA_W-1:0] u2_cfi_pc,
+    output logic [SLOTS-1:0][VA_W-1:0] u2_target_of,  // target of each slot's transfer
+    output logic [SLOTS-1:0][VA_W-1:0] u2_npc,  // address after each slot
 
     output wh_err_t err
 );
@@ -86,7 +86,6 @@ module wh_uop_cache_check
   logic u2_hit_q;
   logic u2_tperr_q;
   logic [WAY_W-1:0] u2_way_q;
-  logic [VA_W-1:0] u2_exp_delta_q;
   logic u2_probe_q;
   logic u2_resync_q;
   logic u2_uc_q;
@@ -109,7 +108,6 @@ module wh_uop_cache_check
       u2_hit_q <= u1_hit;
       u2_tperr_q <= u1_tperr;
       u2_way_q <= u1_way;
-      u2_exp_delta_q <= u1_exp_delta;
       u2_probe_q <= u1_probe;
       u2_resync_q <= u1_resync;
       u2_uc_q <= u1_uc;
@@ -131,7 +129,15 @@ module wh_uop_cache_check
   logic last_pred;  // the last kept micro-op is the predicted transfer
   uc_off_t last_end;
 
+  logic [VA_W-1:0] exp_delta;
+  logic [VA_W-1:0] cfi_addr;
+
   assign {head, slot} = data_rd;
+
+  // Predicted target relative to the predicted transfer, from the U2 copy of
+  // the block so that neither the override nor the data read lies before it
+  assign cfi_addr = uc_add(u2_block_q.start, VA_W'(u2_block_q.cfi_off), 1'b0);
+  assign exp_delta = uc_add(u2_block_q.target, ~cfi_addr, 1'b1);
   assign u2_kill = uc_killed(flush, u2_ptr_q);
   assign u2_ovr = ovr_valid && ovr_ptr == u2_ptr_q;
   assign chk_set = u2_va_q[LINE_OFF_W+:SET_W];
@@ -153,13 +159,15 @@ module wh_uop_cache_check
       u2_uop[i] = u;
       any_perr = any_perr || ^slot[i];
       u2_start[i] = {1'b0, u2_off_q} + uc_off_t'(u.rel);
-      u2_pc[i] = u2_va_q + VA_W'(u.rel);
-      u2_cfi_pc[i] = u2_va_q + VA_W'({1'b0, u.rel} + 7'(cfi_pos(u.fused, u.rvc, u.cfi)));
+      u2_pc[i] = uc_add(u2_va_q, VA_W'(u.rel), 1'b0);
+      u2_npc[i] = uc_add(u2_va_q, VA_W'({1'b0, u.rel} + 7'(u.len)), 1'b0);
+      u2_target_of[i] = u.tgt_rel ?
+          uc_add3(u2_va_q, VA_W'({1'b0, u.rel} + 7'(cfi_pos(u.fused, u.rvc, u.cfi))), u.delta) : '0;
       cpos = u2_start[i] + uc_off_t'(cfi_pos(u.fused, u.rvc, u.cfi));
       kept[i] = SLOT_CNT_W'(i) < head.cnt && u2_start[i] < {1'b0, u2_block_q.len};
       on_slot[i] = kept[i] && u2_block_q.taken && cpos == {1'b0, u2_block_q.cfi_off};
       u2_pred[i] = on_slot[i] && u.cfi == u2_block_q.cfi_kind &&
-          (!is_direct(u.cfi) || (u.tgt_rel && u.delta == u2_exp_delta_q));
+          (!is_direct(u.cfi) || (u.tgt_rel && u.delta == exp_delta));
       if (kept[i]) begin
         u2_nkeep  = CNT_W'(i + 1);
         last_pred = u2_pred[i];
@@ -197,11 +205,21 @@ module wh_uop_cache_check
   assign u2_resync = u2_resync_q;
   assign u2_uc = u2_uc_q;
 
-  // Next-position training from every hit
-  assign next_wr = u2_valid_q && u2_hit;
-  assign next_wr_idx = u2_va_q[1+:NEXT_IDX_W];
-  assign next_wr_tag = u2_va_q[1+NEXT_IDX_W+:NEXT_TAG_W];
-  assign next_wr_adv = last_end - uc_off_t'(u2_off_q);
+  // Next-position training from every hit, a cycle later to keep the table's
+  // write enables off the data read
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      next_wr <= 1'b0;
+    end else begin
+      next_wr <= u2_valid_q && u2_hit;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    next_wr_idx <= u2_va_q[1+:NEXT_IDX_W];
+    next_wr_tag <= u2_va_q[1+NEXT_IDX_W+:NEXT_TAG_W];
+    next_wr_adv <= last_end - uc_off_t'(u2_off_q);
+  end
 
   // A data parity error drops the line.
   assign dperr_clr_valid = u2_valid_q && u2_hit_q && dperr;

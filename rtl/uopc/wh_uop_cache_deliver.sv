@@ -33,7 +33,8 @@ module wh_uop_cache_deliver
     input uc_uop_t [SLOTS-1:0] u2_uop,
     input uc_off_t [SLOTS-1:0] u2_start,
     input logic [SLOTS-1:0][VA_W-1:0] u2_pc,
-    input logic [SLOTS-1:0][VA_W-1:0] u2_cfi_pc,
+    input logic [SLOTS-1:0][VA_W-1:0] u2_target_of,
+    input logic [SLOTS-1:0][VA_W-1:0] u2_npc,
 
     // Restart point and path switching
     input uc_mode_e mode,
@@ -91,7 +92,8 @@ module wh_uop_cache_deliver
   uc_uop_t u3_uop_q[SLOTS];
   logic [BLOCK_OFF_W-1:0] u3_start_q[SLOTS];
   logic [VA_W-1:0] u3_pc_q[SLOTS];
-  logic [VA_W-1:0] u3_cfi_pc_q[SLOTS];
+  logic [VA_W-1:0] u3_target_of_q[SLOTS];
+  logic [VA_W-1:0] u3_npc_q[SLOTS];
   logic [SLOTS-1:0] u3_pred_q;
 
   logic u3_hold;
@@ -180,7 +182,8 @@ module wh_uop_cache_deliver
         u3_uop_q[i] <= u2_uop[i];
         u3_start_q[i] <= u2_start[i][BLOCK_OFF_W-1:0];
         u3_pc_q[i] <= u2_pc[i];
-        u3_cfi_pc_q[i] <= u2_cfi_pc[i];
+        u3_target_of_q[i] <= u2_target_of[i];
+        u3_npc_q[i] <= u2_npc[i];
       end
     end
   end
@@ -219,9 +222,9 @@ module wh_uop_cache_deliver
       wr_uop[s].aq = u.aq;
       wr_uop[s].rl = u.rl;
       wr_uop[s].cfi = u.cfi;
-      wr_uop[s].target = u.tgt_rel ? u3_cfi_pc_q[idx] + u.delta : '0;
+      wr_uop[s].target = u3_target_of_q[idx];
       wr_uop[s].pred_taken = u3_pred_q[idx];
-      wr_uop[s].pred_npc = u3_pred_q[idx] ? u3_target_q : u3_pc_q[idx] + VA_W'(u.len);
+      wr_uop[s].pred_npc = u3_pred_q[idx] ? u3_target_q : u3_npc_q[idx];
       wr_uop[s].exc_valid = 1'b0;
       wr_uop[s].exc_cause = EXC_NONE;
       wr_uop[s].tval = '0;
@@ -262,7 +265,7 @@ module wh_uop_cache_deliver
           u3_pd.cfi_off[seen[0]] = cpos;
           u3_pd.cfi_kind[seen[0]] = u3_uop_q[i].cfi;
           u3_pd.cfi_len[seen[0]] = clen;
-          u3_pd.cfi_target[seen[0]] = u3_uop_q[i].tgt_rel ? u3_cfi_pc_q[i] + u3_uop_q[i].delta : '0;
+          u3_pd.cfi_target[seen[0]] = u3_target_of_q[i];
           seen = {seen[0], 1'b1};
         end
       end

@@ -93,7 +93,6 @@ module wh_uop_cache_lookup
     output logic u1_hit,
     output logic u1_tperr,
     output logic [WAY_W-1:0] u1_way,
-    output logic [VA_W-1:0] u1_exp_delta,
     output logic u1_probe,
     output logic u1_resync,
     output logic u1_uc
@@ -101,35 +100,69 @@ module wh_uop_cache_lookup
 
   localparam int unsigned NEXT_N = 1 << NEXT_IDX_W;
 
+  // U1 registers
+  logic u1_valid_q;
+  wh_ftq_ptr_t u1_ptr_q;
+  wh_block_t u1_block_q;
+  uc_off_t u1_off_q;
+  logic [VA_W-1:0] u1_va_q;
+  logic [WAYS-1:0] u1_vsnap_q;
+  logic u1_conflict_q;
+  logic u1_probe_q;
+  logic u1_resync_q;
+  logic u1_uc_q;
+  logic u1_may_stay_q;  // looked up in micro-op mode
+
   // ---------------------------------------------------------------------------
   // LOOKUP OFFSET
   // ---------------------------------------------------------------------------
-  // Zero unless a flush or a skipped block set it
+  // Zero unless a flush, a skipped block or the next-position table set it
   wh_ftq_ptr_t off_ptr_q;
   uc_off_t off_q;
   logic resync_q;
 
+  // A block that needs a second line is taken at its first lookup and held
+  // here, and U0 looks it up again from the U1 copy.
+  logic hold_q;
+  uc_off_t hold_off_q;
+  logic hold;
+  uc_off_t hold_off;
+
+  // Offset of the next block, learned in U1 and passed on in the same cycle
+  logic next_fwd;
+  wh_ftq_ptr_t next_fwd_ptr;
+  uc_off_t next_fwd_off;
+
+  wh_ftq_ptr_t u0_ptr;
   uc_off_t u0_off;
   wh_block_t u0_block;
   logic u0_skip;
   logic [VA_W-1:0] u0_va;
   logic u0_go;
   logic u0_take;
-  logic u0_stay;
-  uc_off_t u0_next_off;
 
   // Straight code in mixed lengths starts half its blocks 2 bytes in. The
   // offset is known from the block before when that block was looked up;
   // otherwise it comes from what the I-cache path saw at this address.
   logic [NEXT_N-1:0] first_in_q;
   logic [NEXT_TAG_W-1:0] first_tag_q[NEXT_N];
-  logic [NEXT_IDX_W-1:0] u0_first_idx;
-  logic u0_first_in;
+  logic [NEXT_IDX_W-1:0] port_first_idx;
+  logic port_first_in;
+  uc_off_t port_off;
 
-  assign u0_first_idx = fetch_block.start[1+:NEXT_IDX_W];
-  assign u0_first_in = first_in_q[u0_first_idx] &&
-      first_tag_q[u0_first_idx] == fetch_block.start[1+NEXT_IDX_W+:NEXT_TAG_W];
-  assign u0_off = (fetch_ptr == off_ptr_q) ? off_q : (u0_first_in ? uc_off_t'(2) : '0);
+  assign port_first_idx = fetch_block.start[1+:NEXT_IDX_W];
+  assign port_first_in = first_in_q[port_first_idx] &&
+      first_tag_q[port_first_idx] == fetch_block.start[1+NEXT_IDX_W+:NEXT_TAG_W];
+
+  always_comb begin
+    if (next_fwd && fetch_ptr == next_fwd_ptr) begin
+      port_off = next_fwd_off;
+    end else if (fetch_ptr == off_ptr_q) begin
+      port_off = off_q;
+    end else begin
+      port_off = port_first_in ? uc_off_t'(2) : '0;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -145,63 +178,36 @@ module wh_uop_cache_lookup
     end
   end
 
-  assign u0_block = (ovr_valid && ovr_ptr == fetch_ptr) ? ovr_block : fetch_block;
-  assign u0_skip = u0_off >= {1'b0, u0_block.len};
-  assign u0_va = {
-    u0_block.start[VA_W-1:PAGE_OFF_W], u0_block.start[PAGE_OFF_W-1:0] + PAGE_OFF_W'(u0_off)
-  };
-  assign take_len = u0_block.len;
-
-  // ---------------------------------------------------------------------------
-  // NEXT POSITION
-  // ---------------------------------------------------------------------------
-  // Where the lookup after this one starts, learned from earlier hits at the
-  // same address. Without it every fall-through block that starts inside an
-  // instruction, and every second line of a block, would cost a refetch.
-  logic [NEXT_N-1:0] next_valid_q;
-  uc_off_t next_adv_q[NEXT_N];
-  logic [NEXT_TAG_W-1:0] next_tag_q[NEXT_N];
-  logic [NEXT_IDX_W-1:0] u0_next_idx;
-  logic u0_next_hit;
-  uc_off_t u0_adv;
-
-  assign u0_next_idx = u0_va[1+:NEXT_IDX_W];
-  assign u0_next_hit = next_valid_q[u0_next_idx] &&
-      next_tag_q[u0_next_idx] == u0_va[1+NEXT_IDX_W+:NEXT_TAG_W];
-  assign u0_adv = u0_next_hit ? next_adv_q[u0_next_idx] : uc_off_t'(u0_block.len) - u0_off;
-
-  always_comb begin
-    uc_off_t reach;
-    reach = u0_off + u0_adv;
-    u0_stay = mode == MODE_UC && reach < {1'b0, u0_block.len} && !u0_skip;
-    u0_next_off = u0_stay ? reach : reach - uc_off_t'(u0_block.len);
-    if (reach < {1'b0, u0_block.len}) begin
-      u0_next_off = u0_stay ? reach : '0;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      next_valid_q <= '0;
-    end else if (next_wr) begin
-      next_valid_q[next_wr_idx] <= 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (next_wr) begin
-      next_adv_q[next_wr_idx] <= next_wr_adv;
-      next_tag_q[next_wr_idx] <= next_wr_tag;
-    end
-  end
-
   // ---------------------------------------------------------------------------
   // U0: TAKE A BLOCK, ITLB LOOKUP, TAG READ
   // ---------------------------------------------------------------------------
+  assign u0_ptr = hold ? u1_ptr : fetch_ptr;
+  assign u0_off = hold ? hold_off : port_off;
+  always_comb begin
+    if (hold) begin
+      u0_block = u1_block;
+    end else if (ovr_valid && ovr_ptr == fetch_ptr) begin
+      u0_block = ovr_block;
+    end else begin
+      u0_block = fetch_block;
+    end
+  end
+  assign u0_skip = u0_off >= {1'b0, u0_block.len};
+
+  // The offset wraps inside the page.
+  always_comb begin
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic [VA_W-1:0] sum;
+    /* verilator lint_on UNUSEDSIGNAL */
+    sum = uc_add(VA_W'(u0_block.start[PAGE_OFF_W-1:0]), VA_W'(u0_off), 1'b0);
+    u0_va = {u0_block.start[VA_W-1:PAGE_OFF_W], sum[PAGE_OFF_W-1:0]};
+  end
+  assign take_len = u0_block.len;
+
   always_comb begin
     unique case (mode)
       MODE_UC: begin
-        fetch_ready = issue_ok && uc_en && !u0_stay;
+        fetch_ready = issue_ok && uc_en && !hold;
         ic_fetch_valid = 1'b0;
       end
       MODE_HANDOVER: begin
@@ -215,60 +221,26 @@ module wh_uop_cache_lookup
     endcase
   end
 
-  // A second line of the same block is looked up without taking the block.
-  assign u0_go = (mode == MODE_UC) ? fetch_valid && issue_ok && uc_en : fetch_valid && fetch_ready;
-  assign u0_take = u0_go && !uc_killed(flush, fetch_ptr);
+  assign u0_go = (mode == MODE_UC) ? (fetch_valid || hold) && issue_ok && uc_en :
+      fetch_valid && fetch_ready;
+  assign u0_take = u0_go && !uc_killed(flush, u0_ptr);
   assign lookup = u0_take && !u0_skip;
 
+  // The ITLB is asked for every block taken in micro-op mode, also for one
+  // that is skipped, and with the block's start. Only the page matters, and
+  // the lookup offset and the override come too late for the port. An
+  // override keeps the block's start.
   assign itlb_own = mode == MODE_UC;
-  assign itlb_req_valid = u0_go && !u0_skip;
-  assign itlb_req_va = u0_va;
-  assign itlb_req_hi_fault = u0_block.hi_fault;
+  assign itlb_req_valid = u0_go;
+  assign itlb_req_va = hold ? u1_block_q.start : fetch_block.start;
+  assign itlb_req_hi_fault = hold ? u1_block_q.hi_fault : fetch_block.hi_fault;
 
-  assign tag_re = fetch_valid;
+  assign tag_re = fetch_valid || hold;
   assign tag_set = u0_va[LINE_OFF_W+:SET_W];
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      off_ptr_q <= '0;
-      off_q <= '0;
-      resync_q <= 1'b0;
-    end else if (flush.valid && flush.all) begin
-      off_ptr_q <= flush.ptr;
-      off_q <= '0;
-      resync_q <= 1'b0;
-    end else if (flush.valid && (flush.src == FL_REFETCH || flush.src == FL_WATCHDOG)) begin
-      off_ptr_q <= flush.ptr;
-      off_q <= flush.off;
-      resync_q <= 1'b1;
-    end else begin
-      if (u0_take && u0_skip) begin
-        off_ptr_q <= uc_ptr_inc(fetch_ptr, CFG.ftq_entries);
-        off_q <= u0_off - uc_off_t'(u0_block.len);
-      end else if (u0_take && (u0_stay || u0_next_hit)) begin
-        off_ptr_q <= u0_stay ? fetch_ptr : uc_ptr_inc(fetch_ptr, CFG.ftq_entries);
-        off_q <= u0_next_off;
-      end
-      if (lookup) begin
-        resync_q <= 1'b0;
-      end
-    end
-  end
 
   // ---------------------------------------------------------------------------
   // U1: TAG COMPARE
   // ---------------------------------------------------------------------------
-  logic u1_valid_q;
-  wh_ftq_ptr_t u1_ptr_q;
-  wh_block_t u1_block_q;
-  logic [BLOCK_OFF_W-1:0] u1_off_q;
-  logic [VA_W-1:0] u1_va_q;
-  logic [WAYS-1:0] u1_vsnap_q;
-  logic u1_conflict_q;
-  logic u1_probe_q;
-  logic u1_resync_q;
-  logic u1_uc_q;
-
   logic u1_xl_ok;
   logic [WAYS-1:0] u1_match;
   logic [WAYS-1:0] u1_tperr_way;
@@ -294,11 +266,10 @@ module wh_uop_cache_lookup
 
   assign u1_hit = u1_xl_ok && (u1_match != '0) && (u1_tperr_way == '0) && !u1_conflict_q;
   assign u1_tperr = u1_tperr_way != '0;
-  assign u1_exp_delta = u1_block.target - (u1_block.start + VA_W'(u1_block.cfi_off));
 
   assign u1_valid = u1_valid_q;
   assign u1_ptr = u1_ptr_q;
-  assign u1_off = u1_off_q;
+  assign u1_off = u1_off_q[BLOCK_OFF_W-1:0];
   assign u1_va = u1_va_q;
   assign u1_probe = u1_probe_q;
   assign u1_resync = u1_resync_q;
@@ -321,6 +292,94 @@ module wh_uop_cache_lookup
   assign info_hit = u1_hit && u1_off_q == '0;
   assign info_len = u1_block.len;
 
+  // ---------------------------------------------------------------------------
+  // NEXT POSITION
+  // ---------------------------------------------------------------------------
+  // Where the lookup after this one starts, learned from earlier hits at the
+  // same address. Without it every fall-through block that starts inside an
+  // instruction, and every second line of a block, would cost a refetch. It
+  // is read in U1 so that the fetch port sees no table on its path.
+  logic [NEXT_N-1:0] next_valid_q;
+  uc_off_t next_adv_q[NEXT_N];
+  logic [NEXT_TAG_W-1:0] next_tag_q[NEXT_N];
+  logic [NEXT_IDX_W-1:0] u0_next_idx;
+  logic u0_next_hit;
+  logic u1_next_hit_q;
+  uc_off_t u1_next_adv_q;
+  uc_off_t u1_reach;
+  logic u1_stay;
+
+  assign u0_next_idx = u0_va[1+:NEXT_IDX_W];
+  assign u0_next_hit = next_valid_q[u0_next_idx] &&
+      next_tag_q[u0_next_idx] == u0_va[1+NEXT_IDX_W+:NEXT_TAG_W];
+
+  // The U1 copy of the block is taken without an override in this cycle,
+  // which comes too late. A block that the override lengthens can then be
+  // left a line short, and the restart point check refetches it.
+  assign u1_reach = u1_next_hit_q ? u1_off_q + u1_next_adv_q : {1'b0, u1_block_q.len};
+  assign u1_stay = u1_may_stay_q && mode == MODE_UC && u1_reach < {1'b0, u1_block_q.len};
+
+  assign next_fwd = u1_valid_q && u1_next_hit_q && !u1_stay;
+  assign next_fwd_ptr = uc_ptr_inc(u1_ptr_q, CFG.ftq_entries);
+  assign next_fwd_off = (u1_reach < {1'b0, u1_block_q.len}) ? '0 :
+      u1_reach - uc_off_t'(u1_block_q.len);
+
+  // A held block that a flush removes is not looked up (see u0_take), and the
+  // flush is kept off the port paths.
+  assign hold = mode == MODE_UC && ((u1_valid_q && u1_stay) || (hold_q && !u1_valid_q));
+  assign hold_off = u1_valid_q ? u1_reach : hold_off_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      next_valid_q <= '0;
+    end else if (next_wr) begin
+      next_valid_q[next_wr_idx] <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (next_wr) begin
+      next_adv_q[next_wr_idx] <= next_wr_adv;
+      next_tag_q[next_wr_idx] <= next_wr_tag;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // STATE
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      off_ptr_q <= '0;
+      off_q <= '0;
+      resync_q <= 1'b0;
+      hold_q <= 1'b0;
+      hold_off_q <= '0;
+    end else if (flush.valid && flush.all) begin
+      off_ptr_q <= flush.ptr;
+      off_q <= '0;
+      resync_q <= 1'b0;
+      hold_q <= 1'b0;
+    end else if (flush.valid && (flush.src == FL_REFETCH || flush.src == FL_WATCHDOG)) begin
+      off_ptr_q <= flush.ptr;
+      off_q <= flush.off;
+      resync_q <= 1'b1;
+      hold_q <= 1'b0;
+    end else begin
+      if (u0_take && u0_skip) begin
+        off_ptr_q <= uc_ptr_inc(u0_ptr, CFG.ftq_entries);
+        off_q <= u0_off - uc_off_t'(u0_block.len);
+      end else if (next_fwd) begin
+        off_ptr_q <= next_fwd_ptr;
+        off_q <= next_fwd_off;
+      end
+      if (lookup) begin
+        resync_q <= 1'b0;
+      end
+      hold_q <= hold && !lookup && !u1_kill;
+      hold_off_q <= hold_off;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       u1_valid_q <= 1'b0;
@@ -331,15 +390,18 @@ module wh_uop_cache_lookup
 
   always_ff @(posedge clk) begin
     if (lookup) begin
-      u1_ptr_q <= fetch_ptr;
+      u1_ptr_q <= u0_ptr;
       u1_block_q <= u0_block;
-      u1_off_q <= u0_off[BLOCK_OFF_W-1:0];
+      u1_off_q <= u0_off;
       u1_va_q <= u0_va;
       u1_vsnap_q <= tag_set_valid;
       u1_conflict_q <= line_written && line_set == tag_set;
       u1_probe_q <= mode == MODE_PROBE && probe_first;
       u1_resync_q <= resync_q;
       u1_uc_q <= mode == MODE_UC || mode == MODE_PROBE;
+      u1_may_stay_q <= mode == MODE_UC;
+      u1_next_hit_q <= u0_next_hit;
+      u1_next_adv_q <= next_adv_q[u0_next_idx];
     end else if (ovr_valid && ovr_ptr == u1_ptr_q) begin
       u1_block_q <= ovr_block;
     end
@@ -358,9 +420,10 @@ module wh_uop_cache_lookup
   assert property (@(posedge clk) disable iff (!rst_n) mode == MODE_UC |-> !ic_fetch_valid);
   a_one_way_hit :
   assert property (@(posedge clk) disable iff (!rst_n) u1_valid_q |-> $onehot0(u1_match));
-  a_stay_in_block :
-  assert property (@(posedge clk) disable iff (!rst_n) u0_take && u0_stay |->
-    u0_next_off < {1'b0, u0_block.len});
+  a_hold_in_block :
+  assert property (@(posedge clk) disable iff (!rst_n) hold |-> hold_off < {1'b0, u1_block_q.len});
+  a_hold_not_taken :
+  assert property (@(posedge clk) disable iff (!rst_n) hold |-> !fetch_ready);
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

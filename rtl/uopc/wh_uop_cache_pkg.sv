@@ -82,4 +82,39 @@ package wh_uop_cache_pkg;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // Parallel-prefix adder for addresses. Synthesis builds a ripple chain from
+  // the plus operator, and a 48-bit ripple chain takes most of the period.
+  function automatic logic [VA_W-1:0] uc_add(input logic [VA_W-1:0] a, input logic [VA_W-1:0] b,
+                                             input logic carry_in);
+    logic [VA_W-1:0] gen;
+    logic [VA_W-1:0] prop;
+    logic [VA_W-1:0] gen_next;
+    logic [VA_W-1:0] prop_next;
+    gen = a & b;
+    prop = a ^ b;
+    gen[0] = gen[0] | (prop[0] & carry_in);
+    for (int span = 1; span < VA_W; span = span * 2) begin
+      gen_next = gen;
+      prop_next = prop;
+      for (int i = span; i < VA_W; i++) begin
+        gen_next[i] = gen[i] | (prop[i] & gen[i-span]);
+        prop_next[i] = prop[i] & prop[i-span];
+      end
+      gen = gen_next;
+      prop = prop_next;
+    end
+    return a ^ b ^ {gen[VA_W-2:0], carry_in};
+  endfunction
+
+  // Sum of three addresses, through one carry-save level
+  function automatic logic [VA_W-1:0] uc_add3(input logic [VA_W-1:0] a, input logic [VA_W-1:0] b,
+                                              input logic [VA_W-1:0] c);
+    logic [VA_W-1:0] sum;
+    logic [VA_W-2:0] carry;
+    sum = a ^ b ^ c;
+    carry = (a[VA_W-2:0] & b[VA_W-2:0]) | (a[VA_W-2:0] & c[VA_W-2:0]) |
+        (b[VA_W-2:0] & c[VA_W-2:0]);
+    return uc_add(sum, {carry, 1'b0}, 1'b0);
+  endfunction
+
 endpackage
