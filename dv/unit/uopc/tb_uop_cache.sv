@@ -529,13 +529,48 @@ module tb_uop_cache;
   int uc_before;
   int refetch_before;
 
+  // Every scenario in turn, from reset, so that one run exercises the whole unit
+  localparam string SCENARIOS[12] = '{
+      "loop",
+      "restart_offset",
+      "fused_cut",
+      "pred_check",
+      "multi_line",
+      "inclusion",
+      "fence_build",
+      "parity",
+      "reset",
+      "page_cross",
+      "victim",
+      "inval_build"
+  };
+
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "loop";
-    uc_en = 1'b1;
-    parity_en = 1'b1;
     uc_enter = 4'd2;
     uq_ready = 1'b1;
     ic_fetch_ready = 1'b1;
+    if (test_name == "all") begin
+      foreach (SCENARIOS[i]) begin
+        start_scenario();
+        run_scenario(SCENARIOS[i]);
+        run_until_idle(200);
+        report(SCENARIOS[i]);
+      end
+    end else begin
+      start_scenario();
+      run_scenario(test_name);
+      run_until_idle(200);
+      report(test_name);
+    end
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED: %0d errors", errors);
+    $finish;
+  end
+
+  task automatic start_scenario();
+    uc_en = 1'b1;
+    parity_en = 1'b1;
     miss_vpn_valid = 1'b0;
     miss_vpn = '0;
     n_uc_uops = 0;
@@ -544,9 +579,17 @@ module tb_uop_cache;
     n_refetch_ic = 0;
     n_err = 0;
     forbid_pc = '1;
+    prog.delete();
     reset_dut();
+  endtask
 
-    case (test_name)
+  task automatic report(string name);
+    $display("%s: micro-op path %0d, I-cache path %0d; refetches to micro-op mode %0d, to I-cache mode %0d; parity errors %0d",
+             name, n_uc_uops, n_ic_uops, n_refetch_uc, n_refetch_ic, n_err);
+  endtask
+
+  task automatic run_scenario(string name);
+    case (name)
       // Build from the I-cache path, switch over, and deliver a full line per block
       "loop": begin
         put_loop(BASE, 8);
@@ -779,16 +822,67 @@ module tb_uop_cache;
         if (n_uc_uops == 0) fail("nothing of the page's code came from the micro-op cache");
       end
 
-      default: fail($sformatf("unknown test %s", test_name));
-    endcase
+      // Lines of one set fill its ways one by one before any is replaced
+      "victim": begin
+        logic [VA_W-1:0] s[WAYS+1];
+        logic [SET_W-1:0] set;
+        for (int k = 0; k <= WAYS; k++) begin
+          s[k] = BASE + 48'h2000 + VA_W'(k * (SETS << LINE_OFF_W));
+          put_loop(s[k], 8);
+        end
+        set = s[0][LINE_OFF_W+:SET_W];
+        for (int k = 0; k <= WAYS; k++) begin
+          int expect_lines;
+          warm(s[k], 8);
+          expect_lines = (k < WAYS) ? k + 1 : WAYS;
+          if ($countones(dut.u_array.valid_q[set]) != expect_lines) begin
+            fail($sformatf("%0d valid ways in the set after %0d distinct lines, expected %0d",
+                           $countones(dut.u_array.valid_q[set]), k + 1, expect_lines));
+          end
+        end
+      end
 
-    run_until_idle(200);
-    $display("uops: micro-op path %0d, I-cache path %0d; refetches to micro-op mode %0d, to I-cache mode %0d; parity errors %0d",
-             n_uc_uops, n_ic_uops, n_refetch_uc, n_refetch_ic, n_err);
-    if (errors == 0) $display("TEST PASSED");
-    else $display("TEST FAILED: %0d errors", errors);
-    $finish;
-  end
+      // An I-cache line drop after the first micro-op of a line reached the
+      // queue keeps that line out, at every distance from it, for the line's
+      // own I-cache set and the next one. A drop two sets away keeps it in.
+      "inval_build": begin
+        logic [VA_W-1:0] s;
+        logic [VA_W-1:0] probe;
+        s = BASE + 48'ha40;
+        probe = BASE + 48'hb40;
+        put_loop(s, 8);
+        put_loop(probe, 8);
+        // Distance -1 sends no drop, and the line must then be installed.
+        for (int d = -1; d < 10; d++) begin
+          for (int k = 0; k < 3; k++) begin
+            reset_dut();
+            loop_blocks(probe, 8, 1);
+            run_until_idle(200);
+            loop_blocks(s, 8, 1);
+            while (!(ic_uop_valid != '0 && ic_wr_en)) @(negedge clk);
+            if (d >= 0) begin
+              repeat (d) @(negedge clk);
+              ic_inval[k%2].valid = 1'b1;
+              ic_inval[k%2].set = 7'(s[12:6] + 7'(k));
+              @(negedge clk);
+              ic_inval = '0;
+            end
+            run_until_idle(200);
+            if ((d < 0 || k == 2) && dut.u_array.valid_q[s[LINE_OFF_W+:SET_W]] == '0) begin
+              fail($sformatf("a line built %s was not installed",
+                             d < 0 ? "without a drop" : "across an unrelated drop"));
+            end
+            if (d >= 0 && k < 2 && dut.u_array.valid_q[s[LINE_OFF_W+:SET_W]] != '0) begin
+              fail($sformatf("a line built across a drop of I-cache set %0d, %0d cycles in, was installed",
+                             s[12:6] + 7'(k), d));
+            end
+          end
+        end
+      end
+
+      default: fail($sformatf("unknown test %s", name));
+    endcase
+  endtask
 
   // Flips one stored bit of the tag (kind 0) or data (kind 1) word of a way
   task automatic flip(int way, int kind, int row, int bit_index);
