@@ -148,8 +148,8 @@ findings.
    * - 16
      - A 32-bit branch at S+30 is predicted taken, so the line keyed S is built from block [S,S+34). Later the branch is predicted not taken, the block is [S,S+32), the line hits and is cut after the branch, and the next block restarts at offset 0, so its second parcel is decoded as an instruction. The mirror case drops the target's first instruction.
      - C
-     - UOPC_16_FIX
-     - UOPC_16_TEST
+     - After a hit, the restart point is the end of the last micro-op written, taken from the boundaries stored in the line (S+34 here). The next block's lookup starts at that end less the block's length (offset 2 here, 0 in the mirror case). Every hit trains this advance into a table keyed by the lookup address, and an entry that does not continue the restart point refetches there.
+     - uopc/uopc_restart_offset_large, uopc/uopc_restart_offset_small, uopc/uopc_all_large, uopc/uopc_all_small
    * - 17
      - A return retires in the same cycle as a FENCE.I redirect of the next block. Its shadow-stack pop still waits for training, so the speculative depth is set one too deep and later returns read the wrong shadow entry.
      - C
