@@ -55,6 +55,9 @@ module tb_uop_cache;
   logic busy;
   wh_err_t err;
   logic [3:0] uops_written;
+  logic pd_valid;
+  wh_ftq_ptr_t pd_ptr;
+  wh_pd_info_t pd;
 
   wh_uop_cache #(
       .CFG  (CFG),
@@ -97,6 +100,9 @@ module tb_uop_cache;
       .refetch_ptr(refetch_ptr),
       .refetch_off(refetch_off),
       .busy(busy),
+      .pd_valid(pd_valid),
+      .pd_ptr(pd_ptr),
+      .pd(pd),
       .err(err),
       .uops_written(uops_written)
   );
@@ -449,6 +455,66 @@ module tb_uop_cache;
   end
 
   // ---------------------------------------------------------------------------
+  // PREDECODE SUMMARY CHECK
+  // ---------------------------------------------------------------------------
+  // The summary of a block the micro-op path finishes covers the micro-ops it
+  // wrote for that block since the block's first line or the last flush: its
+  // conditional branches and its first two transfers.
+  wh_pd_info_t pd_acc;
+  wh_ftq_ptr_t pd_acc_ptr;
+  bit pd_acc_valid;
+  wh_pd_info_t pd_done[wh_ftq_ptr_t];
+  int n_pd;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      pd_acc_valid = 1'b0;
+      pd_done.delete();
+    end else begin
+      if (pd_valid) begin
+        wh_pd_info_t e;
+        e = (pd_acc_valid && pd_acc_ptr == pd_ptr) ? pd_acc :
+            (pd_done.exists(pd_ptr) ? pd_done[pd_ptr] : '0);
+        n_pd++;
+        if (pd != e) begin
+          fail($sformatf("predecode summary of block %0d: %h, expected %h", pd_ptr, pd, e));
+        end
+      end
+      if (uq_wr_fire && from_uc) begin
+        for (int j = 0; j < DW; j++) begin
+          if (q_keep[j]) begin
+            wh_uop_t u;
+            u = q_uop[j];
+            if (!pd_acc_valid || pd_acc_ptr != wh_ftq_ptr_t'(u.ftq_ptr)) begin
+              if (pd_acc_valid) pd_done[pd_acc_ptr] = pd_acc;
+              pd_acc = '0;
+              pd_acc_ptr = u.ftq_ptr;
+              pd_acc_valid = 1'b1;
+            end
+            if (u.cfi != CFI_NONE) begin
+              if (u.cfi == CFI_BRANCH) pd_acc.br_mask[u.ftq_off[BLOCK_OFF_W-1:1]] = 1'b1;
+              for (int k = 0; k < 2; k++) begin
+                if (!pd_acc.cfi_valid[k]) begin
+                  pd_acc.cfi_valid[k] = 1'b1;
+                  pd_acc.cfi_off[k] = u.ftq_off;
+                  pd_acc.cfi_kind[k] = u.cfi;
+                  pd_acc.cfi_len[k] = u.len;
+                  pd_acc.cfi_target[k] = u.target;
+                  break;
+                end
+              end
+            end
+          end
+        end
+      end
+      if (flush.valid) begin
+        if (pd_acc_valid) pd_done[pd_acc_ptr] = pd_acc;
+        pd_acc_valid = 1'b0;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // SEQUENCES
   // ---------------------------------------------------------------------------
   task automatic backend_restart();
@@ -530,7 +596,7 @@ module tb_uop_cache;
   int refetch_before;
 
   // Every scenario in turn, from reset, so that one run exercises the whole unit
-  localparam string SCENARIOS[12] = '{
+  localparam string SCENARIOS[13] = '{
       "loop",
       "restart_offset",
       "fused_cut",
@@ -542,7 +608,8 @@ module tb_uop_cache;
       "reset",
       "page_cross",
       "victim",
-      "inval_build"
+      "inval_build",
+      "summary"
   };
 
   initial begin
@@ -578,14 +645,15 @@ module tb_uop_cache;
     n_refetch_uc = 0;
     n_refetch_ic = 0;
     n_err = 0;
+    n_pd = 0;
     forbid_pc = '1;
     prog.delete();
     reset_dut();
   endtask
 
   task automatic report(string name);
-    $display("%s: micro-op path %0d, I-cache path %0d; refetches to micro-op mode %0d, to I-cache mode %0d; parity errors %0d",
-             name, n_uc_uops, n_ic_uops, n_refetch_uc, n_refetch_ic, n_err);
+    $display("%s: micro-op path %0d, I-cache path %0d; refetches to micro-op mode %0d, to I-cache mode %0d; parity errors %0d; summaries %0d",
+             name, n_uc_uops, n_ic_uops, n_refetch_uc, n_refetch_ic, n_err, n_pd);
   endtask
 
   task automatic run_scenario(string name);
@@ -878,6 +946,29 @@ module tb_uop_cache;
             end
           end
         end
+      end
+
+      // A block over two lines with a branch in each: the summary of the
+      // block holds both
+      "summary": begin
+        logic [VA_W-1:0] s;
+        s = BASE + 48'hc00;
+        for (int i = 0; i < 11; i++) put_alu(s + VA_W'(2 * i), 1'b1);
+        put_cfi(s + 4, 1'b1, CFI_BRANCH, s + 48'h40);
+        put_cfi(s + 22, 1'b1, CFI_BRANCH, s);
+        for (int i = 0; i < 16; i++) begin
+          push_block(make_block(s, 24, 1'b1, 22, CFI_BRANCH, s));
+          repeat (6) @(negedge clk);
+        end
+        run_until_idle(600);
+        uc_before = n_uc_uops;
+        for (int i = 0; i < 10; i++) push_block(make_block(s, 24, 1'b1, 22, CFI_BRANCH, s));
+        run_until_idle(600);
+        if (n_uc_uops - uc_before != 120) begin
+          fail($sformatf("%0d of 120 micro-ops of two-line blocks from the micro-op cache",
+                         n_uc_uops - uc_before));
+        end
+        if (n_pd == 0) fail("no predecode summary from the micro-op path");
       end
 
       default: fail($sformatf("unknown test %s", name));
