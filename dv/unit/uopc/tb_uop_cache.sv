@@ -179,6 +179,19 @@ module tb_uop_cache;
     return b;
   endfunction
 
+  // Blocks pushed and not yet delivered
+  function automatic int outstanding();
+    int n;
+    wh_ftq_ptr_t p;
+    n = 0;
+    p = exp_ptr;
+    while (p != bpu_ptr && n <= 2 * int'(CFG.ftq_entries)) begin
+      p = inc(p);
+      n++;
+    end
+    return n;
+  endfunction
+
   task automatic push_block(wh_block_t b);
     blk[bpu_ptr] = b;
     bpu_ptr = inc(bpu_ptr);
@@ -596,7 +609,7 @@ module tb_uop_cache;
   int refetch_before;
 
   // Every scenario in turn, from reset, so that one run exercises the whole unit
-  localparam string SCENARIOS[13] = '{
+  localparam string SCENARIOS[14] = '{
       "loop",
       "restart_offset",
       "fused_cut",
@@ -609,7 +622,8 @@ module tb_uop_cache;
       "page_cross",
       "victim",
       "inval_build",
-      "summary"
+      "summary",
+      "override"
   };
 
   initial begin
@@ -969,6 +983,48 @@ module tb_uop_cache;
                          n_uc_uops - uc_before));
         end
         if (n_pd == 0) fail("no predecode summary from the micro-op path");
+      end
+
+      // Overrides that keep a block's prediction, on the block at the fetch
+      // port and on the ones behind it, while two blocks that branch to each
+      // other run from either path
+      "override": begin
+        logic [VA_W-1:0] s;
+        logic [VA_W-1:0] t;
+        s = BASE + 48'hd00;
+        t = BASE + 48'he40;
+        put_run(s, 7);
+        put_cfi(s + 28, 1'b0, CFI_BRANCH, t);
+        put_run(t, 3);
+        put_cfi(t + 12, 1'b0, CFI_BRANCH, s);
+        for (int i = 0; i < 8; i++) begin
+          push_block(make_block(s, 32, 1'b1, 28, CFI_BRANCH, t));
+          push_block(make_block(t, 16, 1'b1, 12, CFI_BRANCH, s));
+          repeat (6) @(negedge clk);
+        end
+        run_until_idle(400);
+        uc_before = n_uc_uops;
+        for (int i = 0; i < 48; i++) begin
+          wh_ftq_ptr_t k;
+          while (outstanding() > int'(CFG.ftq_entries) / 2) @(negedge clk);
+          push_block(make_block(s, 32, 1'b1, 28, CFI_BRANCH, t));
+          push_block(make_block(t, 16, 1'b1, 12, CFI_BRANCH, s));
+          @(negedge clk);
+          k = fch_ptr;
+          for (int back = 0; back < i % 4; back++) begin
+            if (blk.exists(k - 1'b1)) k = k - 1'b1;
+          end
+          if (blk.exists(k)) begin
+            ovr_valid = 1'b1;
+            ovr_ptr = k;
+            ovr_block = blk[k];
+            @(negedge clk);
+            ovr_valid = 1'b0;
+          end
+          repeat (i % 3) @(negedge clk);
+        end
+        run_until_idle(600);
+        if (n_uc_uops == uc_before) fail("no micro-op cache delivery under overrides");
       end
 
       default: fail($sformatf("unknown test %s", name));
