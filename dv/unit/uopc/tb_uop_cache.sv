@@ -609,7 +609,7 @@ module tb_uop_cache;
   int refetch_before;
 
   // Every scenario in turn, from reset, so that one run exercises the whole unit
-  localparam string SCENARIOS[14] = '{
+  localparam string SCENARIOS[16] = '{
       "loop",
       "restart_offset",
       "fused_cut",
@@ -623,7 +623,9 @@ module tb_uop_cache;
       "victim",
       "inval_build",
       "summary",
-      "override"
+      "override",
+      "disable",
+      "itlb_miss"
   };
 
   initial begin
@@ -1025,6 +1027,43 @@ module tb_uop_cache;
         end
         run_until_idle(600);
         if (n_uc_uops == uc_before) fail("no micro-op cache delivery under overrides");
+      end
+
+      // Clearing UC_EN in micro-op mode hands the stream back to the I-cache
+      // path, and setting it again returns
+      "disable": begin
+        logic [VA_W-1:0] s;
+        s = BASE + 48'hf00;
+        put_loop(s, 8);
+        warm(s, 8);
+        loop_blocks(s, 8, 6);
+        repeat (3) @(negedge clk);
+        uc_en = 1'b0;
+        run_until_idle(400);
+        uc_before = n_uc_uops;
+        loop_blocks(s, 8, 6);
+        run_until_idle(400);
+        if (n_uc_uops != uc_before) fail("micro-op cache delivery with UC_EN clear");
+        uc_en = 1'b1;
+        warm(s, 8);
+      end
+
+      // Lines of a block whose translation missed are never installed
+      "itlb_miss": begin
+        logic [VA_W-1:0] s;
+        s = BASE + 48'h4000;
+        put_loop(s, 8);
+        miss_vpn = s[VA_W-1:PAGE_OFF_W];
+        miss_vpn_valid = 1'b1;
+        for (int i = 0; i < 12; i++) begin
+          loop_blocks(s, 8, 1);
+          repeat (6) @(negedge clk);
+        end
+        run_until_idle(400);
+        if (dut.u_array.valid_q[s[LINE_OFF_W+:SET_W]] != '0) fail("a line installed without a translation");
+        if (n_uc_uops != 0) fail("micro-op cache delivery without a translation");
+        miss_vpn_valid = 1'b0;
+        warm(s, 8);
       end
 
       default: fail($sformatf("unknown test %s", name));
