@@ -609,7 +609,7 @@ module tb_uop_cache;
   int refetch_before;
 
   // Every scenario in turn, from reset, so that one run exercises the whole unit
-  localparam string SCENARIOS[16] = '{
+  localparam string SCENARIOS[17] = '{
       "loop",
       "restart_offset",
       "fused_cut",
@@ -625,7 +625,8 @@ module tb_uop_cache;
       "summary",
       "override",
       "disable",
-      "itlb_miss"
+      "itlb_miss",
+      "rate"
   };
 
   initial begin
@@ -1064,6 +1065,37 @@ module tb_uop_cache;
         if (n_uc_uops != 0) fail("micro-op cache delivery without a translation");
         miss_vpn_valid = 1'b0;
         warm(s, 8);
+      end
+
+      // The specification's loop rate: a taken branch every 8 instructions
+      // runs at 5.0 micro-ops per cycle or more from the micro-op cache in
+      // the large build. The small build is reported only.
+      "rate": begin
+        logic [VA_W-1:0] s;
+        longint first_cycle;
+        longint last_cycle;
+        int uops;
+        real rate;
+        s = BASE + 48'h5000;
+        put_loop(s, 8);
+        warm(s, 8);
+        loop_blocks(s, 8, 40);
+        while (!(uq_wr_fire && from_uc)) @(negedge clk);
+        first_cycle = cycle;
+        uops = 0;
+        last_cycle = cycle;
+        while (fch_ptr != bpu_ptr || busy) begin
+          if (uq_wr_fire && from_uc) begin
+            uops += $countones(q_keep);
+            last_cycle = cycle;
+          end
+          @(negedge clk);
+        end
+        rate = real'(uops) / real'(last_cycle - first_cycle + 1);
+        $display("rate: %0d micro-ops in %0d cycles, %.2f per cycle", uops,
+                 last_cycle - first_cycle + 1, rate);
+        if (uops != 40 * 8) fail($sformatf("%0d of %0d loop micro-ops from the micro-op cache", uops, 40 * 8));
+        if (CFG.deliver_w >= 8 && rate < 5.0) fail($sformatf("loop rate %.2f below 5.0", rate));
       end
 
       default: fail($sformatf("unknown test %s", name));
