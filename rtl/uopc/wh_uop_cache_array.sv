@@ -161,11 +161,11 @@ module wh_uop_cache_array #(
 
   always_ff @(posedge clk) begin
     if (wr_valid) begin
-      ins_set_q <= wr_set;
-      ins_way_q <= wr_way;
-      ins_hash_q <= wr_hash;
+      ins_set_q   <= wr_set;
+      ins_way_q   <= wr_way;
+      ins_hash_q  <= wr_hash;
       ins_entry_q <= {^wr_tag, wr_tag};
-      ins_data_q <= wr_data;
+      ins_data_q  <= wr_data;
     end
     if (ins_valid_q) begin
       hash_q[ins_set_q][ins_way_q] <= ins_hash_q;

@@ -261,10 +261,10 @@ module wh_uop_cache_build
       prep_n[j].contig = 1'b0;
       if (j > 0) begin
         prep_n[j].same_ptr = st.ptr == stage_q[j-1].ptr;
-        prep_n[j].contig = st.pc == prep_n[j-1].next_pc;
+        prep_n[j].contig   = st.pc == prep_n[j-1].next_pc;
       end
       prep_n[j].first_idx = 14'(st.pc[14:1] - 14'(st.off[BLOCK_OFF_W-1:1]));
-      prep_n[j].first_in = st.off == BLOCK_OFF_W'(2);
+      prep_n[j].first_in  = st.off == BLOCK_OFF_W'(2);
     end
   end
 

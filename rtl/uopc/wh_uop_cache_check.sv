@@ -223,8 +223,8 @@ module wh_uop_cache_check
 
   // A data parity error drops the line.
   assign dperr_clr_valid = u2_valid_q && u2_hit_q && dperr;
-  assign dperr_clr_set = u2_va_q[LINE_OFF_W+:SET_W];
-  assign dperr_clr_ways = WAYS'(1) << u2_way_q;
+  assign dperr_clr_set   = u2_va_q[LINE_OFF_W+:SET_W];
+  assign dperr_clr_ways  = WAYS'(1) << u2_way_q;
 
   // ---------------------------------------------------------------------------
   // ERRORS

@@ -199,7 +199,7 @@ module wh_uop_cache_lookup
     /* verilator lint_off UNUSEDSIGNAL */
     logic [VA_W-1:0] sum;
     /* verilator lint_on UNUSEDSIGNAL */
-    sum = uc_add(VA_W'(u0_block.start[PAGE_OFF_W-1:0]), VA_W'(u0_off), 1'b0);
+    sum   = uc_add(VA_W'(u0_block.start[PAGE_OFF_W-1:0]), VA_W'(u0_off), 1'b0);
     u0_va = {u0_block.start[VA_W-1:PAGE_OFF_W], sum[PAGE_OFF_W-1:0]};
   end
   assign take_len = u0_block.len;

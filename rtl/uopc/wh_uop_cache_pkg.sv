@@ -94,13 +94,13 @@ package wh_uop_cache_pkg;
     prop = a ^ b;
     gen[0] = gen[0] | (prop[0] & carry_in);
     for (int span = 1; span < VA_W; span = span * 2) begin
-      gen_next = gen;
+      gen_next  = gen;
       prop_next = prop;
       for (int i = span; i < VA_W; i++) begin
-        gen_next[i] = gen[i] | (prop[i] & gen[i-span]);
+        gen_next[i]  = gen[i] | (prop[i] & gen[i-span]);
         prop_next[i] = prop[i] & prop[i-span];
       end
-      gen = gen_next;
+      gen  = gen_next;
       prop = prop_next;
     end
     return a ^ b ^ {gen[VA_W-2:0], carry_in};
@@ -112,8 +112,7 @@ package wh_uop_cache_pkg;
     logic [VA_W-1:0] sum;
     logic [VA_W-2:0] carry;
     sum = a ^ b ^ c;
-    carry = (a[VA_W-2:0] & b[VA_W-2:0]) | (a[VA_W-2:0] & c[VA_W-2:0]) |
-        (b[VA_W-2:0] & c[VA_W-2:0]);
+    carry = (a[VA_W-2:0] & b[VA_W-2:0]) | (a[VA_W-2:0] & c[VA_W-2:0]) | (b[VA_W-2:0] & c[VA_W-2:0]);
     return uc_add(sum, {carry, 1'b0}, 1'b0);
   endfunction
 
