@@ -303,23 +303,24 @@ module wh_uop_cache_lookup
   uc_off_t next_adv_q[NEXT_N];
   logic [NEXT_TAG_W-1:0] next_tag_q[NEXT_N];
   logic [NEXT_IDX_W-1:0] u0_next_idx;
-  logic u0_next_hit;
-  logic u1_next_hit_q;
+  logic u1_next_valid_q;
+  logic [NEXT_TAG_W-1:0] u1_next_tag_q;
   uc_off_t u1_next_adv_q;
+  logic u1_next_hit;
   uc_off_t u1_reach;
   logic u1_stay;
 
+  // The entry is read in U0 and its tag compared in U1.
   assign u0_next_idx = u0_va[1+:NEXT_IDX_W];
-  assign u0_next_hit = next_valid_q[u0_next_idx] &&
-      next_tag_q[u0_next_idx] == u0_va[1+NEXT_IDX_W+:NEXT_TAG_W];
+  assign u1_next_hit = u1_next_valid_q && u1_next_tag_q == u1_va_q[1+NEXT_IDX_W+:NEXT_TAG_W];
 
   // The U1 copy of the block is taken without an override in this cycle,
   // which comes too late. A block that the override lengthens can then be
   // left a line short, and the restart point check refetches it.
-  assign u1_reach = u1_next_hit_q ? u1_off_q + u1_next_adv_q : {1'b0, u1_block_q.len};
+  assign u1_reach = u1_next_hit ? u1_off_q + u1_next_adv_q : {1'b0, u1_block_q.len};
   assign u1_stay = u1_may_stay_q && mode == MODE_UC && u1_reach < {1'b0, u1_block_q.len};
 
-  assign next_fwd = u1_valid_q && u1_next_hit_q && !u1_stay;
+  assign next_fwd = u1_valid_q && u1_next_hit && !u1_stay;
   assign next_fwd_ptr = uc_ptr_inc(u1_ptr_q, CFG.ftq_entries);
   assign next_fwd_off = (u1_reach < {1'b0, u1_block_q.len}) ? '0 :
       u1_reach - uc_off_t'(u1_block_q.len);
@@ -400,7 +401,8 @@ module wh_uop_cache_lookup
       u1_resync_q <= resync_q;
       u1_uc_q <= mode == MODE_UC || mode == MODE_PROBE;
       u1_may_stay_q <= mode == MODE_UC;
-      u1_next_hit_q <= u0_next_hit;
+      u1_next_valid_q <= next_valid_q[u0_next_idx];
+      u1_next_tag_q <= next_tag_q[u0_next_idx];
       u1_next_adv_q <= next_adv_q[u0_next_idx];
     end else if (ovr_valid && ovr_ptr == u1_ptr_q) begin
       u1_block_q <= ovr_block;
