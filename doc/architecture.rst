@@ -667,15 +667,15 @@ U1), ``wh_uop_cache_check`` reads and checks the line (U2),
 ``wh_uop_cache_build`` assembles lines and ``wh_uop_cache_array`` holds the
 arrays, the valid bits and the victim choice.
 
-In the large build the unit meets 2,500 ps with 10 ps to spare in the
+In the large build the unit meets 2,500 ps with 19 ps to spare in the
 synthesis estimate, where it missed by 995 ps before. ``fetch_block``,
 ``ovr_block`` and ``ic_uop`` arrive 40% into the cycle, so we keep tables and
 wide adders off the paths behind them:
 
 * A block that needs a second line is taken at its first lookup and held in
   U1, and U0 looks up its next line from there. ``fetch_ready`` then
-  depends on no table. The next-position table is read in U0 into U1 and
-  trained a cycle after the hit.
+  depends on no table. The next-position table is read in U0, its tag is
+  compared in U1, and it is trained a cycle after the hit.
 * The ITLB is asked with the block's start for every block taken in micro-op
   mode, because only the page is used and the lookup offset comes late.
 * Micro-ops from the I-cache path are registered, then prepared (translation
@@ -690,7 +690,8 @@ wide adders off the paths behind them:
   are formed in U2, so the queue write is a multiplexer.
 
 The lookup latency is unchanged: U0 lookup, U1 tag compare, U2 data and
-parity, U3 queue write.
+parity, U3 queue write. The tightest paths left run from ``ic_uop`` to
+``ic_drop`` and ``refetch_valid``, which the interface makes combinational.
 
 Return stack
 ~~~~~~~~~~~~
