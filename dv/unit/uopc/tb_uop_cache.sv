@@ -1028,6 +1028,21 @@ module tb_uop_cache;
         end
         run_until_idle(600);
         if (n_uc_uops == uc_before) fail("no micro-op cache delivery under overrides");
+        // An override of the last block pushed, at every distance from its
+        // push: nothing behind it can resynchronize the stream.
+        for (int d = 0; d < 8; d++) begin
+          wh_ftq_ptr_t k;
+          push_block(make_block(s, 32, 1'b1, 28, CFI_BRANCH, t));
+          k = bpu_ptr;
+          push_block(make_block(t, 16, 1'b1, 12, CFI_BRANCH, s));
+          repeat (d) @(negedge clk);
+          ovr_valid = 1'b1;
+          ovr_ptr = k;
+          ovr_block = blk[k];
+          @(negedge clk);
+          ovr_valid = 1'b0;
+          run_until_idle(200);
+        end
       end
 
       // Clearing UC_EN in micro-op mode hands the stream back to the I-cache
