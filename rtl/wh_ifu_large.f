@@ -53,6 +53,9 @@ decoder/wh_decoder_fuse.sv
 decoder/wh_decoder.sv
 uopc/wh_uop_cache_array.sv
 uopc/wh_uop_cache_build.sv
+uopc/wh_uop_cache_lookup.sv
+uopc/wh_uop_cache_check.sv
+uopc/wh_uop_cache_deliver.sv
 uopc/wh_uop_cache.sv
 uopq/wh_uop_queue.sv
 recovery/wh_recovery.sv

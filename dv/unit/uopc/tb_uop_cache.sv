@@ -55,6 +55,9 @@ module tb_uop_cache;
   logic busy;
   wh_err_t err;
   logic [3:0] uops_written;
+  logic pd_valid;
+  wh_ftq_ptr_t pd_ptr;
+  wh_pd_info_t pd;
 
   wh_uop_cache #(
       .CFG  (CFG),
@@ -97,6 +100,9 @@ module tb_uop_cache;
       .refetch_ptr(refetch_ptr),
       .refetch_off(refetch_off),
       .busy(busy),
+      .pd_valid(pd_valid),
+      .pd_ptr(pd_ptr),
+      .pd(pd),
       .err(err),
       .uops_written(uops_written)
   );
@@ -171,6 +177,19 @@ module tb_uop_cache;
     b.cfi_kind = taken ? kind : CFI_NONE;
     b.target = taken ? target : '0;
     return b;
+  endfunction
+
+  // Blocks pushed and not yet delivered
+  function automatic int outstanding();
+    int n;
+    wh_ftq_ptr_t p;
+    n = 0;
+    p = exp_ptr;
+    while (p != bpu_ptr && n <= 2 * int'(CFG.ftq_entries)) begin
+      p = inc(p);
+      n++;
+    end
+    return n;
   endfunction
 
   task automatic push_block(wh_block_t b);
@@ -449,6 +468,66 @@ module tb_uop_cache;
   end
 
   // ---------------------------------------------------------------------------
+  // PREDECODE SUMMARY CHECK
+  // ---------------------------------------------------------------------------
+  // The summary of a block the micro-op path finishes covers the micro-ops it
+  // wrote for that block since the block's first line or the last flush: its
+  // conditional branches and its first two transfers.
+  wh_pd_info_t pd_acc;
+  wh_ftq_ptr_t pd_acc_ptr;
+  bit pd_acc_valid;
+  wh_pd_info_t pd_done[wh_ftq_ptr_t];
+  int n_pd;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      pd_acc_valid = 1'b0;
+      pd_done.delete();
+    end else begin
+      if (pd_valid) begin
+        wh_pd_info_t e;
+        e = (pd_acc_valid && pd_acc_ptr == pd_ptr) ? pd_acc :
+            (pd_done.exists(pd_ptr) ? pd_done[pd_ptr] : '0);
+        n_pd++;
+        if (pd != e) begin
+          fail($sformatf("predecode summary of block %0d: %h, expected %h", pd_ptr, pd, e));
+        end
+      end
+      if (uq_wr_fire && from_uc) begin
+        for (int j = 0; j < DW; j++) begin
+          if (q_keep[j]) begin
+            wh_uop_t u;
+            u = q_uop[j];
+            if (!pd_acc_valid || pd_acc_ptr != wh_ftq_ptr_t'(u.ftq_ptr)) begin
+              if (pd_acc_valid) pd_done[pd_acc_ptr] = pd_acc;
+              pd_acc = '0;
+              pd_acc_ptr = u.ftq_ptr;
+              pd_acc_valid = 1'b1;
+            end
+            if (u.cfi != CFI_NONE) begin
+              if (u.cfi == CFI_BRANCH) pd_acc.br_mask[u.ftq_off[BLOCK_OFF_W-1:1]] = 1'b1;
+              for (int k = 0; k < 2; k++) begin
+                if (!pd_acc.cfi_valid[k]) begin
+                  pd_acc.cfi_valid[k] = 1'b1;
+                  pd_acc.cfi_off[k] = u.ftq_off;
+                  pd_acc.cfi_kind[k] = u.cfi;
+                  pd_acc.cfi_len[k] = u.len;
+                  pd_acc.cfi_target[k] = u.target;
+                  break;
+                end
+              end
+            end
+          end
+        end
+      end
+      if (flush.valid) begin
+        if (pd_acc_valid) pd_done[pd_acc_ptr] = pd_acc;
+        pd_acc_valid = 1'b0;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // SEQUENCES
   // ---------------------------------------------------------------------------
   task automatic backend_restart();
@@ -529,13 +608,53 @@ module tb_uop_cache;
   int uc_before;
   int refetch_before;
 
+  // Every scenario in turn, from reset, so that one run exercises the whole unit
+  localparam string SCENARIOS[17] = '{
+      "loop",
+      "restart_offset",
+      "fused_cut",
+      "pred_check",
+      "multi_line",
+      "inclusion",
+      "fence_build",
+      "parity",
+      "reset",
+      "page_cross",
+      "victim",
+      "inval_build",
+      "summary",
+      "override",
+      "disable",
+      "itlb_miss",
+      "rate"
+  };
+
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "loop";
-    uc_en = 1'b1;
-    parity_en = 1'b1;
     uc_enter = 4'd2;
     uq_ready = 1'b1;
     ic_fetch_ready = 1'b1;
+    if (test_name == "all") begin
+      foreach (SCENARIOS[i]) begin
+        start_scenario();
+        run_scenario(SCENARIOS[i]);
+        run_until_idle(200);
+        report(SCENARIOS[i]);
+      end
+    end else begin
+      start_scenario();
+      run_scenario(test_name);
+      run_until_idle(200);
+      report(test_name);
+    end
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED: %0d errors", errors);
+    $finish;
+  end
+
+  task automatic start_scenario();
+    uc_en = 1'b1;
+    parity_en = 1'b1;
     miss_vpn_valid = 1'b0;
     miss_vpn = '0;
     n_uc_uops = 0;
@@ -543,10 +662,19 @@ module tb_uop_cache;
     n_refetch_uc = 0;
     n_refetch_ic = 0;
     n_err = 0;
+    n_pd = 0;
     forbid_pc = '1;
+    prog.delete();
     reset_dut();
+  endtask
 
-    case (test_name)
+  task automatic report(string name);
+    $display("%s: micro-op path %0d, I-cache path %0d; refetches to micro-op mode %0d, to I-cache mode %0d; parity errors %0d; summaries %0d",
+             name, n_uc_uops, n_ic_uops, n_refetch_uc, n_refetch_ic, n_err, n_pd);
+  endtask
+
+  task automatic run_scenario(string name);
+    case (name)
       // Build from the I-cache path, switch over, and deliver a full line per block
       "loop": begin
         put_loop(BASE, 8);
@@ -779,16 +907,215 @@ module tb_uop_cache;
         if (n_uc_uops == 0) fail("nothing of the page's code came from the micro-op cache");
       end
 
-      default: fail($sformatf("unknown test %s", test_name));
-    endcase
+      // Lines of one set fill its ways one by one before any is replaced
+      "victim": begin
+        logic [VA_W-1:0] s[WAYS+1];
+        logic [SET_W-1:0] set;
+        for (int k = 0; k <= WAYS; k++) begin
+          s[k] = BASE + 48'h2000 + VA_W'(k * (SETS << LINE_OFF_W));
+          put_loop(s[k], 8);
+        end
+        set = s[0][LINE_OFF_W+:SET_W];
+        for (int k = 0; k <= WAYS; k++) begin
+          int expect_lines;
+          warm(s[k], 8);
+          expect_lines = (k < WAYS) ? k + 1 : WAYS;
+          if ($countones(dut.u_array.valid_q[set]) != expect_lines) begin
+            fail($sformatf("%0d valid ways in the set after %0d distinct lines, expected %0d",
+                           $countones(dut.u_array.valid_q[set]), k + 1, expect_lines));
+          end
+        end
+      end
 
-    run_until_idle(200);
-    $display("uops: micro-op path %0d, I-cache path %0d; refetches to micro-op mode %0d, to I-cache mode %0d; parity errors %0d",
-             n_uc_uops, n_ic_uops, n_refetch_uc, n_refetch_ic, n_err);
-    if (errors == 0) $display("TEST PASSED");
-    else $display("TEST FAILED: %0d errors", errors);
-    $finish;
-  end
+      // An I-cache line drop after the first micro-op of a line reached the
+      // queue keeps that line out, at every distance from it, for the line's
+      // own I-cache set and the next one. A drop two sets away keeps it in.
+      "inval_build": begin
+        logic [VA_W-1:0] s;
+        logic [VA_W-1:0] probe;
+        s = BASE + 48'ha40;
+        probe = BASE + 48'hb40;
+        put_loop(s, 8);
+        put_loop(probe, 8);
+        // Distance -1 sends no drop, and the line must then be installed.
+        for (int d = -1; d < 10; d++) begin
+          for (int k = 0; k < 3; k++) begin
+            reset_dut();
+            loop_blocks(probe, 8, 1);
+            run_until_idle(200);
+            loop_blocks(s, 8, 1);
+            while (!(ic_uop_valid != '0 && ic_wr_en)) @(negedge clk);
+            if (d >= 0) begin
+              repeat (d) @(negedge clk);
+              ic_inval[k%2].valid = 1'b1;
+              ic_inval[k%2].set = 7'(s[12:6] + 7'(k));
+              @(negedge clk);
+              ic_inval = '0;
+            end
+            run_until_idle(200);
+            if ((d < 0 || k == 2) && dut.u_array.valid_q[s[LINE_OFF_W+:SET_W]] == '0) begin
+              fail($sformatf("a line built %s was not installed",
+                             d < 0 ? "without a drop" : "across an unrelated drop"));
+            end
+            if (d >= 0 && k < 2 && dut.u_array.valid_q[s[LINE_OFF_W+:SET_W]] != '0) begin
+              fail($sformatf("a line built across a drop of I-cache set %0d, %0d cycles in, was installed",
+                             s[12:6] + 7'(k), d));
+            end
+          end
+        end
+      end
+
+      // A block over two lines with a branch in each: the summary of the
+      // block holds both
+      "summary": begin
+        logic [VA_W-1:0] s;
+        s = BASE + 48'hc00;
+        for (int i = 0; i < 11; i++) put_alu(s + VA_W'(2 * i), 1'b1);
+        put_cfi(s + 4, 1'b1, CFI_BRANCH, s + 48'h40);
+        put_cfi(s + 22, 1'b1, CFI_BRANCH, s);
+        for (int i = 0; i < 16; i++) begin
+          push_block(make_block(s, 24, 1'b1, 22, CFI_BRANCH, s));
+          repeat (6) @(negedge clk);
+        end
+        run_until_idle(600);
+        uc_before = n_uc_uops;
+        for (int i = 0; i < 10; i++) push_block(make_block(s, 24, 1'b1, 22, CFI_BRANCH, s));
+        run_until_idle(600);
+        if (n_uc_uops - uc_before != 120) begin
+          fail($sformatf("%0d of 120 micro-ops of two-line blocks from the micro-op cache",
+                         n_uc_uops - uc_before));
+        end
+        if (n_pd == 0) fail("no predecode summary from the micro-op path");
+      end
+
+      // Overrides that keep a block's prediction, on the block at the fetch
+      // port and on the ones behind it, while two blocks that branch to each
+      // other run from either path
+      "override": begin
+        logic [VA_W-1:0] s;
+        logic [VA_W-1:0] t;
+        s = BASE + 48'hd00;
+        t = BASE + 48'he40;
+        put_run(s, 7);
+        put_cfi(s + 28, 1'b0, CFI_BRANCH, t);
+        put_run(t, 3);
+        put_cfi(t + 12, 1'b0, CFI_BRANCH, s);
+        for (int i = 0; i < 8; i++) begin
+          push_block(make_block(s, 32, 1'b1, 28, CFI_BRANCH, t));
+          push_block(make_block(t, 16, 1'b1, 12, CFI_BRANCH, s));
+          repeat (6) @(negedge clk);
+        end
+        run_until_idle(400);
+        uc_before = n_uc_uops;
+        for (int i = 0; i < 48; i++) begin
+          wh_ftq_ptr_t k;
+          while (outstanding() > int'(CFG.ftq_entries) / 2) @(negedge clk);
+          push_block(make_block(s, 32, 1'b1, 28, CFI_BRANCH, t));
+          push_block(make_block(t, 16, 1'b1, 12, CFI_BRANCH, s));
+          @(negedge clk);
+          k = fch_ptr;
+          for (int back = 0; back < i % 4; back++) begin
+            if (blk.exists(k - 1'b1)) k = k - 1'b1;
+          end
+          if (blk.exists(k)) begin
+            ovr_valid = 1'b1;
+            ovr_ptr = k;
+            ovr_block = blk[k];
+            @(negedge clk);
+            ovr_valid = 1'b0;
+          end
+          repeat (i % 3) @(negedge clk);
+        end
+        run_until_idle(600);
+        if (n_uc_uops == uc_before) fail("no micro-op cache delivery under overrides");
+        // An override of the last block pushed, at every distance from its
+        // push: nothing behind it can resynchronize the stream.
+        for (int d = 0; d < 8; d++) begin
+          wh_ftq_ptr_t k;
+          push_block(make_block(s, 32, 1'b1, 28, CFI_BRANCH, t));
+          k = bpu_ptr;
+          push_block(make_block(t, 16, 1'b1, 12, CFI_BRANCH, s));
+          repeat (d) @(negedge clk);
+          ovr_valid = 1'b1;
+          ovr_ptr = k;
+          ovr_block = blk[k];
+          @(negedge clk);
+          ovr_valid = 1'b0;
+          run_until_idle(200);
+        end
+      end
+
+      // Clearing UC_EN in micro-op mode hands the stream back to the I-cache
+      // path, and setting it again returns
+      "disable": begin
+        logic [VA_W-1:0] s;
+        s = BASE + 48'hf00;
+        put_loop(s, 8);
+        warm(s, 8);
+        loop_blocks(s, 8, 6);
+        repeat (3) @(negedge clk);
+        uc_en = 1'b0;
+        run_until_idle(400);
+        uc_before = n_uc_uops;
+        loop_blocks(s, 8, 6);
+        run_until_idle(400);
+        if (n_uc_uops != uc_before) fail("micro-op cache delivery with UC_EN clear");
+        uc_en = 1'b1;
+        warm(s, 8);
+      end
+
+      // Lines of a block whose translation missed are never installed
+      "itlb_miss": begin
+        logic [VA_W-1:0] s;
+        s = BASE + 48'h4000;
+        put_loop(s, 8);
+        miss_vpn = s[VA_W-1:PAGE_OFF_W];
+        miss_vpn_valid = 1'b1;
+        for (int i = 0; i < 12; i++) begin
+          loop_blocks(s, 8, 1);
+          repeat (6) @(negedge clk);
+        end
+        run_until_idle(400);
+        if (dut.u_array.valid_q[s[LINE_OFF_W+:SET_W]] != '0) fail("a line installed without a translation");
+        if (n_uc_uops != 0) fail("micro-op cache delivery without a translation");
+        miss_vpn_valid = 1'b0;
+        warm(s, 8);
+      end
+
+      // The specification's loop rate: a taken branch every 8 instructions
+      // runs at 5.0 micro-ops per cycle or more from the micro-op cache in
+      // the large build. The small build is reported only.
+      "rate": begin
+        logic [VA_W-1:0] s;
+        longint first_cycle;
+        longint last_cycle;
+        int uops;
+        real rate;
+        s = BASE + 48'h5000;
+        put_loop(s, 8);
+        warm(s, 8);
+        loop_blocks(s, 8, 40);
+        while (!(uq_wr_fire && from_uc)) @(negedge clk);
+        first_cycle = cycle;
+        uops = 0;
+        last_cycle = cycle;
+        while (fch_ptr != bpu_ptr || busy) begin
+          if (uq_wr_fire && from_uc) begin
+            uops += $countones(q_keep);
+            last_cycle = cycle;
+          end
+          @(negedge clk);
+        end
+        rate = real'(uops) / real'(last_cycle - first_cycle + 1);
+        $display("rate: %0d micro-ops in %0d cycles, %.2f per cycle", uops,
+                 last_cycle - first_cycle + 1, rate);
+        if (uops != 40 * 8) fail($sformatf("%0d of %0d loop micro-ops from the micro-op cache", uops, 40 * 8));
+        if (CFG.deliver_w >= 8 && rate < 5.0) fail($sformatf("loop rate %.2f below 5.0", rate));
+      end
+
+      default: fail($sformatf("unknown test %s", name));
+    endcase
+  endtask
 
   // Flips one stored bit of the tag (kind 0) or data (kind 1) word of a way
   task automatic flip(int way, int kind, int row, int bit_index);
