@@ -176,7 +176,10 @@ Histories and hashes
 The global history gets one bit per predicted conditional branch (1 when
 taken), in program order. We write h[i] for the bit i places back, so h[0] is
 the newest. The path history is 16 bits, and every taken transfer at address
-a turns it into ``{path[13:0], path[15:14]} ^ a[4:1]``.
+a turns it into ``{path[13:0], 2'b00} ^ a[4:1]``. A transfer has left the
+path eight taken transfers later, so a program that repeats also repeats its
+ITTAGE indices. A rotating path would keep every transfer since reset, and
+a dispatch jump would then see a new index on most passes through its loop.
 
 Each tagged table keeps three folded histories in flops: an index fold as
 wide as the table index (10 and 9 bits for TAGE, 8 and 7 for ITTAGE), tag
@@ -194,7 +197,8 @@ Hash         Value
 bimodal      i = p[B-1:0] ^ p[2B-1:B] with B = 13 (large) or 12 (small), bank i[0] and
              row i[B-1:1]
 TAGE index   p[n-1:0] ^ p[2n-1:n] ^ F.index
-ITTAGE index p[n-1:0] ^ p[2n-1:n] ^ F.index ^ P, where P folds path bit i into bit i mod n
+ITTAGE index p[n-1:0] ^ p[2n-1:n] ^ F.index ^ P, where table t folds path bit i into bit
+             (i + t * floor(i / n)) mod n
 tag          p[n+8:n] ^ F.tagA ^ (F.tagB << 1), for both predictors
 ============ =========================================================================
 
@@ -257,9 +261,17 @@ CFI_ICALL in slot 1.
 * With ITTAGE enabled and read, a correct provider target counts its
   confidence up to 3, sets u and refreshes the epoch. A wrong target with
   confidence 0 is replaced by the new one, otherwise confidence counts down.
-* Without a provider, or with a wrong provider target, the shortest ITTAGE
-  table longer than the provider whose row is not useful gets the tag and
-  target with confidence 0 and u clear.
+* Without a provider, or with a wrong provider target, an ITTAGE table
+  longer than the provider whose row is not useful gets the tag and target
+  with confidence 0 and u clear. It is the shortest such table, except that
+  every second allocation takes the next one where there is one. A pass bit
+  (reset 0) toggles on each allocation.
+
+Each ITTAGE table folds the path in its own way, so two paths that share a
+row in one table seldom share it in the others. Two dispatch contexts that
+still meet in the shortest free row would replace each other on every pass,
+because neither turns useful before the other comes back. The alternating
+allocation moves one of them to a longer table.
 
 The 2-bit epoch advances after every 2,048 training records, which ages
 every u bit at once. A row written four epochs ago looks useful again, and
@@ -316,14 +328,23 @@ Port                    Meaning
 BTB allocation
 ~~~~~~~~~~~~~~
 
-A lookup that finds two matching ways takes the lower one and records the
-other, and that block's training clears it. Training without a lookup hit (a
-miss, a block predicted during the BTB sweep, or a hit forwarded from a write
-still waiting for its way) reads the set in an idle port cycle before it
-writes. It then writes the way that holds the block, else the lowest free
-way, else the way chosen at lookup. A set never holds a block twice. BTB
+Training without a lookup hit (a miss, a block predicted during the BTB
+sweep, or a hit forwarded from a write still waiting for its way) reads the
+set in an idle port cycle before it writes. It then writes the way that holds
+the block, else the lowest free way, else the way chosen at lookup. BTB
 writes wait in a queue of eight, which a lookup of a waiting block reads
 first, and training takes a record only when the queue has a row for it.
+
+Training never puts a block in a set twice, but the BTB has no parity, and an
+upset in a tag can make two ways match one block. The lookup then predicts
+from the lowest matching way alone, never mixing fields of two ways, and
+records the higher ones. They are cleared in the next cycle the port is free
+of lookups and queued writes. One set waits for this repair at a time, and a
+duplicate found meanwhile is recorded again at its next lookup. A queued
+write that lands in a recorded way first takes it out of the repair, and the
+block's training also clears the second way its lookup saw. Should the lowest
+way hold another block's entry, the result is a misprediction that predecode
+or the backend corrects.
 
 Unit interfaces
 ---------------
@@ -476,6 +497,23 @@ cleared at a fill's first beat and port 1 a parity invalidation. When both
 lines of a crossing block are invalidated in one cycle, line B is reported a
 cycle later. FENCE.I is not reported, because the micro-op cache takes it
 directly.
+
+Every tag and every 32-byte data half carries a parity bit. A valid way whose
+tag fails parity never hits. It is invalidated and logged as a tag parity
+error with the address of the line looked up. A parity error in a data half
+the block uses invalidates the hitting way, is logged, and replays the block,
+which then misses and fetches the line again.
+
+Parity sees only an odd number of flipped bits. An even number can leave a
+tag with good parity that equals another way's tag, and a lookup then finds
+its line in two ways. Fills never install a line twice, so we take such a
+lookup as an upset and trust neither copy. Nothing from it is delivered or
+counts as a hit, every matching way is invalidated, a tag parity error is
+logged, and the block misses. The refill brings back one copy. Assertions
+check that a lookup with two matching ways never completes as a hit or leaves
+in a packet, and that none of those ways is valid in the next cycle. A flip
+that turns a tag into that of a line held nowhere else gives a wrong hit,
+which parity cannot detect.
 
 The top level of the I-cache only connects its parts. ``wh_icache_front``
 holds F0, F1, the holding slot and the choice of each lookup, and
@@ -758,6 +796,8 @@ Errors
 Event                          Action                                       Logged
 ============================== ============================================ ========
 I-cache tag parity             that way invalidated, access is a miss       yes
+I-cache line in two ways       both ways invalidated, access is a miss,     yes
+                               logged as tag parity
 I-cache data parity            line invalidated, block fetched again        yes
 micro-op cache parity          way or line invalidated, delivery goes on    yes
                                from the I-cache at the restart point
@@ -769,6 +809,7 @@ ITLB or walker fault           page fault or access fault micro-op          no
 watchdog                       flush and restart                            yes
 predictor RAM upset            a misprediction, corrected by predecode or   no
                                the backend
+BTB block in two ways          lowest way predicts, the others cleared      no
 ============================== ============================================ ========
 
 Return stack rules

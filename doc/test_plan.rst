@@ -80,6 +80,11 @@ walker, APB and delivery handshakes, and the invariants proved in
        prefetches of the patched line in flight, parity flips in the micro-op
        cache, a redirect in the cycle a fill with a parity error lands,
        SFENCE.VMA during a page-crossing fetch
+   * - micro-op cache: directed cases
+     - a line hit by blocks with other ends, a BTB entry that predicts a
+       taken jump on an ordinary instruction of a cached line, a fused pair
+       cut by a shorter block, inclusion after I-cache evictions, and path
+       switches inside a block and inside split instructions
 
 Micro-op cache and prefetch measurements
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -149,6 +154,77 @@ takes part in the ``+flip_pm`` flips with no further step. The copy in
 ``+flip_ram=TEXT`` limits the flips to the RAMs whose instance path holds
 TEXT, such as ``u_bpu`` for the BTB.
 
+Micro-op cache directed cases
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each case is a small assembly program in ``dv/tests/cases`` whose loop runs
+the case several thousand times, with UC_ENTER at 1 (``+apb_init=uc_enter:1``)
+so that lines are built and hit early. The plain runs add backpressure,
+latency, random refetches or translation and must match the reference one for
+one. The ``_share`` runs have random APB traffic off and require UOPS_UC to be
+at least 20% of UOPS_IC plus UOPS_UC after a warm-up of 10%
+(``+min_uc_pct=20``). That floor is not a performance figure. It only shows
+that the micro-op cache delivered the case, which the stream match alone
+cannot tell.
+
+Two plain runs also show that the program reached both forms of its case.
+``+watch_taken=PC,...`` requires the micro-op at each PC to commit at least
+``+watch_min`` times predicted taken and as often predicted not taken, and
+``+watch_fused=PC,...`` as often fused and unfused. The PCs are those of the
+linked programs (``.dis`` in ``build/cases``), so they must follow any change
+of a program's layout.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Program
+     - Case
+   * - ``uc_beq_end``
+     - A 32-bit BEQ at byte 30 of a block started by a jump, so its first
+       parcel is the last parcel of the 32-byte window, and of the second
+       16-byte window in the small build. Its direction is taken for 256
+       iterations, not taken for 256 and then follows an LFSR, so the line is
+       built with the branch predicted taken and hit with it predicted not
+       taken. A second copy starts not taken, and its BEQ also crosses an
+       I-cache line. A wrong restart after the BEQ decodes its second parcel or
+       drops the first instruction of its target.
+   * - ``uc_btb_stale``
+     - A loop whose fourth instruction is rewritten between a JAL and an ADDI
+       every 96 iterations, with FENCE.I. The BTB keeps the taken jump that
+       the JAL rounds trained, so the ADDI rounds look up a line of the same
+       address with a taken slot on an ordinary instruction. Long commit
+       delays keep the entry stale for many iterations, and one run adds BTB
+       upsets (``+flip_ram=u_bpu``).
+   * - ``uc_fuse_cut``
+     - A 32-bit instruction that ends a block 2 bytes into the next one, so
+       that block starts 2 bytes before its first instruction and ends
+       between a LUI and its ADDI. A jump to that first instruction gives a
+       block 2 bytes longer, which holds the fused pair. Entries alternate in
+       rounds and at random, once for each window size.
+   * - ``uc_evict``
+     - A loop from byte 54 of one I-cache line into the next, with an ADDI
+       across the line end. After each round, twelve lines of the same
+       I-cache set, twice over, evict the loop's second line, and in the next
+       round its first line. The loop is then hit again. The code never
+       changes, so the stream shows that the line is built again and hit
+       correctly, but not that the eviction cleared it.
+   * - ``uc_switch``
+     - Eight compressed instructions from byte 52 of a line and then 32-bit
+       ones, running into a second and third I-cache line, with an XORI
+       across the end of the second line and an ADDI across the page end.
+       Every other round evicts the third line, which clears the micro-op
+       lines of the second. In the large build the first block then hits its
+       first micro-op line and misses its second. The page-crossing ADDI is
+       never cached, so every iteration switches paths inside a block and
+       inside that instruction. Two runs use Sv39 with 4 KB pages.
+
+We could not build the address-space case with QEMU user mode, which runs no
+SFENCE.VMA or ASID change, and the specification does not give the BTB tag
+width that two aliasing regions need. ``uc_btb_stale`` reaches the same
+state, a taken BTB entry on an ordinary instruction of a cached line, with
+code written at one address instead.
+
 Cover points
 ~~~~~~~~~~~~
 
@@ -183,7 +259,12 @@ Unit tests
    * - bpu
      - one block per cycle from the uBTB, override timing, block formation at
        page and window ends, the 2-byte extension, training that writes only
-       changes, training during the reset sweep, far-target regions
+       changes, training during the reset sweep, far-target regions, two
+       ways given one tag (the lookup takes the lowest way whole and the other
+       is cleared and stays clear), and an indirect dispatch that follows a
+       13-op bytecode sequence, whose ITTAGE indices must repeat whenever the
+       last four ops repeat and which at most 10% of dispatches may miss after
+       warm-up (``bpu_interp_large``, ``bpu_interp_small``)
    * - ftq
      - every redirect kind, overrides of fetched blocks, rewinds, bypass, full
        queue, checkpoints, run-ahead lines, retire-through commit
@@ -194,7 +275,8 @@ Unit tests
        list of the held translations in install order
    * - icache
      - crossing blocks, merging, set conflicts, FENCE.I with fills in flight,
-       parity on both lines, streaming, latency under fills, overrides in
+       parity on both lines, a tag flipped to equal another way's with good
+       and bad parity, streaming, latency under fills, overrides in
        flight, walk retry, events, the prefetch cap, and the six fill-path
        decisions of the protocol models
    * - aligner
@@ -207,6 +289,28 @@ Unit tests
      - queue order under flushes; source priority and the watchdog hang with
        a full FTQ; the register map, log and counters; the RAM tiling, and
        read data that changes in every cycle after no read
+   * - cgp
+     - set conflicts and victim choice, flushes and FENCE.I at each lookahead
+       stage, returns with no frame and co-routine returns, a random nested
+       call graph, the return-directed queue, the throttle
+
+Call-graph prefetcher
+~~~~~~~~~~~~~~~~~~~~~
+
+The bench keeps its own model of the table as sets of four unordered ways,
+indexed and tagged like the design, and feeds it the same retired blocks. The
+model follows the frames of the learning stack, builds each footprint from the
+first and last line of every block, and writes it with the allocation rules of
+the table. Expected requests come from the model: a predicted call must bring
+the callee's lines in order and, once fetch passes the call, the return
+site's. After learning, every entry of the model is looked up through the
+ports, with its own callee and with another, so a footprint learned into the
+wrong entry or with a wrong bitmap fails. Four call sites in one set must all
+stay. Because the LFSR's victim is not specified, a fifth is checked to replace
+exactly one of them, which the bench finds by looking up all four. Flushes and
+FENCE.I are applied one to six cycles after a predicted call while the I-cache
+holds back requests, and a call dropped while registered, read or compared
+must request nothing.
 
 Prediction accuracy targets
 ---------------------------
@@ -315,7 +419,10 @@ These come from the reviews of the plan. Each becomes a directed test when
 its unit lands. The redirect to a micro-op cache hit is now
 ``cfi_redirect_latency_uc_large`` and ``calls_redirect_latency_uc_large``, and
 the 2,000-function program is ``callgraph256_miss_reduction_large`` and
-``callgraph128_miss_reduction_small``. For the page-crossing case,
+``callgraph128_miss_reduction_small``. The BTB entry from another address
+space is reached by ``uc_btb_stale`` with code rewritten at one address, and
+the fused pair by ``uc_fuse_cut`` (see Micro-op cache directed cases). For
+the page-crossing case,
 ``rvc_split_sfence_crossing_uc_large`` runs the micro-op cache with pages that
 fault first and are mapped by the trap handler, not yet the reverse order
 that the case asks for.
