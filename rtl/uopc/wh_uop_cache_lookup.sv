@@ -127,6 +127,7 @@ module wh_uop_cache_lookup
   uc_off_t hold_off_q;
   logic hold;
   uc_off_t hold_off;
+  logic hold_done;
 
   // Offset of the next block, learned in U1 and passed on in the same cycle
   logic next_fwd;
@@ -332,6 +333,12 @@ module wh_uop_cache_lookup
   assign hold = mode == MODE_UC && ((u1_valid_q && u1_stay) || (hold_q && !u1_valid_q));
   assign hold_off = u1_valid_q ? u1_reach : hold_off_q;
 
+  // An override that ends the held block at or before the held offset leaves
+  // nothing for a second line, so the hold ends there. Only the hold register
+  // sees it, because the override comes too late for the port. In that cycle
+  // U0 skips the block with the override's length.
+  assign hold_done = ovr_valid && ovr_ptr == u1_ptr_q && hold_off >= {1'b0, ovr_block.len};
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       next_valid_q <= '0;
@@ -378,7 +385,7 @@ module wh_uop_cache_lookup
       if (lookup) begin
         resync_q <= 1'b0;
       end
-      hold_q <= hold && !lookup && !u1_kill;
+      hold_q <= hold && !lookup && !u1_kill && !hold_done;
       hold_off_q <= hold_off;
     end
   end

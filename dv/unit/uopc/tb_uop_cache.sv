@@ -609,7 +609,7 @@ module tb_uop_cache;
   int refetch_before;
 
   // Every scenario in turn, from reset, so that one run exercises the whole unit
-  localparam string SCENARIOS[17] = '{
+  localparam string SCENARIOS[18] = '{
       "loop",
       "restart_offset",
       "fused_cut",
@@ -624,6 +624,7 @@ module tb_uop_cache;
       "inval_build",
       "summary",
       "override",
+      "override_held",
       "disable",
       "itlb_miss",
       "rate"
@@ -1043,6 +1044,58 @@ module tb_uop_cache;
           ovr_valid = 1'b0;
           run_until_idle(200);
         end
+      end
+
+      // An override that ends a two-line block inside its first line, one or
+      // two cycles after the block was written, as the BPU sends it. The
+      // block may sit at the fetch port or be held for its second line, and
+      // a full queue may stop the lookups around it.
+      "override_held": begin
+        logic [VA_W-1:0] s;
+        logic [VA_W-1:0] t;
+        s = BASE + 48'h6000;
+        t = BASE + 48'h6100;
+        for (int i = 0; i < 11; i++) put_alu(s + VA_W'(2 * i), 1'b1);
+        put_cfi(s + 14, 1'b1, CFI_BRANCH, t);
+        put_cfi(s + 22, 1'b1, CFI_BRANCH, s);
+        put_run(t, 3);
+        put_cfi(t + 12, 1'b0, CFI_BRANCH, s);
+        for (int i = 0; i < 16; i++) begin
+          push_block(make_block(s, 24, 1'b1, 22, CFI_BRANCH, s));
+          repeat (6) @(negedge clk);
+        end
+        run_until_idle(600);
+        if (dut.mode_q != 2'd3) fail("not in micro-op mode after the two-line loop");
+        uc_before = n_uc_uops;
+        for (int ahead = 0; ahead < 2; ahead++) begin
+          for (int d = 0; d < 3; d++) begin
+            for (int stall = 0; stall < 5; stall++) begin
+              wh_ftq_ptr_t k;
+              for (int i = 0; i < ahead; i++) begin
+                push_block(make_block(s, 24, 1'b1, 22, CFI_BRANCH, s));
+              end
+              k = bpu_ptr;
+              push_block(make_block(s, 24, 1'b1, 22, CFI_BRANCH, s));
+              for (int c = 0; c < 8; c++) begin
+                if (stall > 0 && c == stall - 1) uq_ready = 1'b0;
+                if (c == d) begin
+                  blk[k] = make_block(s, 16, 1'b1, 14, CFI_BRANCH, t);
+                  ovr_valid = 1'b1;
+                  ovr_ptr = k;
+                  ovr_block = blk[k];
+                end
+                @(negedge clk);
+                if (c == d) begin
+                  ovr_valid = 1'b0;
+                  push_block(make_block(t, 16, 1'b1, 12, CFI_BRANCH, s));
+                end
+              end
+              uq_ready = 1'b1;
+              run_until_idle(300);
+            end
+          end
+        end
+        if (n_uc_uops == uc_before) fail("no micro-op cache delivery under overrides of held blocks");
       end
 
       // Clearing UC_EN in micro-op mode hands the stream back to the I-cache
