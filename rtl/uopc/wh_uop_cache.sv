@@ -579,19 +579,37 @@ module wh_uop_cache
       ic_last_q, exp_ptr_q
   ) || (ic_last_q == exp_ptr_q && exp_end_q >= {1'b0, ic_last_len_q});
 
+  // The I-cache path stops inside its last block with nothing at the decoder
+  // only on an instruction that runs into the next block, which it never
+  // takes in micro-op mode. The wait then ends after a few cycles, not at the
+  // bound, and the micro-op path refetches at the restart point.
+  localparam logic [2:0] STRAND_CYCLES = 3'd4;
+  logic [2:0] strand_q;
+  logic ic_strand;
+
+  assign ic_strand = mode_q == MODE_UC && ic_busy_q && ic_last_q == exp_ptr_q &&
+      exp_end_q != '0 && exp_end_q < {1'b0, ic_last_len_q} && ic_uop_valid == '0;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ic_busy_q <= 1'b0;
       ic_last_q <= '0;
       ic_last_len_q <= '0;
       wait_q <= '0;
+      strand_q <= '0;
     end else begin
       if (ic_take) begin
         ic_busy_q <= 1'b1;
         ic_last_q <= fetch_ptr;
         ic_last_len_q <= take_len;
-      end else if (flush.valid || u3_fire || ic_done || wait_q == '1) begin
+      end else if (flush.valid || u3_fire || ic_done || wait_q == '1 || strand_q == STRAND_CYCLES)
+      begin
         ic_busy_q <= 1'b0;
+      end
+      if (ic_strand && !flush.valid && strand_q != STRAND_CYCLES) begin
+        strand_q <= strand_q + 3'd1;
+      end else begin
+        strand_q <= '0;
       end
       if (mode_q == MODE_UC && ic_busy_q && !uq_wr_fire && !flush.valid) begin
         wait_q <= wait_q + 6'd1;
