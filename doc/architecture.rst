@@ -571,7 +571,8 @@ as recovery tracks it. We keep these rules:
   trained by another process would deliver an ordinary instruction as a taken
   jump and the wrong path would commit.
 * A block that needs more than one line looks them up one after another at
-  the next instruction address.
+  the next instruction address. In micro-op mode the block leaves the fetch
+  port at its first lookup and is held in U1 for the next one.
 * A line never holds an instruction that crosses a page. Its second half was
   translated separately, and an SFENCE.VMA would not reach it.
 
@@ -647,7 +648,16 @@ path owes nothing, whatever it still holds is dropped. A group that starts
 before the restart point and ends after it is dropped with a refetch.
 
 An override of a block in U0 or U1 rewrites it in place, as in the I-cache
-stages. An override of a block in U2 drops the entry and refetches at the
+stages. This includes a block held for its next line. An override that ends
+the held block at or before the offset of that line leaves nothing to look
+up, so the hold ends and fetch goes on at the next block. An override of a
+block in U2 drops the entry and refetches at the restart point.
+
+The I-cache path owes the blocks it took until the restart point passes the
+end of the last one, or for at most 63 cycles without a queue write. When it
+stops inside that block with nothing at the decoder for 4 cycles, it holds the
+first part of an instruction that runs into a block it will never take in
+micro-op mode. The wait ends there and the micro-op path refetches at the
 restart point.
 
 Inclusion and fences
