@@ -838,8 +838,8 @@ U1), ``wh_uop_cache_check`` reads and checks the line (U2),
 ``wh_uop_cache_build`` assembles lines and ``wh_uop_cache_array`` holds the
 arrays, the valid bits and the victim choice.
 
-In the synthesis estimate the unit meets 2,500 ps with 19 ps to spare in the
-large build and 37 ps in the small one, where the large build missed by
+In the synthesis estimate the unit meets 2,500 ps with 35 ps to spare in the
+large build and 20 ps in the small one, where the large build missed by
 995 ps before. ``fetch_block``,
 ``ovr_block`` and ``ic_uop`` arrive 40% into the cycle, so we keep tables and
 wide adders off the paths behind them:
