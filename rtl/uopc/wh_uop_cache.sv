@@ -713,6 +713,11 @@ module wh_uop_cache
   assert property (@(posedge clk) disable iff (!rst_n) refetch_valid |-> (wr_valid == '0));
   a_handover_refetches :
   assert property (@(posedge clk) disable iff (!rst_n) mode_q == MODE_HANDOVER |-> refetch_valid);
+  a_strand_ends_wait :
+  assert property (@(posedge clk) disable iff (!rst_n) strand_q == STRAND_CYCLES |=>
+    !ic_busy_q || $past(
+      ic_take
+  ));
   a_wait_bounded :
   assert property (@(posedge clk) disable iff (!rst_n) wait_q == '1 |=> !ic_busy_q || $past(
       ic_take

@@ -433,6 +433,8 @@ module wh_uop_cache_lookup
   assert property (@(posedge clk) disable iff (!rst_n) u1_valid_q |-> $onehot0(u1_match));
   a_hold_in_block :
   assert property (@(posedge clk) disable iff (!rst_n) hold |-> hold_off < {1'b0, u1_block_q.len});
+  a_hold_done_ends_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) hold_done |=> !hold_q);
   a_hold_not_taken :
   assert property (@(posedge clk) disable iff (!rst_n) hold |-> !fetch_ready);
   /* verilator lint_on SYNCASYNCNET */
