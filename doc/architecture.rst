@@ -596,7 +596,8 @@ as recovery tracks it. We keep these rules:
   trained by another process would deliver an ordinary instruction as a taken
   jump and the wrong path would commit.
 * A block that needs more than one line looks them up one after another at
-  the next instruction address.
+  the next instruction address. In micro-op mode the block leaves the fetch
+  port at its first lookup and is held in U1 for the next one.
 * A line never holds an instruction that crosses a page. Its second half was
   translated separately, and an SFENCE.VMA would not reach it.
 
@@ -680,7 +681,16 @@ path owes nothing, whatever it still holds is dropped. A group that starts
 before the restart point and ends after it is dropped with a refetch.
 
 An override of a block in U0 or U1 rewrites it in place, as in the I-cache
-stages. An override of a block in U2 drops the entry and refetches at the
+stages. This includes a block held for its next line. An override that ends
+the held block at or before the offset of that line leaves nothing to look
+up, so the hold ends and fetch goes on at the next block. An override of a
+block in U2 drops the entry and refetches at the restart point.
+
+The I-cache path owes the blocks it took until the restart point passes the
+end of the last one, or for at most 63 cycles without a queue write. When it
+stops inside that block with nothing at the decoder for 4 cycles, it holds the
+first part of an instruction that runs into a block it will never take in
+micro-op mode. The wait ends there and the micro-op path refetches at the
 restart point.
 
 Inclusion and fences
@@ -850,6 +860,43 @@ Return stack rules
 
 The reviews of the plan settled rules for the return stack, and we keep them
 here with its design.
+
+Synthesis
+^^^^^^^^^
+
+The unit is split by function. ``wh_uop_cache`` keeps the mode and the
+restart point, ``wh_uop_cache_lookup`` takes blocks and compares tags (U0 and
+U1), ``wh_uop_cache_check`` reads and checks the line (U2),
+``wh_uop_cache_deliver`` writes the queue and the predecode summary (U3),
+``wh_uop_cache_build`` assembles lines and ``wh_uop_cache_array`` holds the
+arrays, the valid bits and the victim choice.
+
+In the synthesis estimate the unit meets 2,500 ps with 35 ps to spare in the
+large build and 20 ps in the small one, where the large build missed by
+995 ps before. ``fetch_block``,
+``ovr_block`` and ``ic_uop`` arrive 40% into the cycle, so we keep tables and
+wide adders off the paths behind them:
+
+* A block that needs a second line is taken at its first lookup and held in
+  U1, and U0 looks up its next line from there. ``fetch_ready`` then
+  depends on no table. The next-position table is read in U0, its tag is
+  compared in U1, and it is trained a cycle after the hit.
+* The ITLB is asked with the block's start for every block taken in micro-op
+  mode, because only the page is used and the lookup offset comes late.
+* Micro-ops from the I-cache path are registered, then prepared (translation
+  record, target offset, parity, next address, continuity with the
+  micro-op before), and only then assembled into lines. A closed line is
+  checked for a copy and given a way one cycle before it is written, with the
+  line written in that cycle forwarded into the check. A line installs three
+  cycles later than it did. I-cache line drops in these cycles are kept and
+  applied to the lines they hit.
+* Address sums use a parallel-prefix adder, because synthesis builds a ripple
+  chain from the plus operator. The target and next address of every slot
+  are formed in U2, so the queue write is a multiplexer.
+
+The lookup latency is unchanged: U0 lookup, U1 tag compare, U2 data and
+parity, U3 queue write. The tightest paths left run from ``ic_uop`` to
+``ic_drop`` and ``refetch_valid``, which the interface makes combinational.
 
 Return stack
 ~~~~~~~~~~~~
