@@ -149,7 +149,7 @@ findings.
      - A 32-bit branch at S+30 is predicted taken, so the line keyed S is built from block [S,S+34). Later the branch is predicted not taken, the block is [S,S+32), the line hits and is cut after the branch, and the next block restarts at offset 0, so its second parcel is decoded as an instruction. The mirror case drops the target's first instruction.
      - C
      - After a hit, the restart point is the end of the last micro-op written, taken from the boundaries stored in the line (S+34 here). The next block's lookup starts at that end less the block's length (offset 2 here, 0 in the mirror case). Every hit trains this advance into a table keyed by the lookup address, and an entry that does not continue the restart point refetches there.
-     - uopc/uopc_restart_offset_large, uopc/uopc_restart_offset_small, uopc/uopc_all_large, uopc/uopc_all_small
+     - uopc/uopc_restart_offset_large, uopc/uopc_restart_offset_small, uopc/uopc_all_large, uopc/uopc_all_small; uc_beq_end_large, uc_beq_end_small, uc_beq_end_share_large, uc_beq_end_share_small
    * - 17
      - A return retires in the same cycle as a FENCE.I redirect of the next block. Its shadow-stack pop still waits for training, so the speculative depth is set one too deep and later returns read the wrong shadow entry.
      - C
@@ -252,4 +252,14 @@ got wrong, in the same form as above.
      - M
      - A return that redirects is written into the uBTB at its restart, with the block start from the checkpoint read, in a cycle without a training record.
      - shadow_unwind_large, shadow_unwind_small, shadow_call_before_commit_large
+   * - PD-1
+     - A refetch or watchdog rewind lands inside a block, and the path that takes over sends a predecode summary of the rest of the block only. The FTQ stored it over the earlier summary, so training lost the block's first transfers and their history bits (correlated branches 7.7% mispredicted, interpreter dispatch 18.7%, with the micro-op cache on).
+     - C
+     - The FTQ merges a later summary of a block with its earlier one (the first two transfers of both in address order, and every branch), and after a rewind to a nonzero offset reads the stored summary back into the merge buffer before either path can send the rest.
+     - ftq/ftq_large_1, ftq/ftq_large_2, ftq/ftq_small_1, ftq/ftq_small_2; correlate_large, correlate_small, interp_small, deep_small
+   * - UOPC-1
+     - A BPU override shortens a two-line block that the micro-op cache holds for its second line, so the block ends at or before the held offset. The hold stayed set, U0 skipped the block in every cycle, and fetch stopped until another flush.
+     - C
+     - The hold ends when an override ends the held block at or before the held offset, through the hold register only, so the fetch-port paths do not change.
+     - uopc/uopc_override_held_large, uopc/uopc_override_held_small, uopc/uopc_all_large; loops_large, correlate_large
 

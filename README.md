@@ -131,7 +131,7 @@ another target. Accuracy is measured after the first quarter of the program.
 | Mispredicted dispatch jumps, bytecode interpreter | at most 10% | 5.1% large, 0.9% small under the simulator, 4.3% and 3.2% under Verilator (94.4% and 95.0% with ITTAGE off) | `make test`, interp_large, interp_small |
 | Demand misses removed by the call-graph prefetcher, 2,000 functions over four I-caches | at least 60% | none (6,608 with it, 6,572 without, large) | `make test`, callgraph256_miss_reduction_large (known) |
 | Call-graph prefetches used | at least 50% | met in the large build; 34% in the small build | `make test`, callgraph256_cgp_on_large, callgraph128_cgp_on_small (known) |
-| Clock, unit synthesis estimate with wires | 2,500 ps | wh_cgp +257.8 ps, wh_ftq +2 ps; wh_bpu -79.8 ps, wh_ras -403.5 ps | `make synth-unit UNIT=...` |
+| Clock, unit synthesis estimate with wires | 2,500 ps | wh_cgp +257.8 ps, wh_ftq +2 ps, wh_uop_cache +35 ps; wh_bpu -81.0 ps, wh_ras -403.5 ps | `make synth-unit UNIT=...` |
 | Clock, whole large design, synthesis estimate with wires | 2,500 ps | missed by 36.8 ps (BPU P2 register to the FTQ's fetch pointer); 532,400 cells, 164,502 µm² | `make synth` |
 | Line and branch coverage of the RTL, both builds | 90% each | not yet read for this RTL; 99.3% of lines and 98.9% of branches before the predictors, return stack and prefetcher | `make coverage` |
 
@@ -176,8 +176,24 @@ and `make ci` reports them without failing.
   cycles from the I-cache path (cfi_redirect_latency_uc_large). Its first
   visit ended in a mispredicted branch, and the backend flush dropped the
   micro-op cache line of that block before it closed.
-- The micro-op cache misses 2,500 ps in synthesis by 882 ps, and
-  `wh_uop_cache.sv` holds about 1,100 lines and must be split.
+- The micro-op cache meets 2,500 ps in its synthesis estimate by only 35 ps
+  (20 ps in the small build), and its timing analysis before repair shows
+  -7,941 ps from the U1 address register to the array's valid bits and to
+  `itlb_req_valid`, which we take to be unbuffered fan-out of the valid-bit
+  write decode. It has not been laid out. Building a line now takes three
+  more cycles after the decoder than before the unit was pipelined for the
+  clock.
+- On a path switch inside a block that crosses a page (uc_switch_share_large),
+  only 5.4% of the micro-ops come from the micro-op cache, below the 20% the
+  test asks. Every iteration leaves micro-op mode at the page-crossing
+  instruction, and the I-cache path has taken the rest of the iteration's
+  blocks before the first hit brings delivery back.
+- After a backend redirect the BPU rebuilds its path history with address
+  bits of zero, because the redirect carries no instruction address and
+  recovery leaves `inst_pc` at zero. Filling it from the FTQ's block start
+  removed the remaining dispatch mispredicts of the interpreter in a trial,
+  but is not in the design. The return stack already takes the block start
+  from its checkpoint.
 - The call-graph prefetcher removes no demand misses on the 2,000-function
   program (6,608 with it, 6,572 without in the large build; 18,663 and 18,559
   in the small one), against the 60% target, after two attempts. FTQ
@@ -190,7 +206,7 @@ and `make ci` reports them without failing.
   call site to the next one retired, up to four deep, removed 1.2% of the
   misses and is not in the design. A way for call-graph requests to pass
   run-ahead at the I-cache, or MSHRs of their own, is the likely next step.
-- Synthesis of the units misses 2,500 ps in wh_bpu by 79.8 ps (the restart
+- Synthesis of the units misses 2,500 ps in wh_bpu by 81.0 ps (the restart
   into the `call_pred` port, after two earlier attempts at the training and
   TAGE address paths) and in wh_ras by 403.5 ps (the override
   and restart bypass of a pop, from `ovr_valid` to the checkpoint output,
