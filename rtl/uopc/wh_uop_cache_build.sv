@@ -184,13 +184,8 @@ module wh_uop_cache_build
       stage_valid_q <= '0;
       prep_valid_q  <= '0;
     end else if (!en || flush.valid) begin
-      // Micro-ops of blocks older than a partial flush still reach the queue
-      for (int j = 0; j < IN_W; j++) begin
-        stage_valid_q[j] <= en && !flush.all && in_valid[j] &&
-            ftq_older(wh_ftq_ptr_t'(in_uop[j].ftq_ptr), flush.ptr);
-        prep_valid_q[j] <= en && !flush.all && stage_valid_q[j] &&
-            ftq_older(stage_q[j].ptr, flush.ptr);
-      end
+      stage_valid_q <= '0;
+      prep_valid_q  <= '0;
     end else begin
       stage_valid_q <= in_valid;
       prep_valid_q  <= stage_valid_q;
@@ -426,18 +421,10 @@ module wh_uop_cache_build
       emit_buf[0] = emit_buf[1];
     end
 
-    // A partial flush keeps the line of an older block open, because that
-    // block is still being delivered. A block cut by a predecode redirect
-    // would otherwise never be built, and a target first reached that way
-    // would miss again on the next redirect to it.
     if (!en || flush.valid) begin
-      if (!en || flush.all || !ftq_older(b.ptr, flush.ptr)) begin
-        b.open = 1'b0;
-      end
-      if (!en || flush.all || !ftq_older(seen_ptr_n, flush.ptr)) begin
-        seen_valid_n = 1'b0;
-      end
+      b.open = 1'b0;
       emit = '0;
+      seen_valid_n = 1'b0;
       first_n = 1'b0;
     end
 
