@@ -119,7 +119,7 @@ another target. Accuracy is measured after the first quarter of the program.
 | Figure | Target | Measured | Make target, test |
 |---|---|---|---|
 | Redirect to first micro-op, I-cache hit | at most 10 cycles | 9 cycles (every hit sample) | `make test`, cfi_redirect_latency_large |
-| Redirect to first micro-op, micro-op cache hit | at most 6 cycles | 5 cycles on 96 of 96 hot redirects (calls); 17 of 18 (control-flow program), one at 9 | `make test`, calls_redirect_latency_uc_large, cfi_redirect_latency_uc_large (known) |
+| Redirect to first micro-op, micro-op cache hit | at most 6 cycles | 94 of 96 hot redirects within 6 (call program) and 17 of 18 (control-flow program), the others at 9 | `make test`, calls_redirect_latency_uc_large, cfi_redirect_latency_uc_large (both known) |
 | Loop with a taken branch every 8 instructions, large | at least 5.0 micro-ops per cycle from the micro-op cache | 6.20 | `make test`, kernel8_rate_large, kernel8_at*_uc_large |
 | Same loop, small build | none | 2.81 | `make test`, kernel8_rate_small |
 | Straight-line code, large | none | 5.31 | `make test`, straight_large |
@@ -172,10 +172,16 @@ its pin.
 Failing tests stay in `dv/tests/list` with a `known` line and their reason,
 and `make ci` reports them without failing.
 
-- One redirect of 18 to a hot target in the control-flow program takes 9
-  cycles from the I-cache path (cfi_redirect_latency_uc_large). Its first
-  visit ended in a mispredicted branch, and the backend flush dropped the
-  micro-op cache line of that block before it closed.
+- A redirect on a micro-op cache hit must reach the queue within 6 cycles,
+  but one of 18 hot redirects in the control-flow program and two of 96 in
+  the call program take 9 cycles from the I-cache path
+  (cfi_redirect_latency_uc_large, calls_redirect_latency_uc_large). The
+  first visit of such a target ended in a mispredicted branch or in a
+  predecode redirect, and the flush dropped the micro-op cache line of that
+  block before it closed. Keeping the line of a block older than a partial
+  flush brought the call program to 96 of 96 before the unit was pipelined
+  for the clock; the same rule on the pipelined line build did not, so it is
+  not in the design. Two attempts were made at this figure.
 - The micro-op cache meets 2,500 ps in its synthesis estimate by only 35 ps
   (20 ps in the small build), and its timing analysis before repair shows
   -7,941 ps from the U1 address register to the array's valid bits and to
@@ -240,12 +246,12 @@ and `make ci` reports them without failing.
   transfer whose target crosses a 2 MB boundary, and M26 (the shadow stack's
   read enable set by default), because no test writes shadow-stack word 0 in
   a cycle that reads it when idle. Neither is proved equivalent.
-- Mutants: 25 of the 30 rows are drawn. The call-graph prefetcher's first
-  draw (M27 to M29: the table's free-way choice, the lookahead kill on a
-  flush, the learning stack's empty test) survived every test of its unit
-  bench and was taken back out, since both waivers are used, so that bench
-  does not yet check victim choice, flushed lookahead or learning depth. The
-  micro-op cache's share is not drawn yet.
+- Mutants: all 30 rows are drawn. The call-graph prefetcher's first draw
+  (M27 to M29: the table's free-way choice, the lookahead kill on a flush,
+  the learning stack's empty test) survived its old unit bench, so it waited
+  for a bench with a model of the table and the learning side, which now
+  kills all three. The micro-op cache's rows (M30, M31) were drawn after its
+  split into modules.
 - The return-stack proof is bounded (depth 14, 4 slots, 16 shadow entries);
   committed-entry reads are checked by the unit bench only.
 - Verilator counts coverage on procedural code only, so continuous
