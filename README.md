@@ -120,17 +120,17 @@ another target. Accuracy is measured after the first quarter of the program.
 |---|---|---|---|
 | Redirect to first micro-op, I-cache hit | at most 10 cycles | 9 cycles (every hit sample) | `make test`, cfi_redirect_latency_large |
 | Redirect to first micro-op, micro-op cache hit | at most 6 cycles | 94 of 96 hot redirects within 6 (call program) and 17 of 18 (control-flow program), the others at 9 | `make test`, calls_redirect_latency_uc_large, cfi_redirect_latency_uc_large (both known) |
-| Loop with a taken branch every 8 instructions, large | at least 5.0 micro-ops per cycle from the micro-op cache | 6.20 | `make test`, kernel8_rate_large, kernel8_at*_uc_large |
+| Loop with a taken branch every 8 instructions, large | at least 5.0 micro-ops per cycle from the micro-op cache | 7.24 from the micro-op cache at offset 0 of a line (kernel8_at0_uc_large, six placements asserted); 6.20 over the whole run with the switch from the I-cache path | `make test`, kernel8_at*_uc_large, kernel8_rate_large |
 | Same loop, small build | none | 2.81 | `make test`, kernel8_rate_small |
 | Straight-line code, large | none | 5.31 | `make test`, straight_large |
 | Returns predicted, recursion to depth 400, large | at least 99% | 99.42% | `make test`, recurse_returns_large |
 | Returns predicted, recursion through five call sites chosen by data, to depth 400, large | at least 99% | 99.00% | `make test`, recurse_sites_large |
-| Returns predicted inside the shadow stack's window, recursion to depth 600 | at least 99% | 99.72% large, 99.58% small | `make test`, deep_large, deep_small |
-| Mispredicted branches, branches correlated with earlier ones | at most 5% | 0.42% large, 0.48% small (24.1% and 22.7% with TAGE off) | `make test`, correlate_large, correlate_small |
+| Returns predicted inside the shadow stack's window, recursion to depth 600 | at least 99% | 100.0% large, 99.92% small | `make test`, deep_large, deep_small |
+| Mispredicted branches, branches correlated with earlier ones | at most 5% | 0.43% large, 0.54% small (23.1% and 22.8% with TAGE off) | `make test`, correlate_large, correlate_small |
 | Mispredicted branches, loops with trip counts up to 32 | at most 5% | 3.08% large, 1.79% small (11.9% and 11.5% with TAGE off) | `make test`, trips_large, trips_small |
-| Mispredicted dispatch jumps, bytecode interpreter | at most 10% | 5.1% large, 0.9% small under the simulator, 4.3% and 3.2% under Verilator (94.4% and 95.0% with ITTAGE off) | `make test`, interp_large, interp_small |
-| Demand misses removed by the call-graph prefetcher, 2,000 functions over four I-caches | at least 60% | none (6,608 with it, 6,572 without, large) | `make test`, callgraph256_miss_reduction_large (known) |
-| Call-graph prefetches used | at least 50% | met in the large build; 34% in the small build | `make test`, callgraph256_cgp_on_large, callgraph128_cgp_on_small (known) |
+| Mispredicted dispatch jumps, bytecode interpreter | at most 10% | 6.0% large, 1.1% small (94.8% and 95.0% with ITTAGE off) | `make test`, interp_large, interp_small |
+| Demand misses removed by the call-graph prefetcher, 2,000 functions over four I-caches | at least 60% | 0.1% large (6,547 with it, 6,555 without), 1.7% small (18,307 and 18,626) | `make test`, callgraph256_miss_reduction_large (known) |
+| Call-graph prefetches used | at least 50% | 67% large (178 of 267); 30% small (40 of 132) | `make test`, callgraph256_cgp_on_large, callgraph128_cgp_on_small (known) |
 | Clock, unit synthesis estimate with wires | 2,500 ps | wh_cgp +257.8 ps, wh_ftq +2 ps, wh_uop_cache +35 ps; wh_bpu -81.0 ps, wh_ras -403.5 ps | `make synth-unit UNIT=...` |
 | Clock, whole large design, synthesis estimate with wires | 2,500 ps | missed by 36.8 ps (BPU P2 register to the FTQ's fetch pointer); 532,400 cells, 164,502 µm² | `make synth` |
 | Line and branch coverage of the RTL, both builds | 90% each | not yet read for this RTL; 99.3% of lines and 98.9% of branches before the predictors, return stack and prefetcher | `make coverage` |
@@ -200,15 +200,16 @@ and `make ci` reports them without failing.
   removed the remaining dispatch mispredicts of the interpreter in a trial,
   but is not in the design. The return stack already takes the block start
   from its checkpoint.
-- The call-graph prefetcher removes no demand misses on the 2,000-function
-  program (6,608 with it, 6,572 without in the large build; 18,663 and 18,559
-  in the small one), against the 60% target, after two attempts. FTQ
+- The call-graph prefetcher removes almost no demand misses on the
+  2,000-function program (6,547 with it, 6,555 without in the large build;
+  18,307 and 18,626 in the small one), against the 60% target, after two
+  attempts. FTQ
   run-ahead already requests most lines the prefetcher finds, so few of its
   requests pass the probe tags and the filter, and the I-cache takes a
   call-graph request only when run-ahead has none to send. Most of the
   remaining misses are fetches that reach a line while its run-ahead fill is
-  still in flight. In the small build only 34% of its prefetches are used
-  (50 of 149), against 50%. A second attempt that follows links from each
+  still in flight. In the small build only 30% of its prefetches are used
+  (40 of 132), against 50%. A second attempt that follows links from each
   call site to the next one retired, up to four deep, removed 1.2% of the
   misses and is not in the design. A way for call-graph requests to pass
   run-ahead at the I-cache, or MSHRs of their own, is the likely next step.
