@@ -79,6 +79,8 @@ def read_unit(unit):
             fields[words[0]] = words[1]
         elif words[0] == "pass":
             fields["pass"] = " ".join(words[1:])
+        elif words[0] == "verilator_make":
+            fields["verilator_make"] = " ".join(words[1:])
         elif words[0] == "known":
             known[words[1]] = " ".join(words[2:])
         elif words[0] == "test":
@@ -99,7 +101,7 @@ def unit_filelist(unit, sources, build, dest):
     dest.write_text("\n".join(lines) + "\n")
 
 
-def build_unit(out, unit, top, sources, build, jobs):
+def build_unit(out, unit, top, sources, build, jobs, make_flags=""):
     """Returns the binary or None, and a reason."""
     vdir = out / "unit" / unit / f"build_{build}"
     vdir.mkdir(parents=True, exist_ok=True)
@@ -108,7 +110,7 @@ def build_unit(out, unit, top, sources, build, jobs):
         "--binary", "--timing", "--assert", "--timescale", "1ns/1ps",
         "-Wno-fatal", "-Wno-lint", "-Wno-style"] + COVERAGE_OPTIONS + [
         "--top-module", top, "-f", "files.f", "-o", "sim_bin", "-Mdir", "obj",
-        "-j", str(jobs)]
+        "-j", str(jobs)] + (["-MAKEFLAGS", make_flags] if make_flags else [])
     binary = vdir / "obj" / "sim_bin"
     with open(vdir / "build.log", "w") as handle:
         handle.write(" ".join(command) + "\n")
@@ -138,7 +140,8 @@ def unit_runs(out, units):
 
         for name, build, seed, plusargs in tests:
             key = ("unit", unit, build)
-            builds[key] = (unit, fields["top"], fields["sources"], build)
+            builds[key] = (unit, fields["top"], fields["sources"], build,
+                           fields.get("verilator_make", ""))
             run = Run(f"unit-{unit}-{name}", key, out / "unit" / unit / name)
             run.known = known.get(name)
             run.command = [f"+verilator+seed+{seed}", "+verilator+rand+reset+2"] + plusargs
@@ -223,8 +226,9 @@ def build_and_run(out, builds, runs, runner, jobs, timeout):
             binary, problem = runner.build_verilator(out / "top" / f"build_{key[2]}", key[2],
                                                      build_jobs)
         else:
-            unit, top, sources, build_name = builds[key]
-            binary, problem = build_unit(out, unit, top, sources, build_name, build_jobs)
+            unit, top, sources, build_name, make_flags = builds[key]
+            binary, problem = build_unit(out, unit, top, sources, build_name, build_jobs,
+                                         make_flags)
         say(f"built {'-'.join(key[1:])} in {time.time() - start:.0f} s"
             + (f": {problem}" if problem else ""))
         return key, binary, problem

@@ -54,6 +54,11 @@ for unit in "${units[@]}"; do
   pass_pattern=${pass_pattern:-TEST PASSED}
   dut=$(awk '$1 == "dut" { print $2 }' "$cfg")
   sources=$root/dv/unit/$unit/$(awk '$1 == "sources" { print $2 }' "$cfg")
+  # Make settings for the C++ build of a bench, such as a lower optimization
+  # level for a bench whose test tasks inline into one very large coroutine.
+  make_flags=$(awk '$1 == "verilator_make" { $1 = ""; sub(/^ +/, ""); print }' "$cfg")
+  make_option=()
+  [ -z "$make_flags" ] || make_option=(-MAKEFLAGS "$make_flags")
   built_verilator=""
   while read -r kind name build seed plusargs; do
     [ "$kind" = test ] || continue
@@ -99,7 +104,7 @@ for unit in "${units[@]}"; do
     mkdir -p "$vdir"
     make_filelist "$sources" "$vdir/files.f" "$build"
     if (cd "$vdir" && timeout 900 verilator --binary --timing --assert --timescale 1ns/1ps -Wno-fatal -Wno-lint -Wno-style \
-          --top-module "$top" -f files.f -o sim_bin -Mdir obj -j 4 > build.log 2>&1 \
+          --top-module "$top" -f files.f -o sim_bin -Mdir obj -j 4 "${make_option[@]}" > build.log 2>&1 \
           && timeout 900 ./obj/sim_bin +verilator+seed+"$seed" +verilator+rand+reset+2 "${args[@]}" > run.log 2>&1) \
           && grep -qE "$pass_pattern" "$vdir/run.log"; then
       record pass "unit-$unit-verilator-$build"
