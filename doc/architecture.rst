@@ -708,6 +708,43 @@ record with the physical address of the lookup, and the lookup misses.
 Parity is checked while PARITY_EN is set. UOPS_UC counts the micro-ops written
 from the micro-op path.
 
+Synthesis
+^^^^^^^^^
+
+The unit is split by function. ``wh_uop_cache`` keeps the mode and the
+restart point, ``wh_uop_cache_lookup`` takes blocks and compares tags (U0 and
+U1), ``wh_uop_cache_check`` reads and checks the line (U2),
+``wh_uop_cache_deliver`` writes the queue and the predecode summary (U3),
+``wh_uop_cache_build`` assembles lines and ``wh_uop_cache_array`` holds the
+arrays, the valid bits and the victim choice.
+
+In the synthesis estimate the unit meets 2,500 ps with 35 ps to spare in the
+large build and 20 ps in the small one, where the large build missed by
+995 ps before. ``fetch_block``,
+``ovr_block`` and ``ic_uop`` arrive 40% into the cycle, so we keep tables and
+wide adders off the paths behind them:
+
+* A block that needs a second line is taken at its first lookup and held in
+  U1, and U0 looks up its next line from there. ``fetch_ready`` then
+  depends on no table. The next-position table is read in U0, its tag is
+  compared in U1, and it is trained a cycle after the hit.
+* The ITLB is asked with the block's start for every block taken in micro-op
+  mode, because only the page is used and the lookup offset comes late.
+* Micro-ops from the I-cache path are registered, then prepared (translation
+  record, target offset, parity, next address, continuity with the
+  micro-op before), and only then assembled into lines. A closed line is
+  checked for a copy and given a way one cycle before it is written, with the
+  line written in that cycle forwarded into the check. A line installs three
+  cycles later than it did. I-cache line drops in these cycles are kept and
+  applied to the lines they hit.
+* Address sums use a parallel-prefix adder, because synthesis builds a ripple
+  chain from the plus operator. The target and next address of every slot
+  are formed in U2, so the queue write is a multiplexer.
+
+The lookup latency is unchanged: U0 lookup, U1 tag compare, U2 data and
+parity, U3 queue write. The tightest paths left run from ``ic_uop`` to
+``ic_drop`` and ``refetch_valid``, which the interface makes combinational.
+
 Call-graph prefetcher
 ~~~~~~~~~~~~~~~~~~~~~
 
@@ -860,43 +897,6 @@ Return stack rules
 
 The reviews of the plan settled rules for the return stack, and we keep them
 here with its design.
-
-Synthesis
-^^^^^^^^^
-
-The unit is split by function. ``wh_uop_cache`` keeps the mode and the
-restart point, ``wh_uop_cache_lookup`` takes blocks and compares tags (U0 and
-U1), ``wh_uop_cache_check`` reads and checks the line (U2),
-``wh_uop_cache_deliver`` writes the queue and the predecode summary (U3),
-``wh_uop_cache_build`` assembles lines and ``wh_uop_cache_array`` holds the
-arrays, the valid bits and the victim choice.
-
-In the synthesis estimate the unit meets 2,500 ps with 35 ps to spare in the
-large build and 20 ps in the small one, where the large build missed by
-995 ps before. ``fetch_block``,
-``ovr_block`` and ``ic_uop`` arrive 40% into the cycle, so we keep tables and
-wide adders off the paths behind them:
-
-* A block that needs a second line is taken at its first lookup and held in
-  U1, and U0 looks up its next line from there. ``fetch_ready`` then
-  depends on no table. The next-position table is read in U0, its tag is
-  compared in U1, and it is trained a cycle after the hit.
-* The ITLB is asked with the block's start for every block taken in micro-op
-  mode, because only the page is used and the lookup offset comes late.
-* Micro-ops from the I-cache path are registered, then prepared (translation
-  record, target offset, parity, next address, continuity with the
-  micro-op before), and only then assembled into lines. A closed line is
-  checked for a copy and given a way one cycle before it is written, with the
-  line written in that cycle forwarded into the check. A line installs three
-  cycles later than it did. I-cache line drops in these cycles are kept and
-  applied to the lines they hit.
-* Address sums use a parallel-prefix adder, because synthesis builds a ripple
-  chain from the plus operator. The target and next address of every slot
-  are formed in U2, so the queue write is a multiplexer.
-
-The lookup latency is unchanged: U0 lookup, U1 tag compare, U2 data and
-parity, U3 queue write. The tightest paths left run from ``ic_uop`` to
-``ic_drop`` and ``refetch_valid``, which the interface makes combinational.
 
 Return stack
 ~~~~~~~~~~~~
