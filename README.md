@@ -253,6 +253,9 @@ and `make ci` reports them without failing.
   for a bench with a model of the table and the learning side, which now
   kills all three. The micro-op cache's rows (M30, M31) were drawn after its
   split into modules.
+- The return-stack bench is built for Verilator at -O0 (its unit config
+  names the make settings), because its test tasks inline into one coroutine
+  whose C++ took longer than the 900 s build limit at the default level.
 - The return-stack proof is bounded (depth 14, 4 slots, 16 shadow entries);
   committed-entry reads are checked by the unit bench only.
 - Verilator counts coverage on procedural code only, so continuous
