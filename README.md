@@ -133,7 +133,7 @@ another target. Accuracy is measured after the first quarter of the program.
 | Call-graph prefetches used | at least 50% | 67% large (178 of 267); 30% small (40 of 132) | `make test`, callgraph256_cgp_on_large, callgraph128_cgp_on_small (known) |
 | Clock, unit synthesis estimate with wires | 2,500 ps | wh_cgp +257.8 ps, wh_ftq +2 ps, wh_uop_cache +35 ps; wh_bpu -81.0 ps, wh_ras -403.5 ps | `make synth-unit UNIT=...` |
 | Clock, whole large design, synthesis estimate with wires | 2,500 ps | missed by 36.8 ps (BPU P2 register to the FTQ's fetch pointer); 532,400 cells, 164,502 µm² | `make synth` |
-| Line and branch coverage of the RTL, both builds | 90% each | not yet read for this RTL; 99.3% of lines and 98.9% of branches before the predictors, return stack and prefetcher | `make coverage` |
+| Line and branch coverage of the RTL, both builds | 90% each | 99.6% of 5,397 lines, 99.1% of 1,636 branches, 29 of 29 cover points | `make coverage` |
 
 Units laid out one by one (one configuration and one constraint file; the
 steps of `make pnr`, that is `synth-unit`, `pnr-unit` and the release check,
