@@ -60,7 +60,6 @@ module wh_bpu_hist
   logic replay_branch;
   logic replay_taken;  // a taken transfer, for the path history
   logic replay_branch_taken;
-  logic [PATH_SRC_W-1:0] replay_pc_lo;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -82,7 +81,6 @@ module wh_bpu_hist
       replay_branch <= restart.cfi == CFI_BRANCH;
       replay_taken <= restart.taken && (restart.cfi != CFI_NONE);
       replay_branch_taken <= restart.taken;
-      replay_pc_lo <= restart.inst_pc[PATH_SRC_W:1];
     end
   end
 
@@ -96,6 +94,12 @@ module wh_bpu_hist
   logic [CNT_W-1:0] replay_n;
   logic [MAX_HIST_BITS-1:0] replay_bits;
   logic [PATH_W-1:0] replay_path;
+  logic [PATH_SRC_W-1:0] replay_pc_lo;
+
+  // A backend restart carries no instruction address, so the redirecting
+  // instruction's low bits are formed from the block start in the checkpoint
+  // and the restart offset, for every restart source alike.
+  assign replay_pc_lo = ckpt_rd.ras.start[PATH_SRC_W:1] + replay_off[PATH_SRC_W:1];
 
   assign use_ckpt = replay_pending && replay_restore && ckpt_rd_valid;
 
