@@ -918,6 +918,56 @@ module tb;
   endtask
 
   // ---------------------------------------------------------------------------
+  // DIRECT TARGETS ACROSS A 2 MB BOUNDARY
+  // ---------------------------------------------------------------------------
+  // A block just below a 2 MB boundary jumps forward past it and the block
+  // there jumps back, so the slots carry the codes for the next and the
+  // previous region.
+  task automatic run_cross();
+    logic [VA_W-1:0] boundary;
+    logic [VA_W-1:0] below[2];
+    logic [VA_W-1:0] above[2];
+    entry_t e;
+
+    ftq_wr_ready = 1'b0;
+    while (!dut.btb_sweep_done || !dut.pred_ready) step();
+    step(4);
+
+    boundary = 48'h0000_4020_0000 + VA_W'($urandom_range(0, 63)) * 48'h0020_0000;
+    for (int i = 0; i < 2; i++) begin
+      below[i] = boundary - VA_W'(W * (2 + 4 * i)) - VA_W'(2 * $urandom_range(0, 7));
+      above[i] = boundary + VA_W'(W * 4 * i) + VA_W'(2 * $urandom_range(0, 7));
+    end
+
+    // Jumps: below[0] to above[0] and back
+    e = make_entry(0, below[0], above[0]);
+    model.set_entry(below[0], e);
+    send_train(redirect_record(below[0], e, 0));
+    e = make_entry(0, above[0], below[0]);
+    model.set_entry(above[0], e);
+    send_train(redirect_record(above[0], e, 1));
+
+    // Jumps in the window's last parcel: below[1] to above[1] and back
+    e = make_entry(1, below[1], above[1]);
+    model.set_entry(below[1], e);
+    send_train(redirect_record(below[1], e, 2));
+    e = make_entry(2, above[1], below[1]);
+    model.set_entry(above[1], e);
+    send_train(redirect_record(above[1], e, 3));
+    step(8);
+
+    for (int i = 0; i < 2; i++) begin
+      fires = 0;
+      ftq_wr_ready = 1'b1;
+      do_restart(below[i], wh_ftq_ptr_t'(i));
+      step(30);
+      ftq_wr_ready = 1'b0;
+      step(6);
+      if (fires < 20) fail($sformatf("%0d blocks on the pair across %h", fires, boundary));
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
   // DIRECTION AND INDIRECT PREDICTOR MODEL
   // ---------------------------------------------------------------------------
   localparam int TAGE_N = CFG.tage_tables;
@@ -970,7 +1020,7 @@ module tb;
     if (b.br_valid && b.br_off < r.off) st = m_push(st, 1'b0);
     if (b.taken && b.cfi_kind == CFI_BRANCH && b.cfi_off < r.off) st = m_push(st, 1'b1);
     if (r.cfi == CFI_BRANCH) st = m_push(st, r.taken);
-    if (r.taken && r.cfi != CFI_NONE) st.path = m_path(st.path, r.inst_pc[4:1]);
+    if (r.taken && r.cfi != CFI_NONE) st.path = m_path(st.path, b.start[4:1] + 4'(r.off >> 1));
     return st;
   endfunction
 
@@ -1289,6 +1339,10 @@ module tb;
   int last_restart_cycle;
   bit model_booted;
   int hist_checks;
+  int path_checks;
+  bit path_due;
+  logic [15:0] path_exp;
+  bit zero_inst_pc;
   int meta_checks;
   int wr_checks;
 
@@ -1362,10 +1416,20 @@ module tb;
         check_meta(int'(ftq_meta_ptr[FTQ_IDX_W-1:0]), wh_bpu_meta_t'(ftq_meta[$bits(wh_bpu_meta_t
                    )-1:0]));
       end
+      // Path history restored and replayed, in the cycle after a restart
+      if (path_due) begin
+        path_checks++;
+        if (dut.u_hist.cur_path !== path_exp) begin
+          fail($sformatf("path after restart %h, model %h", dut.u_hist.cur_path, path_exp));
+        end
+      end
+      path_due = 0;
       if (restart.valid) begin
         if (model_booted) begin
           chain = m_replay(pre_state[restart.ptr[FTQ_IDX_W-1:0]],
                            ftq_block[restart.ptr[FTQ_IDX_W-1:0]], restart);
+          path_due = 1;
+          path_exp = chain.path;
         end
         model_booted = 1;
         last_restart_cycle = cycle;
@@ -1639,7 +1703,8 @@ module tb;
       restart.taken = (p.kind == 0) ? r.o : 1'b1;
       restart.cfi = (p.kind == 0) ? CFI_BRANCH : (p.kind == 2 ? CFI_IND : CFI_JUMP);
       restart.len = 4'd4;
-      restart.inst_pc = blk.start + VA_W'(W - 4);
+      // Recovery leaves inst_pc at zero on a backend restart.
+      restart.inst_pc = zero_inst_pc ? '0 : blk.start + VA_W'(W - 4);
       flush = '0;
       flush.valid = 1'b1;
       flush.src = FL_BACKEND;
@@ -1760,6 +1825,8 @@ module tb;
              resolved_n, mispredicts, hist_checks, meta_checks, wr_checks);
     $display("interp: %0d dispatch jumps after the warm-up, %0d mispredicted; %0d index checks",
              disp_n, disp_misses, ctx_checks);
+    $display("interp: %0d restored paths checked", path_checks);
+    if (path_checks < 10) fail("too few restored paths checked");
     if (ctx_checks < 200 || disp_n < 200) fail("too few dispatch jumps");
     if (disp_misses * 10 > disp_n) begin
       fail($sformatf("%0d of %0d dispatch jumps mispredicted, above 10%%", disp_misses, disp_n));
@@ -1840,7 +1907,10 @@ module tb;
              resolved_n, mispredicts, hist_checks, meta_checks, wr_checks);
     $display("pred: %0d indirect jumps with an ITTAGE provider, %0d of them wrong", it_provider,
              it_wrong);
-    if (hist_checks < 500 || wr_checks < 500 || it_provider < 50) fail("too few predictor checks");
+    $display("pred: %0d restored paths checked", path_checks);
+    if (hist_checks < 500 || wr_checks < 500 || it_provider < 50 || path_checks < 50) begin
+      fail("too few predictor checks");
+    end
   endtask
 
   // ---------------------------------------------------------------------------
@@ -2392,9 +2462,11 @@ module tb;
     rst_n = 1'b1;
     check_on = 1;
     if (!$value$plusargs("test=%s", test_name)) test_name = "main";
+    zero_inst_pc = $test$plusargs("zero_inst_pc");
     case (test_name)
       "main":   run_main();
       "region": run_region();
+      "cross":  run_cross();
       "pred":   run_pred();
       "interp": run_interp();
       "ras":    run_ras();
