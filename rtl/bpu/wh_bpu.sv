@@ -606,24 +606,38 @@ module wh_bpu
   // ---------------------------------------------------------------------------
   // CALL PREDICTION
   // ---------------------------------------------------------------------------
-  assign call_pred_valid = p3_valid && !p3_kill && p3_final.taken &&
-      ((p3_final.cfi_kind == CFI_CALL) || (p3_final.cfi_kind == CFI_ICALL));
-  // Both blocks' addresses are summed ahead of the choice, so that a late
-  // restart only steers a multiplexer on its way to the port.
+  // The call is presented from a register in the cycle after P3, because a
+  // restart that arrives late in the P3 cycle steers the choice of block. A
+  // restart in the register's cycle reaches the prefetcher as its own flush.
+  logic p3_call;
   logic [VA_W-1:0] p3_kept_site;
   logic [VA_W-1:0] p3_kept_ret;
   logic [VA_W-1:0] p3_new_site;
   logic [VA_W-1:0] p3_new_ret;
 
+  assign p3_call = p3_valid && !p3_kill && p3_final.taken &&
+      ((p3_final.cfi_kind == CFI_CALL) || (p3_final.cfi_kind == CFI_ICALL));
   assign p3_kept_site = p3.block.start + VA_W'(p3.block.cfi_off);
   assign p3_kept_ret = p3.block.start + VA_W'(p3.block.len);
   assign p3_new_site = p3_block.start + VA_W'(p3_block.cfi_off);
   assign p3_new_ret = p3_block.start + VA_W'(p3_block.len);
 
-  assign call_pred.ptr = p3.ptr;
-  assign call_pred.site = p3_take ? p3_new_site : p3_kept_site;
-  assign call_pred.callee = p3_final.target;
-  assign call_pred.ret_addr = p3_take ? p3_new_ret : p3_kept_ret;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      call_pred_valid <= 1'b0;
+    end else begin
+      call_pred_valid <= p3_call;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (p3_call) begin
+      call_pred.ptr <= p3.ptr;
+      call_pred.site <= p3_take ? p3_new_site : p3_kept_site;
+      call_pred.callee <= p3_final.target;
+      call_pred.ret_addr <= p3_take ? p3_new_ret : p3_kept_ret;
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // METADATA WRITE
@@ -949,7 +963,7 @@ module wh_bpu
   a_ras_ovr_every_override :
   assert property (@(posedge clk) disable iff (!rst_n) ras_ovr_valid == ftq_ovr_valid);
   a_call_on_p3 :
-  assert property (@(posedge clk) disable iff (!rst_n) call_pred_valid |-> p3_valid && !p3_kill);
+  assert property (@(posedge clk) disable iff (!rst_n) p3_call |-> p3_valid && !p3_kill);
   a_wr_stable_start :
   assert property (@(posedge clk) disable iff (!rst_n)
     ftq_wr_valid && !ftq_wr_ready && !ovr_fire |=> restart.valid || ovr_fire ||
