@@ -16,6 +16,7 @@ bpu/wh_bpu_hist.sv
 bpu/wh_bpu_train.sv
 bpu/wh_bpu_fold.sv
 bpu/wh_bpu_tage.sv
+bpu/wh_bpu_table_bank.sv
 bpu/wh_bpu_ittage.sv
 bpu/wh_bpu_pred_train.sv
 bpu/wh_bpu.sv

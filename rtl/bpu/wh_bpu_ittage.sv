@@ -45,23 +45,6 @@ module wh_bpu_ittage
   localparam int unsigned ROW_W = $bits(wh_ittage_row_t);
 
   // ---------------------------------------------------------------------------
-  // SWEEP
-  // ---------------------------------------------------------------------------
-  logic [IDX_W-1:0] sweep_idx;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      sweep_idx  <= '0;
-      sweep_done <= 1'b0;
-    end else if (!sweep_done) begin
-      sweep_idx <= sweep_idx + IDX_W'(1);
-      if (sweep_idx == IDX_W'(ENTRIES - 1)) begin
-        sweep_done <= 1'b1;
-      end
-    end
-  end
-
-  // ---------------------------------------------------------------------------
   // P1 INDEX AND TAG
   // ---------------------------------------------------------------------------
   localparam int unsigned HASH_W = IDX_W + PRED_TAG_W;
@@ -119,42 +102,37 @@ module wh_bpu_ittage
   // TABLES
   // ---------------------------------------------------------------------------
   wh_ittage_row_t rdata[TABLES];
+  logic [TABLES-1:0][IDX_W-1:0] bank_read_idx;
+  logic [TABLES-1:0] bank_we;
+  logic [TABLES-1:0][IDX_W-1:0] bank_wr_idx;
+  logic [TABLES-1:0][ROW_W-1:0] bank_wr_data;
+  logic [TABLES-1:0][ROW_W-1:0] bank_words;
 
-  for (genvar t = 0; t < TABLES; t++) begin : g_table
-    logic req;
-    logic we;
-    logic [IDX_W-1:0] addr;
-    logic [ROW_W-1:0] wdata;
-    logic [ROW_W-1:0] word;
-
-    always_comb begin
-      we = !sweep_done || (wr_valid && wr.ittage_we[t]);
-      req = we || read_req;
-      addr = idx[t];
-      if (!sweep_done) begin
-        addr = sweep_idx;
-      end else if (we) begin
-        addr = wr.ittage_idx[t][IDX_W-1:0];
-      end
+  always_comb begin
+    for (int t = 0; t < TABLES; t++) begin
+      bank_read_idx[t] = idx[t];
+      bank_we[t] = wr_valid && wr.ittage_we[t];
+      bank_wr_idx[t] = wr.ittage_idx[t][IDX_W-1:0];
+      bank_wr_data[t] = wr.ittage_row[t];
+      rdata[t] = wh_ittage_row_t'(bank_words[t]);
     end
-
-    // The data does not wait for the late write decision.
-    assign wdata = sweep_done ? wr.ittage_row[t] : '0;
-
-    wh_ram_1rw #(
-        .DEPTH(ENTRIES),
-        .WIDTH(ROW_W)
-    ) u_ram (
-        .clk(clk),
-        .req(req),
-        .we(we),
-        .addr(addr),
-        .wdata(wdata),
-        .rdata(word)
-    );
-
-    assign rdata[t] = wh_ittage_row_t'(word);
   end
+
+  wh_bpu_table_bank #(
+      .BANKS(TABLES),
+      .DEPTH(ENTRIES),
+      .WIDTH(ROW_W)
+  ) u_tables (
+      .clk(clk),
+      .rst_n(rst_n),
+      .read_req(read_req),
+      .read_idx(bank_read_idx),
+      .wr_we(bank_we),
+      .wr_idx(bank_wr_idx),
+      .wr_data(bank_wr_data),
+      .rdata(bank_words),
+      .sweep_done(sweep_done)
+  );
 
   // ---------------------------------------------------------------------------
   // P2 MATCH AND P3 STAGE

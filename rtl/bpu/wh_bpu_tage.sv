@@ -50,25 +50,6 @@ module wh_bpu_tage
   localparam wh_bim_row_t BIM_INIT = {2'b01, 2'b01};  // weakly not taken
 
   // ---------------------------------------------------------------------------
-  // SWEEP
-  // ---------------------------------------------------------------------------
-  // The bimodal banks are deeper than the tagged tables, which take the low
-  // bits of the sweep index and are written several times over.
-  logic [ROW_IDX_W-1:0] sweep_idx;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      sweep_idx  <= '0;
-      sweep_done <= 1'b0;
-    end else if (!sweep_done) begin
-      sweep_idx <= sweep_idx + ROW_IDX_W'(1);
-      if (sweep_idx == ROW_IDX_W'(BIM_ROWS - 1)) begin
-        sweep_done <= 1'b1;
-      end
-    end
-  end
-
-  // ---------------------------------------------------------------------------
   // P1 INDEX AND TAG
   // ---------------------------------------------------------------------------
   localparam int unsigned HASH_W = (2 * BIM_IDX_W > IDX_W + PRED_TAG_W) ? 2 * BIM_IDX_W :
@@ -118,93 +99,90 @@ module wh_bpu_tage
   // ---------------------------------------------------------------------------
   // BIMODAL BANKS
   // ---------------------------------------------------------------------------
-  // Two banks halve the sweep and keep each bank a RAM macro.
+  // Two banks halve the sweep and keep each bank a RAM macro. Both are read,
+  // so the late read decision meets no bank select.
   wh_bim_row_t bim_rdata[BIM_BANKS];
   logic [BANK_W-1:0] wr_bank;
+  logic [BIM_BANKS-1:0][ROW_IDX_W-1:0] bim_read_idx;
+  logic [BIM_BANKS-1:0] bim_we;
+  logic [BIM_BANKS-1:0][ROW_IDX_W-1:0] bim_wr_idx;
+  logic [BIM_BANKS-1:0][BIM_W-1:0] bim_wr_data;
+  logic [BIM_BANKS-1:0][BIM_W-1:0] bim_words;
+  logic bim_sweep_done;
 
   assign wr_bank = wr.bim_idx[BANK_W-1:0];
 
-  for (genvar b = 0; b < BIM_BANKS; b++) begin : g_bank
-    logic req;
-    logic we;
-    logic [ROW_IDX_W-1:0] addr;
-    logic [BIM_W-1:0] wdata;
-    logic [BIM_W-1:0] word;
-
-    always_comb begin
-      we = !sweep_done || (wr_valid && wr.bim_we && (wr_bank == BANK_W'(b)));
-      // Both banks are read, so the late read decision meets no bank select.
-      req = we || read_req;
-      addr = bim_idx[BIM_IDX_W-1:BANK_W];
-      if (!sweep_done) begin
-        addr = sweep_idx;
-      end else if (we) begin
-        addr = wr.bim_idx[BIM_IDX_W-1:BANK_W];
-      end
+  always_comb begin
+    for (int b = 0; b < BIM_BANKS; b++) begin
+      bim_read_idx[b] = bim_idx[BIM_IDX_W-1:BANK_W];
+      bim_we[b] = wr_valid && wr.bim_we && (wr_bank == BANK_W'(b));
+      bim_wr_idx[b] = wr.bim_idx[BIM_IDX_W-1:BANK_W];
+      bim_wr_data[b] = wr.bim_row;
+      bim_rdata[b] = wh_bim_row_t'(bim_words[b]);
     end
-
-    // The data does not wait for the write decision, which arrives late
-    // from the restart and is left to steer only the address.
-    assign wdata = sweep_done ? wr.bim_row : BIM_INIT;
-
-    wh_ram_1rw #(
-        .DEPTH(BIM_ROWS),
-        .WIDTH(BIM_W)
-    ) u_ram (
-        .clk(clk),
-        .req(req),
-        .we(we),
-        .addr(addr),
-        .wdata(wdata),
-        .rdata(word)
-    );
-
-    assign bim_rdata[b] = wh_bim_row_t'(word);
   end
+
+  wh_bpu_table_bank #(
+      .BANKS(BIM_BANKS),
+      .DEPTH(BIM_ROWS),
+      .WIDTH(BIM_W),
+      .INIT (BIM_INIT)
+  ) u_bim (
+      .clk(clk),
+      .rst_n(rst_n),
+      .read_req(read_req),
+      .read_idx(bim_read_idx),
+      .wr_we(bim_we),
+      .wr_idx(bim_wr_idx),
+      .wr_data(bim_wr_data),
+      .rdata(bim_words),
+      .sweep_done(bim_sweep_done)
+  );
 
   // ---------------------------------------------------------------------------
   // TAGGED TABLES
   // ---------------------------------------------------------------------------
-  // One RAM per table and slot, so that a training write of one slot needs
-  // nothing of the other.
+  // One bank per table and slot (bank 2t+s), so that a training write of one
+  // slot needs nothing of the other.
+  localparam int unsigned TAGGED_BANKS = 2 * TABLES;
+
   wh_tage_row_t rdata[TABLES][2];
+  logic [TAGGED_BANKS-1:0][IDX_W-1:0] tagged_read_idx;
+  logic [TAGGED_BANKS-1:0] tagged_we;
+  logic [TAGGED_BANKS-1:0][IDX_W-1:0] tagged_wr_idx;
+  logic [TAGGED_BANKS-1:0][ROW_W-1:0] tagged_wr_data;
+  logic [TAGGED_BANKS-1:0][ROW_W-1:0] tagged_words;
+  logic tagged_sweep_done;
 
-  for (genvar t = 0; t < TABLES; t++) begin : g_table
-    for (genvar s = 0; s < 2; s++) begin : g_slot
-      logic req;
-      logic we;
-      logic [IDX_W-1:0] addr;
-      logic [ROW_W-1:0] wdata;
-      logic [ROW_W-1:0] word;
-
-      always_comb begin
-        we = !sweep_done || (wr_valid && wr.tage_we[t][s]);
-        req = we || (read_req && read_tagged);
-        addr = idx[t];
-        if (!sweep_done) begin
-          addr = sweep_idx[IDX_W-1:0];
-        end else if (we) begin
-          addr = wr.tage_idx[t][IDX_W-1:0];
-        end
+  always_comb begin
+    for (int t = 0; t < TABLES; t++) begin
+      for (int s = 0; s < 2; s++) begin
+        tagged_read_idx[2*t+s] = idx[t];
+        tagged_we[2*t+s] = wr_valid && wr.tage_we[t][s];
+        tagged_wr_idx[2*t+s] = wr.tage_idx[t][IDX_W-1:0];
+        tagged_wr_data[2*t+s] = wr.tage_row[t][s];
+        rdata[t][s] = wh_tage_row_t'(tagged_words[2*t+s]);
       end
-
-      assign wdata = sweep_done ? wr.tage_row[t][s] : '0;
-
-      wh_ram_1rw #(
-          .DEPTH(ENTRIES),
-          .WIDTH(ROW_W)
-      ) u_ram (
-          .clk(clk),
-          .req(req),
-          .we(we),
-          .addr(addr),
-          .wdata(wdata),
-          .rdata(word)
-      );
-
-      assign rdata[t][s] = wh_tage_row_t'(word);
     end
   end
+
+  wh_bpu_table_bank #(
+      .BANKS(TAGGED_BANKS),
+      .DEPTH(ENTRIES),
+      .WIDTH(ROW_W)
+  ) u_tagged (
+      .clk(clk),
+      .rst_n(rst_n),
+      .read_req(read_req && read_tagged),
+      .read_idx(tagged_read_idx),
+      .wr_we(tagged_we),
+      .wr_idx(tagged_wr_idx),
+      .wr_data(tagged_wr_data),
+      .rdata(tagged_words),
+      .sweep_done(tagged_sweep_done)
+  );
+
+  assign sweep_done = bim_sweep_done && tagged_sweep_done;
 
   // ---------------------------------------------------------------------------
   // P2 MATCH
@@ -340,7 +318,7 @@ module wh_bpu_tage
   initial begin
     assert (TABLES <= MAX_TAGE_TABLES && TABLES + 1 < (1 << PROV_W));
     assert (IDX_W <= FOLD_IDX_W && BIM_IDX_W <= MAX_BIM_IDX_W);
-    assert (BIM_ROWS >= ENTRIES && (1 << BANK_W) == BIM_BANKS);
+    assert ((1 << BANK_W) == BIM_BANKS);
     assert (HASH_W < VA_W);
   end
 

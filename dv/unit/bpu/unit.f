@@ -9,6 +9,7 @@ rtl/bpu/wh_bpu_hist.sv
 rtl/bpu/wh_bpu_train.sv
 rtl/bpu/wh_bpu_fold.sv
 rtl/bpu/wh_bpu_tage.sv
+rtl/bpu/wh_bpu_table_bank.sv
 rtl/bpu/wh_bpu_ittage.sv
 rtl/bpu/wh_bpu_pred_train.sv
 rtl/bpu/wh_bpu.sv
