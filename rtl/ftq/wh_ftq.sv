@@ -511,17 +511,21 @@ module wh_ftq
   assign pf_trail = (pf_q == fch_q) && !pf_done_block;
 
   // Fetch: an override of a fetched entry updates the copy in flight, so
-  // fetch goes on after it; a rewind moves it back.
+  // fetch goes on after it; a rewind moves it back. The rewind is worked out
+  // for both outcomes of the override, whose decision comes late from the
+  // predictor's P2 and P3 compares and only selects the result.
   function automatic wh_ftq_ptr_t fetch_next(wh_ftq_ptr_t p);
-    wh_ftq_ptr_t n;
-    n = p;
-    if (ovr_take && older_in_queue(ovr_ptr, n, head_q)) begin
-      n = ovr_next;
+    wh_ftq_ptr_t kept;
+    wh_ftq_ptr_t moved;
+    kept = p;
+    if (rew_take && older_in_queue(flush.ptr, p, head_q)) begin
+      kept = flush.ptr;
     end
-    if (rew_take && older_in_queue(flush.ptr, n, head_q)) begin
-      n = flush.ptr;
+    moved = ovr_next;
+    if (rew_take && older_in_queue(flush.ptr, ovr_next, head_q)) begin
+      moved = flush.ptr;
     end
-    return n;
+    return (ovr_take && older_in_queue(ovr_ptr, p, head_q)) ? moved : kept;
   endfunction
 
   // Prefetch returns after an override of an entry it has passed.
