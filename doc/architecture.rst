@@ -165,8 +165,11 @@ TAGE T1 to Tn   16, 28, 48, 84, 147, 256        16, 40, 102, 256
 ITTAGE I1 to I4 16, 28, 48, 84                  16, 28, 48, 84
 =============== =============================== ===============================
 
-After reset a sweep writes every row in ``bim_entries / 2`` cycles, with both
-bimodal counters at 1 (weakly not taken) and the tagged rows invalid. The
+Every table is a group of one-port RAM banks in ``wh_bpu_table_bank``, which
+also holds the group's sweep and steers training writes into cycles without
+a read. After reset each group sweeps its own rows, the bimodal banks in
+``bim_entries / 2`` cycles with both counters at 1 (weakly not taken), and
+the tagged tables of TAGE and ITTAGE with every row invalid. The
 tables are neither read nor trained before the sweep ends, and P3 keeps the
 BTB's prediction until then.
 
@@ -180,6 +183,11 @@ a turns it into ``{path[13:0], 2'b00} ^ a[4:1]``. A transfer has left the
 path eight taken transfers later, so a program that repeats also repeats its
 ITTAGE indices. A rotating path would keep every transfer since reset, and
 a dispatch jump would then see a new index on most passes through its loop.
+
+On a restart the path of block k's checkpoint is replayed with the
+redirecting instruction when it is a taken transfer. A backend restart
+carries no instruction address, so the BPU takes a[4:1] from the block start
+in the checkpoint plus the restart offset, for predecode restarts too.
 
 Each tagged table keeps three folded histories in flops: an index fold as
 wide as the table index (10 and 9 bits for TAGE, 8 and 7 for ITTAGE), tag
@@ -330,9 +338,10 @@ Port                    Meaning
 ``ras_ovr_*``           in every override cycle, the checkpoint carried with the block and its
                         new effect
 ``ras_ckpt_rd``         with ``ckpt_rd_valid``, the return-stack checkpoint stored with block k
-``call_pred``           at P3, once per unkilled block whose final prediction is a taken
-                        CFI_CALL or CFI_ICALL, with its pointer, call address, target and
-                        return address
+``call_pred``           from a register in the cycle after P3, once per block that P3 did
+                        not kill and whose final prediction is a taken CFI_CALL or
+                        CFI_ICALL, with its pointer, call address, target and return
+                        address
 ======================= ========================================================================
 
 BTB allocation
@@ -804,8 +813,9 @@ update is in flight at a time.
 Lookahead and the return-directed queue
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
-A call predicted at P3 (``call_pred``) is registered, reads its row in the
-next cycle, and is compared in the one after. On a hit:
+A call predicted at P3 reaches the prefetcher from the BPU's register in the
+next cycle (``call_pred``). It is registered again, reads its row in the next
+cycle, and is compared in the one after. On a hit:
 
 * if the entry's callee is the predicted callee, the callee footprint goes to
   the issue queue.

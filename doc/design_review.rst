@@ -262,4 +262,18 @@ got wrong, in the same form as above.
      - C
      - The hold ends when an override ends the held block at or before the held offset, through the hold register only, so the fetch-port paths do not change.
      - uopc/uopc_override_held_large, uopc/uopc_override_held_small, uopc/uopc_all_large; loops_large, correlate_large
-
+   * - BPU-1
+     - The backend redirects a taken branch or jump. Recovery leaves inst_pc at zero on a backend restart, so the replay folded address bits of zero into the path history, and the ITTAGE indices of the next blocks differed from those of the same path reached without a redirect.
+     - M
+     - The replay takes the redirecting instruction's address bits from the block start in the checkpoint plus the restart offset, for every restart source.
+     - bpu/bpu_repath_large, bpu/bpu_repath_small, bpu/bpu_repath_interp_large, bpu/bpu_repath_interp_small (backend restarts with inst_pc at zero, restored path checked against the model in the cycle after every restart); interp_large, interp_small
+   * - BPU-2
+     - A restart late in the P3 cycle chose between the kept and the overriding block's call address and return address on the way to ``call_pred``, so wh_bpu missed 2,500 ps by 81.0 ps in its synthesis estimate.
+     - m
+     - ``call_pred`` leaves the BPU from a register one cycle after P3. A restart in that cycle reaches the prefetcher as its own flush.
+     - ``make synth-unit UNIT=wh_bpu``; bpu/bpu_ras_large, bpu/bpu_ras_small (every call prediction checked against its block); callgraph256_cgp_on_large
+   * - BPU-3
+     - No test had a direct transfer whose target lies in the next or the previous 2 MB region, so a wrong carry code in the block target went unseen.
+     - m
+     - No design change. A bench case and a program cross a 2 MB boundary in both directions.
+     - bpu/bpu_cross_large, bpu/bpu_cross_small; cross_large, cross_small

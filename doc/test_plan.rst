@@ -264,7 +264,11 @@ Unit tests
        is cleared and stays clear), and an indirect dispatch that follows a
        13-op bytecode sequence, whose ITTAGE indices must repeat whenever the
        last four ops repeat and which at most 10% of dispatches may miss after
-       warm-up (``bpu_interp_large``, ``bpu_interp_small``)
+       warm-up (``bpu_interp_large``, ``bpu_interp_small``); backend restarts
+       with ``inst_pc`` at zero, as recovery sends them, with the restored path
+       history checked against the model in the cycle after every restart
+       (``bpu_repath_*``); and jumps whose targets lie in the next and the
+       previous 2 MB region (``bpu_cross_large``, ``bpu_cross_small``)
    * - ftq
      - every redirect kind, overrides of fetched blocks, rewinds, bypass, full
        queue, checkpoints, run-ahead lines, retire-through commit, a block's
@@ -388,6 +392,10 @@ least 99% of the returns after the warm-up must be predicted.
    * - ``interp_large``, ``interp_small``
      - a bytecode dispatch loop whose jump target follows the opcode
        sequence, at most 10% indirect jumps mispredicted
+   * - ``cross_large``, ``cross_small``
+     - a loop across the 2 MB boundary at 0x80200000, whose conditional
+       branch and jump go forward from below it and back from above, each
+       branch committed at least 20 times predicted taken and 20 times not
    * - ``unwind_returns_large``
      - ``__builtin_longjmp`` across 8 to 28 frames, one SHADOW_MISMATCH per
        unwind (6 in all), returns predicted again after each
