@@ -49,8 +49,8 @@ module wh_bpu_table_bank #(
     logic [WIDTH-1:0] wdata;
 
     always_comb begin
-      we = !sweep_done || wr_we[b];
-      req = we || read_req;
+      we   = !sweep_done || wr_we[b];
+      req  = we || read_req;
       addr = read_idx[b];
       if (!sweep_done) begin
         addr = sweep_idx;
