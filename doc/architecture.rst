@@ -29,8 +29,8 @@ wh_bpu         uBTB, main BTB, TAGE, ITTAGE, histories, stages P1 to P3     BTB 
 wh_ftq         fetch blocks, four pointers, checkpoints, training dispatch  blocks in flops, metadata in RAM
 wh_itlb        fully associative TLB, demand and prefetch ports, walker     flops
 wh_icache      tags, data, probe tags, MSHRs, AXI manager, parity           RAMs, valid bits in flops
-wh_cgp         call-site table, footprint learning, prefetch queues,        table in RAM, queues in flops
-               throttle
+wh_cgp         call-site table, learning, call-tree walker, footprint       table in RAM, queues in flops
+               queue, throttle
 wh_aligner     predecode, boundaries, split instructions, early redirect    flops
 wh_decoder     decode lanes, fusion                                         none
 wh_uop_cache   decoded lines, lookup pipeline, line build, path switching   RAMs, valid bits in flops
@@ -483,9 +483,18 @@ drops in two stages adds two to PF_DROPPED.
 
 Run-ahead requests are the demand class and may use every MSHR. Call-graph
 requests are the prefetch class and hold at most ``pf_cap`` MSHRs. A demand
-miss to a line that a prefetch-class MSHR holds merges into it, and the MSHR
-becomes a demand fill and leaves the prefetch class. No two MSHRs ever hold
-one line, whatever their class (an assertion and the MSHR proof check this).
+miss waiting for an MSHR goes before both. When run-ahead and the call-graph
+port both have a request that can be taken, they take turns: a turn bit
+passes to the other port each time one of them is taken while the other
+waited. A call-graph request that the cap holds back does not take its turn,
+and run-ahead goes on.
+
+A demand miss to a line that a prefetch-class MSHR holds merges into it, and
+the MSHR becomes a demand fill and leaves the prefetch class. A run-ahead
+request that finds a prefetch-class MSHR for its line is dropped at the MSHR
+match as before, and the MSHR leaves the prefetch class, so that its line is
+installed as a run-ahead line. No two MSHRs ever hold one line, whatever
+their class (an assertion and the MSHR proof check this).
 
 Each line carries two bits beside its valid bit. The prefetched bit is set by
 any fill that no demand waited on, and the call-graph bit only by such a fill
@@ -493,13 +502,20 @@ of the prefetch class. A demand hit clears both. The call-graph bit drives
 the ``cgp_ev`` events the throttle counts:
 
 * issued, when a prefetch-class fill is sent on AR,
-* used, on the first demand hit on a call-graph line,
+* used, on the first demand hit on a call-graph line, and when a demand miss
+  or a run-ahead request takes a prefetch-class MSHR out of its class after
+  its address was sent, because the prefetch was then earlier than the
+  demand,
 * unused, when a call-graph line is evicted or loses its valid bit to a
   parity error before any demand hit.
 
-Both lines of a block can be used, or lost, in one cycle, and such a pair
-counts once. FENCE.I clears the call-graph bits without counting them, since
-the throttle needs a sample, not every line.
+A prefetch-class MSHR taken out of its class before its address was sent
+counts neither as issued nor as used.
+
+The used event is one bit a cycle, so two uses in one cycle (both lines of a
+block, or a hit and a merge) count once, and so do two losses. FENCE.I
+clears the call-graph bits without counting them, since the throttle needs a
+sample, not every line.
 
 The I-cache reports every line that loses its valid bit to the micro-op
 cache on ``uc_inval``, with its set (VA[12:6]). Port 0 carries the victim
@@ -748,88 +764,202 @@ parity, U3 queue write. The tightest paths left run from ``ic_uop`` to
 Call-graph prefetcher
 ~~~~~~~~~~~~~~~~~~~~~
 
-The prefetcher learns, for each call site, which lines the callee touches
-from its entry and which lines the caller touches after the return. When the
-BPU predicts the call again, it requests the callee's lines at once and the
-return site's lines once fetch reaches the callee. We keep one entry per call
-site, holding both footprints, so that 2,000 functions fit the 2,048-entry
-table.
+FTQ run-ahead can run no further ahead than the BPU, and the BPU predicts
+about as fast as fetch consumes, so after a call into cold code run-ahead
+asks for a line only a few cycles before fetch needs it. A prefetcher that
+acts on the call the BPU has just predicted asks for the same lines at the
+same moment. We therefore keep a learned call tree and walk it ahead of the
+BPU: from a predicted call, the walker visits the call sites that are
+expected to follow and requests their callee and return-site lines while the
+BPU is still several calls behind.
+
+Table
+^^^^^
 
 The table is a ``wh_ram_1rw`` of 512 rows (128 in the small build), each
-holding the four ways of a set. The set is bits 9:1 of the call site's
-address (7:1 in the small build), and the 14-bit tag is the next 14 bits
-XORed with bits 47:34. An entry holds:
+holding the four ways of a set. It has one entry per call site. The set is
+bits 9:1 of the call site's address (7:1 in the small build), and the 14-bit
+tag is the next 14 bits XORed with bits 47:34. An entry holds:
 
 ============ ====== ===================================================
 Field        Bits   Content
 ============ ====== ===================================================
 valid        1      entry in use
+useful       1      entry is kept when its set is over-full
 tag          14     call-site tag
 callee       42     line of the callee entry (VA[47:6])
+ret_line     42     line of the return address (VA[47:6])
 callee_fp    8      lines callee + 0 to callee + 7 that the callee touched
-ret_fp       8      lines ret + 0 to ret + 7 touched after the return
+ret_fp       8      lines ret_line + 0 to + 7 touched after the return
+child        24     first call retired inside the callee: valid, set, tag
+sibling      24     first call retired in the caller after the return and
+                    before the caller returned: valid, set, tag
 ============ ====== ===================================================
+
+A link names a call site by the set and tag of its entry (the set field is
+9 bits wide in both builds, and the small build uses its low 7). A link is
+looked up like a call site, so an entry replaced since the link was learned
+reads as a miss.
 
 After reset a sweep clears one row per cycle, and the table predicts and
 learns nothing until it ends.
+
+Replacement keeps a stable subset resident when more call sites recur in a
+set than it has ways (the 2,000-function program has 2,767 call sites for
+2,048 entries, and visits them in the same order every round). A learning
+write allocates an invalid way, else the lowest way whose useful bit is
+clear. When every way is valid and useful it allocates nothing, and about
+one such write in eight, chosen by a free-running LFSR, instead clears the
+useful bit of one way that the LFSR picks. An entry is
+allocated with its useful bit set, and every learning write that finds it
+sets it again. A resident call site that recurs every round therefore keeps
+its way, and a call site that never gets in costs one aging step in eight of
+its misses.
 
 Learning
 ^^^^^^^^
 
 Learning takes the FTQ's retired blocks. ``train_ready`` is always high, so it
 never stalls the BPU's training. For each block we take its final transfer
-(the mispredicted one when the block was redirected) and follow frames:
+(the mispredicted one when the block was redirected). A block is an event
+when that transfer is a taken call, indirect call, return or co-routine
+return.
 
-* a taken call or indirect call pushes a frame (call site, callee line,
-  return line) on an 8-deep commit-side stack and opens the callee's
-  footprint, based at the callee line.
-* a return pops a frame and, when its target is in the frame's return line,
-  opens the return site's footprint for that call site, based at the return
-  line.
-* a co-routine return closes the footprint and empties the stack.
+Lines are collected in segments. A segment starts at an event and ends at the
+next one, and its footprint has a base line. Every block of the segment,
+including the one that ends it, adds the lines it touches (its first and last
+byte) that lie 0 to 7 lines past the base. After a call the base is the
+callee line and the segment is the callee footprint of that call. After a
+return the base is the return line and the segment is the return-site
+footprint of the call that returned.
 
-Every block adds the lines it touches (its first and last byte) that lie
-0 to 7 lines past the base. The block that ends a footprint still belongs to
-it. The closed footprint goes into a 4-entry queue. A footprint that finds
-the queue full is not learned, since learning is only a hint.
+A commit-side stack of 8 frames holds the open calls, and one pending
+record holds the call that returned last, until its sibling is known:
 
-An update reads the row, builds the new row in the next cycle and writes it
-only if it changed. A callee footprint on a miss allocates an invalid way, or
-else a way chosen by an 8-bit LFSR. A return-site footprint allocates only
-when it holds a line. A callee footprint with a new callee replaces the callee
-and its footprint and keeps the return site's. The table has one port, so
-learning reads and writes only in cycles without a lookahead read, and one
-update is in flight at a time.
+* a call first completes the pending record, if any, with the segment as its
+  return-site footprint and this call as its sibling, and queues it for
+  writing. If the top frame's callee segment is still open, the segment
+  becomes the top frame's callee footprint and this call its child. Then
+  the call pushes a frame (call site, callee line, return line, no child).
+  A push onto a full stack drops the bottom frame, which is never written.
+* a return first completes the pending record, if any, with the segment as
+  its return-site footprint and no sibling, and queues it. If the top
+  frame's callee segment is still open, the segment becomes its callee
+  footprint and it has no child. Then the return pops the top frame. When
+  the return's target lies in the frame's return line the frame becomes
+  the pending record, otherwise it is dropped. A return with the stack empty
+  only completes the pending record.
+* a co-routine return drops the pending record and every frame.
 
-Lookahead and the return-directed queue
-^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+Every call site is thus written once, with all of its fields, when its
+return and its sibling (or the caller's return) are known. Completed
+records wait in a 4-entry queue. A record that finds the queue full is
+dropped. The queue drains one record in at most four cycles while the walker
+runs, and one call retires about every eight cycles, so records are dropped
+only in bursts of returns from short leaf calls.
 
-A call predicted at P3 (``call_pred``) is registered, reads its row in the
-next cycle, and is compared in the one after. On a hit:
+A write is one read-modify-write of one row. It reads the row, builds the new
+row in the next cycle (a hit overwrites every field of its way, a miss
+allocates as above) and writes it in a later cycle, only when it changed.
+One write is in flight at a time, so a read of a set never passes a write to
+it. The table has one port, shared by priority: the reset sweep, the
+walker's read, a pending learning write, then a learning read. When the
+record queue is full, the learning write and read go ahead of the walker.
 
-* if the entry's callee is the predicted callee, the callee footprint goes to
-  the issue queue.
-* the return site's footprint, based at the line of ``ret_addr``, waits in a
-  4-entry return queue with the call's FTQ pointer.
+Walker
+^^^^^^
 
-The head of the return queue moves to the issue queue when the FTQ hands
-fetch a block younger than the call's block (the callee's entry block or a
-later one). A callee footprint going to the issue queue in the same cycle
-goes first, and the return site's waits a cycle.
+A call predicted at P3 (``call_pred``) starts the walker when the trail is
+empty or its head does not match (see Trail). The walker reads one entry per
+step. A step reads the row in one cycle and compares in the next, so it visits
+at most one call site every two cycles. At a call site S that hits:
 
-The issue queue holds 4 footprints. Its head sends its lowest remaining line
-on the I-cache's call-graph port (``cgp_req.prefetch`` set) and leaves when
-its last line is taken. A footprint that finds the queue full is dropped.
-Requests the throttle holds back wait in the queue.
+* S's callee footprint, based at S's callee line, is queued;
+* if S has a child, S's return line, return-site footprint and sibling are
+  pushed on the lookahead stack and the walker steps to the child;
+* otherwise S's return-site footprint is queued and the walker steps to S's
+  sibling, or pops when S has none.
+
+A pop takes the top of the lookahead stack, queues its return-site
+footprint and steps to its sibling, or pops again when it has none. One pop
+takes a cycle. With the stack empty the walk ends. On a table miss the walker
+leaves a placeholder on the trail and pops, so one missing entry skips one
+subtree, not the rest of the walk.
+
+The call the walker starts at is looked up like any other. It must hit with
+a callee line equal to the predicted callee, or the walk ends at once (an
+indirect call whose target changed has the wrong footprints and links). The
+start call is never put on the trail, because the BPU has already predicted
+it.
+
+The lookahead stack holds 8 entries in the large build and 4 in the small
+one. A push onto a full stack drops its bottom entry, so the walk ends early
+above that depth. Empty footprints are not queued.
+
+The lookahead distance ``D`` is the smaller of the CGP_LOOKAHEAD register
+and the build's maximum, 8 large and 4 small. The walker starts a step to a
+call site other than the start call only while the trail holds fewer than
+``D`` entries. With ``D`` zero the walker only prefetches the start call's
+callee and, when it has no child, its return site.
+
+A step starts only when the footprint queue has room for two footprints,
+and a pop only when it has room for one, so a full queue stalls the walker
+and no footprint is dropped.
+
+Trail
+^^^^^
+
+The trail lists, oldest first, the call sites that the walker has visited
+and the BPU has not yet predicted. It holds ``D`` entries at most (8 large,
+4 small). An entry is a set and tag, or a placeholder for a skipped subtree.
+A miss that follows a placeholder at the trail's tail adds nothing.
+
+Each call predicted at P3 is compared, by set and tag, with the trail:
+
+============================================ ==================================
+Trail head                                   Action on a predicted call
+============================================ ==================================
+empty                                        restart at the predicted call
+call site, equal                             head retired
+call site, not equal                         restart at the predicted call
+placeholder, next entry equal                placeholder and next entry retired
+placeholder, next entry absent or not equal  call absorbed by the placeholder
+============================================ ==================================
+
+A placeholder absorbs at most 16 calls. The 17th call that matches neither
+it nor the entry behind it restarts the walker. A restart empties the trail
+and the lookahead stack, drops the walker's step in flight and starts again
+at the predicted call. It keeps the footprint queue.
+
+The plan retires the calls of a skipped subtree by return-stack depth. The
+BPU reports predicted calls to the prefetcher but not predicted returns, so
+the depth of a call is not known here. The entry behind the placeholder is
+the call the walker expects after the subtree (it is the sibling of a call
+above the missing one), so we retire up to that entry instead. A wrong path
+inside a skipped subtree is found when the subtree ends, or after 16 calls.
+
+A flush with ``all`` set (backend redirect, watchdog), FENCE.I and CGP_EN
+clear empty the trail, the lookahead stack, the footprint queue and the
+request register. A BPU override or a predecode redirect empties nothing.
+The blocks that an override squashes never reached P3, and the trail compare
+finds any change of path that a predecode redirect makes.
+
+Issue
+^^^^^
+
+The footprint queue holds 8 footprints (base line and bitmap). Its head sends
+its lowest remaining line on the I-cache's call-graph port
+(``cgp_req.prefetch`` set) through a request register and leaves when its
+last line is taken. Requests the throttle or the cap hold back wait in the
+register.
 
 ================================ ===============================================
 Event                            Effect on the prefetcher
 ================================ ===============================================
-FENCE.I                          lookahead, return queue and issue queue emptied
-backend redirect (``flush.all``) the same, so no fill carries the old privilege
-other flush from block p         lookahead and return-queue entries of calls
-                                 in block p or younger dropped
-CGP_EN clear                     queues emptied and nothing issued, while
+FENCE.I                          trail, stack, footprint queue, request emptied
+flush with ``all``               the same, so no fill carries the old privilege
+other flush                      nothing
+CGP_EN clear                     the same as FENCE.I, nothing issued, while
                                  learning goes on
 reset                            everything emptied, table swept
 ================================ ===============================================
@@ -856,7 +986,7 @@ Recovery and watchdog
 ~~~~~~~~~~~~~~~~~~~~~
 
 FENCE.I clears the I-cache and micro-op cache valid bits, marks busy MSHRs
-stale and empties the run-ahead filter and the call-graph queues. SFENCE.VMA
+stale and empties the run-ahead filter and the call-graph walker. SFENCE.VMA
 drops the matching ITLB entries and discards an in-flight walk's response.
 Both then redirect like any backend redirect.
 

@@ -457,6 +457,7 @@ Offset   Name             Access Content
 0x01C    PF_CAP           RW     MSHRs open to call-graph prefetches
 0x020    THR_WINDOW       RW     prefetch throttle window
 0x024    THR_LEVEL        RW     prefetch throttle thresholds
+0x028    CGP_LOOKAHEAD    RW     call-graph walker distance
 0x040    ERR_STATUS       RO     records held, overflow
 0x044    ERR_CMD          WO     pop the oldest record, clear the overflow
 0x048    ERR_DROPPED      RO     events lost to a full log
@@ -498,6 +499,10 @@ PF_CAP          7:0     PF_CAP_MAX  CAP
 THR_WINDOW      15:0    256         WINDOW, throttle window
 THR_LEVEL       15:0    64          LO, low throttle threshold
 THR_LEVEL       31:16   192         HI, high throttle threshold
+CGP_LOOKAHEAD   3:0     8           DIST, call sites the walker may run ahead
+                                    of the BPU; values above the build's
+                                    maximum (8 large, 4 small) act as the
+                                    maximum
 ERR_STATUS      2:0     0           HELD, records in the log (0 to 4)
 ERR_STATUS      8       0           OVERFLOW, an event was dropped
 ERR_CMD         0                   POP, write 1 to drop the oldest record
@@ -637,7 +642,9 @@ n   Counter                     Counts
 9   WATCHDOG                    watchdog restarts, one for each WATCHDOG event
 10  CGP_ISSUED                  call-graph fills sent on AR
 11  CGP_USED                    first fetch hits on lines that a call-graph fill
-                                brought in
+                                brought in, and demand misses or run-ahead
+                                requests that find a call-graph fill already
+                                sent on AR for their line; at most one a cycle
 === =========================== ===================================================
 
 A read of CNT_n_LO returns bits 31:0 and, in the same setup cycle, copies bits
@@ -649,3 +656,58 @@ A CNT_CLEAR write in the access phase of cycle a zeroes the chosen counters
 and their shadows at the edge that ends cycle a. Events presented before
 cycle a that are not yet counted are discarded, and events from cycle a on
 are counted.
+
+Call-graph prefetcher unit
+--------------------------
+
+The unit bench drives ``wh_cgp`` alone. Its parameters are ``CFG`` and the
+type ``line_req_t`` (``wh_line_req_t``). Every port is synchronous to
+``clk``, and the behaviour behind them is given in the microarchitecture
+notes, section Call-graph prefetcher.
+
+================ ====== ================= ===========================================
+Port             Dir    Type              Use
+================ ====== ================= ===========================================
+clk              in     logic             clock
+rst_n            in     logic             asynchronous reset, active low
+enable           in     logic             CGP_EN; low empties the walker and issues
+                                          nothing, learning goes on
+fence_i          in     logic             FENCE.I, empties the walker
+flush            in     wh_flush_t        a flush with ``valid`` and ``all`` set
+                                          empties the walker, any other is ignored
+lookahead        in     [3:0]             CGP_LOOKAHEAD.DIST
+call_pred_valid  in     logic             a call predicted at P3
+call_pred        in     wh_call_pred_t    its site, callee and return address
+train_valid      in     logic             a retired block
+train_ready      out    logic             always high
+train            in     wh_train_t        the retired block
+cgp_valid        out    logic             a line request
+cgp_ready        in     logic             the I-cache takes it
+cgp_req          out    line_req_t        line address, ``prefetch`` set
+cgp_ev           in     wh_cgp_events_t   issued, used and unused events
+throttle_window  in     [15:0]            THR_WINDOW.WINDOW
+throttle_hi      in     [15:0]            THR_LEVEL.HI
+throttle_lo      in     [15:0]            THR_LEVEL.LO
+pf_cap_setting   in     [4:0]             PF_CAP.CAP
+pf_cap           out    [4:0]             MSHRs open to the prefetch class
+================ ====== ================= ===========================================
+
+The figures a bench needs are:
+
+=================================== ================ ================
+Figure                              Large            Small
+=================================== ================ ================
+table rows x ways                   512 x 4          128 x 4
+set bits of the call-site address   9:1              7:1
+lookahead distance maximum, trail   8                4
+lookahead stack                     8                4
+footprint queue                     8                8
+learning frames                     8                8
+learning record queue               4                4
+calls a placeholder absorbs         16               16
+aging of useful bits                1 miss in 8      1 miss in 8
+reset sweep                         512 cycles       128 cycles
+=================================== ================ ================
+
+A request stays on ``cgp_req`` until taken, unless the walker is emptied.
+Lines of one footprint are sent lowest first, and footprints in walk order.
