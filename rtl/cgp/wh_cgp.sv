@@ -1,30 +1,28 @@
-// Call-graph prefetcher: call-site table, RAS lookahead, return-directed queue and line issue.
+// Call-graph prefetcher: call-site table, learning writes, call-tree walker and line issue.
 module wh_cgp
   import wh_pkg::*;
   import wh_cgp_pkg::*;
 #(
     parameter wh_cfg_t CFG = WH_CFG_LARGE,
     parameter type line_req_t = wh_line_req_t,
-    parameter int unsigned ISSUE_DEPTH = 4,
-    parameter int unsigned RET_DEPTH = 4,
+    parameter int unsigned FQ_DEPTH = 8,
     localparam int unsigned CAP_W = 5
 ) (
     input logic clk,
     input logic rst_n,
     input logic enable,
     input logic fence_i,
-    // Only the extent of a flush matters here, not its source or offset.
+    // Only a flush of the whole front end matters here.
     /* verilator lint_off UNUSEDSIGNAL */
     input wh_flush_t flush,
     /* verilator lint_on UNUSEDSIGNAL */
+    input logic [3:0] lookahead,
 
-    // Predicted calls from the BPU at P3
+    // Predicted calls from the BPU at P3, of which the site and callee are used
     input logic call_pred_valid,
+    /* verilator lint_off UNUSEDSIGNAL */
     input wh_call_pred_t call_pred,
-
-    // FTQ fetch handshake
-    input logic fetch_fire,
-    input wh_ftq_ptr_t fetch_ptr,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // Retired blocks from the FTQ
     input logic train_valid,
@@ -53,32 +51,15 @@ module wh_cgp
   localparam int unsigned WAY_W = (WAYS > 1) ? $clog2(WAYS) : 1;
   localparam int unsigned ENTRY_W = $bits(cgp_entry_t);
   localparam int unsigned ROW_W = WAYS * ENTRY_W;
-  localparam int unsigned IQ_W = $clog2(ISSUE_DEPTH + 1);
-  localparam int unsigned RQ_W = $clog2(RET_DEPTH + 1);
+  localparam int unsigned WALK_DEPTH = lookahead_max(CFG);
+  localparam int unsigned FQ_W = $clog2(FQ_DEPTH + 1);
 
   typedef cgp_entry_t [WAYS-1:0] row_t;
-
-  // A return-site footprint and the block of the call that predicted it
-  typedef struct packed {
-    wh_ftq_ptr_t ptr;
-    cgp_fp_req_t req;
-  } ret_wait_t;
-
-  // Each takes the bits of the site it needs.
-  /* verilator lint_off UNUSEDSIGNAL */
-  function automatic logic [SET_W-1:0] index_of(logic [VA_W-2:0] site);
-    return site[SET_W-1:0];
-  endfunction
-
-  function automatic logic [CGP_TAG_W-1:0] tag_of(logic [VA_W-2:0] site);
-    return site[SET_W+:CGP_TAG_W] ^ site[VA_W-2-:CGP_TAG_W];
-  endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
 
   logic flush_all;
   logic clear;
 
-  // A backend redirect changes privilege, so nothing requested before it is
+  // A backend redirect changes privilege, so nothing walked before it is
   // sent after it.
   assign flush_all = flush.valid && flush.all;
   assign clear = fence_i || flush_all || !enable;
@@ -107,16 +88,20 @@ module wh_cgp
   // LEARNING
   // ---------------------------------------------------------------------------
   logic op_valid;
+  logic op_full;
   logic op_pop;
   cgp_learn_t op;
 
-  wh_cgp_learn u_learn (
+  wh_cgp_learn #(
+      .SET_W(SET_W)
+  ) u_learn (
       .clk(clk),
       .rst_n(rst_n),
       .train_valid(train_valid),
       .train_ready(train_ready),
       .train(train),
       .op_valid(op_valid),
+      .op_full(op_full),
       .op_pop(op_pop),
       .op(op)
   );
@@ -124,21 +109,21 @@ module wh_cgp
   // ---------------------------------------------------------------------------
   // TABLE PORT
   // ---------------------------------------------------------------------------
-  // One access per cycle: the sweep, then a lookahead read, then a pending
-  // learning write, then a learning read. A learning op reads its row, builds
-  // the new row in the next cycle and writes it only when it differs, so one
-  // op is in flight at a time.
-  logic la_q;
-  wh_call_pred_t la_call_q;
-  logic la_cmp_q;
-  wh_call_pred_t la_cmp_call_q;
+  // One access per cycle: the sweep, the walker's read, a pending learning
+  // write, then a learning read. A full record queue puts learning ahead of
+  // the walker. A learning op reads its row, builds the new row in the next
+  // cycle and writes it only when it differs, so one op is in flight at a
+  // time and no read passes a write to its set.
+  logic walk_rd_req;
+  logic [SET_W-1:0] walk_rd_set;
+  logic walk_grant;
   logic lr_cmp_q;
   cgp_learn_t lr_op_q;
   logic wr_pend_q;
   logic [SET_W-1:0] wr_row_q;
   row_t wr_data_q;
 
-  logic port_read_la;
+  logic learn_first;
   logic port_write;
   logic port_read_lr;
   logic ram_req;
@@ -148,23 +133,24 @@ module wh_cgp
   logic [ROW_W-1:0] ram_rdata;
   row_t rd_row;
 
-  assign port_read_la = !sweep_q && la_q;
-  assign port_write = !sweep_q && !la_q && wr_pend_q;
-  assign port_read_lr = !sweep_q && !la_q && !wr_pend_q && !lr_cmp_q && op_valid;
+  assign learn_first = op_full || !walk_rd_req;
+  assign port_write = !sweep_q && wr_pend_q && learn_first;
+  assign port_read_lr = !sweep_q && !wr_pend_q && !lr_cmp_q && op_valid && learn_first;
+  assign walk_grant = !sweep_q && walk_rd_req && !port_write && !port_read_lr;
   assign op_pop = port_read_lr;
 
   always_comb begin
-    ram_req = sweep_q || port_read_la || port_write || port_read_lr;
+    ram_req = sweep_q || walk_grant || port_write || port_read_lr;
     ram_we = sweep_q || port_write;
     ram_wdata = sweep_q ? '0 : wr_data_q;
     if (sweep_q) begin
       ram_addr = sweep_row_q;
-    end else if (la_q) begin
-      ram_addr = index_of(la_call_q.site[VA_W-1:1]);
-    end else if (wr_pend_q) begin
+    end else if (walk_grant) begin
+      ram_addr = walk_rd_set;
+    end else if (port_write) begin
       ram_addr = wr_row_q;
     end else begin
-      ram_addr = index_of(op.site);
+      ram_addr = op.site[SET_W-1:0];
     end
   end
 
@@ -185,29 +171,48 @@ module wh_cgp
   // ---------------------------------------------------------------------------
   // LEARNING UPDATE
   // ---------------------------------------------------------------------------
-  // A callee footprint allocates on a miss. A return-site footprint allocates
-  // only when it holds a line. The victim is an invalid way, else one picked
-  // by a free-running LFSR.
+  // A hit rewrites its way and marks it useful. A miss allocates an invalid
+  // way, else one that is not useful. With every way useful it allocates
+  // nothing, and one such miss in eight clears the useful bit of a way
+  // picked by the LFSR, so that a set holding more recurring call sites than
+  // ways keeps a stable subset resident.
   logic [7:0] lfsr_q;
+  logic [CGP_TAG_W-1:0] lr_tag;
   logic [WAYS-1:0] lr_hit;
   logic [WAY_W-1:0] lr_hit_way;
   logic [WAYS-1:0] lr_free;
+  logic [WAYS-1:0] lr_spare;
   logic [WAY_W-1:0] lr_free_way;
+  logic lr_found;
   logic [WAY_W-1:0] lr_way;
-  logic lr_alloc;
-  cgp_entry_t lr_old;
+  logic lr_age;
+  logic [WAY_W-1:0] lr_age_way;
   cgp_entry_t lr_new;
   row_t lr_row;
   logic lr_change;
 
+  assign lr_tag = link_of(lr_op_q.site, SET_W).tag;
+  assign lr_age_way = WAY_W'(lfsr_q[7:3]);
+
   always_comb begin
     lr_hit_way = '0;
-    lr_free_way = WAY_W'(lfsr_q);
+    lr_free_way = '0;
+    lr_found = 1'b0;
     for (int w = WAYS - 1; w >= 0; w--) begin
-      lr_hit[w]  = rd_row[w].valid && rd_row[w].tag == tag_of(lr_op_q.site);
+      lr_hit[w]   = rd_row[w].valid && rd_row[w].tag == lr_tag;
       lr_free[w] = !rd_row[w].valid;
+      lr_spare[w] = !rd_row[w].useful;
+    end
+    for (int w = WAYS - 1; w >= 0; w--) begin
+      if (lr_spare[w]) begin
+        lr_free_way = WAY_W'(w);
+        lr_found = 1'b1;
+      end
+    end
+    for (int w = WAYS - 1; w >= 0; w--) begin
       if (lr_free[w]) begin
         lr_free_way = WAY_W'(w);
+        lr_found = 1'b1;
       end
     end
     for (int w = 0; w < WAYS; w++) begin
@@ -219,25 +224,23 @@ module wh_cgp
 
   always_comb begin
     lr_way = (|lr_hit) ? lr_hit_way : lr_free_way;
-    lr_alloc = !(|lr_hit) && (!lr_op_q.ret_site || lr_op_q.fp != '0);
-    lr_old = rd_row[lr_way];
-    lr_new = lr_old;
-    if (!(|lr_hit)) begin
-      lr_new.valid = 1'b1;
-      lr_new.tag = tag_of(lr_op_q.site);
-      lr_new.callee = lr_op_q.callee;
-      lr_new.callee_fp = '0;
-      lr_new.ret_fp = '0;
-    end
-    if (lr_op_q.ret_site) begin
-      lr_new.ret_fp = lr_op_q.fp;
-    end else begin
-      lr_new.callee = lr_op_q.callee;
-      lr_new.callee_fp = lr_op_q.fp;
-    end
+    lr_age = !(|lr_hit) && !lr_found && (lfsr_q[2:0] == 3'd0);
+    lr_new.valid = 1'b1;
+    lr_new.useful = 1'b1;
+    lr_new.tag = lr_tag;
+    lr_new.callee = lr_op_q.callee;
+    lr_new.ret_line = lr_op_q.ret_line;
+    lr_new.callee_fp = lr_op_q.callee_fp;
+    lr_new.ret_fp = lr_op_q.ret_fp;
+    lr_new.child = lr_op_q.child;
+    lr_new.sibling = lr_op_q.sibling;
     lr_row = rd_row;
-    lr_row[lr_way] = lr_new;
-    lr_change = ((|lr_hit) || lr_alloc) && (lr_new != lr_old);
+    if ((|lr_hit) || lr_found) begin
+      lr_row[lr_way] = lr_new;
+    end else if (lr_age) begin
+      lr_row[lr_age_way].useful = 1'b0;
+    end
+    lr_change = lr_row != rd_row;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -261,147 +264,52 @@ module wh_cgp
       lr_op_q <= op;
     end
     if (lr_cmp_q) begin
-      wr_row_q  <= index_of(lr_op_q.site);
+      wr_row_q  <= lr_op_q.site[SET_W-1:0];
       wr_data_q <= lr_row;
     end
   end
 
   // ---------------------------------------------------------------------------
-  // RAS LOOKAHEAD
+  // WALKER
   // ---------------------------------------------------------------------------
-  // A predicted call is registered, reads its row in the next cycle and is
-  // compared in the one after. A hit whose learned callee is the predicted
-  // one requests the callee footprint, and the return-site footprint waits
-  // for fetch to reach the callee.
-  logic la_kill_q;
-  logic la_kill_cmp;
-  logic [WAYS-1:0] la_hit;
-  vline_t la_callee;
-  footprint_t la_callee_fp;
-  footprint_t la_ret_fp;
-  logic la_any;
-  logic callee_push;
-  logic ret_push;
-  cgp_fp_req_t callee_req;
-  ret_wait_t ret_req;
+  logic [FQ_W-1:0] fq_cnt_q;
+  logic [FQ_W-1:0] fq_free;
+  logic [1:0] fq_push;
+  cgp_fp_req_t [1:0] fq_data;
 
-  function automatic logic ptr_flushed(logic valid, logic all, wh_ftq_ptr_t first, wh_ftq_ptr_t p);
-    return valid && (all || !ftq_older(p, first));
-  endfunction
+  assign fq_free = FQ_W'(FQ_DEPTH) - fq_cnt_q;
 
-  assign la_kill_q   = clear || ptr_flushed(flush.valid, flush.all, flush.ptr, la_call_q.ptr);
-  assign la_kill_cmp = clear || ptr_flushed(flush.valid, flush.all, flush.ptr, la_cmp_call_q.ptr);
-
-  always_comb begin
-    la_callee = '0;
-    la_callee_fp = '0;
-    la_ret_fp = '0;
-    for (int w = 0; w < WAYS; w++) begin
-      la_hit[w] = rd_row[w].valid && rd_row[w].tag == tag_of(la_cmp_call_q.site[VA_W-1:1]);
-      if (la_hit[w]) begin
-        la_callee = rd_row[w].callee;
-        la_callee_fp = rd_row[w].callee_fp;
-        la_ret_fp = rd_row[w].ret_fp;
-      end
-    end
-    la_any = la_cmp_q && !la_kill_cmp && (|la_hit);
-    callee_req.base = line_of(la_cmp_call_q.callee);
-    callee_req.fp = la_callee_fp;
-    ret_req.ptr = la_cmp_call_q.ptr;
-    ret_req.req.base = line_of(la_cmp_call_q.ret_addr);
-    ret_req.req.fp = la_ret_fp;
-    callee_push = la_any && (la_callee == line_of(la_cmp_call_q.callee))
-               && (la_callee_fp != '0);
-    ret_push = la_any && (la_ret_fp != '0);
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      la_q <= 1'b0;
-      la_cmp_q <= 1'b0;
-    end else begin
-      la_q <= call_pred_valid && !clear && !sweep_q && !ptr_flushed(flush.valid, flush.all, flush.ptr, call_pred.ptr);
-      la_cmp_q <= port_read_la && !la_kill_q;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (call_pred_valid) begin
-      la_call_q <= call_pred;
-    end
-    if (port_read_la) begin
-      la_cmp_call_q <= la_call_q;
-    end
-  end
+  wh_cgp_walk #(
+      .WAYS(WAYS),
+      .SET_W(SET_W),
+      .DEPTH(WALK_DEPTH),
+      .FQ_CNT_W(FQ_W)
+  ) u_walk (
+      .clk(clk),
+      .rst_n(rst_n),
+      .clear(clear),
+      .active(!sweep_q),
+      .lookahead(lookahead),
+      .call_pred_valid(call_pred_valid),
+      .call_site(call_pred.site[VA_W-1:1]),
+      .call_callee(line_of(call_pred.callee)),
+      .rd_req(walk_rd_req),
+      .rd_set(walk_rd_set),
+      .rd_grant(walk_grant),
+      .rd_row(rd_row),
+      .fq_free(fq_free),
+      .fq_push(fq_push),
+      .fq_data(fq_data)
+  );
 
   // ---------------------------------------------------------------------------
-  // RETURN-DIRECTED QUEUE
+  // FOOTPRINT QUEUE
   // ---------------------------------------------------------------------------
-  // Entries are in program order, so a partial flush removes a tail. The
-  // head leaves once fetch takes a block younger than its call's block.
-  ret_wait_t [RET_DEPTH-1:0] rq_q;
-  logic [RQ_W-1:0] rq_cnt_q;
-  logic [RET_DEPTH-1:0] rq_keep;
-  logic [RQ_W-1:0] rq_kept;
-  logic rq_fire;
-  logic rq_pop;
-  logic rq_room;
-  logic [RQ_W-1:0] rq_base;
-
-  // An entry stays only behind kept entries. A call whose block has long
-  // been fetched can carry a pointer that aliases after the FTQ wraps, and
-  // then compares as younger than the flush while an older entry does not.
-  always_comb begin
-    rq_kept = '0;
-    for (int i = 0; i < RET_DEPTH; i++) begin
-      rq_keep[i] = (RQ_W'(i) < rq_cnt_q) && !ptr_flushed(flush.valid, flush.all, flush.ptr, rq_q[i].ptr);
-      if (i > 0) begin
-        rq_keep[i] = rq_keep[i] && rq_keep[i-1];
-      end
-      rq_kept = rq_kept + RQ_W'(rq_keep[i]);
-    end
-  end
-
-  assign rq_fire = rq_keep[0] && fetch_fire && ftq_older(rq_q[0].ptr, fetch_ptr);
-  assign rq_base = rq_kept - RQ_W'(rq_pop);
-  assign rq_room = 32'(rq_base) < RET_DEPTH;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rq_cnt_q <= '0;
-    end else if (clear) begin
-      rq_cnt_q <= '0;
-    end else begin
-      rq_cnt_q <= rq_base + RQ_W'(ret_push && rq_room);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (rq_pop) begin
-      for (int i = 0; i < RET_DEPTH - 1; i++) begin
-        rq_q[i] <= rq_q[i+1];
-      end
-    end
-    if (ret_push && rq_room) begin
-      rq_q[rq_base[RQ_W-2:0]] <= ret_req;
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // ISSUE QUEUE
-  // ---------------------------------------------------------------------------
-  // A callee footprint goes first; a return-site footprint that fires in the
-  // same cycle stays at the head of its queue for a cycle. A footprint that
-  // finds the issue queue full is dropped. The line sent to the I-cache comes
-  // from a register, because its address drives the I-cache's filter and
-  // probe read in the same cycle.
-  cgp_fp_req_t [ISSUE_DEPTH-1:0] iq_q;
-  logic [IQ_W-1:0] iq_cnt_q;
-  logic iq_push;
-  cgp_fp_req_t iq_in;
-  logic iq_done;
-  logic [IQ_W-1:0] iq_base;
-  logic iq_room;
+  // The line sent to the I-cache comes from a register, because its address
+  // drives the I-cache's filter and probe read in the same cycle.
+  cgp_fp_req_t [FQ_DEPTH-1:0] fq_q;
+  logic fq_done;
+  logic [FQ_W-1:0] fq_base;
   logic [FP_OFF_W-1:0] pick;
   footprint_t head_left;
   logic take_line;
@@ -411,16 +319,16 @@ module wh_cgp
   always_comb begin
     pick = '0;
     for (int b = FP_LINES - 1; b >= 0; b--) begin
-      if (iq_q[0].fp[b]) begin
+      if (fq_q[0].fp[b]) begin
         pick = FP_OFF_W'(b);
       end
     end
-    head_left = iq_q[0].fp;
+    head_left = fq_q[0].fp;
     head_left[pick] = 1'b0;
   end
 
-  assign take_line = (iq_cnt_q != '0) && (!out_valid_q || cgp_ready);
-  assign iq_done = take_line && (head_left == '0);
+  assign take_line = (fq_cnt_q != '0) && (!out_valid_q || cgp_ready);
+  assign fq_done = take_line && (head_left == '0);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -436,7 +344,7 @@ module wh_cgp
 
   always_ff @(posedge clk) begin
     if (take_line) begin
-      out_va_q <= {iq_q[0].base + vline_t'(pick), {LINE_OFF_W{1'b0}}};
+      out_va_q <= {fq_q[0].base + vline_t'(pick), {LINE_OFF_W{1'b0}}};
     end
   end
 
@@ -444,32 +352,32 @@ module wh_cgp
   assign cgp_req.va = out_va_q;
   assign cgp_req.prefetch = 1'b1;
 
-  assign iq_base = iq_cnt_q - IQ_W'(iq_done);
-  assign iq_room = 32'(iq_base) < ISSUE_DEPTH;
-  assign rq_pop = rq_fire && !callee_push && iq_room;
-  assign iq_push = (callee_push || rq_pop) && iq_room;
-  assign iq_in = callee_push ? callee_req : rq_q[0].req;
+  // The walker pushes only into room it saw, so the pushes always fit.
+  assign fq_base = fq_cnt_q - FQ_W'(fq_done);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      iq_cnt_q <= '0;
+      fq_cnt_q <= '0;
     end else if (clear) begin
-      iq_cnt_q <= '0;
+      fq_cnt_q <= '0;
     end else begin
-      iq_cnt_q <= iq_base + IQ_W'(iq_push);
+      fq_cnt_q <= fq_base + FQ_W'(fq_push[0]) + FQ_W'(fq_push[1]);
     end
   end
 
   always_ff @(posedge clk) begin
-    if (iq_done) begin
-      for (int i = 0; i < ISSUE_DEPTH - 1; i++) begin
-        iq_q[i] <= iq_q[i+1];
+    if (fq_done) begin
+      for (int i = 0; i < FQ_DEPTH - 1; i++) begin
+        fq_q[i] <= fq_q[i+1];
       end
     end else if (take_line) begin
-      iq_q[0].fp <= head_left;
+      fq_q[0].fp <= head_left;
     end
-    if (iq_push) begin
-      iq_q[iq_base[IQ_W-2:0]] <= iq_in;
+    if (fq_push[0]) begin
+      fq_q[fq_base[FQ_W-2:0]] <= fq_data[0];
+    end
+    if (fq_push[1]) begin
+      fq_q[fq_base[FQ_W-2:0]+(FQ_W-1)'(fq_push[0])] <= fq_data[1];
     end
   end
 
@@ -499,10 +407,10 @@ module wh_cgp
   assign in_reset = !rst_n;
 
   initial begin
-    assert (SETS * WAYS == CFG.cgp_entries && (1 << SET_W) == SETS)
+    assert (SETS * WAYS == CFG.cgp_entries && (1 << SET_W) == SETS && SET_W <= LINK_SET_W)
     else $error("call-graph table size must be a power-of-two number of rows");
-    assert (ISSUE_DEPTH == (1 << (IQ_W - 1)) && RET_DEPTH == (1 << (RQ_W - 1)))
-    else $error("queue depths must be powers of two");
+    assert (FQ_DEPTH == (1 << (FQ_W - 1)))
+    else $error("footprint queue depth must be a power of two");
   end
 
   a_req_stable :
@@ -512,19 +420,18 @@ module wh_cgp
   assert property (@(posedge clk) disable iff (in_reset)
     cgp_valid |-> cgp_req.va[LINE_OFF_W-1:0] == '0 && cgp_req.prefetch);
   a_head_has_lines :
-  assert property (@(posedge clk) disable iff (in_reset) iq_cnt_q != '0 |-> iq_q[0].fp != '0);
+  assert property (@(posedge clk) disable iff (in_reset) fq_cnt_q != '0 |-> fq_q[0].fp != '0);
   a_one_access :
   assert property (@(posedge clk) disable iff (in_reset)
-    $onehot0({sweep_q, port_read_la, port_write, port_read_lr}));
-  a_no_write_in_read :
-  assert property (@(posedge clk) disable iff (in_reset) ram_we |-> !port_read_la);
-  a_issue_bound :
-  assert property (@(posedge clk) disable iff (in_reset) 32'(iq_cnt_q) <= ISSUE_DEPTH);
-  a_ret_bound :
-  assert property (@(posedge clk) disable iff (in_reset) 32'(rq_cnt_q) <= RET_DEPTH);
-  a_kept_prefix :
+    $onehot0({sweep_q, walk_grant, port_write, port_read_lr}));
+  a_fq_bound :
+  assert property (@(posedge clk) disable iff (in_reset) 32'(fq_cnt_q) <= FQ_DEPTH);
+  a_fq_fits :
   assert property (@(posedge clk) disable iff (in_reset)
-    (rq_keep & (rq_keep + 1'b1)) == '0);
+    32'(fq_base) + 32'(fq_push[0]) + 32'(fq_push[1]) <= FQ_DEPTH);
+  a_push_has_lines :
+  assert property (@(posedge clk) disable iff (in_reset)
+    (fq_push[0] -> fq_data[0].fp != '0) && (fq_push[1] -> fq_data[1].fp != '0));
   a_disabled_quiet :
   assert property (@(posedge clk) disable iff (in_reset) !enable |-> !cgp_valid);
 `endif

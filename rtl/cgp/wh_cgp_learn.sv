@@ -1,8 +1,9 @@
-// Call-graph footprint learning from the stream of retired blocks.
+// Call-site learning from the stream of retired blocks, one complete record per call site.
 module wh_cgp_learn
   import wh_pkg::*;
   import wh_cgp_pkg::*;
 #(
+    parameter  int unsigned SET_W       = 9,
     parameter  int unsigned STACK_DEPTH = 8,
     parameter  int unsigned QUEUE_DEPTH = 4,
     localparam int unsigned SP_W        = $clog2(STACK_DEPTH + 1),
@@ -19,8 +20,9 @@ module wh_cgp_learn
     input wh_train_t train,
     /* verilator lint_on UNUSEDSIGNAL */
 
-    // Footprints to write into the table
+    // Records to write into the table
     output logic op_valid,
+    output logic op_full,
     input logic op_pop,
     output cgp_learn_t op
 );
@@ -29,14 +31,22 @@ module wh_cgp_learn
     END_NONE,
     END_CALL,
     END_RET,
-    END_OTHER  // co-routine return: the frame is lost
+    END_OTHER  // co-routine return: every frame is lost
   } end_e;
 
-  // One open frame of the commit-side call stack
+  typedef enum logic [1:0] {
+    SEG_NONE,
+    SEG_CALLEE,  // callee footprint of the top frame
+    SEG_RET      // return-site footprint of the pending record
+  } seg_e;
+
+  // An open call of the commit-side stack
   typedef struct packed {
-    logic [VA_W-2:0] site;
+    site_t site;
     vline_t callee;
     vline_t ret_line;
+    footprint_t callee_fp;
+    cgp_link_t child;
   } frame_t;
 
   // ---------------------------------------------------------------------------
@@ -93,10 +103,7 @@ module wh_cgp_learn
   // ---------------------------------------------------------------------------
   // LINES TOUCHED
   // ---------------------------------------------------------------------------
-  logic seg_valid_q;
-  logic seg_ret_q;
-  logic [VA_W-2:0] seg_site_q;
-  vline_t seg_callee_q;
+  seg_e seg_q;
   vline_t seg_base_q;
   footprint_t seg_fp_q;
 
@@ -104,6 +111,7 @@ module wh_cgp_learn
   vline_t first_dist;
   vline_t last_dist;
   footprint_t blk_fp;
+  footprint_t seg_now;
 
   assign blk_last = t_start_q + VA_W'(t_len_q) - VA_W'(1);
   assign first_dist = line_of(t_start_q) - seg_base_q;
@@ -123,51 +131,91 @@ module wh_cgp_learn
     end
   end
 
+  // The block that ends a segment still belongs to it.
+  assign seg_now = seg_fp_q | blk_fp;
+
   // ---------------------------------------------------------------------------
-  // FRAMES
+  // FRAMES AND THE PENDING RECORD
   // ---------------------------------------------------------------------------
   // The stack keeps the newest STACK_DEPTH calls. A deeper call drops the
-  // oldest frame, and a return past the bottom opens no frame.
+  // oldest frame, and a return past the bottom pops nothing.
   frame_t [STACK_DEPTH-1:0] stack_q;
   logic [SP_W-1:0] sp_q;
+  logic pend_q;
+  frame_t pend_frame_q;
+
   frame_t top;
+  frame_t top_closed;
   frame_t pushed;
-  logic seg_end;
+  cgp_link_t pushed_link;
+  logic is_call;
+  logic is_ret;
   logic ret_ok;
+  logic emit;
+  cgp_learn_t fresh;
+
+  assign is_call = t_valid_q && (t_end_q == END_CALL);
+  assign is_ret = t_valid_q && (t_end_q == END_RET);
 
   // Blocks start on a parcel and transfers sit on parcels, so bit 0 of both
   // is zero.
-  assign pushed.site = t_start_q[VA_W-1:1] + (VA_W - 1)'(t_parcel_q);
+  assign pushed.site = t_start_q[VA_W-1:1] + SITE_W'(t_parcel_q);
   assign pushed.callee = line_of(t_target_q);
   assign pushed.ret_line = line_of(t_start_q + VA_W'(t_len_q));
-  assign top = stack_q[0];
-  assign seg_end = t_valid_q && (t_end_q != END_NONE);
+  assign pushed.callee_fp = '0;
+  assign pushed.child = '0;
+  assign pushed_link = link_of(pushed.site, SET_W);
+
+  // The top frame's callee segment closes at its first call or its return.
+  always_comb begin
+    top = stack_q[0];
+    top_closed = top;
+    if (seg_q == SEG_CALLEE) begin
+      top_closed.callee_fp = seg_now;
+      top_closed.child = is_call ? pushed_link : '0;
+    end
+  end
+
   assign ret_ok = (sp_q != '0) && (line_of(t_target_q) == top.ret_line);
+
+  // A call or a return completes the pending record.
+  assign emit = (is_call || is_ret) && pend_q && (seg_q == SEG_RET);
+
+  always_comb begin
+    fresh.site = pend_frame_q.site;
+    fresh.callee = pend_frame_q.callee;
+    fresh.ret_line = pend_frame_q.ret_line;
+    fresh.callee_fp = pend_frame_q.callee_fp;
+    fresh.child = pend_frame_q.child;
+    fresh.ret_fp = seg_now;
+    fresh.sibling = is_call ? pushed_link : '0;
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sp_q <= '0;
-      seg_valid_q <= 1'b0;
-      seg_ret_q <= 1'b0;
+      pend_q <= 1'b0;
+      seg_q <= SEG_NONE;
     end else if (t_valid_q) begin
       case (t_end_q)
         END_CALL: begin
           if (32'(sp_q) < STACK_DEPTH) begin
             sp_q <= sp_q + SP_W'(1);
           end
-          seg_valid_q <= 1'b1;
-          seg_ret_q <= 1'b0;
+          pend_q <= 1'b0;
+          seg_q  <= SEG_CALLEE;
         end
         END_RET: begin
           if (sp_q != '0) begin
             sp_q <= sp_q - SP_W'(1);
           end
-          seg_valid_q <= ret_ok;
-          seg_ret_q <= 1'b1;
+          pend_q <= ret_ok;
+          seg_q  <= ret_ok ? SEG_RET : SEG_NONE;
         end
         END_OTHER: begin
-          sp_q <= '0;
-          seg_valid_q <= 1'b0;
+          sp_q   <= '0;
+          pend_q <= 1'b0;
+          seg_q  <= SEG_NONE;
         end
         default: ;
       endcase
@@ -178,12 +226,11 @@ module wh_cgp_learn
     if (t_valid_q) begin
       case (t_end_q)
         END_CALL: begin
-          for (int i = STACK_DEPTH - 1; i > 0; i--) begin
+          for (int i = STACK_DEPTH - 1; i > 1; i--) begin
             stack_q[i] <= stack_q[i-1];
           end
+          stack_q[1] <= top_closed;
           stack_q[0] <= pushed;
-          seg_site_q <= pushed.site;
-          seg_callee_q <= pushed.callee;
           seg_base_q <= pushed.callee;
           seg_fp_q <= '0;
         end
@@ -191,45 +238,36 @@ module wh_cgp_learn
           for (int i = 0; i < STACK_DEPTH - 1; i++) begin
             stack_q[i] <= stack_q[i+1];
           end
-          seg_site_q <= top.site;
-          seg_callee_q <= top.callee;
+          pend_frame_q <= top_closed;
           seg_base_q <= top.ret_line;
           seg_fp_q <= '0;
         end
         END_OTHER: seg_fp_q <= '0;
-        default: seg_fp_q <= seg_fp_q | blk_fp;
+        default: seg_fp_q <= seg_now;
       endcase
     end
   end
 
   // ---------------------------------------------------------------------------
-  // OUTPUT QUEUE
+  // RECORD QUEUE
   // ---------------------------------------------------------------------------
-  // The block that ends a frame still belongs to it.
   cgp_learn_t [QUEUE_DEPTH-1:0] q_q;
   logic [QCNT_W-1:0] q_cnt_q;
-  logic push;
   logic [QCNT_W-1:0] q_cnt_pop;
-  cgp_learn_t fresh;
   logic lost;
 
-  assign fresh.ret_site = seg_ret_q;
-  assign fresh.site = seg_site_q;
-  assign fresh.callee = seg_callee_q;
-  assign fresh.fp = seg_fp_q | blk_fp;
-
-  assign push = seg_end && seg_valid_q;
   assign op_valid = q_cnt_q != '0;
+  assign op_full = 32'(q_cnt_q) == QUEUE_DEPTH;
   assign op = q_q[0];
   assign q_cnt_pop = q_cnt_q - QCNT_W'(op_pop);
-  // Learning is a hint, so a frame that finds the queue full is not learned.
-  assign lost = push && (32'(q_cnt_pop) == QUEUE_DEPTH);
+  // Learning is a hint, so a record that finds the queue full is dropped.
+  assign lost = emit && (32'(q_cnt_pop) == QUEUE_DEPTH);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       q_cnt_q <= '0;
     end else begin
-      q_cnt_q <= q_cnt_pop + QCNT_W'(push && !lost);
+      q_cnt_q <= q_cnt_pop + QCNT_W'(emit && !lost);
     end
   end
 
@@ -239,7 +277,7 @@ module wh_cgp_learn
         q_q[i] <= q_q[i+1];
       end
     end
-    if (push && !lost) begin
+    if (emit && !lost) begin
       q_q[q_cnt_pop[QCNT_W-2:0]] <= fresh;
     end
   end
@@ -258,6 +296,10 @@ module wh_cgp_learn
   assert property (@(posedge clk) disable iff (in_reset) 32'(q_cnt_q) <= QUEUE_DEPTH);
   a_stack_bound :
   assert property (@(posedge clk) disable iff (in_reset) 32'(sp_q) <= STACK_DEPTH);
+  a_pending_segment :
+  assert property (@(posedge clk) disable iff (in_reset) pend_q |-> seg_q == SEG_RET);
+  a_callee_segment_frame :
+  assert property (@(posedge clk) disable iff (in_reset) seg_q == SEG_CALLEE |-> sp_q != '0);
 `endif
 
 endmodule

@@ -1,4 +1,4 @@
-// Types shared by the call-graph prefetcher's table, learning and queues.
+// Types shared by the call-graph prefetcher's table, learning and walker.
 package wh_cgp_pkg;
   import wh_pkg::*;
 
@@ -6,25 +6,43 @@ package wh_cgp_pkg;
   localparam int unsigned FP_LINES = 8;  // footprint lines from the base line
   localparam int unsigned FP_OFF_W = 3;
   localparam int unsigned CGP_TAG_W = 14;
+  localparam int unsigned LINK_SET_W = 9;  // widest table, small build uses the low bits
+  localparam int unsigned SITE_W = VA_W - 1;  // call-site address without bit 0
+  localparam int unsigned PH_LIMIT = 16;  // calls a trail placeholder absorbs
 
   typedef logic [VLINE_W-1:0] vline_t;
   typedef logic [FP_LINES-1:0] footprint_t;
+  typedef logic [SITE_W-1:0] site_t;
+
+  // A call site named by its table set and tag
+  typedef struct packed {
+    logic valid;
+    logic [LINK_SET_W-1:0] set;
+    logic [CGP_TAG_W-1:0] tag;
+  } cgp_link_t;
 
   // One table entry per call site
   typedef struct packed {
     logic valid;
+    logic useful;
     logic [CGP_TAG_W-1:0] tag;
-    vline_t callee;       // line of the callee entry
+    vline_t callee;         // line of the callee entry
+    vline_t ret_line;       // line of the return address
     footprint_t callee_fp;  // from the callee's first line
-    footprint_t ret_fp;     // from the return site's line
+    footprint_t ret_fp;     // from the return line
+    cgp_link_t child;
+    cgp_link_t sibling;
   } cgp_entry_t;
 
-  // A footprint learned at commit, for one call site
+  // A call site completed at commit, written to the table once
   typedef struct packed {
-    logic ret_site;       // return-site footprint, else callee footprint
-    logic [VA_W-2:0] site;  // call instruction address, bits VA_W-1:1
+    site_t site;
     vline_t callee;
-    footprint_t fp;
+    vline_t ret_line;
+    footprint_t callee_fp;
+    footprint_t ret_fp;
+    cgp_link_t child;
+    cgp_link_t sibling;
   } cgp_learn_t;
 
   // Lines waiting for the I-cache port
@@ -36,6 +54,22 @@ package wh_cgp_pkg;
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic vline_t line_of(logic [VA_W-1:0] va);
     return va[VA_W-1:LINE_OFF_W];
+  endfunction
+
+  // Set and tag of a call site in a table of 2**set_w rows
+  function automatic cgp_link_t link_of(site_t site, int unsigned set_w);
+    cgp_link_t link;
+    link.valid = 1'b1;
+    link.set = site[LINK_SET_W-1:0] & LINK_SET_W'((1 << set_w) - 1);
+    link.tag = site[set_w+:CGP_TAG_W] ^ site[SITE_W-1-:CGP_TAG_W];
+    return link;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Largest lookahead distance, trail and lookahead stack of a build
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic int unsigned lookahead_max(wh_cfg_t cfg);
+    return (cfg.cgp_entries >= 2048) ? 8 : 4;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 

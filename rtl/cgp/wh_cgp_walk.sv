@@ -1,0 +1,350 @@
+// Call-tree walker of the call-graph prefetcher: lookahead stack, trail and footprint requests.
+module wh_cgp_walk
+  import wh_pkg::*;
+  import wh_cgp_pkg::*;
+#(
+    parameter  int unsigned WAYS     = 4,
+    parameter  int unsigned SET_W    = 9,
+    parameter  int unsigned DEPTH    = 8,  // lookahead stack, trail and largest distance
+    parameter  int unsigned FQ_CNT_W = 4,
+    localparam int unsigned CNT_W    = $clog2(DEPTH + 1)
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic clear,   // backend redirect, FENCE.I or disable
+    input logic active,  // table swept and ready
+    input logic [3:0] lookahead,
+
+    // Predicted calls from the BPU at P3
+    input logic call_pred_valid,
+    input site_t call_site,
+    input vline_t call_callee,
+
+    // Table read port
+    output logic rd_req,
+    output logic [SET_W-1:0] rd_set,
+    input logic rd_grant,
+    input cgp_entry_t [WAYS-1:0] rd_row,
+
+    // Footprint queue, up to two pushes a cycle in walk order
+    input logic [FQ_CNT_W-1:0] fq_free,
+    output logic [1:0] fq_push,
+    output cgp_fp_req_t [1:0] fq_data
+);
+
+  typedef enum logic [1:0] {
+    W_IDLE,
+    W_READ,
+    W_CMP,
+    W_POP
+  } walk_e;
+
+  // A call whose return the walker has still to pass
+  typedef struct packed {
+    vline_t ret_line;
+    footprint_t ret_fp;
+    cgp_link_t sibling;
+  } level_t;
+
+  // A visited call site, or a skipped subtree
+  typedef struct packed {
+    logic placeholder;
+    logic [LINK_SET_W-1:0] set;
+    logic [CGP_TAG_W-1:0] tag;
+  } trail_t;
+
+  // ---------------------------------------------------------------------------
+  // PREDICTED CALL
+  // ---------------------------------------------------------------------------
+  // The call is registered before the trail compare, because its address
+  // arrives late from the BPU's last override.
+  logic cp_valid_q;
+  cgp_link_t cp_link_q;
+  vline_t cp_callee_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cp_valid_q <= 1'b0;
+    end else begin
+      cp_valid_q <= call_pred_valid && active && !clear;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (call_pred_valid) begin
+      cp_link_q   <= link_of(call_site, SET_W);
+      cp_callee_q <= call_callee;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // TRAIL COMPARE
+  // ---------------------------------------------------------------------------
+  trail_t [DEPTH-1:0] trail_q;
+  logic [CNT_W-1:0] trail_cnt_q;
+  logic [4:0] absorb_q;
+  logic head_match;
+  logic next_match;
+  logic retire_one;
+  logic retire_two;
+  logic absorb;
+  logic restart;
+
+  function automatic logic same_site(trail_t entry, logic [LINK_SET_W-1:0] set,
+                                     logic [CGP_TAG_W-1:0] tag);
+    return !entry.placeholder && entry.set == set && entry.tag == tag;
+  endfunction
+
+  assign head_match = same_site(trail_q[0], cp_link_q.set, cp_link_q.tag);
+  assign next_match = same_site(trail_q[1], cp_link_q.set, cp_link_q.tag) && (trail_cnt_q > CNT_W'(1));
+
+  always_comb begin
+    retire_one = 1'b0;
+    retire_two = 1'b0;
+    absorb = 1'b0;
+    restart = 1'b0;
+    if (cp_valid_q) begin
+      if (trail_cnt_q == '0) begin
+        restart = 1'b1;
+      end else if (!trail_q[0].placeholder) begin
+        retire_one = head_match;
+        restart = !head_match;
+      end else if (next_match) begin
+        retire_two = 1'b1;
+      end else if (32'(absorb_q) < PH_LIMIT) begin
+        absorb = 1'b1;
+      end else begin
+        restart = 1'b1;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // WALK
+  // ---------------------------------------------------------------------------
+  walk_e st_q;
+  cgp_link_t cur_q;
+  logic start_q;  // cur_q is the call the walk started at
+  vline_t start_callee_q;
+  level_t [DEPTH-1:0] stack_q;
+  logic [CNT_W-1:0] sp_q;
+  logic [CNT_W-1:0] distance;
+
+  logic may_read;
+  logic [WAYS-1:0] way_hit;
+  // The selected entry's valid, useful and tag bits are not needed.
+  /* verilator lint_off UNUSEDSIGNAL */
+  cgp_entry_t entry;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic hit;
+  logic cmp;
+  logic pop;
+  level_t popped;
+  logic push_level;
+  logic trail_push;
+  trail_t trail_in;
+  walk_e st_next;
+  cgp_link_t cur_next;
+
+  assign distance = (32'(lookahead) > DEPTH) ? CNT_W'(DEPTH) : CNT_W'(lookahead);
+  assign may_read = start_q || (trail_cnt_q < distance);
+  assign rd_req = (st_q == W_READ) && may_read && (32'(fq_free) >= 2) && !restart && !clear;
+  assign rd_set = cur_q.set[SET_W-1:0];
+
+  always_comb begin
+    entry = '0;
+    for (int w = 0; w < WAYS; w++) begin
+      way_hit[w] = rd_row[w].valid && rd_row[w].tag == cur_q.tag;
+      if (way_hit[w]) begin
+        entry = rd_row[w];
+      end
+    end
+    hit = (|way_hit) && (!start_q || entry.callee == start_callee_q);
+  end
+
+  assign cmp = st_q == W_CMP;
+  assign pop = (st_q == W_POP) && (sp_q != '0) && (fq_free != '0);
+  assign popped = stack_q[0];
+  assign push_level = cmp && hit && entry.child.valid;
+
+  // A miss leaves one placeholder for however many subtrees it skips.
+  always_comb begin
+    trail_push = 1'b0;
+    trail_in.placeholder = !hit;
+    trail_in.set = cur_q.set;
+    trail_in.tag = cur_q.tag;
+    if (cmp && !start_q) begin
+      trail_push = hit || (trail_cnt_q == '0) || !trail_q[trail_cnt_q-CNT_W'(1)].placeholder;
+    end
+  end
+
+  logic [1:0] fq_want;
+
+  // A restart drops the compare in flight with its footprints.
+  assign fq_push = (restart || clear) ? 2'b00 : fq_want;
+
+  always_comb begin
+    fq_want = '0;
+    fq_data[0].base = entry.callee;
+    fq_data[0].fp = entry.callee_fp;
+    fq_data[1].base = entry.ret_line;
+    fq_data[1].fp = entry.ret_fp;
+    st_next = st_q;
+    cur_next = cur_q;
+    case (st_q)
+      W_READ: begin
+        if (rd_grant) begin
+          st_next = W_CMP;
+        end
+      end
+      W_CMP: begin
+        if (hit) begin
+          fq_want[0] = entry.callee_fp != '0;
+          if (entry.child.valid) begin
+            cur_next = entry.child;
+            st_next  = W_READ;
+          end else begin
+            fq_want[1] = entry.ret_fp != '0;
+            cur_next = entry.sibling;
+            st_next = entry.sibling.valid ? W_READ : W_POP;
+          end
+        end else begin
+          st_next = W_POP;
+        end
+      end
+      W_POP: begin
+        fq_data[0].base = popped.ret_line;
+        fq_data[0].fp = popped.ret_fp;
+        if (sp_q == '0) begin
+          st_next = W_IDLE;
+        end else if (pop) begin
+          fq_want[0] = popped.ret_fp != '0;
+          cur_next = popped.sibling;
+          st_next = popped.sibling.valid ? W_READ : W_POP;
+        end
+      end
+      default: ;
+    endcase
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      st_q <= W_IDLE;
+      start_q <= 1'b0;
+      sp_q <= '0;
+    end else if (clear) begin
+      st_q <= W_IDLE;
+      start_q <= 1'b0;
+      sp_q <= '0;
+    end else if (restart) begin
+      st_q <= W_READ;
+      start_q <= 1'b1;
+      sp_q <= '0;
+    end else begin
+      st_q <= st_next;
+      if (cmp) begin
+        start_q <= 1'b0;
+      end
+      if (push_level) begin
+        sp_q <= (32'(sp_q) < DEPTH) ? sp_q + CNT_W'(1) : sp_q;
+      end else if (pop) begin
+        sp_q <= sp_q - CNT_W'(1);
+      end
+    end
+  end
+
+  // A push onto a full stack drops the bottom entry.
+  always_ff @(posedge clk) begin
+    if (restart) begin
+      cur_q <= cp_link_q;
+      start_callee_q <= cp_callee_q;
+    end else begin
+      cur_q <= cur_next;
+    end
+    if (push_level) begin
+      for (int i = DEPTH - 1; i > 0; i--) begin
+        stack_q[i] <= stack_q[i-1];
+      end
+      stack_q[0].ret_line <= entry.ret_line;
+      stack_q[0].ret_fp <= entry.ret_fp;
+      stack_q[0].sibling <= entry.sibling;
+    end else if (pop) begin
+      for (int i = 0; i < DEPTH - 1; i++) begin
+        stack_q[i] <= stack_q[i+1];
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // TRAIL
+  // ---------------------------------------------------------------------------
+  // Retirement takes the head, the walker's visit joins the tail. A restart
+  // drops both, and the walk's compare in the same cycle is not recorded.
+  logic [CNT_W-1:0] trail_left;
+  logic trail_add;
+
+  assign trail_left = trail_cnt_q - CNT_W'(retire_one) - CNT_W'({retire_two, 1'b0});
+  assign trail_add = trail_push && !restart && (32'(trail_left) < DEPTH);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      trail_cnt_q <= '0;
+      absorb_q <= '0;
+    end else if (clear || restart) begin
+      trail_cnt_q <= '0;
+      absorb_q <= '0;
+    end else begin
+      trail_cnt_q <= trail_left + CNT_W'(trail_add);
+      if (retire_one || retire_two) begin
+        absorb_q <= '0;
+      end else if (absorb) begin
+        absorb_q <= absorb_q + 5'd1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (retire_one) begin
+      for (int i = 0; i < DEPTH - 1; i++) begin
+        trail_q[i] <= trail_q[i+1];
+      end
+    end else if (retire_two) begin
+      for (int i = 0; i < DEPTH - 2; i++) begin
+        trail_q[i] <= trail_q[i+2];
+      end
+    end
+    if (trail_add) begin
+      trail_q[trail_left[CNT_W-2:0]] <= trail_in;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // ASSERTIONS
+  // ---------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  // Reset as seen by the checks, kept apart from the flops' asynchronous reset
+  logic in_reset;
+  assign in_reset = !rst_n;
+
+  initial begin
+    assert (DEPTH == (1 << (CNT_W - 1)))
+    else $error("walker depth must be a power of two");
+  end
+
+  a_trail_bound :
+  assert property (@(posedge clk) disable iff (in_reset) 32'(trail_cnt_q) <= DEPTH);
+  a_stack_bound :
+  assert property (@(posedge clk) disable iff (in_reset) 32'(sp_q) <= DEPTH);
+  a_read_granted_when_asked :
+  assert property (@(posedge clk) disable iff (in_reset) rd_grant |-> rd_req);
+  a_push_has_room :
+  assert property (@(posedge clk) disable iff (in_reset)
+    32'(fq_push[0]) + 32'(fq_push[1]) <= 32'(fq_free));
+  a_one_outcome :
+  assert property (@(posedge clk) disable iff (in_reset)
+    $onehot0({retire_one, retire_two, absorb, restart}));
+  a_cleared_quiet :
+  assert property (@(posedge clk) disable iff (in_reset) clear |-> !rd_req);
+`endif
+
+endmodule
