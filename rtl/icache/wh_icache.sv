@@ -124,6 +124,7 @@ module wh_icache
   logic [NLINE-1:0] inv_lost;
   logic cgp_used;
   logic cgp_unused;
+  logic cgp_merged;
 
   // MSHRs
   logic alloc_valid;
@@ -757,8 +758,36 @@ module wh_icache
   // is sent.
   assign ev_pf_issued = ar_fire && ar_ahead[ar_fire_id];
   assign cgp_ev.issued = ar_fire && ar_pf[ar_fire_id];
-  assign cgp_ev.used = cgp_used;
+  assign cgp_ev.used = cgp_used || cgp_merged;
   assign cgp_ev.unused = cgp_unused;
+
+  // A demand miss that merges into a call-graph fill already sent on AR
+  // counts as a use, because the prefetch came first and its line will be
+  // installed as a demand fill without the call-graph bit. The sent bit is
+  // cleared when the next address is loaded for the MSHR.
+  logic [MSHRS-1:0] cgp_sent_q;
+  logic [NLINE-1:0] merge_cgp;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cgp_sent_q <= '0;
+    end else begin
+      if (ar_load) begin
+        cgp_sent_q[ar_load_id] <= 1'b0;
+      end
+      if (cgp_ev.issued) begin
+        cgp_sent_q[ar_fire_id] <= 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int l = 0; l < NLINE; l++) begin
+      merge_cgp[l] = mg_valid[l] && ar_pf[mg_id[l]] && cgp_sent_q[mg_id[l]] && !ar_pend[mg_id[l]];
+    end
+  end
+
+  assign cgp_merged = |merge_cgp;
 
   // ---------------------------------------------------------------------------
   // ERROR EVENTS

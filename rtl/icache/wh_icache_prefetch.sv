@@ -106,10 +106,30 @@ module wh_icache_prefetch
   assign dm_credit = (free_cnt > inflight) && !dm_starved;
   assign pf_credit = dm_credit && ({1'b0, pf_cnt} + {1'b0, inflight_pf} < {1'b0, cap});
 
-  assign ra_ready = ra_req.prefetch ? pf_credit : dm_credit;
-  assign cgp_ready = !ra_valid && (cgp_req.prefetch ? pf_credit : dm_credit);
+  // Run-ahead and the call-graph port take turns when both can go. A
+  // call-graph request that the cap holds back leaves the turn with run-ahead.
+  logic ra_credit;
+  logic cgp_credit;
+  logic pick_cgp;
+  logic cgp_turn_q;
+
+  assign ra_credit = ra_req.prefetch ? pf_credit : dm_credit;
+  assign cgp_credit = cgp_req.prefetch ? pf_credit : dm_credit;
+  assign pick_cgp = cgp_valid && cgp_credit && (!ra_valid || !ra_credit || cgp_turn_q);
+  assign ra_ready = ra_credit && !pick_cgp;
+  assign cgp_ready = cgp_credit && (!ra_valid || !ra_credit || cgp_turn_q);
   assign take = (ra_valid && ra_ready) || (cgp_valid && cgp_ready);
-  assign req = ra_valid ? ra_req : cgp_req;
+  assign req = pick_cgp ? cgp_req : ra_req;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cgp_turn_q <= 1'b0;
+    end else if (ra_valid && ra_ready && cgp_valid && cgp_credit) begin
+      cgp_turn_q <= 1'b1;
+    end else if (pick_cgp && ra_valid && ra_credit) begin
+      cgp_turn_q <= 1'b0;
+    end
+  end
 
   // Recent-request filter
   logic [FILTER_ENTRIES-1:0] flt_valid_q;
@@ -122,8 +142,8 @@ module wh_icache_prefetch
 
   assign req_line = req.va[VA_W-1:LINE_OFF_W];
 
-  // Both requests are compared and ra_valid picks the result, which keeps the
-  // request mux off the input-to-output path into the ITLB port.
+  // Both requests are compared and the pick chooses the result, which keeps
+  // the request mux off the input-to-output path into the ITLB port.
   always_comb begin
     flt_hit_ra  = 1'b0;
     flt_hit_cgp = 1'b0;
@@ -137,7 +157,7 @@ module wh_icache_prefetch
     end
   end
 
-  assign flt_hit = ra_valid ? flt_hit_ra : flt_hit_cgp;
+  assign flt_hit = pick_cgp ? flt_hit_cgp : flt_hit_ra;
 
   logic go;
   // Requests in flight at a backend flush are dropped, because their fill
