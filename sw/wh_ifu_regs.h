@@ -46,6 +46,9 @@
 #define WH_IFU_THR_LEVEL_HI_MASK      0xffff0000u
 #define WH_IFU_THR_LEVEL_LO_RESET     64u
 #define WH_IFU_THR_LEVEL_HI_RESET     192u
+#define WH_IFU_CGP_LOOKAHEAD          0x028u
+#define WH_IFU_CGP_LOOKAHEAD_MASK     0x0000000fu
+#define WH_IFU_CGP_LOOKAHEAD_RESET    8u
 
 /* Error log */
 #define WH_IFU_ERR_RECORDS            4u

@@ -46,6 +46,7 @@ module wh_regs
   localparam logic [APB_ADDR_W-1:0] OFF_PF_CAP = 12'h01c;
   localparam logic [APB_ADDR_W-1:0] OFF_THR_WINDOW = 12'h020;
   localparam logic [APB_ADDR_W-1:0] OFF_THR_LEVEL = 12'h024;
+  localparam logic [APB_ADDR_W-1:0] OFF_CGP_LOOKAHEAD = 12'h028;
   localparam logic [APB_ADDR_W-1:0] OFF_ERR_STATUS = 12'h040;
   localparam logic [APB_ADDR_W-1:0] OFF_ERR_CMD = 12'h044;
   localparam logic [APB_ADDR_W-1:0] OFF_ERR_DROPPED = 12'h048;
@@ -71,6 +72,7 @@ module wh_regs
     SEL_PF_CAP,
     SEL_THR_WINDOW,
     SEL_THR_LEVEL,
+    SEL_CGP_LOOKAHEAD,
     SEL_ERR_STATUS,
     SEL_ERR_CMD,
     SEL_ERR_DROPPED,
@@ -98,6 +100,7 @@ module wh_regs
   localparam ctrl_t CTRL_RESET = '1;
   localparam logic [15:0] WD_LIMIT_RESET = 16'd1024;
   localparam logic [3:0] UC_ENTER_RESET = 4'd4;
+  localparam logic [3:0] LOOKAHEAD_RESET = 4'd8;
   localparam logic [15:0] THR_WINDOW_RESET = 16'd256;
   localparam logic [15:0] THR_HI_RESET = 16'd192;
   localparam logic [15:0] THR_LO_RESET = 16'd64;
@@ -124,6 +127,7 @@ module wh_regs
   logic [15:0] thr_window_q;
   logic [15:0] thr_hi_q;
   logic [15:0] thr_lo_q;
+  logic [3:0] lookahead_q;
   logic err_irq_q;
 
   // APB transfer state
@@ -182,6 +186,7 @@ module wh_regs
     if (word == word_of(OFF_PF_CAP)) sel = SEL_PF_CAP;
     if (word == word_of(OFF_THR_WINDOW)) sel = SEL_THR_WINDOW;
     if (word == word_of(OFF_THR_LEVEL)) sel = SEL_THR_LEVEL;
+    if (word == word_of(OFF_CGP_LOOKAHEAD)) sel = SEL_CGP_LOOKAHEAD;
     if (word == word_of(OFF_ERR_STATUS)) sel = SEL_ERR_STATUS;
     if (word == word_of(OFF_ERR_CMD)) sel = SEL_ERR_CMD;
     if (word == word_of(OFF_ERR_DROPPED)) sel = SEL_ERR_DROPPED;
@@ -194,7 +199,7 @@ module wh_regs
     end
 
     writable = sel inside {SEL_CTRL, SEL_WD_LIMIT, SEL_UC_ENTER, SEL_PF_CAP, SEL_THR_WINDOW,
-                           SEL_THR_LEVEL, SEL_ERR_CMD, SEL_CNT_CLEAR};
+                           SEL_THR_LEVEL, SEL_CGP_LOOKAHEAD, SEL_ERR_CMD, SEL_CNT_CLEAR};
     decode_err = (sel == SEL_NONE) || (apb_req.pwrite && !writable);
   end
 
@@ -276,6 +281,7 @@ module wh_regs
       SEL_PF_CAP: rdata = 32'(pf_cap_q);
       SEL_THR_WINDOW: rdata = 32'(thr_window_q);
       SEL_THR_LEVEL: rdata = {thr_hi_q, thr_lo_q};
+      SEL_CGP_LOOKAHEAD: rdata = 32'(lookahead_q);
       SEL_ERR_STATUS: rdata = {23'd0, err_overflow, 5'd0, 3'(err_held)};
       SEL_ERR_DROPPED: rdata = err_dropped;
       SEL_ERR_INFO: rdata = {err_head_repeats, 12'd0, err_head_kind};
@@ -331,6 +337,7 @@ module wh_regs
   logic [15:0] thr_window_d;
   logic [15:0] thr_hi_d;
   logic [15:0] thr_lo_d;
+  logic [3:0] lookahead_d;
 
   always_comb begin
     logic [31:0] merged;
@@ -343,6 +350,7 @@ module wh_regs
     thr_window_d = thr_window_q;
     thr_hi_d = thr_hi_q;
     thr_lo_d = thr_lo_q;
+    lookahead_d = lookahead_q;
     merged = '0;
     cap_req = '0;
 
@@ -375,6 +383,10 @@ module wh_regs
         thr_hi_d = merged[31:16];
         thr_lo_d = merged[15:0];
       end
+      SEL_CGP_LOOKAHEAD: begin
+        merged = merge_bytes(32'(lookahead_q), wdata, wstrb);
+        lookahead_d = merged[3:0];
+      end
       default: ;
     endcase
   end
@@ -388,6 +400,7 @@ module wh_regs
       thr_window_q <= THR_WINDOW_RESET;
       thr_hi_q <= THR_HI_RESET;
       thr_lo_q <= THR_LO_RESET;
+      lookahead_q <= LOOKAHEAD_RESET;
       err_irq_q <= 1'b0;
     end else begin
       ctrl_q <= ctrl_d;
@@ -397,6 +410,7 @@ module wh_regs
       thr_window_q <= thr_window_d;
       thr_hi_q <= thr_hi_d;
       thr_lo_q <= thr_lo_d;
+      lookahead_q <= lookahead_d;
       err_irq_q <= (err_held_next != '0) && ctrl_d.irq_en;
     end
   end
@@ -422,6 +436,7 @@ module wh_regs
     settings.throttle_window = thr_window_q;
     settings.throttle_hi = thr_hi_q;
     settings.throttle_lo = thr_lo_q;
+    settings.cgp_lookahead = lookahead_q;
   end
 
   // ---------------------------------------------------------------------------
