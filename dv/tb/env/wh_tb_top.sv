@@ -1,4 +1,6 @@
 // Top level of the front-end testbench.
+`include "wh_tb_cgp_monitor.sv"
+
 module wh_tb_top;
   timeunit 1ns; timeprecision 1ps;
   import wh_pkg::*;
@@ -302,6 +304,7 @@ module wh_tb_top;
     $display("measure: axi_error_beats %0d", env.axi.error_beats);
     $display("measure: walks %0d", env.walker.walks);
     env.apb.report();
+    u_cgp_monitor.report();
     $display("measure: ram_flips %0d", flips);
     $display("checker: %s", env.check.reference.summary());
     env.check.finish(env.apb.check);
@@ -336,6 +339,11 @@ module wh_tb_top;
       redirect_valid && redirect.cause == RD_MISPREDICT && redirect.cfi == CFI_RET);
   cover property (@(posedge clk) disable iff (!rst_n)
       redirect_valid && redirect.cause == RD_REFETCH && commit_valid);
+
+  wh_tb_cgp_monitor u_cgp_monitor (
+      .clk(clk),
+      .rst_n(rst_n)
+  );
 
   bind wh_ifu wh_tb_port_checker #(
       .CFG(CFG)
