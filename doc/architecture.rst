@@ -491,10 +491,10 @@ and run-ahead goes on.
 
 A demand miss to a line that a prefetch-class MSHR holds merges into it, and
 the MSHR becomes a demand fill and leaves the prefetch class. A run-ahead
-request that finds a prefetch-class MSHR for its line is dropped at the MSHR
-match as before, and the MSHR leaves the prefetch class, so that its line is
-installed as a run-ahead line. No two MSHRs ever hold one line, whatever
-their class (an assertion and the MSHR proof check this).
+request for a line that an MSHR holds is dropped at the MSHR match, whatever
+the MSHR's class, so a call-graph fill that run-ahead also wanted keeps its
+class and is counted at the first demand hit. No two MSHRs ever hold one
+line, whatever their class (an assertion and the MSHR proof check this).
 
 Each line carries two bits beside its valid bit. The prefetched bit is set by
 any fill that no demand waited on, and the call-graph bit only by such a fill
@@ -503,14 +503,13 @@ the ``cgp_ev`` events the throttle counts:
 
 * issued, when a prefetch-class fill is sent on AR,
 * used, on the first demand hit on a call-graph line, and when a demand miss
-  or a run-ahead request takes a prefetch-class MSHR out of its class after
-  its address was sent, because the prefetch was then earlier than the
-  demand,
+  merges into a prefetch-class MSHR whose address was sent on AR, because
+  the prefetch was then earlier than the demand,
 * unused, when a call-graph line is evicted or loses its valid bit to a
   parity error before any demand hit.
 
-A prefetch-class MSHR taken out of its class before its address was sent
-counts neither as issued nor as used.
+A merge into a prefetch-class MSHR before its address was sent counts neither
+as issued nor as used.
 
 The used event is one bit a cycle, so two uses in one cycle (both lines of a
 block, or a hit and a merge) count once, and so do two losses. FENCE.I

@@ -263,3 +263,48 @@ got wrong, in the same form as above.
      - The hold ends when an override ends the held block at or before the held offset, through the hold register only, so the fetch-port paths do not change.
      - uopc/uopc_override_held_large, uopc/uopc_override_held_small, uopc/uopc_all_large; loops_large, correlate_large
 
+
+Review of the call-graph prefetcher redesign
+---------------------------------------------
+
+The first call-graph prefetcher requested a callee's footprint when the BPU
+predicted the call, at the moment FTQ run-ahead asked for the same lines, and
+removed 0.1% of the demand misses of the 2,000-function program. The redesign
+walks the learned call tree ahead of the BPU. One reviewer read the
+requirements and the whole plan for this change, and the rows below keep the
+review's numbers.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 36 4 30 25
+
+   * - #
+     - Failing case
+     - Sev
+     - Fix
+     - Covered by
+   * - 21
+     - Block k holds call S. The uBTB predicts it falling through and the BTB overrides at P2. If every flush emptied the walker, S would reach P3 with an empty trail and the walk would restart there, two cycles after run-ahead asked for the callee's line, so the walker would never lead by more than one call.
+     - C
+     - Only a flush with ``all`` set (backend redirect, watchdog), FENCE.I and CGP_EN clear empty the walker. Overrides and predecode redirects are left to the trail compare.
+     - callgraph256_cgp_on_large, callgraph256_miss_reduction_large (measured figures); unit bench cases from the specification are still to be written
+   * - 22
+     - The walker starts at A with the trail [A] and steps to A's child B, trail [A, B]. The BPU then predicts B, which does not match the head A, so the walker restarts at every call.
+     - C
+     - The call the walk starts at is not put on the trail.
+     - callgraph256_cgp_on_large; unit bench cases still to be written
+   * - 23
+     - The program has 2,767 call sites for 2,048 entries, visited in one order every round. Under LRU every over-full set misses every round, each miss stops the walk, and it restarts with no lead.
+     - C
+     - Each entry has a useful bit, set at allocation and by every learning write that finds it. A miss allocates only an invalid or a not-useful way, and about one miss in eight clears one useful bit. A table miss leaves a placeholder on the trail and the walker goes on with the caller's return site and sibling. The placeholder retires the BPU's calls up to the trail entry behind it rather than by return-stack depth, because the prefetcher sees no predicted returns.
+     - callgraph256_cgp_on_large, callgraph256_miss_reduction_large; the bench's miss breakdown
+   * - 24
+     - The walker issues line L at t=0, run-ahead asks for L at t=6, and a demand miss at t=20 merges into the MSHR, which becomes a demand fill with no call-graph bit. The prefetch saved cycles but counted as unused, so the throttle closed.
+     - M
+     - A demand miss that merges into a call-graph MSHR whose address was sent counts as a use for the throttle and CGP_USED. A run-ahead request for a line an MSHR holds is dropped, so the call-graph line keeps its bit and counts at its first hit.
+     - callgraph256_cgp_on_large (used share); icache unit cases for the merge are still to be written
+   * - 25
+     - S calls f, whose first instruction calls X. The learning write that allocates S reads its set, and the one that writes S's child link reads it a cycle later, before the first write lands, and allocates S again.
+     - M
+     - Learning collects every field of a call site in its commit-side frame and writes the entry once. One read-modify-write is in flight at a time, so no read passes a write to its set.
+     - assertion a_one_access; unit bench cases still to be written

@@ -642,9 +642,9 @@ n   Counter                     Counts
 9   WATCHDOG                    watchdog restarts, one for each WATCHDOG event
 10  CGP_ISSUED                  call-graph fills sent on AR
 11  CGP_USED                    first fetch hits on lines that a call-graph fill
-                                brought in, and demand misses or run-ahead
-                                requests that find a call-graph fill already
-                                sent on AR for their line; at most one a cycle
+                                brought in, and demand misses that merge into
+                                a call-graph fill already sent on AR; at most
+                                one a cycle
 === =========================== ===================================================
 
 A read of CNT_n_LO returns bits 31:0 and, in the same setup cycle, copies bits
