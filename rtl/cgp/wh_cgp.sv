@@ -114,6 +114,10 @@ module wh_cgp
   // the walker. A learning op reads its row, builds the new row in the next
   // cycle and writes it only when it differs, so one op is in flight at a
   // time and no read passes a write to its set.
+  // Only the set of a learning record's site addresses the table here.
+  /* verilator lint_off UNUSEDSIGNAL */
+  cgp_link_t op_link;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic walk_rd_req;
   logic [SET_W-1:0] walk_rd_set;
   logic walk_grant;
@@ -150,7 +154,7 @@ module wh_cgp
     end else if (port_write) begin
       ram_addr = wr_row_q;
     end else begin
-      ram_addr = op.site[SET_W-1:0];
+      ram_addr = op_link.set[SET_W-1:0];
     end
   end
 
@@ -177,6 +181,9 @@ module wh_cgp
   // picked by the LFSR, so that a set holding more recurring call sites than
   // ways keeps a stable subset resident.
   logic [7:0] lfsr_q;
+  /* verilator lint_off UNUSEDSIGNAL */
+  cgp_link_t lr_link;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [CGP_TAG_W-1:0] lr_tag;
   logic [WAYS-1:0] lr_hit;
   logic [WAY_W-1:0] lr_hit_way;
@@ -191,7 +198,9 @@ module wh_cgp
   row_t lr_row;
   logic lr_change;
 
-  assign lr_tag = link_of(lr_op_q.site, SET_W).tag;
+  assign lr_link = link_of(lr_op_q.site, SET_W);
+  assign op_link = link_of(op.site, SET_W);
+  assign lr_tag = lr_link.tag;
   assign lr_age_way = WAY_W'(lfsr_q[7:3]);
 
   always_comb begin
@@ -200,7 +209,7 @@ module wh_cgp
     lr_found = 1'b0;
     for (int w = WAYS - 1; w >= 0; w--) begin
       lr_hit[w]   = rd_row[w].valid && rd_row[w].tag == lr_tag;
-      lr_free[w] = !rd_row[w].valid;
+      lr_free[w]  = !rd_row[w].valid;
       lr_spare[w] = !rd_row[w].useful;
     end
     for (int w = WAYS - 1; w >= 0; w--) begin
@@ -249,7 +258,7 @@ module wh_cgp
       lr_cmp_q <= 1'b0;
       wr_pend_q <= 1'b0;
     end else begin
-      lfsr_q <= {lfsr_q[6:0], lfsr_q[7] ^ lfsr_q[5] ^ lfsr_q[4] ^ lfsr_q[3]};
+      lfsr_q   <= {lfsr_q[6:0], lfsr_q[7] ^ lfsr_q[5] ^ lfsr_q[4] ^ lfsr_q[3]};
       lr_cmp_q <= port_read_lr;
       if (lr_cmp_q) begin
         wr_pend_q <= lr_change;
@@ -264,7 +273,7 @@ module wh_cgp
       lr_op_q <= op;
     end
     if (lr_cmp_q) begin
-      wr_row_q  <= lr_op_q.site[SET_W-1:0];
+      wr_row_q  <= lr_link.set[SET_W-1:0];
       wr_data_q <= lr_row;
     end
   end
@@ -328,7 +337,7 @@ module wh_cgp
   end
 
   assign take_line = (fq_cnt_q != '0) && (!out_valid_q || cgp_ready);
-  assign fq_done = take_line && (head_left == '0);
+  assign fq_done   = take_line && (head_left == '0);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -415,15 +424,18 @@ module wh_cgp
 
   a_req_stable :
   assert property (@(posedge clk) disable iff (in_reset)
-    cgp_valid && !cgp_ready && !clear |=> cgp_valid && $stable(cgp_req));
+    cgp_valid && !cgp_ready && !clear |=> cgp_valid && $stable(
+      cgp_req
+  ));
   a_req_line :
   assert property (@(posedge clk) disable iff (in_reset)
     cgp_valid |-> cgp_req.va[LINE_OFF_W-1:0] == '0 && cgp_req.prefetch);
   a_head_has_lines :
   assert property (@(posedge clk) disable iff (in_reset) fq_cnt_q != '0 |-> fq_q[0].fp != '0);
   a_one_access :
-  assert property (@(posedge clk) disable iff (in_reset)
-    $onehot0({sweep_q, walk_grant, port_write, port_read_lr}));
+  assert property (@(posedge clk) disable iff (in_reset) $onehot0(
+      {sweep_q, walk_grant, port_write, port_read_lr}
+  ));
   a_fq_bound :
   assert property (@(posedge clk) disable iff (in_reset) 32'(fq_cnt_q) <= FQ_DEPTH);
   a_fq_fits :

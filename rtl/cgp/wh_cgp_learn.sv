@@ -56,7 +56,9 @@ module wh_cgp_learn
   // cycle.
   logic t_valid_q;
   logic [VA_W-1:0] t_start_q;
-  logic [BLOCK_OFF_W-1:0] t_len_q;
+  logic t_empty_q;
+  vline_t t_last_line_q;  // line of the block's last byte
+  vline_t t_end_line_q;  // line of the byte after the block
   logic [BLOCK_OFF_W-2:0] t_parcel_q;  // parcel of the final transfer
   end_e t_end_q;
   logic [VA_W-1:0] t_target_q;
@@ -94,7 +96,9 @@ module wh_cgp_learn
   always_ff @(posedge clk) begin
     if (train_valid) begin
       t_start_q <= train.start;
-      t_len_q <= train.len;
+      t_empty_q <= train.len == '0;
+      t_last_line_q <= line_of(train.start + VA_W'(train.len) - VA_W'(1));
+      t_end_line_q <= line_of(train.start + VA_W'(train.len));
       t_parcel_q <= train.mispredict ? train.mis_off[BLOCK_OFF_W-1:1] : train.pred.cfi_off[BLOCK_OFF_W-1:1];
       t_target_q <= train.mispredict ? train.mis_target : train.pred.target;
     end
@@ -107,21 +111,19 @@ module wh_cgp_learn
   vline_t seg_base_q;
   footprint_t seg_fp_q;
 
-  logic [VA_W-1:0] blk_last;
   vline_t first_dist;
   vline_t last_dist;
   footprint_t blk_fp;
   footprint_t seg_now;
 
-  assign blk_last = t_start_q + VA_W'(t_len_q) - VA_W'(1);
   assign first_dist = line_of(t_start_q) - seg_base_q;
-  assign last_dist = line_of(blk_last) - seg_base_q;
+  assign last_dist  = t_last_line_q - seg_base_q;
 
   // A block spans at most two lines. Lines before the base or eight or more
   // past it are not recorded.
   always_comb begin
     blk_fp = '0;
-    if (t_len_q != '0) begin
+    if (!t_empty_q) begin
       if (first_dist < VLINE_W'(FP_LINES)) begin
         blk_fp[first_dist[FP_OFF_W-1:0]] = 1'b1;
       end
@@ -161,7 +163,7 @@ module wh_cgp_learn
   // is zero.
   assign pushed.site = t_start_q[VA_W-1:1] + SITE_W'(t_parcel_q);
   assign pushed.callee = line_of(t_target_q);
-  assign pushed.ret_line = line_of(t_start_q + VA_W'(t_len_q));
+  assign pushed.ret_line = t_end_line_q;
   assign pushed.callee_fp = '0;
   assign pushed.child = '0;
   assign pushed_link = link_of(pushed.site, SET_W);
@@ -179,7 +181,7 @@ module wh_cgp_learn
   assign ret_ok = (sp_q != '0) && (line_of(t_target_q) == top.ret_line);
 
   // A call or a return completes the pending record.
-  assign emit = (is_call || is_ret) && pend_q && (seg_q == SEG_RET);
+  assign emit   = (is_call || is_ret) && pend_q && (seg_q == SEG_RET);
 
   always_comb begin
     fresh.site = pend_frame_q.site;
@@ -193,9 +195,9 @@ module wh_cgp_learn
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      sp_q <= '0;
+      sp_q   <= '0;
       pend_q <= 1'b0;
-      seg_q <= SEG_NONE;
+      seg_q  <= SEG_NONE;
     end else if (t_valid_q) begin
       case (t_end_q)
         END_CALL: begin
@@ -232,7 +234,7 @@ module wh_cgp_learn
           stack_q[1] <= top_closed;
           stack_q[0] <= pushed;
           seg_base_q <= pushed.callee;
-          seg_fp_q <= '0;
+          seg_fp_q   <= '0;
         end
         END_RET: begin
           for (int i = 0; i < STACK_DEPTH - 1; i++) begin
@@ -243,7 +245,7 @@ module wh_cgp_learn
           seg_fp_q <= '0;
         end
         END_OTHER: seg_fp_q <= '0;
-        default: seg_fp_q <= seg_now;
+        default:   seg_fp_q <= seg_now;
       endcase
     end
   end

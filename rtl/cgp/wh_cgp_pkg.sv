@@ -23,15 +23,15 @@ package wh_cgp_pkg;
 
   // One table entry per call site
   typedef struct packed {
-    logic valid;
-    logic useful;
+    logic                 valid;
+    logic                 useful;
     logic [CGP_TAG_W-1:0] tag;
-    vline_t callee;         // line of the callee entry
-    vline_t ret_line;       // line of the return address
-    footprint_t callee_fp;  // from the callee's first line
-    footprint_t ret_fp;     // from the return line
-    cgp_link_t child;
-    cgp_link_t sibling;
+    vline_t               callee;     // line of the callee entry
+    vline_t               ret_line;   // line of the return address
+    footprint_t           callee_fp;  // from the callee's first line
+    footprint_t           ret_fp;     // from the return line
+    cgp_link_t            child;
+    cgp_link_t            sibling;
   } cgp_entry_t;
 
   // A call site completed at commit, written to the table once
@@ -56,12 +56,14 @@ package wh_cgp_pkg;
     return va[VA_W-1:LINE_OFF_W];
   endfunction
 
-  // Set and tag of a call site in a table of 2**set_w rows
+  // Set and tag of a call site in a table of 2**set_w rows. The set folds in
+  // the bits above it, because the call sites of one function lie a few
+  // parcels apart and would otherwise share a quarter of the sets.
   function automatic cgp_link_t link_of(site_t site, int unsigned set_w);
     cgp_link_t link;
     link.valid = 1'b1;
-    link.set = site[LINK_SET_W-1:0] & LINK_SET_W'((1 << set_w) - 1);
-    link.tag = site[set_w+:CGP_TAG_W] ^ site[SITE_W-1-:CGP_TAG_W];
+    link.set   = (site[LINK_SET_W-1:0] ^ site[set_w+:LINK_SET_W]) & LINK_SET_W'((1 << set_w) - 1);
+    link.tag   = site[set_w+:CGP_TAG_W] ^ site[SITE_W-1-:CGP_TAG_W];
     return link;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */

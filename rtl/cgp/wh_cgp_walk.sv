@@ -3,21 +3,21 @@ module wh_cgp_walk
   import wh_pkg::*;
   import wh_cgp_pkg::*;
 #(
-    parameter  int unsigned WAYS     = 4,
-    parameter  int unsigned SET_W    = 9,
-    parameter  int unsigned DEPTH    = 8,  // lookahead stack, trail and largest distance
-    parameter  int unsigned FQ_CNT_W = 4,
-    localparam int unsigned CNT_W    = $clog2(DEPTH + 1)
+    parameter int unsigned WAYS = 4,
+    parameter int unsigned SET_W = 9,
+    parameter int unsigned DEPTH = 8,  // lookahead stack, trail and largest distance
+    parameter int unsigned FQ_CNT_W = 4,
+    localparam int unsigned CNT_W = $clog2(DEPTH + 1)
 ) (
     input logic clk,
     input logic rst_n,
-    input logic clear,   // backend redirect, FENCE.I or disable
+    input logic clear,  // backend redirect, FENCE.I or disable
     input logic active,  // table swept and ready
     input logic [3:0] lookahead,
 
     // Predicted calls from the BPU at P3
-    input logic call_pred_valid,
-    input site_t call_site,
+    input logic   call_pred_valid,
+    input site_t  call_site,
     input vline_t call_callee,
 
     // Table read port
@@ -83,35 +83,32 @@ module wh_cgp_walk
   trail_t [DEPTH-1:0] trail_q;
   logic [CNT_W-1:0] trail_cnt_q;
   logic [4:0] absorb_q;
-  logic head_match;
-  logic next_match;
-  logic retire_one;
-  logic retire_two;
+  logic [DEPTH-1:0] match;
+  logic found;
+  logic [CNT_W-1:0] retired;  // entries retired by this call
   logic absorb;
   logic restart;
 
-  function automatic logic same_site(trail_t entry, logic [LINK_SET_W-1:0] set,
-                                     logic [CGP_TAG_W-1:0] tag);
-    return !entry.placeholder && entry.set == set && entry.tag == tag;
-  endfunction
-
-  assign head_match = same_site(trail_q[0], cp_link_q.set, cp_link_q.tag);
-  assign next_match = same_site(trail_q[1], cp_link_q.set, cp_link_q.tag) && (trail_cnt_q > CNT_W'(1));
+  // The BPU reports no call that predecode found, so a predicted call may
+  // match an entry behind the head. It retires every entry up to the match.
+  always_comb begin
+    found   = 1'b0;
+    retired = '0;
+    for (int i = DEPTH - 1; i >= 0; i--) begin
+      match[i] = (CNT_W'(i) < trail_cnt_q) && !trail_q[i].placeholder
+              && trail_q[i].set == cp_link_q.set && trail_q[i].tag == cp_link_q.tag;
+      if (match[i]) begin
+        found   = 1'b1;
+        retired = CNT_W'(i + 1);
+      end
+    end
+  end
 
   always_comb begin
-    retire_one = 1'b0;
-    retire_two = 1'b0;
-    absorb = 1'b0;
+    absorb  = 1'b0;
     restart = 1'b0;
-    if (cp_valid_q) begin
-      if (trail_cnt_q == '0) begin
-        restart = 1'b1;
-      end else if (!trail_q[0].placeholder) begin
-        retire_one = head_match;
-        restart = !head_match;
-      end else if (next_match) begin
-        retire_two = 1'b1;
-      end else if (32'(absorb_q) < PH_LIMIT) begin
+    if (cp_valid_q && !found) begin
+      if (trail_cnt_q != '0 && trail_q[0].placeholder && 32'(absorb_q) < PH_LIMIT) begin
         absorb = 1'b1;
       end else begin
         restart = 1'b1;
@@ -148,8 +145,8 @@ module wh_cgp_walk
 
   assign distance = (32'(lookahead) > DEPTH) ? CNT_W'(DEPTH) : CNT_W'(lookahead);
   assign may_read = start_q || (trail_cnt_q < distance);
-  assign rd_req = (st_q == W_READ) && may_read && (32'(fq_free) >= 2) && !restart && !clear;
-  assign rd_set = cur_q.set[SET_W-1:0];
+  assign rd_req   = (st_q == W_READ) && may_read && (32'(fq_free) >= 2) && !restart && !clear;
+  assign rd_set   = cur_q.set[SET_W-1:0];
 
   always_comb begin
     entry = '0;
@@ -214,7 +211,7 @@ module wh_cgp_walk
       end
       W_POP: begin
         fq_data[0].base = popped.ret_line;
-        fq_data[0].fp = popped.ret_fp;
+        fq_data[0].fp   = popped.ret_fp;
         if (sp_q == '0) begin
           st_next = W_IDLE;
         end else if (pop) begin
@@ -266,8 +263,8 @@ module wh_cgp_walk
         stack_q[i] <= stack_q[i-1];
       end
       stack_q[0].ret_line <= entry.ret_line;
-      stack_q[0].ret_fp <= entry.ret_fp;
-      stack_q[0].sibling <= entry.sibling;
+      stack_q[0].ret_fp   <= entry.ret_fp;
+      stack_q[0].sibling  <= entry.sibling;
     end else if (pop) begin
       for (int i = 0; i < DEPTH - 1; i++) begin
         stack_q[i] <= stack_q[i+1];
@@ -283,8 +280,8 @@ module wh_cgp_walk
   logic [CNT_W-1:0] trail_left;
   logic trail_add;
 
-  assign trail_left = trail_cnt_q - CNT_W'(retire_one) - CNT_W'({retire_two, 1'b0});
-  assign trail_add = trail_push && !restart && (32'(trail_left) < DEPTH);
+  assign trail_left = (cp_valid_q && found) ? trail_cnt_q - retired : trail_cnt_q;
+  assign trail_add  = trail_push && !restart && (32'(trail_left) < DEPTH);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -295,7 +292,7 @@ module wh_cgp_walk
       absorb_q <= '0;
     end else begin
       trail_cnt_q <= trail_left + CNT_W'(trail_add);
-      if (retire_one || retire_two) begin
+      if (cp_valid_q && found) begin
         absorb_q <= '0;
       end else if (absorb) begin
         absorb_q <= absorb_q + 5'd1;
@@ -304,13 +301,11 @@ module wh_cgp_walk
   end
 
   always_ff @(posedge clk) begin
-    if (retire_one) begin
-      for (int i = 0; i < DEPTH - 1; i++) begin
-        trail_q[i] <= trail_q[i+1];
-      end
-    end else if (retire_two) begin
-      for (int i = 0; i < DEPTH - 2; i++) begin
-        trail_q[i] <= trail_q[i+2];
+    if (cp_valid_q && found) begin
+      for (int i = 0; i < DEPTH; i++) begin
+        if (i + 32'(retired) < DEPTH) begin
+          trail_q[i] <= trail_q[i+32'(retired)];
+        end
       end
     end
     if (trail_add) begin
@@ -341,8 +336,9 @@ module wh_cgp_walk
   assert property (@(posedge clk) disable iff (in_reset)
     32'(fq_push[0]) + 32'(fq_push[1]) <= 32'(fq_free));
   a_one_outcome :
-  assert property (@(posedge clk) disable iff (in_reset)
-    $onehot0({retire_one, retire_two, absorb, restart}));
+  assert property (@(posedge clk) disable iff (in_reset) $onehot0(
+      {cp_valid_q && found, absorb, restart}
+  ));
   a_cleared_quiet :
   assert property (@(posedge clk) disable iff (in_reset) clear |-> !rd_req);
 `endif
