@@ -777,8 +777,11 @@ Table
 
 The table is a ``wh_ram_1rw`` of 512 rows (128 in the small build), each
 holding the four ways of a set. It has one entry per call site. The set is
-bits 9:1 of the call site's address (7:1 in the small build), and the 14-bit
-tag is the next 14 bits XORed with bits 47:34. An entry holds:
+bits 9:1 of the call site's address XORed with bits 18:10 (bits 7:1 with
+14:8 in the small build), because the call sites of one function lie a few
+parcels apart and would otherwise fall into a quarter of the sets. The
+14-bit tag is bits 23:10 (21:8 small) XORed with bits 47:34. An entry
+holds:
 
 ============ ====== ===================================================
 Field        Bits   Content
@@ -868,8 +871,8 @@ record queue is full, the learning write and read go ahead of the walker.
 Walker
 ^^^^^^
 
-A call predicted at P3 (``call_pred``) starts the walker when the trail is
-empty or its head does not match (see Trail). The walker reads one entry per
+A call predicted at P3 (``call_pred``) starts the walker when the trail
+compare restarts it (see Trail). The walker reads one entry per
 step. A step reads the row in one cycle and compares in the next, so it visits
 at most one call site every two cycles. At a call site S that hits:
 
@@ -913,22 +916,20 @@ and the BPU has not yet predicted. It holds ``D`` entries at most (8 large,
 4 small). An entry is a set and tag, or a placeholder for a skipped subtree.
 A miss that follows a placeholder at the trail's tail adds nothing.
 
-Each call predicted at P3 is compared, by set and tag, with the trail:
+Each call predicted at P3 is compared, by set and tag, with every call-site
+entry of the trail. When one or more match, the oldest match and every entry
+ahead of it are retired. The BPU reports no call that predecode found, so
+the call it predicts next may match an entry behind the head. When none
+matches:
 
-============================================ ==================================
-Trail head                                   Action on a predicted call
-============================================ ==================================
-empty                                        restart at the predicted call
-call site, equal                             head retired
-call site, not equal                         restart at the predicted call
-placeholder, next entry equal                placeholder and next entry retired
-placeholder, next entry absent or not equal  call absorbed by the placeholder
-============================================ ==================================
+* with a placeholder at the head, the call is absorbed by it;
+* otherwise, or when the trail is empty, the walker restarts at the
+  predicted call.
 
-A placeholder absorbs at most 16 calls. The 17th call that matches neither
-it nor the entry behind it restarts the walker. A restart empties the trail
-and the lookahead stack, drops the walker's step in flight and starts again
-at the predicted call. It keeps the footprint queue.
+A placeholder absorbs at most 16 calls, and the 17th call that matches no
+entry restarts the walker. A match resets the count. A restart empties the
+trail and the lookahead stack, drops the walker's step in flight and starts
+again at the predicted call. It keeps the footprint queue.
 
 The plan retires the calls of a skipped subtree by return-stack depth. The
 BPU reports predicted calls to the prefetcher but not predicted returns, so

@@ -698,7 +698,8 @@ The figures a bench needs are:
 Figure                              Large            Small
 =================================== ================ ================
 table rows x ways                   512 x 4          128 x 4
-set bits of the call-site address   9:1              7:1
+set of a call site                  9:1 ^ 18:10      7:1 ^ 14:8
+tag of a call site                  23:10 ^ 47:34    21:8 ^ 47:34
 lookahead distance maximum, trail   8                4
 lookahead stack                     8                4
 footprint queue                     8                8
