@@ -973,6 +973,7 @@ module tb_icache;
 
     // A demand miss merges into a call-graph fill, which becomes a demand
     // fill: it leaves the prefetch class and its line is not a call-graph line.
+    // Its address was already sent, so the merge counts as a use.
     axi.hold_all = 1;
     cgp_script.push_back(base + 64'h800);
     wait_ar((base + 64'h800) >> 6, 1, 200, "cgp_paths prefetch");
@@ -993,7 +994,7 @@ module tb_icache;
     if (ars((base + 64'h800) >> 6) != 1) begin
       fail("cgp_paths: demand miss did not merge into the call-graph fill");
     end
-    expect_cgp("merge", 2, 0, 0);
+    expect_cgp("merge", 2, 1, 0);
 
     // FENCE.I while a call-graph fill of the same line is in flight: the
     // demand waits for the stale fill, then fetches the line again.
@@ -1014,7 +1015,7 @@ module tb_icache;
       fail($sformatf("cgp_paths: %0d fills of the fenced line, expected 2",
                      ars((base + 64'hC00) >> 6)));
     end
-    expect_cgp("fence", 3, 0, 0);
+    expect_cgp("fence", 3, 1, 0);
   endtask
 
   // ---------------------------------------------------------------------------
