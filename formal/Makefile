@@ -23,7 +23,9 @@ RUNS := \
   itlb:itlb/itlb.sby:prove \
   itlb-cover:itlb/itlb.sby:cover \
   ras:ras/ras.sby:bmc \
-  ras-cover:ras/ras.sby:cover
+  ras-cover:ras/ras.sby:cover \
+  cgp:cgp/cgp.sby:bmc \
+  cgp-cover:cgp/cgp.sby:cover
 
 NAMES := $(foreach r,$(RUNS),$(word 1,$(subst :, ,$(r))))
 

@@ -5,4 +5,5 @@ rtl/cgp/wh_cgp_learn.sv
 rtl/cgp/wh_cgp_walk.sv
 rtl/cgp/wh_cgp_throttle.sv
 rtl/cgp/wh_cgp.sv
+formal/sva/wh_cgp_sva.sv
 dv/unit/cgp/tb_cgp.sv

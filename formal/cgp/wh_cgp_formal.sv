@@ -1,0 +1,105 @@
+// Formal harness of the call-graph prefetcher: nothing is issued while it is disabled, and nothing walked before a flush or FENCE.I survives it.
+module wh_cgp_formal
+  import wh_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input logic enable,
+    input logic fence_i,
+    input wh_flush_t flush,
+    input logic [3:0] lookahead,
+    input logic call_pred_valid,
+    input wh_call_pred_t call_pred,
+    input logic train_valid,
+    input wh_train_t train,
+    input logic cgp_ready,
+    input wh_cgp_events_t cgp_ev,
+    input logic [15:0] throttle_window,
+    input logic [15:0] throttle_hi,
+    input logic [15:0] throttle_lo,
+    input logic [4:0] pf_cap_setting
+);
+
+  // Four sets of four ways keep the table small enough to unroll.
+  function automatic wh_cfg_t formal_cfg();
+    wh_cfg_t c;
+    c = WH_CFG_SMALL;
+    c.cgp_entries = 16;
+    c.cgp_ways = 4;
+    return c;
+  endfunction
+
+  localparam wh_cfg_t CFG = formal_cfg();
+
+  logic train_ready;
+  logic cgp_valid;
+  wh_line_req_t cgp_req;
+  logic [4:0] pf_cap;
+
+  wh_cgp #(
+      .CFG(CFG),
+      .line_req_t(wh_line_req_t)
+  ) u_dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .enable(enable),
+      .fence_i(fence_i),
+      .flush(flush),
+      .lookahead(lookahead),
+      .call_pred_valid(call_pred_valid),
+      .call_pred(call_pred),
+      .train_valid(train_valid),
+      .train_ready(train_ready),
+      .train(train),
+      .cgp_valid(cgp_valid),
+      .cgp_ready(cgp_ready),
+      .cgp_req(cgp_req),
+      .cgp_ev(cgp_ev),
+      .throttle_window(throttle_window),
+      .throttle_hi(throttle_hi),
+      .throttle_lo(throttle_lo),
+      .pf_cap_setting(pf_cap_setting),
+      .pf_cap(pf_cap)
+  );
+
+  // ---------------------------------------------------------------------------
+  // ENVIRONMENT
+  // ---------------------------------------------------------------------------
+  logic init = 1'b1;
+  logic emptied_q;  // the walker was emptied in the cycle before
+
+  always_ff @(posedge clk) init <= 1'b0;
+  always_comb if (init) assume (!rst_n);
+
+  always_ff @(posedge clk) begin
+    emptied_q <= fence_i || (flush.valid && flush.all) || !enable;
+  end
+
+  // ---------------------------------------------------------------------------
+  // PROPERTIES
+  // ---------------------------------------------------------------------------
+  always_comb begin
+    if (rst_n && !init) begin
+      ap_disabled_quiet : assert (enable || !cgp_valid);
+    end
+  end
+
+  // Everything walked before the flush is gone one cycle later: the request
+  // register, the footprint queue, the trail, the walker and the call that
+  // would start it.
+  always @(posedge clk) begin
+    if (rst_n && !init && emptied_q) begin
+      ap_emptied : assert (!u_dut.out_valid_q && u_dut.fq_cnt_q == '0 && !u_dut.walk_rd_req
+                           && u_dut.u_walk.trail_cnt_q == '0 && u_dut.u_walk.st_q == '0
+                           && !u_dut.u_walk.cp_valid_q);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && !init) begin
+      cp_issue : cover (cgp_valid && cgp_ready);
+      cp_issue_after_fence : cover (cgp_valid && emptied_q == 1'b0 && u_dut.u_walk.trail_cnt_q != '0);
+    end
+  end
+
+endmodule
