@@ -6,7 +6,7 @@ cover
 bmc: mode bmc
 bmc: depth 16
 cover: mode cover
-cover: depth 24
+cover: depth 16
 
 [engines]
 smtbmc yices
