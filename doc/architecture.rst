@@ -938,11 +938,12 @@ the call the walker expects after the subtree (it is the sibling of a call
 above the missing one), so we retire up to that entry instead. A wrong path
 inside a skipped subtree is found when the subtree ends, or after 16 calls.
 
-A flush with ``all`` set (backend redirect, watchdog), FENCE.I and CGP_EN
+A flush with ``all`` set (a backend redirect), FENCE.I and CGP_EN
 clear empty the trail, the lookahead stack, the footprint queue and the
-request register. A BPU override or a predecode redirect empties nothing.
-The blocks that an override squashes never reached P3, and the trail compare
-finds any change of path that a predecode redirect makes.
+request register. A BPU override, a predecode redirect, a watchdog restart
+and a refetch empty nothing. The blocks that an override squashes never
+reached P3, and the trail compare finds any change of path that the others
+make.
 
 Issue
 ^^^^^

@@ -286,7 +286,7 @@ review's numbers.
    * - 21
      - Block k holds call S. The uBTB predicts it falling through and the BTB overrides at P2. If every flush emptied the walker, S would reach P3 with an empty trail and the walk would restart there, two cycles after run-ahead asked for the callee's line, so the walker would never lead by more than one call.
      - C
-     - Only a flush with ``all`` set (backend redirect, watchdog), FENCE.I and CGP_EN clear empty the walker. Overrides and predecode redirects are left to the trail compare.
+     - Only a flush with ``all`` set (a backend redirect), FENCE.I and CGP_EN clear empty the walker. Overrides and predecode redirects are left to the trail compare.
      - callgraph256_cgp_on_large, callgraph256_miss_reduction_large (measured figures); unit bench cases from the specification are still to be written
    * - 22
      - The walker starts at A with the trail [A] and steps to A's child B, trail [A, B]. The BPU then predicts B, which does not match the head A, so the walker restarts at every call.
