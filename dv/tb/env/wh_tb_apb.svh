@@ -45,6 +45,7 @@ class wh_tb_apb;
   bit write_uc_enter;
   bit write_pf_cap;
   bit write_throttle;
+  bit write_lookahead;
   bit err_pop;
   bit err_clear;
   bit cnt_clear;
@@ -119,6 +120,7 @@ class wh_tb_apb;
         "uc_enter": write_uc_enter = 1;
         "pf_cap": write_pf_cap = 1;
         "throttle": write_throttle = 1;
+        "lookahead": write_lookahead = 1;
         "err_pop": err_pop = 1;
         "err_clear": err_clear = 1;
         "cnt_clear": cnt_clear = 1;
@@ -459,6 +461,7 @@ class wh_tb_apb;
         REG_PF_CAP,
         REG_THR_WINDOW,
         REG_THR_LEVEL,
+        REG_CGP_LOOKAHEAD,
         REG_ERR_STATUS,
         REG_ERR_CMD,
         REG_ERR_DROPPED,
@@ -507,6 +510,7 @@ class wh_tb_apb;
     if (write_uc_enter) classes.push_back(4);
     if (write_pf_cap) classes.push_back(5);
     if (write_throttle) classes.push_back(6);
+    if (write_lookahead) classes.push_back(7);
     if (classes.size() == 0) begin
       add_read(mapped_offset(), USE_RANDOM);
       return;
@@ -522,7 +526,8 @@ class wh_tb_apb;
             REG_UC_ENTER,
             REG_PF_CAP,
             REG_THR_WINDOW,
-            REG_THR_LEVEL
+            REG_THR_LEVEL,
+            REG_CGP_LOOKAHEAD
         };
         bit [31:0] held;
         offset = settings[random.below(settings.size())];
@@ -532,7 +537,7 @@ class wh_tb_apb;
           REG_CTRL: data[8:0] = held[8:0];
           REG_PF_CAP: data[7:0] = held[7:0];
           REG_WD_LIMIT, REG_THR_WINDOW: data[15:0] = held[15:0];
-          REG_UC_ENTER: data[3:0] = held[3:0];
+          REG_UC_ENTER, REG_CGP_LOOKAHEAD: data[3:0] = held[3:0];
           default: data = held;
         endcase
       end
@@ -548,6 +553,11 @@ class wh_tb_apb;
       end
       4: offset = REG_UC_ENTER;
       5: offset = REG_PF_CAP;
+      7: begin
+        // distances up to past the large build's maximum
+        offset = REG_CGP_LOOKAHEAD;
+        data[3:0] = 4'(random.below(11));
+      end
       default: offset = random.percent(50) ? REG_THR_WINDOW : REG_THR_LEVEL;
     endcase
     add_write(offset, data, random_strobe(), USE_RANDOM);

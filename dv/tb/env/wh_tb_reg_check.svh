@@ -229,7 +229,8 @@ class wh_tb_reg_check;
     case (address)
       REG_ID: expected = REG_ID_VALUE;
       REG_BUILD: expected = regs.build_value;
-      REG_CTRL, REG_WD_LIMIT, REG_UC_ENTER, REG_PF_CAP, REG_THR_WINDOW, REG_THR_LEVEL: begin
+      REG_CTRL, REG_WD_LIMIT, REG_UC_ENTER, REG_PF_CAP, REG_THR_WINDOW, REG_THR_LEVEL,
+          REG_CGP_LOOKAHEAD: begin
         expected = regs.setting(address);
       end
       REG_ERR_CMD, REG_CNT_CLEAR: expected = '0;

@@ -7,6 +7,7 @@ localparam bit [11:0] REG_UC_ENTER = 12'h018;
 localparam bit [11:0] REG_PF_CAP = 12'h01c;
 localparam bit [11:0] REG_THR_WINDOW = 12'h020;
 localparam bit [11:0] REG_THR_LEVEL = 12'h024;
+localparam bit [11:0] REG_CGP_LOOKAHEAD = 12'h028;
 localparam bit [11:0] REG_ERR_STATUS = 12'h040;
 localparam bit [11:0] REG_ERR_CMD = 12'h044;
 localparam bit [11:0] REG_ERR_DROPPED = 12'h048;
@@ -28,6 +29,7 @@ localparam int unsigned CNT_CGP_USED = 11;
 
 // CTRL bits
 localparam int unsigned CTRL_UC_EN = 0;
+localparam int unsigned CTRL_CGP_EN = 1;
 localparam int unsigned CTRL_PARITY_EN = 5;
 localparam int unsigned CTRL_WD_EN = 6;
 localparam int unsigned CTRL_IRQ_EN = 7;
@@ -54,6 +56,7 @@ class wh_tb_regs;
   bit [ 7:0] pf_cap;
   bit [15:0] thr_window;
   bit [31:0] thr_level;
+  bit [ 3:0] cgp_lookahead;
 
   function new(wh_cfg_t cfg);
     build_value = {
@@ -70,6 +73,7 @@ class wh_tb_regs;
     pf_cap = pf_cap_max;
     thr_window = 16'd256;
     thr_level = {16'd192, 16'd64};
+    cgp_lookahead = 4'd8;
   endfunction
 
   static function bit [11:0] word(bit [11:0] offset);
@@ -92,7 +96,8 @@ class wh_tb_regs;
       REG_ID, REG_BUILD, REG_ERR_STATUS, REG_ERR_DROPPED, REG_ERR_INFO, REG_ERR_ADDR_LO,
           REG_ERR_ADDR_HI:
       return REG_READ_ONLY;
-      REG_CTRL, REG_WD_LIMIT, REG_UC_ENTER, REG_PF_CAP, REG_THR_WINDOW, REG_THR_LEVEL:
+      REG_CTRL, REG_WD_LIMIT, REG_UC_ENTER, REG_PF_CAP, REG_THR_WINDOW, REG_THR_LEVEL,
+          REG_CGP_LOOKAHEAD:
       return REG_READ_WRITE;
       REG_ERR_CMD, REG_CNT_CLEAR: return REG_WRITE_ONLY;
       default: ;
@@ -112,6 +117,7 @@ class wh_tb_regs;
       REG_PF_CAP: return "PF_CAP";
       REG_THR_WINDOW: return "THR_WINDOW";
       REG_THR_LEVEL: return "THR_LEVEL";
+      REG_CGP_LOOKAHEAD: return "CGP_LOOKAHEAD";
       REG_ERR_STATUS: return "ERR_STATUS";
       REG_ERR_CMD: return "ERR_CMD";
       REG_ERR_DROPPED: return "ERR_DROPPED";
@@ -137,6 +143,7 @@ class wh_tb_regs;
       "pf_cap": offset = REG_PF_CAP;
       "thr_window": offset = REG_THR_WINDOW;
       "thr_level": offset = REG_THR_LEVEL;
+      "cgp_lookahead": offset = REG_CGP_LOOKAHEAD;
       "err_cmd": offset = REG_ERR_CMD;
       "cnt_clear": offset = REG_CNT_CLEAR;
       default: return 0;
@@ -162,6 +169,7 @@ class wh_tb_regs;
       REG_PF_CAP: return 32'(pf_cap);
       REG_THR_WINDOW: return 32'(thr_window);
       REG_THR_LEVEL: return thr_level;
+      REG_CGP_LOOKAHEAD: return 32'(cgp_lookahead);
       default: return '0;
     endcase
   endfunction
@@ -178,6 +186,7 @@ class wh_tb_regs;
       REG_PF_CAP: if (strb[0]) pf_cap = data[7:0] < pf_cap_max ? data[7:0] : pf_cap_max;
       REG_THR_WINDOW: thr_window = value[15:0];
       REG_THR_LEVEL: thr_level = value;
+      REG_CGP_LOOKAHEAD: cgp_lookahead = value[3:0];
       default: ;
     endcase
   endfunction

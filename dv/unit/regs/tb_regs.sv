@@ -22,6 +22,7 @@ module tb_regs;
   localparam int unsigned A_PF_CAP = 'h01c;
   localparam int unsigned A_THR_WINDOW = 'h020;
   localparam int unsigned A_THR_LEVEL = 'h024;
+  localparam int unsigned A_CGP_LOOKAHEAD = 'h028;
   localparam int unsigned A_ERR_STATUS = 'h040;
   localparam int unsigned A_ERR_CMD = 'h044;
   localparam int unsigned A_ERR_DROPPED = 'h048;
@@ -85,6 +86,7 @@ module tb_regs;
   int unsigned m_thr_window;
   int unsigned m_thr_lo;
   int unsigned m_thr_hi;
+  int unsigned m_cgp_lookahead;
   record_t m_log[$];
   bit m_overflow;
   longint unsigned m_dropped;
@@ -147,6 +149,7 @@ module tb_regs;
     m_thr_window = 256;
     m_thr_lo = 64;
     m_thr_hi = 192;
+    m_cgp_lookahead = 8;
     m_log.delete();
     m_overflow = 1'b0;
     m_dropped  = 0;
@@ -168,7 +171,8 @@ module tb_regs;
     case (a)
       A_ID, A_BUILD, A_ERR_STATUS, A_ERR_DROPPED, A_ERR_INFO, A_ERR_ADDR_LO, A_ERR_ADDR_HI:
       return ACC_RO;
-      A_CTRL, A_WD_LIMIT, A_UC_ENTER, A_PF_CAP, A_THR_WINDOW, A_THR_LEVEL: return ACC_RW;
+      A_CTRL, A_WD_LIMIT, A_UC_ENTER, A_PF_CAP, A_THR_WINDOW, A_THR_LEVEL, A_CGP_LOOKAHEAD:
+      return ACC_RW;
       A_ERR_CMD, A_CNT_CLEAR: return ACC_WO;
       default: return ACC_NONE;
     endcase
@@ -202,6 +206,7 @@ module tb_regs;
       A_PF_CAP: return m_pf_cap;
       A_THR_WINDOW: return m_thr_window;
       A_THR_LEVEL: return (m_thr_hi << 16) | m_thr_lo;
+      A_CGP_LOOKAHEAD: return m_cgp_lookahead;
       A_ERR_STATUS: return (int'(m_overflow) << 8) | m_log.size();
       A_ERR_DROPPED: return m_dropped > 'hffff_ffff ? 'hffff_ffff : int'(m_dropped);
       A_ERR_INFO: return m_log.size() == 0 ? 0 : (m_log[0].repeats << 16) | m_log[0].kind;
@@ -228,6 +233,7 @@ module tb_regs;
     s.throttle_window = 16'(m_thr_window);
     s.throttle_hi = 16'(m_thr_hi);
     s.throttle_lo = 16'(m_thr_lo);
+    s.cgp_lookahead = 4'(m_cgp_lookahead);
     return s;
   endfunction
 
@@ -291,7 +297,7 @@ module tb_regs;
   bit storm = 1'b0;  // identical events on every source, no pops
 
   function automatic int unsigned random_mapped_addr();
-    int unsigned table_addr[15] = '{
+    int unsigned table_addr[16] = '{
         A_ID,
         A_BUILD,
         A_CTRL,
@@ -300,6 +306,7 @@ module tb_regs;
         A_PF_CAP,
         A_THR_WINDOW,
         A_THR_LEVEL,
+        A_CGP_LOOKAHEAD,
         A_ERR_STATUS,
         A_ERR_CMD,
         A_ERR_DROPPED,
@@ -309,19 +316,20 @@ module tb_regs;
         A_CNT_CLEAR
     };
     if ($urandom_range(99) < 35) return A_CNT_BASE + 4 * $urandom_range(2 * COUNTERS - 1);
-    return table_addr[$urandom_range(14)];
+    return table_addr[$urandom_range(15)];
   endfunction
 
   function automatic int unsigned random_rw_addr();
-    int unsigned table_addr[6] = '{
+    int unsigned table_addr[7] = '{
         A_CTRL,
         A_WD_LIMIT,
         A_UC_ENTER,
         A_PF_CAP,
         A_THR_WINDOW,
-        A_THR_LEVEL
+        A_THR_LEVEL,
+        A_CGP_LOOKAHEAD
     };
-    return table_addr[$urandom_range(5)];
+    return table_addr[$urandom_range(6)];
   endfunction
 
   function automatic bit [3:0] random_strb();
@@ -346,6 +354,8 @@ module tb_regs;
       endcase
     end
     if (addr == A_CTRL && $urandom_range(99) < 50) d = d | 'h80;
+    // Distances around the build's maximum, where the walker clamps
+    if (addr == A_CGP_LOOKAHEAD && $urandom_range(99) < 60) d = (d & ~'hf) | $urandom_range(10);
     return d;
   endfunction
 
@@ -629,6 +639,8 @@ module tb_regs;
             m_thr_lo = eff & 'hffff;
             m_thr_hi = eff >> 16;
           end
+          A_CGP_LOOKAHEAD:
+          m_cgp_lookahead = merge_lanes(m_cgp_lookahead, apb_req.pwdata, apb_req.pstrb) & 'hf;
           A_ERR_CMD: begin
             pop   = eff[0];
             clear = eff[1];
