@@ -1,9 +1,11 @@
 #!/usr/bin/env python3
-"""Writes the instruction-miss programs: 2,000 functions in a random call graph.
+"""Writes the instruction-miss programs: functions in a random call graph.
 
 Each program runs its whole call graph in four equal rounds, so that the
 first round can serve as the warm-up. The code footprint is four times the
-I-cache of the build the program is meant for.
+I-cache of the build the program is meant for. The 2,000-function programs
+are sized for the large build's call-graph table, and callgraph_s500 has 500
+functions for the small build's table of 512 call sites.
 
 Usage: callgraph.py --list | callgraph.py NAME OUTPUT.S
 """
@@ -11,16 +13,16 @@ Usage: callgraph.py --list | callgraph.py NAME OUTPUT.S
 import random
 import sys
 
-FUNCTIONS = 2000
 ROUNDS = 4
 MAX_CALLS_PER_ROUND = 3
 SEED = 20261
 
-# name: (code bytes, FENCE.I before every round)
+# name: (functions, code bytes, FENCE.I before every round)
 PROGRAMS = {
-    "callgraph256": (256 * 1024, False),
-    "callgraph128": (128 * 1024, False),
-    "callgraph128_fence": (128 * 1024, True),
+    "callgraph256": (2000, 256 * 1024, False),
+    "callgraph128": (2000, 128 * 1024, False),
+    "callgraph128_fence": (2000, 128 * 1024, True),
+    "callgraph_s500": (500, 32 * 1024, False),
 }
 
 TEMPORARIES = ["t0", "t1", "t2", "t3", "t4", "t5", "t6", "a1", "a2", "a3", "a4", "a5"]
@@ -39,7 +41,7 @@ def body_instruction(generator):
     return f"{generator.choice(['add', 'sub', 'xor', 'or', 'and'])} {rd}, {rs1}, {rs2}"
 
 
-def call_graph(generator):
+def call_graph(generator, functions):
     """Callees of every function, and how often each runs in one round.
 
     A function calls only functions of a higher number, so the graph has no
@@ -47,17 +49,17 @@ def call_graph(generator):
     MAX_CALLS_PER_ROUND runs in a round. Functions nobody calls are roots,
     which the driver calls once a round.
     """
-    runs = [0] * FUNCTIONS
-    callees = [[] for _ in range(FUNCTIONS)]
+    runs = [0] * functions
+    callees = [[] for _ in range(functions)]
     roots = []
-    for caller in range(FUNCTIONS):
+    for caller in range(functions):
         if runs[caller] == 0:
             runs[caller] = 1
             roots.append(caller)
         wanted = generator.choices([0, 1, 2, 3], weights=[3, 4, 3, 2])[0]
         for _ in range(wanted):
             for _ in range(8):
-                callee = generator.randrange(caller + 1, FUNCTIONS) if caller + 1 < FUNCTIONS else None
+                callee = generator.randrange(caller + 1, functions) if caller + 1 < functions else None
                 if callee is None:
                     break
                 if runs[callee] + runs[caller] <= MAX_CALLS_PER_ROUND:
@@ -88,18 +90,18 @@ def function_text(number, callees, instructions, generator):
 
 
 def program(name):
-    code_bytes, fence = PROGRAMS[name]
+    functions, code_bytes, fence = PROGRAMS[name]
     generator = random.Random(SEED)
-    callees, roots, runs = call_graph(generator)
+    callees, roots, runs = call_graph(generator, functions)
 
     # sizes around the mean, scaled so that the functions fill the footprint
-    mean = code_bytes // FUNCTIONS // 4
-    sizes = [generator.randint(mean // 2, mean * 3 // 2) for _ in range(FUNCTIONS)]
+    mean = code_bytes // functions // 4
+    sizes = [generator.randint(mean // 2, mean * 3 // 2) for _ in range(functions)]
     scale = code_bytes // 4 / sum(sizes)
     sizes = [max(2, round(size * scale)) for size in sizes]
 
     lines = [
-        f"  # {name}: {FUNCTIONS} functions, {len(roots)} roots, "
+        f"  # {name}: {functions} functions, {len(roots)} roots, "
         f"{sum(runs)} calls a round, {ROUNDS} rounds",
         "  .option norelax",
         "  .option norvc",
@@ -144,7 +146,7 @@ def program(name):
             "wrapper:",
             "  addi sp, sp, -16",
             "  sd ra, 8(sp)",
-            f"  jal ra, f{FUNCTIONS - 1}",
+            f"  jal ra, f{functions - 1}",
             "  jal ra, patched",
             "  ld ra, 8(sp)",
             "  addi sp, sp, 16",
@@ -158,7 +160,7 @@ def program(name):
         ]
 
     # functions in a random order in memory
-    order = list(range(FUNCTIONS))
+    order = list(range(functions))
     generator.shuffle(order)
     for number in order:
         lines += function_text(number, callees[number], sizes[number], generator)
