@@ -1,4 +1,4 @@
-// Directed and random tests of the call-graph prefetcher against a behavioural model of its table, learning and throttle.
+// Directed and random tests of the call-graph prefetcher against a transaction-level model of its table, learning, walker and throttle.
 module tb_cgp;
   import wh_pkg::*;
 
@@ -8,6 +8,12 @@ module tb_cgp;
   localparam wh_cfg_t CFG = WH_CFG_BUILD;
   localparam int unsigned CAP = CFG.pf_mshr_cap;
   localparam int unsigned SETS = CFG.cgp_entries / CFG.cgp_ways;
+  localparam int unsigned WAYS = CFG.cgp_ways;
+  localparam int unsigned SET_W = $clog2(SETS);
+  localparam int unsigned DIST_MAX = (CFG.cgp_entries >= 2048) ? 8 : 4;  // trail and lookahead stack
+  localparam int unsigned FRAMES = 8;
+  localparam int unsigned ABSORB_MAX = 16;
+  localparam longint unsigned SET_STRIDE = 2 * SETS;  // bytes between call sites of one set
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -19,10 +25,9 @@ module tb_cgp;
   logic enable;
   logic fence_i;
   wh_flush_t flush;
+  logic [3:0] lookahead;
   logic call_pred_valid;
   wh_call_pred_t call_pred;
-  logic fetch_fire;
-  wh_ftq_ptr_t fetch_ptr;
   logic train_valid;
   logic train_ready;
   wh_train_t train;
@@ -45,7 +50,7 @@ module tb_cgp;
       .enable(enable),
       .fence_i(fence_i),
       .flush(flush),
-      .lookahead(4'd8),
+      .lookahead(lookahead),
       .call_pred_valid(call_pred_valid),
       .call_pred(call_pred),
       .train_valid(train_valid),
@@ -68,8 +73,9 @@ module tb_cgp;
   int errors = 0;
   int checks = 0;
   int p_ready = 100;
+  int idle_cycles = 0;  // cycles since the last request was offered
   longint unsigned seen[$];  // line addresses sent to the I-cache
-  int table_writes = 0;
+  longint unsigned want[$];  // the model's request stream since the last compare
 
   task automatic fail(input string what);
     errors++;
@@ -85,9 +91,7 @@ module tb_cgp;
         fail("call-graph request not in the prefetch class");
       end
     end
-    if (rst_n && dut.port_write) begin
-      table_writes++;
-    end
+    idle_cycles <= (rst_n && cgp_valid) ? 0 : idle_cycles + 1;
   end
 
   always @(negedge clk) begin
@@ -97,24 +101,31 @@ module tb_cgp;
   // ---------------------------------------------------------------------------
   // REFERENCE MODEL: TABLE
   // ---------------------------------------------------------------------------
-  localparam int unsigned WAYS = CFG.cgp_ways;
-  localparam int unsigned SET_W = $clog2(SETS);
-  localparam longint unsigned SET_STRIDE = 2 * SETS;  // bytes between call sites of one set
-  localparam int unsigned PTR_SPAN = 1 << $bits(wh_ftq_ptr_t);
+  typedef struct packed {
+    bit valid;
+    bit [8:0] set;
+    bit [13:0] tag;
+  } link_t;
 
-  // Ways are kept unordered, since the design's way numbers are not visible.
   typedef struct {
     bit valid;
-    bit [13:0] tag;
-    longint unsigned site;  // last call site learned into the entry
-    longint unsigned callee;  // line number
+    bit useful;
+    longint unsigned site;
+    longint unsigned callee;  // line numbers
+    longint unsigned ret_line;
     bit [7:0] callee_fp;
     bit [7:0] ret_fp;
+    link_t child;
+    link_t sibling;
   } entry_t;
 
   entry_t model_table[SETS][WAYS];
-  bit victim_pending;  // a learned entry found its set full
-  entry_t victim_entry;
+
+  // A set that an aging step may have touched holds what the LFSR chose,
+  // which the bench finds out by lookups (resolve_set). Until then the
+  // records written to it are kept as candidates.
+  bit uncertain[SETS];
+  entry_t candidates[SETS][$];
 
   function automatic longint unsigned line(input longint unsigned va);
     return va >> LINE_OFF_W;
@@ -128,78 +139,68 @@ module tb_cgp;
     return 14'((site >> (SET_W + 1)) ^ (site >> 34));
   endfunction
 
-  function automatic int way_of(input longint unsigned site);
-    int set = set_of(site);
+  function automatic link_t link_of(input longint unsigned site);
+    link_t l;
+    l.valid = 1'b1;
+    l.set = 9'(set_of(site));
+    l.tag = tag_of(site);
+    return l;
+  endfunction
+
+  function automatic int way_of_link(input link_t l);
+    if (!l.valid) return -1;
     for (int w = 0; w < WAYS; w++) begin
-      if (model_table[set][w].valid && model_table[set][w].tag == tag_of(site)) begin
+      if (model_table[l.set][w].valid && link_of(model_table[l.set][w].site) == l) begin
         return w;
       end
     end
     return -1;
   endfunction
 
-  function automatic void model_write(input bit ret, input longint unsigned site,
-                                      input longint unsigned callee, input bit [7:0] fp);
-    int set = set_of(site);
-    int way = way_of(site);
-    entry_t e;
-    if (way >= 0) begin
-      e = model_table[set][way];
-      if (ret) begin
-        e.ret_fp = fp;
-      end else begin
-        e.callee = callee;
-        e.callee_fp = fp;
+  function automatic void add_candidate(input entry_t e);
+    int set = set_of(e.site);
+    for (int i = 0; i < candidates[set].size(); i++) begin
+      if (candidates[set][i].site == e.site) begin
+        candidates[set][i] = e;
+        return;
       end
-      e.site = site;
+    end
+    candidates[set].push_back(e);
+  endfunction
+
+  // One learning write: a hit overwrites its way, a miss takes an invalid
+  // way, else the lowest way whose useful bit is clear, else nothing.
+  function automatic void model_write(input entry_t e);
+    int set = set_of(e.site);
+    int way = way_of_link(link_of(e.site));
+    e.valid  = 1'b1;
+    e.useful = 1'b1;
+    if (uncertain[set]) begin
+      add_candidate(e);
+      if (way >= 0) model_table[set][way] = e;
+      return;
+    end
+    if (way >= 0) begin
       model_table[set][way] = e;
       return;
     end
-    if (ret && fp == '0) begin
-      return;
-    end
-    e.valid = 1'b1;
-    e.tag = tag_of(site);
-    e.site = site;
-    e.callee = callee;
-    e.callee_fp = ret ? 8'h00 : fp;
-    e.ret_fp = ret ? fp : 8'h00;
     for (int w = 0; w < WAYS; w++) begin
       if (!model_table[set][w].valid) begin
         model_table[set][w] = e;
         return;
       end
     end
-    // The LFSR's choice is found by looking up the old entries.
-    victim_pending = 1'b1;
-    victim_entry = e;
-  endfunction
-
-  // Lines a predicted call must request: the callee's, and the return site's
-  // once fetch passes the call
-  function automatic void push_lines(input longint unsigned base, input bit [7:0] fp,
-                                     inout longint unsigned want[$]);
-    for (int i = 0; i < 8; i++) begin
-      if (fp[i]) begin
-        want.push_back((base + longint'(i)) << LINE_OFF_W);
+    for (int w = 0; w < WAYS; w++) begin
+      if (!model_table[set][w].useful) begin
+        model_table[set][w] = e;
+        return;
       end
     end
-  endfunction
-
-  function automatic void expected_lines(input longint unsigned site, input longint unsigned callee,
-                                         input longint unsigned ret_addr,
-                                         inout longint unsigned callee_lines[$],
-                                         inout longint unsigned ret_lines[$]);
-    int way = way_of(site);
-    entry_t e;
-    if (way < 0) begin
-      return;
+    uncertain[set] = 1'b1;
+    for (int w = 0; w < WAYS; w++) begin
+      add_candidate(model_table[set][w]);
     end
-    e = model_table[set_of(site)][way];
-    if (e.callee == line(callee)) begin
-      push_lines(line(callee), e.callee_fp, callee_lines);
-    end
-    push_lines(line(ret_addr), e.ret_fp, ret_lines);
+    add_candidate(e);
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -212,17 +213,16 @@ module tb_cgp;
     END_CORET
   } block_end_e;
 
-  typedef struct {
-    longint unsigned site;
-    longint unsigned callee;
-    longint unsigned ret_line;
-  } frame_t;
+  typedef enum int {
+    SEG_NONE,
+    SEG_CALLEE,  // callee footprint of the top frame
+    SEG_RETURN   // return-site footprint of the pending record
+  } segment_e;
 
-  frame_t frames[$];
-  bit seg_valid;
-  bit seg_ret;
-  longint unsigned seg_site;
-  longint unsigned seg_callee;
+  entry_t frames[$];  // front is the top
+  bit pending_valid;
+  entry_t pending;
+  segment_e seg_kind;
   longint unsigned seg_base;
   bit [7:0] seg_fp;
 
@@ -230,7 +230,7 @@ module tb_cgp;
     bit [7:0] fp = '0;
     longint unsigned first;
     longint unsigned last;
-    if (len == 0 || !seg_valid) begin
+    if (len == 0 || seg_kind == SEG_NONE) begin
       return '0;
     end
     first = line(start);
@@ -245,56 +245,67 @@ module tb_cgp;
       for (int w = 0; w < WAYS; w++) begin
         model_table[s][w].valid = 1'b0;
       end
+      uncertain[s] = 1'b0;
+      candidates[s].delete();
     end
-    victim_pending = 1'b0;
     frames.delete();
-    seg_valid = 1'b0;
+    pending_valid = 1'b0;
+    seg_kind = SEG_NONE;
+    seg_fp = '0;
+    walker_empty();
   endfunction
 
   function automatic void model_block(input longint unsigned start, input int len,
                                       input block_end_e kind, input int cfi_off,
                                       input longint unsigned target);
-    bit [7:0] fp;
-    frame_t f;
-    fp = lines_of(start, len);
+    bit [7:0] fp = seg_fp | lines_of(start, len);
+    entry_t f;
     if (kind == END_NONE) begin
-      seg_fp |= fp;
+      seg_fp = fp;
       return;
     end
-    if (seg_valid) begin
-      model_write(seg_ret, seg_site, seg_callee, seg_fp | fp);
+    if (kind == END_CORET) begin
+      pending_valid = 1'b0;
+      frames.delete();
+      seg_kind = SEG_NONE;
+      seg_fp = '0;
+      return;
     end
+
+    // Close the segment
+    if (pending_valid) begin
+      pending.ret_fp = fp;
+      pending.sibling = '0;
+      if (kind == END_CALL) pending.sibling = link_of(start + longint'(cfi_off));
+      model_write(pending);
+      pending_valid = 1'b0;
+    end
+    if (seg_kind == SEG_CALLEE && frames.size() > 0) begin
+      frames[0].callee_fp = fp;
+      frames[0].child = '0;
+      if (kind == END_CALL) frames[0].child = link_of(start + longint'(cfi_off));
+    end
+    seg_kind = SEG_NONE;
     seg_fp = '0;
-    seg_valid = 1'b0;
-    case (kind)
-      END_CALL: begin
-        f.site = start + longint'(cfi_off);
-        f.callee = line(target);
-        f.ret_line = line(start + longint'(len));
-        frames.push_front(f);
-        if (frames.size() > 8) begin
-          void'(frames.pop_back());
-        end
-        seg_valid = 1'b1;
-        seg_ret = 1'b0;
-        seg_site = f.site;
-        seg_callee = f.callee;
-        seg_base = f.callee;
+
+    if (kind == END_CALL) begin
+      f = '{default: '0};
+      f.site = start + longint'(cfi_off);
+      f.callee = line(target);
+      f.ret_line = line(start + longint'(len));
+      frames.push_front(f);
+      if (frames.size() > FRAMES) void'(frames.pop_back());
+      seg_kind = SEG_CALLEE;
+      seg_base = f.callee;
+    end else if (frames.size() > 0) begin
+      f = frames.pop_front();
+      if (f.ret_line == line(target)) begin
+        pending = f;
+        pending_valid = 1'b1;
+        seg_kind = SEG_RETURN;
+        seg_base = f.ret_line;
       end
-      END_RET: begin
-        if (frames.size() > 0) begin
-          f = frames.pop_front();
-          if (f.ret_line == line(target)) begin
-            seg_valid = 1'b1;
-            seg_ret = 1'b1;
-            seg_site = f.site;
-            seg_callee = f.callee;
-            seg_base = f.ret_line;
-          end
-        end
-      end
-      default: frames.delete();
-    endcase
+    end
   endfunction
 
   // The model takes the blocks from the training port.
@@ -330,18 +341,158 @@ module tb_cgp;
   end
 
   // ---------------------------------------------------------------------------
+  // REFERENCE MODEL: WALKER AND TRAIL
+  // ---------------------------------------------------------------------------
+  typedef enum int {
+    W_IDLE,
+    W_STEP,
+    W_POP
+  } walk_e;
+
+  typedef struct {
+    bit placeholder;
+    link_t link;
+  } trail_t;
+
+  typedef struct {
+    longint unsigned ret_line;
+    bit [7:0] ret_fp;
+    link_t sibling;
+  } frame_t;
+
+  trail_t trail[$];
+  frame_t walk_stack[$];  // front is the top
+  walk_e walk_state;
+  link_t walk_next;
+  int absorbed;
+  bit model_enable = 1'b1;
+  int visits;  // call sites the model walker has visited, for cover counts
+  int placeholders;
+  int stack_drops;
+
+  function automatic int distance();
+    return (int'(lookahead) < int'(DIST_MAX)) ? int'(lookahead) : int'(DIST_MAX);
+  endfunction
+
+  function automatic void walker_empty();
+    trail.delete();
+    walk_stack.delete();
+    walk_state = W_IDLE;
+    absorbed = 0;
+  endfunction
+
+  function automatic void queue_lines(input longint unsigned base, input bit [7:0] fp);
+    for (int i = 0; i < 8; i++) begin
+      if (fp[i]) want.push_back((base + longint'(i)) << LINE_OFF_W);
+    end
+  endfunction
+
+  function automatic void visit(input entry_t e);
+    frame_t f;
+    visits++;
+    queue_lines(e.callee, e.callee_fp);
+    if (e.child.valid) begin
+      f.ret_line = e.ret_line;
+      f.ret_fp = e.ret_fp;
+      f.sibling = e.sibling;
+      walk_stack.push_front(f);
+      if (walk_stack.size() > DIST_MAX) begin
+        void'(walk_stack.pop_back());
+        stack_drops++;
+      end
+      walk_state = W_STEP;
+      walk_next  = e.child;
+    end else begin
+      queue_lines(e.ret_line, e.ret_fp);
+      walk_state = e.sibling.valid ? W_STEP : W_POP;
+      walk_next  = e.sibling;
+    end
+  endfunction
+
+  // Runs the walker until it ends or the trail is full.
+  function automatic void walker_run();
+    trail_t t;
+    frame_t f;
+    int way;
+    forever begin
+      case (walk_state)
+        W_STEP: begin
+          if (trail.size() >= distance()) return;
+          way = way_of_link(walk_next);
+          if (way >= 0) begin
+            t.placeholder = 1'b0;
+            t.link = walk_next;
+            trail.push_back(t);
+            visit(model_table[walk_next.set][way]);
+          end else begin
+            if (trail.size() == 0 || !trail[$].placeholder) begin
+              t.placeholder = 1'b1;
+              t.link = '0;
+              trail.push_back(t);
+              placeholders++;
+            end
+            walk_state = W_POP;
+          end
+        end
+        W_POP: begin
+          if (walk_stack.size() == 0) begin
+            walk_state = W_IDLE;
+          end else begin
+            f = walk_stack.pop_front();
+            queue_lines(f.ret_line, f.ret_fp);
+            walk_state = f.sibling.valid ? W_STEP : W_POP;
+            walk_next  = f.sibling;
+          end
+        end
+        default: return;
+      endcase
+    end
+  endfunction
+
+  function automatic void walker_restart(input longint unsigned site, input longint unsigned callee);
+    int way = way_of_link(link_of(site));
+    walker_empty();
+    if (way >= 0 && model_table[set_of(site)][way].callee == line(callee)) begin
+      visit(model_table[set_of(site)][way]);
+    end
+  endfunction
+
+  // A call predicted at P3, compared with the trail
+  function automatic void model_predict(input longint unsigned site, input longint unsigned callee);
+    link_t l = link_of(site);
+    if (!model_enable) return;
+    if (trail.size() == 0) begin
+      walker_restart(site, callee);
+    end else if (!trail[0].placeholder) begin
+      if (trail[0].link == l) void'(trail.pop_front());
+      else walker_restart(site, callee);
+    end else if (trail.size() > 1 && trail[1].link == l) begin
+      void'(trail.pop_front());
+      void'(trail.pop_front());
+      absorbed = 0;
+    end else if (absorbed < ABSORB_MAX) begin
+      absorbed++;
+    end else begin
+      walker_restart(site, callee);
+    end
+    walker_run();
+  endfunction
+
+  // ---------------------------------------------------------------------------
   // DRIVERS
   // ---------------------------------------------------------------------------
-  int next_ptr = 64;  // FTQ pointer of the next looked-up call
+  int next_ptr = 64;  // FTQ pointer of the next predicted call
 
   task automatic cycles(input int n);
     repeat (n) @(negedge clk);
   endtask
 
   // One retired block. A mispredicted block carries its final transfer in
-  // the redirect fields and was predicted to fall through.
+  // the redirect fields and was predicted to fall through. Frame ends leave
+  // the learning port a few cycles unless the test packs them.
   task automatic retire(input longint unsigned start, input int len, input block_end_e kind,
-                        input int cfi_off, input longint unsigned target, input bit mis = 1'b0);
+                        input int cfi_off, input longint unsigned target, input bit mis = 1'b0,
+                        input bit packed_blocks = 1'b0);
     wh_cfi_e cfi;
     case (kind)
       END_CALL: cfi = mis ? CFI_ICALL : CFI_CALL;
@@ -373,12 +524,9 @@ module tb_cgp;
       fail("training stream stalled");
     end
     train_valid = 1'b0;
-
-    // Frame ends leave the learning port a few cycles.
-    if (kind != END_NONE) begin
+    if (kind != END_NONE && !packed_blocks) begin
       cycles(4);
     end
-    wait (!victim_pending);
   endtask
 
   // Retired blocks collected first and retired by one caller
@@ -403,29 +551,52 @@ module tb_cgp;
     script.push_back(b);
   endfunction
 
-  task automatic play();
+  task automatic play(input bit packed_blocks = 1'b0);
     foreach (script[i]) begin
-      retire(script[i].start, script[i].len, script[i].kind, script[i].cfi_off, script[i].target);
+      retire(script[i].start, script[i].len, script[i].kind, script[i].cfi_off, script[i].target,
+             1'b0, packed_blocks);
     end
     script.delete();
+    cycles(20);
   endtask
 
-  task automatic predict(input int ptr, input longint unsigned site, input longint unsigned callee,
-                         input longint unsigned ret_addr);
+  task automatic predict(input longint unsigned site, input longint unsigned callee);
     call_pred_valid = 1'b1;
-    call_pred.ptr = wh_ftq_ptr_t'(ptr);
+    call_pred.ptr = wh_ftq_ptr_t'(next_ptr);
     call_pred.site = VA_W'(site);
     call_pred.callee = VA_W'(callee);
-    call_pred.ret_addr = VA_W'(ret_addr);
+    call_pred.ret_addr = VA_W'(site + 4);
+    next_ptr = (next_ptr + 3) % (1 << $bits(wh_ftq_ptr_t));
+    model_predict(site, callee);
     @(negedge clk);
     call_pred_valid = 1'b0;
   endtask
 
-  task automatic fetch(input int ptr);
-    fetch_fire = 1'b1;
-    fetch_ptr = wh_ftq_ptr_t'(ptr);
+  task automatic flush_all();
+    flush = '0;
+    flush.valid = 1'b1;
+    flush.all = 1'b1;
+    flush.src = FL_BACKEND;
     @(negedge clk);
-    fetch_fire = 1'b0;
+    flush = '0;
+    walker_empty();
+    want.delete();
+  endtask
+
+  task automatic set_lookahead(input int value);
+    lookahead = 4'(value);
+    walker_run();
+  endtask
+
+  // Waits until no request has been offered for a while. The walker
+  // reads for some cycles before its first request.
+  task automatic quiesce();
+    int limit = 0;
+    cycles(40);
+    while (idle_cycles < 40 && limit < 20000) begin
+      @(negedge clk);
+      limit++;
+    end
   endtask
 
   task automatic do_reset();
@@ -433,6 +604,8 @@ module tb_cgp;
     cycles(3);
     rst_n = 1'b1;
     model_reset();
+    seen.delete();
+    want.delete();
     // The table sweep clears one row per cycle.
     cycles(SETS + 4);
   endtask
@@ -440,6 +613,7 @@ module tb_cgp;
   function automatic string lines_text(input longint unsigned lines[$]);
     string text = "";
     foreach (lines[i]) begin
+      if (i == 24) return {text, $sformatf(" ... (%0d lines)", lines.size())};
       text = {text, $sformatf(" %h", lines[i])};
     end
     return (lines.size() == 0) ? " none" : text;
@@ -457,103 +631,100 @@ module tb_cgp;
     return 1'b1;
   endfunction
 
-  task automatic compare(input string what, input longint unsigned want[$]);
+  // The requests seen since the last compare against the model's stream
+  task automatic compare(input string what);
+    quiesce();
     checks++;
     if (!same_lines(seen, want)) begin
       fail($sformatf("%s: requested%s, expected%s", what, lines_text(seen), lines_text(want)));
     end
     seen.delete();
+    want.delete();
   endtask
 
-  // A predicted call followed by fetch of the callee. Status 0 is the model's
-  // request stream, 1 no request at all (a missing entry), 2 anything else.
-  task automatic lookahead(input string what, input longint unsigned site,
-                           input longint unsigned callee, input longint unsigned ret_addr,
-                           input bit absent_ok, output int status);
-    longint unsigned want_callee[$];
-    longint unsigned want_ret[$];
-    longint unsigned got_callee[$];
-    int ptr = next_ptr;
-    next_ptr = (next_ptr + 4) % PTR_SPAN;
-    expected_lines(site, callee, ret_addr, want_callee, want_ret);
-    checks++;
-    if (seen.size() != 0) begin
-      fail($sformatf("%s: stray requests%s", what, lines_text(seen)));
-      seen.delete();
-    end
-
-    predict(ptr, site, callee, ret_addr);
-    cycles(40);
-    got_callee = seen;
+  // A walk from a call site with an empty trail
+  task automatic walk(input string what, input longint unsigned site, input longint unsigned callee);
+    flush_all();
+    cycles(2);
     seen.delete();
-    fetch(ptr + 1);
-    cycles(40);
-
-    if (same_lines(got_callee, want_callee) && same_lines(seen, want_ret)) begin
-      status = 0;
-    end else if (got_callee.size() == 0 && seen.size() == 0) begin
-      status = 1;
-    end else begin
-      status = 2;
-    end
-    if (status == 2 || (status == 1 && !absent_ok)) begin
-      fail($sformatf("%s: site %h callee%s, return site%s; expected%s and%s", what, site,
-                     lines_text(got_callee), lines_text(seen), lines_text(want_callee),
-                     lines_text(want_ret)));
-    end
-    seen.delete();
+    predict(site, callee);
+    compare($sformatf("%s, walk from %h to %h", what, site, callee));
   endtask
 
-  // The learning write that found its set full has replaced exactly one of
-  // the four entries, which the lookups find missing.
-  task automatic resolve_victim();
-    int set = set_of(victim_entry.site);
-    int missing[$];
-    int status;
+  // A start-call lookup at distance 0. Status 0 is the candidate's stream, 1
+  // no request at all, 2 anything else.
+  task automatic probe(input entry_t e, output int status);
+    longint unsigned expect_lines[$];
+    int saved = int'(lookahead);
+    flush_all();
+    lookahead = 4'd0;
+    cycles(2);
+    seen.delete();
+    call_pred_valid = 1'b1;
+    call_pred = '0;
+    call_pred.ptr = wh_ftq_ptr_t'(next_ptr);
+    call_pred.site = VA_W'(e.site);
+    call_pred.callee = VA_W'(e.callee << LINE_OFF_W);
+    call_pred.ret_addr = VA_W'(e.site + 4);
+    @(negedge clk);
+    call_pred_valid = 1'b0;
+    quiesce();
+    for (int i = 0; i < 8; i++) begin
+      if (e.callee_fp[i]) expect_lines.push_back((e.callee + longint'(i)) << LINE_OFF_W);
+    end
+    if (!e.child.valid) begin
+      for (int i = 0; i < 8; i++) begin
+        if (e.ret_fp[i]) expect_lines.push_back((e.ret_line + longint'(i)) << LINE_OFF_W);
+      end
+    end
+    if (same_lines(seen, expect_lines)) status = 0;
+    else if (seen.size() == 0) status = 1;
+    else status = 2;
+    seen.delete();
+    flush_all();
+    lookahead = 4'(saved);
+  endtask
+
+  // After aging may have replaced an entry, finds which candidates of a set
+  // are resident. At most WAYS are, and the set is certain again only when
+  // it holds fewer than WAYS.
+  task automatic resolve_set(input string what, input int set);
+    entry_t found[$];
     entry_t e;
-    cycles(8);
-    for (int w = 0; w < WAYS; w++) begin
-      e = model_table[set][w];
-      lookahead($sformatf("victim search, set %0d", set), e.site, e.callee << LINE_OFF_W,
-                e.site + 4, 1'b1, status);
-      if (status == 1) begin
-        missing.push_back(w);
+    int status;
+    for (int i = 0; i < candidates[set].size(); i++) begin
+      e = candidates[set][i];
+      probe(e, status);
+      checks++;
+      if (status == 0) begin
+        found.push_back(e);
+      end else if (status == 2) begin
+        fail($sformatf("%s: set %0d, site %h gave a stream of another entry", what, set, e.site));
       end
     end
     checks++;
-    if (missing.size() != 1) begin
-      fail($sformatf("learning site %h into full set %0d removed %0d entries", victim_entry.site,
-                     set, missing.size()));
+    if (found.size() > WAYS || found.size() == 0) begin
+      fail($sformatf("%s: set %0d holds %0d of its %0d candidates", what, set, found.size(),
+                     candidates[set].size()));
     end
-    foreach (missing[i]) begin
-      model_table[set][missing[i]].valid = 1'b0;
+    for (int w = 0; w < WAYS; w++) begin
+      model_table[set][w].valid = 1'b0;
+      if (w < found.size()) model_table[set][w] = found[w];
     end
-    if (missing.size() > 0) begin
-      model_table[set][missing[0]] = victim_entry;
-    end
-    victim_pending = 1'b0;
   endtask
 
-  initial begin
-    forever begin
-      wait (victim_pending);
-      resolve_victim();
-    end
-  end
-
-  // Every entry of the model looked up with its own callee, and some with
-  // another callee
+  // Every certain entry of the model walked from its own callee, and some
+  // with another callee, which must end the walk at once
   task automatic check_table(input string what);
-    int status;
     entry_t e;
     for (int s = 0; s < SETS; s++) begin
+      if (uncertain[s]) continue;
       for (int w = 0; w < WAYS; w++) begin
         e = model_table[s][w];
         if (e.valid) begin
-          lookahead(what, e.site, e.callee << LINE_OFF_W, e.site + 4, 1'b0, status);
+          walk(what, e.site, e.callee << LINE_OFF_W);
           if ($urandom_range(2, 0) == 0) begin
-            lookahead({what, ", other callee"}, e.site, (e.callee + 3) << LINE_OFF_W,
-                      e.site + 4, 1'b0, status);
+            walk({what, ", other callee"}, e.site, (e.callee + 3) << LINE_OFF_W);
           end
         end
       end
@@ -561,7 +732,7 @@ module tb_cgp;
   endtask
 
   // ---------------------------------------------------------------------------
-  // PROGRAM
+  // PROGRAMS
   // ---------------------------------------------------------------------------
   // Call sites in distinct rows where possible; caller code, callees and
   // return sites are in separate regions.
@@ -580,8 +751,12 @@ module tb_cgp;
     end
   endfunction
 
+  function automatic longint unsigned leaf_site(input int k);
+    return ((site_of[k] + 4) >> LINE_OFF_W) * 64 + 64'd7 * 64 + 36;
+  endfunction
+
   // Call site k: the call, the callee's lines, the return, the return site's
-  // lines, and a call to a leaf that closes the return site's frame.
+  // lines, and a call to a leaf, which becomes k's sibling.
   task automatic run_call(input int k);
     longint unsigned caller = site_of[k] - 12;
     longint unsigned ret_addr = site_of[k] + 4;
@@ -604,23 +779,76 @@ module tb_cgp;
         retire(line(ret_addr) * 64 + 64'(i) * 64, 16, END_NONE, 0, 0);
       end
     end
-    retire(line(ret_addr) * 64 + 64'd7 * 64 + 32, 8, END_CALL, 4, leaf);
-    retire(leaf, 8, END_RET, 4, line(ret_addr) * 64 + 64'd7 * 64 + 40);
+    retire(leaf_site(k) - 4, 8, END_CALL, 4, leaf);
+    retire(leaf, 8, END_RET, 4, leaf_site(k) + 4);
   endtask
 
-  // Expected requests of a predicted call at site k with the given target
-  task automatic check_call(input string what, input int k, input int ptr, input bit fire_fetch);
-    longint unsigned want_callee[$];
-    longint unsigned want_ret[$];
-    expected_lines(site_of[k], callee_of[k], site_of[k] + 4, want_callee, want_ret);
-    predict(ptr, site_of[k], callee_of[k], site_of[k] + 4);
-    cycles(40);
-    compare({what, " callee"}, want_callee);
-    if (fire_fetch) begin
-      fetch(ptr + 1);
-      cycles(40);
-      compare({what, " return site"}, want_ret);
+  // A chain of functions: function i calls i + 1 once, from the line after
+  // its entry. A driver call site outside calls the first.
+  function automatic longint unsigned chain_entry(input int i);
+    return 64'h0060_0000 + 64'(i) * 64'h2000 + 64'(i) * 64'h84;
+  endfunction
+
+  function automatic longint unsigned chain_site(input int i);
+    return chain_entry(i) + 64 + 12;
+  endfunction
+
+  function automatic void add_chain_func(input int i, input int last, input longint unsigned ret);
+    add(chain_entry(i), 16, END_NONE, 0, 0);
+    if (i < last) begin
+      add(chain_site(i) - 12, 16, END_CALL, 12, chain_entry(i + 1));
+      add_chain_func(i + 1, last, chain_site(i) + 4);
+      add(chain_site(i) + 4, 16, END_NONE, 0, 0);
+      add(chain_entry(i) + 128, 16, END_RET, 12, ret);
+    end else begin
+      add(chain_entry(i) + 64, 16, END_RET, 12, ret);
     end
+  endfunction
+
+  task automatic learn_chain(input int first, input int last);
+    longint unsigned driver = 64'h0003_0000 + 64'(first) * 64'h1040 + 12;
+    add(driver - 12, 16, END_CALL, 12, chain_entry(first));
+    add_chain_func(first, last, driver + 4);
+    add(driver + 4, 16, END_NONE, 0, 0);
+    add(64'h0070_0000, 8, END_CALL, 4, 64'h0071_0000);
+    add(64'h0071_0000, 8, END_RET, 4, 64'h0070_0008);
+    play();
+  endtask
+
+  // Function bodies of a small tree, by function number: entry, then the
+  // calls in order
+  int tree_calls[8][$];
+
+  function automatic longint unsigned tree_entry(input int f);
+    return 64'h0050_0000 + 64'(f) * 64'h3000 + 64'(f) * 64'h4c;
+  endfunction
+
+  function automatic longint unsigned tree_site(input int f, input int j);
+    return tree_entry(f) + 64'(j + 1) * 64 + 12;
+  endfunction
+
+  function automatic void add_tree_func(input int f, input longint unsigned ret);
+    longint unsigned pc = tree_entry(f);
+    for (int j = 0; j < tree_calls[f].size(); j++) begin
+      add(pc, 16, END_NONE, 0, 0);
+      add(tree_site(f, j) - 12, 16, END_CALL, 12, tree_entry(tree_calls[f][j]));
+      add_tree_func(tree_calls[f][j], tree_site(f, j) + 4);
+      pc = tree_site(f, j) + 4;
+    end
+    add(pc, 16, END_RET, 12, ret);
+  endfunction
+
+  // Function 0 is called from a driver site, and a call outside the tree
+  // closes the driver's record.
+  localparam longint unsigned TREE_DRIVER = 64'h0003_8000 + 12;
+
+  task automatic learn_tree();
+    add(TREE_DRIVER - 12, 16, END_CALL, 12, tree_entry(0));
+    add_tree_func(0, TREE_DRIVER + 4);
+    add(TREE_DRIVER + 4, 16, END_NONE, 0, 0);
+    add(64'h0070_0000, 8, END_CALL, 4, 64'h0071_0000);
+    add(64'h0071_0000, 8, END_RET, 4, 64'h0070_0008);
+    play();
   endtask
 
   // A call graph of functions in levels, each calling only deeper levels, so
@@ -745,97 +973,53 @@ module tb_cgp;
   // ---------------------------------------------------------------------------
   // TESTS
   // ---------------------------------------------------------------------------
-  // Learning, lookahead and the return-directed queue
+  // Learning of independent call sites, walked at every distance
   task automatic test_table();
     make_program();
     for (int k = 0; k < NSITES; k++) begin
       run_call(k);
     end
     cycles(20);
-    for (int k = 0; k < NSITES; k++) begin
-      check_call($sformatf("site %0d", k), k, 2 * k, 1'b1);
+    for (int d = 0; d <= 15; d += (d < 9) ? 1 : 6) begin
+      set_lookahead(d);
+      for (int k = 0; k < NSITES; k += (d == DIST_MAX) ? 1 : 3) begin
+        walk($sformatf("site %0d, distance %0d", k, d), site_of[k], callee_of[k]);
+      end
     end
-    // A return-site footprint does not go out before fetch reaches the callee.
-    predict(40, site_of[0], callee_of[0], site_of[0] + 4);
-    cycles(60);
-    begin
-      longint unsigned want_callee[$];
-      longint unsigned want_ret[$];
-      longint unsigned none[$];
-      expected_lines(site_of[0], callee_of[0], site_of[0] + 4, want_callee, want_ret);
-      compare("before the callee is fetched", want_callee);
-      fetch(40);
-      cycles(20);
-      compare("fetch of the call's own block", none);
-      fetch(41);
-      cycles(40);
-      compare("fetch of the callee", want_ret);
-    end
+    set_lookahead(8);
   endtask
 
-  // Learning again the same footprints writes nothing; a changed one is
-  // written and used.
+  // Learning the same call sites again with changed footprints; a different
+  // callee ends the walk at once; an indirect call learns like a call.
   task automatic test_relearn();
-    int writes_then;
     make_program();
     for (int k = 0; k < NSITES; k++) begin
       run_call(k);
     end
-    cycles(20);
-    writes_then = table_writes;
+    cfp_of[3] = cfp_of[3] ^ 8'h80;
+    rfp_of[5] = rfp_of[5] ^ 8'h40;
     for (int k = 0; k < NSITES; k++) begin
       run_call(k);
     end
     cycles(20);
-    checks++;
-    if (table_writes != writes_then) begin
-      fail($sformatf("%0d table writes for unchanged footprints", table_writes - writes_then));
-    end
-    cfp_of[3] = cfp_of[3] ^ 8'h80;
-    rfp_of[5] = rfp_of[5] ^ 8'h40;
-    run_call(3);
-    run_call(5);
-    cycles(20);
-    checks++;
-    if (table_writes == writes_then) begin
-      fail("changed footprints not written");
-    end
-    check_call("changed callee", 3, 4, 1'b1);
-    check_call("changed return site", 5, 8, 1'b1);
-    // A different target of the same site: no callee footprint, and the
-    // return site's footprint still goes out.
-    begin
-      longint unsigned want_callee[$];
-      longint unsigned want_ret[$];
-      expected_lines(site_of[6], callee_of[6] + 64'h4000, site_of[6] + 4, want_callee, want_ret);
-      predict(12, site_of[6], callee_of[6] + 64'h4000, site_of[6] + 4);
-      cycles(40);
-      compare("other callee", want_callee);
-      fetch(13);
-      cycles(40);
-      compare("other callee, return site", want_ret);
-    end
-    // An indirect call that retires as a mispredict learns like a call.
+    walk("changed callee footprint", site_of[3], callee_of[3]);
+    walk("changed return footprint", site_of[5], callee_of[5]);
+    walk("other callee", site_of[6], callee_of[6] + 64'h4000);
     retire(64'h0003_0000, 20, END_CALL, 16, 64'h0050_0000, 1'b1);
     retire(64'h0050_0000, 16, END_NONE, 0, 0);
     retire(64'h0050_0080, 16, END_RET, 12, 64'h0003_0014);
     retire(64'h0003_0014, 12, END_CALL, 8, 64'h0090_0000);
     cycles(20);
-    begin
-      longint unsigned want_callee[$];
-      longint unsigned want_ret[$];
-      expected_lines(64'h0003_0010, 64'h0050_0000, 64'h0003_0014, want_callee, want_ret);
-      predict(20, 64'h0003_0010, 64'h0050_0000, 64'h0003_0014);
-      cycles(40);
-      compare("indirect call", want_callee);
-    end
+    walk("indirect call", 64'h0003_0010, 64'h0050_0000);
+    check_table("relearned");
   endtask
 
-  // Random program with back-pressure from the I-cache
+  // Random footprints with back-pressure from the I-cache
   task automatic test_random();
     make_program();
     p_ready = 40;
     for (int round = 0; round < 3; round++) begin
+      set_lookahead($urandom_range(DIST_MAX + 1, 0));
       for (int k = 0; k < NSITES; k++) begin
         if ($urandom_range(3, 0) != 0) begin
           cfp_of[k] = 8'($urandom_range(255, 1)) | 8'h01;
@@ -844,113 +1028,110 @@ module tb_cgp;
       end
       cycles(20);
       for (int k = 0; k < NSITES; k++) begin
-        check_call($sformatf("round %0d site %0d", round, k), k, 2 * k, 1'b1);
+        walk($sformatf("round %0d site %0d", round, k), site_of[k], callee_of[k]);
       end
     end
     p_ready = 100;
+    set_lookahead(8);
   endtask
 
-  // FENCE.I and a backend redirect drop everything not yet sent; a partial
-  // flush drops the return-site footprints of flushed calls.
+  // A walk held back by the I-cache, then one of the events
+  typedef enum int {
+    EV_FENCE,
+    EV_BACKEND,
+    EV_WATCHDOG,
+    EV_PREDECODE,
+    EV_OVERRIDE,
+    EV_DISABLE,
+    EV_NONE
+  } drop_e;
+
+  task automatic held_walk(input drop_e kind, input int delay);
+    string what;
+    drop_e k = kind;
+    what = $sformatf("%s %0d cycles into a walk", k.name(), delay);
+    flush_all();
+    cycles(2);
+    seen.delete();
+    p_ready = 0;
+    cycles(2);
+    predict(site_of[0], callee_of[0]);
+    cycles(delay);
+    flush = '0;
+    case (kind)
+      EV_FENCE: fence_i = 1'b1;
+      EV_BACKEND, EV_WATCHDOG: begin
+        flush.valid = 1'b1;
+        flush.all = 1'b1;
+        flush.src = (kind == EV_BACKEND) ? FL_BACKEND : FL_WATCHDOG;
+      end
+      EV_PREDECODE, EV_OVERRIDE: begin
+        flush.valid = 1'b1;
+        flush.src = (kind == EV_PREDECODE) ? FL_PREDECODE : FL_OVERRIDE;
+        flush.ptr = wh_ftq_ptr_t'(next_ptr - 3);
+      end
+      EV_DISABLE: enable = 1'b0;
+      default: ;
+    endcase
+    @(negedge clk);
+    flush = '0;
+    fence_i = 1'b0;
+    if (kind inside {EV_FENCE, EV_BACKEND, EV_WATCHDOG, EV_DISABLE}) begin
+      walker_empty();
+      want.delete();
+    end
+    p_ready = 100;
+    if (kind == EV_DISABLE) begin
+      // A call predicted while disabled starts nothing.
+      cycles(5);
+      predict_disabled(site_of[1], callee_of[1]);
+    end
+    compare(what);
+    if (kind == EV_DISABLE) begin
+      enable = 1'b1;
+      cycles(2);
+      // The trail was emptied, so the head of the old walk restarts.
+      predict(leaf_site(0), 64'h0080_0000);
+      compare({what, ", enabled again"});
+    end
+  endtask
+
+  task automatic predict_disabled(input longint unsigned site, input longint unsigned callee);
+    model_enable = 1'b0;
+    predict(site, callee);
+    model_enable = 1'b1;
+  endtask
+
+  // FENCE.I, a flush of everything and a disable empty the walker; a
+  // predecode redirect and a BPU override empty nothing. The walk of 12
+  // sites fills the footprint queue while the I-cache takes nothing.
   task automatic test_drop();
-    longint unsigned want[$];
+    int delays[3] = '{1, 6, 40};
     make_program();
-    for (int k = 0; k < 4; k++) begin
+    for (int k = 0; k < NSITES; k++) begin
       cfp_of[k] = 8'hff;
-      rfp_of[k] = 8'hff;
       run_call(k);
     end
     cycles(20);
-
-    p_ready = 0;
-    predict(3, site_of[0], callee_of[0], site_of[0] + 4);
-    cycles(5);
-    fence_i = 1'b1;
-    @(negedge clk);
-    fence_i = 1'b0;
-    p_ready = 100;
-    fetch(4);
-    cycles(40);
-    compare("after FENCE.I", want);
-
-    p_ready = 0;
-    predict(5, site_of[1], callee_of[1], site_of[1] + 4);
-    cycles(5);
-    flush = '0;
-    flush.valid = 1'b1;
-    flush.all = 1'b1;
-    flush.src = FL_BACKEND;
-    @(negedge clk);
-    flush = '0;
-    p_ready = 100;
-    fetch(6);
-    cycles(40);
-    compare("after a backend redirect", want);
-
-    // Partial flush from block 7 on: call at 8 loses its return site, the
-    // call at 6 keeps it.
-    p_ready = 0;
-    predict(6, site_of[2], callee_of[2], site_of[2] + 4);
-    cycles(3);
-    predict(8, site_of[3], callee_of[3], site_of[3] + 4);
-    cycles(5);
-    flush = '0;
-    flush.valid = 1'b1;
-    flush.src = FL_PREDECODE;
-    flush.ptr = wh_ftq_ptr_t'(7);
-    @(negedge clk);
-    flush = '0;
-    p_ready = 100;
-    cycles(40);
-    push_lines(line(callee_of[2]), 8'hff, want);
-    push_lines(line(callee_of[3]), 8'hff, want);
-    compare("callee footprints across a partial flush", want);
-    want.delete();
-    fetch(7);
-    fetch(9);
-    cycles(40);
-    push_lines(line(site_of[2] + 4), 8'hff, want);
-    compare("return sites across a partial flush", want);
-
-    // A flush that removes the head of the return queue in the cycle fetch
-    // would release it
-    predict(12, site_of[2], callee_of[2], site_of[2] + 4);
-    cycles(40);
-    seen.delete();
-    flush = '0;
-    flush.valid = 1'b1;
-    flush.src = FL_PREDECODE;
-    flush.ptr = wh_ftq_ptr_t'(12);
-    fetch(13);
-    flush = '0;
-    cycles(40);
-    want.delete();
-    compare("return site flushed as fetch reaches the callee", want);
-
-    // Disabled: nothing goes out.
-    enable = 1'b0;
-    predict(10, site_of[1], callee_of[1], site_of[1] + 4);
-    fetch(11);
-    cycles(40);
-    want.delete();
-    compare("disabled", want);
-    enable = 1'b1;
+    foreach (delays[d]) begin
+      for (int kind = EV_FENCE; kind <= EV_NONE; kind++) begin
+        held_walk(drop_e'(kind), delays[d]);
+      end
+    end
   endtask
 
   // Reset while requests wait: nothing after it, and the table is empty.
   task automatic test_reset();
-    longint unsigned want[$];
     make_program();
-    for (int k = 0; k < 2; k++) begin
+    for (int k = 0; k < 3; k++) begin
       cfp_of[k] = 8'hff;
       run_call(k);
     end
     cycles(20);
     p_ready = 30;
-    predict(1, site_of[0], callee_of[0], site_of[0] + 4);
+    predict(site_of[0], callee_of[0]);
     cycles(4);
     rst_n = 1'b0;
-    seen.delete();
     cycles(2);
     checks++;
     if (cgp_valid) begin
@@ -958,138 +1139,133 @@ module tb_cgp;
     end
     rst_n = 1'b1;
     model_reset();
+    seen.delete();
+    want.delete();
     p_ready = 100;
     cycles(SETS + 4);
-    compare("after reset", want);
-    check_call("after reset, before learning", 1, 3, 1'b1);
+    compare("after reset");
+    walk("after reset, before learning", site_of[1], callee_of[1]);
     run_call(1);
     cycles(20);
-    check_call("after reset, learned again", 1, 5, 1'b1);
+    walk("after reset, learned again", site_of[1], callee_of[1]);
   endtask
 
-  // Six call sites of one set learned in turn: the first four must all stay,
-  // and each later one replaces exactly one entry.
-  task automatic test_victim();
-    longint unsigned site;
-    longint unsigned callee;
-    bit [7:0] fp;
-    int last;
-    int status;
-    for (int n = 0; n < 6; n++) begin
-      site = 64'h0010_000c + 64'(n) * SET_STRIDE;
-      callee = 64'h0050_0000 + 64'(n) * 64'h2000;
-      fp = 8'($urandom_range(255, 1)) | 8'h01;
-      retire(site - 12, 16, END_CALL, 12, callee);
-      last = 0;
-      for (int i = 0; i < 8; i++) begin
-        if (fp[i]) last = i;
-      end
-      for (int i = 0; i < 8; i++) begin
-        if (fp[i]) begin
-          retire(callee + 64'(i) * 64, 16, (i == last) ? END_RET : END_NONE, 14, site + 4);
-        end
-      end
-      retire(site + 4, 12, END_NONE, 0, 0);
-      retire(site + 68, 16, END_NONE, 0, 0);
-      if (n == 3) begin
-        cycles(8);
-        check_table("set filled");
+  // Sites of one set: the first four get in, a fifth finds every way useful
+  // and gets in only after an aging step, replacing exactly one.
+  function automatic longint unsigned set_site(input int set, input int n);
+    return 64'h0010_0000 + 64'(set) * 2 + 64'(n) * SET_STRIDE * 8 + 64'd12 - 64'd12 % 2;
+  endfunction
+
+  task automatic learn_site(input longint unsigned site, input longint unsigned callee,
+                            input bit [7:0] fp);
+    int last = 0;
+    retire(site - 12, 16, END_CALL, 12, callee);
+    for (int i = 0; i < 8; i++) begin
+      if (fp[i]) last = i;
+    end
+    for (int i = 0; i < 8; i++) begin
+      if (fp[i]) begin
+        retire(callee + 64'(i) * 64, 16, (i == last) ? END_RET : END_NONE, 14, site + 4);
       end
     end
+    retire(site + 4, 12, END_NONE, 0, 0);
     retire(64'h0070_0000, 8, END_CALL, 4, 64'h0071_0000);
     retire(64'h0071_0000, 8, END_RET, 4, 64'h0070_0008);
-    cycles(8);
-    check_table("after replacement");
-    // Sites that never called are not found.
-    for (int n = 6; n < 9; n++) begin
-      site = 64'h0010_000c + 64'(n) * SET_STRIDE;
-      lookahead("unknown site", site, 64'h0050_0000, site + 4, 1'b0, status);
-    end
   endtask
 
-  typedef enum int {
-    FENCE,
-    ALL,
-    FROM_CALL,
-    FROM_OLDER,
-    FROM_YOUNGER
-  } drop_e;
+  task automatic test_victim();
+    int set = 37 % SETS;
+    int row = set_of(set_site(set, 0));
+    longint unsigned site;
+    int status;
+    int tries;
+    entry_t e;
+    set_lookahead(0);
+    for (int n = 0; n < 4; n++) begin
+      learn_site(set_site(set, n), 64'h0050_0000 + 64'(n) * 64'h2000, 8'($urandom_range(255, 1)) | 8'h01);
+    end
+    cycles(8);
+    check_table("set filled");
+    // The fifth site is learned until an aging step lets it in.
+    site = set_site(set, 4);
+    for (tries = 0; tries < 48; tries++) begin
+      learn_site(site, 64'h005a_0000, 8'h0f);
+      cycles(8);
+      e = candidates[row][candidates[row].size()-1];
+      probe(e, status);
+      if (status == 0) break;
+    end
+    checks++;
+    if (tries == 48) fail("a fifth site never got into a full set in 48 writes");
+    resolve_set("after replacement", row);
+    checks++;
+    if (model_table[row][WAYS-1].valid == 1'b0) begin
+      fail("the set lost an entry when a fifth site got in");
+    end
+    // Sites that never called are not found.
+    for (int n = 6; n < 9; n++) begin
+      walk("unknown site", set_site(set, n), 64'h0050_0000);
+    end
+    set_lookahead(8);
+  endtask
 
-  // A flush or FENCE.I while the call is registered, read or compared drops
-  // it whole; after the compare a partial flush leaves the callee footprint
-  // in the issue queue and FENCE.I or a backend redirect empties the queue.
-  // Requests are held back so that nothing leaves before the flush.
-  task automatic test_lookahead_flush();
-    longint unsigned want_callee[$];
-    longint unsigned want_ret[$];
-    longint unsigned none[$];
-    int delays[5] = '{1, 2, 3, 4, 6};
-    int ptr;
-    int k;
-    drop_e kind;
-    string what;
+  // Six sites recur in one set every round: the set keeps four of them, and
+  // few change between rounds.
+  task automatic test_useful();
+    int set = 91 % SETS;
+    int row = set_of(set_site(set, 0));
+    int changes = 0;
+    int status;
+    bit resident[6];
+    bit previous[6];
+    entry_t e;
+    set_lookahead(0);
+    for (int round = 0; round < 16; round++) begin
+      for (int n = 0; n < 6; n++) begin
+        learn_site(set_site(set, n), 64'h0050_0000 + 64'(n) * 64'h2000, 8'h03 << n);
+      end
+      cycles(8);
+      if (round < 2) continue;
+      previous = resident;
+      resolve_set($sformatf("round %0d", round), row);
+      for (int n = 0; n < 6; n++) begin
+        resident[n] = way_of_link(link_of(set_site(set, n))) >= 0;
+        if (round > 2 && resident[n] != previous[n]) changes++;
+      end
+    end
+    checks++;
+    // Least recently used would replace two every round, 26 over these rounds.
+    if (changes > 13) begin
+      fail($sformatf("%0d changes of residence in 13 rounds", changes));
+    end
+    $display("useful: %0d changes of residence in 13 rounds", changes);
+    set_lookahead(8);
+  endtask
+
+  // CGP_LOOKAHEAD from 0 to 15 over a tree of calls, then the BPU predicts
+  // the walked calls one by one and the walker moves on.
+  task automatic test_lookahead();
     make_program();
-    for (k = 0; k < 4; k++) begin
+    for (int k = 0; k < NSITES; k++) begin
       run_call(k);
     end
     cycles(20);
-    foreach (delays[d]) begin
-      for (int drop = FENCE; drop <= FROM_YOUNGER; drop++) begin
-        kind = drop_e'(drop);
-        what = $sformatf("%s %0d cycles after the call", kind.name(), delays[d]);
-        k = (d + drop) % 4;
-        ptr = next_ptr;
-        next_ptr = (next_ptr + 4) % PTR_SPAN;
-        want_callee.delete();
-        want_ret.delete();
-        expected_lines(site_of[k], callee_of[k], site_of[k] + 4, want_callee, want_ret);
-        p_ready = 0;
-        cycles(2);
-
-        predict(ptr, site_of[k], callee_of[k], site_of[k] + 4);
-        cycles(delays[d] - 1);
-        flush = '0;
-        flush.src = FL_PREDECODE;
-        case (kind)
-          FENCE: fence_i = 1'b1;
-          ALL: begin
-            flush.valid = 1'b1;
-            flush.all = 1'b1;
-            flush.src = FL_BACKEND;
-          end
-          FROM_CALL: begin
-            flush.valid = 1'b1;
-            flush.ptr = wh_ftq_ptr_t'(ptr);
-          end
-          FROM_OLDER: begin
-            flush.valid = 1'b1;
-            flush.ptr = wh_ftq_ptr_t'(ptr - 1);
-          end
-          default: begin
-            flush.valid = 1'b1;
-            flush.ptr = wh_ftq_ptr_t'(ptr + 1);
-          end
-        endcase
-        @(negedge clk);
-        flush = '0;
-        fence_i = 1'b0;
-        p_ready = 100;
-        cycles(40);
-
-        if (kind == FROM_YOUNGER || (delays[d] > 2 && kind != FENCE && kind != ALL)) begin
-          compare({"callee, ", what}, want_callee);
-        end else begin
-          compare({"callee, ", what}, none);
-        end
-        fetch(ptr + 1);
-        cycles(40);
-        if (kind == FROM_YOUNGER) begin
-          compare({"return site, ", what}, want_ret);
-        end else begin
-          compare({"return site, ", what}, none);
-        end
+    for (int d = 0; d <= 15; d++) begin
+      set_lookahead(d);
+      walk($sformatf("distance %0d", d), site_of[0], callee_of[0]);
+      for (int k = 0; k < 4; k++) begin
+        predict(leaf_site(k), 64'h0080_0000 + 64'(k) * 64'h100);
+        compare($sformatf("distance %0d, leaf %0d predicted", d, k));
+        predict(site_of[k+1], callee_of[k+1]);
+        compare($sformatf("distance %0d, site %0d predicted", d, k + 1));
       end
     end
+    // A larger distance set while the walker waits lets it go on.
+    set_lookahead(2);
+    walk("distance 2", site_of[0], callee_of[0]);
+    set_lookahead(DIST_MAX);
+    compare("distance raised while waiting");
+    set_lookahead(8);
   endtask
 
   // Returns that find no frame open nothing: the lines after them belong to
@@ -1191,23 +1367,215 @@ module tb_cgp;
   // Nested calls, indirect sites, mispredicted and co-routine returns, and
   // returns that miss their frame, learned over several passes
   task automatic test_graph();
-    int status;
     make_graph();
     for (int pass = 0; pass < 4; pass++) begin
       run_graph();
       // The open footprint is closed by a call outside the program.
       retire(64'h0070_0000, 8, END_CALL, 4, 64'h0071_0000);
       retire(64'h0071_0000, 8, END_RET, 4, 64'h0070_0008);
-      cycles(8);
+      cycles(20);
       if (pass % 2 == 1) begin
         check_table($sformatf("call graph, pass %0d", pass));
       end
     end
     for (int n = 0; n < 8; n++) begin
       longint unsigned site = 64'h0040_0000 + 64'($urandom_range(NFUNC * 'h4000, 0)) * 2;
-      lookahead("any address", site, entry_of($urandom_range(NFUNC - 1, 0)), site + 4, 1'b0,
-                status);
+      walk("any address", site, entry_of($urandom_range(NFUNC - 1, 0)));
     end
+  endtask
+
+  // A tree walked through child and sibling links; then the entry of one
+  // call site is replaced, and the walk skips its subtree behind a
+  // placeholder that absorbs the BPU's calls inside it.
+  function automatic longint unsigned row_site(input int row, input int n);
+    return 64'h0100_0000 + 64'(n) * SET_STRIDE * 4 + 64'(row) * 2;
+  endfunction
+
+  task automatic test_links();
+    longint unsigned gone = tree_site(0, 1);
+    int row = set_of(gone);
+    int status;
+    entry_t e;
+    int tries;
+    for (int f = 0; f < 8; f++) tree_calls[f].delete();
+    tree_calls[0] = '{1, 2, 3};
+    tree_calls[2] = '{4};
+    tree_calls[3] = '{5, 6};
+    tree_calls[4] = '{7};
+    learn_tree();
+    learn_tree();
+    e = model_table[row][way_of_link(link_of(gone))];
+    set_lookahead(DIST_MAX);
+    walk("tree", TREE_DRIVER, tree_entry(0));
+    walk("subtree", tree_site(0, 2), tree_entry(3));
+    check_table("tree");
+
+    // Other call sites of the row until the entry is gone
+    for (tries = 0; tries < 32; tries++) begin
+      for (int n = 0; n < WAYS; n++) begin
+        learn_site(row_site(row, n), 64'h0058_0000 + 64'(n) * 64'h1000, 8'h01);
+      end
+      cycles(8);
+      probe(e, status);
+      if (status == 1) break;
+    end
+    checks++;
+    if (tries == 32) begin
+      fail("the tree's call site stayed in a row that other sites were learned into 32 times");
+    end
+    resolve_set("row of the replaced site", row);
+    walk("tree with a replaced entry", TREE_DRIVER, tree_entry(0));
+
+    // The BPU takes the path through the skipped subtree.
+    predict(tree_site(0, 0), tree_entry(1));
+    compare("first call, before the skipped subtree");
+    predict(tree_site(0, 1), tree_entry(2));
+    compare("call of the skipped subtree");
+    predict(tree_site(2, 0), tree_entry(4));
+    compare("call inside the skipped subtree");
+    predict(tree_site(4, 0), tree_entry(7));
+    compare("second call inside the skipped subtree");
+    predict(tree_site(0, 2), tree_entry(3));
+    compare("call after the skipped subtree");
+
+    // Sixteen calls are absorbed, the seventeenth restarts the walk.
+    walk("tree with a replaced entry, again", TREE_DRIVER, tree_entry(0));
+    predict(tree_site(0, 0), tree_entry(1));
+    for (int n = 0; n < ABSORB_MAX + 1; n++) begin
+      predict(tree_site(2, 0), tree_entry(4));
+      compare($sformatf("call %0d that the placeholder may absorb", n + 1));
+    end
+  endtask
+
+  // A chain of calls deeper than the lookahead stack: the bottom entry is
+  // dropped, so the walk ends without the outermost return site.
+  task automatic test_overflow();
+    int last = DIST_MAX + 2;
+    learn_chain(0, 4);
+    learn_chain(3, last);
+    set_lookahead(DIST_MAX);
+    walk("chain", chain_site(0), chain_entry(1));
+    for (int i = 1; i < last; i++) begin
+      predict(chain_site(i), chain_entry(i + 1));
+      compare($sformatf("chain, call %0d predicted", i));
+    end
+    checks++;
+    if (stack_drops == 0) fail("the chain did not overflow the model's lookahead stack");
+  endtask
+
+  // A predicted call that is not the trail's head restarts the walk at it.
+  task automatic test_trail();
+    make_program();
+    for (int k = 0; k < NSITES; k++) begin
+      run_call(k);
+    end
+    cycles(20);
+    set_lookahead(DIST_MAX);
+    walk("trail", site_of[0], callee_of[0]);
+    predict(leaf_site(0), 64'h0080_0000);
+    compare("head predicted");
+    predict(site_of[5], callee_of[5]);
+    compare("another call predicted");
+    predict(site_of[9], callee_of[9] + 64'h40);
+    compare("another call with another callee");
+    predict(site_of[2], callee_of[2]);
+    compare("call after a walk that ended at once");
+    // An override and a predecode redirect leave the trail to the compare.
+    flush = '0;
+    flush.valid = 1'b1;
+    flush.src = FL_OVERRIDE;
+    flush.ptr = wh_ftq_ptr_t'(next_ptr - 3);
+    @(negedge clk);
+    flush.src = FL_PREDECODE;
+    @(negedge clk);
+    flush = '0;
+    predict(leaf_site(2), 64'h0080_0200);
+    compare("head predicted after an override and a predecode redirect");
+  endtask
+
+  // A call site whose callee calls itself from the same site: the walk
+  // visits it until the trail is full.
+  localparam longint unsigned REC_ENTRY = 64'h0068_0000;
+  localparam longint unsigned REC_SITE = REC_ENTRY + 64 + 12;
+  localparam longint unsigned REC_DRIVER = 64'h0003_c000 + 12;
+
+  function automatic void add_recursion(input int depth, input longint unsigned ret);
+    add(REC_ENTRY, 16, END_NONE, 0, 0);
+    if (depth > 0) begin
+      add(REC_SITE - 12, 16, END_CALL, 12, REC_ENTRY);
+      add_recursion(depth - 1, REC_SITE + 4);
+      add(REC_SITE + 4, 16, END_NONE, 0, 0);
+      add(REC_ENTRY + 128, 16, END_RET, 12, ret);
+    end else begin
+      add(REC_ENTRY + 64, 8, END_RET, 4, ret);
+    end
+  endfunction
+
+  task automatic test_recursion();
+    for (int pass = 0; pass < 2; pass++) begin
+      add(REC_DRIVER - 12, 16, END_CALL, 12, REC_ENTRY);
+      add_recursion(3, REC_DRIVER + 4);
+      add(REC_DRIVER + 4, 16, END_NONE, 0, 0);
+      add(64'h0070_0000, 8, END_CALL, 4, 64'h0071_0000);
+      add(64'h0071_0000, 8, END_RET, 4, 64'h0070_0008);
+      play();
+    end
+    for (int d = 0; d <= DIST_MAX; d += 2) begin
+      set_lookahead(d);
+      walk($sformatf("recursion, distance %0d", d), REC_DRIVER, REC_ENTRY);
+      for (int n = 0; n < 3; n++) begin
+        predict(REC_SITE, REC_ENTRY);
+        compare($sformatf("recursion, distance %0d, call %0d predicted", d, n));
+      end
+    end
+    set_lookahead(8);
+  endtask
+
+  // A callee whose first instruction is a call, with both call sites and the
+  // caller's sibling in one row, retired back to back: the writes to the row
+  // follow each other, and each site holds one way.
+  task automatic test_learn_first();
+    int row = 200 % SETS;
+    longint unsigned site = row_site(row, 0);
+    longint unsigned callee = row_site(row, 1);  // its first instruction is a call
+    longint unsigned next = row_site(row, 2);
+    longint unsigned leaf = 64'h005c_0000;
+    for (int pass = 0; pass < 3; pass++) begin
+      add(site - 12, 16, END_CALL, 12, callee);
+      add(callee, 4, END_CALL, 0, leaf);
+      add(leaf, 8, END_RET, 4, callee + 4);
+      add(callee + 4, 16, END_RET, 12, site + 4);
+      add(site + 4, 16, END_NONE, 0, 0);
+      add(next - 12, 16, END_CALL, 12, leaf + 64'h100);
+      add(leaf + 64'h100, 8, END_RET, 4, next + 4);
+      add(next + 4, 12, END_CALL, 8, 64'h0071_0000);
+      add(64'h0071_0000, 8, END_RET, 4, next + 16);
+      play(1'b1);
+    end
+    learn_site(row_site(row, 3), 64'h005d_0000, 8'h03);
+    cycles(20);
+    set_lookahead(DIST_MAX);
+    check_table("callee that begins with a call");
+    for (int n = 0; n < 4; n++) begin
+      checks++;
+      if (!model_table[row][n].valid) fail($sformatf("model row %0d not full", row));
+    end
+  endtask
+
+  // The I-cache takes nothing for a long time: the walker stalls on the
+  // full footprint queue and drops nothing.
+  task automatic test_stall();
+    make_program();
+    for (int k = 0; k < NSITES; k++) begin
+      cfp_of[k] = 8'hff;
+      rfp_of[k] = 8'hff;
+      run_call(k);
+    end
+    cycles(20);
+    set_lookahead(DIST_MAX);
+    held_walk(EV_NONE, 400);
+    held_walk(EV_PREDECODE, 400);
+    held_walk(EV_OVERRIDE, 400);
   endtask
 
   // ---------------------------------------------------------------------------
@@ -1291,14 +1659,56 @@ module tb_cgp;
   // ---------------------------------------------------------------------------
   string test_name;
 
+  task automatic run_test(input string name);
+    case (name)
+      "table": test_table();
+      "relearn": test_relearn();
+      "random": test_random();
+      "drop": test_drop();
+      "reset": test_reset();
+      "throttle": test_throttle();
+      "victim": test_victim();
+      "useful": test_useful();
+      "lookahead": test_lookahead();
+      "frames": test_frames();
+      "empty": test_empty();
+      "graph": test_graph();
+      "links": test_links();
+      "overflow": test_overflow();
+      "trail": test_trail();
+      "recursion": test_recursion();
+      "learn_first": test_learn_first();
+      "stall": test_stall();
+      default: fail({"unknown test ", name});
+    endcase
+  endtask
+
   initial begin
+    string all_tests[$] = '{
+        "table",
+        "relearn",
+        "drop",
+        "random",
+        "reset",
+        "victim",
+        "lookahead",
+        "frames",
+        "empty",
+        "graph",
+        "links",
+        "overflow",
+        "trail",
+        "recursion",
+        "learn_first",
+        "stall",
+        "throttle"
+    };
     enable = 1'b1;
     fence_i = 1'b0;
     flush = '0;
+    lookahead = 4'd8;
     call_pred_valid = 1'b0;
     call_pred = '0;
-    fetch_fire = 1'b0;
-    fetch_ptr = '0;
     train_valid = 1'b0;
     train = '0;
     cgp_ev = '0;
@@ -1310,42 +1720,17 @@ module tb_cgp;
       test_name = "all";
     end
     do_reset();
-    case (test_name)
-      "table": test_table();
-      "relearn": test_relearn();
-      "random": test_random();
-      "drop": test_drop();
-      "reset": test_reset();
-      "throttle": test_throttle();
-      "victim": test_victim();
-      "lookahead": test_lookahead_flush();
-      "frames": test_frames();
-      "empty": test_empty();
-      "graph": test_graph();
-      "all": begin
-        test_table();
-        do_reset();
-        test_relearn();
-        do_reset();
-        test_drop();
-        do_reset();
-        test_random();
-        test_reset();
-        do_reset();
-        test_victim();
-        do_reset();
-        test_lookahead_flush();
-        do_reset();
-        test_frames();
-        do_reset();
-        test_empty();
-        do_reset();
-        test_graph();
-        test_throttle();
+    if (test_name == "all") begin
+      foreach (all_tests[i]) begin
+        if (i > 0) do_reset();
+        run_test(all_tests[i]);
       end
-      default: fail({"unknown test ", test_name});
-    endcase
+    end else begin
+      run_test(test_name);
+    end
     cycles(10);
+    $display("model walker: %0d visits, %0d placeholders, %0d lookahead stack drops", visits,
+             placeholders, stack_drops);
     if (errors == 0 && checks > 0) begin
       $display("%0d checks", checks);
       $display("TEST PASSED");
@@ -1356,7 +1741,7 @@ module tb_cgp;
   end
 
   initial begin
-    #50ms;
+    #200ms;
     $display("TEST FAILED: time-out");
     $finish;
   end
