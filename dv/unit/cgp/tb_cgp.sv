@@ -1438,6 +1438,9 @@ module tb_cgp;
     predict(tree_site(0, 2), tree_entry(3));
     compare("call after the skipped subtree");
 
+    checks++;
+    if (placeholders == 0) fail("the model walker left no placeholder");
+
     // Sixteen calls are absorbed, the seventeenth restarts the walk.
     walk("tree with a replaced entry, again", TREE_DRIVER, tree_entry(0));
     predict(tree_site(0, 0), tree_entry(1));
@@ -1745,5 +1748,15 @@ module tb_cgp;
     $display("TEST FAILED: time-out");
     $finish;
   end
+
+  // ---------------------------------------------------------------------------
+  // COVER POINTS
+  // ---------------------------------------------------------------------------
+  cover property (@(posedge clk) disable iff (!rst_n) cgp_valid && !cgp_ready);
+  cover property (@(posedge clk) disable iff (!rst_n) cgp_valid && fence_i);
+  cover property (@(posedge clk) disable iff (!rst_n) cgp_valid && flush.valid && flush.all);
+  cover property (@(posedge clk) disable iff (!rst_n) cgp_valid && flush.valid && !flush.all);
+  cover property (@(posedge clk) disable iff (!rst_n) cgp_valid && !enable);
+  cover property (@(posedge clk) disable iff (!rst_n) cgp_valid && call_pred_valid);
 
 endmodule
