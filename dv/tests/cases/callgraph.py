@@ -22,7 +22,7 @@ PROGRAMS = {
     "callgraph256": (2000, 256 * 1024, False),
     "callgraph128": (2000, 128 * 1024, False),
     "callgraph128_fence": (2000, 128 * 1024, True),
-    "callgraph_s500": (500, 32 * 1024, False),
+    "callgraph_s500": (500, 128 * 1024, False),
 }
 
 TEMPORARIES = ["t0", "t1", "t2", "t3", "t4", "t5", "t6", "a1", "a2", "a3", "a4", "a5"]
