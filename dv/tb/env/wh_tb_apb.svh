@@ -13,7 +13,8 @@ class wh_tb_apb;
     USE_RANDOM,
     USE_INIT,
     USE_DRAIN,
-    USE_FINAL
+    USE_FINAL,
+    USE_SAMPLE
   } use_e;
 
   typedef struct {
@@ -51,6 +52,14 @@ class wh_tb_apb;
   bit cnt_clear;
   op_t init_ops[$];
 
+  // CALL-GRAPH PREFETCH CLEARED IN TRAFFIC
+  // CGP_ISSUED is read 1,000 cycles before the CTRL write, just before it,
+  // and a settling time after it, and must not move from there to the end.
+  localparam int unsigned CGP_OFF_LEAD = 1000;
+  longint unsigned cgp_off_at;  // port cycle of the write, 0 for none
+  int unsigned cgp_off_settle;
+  longint unsigned cgp_samples[$];
+
   // ACCESS IN PROGRESS
   phase_e phase;
   wh_apb_req_t req;
@@ -79,6 +88,10 @@ class wh_tb_apb;
     this.random = random;
     this.axi = axi;
     in_reset = 0;
+    cgp_off_at = 0;
+    cgp_off_settle = 64;
+    void'($value$plusargs("cgp_off_at=%d", cgp_off_at));
+    void'($value$plusargs("cgp_off_settle=%d", cgp_off_settle));
     read_permissions();
     reset();
   endfunction
@@ -184,6 +197,7 @@ class wh_tb_apb;
     end
     in_reset = 0;
     check.observe(now, port_cycle, events);
+    if (cgp_off_at != 0) cgp_off_step();
 
     case (phase)
       APB_SETUP: begin
@@ -268,8 +282,53 @@ class wh_tb_apb;
       return;
     end
     held = check.read(current.offset, rsp.prdata, cycle - 1, current.purpose == USE_FINAL);
+    if (current.purpose == USE_SAMPLE) cgp_samples.push_back(64'(rsp.prdata));
     if (current.purpose == USE_DRAIN && wh_tb_regs::word(current.offset) == REG_ERR_STATUS) begin
       continue_drain(held);
+    end
+  endfunction
+
+  // The reads go ahead of anything queued, and the write follows the
+  // second read at once.
+  function void cgp_off_step();
+    op_t op = blank(USE_SAMPLE);
+    op.offset = REG_CNT_BASE + 12'(8 * CNT_CGP_ISSUED);
+    op.strb = '0;
+    if (port_cycle + CGP_OFF_LEAD == cgp_off_at) ops.push_front(op);
+    if (port_cycle == cgp_off_at) begin
+      op_t write = blank(USE_INIT);
+      write.write = 1;
+      write.offset = REG_CTRL;
+      write.data = 32'(regs.ctrl) & ~(32'd1 << CTRL_CGP_EN);
+      write.strb = 4'hf;
+      ops.push_front(write);
+      ops.push_front(op);
+    end
+    if (port_cycle == cgp_off_at + cgp_off_settle) ops.push_front(op);
+  endfunction
+
+  function void cgp_off_check();
+    longint unsigned issued;
+    if (cgp_off_at == 0) return;
+    if (cgp_samples.size() != 3) begin
+      fail($sformatf("%0d of the 3 CGP_ISSUED reads around the CGP_EN write completed",
+                     cgp_samples.size()));
+      return;
+    end
+    if (!check.closing_counter(CNT_CGP_ISSUED, issued)) begin
+      fail("CGP_ISSUED was not read at the end");
+      return;
+    end
+    $display("measure: cgp_issued_before_off %0d", cgp_samples[1] - cgp_samples[0]);
+    $display("measure: cgp_issued_settling %0d", cgp_samples[2] - cgp_samples[1]);
+    $display("measure: cgp_issued_after_off %0d", issued - cgp_samples[2]);
+    if (cgp_samples[1] <= cgp_samples[0]) begin
+      fail($sformatf("no call-graph fill in the %0d cycles before CGP_EN was cleared",
+                     CGP_OFF_LEAD));
+    end
+    if (issued != cgp_samples[2]) begin
+      fail($sformatf("%0d call-graph fills sent on AR from %0d cycles after CGP_EN was cleared",
+                     issued - cgp_samples[2], cgp_off_settle));
     end
   endfunction
 
@@ -330,6 +389,7 @@ class wh_tb_apb;
       closed = 1;
       check.final_check(close_cycle, close_drained, err_pop, options.apb_expect,
                         options.apb_expect_irq_fall);
+      cgp_off_check();
     end
   endfunction
 

@@ -90,6 +90,7 @@ class wh_tb_reg_check;
   longint unsigned window_cycle;
   int unsigned min_cgp_used_pct;  // CGP_USED against CGP_ISSUED
   int unsigned min_uc_pct;  // UOPS_UC against both micro-op counters
+  bit cgp_used_bound;  // CGP_USED at most CGP_ISSUED, with neither cleared
 
   function new(wh_tb_options options, wh_tb_axi axi, wh_tb_regs regs);
     this.options = options;
@@ -105,6 +106,7 @@ class wh_tb_reg_check;
     void'($value$plusargs("window_start_pm=%d", window_start_pm));
     void'($value$plusargs("min_cgp_used_pct=%d", min_cgp_used_pct));
     void'($value$plusargs("min_uc_pct=%d", min_uc_pct));
+    cgp_used_bound = $test$plusargs("cgp_used_bound");
     enter_reset(0);
   endfunction
 
@@ -581,6 +583,22 @@ class wh_tb_reg_check;
         if (used * 100 < issued * 64'(min_cgp_used_pct)) begin
           fail($sformatf("%0d of %0d call-graph prefetches used, below %0d%%", used, issued,
                          min_cgp_used_pct));
+        end
+      end
+    end
+    // A call-graph fill is used at most once: its first demand hit clears the
+    // line's call-graph bit, and a demand merge makes it a demand fill.
+    if (cgp_used_bound) begin
+      have = closing_counter(CNT_CGP_ISSUED, issued) && closing_counter(CNT_CGP_USED, used);
+      if (!have) begin
+        fail("CGP_ISSUED and CGP_USED were not read at the end");
+      end else if (!since_reset[CNT_CGP_ISSUED] || !since_reset[CNT_CGP_USED]) begin
+        fail("CGP_USED is bounded by CGP_ISSUED only when neither was cleared");
+      end else begin
+        $display("measure: cgp_issued_total %0d", issued);
+        $display("measure: cgp_used_total %0d", used);
+        if (used > issued) begin
+          fail($sformatf("CGP_USED %0d is above CGP_ISSUED %0d", used, issued));
         end
       end
     end
