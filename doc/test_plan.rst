@@ -99,6 +99,9 @@ runs with a fixed seed before it compiles them.
   128 KB for the small one (463,000 and 227,000 instructions).
   ``callgraph128_fence`` also rewrites an instruction and executes FENCE.I
   before each round, then calls a function whose callee is the patched one.
+  ``callgraph_s500`` is the same generator scaled to the small build's
+  table of 512 call sites: 500 functions in 128 KB, four times the small
+  I-cache (223,000 instructions).
 - ``kernel8_at.py`` writes the loop of eight blocks, each of seven operations
   and a taken branch, with every block at byte offset 0, 2, 16, 32, 48 or 62
   of its line.
@@ -139,6 +142,27 @@ traffic is off (``+apb_pm=0``) in these runs, because it may clear counters.
    * - prefetches used
      - CGP_USED at least 50% of CGP_ISSUED in the enabled run
        (``+min_cgp_used_pct=50``). No prefetch issued is a failure
+   * - small build's acceptance
+     - ``callgraph_s500`` run with CGP_EN clear and set in the small build,
+       with the same ``compare`` line and ``+min_cgp_used_pct=50``. The
+       2,000-function runs of both builds stay in the suite as measured
+       figures
+   * - no call-graph fill after CGP_EN is cleared
+     - ``+cgp_off_at=N`` makes the requester read CGP_ISSUED at cycle N-1000,
+       read it again and clear CGP_EN at cycle N, and read it once more 64
+       cycles later (``+cgp_off_settle``). The count must rise before the
+       write, so that the write falls while walks are issuing, and the
+       closing read must equal the last sample. The AXI port does not tell a
+       call-graph fill from another, so the counter stands in for it. The
+       settling time covers requests the I-cache took before the write
+   * - demand merges count as used
+     - with FTQ run-ahead off (``+apb_init=ctrl:0x1fb``) and 150 to 300
+       cycles of memory latency, most call-graph lines are still in flight
+       when fetch needs them, so most uses are merges. CGP_USED must reach
+       50% of CGP_ISSUED, and with ``+cgp_used_bound`` it must not exceed
+       CGP_ISSUED over the whole run (a fill is used once at most). The
+       ports do not show which fills a demand joined, so this is a bound and
+       not an exact count
 
 A limit with no sample to apply it to fails the run. For the bus errors on
 prefetched lines, ``+axi_err_late`` makes the first lines requested after the
@@ -294,27 +318,104 @@ Unit tests
        a full FTQ; the register map, log and counters; the RAM tiling, and
        read data that changes in every cycle after no read
    * - cgp
-     - set conflicts and victim choice, flushes and FENCE.I at each lookahead
-       stage, returns with no frame and co-routine returns, a random nested
-       call graph, the return-directed queue, the throttle
+     - walks through child and sibling links at every lookahead distance, a
+       link to a replaced entry, lookahead stack overflow, recursion, trail
+       retirement, mismatch restarts and placeholders, the emptying events, a
+       full footprint queue, replacement with useful bits, a callee whose
+       first instruction is a call, returns with no frame and co-routine
+       returns, a random nested call graph, the throttle
 
 Call-graph prefetcher
 ~~~~~~~~~~~~~~~~~~~~~
 
-The bench keeps its own model of the table as sets of four unordered ways,
-indexed and tagged like the design, and feeds it the same retired blocks. The
-model follows the frames of the learning stack, builds each footprint from the
-first and last line of every block, and writes it with the allocation rules of
-the table. Expected requests come from the model: a predicted call must bring
-the callee's lines in order and, once fetch passes the call, the return
-site's. After learning, every entry of the model is looked up through the
-ports, with its own callee and with another, so a footprint learned into the
-wrong entry or with a wrong bitmap fails. Four call sites in one set must all
-stay. Because the LFSR's victim is not specified, a fifth is checked to replace
-exactly one of them, which the bench finds by looking up all four. Flushes and
-FENCE.I are applied one to six cycles after a predicted call while the I-cache
-holds back requests, and a call dropped while registered, read or compared
-must request nothing.
+The bench keeps a transaction-level model of the table, the learning frames
+and the walker, and feeds it the same retired blocks and predicted calls as
+the design. The model follows the frames of the learning stack and the
+pending record, builds each footprint from the first and last line of every
+block of a segment, and writes each call site once with its child and sibling
+links, with the allocation rules of the table. Its walker keeps the lookahead
+stack, the trail with placeholders and the count of absorbed calls, and it
+stops where the design's must wait for the BPU. Expected requests are the
+model's footprints in walk order, each lowest line first, compared one for
+one with the lines taken on ``cgp_req`` once the port has been idle for 40
+cycles. Every check goes through the ports.
+
+A walk is started from an empty trail by a flush with ``all`` set and a
+predicted call. After learning, every entry of the model is walked with its
+own callee, and some with another, which must end the walk at once.
+
+The useful bits make replacement depend on the LFSR, which the
+specification does not give. When a learning write finds every way of a set
+valid and useful, the model marks the set uncertain and keeps each record
+written to it as a candidate. The bench then looks up each candidate at
+lookahead distance 0 and rebuilds the set from the ones found, which must be
+at most four and at least one. Uncertain sets are left out of the table walks.
+
+=================== ===================================================================
+Test                Checks
+=================== ===================================================================
+table               twelve call sites linked through their siblings, walked at every
+                    CGP_LOOKAHEAD value from 0 to 9 and at 15
+lookahead           the same walks at each value from 0 to 15, the BPU then predicting
+                    the walked calls one by one, and a distance raised while the walker
+                    waits
+trail               a head retired by its call, a mismatch restarting the walk, a
+                    restart whose callee differs (nothing queued), an override and a
+                    predecode redirect that keep the trail
+links               a tree walked through child and sibling links; one of its call
+                    sites replaced by learning other sites of its set (the link reads
+                    as a miss and the subtree is skipped behind a placeholder); the
+                    calls of the skipped subtree absorbed, and the 17th call restarting
+                    the walk
+overflow            a chain of calls two deeper than the lookahead stack, learned in two
+                    passes within the eight learning frames, whose outermost return
+                    site is never requested
+recursion           a call site whose callee calls itself from it, walked at distances
+                    0 to the maximum, ending when the trail is full
+learn_first         a callee whose first instruction is a call, with the caller, that
+                    call and the caller's sibling in one set, retired back to back,
+                    three times; a fourth site then fills the set and all four walk
+drop                FENCE.I, a flush with ``all`` from the backend and the watchdog,
+                    and CGP_EN clear, 1, 6 and 40 cycles into a walk that the I-cache
+                    holds back, must request nothing more; a call predicted while
+                    disabled starts nothing, and after enabling the old trail is gone.
+                    A predecode redirect, a BPU override and no event must give the
+                    whole walk
+stall               a walk of 24 footprints held back for 400 cycles, then the whole
+                    stream in order, with and without an override or a predecode
+                    redirect in the walk
+victim              four sites fill a set; a fifth, learned until it gets in, replaces
+                    exactly one
+useful              six sites recur in one set for 16 rounds; the set always holds four,
+                    with at most 13 changes of residence over the last 13 rounds (least
+                    recently used replacement would make 26)
+relearn, random     changed footprints, another callee, an indirect call retired as a
+                    mispredict, and random footprints under I-cache backpressure at
+                    random distances
+frames, empty       returns that match no frame, co-routine returns and eight-deep
+                    unwinds open no footprint
+graph               a random nested call graph with indirect sites and mispredicted
+                    returns, learned over four passes and walked from every entry
+reset               reset with requests waiting, the table empty after the sweep
+throttle            the allowance against the window rule, the floor of one, the cap
+                    and PF_CAP
+=================== ===================================================================
+
+Each test runs in both builds. The ``all_large`` and ``all_small`` runs chain
+every test with a reset between them. The model counts its walker's visits,
+placeholders and lookahead stack drops, and prints them at the end of a run;
+``links`` fails without a placeholder and ``overflow`` without a stack drop.
+The bench's cover points are a request held back by the I-cache, and a
+request standing at FENCE.I, at a flush with and without ``all``, while
+CGP_EN is clear, and in the cycle of a predicted call. We have not yet
+collected them over the runs.
+
+Two checks of the earlier bench no longer apply. The return-site footprint is
+now requested by the walker in walk order rather than when fetch passes the
+call, so the fetch port and its tests are gone. The count of table writes was
+taken from inside the design, so relearning the same footprints is now
+checked through the requests only, and a write that changes nothing is not
+seen.
 
 Prediction accuracy targets
 ---------------------------
