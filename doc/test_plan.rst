@@ -359,7 +359,8 @@ table               twelve call sites linked through their siblings, walked at e
 lookahead           the same walks at each value from 0 to 15, the BPU then predicting
                     the walked calls one by one, and a distance raised while the walker
                     waits
-trail               a head retired by its call, a mismatch restarting the walk, a
+trail               a head retired by its call, a call matching behind the head that
+                    retires every entry ahead of it, a mismatch restarting the walk, a
                     restart whose callee differs (nothing queued), an override and a
                     predecode redirect that keep the trail
 links               a tree walked through child and sibling links; one of its call

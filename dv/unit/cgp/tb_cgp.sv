@@ -13,7 +13,7 @@ module tb_cgp;
   localparam int unsigned DIST_MAX = (CFG.cgp_entries >= 2048) ? 8 : 4;  // trail and lookahead stack
   localparam int unsigned FRAMES = 8;
   localparam int unsigned ABSORB_MAX = 16;
-  localparam longint unsigned SET_STRIDE = 2 * SETS;  // bytes between call sites of one set
+  localparam longint unsigned SET_STRIDE = 64'd1 << (2 * SET_W + 1);  // same set, other tag
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -131,8 +131,10 @@ module tb_cgp;
     return va >> LINE_OFF_W;
   endfunction
 
+  // The upper index bits are folded in, so that the call sites of one
+  // function spread over the table.
   function automatic int set_of(input longint unsigned site);
-    return int'((site >> 1) & longint'(SETS - 1));
+    return int'(((site >> 1) ^ (site >> (SET_W + 1))) & longint'(SETS - 1));
   endfunction
 
   function automatic bit [13:0] tag_of(input longint unsigned site);
@@ -369,6 +371,7 @@ module tb_cgp;
   int visits;  // call sites the model walker has visited, for cover counts
   int placeholders;
   int stack_drops;
+  int matches_behind_head;
 
   function automatic int distance();
     return (int'(lookahead) < int'(DIST_MAX)) ? int'(lookahead) : int'(DIST_MAX);
@@ -457,20 +460,20 @@ module tb_cgp;
     end
   endfunction
 
-  // A call predicted at P3, compared with the trail
+  // A call predicted at P3, compared with every call site on the trail: the
+  // oldest match retires itself and everything ahead of it.
   function automatic void model_predict(input longint unsigned site, input longint unsigned callee);
     link_t l = link_of(site);
+    int match = -1;
     if (!model_enable) return;
-    if (trail.size() == 0) begin
-      walker_restart(site, callee);
-    end else if (!trail[0].placeholder) begin
-      if (trail[0].link == l) void'(trail.pop_front());
-      else walker_restart(site, callee);
-    end else if (trail.size() > 1 && trail[1].link == l) begin
-      void'(trail.pop_front());
-      void'(trail.pop_front());
+    foreach (trail[i]) begin
+      if (match < 0 && !trail[i].placeholder && trail[i].link == l) match = i;
+    end
+    if (match >= 0) begin
+      repeat (match + 1) void'(trail.pop_front());
       absorbed = 0;
-    end else if (absorbed < ABSORB_MAX) begin
+      matches_behind_head += int'(match > 0);
+    end else if (trail.size() > 0 && trail[0].placeholder && absorbed < ABSORB_MAX) begin
       absorbed++;
     end else begin
       walker_restart(site, callee);
@@ -1153,7 +1156,7 @@ module tb_cgp;
   // Sites of one set: the first four get in, a fifth finds every way useful
   // and gets in only after an aging step, replacing exactly one.
   function automatic longint unsigned set_site(input int set, input int n);
-    return 64'h0010_0000 + 64'(set) * 2 + 64'(n) * SET_STRIDE * 8 + 64'd12 - 64'd12 % 2;
+    return 64'h0200_0000 + 64'(n) * SET_STRIDE + 64'(set) * 2;
   endfunction
 
   task automatic learn_site(input longint unsigned site, input longint unsigned callee,
@@ -1388,7 +1391,7 @@ module tb_cgp;
   // call site is replaced, and the walk skips its subtree behind a
   // placeholder that absorbs the BPU's calls inside it.
   function automatic longint unsigned row_site(input int row, input int n);
-    return 64'h0100_0000 + 64'(n) * SET_STRIDE * 4 + 64'(row) * 2;
+    return 64'h0100_0000 + 64'(n) * SET_STRIDE + 64'(row) * 2;
   endfunction
 
   task automatic test_links();
@@ -1477,9 +1480,15 @@ module tb_cgp;
     walk("trail", site_of[0], callee_of[0]);
     predict(leaf_site(0), 64'h0080_0000);
     compare("head predicted");
-    predict(site_of[5], callee_of[5]);
+    // The BPU may skip a call that predecode found, so a match behind the
+    // head retires everything ahead of it.
+    predict(leaf_site(1), 64'h0080_0100);
+    compare("second entry predicted");
+    checks++;
+    if (matches_behind_head == 0) fail("no predicted call matched behind the trail's head");
+    predict(site_of[9], callee_of[9]);
     compare("another call predicted");
-    predict(site_of[9], callee_of[9] + 64'h40);
+    predict(site_of[6], callee_of[6] + 64'h40);
     compare("another call with another callee");
     predict(site_of[2], callee_of[2]);
     compare("call after a walk that ended at once");
@@ -1732,8 +1741,8 @@ module tb_cgp;
       run_test(test_name);
     end
     cycles(10);
-    $display("model walker: %0d visits, %0d placeholders, %0d lookahead stack drops", visits,
-             placeholders, stack_drops);
+    $display("model walker: %0d visits, %0d placeholders, %0d stack drops, %0d later matches",
+             visits, placeholders, stack_drops, matches_behind_head);
     if (errors == 0 && checks > 0) begin
       $display("%0d checks", checks);
       $display("TEST PASSED");
