@@ -293,14 +293,14 @@ class wh_tb_apb;
   function void cgp_off_step();
     op_t op = blank(USE_SAMPLE);
     op.offset = REG_CNT_BASE + 12'(8 * CNT_CGP_ISSUED);
-    op.strb = '0;
+    op.strb   = '0;
     if (port_cycle + CGP_OFF_LEAD == cgp_off_at) ops.push_front(op);
     if (port_cycle == cgp_off_at) begin
       op_t write = blank(USE_INIT);
-      write.write = 1;
+      write.write  = 1;
       write.offset = REG_CTRL;
-      write.data = 32'(regs.ctrl) & ~(32'd1 << CTRL_CGP_EN);
-      write.strb = 4'hf;
+      write.data   = 32'(regs.ctrl) & ~(32'd1 << CTRL_CGP_EN);
+      write.strb   = 4'hf;
       ops.push_front(write);
       ops.push_front(op);
     end
@@ -311,8 +311,8 @@ class wh_tb_apb;
     longint unsigned issued;
     if (cgp_off_at == 0) return;
     if (cgp_samples.size() != 3) begin
-      fail($sformatf("%0d of the 3 CGP_ISSUED reads around the CGP_EN write completed",
-                     cgp_samples.size()));
+      fail($sformatf(
+           "%0d of the 3 CGP_ISSUED reads around the CGP_EN write completed", cgp_samples.size()));
       return;
     end
     if (!check.closing_counter(CNT_CGP_ISSUED, issued)) begin
@@ -323,12 +323,15 @@ class wh_tb_apb;
     $display("measure: cgp_issued_settling %0d", cgp_samples[2] - cgp_samples[1]);
     $display("measure: cgp_issued_after_off %0d", issued - cgp_samples[2]);
     if (cgp_samples[1] <= cgp_samples[0]) begin
-      fail($sformatf("no call-graph fill in the %0d cycles before CGP_EN was cleared",
-                     CGP_OFF_LEAD));
+      fail($sformatf("no call-graph fill in the %0d cycles before CGP_EN was cleared", CGP_OFF_LEAD
+           ));
     end
     if (issued != cgp_samples[2]) begin
-      fail($sformatf("%0d call-graph fills sent on AR from %0d cycles after CGP_EN was cleared",
-                     issued - cgp_samples[2], cgp_off_settle));
+      fail($sformatf(
+           "%0d call-graph fills sent on AR from %0d cycles after CGP_EN was cleared",
+           issued - cgp_samples[2],
+           cgp_off_settle
+           ));
     end
   endfunction
 

@@ -144,8 +144,8 @@ module tb_cgp;
   function automatic link_t link_of(input longint unsigned site);
     link_t l;
     l.valid = 1'b1;
-    l.set = 9'(set_of(site));
-    l.tag = tag_of(site);
+    l.set   = 9'(set_of(site));
+    l.tag   = tag_of(site);
     return l;
   endfunction
 
@@ -270,13 +270,13 @@ module tb_cgp;
       pending_valid = 1'b0;
       frames.delete();
       seg_kind = SEG_NONE;
-      seg_fp = '0;
+      seg_fp   = '0;
       return;
     end
 
     // Close the segment
     if (pending_valid) begin
-      pending.ret_fp = fp;
+      pending.ret_fp  = fp;
       pending.sibling = '0;
       if (kind == END_CALL) pending.sibling = link_of(start + longint'(cfi_off));
       model_write(pending);
@@ -288,7 +288,7 @@ module tb_cgp;
       if (kind == END_CALL) frames[0].child = link_of(start + longint'(cfi_off));
     end
     seg_kind = SEG_NONE;
-    seg_fp = '0;
+    seg_fp   = '0;
 
     if (kind == END_CALL) begin
       f = '{default: '0};
@@ -381,7 +381,7 @@ module tb_cgp;
     trail.delete();
     walk_stack.delete();
     walk_state = W_IDLE;
-    absorbed = 0;
+    absorbed   = 0;
   endfunction
 
   function automatic void queue_lines(input longint unsigned base, input bit [7:0] fp);
@@ -396,8 +396,8 @@ module tb_cgp;
     queue_lines(e.callee, e.callee_fp);
     if (e.child.valid) begin
       f.ret_line = e.ret_line;
-      f.ret_fp = e.ret_fp;
-      f.sibling = e.sibling;
+      f.ret_fp   = e.ret_fp;
+      f.sibling  = e.sibling;
       walk_stack.push_front(f);
       if (walk_stack.size() > DIST_MAX) begin
         void'(walk_stack.pop_back());
@@ -452,7 +452,8 @@ module tb_cgp;
     end
   endfunction
 
-  function automatic void walker_restart(input longint unsigned site, input longint unsigned callee);
+  function automatic void walker_restart(input longint unsigned site,
+                                         input longint unsigned callee);
     int way = way_of_link(link_of(site));
     walker_empty();
     if (way >= 0 && model_table[set_of(site)][way].callee == line(callee)) begin
@@ -498,10 +499,10 @@ module tb_cgp;
                         input bit packed_blocks = 1'b0);
     wh_cfi_e cfi;
     case (kind)
-      END_CALL: cfi = mis ? CFI_ICALL : CFI_CALL;
-      END_RET: cfi = CFI_RET;
+      END_CALL:  cfi = mis ? CFI_ICALL : CFI_CALL;
+      END_RET:   cfi = CFI_RET;
       END_CORET: cfi = CFI_CORET;
-      default: cfi = CFI_NONE;
+      default:   cfi = CFI_NONE;
     endcase
     train = '0;
     train.start = VA_W'(start);
@@ -646,7 +647,8 @@ module tb_cgp;
   endtask
 
   // A walk from a call site with an empty trail
-  task automatic walk(input string what, input longint unsigned site, input longint unsigned callee);
+  task automatic walk(input string what, input longint unsigned site,
+                      input longint unsigned callee);
     flush_all();
     cycles(2);
     seen.delete();
@@ -707,8 +709,13 @@ module tb_cgp;
     end
     checks++;
     if (found.size() > WAYS || found.size() == 0) begin
-      fail($sformatf("%s: set %0d holds %0d of its %0d candidates", what, set, found.size(),
-                     candidates[set].size()));
+      fail($sformatf(
+           "%s: set %0d holds %0d of its %0d candidates",
+           what,
+           set,
+           found.size(),
+           candidates[set].size()
+           ));
     end
     for (int w = 0; w < WAYS; w++) begin
       model_table[set][w].valid = 1'b0;
@@ -914,7 +921,7 @@ module tb_cgp;
           if (i % 2 == 0) make_call(st, f);
         end else if (i == steps_of[f] - 1) begin
           st.kind = END_RET;
-          st.mis = $urandom_range(4, 0) == 0;
+          st.mis  = $urandom_range(4, 0) == 0;
         end else if (level_of(f) < level_of(NFUNC - 1) && $urandom_range(99, 0) < 60) begin
           make_call(st, f);
         end
@@ -1065,19 +1072,19 @@ module tb_cgp;
       EV_FENCE: fence_i = 1'b1;
       EV_BACKEND, EV_WATCHDOG: begin
         flush.valid = 1'b1;
-        flush.all = 1'b1;
-        flush.src = (kind == EV_BACKEND) ? FL_BACKEND : FL_WATCHDOG;
+        flush.all   = 1'b1;
+        flush.src   = (kind == EV_BACKEND) ? FL_BACKEND : FL_WATCHDOG;
       end
       EV_PREDECODE, EV_OVERRIDE: begin
         flush.valid = 1'b1;
-        flush.src = (kind == EV_PREDECODE) ? FL_PREDECODE : FL_OVERRIDE;
-        flush.ptr = wh_ftq_ptr_t'(next_ptr - 3);
+        flush.src   = (kind == EV_PREDECODE) ? FL_PREDECODE : FL_OVERRIDE;
+        flush.ptr   = wh_ftq_ptr_t'(next_ptr - 3);
       end
       EV_DISABLE: enable = 1'b0;
       default: ;
     endcase
     @(negedge clk);
-    flush = '0;
+    flush   = '0;
     fence_i = 1'b0;
     if (kind inside {EV_FENCE, EV_BACKEND, EV_WATCHDOG, EV_DISABLE}) begin
       walker_empty();
@@ -1185,7 +1192,8 @@ module tb_cgp;
     entry_t e;
     set_lookahead(0);
     for (int n = 0; n < 4; n++) begin
-      learn_site(set_site(set, n), 64'h0050_0000 + 64'(n) * 64'h2000, 8'($urandom_range(255, 1)) | 8'h01);
+      learn_site(set_site(set, n), 64'h0050_0000 + 64'(n) * 64'h2000, 8'($urandom_range(255, 1
+                 )) | 8'h01);
     end
     cycles(8);
     check_table("set filled");
@@ -1617,10 +1625,10 @@ module tb_cgp;
     int want;
     for (int i = 0; i < n; i++) begin
       bit used;
-      used = $urandom_range(99, 0) < pct_used;
+      used   = $urandom_range(99, 0) < pct_used;
       cgp_ev = '0;
       if ((i % gap) == 0) begin
-        cgp_ev.used = used;
+        cgp_ev.used   = used;
         cgp_ev.unused = !used;
       end
       @(posedge clk);
@@ -1660,7 +1668,7 @@ module tb_cgp;
     throttle_phase("mixed", 3000, 50, 3);
     pf_cap_setting = 5'd2;
     throttle_phase("register cap", 500, 90, 2);
-    pf_cap_setting = 5'd31;
+    pf_cap_setting  = 5'd31;
     throttle_window = 0;
     throttle_phase("window of zero", 200, 30, 1);
     throttle_window = 16;
