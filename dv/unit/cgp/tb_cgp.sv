@@ -1703,11 +1703,12 @@ module tb_cgp;
     endcase
   endtask
 
+  // The emptying events go last, so that a simulator that stops at the
+  // first failed assertion has run everything else.
   initial begin
     string all_tests[$] = '{
         "table",
         "relearn",
-        "drop",
         "random",
         "reset",
         "victim",
@@ -1721,7 +1722,8 @@ module tb_cgp;
         "recursion",
         "learn_first",
         "stall",
-        "throttle"
+        "throttle",
+        "drop"
     };
     enable = 1'b1;
     fence_i = 1'b0;
