@@ -376,12 +376,12 @@ recursion           a call site whose callee calls itself from it, walked at dis
 learn_first         a callee whose first instruction is a call, with the caller, that
                     call and the caller's sibling in one set, retired back to back,
                     three times; a fourth site then fills the set and all four walk
-drop                FENCE.I, a flush with ``all`` from the backend and the watchdog,
-                    and CGP_EN clear, 1, 6 and 40 cycles into a walk that the I-cache
-                    holds back, must request nothing more; a call predicted while
-                    disabled starts nothing, and after enabling the old trail is gone.
-                    A predecode redirect, a BPU override and no event must give the
-                    whole walk
+drop                FENCE.I, a backend flush with ``all`` and CGP_EN clear, 1, 6 and
+                    40 cycles into a walk that the I-cache holds back, must request
+                    nothing more; a call predicted while disabled starts nothing, and
+                    after enabling the old trail is gone. A watchdog restart, a
+                    refetch, a predecode redirect, a BPU override and no event must
+                    give the whole walk
 stall               a walk of 24 footprints held back for 400 cycles, then the whole
                     stream in order, with and without an override or a predecode
                     redirect in the walk

@@ -1050,6 +1050,7 @@ module tb_cgp;
     EV_FENCE,
     EV_BACKEND,
     EV_WATCHDOG,
+    EV_REFETCH,
     EV_PREDECODE,
     EV_OVERRIDE,
     EV_DISABLE,
@@ -1070,10 +1071,10 @@ module tb_cgp;
     flush = '0;
     case (kind)
       EV_FENCE: fence_i = 1'b1;
-      EV_BACKEND, EV_WATCHDOG: begin
+      EV_BACKEND, EV_WATCHDOG, EV_REFETCH: begin
         flush.valid = 1'b1;
-        flush.all   = 1'b1;
-        flush.src   = (kind == EV_BACKEND) ? FL_BACKEND : FL_WATCHDOG;
+        flush.all = 1'b1;
+        flush.src   = (kind == EV_BACKEND) ? FL_BACKEND : (kind == EV_WATCHDOG) ? FL_WATCHDOG : FL_REFETCH;
       end
       EV_PREDECODE, EV_OVERRIDE: begin
         flush.valid = 1'b1;
@@ -1086,7 +1087,8 @@ module tb_cgp;
     @(negedge clk);
     flush   = '0;
     fence_i = 1'b0;
-    if (kind inside {EV_FENCE, EV_BACKEND, EV_WATCHDOG, EV_DISABLE}) begin
+    // A watchdog restart and a refetch are left to the trail compare.
+    if (kind inside {EV_FENCE, EV_BACKEND, EV_DISABLE}) begin
       walker_empty();
       want.delete();
     end
