@@ -673,8 +673,9 @@ rst_n            in     logic             asynchronous reset, active low
 enable           in     logic             CGP_EN; low empties the walker and issues
                                           nothing, learning goes on
 fence_i          in     logic             FENCE.I, empties the walker
-flush            in     wh_flush_t        a flush with ``valid`` and ``all`` set
-                                          empties the walker, any other is ignored
+flush            in     wh_flush_t        a flush with ``valid``, ``all`` and
+                                          ``src`` FL_BACKEND set empties the
+                                          walker, any other is ignored
 lookahead        in     [3:0]             CGP_LOOKAHEAD.DIST
 call_pred_valid  in     logic             a call predicted at P3
 call_pred        in     wh_call_pred_t    its site, callee and return address

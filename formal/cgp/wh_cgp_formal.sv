@@ -1,4 +1,4 @@
-// Formal harness of the call-graph prefetcher: nothing is issued while it is disabled, and nothing walked before a flush or FENCE.I survives it.
+// Formal harness of the call-graph prefetcher: nothing is issued while it is disabled, and nothing walked before a backend redirect or FENCE.I survives it.
 module wh_cgp_formal
   import wh_pkg::*;
 (
@@ -67,12 +67,14 @@ module wh_cgp_formal
   // ---------------------------------------------------------------------------
   logic init = 1'b1;
   logic emptied_q;  // the walker was emptied in the cycle before
+  logic restart_q;  // a watchdog restart or refetch in the cycle before
 
   always_ff @(posedge clk) init <= 1'b0;
   always_comb if (init) assume (!rst_n);
 
   always_ff @(posedge clk) begin
-    emptied_q <= fence_i || (flush.valid && flush.all) || !enable;
+    emptied_q <= fence_i || (flush.valid && flush.all && flush.src == FL_BACKEND) || !enable;
+    restart_q <= flush.valid && flush.all && (flush.src == FL_WATCHDOG || flush.src == FL_REFETCH);
   end
 
   // ---------------------------------------------------------------------------
@@ -99,6 +101,7 @@ module wh_cgp_formal
     if (rst_n && !init) begin
       cp_issue : cover (cgp_valid && cgp_ready);
       cp_issue_after_fence : cover (cgp_valid && emptied_q == 1'b0 && u_dut.u_walk.trail_cnt_q != '0);
+      cp_walk_after_restart : cover (cgp_valid && restart_q && !emptied_q);
     end
   end
 

@@ -23,7 +23,7 @@ module wh_cgp_sva
   logic in_reset;
 
   assign in_reset = !rst_n;
-  assign emptied = fence_i || (flush.valid && flush.all) || !enable;
+  assign emptied  = fence_i || (flush.valid && flush.all && flush.src == FL_BACKEND) || !enable;
 
   sva_disabled_quiet :
   assert property (@(posedge clk) disable iff (in_reset) !enable |-> !cgp_valid);

@@ -12,7 +12,7 @@ module wh_cgp
     input logic rst_n,
     input logic enable,
     input logic fence_i,
-    // Only a flush of the whole front end matters here.
+    // Only a backend redirect matters here.
     /* verilator lint_off UNUSEDSIGNAL */
     input wh_flush_t flush,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -56,13 +56,14 @@ module wh_cgp
 
   typedef cgp_entry_t [WAYS-1:0] row_t;
 
-  logic flush_all;
+  logic flush_backend;
   logic clear;
 
-  // A backend redirect changes privilege, so nothing walked before it is
-  // sent after it.
-  assign flush_all = flush.valid && flush.all;
-  assign clear = fence_i || flush_all || !enable;
+  // A backend redirect can change privilege, so nothing walked before it is
+  // sent after it. A watchdog restart or a refetch resumes on the same path
+  // and is left to the trail compare.
+  assign flush_backend = flush.valid && flush.all && (flush.src == FL_BACKEND);
+  assign clear = fence_i || flush_backend || !enable;
 
   // ---------------------------------------------------------------------------
   // RESET SWEEP
@@ -424,9 +425,9 @@ module wh_cgp
 
   a_req_stable :
   assert property (@(posedge clk) disable iff (in_reset)
-    cgp_valid && !cgp_ready && !clear |=> cgp_valid && $stable(
+    cgp_valid && !cgp_ready && !clear |=> !enable || (cgp_valid && $stable(
       cgp_req
-  ));
+  )));
   a_req_line :
   assert property (@(posedge clk) disable iff (in_reset)
     cgp_valid |-> cgp_req.va[LINE_OFF_W-1:0] == '0 && cgp_req.prefetch);
