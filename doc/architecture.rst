@@ -958,8 +958,8 @@ register.
 Event                            Effect on the prefetcher
 ================================ ===============================================
 FENCE.I                          trail, stack, footprint queue, request emptied
-flush with ``all``               the same, so no fill carries the old privilege
-other flush                      nothing
+backend redirect                 the same, so no fill carries the old privilege
+any other flush                  nothing
 CGP_EN clear                     the same as FENCE.I, nothing issued, while
                                  learning goes on
 reset                            everything emptied, table swept
