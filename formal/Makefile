@@ -10,20 +10,25 @@ OUT ?= $(ROOT)/build/formal
 RESULTS ?= $(ROOT)/build/results
 TIME_LIMIT ?= 600
 
-# NAME:SBY:TASK
-RUNS := \
-  ftq:ftq/ftq.sby:prove \
-  ftq-cover:ftq/ftq.sby:cover \
-  uopq:uopq/uopq.sby:prove \
-  uopq-cover:uopq/uopq.sby:cover \
-  icache-mshr:icache/mshr.sby:prove \
-  icache-mshr-cover:icache/mshr.sby:cover \
-  recovery:recovery/recovery.sby:prove \
-  recovery-cover:recovery/recovery.sby:cover \
-  itlb:itlb/itlb.sby:prove \
-  itlb-cover:itlb/itlb.sby:cover \
-  ras:ras/ras.sby:bmc \
-  ras-cover:ras/ras.sby:cover
+# NAME:SBY:TASK for every task of every .sby one folder down. The main task
+# (prove or bmc) takes the folder's name, joined by the file's name when the
+# two differ, and every other task adds its own name (ftq, ftq-cover,
+# icache-mshr). A .sby without tasks runs once under the bare name.
+SBY_FILES := $(sort $(wildcard */*.sby))
+RUNS := $(shell for f in $(SBY_FILES); do \
+  folder=$${f%%/*}; base=$$(basename $$f .sby); \
+  stem=$$folder; [ "$$base" = "$$folder" ] || stem=$$folder-$$base; \
+  tasks=$$(awk '/^\[/ { inside = ($$1 == "[tasks]"); next } inside && NF { sub(/:$$/, "", $$1); print $$1 }' $$f); \
+  [ -n "$$tasks" ] || echo "$$stem:$$f:"; \
+  main=""; \
+  for t in $$tasks; do \
+    if [ -z "$$main" ] && { [ "$$t" = prove ] || [ "$$t" = bmc ]; }; then \
+      main=$$t; echo "$$stem:$$f:$$t"; \
+    else \
+      echo "$$stem-$$t:$$f:$$t"; \
+    fi; \
+  done; \
+done)
 
 NAMES := $(foreach r,$(RUNS),$(word 1,$(subst :, ,$(r))))
 
@@ -34,13 +39,14 @@ all: $(addprefix run-,$(NAMES))
 sources:
 	@mkdir -p $(RESULTS)
 	@rm -f $(RESULTS)/formal.txt
+	@[ -n "$(RUNS)" ] || echo "fail formal: no .sby file found" | tee -a $(RESULTS)/formal.txt
 
 # A run passes only when the tool reports PASS; an error, an undecided
 # induction, a failed check or a time-out is a fail.
 define RUN_RULE
 run-$(1): sources
 	@mkdir -p $(OUT)
-	@if (cd $(dir $(2)) && timeout $(TIME_LIMIT) sby -f --prefix $(OUT)/$(1) $(notdir $(2)) $(3)) \
+	@if (cd $(dir $(2)) && $(ROOT)/dv/scripts/job_slot.sh timeout $(TIME_LIMIT) sby -f --prefix $(OUT)/$(1) $(notdir $(2)) $(3)) \
 	      > $(OUT)/$(1).log 2>&1 \
 	      && grep -q "DONE (PASS" $(OUT)/$(1).log; then \
 	  echo "pass formal-$(1)" | tee -a $(RESULTS)/formal.txt; \
