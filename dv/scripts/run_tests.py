@@ -7,13 +7,17 @@ Environment:
   SIM_RANDOM_TEMPLATE  its random-initial-state options, with the words SEED and MODULE
   VERILATOR        Verilator command (default: verilator)
   RTL_ROOT         RTL tree to test (default: rtl of this tree)
+  WH_JOB_POOL      named pipe of a job pool shared with other scripts (see job_slot.sh)
 """
 
 import argparse
 import concurrent.futures
+import contextlib
+import fcntl
 import os
 import re
 import shlex
+import stat
 import subprocess
 import sys
 import time
@@ -65,6 +69,34 @@ class Comparison:
         self.known = None
 
 
+# JOB POOL
+@contextlib.contextmanager
+def job_slot():
+    """Holds one slot of the shared pool, when there is one, while a build or
+    a test runs."""
+    path = os.environ.get("WH_JOB_POOL")
+    if not path or not os.path.exists(path) or not stat.S_ISFIFO(os.stat(path).st_mode):
+        yield
+        return
+    handle = os.open(path, os.O_RDWR)
+    try:
+        token = os.read(handle, 1)
+        try:
+            yield
+        finally:
+            os.write(handle, token)
+    finally:
+        os.close(handle)
+
+
+def pool_workers(jobs, count):
+    """Threads for COUNT jobs: every job may wait for its slot under a shared
+    pool, otherwise JOBS at a time."""
+    if os.environ.get("WH_JOB_POOL"):
+        return max(1, count)
+    return max(1, jobs)
+
+
 def read_list(path):
     return read_entries(path)[0]
 
@@ -107,8 +139,9 @@ def read_entries(path):
     return tests, comparisons
 
 
-def compare(comparison, simulator, outcomes, out):
-    """Returns (passed, reason) of one comparison under one simulator."""
+def compare(comparison, simulator, outcomes, out, log_of=None):
+    """Returns (passed, reason) of one comparison under one simulator.
+    LOG_OF gives a test's log when it is not OUT/SIMULATOR/NAME/run.log."""
     values = {}
     failed = []
     for name in (comparison.test, comparison.baseline):
@@ -117,7 +150,7 @@ def compare(comparison, simulator, outcomes, out):
             return False, f"{name} did not run"
         if not outcome:
             failed.append(name)
-        log = out / simulator / name / "run.log"
+        log = log_of(name) if log_of else out / simulator / name / "run.log"
         found = dict(MEASURE.findall(log.read_text(errors="replace"))) if log.exists() else {}
         if comparison.measure not in found:
             return False, f"{name} reports no {comparison.measure}"
@@ -193,7 +226,7 @@ def build_verilator(out, build, jobs):
         "-j", str(jobs), "--top-module", TOP, "-Mdir", str(out / "obj"),
         "-f", str(filelist)]
     log = out / "build.log"
-    with open(log, "w") as handle:
+    with open(log, "w") as handle, job_slot():
         handle.write(" ".join(command) + "\n")
         handle.flush()
         result = subprocess.run(command, cwd=ROOT, stdout=handle, stderr=subprocess.STDOUT)
@@ -362,22 +395,49 @@ def judge(log_text, returncode):
 
 
 def run_one(command, workdir, log, timeout):
-    start = time.time()
-    try:
-        with open(log, "w") as handle:
-            handle.write(" ".join(command) + "\n")
-            handle.flush()
-            result = subprocess.run(command, cwd=workdir, stdout=handle,
-                                    stderr=subprocess.STDOUT, timeout=timeout)
-        code = result.returncode
-    except subprocess.TimeoutExpired:
-        return False, f"timed out after {timeout} s", time.time() - start
-    except OSError as error:
-        return False, str(error), time.time() - start
+    with job_slot():
+        start = time.time()
+        try:
+            with open(log, "w") as handle:
+                handle.write(" ".join(command) + "\n")
+                handle.flush()
+                result = subprocess.run(command, cwd=workdir, stdout=handle,
+                                        stderr=subprocess.STDOUT, timeout=timeout)
+            code = result.returncode
+        except subprocess.TimeoutExpired:
+            return False, f"timed out after {timeout} s", time.time() - start
+        except OSError as error:
+            return False, str(error), time.time() - start
+        seconds = time.time() - start
     text = Path(log).read_text(errors="replace")
     text = text.split("\n", 1)[1] if "\n" in text else ""
     passed, reason = judge(text, code)
-    return passed, reason, time.time() - start
+    return passed, reason, seconds
+
+
+def cost(test):
+    """Expected length of a test, for starting the longest first: the size of
+    its trace, doubled when the ready rates or latencies slow it down."""
+    trace = CASES_DIR / f"{test.program}.trace"
+    size = trace.stat().st_size if trace.exists() else 0
+    slow = any(re.match(r"\+(deliver_ready|arready|walk_ready)_pct=[1-5]\d?$", p)
+               or re.match(r"\+axi_lat_mode=\d{2,}", p) for p in test.plusargs)
+    return size * (2 if slow else 1)
+
+
+def prepare_cases(tests):
+    """Builds the programs that are missing, one caller at a time, since the
+    simulator and Verilator runs may ask for them together."""
+    builder = ROOT / "dv" / "scripts" / "build_cases.py"
+    if not builder.exists() or not any(missing_inputs(t) for t in tests):
+        return
+    CASES_DIR.mkdir(parents=True, exist_ok=True)
+    with open(CASES_DIR / ".lock", "w") as lock:
+        fcntl.flock(lock, fcntl.LOCK_EX)
+        missing = sorted({t.program for t in tests if missing_inputs(t)})
+        if missing:
+            subprocess.run([sys.executable, str(builder), "--out", str(CASES_DIR)] + missing,
+                           cwd=ROOT)
 
 
 def missing_inputs(test):
@@ -425,10 +485,7 @@ def main():
         test.plusargs = test.plusargs + args.plusargs.split()
 
     # programs, built by the case flow when missing
-    missing = sorted({t.program for t in tests if missing_inputs(t)})
-    builder = ROOT / "dv" / "scripts" / "build_cases.py"
-    if missing and builder.exists():
-        subprocess.run([sys.executable, str(builder), "--out", str(CASES_DIR)] + missing, cwd=ROOT)
+    prepare_cases(tests)
 
     # the RAM list of this RTL
     global RAM_LIST_DIR
@@ -448,7 +505,7 @@ def main():
                                                              args.jobs)
 
     jobs = []
-    for test in tests:
+    for test in sorted(tests, key=cost, reverse=True):
         for simulator in simulators:
             jobs.append((test, simulator))
 
@@ -496,7 +553,8 @@ def main():
             results.write(result_line + "\n")
             results.flush()
 
-    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+    with concurrent.futures.ThreadPoolExecutor(
+            max_workers=pool_workers(args.jobs, len(jobs))) as pool:
         for job, passed, reason, seconds, log in pool.map(execute, jobs):
             test, simulator = job
             outcomes[(test.name, simulator)] = passed
