@@ -1,14 +1,17 @@
 #!/usr/bin/env python3
-"""Line and branch coverage of the RTL under Verilator.
+"""Verilator runs of every testbench, and line and branch coverage of the RTL.
 
 Builds every unit testbench of dv/unit/*/unit.cfg and the front-end bench of
 dv/tests/list with Verilator's line coverage (which carries its branch points
 too), runs every test with its own data file, merges the data of the passing
-tests and reports lines and branches per RTL file and in total.
+tests and reports lines and branches per RTL file and in total. The same runs
+give the Verilator results of the test stage (--test-results), so every
+bench is built once.
 
 Environment:
   VERILATOR            Verilator command (default: verilator)
   VERILATOR_COVERAGE   its coverage reader (default: verilator_coverage)
+  WH_JOB_POOL          named pipe of a job pool shared with other scripts
 """
 
 import argparse
@@ -61,6 +64,8 @@ class Run:
         self.passed = False
         self.reason = ""
         self.seconds = 0.0
+        self.result_name = None  # its line in the test stage's results
+        self.test_passed = False
 
 
 # ---------------------------------------------------------------------------
@@ -101,7 +106,7 @@ def unit_filelist(unit, sources, build, dest):
     dest.write_text("\n".join(lines) + "\n")
 
 
-def build_unit(out, unit, top, sources, build, jobs, make_flags=""):
+def build_unit(out, unit, top, sources, build, jobs, runner, make_flags=""):
     """Returns the binary or None, and a reason."""
     vdir = out / "unit" / unit / f"build_{build}"
     vdir.mkdir(parents=True, exist_ok=True)
@@ -112,7 +117,7 @@ def build_unit(out, unit, top, sources, build, jobs, make_flags=""):
         "--top-module", top, "-f", "files.f", "-o", "sim_bin", "-Mdir", "obj",
         "-j", str(jobs)] + (["-MAKEFLAGS", make_flags] if make_flags else [])
     binary = vdir / "obj" / "sim_bin"
-    with open(vdir / "build.log", "w") as handle:
+    with open(vdir / "build.log", "w") as handle, runner.job_slot():
         handle.write(" ".join(command) + "\n")
         handle.flush()
         result = subprocess.run(command, cwd=vdir, stdout=handle, stderr=subprocess.STDOUT)
@@ -138,14 +143,22 @@ def unit_runs(out, units):
                 return False, "no pass line"
             return True, ""
 
+        def test_judge(text, code, pattern=pattern):
+            return code == 0 and bool(pattern.search(text))
+
         for name, build, seed, plusargs in tests:
             key = ("unit", unit, build)
+            run = Run(f"unit-{unit}-{name}", key, out / "unit" / unit / name)
+            # The first test of each unit and build stands for the bench in
+            # the test stage, as one Verilator run per build.
+            if key not in builds:
+                run.result_name = f"unit-{unit}-verilator-{build}"
             builds[key] = (unit, fields["top"], fields["sources"], build,
                            fields.get("verilator_make", ""))
-            run = Run(f"unit-{unit}-{name}", key, out / "unit" / unit / name)
             run.known = known.get(name)
             run.command = [f"+verilator+seed+{seed}", "+verilator+rand+reset+2"] + plusargs
             run.judge = judge
+            run.test_judge = test_judge
             runs.append(run)
     return builds, runs
 
@@ -162,11 +175,7 @@ def load_top_runner():
 
 
 def top_runs(out, runner):
-    tests = runner.read_list(ROOT / "dv" / "tests" / "list")
-    missing = sorted({t.program for t in tests if runner.missing_inputs(t)})
-    if missing:
-        subprocess.run([sys.executable, str(ROOT / "dv" / "scripts" / "build_cases.py"),
-                        "--out", str(runner.CASES_DIR)] + missing, cwd=ROOT)
+    tests, comparisons = runner.read_entries(ROOT / "dv" / "tests" / "list")
     builds = {}
     runs = []
     for test in tests:
@@ -175,14 +184,15 @@ def top_runs(out, runner):
         run = Run(f"top-{test.name}", key, out / "top" / test.name)
         run.known = test.known
         run.command = test
+        run.result_name = f"top-{test.name}-verilator"
         runs.append(run)
-    return builds, runs
+    return builds, runs, comparisons
 
 
 # ---------------------------------------------------------------------------
 # BUILD AND RUN
 # ---------------------------------------------------------------------------
-def run_binary(run, binary, runner, timeout):
+def run_binary(run, binary, runner, timeout, top_timeout):
     run.workdir.mkdir(parents=True, exist_ok=True)
     if run.data.exists():
         run.data.unlink()
@@ -193,72 +203,119 @@ def run_binary(run, binary, runner, timeout):
             run.reason = runner.missing_inputs(run.command)
             return
         command = runner.verilator_command(binary, run.command) + [data_option]
-        run.passed, run.reason, run.seconds = runner.run_one(command, ROOT, log, timeout)
+        run.passed, run.reason, run.seconds = runner.run_one(command, ROOT, log, top_timeout)
+        run.test_passed = run.passed
         return
     command = [str(binary)] + run.command + [data_option]
-    start = time.time()
-    try:
-        with open(log, "w") as handle:
-            result = subprocess.run(command, cwd=run.workdir, stdout=handle,
-                                    stderr=subprocess.STDOUT, timeout=timeout)
-        code = result.returncode
-    except subprocess.TimeoutExpired:
-        run.reason = f"timed out after {timeout} s"
-        return
-    finally:
-        run.seconds = time.time() - start
-    run.passed, run.reason = run.judge(log.read_text(errors="replace"), code)
+    with runner.job_slot():
+        start = time.time()
+        try:
+            with open(log, "w") as handle:
+                result = subprocess.run(command, cwd=run.workdir, stdout=handle,
+                                        stderr=subprocess.STDOUT, timeout=timeout)
+            code = result.returncode
+        except subprocess.TimeoutExpired:
+            run.reason = f"timed out after {timeout} s"
+            return
+        finally:
+            run.seconds = time.time() - start
+    text = log.read_text(errors="replace")
+    run.passed, run.reason = run.judge(text, code)
+    run.test_passed = run.test_judge(text, code)
 
 
-def build_and_run(out, builds, runs, runner, jobs, timeout):
-    """Builds run side by side, each test starts once its build is there."""
-    builders = max(1, jobs // 2)
-    build_jobs = 2
+def build_and_run(out, builds, runs, runner, jobs, timeout, top_timeout):
+    """Builds run side by side, each test starts once its build is there.
+    Under a shared job pool every build and test waits for its own slot, and
+    the longest are asked for first."""
+    pooled = bool(os.environ.get("WH_JOB_POOL"))
+    builders = len(builds) if pooled else max(1, jobs // 2)
+    top_build_jobs = max(2, jobs // 2)
+    unit_build_jobs = 2
     results = {}
     pending = []
     runs_of = {}
     for run in runs:
+        run.workdir.mkdir(parents=True, exist_ok=True)
+        (run.workdir / "result").unlink(missing_ok=True)
         runs_of.setdefault(run.build_key, []).append(run)
+    (out / "builds.txt").unlink(missing_ok=True)
+
+    # The front-end bench reads the RAM list of this RTL, and its tests read
+    # the programs, which are built while the benches compile.
+    top_tests = [r.command for r in runs if r.build_key[0] == "top"]
+    if top_tests:
+        try:
+            runner.write_ram_list(out / "top", out / "top" / "ram_list" / runner.RAM_LIST.name)
+            runner.RAM_LIST_DIR = out / "top" / "ram_list"
+        except (subprocess.CalledProcessError, OSError, StopIteration, ValueError) as error:
+            say(f"RAM list not regenerated ({error}); the parity tests use {runner.RAM_LIST}")
+    cases = threading.Thread(target=runner.prepare_cases, args=(top_tests,))
+    cases.start()
 
     def build(key):
         start = time.time()
         if key[0] == "top":
             binary, problem = runner.build_verilator(out / "top" / f"build_{key[2]}", key[2],
-                                                     build_jobs)
+                                                     top_build_jobs)
         else:
             unit, top, sources, build_name, make_flags = builds[key]
-            binary, problem = build_unit(out, unit, top, sources, build_name, build_jobs,
-                                         make_flags)
+            binary, problem = build_unit(out, unit, top, sources, build_name, unit_build_jobs,
+                                         runner, make_flags)
         say(f"built {'-'.join(key[1:])} in {time.time() - start:.0f} s"
             + (f": {problem}" if problem else ""))
         return key, binary, problem
 
     # The front-end builds are the longest, so they start first.
     order = sorted(builds, key=lambda k: (k[0] != "top", k))
+    workers = runner.pool_workers(jobs, len(runs))
     with concurrent.futures.ThreadPoolExecutor(max_workers=builders) as build_pool, \
-            concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as runners:
+            concurrent.futures.ThreadPoolExecutor(max_workers=workers) as runners:
         for future in concurrent.futures.as_completed(
                 [build_pool.submit(build, key) for key in order]):
             key, binary, problem = future.result()
             results[key] = problem
+            if key[0] == "top":
+                cases.join()
+                runs_of[key].sort(key=lambda r: -runner.cost(r.command))
             for run in runs_of.get(key, []):
                 if binary is None:
                     run.reason = problem
                     continue
-                pending.append(runners.submit(run_binary, run, binary, runner, timeout))
+                pending.append(runners.submit(run_binary, run, binary, runner, timeout,
+                                              top_timeout))
         for future in concurrent.futures.as_completed(pending):
             future.result()
+    cases.join()
     for run in runs:
-        run.workdir.mkdir(parents=True, exist_ok=True)
         (run.workdir / "result").write_text(f"{'pass' if run.passed else 'fail'} {run.reason}\n")
         state = "PASS" if run.passed else ("KNOWN" if run.known else "FAIL")
-        if not run.passed:
+        if run.passed:
+            say(f"PASS {run.label} {run.seconds:.0f} s")
+        else:
             say(f"{state} {run.label}: {run.reason}")
+    (out / "builds.txt").write_text("".join(
+        f"{'-'.join(key[1:])}\t{problem or ''}\n" for key, problem in sorted(results.items())))
     return results
 
 
-def read_results(runs):
-    """Takes the outcome of an earlier run from its result file."""
+def read_results(out, runs, builds):
+    """Takes the outcome of an earlier run from its result file, and the
+    build problems from the build list. A run or build that left nothing
+    counts as a problem, since the merge would then be incomplete."""
+    problems = {}
+    listed = {}
+    build_list = out / "builds.txt"
+    if build_list.exists():
+        for line in build_list.read_text().splitlines():
+            name, _, problem = line.partition("\t")
+            listed[name] = problem
+    for key in builds:
+        name = "-".join(key[1:])
+        if name not in listed:
+            problems[key] = "no build in the last run"
+        elif listed[name]:
+            problems[key] = listed[name]
     for run in runs:
         result = run.workdir / "result"
         if result.exists():
@@ -267,7 +324,53 @@ def read_results(runs):
             run.reason = reason
         else:
             run.reason = "not run"
-    return {}
+            problems[("run",) + tuple(run.label.split("-", 1))] = "not run in the last run"
+    return problems
+
+
+# ---------------------------------------------------------------------------
+# TEST RESULTS
+# ---------------------------------------------------------------------------
+def write_test_results(out, runs, comparisons, runner, path):
+    """The Verilator lines of the test stage: one a unit bench and build, one
+    a front-end test and one a comparison, each judged as the simulator's."""
+    lines = []
+    outcomes = {}
+    measures = []
+    for run in runs:
+        if run.build_key[0] == "top":
+            name = run.command.name
+            outcomes[(name, "verilator")] = run.test_passed
+            log = run.workdir / "run.log"
+            if log.exists():
+                for measure, value in runner.MEASURE.findall(log.read_text(errors="replace")):
+                    measures.append(f"{name} verilator {measure} {value}")
+        if not run.result_name:
+            continue
+        if run.test_passed:
+            lines.append(f"pass {run.result_name}")
+        elif run.known:
+            lines.append(f"known {run.result_name}: {run.known}")
+        else:
+            lines.append(f"fail {run.result_name}")
+    for comparison in comparisons:
+        passed, reason = runner.compare(comparison, "verilator", outcomes, out,
+                                        lambda name: out / "top" / name / "run.log")
+        result_name = f"top-{comparison.name}-verilator"
+        if passed:
+            lines.append(f"pass {result_name}")
+        elif comparison.known:
+            say(f"FAIL {comparison.name} [verilator]: {reason} (known: {comparison.known})")
+            lines.append(f"known {result_name}: {comparison.known}")
+        else:
+            say(f"FAIL {comparison.name} [verilator]: {reason}")
+            lines.append(f"fail {result_name}")
+    (out / "measures.txt").write_text("\n".join(measures) + "\n")
+    path.parent.mkdir(parents=True, exist_ok=True)
+    with open(path, "a") as handle:
+        handle.write("".join(line + "\n" for line in lines))
+    say("\n".join(lines))
+    return not any(line.startswith("fail ") for line in lines)
 
 
 # ---------------------------------------------------------------------------
@@ -504,7 +607,7 @@ def report(out, results_file, runs, build_problems, exclusions, problems, rtl, u
         text.append(f"  not merged, failed: {run.label}: {run.reason}{note}")
     for key, problem in sorted(build_problems.items()):
         if problem:
-            text.append(f"  build failed: {'-'.join(key[1:])}: {problem}")
+            text.append(f"  incomplete: {'-'.join(key[1:])}: {problem}")
     text.append("")
     width = max(len(p) for p in rtl_files)
     text.append(f"{'file':<{width}}  {'lines':>20}  {'branches':>20}")
@@ -575,7 +678,8 @@ def report(out, results_file, runs, build_problems, exclusions, problems, rtl, u
     for name, hit, count in (("lines", total[0], total[1]), ("branches", total[2], total[3])):
         value = f"{percent(hit, count):.1f}% of {count}, target {TARGET_PERCENT:.0f}%"
         ok = complete and count > 0 and percent(hit, count) >= TARGET_PERCENT
-        note = "" if complete else ", incomplete: a build failed or an exclusion is malformed"
+        note = "" if complete else (", incomplete: a build failed, a test left no result "
+                                    "or an exclusion is malformed")
         verdicts.append(f"{'pass' if ok else 'fail'} coverage-{name}: {value}{note}")
     if user and all(user.values()):
         verdicts.append(f"pass coverage-points: {len(user)} of {len(user)}")
@@ -596,12 +700,18 @@ def main():
     parser.add_argument("--out", default=str(ROOT / "build" / "coverage"))
     parser.add_argument("--results", default=str(ROOT / "build" / "results" / "coverage.txt"))
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
-    parser.add_argument("--timeout", type=int, default=900, help="seconds per test")
+    parser.add_argument("--timeout", type=int, default=900, help="seconds per unit test")
+    parser.add_argument("--top-timeout", type=int, default=1800,
+                        help="seconds per front-end test")
+    parser.add_argument("--test-results",
+                        help="file to append the test stage's Verilator lines to")
     parser.add_argument("--units", help="comma-separated units (default: every unit.cfg)")
     parser.add_argument("--no-top", action="store_true", help="leave out the front-end bench")
     parser.add_argument("--no-units", action="store_true", help="leave out the unit benches")
     parser.add_argument("--merge-only", action="store_true",
                         help="merge and report the data files of the last run")
+    parser.add_argument("--runs-only", action="store_true",
+                        help="build and run, and leave the merge to --merge-only")
     args = parser.parse_args()
 
     out = Path(args.out).resolve()
@@ -615,16 +725,25 @@ def main():
         units = args.units.split(",") if args.units else sorted(
             p.parent.name for p in UNIT_DIR.glob("*/unit.cfg"))
     builds, runs = unit_runs(out, units)
+    comparisons = []
     if not args.no_top:
-        top_builds, more = top_runs(out, runner)
+        top_builds, more, comparisons = top_runs(out, runner)
         builds.update(top_builds)
         runs += more
 
     os.environ["VERILATOR"] = shlex.join(VERILATOR + COVERAGE_OPTIONS)
     if args.merge_only:
-        build_problems = read_results(runs)
+        build_problems = read_results(out, runs, builds)
     else:
-        build_problems = build_and_run(out, builds, runs, runner, args.jobs, args.timeout)
+        build_problems = build_and_run(out, builds, runs, runner, args.jobs, args.timeout,
+                                       args.top_timeout)
+        tests_met = True
+        if args.test_results:
+            tests_met = write_test_results(out, runs, comparisons, runner,
+                                           Path(args.test_results))
+        if args.runs_only:
+            print(f"Verilator runs took {time.time() - start:.0f} s")
+            return 0 if tests_met else 1
     rtl, user = merge(out, runs, exclusions)
     met = report(out, Path(args.results), runs, build_problems, exclusions, problems, rtl, user)
     print(f"coverage run took {time.time() - start:.0f} s")
