@@ -14,19 +14,15 @@ RTL_F_small := rtl/wh_ifu_small.f
 
 export SIM SIM_SEED SIM_RANDOM_TEMPLATE
 
-.PHONY: all ci lint elab test unit top formal mutants coverage model synth synth-unit synth-units pnr-unit pnr pnr-gate summary clean
+.PHONY: all ci lint elab test unit top verilator formal mutants coverage coverage-report model synth synth-unit synth-units pnr-unit pnr pnr-gate summary clean
 
 all: ci
 
-# Per-landing checks, one summary line at the end.
+# Per-landing checks, one summary line at the end. The stages run side by
+# side and share JOBS slots.
 ci:
 	@rm -rf $(RESULTS); mkdir -p $(RESULTS)
-	-@$(MAKE) --no-print-directory lint
-	-@$(MAKE) --no-print-directory elab
-	-@$(MAKE) --no-print-directory test
-	-@$(MAKE) --no-print-directory formal
-	-@$(MAKE) --no-print-directory mutants
-	-@$(MAKE) --no-print-directory coverage
+	-@MAKE="$(MAKE)" dv/scripts/run_ci.sh $(OUT) $(RESULTS) $(JOBS)
 	@$(MAKE) --no-print-directory summary
 
 # ---------------------------------------------------------------------------
@@ -65,7 +61,7 @@ elab-%:
 # ---------------------------------------------------------------------------
 # TESTS
 # ---------------------------------------------------------------------------
-test: unit top
+test: unit top verilator
 
 # Units run side by side, each with its own result file.
 UNITS := $(notdir $(patsubst %/unit.cfg,%,$(wildcard dv/unit/*/unit.cfg)))
@@ -79,7 +75,20 @@ unit:
 
 top:
 	@mkdir -p $(RESULTS)
-	@dv/scripts/run_tests.sh $(OUT)/top $(RESULTS)/top.txt
+	@dv/scripts/run_tests.sh $(OUT)/top $(RESULTS)/top.txt --simulators sim --jobs $(JOBS)
+
+# Every unit and front-end test under Verilator, each bench built once with
+# coverage. The test stage takes its Verilator results from these runs and
+# the coverage stage merges their data.
+verilator:
+	@mkdir -p $(RESULTS) $(OUT)/coverage
+	@rm -f $(RESULTS)/verilator.txt
+	@python3 dv/coverage/run_coverage.py --out $(OUT)/coverage --runs-only \
+	  --test-results $(RESULTS)/verilator.txt --jobs $(JOBS) > $(OUT)/coverage/runs.log 2>&1; \
+	  status=$$?; grep -E '^(FAIL|KNOWN|built|measure|pass|fail|known) ' $(OUT)/coverage/runs.log; \
+	  grep -q . $(RESULTS)/verilator.txt 2>/dev/null \
+	    || echo "fail verilator: no result, see $(OUT)/coverage/runs.log" | tee -a $(RESULTS)/verilator.txt; \
+	  exit $$status
 
 summary:
 	@dv/scripts/summary.sh $(RESULTS)
@@ -89,7 +98,7 @@ summary:
 # ---------------------------------------------------------------------------
 formal:
 	@mkdir -p $(RESULTS)
-	-@$(MAKE) --no-print-directory -C formal RESULTS=$(abspath $(RESULTS)) OUT=$(abspath $(OUT))/formal
+	-@$(MAKE) --no-print-directory -j$(JOBS) -C formal RESULTS=$(abspath $(RESULTS)) OUT=$(abspath $(OUT))/formal
 
 # ---------------------------------------------------------------------------
 # MUTANTS
@@ -103,9 +112,12 @@ mutants:
 # ---------------------------------------------------------------------------
 # Line and branch coverage of the RTL and the benches' cover points, under
 # Verilator, over every unit and front-end test.
-coverage:
+coverage: verilator
+	@$(MAKE) --no-print-directory coverage-report
+
+coverage-report:
 	@mkdir -p $(RESULTS) $(OUT)/coverage
-	@python3 dv/coverage/run_coverage.py --out $(OUT)/coverage \
+	@python3 dv/coverage/run_coverage.py --out $(OUT)/coverage --merge-only \
 	  --results $(RESULTS)/coverage.txt --jobs $(JOBS) > $(OUT)/coverage/run.log 2>&1; \
 	  status=$$?; sed -n '/^file /,$$p' $(OUT)/coverage/report.txt 2>/dev/null; \
 	  cat $(RESULTS)/coverage.txt 2>/dev/null || echo "fail coverage-lines: no result" | tee $(RESULTS)/coverage.txt; \

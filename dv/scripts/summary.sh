@@ -23,6 +23,10 @@ if [ "$failed" -gt 0 ]; then
   echo "Unexpected failures:"
   grep -h '^fail ' "${files[@]}" | sed 's/^fail /  /'
 fi
+if [ -f "$dir/stages.tsv" ]; then
+  echo "Time of each stage in seconds, wall and processor:"
+  awk -F '\t' '{ printf "  %-10s %6s %7s\n", $1, $2, $3 }' "$dir/stages.tsv"
+fi
 if [ "$passed" -eq 0 ]; then
   echo "no check passed"
   failed=$((failed + 1))

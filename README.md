@@ -91,17 +91,26 @@ The test command is `make ci`. It runs:
 - `lint`: Verilator `-Wall` and slang on both builds;
 - `elab`: the synthesis front end's check for latches, loops and undriven or
   multiply driven nets, on both builds;
-- `test`: the unit testbenches and the top-level tests under the simulator,
-  with each testbench also built and run under Verilator;
-- `formal`: the proofs in `formal/`;
+- `test`: the unit testbenches and the top-level tests under the simulator
+  (`unit`, `top`), and every test of both again under Verilator
+  (`verilator`);
+- `formal`: every proof and cover task of the `.sby` files in `formal/`;
 - `mutants`: the mutant table of `dv/mutants/`;
 - `coverage`: line and branch coverage of the RTL and the cover points of the
-  test plan, under Verilator;
+  test plan, from the data of the Verilator runs;
 
-and ends with one line, `N passed, N failed`. `.ci/run` installs the Debian
-packages the tests use and calls it. `make model` checks the fill-path models
-and `make synth` (or `make synth-unit UNIT=wh_ftq`) synthesizes and times the
-design; both run outside CI.
+and ends with the wall time of each stage and one line, `N passed, N
+failed`. `.ci/run` installs the Debian packages the tests use and calls it.
+`make model` checks the fill-path models and `make synth` (or `make
+synth-unit UNIT=wh_ftq`) synthesizes and times the design; both run outside
+CI.
+
+Each bench is built once for Verilator, with coverage, and those runs serve
+both the test and the coverage stage. The stages run side by side and share
+one pool of `JOBS` slots (`nproc` by default), in which every build, test,
+proof and mutant takes one slot, and the longest front-end tests start
+first. A test that runs past its time limit (900 s for a unit test, 1,800 s
+for a front-end test) fails.
 
 Test programs in `dv/tests/cases/` are compiled with `gcc-riscv64-unknown-elf`.
 Spike is not served by any package registry these machines reach, so Debian's
