@@ -36,6 +36,26 @@ stage() {
   status=$?
   echo "$(( $(date +%s) - start ))" > "$logs/$name.time"
   echo "stage $name done in $(cat "$logs/$name.time") s (exit $status)"
+  check_stage "$name"
+}
+
+# A stage that ended on a signal, or left no result, fails, since some of its
+# checks did not run.
+declare -A result_files=(
+  [lint]=lint.txt [elab]=elab.txt [unit]='unit-*.txt' [top]=top.txt
+  [verilator]=verilator.txt [formal]=formal.txt [mutants]=mutants.txt
+  [coverage]=coverage.txt
+)
+check_stage() {
+  local name=$1 found=""
+  if grep -qE '\*\*\* \[[^]]*\] (Terminated|Killed|Interrupt|Hangup|Segmentation fault)' \
+        "$logs/$name.log"; then
+    echo "fail stage-$name: ended by a signal, see $logs/$name.log" | tee -a "$results/stages.txt"
+  fi
+  for file in "$results"/${result_files[$name]}; do
+    [ -s "$file" ] && found=yes
+  done
+  [ -n "$found" ] || echo "fail stage-$name: no result" | tee -a "$results/stages.txt"
 }
 
 # The children's line of the shell's times, such as "21m4.500s 0m40.100s".
