@@ -17,9 +17,11 @@ import fcntl
 import os
 import re
 import shlex
+import signal
 import stat
 import subprocess
 import sys
+import threading
 import time
 from pathlib import Path
 
@@ -70,6 +72,30 @@ class Comparison:
 
 
 # JOB POOL
+# The slots this process holds go back to the pool when it is stopped by a
+# signal, or the other stages would run on fewer slots from then on. Threads
+# still waiting for a slot may take them first, so those hand any slot they
+# get straight back, and the exit waits a moment for them.
+held_slots = {}
+held_lock = threading.RLock()
+stopping = threading.Event()
+
+
+def release_and_exit(number, frame):
+    stopping.set()
+    with held_lock:
+        for handle, token in held_slots.values():
+            os.write(handle, token)
+        held_slots.clear()
+    time.sleep(1)
+    os._exit(128 + number)
+
+
+if os.environ.get("WH_JOB_POOL") and threading.current_thread() is threading.main_thread():
+    for stop in (signal.SIGTERM, signal.SIGINT, signal.SIGHUP):
+        signal.signal(stop, release_and_exit)
+
+
 @contextlib.contextmanager
 def job_slot():
     """Holds one slot of the shared pool, when there is one, while a build or
@@ -79,12 +105,20 @@ def job_slot():
         yield
         return
     handle = os.open(path, os.O_RDWR)
+    key = object()
     try:
         token = os.read(handle, 1)
+        if stopping.is_set():
+            os.write(handle, token)
+            threading.Event().wait()
+        with held_lock:
+            held_slots[key] = (handle, token)
         try:
             yield
         finally:
-            os.write(handle, token)
+            with held_lock:
+                if held_slots.pop(key, None):
+                    os.write(handle, token)
     finally:
         os.close(handle)
 
