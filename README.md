@@ -99,8 +99,8 @@ The test command is `make ci`. It runs:
 - `coverage`: line and branch coverage of the RTL and the cover points of the
   test plan, from the data of the Verilator runs;
 
-and ends with the wall time of each stage and one line, `N passed, N
-failed`. `.ci/run` installs the Debian packages the tests use and calls it.
+and ends with the wall and processor time of each stage and one line, `N
+passed, N failed`. `.ci/run` installs the Debian packages the tests use and calls it.
 `make model` checks the fill-path models and `make synth` (or `make
 synth-unit UNIT=wh_ftq`) synthesizes and times the design; both run outside
 CI.
@@ -110,7 +110,8 @@ both the test and the coverage stage. The stages run side by side and share
 one pool of `JOBS` slots (`nproc` by default), in which every build, test,
 proof and mutant takes one slot, and the longest front-end tests start
 first. A test that runs past its time limit (900 s for a unit test, 1,800 s
-for a front-end test) fails.
+for a front-end test) fails, and so does a stage that ends on a signal or
+leaves no result.
 
 Test programs in `dv/tests/cases/` are compiled with `gcc-riscv64-unknown-elf`.
 Spike is not served by any package registry these machines reach, so Debian's
