@@ -6,6 +6,10 @@ package wh_tb_pkg;
   // failures of the port assertions, which end the test
   int unsigned port_failures;
 
+  // RAM bit flips made so far, so that a checker can tell whether a line was
+  // exposed to one
+  longint unsigned ram_flips;
+
   `include "wh_tb_random.svh"
   `include "wh_tb_options.svh"
   `include "wh_tb_memory.svh"

@@ -22,6 +22,7 @@ module wh_tb_port_checker
     input logic commit_valid,
     input logic walk_req_valid,
     input logic walk_req_ready,
+    input wh_walk_req_t walk_req,
     input logic walk_rsp_valid,
     input wh_walk_rsp_t walk_rsp,
     input logic err_irq
@@ -202,129 +203,681 @@ module wh_tb_port_checker
   // REDIRECT LATENCY
   // ---------------------------------------------------------------------------
   // Cycles from a backend redirect to the first micro-op valid at the port,
-  // which must be the instruction at the target. A hot target was delivered
-  // first after an earlier redirect to it, with no FENCE.I since, so it is
-  // held in the micro-op cache. An I-cache hit is a target whose line no AR
-  // fetched before the micro-op came. Only bare translation is classified,
-  // where the target is its own physical address.
-  int unsigned uc_redirect_limit;
-  int unsigned ic_redirect_limit;
-  bit latency_armed;
-  bit latency_hot;
-  bit latency_line_fetched;
-  bit latency_bare;
+  // which must be the instruction at the target. Every redirect is classified
+  // when it arrives, from the fills, walks, deliveries and register writes
+  // seen at the ports, as a micro-op cache hit, an I-cache hit, or neither.
+  // A hit is claimed only where no replacement choice could have removed the
+  // code, since the specification leaves the victim choice open. The rules
+  // are those of the interface specification, section Redirects.
+  localparam int unsigned UC_LIMIT = 6;
+  localparam int unsigned IC_LIMIT = 10;
+  localparam int unsigned PAGE_LINES = 1 << (PAGE_OFF_W - LINE_OFF_W);
+  localparam int unsigned LEVEL_BITS = 9;
+  // The line build runs behind the queue. A redirect that discards the block
+  // this soon after a later block shows may still drop its line, and a line
+  // is taken as installed only this long after it closed.
+  localparam longint unsigned BUILD_LAG = 6;
+  localparam longint unsigned INSTALL_LAG = 8;
+
+  typedef enum int unsigned {
+    SKIP_FENCE_I,
+    SKIP_TARGET_RANGE,
+    SKIP_ITLB,
+    SKIP_LINE_NOT_FILLED,
+    SKIP_LINE_FLIPPED,
+    SKIP_SET_FULL,
+    SKIP_FETCH_FAULT,
+    SKIP_FILL_INTO_SET,
+    SKIP_SUPERSEDED,
+    SKIP_COUNT
+  } skip_e;
+
+  typedef enum int unsigned {
+    CLASS_NONE,
+    CLASS_UC,
+    CLASS_IC
+  } class_e;
+
+  typedef struct packed {
+    logic [VPN_W-1:0] vpn;
+    logic [1:0] level;
+    logic [ASID_W-1:0] asid;
+    logic global_page;
+    logic user;
+    logic usable;  // executable and accessed
+    logic [PPN_W-1:0] ppn;
+  } itlb_entry_t;
+
+  typedef struct packed {
+    longint unsigned flips;
+    longint unsigned cycle;
+    logic translated;
+    wh_ftq_ptr_t ptr;
+  } built_t;
+
+  int unsigned uc_limit;
+  int unsigned ic_limit;
+  bit require_uc;
+  bit require_ic;
   longint unsigned latency_cycle;
+
+  // lines and sets as seen at the ports
+  longint unsigned fill_flips[logic [LINE_W-1:0]];  // resident lines, RAM flips when filled
+  longint unsigned fill_cycle[logic [LINE_W-1:0]];
+  bit ic_seen[logic [LINE_W-1:0]];
+  int unsigned ic_set_lines[CFG.ic_sets];
+  bit fill_error[IDS];
+  bit fill_current[IDS];  // issued since the last FENCE.I
+  bit fill_open[IDS];
+  bit translated_since_clear;
+
+  // micro-op cache lines that could be held
+  bit uc_en;
+  bit uc_seen[logic [VA_W-1:0]];
+  int unsigned uc_set_keys[CFG.uc_sets];
+  built_t built[logic [VA_W-1:0]];
+  logic [VA_W-1:0] recent_keys[$];  // built within BUILD_LAG cycles
+  bit block_open;
+  wh_ftq_ptr_t block_ptr;
+  int unsigned block_uops;
+  bit block_fault;
+  logic [VA_W-1:0] block_keys[$];
+
+  // translations the ITLB holds
+  itlb_entry_t itlb[$];
+  bit itlb_overflow;
+  bit walk_pending;
+  bit walk_discard;
+  logic [VPN_W-1:0] walk_vpn;
+  logic [ASID_W-1:0] walk_asid;
+  wh_priv_e cur_priv;
+  wh_satp_t cur_satp;
+  bit cur_translated;
+
+  // the redirect being measured
+  bit latency_armed;
   longint unsigned latency_start;
-  logic [VA_W-1:0] latency_target;
-  bit hot_targets[logic [VA_W-1:0]];
-  longint unsigned hot_samples;
-  longint unsigned hot_max;
-  longint unsigned hot_sum;
+  logic [XLEN-1:0] latency_target;
+  wh_redirect_cause_e latency_cause;
+  class_e latency_class;
+  skip_e latency_skip;
+  logic [PA_W-1:0] latency_pa;
+  bit latency_next_line;  // the block also reads the line after the target's
+  logic [PA_W-1:0] latency_next_pa;
+  string latency_facts;
+  bit window_refetch;
+  bit window_walk;
+  bit window_set_fill;
+  bit hot_redirect;  // the last redirect was classified a micro-op cache hit
+
+  // results
+  longint unsigned uc_samples;
+  longint unsigned uc_max;
+  longint unsigned uc_sum;
+  longint unsigned uc_over;
   longint unsigned ic_samples;
   longint unsigned ic_max;
   longint unsigned ic_sum;
-  longint unsigned miss_samples;
-  bit hot_redirect;  // the last redirect went to a hot target
+  longint unsigned ic_over;
+  longint unsigned skipped[SKIP_COUNT];
   longint unsigned fence_redirects;
   longint unsigned fence_fills_in_flight;  // FENCE.I redirects with a fill outstanding
 
   initial begin
-    uc_redirect_limit = 0;
-    ic_redirect_limit = 0;
-    void'($value$plusargs("uc_redirect_limit=%d", uc_redirect_limit));
-    void'($value$plusargs("ic_redirect_limit=%d", ic_redirect_limit));
+    int unsigned value;
+    uc_limit = UC_LIMIT;
+    ic_limit = IC_LIMIT;
+    require_uc = 0;
+    require_ic = 0;
+    // These only ask for samples, and may tighten the limit.
+    if ($value$plusargs("uc_redirect_limit=%d", value)) begin
+      require_uc = 1;
+      if (value < uc_limit) uc_limit = value;
+    end
+    if ($value$plusargs("ic_redirect_limit=%d", value)) begin
+      require_ic = 1;
+      if (value < ic_limit) ic_limit = value;
+    end
     latency_cycle = 0;
-    hot_samples = 0;
-    hot_max = 0;
-    hot_sum = 0;
+    uc_samples = 0;
+    uc_max = 0;
+    uc_sum = 0;
+    uc_over = 0;
     ic_samples = 0;
     ic_max = 0;
     ic_sum = 0;
-    miss_samples = 0;
-    hot_redirect = 0;
+    ic_over = 0;
+    foreach (skipped[i]) skipped[i] = 0;
     fence_redirects = 0;
     fence_fills_in_flight = 0;
+    hot_redirect = 0;
+    latency_armed = 0;
+    reset_model();
   end
+
+  function automatic string skip_name(skip_e reason);
+    case (reason)
+      SKIP_FENCE_I: return "fence_i";
+      SKIP_TARGET_RANGE: return "target_range";
+      SKIP_ITLB: return "itlb_miss";
+      SKIP_LINE_NOT_FILLED: return "line_not_filled";
+      SKIP_LINE_FLIPPED: return "ram_flip";
+      SKIP_SET_FULL: return "set_full";
+      SKIP_FETCH_FAULT: return "fetch_fault";
+      SKIP_FILL_INTO_SET: return "fill_into_set";
+      default: return "superseded";
+    endcase
+  endfunction
+
+  // MODEL STATE
+  function automatic void clear_caches();
+    fill_flips.delete();
+    fill_cycle.delete();
+    ic_seen.delete();
+    foreach (ic_set_lines[set]) ic_set_lines[set] = 0;
+    uc_seen.delete();
+    foreach (uc_set_keys[set]) uc_set_keys[set] = 0;
+    built.delete();
+    recent_keys.delete();
+    translated_since_clear = cur_translated;
+    // A fill in flight still holds the way it reserved.
+    for (int unsigned id = 0; id < IDS; id++) begin
+      fill_current[id] = 0;
+      if (fill_open[id]) note_line(fill_line[id]);
+    end
+  endfunction
+
+  function automatic void reset_model();
+    for (int unsigned id = 0; id < IDS; id++) begin
+      fill_open[id] = 0;
+      fill_error[id] = 0;
+      fill_current[id] = 0;
+    end
+    cur_priv = PRIV_M;
+    cur_satp = '0;
+    cur_translated = 0;
+    clear_caches();
+    uc_en = 1;
+    block_open = 0;
+    block_keys.delete();
+    itlb.delete();
+    itlb_overflow = 0;
+    walk_pending = 0;
+    walk_discard = 0;
+  endfunction
+
+  function automatic int unsigned ic_set(logic [LINE_W-1:0] line);
+    return int'(line % CFG.ic_sets);
+  endfunction
+
+  function automatic int unsigned uc_set(logic [VA_W-1:0] va);
+    return int'((va >> LINE_OFF_W) % CFG.uc_sets);
+  endfunction
+
+  function automatic void note_line(logic [LINE_W-1:0] line);
+    if (ic_seen.exists(line)) return;
+    ic_seen[line] = 1;
+    ic_set_lines[ic_set(line)]++;
+  endfunction
+
+  // No line of the set can have been evicted since the last clear. Fills
+  // carry physical addresses, so once a translated fetch may have filled,
+  // every set with the same page-offset bits counts.
+  function automatic bit ic_set_safe(int unsigned set);
+    int unsigned lines = 0;
+    if (!translated_since_clear) return ic_set_lines[set] <= CFG.ic_ways;
+    for (int unsigned other = 0; other < CFG.ic_sets; other++) begin
+      if (other % PAGE_LINES == set % PAGE_LINES) lines += ic_set_lines[other];
+    end
+    return lines <= CFG.ic_ways;
+  endfunction
+
+  // An evicted I-cache line clears the micro-op cache sets of itself and of
+  // the line before it.
+  function automatic bit uc_inclusion_safe(int unsigned set);
+    for (int unsigned other = 0; other < CFG.ic_sets; other++) begin
+      if ((other % CFG.uc_sets == set || other % CFG.uc_sets == (set + 1) % CFG.uc_sets)
+          && !ic_set_safe(other)) begin
+        return 0;
+      end
+    end
+    return 1;
+  endfunction
+
+  // ITLB
+  function automatic logic [VPN_W-1:0] level_mask(logic [1:0] level);
+    return (VPN_W'(1) << (LEVEL_BITS * level)) - VPN_W'(1);
+  endfunction
+
+  function automatic bit entry_covers(itlb_entry_t entry, logic [VPN_W-1:0] vpn);
+    return ((entry.vpn ^ vpn) & ~level_mask(entry.level)) == '0;
+  endfunction
+
+  function automatic bit entries_overlap(itlb_entry_t a, itlb_entry_t b);
+    logic [1:0] level = a.level > b.level ? a.level : b.level;
+    if (!(a.global_page || b.global_page || a.asid == b.asid)) return 0;
+    return ((a.vpn ^ b.vpn) & ~level_mask(level)) == '0;
+  endfunction
+
+  function automatic void itlb_install(wh_walk_rsp_t rsp);
+    itlb_entry_t entry;
+    entry.level = rsp.level;
+    entry.vpn = walk_vpn & ~level_mask(rsp.level);
+    entry.asid = walk_asid;
+    entry.global_page = rsp.g;
+    entry.user = rsp.u;
+    entry.usable = rsp.x && rsp.a;
+    entry.ppn = rsp.ppn;
+    if (rsp.page_fault || rsp.access_fault) return;
+    if ((PPN_W'(rsp.ppn) & PPN_W'(level_mask(rsp.level))) != '0) return;
+    for (int index = itlb.size() - 1; index >= 0; index--) begin
+      if (entries_overlap(itlb[index], entry)) itlb.delete(index);
+    end
+    itlb.push_back(entry);
+    if (itlb.size() > CFG.itlb_entries) itlb_overflow = 1;
+  endfunction
+
+  function automatic void itlb_sfence(wh_redirect_t r);
+    logic [VPN_W-1:0] vpn = r.sfence_va[VA_W-1:PAGE_OFF_W];
+    if (!r.sfence_va_valid && !r.sfence_asid_valid) begin
+      itlb.delete();
+      itlb_overflow = 0;
+      return;
+    end
+    for (int index = itlb.size() - 1; index >= 0; index--) begin
+      if ((!r.sfence_va_valid || entry_covers(itlb[index], vpn))
+          && (!r.sfence_asid_valid || (!itlb[index].global_page
+          && itlb[index].asid == r.sfence_asid))) begin
+        itlb.delete(index);
+      end
+    end
+  endfunction
+
+  function automatic bit translate(logic [VA_W-1:0] va, output logic [PA_W-1:0] pa);
+    logic [VPN_W-1:0] vpn = va[VA_W-1:PAGE_OFF_W];
+    pa = PA_W'(va);
+    if (!cur_translated) return 1;
+    if (itlb_overflow) return 0;
+    foreach (itlb[index]) begin
+      if (entry_covers(itlb[index], vpn)
+          && (itlb[index].global_page || itlb[index].asid == cur_satp.asid)) begin
+        if (!itlb[index].usable || itlb[index].user != (cur_priv == PRIV_U)) return 0;
+        pa = {(itlb[index].ppn & ~PPN_W'(level_mask(itlb[index].level)))
+              | (PPN_W'(vpn) & PPN_W'(level_mask(itlb[index].level))), va[PAGE_OFF_W-1:0]};
+        return 1;
+      end
+    end
+    return 0;
+  endfunction
+
+  // MICRO-OP CACHE LINES
+  // A line can be keyed at the first micro-op of every block and after every
+  // full line. Each such micro-op counts against its set whichever path
+  // delivered it, and its line counts as built once a later block shows that
+  // the block closed with no fault micro-op.
+  function automatic void note_key(logic [VA_W-1:0] pc);
+    if (uc_seen.exists(pc)) return;
+    uc_seen[pc] = 1;
+    uc_set_keys[uc_set(pc)]++;
+  endfunction
+
+  function automatic void observe_delivery();
+    bit open = block_open;
+    wh_ftq_ptr_t ptr = block_ptr;
+    int unsigned uops = block_uops;
+    bit fault = block_fault;
+    logic [VA_W-1:0] keys[$] = block_keys;
+    wh_uop_t uop;
+    bit key;
+    built_t record;
+    for (int unsigned slot = 0; slot < CFG.deliver_w; slot++) begin
+      if (!deliver_valid[slot]) break;
+      uop = deliver_uop[slot];
+      if (!open || uop.ftq_ptr != ptr) begin
+        if (open && !fault && uc_en) begin
+          record.flips = wh_tb_pkg::ram_flips;
+          record.cycle = latency_cycle;
+          record.translated = cur_translated;
+          record.ptr = ptr;
+          // A line already held is not installed again, so the first build counts.
+          foreach (keys[index]) begin
+            if (!built.exists(keys[index]) || built[keys[index]].flips != record.flips) begin
+              built[keys[index]] = record;
+              recent_keys.push_back(keys[index]);
+            end
+          end
+          while (recent_keys.size() != 0 && (!built.exists(recent_keys[0])
+                 || latency_cycle - built[recent_keys[0]].cycle > BUILD_LAG)) begin
+            void'(recent_keys.pop_front());
+          end
+        end
+        open = 1;
+        ptr = uop.ftq_ptr;
+        uops = 0;
+        fault = 0;
+        keys.delete();
+        key = 1;
+      end else begin
+        key = uops % CFG.uc_line_uops == 0;
+      end
+      if (uop.exc_valid) fault = 1;
+      if (key) begin
+        note_key(uop.pc);
+        // a line holds no page-crossing instruction
+        if (32'(uop.pc[PAGE_OFF_W-1:0]) + 32'(uop.len) <= 32'(1 << PAGE_OFF_W)) begin
+          keys.push_back(uop.pc);
+        end
+      end
+      uops++;
+    end
+    if (deliver_ready && !redirect_valid) begin
+      block_open = open;
+      block_ptr = ptr;
+      block_uops = uops;
+      block_fault = fault;
+      block_keys = keys;
+    end
+  endfunction
+
+  // PORT EVENTS
+  function automatic void observe_apb();
+    if (apb_req.psel && apb_req.penable && apb_req.pwrite && apb_rsp.pready && !apb_rsp.pslverr
+        && apb_req.paddr[11:0] == 12'h010 && apb_req.pstrb[0]) begin
+      uc_en = apb_req.pwdata[0];
+      if (!uc_en) built.delete();
+    end
+  endfunction
+
+  function automatic void observe_fills();
+    logic [LINE_W-1:0] line;
+    if (m_axi_rvalid && m_axi_rready) begin
+      line = fill_line[m_axi_r.id];
+      if (m_axi_r.resp != AXI_RESP_OKAY) fill_error[m_axi_r.id] = 1;
+      if (latency_armed && latency_class == CLASS_IC
+          && (ic_set(line) % PAGE_LINES == ic_set(latency_pa[PA_W-1:LINE_OFF_W]) % PAGE_LINES
+          || latency_next_line && ic_set(line) % PAGE_LINES
+          == ic_set(latency_next_pa[PA_W-1:LINE_OFF_W]) % PAGE_LINES)) begin
+        window_set_fill = 1;
+      end
+      if (m_axi_r.last) begin
+        fill_open[m_axi_r.id] = 0;
+        if (!fill_error[m_axi_r.id] && fill_current[m_axi_r.id]) begin
+          fill_flips[line] = wh_tb_pkg::ram_flips;
+          fill_cycle[line] = latency_cycle;
+        end
+      end
+    end
+    // The way is reserved before the address handshake, so the line counts from ARVALID.
+    if (m_axi_arvalid) note_line(m_axi_ar.addr[PA_W-1:LINE_OFF_W]);
+    if (ar_fire) begin
+      line = m_axi_ar.addr[PA_W-1:LINE_OFF_W];
+      fill_open[m_axi_ar.id] = 1;
+      fill_error[m_axi_ar.id] = 0;
+      fill_current[m_axi_ar.id] = 1;
+      if (latency_armed && (line == latency_pa[PA_W-1:LINE_OFF_W]
+          || latency_next_line && line == latency_next_pa[PA_W-1:LINE_OFF_W])) begin
+        window_refetch = 1;
+      end
+    end
+  endfunction
+
+  function automatic void observe_walks();
+    if (walk_rsp_valid && walk_pending) begin
+      walk_pending = 0;
+      if (!walk_discard && !(redirect_valid && redirect.cause == RD_SFENCE_VMA)) begin
+        itlb_install(walk_rsp);
+      end
+    end
+    if (walk_req_valid && walk_req_ready) begin
+      walk_pending = 1;
+      walk_discard = 0;
+      walk_vpn = walk_req.vpn;
+      walk_asid = walk_req.asid;
+      if (latency_armed) window_walk = 1;
+    end
+  endfunction
+
+  // CLASSIFICATION
+  function automatic skip_e line_ready(logic [PA_W-1:0] pa, logic [VA_W-1:0] va);
+    logic [LINE_W-1:0] line = pa[PA_W-1:LINE_OFF_W];
+    if (!fill_flips.exists(line)) return SKIP_LINE_NOT_FILLED;
+    if (fill_flips[line] != wh_tb_pkg::ram_flips) return SKIP_LINE_FLIPPED;
+    if (!ic_set_safe(ic_set(LINE_W'(va >> LINE_OFF_W)))) return SKIP_SET_FULL;
+    return SKIP_COUNT;
+  endfunction
+
+  function automatic bit uc_holds(logic [VA_W-1:0] va);
+    if (!uc_en || !built.exists(va)) return 0;
+    if (built[va].flips != wh_tb_pkg::ram_flips) return 0;
+    if (latency_cycle - built[va].cycle < INSTALL_LAG) return 0;
+    if (uc_set_keys[uc_set(va)] > CFG.uc_ways) return 0;
+    return uc_inclusion_safe(uc_set(va));
+  endfunction
+
+  function automatic void classify(wh_redirect_t r);
+    logic [VA_W-1:0] va = r.target[VA_W-1:0];
+    logic [VA_W-1:0] next_va = (va | VA_W'(64 - 1)) + VA_W'(1);
+    bit in_range;
+    skip_e reason;
+    latency_class = CLASS_NONE;
+    latency_skip = SKIP_COUNT;
+    latency_next_line = va[LINE_OFF_W-1];
+    latency_next_pa = '0;
+    latency_facts = "";
+    if (cur_translated) begin
+      in_range = r.target[XLEN-1:VA_W-1] == '0 || r.target[XLEN-1:VA_W-1] == '1;
+      if (cur_satp.mode == SATP_SV39) begin
+        in_range = in_range && (r.target[VA_W-1:38] == '0 || r.target[VA_W-1:38] == '1);
+      end
+    end else begin
+      in_range = r.target[XLEN-1:VA_W] == '0;
+    end
+    if (r.cause == RD_FENCE_I) begin
+      latency_skip = SKIP_FENCE_I;
+      return;
+    end
+    if (!in_range) begin
+      latency_skip = SKIP_TARGET_RANGE;
+      return;
+    end
+    if (!translate(va, latency_pa)) begin
+      latency_skip = SKIP_ITLB;
+      return;
+    end
+    if (uc_holds(va)) begin
+      latency_class = CLASS_UC;
+      latency_facts = $sformatf(
+          "line built at cycle %0d, %0d keys in micro-op cache set %0d, UC_EN set",
+          built[va].cycle, uc_set_keys[uc_set(va)], uc_set(va));
+      return;
+    end
+    reason = line_ready(latency_pa, va);
+    if (reason == SKIP_COUNT && latency_next_line) begin
+      if (!translate(next_va, latency_next_pa)) reason = SKIP_ITLB;
+      else reason = line_ready(latency_next_pa, next_va);
+    end
+    if (reason != SKIP_COUNT) begin
+      latency_skip = reason;
+      return;
+    end
+    latency_class = CLASS_IC;
+    latency_facts = $sformatf(
+        "line %h filled at cycle %0d%s, %0d lines in I-cache set %0d, UC_EN %0d%s",
+        latency_pa[PA_W-1:LINE_OFF_W],
+        fill_cycle[latency_pa[PA_W-1:LINE_OFF_W]],
+        latency_next_line ? $sformatf(", next line %h filled at cycle %0d",
+                                      latency_next_pa[PA_W-1:LINE_OFF_W],
+                                      fill_cycle[latency_next_pa[PA_W-1:LINE_OFF_W]]) : "",
+        ic_set_lines[ic_set(latency_pa[PA_W-1:LINE_OFF_W])],
+        ic_set(latency_pa[PA_W-1:LINE_OFF_W]),
+        uc_en,
+        built.exists(va) ? ", target built in the micro-op cache but its set may have lost it"
+        : "");
+  endfunction
+
+  // Block a is older than block b. The wrap bit tells laps apart.
+  function automatic bit ftq_older(wh_ftq_ptr_t a, wh_ftq_ptr_t b);
+    if (a[FTQ_IDX_W] == b[FTQ_IDX_W]) return a[FTQ_IDX_W-1:0] < b[FTQ_IDX_W-1:0];
+    return a[FTQ_IDX_W-1:0] > b[FTQ_IDX_W-1:0];
+  endfunction
+
+  function automatic void drop_recent_lines(wh_redirect_t r);
+    logic [VA_W-1:0] kept[$];
+    foreach (recent_keys[index]) begin
+      logic [VA_W-1:0] key = recent_keys[index];
+      if (!built.exists(key) || latency_cycle - built[key].cycle > BUILD_LAG) continue;
+      if (ftq_older(r.ftq_ptr, built[key].ptr) || (r.ftq_ptr == built[key].ptr
+          && r.ftq_off == '0 && r.cause != RD_MISPREDICT)) begin
+        built.delete(key);
+      end else begin
+        kept.push_back(key);
+      end
+    end
+    recent_keys = kept;
+  endfunction
+
+  // A line built under translation may no longer be where the target maps.
+  function automatic void drop_translated_lines();
+    logic [VA_W-1:0] stale[$];
+    foreach (built[key]) if (built[key].translated) stale.push_back(key);
+    foreach (stale[index]) built.delete(stale[index]);
+  endfunction
+
+  function automatic void on_redirect();
+    if (latency_armed) skipped[SKIP_SUPERSEDED]++;
+    case (redirect.cause)
+      RD_FENCE_I: begin
+        fence_redirects++;
+        if (fill_busy != '0) fence_fills_in_flight++;
+        clear_caches();
+      end
+      RD_SFENCE_VMA: begin
+        itlb_sfence(redirect);
+        if (walk_pending) walk_discard = 1;
+        drop_translated_lines();
+      end
+      default: ;
+    endcase
+    drop_recent_lines(redirect);
+    cur_priv = redirect.priv;
+    cur_satp = redirect.satp;
+    cur_translated = redirect.priv != PRIV_M && redirect.satp.mode != SATP_BARE;
+    if (cur_translated) translated_since_clear = 1;
+    block_open = 0;
+    block_keys.delete();
+
+    classify(redirect);
+    hot_redirect = latency_class == CLASS_UC;
+    latency_armed = 1;
+    latency_start = latency_cycle;
+    latency_target = redirect.target;
+    latency_cause = redirect.cause;
+    window_refetch = 0;
+    window_walk = 0;
+    window_set_fill = 0;
+  endfunction
+
+  function automatic void redirect_sample(longint unsigned latency, wh_uop_t uop);
+    int unsigned limit;
+    if (latency_skip == SKIP_TARGET_RANGE) begin
+      skipped[SKIP_TARGET_RANGE]++;
+      return;
+    end
+    if (uop.pc != latency_target[VA_W-1:0]) begin
+      port_error($sformatf("port: first micro-op after a redirect to %h is at %h",
+                           latency_target, uop.pc));
+      return;
+    end
+    if (latency_class == CLASS_NONE) begin
+      skipped[latency_skip]++;
+      return;
+    end
+    // Faults are never cached, and a lookup that meets a fill into its row
+    // waits for that fill.
+    if (uop.exc_valid && (uop.exc_cause == EXC_INSTR_ACCESS || uop.exc_cause == EXC_INSTR_PAGE)) begin
+      skipped[SKIP_FETCH_FAULT]++;
+      return;
+    end
+    if (latency_class == CLASS_IC && window_set_fill) begin
+      skipped[SKIP_FILL_INTO_SET]++;
+      return;
+    end
+    if (latency_class == CLASS_UC) begin
+      limit = uc_limit;
+      uc_samples++;
+      uc_sum += latency;
+      if (latency > uc_max) uc_max = latency;
+    end else begin
+      limit = ic_limit;
+      ic_samples++;
+      ic_sum += latency;
+      if (latency > ic_max) ic_max = latency;
+    end
+    if (latency > 64'(limit)) begin
+      if (latency_class == CLASS_UC) uc_over++;
+      else ic_over++;
+      port_error($sformatf(
+          "port: redirect %s at cycle %0d (time %0t) to %h took %0d cycles, limit %0d on %s; %s %s, pa %h; %s; after it%s%s%s",
+          latency_cause.name(), latency_start, $time, latency_target, latency,
+          limit, latency_class == CLASS_UC ? "a micro-op cache hit" : "an I-cache hit",
+          cur_priv.name(), cur_translated ? "translated" : "bare", latency_pa,
+          latency_facts,
+          window_refetch ? " the target line was fetched again," : "",
+          window_walk ? " a walk was requested," : "",
+          uop.exc_valid ? " the first micro-op carries an exception" : " nothing else seen"));
+    end
+  endfunction
 
   always @(posedge clk) begin
     latency_cycle++;
     if (!in_service) begin
+      if (latency_armed) skipped[SKIP_SUPERSEDED]++;
       latency_armed = 0;
-      hot_targets.delete();
-    end else if (redirect_valid) begin
-      if (redirect.cause == RD_FENCE_I) begin
-        hot_targets.delete();
-        fence_redirects++;
-        if (fill_busy != '0) fence_fills_in_flight++;
-      end
-      latency_armed = 1;
-      latency_start = latency_cycle;
-      latency_target = redirect.target[VA_W-1:0];
-      latency_bare = (redirect.priv == PRIV_M || redirect.satp.mode == SATP_BARE)
-                     && redirect.target[XLEN-1:VA_W] == '0;
-      latency_hot = latency_bare && hot_targets.exists(latency_target);
-      hot_redirect = latency_hot;
-      latency_line_fetched = 0;
-    end else if (latency_armed) begin
-      if (ar_fire && m_axi_ar.addr[PA_W-1:LINE_OFF_W] == latency_target[PA_W-1:LINE_OFF_W]) begin
-        latency_line_fetched = 1;
-      end
-      if (deliver_valid[0]) begin
+      hot_redirect = 0;
+      reset_model();
+    end else begin
+      observe_apb();
+      observe_fills();
+      observe_walks();
+      observe_delivery();
+      if (redirect_valid) begin
+        on_redirect();
+      end else if (latency_armed && deliver_valid[0]) begin
         latency_armed = 0;
-        redirect_sample(latency_cycle - latency_start, deliver_uop[0].pc);
+        redirect_sample(latency_cycle - latency_start, deliver_uop[0]);
       end
     end
   end
 
-  function automatic void redirect_sample(longint unsigned latency, logic [VA_W-1:0] pc);
-    if (!latency_bare) return;
-    if (pc != latency_target) begin
-      port_error($sformatf("port: first micro-op after a redirect to %h is at %h", latency_target,
-                           pc));
-      return;
-    end
-    if (latency_hot) begin
-      hot_samples++;
-      hot_sum += latency;
-      if (latency > hot_max) hot_max = latency;
-      if (uc_redirect_limit != 0 && latency > 64'(uc_redirect_limit)) begin
-        port_error($sformatf("port: redirect to hot target %h took %0d cycles, limit %0d",
-                             latency_target, latency, uc_redirect_limit));
-      end
-    end else if (!latency_line_fetched) begin
-      ic_samples++;
-      ic_sum += latency;
-      if (latency > ic_max) ic_max = latency;
-      if (ic_redirect_limit != 0 && latency > 64'(ic_redirect_limit)) begin
-        port_error($sformatf("port: redirect to %h took %0d cycles on an I-cache hit, limit %0d",
-                             latency_target, latency, ic_redirect_limit));
-      end
-    end else begin
-      miss_samples++;
-    end
-    hot_targets[latency_target] = 1;
-  endfunction
-
   final begin
-    $display("measure: redirect_hot_samples %0d", hot_samples);
-    if (hot_samples != 0) begin
-      $display("measure: redirect_hot_latency_max %0d", hot_max);
-      $display("measure: redirect_hot_latency_mean %0.2f", real'(hot_sum) / real'(hot_samples));
+    $display("measure: redirect_uc_hit_samples %0d", uc_samples);
+    if (uc_samples != 0) begin
+      $display("measure: redirect_uc_hit_latency_max %0d", uc_max);
+      $display("measure: redirect_uc_hit_latency_mean %0.2f", real'(uc_sum) / real'(uc_samples));
+    end else begin
+      $display("measure: redirect_uc_hit_latency_max none");
     end
-    $display("measure: redirect_ic_samples %0d", ic_samples);
+    $display("measure: redirect_uc_hit_over_limit %0d", uc_over);
+    $display("measure: redirect_ic_hit_samples %0d", ic_samples);
     if (ic_samples != 0) begin
-      $display("measure: redirect_ic_latency_max %0d", ic_max);
-      $display("measure: redirect_ic_latency_mean %0.2f", real'(ic_sum) / real'(ic_samples));
+      $display("measure: redirect_ic_hit_latency_max %0d", ic_max);
+      $display("measure: redirect_ic_hit_latency_mean %0.2f", real'(ic_sum) / real'(ic_samples));
+    end else begin
+      $display("measure: redirect_ic_hit_latency_max none");
     end
-    $display("measure: redirect_fill_samples %0d", miss_samples);
+    $display("measure: redirect_ic_hit_over_limit %0d", ic_over);
+    for (int reason = 0; reason < SKIP_COUNT; reason++) begin
+      $display("measure: redirect_unclassified_%s %0d", skip_name(skip_e'(reason)),
+               skipped[reason]);
+    end
     $display("measure: fence_i_redirects %0d", fence_redirects);
     $display("measure: fence_i_with_fills_in_flight %0d", fence_fills_in_flight);
-    // A limit with nothing to apply it to is a check that did not run.
-    if (uc_redirect_limit != 0 && hot_samples == 0) begin
-      $display("ERROR: no redirect to a hot target was measured");
+    // A test that asks for a class with no sample did not run its check.
+    if (require_uc && uc_samples == 0) begin
+      $display("ERROR: no redirect classified as a micro-op cache hit was measured");
     end
-    if (ic_redirect_limit != 0 && ic_samples == 0) begin
-      $display("ERROR: no redirect on an I-cache hit was measured");
+    if (require_ic && ic_samples == 0) begin
+      $display("ERROR: no redirect classified as an I-cache hit was measured");
     end
   end
 

@@ -172,6 +172,7 @@ module wh_tb_top;
         ram_flip(env.random.below(RAM_COUNT), env.random.next(), env.random.next());
         env.apb.check.note_flip(4'b1110, cycle);
         flips++;
+        wh_tb_pkg::ram_flips++;
       end
       if (!in_reset && env.options.data_flip_period != 0
           && cycle % env.options.data_flip_period == 0) begin
@@ -183,6 +184,7 @@ module wh_tb_top;
         ->data_flip;
         env.apb.check.note_flip(4'b0100, cycle);
         flips++;
+        wh_tb_pkg::ram_flips++;
       end
 
       // The program is done; the register reads at the end follow, unless
@@ -358,6 +360,7 @@ module wh_tb_top;
       .commit_valid(commit_valid),
       .walk_req_valid(walk_req_valid),
       .walk_req_ready(walk_req_ready),
+      .walk_req(walk_req),
       .walk_rsp_valid(walk_rsp_valid),
       .walk_rsp(walk_rsp),
       .err_irq(err_irq)
