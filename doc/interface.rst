@@ -291,6 +291,83 @@ not ``x0``, ``sfence_asid_valid`` and ``sfence_asid`` when rs2 is not ``x0``.
 Translations are then dropped as the ISA specifies (all; by ASID except global
 ones; by address; or both).
 
+Redirect latency
+~~~~~~~~~~~~~~~~
+
+The requirements allow 6 cycles from a redirect to the first micro-op on a
+micro-op cache hit and 10 on an I-cache hit, both with an ITLB hit. We count
+from the cycle in which ``redirect_valid`` is high to the first later cycle
+with ``deliver_valid[0]`` high, so the cycles 5 and 9 given under Micro-op
+delivery meet them with one cycle to spare. The testbench applies both limits
+to every redirect of every top-level test that it can classify.
+
+The ports do not show which path delivered a micro-op, and this specification
+leaves the victim choice of every cache and of the ITLB open. A redirect is
+therefore classified when it arrives, from what the ports have shown since
+reset, and a hit is claimed only where no victim choice could have removed
+the code. A line counts against its set from ARVALID, whether or not the fill
+succeeds, because the fill reserves a way before the address transfers.
+
+The target's page is translated when one of these holds:
+
+- Translation is bare (M-mode, or ``satp`` in bare mode).
+- A walk for the page returned a leaf that is valid, executable, accessed,
+  aligned and of the right privilege for the current mode, in the current
+  address space or global. No SFENCE.VMA has dropped it by the ISA rules, no
+  later install overlapped it, and the ITLB has never had to hold more pages
+  than it has entries since the last SFENCE.VMA that dropped everything.
+
+Neither class holds RD_FENCE_I, which empties both caches, or a target that
+does not fit 48 bits. A redirect is a micro-op cache hit when the target's
+page is translated, UC_EN is set, and a line keyed at the target must still
+be held:
+
+- A block started at the target at the delivery port, its first instruction
+  does not cross a page, and it held no micro-op with an exception.
+- A micro-op of a later block was presented before the next redirect, so the
+  line closed, and no redirect that discards the block came within 6 cycles
+  of it. The line build runs behind the queue, and this specification does
+  not give its timing, so we also take the line as installed only 8 cycles
+  after that micro-op.
+- Since then UC_EN stayed set and there was no FENCE.I, no reset and no RAM
+  bit flip, and no SFENCE.VMA if the block was fetched under translation.
+- The target's micro-op cache set has seen at most ``uc_ways`` line starts
+  since the last FENCE.I or reset. Every first micro-op of a block and every
+  micro-op after a full line counts, whichever path delivered it.
+- No I-cache set whose lines clear that micro-op cache set on eviction (the
+  same index and the next, modulo ``uc_sets``) has held more than ``ic_ways``
+  lines since the last FENCE.I or reset.
+
+Otherwise it is an I-cache hit when the target's page is translated and the
+following hold for the target's line, and for the next line when the target
+lies in the upper 32 bytes of its line (the block read spans both, and the
+next line's page must be translated too):
+
+- A burst issued after the last FENCE.I filled the line with OKAY on both
+  beats, and the testbench has flipped no RAM bit since.
+- Its I-cache set has held at most ``ic_ways`` lines since the last FENCE.I
+  or reset. Once a translated fetch may have filled, every set with the same
+  page-offset index bits counts, because fills carry physical addresses.
+
+A classified redirect gives no sample when another redirect or reset comes
+before its first micro-op, or when the first micro-op carries a fetch fault,
+since faults are never cached. An I-cache hit also gives none when a fill beat
+is written into the target's set (by page-offset index) before the first
+micro-op, because a lookup that meets a fill into its row waits for the fill.
+
+Every other redirect is not classified. These are redirects whose target line
+was never filled, was filled before a FENCE.I, may have been evicted or saw a
+RAM bit flip, whose page may not be in the ITLB, whose target does not fit
+48 bits, RD_FENCE_I itself, and redirects in reset. Backpressure at the delivery port does not matter,
+because the redirect empties the micro-op queue and ``deliver_valid[0]`` does
+not wait for ``deliver_ready``. Exception redirects (RD_TRAP) and the other
+causes are classified like mispredicts.
+
+Micro-ops that are written into the queue and flushed before they reach the
+port are not seen, so the lines they start do not count against a set. A
+target in a micro-op cache set near ``uc_ways`` line starts may therefore be
+taken as held when it is not.
+
 Commit
 ------
 

@@ -20,8 +20,8 @@ a random delay, which builds wrong-path depth, commits retire-through, takes
 traps on fault micro-ops and issues FENCE.I and SFENCE.VMA where the trace has
 them. The reference model (``dv/tb/ref``) decodes the trace, fuses pairs and
 keeps the committed call stack. Port checks bound to the top cover the AXI,
-walker, APB and delivery handshakes, and the invariants proved in
-``formal/`` are bound into their units.
+walker, APB and delivery handshakes and the latency of every redirect, and
+the invariants proved in ``formal/`` are bound into their units.
 
 .. list-table::
    :header-rows: 1
@@ -69,7 +69,8 @@ walker, APB and delivery handshakes, and the invariants proved in
    * - micro-op cache and prefetch: loop kernel at six offsets
      - 5.0 micro-ops per cycle from the micro-op cache, large build
    * - micro-op cache and prefetch: redirect latency
-     - 6 cycles to a hot target, 10 on an I-cache hit with UC_EN clear
+     - at least one classified sample of the class each run asks for, with
+       the limits that every test applies
    * - micro-op cache and prefetch: instruction misses
      - the call-graph prefetcher removes 60% of the demand misses and half of
        its prefetches are used; the same programs under random latency,
@@ -85,6 +86,42 @@ walker, APB and delivery handshakes, and the invariants proved in
        taken jump on an ordinary instruction of a cached line, a fused pair
        cut by a shorter block, inclusion after I-cache evictions, and path
        switches inside a block and inside split instructions
+
+Redirect latency
+~~~~~~~~~~~~~~~~
+
+The port checker counts the cycles from each backend redirect to the first
+micro-op valid at the port, which must be the instruction at the target. It
+classifies the redirect when it arrives as a micro-op cache hit, an I-cache
+hit or neither, by the rules of the interface specification, section
+Redirect latency, and fails the test when a micro-op cache hit takes more
+than 6 cycles or an I-cache hit more than 10. The check runs in every test of
+``dv/tests/list`` in both builds, with no plusarg. Before, only
+``cfi_redirect_latency_large`` held the I-cache figure, through the backend
+model's own check, which it still runs.
+
+The classification uses only the ports and the testbench's own records: the
+ARs and R beats of every fill, the walks and their leaves, the micro-ops
+presented, the CTRL writes and the RAM bit flips it made. It claims a hit
+only where no victim choice could have removed the code, so large programs
+give few samples. Every run reports:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Measure
+     - Content
+   * - ``redirect_uc_hit_samples``, ``redirect_ic_hit_samples``
+     - redirects measured in each class
+   * - ``redirect_uc_hit_latency_max``, ``redirect_ic_hit_latency_max``
+     - worst latency in each class, ``none`` without a sample
+   * - ``redirect_uc_hit_over_limit``, ``redirect_ic_hit_over_limit``
+     - samples over 6 and over 10 cycles
+   * - ``redirect_unclassified_REASON``
+     - redirects left out, by the first rule that failed: ``fence_i``,
+       ``target_range``, ``itlb_miss``, ``line_not_filled``, ``ram_flip``,
+       ``set_full``, ``fetch_fault``, ``fill_into_set``, ``superseded``
 
 Micro-op cache and prefetch measurements
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -120,16 +157,10 @@ traffic is off (``+apb_pm=0``) in these runs, because it may clear counters.
      - the backend's delivery rate between 10% and 90% of the stream must be
        at least 5.0 (``+min_rate_milli=5000``), and UOPS_UC must be at least
        90% of UOPS_IC plus UOPS_UC after a warm-up of 10% (``+min_uc_pct=90``)
-   * - redirect to a hot target
-     - the port checker counts the cycles from a backend redirect to the first
-       micro-op valid at the port, which must be the target instruction. A
-       target is hot when an earlier redirect to it was followed by its
-       delivery and no FENCE.I came since. Each hot sample must take at most
-       ``+uc_redirect_limit`` cycles
-   * - redirect on an I-cache hit
-     - a target that is not hot and whose line no AR fetched before its
-       micro-op came must take at most ``+ic_redirect_limit`` cycles. Only bare
-       translation is classified
+   * - redirect latency
+     - every test, see below. ``+uc_redirect_limit`` and
+       ``+ic_redirect_limit`` make a run fail when it measured no sample of
+       that class, and can only lower the limit
    * - demand misses removed by the prefetcher
      - two runs from one seed, with CGP_EN clear (``+apb_init=ctrl:0x1fd``) and
        set, FTQ run-ahead on in both. The line ``compare NAME TEST BASELINE
