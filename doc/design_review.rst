@@ -262,7 +262,6 @@ got wrong, in the same form as above.
      - C
      - The hold ends when an override ends the held block at or before the held offset, through the hold register only, so the fetch-port paths do not change.
      - uopc/uopc_override_held_large, uopc/uopc_override_held_small, uopc/uopc_all_large; loops_large, correlate_large
-
    * - REDIR-1
      - The 10-cycle limit on an I-cache hit was asserted by cfi_redirect_latency_large alone, and the 6-cycle limit by the two micro-op cache latency runs, so slower redirects in other tests went unseen. correlate_small measured redirects of 10 cycles to targets that earlier redirects had reached.
      - M
