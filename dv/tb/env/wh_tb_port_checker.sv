@@ -253,6 +253,7 @@ module wh_tb_port_checker
     longint unsigned cycle;
     logic translated;
     wh_ftq_ptr_t ptr;
+    logic [PA_W-1:0] pa;  // where the line is keyed
   } built_t;
 
   int unsigned uc_limit;
@@ -273,6 +274,7 @@ module wh_tb_port_checker
 
   // micro-op cache lines that could be held
   bit uc_en;
+  longint unsigned ctrl_write_cycle;  // 0 when CTRL was not written since reset
   bit uc_seen[logic [VA_W-1:0]];
   int unsigned uc_set_keys[CFG.uc_sets];
   built_t built[logic [VA_W-1:0]];
@@ -325,8 +327,8 @@ module wh_tb_port_checker
 
   initial begin
     int unsigned value;
-    uc_limit = UC_LIMIT;
-    ic_limit = IC_LIMIT;
+    uc_limit   = UC_LIMIT;
+    ic_limit   = IC_LIMIT;
     require_uc = 0;
     require_ic = 0;
     // These only ask for samples, and may tighten the limit.
@@ -398,12 +400,13 @@ module wh_tb_port_checker
     cur_translated = 0;
     clear_caches();
     uc_en = 1;
+    ctrl_write_cycle = 0;
     block_open = 0;
     block_keys.delete();
     itlb.delete();
     itlb_overflow = 0;
-    walk_pending = 0;
-    walk_discard = 0;
+    walk_pending  = 0;
+    walk_discard  = 0;
   endfunction
 
   function automatic int unsigned ic_set(logic [LINE_W-1:0] line);
@@ -435,11 +438,11 @@ module wh_tb_port_checker
   // An evicted I-cache line clears the micro-op cache sets of itself and of
   // the line before it.
   function automatic bit uc_inclusion_safe(int unsigned set);
+    int unsigned index;
     for (int unsigned other = 0; other < CFG.ic_sets; other++) begin
-      if ((other % CFG.uc_sets == set || other % CFG.uc_sets == (set + 1) % CFG.uc_sets)
-          && !ic_set_safe(other)) begin
-        return 0;
-      end
+      index = other % CFG.uc_sets;
+      if (index != set && index != (set + 1) % CFG.uc_sets) continue;
+      if (!ic_set_safe(other)) return 0;
     end
     return 1;
   endfunction
@@ -485,11 +488,10 @@ module wh_tb_port_checker
       return;
     end
     for (int index = itlb.size() - 1; index >= 0; index--) begin
-      if ((!r.sfence_va_valid || entry_covers(itlb[index], vpn))
-          && (!r.sfence_asid_valid || (!itlb[index].global_page
-          && itlb[index].asid == r.sfence_asid))) begin
-        itlb.delete(index);
-      end
+      bit address_match = !r.sfence_va_valid || entry_covers(itlb[index], vpn);
+      bit space_match = !r.sfence_asid_valid || !itlb[index].global_page
+          && itlb[index].asid == r.sfence_asid;
+      if (address_match && space_match) itlb.delete(index);
     end
   endfunction
 
@@ -499,13 +501,13 @@ module wh_tb_port_checker
     if (!cur_translated) return 1;
     if (itlb_overflow) return 0;
     foreach (itlb[index]) begin
-      if (entry_covers(itlb[index], vpn)
-          && (itlb[index].global_page || itlb[index].asid == cur_satp.asid)) begin
-        if (!itlb[index].usable || itlb[index].user != (cur_priv == PRIV_U)) return 0;
-        pa = {(itlb[index].ppn & ~PPN_W'(level_mask(itlb[index].level)))
-              | (PPN_W'(vpn) & PPN_W'(level_mask(itlb[index].level))), va[PAGE_OFF_W-1:0]};
-        return 1;
-      end
+      itlb_entry_t entry = itlb[index];
+      logic [PPN_W-1:0] low = PPN_W'(level_mask(entry.level));
+      if (!entry_covers(entry, vpn)) continue;
+      if (!entry.global_page && entry.asid != cur_satp.asid) continue;
+      if (!entry.usable || entry.user != (cur_priv == PRIV_U)) return 0;
+      pa = {(entry.ppn & ~low) | (PPN_W'(vpn) & low), va[PAGE_OFF_W-1:0]};
+      return 1;
     end
     return 0;
   endfunction
@@ -519,6 +521,15 @@ module wh_tb_port_checker
     if (uc_seen.exists(pc)) return;
     uc_seen[pc] = 1;
     uc_set_keys[uc_set(pc)]++;
+  endfunction
+
+  function automatic bit line_recent(logic [VA_W-1:0] key);
+    return built.exists(key) && latency_cycle - built[key].cycle <= BUILD_LAG;
+  endfunction
+
+  function automatic bit build_is_new(logic [VA_W-1:0] key, built_t record);
+    if (!built.exists(key)) return 1;
+    return built[key].flips != record.flips || built[key].pa != record.pa;
   endfunction
 
   function automatic void observe_delivery();
@@ -541,19 +552,20 @@ module wh_tb_port_checker
           record.ptr = ptr;
           // A line already held is not installed again, so the first build counts.
           foreach (keys[index]) begin
-            if (!built.exists(keys[index]) || built[keys[index]].flips != record.flips) begin
+            if (!translate(keys[index], record.pa)) continue;
+            if (build_is_new(keys[index], record)) begin
               built[keys[index]] = record;
               recent_keys.push_back(keys[index]);
             end
           end
-          while (recent_keys.size() != 0 && (!built.exists(recent_keys[0])
-                 || latency_cycle - built[recent_keys[0]].cycle > BUILD_LAG)) begin
+          while (recent_keys.size() != 0) begin
+            if (line_recent(recent_keys[0])) break;
             void'(recent_keys.pop_front());
           end
         end
-        open = 1;
-        ptr = uop.ftq_ptr;
-        uops = 0;
+        open  = 1;
+        ptr   = uop.ftq_ptr;
+        uops  = 0;
         fault = 0;
         keys.delete();
         key = 1;
@@ -571,11 +583,11 @@ module wh_tb_port_checker
       uops++;
     end
     if (deliver_ready && !redirect_valid) begin
-      block_open = open;
-      block_ptr = ptr;
-      block_uops = uops;
+      block_open  = open;
+      block_ptr   = ptr;
+      block_uops  = uops;
       block_fault = fault;
-      block_keys = keys;
+      block_keys  = keys;
     end
   endfunction
 
@@ -584,19 +596,25 @@ module wh_tb_port_checker
     if (apb_req.psel && apb_req.penable && apb_req.pwrite && apb_rsp.pready && !apb_rsp.pslverr
         && apb_req.paddr[11:0] == 12'h010 && apb_req.pstrb[0]) begin
       uc_en = apb_req.pwdata[0];
+      ctrl_write_cycle = latency_cycle;
       if (!uc_en) built.delete();
     end
   endfunction
 
+  function automatic bit same_page_index(logic [LINE_W-1:0] a, logic [PA_W-1:0] b);
+    return a % PAGE_LINES == (b >> LINE_OFF_W) % PAGE_LINES;
+  endfunction
+
   function automatic void observe_fills();
     logic [LINE_W-1:0] line;
+    bit into_target;
+    bit into_next;
     if (m_axi_rvalid && m_axi_rready) begin
       line = fill_line[m_axi_r.id];
       if (m_axi_r.resp != AXI_RESP_OKAY) fill_error[m_axi_r.id] = 1;
-      if (latency_armed && latency_class == CLASS_IC
-          && (ic_set(line) % PAGE_LINES == ic_set(latency_pa[PA_W-1:LINE_OFF_W]) % PAGE_LINES
-          || latency_next_line && ic_set(line) % PAGE_LINES
-          == ic_set(latency_next_pa[PA_W-1:LINE_OFF_W]) % PAGE_LINES)) begin
+      into_target = same_page_index(line, latency_pa);
+      into_next   = latency_next_line && same_page_index(line, latency_next_pa);
+      if (latency_armed && latency_class == CLASS_IC && (into_target || into_next)) begin
         window_set_fill = 1;
       end
       if (m_axi_r.last) begin
@@ -647,7 +665,7 @@ module wh_tb_port_checker
   endfunction
 
   function automatic bit uc_holds(logic [VA_W-1:0] va);
-    if (!uc_en || !built.exists(va)) return 0;
+    if (!uc_en || !built.exists(va) || built[va].pa != latency_pa) return 0;
     if (built[va].flips != wh_tb_pkg::ram_flips) return 0;
     if (latency_cycle - built[va].cycle < INSTALL_LAG) return 0;
     if (uc_set_keys[uc_set(va)] > CFG.uc_ways) return 0;
@@ -659,6 +677,8 @@ module wh_tb_port_checker
     logic [VA_W-1:0] next_va = (va | VA_W'(64 - 1)) + VA_W'(1);
     bit in_range;
     skip_e reason;
+    int unsigned set;
+    logic [LINE_W-1:0] line;
     latency_class = CLASS_NONE;
     latency_skip = SKIP_COUNT;
     latency_next_line = va[LINE_OFF_W-1];
@@ -684,11 +704,18 @@ module wh_tb_port_checker
       latency_skip = SKIP_ITLB;
       return;
     end
+    set = uc_set(va);
     if (uc_holds(va)) begin
       latency_class = CLASS_UC;
       latency_facts = $sformatf(
-          "line built at cycle %0d, %0d keys in micro-op cache set %0d, UC_EN set",
-          built[va].cycle, uc_set_keys[uc_set(va)], uc_set(va));
+          "line built at cycle %0d, %0d line starts in micro-op cache set %0d",
+          built[va].cycle,
+          uc_set_keys[set],
+          set
+      );
+      if (ctrl_write_cycle != 0) begin
+        latency_facts = {latency_facts, $sformatf(", CTRL written at cycle %0d", ctrl_write_cycle)};
+      end
       return;
     end
     reason = line_ready(latency_pa, va);
@@ -701,18 +728,22 @@ module wh_tb_port_checker
       return;
     end
     latency_class = CLASS_IC;
+    line = latency_pa[PA_W-1:LINE_OFF_W];
+    set = ic_set(line);
     latency_facts = $sformatf(
-        "line %h filled at cycle %0d%s, %0d lines in I-cache set %0d, UC_EN %0d%s",
-        latency_pa[PA_W-1:LINE_OFF_W],
-        fill_cycle[latency_pa[PA_W-1:LINE_OFF_W]],
-        latency_next_line ? $sformatf(", next line %h filled at cycle %0d",
-                                      latency_next_pa[PA_W-1:LINE_OFF_W],
-                                      fill_cycle[latency_next_pa[PA_W-1:LINE_OFF_W]]) : "",
-        ic_set_lines[ic_set(latency_pa[PA_W-1:LINE_OFF_W])],
-        ic_set(latency_pa[PA_W-1:LINE_OFF_W]),
-        uc_en,
-        built.exists(va) ? ", target built in the micro-op cache but its set may have lost it"
-        : "");
+        "line %h filled at cycle %0d, %0d lines in I-cache set %0d, UC_EN %0d",
+        line,
+        fill_cycle[line],
+        ic_set_lines[set],
+        set,
+        uc_en
+    );
+    if (latency_next_line) begin
+      line = latency_next_pa[PA_W-1:LINE_OFF_W];
+      latency_facts = {
+        latency_facts, $sformatf(", next line %h filled at cycle %0d", line, fill_cycle[line])
+      };
+    end
   endfunction
 
   // Block a is older than block b. The wrap bit tells laps apart.
@@ -725,9 +756,10 @@ module wh_tb_port_checker
     logic [VA_W-1:0] kept[$];
     foreach (recent_keys[index]) begin
       logic [VA_W-1:0] key = recent_keys[index];
-      if (!built.exists(key) || latency_cycle - built[key].cycle > BUILD_LAG) continue;
-      if (ftq_older(r.ftq_ptr, built[key].ptr) || (r.ftq_ptr == built[key].ptr
-          && r.ftq_off == '0 && r.cause != RD_MISPREDICT)) begin
+      if (!line_recent(key)) continue;
+      wh_ftq_ptr_t ptr = built[key].ptr;
+      bit from_start = r.ftq_ptr == ptr && r.ftq_off == '0 && r.cause != RD_MISPREDICT;
+      if (ftq_older(r.ftq_ptr, ptr) || from_start) begin
         built.delete(key);
       end else begin
         kept.push_back(key);
@@ -779,13 +811,16 @@ module wh_tb_port_checker
 
   function automatic void redirect_sample(longint unsigned latency, wh_uop_t uop);
     int unsigned limit;
+    string kind;
+    string mode;
+    string seen;
     if (latency_skip == SKIP_TARGET_RANGE) begin
       skipped[SKIP_TARGET_RANGE]++;
       return;
     end
     if (uop.pc != latency_target[VA_W-1:0]) begin
-      port_error($sformatf("port: first micro-op after a redirect to %h is at %h",
-                           latency_target, uop.pc));
+      port_error($sformatf(
+                 "port: first micro-op after a redirect to %h is at %h", latency_target, uop.pc));
       return;
     end
     if (latency_class == CLASS_NONE) begin
@@ -816,15 +851,24 @@ module wh_tb_port_checker
     if (latency > 64'(limit)) begin
       if (latency_class == CLASS_UC) uc_over++;
       else ic_over++;
+      kind = latency_class == CLASS_UC ? "a micro-op cache hit" : "an I-cache hit";
+      mode = $sformatf("%s %s, pa %h", cur_priv.name(), cur_translated ? "translated" : "bare",
+                       latency_pa);
+      seen = "";
+      if (window_refetch) seen = {seen, ", the target line was fetched again"};
+      if (window_walk) seen = {seen, ", a walk was requested"};
+      if (uop.exc_valid) seen = {seen, ", the first micro-op carries an exception"};
       port_error($sformatf(
-          "port: redirect %s at cycle %0d (time %0t) to %h took %0d cycles, limit %0d on %s; %s %s, pa %h; %s; after it%s%s%s",
-          latency_cause.name(), latency_start, $time, latency_target, latency,
-          limit, latency_class == CLASS_UC ? "a micro-op cache hit" : "an I-cache hit",
-          cur_priv.name(), cur_translated ? "translated" : "bare", latency_pa,
-          latency_facts,
-          window_refetch ? " the target line was fetched again," : "",
-          window_walk ? " a walk was requested," : "",
-          uop.exc_valid ? " the first micro-op carries an exception" : " nothing else seen"));
+                 "port: redirect %s at cycle %0d (time %0t) to %h took %0d cycles, %s",
+                 latency_cause.name(),
+                 latency_start,
+                 $time,
+                 latency_target,
+                 latency,
+                 $sformatf(
+                     "limit %0d on %s; %s; %s%s", limit, kind, mode, latency_facts, seen
+                 )
+                 ));
     end
   endfunction
 
@@ -833,7 +877,7 @@ module wh_tb_port_checker
     if (!in_service) begin
       if (latency_armed) skipped[SKIP_SUPERSEDED]++;
       latency_armed = 0;
-      hot_redirect = 0;
+      hot_redirect  = 0;
       reset_model();
     end else begin
       observe_apb();
