@@ -323,7 +323,9 @@ page is translated, UC_EN is set, and a line keyed at the target must still
 be held:
 
 - A block started at the target at the delivery port, its first instruction
-  does not cross a page, and it held no micro-op with an exception.
+  does not cross a page, and it held no micro-op with an exception. The
+  target translated to the same physical address then as it does now, since
+  lines are keyed by physical address.
 - A micro-op of a later block was presented before the next redirect, so the
   line closed, and no redirect that discards the block came within 6 cycles
   of it. The line build runs behind the queue, and this specification does
