@@ -756,9 +756,11 @@ module wh_tb_port_checker
     logic [VA_W-1:0] kept[$];
     foreach (recent_keys[index]) begin
       logic [VA_W-1:0] key = recent_keys[index];
+      wh_ftq_ptr_t ptr;
+      bit from_start;
       if (!line_recent(key)) continue;
-      wh_ftq_ptr_t ptr = built[key].ptr;
-      bit from_start = r.ftq_ptr == ptr && r.ftq_off == '0 && r.cause != RD_MISPREDICT;
+      ptr = built[key].ptr;
+      from_start = r.ftq_ptr == ptr && r.ftq_off == '0 && r.cause != RD_MISPREDICT;
       if (ftq_older(r.ftq_ptr, ptr) || from_start) begin
         built.delete(key);
       end else begin
