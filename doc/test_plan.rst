@@ -118,6 +118,9 @@ give few samples. Every run reports:
      - worst latency in each class, ``none`` without a sample
    * - ``redirect_uc_hit_over_limit``, ``redirect_ic_hit_over_limit``
      - samples over 6 and over 10 cycles
+   * - ``redirect_uc_sets_over_ways``
+     - micro-op cache sets that saw more line starts than ways, whose
+       targets can no longer be classified as micro-op cache hits
    * - ``redirect_unclassified_REASON``
      - redirects left out, by the first rule that failed: ``fence_i``,
        ``target_range``, ``itlb_miss``, ``line_not_filled``, ``ram_flip``,

@@ -896,6 +896,7 @@ module wh_tb_port_checker
   end
 
   final begin
+    int unsigned full_sets;
     $display("measure: redirect_uc_hit_samples %0d", uc_samples);
     if (uc_samples != 0) begin
       $display("measure: redirect_uc_hit_latency_max %0d", uc_max);
@@ -916,6 +917,9 @@ module wh_tb_port_checker
       $display("measure: redirect_unclassified_%s %0d", skip_name(skip_e'(reason)),
                skipped[reason]);
     end
+    full_sets = 0;
+    foreach (uc_set_keys[set]) if (uc_set_keys[set] > CFG.uc_ways) full_sets++;
+    $display("measure: redirect_uc_sets_over_ways %0d", full_sets);
     $display("measure: fence_i_redirects %0d", fence_redirects);
     $display("measure: fence_i_with_fills_in_flight %0d", fence_fills_in_flight);
     // A test that asks for a class with no sample did not run its check.
