@@ -100,14 +100,6 @@ than 6 cycles or an I-cache hit more than 10. The check runs in every test of
 ``cfi_redirect_latency_large`` held the I-cache figure, through the backend
 model's own check, which it still runs.
 
-We ran the whole list under the simulator with the check (``make top``'s
-``run_tests.py``, simulator only, with ``+error_limit=100000`` so that a run
-counts all its cases). No classified I-cache hit took more than 10 cycles,
-and the worst was 10. Classified micro-op cache hits took 9 or 10 cycles in
-65 tests that passed before, most of them in the large build. Those tests
-are listed as known, each with its count and first case. The Verilator half
-of the list was not run with the check.
-
 The classification uses only the ports and the testbench's own records: the
 ARs and R beats of every fill, the walks and their leaves, the micro-ops
 presented, the CTRL writes and the RAM bit flips it made. It claims a hit
@@ -133,6 +125,14 @@ give few samples. Every run reports:
      - redirects left out, by the first rule that failed: ``fence_i``,
        ``target_range``, ``itlb_miss``, ``line_not_filled``, ``ram_flip``,
        ``set_full``, ``fetch_fault``, ``fill_into_set``, ``superseded``
+
+We ran the whole list under the simulator with the check (``make top``'s
+``run_tests.py``, simulator only, with ``+error_limit=100000`` so that a run
+counts all its cases). No classified I-cache hit took more than 10 cycles,
+and the worst was 10. Classified micro-op cache hits took 9 or 10 cycles in
+65 tests that passed before, most of them in the large build. Those tests
+are listed as known, each with its count and first case. The Verilator half
+of the list was not run with the check.
 
 Micro-op cache and prefetch measurements
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
