@@ -4,6 +4,7 @@ aligner/wh_aligner_pkg.sv
 decoder/wh_decoder_pkg.sv
 common/wh_ram_pkg.sv
 uopc/wh_uop_cache_pkg.sv
+common/wh_ram_tiles.sv
 common/wh_ram_1rw.sv
 common/wh_ram_1r1w.sv
 common/wh_reset_sync.sv

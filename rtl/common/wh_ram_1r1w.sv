@@ -44,129 +44,28 @@ module wh_ram_1r1w #(
     if (USE_MACROS) begin : g_store
 `ifdef WH_ASAP7_MACROS
       // -----------------------------------------------------------------------
-      // MACRO TILING
+      // MACRO ARRAY
       // -----------------------------------------------------------------------
-      localparam logic TWO_PORT = 1'b1;
-      localparam wh_ram_pkg::ram_macro_e MACRO = wh_ram_pkg::pick_macro(TWO_PORT, DEPTH, WIDTH);
-      localparam int unsigned M_DEPTH = wh_ram_pkg::SHAPE[MACRO].depth;
-      localparam int unsigned M_WIDTH = wh_ram_pkg::SHAPE[MACRO].width;
-      localparam int unsigned M_ADDR_W = $clog2(M_DEPTH);
-      localparam int unsigned ROWS = (DEPTH + M_DEPTH - 1) / M_DEPTH;
-      localparam int unsigned COLS = (WIDTH + M_WIDTH - 1) / M_WIDTH;
-      localparam int unsigned ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
-      localparam int unsigned PAD_W = COLS * M_WIDTH;
-
-      logic [M_ADDR_W-1:0] macro_raddr;
-      logic [M_ADDR_W-1:0] macro_waddr;
-      logic [ROW_W-1:0] rrow;
-      logic [ROW_W-1:0] wrow;
-      logic [ROW_W-1:0] read_row;  // row of the last read
-      logic [PAD_W-1:0] wdata_pad;
-      logic [PAD_W-1:0] row_rdata[ROWS];
-
-      // A wrapper shallower than the macro leaves the upper address bits zero.
-      if (ADDR_W > M_ADDR_W) begin : g_split
-        assign macro_raddr = raddr[M_ADDR_W-1:0];
-        assign macro_waddr = waddr[M_ADDR_W-1:0];
-        assign rrow = ROW_W'(raddr[ADDR_W-1:M_ADDR_W]);
-        assign wrow = ROW_W'(waddr[ADDR_W-1:M_ADDR_W]);
-      end else begin : g_whole
-        assign macro_raddr = M_ADDR_W'(raddr);
-        assign macro_waddr = M_ADDR_W'(waddr);
-        assign rrow = '0;
-        assign wrow = '0;
-      end
-
-      assign wdata_pad = PAD_W'(wdata);
-
-      always_ff @(posedge clk) begin
-        if (re) begin
-          read_row <= rrow;
-        end
-      end
-
-      assign rdata = row_rdata[read_row][WIDTH-1:0];
+      wh_ram_tiles #(
+          .DEPTH(DEPTH),
+          .WIDTH(WIDTH),
+          .TWO_PORT(1'b1)
+      ) u_tiles (
+          .clk(clk),
+          .re(re),
+          .raddr(raddr),
+          .rdata(rdata),
+          .we(we),
+          .waddr(waddr),
+          .wdata(wdata)
+      );
 
 `ifndef SYNTHESIS
-      int unsigned flip_count = 0;
-      int unsigned flip_row;
-      int unsigned flip_bit;
-
       function automatic void flip_store(input int unsigned row_index,
                                          input int unsigned bit_index);
-        flip_row = row_index;
-        flip_bit = bit_index;
-        flip_count++;
+        u_tiles.flip(row_index, bit_index);
       endfunction
 `endif
-
-      // Tiles
-      for (genvar r = 0; r < ROWS; r++) begin : g_row
-        logic ren;
-        logic wen;
-
-        assign ren = re && (rrow == ROW_W'(r));
-        assign wen = we && (wrow == ROW_W'(r));
-
-        for (genvar c = 0; c < COLS; c++) begin : g_col
-          logic [M_WIDTH-1:0] wd;
-          logic [M_WIDTH-1:0] rd;
-
-          assign wd = wdata_pad[c*M_WIDTH+:M_WIDTH];
-          assign row_rdata[r][c*M_WIDTH+:M_WIDTH] = rd;
-
-          case (MACRO)
-            wh_ram_pkg::FAKEREGFILE_32X46: begin : g_cell
-              fakeregfile_32x46 u_macro (
-                  .rclk(clk),
-                  .ren_in(ren),
-                  .raddr_in(macro_raddr),
-                  .rdata_out(rd),
-                  .wclk(clk),
-                  .wen_in(wen),
-                  .waddr_in(macro_waddr),
-                  .wdata_in(wd),
-                  .wmask_in('1)
-              );
-            end
-            wh_ram_pkg::FAKEREGFILE_64X64: begin : g_cell
-              fakeregfile_64x64 u_macro (
-                  .rclk(clk),
-                  .ren_in(ren),
-                  .raddr_in(macro_raddr),
-                  .rdata_out(rd),
-                  .wclk(clk),
-                  .wen_in(wen),
-                  .waddr_in(macro_waddr),
-                  .wdata_in(wd),
-                  .wmask_in('1)
-              );
-            end
-            default: begin : g_cell
-              fakeregfile_128x64 u_macro (
-                  .rclk(clk),
-                  .ren_in(ren),
-                  .raddr_in(macro_raddr),
-                  .rdata_out(rd),
-                  .wclk(clk),
-                  .wen_in(wen),
-                  .waddr_in(macro_waddr),
-                  .wdata_in(wd),
-                  .wmask_in('1)
-              );
-            end
-          endcase
-
-`ifndef SYNTHESIS
-          // Fault injection reaches the macro that holds the bit.
-          always @(flip_count) begin
-            if ((flip_row / M_DEPTH == r) && (flip_bit / M_WIDTH == c)) begin
-              g_cell.u_macro.flip(flip_row % M_DEPTH, flip_bit % M_WIDTH);
-            end
-          end
-`endif
-        end
-      end
 `endif
     end else begin : g_store
       // -----------------------------------------------------------------------

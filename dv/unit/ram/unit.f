@@ -20,6 +20,7 @@ syn/ram/fakeregfile_128x64.sv
 syn/ram/fakeregfile_32x46.sv
 syn/ram/fakeregfile_64x64.sv
 rtl/common/wh_ram_pkg.sv
+rtl/common/wh_ram_tiles.sv
 rtl/common/wh_ram_1rw.sv
 rtl/common/wh_ram_1r1w.sv
 dv/unit/ram/tb_ram_1rw_check.sv
