@@ -274,6 +274,30 @@ module tb_ras;
   endfunction
 
   // ---------------------------------------------------------------------------
+  // SHADOW READS
+  // ---------------------------------------------------------------------------
+  // Outside a search the shadow RAM is read only for a word that is neither
+  // held nor on its way, so an idle stack leaves the RAM idle.
+  int n_shadow_reads;
+
+  always @(negedge clk) begin
+    if (rst_n && dut.u_shadow.ram_re) begin
+      n_shadow_reads++;
+      if (!dut.u_shadow.searching) begin
+        for (int h = 0; h < 8; h++) begin
+          if (dut.u_shadow.held_valid_q[h] && dut.u_shadow.held_tag_q[h] == dut.u_shadow.ram_raddr)
+          begin
+            fail($sformatf("shadow word %0d read while held", dut.u_shadow.ram_raddr));
+          end
+        end
+        if (dut.u_shadow.rd_valid_q && dut.u_shadow.rd_word_q == dut.u_shadow.ram_raddr) begin
+          fail($sformatf("shadow word %0d read while on its way", dut.u_shadow.ram_raddr));
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // ONE CYCLE
   // ---------------------------------------------------------------------------
   // Requests for the cycle, set by the random driver or a directed test
@@ -1048,6 +1072,28 @@ module tb_ras;
     if (dut.sh_depth != '0) fail("shadow stack stopped while disabled");
   endtask
 
+  // Calls commit into shadow word 0 one at a time, each write landing in an
+  // idle cycle, and the stack then sits idle: the RAM is not read at all.
+  task automatic test_word0();
+    int reads;
+    $display("ras: commits into shadow word 0 between idle cycles");
+    reset_all();
+    retire_lat = 1;
+    for (int i = 0; i < 3; i++) begin
+      call();
+      drain();
+    end
+    reads = n_shadow_reads;
+    idle(16);
+    if (n_shadow_reads != reads) begin
+      fail($sformatf("%0d shadow reads while idle", n_shadow_reads - reads));
+    end
+    must_predict = 1;
+    for (int i = 0; i < 3; i++) ret();
+    must_predict = 0;
+    drain();
+  endtask
+
   // ---------------------------------------------------------------------------
   // MAIN
   // ---------------------------------------------------------------------------
@@ -1068,6 +1114,7 @@ module tb_ras;
     if (name == "unwind_rate" || name == "all") test_unwind_rate();
     if (name == "disabled" || name == "all") test_disabled();
     if (name == "unwind_misses" || name == "all") test_unwind_misses();
+    if (name == "word0" || name == "all") test_word0();
     $display("ras: %0d blocks, %0d of %0d returns predicted, %0d mispredicts, %0d overrides", n_p1,
              n_pops_predicted, n_pops, n_mis, n_ovr);
     $display(
