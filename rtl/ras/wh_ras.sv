@@ -119,17 +119,27 @@ module wh_ras
   logic [VA_W-1:0] slot_addr_q[SLOTS];
   link_t slot_link_q[SLOTS];
   alloc_t slot_alloc_q[SLOTS];  // call the slot holds
+  logic [VA_W-1:0] slot_below_q[SLOTS];  // return address of the call below
 
   logic rs_valid_q;
   logic rs_commit_q;
   wh_cfi_e rs_cfi_q;
   logic [BLOCK_OFF_W:0] rs_end_off_q;  // end of the redirecting instruction in its block
 
+  logic ovr_valid_q;
+  state_t ovr_state_q;
+  wh_ras_op_e ovr_op_q;
+  logic [VA_W-1:0] ovr_addr_q;
+
   // Allocation numbers run three bits past the slot index so that age
   // compares stay exact over every reference a live checkpoint can hold.
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic [SLOT_W-1:0] slot_of(alloc_t a);
     return a[SLOT_W-1:0];
+  endfunction
+
+  function automatic logic [ALLOC_W-SLOT_W-1:0] lap_of(alloc_t a);
+    return a[ALLOC_W-1:SLOT_W];
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -138,13 +148,9 @@ module wh_ras
     return next_alloc - commit_alloc_q;
   endfunction
 
-  function automatic logic is_live(alloc_t a, alloc_t next_alloc);
-    return (a - commit_alloc_q) < in_flight(next_alloc);
-  endfunction
-
   // A live call whose slot a younger push took over
   function automatic logic is_lost(alloc_t a);
-    return slot_alloc_q[slot_of(a)] != a;
+    return lap_of(slot_alloc_q[slot_of(a)]) != lap_of(a);
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -152,49 +158,94 @@ module wh_ras
   // ---------------------------------------------------------------------------
   // A depth of the committed region, in speculative numbering, read from the
   // words the shadow stack holds. Outside its window, in the unsynchronized
-  // region or in a word not held, nothing is predicted.
-  function automatic entry_t committed_entry(depth_t spec_depth);
-    entry_t e;
-    depth_t d;
-    depth_t below_top;
-    d = spec_depth - sh_offset;
-    below_top = sh_depth - d;
-    e = '0;
-    if ({1'b0, below_top} < {1'b0, depth_t'(sh_count)} &&
-        !(sh_unsynced && below_top >= sh_depth - sh_floor)) begin
-      for (int h = 0; h < HELD; h++) begin
-        if (held_valid[h] && held_tag[h] == d[SHADOW_IDX_W-1:2]) begin
-          e.valid = 1'b1;
-          e.addr  = held_data[h][d[1:0]];
-        end
+  // region or in a word not held, nothing is predicted. Each held entry gets
+  // its speculative depth and whether it may be read from registers ahead of
+  // the lookup, so that a restored depth meets only an equality compare.
+  localparam int unsigned HELD_ENTRIES = HELD * WORD_ENTRIES;
+
+  typedef logic [SHADOW_IDX_W-1:0] ring_t;
+
+  depth_t sh_reach;  // entries readable at and below the top
+  depth_t held_spec[HELD_ENTRIES];
+  depth_t held_above[HELD_ENTRIES];  // depth whose pop reads the entry
+  logic [HELD_ENTRIES-1:0] held_usable;
+  logic [VA_W-1:0] held_value[HELD_ENTRIES];
+
+  always_comb begin
+    sh_reach = depth_t'(sh_count);
+    if (sh_unsynced && (sh_depth - sh_floor) < sh_reach) begin
+      sh_reach = sh_depth - sh_floor;
+    end
+  end
+
+  // An entry lies in the lap of the committed top, or in the one before when
+  // its place in the ring is above the top's.
+  depth_t sh_offset_up;
+
+  assign sh_offset_up = sh_offset + depth_t'(1);
+
+  always_comb begin
+    for (int h = 0; h < HELD; h++) begin
+      for (int k = 0; k < WORD_ENTRIES; k++) begin
+        ring_t  place;
+        ring_t  below_top;
+        logic   earlier_lap;
+        depth_t same_lap;
+        depth_t spec;
+        depth_t above;
+        place = {held_tag[h], 2'(k)};
+        below_top = ring_t'(sh_depth) - place;
+        earlier_lap = place > ring_t'(sh_depth);
+        same_lap = {sh_depth[DEPTH_W-1:SHADOW_IDX_W], place};
+        spec = same_lap + sh_offset;
+        above = same_lap + sh_offset_up;
+        spec[DEPTH_W-1:SHADOW_IDX_W] = spec[DEPTH_W-1:SHADOW_IDX_W] - 2'(earlier_lap);
+        above[DEPTH_W-1:SHADOW_IDX_W] = above[DEPTH_W-1:SHADOW_IDX_W] - 2'(earlier_lap);
+        held_spec[h*WORD_ENTRIES+k] = spec;
+        held_above[h*WORD_ENTRIES+k] = above;
+        held_usable[h*WORD_ENTRIES+k] = held_valid[h] && depth_t'(below_top) < sh_reach;
+        held_value[h*WORD_ENTRIES+k] = held_data[h][k];
       end
     end
-    return e;
-  endfunction
+  end
 
-  function automatic entry_t entry_of(link_t t, alloc_t next_alloc);
-    entry_t e;
-    if (is_live(t.alloc, next_alloc)) begin
-      e.valid = !is_lost(t.alloc);
-      e.addr  = slot_addr_q[slot_of(t.alloc)];
-    end else begin
-      e = committed_entry(t.depth);
-    end
-    return e;
-  endfunction
+  // ---------------------------------------------------------------------------
+  // STACK VIEW
+  // ---------------------------------------------------------------------------
+  // The top of a state and the call below it. A live link reads its slot, and
+  // every other link the committed stack. Each slot keeps a copy of the return
+  // address of the call below, which is exact while that call holds its slot,
+  // so a pop reads one slot. The link below a kept top lies one level under
+  // it.
+  typedef struct packed {
+    logic   top_kept;  // the top call is live and holds its slot
+    link_t  top;
+    link_t  below;
+    entry_t entry;  // top entry, or after a pop the entry below
+    entry_t out;  // top entry after the push
+  } view_t;
 
-  // The call below t. Below a committed call lies the committed stack, and
-  // below a lost one the committed stack is the best guess.
-  function automatic link_t below(link_t t, alloc_t next_alloc);
-    link_t b;
-    if (is_live(t.alloc, next_alloc) && !is_lost(t.alloc)) begin
-      b = slot_link_q[slot_of(t.alloc)];
-    end else begin
-      b.alloc = commit_alloc_q - alloc_t'(1);
-      b.depth = t.depth - depth_t'(1);
+  // The call below a slot's own call is older, so it is live in a state that
+  // holds the slot's call exactly when it has not committed. That is known
+  // from registers alone.
+  logic [SLOTS-1:0] below_lost;
+  logic [SLOTS-1:0] below_live;
+
+  always_comb begin
+    for (int i = 0; i < SLOTS; i++) begin
+      below_lost[i] = is_lost(slot_link_q[i].alloc);
+      below_live[i] = alloc_t'(slot_link_q[i].alloc - commit_alloc_q) <
+          alloc_t'(slot_alloc_q[i] - commit_alloc_q);
     end
-    return b;
-  endfunction
+  end
+
+  logic [ALLOC_W-SLOT_W-1:0] slot_lap[SLOTS];
+
+  always_comb begin
+    for (int i = 0; i < SLOTS; i++) begin
+      slot_lap[i] = lap_of(slot_alloc_q[i]);
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // RESTORE
@@ -204,60 +255,173 @@ module wh_ras
   // the first instruction that did not commit, so it has none. A backend
   // restart carries no instruction address, so a call's return address is
   // formed from the block start kept in the checkpoint.
+  //
+  // An override is taken into registers and applied in the next cycle, in
+  // which the BPU writes no P1 block anyway. The restored checkpoint arrives
+  // late in its cycle, so its view is formed apart from the one of the
+  // registered states and chosen last.
   state_t clamp_state;
+  state_t reg_base;
+  state_t rd_base;
+  alloc_t reg_flight;
+  alloc_t rd_flight;
+  view_t  reg_view;
+  view_t  rd_view;
+  logic   use_rd;
   state_t base;
   wh_ras_op_e eff_op;
+  logic eff_pop;
+  logic eff_push;
   logic [VA_W-1:0] eff_addr;
+
+  assign eff_pop = eff_op == RAS_POP || eff_op == RAS_POP_PUSH;
+  assign eff_push = eff_op == RAS_PUSH || eff_op == RAS_POP_PUSH;
 
   assign clamp_state = '{
           top: '{alloc: commit_alloc_q - alloc_t'(1), depth: sh_clamp_depth},
           next_alloc: commit_alloc_q
       };
 
+  // A checkpoint of a flushed path may lie behind the commit point.
   always_comb begin
-    base = cur_q;
-    eff_op = RAS_NONE;
-    eff_addr = ckpt_rd.start + VA_W'(rs_end_off_q);
+    reg_base = cur_q;
     if (rs_valid_q) begin
-      base   = ckpt_rd_valid ? state_t'(ckpt_rd.state[STATE_USED-1:0]) : clamp_state;
-      eff_op = rs_commit_q ? RAS_NONE : ras_op_of(rs_cfi_q);
-    end else if (ovr_valid) begin
-      base = state_t'(ovr_ckpt.state[STATE_USED-1:0]);
-      eff_op = ovr_act.op;
-      eff_addr = ovr_act.ret_addr;
+      reg_base = clamp_state;
+    end else if (ovr_valid_q) begin
+      reg_base = ovr_state_q;
+    end
+    reg_flight = in_flight(reg_base.next_alloc);
+    if (reg_flight[ALLOC_W-1]) begin
+      reg_base.next_alloc = commit_alloc_q;
+      reg_flight = '0;
     end
 
-    // A checkpoint of a flushed path may lie behind the commit point.
-    if (in_flight(base.next_alloc) >= alloc_t'(1 << (ALLOC_W - 1))) begin
-      base.next_alloc = commit_alloc_q;
+    rd_base = state_t'(ckpt_rd.state[STATE_USED-1:0]);
+    rd_flight = in_flight(rd_base.next_alloc);
+    if (rd_flight[ALLOC_W-1]) begin
+      rd_base.next_alloc = commit_alloc_q;
+      rd_flight = '0;
     end
   end
+
+  // The restored checkpoint has a view of its own, so that synthesis does not
+  // fold it into the view of the registered states behind a late choice.
+  (* keep_hierarchy *)
+  wh_ras_view #(
+      .CFG(CFG)
+  ) u_reg_view (
+      .top_alloc(reg_base.top.alloc),
+      .top_depth(reg_base.top.depth),
+      .commit_alloc(commit_alloc_q),
+      .push(eff_push),
+      .push_base(ovr_addr_q),
+      .push_off('0),
+      .pop(eff_pop),
+      .slot_addr(slot_addr_q),
+      .slot_link(slot_link_q),
+      .slot_lap(slot_lap),
+      .slot_below(slot_below_q),
+      .below_lost(below_lost),
+      .below_live(below_live),
+      .held_spec(held_spec),
+      .held_above(held_above),
+      .held_usable(held_usable),
+      .held_value(held_value),
+      .top_kept(reg_view.top_kept),
+      .top_link(reg_view.top),
+      .below_link(reg_view.below),
+      .entry_valid(reg_view.entry.valid),
+      .entry_addr(reg_view.entry.addr),
+      .out_valid(reg_view.out.valid),
+      .out_addr(reg_view.out.addr)
+  );
+
+  (* keep_hierarchy *)
+  wh_ras_view #(
+      .CFG(CFG)
+  ) u_rd_view (
+      .top_alloc(rd_base.top.alloc),
+      .top_depth(rd_base.top.depth),
+      .commit_alloc(commit_alloc_q),
+      .push(eff_push),
+      .push_base(ckpt_rd.start),
+      .push_off(rs_end_off_q),
+      .pop(eff_pop),
+      .slot_addr(slot_addr_q),
+      .slot_link(slot_link_q),
+      .slot_lap(slot_lap),
+      .slot_below(slot_below_q),
+      .below_lost(below_lost),
+      .below_live(below_live),
+      .held_spec(held_spec),
+      .held_above(held_above),
+      .held_usable(held_usable),
+      .held_value(held_value),
+      .top_kept(rd_view.top_kept),
+      .top_link(rd_view.top),
+      .below_link(rd_view.below),
+      .entry_valid(rd_view.entry.valid),
+      .entry_addr(rd_view.entry.addr),
+      .out_valid(rd_view.out.valid),
+      .out_addr(rd_view.out.addr)
+  );
+  assign use_rd = rs_valid_q && ckpt_rd_valid;
+  assign base = use_rd ? rd_base : reg_base;
+
+  always_comb begin
+    eff_op = RAS_NONE;
+    if (rs_valid_q) begin
+      eff_op = rs_commit_q ? RAS_NONE : ras_op_of(rs_cfi_q);
+    end else if (ovr_valid_q) begin
+      eff_op = ovr_op_q;
+    end
+  end
+
+  // Only a restored checkpoint carries a block start, and a restart without
+  // one (the boot restart) pushes nothing.
+  assign eff_addr = use_rd ? ckpt_rd.start + VA_W'(rs_end_off_q) : ovr_addr_q;
 
   // ---------------------------------------------------------------------------
   // STACK AHEAD OF THE P1 BLOCK
   // ---------------------------------------------------------------------------
-  logic   eff_pop;
-  logic   eff_push;
+  typedef struct packed {
+    link_t  mid;  // top after the pop
+    entry_t mid_entry;
+    state_t out;
+  } step_t;
+
+  // The top of the view is known to be kept or not by its entry alone.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic step_t step_of(state_t b, view_t v, logic pop, logic push);
+    step_t r;
+    r.mid = pop ? v.below : v.top;
+    r.mid_entry = v.entry;
+    r.out = b;
+    r.out.top = r.mid;
+    if (push) begin
+      r.out.top.alloc = b.next_alloc;
+      r.out.top.depth = r.mid.depth + depth_t'(1);
+      r.out.next_alloc = b.next_alloc + alloc_t'(1);
+    end
+    return r;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  step_t  reg_step;
+  step_t  rd_step;
+  step_t  step;
   link_t  eff_mid;
+  logic [VA_W-1:0] mid_addr;
   state_t out;
   entry_t out_entry;
 
-  assign eff_pop  = eff_op == RAS_POP || eff_op == RAS_POP_PUSH;
-  assign eff_push = eff_op == RAS_PUSH || eff_op == RAS_POP_PUSH;
-  assign eff_mid  = eff_pop ? below(base.top, base.next_alloc) : base.top;
-
-  always_comb begin
-    out = base;
-    out.top = eff_mid;
-    out_entry = entry_of(eff_mid, base.next_alloc);
-    if (eff_push) begin
-      out.top.alloc   = base.next_alloc;
-      out.top.depth   = eff_mid.depth + depth_t'(1);
-      out.next_alloc  = base.next_alloc + alloc_t'(1);
-      out_entry.valid = 1'b1;
-      out_entry.addr  = eff_addr;
-    end
-  end
+  assign reg_step = step_of(reg_base, reg_view, eff_pop, eff_push);
+  assign rd_step = step_of(rd_base, rd_view, eff_pop, eff_push);
+  assign step = use_rd ? rd_step : reg_step;
+  assign eff_mid = step.mid;
+  assign mid_addr = step.mid_entry.addr;
+  assign out = step.out;
+  assign out_entry = use_rd ? rd_view.out : reg_view.out;
 
   always_comb begin
     ckpt = '0;
@@ -269,29 +433,71 @@ module wh_ras
   // The BPU holds a predicted call while every slot is taken. A restart's or
   // override's own call is pushed regardless and takes the slot of the
   // oldest call in flight, which is the next to commit.
-  assign full = 32'(in_flight(out.next_alloc)) >= SLOTS;
+  // The restored checkpoint's count is chosen last.
+  logic reg_full;
+  logic rd_full;
+
+  assign reg_full = 32'(reg_flight) + 32'(eff_push) >= SLOTS;
+  assign rd_full = 32'(rd_flight) + 32'(eff_push) >= SLOTS;
+  assign full = use_rd ? rd_full : reg_full;
 
   // ---------------------------------------------------------------------------
   // P1 BLOCK
   // ---------------------------------------------------------------------------
-  logic   act_take;
-  logic   act_pop;
-  logic   act_push;
-  link_t  act_mid;
+  logic act_take;
+  logic act_pop;
+  logic act_push;
+  link_t act_mid;
+  logic [VA_W-1:0] act_mid_addr;
   state_t next_state;
+  // Only the link and entry below are used.
+  /* verilator lint_off UNUSEDSIGNAL */
+  view_t out_view;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   assign act_take = act_valid && !restart.valid;
   assign act_pop  = act_take && (act.op == RAS_POP || act.op == RAS_POP_PUSH);
   assign act_push = act_take && (act.op == RAS_PUSH || act.op == RAS_POP_PUSH);
+  wh_ras_view #(
+      .CFG(CFG)
+  ) u_out_view (
+      .top_alloc(out.top.alloc),
+      .top_depth(out.top.depth),
+      .commit_alloc(commit_alloc_q),
+      .push(1'b0),
+      .push_base('0),
+      .push_off('0),
+      .pop(1'b1),
+      .slot_addr(slot_addr_q),
+      .slot_link(slot_link_q),
+      .slot_lap(slot_lap),
+      .slot_below(slot_below_q),
+      .below_lost(below_lost),
+      .below_live(below_live),
+      .held_spec(held_spec),
+      .held_above(held_above),
+      .held_usable(held_usable),
+      .held_value(held_value),
+      .top_kept(out_view.top_kept),
+      .top_link(out_view.top),
+      .below_link(out_view.below),
+      .entry_valid(out_view.entry.valid),
+      .entry_addr(out_view.entry.addr),
+      .out_valid(out_view.out.valid),
+      .out_addr(out_view.out.addr)
+  );
 
   // The top may be the slot the restart or override pushes in this cycle.
   always_comb begin
     act_mid = out.top;
+    act_mid_addr = out_entry.addr;
     if (act_pop) begin
       if (eff_push) begin
         act_mid = eff_mid;
+        act_mid_addr = mid_addr;
       end else begin
-        act_mid = below(out.top, out.next_alloc);
+        act_mid = out_view.below;
+        act_mid_addr = out_view.entry.addr;
       end
     end
     next_state = out;
@@ -315,6 +521,8 @@ module wh_ras
       rs_valid_q <= 1'b0;
       rs_commit_q <= 1'b0;
       rs_cfi_q <= CFI_NONE;
+      ovr_valid_q <= 1'b0;
+      ovr_op_q <= RAS_NONE;
     end else begin
       if (!restart.valid) begin
         cur_q <= next_state;
@@ -328,6 +536,10 @@ module wh_ras
         rs_commit_q <= restart.commit_time;
         rs_cfi_q <= restart.cfi;
       end
+      ovr_valid_q <= ovr_valid && !rs_valid_q;
+      if (ovr_valid) begin
+        ovr_op_q <= ovr_act.op;
+      end
     end
   end
 
@@ -335,17 +547,33 @@ module wh_ras
     if (restart.valid) begin
       rs_end_off_q <= (BLOCK_OFF_W + 1)'(restart.off) + (BLOCK_OFF_W + 1)'(restart.len);
     end
+    if (ovr_valid) begin
+      ovr_state_q <= state_t'(ovr_ckpt.state[STATE_USED-1:0]);
+      ovr_addr_q  <= ovr_act.ret_addr;
+    end
   end
 
-  // Slots, written by the restart or override push and by the P1 push
+  // Slots, written by the restart or override push and by the P1 push. A
+  // restore can hand out a call number again, so a push also refreshes the
+  // copy in every slot that links to its number.
   always_ff @(posedge clk) begin
+    for (int i = 0; i < SLOTS; i++) begin
+      if (eff_push && slot_link_q[i].alloc == base.next_alloc) begin
+        slot_below_q[i] <= eff_addr;
+      end
+      if (act_push && slot_link_q[i].alloc == out.next_alloc) begin
+        slot_below_q[i] <= act.ret_addr;
+      end
+    end
     if (eff_push) begin
-      slot_addr_q[slot_of(base.next_alloc)] <= eff_addr;
-      slot_link_q[slot_of(base.next_alloc)] <= eff_mid;
+      slot_addr_q[slot_of(base.next_alloc)]  <= eff_addr;
+      slot_link_q[slot_of(base.next_alloc)]  <= eff_mid;
+      slot_below_q[slot_of(base.next_alloc)] <= mid_addr;
     end
     if (act_push) begin
-      slot_addr_q[slot_of(out.next_alloc)] <= act.ret_addr;
-      slot_link_q[slot_of(out.next_alloc)] <= act_mid;
+      slot_addr_q[slot_of(out.next_alloc)]  <= act.ret_addr;
+      slot_link_q[slot_of(out.next_alloc)]  <= act_mid;
+      slot_below_q[slot_of(out.next_alloc)] <= act_mid_addr;
     end
   end
 
@@ -381,8 +609,36 @@ module wh_ras
     assert (SLOTS == (1 << SLOT_W));
   end
 
+  logic   base_top_kept;
+  depth_t base_link_depth;
+
+  assign base_top_kept = use_rd ? rd_view.top_kept : reg_view.top_kept;
+  assign base_link_depth = slot_link_q[slot_of(base.top.alloc)].depth;
+
   a_act_push_room :
   assert property (@(posedge clk) disable iff (!rst_n) act_push |-> !full);
+
+  // The BPU writes no P1 block in an override cycle, and neither a restart
+  // nor the cycle after one overrides.
+  a_override_alone :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ovr_valid |-> !act_valid && !restart.valid && !rs_valid_q);
+
+  // The top of every state is live exactly when its age is not negative.
+  alloc_t base_flight;
+  alloc_t base_age;
+
+  assign base_flight = use_rd ? rd_flight : reg_flight;
+  assign base_age = base.top.alloc - commit_alloc_q;
+
+  a_top_age :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (base_age < base_flight) == !base_age[ALLOC_W-1]);
+
+  // A pop looks up the committed stack one level under the top.
+  a_link_one_below :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    base_top_kept |-> base_link_depth == base.top.depth - depth_t'(1));
 
   // Calls in flight stay well inside half the number space, so that ages
   // compare exactly.

@@ -317,6 +317,7 @@ module tb_ras;
   bit req_wrong_op_set;
 
   bit rd_pending;
+  bit ovr_pending;  // the override of the last cycle shows in this one
   bit walk_pending;
   wh_ras_ckpt_t walk_ckpt;
   stack_t walk_model;
@@ -335,6 +336,7 @@ module tb_ras;
     block_c b;
     bit restart_now;
     bit ovr_now;
+    bit ovr_last;
     bit bypass;
     p1_done = 0;
 
@@ -352,6 +354,8 @@ module tb_ras;
     restart_now = 0;
     ovr_now = 0;
     bypass = rd_pending;
+    ovr_last = ovr_pending;
+    ovr_pending = 0;
 
     if (rd_pending) begin
       ckpt_rd_valid = rd_block != null;
@@ -421,6 +425,7 @@ module tb_ras;
       b.pred_op = b.op;
       b.ovr_planned = 0;
       ovr_now = 1;
+      ovr_pending = 1;
       n_ovr++;
     end
 
@@ -438,8 +443,9 @@ module tb_ras;
 
     #1;
 
-    // Stack ahead of the P1 block
-    if (check_top && ckpt.top_valid && !restart_now) begin
+    // Stack ahead of the P1 block. The return stack takes an override in
+    // the next cycle, and the BPU writes no P1 block in between.
+    if (check_top && ckpt.top_valid && !restart_now && !ovr_now) begin
       if (spec.size() == 0) begin
         fail($sformatf("top %h predicted from an empty model stack", ckpt.top_addr));
       end else if (ckpt.top_addr !== spec[$]) begin
@@ -447,12 +453,12 @@ module tb_ras;
       end
     end
     // Restored stacks are walked after the edge that writes their slots.
-    walk_pending = bypass || ovr_now;
+    walk_pending = bypass || (ovr_last && !restart_now);
     walk_ckpt = ckpt;
     walk_model = spec;
 
     // P1, while the FTQ has room
-    if (!restart_now && req_p1 && blocks.size() < int'(CFG.ftq_entries)) begin
+    if (!restart_now && !ovr_now && req_p1 && blocks.size() < int'(CFG.ftq_entries)) begin
       b = new();
       b.seq = seq_count;
       b.pre = spec;
@@ -729,6 +735,7 @@ module tb_ras;
     spec.delete();
     on_wrong = 0;
     rd_pending = 0;
+    ovr_pending = 0;
     hold_retire = 0;
     hold_train = 0;
     allow_restart = 1;
