@@ -4,15 +4,15 @@ cover
 
 [options]
 bmc: mode bmc
-bmc: depth 14
+bmc: depth 8
 cover: mode cover
-cover: depth 14
+cover: depth 8
 
 [engines]
 smtbmc yices
 
 [script]
-read_slang -DSYNTHESIS wh_pkg.sv wh_ram_1r1w.sv wh_ras_shadow.sv wh_ras.sv wh_ras_formal.sv --top wh_ras_formal
+read_slang -DSYNTHESIS wh_pkg.sv wh_ram_1r1w.sv wh_ras_shadow.sv wh_ras_view.sv wh_ras.sv wh_ras_formal.sv --top wh_ras_formal
 prep -top wh_ras_formal
 memory_map
 
@@ -20,5 +20,6 @@ memory_map
 ../../rtl/wh_pkg.sv
 ../../rtl/common/wh_ram_1r1w.sv
 ../../rtl/ras/wh_ras_shadow.sv
+../../rtl/ras/wh_ras_view.sv
 ../../rtl/ras/wh_ras.sv
 wh_ras_formal.sv

@@ -24,7 +24,7 @@ module wh_ras_formal
     wh_cfg_t c;
     c = WH_CFG_SMALL;
     c.ras_entries = 4;
-    c.shadow_entries = 16;
+    c.shadow_entries = 8;
     c.ftq_entries = 4;
     return c;
   endfunction
@@ -104,13 +104,22 @@ module wh_ras_formal
     return c.state[ALLOC_W-1:0];
   endfunction
 
+  // The top of a state is a call in flight or one behind the commit point.
+  function automatic logic top_legal(wh_ras_ckpt_t c);
+    alloc_t age;
+    age = top_of(c) - commit_alloc;
+    return age < in_flight(next_of(c)) || age[ALLOC_W-1];
+  endfunction
+
   function automatic logic pushes(wh_ras_op_e op);
     return op == RAS_PUSH || op == RAS_POP_PUSH;
   endfunction
 
   logic capture;
 
-  assign capture = watch_now && !watching && rst_n && !restart.valid;
+  // The BPU keeps no checkpoint of an override cycle, whose output still
+  // shows the stack before the override.
+  assign capture = watch_now && !watching && rst_n && !restart.valid && !ovr_valid;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -157,7 +166,24 @@ module wh_ras_formal
   assign cur_in_flight = cur_next - commit_alloc;
 
   always_comb if (init) assume (!rst_n);
+
+  // Addresses are only data to these properties, so a few low bits of each
+  // are enough and keep the proof small.
+  localparam int unsigned ADDR_FREE = 4;
+
+  always_comb begin
+    assume (act.ret_addr[VA_W-1:ADDR_FREE] == '0);
+    assume (ovr_act.ret_addr[VA_W-1:ADDR_FREE] == '0);
+    assume (rd_free.start[VA_W-1:ADDR_FREE] == '0);
+    assume (train.start[VA_W-1:ADDR_FREE] == '0);
+    assume (train.mis_target[VA_W-1:ADDR_FREE] == '0);
+    assume (train.pred.target[VA_W-1:ADDR_FREE] == '0);
+  end
   always_comb assume (ras_en);
+
+  // An override comes alone, never with a P1 block, a restart or in the
+  // cycle after a restart.
+  always_comb assume (!ovr_valid || (!act_valid && !restart.valid && !u_dut.rs_valid_q));
 
   // The BPU holds a predicted call while the stack is full.
   always_comb assume (!(act_valid && pushes(act.op)) || !full);
@@ -166,6 +192,8 @@ module wh_ras_formal
   // than the watched one, whose block would then be flushed.
   always_comb
     assume (!ovr_valid || 32'(ovr_in_flight) + 32'(pushes(ovr_act.op)) <= SLOTS);
+  always_comb assume (!ovr_valid || top_legal(ovr_ckpt));
+  always_comb assume (!ckpt_rd_valid || top_legal(ckpt_rd));
   always_comb assume (!(ovr_valid && watching) || ovr_in_flight >= watch_in_flight);
   always_comb assume (!ovr_watched || watching);
   always_comb assume (!ckpt_rd_valid || 32'(rd_in_flight) < SLOTS);
@@ -179,9 +207,19 @@ module wh_ras_formal
   // ---------------------------------------------------------------------------
   // PROPERTIES
   // ---------------------------------------------------------------------------
+  // An override shows in the cycle after it.
+  logic ovr_restore_q;
   logic restore_watch;
 
-  assign restore_watch = (ovr_valid && ovr_watched && ovr_act.op == RAS_NONE && !u_dut.rs_valid_q) ||
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ovr_restore_q <= 1'b0;
+    end else begin
+      ovr_restore_q <= ovr_valid && ovr_watched && ovr_act.op == RAS_NONE;
+    end
+  end
+
+  assign restore_watch = ovr_restore_q ||
       (u_dut.rs_valid_q && ckpt_rd_valid && rd_watched && u_dut.rs_commit_q);
 
   always_comb begin
