@@ -45,7 +45,9 @@ write port). Both read with one cycle of latency and write whole words. Read
 data is valid only in the cycle after the read, as with the platform macros,
 so a unit that needs the word longer keeps it in a register of its own.
 Arrays over 4,096 bits map to the ASAP7 fakeram macros in synthesis, and
-smaller ones to flops. RAM contents are never reset and never read before
+smaller ones to flops. Both wrappers place their macros through one module,
+``wh_ram_tiles``, which picks the macro shape and splits the address into
+rows and the word into columns. RAM contents are never reset and never read before
 they are written or swept. The reset synchronizer is ``wh_reset_sync`` and the
 clock gate ``wh_clock_gate``.
 
@@ -941,6 +943,19 @@ to them finds them committed and reads the shadow stack. Allocation numbers
 are three bits wider than the slot index, so ages compare exactly over every
 call a live checkpoint can name (the slots plus one call for each FTQ block).
 
+A state whose top names a committed call carries it as the call just behind
+the commit point, as a pop below the commit point already does. Call numbers
+wrap after eight times the slots, and a committed number kept that long would
+otherwise read as a call in flight again. Every top is then either in flight or less than the calls a
+live checkpoint can span behind the commit point, so the sign of its age tells
+which.
+
+Each slot also keeps a copy of the return address of the call below it, so
+that a pop reads one slot instead of following a link into a second one. The
+copy is exact while the call below holds its slot, and a push refreshes it in
+every slot that links to the pushed call number, because a restore can hand
+the same number out again.
+
 ``ras_full`` is set when every slot holds a call that has not committed, and
 the BPU then holds a predicted call. The own call of a restart or override is
 pushed regardless. It takes the slot of the oldest call in flight, which is
@@ -950,8 +965,10 @@ displaced call predicts nothing instead of a wrong address.
 The stack is updated at these edges:
 
 * P1: the block's action (push, pop, pop then push, or nothing).
-* BPU override of block k: k's checkpoint is restored, the new action of k
-  is applied, and then the action of the P1 block of that cycle.
+* BPU override of block k: the override is registered and applied in the
+  next cycle. k's checkpoint is restored, the new action of k is applied, and
+  then the action of the P1 block of that cycle. The BPU writes no P1 block in
+  an override cycle, so no block sees the stack in between.
 * Restart: in the next cycle, block k's checkpoint arrives from the FTQ and
   is used at once. A mispredict or predecode restart then applies the
   redirecting instruction's own effect from its actual kind, so a return that
@@ -966,7 +983,13 @@ every return-stack checkpoint it keeps, and the restart reads it back with
 the state.
 
 ``ras_ckpt`` describes the stack ahead of the P1 block of the same cycle, with
-the override or the restored checkpoint bypassed into it. With RAS_EN clear
+the restored checkpoint bypassed into it, and the override of the cycle
+before. The restored checkpoint arrives late in its cycle, so its top and the
+entry below are formed in a view of their own (``wh_ras_view``), apart from
+the view of the registered states, and chosen at the end. Each view compares
+every slot and every held shadow entry with the state at once, and the held
+entries carry their depth in speculative numbering, formed from registers,
+so a restored depth meets only equality compares. With RAS_EN clear
 ``top_valid`` stays low and both stacks keep running.
 
 Shadow stack

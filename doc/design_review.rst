@@ -252,6 +252,16 @@ got wrong, in the same form as above.
      - M
      - A return that redirects is written into the uBTB at its restart, with the block start from the checkpoint read, in a cycle without a training record.
      - shadow_unwind_large, shadow_unwind_small, shadow_call_before_commit_large
+   * - RAS-3
+     - Synthesis of the return stack missed 2,500 ps by 403.5 ps on the path from an override or a restored checkpoint, both late inputs, to ``ras_ckpt``. A pop there read the top's slot for its link, then the linked slot or the shadow stack for the entry, and a restored depth went through two subtractions before the held-word compare.
+     - M
+     - An override is registered and applied in the next cycle, in which the BPU writes no P1 block. Each slot keeps a copy of the entry below it, refreshed by every push of the call it links to, so a pop reads one slot. The restored checkpoint has a view of its own, chosen last, with its pushed address summed inside it. Held shadow entries carry their speculative depth from registers, and the link below a kept top is taken one level under it.
+     - ``make synth-unit UNIT=wh_ras``, both builds; ras/ras_large_1, ras/ras_small_1 (restored stacks walked after overrides and restarts); proof ras (depth 8, with the delayed override)
+   * - RAS-4
+     - A loop calls a function 256 times or more (128 in the small build) while its caller's frame has committed. The stack's top keeps the number of that committed call, the numbers wrap, and the top reads as a call in flight again: it names the slot of a new call, a pop follows that call's link, and the caller's return is mispredicted. The new assertion on the link depth fired in calls_large and calls_small.
+     - M
+     - A top that is not in flight is carried as the call just behind the commit point, the same stand-in a pop below the commit point already uses, so every state and checkpoint names either a call in flight or that stand-in.
+     - calls_large, calls_small (assertion ``a_link_one_below`` in every top-level test); ras/ras_large_1
    * - PD-1
      - A refetch or watchdog rewind lands inside a block, and the path that takes over sends a predecode summary of the rest of the block only. The FTQ stored it over the earlier summary, so training lost the block's first transfers and their history bits (correlated branches 7.7% mispredicted, interpreter dispatch 18.7%, with the micro-op cache on).
      - C
