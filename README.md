@@ -131,7 +131,7 @@ another target. Accuracy is measured after the first quarter of the program.
 | Mispredicted dispatch jumps, bytecode interpreter | at most 10% | 6.0% large, 1.1% small (94.8% and 95.0% with ITTAGE off) | `make test`, interp_large, interp_small |
 | Demand misses removed by the call-graph prefetcher, 2,000 functions over four I-caches | at least 60% | 0.1% large (6,547 with it, 6,555 without), 1.7% small (18,307 and 18,626) | `make test`, callgraph256_miss_reduction_large (known) |
 | Call-graph prefetches used | at least 50% | 67% large (178 of 267); 30% small (40 of 132) | `make test`, callgraph256_cgp_on_large, callgraph128_cgp_on_small (known) |
-| Clock, unit synthesis estimate with wires | 2,500 ps | wh_cgp +257.8 ps, wh_ftq +2 ps, wh_uop_cache +35 ps; wh_bpu -81.0 ps, wh_ras -403.5 ps | `make synth-unit UNIT=...` |
+| Clock, unit synthesis estimate with wires | 2,500 ps | wh_cgp +257.8 ps, wh_ftq +2 ps, wh_uop_cache +35 ps; wh_bpu -81.0 ps, wh_ras -15.9 ps large and +9.9 ps small | `make synth-unit UNIT=...` |
 | Clock, whole large design, synthesis estimate with wires | 2,500 ps | missed by 36.8 ps (BPU P2 register to the FTQ's fetch pointer); 532,400 cells, 164,502 µm² | `make synth` |
 | Line and branch coverage of the RTL, both builds | 90% each | 99.6% of 5,397 lines, 99.1% of 1,636 branches, 29 of 29 cover points | `make coverage` |
 
@@ -215,17 +215,18 @@ and `make ci` reports them without failing.
   run-ahead at the I-cache, or MSHRs of their own, is the likely next step.
 - Synthesis of the units misses 2,500 ps in wh_bpu by 81.0 ps (the restart
   into the `call_pred` port, after two earlier attempts at the training and
-  TAGE address paths) and in wh_ras by 403.5 ps (the override
-  and restart bypass of a pop, from `ovr_valid` to the checkpoint output,
-  which holds a slot read and a shadow lookup between ports). The RTL from
-  before the restart return address came from the checkpoint gives -348.7 ps
-  with the same synthesis, and the worst path does not pass through the new
-  address adder. A second attempt, which keeps a copy of the entry below in
-  every slot and presents an override from the flops a cycle later, reaches
-  -160.2 ps on top of the current RTL and passes the return-stack bench and
-  the return tests, but its bounded proof still does not finish within the
-  600 s limit (yices, bitwuzla, boolector and ABC's bmc3 all stall at depth 7
-  to 9 of 14, and PDR does not converge), so it is not in the design.
+  TAGE address paths) and in wh_ras by 15.9 ps in the large build, while the
+  small build meets it with 9.9 ps to spare (`make synth-unit UNIT=wh_ras`,
+  setup at the slow corner; the layout estimate of the same runs misses by
+  50 ps large and 6 ps small). The override now takes effect a cycle later,
+  each slot keeps a copy of the entry below, and the restored checkpoint has
+  a view of its own, which took the unit from -403.5 ps. What is left runs
+  from a restored checkpoint's depth through the compare with the 32 held
+  shadow entries to `ras_ckpt`, with port budgets of 40% of the period at
+  both ends. Earlier versions of this RTL measured between -35.3 and -3.7 ps.
+  The large build also shows a hold miss of 2.7 ps in synthesis, from a held
+  shadow word to the shadow RAM macro's write data. The unit was not laid
+  out, so no hold repair has run on it.
 - Synthesis of the whole large design (`make synth`) misses 2,500 ps by
   36.8 ps in its layout estimate, on paths from the BPU's P2 register into the
   FTQ's fetch pointer. The aligner-to-decoder path that missed by 102.4 ps
@@ -242,11 +243,13 @@ and `make ci` reports them without failing.
   synthesis shows `ra_valid` to `ev_pf_dropped` at -160.9 ps. Both now pass
   through a flop in the I-cache, but the unit was not laid out again, nor was
   wh_bpu after the predictors were merged.
-- Two mutants are waived, the most the mutant rules allow: M23 (the carry
-  code of a BTB target in the next 2 MB region), because no test has a direct
-  transfer whose target crosses a 2 MB boundary, and M26 (the shadow stack's
-  read enable set by default), because no test writes shadow-stack word 0 in
-  a cycle that reads it when idle. Neither is proved equivalent.
+- One mutant is waived: M23 (the carry code of a BTB target in the next
+  2 MB region), because no test has a direct transfer whose target crosses a
+  2 MB boundary. It is not proved equivalent. M26 (the shadow stack's read
+  enable set by default) is killed only by the return-stack bench's check
+  that the shadow RAM is read for no word that is held or on its way: with
+  the enable stuck high the held words stay right, because a word written in
+  the cycle of its read is taken from the write, not from the read.
 - Mutants: all 30 rows are drawn. The call-graph prefetcher's first draw
   (M27 to M29: the table's free-way choice, the lookahead kill on a flush,
   the learning stack's empty test) survived its old unit bench, so it waited
@@ -256,8 +259,10 @@ and `make ci` reports them without failing.
 - The return-stack bench is built for Verilator at -O0 (its unit config
   names the make settings), because its test tasks inline into one coroutine
   whose C++ took longer than the 900 s build limit at the default level.
-- The return-stack proof is bounded (depth 14, 4 slots, 16 shadow entries);
-  committed-entry reads are checked by the unit bench only.
+- The return-stack proof is bounded at depth 8 (4 slots, 8 shadow entries,
+  addresses held to their low 4 bits). Depth 14 no longer finishes within the
+  time limit since each slot keeps a copy of the entry below it. Reads of
+  committed entries are checked by the unit bench only.
 - Verilator counts coverage on procedural code only, so continuous
   assignments without a condition and package functions carry no points.
 - I-cache floorplan: its 88 register files carry all their pins on the left
