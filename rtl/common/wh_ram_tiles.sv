@@ -1,9 +1,9 @@
 // Array of platform RAM macros behind both RAM wrappers, rows by address and columns by bit.
 module wh_ram_tiles #(
-    parameter  int unsigned DEPTH    = 64,
-    parameter  int unsigned WIDTH    = 32,
-    parameter  bit          TWO_PORT = 1'b0,  // register files with a read and a write port
-    localparam int unsigned ADDR_W   = (DEPTH > 1) ? $clog2(DEPTH) : 1
+    parameter int unsigned DEPTH = 64,
+    parameter int unsigned WIDTH = 32,
+    parameter bit TWO_PORT = 1'b0,  // register files with a read and a write port
+    localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input logic clk,
     input logic re,
@@ -270,7 +270,8 @@ module wh_ram_tiles #(
               .rd_out(rd)
           );
         end
-        default: begin : g_cell
+        default:
+        begin : g_cell
           fakeram_512x8 u_macro (
               .clk(clk),
               .ce_in(ren || wen),

@@ -218,9 +218,9 @@ module wh_ras
   // so a pop reads one slot. The link below a kept top lies one level under
   // it.
   typedef struct packed {
-    logic   top_kept;  // the top call is live and holds its slot
-    link_t  top;
-    link_t  below;
+    logic top_kept;  // the top call is live and holds its slot
+    link_t top;
+    link_t below;
     entry_t entry;  // top entry, or after a pop the entry below
     entry_t out;  // top entry after the push
   } view_t;
@@ -265,9 +265,9 @@ module wh_ras
   state_t rd_base;
   alloc_t reg_flight;
   alloc_t rd_flight;
-  view_t  reg_view;
-  view_t  rd_view;
-  logic   use_rd;
+  view_t reg_view;
+  view_t rd_view;
+  logic use_rd;
   state_t base;
   wh_ras_op_e eff_op;
   logic eff_pop;
@@ -296,7 +296,7 @@ module wh_ras
       reg_flight = '0;
     end
 
-    rd_base = state_t'(ckpt_rd.state[STATE_USED-1:0]);
+    rd_base   = state_t'(ckpt_rd.state[STATE_USED-1:0]);
     rd_flight = in_flight(rd_base.next_alloc);
     if (rd_flight[ALLOC_W-1]) begin
       rd_base.next_alloc = commit_alloc_q;
@@ -366,7 +366,7 @@ module wh_ras
       .out_addr(rd_view.out.addr)
   );
   assign use_rd = rs_valid_q && ckpt_rd_valid;
-  assign base = use_rd ? rd_base : reg_base;
+  assign base   = use_rd ? rd_base : reg_base;
 
   always_comb begin
     eff_op = RAS_NONE;
@@ -385,7 +385,7 @@ module wh_ras
   // STACK AHEAD OF THE P1 BLOCK
   // ---------------------------------------------------------------------------
   typedef struct packed {
-    link_t  mid;  // top after the pop
+    link_t mid;  // top after the pop
     entry_t mid_entry;
     state_t out;
   } step_t;
@@ -399,18 +399,18 @@ module wh_ras
     r.out = b;
     r.out.top = r.mid;
     if (push) begin
-      r.out.top.alloc = b.next_alloc;
-      r.out.top.depth = r.mid.depth + depth_t'(1);
+      r.out.top.alloc  = b.next_alloc;
+      r.out.top.depth  = r.mid.depth + depth_t'(1);
       r.out.next_alloc = b.next_alloc + alloc_t'(1);
     end
     return r;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  step_t  reg_step;
-  step_t  rd_step;
-  step_t  step;
-  link_t  eff_mid;
+  step_t reg_step;
+  step_t rd_step;
+  step_t step;
+  link_t eff_mid;
   logic [VA_W-1:0] mid_addr;
   state_t out;
   entry_t out_entry;
@@ -612,7 +612,7 @@ module wh_ras
   logic   base_top_kept;
   depth_t base_link_depth;
 
-  assign base_top_kept = use_rd ? rd_view.top_kept : reg_view.top_kept;
+  assign base_top_kept   = use_rd ? rd_view.top_kept : reg_view.top_kept;
   assign base_link_depth = slot_link_q[slot_of(base.top.alloc)].depth;
 
   a_act_push_room :

@@ -21,15 +21,15 @@ module wh_ras_view
     input logic [BLOCK_OFF_W:0] push_off,
 
     // Slots
-    input logic [VA_W-1:0] slot_addr[SLOTS],
+    input logic [  VA_W-1:0] slot_addr [SLOTS],
     // Only the call number of a link is read.
     /* verilator lint_off UNUSEDSIGNAL */
-    input logic [LINK_W-1:0] slot_link[SLOTS],
+    input logic [LINK_W-1:0] slot_link [SLOTS],
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic [LAP_W-1:0] slot_lap[SLOTS],
-    input logic [VA_W-1:0] slot_below[SLOTS],
-    input logic [SLOTS-1:0] below_lost,
-    input logic [SLOTS-1:0] below_live,
+    input logic [ LAP_W-1:0] slot_lap  [SLOTS],
+    input logic [  VA_W-1:0] slot_below[SLOTS],
+    input logic [ SLOTS-1:0] below_lost,
+    input logic [ SLOTS-1:0] below_live,
 
     // Held shadow entries by speculative depth
     input logic [DEPTH_W-1:0] held_spec[HELD_ENTRIES],
@@ -81,8 +81,8 @@ module wh_ras_view
     end
   end
 
-  assign top_kept  = top_live && |(pick & lap_match);
-  assign from_slot = top_live && |(pick & take);
+  assign top_kept   = top_live && |(pick & lap_match);
+  assign from_slot  = top_live && |(pick & take);
   assign slot_valid = |(pick & slot_ok);
 
   always_comb begin
