@@ -25,7 +25,9 @@ fi
   echo "setup_tns_slow   $(awk '/tns max/ { print $3 }' "$dir/sta_summary.txt")"
   echo "hold_wns_fast    $(awk '/worst slack min/ { print $4 }' "$dir/sta_summary.txt")"
   echo "hold_tns_fast    $(awk '/tns min/ { print $3 }' "$dir/sta_summary.txt")"
-  echo "macros           $(awk '/fake(ram|regfile)/ { n += $1 } END { print n + 0 }' "$dir/cells.txt")"
+  # A netlist with kept modules lists each module and then the whole
+  # hierarchy, so only the last list is counted.
+  echo "macros           $(awk '/=== design hierarchy ===/ { n = 0 } /fake(ram|regfile)/ { n += $1 } END { print n + 0 }' "$dir/cells.txt")"
   echo "worst paths by class (slack ps, logic depth, start -> end):"
   sed 's/^/  /' "$dir/sta_classes.txt"
   echo "register arrays over 4096 bits:"
