@@ -123,8 +123,8 @@ another target. Accuracy is measured after the first quarter of the program.
 | Loop with a taken branch every 8 instructions, large | at least 5.0 micro-ops per cycle from the micro-op cache | 7.24 from the micro-op cache at offset 0 of a line (kernel8_at0_uc_large, six placements asserted); 6.20 over the whole run with the switch from the I-cache path | `make test`, kernel8_at*_uc_large, kernel8_rate_large |
 | Same loop, small build | none | 2.81 | `make test`, kernel8_rate_small |
 | Straight-line code, large | none | 5.31 | `make test`, straight_large |
-| Returns predicted, recursion to depth 400, large | at least 99% | 99.42% | `make test`, recurse_returns_large |
-| Returns predicted, recursion through five call sites chosen by data, to depth 400, large | at least 99% | 99.00% | `make test`, recurse_sites_large |
+| Returns predicted, recursion to depth 400, large | at least 99% | 99.57% | `make test`, recurse_returns_large |
+| Returns predicted, recursion through five call sites chosen by data, to depth 400, large | at least 99% | 99.92% | `make test`, recurse_sites_large |
 | Returns predicted inside the shadow stack's window, recursion to depth 600 | at least 99% | 100.0% large, 99.92% small | `make test`, deep_large, deep_small |
 | Mispredicted branches, branches correlated with earlier ones | at most 5% | 0.43% large, 0.54% small (23.1% and 22.8% with TAGE off) | `make test`, correlate_large, correlate_small |
 | Mispredicted branches, loops with trip counts up to 32 | at most 5% | 3.08% large, 1.79% small (11.9% and 11.5% with TAGE off) | `make test`, trips_large, trips_small |
