@@ -46,26 +46,38 @@ module wh_ram_1r1w #(
       // -----------------------------------------------------------------------
       // MACRO ARRAY
       // -----------------------------------------------------------------------
+`ifndef SYNTHESIS
+      int unsigned flip_count = 0;
+      int unsigned flip_row;
+      int unsigned flip_bit;
+
+      function automatic void flip_store(input int unsigned row_index,
+                                         input int unsigned bit_index);
+        flip_row = row_index;
+        flip_bit = bit_index;
+        flip_count++;
+      endfunction
+`endif
+
       wh_ram_tiles #(
           .DEPTH(DEPTH),
           .WIDTH(WIDTH),
           .TWO_PORT(1'b1)
       ) u_tiles (
-          .clk(clk),
           .re(re),
           .raddr(raddr),
           .rdata(rdata),
           .we(we),
           .waddr(waddr),
-          .wdata(wdata)
+          .wdata(wdata),
+`ifndef SYNTHESIS
+          .flip_count(flip_count),
+          .flip_row(flip_row),
+          .flip_bit(flip_bit),
+`endif
+          .clk(clk)
       );
 
-`ifndef SYNTHESIS
-      function automatic void flip_store(input int unsigned row_index,
-                                         input int unsigned bit_index);
-        u_tiles.flip(row_index, bit_index);
-      endfunction
-`endif
 `endif
     end else begin : g_store
       // -----------------------------------------------------------------------

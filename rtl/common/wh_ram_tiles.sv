@@ -5,13 +5,19 @@ module wh_ram_tiles #(
     parameter bit TWO_PORT = 1'b0,  // register files with a read and a write port
     localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
-    input logic clk,
     input logic re,
     input logic [ADDR_W-1:0] raddr,
     output logic [WIDTH-1:0] rdata,
     input logic we,
     input logic [ADDR_W-1:0] waddr,
-    input logic [WIDTH-1:0] wdata
+    input logic [WIDTH-1:0] wdata,
+`ifndef SYNTHESIS
+    // Fault injection from the wrapper: a new count flips the named bit.
+    input int unsigned flip_count,
+    input int unsigned flip_row,
+    input int unsigned flip_bit,
+`endif
+    input logic clk
 );
 
   localparam wh_ram_pkg::ram_macro_e MACRO = wh_ram_pkg::pick_macro(TWO_PORT, DEPTH, WIDTH);
@@ -56,18 +62,6 @@ module wh_ram_tiles #(
   end
 
   assign rdata = row_rdata[read_row][WIDTH-1:0];
-
-`ifndef SYNTHESIS
-  int unsigned flip_count = 0;
-  int unsigned flip_row;
-  int unsigned flip_bit;
-
-  function automatic void flip(input int unsigned row_index, input int unsigned bit_index);
-    flip_row = row_index;
-    flip_bit = bit_index;
-    flip_count++;
-  endfunction
-`endif
 
   // ---------------------------------------------------------------------------
   // TILES
