@@ -66,8 +66,8 @@ module wh_ram_tiles #(
   // ---------------------------------------------------------------------------
   // TILES
   // ---------------------------------------------------------------------------
-  // A one-port macro takes the write address while writing, and the one-port
-  // wrapper gives both addresses alike.
+  // A one-port macro takes the read address for reads and writes alike,
+  // which the one-port wrapper drives on both ports.
   for (genvar r = 0; r < ROWS; r++) begin : g_row
     logic ren;
     logic wen;
@@ -75,7 +75,7 @@ module wh_ram_tiles #(
 
     assign ren  = re && (rrow == ROW_W'(r));
     assign wen  = we && (wrow == ROW_W'(r));
-    assign addr = we ? macro_waddr : macro_raddr;
+    assign addr = macro_raddr;
 
     for (genvar c = 0; c < COLS; c++) begin : g_col
       logic [M_WIDTH-1:0] wd;
