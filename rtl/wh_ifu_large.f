@@ -4,6 +4,7 @@ aligner/wh_aligner_pkg.sv
 decoder/wh_decoder_pkg.sv
 common/wh_ram_pkg.sv
 uopc/wh_uop_cache_pkg.sv
+common/wh_ram_tiles.sv
 common/wh_ram_1rw.sv
 common/wh_ram_1r1w.sv
 common/wh_reset_sync.sv
@@ -21,6 +22,7 @@ bpu/wh_bpu_ittage.sv
 bpu/wh_bpu_pred_train.sv
 bpu/wh_bpu.sv
 ras/wh_ras_shadow.sv
+ras/wh_ras_view.sv
 ras/wh_ras.sv
 ftq/wh_ftq_meta.sv
 ftq/wh_ftq_pd_merge.sv

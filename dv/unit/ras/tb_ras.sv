@@ -274,6 +274,30 @@ module tb_ras;
   endfunction
 
   // ---------------------------------------------------------------------------
+  // SHADOW READS
+  // ---------------------------------------------------------------------------
+  // Outside a search the shadow RAM is read only for a word that is neither
+  // held nor on its way, so an idle stack leaves the RAM idle.
+  int n_shadow_reads;
+
+  always @(negedge clk) begin
+    if (rst_n && dut.u_shadow.ram_re) begin
+      n_shadow_reads++;
+      if (!dut.u_shadow.searching) begin
+        for (int h = 0; h < 8; h++) begin
+          if (dut.u_shadow.held_valid_q[h] && dut.u_shadow.held_tag_q[h] == dut.u_shadow.ram_raddr)
+          begin
+            fail($sformatf("shadow word %0d read while held", dut.u_shadow.ram_raddr));
+          end
+        end
+        if (dut.u_shadow.rd_valid_q && dut.u_shadow.rd_word_q == dut.u_shadow.ram_raddr) begin
+          fail($sformatf("shadow word %0d read while on its way", dut.u_shadow.ram_raddr));
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // ONE CYCLE
   // ---------------------------------------------------------------------------
   // Requests for the cycle, set by the random driver or a directed test
@@ -293,6 +317,7 @@ module tb_ras;
   bit req_wrong_op_set;
 
   bit rd_pending;
+  bit ovr_pending;  // the override of the last cycle shows in this one
   bit walk_pending;
   wh_ras_ckpt_t walk_ckpt;
   stack_t walk_model;
@@ -311,6 +336,7 @@ module tb_ras;
     block_c b;
     bit restart_now;
     bit ovr_now;
+    bit ovr_last;
     bit bypass;
     p1_done = 0;
 
@@ -328,6 +354,8 @@ module tb_ras;
     restart_now = 0;
     ovr_now = 0;
     bypass = rd_pending;
+    ovr_last = ovr_pending;
+    ovr_pending = 0;
 
     if (rd_pending) begin
       ckpt_rd_valid = rd_block != null;
@@ -397,6 +425,7 @@ module tb_ras;
       b.pred_op = b.op;
       b.ovr_planned = 0;
       ovr_now = 1;
+      ovr_pending = 1;
       n_ovr++;
     end
 
@@ -414,8 +443,9 @@ module tb_ras;
 
     #1;
 
-    // Stack ahead of the P1 block
-    if (check_top && ckpt.top_valid && !restart_now) begin
+    // Stack ahead of the P1 block. The return stack takes an override in
+    // the next cycle, and the BPU writes no P1 block in between.
+    if (check_top && ckpt.top_valid && !restart_now && !ovr_now) begin
       if (spec.size() == 0) begin
         fail($sformatf("top %h predicted from an empty model stack", ckpt.top_addr));
       end else if (ckpt.top_addr !== spec[$]) begin
@@ -423,12 +453,12 @@ module tb_ras;
       end
     end
     // Restored stacks are walked after the edge that writes their slots.
-    walk_pending = bypass || ovr_now;
+    walk_pending = bypass || (ovr_last && !restart_now);
     walk_ckpt = ckpt;
     walk_model = spec;
 
     // P1, while the FTQ has room
-    if (!restart_now && req_p1 && blocks.size() < int'(CFG.ftq_entries)) begin
+    if (!restart_now && !ovr_now && req_p1 && blocks.size() < int'(CFG.ftq_entries)) begin
       b = new();
       b.seq = seq_count;
       b.pre = spec;
@@ -705,6 +735,7 @@ module tb_ras;
     spec.delete();
     on_wrong = 0;
     rd_pending = 0;
+    ovr_pending = 0;
     hold_retire = 0;
     hold_train = 0;
     allow_restart = 1;
@@ -1048,6 +1079,28 @@ module tb_ras;
     if (dut.sh_depth != '0) fail("shadow stack stopped while disabled");
   endtask
 
+  // Calls commit into shadow word 0 one at a time, each write landing in an
+  // idle cycle, and the stack then sits idle: the RAM is not read at all.
+  task automatic test_word0();
+    int reads;
+    $display("ras: commits into shadow word 0 between idle cycles");
+    reset_all();
+    retire_lat = 1;
+    for (int i = 0; i < 3; i++) begin
+      call();
+      drain();
+    end
+    reads = n_shadow_reads;
+    idle(16);
+    if (n_shadow_reads != reads) begin
+      fail($sformatf("%0d shadow reads while idle", n_shadow_reads - reads));
+    end
+    must_predict = 1;
+    for (int i = 0; i < 3; i++) ret();
+    must_predict = 0;
+    drain();
+  endtask
+
   // ---------------------------------------------------------------------------
   // MAIN
   // ---------------------------------------------------------------------------
@@ -1068,6 +1121,7 @@ module tb_ras;
     if (name == "unwind_rate" || name == "all") test_unwind_rate();
     if (name == "disabled" || name == "all") test_disabled();
     if (name == "unwind_misses" || name == "all") test_unwind_misses();
+    if (name == "word0" || name == "all") test_word0();
     $display("ras: %0d blocks, %0d of %0d returns predicted, %0d mispredicts, %0d overrides", n_p1,
              n_pops_predicted, n_pops, n_mis, n_ovr);
     $display(
