@@ -140,16 +140,10 @@ another target. Accuracy is measured after the first quarter of the program.
 | Mispredicted branches, loops with trip counts up to 32 | at most 5% | 3.61% large, 1.18% small (10.9% and 10.4% with TAGE off) | `make test`, trips_large, trips_small |
 | Mispredicted dispatch jumps, bytecode interpreter | at most 10% | 0.33% large, 0.0% small (94.7% and 95.0% with ITTAGE off) | `make test`, interp_large, interp_small |
 | Demand misses removed by the call-graph prefetcher, 2,000 functions over four I-caches | at least 60% | 0.1% large (6,547 with it, 6,555 without), 1.7% small (18,307 and 18,626) | `make test`, callgraph256_miss_reduction_large (known) |
-<<<<<<< HEAD
 | Call-graph prefetches used | at least 50% | 64% large (156 of 245); 30% small (40 of 132) | `make test`, callgraph256_cgp_on_large, callgraph128_cgp_on_small (known) |
-| Clock, unit synthesis estimate with wires | 2,500 ps | wh_cgp +257.8 ps, wh_ftq +12 ps, wh_uop_cache +35 ps, wh_bpu +37 ps (+35 ps small build); wh_ras -403.5 ps | `make synth-unit UNIT=...` |
+| Clock, unit synthesis estimate with wires | 2,500 ps | wh_cgp +257.8 ps, wh_ftq +12 ps, wh_uop_cache +35 ps, wh_bpu +37 ps (+35 ps small build); wh_ras -15.9 ps large and +9.9 ps small | `make synth-unit UNIT=...` |
 | Clock, whole large design, synthesis estimate with wires | 2,500 ps | met with 0 ps to spare (+0.35 ps, `redirect_valid` to the I-cache's F1 block register); 767,764 cells, 248,682 µm² | `make synth` |
 | Clock, whole small design, synthesis estimate with wires | 2,500 ps | met with 11 ps to spare (+11.1 ps, BTB RAM to the micro-op cache's U1 block register); 468,050 cells, 110,753 µm² | `make synth SYNTH_BUILD=small` |
-=======
-| Call-graph prefetches used | at least 50% | 67% large (178 of 267); 30% small (40 of 132) | `make test`, callgraph256_cgp_on_large, callgraph128_cgp_on_small (known) |
-| Clock, unit synthesis estimate with wires | 2,500 ps | wh_cgp +257.8 ps, wh_ftq +2 ps, wh_uop_cache +35 ps; wh_bpu -81.0 ps, wh_ras -15.9 ps large and +9.9 ps small | `make synth-unit UNIT=...` |
-| Clock, whole large design, synthesis estimate with wires | 2,500 ps | missed by 36.8 ps (BPU P2 register to the FTQ's fetch pointer); 532,400 cells, 164,502 µm² | `make synth` |
->>>>>>> dev-ras
 | Line and branch coverage of the RTL, both builds | 90% each | 99.6% of 5,397 lines, 99.1% of 1,636 branches, 29 of 29 cover points | `make coverage` |
 
 Units laid out one by one (one configuration and one constraint file; the
@@ -224,32 +218,7 @@ and `make ci` reports them without failing.
   call site to the next one retired, up to four deep, removed 1.2% of the
   misses and is not in the design. A way for call-graph requests to pass
   run-ahead at the I-cache, or MSHRs of their own, is the likely next step.
-<<<<<<< HEAD
-- Synthesis of the units misses 2,500 ps in wh_ras by 403.5 ps (the override
-  and restart bypass of a pop, from `ovr_valid` to the checkpoint output,
-  which holds a slot read and a shadow lookup between ports). The RTL from
-  before the restart return address came from the checkpoint gives -348.7 ps
-  with the same synthesis, and the worst path does not pass through the new
-  address adder. A second attempt, which keeps a copy of the entry below in
-  every slot and presents an override from the flops a cycle later, reaches
-  -160.2 ps on top of the current RTL and passes the return-stack bench and
-  the return tests, but its bounded proof still does not finish within the
-  600 s limit (yices, bitwuzla, boolector and ABC's bmc3 all stall at depth 7
-  to 9 of 14, and PDR does not converge), so it is not in the design.
-- The whole design meets 2,500 ps in its synthesis estimate by 0 ps in the
-  large build (`redirect_valid` to the I-cache's F1 block register, +0.35 ps)
-  and by 11 ps in the small one, so any growth of those paths misses. The
-  timing analysis after synthesis (`sta`, the last step of `make synth`) was
-  stopped in both builds after 20 to 40 minutes on a loaded machine, so its
-  setup and hold figures for the whole design are not measured. The estimate
-  lists only the four worst register paths, so the aligner-to-decoder path
-  that once missed by 102.4 ps is not measured on its own. Before repair, the
-  fill beat's parity tree into the I-cache data macros shows -1,499 ps from
-  its unbuffered fan-out.
-=======
-- Synthesis of the units misses 2,500 ps in wh_bpu by 81.0 ps (the restart
-  into the `call_pred` port, after two earlier attempts at the training and
-  TAGE address paths) and in wh_ras by 15.9 ps in the large build, while the
+- Synthesis of the units misses 2,500 ps in wh_ras by 15.9 ps in the large build, while the
   small build meets it with 9.9 ps to spare (`make synth-unit UNIT=wh_ras`,
   setup at the slow corner; the layout estimate of the same runs misses by
   50 ps large and 6 ps small). The override now takes effect a cycle later,
@@ -261,15 +230,16 @@ and `make ci` reports them without failing.
   The large build also shows a hold miss of 2.7 ps in synthesis, from a held
   shadow word to the shadow RAM macro's write data. The unit was not laid
   out, so no hold repair has run on it.
-- Synthesis of the whole large design (`make synth`) misses 2,500 ps by
-  36.8 ps in its layout estimate, on paths from the BPU's P2 register into the
-  FTQ's fetch pointer. The aligner-to-decoder path that missed by 102.4 ps
-  before the decoder's target adders were split no longer shows among the
-  worst paths, but the estimate lists only the four worst register paths, so
-  its own slack there is not measured. Before repair, the fill beat's parity
-  tree into the I-cache data macros shows -1,499 ps from its unbuffered
-  fan-out.
->>>>>>> dev-ras
+- The whole design meets 2,500 ps in its synthesis estimate by 0 ps in the
+  large build (`redirect_valid` to the I-cache's F1 block register, +0.35 ps)
+  and by 11 ps in the small one, so any growth of those paths misses. The
+  timing analysis after synthesis (`sta`, the last step of `make synth`) was
+  stopped in both builds after 20 to 40 minutes on a loaded machine, so its
+  setup and hold figures for the whole design are not measured. The estimate
+  lists only the four worst register paths, so the aligner-to-decoder path
+  that once missed by 102.4 ps is not measured on its own. Before repair, the
+  fill beat's parity tree into the I-cache data macros shows -1,499 ps from
+  its unbuffered fan-out.
 - Some redirects in other programs take up to 10 cycles in the large build
   and 11 in the small build to the first micro-op (correlate_small), where
   the 10-cycle limit is asserted only by cfi_redirect_latency_large.
@@ -278,19 +248,11 @@ and `make ci` reports them without failing.
   synthesis shows `ra_valid` to `ev_pf_dropped` at -160.9 ps. Both now pass
   through a flop in the I-cache, but the unit was not laid out again, nor was
   wh_bpu after the predictors were merged.
-<<<<<<< HEAD
-- One mutant is waived: M26 (the shadow stack's read enable set by default),
-  because no test writes shadow-stack word 0 in a cycle that reads it when
-  idle. It is not proved equivalent.
-=======
-- One mutant is waived: M23 (the carry code of a BTB target in the next
-  2 MB region), because no test has a direct transfer whose target crosses a
-  2 MB boundary. It is not proved equivalent. M26 (the shadow stack's read
+- No mutant is waived. M26 (the shadow stack's read
   enable set by default) is killed only by the return-stack bench's check
   that the shadow RAM is read for no word that is held or on its way: with
   the enable stuck high the held words stay right, because a word written in
   the cycle of its read is taken from the write, not from the read.
->>>>>>> dev-ras
 - Mutants: all 30 rows are drawn. The call-graph prefetcher's first draw
   (M27 to M29: the table's free-way choice, the lookahead kill on a flush,
   the learning stack's empty test) survived its old unit bench, so it waited
