@@ -2,21 +2,32 @@
 set -euo pipefail
 
 # ARGUMENTS
-# UNIT TESTBENCH TOP BUILD_FOLDER [large|small]
+# UNIT TESTBENCH TOP BUILD_FOLDER [large|small]. GATE_NETLIST=synth takes the
+# netlist of synthesis in place of the routed one, and GATE_JOBS sets
+# Verilator's build jobs.
 
 unit=$1
 bench=$2
 top=$3
 build=$4
 size=${5:-large}
+source=${GATE_NETLIST:-routed}
+jobs=${GATE_JOBS:-2}
 suffix=""
+defines=()
 if [ "$size" = small ]; then
   suffix=-small
+  defines=(+define+WH_BUILD_SMALL)
 fi
 root=$(pwd -P)
 build=$(cd "$build" && pwd -P)
-netlist=$build/pnr/results/asap7/$unit$suffix/base/6_final.v
-work=$build/gate/$unit$suffix
+if [ "$source" = synth ]; then
+  netlist=$build/synth/$unit$suffix/$unit.v
+  work=$build/gate/$unit$suffix-synth
+else
+  netlist=$build/pnr/results/asap7/$unit$suffix/base/6_final.v
+  work=$build/gate/$unit$suffix
+fi
 models=${TMPDIR:-/tmp}/wh_asap7_cell_models
 
 if [ ! -s "$netlist" ]; then
@@ -48,6 +59,9 @@ rm -rf "$work"
 mkdir -p "$work"
 cp "$netlist" "$work/$unit.v"
 {
+  for define in "${defines[@]}"; do
+    echo "$define"
+  done
   echo "$root/rtl/wh_pkg.sv"
   for path in "${model_files[@]}"; do
     echo "-v $path"
@@ -63,7 +77,7 @@ poppy sim -nospecify --timescale 1ns/1ps -f "$work/files.f" "$root/$bench" --top
 grep -E 'PASS|FAIL|rror' "$work/sim.log" | tail -3
 
 vl_status=0
-verilator --binary --timing -j 4 -Wno-fatal -Wno-lint -Wno-style --x-initial unique \
+verilator --binary --timing -j "$jobs" -Wno-fatal -Wno-lint -Wno-style --x-initial unique \
   --x-assign unique --top-module "$top" -Mdir "$work/verilator" -f "$work/files.f" \
   "$root/$bench" > "$work/verilator_build.log" 2>&1 &&
   "$work/verilator/V$top" +verilator+rand+reset+2 +verilator+seed+1 \

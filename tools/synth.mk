@@ -60,6 +60,6 @@ PNR_CHECK = tools/pnr_check.sh $(1) $(OUT) $(SYNTH_BUILD)
 PNR_UNITS := wh_recovery wh_itlb wh_decoder wh_aligner wh_ftq wh_bpu wh_uop_queue wh_regs wh_icache
 
 # GATE-LEVEL RESET
-# The routed recovery netlist from unknown register values.
+# A routed unit netlist from unknown register values.
 # $(call PNR_GATE_SIM,top,testbench,testbench top)
 PNR_GATE_SIM = tools/pnr_gate_sim.sh $(1) $(2) $(3) $(OUT) $(SYNTH_BUILD)
