@@ -40,6 +40,12 @@ export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
+# Hold is repaired on global-route parasitics, and the extracted wires of the
+# final route can take a little of it back. A register-to-port path of the
+# aligner ended 0.6 ps short at BC with no margin, so repair aims 5 ps past
+# zero (the library time unit is the picosecond).
+export HOLD_SLACK_MARGIN = 5
+
 # FLOORPLAN AND PLACEMENT
 ifneq ($(DESIGN_NAME),wh_icache)
 export CORE_UTILIZATION ?= 40
