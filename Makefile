@@ -149,14 +149,19 @@ pnr:
 	done
 	@! grep -q '^fail' $(RESULTS)/pnr.txt
 
-# The routed recovery netlist leaves reset from X with its controls known.
+# A routed unit netlist leaves reset from X with its controls known, by the
+# bench syn/gate/tb_NAME_gate.sv of unit wh_NAME (wh_recovery by default).
+GATE_UNIT = $(or $(UNIT),wh_recovery)
+GATE_BENCH = tb_$(patsubst wh_%,%,$(GATE_UNIT))_gate
+GATE_NAME = pnr-gate-$(GATE_UNIT)$(SYNTH_SUFFIX)
+
 pnr-gate:
 	@mkdir -p $(RESULTS) $(OUT)
-	@if $(call PNR_GATE_SIM,wh_recovery,syn/gate/tb_recovery_gate.sv,tb_recovery_gate) \
-	      > $(OUT)/pnr-gate.log 2>&1; then \
-	  echo "pass pnr-gate-wh_recovery" | tee -a $(RESULTS)/pnr.txt; \
+	@if $(call PNR_GATE_SIM,$(GATE_UNIT),syn/gate/$(GATE_BENCH).sv,$(GATE_BENCH)) \
+	      > $(OUT)/$(GATE_NAME).log 2>&1; then \
+	  echo "pass $(GATE_NAME)" | tee -a $(RESULTS)/pnr.txt; \
 	else \
-	  tail -20 $(OUT)/pnr-gate.log; echo "fail pnr-gate-wh_recovery" | tee -a $(RESULTS)/pnr.txt; \
+	  tail -20 $(OUT)/$(GATE_NAME).log; echo "fail $(GATE_NAME)" | tee -a $(RESULTS)/pnr.txt; \
 	  exit 1; \
 	fi
 
