@@ -3,8 +3,8 @@ set -euo pipefail
 
 # ARGUMENTS
 # UNIT TESTBENCH TOP BUILD_FOLDER [large|small]. GATE_NETLIST=synth takes the
-# netlist of synthesis in place of the routed one, and GATE_JOBS sets
-# Verilator's build jobs.
+# netlist of synthesis in place of the routed one, GATE_JOBS sets Verilator's
+# build jobs, and GATE_VERILATOR=no leaves out the Verilator run.
 
 unit=$1
 bench=$2
@@ -13,6 +13,7 @@ build=$4
 size=${5:-large}
 source=${GATE_NETLIST:-routed}
 jobs=${GATE_JOBS:-2}
+with_verilator=${GATE_VERILATOR:-yes}
 suffix=""
 defines=()
 if [ "$size" = small ]; then
@@ -77,12 +78,16 @@ poppy sim -nospecify --timescale 1ns/1ps -f "$work/files.f" "$root/$bench" --top
 grep -E 'PASS|FAIL|rror' "$work/sim.log" | tail -3
 
 vl_status=0
-verilator --binary --timing -j "$jobs" -Wno-fatal -Wno-lint -Wno-style --x-initial unique \
-  --x-assign unique --top-module "$top" -Mdir "$work/verilator" -f "$work/files.f" \
-  "$root/$bench" > "$work/verilator_build.log" 2>&1 &&
-  "$work/verilator/V$top" +verilator+rand+reset+2 +verilator+seed+1 \
-    > "$work/verilator.log" 2>&1 || vl_status=$?
-grep -E 'PASS|FAIL|rror' "$work/verilator.log" | tail -3
+if [ "$with_verilator" = no ]; then
+  echo "Verilator run left out (GATE_VERILATOR=no)"
+else
+  verilator --binary --timing -j "$jobs" -Wno-fatal -Wno-lint -Wno-style --x-initial unique \
+    --x-assign unique --top-module "$top" -Mdir "$work/verilator" -f "$work/files.f" \
+    "$root/$bench" > "$work/verilator_build.log" 2>&1 &&
+    "$work/verilator/V$top" +verilator+rand+reset+2 +verilator+seed+1 \
+      > "$work/verilator.log" 2>&1 || vl_status=$?
+  grep -E 'PASS|FAIL|rror' "$work/verilator.log" | tail -3
+fi
 
 if [ "$status" != 0 ] || [ "$vl_status" != 0 ]; then
   exit 1
