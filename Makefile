@@ -153,15 +153,16 @@ pnr:
 # bench syn/gate/tb_NAME_gate.sv of unit wh_NAME (wh_recovery by default).
 GATE_UNIT = $(or $(UNIT),wh_recovery)
 GATE_BENCH = tb_$(patsubst wh_%,%,$(GATE_UNIT))_gate
-GATE_NAME = pnr-gate-$(GATE_UNIT)$(SYNTH_SUFFIX)
+GATE_NAME = pnr-gate-$(GATE_UNIT)$(SYNTH_SUFFIX)$(if $(filter synth,$(GATE_NETLIST)),-synth)
+GATE_NOTE = $(if $(filter no,$(GATE_VERILATOR)), (Verilator run left out))
 
 pnr-gate:
 	@mkdir -p $(RESULTS) $(OUT)
 	@if $(call PNR_GATE_SIM,$(GATE_UNIT),syn/gate/$(GATE_BENCH).sv,$(GATE_BENCH)) \
 	      > $(OUT)/$(GATE_NAME).log 2>&1; then \
-	  echo "pass $(GATE_NAME)" | tee -a $(RESULTS)/pnr.txt; \
+	  echo "pass $(GATE_NAME)$(GATE_NOTE)" | tee -a $(RESULTS)/pnr.txt; \
 	else \
-	  tail -20 $(OUT)/$(GATE_NAME).log; echo "fail $(GATE_NAME)" | tee -a $(RESULTS)/pnr.txt; \
+	  tail -20 $(OUT)/$(GATE_NAME).log; echo "fail $(GATE_NAME)$(GATE_NOTE)" | tee -a $(RESULTS)/pnr.txt; \
 	  exit 1; \
 	fi
 
