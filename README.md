@@ -157,15 +157,37 @@ merge.
 | wh_icache | 221,979 | -213.1 ps | +11.4 ps | setup missed on input-to-output paths; routed with no violation and proved equal | 325 to 365 ps |
 | wh_bpu, small build | 56,720 | +94.9 ps | +10.7 ps | pass | 209 to 250 ps |
 | wh_ftq, small build | 51,055 | +208.0 ps | +10.9 ps | pass | 175 to 273 ps |
+| wh_aligner | 36,972 | +213.6 ps | +1.7 ps | pass; also leaves reset from X with known controls | 178 to 195 ps |
+| wh_uop_queue | 81,678 | +103.9 ps | +14.9 ps | pass; also leaves reset from X with known controls | 216 to 241 ps |
+| wh_aligner, small build | 22,916 | +310.1 ps | +2.9 ps | pass; also leaves reset from X with known controls | 173 to 192 ps |
 
-The units below were not laid out again with the virtual clock. Their figures
-are from the earlier constraint file, which timed ports against the clock at
-its pin.
+Hold is repaired 5 ps past zero (`HOLD_SLACK_MARGIN` in `syn/config.mk`).
+Without that margin the large aligner ended 0.6 ps short at BC, on the path
+from the register `u_compact.inst[1219]` to the output `inst[1219]`, so the
+extracted wires of the final route took back a little of what repair had
+met. The aligner and micro-op queue rows were laid out with the margin, and
+the rows above them without it. wh_decoder was laid out before its target
+adders were split and was not laid out again, and neither wh_decoder nor
+wh_itlb has been laid out in the small build.
 
-| Unit | Routed cells | Setup, WC | Hold, BC | Result |
-|---|---|---|---|---|
-| wh_aligner | 38,777 | +152.8 ps | +15.2 ps | pass |
-| wh_uop_queue | 100,651 | +25.0 ps | +21.6 ps | pass |
+`make pnr-gate UNIT=wh_NAME` runs the routed netlist of a unit from unknown
+register values in the simulator, with the bench `syn/gate/tb_NAME_gate.sv`,
+and checks that every control output is known from the reset edge on and
+every payload whose valid is high. The decoder, ITLB and micro-op queue
+benches then drive known traffic. With `GATE_NETLIST=synth` it takes the
+netlist of `synth-unit` instead. Results:
+
+| Netlist | Result | Make target |
+|---|---|---|
+| wh_aligner, routed, both builds | pass | `make pnr-gate UNIT=wh_aligner GATE_VERILATOR=no` |
+| wh_uop_queue, routed, large | pass | `make pnr-gate UNIT=wh_uop_queue GATE_VERILATOR=no` |
+| wh_decoder and wh_itlb, synthesized, both builds | pass | `make pnr-gate UNIT=... GATE_NETLIST=synth GATE_VERILATOR=no` |
+| wh_recovery, routed, large | pass | `make pnr-gate` |
+
+The Verilator build of the same benches takes over an hour on a netlist of
+80,000 cells on a shared machine, so it was left out of these runs. It was
+run once on the large aligner, on its routed netlist without the hold margin
+and on its synthesized netlist, and passed on both.
 
 ## Known issues
 
@@ -242,6 +264,12 @@ and `make ci` reports them without failing.
   synthesis shows `ra_valid` to `ev_pf_dropped` at -160.9 ps. Both now pass
   through a flop in the I-cache, but the unit was not laid out again, nor was
   wh_bpu after the predictors were merged.
+- Hold after routing is thin on the aligner, +1.7 ps in the large build and
+  +2.9 ps in the small one, although repair aims 5 ps past zero. The
+  extracted wires of the final route take back 2 to 3 ps of it.
+- wh_decoder and wh_itlb were not laid out again on the final RTL, nor in the
+  small build, and no gate-level run of the whole design was made. Their
+  synthesized netlists pass the gate-level reset check in both builds.
 - Two mutants are waived, the most the mutant rules allow: M23 (the carry
   code of a BTB target in the next 2 MB region), because no test has a direct
   transfer whose target crosses a 2 MB boundary, and M26 (the shadow stack's
