@@ -108,7 +108,7 @@ module tb_aligner_gate;
     // A full flush from the idle state
     @(negedge clk) begin
       flush.valid = 1'b1;
-      flush.all = 1'b1;
+      flush.all   = 1'b1;
     end
     @(negedge clk) flush = '0;
     repeat (RUN_CYCLES) @(posedge clk);

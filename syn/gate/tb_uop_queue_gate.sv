@@ -131,7 +131,7 @@ module tb_uop_queue_gate;
 
     @(negedge clk) begin
       flush.valid = 1'b1;
-      flush.all = 1'b1;
+      flush.all   = 1'b1;
     end
     @(negedge clk) flush = '0;
     repeat (RUN_CYCLES) @(posedge clk);
