@@ -160,6 +160,7 @@ merge.
 | wh_aligner | 36,972 | +213.6 ps | +1.7 ps | pass; also leaves reset from X with known controls | 178 to 195 ps |
 | wh_uop_queue | 81,678 | +103.9 ps | +14.9 ps | pass; also leaves reset from X with known controls | 216 to 241 ps |
 | wh_aligner, small build | 22,916 | +310.1 ps | +2.9 ps | pass; also leaves reset from X with known controls | 173 to 192 ps |
+| wh_uop_queue, small build | 32,407 | +126.0 ps | +15.3 ps | pass; also leaves reset from X with known controls | 169 to 191 ps |
 
 Hold is repaired 5 ps past zero (`HOLD_SLACK_MARGIN` in `syn/config.mk`).
 Without that margin the large aligner ended 0.6 ps short at BC, on the path
@@ -180,7 +181,7 @@ netlist of `synth-unit` instead. Results:
 | Netlist | Result | Make target |
 |---|---|---|
 | wh_aligner, routed, both builds | pass | `make pnr-gate UNIT=wh_aligner GATE_VERILATOR=no` |
-| wh_uop_queue, routed, large | pass | `make pnr-gate UNIT=wh_uop_queue GATE_VERILATOR=no` |
+| wh_uop_queue, routed, both builds | pass | `make pnr-gate UNIT=wh_uop_queue GATE_VERILATOR=no` |
 | wh_decoder and wh_itlb, synthesized, both builds | pass | `make pnr-gate UNIT=... GATE_NETLIST=synth GATE_VERILATOR=no` |
 | wh_recovery, routed, large | pass | `make pnr-gate` |
 
