@@ -152,8 +152,8 @@ merge.
 | wh_bpu | 57,674 | +123.9 ps | +2.3 ps | pass | 158 to 240 ps |
 | wh_recovery | 1,869 | +42.2 ps | +9.3 ps | pass; also leaves reset from X with known controls (`make pnr-gate`) | 184 to 195 ps |
 | wh_regs | 7,278 | +277.4 ps | +3.3 ps | pass | 178 to 194 ps |
-| wh_itlb | 29,579 | +437.9 ps | +4.6 ps | pass | 180 to 201 ps |
-| wh_decoder | 30,571 | +190.8 ps | +0.1 ps | pass | 168 to 190 ps |
+| wh_itlb | 34,141 | +338.0 ps | +5.4 ps | pass; also leaves reset from X with known controls | 176 to 200 ps |
+| wh_decoder | 30,712 | +208.4 ps | +0.9 ps | pass; also leaves reset from X with known controls | 174 to 193 ps |
 | wh_icache | 221,979 | -213.1 ps | +11.4 ps | setup missed on input-to-output paths; routed with no violation and proved equal | 325 to 365 ps |
 | wh_bpu, small build | 56,720 | +94.9 ps | +10.7 ps | pass | 209 to 250 ps |
 | wh_ftq, small build | 51,055 | +208.0 ps | +10.9 ps | pass | 175 to 273 ps |
@@ -166,10 +166,8 @@ Hold is repaired 5 ps past zero (`HOLD_SLACK_MARGIN` in `syn/config.mk`).
 Without that margin the large aligner ended 0.6 ps short at BC, on the path
 from the register `u_compact.inst[1219]` to the output `inst[1219]`, so the
 extracted wires of the final route took back a little of what repair had
-met. The aligner and micro-op queue rows were laid out with the margin, and
-the rows above them without it. wh_decoder was laid out before its target
-adders were split and was not laid out again, and neither wh_decoder nor
-wh_itlb has been laid out in the small build.
+met. The rows of wh_itlb, wh_decoder, wh_aligner and wh_uop_queue were laid
+out with the margin, and the others without it.
 
 `make pnr-gate UNIT=wh_NAME` runs the routed netlist of a unit from unknown
 register values in the simulator, with the bench `syn/gate/tb_NAME_gate.sv`,
@@ -182,6 +180,7 @@ netlist of `synth-unit` instead. Results:
 |---|---|---|
 | wh_aligner, routed, both builds | pass | `make pnr-gate UNIT=wh_aligner GATE_VERILATOR=no` |
 | wh_uop_queue, routed, both builds | pass | `make pnr-gate UNIT=wh_uop_queue GATE_VERILATOR=no` |
+| wh_decoder and wh_itlb, routed, large | pass | `make pnr-gate UNIT=... GATE_VERILATOR=no` |
 | wh_decoder and wh_itlb, synthesized, both builds | pass | `make pnr-gate UNIT=... GATE_NETLIST=synth GATE_VERILATOR=no` |
 | wh_recovery, routed, large | pass | `make pnr-gate` |
 
