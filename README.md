@@ -161,6 +161,8 @@ merge.
 | wh_uop_queue | 81,678 | +103.9 ps | +14.9 ps | pass; also leaves reset from X with known controls | 216 to 241 ps |
 | wh_aligner, small build | 22,916 | +310.1 ps | +2.9 ps | pass; also leaves reset from X with known controls | 173 to 192 ps |
 | wh_uop_queue, small build | 32,407 | +126.0 ps | +15.3 ps | pass; also leaves reset from X with known controls | 169 to 191 ps |
+| wh_decoder, small build | 14,065 | +217.6 ps | +6.1 ps | pass; also leaves reset from X with known controls | 179 to 198 ps |
+| wh_itlb, small build | 22,833 | +513.5 ps | +6.7 ps | pass; also leaves reset from X with known controls | 184 to 202 ps |
 
 Hold is repaired 5 ps past zero (`HOLD_SLACK_MARGIN` in `syn/config.mk`).
 Without that margin the large aligner ended 0.6 ps short at BC, on the path
@@ -180,7 +182,7 @@ netlist of `synth-unit` instead. Results:
 |---|---|---|
 | wh_aligner, routed, both builds | pass | `make pnr-gate UNIT=wh_aligner GATE_VERILATOR=no` |
 | wh_uop_queue, routed, both builds | pass | `make pnr-gate UNIT=wh_uop_queue GATE_VERILATOR=no` |
-| wh_decoder and wh_itlb, routed, large | pass | `make pnr-gate UNIT=... GATE_VERILATOR=no` |
+| wh_decoder and wh_itlb, routed, both builds | pass | `make pnr-gate UNIT=... GATE_VERILATOR=no` |
 | wh_decoder and wh_itlb, synthesized, both builds | pass | `make pnr-gate UNIT=... GATE_NETLIST=synth GATE_VERILATOR=no` |
 | wh_recovery, routed, large | pass | `make pnr-gate` |
 
@@ -264,12 +266,12 @@ and `make ci` reports them without failing.
   synthesis shows `ra_valid` to `ev_pf_dropped` at -160.9 ps. Both now pass
   through a flop in the I-cache, but the unit was not laid out again, nor was
   wh_bpu after the predictors were merged.
-- Hold after routing is thin on the aligner, +1.7 ps in the large build and
-  +2.9 ps in the small one, although repair aims 5 ps past zero. The
-  extracted wires of the final route take back 2 to 3 ps of it.
-- wh_decoder and wh_itlb were not laid out again on the final RTL, nor in the
-  small build, and no gate-level run of the whole design was made. Their
-  synthesized netlists pass the gate-level reset check in both builds.
+- Hold after routing is thin on the large decoder (+0.9 ps) and the aligner
+  (+1.7 ps large, +2.9 ps small), although repair aims 5 ps past zero. The
+  extracted wires of the final route take back 2 to 4 ps of it.
+- No gate-level run of the whole design was made, only the unit runs of
+  `make pnr-gate`, and their Verilator builds were left out but for the
+  large aligner.
 - Two mutants are waived, the most the mutant rules allow: M23 (the carry
   code of a BTB target in the next 2 MB region), because no test has a direct
   transfer whose target crosses a 2 MB boundary, and M26 (the shadow stack's
