@@ -268,7 +268,7 @@ and `make ci` reports them without failing.
   wh_bpu after the predictors were merged.
 - Hold after routing is thin on the large decoder (+0.9 ps) and the aligner
   (+1.7 ps large, +2.9 ps small), although repair aims 5 ps past zero. The
-  extracted wires of the final route take back 2 to 4 ps of it.
+  extracted wires of the final route take back 2.1 to 4.1 ps of it.
 - No gate-level run of the whole design was made, only the unit runs of
   `make pnr-gate`, and their Verilator builds were left out but for the
   large aligner.
