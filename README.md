@@ -163,20 +163,44 @@ merge.
 | wh_bpu | 57,674 | +123.9 ps | +2.3 ps | pass | 158 to 240 ps |
 | wh_recovery | 1,869 | +42.2 ps | +9.3 ps | pass; also leaves reset from X with known controls (`make pnr-gate`) | 184 to 195 ps |
 | wh_regs | 7,278 | +277.4 ps | +3.3 ps | pass | 178 to 194 ps |
-| wh_itlb | 29,579 | +437.9 ps | +4.6 ps | pass | 180 to 201 ps |
-| wh_decoder | 30,571 | +190.8 ps | +0.1 ps | pass | 168 to 190 ps |
+| wh_itlb | 34,141 | +338.0 ps | +5.4 ps | pass; also leaves reset from X with known controls | 176 to 200 ps |
+| wh_decoder | 30,712 | +208.4 ps | +0.9 ps | pass; also leaves reset from X with known controls | 174 to 193 ps |
 | wh_icache | 221,979 | -213.1 ps | +11.4 ps | setup missed on input-to-output paths; routed with no violation and proved equal | 325 to 365 ps |
 | wh_bpu, small build | 56,720 | +94.9 ps | +10.7 ps | pass | 209 to 250 ps |
 | wh_ftq, small build | 51,055 | +208.0 ps | +10.9 ps | pass | 175 to 273 ps |
+| wh_aligner | 36,972 | +213.6 ps | +1.7 ps | pass; also leaves reset from X with known controls | 178 to 195 ps |
+| wh_uop_queue | 81,678 | +103.9 ps | +14.9 ps | pass; also leaves reset from X with known controls | 216 to 241 ps |
+| wh_aligner, small build | 22,916 | +310.1 ps | +2.9 ps | pass; also leaves reset from X with known controls | 173 to 192 ps |
+| wh_uop_queue, small build | 32,407 | +126.0 ps | +15.3 ps | pass; also leaves reset from X with known controls | 169 to 191 ps |
+| wh_decoder, small build | 14,065 | +217.6 ps | +6.1 ps | pass; also leaves reset from X with known controls | 179 to 198 ps |
+| wh_itlb, small build | 22,833 | +513.5 ps | +6.7 ps | pass; also leaves reset from X with known controls | 184 to 202 ps |
 
-The units below were not laid out again with the virtual clock. Their figures
-are from the earlier constraint file, which timed ports against the clock at
-its pin.
+Hold is repaired 5 ps past zero (`HOLD_SLACK_MARGIN` in `syn/config.mk`).
+Without that margin the large aligner ended 0.6 ps short at BC, on the path
+from the register `u_compact.inst[1219]` to the output `inst[1219]`, so the
+extracted wires of the final route took back a little of what repair had
+met. The rows of wh_itlb, wh_decoder, wh_aligner and wh_uop_queue were laid
+out with the margin, and the others without it.
 
-| Unit | Routed cells | Setup, WC | Hold, BC | Result |
-|---|---|---|---|---|
-| wh_aligner | 38,777 | +152.8 ps | +15.2 ps | pass |
-| wh_uop_queue | 100,651 | +25.0 ps | +21.6 ps | pass |
+`make pnr-gate UNIT=wh_NAME` runs the routed netlist of a unit from unknown
+register values in the simulator, with the bench `syn/gate/tb_NAME_gate.sv`,
+and checks that every control output is known from the reset edge on and
+every payload whose valid is high. The decoder, ITLB and micro-op queue
+benches then drive known traffic. With `GATE_NETLIST=synth` it takes the
+netlist of `synth-unit` instead. Results:
+
+| Netlist | Result | Make target |
+|---|---|---|
+| wh_aligner, routed, both builds | pass | `make pnr-gate UNIT=wh_aligner GATE_VERILATOR=no` |
+| wh_uop_queue, routed, both builds | pass | `make pnr-gate UNIT=wh_uop_queue GATE_VERILATOR=no` |
+| wh_decoder and wh_itlb, routed, both builds | pass | `make pnr-gate UNIT=... GATE_VERILATOR=no` |
+| wh_decoder and wh_itlb, synthesized, both builds | pass | `make pnr-gate UNIT=... GATE_NETLIST=synth GATE_VERILATOR=no` |
+| wh_recovery, routed, large | pass | `make pnr-gate` |
+
+The Verilator build of the same benches takes over an hour on a netlist of
+80,000 cells on a shared machine, so it was left out of these runs. It was
+run once on the large aligner, on its routed netlist without the hold margin
+and on its synthesized netlist, and passed on both.
 
 ## Known issues
 
@@ -248,6 +272,12 @@ and `make ci` reports them without failing.
   synthesis shows `ra_valid` to `ev_pf_dropped` at -160.9 ps. Both now pass
   through a flop in the I-cache, but the unit was not laid out again, nor was
   wh_bpu after the predictors were merged.
+- Hold after routing is thin on the large decoder (+0.9 ps) and the aligner
+  (+1.7 ps large, +2.9 ps small), although repair aims 5 ps past zero. The
+  extracted wires of the final route take back 2.1 to 4.1 ps of it.
+- No gate-level run of the whole design was made, only the unit runs of
+  `make pnr-gate`, and their Verilator builds were left out but for the
+  large aligner.
 - No mutant is waived. M26 (the shadow stack's read
   enable set by default) is killed only by the return-stack bench's check
   that the shadow RAM is read for no word that is held or on its way: with
