@@ -84,11 +84,10 @@ module wh_uop_cache
   localparam int unsigned WAY_W = (WAYS > 1) ? $clog2(WAYS) : 1;
   localparam int unsigned TAG_W = PA_W - SET_W - 1;
   localparam int unsigned DATA_W = $bits(uc_head_t) + SLOTS * $bits(uc_slot_t);
-  localparam int unsigned CNT_W = $clog2(SLOTS + 1);
   localparam int unsigned HIT_CNT_W = 4;
 
-  if (SLOTS > (1 << (SLOT_CNT_W - 1)) || SLOTS < 2) begin : gen_slot_check
-    $error("wh_uop_cache: line size out of range");
+  if (SLOTS != UC_SLOTS) begin : gen_slot_check
+    $error("wh_uop_cache: line size must match the line format");
   end
   if (LINE_OFF_W + SET_W > PAGE_OFF_W) begin : gen_index_check
     $error("wh_uop_cache: set index must lie in the page offset");
@@ -124,11 +123,13 @@ module wh_uop_cache
   logic [WAYS-1:0][TAG_W-1:0] tag_rd;
   logic [WAYS-1:0] tag_perr;
   logic data_re;
-  logic [SET_W-1:0] data_set;
+  logic [WAYS-1:0][SET_W-1:0] data_set;
   logic [WAY_W-1:0] data_way;
   logic [DATA_W-1:0] data_rd;
   logic [SET_W-1:0] chk_set;
   logic [WAYS-1:0] chk_valid;
+  logic touch_valid;
+  logic [WAY_W-1:0] touch_way;
   logic line_valid;
   logic [SET_W-1:0] line_set;
   logic [TAG_W-1:0] line_tag;
@@ -175,6 +176,8 @@ module wh_uop_cache
       .data_rd(data_rd),
       .chk_set(chk_set),
       .chk_valid(chk_valid),
+      .touch_valid(touch_valid),
+      .touch_way(touch_way),
       .wr_valid(line_valid),
       .wr_set(line_set),
       .wr_tag(line_tag),
@@ -196,6 +199,7 @@ module wh_uop_cache
   logic info_hit;
   logic [BLOCK_OFF_W-1:0] info_len;
   logic [IN_W-1:0] build_valid;
+  logic u3_fire;
 
   assign build_valid = ic_uop_valid & {IN_W{ic_wr_en && uq_ready}};
 
@@ -208,6 +212,7 @@ module wh_uop_cache
       .rst_n(rst_n),
       .en(uc_en),
       .flush(flush),
+      .fence_i(fence_i),
       .ic_inval(ic_inval),
       .info_valid(info_valid),
       .info_ptr(info_ptr),
@@ -217,6 +222,7 @@ module wh_uop_cache
       .info_len(info_len),
       .in_valid(build_valid),
       .in_uop(ic_uop),
+      .uc_wr(u3_fire),
       .line_valid(line_valid),
       .line_set(line_set),
       .line_tag(line_tag),
@@ -323,24 +329,7 @@ module wh_uop_cache
   // ---------------------------------------------------------------------------
   // DATA CHECK
   // ---------------------------------------------------------------------------
-  logic u2_valid;
-  logic u2_kill;
-  logic u2_ovr;
-  wh_ftq_ptr_t u2_ptr;
-  logic [BLOCK_OFF_W-1:0] u2_off;
-  logic [BLOCK_OFF_W-1:0] u2_len;
-  logic [VA_W-1:0] u2_target;
-  logic u2_hit;
-  logic u2_probe;
-  logic u2_resync;
-  logic u2_uc;
-  logic [CNT_W-1:0] u2_nkeep;
-  logic [SLOTS-1:0] u2_pred;
-  uc_uop_t [SLOTS-1:0] u2_uop;
-  uc_off_t [SLOTS-1:0] u2_start;
-  logic [SLOTS-1:0][VA_W-1:0] u2_pc;
-  logic [SLOTS-1:0][VA_W-1:0] u2_target_of;
-  logic [SLOTS-1:0][VA_W-1:0] u2_npc;
+  uc_u2_t u2;
 
   wh_uop_cache_check #(
       .CFG(CFG)
@@ -367,6 +356,8 @@ module wh_uop_cache
       .data_rd(data_rd),
       .chk_set(chk_set),
       .chk_valid(chk_valid),
+      .touch_valid(touch_valid),
+      .touch_way(touch_way),
       .dperr_clr_valid(clr_ways_valid[1]),
       .dperr_clr_set(clr_ways_set[1]),
       .dperr_clr_ways(clr_ways[1]),
@@ -374,24 +365,7 @@ module wh_uop_cache
       .next_wr_idx(next_wr_idx),
       .next_wr_tag(next_wr_tag),
       .next_wr_adv(next_wr_adv),
-      .u2_valid(u2_valid),
-      .u2_kill(u2_kill),
-      .u2_ovr(u2_ovr),
-      .u2_ptr(u2_ptr),
-      .u2_off(u2_off),
-      .u2_len(u2_len),
-      .u2_target(u2_target),
-      .u2_hit(u2_hit),
-      .u2_probe(u2_probe),
-      .u2_resync(u2_resync),
-      .u2_uc(u2_uc),
-      .u2_nkeep(u2_nkeep),
-      .u2_pred(u2_pred),
-      .u2_uop(u2_uop),
-      .u2_start(u2_start),
-      .u2_pc(u2_pc),
-      .u2_target_of(u2_target_of),
-      .u2_npc(u2_npc),
+      .u2(u2),
       .err(err)
   );
 
@@ -407,11 +381,11 @@ module wh_uop_cache
   logic u3_hit;
   logic u3_probe;
   logic u3_uc;
+  logic u3_page_end;
   logic u3_started;
   logic u3_cont;
   logic u3_kill;
   logic u3_write;
-  logic u3_fire;
   logic u3_finish;
   logic u3_free;
   logic u3_blocked;
@@ -426,24 +400,7 @@ module wh_uop_cache
       .uc_en(uc_en),
       .ovr_valid(ovr_valid),
       .ovr_ptr(ovr_ptr),
-      .u2_valid(u2_valid),
-      .u2_kill(u2_kill),
-      .u2_ovr(u2_ovr),
-      .u2_ptr(u2_ptr),
-      .u2_off(u2_off),
-      .u2_len(u2_len),
-      .u2_target(u2_target),
-      .u2_hit(u2_hit),
-      .u2_probe(u2_probe),
-      .u2_resync(u2_resync),
-      .u2_uc(u2_uc),
-      .u2_nkeep(u2_nkeep),
-      .u2_pred(u2_pred),
-      .u2_uop(u2_uop),
-      .u2_start(u2_start),
-      .u2_pc(u2_pc),
-      .u2_target_of(u2_target_of),
-      .u2_npc(u2_npc),
+      .u2(u2),
       .mode(mode_q),
       .exp_ptr(exp_ptr_q),
       .exp_end(exp_end_q),
@@ -458,6 +415,7 @@ module wh_uop_cache
       .u3_hit(u3_hit),
       .u3_probe(u3_probe),
       .u3_uc(u3_uc),
+      .u3_page_end(u3_page_end),
       .u3_started(u3_started),
       .u3_cont(u3_cont),
       .u3_kill(u3_kill),
@@ -490,6 +448,7 @@ module wh_uop_cache
   logic [HIT_CNT_W-1:0] enter_hits;
   logic [IN_W-1:0] ic_stale;
   logic ic_mixed;
+  logic ic_take;
 
   // The small build delivers a line over two cycles, so it looks up one block
   // at a time rather than lose lookups behind a busy write stage.
@@ -498,10 +457,35 @@ module wh_uop_cache
   if (DELIVER_W >= SLOTS) begin : gen_issue_full
     assign issue_ok = !u3_blocked && !need_rewind_q && !req_valid && !ic_busy_q;
   end else begin : gen_issue_one
-    assign issue_ok = !u1_valid && !u2_valid && !u3_valid && !need_rewind_q && !req_valid &&
+    assign issue_ok = !u1_valid && !u2.valid && !u3_valid && !need_rewind_q && !req_valid &&
         !ic_busy_q;
     logic unused_blocked;
     assign unused_blocked = u3_blocked;
+  end
+
+  // A line never holds an instruction that crosses a page, so a miss in
+  // micro-op mode at the last parcel of a page is taken as that exclusion,
+  // not as cold code. The I-cache path takes that block and the next one,
+  // which holds the instruction's second half, and micro-op mode resumes
+  // with the block after without waiting for UC_ENTER hits. If the miss was
+  // cold code after all, the next lookup misses and leaves the mode again.
+  localparam logic [1:0] CROSS_BLOCKS = 2'd2;
+  logic [1:0] cross_left_q;  // blocks the I-cache path takes before the return
+  logic cross_miss;
+  logic cross_back;
+
+  assign cross_miss = mode_q == MODE_UC && req_valid && !req_to_uc && u3_valid && u3_uc &&
+      u3_page_end && !u3_hit;
+  assign cross_back = mode_q == MODE_IC && cross_left_q == 2'd1 && ic_take;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cross_left_q <= '0;
+    end else if (flush.valid) begin
+      cross_left_q <= (flush.src == FL_REFETCH && cross_miss && uc_en) ? CROSS_BLOCKS : '0;
+    end else if (ic_take && cross_left_q != '0) begin
+      cross_left_q <= cross_left_q - 2'd1;
+    end
   end
 
   assign enter_hits  = (uc_enter == '0) ? HIT_CNT_W'(1) : HIT_CNT_W'(uc_enter);
@@ -559,7 +543,7 @@ module wh_uop_cache
   assign ic_wr_en = ic_owes && !ic_stale[0] && !req_valid && !u3_write;
   assign ic_drop = !ic_owes || (ic_stale[0] && !ic_mixed);
 
-  assign busy = u1_valid || u2_valid || u3_valid || need_rewind_q || ic_busy_q ||
+  assign busy = u1_valid || u2.valid || u3_valid || need_rewind_q || ic_busy_q ||
       mode_q == MODE_HANDOVER;
 
   // Hits on the I-cache path, counted once per lookup
@@ -571,7 +555,6 @@ module wh_uop_cache
   // that owes no micro-op of its own.
   wh_ftq_ptr_t ic_last_q;
   logic [BLOCK_OFF_W-1:0] ic_last_len_q;
-  logic ic_take;
   logic ic_done;
 
   assign ic_take = ic_fetch_valid && ic_fetch_ready && !uc_killed(flush, fetch_ptr);
@@ -649,13 +632,13 @@ module wh_uop_cache
           end else if (!u3_fire) begin
             mode_q <= MODE_IC;
           end
-        end else if (mode_q == MODE_PROBE && !probe_first_q && !u1_valid && !u2_valid &&
+        end else if (mode_q == MODE_PROBE && !probe_first_q && !u1_valid && !u2.valid &&
                      !u3_valid) begin
           mode_q <= MODE_IC;
-        end else if (mode_q == MODE_IC && enter_ready) begin
+        end else if (mode_q == MODE_IC && (enter_ready || (cross_back && uc_en))) begin
           mode_q <= MODE_UC;
         end
-        if (mode_q == MODE_UC && u2_valid && u2_uc && (u2_ovr || (!u2_kill && !u3_free))) begin
+        if (mode_q == MODE_UC && u2.valid && u2.uc && (u2.ovr || (!u2.kill && !u3_free))) begin
           need_rewind_q <= 1'b1;
         end
         if (mode_q == MODE_UC && u3_valid && u3_uc && u3_kill && !uc_killed(flush, u3_ptr)) begin

@@ -20,13 +20,15 @@ module wh_uop_cache_array #(
 
     // Data read of one way, word one cycle later
     input logic data_re,
-    input logic [SET_W-1:0] data_set,
+    input logic [WAYS-1:0][SET_W-1:0] data_set,  // read address of each way
     input logic [WAY_W-1:0] data_way,
     output logic [DATA_W-1:0] data_rd,
 
-    // Current valid bits of a set
+    // Current valid bits of a set, and a tag hit in it to mark as used
     input  logic [SET_W-1:0] chk_set,
     output logic [ WAYS-1:0] chk_valid,
+    input  logic             touch_valid,
+    input  logic [WAY_W-1:0] touch_way,
 
     // Line install
     input logic wr_valid,
@@ -52,11 +54,13 @@ module wh_uop_cache_array #(
   // the next. The line written in the same cycle as a check is forwarded into
   // it, and a clear of the line's set or of every set drops it.
   logic [SETS-1:0][WAYS-1:0] valid_q;
-  logic [WAY_W-1:0] rr_q;  // round-robin victim when the set is full
+  logic [WAY_W-1:0] rr_q;  // victim when every way of the set is marked used
+  logic [SETS-1:0][WAYS-1:0] used_q;
   logic [SETS-1:0][WAYS-1:0][HASH_W-1:0] hash_q;
 
   logic ins_valid_q;
   logic [SET_W-1:0] ins_set_q;
+  logic [WAYS-1:0][SET_W-1:0] ins_addr_q;  // write address of each way's RAMs
   logic [WAY_W-1:0] ins_way_q;
   logic [HASH_W-1:0] ins_hash_q;
   logic [TAG_W:0] ins_entry_q;
@@ -97,9 +101,22 @@ module wh_uop_cache_array #(
     end
   end
 
-  // First invalid way, else the rotating one
+  // First invalid way, else the first one not used since the set's marks were
+  // last reset, else the rotating one. A line that hits keeps its way, so
+  // lines built once on a path that is not taken again go first.
+  logic [WAYS-1:0] wr_used;
+
   always_comb begin
+    wr_used = used_q[wr_set];
+    if (wr_same_set) begin
+      wr_used[ins_way_q] = 1'b1;
+    end
     wr_way = rr_q + WAY_W'(ins_valid_q);
+    for (int w = WAYS - 1; w >= 0; w--) begin
+      if (!wr_used[w]) begin
+        wr_way = WAY_W'(w);
+      end
+    end
     for (int w = WAYS - 1; w >= 0; w--) begin
       if (!wr_view[w]) begin
         wr_way = WAY_W'(w);
@@ -122,36 +139,61 @@ module wh_uop_cache_array #(
   assign tag_set_valid = valid_q[tag_set];
   assign chk_valid = valid_q[chk_set];
 
-  // A clear in the same cycle as an install wins.
+  // VALID AND USE BITS
+  // Each set compares the request addresses itself, so every address fans
+  // out to one comparator per set and no decoded word is shared. A clear in
+  // the same cycle as an install wins.
   logic [SETS-1:0][WAYS-1:0] valid_n;
+  logic [SETS-1:0][WAYS-1:0] used_n;
+  logic [WAYS-1:0] ins_way_hot;
+  logic [WAYS-1:0] touch_way_hot;
+
+  assign ins_way_hot   = WAYS'(1) << ins_way_q;
+  assign touch_way_hot = WAYS'(1) << touch_way;
 
   always_comb begin
-    valid_n = valid_q;
-    if (ins_valid_q) begin
-      valid_n[ins_set_q][ins_way_q] = 1'b1;
-    end
-    for (int i = 0; i < 2; i++) begin
-      if (clr_ways_valid[i]) begin
-        valid_n[clr_ways_set[i]] = valid_n[clr_ways_set[i]] & ~clr_ways[i];
+    for (int s = 0; s < SETS; s++) begin
+      logic [WAYS-1:0] clear;
+      logic [WAYS-1:0] mark;
+      logic ins_here;
+      ins_here = ins_valid_q && ins_set_q == SET_W'(s);
+      clear = {WAYS{clr_all}};
+      for (int i = 0; i < 4; i++) begin
+        if (clr_set_valid[i] && clr_set[i] == SET_W'(s)) begin
+          clear = '1;
+        end
       end
-    end
-    for (int i = 0; i < 4; i++) begin
-      if (clr_set_valid[i]) begin
-        valid_n[clr_set[i]] = '0;
+      for (int i = 0; i < 2; i++) begin
+        if (clr_ways_valid[i] && clr_ways_set[i] == SET_W'(s)) begin
+          clear = clear | clr_ways[i];
+        end
       end
-    end
-    if (clr_all) begin
-      valid_n = '0;
+      valid_n[s] = (valid_q[s] | (ins_here ? ins_way_hot : '0)) & ~clear;
+
+      // A mark that would fill the set resets the others.
+      mark = '0;
+      if (touch_valid && chk_set == SET_W'(s)) begin
+        mark = touch_way_hot;
+      end
+      if (ins_here) begin
+        mark = mark | ins_way_hot;
+      end
+      used_n[s] = used_q[s] | mark;
+      if (used_n[s] == '1) begin
+        used_n[s] = mark;
+      end
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_q <= '0;
+      used_q <= '0;
       rr_q <= '0;
       ins_valid_q <= 1'b0;
     end else begin
       valid_q <= valid_n;
+      used_q <= used_n;
       if (ins_valid_q) begin
         rr_q <= rr_q + WAY_W'(1);
       end
@@ -160,6 +202,13 @@ module wh_uop_cache_array #(
   end
 
   always_ff @(posedge clk) begin
+    // Each way's RAMs take the write address from their own copy, loaded
+    // only when that way is chosen, so that no net reaches every macro.
+    for (int w = 0; w < WAYS; w++) begin
+      if (wr_valid && wr_way == WAY_W'(w)) begin
+        ins_addr_q[w] <= wr_set;
+      end
+    end
     if (wr_valid) begin
       ins_set_q   <= wr_set;
       ins_way_q   <= wr_way;
@@ -192,7 +241,7 @@ module wh_uop_cache_array #(
         .raddr(tag_set),
         .rdata(tag_word[w]),
         .we(we_way),
-        .waddr(ins_set_q),
+        .waddr(ins_addr_q[w]),
         .wdata(ins_entry_q)
     );
 
@@ -202,10 +251,10 @@ module wh_uop_cache_array #(
     ) u_data (
         .clk(clk),
         .re(data_re && (data_way == WAY_W'(w))),
-        .raddr(data_set),
+        .raddr(data_set[w]),
         .rdata(data_word[w]),
         .we(we_way),
-        .waddr(ins_set_q),
+        .waddr(ins_addr_q[w]),
         .wdata(ins_data_q)
     );
 

@@ -18,6 +18,7 @@ module wh_uop_cache_build
     /* verilator lint_off UNUSEDSIGNAL */  // the flush offset does not matter here
     input wh_flush_t flush,
     /* verilator lint_on UNUSEDSIGNAL */
+    input logic fence_i,
     input wh_ic_inval_t [1:0] ic_inval,
 
     // Translation of each block looked up on the I-cache path
@@ -31,6 +32,7 @@ module wh_uop_cache_build
     // Micro-ops taken by the queue from the I-cache path in this cycle
     input logic [IN_W-1:0] in_valid,
     input uop_t in_uop[IN_W],
+    input logic uc_wr,  // the micro-op path wrote the queue in this cycle
 
     // Line to install
     output logic line_valid,
@@ -85,9 +87,10 @@ module wh_uop_cache_build
       end
       info_rr_q <= '0;
     end else if (flush.valid) begin
-      // Blocks older than a partial flush are still being delivered.
+      // Older blocks keep their records, because their micro-ops may still
+      // be in the two stages below.
       for (int i = 0; i < INFO_N; i++) begin
-        if (flush.all || !ftq_older(info_q[i].ptr, flush.ptr)) begin
+        if (fence_i || !ftq_older(info_q[i].ptr, flush.ptr)) begin
           info_q[i].valid <= 1'b0;
         end
       end
@@ -112,9 +115,15 @@ module wh_uop_cache_build
   // ---------------------------------------------------------------------------
   // The micro-ops reach this port late in the cycle, so they are registered
   // first and prepared in a second stage. A line installs two cycles later
-  // than it closes in the queue. A flush or a change of the enable drops what
-  // is in flight. I-cache line drops are kept for the two cycles and applied
-  // in the assembly, so that no line fetched before a drop installs after it.
+  // than it closes in the queue. I-cache line drops are kept for the two
+  // cycles and applied in the assembly, so that no line fetched before a drop
+  // installs after it.
+  //
+  // A flush, the backend's included, keeps the micro-ops of blocks older than
+  // its first dropped block. They were taken by the queue and are the code at
+  // their addresses, and a block ended by a redirect would otherwise never be
+  // built, so the next redirect to its start would miss. A FENCE.I or a
+  // change of the enable drops everything, since the code may have changed.
   typedef struct packed {
     uc_uop_t pack;  // without its position and target
     logic [VA_W-1:0] pc;
@@ -135,6 +144,7 @@ module wh_uop_cache_build
     logic hit;  // the block's first lookup hit
     logic bad;
     logic last;  // last micro-op of its block
+    logic jump;  // a transfer other than a conditional branch
     logic same_ptr;  // same block as the micro-op before it in the group
     logic contig;  // starts where the micro-op before it in the group ends
     logic [14:1] first_idx;
@@ -157,6 +167,9 @@ module wh_uop_cache_build
   logic [IN_W-1:0] stage_valid_q;
   staged_t stage_q[IN_W];
   logic [IN_W-1:0] prep_valid_q;
+  logic end_stage_q;  // the open line ends after these micro-ops
+  logic end_prep_q;
+  logic flush_ends;
   prepared_t prep_q[IN_W];
   prepared_t prep_n[IN_W];
 
@@ -179,13 +192,35 @@ module wh_uop_cache_build
   assign wr_last_len = in_valid[0] ? last_info.len : '0;
   assign wr_last_len_ok = in_valid[0] && last_info.valid;
 
+  // No micro-op of an older block follows a backend flush or a rewind, nor a
+  // write from the micro-op path, so a marker behind the last ones in flight
+  // closes the open line. Otherwise it would wait for the I-cache path's next
+  // block, which may come much later, after its pointer has been reused.
+  assign flush_ends = flush.valid &&
+      (flush.all || flush.src == FL_WATCHDOG || flush.src == FL_REFETCH);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      end_stage_q <= 1'b0;
+      end_prep_q  <= 1'b0;
+    end else begin
+      end_stage_q <= en && !fence_i && (uc_wr || flush_ends);
+      end_prep_q  <= en && !fence_i && end_stage_q;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       stage_valid_q <= '0;
       prep_valid_q  <= '0;
-    end else if (!en || flush.valid) begin
+    end else if (!en || fence_i) begin
       stage_valid_q <= '0;
       prep_valid_q  <= '0;
+    end else if (flush.valid) begin
+      for (int j = 0; j < IN_W; j++) begin
+        stage_valid_q[j] <= in_valid[j] && ftq_older(wh_ftq_ptr_t'(in_uop[j].ftq_ptr), flush.ptr);
+        prep_valid_q[j]  <= stage_valid_q[j] && ftq_older(stage_q[j].ptr, flush.ptr);
+      end
     end else begin
       stage_valid_q <= in_valid;
       prep_valid_q  <= stage_valid_q;
@@ -257,6 +292,7 @@ module wh_uop_cache_build
       prep_n[j].hit = info.hit;
       prep_n[j].bad = !info.valid || !info.ok || st.exc || page_cross;
       prep_n[j].last = {1'b0, st.off} + (BLOCK_OFF_W + 1)'(st.pack.len) >= {1'b0, info.len};
+      prep_n[j].jump = st.pack.cfi != CFI_NONE && st.pack.cfi != CFI_BRANCH;
       prep_n[j].same_ptr = 1'b0;
       prep_n[j].contig = 1'b0;
       if (j > 0) begin
@@ -388,7 +424,10 @@ module wh_uop_cache_build
           b.slot[b.cnt[CNT_W-2:0]] = s;
           b.cnt = b.cnt + CNT_W'(1);
           b.next_pc = pr.next_pc;
-          if (pr.last) begin
+          // No path from the line's start runs past a jump, so a block that
+          // was predicted through one ends the line there and leaves the
+          // ways of the set to lines that can hit.
+          if (pr.last || pr.jump) begin
             if (!b.skip) begin
               if (!emit[0]) begin
                 emit[0] = 1'b1;
@@ -402,6 +441,19 @@ module wh_uop_cache_build
           end
         end
       end
+    end
+
+    if (end_prep_q && b.open) begin
+      if (!b.skip && b.cnt != '0) begin
+        if (!emit[0]) begin
+          emit[0] = 1'b1;
+          emit_buf[0] = b;
+        end else if (!emit[1]) begin
+          emit[1] = 1'b1;
+          emit_buf[1] = b;
+        end
+      end
+      b.open = 1'b0;
     end
 
     // Lines of an I-cache line dropped since their micro-ops reached the
@@ -421,10 +473,29 @@ module wh_uop_cache_build
       emit_buf[0] = emit_buf[1];
     end
 
-    if (!en || flush.valid) begin
+    // The line of an older block stays open, and closes with the first
+    // micro-op of another block, at the end it really has.
+    if (!en || fence_i) begin
       b.open = 1'b0;
       emit = '0;
       seen_valid_n = 1'b0;
+      first_n = 1'b0;
+    end else if (flush.valid) begin
+      if (!ftq_older(b.ptr, flush.ptr)) begin
+        b.open = 1'b0;
+      end
+      for (int e = 0; e < 2; e++) begin
+        if (!ftq_older(emit_buf[e].ptr, flush.ptr)) begin
+          emit[e] = 1'b0;
+        end
+      end
+      if (emit == 2'b10) begin
+        emit = 2'b01;
+        emit_buf[0] = emit_buf[1];
+      end
+      if (!ftq_older(seen_ptr_n, flush.ptr)) begin
+        seen_valid_n = 1'b0;
+      end
       first_n = 1'b0;
     end
 
@@ -458,7 +529,7 @@ module wh_uop_cache_build
   out_line_t out_n[2];
   logic keep_second;
 
-  assign keep_second = out_valid_q[1] && !flush.valid && !inval_hits(ic_inval, out_q[1].set);
+  assign keep_second = out_valid_q[1] && en && !fence_i && !inval_hits(ic_inval, out_q[1].set);
 
   always_comb begin
     out_valid_n = '0;

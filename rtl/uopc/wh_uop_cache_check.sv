@@ -37,6 +37,8 @@ module wh_uop_cache_check
     input  logic [DATA_W-1:0] data_rd,
     output logic [ SET_W-1:0] chk_set,
     input  logic [  WAYS-1:0] chk_valid,
+    output logic              touch_valid,
+    output logic [ WAY_W-1:0] touch_way,
 
     // Data parity clear
     output logic dperr_clr_valid,
@@ -50,24 +52,7 @@ module wh_uop_cache_check
     output uc_off_t next_wr_adv,
 
     // U2 result
-    output logic u2_valid,
-    output logic u2_kill,
-    output logic u2_ovr,
-    output wh_ftq_ptr_t u2_ptr,
-    output logic [BLOCK_OFF_W-1:0] u2_off,
-    output logic [BLOCK_OFF_W-1:0] u2_len,
-    output logic [VA_W-1:0] u2_target,
-    output logic u2_hit,
-    output logic u2_probe,
-    output logic u2_resync,
-    output logic u2_uc,
-    output logic [CNT_W-1:0] u2_nkeep,
-    output logic [SLOTS-1:0] u2_pred,
-    output uc_uop_t [SLOTS-1:0] u2_uop,
-    output uc_off_t [SLOTS-1:0] u2_start,
-    output logic [SLOTS-1:0][VA_W-1:0] u2_pc,
-    output logic [SLOTS-1:0][VA_W-1:0] u2_target_of,  // target of each slot's transfer
-    output logic [SLOTS-1:0][VA_W-1:0] u2_npc,  // address after each slot
+    output uc_u2_t u2,
 
     output wh_err_t err
 );
@@ -89,6 +74,16 @@ module wh_uop_cache_check
   logic u2_probe_q;
   logic u2_resync_q;
   logic u2_uc_q;
+
+  logic u2_kill;
+  logic u2_hit;
+  logic [CNT_W-1:0] u2_nkeep;
+  logic [SLOTS-1:0] u2_pred;
+  uc_uop_t [SLOTS-1:0] u2_uop;
+  uc_off_t [SLOTS-1:0] u2_start;
+  logic [SLOTS-1:0][VA_W-1:0] u2_pc;
+  logic [SLOTS-1:0][VA_W-1:0] u2_target_of;
+  logic [SLOTS-1:0][VA_W-1:0] u2_npc;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -139,8 +134,9 @@ module wh_uop_cache_check
   assign cfi_addr = uc_add(u2_block_q.start, VA_W'(u2_block_q.cfi_off), 1'b0);
   assign exp_delta = uc_add(u2_block_q.target, ~cfi_addr, 1'b1);
   assign u2_kill = uc_killed(flush, u2_ptr_q);
-  assign u2_ovr = ovr_valid && ovr_ptr == u2_ptr_q;
   assign chk_set = u2_va_q[LINE_OFF_W+:SET_W];
+  assign touch_valid = u2_valid_q && u2_hit_q;
+  assign touch_way = u2_way_q;
 
   /* verilator lint_off UNUSEDSIGNAL */  // U2 uses the slot's position and transfer fields
   always_comb begin
@@ -196,14 +192,29 @@ module wh_uop_cache_check
   end
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign u2_valid = u2_valid_q;
-  assign u2_ptr = u2_ptr_q;
-  assign u2_off = u2_off_q;
-  assign u2_len = u2_block_q.len;
-  assign u2_target = u2_block_q.target;
-  assign u2_probe = u2_probe_q;
-  assign u2_resync = u2_resync_q;
-  assign u2_uc = u2_uc_q;
+  always_comb begin
+    u2.valid = u2_valid_q;
+    u2.kill = u2_kill;
+    u2.ovr = ovr_valid && ovr_ptr == u2_ptr_q;
+    u2.ptr = u2_ptr_q;
+    u2.off = u2_off_q;
+    u2.len = u2_block_q.len;
+    u2.target = u2_block_q.target;
+    u2.hit = u2_hit;
+    u2.probe = u2_probe_q;
+    u2.resync = u2_resync_q;
+    u2.uc = u2_uc_q;
+    u2.page_end = u2_va_q[PAGE_OFF_W-1:1] == '1;
+    u2.nkeep = u2_nkeep;
+    for (int i = 0; i < SLOTS; i++) begin
+      u2.slot[i].uop = u2_uop[i];
+      u2.slot[i].start = u2_start[i];
+      u2.slot[i].pred = u2_pred[i];
+      u2.slot[i].pc = u2_pc[i];
+      u2.slot[i].target = u2_target_of[i];
+      u2.slot[i].npc = u2_npc[i];
+    end
+  end
 
   // Next-position training from every hit, a cycle later to keep the table's
   // write enables off the data read

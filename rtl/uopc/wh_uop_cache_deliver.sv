@@ -17,24 +17,7 @@ module wh_uop_cache_deliver
     input wh_ftq_ptr_t ovr_ptr,
 
     // U2 result
-    input logic u2_valid,
-    input logic u2_kill,
-    input logic u2_ovr,
-    input wh_ftq_ptr_t u2_ptr,
-    input logic [BLOCK_OFF_W-1:0] u2_off,
-    input logic [BLOCK_OFF_W-1:0] u2_len,
-    input logic [VA_W-1:0] u2_target,
-    input logic u2_hit,
-    input logic u2_probe,
-    input logic u2_resync,
-    input logic u2_uc,
-    input logic [CNT_W-1:0] u2_nkeep,
-    input logic [SLOTS-1:0] u2_pred,
-    input uc_uop_t [SLOTS-1:0] u2_uop,
-    input uc_off_t [SLOTS-1:0] u2_start,
-    input logic [SLOTS-1:0][VA_W-1:0] u2_pc,
-    input logic [SLOTS-1:0][VA_W-1:0] u2_target_of,
-    input logic [SLOTS-1:0][VA_W-1:0] u2_npc,
+    input uc_u2_t u2,
 
     // Restart point and path switching
     input uc_mode_e mode,
@@ -53,6 +36,7 @@ module wh_uop_cache_deliver
     output logic u3_hit,
     output logic u3_probe,
     output logic u3_uc,
+    output logic u3_page_end,
     output logic u3_started,
     output logic u3_cont,
     output logic u3_kill,
@@ -86,6 +70,7 @@ module wh_uop_cache_deliver
   logic u3_probe_q;
   logic u3_resync_q;
   logic u3_uc_q;
+  logic u3_page_end_q;
   logic u3_started_q;
   logic [CNT_W-1:0] u3_nkeep_q;
   logic [CNT_W-1:0] u3_done_q;
@@ -136,7 +121,7 @@ module wh_uop_cache_deliver
   assign u3_finish = u3_fire && u3_count == u3_left;
   assign u3_blocked = u3_valid_q && (!uq_ready || u3_hold);
   assign u3_free = !u3_valid_q || u3_finish || (!u3_write && !u3_hold);
-  assign u3_load = u2_valid && !u2_kill && !u2_ovr && u3_free;
+  assign u3_load = u2.valid && !u2.kill && !u2.ovr && u3_free;
 
   assign u3_valid = u3_valid_q;
   assign u3_ptr = u3_ptr_q;
@@ -144,6 +129,7 @@ module wh_uop_cache_deliver
   assign u3_hit = u3_hit_q;
   assign u3_probe = u3_probe_q;
   assign u3_uc = u3_uc_q;
+  assign u3_page_end = u3_page_end_q;
   assign u3_started = u3_started_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -168,22 +154,23 @@ module wh_uop_cache_deliver
 
   always_ff @(posedge clk) begin
     if (u3_load) begin
-      u3_ptr_q <= u2_ptr;
-      u3_off_q <= u2_off;
-      u3_len_q <= u2_len;
-      u3_target_q <= u2_target;
-      u3_hit_q <= u2_hit;
-      u3_probe_q <= u2_probe;
-      u3_resync_q <= u2_resync;
-      u3_uc_q <= u2_uc;
-      u3_nkeep_q <= u2_nkeep;
-      u3_pred_q <= u2_pred;
+      u3_ptr_q <= u2.ptr;
+      u3_off_q <= u2.off;
+      u3_len_q <= u2.len;
+      u3_target_q <= u2.target;
+      u3_hit_q <= u2.hit;
+      u3_probe_q <= u2.probe;
+      u3_resync_q <= u2.resync;
+      u3_uc_q <= u2.uc;
+      u3_page_end_q <= u2.page_end;
+      u3_nkeep_q <= u2.nkeep;
       for (int i = 0; i < SLOTS; i++) begin
-        u3_uop_q[i] <= u2_uop[i];
-        u3_start_q[i] <= u2_start[i][BLOCK_OFF_W-1:0];
-        u3_pc_q[i] <= u2_pc[i];
-        u3_target_of_q[i] <= u2_target_of[i];
-        u3_npc_q[i] <= u2_npc[i];
+        u3_pred_q[i] <= u2.slot[i].pred;
+        u3_uop_q[i] <= u2.slot[i].uop;
+        u3_start_q[i] <= u2.slot[i].start[BLOCK_OFF_W-1:0];
+        u3_pc_q[i] <= u2.slot[i].pc;
+        u3_target_of_q[i] <= u2.slot[i].target;
+        u3_npc_q[i] <= u2.slot[i].npc;
       end
     end
   end

@@ -55,7 +55,7 @@ module wh_uop_cache_lookup
 
     // Data read of the hit way
     output logic data_re,
-    output logic [SET_W-1:0] data_set,
+    output logic [WAYS-1:0][SET_W-1:0] data_set,  // one copy per way
     output logic [WAY_W-1:0] data_way,
 
     // Tag parity clear
@@ -276,8 +276,22 @@ module wh_uop_cache_lookup
   assign u1_resync = u1_resync_q;
   assign u1_uc = u1_uc_q;
 
+  // Each way's data RAM takes its read address from a register of its own,
+  // loaded only when the way is valid in the lookup's snapshot, because only
+  // such a way can hit. A shared register would drive the address pins of
+  // every data macro and the valid-bit decode through one unbuffered net.
+  logic [WAYS-1:0][SET_W-1:0] u1_data_set_q;
+
+  always_ff @(posedge clk) begin
+    for (int w = 0; w < WAYS; w++) begin
+      if (lookup && tag_set_valid[w]) begin
+        u1_data_set_q[w] <= tag_set;
+      end
+    end
+  end
+
   assign data_re = u1_valid_q && u1_hit;
-  assign data_set = u1_va_q[LINE_OFF_W+:SET_W];
+  assign data_set = u1_data_set_q;
   assign data_way = u1_way;
 
   // A tag parity error drops every way that shows it.

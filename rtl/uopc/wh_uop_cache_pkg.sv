@@ -52,6 +52,38 @@ package wh_uop_cache_pkg;
     logic [SLOT_CNT_W-1:0] cnt;
   } uc_head_t;
 
+  // Micro-ops in a line, the most the count field holds
+  localparam int unsigned UC_SLOTS = 8;
+  localparam int unsigned UC_CNT_W = $clog2(UC_SLOTS + 1);
+
+  // One micro-op of a line read in U2, with its addresses rebuilt
+  typedef struct packed {
+    uc_uop_t uop;
+    uc_off_t start;  // offset in the block
+    logic pred;  // the block's predicted transfer
+    logic [VA_W-1:0] pc;
+    logic [VA_W-1:0] target;  // of its transfer
+    logic [VA_W-1:0] npc;  // address after it
+  } uc_u2_slot_t;
+
+  // U2 result, from the data check to the queue write
+  typedef struct packed {
+    logic valid;
+    logic kill;  // removed by the flush in this cycle
+    logic ovr;  // overridden in this cycle
+    wh_ftq_ptr_t ptr;
+    logic [BLOCK_OFF_W-1:0] off;  // lookup offset in the block
+    logic [BLOCK_OFF_W-1:0] len;
+    logic [VA_W-1:0] target;  // predicted target of the block
+    logic hit;
+    logic probe;
+    logic resync;
+    logic uc;  // looked up for the micro-op path
+    logic page_end;  // looked up at the last parcel of a page
+    logic [UC_CNT_W-1:0] nkeep;
+    uc_u2_slot_t [UC_SLOTS-1:0] slot;
+  } uc_u2_t;
+
   // Offset of the transfer inside a micro-op: the second instruction of a
   // fused pair carries the control transfer.
   function automatic logic [3:0] cfi_pos(input logic fused, input logic rvc, input wh_cfi_e cfi);
