@@ -23,7 +23,8 @@ RUNS := \
   itlb:itlb/itlb.sby:prove \
   itlb-cover:itlb/itlb.sby:cover \
   ras:ras/ras.sby:bmc \
-  ras-cover:ras/ras.sby:cover
+  ras-cover:ras/ras.sby:cover \
+  uopc:uopc/uopc.sby:prove
 
 NAMES := $(foreach r,$(RUNS),$(word 1,$(subst :, ,$(r))))
 

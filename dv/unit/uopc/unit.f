@@ -7,4 +7,5 @@ rtl/uopc/wh_uop_cache_lookup.sv
 rtl/uopc/wh_uop_cache_check.sv
 rtl/uopc/wh_uop_cache_deliver.sv
 rtl/uopc/wh_uop_cache.sv
+formal/sva/wh_uop_cache_sva.sv
 dv/unit/uopc/tb_uop_cache.sv
