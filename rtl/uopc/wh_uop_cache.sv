@@ -123,6 +123,7 @@ module wh_uop_cache
   logic [WAYS-1:0][TAG_W-1:0] tag_rd;
   logic [WAYS-1:0] tag_perr;
   logic data_re;
+  logic [WAYS-1:0] data_way_re;
   logic [WAYS-1:0][SET_W-1:0] data_set;
   logic [WAY_W-1:0] data_way;
   logic [DATA_W-1:0] data_rd;
@@ -171,6 +172,7 @@ module wh_uop_cache
       .tag_rd(tag_rd),
       .tag_perr(tag_perr),
       .data_re(data_re),
+      .data_way_re(data_way_re),
       .data_set(data_set),
       .data_way(data_way),
       .data_rd(data_rd),
@@ -293,6 +295,7 @@ module wh_uop_cache
       .line_written(line_written),
       .line_set(line_written_set),
       .data_re(data_re),
+      .data_way_re(data_way_re),
       .data_set(data_set),
       .data_way(data_way),
       .tperr_clr_valid(clr_ways_valid[0]),

@@ -19,7 +19,8 @@ module wh_uop_cache_array #(
     output logic [WAYS-1:0] tag_perr,
 
     // Data read of one way, word one cycle later
-    input logic data_re,
+    input logic data_re,  // the hit way's data is taken
+    input logic [WAYS-1:0] data_way_re,
     input logic [WAYS-1:0][SET_W-1:0] data_set,  // read address of each way
     input logic [WAY_W-1:0] data_way,
     output logic [DATA_W-1:0] data_rd,
@@ -250,7 +251,7 @@ module wh_uop_cache_array #(
         .WIDTH(DATA_W)
     ) u_data (
         .clk(clk),
-        .re(data_re && (data_way == WAY_W'(w))),
+        .re(data_way_re[w]),
         .raddr(data_set[w]),
         .rdata(data_word[w]),
         .we(we_way),

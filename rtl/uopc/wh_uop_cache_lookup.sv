@@ -55,6 +55,7 @@ module wh_uop_cache_lookup
 
     // Data read of the hit way
     output logic data_re,
+    output logic [WAYS-1:0] data_way_re,  // ways whose data RAMs read
     output logic [WAYS-1:0][SET_W-1:0] data_set,  // one copy per way
     output logic [WAY_W-1:0] data_way,
 
@@ -290,6 +291,17 @@ module wh_uop_cache_lookup
     end
   end
 
+  // A way's data RAMs read when the way is valid and its tag's offset bits,
+  // which lie in the page offset, match the lookup. That needs no
+  // translation, so the read enables of the macros stay off the ITLB path,
+  // and the hit way is always among the ways read.
+  always_comb begin
+    for (int w = 0; w < WAYS; w++) begin
+      data_way_re[w] = u1_valid_q && u1_vsnap_q[w] &&
+          tag_rd[w][LINE_OFF_W-2:0] == u1_va_q[LINE_OFF_W-1:1];
+    end
+  end
+
   assign data_re = u1_valid_q && u1_hit;
   assign data_set = u1_data_set_q;
   assign data_way = u1_way;
@@ -445,6 +457,8 @@ module wh_uop_cache_lookup
   assert property (@(posedge clk) disable iff (!rst_n) mode == MODE_UC |-> !ic_fetch_valid);
   a_one_way_hit :
   assert property (@(posedge clk) disable iff (!rst_n) u1_valid_q |-> $onehot0(u1_match));
+  a_hit_way_read :
+  assert property (@(posedge clk) disable iff (!rst_n) data_re |-> data_way_re[u1_way]);
   a_hold_in_block :
   assert property (@(posedge clk) disable iff (!rst_n) hold |-> hold_off < {1'b0, u1_block_q.len});
   a_hold_done_ends_hold :
