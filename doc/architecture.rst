@@ -637,14 +637,32 @@ by a block that the I-cache path takes, kept for 16 blocks. The probe after a
 redirect is such a lookup, so a target that is only ever reached by redirects
 is built too. A line starts at the first micro-op
 of a block or right after a full line, so it begins where a lookup will ask
-for it. It ends at the block end, when full, and before a page-crossing
-instruction. A block with a fault micro-op is not built from that micro-op on. A flush
-closes the line being built without installing it, unless it is a partial
-flush that keeps the line's block. A predecode redirect is such a flush, and
-the block it cuts is built as usual.
+for it. It ends at the block end, when full, after any transfer other than a
+conditional branch, and before a page-crossing instruction. No path from the
+line's start runs past a jump, call, return or indirect jump, so the tail of a
+block predicted through one would only take a way. A block with a fault
+micro-op is not built from that micro-op on.
+
+A flush of any kind, the backend's included, keeps the micro-ops of blocks
+older than the first block it drops, in both build stages and in the line
+being built. They were written to the queue and are the code at their
+addresses. The line then closes at the end it really has: with the first
+micro-op of another block, when the micro-op path writes the queue, or two
+cycles after a backend flush, a refetch or a watchdog restart, once the
+micro-ops still in flight have been assembled. Without this, a block whose
+first visit ended in a mispredicted branch or a predecode redirect was never
+built, and the next redirect to its start missed the 6-cycle figure. FENCE.I
+and clearing UC_EN drop everything in flight, because the code may have
+changed.
+
 A line whose tag matches a valid way (compared on an 8-bit fold held in flops)
 is not installed again. Up to two lines close in a cycle and install one per
-cycle.
+cycle. A new line takes the first invalid way, else the first way not marked
+as used, else a rotating one. A tag hit and an install mark their way, and a
+mark that would fill the set clears the set's other marks. Lines keyed at many
+block starts in one 64-byte region share a set, and a round-robin victim
+evicted a target reached only by redirects while lines built once on a path
+not taken again stayed.
 
 Path switching
 ^^^^^^^^^^^^^^
@@ -653,7 +671,8 @@ Path switching
 Mode        Blocks go to                  Leaves when
 =========== ============================= =====================================
 I-cache     I-cache path; lookups count   UC_ENTER consecutive hits (0 acts as
-            hits                          1): micro-op mode
+            hits                          1), or the second block taken after
+                                          a page-end miss: micro-op mode
 probe       both paths                    the first block's lookup is written
                                           (a refetch into micro-op mode) or
                                           misses (I-cache)
@@ -661,6 +680,15 @@ micro-op    micro-op cache                a miss at the restart point, a parity
                                           error, a failed prediction check, an
                                           ITLB miss or fault, UC_EN cleared
 =========== ============================= =====================================
+
+A miss in micro-op mode at the last parcel of a page (offset 0xFFE) is taken
+as the page-crossing exclusion, not as cold code. The I-cache path takes the
+block of that lookup and the next block, which holds the instruction's second
+half, and micro-op mode returns with the block after, without UC_ENTER hits.
+Otherwise every pass through such code waits for the hit count, and by then
+the I-cache path has taken the blocks that the hits were for. If the miss was
+cold code after all, the first lookup in micro-op mode misses and leaves
+again, so the rule costs at most one refetch.
 
 Every backend redirect enters the probe mode, so the first block after it is
 delivered from the micro-op cache in cycle 5 when it hits. The refetch that
@@ -713,14 +741,16 @@ Synthesis
 
 The unit is split by function. ``wh_uop_cache`` keeps the mode and the
 restart point, ``wh_uop_cache_lookup`` takes blocks and compares tags (U0 and
-U1), ``wh_uop_cache_check`` reads and checks the line (U2),
+U1), ``wh_uop_cache_check`` reads and checks the line (U2) and hands its
+result on as one packed record (``uc_u2_t`` in ``wh_uop_cache_pkg``),
 ``wh_uop_cache_deliver`` writes the queue and the predecode summary (U3),
 ``wh_uop_cache_build`` assembles lines and ``wh_uop_cache_array`` holds the
 arrays, the valid bits and the victim choice.
 
-In the synthesis estimate the unit meets 2,500 ps with 35 ps to spare in the
-large build and 20 ps in the small one, where the large build missed by
-995 ps before. ``fetch_block``,
+In the synthesis estimate the unit meets 2,500 ps with 24 ps to spare in the
+large build and SMALL_SPARE in the small one (``make synth-unit
+UNIT=wh_uop_cache``, with ``SYNTH_BUILD=small`` for the small build).
+``fetch_block``,
 ``ovr_block`` and ``ic_uop`` arrive 40% into the cycle, so we keep tables and
 wide adders off the paths behind them:
 
@@ -740,6 +770,18 @@ wide adders off the paths behind them:
 * Address sums use a parallel-prefix adder, because synthesis builds a ripple
   chain from the plus operator. The target and next address of every slot
   are formed in U2, so the queue write is a multiplexer.
+* Each way's data RAMs (27 macros a way in the large build) take their read
+  and write addresses from registers of their own. A read address copy loads
+  only when its way is valid in the lookup's snapshot, and a write address
+  copy only when its way is chosen, so synthesis does not merge them. One
+  shared U1 address register drove every macro's address pins and the
+  valid-bit clear decode through one unbuffered net, which timing analysis
+  before repair showed at -7,941 ps. Every set compares the clear and install
+  addresses itself, so no decoded word fans out to all sets.
+* A way's data RAMs read when the way is valid and the offset bits of its tag,
+  which lie in the page offset, match the lookup. The hit way is always among
+  them, and the read enables of the macros do not wait for the ITLB, whose
+  result arrives late in U1.
 
 The lookup latency is unchanged: U0 lookup, U1 tag compare, U2 data and
 parity, U3 queue write. The tightest paths left run from ``ic_uop`` to

@@ -263,3 +263,23 @@ got wrong, in the same form as above.
      - The hold ends when an override ends the held block at or before the held offset, through the hold register only, so the fetch-port paths do not change.
      - uopc/uopc_override_held_large, uopc/uopc_override_held_small, uopc/uopc_all_large; loops_large, correlate_large
 
+   * - UOPC-2
+     - A target is first reached by a redirect, and its block ends in a mispredicted branch or return, or in a predecode redirect. The flush dropped the micro-ops of that block still in the two build stages and the line being built, so the block was never built and every later redirect to it took 9 cycles from the I-cache path (1 of 18 hot redirects in the control-flow program, 2 of 96 in the call program).
+     - M
+     - Every flush, the backend's included, keeps the build's micro-ops of blocks older than the first block it drops. The line closes at the end it really has, when another block's micro-op arrives, when the micro-op path writes the queue, or two cycles after a backend flush or a rewind. FENCE.I and UC_EN cleared still drop everything.
+     - cfi_redirect_latency_uc_large, calls_redirect_latency_uc_large (every hot redirect within 6 cycles); loops_uc_parity_large, calls_uc_parity_small (parity errors still read and logged); uopc/uopc_fence_build_large, uopc/uopc_fence_build_small
+   * - UOPC-3
+     - Lines are keyed by block start, so the call program's small functions in one 64-byte region fill one set. Blocks predicted through a return before the BTB knew it built two lines of code past the return each, and the round-robin victim then evicted a target reached only by redirects, which took 9 cycles again.
+     - M
+     - A line ends after any transfer other than a conditional branch, since no path from its start runs past one. The victim is the first invalid way, else the first way without a use mark (set by a tag hit or an install), else the rotating one.
+     - calls_redirect_latency_uc_large; kernel8_at0_uc_large to kernel8_at62_uc_large, uc_evict_share_large, uc_evict_share_small
+   * - UOPC-4
+     - A loop runs through an instruction that crosses a page. Micro-op mode misses there every pass, and the I-cache path has taken the rest of the pass's blocks before UC_ENTER hits bring delivery back, so 5.4% of the micro-ops came from the micro-op cache (the test asks 20%).
+     - M
+     - A miss in micro-op mode at the last parcel of a page is taken as the page-crossing exclusion. The I-cache path takes that block and the next, and micro-op mode returns with the block after without counting hits.
+     - uc_switch_share_large, uc_switch_share_small, uc_switch_sv39_large, uc_switch_sv39_small; uopc/uopc_page_cross_large, uopc/uopc_page_cross_small
+   * - UOPC-5
+     - Timing analysis before repair showed -7,941 ps from the U1 address register to the valid bits and to itlb_req_valid. The register drove the read address of all 216 data macros and the valid-bit write decode through one unbuffered net.
+     - m
+     - Each way's data RAMs take their read and write addresses from registers of their own, loaded only for that way. Every set compares the clear and install addresses itself, with no shared decoded word. A way's data RAMs read when its tag's offset bits match the lookup, so their read enables no longer wait for the translation.
+     - make synth-unit UNIT=wh_uop_cache, both builds; every micro-op cache test

@@ -493,7 +493,9 @@ CTRL            7       1           IRQ_EN, error interrupt
 CTRL            8       1           RAS_EN, return stack
 WD_LIMIT        15:0    1024        LIMIT
 UC_ENTER        3:0     4           HITS, consecutive lookup hits on the I-cache
-                                    path before micro-op mode; 0 acts as 1
+                                    path before micro-op mode; 0 acts as 1.
+                                    Not counted on the return after a miss
+                                    at the last parcel of a page
 PF_CAP          7:0     PF_CAP_MAX  CAP
 THR_WINDOW      15:0    256         WINDOW, throttle window
 THR_LEVEL       15:0    64          LO, low throttle threshold
