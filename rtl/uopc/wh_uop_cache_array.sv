@@ -155,7 +155,6 @@ module wh_uop_cache_array #(
   always_comb begin
     for (int s = 0; s < SETS; s++) begin
       logic [WAYS-1:0] clear;
-      logic [WAYS-1:0] mark;
       logic ins_here;
       ins_here = ins_valid_q && ins_set_q == SET_W'(s);
       clear = {WAYS{clr_all}};
@@ -171,17 +170,20 @@ module wh_uop_cache_array #(
       end
       valid_n[s] = (valid_q[s] | (ins_here ? ins_way_hot : '0)) & ~clear;
 
-      // A mark that would fill the set resets the others.
-      mark = '0;
+      // A mark that would fill the set resets the others. The hit is marked
+      // before the install.
+      used_n[s] = used_q[s];
       if (touch_valid && chk_set == SET_W'(s)) begin
-        mark = touch_way_hot;
+        used_n[s] = used_n[s] | touch_way_hot;
+        if (used_n[s] == '1) begin
+          used_n[s] = touch_way_hot;
+        end
       end
       if (ins_here) begin
-        mark = mark | ins_way_hot;
-      end
-      used_n[s] = used_q[s] | mark;
-      if (used_n[s] == '1) begin
-        used_n[s] = mark;
+        used_n[s] = used_n[s] | ins_way_hot;
+        if (used_n[s] == '1) begin
+          used_n[s] = ins_way_hot;
+        end
       end
     end
   end
