@@ -119,9 +119,9 @@ another target. Accuracy is measured after the first quarter of the program.
 | Figure | Target | Measured | Make target, test |
 |---|---|---|---|
 | Redirect to first micro-op, I-cache hit | at most 10 cycles | 9 cycles (every hit sample) | `make test`, cfi_redirect_latency_large |
-| Redirect to first micro-op, micro-op cache hit | at most 6 cycles | 94 of 96 hot redirects within 6 (call program) and 17 of 18 (control-flow program), the others at 9 | `make test`, calls_redirect_latency_uc_large, cfi_redirect_latency_uc_large (both known) |
-| Loop with a taken branch every 8 instructions, large | at least 5.0 micro-ops per cycle from the micro-op cache | 7.24 from the micro-op cache at offset 0 of a line (kernel8_at0_uc_large, six placements asserted); 6.20 over the whole run with the switch from the I-cache path | `make test`, kernel8_at*_uc_large, kernel8_rate_large |
-| Same loop, small build | none | 2.81 | `make test`, kernel8_rate_small |
+| Redirect to first micro-op, micro-op cache hit | at most 6 cycles | 5 cycles for every hot redirect (46 of 46 in the call program, 18 of 18 in the control-flow program) | `make test`, calls_redirect_latency_uc_large, cfi_redirect_latency_uc_large |
+| Loop with a taken branch every 8 instructions, large | at least 5.0 micro-ops per cycle from the micro-op cache | 7.21 from the micro-op cache at offset 0 of a line (kernel8_at0_uc_large, six placements asserted); 6.20 over the whole run with the switch from the I-cache path | `make test`, kernel8_at*_uc_large, kernel8_rate_large |
+| Same loop, small build | none | 1.02 | `make test`, kernel8_rate_small |
 | Straight-line code, large | none | 5.31 | `make test`, straight_large |
 | Returns predicted, recursion to depth 400, large | at least 99% | 99.42% | `make test`, recurse_returns_large |
 | Returns predicted, recursion through five call sites chosen by data, to depth 400, large | at least 99% | 99.00% | `make test`, recurse_sites_large |
@@ -131,7 +131,7 @@ another target. Accuracy is measured after the first quarter of the program.
 | Mispredicted dispatch jumps, bytecode interpreter | at most 10% | 6.0% large, 1.1% small (94.8% and 95.0% with ITTAGE off) | `make test`, interp_large, interp_small |
 | Demand misses removed by the call-graph prefetcher, 2,000 functions over four I-caches | at least 60% | 0.1% large (6,547 with it, 6,555 without), 1.7% small (18,307 and 18,626) | `make test`, callgraph256_miss_reduction_large (known) |
 | Call-graph prefetches used | at least 50% | 67% large (178 of 267); 30% small (40 of 132) | `make test`, callgraph256_cgp_on_large, callgraph128_cgp_on_small (known) |
-| Clock, unit synthesis estimate with wires | 2,500 ps | wh_cgp +257.8 ps, wh_ftq +2 ps, wh_uop_cache +35 ps; wh_bpu -81.0 ps, wh_ras -403.5 ps | `make synth-unit UNIT=...` |
+| Clock, unit synthesis estimate with wires | 2,500 ps | wh_cgp +257.8 ps, wh_ftq +2 ps, wh_uop_cache +36 ps (+35 ps small); wh_bpu -81.0 ps, wh_ras -403.5 ps | `make synth-unit UNIT=...` |
 | Clock, whole large design, synthesis estimate with wires | 2,500 ps | missed by 36.8 ps (BPU P2 register to the FTQ's fetch pointer); 532,400 cells, 164,502 µm² | `make synth` |
 | Line and branch coverage of the RTL, both builds | 90% each | 99.6% of 5,397 lines, 99.1% of 1,636 branches, 29 of 29 cover points | `make coverage` |
 
@@ -172,28 +172,22 @@ its pin.
 Failing tests stay in `dv/tests/list` with a `known` line and their reason,
 and `make ci` reports them without failing.
 
-- A redirect on a micro-op cache hit must reach the queue within 6 cycles,
-  but one of 18 hot redirects in the control-flow program and two of 96 in
-  the call program take 9 cycles from the I-cache path
-  (cfi_redirect_latency_uc_large, calls_redirect_latency_uc_large). The
-  first visit of such a target ended in a mispredicted branch or in a
-  predecode redirect, and the flush dropped the micro-op cache line of that
-  block before it closed. Keeping the line of a block older than a partial
-  flush brought the call program to 96 of 96 before the unit was pipelined
-  for the clock; the same rule on the pipelined line build did not, so it is
-  not in the design. Two attempts were made at this figure.
-- The micro-op cache meets 2,500 ps in its synthesis estimate by only 35 ps
-  (20 ps in the small build), and its timing analysis before repair shows
-  -7,941 ps from the U1 address register to the array's valid bits and to
-  `itlb_req_valid`, which we take to be unbuffered fan-out of the valid-bit
-  write decode. It has not been laid out. Building a line now takes three
-  more cycles after the decoder than before the unit was pipelined for the
-  clock.
-- On a path switch inside a block that crosses a page (uc_switch_share_large),
-  only 5.4% of the micro-ops come from the micro-op cache, below the 20% the
-  test asks. Every iteration leaves micro-op mode at the page-crossing
-  instruction, and the I-cache path has taken the rest of the iteration's
-  blocks before the first hit brings delivery back.
+- The micro-op cache meets 2,500 ps in its synthesis estimate by only 36 ps
+  (35 ps in the small build), on paths from `ic_uop` and `flush` to
+  `refetch_valid` and the queue write that the interface makes combinational.
+  Its timing analysis before repair now passes (+107.6 ps large, +176.3 ps
+  small, against -7,941 ps before). It has not been laid out. Building a line
+  takes three more cycles after the decoder than before the unit was
+  pipelined for the clock.
+- The micro-op cache delivers only a few hundred micro-ops of the small
+  build's loop kernel (kernel8_rate_small, 1.02 micro-ops per cycle overall,
+  1.04 before the changes to the line build and the victim choice). The
+  small build has no rate target, and we have not looked into why its lines
+  rarely hit there.
+- The line build keeps micro-ops that the aligner or decoder still held when
+  their I-cache line was dropped. They reach the build after the four cycles
+  in which a drop stops installs, so such a line can be installed. The code at
+  that address is unchanged unless a FENCE.I follows, which clears everything.
 - After a backend redirect the BPU rebuilds its path history with address
   bits of zero, because the redirect carries no instruction address and
   recovery leaves `inst_pc` at zero. Filling it from the FTQ's block start
