@@ -747,10 +747,12 @@ result on as one packed record (``uc_u2_t`` in ``wh_uop_cache_pkg``),
 ``wh_uop_cache_build`` assembles lines and ``wh_uop_cache_array`` holds the
 arrays, the valid bits and the victim choice.
 
-In the synthesis estimate the unit meets 2,500 ps with 36 ps to spare in the
+In the synthesis estimate the unit meets 2,500 ps with 8 ps to spare in the
 large build and 35 ps in the small one, and timing analysis before repair
 passes with +107.6 ps and +176.3 ps (``make synth-unit UNIT=wh_uop_cache``,
-with ``SYNTH_BUILD=small`` for the small build).
+with ``SYNTH_BUILD=small`` for the small build). The small figures and the
+analysis before repair are from the RTL before the last change to the order
+of the use marks.
 ``fetch_block``,
 ``ovr_block`` and ``ic_uop`` arrive 40% into the cycle, so we keep tables and
 wide adders off the paths behind them:

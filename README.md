@@ -131,7 +131,7 @@ another target. Accuracy is measured after the first quarter of the program.
 | Mispredicted dispatch jumps, bytecode interpreter | at most 10% | 6.0% large, 1.1% small (94.8% and 95.0% with ITTAGE off) | `make test`, interp_large, interp_small |
 | Demand misses removed by the call-graph prefetcher, 2,000 functions over four I-caches | at least 60% | 0.1% large (6,547 with it, 6,555 without), 1.7% small (18,307 and 18,626) | `make test`, callgraph256_miss_reduction_large (known) |
 | Call-graph prefetches used | at least 50% | 67% large (178 of 267); 30% small (40 of 132) | `make test`, callgraph256_cgp_on_large, callgraph128_cgp_on_small (known) |
-| Clock, unit synthesis estimate with wires | 2,500 ps | wh_cgp +257.8 ps, wh_ftq +2 ps, wh_uop_cache +36 ps (+35 ps small); wh_bpu -81.0 ps, wh_ras -403.5 ps | `make synth-unit UNIT=...` |
+| Clock, unit synthesis estimate with wires | 2,500 ps | wh_cgp +257.8 ps, wh_ftq +2 ps, wh_uop_cache +8 ps (+35 ps small); wh_bpu -81.0 ps, wh_ras -403.5 ps | `make synth-unit UNIT=...` |
 | Clock, whole large design, synthesis estimate with wires | 2,500 ps | missed by 36.8 ps (BPU P2 register to the FTQ's fetch pointer); 532,400 cells, 164,502 µm² | `make synth` |
 | Line and branch coverage of the RTL, both builds | 90% each | 99.6% of 5,397 lines, 99.1% of 1,636 branches, 29 of 29 cover points | `make coverage` |
 
@@ -172,11 +172,14 @@ its pin.
 Failing tests stay in `dv/tests/list` with a `known` line and their reason,
 and `make ci` reports them without failing.
 
-- The micro-op cache meets 2,500 ps in its synthesis estimate by only 36 ps
+- The micro-op cache meets 2,500 ps in its synthesis estimate by only 8 ps
   (35 ps in the small build), on paths from `ic_uop` and `flush` to
   `refetch_valid` and the queue write that the interface makes combinational.
-  Its timing analysis before repair now passes (+107.6 ps large, +176.3 ps
-  small, against -7,941 ps before). It has not been laid out. Building a line
+  The large figure was 36 ps on the RTL one change earlier (the order of the
+  use marks of a hit and an install in one set), and the small build was not
+  synthesized again after that change. Its timing analysis before repair now
+  passes (+107.6 ps large and +176.3 ps small on that earlier RTL, against
+  -7,941 ps before). It has not been laid out. Building a line
   takes three more cycles after the decoder than before the unit was
   pipelined for the clock.
 - The micro-op cache delivers only a few hundred micro-ops of the small
