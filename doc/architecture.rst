@@ -749,10 +749,9 @@ arrays, the valid bits and the victim choice.
 
 In the synthesis estimate the unit meets 2,500 ps with 8 ps to spare in the
 large build and 35 ps in the small one, and timing analysis before repair
-passes with +107.6 ps and +176.3 ps (``make synth-unit UNIT=wh_uop_cache``,
-with ``SYNTH_BUILD=small`` for the small build). The small figures and the
-analysis before repair are from the RTL before the last change to the order
-of the use marks.
+passes with +136.9 ps and +176.3 ps (``make synth-unit UNIT=wh_uop_cache``,
+with ``SYNTH_BUILD=small`` for the small build). The small figures are from
+the RTL before the last change to the order of the use marks.
 ``fetch_block``,
 ``ovr_block`` and ``ic_uop`` arrive 40% into the cycle, so we keep tables and
 wide adders off the paths behind them:

@@ -178,7 +178,7 @@ and `make ci` reports them without failing.
   The large figure was 36 ps on the RTL one change earlier (the order of the
   use marks of a hit and an install in one set), and the small build was not
   synthesized again after that change. Its timing analysis before repair now
-  passes (+107.6 ps large and +176.3 ps small on that earlier RTL, against
+  passes (+136.9 ps large, and +176.3 ps small on that earlier RTL, against
   -7,941 ps before). It has not been laid out. Building a line
   takes three more cycles after the decoder than before the unit was
   pipelined for the clock.
