@@ -568,11 +568,10 @@ least 99% of the returns after the warm-up must be predicted.
        through many calls), random refetches and interrupts, Sv39, and a
        random initial state, matched one for one with the reference
 
-Planned cases for units not built yet
--------------------------------------
+Cases from the reviews of the plan
+----------------------------------
 
-These come from the reviews of the plan. Each becomes a directed test when
-its unit lands. The redirect to a micro-op cache hit is now
+These come from the reviews of the plan and are now directed tests. The redirect to a micro-op cache hit is now
 ``cfi_redirect_latency_uc_large`` and ``calls_redirect_latency_uc_large``, and
 the 2,000-function program is ``callgraph256_miss_reduction_large`` and
 ``callgraph128_miss_reduction_small``. The BTB entry from another address
