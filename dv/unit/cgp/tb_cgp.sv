@@ -1513,6 +1513,17 @@ module tb_cgp;
     flush = '0;
     predict(leaf_site(2), 64'h0080_0200);
     compare("head predicted after an override and a predecode redirect");
+
+    // The head predicted while the walk's requests wait at the port
+    flush_all();
+    cycles(2);
+    seen.delete();
+    p_ready = 0;
+    predict(site_of[0], callee_of[0]);
+    cycles(10);
+    predict(leaf_site(0), 64'h0080_0000);
+    p_ready = 100;
+    compare("head predicted while a request waits");
   endtask
 
   // A call site whose callee calls itself from the same site: the walk
@@ -1777,7 +1788,11 @@ module tb_cgp;
   cover property (@(posedge clk) disable iff (!rst_n) cgp_valid && fence_i);
   cover property (@(posedge clk) disable iff (!rst_n) cgp_valid && flush.valid && flush.all);
   cover property (@(posedge clk) disable iff (!rst_n) cgp_valid && flush.valid && !flush.all);
-  cover property (@(posedge clk) disable iff (!rst_n) cgp_valid && !enable);
+  // A disable withdraws the request in its own cycle, so the cover looks at
+  // the cycle after an offered request.
+  logic offered_q;
+  always_ff @(posedge clk) offered_q <= rst_n && cgp_valid && !cgp_ready;
+  cover property (@(posedge clk) disable iff (!rst_n) offered_q && !enable);
   cover property (@(posedge clk) disable iff (!rst_n) cgp_valid && call_pred_valid);
 
 endmodule
