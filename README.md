@@ -56,8 +56,10 @@ over 128, 512). Both target 400 MHz in ASAP7. The interface is specified in
 - 64 KB 8-way I-cache, VIPT, one access per block across a line boundary, tag
   and data parity, probe tags, tree PLRU, 16 MSHRs with way reservation,
   merging, stale fills after FENCE.I, and AXI4 fills in two 256-bit beats.
-- Call-graph prefetcher: 2,048 call sites with callee and return-site
-  footprints, lookahead on predicted calls, return-directed prefetch, and an
+- Call-graph prefetcher: 2,048 call sites, each with its callee and
+  return-site footprints and child and sibling links, a walker that runs
+  ahead of the BPU over the learned call tree with a lookahead stack and a
+  trail checked against the predicted calls, useful-bit replacement, and an
   accuracy throttle that never closes below one MSHR.
 - Micro-op cache of 4,096 micro-ops (8-way, 8 per line, physically tagged,
   parity on every line), built from the decoder's output, looked up at the
@@ -101,9 +103,9 @@ The test command is `make ci`. It runs:
 
 and ends with the wall and processor time of each stage and one line, `N
 passed, N failed`. `.ci/run` installs the Debian packages the tests use and calls it.
-`make model` checks the fill-path models and `make synth` (or `make
-synth-unit UNIT=wh_ftq`) synthesizes and times the design; both run outside
-CI.
+`make model` checks the fill-path models (no error found, 886,440 and
+413,343 states, in the last run) and `make synth` (or `make synth-unit
+UNIT=wh_ftq`) synthesizes and times the design; both run outside CI.
 
 Each bench is built once for Verilator, with coverage, and those runs serve
 both the test and the coverage stage. The stages run side by side and share
@@ -128,8 +130,8 @@ another target. Accuracy is measured after the first quarter of the program.
 
 | Figure | Target | Measured | Make target, test |
 |---|---|---|---|
-| Redirect to first micro-op, I-cache hit | at most 10 cycles | 9 cycles (every hit sample) | `make test`, cfi_redirect_latency_large |
-| Redirect to first micro-op, micro-op cache hit | at most 6 cycles | 5 cycles for every hot redirect (46 of 46 in the call program, 18 of 18 in the control-flow program) | `make test`, calls_redirect_latency_uc_large, cfi_redirect_latency_uc_large |
+| Redirect to first micro-op, I-cache hit | at most 10 cycles | every one of 24,580 classified I-cache hits over the 165 front-end runs within 10 cycles (worst 10) | `make test`, the port checker in every front-end test |
+| Redirect to first micro-op, micro-op cache hit | at most 6 cycles | 5 cycles for every hot redirect of the control-flow program (18 of 18); over all front-end runs, 56 of 165 see a classified hit at 9 or 10 cycles (each run stops at its first) | `make test`, cfi_redirect_latency_uc_large and the port checker in every front-end test (known) |
 | Loop with a taken branch every 8 instructions, large | at least 5.0 micro-ops per cycle from the micro-op cache | 7.21 from the micro-op cache at offset 0 of a line (kernel8_at0_uc_large, six placements asserted); 6.20 over the whole run with the switch from the I-cache path | `make test`, kernel8_at*_uc_large, kernel8_rate_large |
 | Same loop, small build | none | 1.02 | `make test`, kernel8_rate_small |
 | Straight-line code, large | none | 5.31 | `make test`, straight_large |
@@ -139,12 +141,14 @@ another target. Accuracy is measured after the first quarter of the program.
 | Mispredicted branches, branches correlated with earlier ones | at most 5% | 0.44% large, 0.35% small (23.9% and 22.4% with TAGE off) | `make test`, correlate_large, correlate_small |
 | Mispredicted branches, loops with trip counts up to 32 | at most 5% | 3.61% large, 1.18% small (10.9% and 10.4% with TAGE off) | `make test`, trips_large, trips_small |
 | Mispredicted dispatch jumps, bytecode interpreter | at most 10% | 0.33% large, 0.0% small (94.7% and 95.0% with ITTAGE off) | `make test`, interp_large, interp_small |
-| Demand misses removed by the call-graph prefetcher, 2,000 functions over four I-caches | at least 60% | 0.1% large (6,547 with it, 6,555 without), 1.7% small (18,307 and 18,626) | `make test`, callgraph256_miss_reduction_large (known) |
-| Call-graph prefetches used | at least 50% | 64% large (156 of 245); 30% small (40 of 132) | `make test`, callgraph256_cgp_on_large, callgraph128_cgp_on_small (known) |
+| Demand misses removed by the call-graph prefetcher, 2,000 functions over four I-caches | at least 60% | 3.2% large (6,310 with it, 6,520 without); 1.4% small (18,395 and 18,649) | `make test`, callgraph256_miss_reduction_large, callgraph128_miss_reduction_small (known) |
+| Same, small build, 500 functions over four of its I-caches | at least 60% | 26.4% (3,801 with it, 5,164 without) | `make test`, callgraph_s500_miss_reduction_small (known) |
+| Call-graph prefetches used | at least 50% | 85% large (6,183 of 7,314); 55% small; 96% on the 500-function program | `make test`, callgraph256_cgp_on_large, callgraph128_cgp_on_small, callgraph_s500_cgp_on_small |
 | Clock, unit synthesis estimate with wires | 2,500 ps | wh_cgp +21 ps, wh_ftq +12 ps, wh_uop_cache +8 ps (+35 ps small), wh_bpu +37 ps (+35 ps small build); wh_ras -15.9 ps large and +9.9 ps small | `make synth-unit UNIT=...` |
 | Clock, whole large design, synthesis estimate with wires | 2,500 ps | met with 0 ps to spare (+0.35 ps, `redirect_valid` to the I-cache's F1 block register); 767,764 cells, 248,682 µm² | `make synth` |
 | Clock, whole small design, synthesis estimate with wires | 2,500 ps | met with 11 ps to spare (+11.1 ps, BTB RAM to the micro-op cache's U1 block register); 468,050 cells, 110,753 µm² | `make synth SYNTH_BUILD=small` |
-| Line and branch coverage of the RTL, both builds | 90% each | 99.6% of 5,397 lines, 99.1% of 1,636 branches, 29 of 29 cover points | `make coverage` |
+| Line and branch coverage of the RTL, both builds | 90% each | 99.5% of 5,675 lines, 99.0% of 1,746 branches; 33 of 35 cover points in that run, the two missing ones in the prefetcher bench since mended | `make coverage` |
+| `.ci/run` on 8 cores | about 30 minutes | 36 minutes (2,179 s wall, 15,834 s of processor time) | `.ci/run` |
 
 Units laid out one by one (one configuration and one constraint file; the
 steps of `make pnr`, that is `synth-unit`, `pnr-unit` and the release check,
@@ -153,9 +157,10 @@ router DRC violation, the routed netlist proved equal to the RTL, slack after
 routing at the slow (WC) and fast (BC) corners. Unit ports are timed against a
 virtual clock with 200 ps of source latency, and the last column gives the
 earliest and latest clock arrival of the unit's own routed tree at the slow
-corner. The layouts are of the RTL before the new predictors and the I-cache
-changes were merged, so wh_bpu and wh_icache must be laid out again after the
-merge.
+corner. The rows of wh_aligner, wh_decoder, wh_itlb and wh_uop_queue are of
+the final RTL. The rows of wh_ftq, wh_bpu, wh_recovery, wh_regs and wh_icache
+are of earlier RTL, and wh_ras, wh_cgp and wh_uop_cache have not been laid
+out (see Known issues).
 
 | Unit | Routed cells | Setup, WC | Hold, BC | Result | Clock tree, WC |
 |---|---|---|---|---|---|
@@ -205,119 +210,145 @@ and on its synthesized netlist, and passed on both.
 ## Known issues
 
 Failing tests stay in `dv/tests/list` with a `known` line and their reason,
-and `make ci` reports them without failing.
+and `make ci` reports them without failing. Every known failing test fails on
+a latency or a figure, none on a wrong micro-op or a hang.
 
-- The micro-op cache meets 2,500 ps in its synthesis estimate by only 8 ps
-  (35 ps in the small build), on paths from `ic_uop` and `flush` to
-  `refetch_valid` and the queue write that the interface makes combinational.
-  The large figure was 36 ps on the RTL one change earlier (the order of the
-  use marks of a hit and an install in one set), and the small build was not
-  synthesized again after that change. Its timing analysis before repair now
-  passes (+136.9 ps large, and +176.3 ps small on that earlier RTL, against
-  -7,941 ps before). It has not been laid out. Building a line
-  takes three more cycles after the decoder than before the unit was
-  pipelined for the clock.
-- The micro-op cache delivers only a few hundred micro-ops of the small
-  build's loop kernel (kernel8_rate_small, 1.02 micro-ops per cycle overall,
-  1.04 before the changes to the line build and the victim choice). The
-  small build has no rate target, and we have not looked into why its lines
-  rarely hit there.
-- The line build keeps micro-ops that the aligner or decoder still held when
-  their I-cache line was dropped. They reach the build after the four cycles
-  in which a drop stops installs, so such a line can be installed. The code at
-  that address is unchanged unless a FENCE.I follows, which clears everything.
-- The call-graph prefetcher removes almost no demand misses on the
-  2,000-function program (6,547 with it, 6,555 without in the large build;
-  18,307 and 18,626 in the small one), against the 60% target, after two
-  attempts. FTQ
-  run-ahead already requests most lines the prefetcher finds, so few of its
-  requests pass the probe tags and the filter, and the I-cache takes a
-  call-graph request only when run-ahead has none to send. Most of the
-  remaining misses are fetches that reach a line while its run-ahead fill is
-  still in flight. In the small build only 30% of its prefetches are used
-  (40 of 132), against 50%. A second attempt that follows links from each
-  call site to the next one retired, up to four deep, removed 1.2% of the
-  misses and is not in the design. A way for call-graph requests to pass
-  run-ahead at the I-cache, or MSHRs of their own, is the likely next step.
-- Synthesis of the units misses 2,500 ps in wh_ras by 15.9 ps in the large build, while the
-  small build meets it with 9.9 ps to spare (`make synth-unit UNIT=wh_ras`,
-  setup at the slow corner; the layout estimate of the same runs misses by
-  50 ps large and 6 ps small). The override now takes effect a cycle later,
-  each slot keeps a copy of the entry below, and the restored checkpoint has
-  a view of its own, which took the unit from -403.5 ps. What is left runs
-  from a restored checkpoint's depth through the compare with the 32 held
-  shadow entries to `ras_ckpt`, with port budgets of 40% of the period at
-  both ends. Earlier versions of this RTL measured between -35.3 and -3.7 ps.
-  The large build also shows a hold miss of 2.7 ps in synthesis, from a held
-  shadow word to the shadow RAM macro's write data. The unit was not laid
-  out, so no hold repair has run on it.
+Targets missed:
+
+- The call-graph prefetcher removes 3.2% of the demand misses of the
+  2,000-function program in the large build (6,310 with it, 6,520 without),
+  against the 60% target, after two attempts at the call-tree walker
+  (callgraph256_miss_reduction_large). The small build removes 1.4% on the
+  same program (18,395 and 18,649), whose call sites are four times its
+  table, and 26.4% on the 500-function program sized to its table (3,801 and
+  5,164, callgraph_s500_miss_reduction_small). Its prefetches are accurate
+  (85%, 55% and 96% used), but too few. The bench's breakdown of the large
+  run's 13,487 demand misses with the prefetcher on: 77.1% to lines it never
+  requested, 10.2% still in flight when fetch came, 6.7% dropped by the probe
+  tags, 2.4% filled and evicted before use, 1.5% dropped at the MSHR match,
+  1.3% still queued in the prefetcher, 0.4% with no MSHR free, 0.2% waiting
+  at the I-cache port, 0.1% dropped by a flush, none by the filter, the ITLB
+  or the cap. The walker restarts at 8,109 of 13,964 predicted calls. About
+  5,000 of those walks ended because the start call's subtree and siblings
+  were done, and the walker holds no frame above the start call, so it
+  cannot climb to the caller's next call. About 2,700 restarts came with the
+  trail empty while the walker was behind the BPU, and about 2,900 follow
+  backend redirects. Seeding the lookahead stack from the return stack's
+  frames is the likely next step. The first attempt (sibling links) is in the
+  design. The second (a link to the next call at any depth, with a return
+  count) gave 6,628 misses with 44% used and was taken back out.
+- wh_ras misses 2,500 ps by 15.9 ps in its large build's synthesis estimate
+  (the small build meets it by 9.9 ps), after the override was registered,
+  each slot given a copy of the entry below and the restored checkpoint a
+  view of its own, which took it from -403.5 ps. What is left runs from a
+  restored checkpoint's depth through the compare with the 32 held shadow
+  entries to `ras_ckpt`. Synthesis also shows a 2.7 ps hold miss from a held
+  shadow word to the shadow RAM's write data. The unit has not been laid out.
+- A redirect to a micro-op cache hit must reach the queue within 6 cycles.
+  The port checker classifies every redirect of every front-end test from the
+  ports and the bench's own records (interface specification, section
+  Redirect latency), and 56 of the 165 simulator runs of `make test` see a
+  classified hit that takes 9 or 10 cycles, so those runs are listed as known.
+  Targets first reached through a mispredicted branch or a predecode redirect
+  now keep their line and come back in 5 cycles (all 18 hot redirects of
+  cfi_redirect_latency_uc_large). The slow cases go to targets whose lines
+  were built long before in sets below their ways. We have not yet told apart
+  a line whose stored end disagrees with the block's present prediction,
+  which the specification lets miss, from a hit the design loses.
+  calls_redirect_latency_uc_large fails for want of a sample, because three
+  of its sets see more line starts than ways and the specification leaves the
+  victim choice open. Every classified I-cache hit meets its 10 cycles.
+- The small build's loop kernel runs at 1.02 micro-ops per cycle
+  (kernel8_rate_small, 1.04 before this release's micro-op cache changes),
+  and its micro-op cache delivers few of them. The small build has no rate
+  target, and the cause is not known. The README's earlier 2.81 was measured
+  before the micro-op cache was connected.
+
+Sign-off not yet run on the final RTL:
+
+- Layout (`make pnr` steps per unit): wh_aligner, wh_decoder, wh_itlb and
+  wh_uop_queue pass in both builds on the final RTL. wh_bpu, wh_ftq,
+  wh_recovery, wh_regs, wh_icache, wh_ras, wh_cgp and wh_uop_cache changed
+  after their last layout or were never laid out, and must be laid out again
+  in both builds. The last layout of wh_icache missed setup by 213.1 ps on
+  paths from the `parity_en` input, which now pass through a flop, and the
+  small build's I-cache floorplan settings are untried.
+- No gate-level run of the whole design was made. Per unit, the routed
+  netlists of wh_aligner, wh_decoder, wh_itlb, wh_uop_queue (both builds) and
+  wh_recovery leave reset from X with every control output known
+  (`make pnr-gate`). Their Verilator builds were left out, but for the large
+  aligner.
 - The whole design meets 2,500 ps in its synthesis estimate by 0 ps in the
-  large build (`redirect_valid` to the I-cache's F1 block register, +0.35 ps)
-  and by 11 ps in the small one, so any growth of those paths misses. The
-  timing analysis after synthesis (`sta`, the last step of `make synth`) was
-  stopped in both builds after 20 to 40 minutes on a loaded machine, so its
-  setup and hold figures for the whole design are not measured. The estimate
-  lists only the four worst register paths, so the aligner-to-decoder path
-  that once missed by 102.4 ps is not measured on its own. Before repair, the
-  fill beat's parity tree into the I-cache data macros shows -1,499 ps from
-  its unbuffered fan-out.
-- Some redirects in other programs take up to 10 cycles in the large build
-  and 11 in the small build to the first micro-op (correlate_small), where
-  the 10-cycle limit is asserted only by cfi_redirect_latency_large.
-- wh_icache misses setup by 213.1 ps after routing, on combinational paths
-  from the `parity_en` input to the `fpkt` and `ev_demand_miss` outputs, and
-  synthesis shows `ra_valid` to `ev_pf_dropped` at -160.9 ps. Both now pass
-  through a flop in the I-cache, but the unit was not laid out again, nor was
-  wh_bpu after the predictors were merged.
+  large build (`redirect_valid` to the I-cache's F1 block register) and by
+  11 ps in the small one (`make synth`), so any growth of those paths misses.
+  The timing analysis after synthesis was stopped in both builds after 20 to
+  40 minutes on a loaded machine, so its setup and hold figures are not
+  measured, and the estimate lists only the four worst register paths.
+- Thin margins in the unit synthesis estimates: wh_uop_cache meets 2,500 ps
+  by 8 ps (35 ps small, on the RTL one change earlier), wh_cgp by 21 ps with
+  a 6.0 ps hold miss before layout, wh_icache by 27 ps, wh_ftq by 12 ps.
+  Before repair, the I-cache shows -1,172 ps into its data macros (the fill
+  beat's parity tree fan-out) and -479 ps to `cgp_ev`.
 - Hold after routing is thin on the large decoder (+0.9 ps) and the aligner
-  (+1.7 ps large, +2.9 ps small), although repair aims 5 ps past zero. The
-  extracted wires of the final route take back 2.1 to 4.1 ps of it.
-- No gate-level run of the whole design was made, only the unit runs of
-  `make pnr-gate`, and their Verilator builds were left out but for the
-  large aligner.
-- No mutant is waived. M26 (the shadow stack's read
-  enable set by default) is killed only by the return-stack bench's check
-  that the shadow RAM is read for no word that is held or on its way: with
-  the enable stuck high the held words stay right, because a word written in
-  the cycle of its read is taken from the write, not from the read.
-- Mutants: all 30 rows are drawn. The call-graph prefetcher's first draw
-  (M27 to M29: the table's free-way choice, the lookahead kill on a flush,
-  the learning stack's empty test) survived its old unit bench, so it waited
-  for a bench with a model of the table and the learning side, which now
-  kills all three. The micro-op cache's rows (M30, M31) were drawn after its
-  split into modules.
-- The return-stack bench is built for Verilator at -O0 (its unit config
-  names the make settings), because its test tasks inline into one coroutine
-  whose C++ took longer than the 900 s build limit at the default level.
-- The return-stack proof is bounded at depth 8 (4 slots, 8 shadow entries,
-  addresses held to their low 4 bits). Depth 14 no longer finishes within the
-  time limit since each slot keeps a copy of the entry below it. Reads of
-  committed entries are checked by the unit bench only.
+  (+1.7 ps large, +2.9 ps small), although repair aims 5 ps past zero
+  (`HOLD_SLACK_MARGIN` in `syn/config.mk`). The extracted wires of the final
+  route take back 2.1 to 4.1 ps of it.
+
+Limits of the checks:
+
+- Proofs are bounded or small: the return stack at depth 8 with 4 slots, 8
+  shadow entries and 4-bit addresses, assuming that an override comes alone
+  and that a restored top is in flight or behind the commit point (depth 14
+  no longer finishes); the call-graph prefetcher at depth 16 with 4 sets; the
+  micro-op cache by induction at 2 sets and 2 ways; the ITLB at 2 entries;
+  the MSHR block alone with its interface assumed. Reads of committed
+  return-stack entries are checked by the unit bench only.
+- The micro-op cache proof took 282 s, and 829 s on a busy machine, against
+  the 600 s limit of `make formal`. Every time limit in CI is wall-clock, so a
+  heavily loaded machine can turn a slow proof or a long mutant run (M19)
+  into a failure.
+- The call-graph prefetcher retires a placeholder on the trail by the next
+  trail entry, not by return-stack depth, because the BPU reports no
+  predicted returns to it. No test reaches the rule that a table miss right
+  after a placeholder adds nothing. Records dropped from a full learning
+  queue, the port priority between walker and learning, and writes that
+  change nothing are not checked. CGP_USED is bounded (at most CGP_ISSUED,
+  at least 50% of it), not counted against a reference. The AXI port does not
+  tell a call-graph fill apart, so the disable test reads CGP_ISSUED.
+- The line build of the micro-op cache keeps micro-ops that the aligner or
+  decoder still held when their I-cache line was dropped. They reach the
+  build after the four cycles in which a drop stops installs, so such a line
+  can be installed. The code at that address is unchanged unless a FENCE.I
+  follows, which clears every line.
+- M26 (the shadow stack's read enable set by default) is killed only by the
+  return-stack bench's check that the shadow RAM is read for no word that is
+  held or on its way. With the enable stuck high the held words stay right.
+- The return-stack and call-graph benches are built for Verilator at -O0
+  (their unit configs name the make settings), because their test tasks
+  inline into one coroutine whose C++ took longer than the 900 s build limit
+  at the default level.
 - Verilator counts coverage on procedural code only, so continuous
   assignments without a condition and package functions carry no points.
-- I-cache floorplan: its 88 register files carry all their pins on the left
-  edge, on M4. `syn/wh_icache_macros.tcl` places them in columns, one way per
-  column, paired back to back so that every pin edge faces a channel of
-  standard cells, on a fixed 440 um core. With the columns on the site grid
-  alone, three of the four pairs left 6,651 router violations after four
-  passes (stopped), nearly all M4 spacing violations at their pin edges, while
-  the fourth pair was clean. Its offset from the M5 tracks (0.030 um) is now
-  used for every column, and the unit routes with none. The array RTL is
-  unchanged.
-- The port clock's 200 ps latency is the early end of the measured trees
-  (158 to 365 ps at the slow corner). The I-cache's own tree arrives at 325
-  to 365 ps, so its input paths are credited up to 165 ps and its outputs
-  charged as much, compared with a neighbour on a tree of its own delay.
-- Not laid out again with the virtual port clock: wh_aligner and
-  wh_uop_queue, whose figures are from the earlier constraint file, and the
-  small build's wh_icache, whose floorplan settings are written but untried.
-  Only the recovery netlist was simulated from X.
 - OpenSTA on the unplaced whole-design netlist shows the reset network, which
-  is unbuffered before placement, at -27.6 ns, and -21.5 ps of hold at the
-  fast corner before hold fixing.
+  is unbuffered before placement, at -27.6 ns.
 - Three flop arrays exceed 4,096 bits because the microarchitecture keeps them
   in flops for their many ports: the micro-op queue (12,320 bits, 8 read and
   8 write ports), the uBTB (4,928 bits, searched in one cycle) and the FTQ
   blocks (5,760 bits, 3 read ports).
-- The formal proof of the ITLB runs at 2 entries, and the MSHR proof takes the
-  MSHR block alone with its interface assumed.
+- I-cache floorplan: its 88 register files carry all their pins on the left
+  edge, on M4. `syn/wh_icache_macros.tcl` places them in columns, one way per
+  column, paired back to back so that every pin edge faces a channel of
+  standard cells, on a fixed 440 um core, at an offset of 0.030 um from the
+  M5 tracks. On the site grid alone three of the four pairs left 6,651 router
+  violations at their pin edges.
+- The port clock's 200 ps latency is the early end of the measured trees
+  (158 to 365 ps at the slow corner). The I-cache's own tree arrives at 325
+  to 365 ps, so its input paths are credited up to 165 ps and its outputs
+  charged as much, compared with a neighbour on a tree of its own delay.
+- `.ci/run` took 36 minutes on 8 cores (2,179 s wall), against about half
+  an hour, and used 15,834 s of processor time, of which 9,913 s are the
+  Verilator runs with coverage of every test and 4,815 s the simulator's
+  front-end runs. On a 2-core machine that is over 130 minutes, past the
+  120-minute limit of a CI run. The 13 call-graph runs are about 60% of the
+  front-end work, and the ones that measure no figure (stress, bus error,
+  faults, reset, BTB flip, FENCE.I in flight) could use a shorter program.
