@@ -57,7 +57,7 @@ PNR_CHECK = tools/pnr_check.sh $(1) $(OUT) $(SYNTH_BUILD)
 
 # Units of the release layout check, in the order they are run. The whole
 # design is far past the size that the flow takes in one piece.
-PNR_UNITS := wh_recovery wh_itlb wh_decoder wh_aligner wh_ftq wh_bpu wh_uop_queue wh_regs wh_icache
+PNR_UNITS := wh_recovery wh_itlb wh_decoder wh_aligner wh_ftq wh_bpu wh_ras wh_cgp wh_uop_queue wh_uop_cache wh_regs wh_icache
 
 # GATE-LEVEL RESET
 # A routed unit netlist from unknown register values.
