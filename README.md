@@ -147,8 +147,8 @@ another target. Accuracy is measured after the first quarter of the program.
 | Clock, unit synthesis estimate with wires | 2,500 ps | wh_cgp +21 ps, wh_ftq +12 ps, wh_uop_cache +8 ps (+35 ps small), wh_bpu +37 ps (+35 ps small build); wh_ras -15.9 ps large and +9.9 ps small | `make synth-unit UNIT=...` |
 | Clock, whole large design, synthesis estimate with wires | 2,500 ps | met with 0 ps to spare (+0.35 ps, `redirect_valid` to the I-cache's F1 block register); 767,764 cells, 248,682 µm² | `make synth` |
 | Clock, whole small design, synthesis estimate with wires | 2,500 ps | met with 11 ps to spare (+11.1 ps, BTB RAM to the micro-op cache's U1 block register); 468,050 cells, 110,753 µm² | `make synth SYNTH_BUILD=small` |
-| Line and branch coverage of the RTL, both builds | 90% each | 99.5% of 5,675 lines, 99.0% of 1,746 branches; 33 of 35 cover points in that run, the two missing ones in the prefetcher bench since mended | `make coverage` |
-| `.ci/run` on 8 cores | about 30 minutes | 36 minutes (2,179 s wall, 15,834 s of processor time) | `.ci/run` |
+| Line and branch coverage of the RTL, both builds | 90% each | 99.5% of 5,675 lines, 99.0% of 1,746 branches, 35 of 35 cover points | `make coverage` |
+| `.ci/run` on 8 cores | about 30 minutes | 35 minutes (2,110 s wall, 15,337 s of processor time) | `.ci/run` |
 
 Units laid out one by one (one configuration and one constraint file; the
 steps of `make pnr`, that is `synth-unit`, `pnr-unit` and the release check,
@@ -157,8 +157,8 @@ router DRC violation, the routed netlist proved equal to the RTL, slack after
 routing at the slow (WC) and fast (BC) corners. Unit ports are timed against a
 virtual clock with 200 ps of source latency, and the last column gives the
 earliest and latest clock arrival of the unit's own routed tree at the slow
-corner. The rows of wh_aligner, wh_decoder, wh_itlb and wh_uop_queue are of
-the final RTL. The rows of wh_ftq, wh_bpu, wh_recovery, wh_regs and wh_icache
+corner. The rows of wh_aligner, wh_decoder, wh_itlb, wh_uop_queue, wh_regs
+and wh_recovery are of the final RTL. The rows of wh_ftq, wh_bpu and wh_icache
 are of earlier RTL, and wh_ras, wh_cgp and wh_uop_cache have not been laid
 out (see Known issues).
 
@@ -166,8 +166,8 @@ out (see Known issues).
 |---|---|---|---|---|---|
 | wh_ftq | 68,820 | +103.2 ps | +14.6 ps | pass | 193 to 352 ps |
 | wh_bpu | 57,674 | +123.9 ps | +2.3 ps | pass | 158 to 240 ps |
-| wh_recovery | 1,869 | +42.2 ps | +9.3 ps | pass; also leaves reset from X with known controls (`make pnr-gate`) | 184 to 195 ps |
-| wh_regs | 7,278 | +277.4 ps | +3.3 ps | pass | 178 to 194 ps |
+| wh_recovery | 1,897 | +46.5 ps | +7.9 ps | pass; also leaves reset from X with known controls (`make pnr-gate`, earlier RTL) | 183 to 194 ps |
+| wh_regs | 7,821 | +298.4 ps | +3.8 ps | pass | 181 to 195 ps |
 | wh_itlb | 34,141 | +338.0 ps | +5.4 ps | pass; also leaves reset from X with known controls | 176 to 200 ps |
 | wh_decoder | 30,712 | +208.4 ps | +0.9 ps | pass; also leaves reset from X with known controls | 174 to 193 ps |
 | wh_icache | 221,979 | -213.1 ps | +11.4 ps | setup missed on input-to-output paths; routed with no violation and proved equal | 325 to 365 ps |
@@ -267,10 +267,11 @@ Targets missed:
 Sign-off not yet run on the final RTL:
 
 - Layout (`make pnr` steps per unit): wh_aligner, wh_decoder, wh_itlb and
-  wh_uop_queue pass in both builds on the final RTL. wh_bpu, wh_ftq,
-  wh_recovery, wh_regs, wh_icache, wh_ras, wh_cgp and wh_uop_cache changed
-  after their last layout or were never laid out, and must be laid out again
-  in both builds. The last layout of wh_icache missed setup by 213.1 ps on
+  wh_uop_queue pass in both builds on the final RTL, and wh_regs and
+  wh_recovery in the large build. wh_bpu, wh_ftq, wh_icache, wh_ras, wh_cgp
+  and wh_uop_cache changed after their last layout or were never laid out,
+  and must be laid out in both builds, as must the small wh_regs and
+  wh_recovery. The last layout of wh_icache missed setup by 213.1 ps on
   paths from the `parity_en` input, which now pass through a flop, and the
   small build's I-cache floorplan settings are untried.
 - No gate-level run of the whole design was made. Per unit, the routed
@@ -345,10 +346,10 @@ Limits of the checks:
   (158 to 365 ps at the slow corner). The I-cache's own tree arrives at 325
   to 365 ps, so its input paths are credited up to 165 ps and its outputs
   charged as much, compared with a neighbour on a tree of its own delay.
-- `.ci/run` took 36 minutes on 8 cores (2,179 s wall), against about half
-  an hour, and used 15,834 s of processor time, of which 9,913 s are the
-  Verilator runs with coverage of every test and 4,815 s the simulator's
-  front-end runs. On a 2-core machine that is over 130 minutes, past the
+- `.ci/run` took 35 minutes on 8 cores (2,110 s wall), against about half
+  an hour, and used 15,337 s of processor time, of which 9,283 s are the
+  Verilator runs with coverage of every test and 5,001 s the simulator's
+  front-end runs. On a 2-core machine that is over 125 minutes, past the
   120-minute limit of a CI run. The 13 call-graph runs are about 60% of the
   front-end work, and the ones that measure no figure (stress, bus error,
   faults, reset, BTB flip, FENCE.I in flight) could use a shorter program.
