@@ -589,6 +589,49 @@ package wh_pkg;
     logic [RAS_STATE_W-1:0] state;
   } wh_ras_ckpt_t;
 
+  // A return-stack frame as the call-graph walker names it: the link of a
+  // call (allocation number and absolute depth), as the return stack names
+  // its own links. Widths are the large build's; the small build uses the
+  // low bits.
+  localparam int unsigned RAS_FRAME_ALLOC_W = 8;
+  localparam int unsigned RAS_FRAME_DEPTH_W = 11;
+
+  typedef struct packed {
+    logic valid;
+    logic [RAS_FRAME_ALLOC_W-1:0] alloc;
+    logic [RAS_FRAME_DEPTH_W-1:0] depth;
+  } wh_ras_frame_t;
+
+  // Answer of the return stack's walker read port, a cycle after the request
+  typedef struct packed {
+    logic found;                // frame held; otherwise the port answers none
+    logic [VA_W-1:0] ret_addr;  // return address the frame holds
+    wh_ras_frame_t below;       // frame under it, valid clear when none
+  } wh_ras_frame_rsp_t;
+
+  // Frame on top of a return-stack state. The return stack lays its state
+  // out as {top allocation number, top depth, next allocation number} from
+  // bit 0 up; a depth of zero is the empty stack and names no frame.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic wh_ras_frame_t ras_top_frame(input wh_cfg_t cfg,
+                                                  input logic [RAS_STATE_W-1:0] state);
+    int unsigned alloc_w;
+    int unsigned depth_w;
+    wh_ras_frame_t frame;
+    alloc_w = $clog2(cfg.ras_entries) + 3;
+    depth_w = $clog2(cfg.shadow_entries) + 2;
+    frame = '0;
+    for (int i = 0; i < RAS_FRAME_DEPTH_W; i++) begin
+      if (i < depth_w) frame.depth[i] = state[alloc_w+i];
+    end
+    for (int i = 0; i < RAS_FRAME_ALLOC_W; i++) begin
+      if (i < alloc_w) frame.alloc[i] = state[alloc_w+depth_w+i];
+    end
+    frame.valid = frame.depth != '0;
+    return frame;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
   function automatic wh_ras_op_e ras_op_of(input wh_cfi_e kind);
     case (kind)
       CFI_CALL, CFI_ICALL: return RAS_PUSH;
@@ -607,6 +650,7 @@ package wh_pkg;
     logic [VA_W-1:0] site;      // address of the call instruction
     logic [VA_W-1:0] callee;    // predicted target
     logic [VA_W-1:0] ret_addr;  // address after the call
+    wh_ras_frame_t caller;      // frame on top before the call's push
   } wh_call_pred_t;
 
   // Prefetch-class events of the I-cache, for the throttle.

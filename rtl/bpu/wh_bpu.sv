@@ -636,6 +636,7 @@ module wh_bpu
       call_pred.site <= p3_take ? p3_new_site : p3_kept_site;
       call_pred.callee <= p3_final.target;
       call_pred.ret_addr <= p3_take ? p3_new_ret : p3_kept_ret;
+      call_pred.caller <= ras_top_frame(CFG, p3.ras.state);
     end
   end
 
