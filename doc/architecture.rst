@@ -825,25 +825,30 @@ acts on the call the BPU has just predicted asks for the same lines at the
 same moment. We therefore keep a learned call tree and walk it ahead of the
 BPU: from a predicted call, the walker visits the call sites that are
 expected to follow and requests their callee and return-site lines while the
-BPU is still several calls behind.
+BPU is still several calls behind. When the walk has used up the calls of the
+function it started in, it climbs through the return stack's frames to the
+callers and goes on with their next calls.
 
 Table
 ^^^^^
 
 The table is a ``wh_ram_1rw`` of 512 rows (128 in the small build), each
-holding the four ways of a set. It has one entry per call site. The set is
-bits 9:1 of the call site's address XORed with bits 18:10 (bits 7:1 with
-14:8 in the small build), because the call sites of one function lie a few
-parcels apart and would otherwise fall into a quarter of the sets. The
-14-bit tag is bits 23:10 (21:8 small) XORed with bits 47:34. An entry
-holds:
+holding the four ways of a set. It has one entry per call site, keyed by the
+call's return address, that is the call instruction's address plus its
+length. The return address names the call site exactly, and it is also what a
+return-stack frame holds, so a frame names its entry without knowing whether
+the call was compressed. The set is bits 9:1 of the return address XORed with
+bits 18:10 (bits 7:1 with 14:8 in the small build), because the call sites of
+one function lie a few parcels apart and would otherwise fall into a quarter
+of the sets. The 14-bit tag is bits 23:10 (21:8 small) XORed with bits
+47:34. An entry holds:
 
 ============ ====== ===================================================
 Field        Bits   Content
 ============ ====== ===================================================
 valid        1      entry in use
 useful       1      entry is kept when its set is over-full
-tag          14     call-site tag
+tag          14     return-address tag
 callee       42     line of the callee entry (VA[47:6])
 ret_line     42     line of the return address (VA[47:6])
 callee_fp    8      lines callee + 0 to callee + 7 that the callee touched
@@ -862,16 +867,22 @@ After reset a sweep clears one row per cycle, and the table predicts and
 learns nothing until it ends.
 
 Replacement keeps a stable subset resident when more call sites recur in a
-set than it has ways (the 2,000-function program has 2,767 call sites for
-2,048 entries, and visits them in the same order every round). A learning
-write allocates an invalid way, else the lowest way whose useful bit is
-clear. When every way is valid and useful it allocates nothing, and about
-one such write in eight, chosen by a free-running LFSR, instead clears the
-useful bit of one way that the LFSR picks. An entry is
-allocated with its useful bit set, and every learning write that finds it
-sets it again. A resident call site that recurs every round therefore keeps
-its way, and a call site that never gets in costs one aging step in eight of
-its misses.
+set than it has ways. A learning write allocates an invalid way, else the
+lowest way whose useful bit is clear. When every way is valid and useful it
+allocates nothing, and about one such write in eight, chosen by a
+free-running LFSR, instead clears the useful bit of one way that the LFSR
+picks. An entry is allocated with its useful bit set, and every learning
+write that finds it sets it again. A resident call site that recurs every
+round therefore keeps its way, and a call site that never gets in costs one
+aging step in eight of its misses.
+
+For N call sites spread at random over S sets of W ways, the number in one
+set is close to Poisson with mean N/S, and the share that can be resident is
+E[min(X, W)] / (N/S). The deep acceptance program has about 2,400 call sites
+for 2,048 entries (about 600 for 512 in the small build), which gives a
+resident share of 74.1% with 4 ways (78.8% with 8 ways, 85.3% at most for any
+table of this size). The first 2,000-function program, with 2,767 call sites,
+gives 67.7%.
 
 Learning
 ^^^^^^^^
@@ -880,7 +891,8 @@ Learning takes the FTQ's retired blocks. ``train_ready`` is always high, so it
 never stalls the BPU's training. For each block we take its final transfer
 (the mispredicted one when the block was redirected). A block is an event
 when that transfer is a taken call, indirect call, return or co-routine
-return.
+return. The return address of a retired call is the end of its block, as
+the shadow stack takes it.
 
 Lines are collected in segments. A segment starts at an event and ends at the
 next one, and its footprint has a base line. Every block of the segment,
@@ -897,8 +909,9 @@ record holds the call that returned last, until its sibling is known:
   return-site footprint and this call as its sibling, and queues it for
   writing. If the top frame's callee segment is still open, the segment
   becomes the top frame's callee footprint and this call its child. Then
-  the call pushes a frame (call site, callee line, return line, no child).
-  A push onto a full stack drops the bottom frame, which is never written.
+  the call pushes a frame (return address, callee line, return line, no
+  child). A push onto a full stack drops the bottom frame, which is never
+  written.
 * a return first completes the pending record, if any, with the segment as
   its return-site footprint and no sibling, and queues it. If the top
   frame's callee segment is still open, the segment becomes its callee
@@ -911,26 +924,35 @@ record holds the call that returned last, until its sibling is known:
 Every call site is thus written once, with all of its fields, when its
 return and its sibling (or the caller's return) are known. Completed
 records wait in a 4-entry queue. A record that finds the queue full is
-dropped. The queue drains one record in at most four cycles while the walker
-runs, and one call retires about every eight cycles, so records are dropped
-only in bursts of returns from short leaf calls.
+dropped.
 
 A write is one read-modify-write of one row. It reads the row, builds the new
 row in the next cycle (a hit overwrites every field of its way, a miss
-allocates as above) and writes it in a later cycle, only when it changed.
-One write is in flight at a time, so a read of a set never passes a write to
-it. The table has one port, shared by priority: the reset sweep, the
-walker's read, a pending learning write, then a learning read. When the
-record queue is full, the learning write and read go ahead of the walker.
+allocates as above) and writes it in the cycle after that, only when it
+changed. One write is in flight at a time, so a learning read of a set never
+passes a learning write to it.
+
+The table has one port. The reset sweep comes first. A learning write takes
+the port in its cycle, whatever else asks, so a read of learning is always
+followed by its write two cycles later. Otherwise the walker's read goes
+first, and a learning read takes the port when the walker does not ask for
+it or when the record queue is full. The walker never waits for a learning
+write to land before it reads the same set, because a stale entry costs at
+most one prefetch. Neither side can therefore wait for the other without
+bound: a record at the head of a full queue is read in the next free cycle of
+the sweep and write, and written two cycles later, and the walker loses at
+most two port cycles to each record.
 
 Walker
 ^^^^^^
 
 A call predicted at P3 reaches the prefetcher from the BPU's register in the
-next cycle (``call_pred``). It starts the walker when the trail
-compare restarts it (see Trail). The walker reads one entry per
-step. A step reads the row in one cycle and compares in the next, so it visits
-at most one call site every two cycles. At a call site S that hits:
+next cycle (``call_pred``), with its return address and the return stack's
+link to the caller's frame (``call_pred.caller``, the frame that was on top
+before the call's push). It restarts the walker when the trail compare says
+so (see Trail). The walker reads one entry per step. A step reads the row in
+one cycle and compares in the next, so it visits at most one call site every
+two cycles. At a call site S that hits:
 
 * S's callee footprint, based at S's callee line, is queued;
 * if S has a child, S's return line, return-site footprint and sibling are
@@ -940,29 +962,74 @@ at most one call site every two cycles. At a call site S that hits:
 
 A pop takes the top of the lookahead stack, queues its return-site
 footprint and steps to its sibling, or pops again when it has none. One pop
-takes a cycle. With the stack empty the walk ends. On a table miss the walker
-leaves a placeholder on the trail and pops, so one missing entry skips one
-subtree, not the rest of the walk.
+takes a cycle. On a table miss the walker leaves a placeholder on the trail
+and pops, so one missing entry skips one subtree, not the rest of the walk.
+With the stack empty and no sibling left, the walker climbs.
 
 The call the walker starts at is looked up like any other. It must hit with
-a callee line equal to the predicted callee, or the walk ends at once (an
-indirect call whose target changed has the wrong footprints and links). The
-start call is never put on the trail, because the BPU has already predicted
-it.
+a callee line equal to the predicted callee, or it counts as a miss (an
+indirect call whose target changed has the wrong footprints and links): a
+placeholder is left and the walker climbs. The start call is never put on the
+trail, because the BPU has already predicted it.
 
 The lookahead stack holds 8 entries in the large build and 4 in the small
-one. A push onto a full stack drops its bottom entry, so the walk ends early
-above that depth. Empty footprints are not queued.
+one. A push onto a full stack drops its bottom entry, so the walk climbs
+early above that depth. Empty footprints are not queued.
+
+Climbing
+^^^^^^^^
+
+At a restart the walker keeps the predicted call's ``caller`` frame as its
+climb point. To climb, it reads the frame through the return stack's walker
+read port (``ras_rd``), which answers in the next cycle with the frame's
+return address and the frame below it, or with none (see Return stack rules,
+Walker read port). With an answer R the walker reads the table at R:
+
+* on a hit it queues the entry's return-site footprint, moves the climb point
+  to the frame below and steps to the entry's sibling, or climbs again when
+  it has none;
+* on a miss it moves the climb point to the frame below and climbs again;
+* on none, or with no climb point left, the walk ends.
+
+The walker climbs at most ``D`` frames above its start call (see below), and
+the walk ends when it has. A climbed frame itself is not put on the trail,
+because its call site was predicted before the start call, but the siblings
+it leads to are.
+
+A restore of the return stack (BPU override or predecode redirect) does not
+end the walk. The return stack reports the restored allocation pointer
+(``ras_restore``), and when the climb point names a frame whose allocation
+number is not older than that pointer, the frame was pushed on the squashed
+path and the correct path will hand its number out again, so the climb point
+is dropped. A climb read answered after that is ignored. Allocation numbers
+are compared by the sign of their difference in the return stack's number
+width.
+
+Walk numbers
+^^^^^^^^^^^^
+
+Every walk carries a 2-bit number, advanced at a restart, a backend redirect,
+FENCE.I and a CGP_EN clear. A table read or frame read in flight carries the
+number of the walk that made it, and its answer is dropped when the number
+has moved on since. Each footprint in the queue carries its walk's number,
+and a footprint of an older walk is dropped before it sends another line.
+After a backend redirect, FENCE.I or CGP_EN clear the walker idles until the
+next predicted call.
+
+Distance
+^^^^^^^^
 
 The lookahead distance ``D`` is the smaller of the CGP_LOOKAHEAD register
 and the build's maximum, 8 large and 4 small. The walker starts a step to a
-call site other than the start call only while the trail holds fewer than
-``D`` entries. With ``D`` zero the walker only prefetches the start call's
-callee and, when it has no child, its return site.
+call site other than the start call, and a climb, only while the trail holds
+fewer than ``D`` entries. It waits while the trail is full and goes on as the
+BPU's predicted calls retire the trail's head. With ``D`` zero the walker only
+prefetches the start call's callee and, when it has no child, its return
+site.
 
 A step starts only when the footprint queue has room for two footprints,
-and a pop only when it has room for one, so a full queue stalls the walker
-and no footprint is dropped.
+and a pop or a climb only when it has room for one, so a full queue stalls
+the walker and no footprint is dropped.
 
 Trail
 ^^^^^
@@ -972,34 +1039,44 @@ and the BPU has not yet predicted. It holds ``D`` entries at most (8 large,
 4 small). An entry is a set and tag, or a placeholder for a skipped subtree.
 A miss that follows a placeholder at the trail's tail adds nothing.
 
-Each call predicted at P3 is compared, by set and tag, with every call-site
-entry of the trail. When one or more match, the oldest match and every entry
-ahead of it are retired. The BPU reports no call that predecode found, so
-the call it predicts next may match an entry behind the head. When none
-matches:
+Each call predicted at P3 is compared, by set and tag of its return address,
+with every call-site entry of the trail. When one or more match, the oldest
+match and every entry ahead of it are retired. The BPU reports no call that
+predecode found, so the call it predicts next may match an entry behind the
+head. When none matches:
 
-* with a placeholder at the head, the call is absorbed by it;
+* with a placeholder at the head, the walk still running and an entry behind
+  the placeholder, the call is absorbed by the placeholder;
 * otherwise, or when the trail is empty, the walker restarts at the
   predicted call.
 
 A placeholder absorbs at most 16 calls, and the 17th call that matches no
 entry restarts the walker. A match resets the count. A restart empties the
-trail and the lookahead stack, drops the walker's step in flight and starts
-again at the predicted call. It keeps the footprint queue.
+trail and the lookahead stack, drops the walker's read in flight and starts
+again at the predicted call.
+
+A placeholder must never leave the walker idle while the BPU runs the skipped
+subtree. When a walk ends with a placeholder as the last trail entry, the
+placeholder is removed. A call that would fall under a placeholder with
+nothing behind it, or under any placeholder after the walk has ended,
+restarts the walker. A restart at a call that misses the table leaves a
+placeholder and climbs, so such a call costs only the walk's place, not its
+lead.
 
 The plan retires the calls of a skipped subtree by return-stack depth. The
 BPU reports predicted calls to the prefetcher but not predicted returns, so
-the depth of a call is not known here. The entry behind the placeholder is
-the call the walker expects after the subtree (it is the sibling of a call
-above the missing one), so we retire up to that entry instead. A wrong path
-inside a skipped subtree is found when the subtree ends, or after 16 calls.
+the depth reached inside a subtree is not known here. The entry behind the
+placeholder is the call the walker expects after the subtree (the sibling of
+a call above the missing one), so we retire up to that entry instead. A
+wrong path inside a skipped subtree is found when the subtree ends, or after
+16 calls.
 
-A flush with ``all`` set (a backend redirect), FENCE.I and CGP_EN
-clear empty the trail, the lookahead stack, the footprint queue and the
+A flush with ``all`` set (a backend redirect), FENCE.I and CGP_EN clear empty
+the trail, the lookahead stack, the climb point, the footprint queue and the
 request register. A BPU override, a predecode redirect, a watchdog restart
 and a refetch empty nothing. The blocks that an override squashes never
-reached P3, and the trail compare finds any change of path that the others
-make.
+reached P3, the trail compare finds any change of path that the others make,
+and the climb point is checked against the restored return stack as above.
 
 Issue
 ^^^^^
@@ -1013,8 +1090,11 @@ register.
 ================================ ===============================================
 Event                            Effect on the prefetcher
 ================================ ===============================================
-FENCE.I                          trail, stack, footprint queue, request emptied
+FENCE.I                          trail, stack, climb point, footprint queue,
+                                 request emptied, walk number advanced
 backend redirect                 the same, so no fill carries the old privilege
+BPU override, predecode redirect nothing, but a climb point pushed on the
+                                 squashed path is dropped
 any other flush                  nothing
 CGP_EN clear                     the same as FENCE.I, nothing issued, while
                                  learning goes on

@@ -746,33 +746,42 @@ type ``line_req_t`` (``wh_line_req_t``). Every port is synchronous to
 ``clk``, and the behaviour behind them is given in the microarchitecture
 notes, section Call-graph prefetcher.
 
-================ ====== ================= ===========================================
-Port             Dir    Type              Use
-================ ====== ================= ===========================================
-clk              in     logic             clock
-rst_n            in     logic             asynchronous reset, active low
-enable           in     logic             CGP_EN; low empties the walker and issues
-                                          nothing, learning goes on
-fence_i          in     logic             FENCE.I, empties the walker
-flush            in     wh_flush_t        a flush with ``valid``, ``all`` and
-                                          ``src`` FL_BACKEND set empties the
-                                          walker, any other is ignored
-lookahead        in     [3:0]             CGP_LOOKAHEAD.DIST
-call_pred_valid  in     logic             a call predicted at P3
-call_pred        in     wh_call_pred_t    its site, callee and return address
-train_valid      in     logic             a retired block
-train_ready      out    logic             always high
-train            in     wh_train_t        the retired block
-cgp_valid        out    logic             a line request
-cgp_ready        in     logic             the I-cache takes it
-cgp_req          out    line_req_t        line address, ``prefetch`` set
-cgp_ev           in     wh_cgp_events_t   issued, used and unused events
-throttle_window  in     [15:0]            THR_WINDOW.WINDOW
-throttle_hi      in     [15:0]            THR_LEVEL.HI
-throttle_lo      in     [15:0]            THR_LEVEL.LO
-pf_cap_setting   in     [4:0]             PF_CAP.CAP
-pf_cap           out    [4:0]             MSHRs open to the prefetch class
-================ ====== ================= ===========================================
+================== ======= =================== ===========================================
+Port               Dir     Type                Use
+================== ======= =================== ===========================================
+clk                in      logic               clock
+rst_n              in      logic               asynchronous reset, active low
+enable             in      logic               CGP_EN; low empties the walker and issues
+                                               nothing, learning goes on
+fence_i            in      logic               FENCE.I, empties the walker
+flush              in      wh_flush_t          a flush with ``valid``, ``all`` and
+                                               ``src`` FL_BACKEND set empties the
+                                               walker, any other is ignored
+lookahead          in      [3:0]               CGP_LOOKAHEAD.DIST
+call_pred_valid    in      logic               a call predicted at P3
+call_pred          in      wh_call_pred_t      its site, callee, return address and
+                                               the caller's return-stack frame
+ras_rd_valid       out     logic               a frame read on the return stack's
+                                               walker port, at most one a cycle
+ras_rd_frame       out     wh_ras_frame_t      the frame read
+ras_rsp_valid      in      logic               the answer, the cycle after the read
+ras_rsp            in      wh_ras_frame_rsp_t  return address and frame below, or
+                                               none (``found`` clear)
+ras_restore_valid  in      logic               the return stack restored a checkpoint
+ras_restore_alloc  in      [7:0]               its restored allocation pointer
+train_valid        in      logic               a retired block
+train_ready        out     logic               always high
+train              in      wh_train_t          the retired block
+cgp_valid          out     logic               a line request
+cgp_ready          in      logic               the I-cache takes it
+cgp_req            out     line_req_t          line address, ``prefetch`` set
+cgp_ev             in      wh_cgp_events_t     issued, used and unused events
+throttle_window    in      [15:0]              THR_WINDOW.WINDOW
+throttle_hi        in      [15:0]              THR_LEVEL.HI
+throttle_lo        in      [15:0]              THR_LEVEL.LO
+pf_cap_setting     in      [4:0]               PF_CAP.CAP
+pf_cap             out     [4:0]               MSHRs open to the prefetch class
+================== ======= =================== ===========================================
 
 The figures a bench needs are:
 
@@ -780,8 +789,10 @@ The figures a bench needs are:
 Figure                              Large            Small
 =================================== ================ ================
 table rows x ways                   512 x 4          128 x 4
-set of a call site                  9:1 ^ 18:10      7:1 ^ 14:8
-tag of a call site                  23:10 ^ 47:34    21:8 ^ 47:34
+set of a return address             9:1 ^ 18:10      7:1 ^ 14:8
+tag of a return address             23:10 ^ 47:34    21:8 ^ 47:34
+climb limit above the start call    8                4
+walk number                         2 bits           2 bits
 lookahead distance maximum, trail   8                4
 lookahead stack                     8                4
 footprint queue                     8                8
