@@ -453,17 +453,102 @@ module wh_uop_cache
   logic ic_mixed;
   logic ic_take;
 
-  // The small build delivers a line over two cycles, so it looks up one block
-  // at a time rather than lose lookups behind a busy write stage.
   // Nothing is looked up for the micro-op path while the I-cache path still
   // owes older blocks, so that no lookup waits in U3 and is lost behind it.
   if (DELIVER_W >= SLOTS) begin : gen_issue_full
     assign issue_ok = !u3_blocked && !need_rewind_q && !req_valid && !ic_busy_q;
-  end else begin : gen_issue_one
-    assign issue_ok = !u1_valid && !u2.valid && !u3_valid && !need_rewind_q && !req_valid &&
+  end else begin : gen_issue_long
+    // A line with more micro-ops than the write width takes two cycles in U3,
+    // and the lookup right behind it would reach U2 in the first of them and
+    // be lost. Each way remembers whether its last hit needed two writes, and
+    // at which offset in the line that lookup started. Each set also keeps
+    // the offset of its last install and whether that line holds more than
+    // the write width, for the new line's first hit. While U1 holds a lookup
+    // that matches either, no lookup starts, which leaves the gap U3 needs.
+    localparam int unsigned POS_W = LINE_OFF_W - 1;
+    logic [SETS-1:0][WAYS-1:0] long_q;
+    logic [SETS-1:0][WAYS-1:0][POS_W-1:0] long_pos_q;
+    logic long_wr_q;
+    logic long_val_q;
+    logic [SET_W-1:0] long_set_q;
+    logic [WAY_W-1:0] long_way_q;
+    logic [POS_W-1:0] u2_pos_q;
+    logic [POS_W-1:0] long_pos_wr_q;
+    logic [SETS-1:0] new_long_q;
+    logic [SETS-1:0][POS_W-1:0] new_pos_q;
+    logic ins_long_q;
+    logic [POS_W-1:0] ins_pos_q;
+    /* verilator lint_off UNUSEDSIGNAL */  // only the count is needed here
+    uc_head_t line_head;
+    /* verilator lint_on UNUSEDSIGNAL */
+    logic [WAYS-1:0] u1_long_q;
+    logic [WAYS-1:0][POS_W-1:0] u1_long_pos_q;
+    logic u1_new_long_q;
+    logic [POS_W-1:0] u1_new_pos_q;
+    logic u1_long;
+
+    assign line_head = line_data[DATA_W-1-:$bits(uc_head_t)];
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        long_q <= '0;
+        long_wr_q <= 1'b0;
+        new_long_q <= '0;
+        u1_long_q <= '0;
+        u1_new_long_q <= 1'b0;
+      end else begin
+        long_wr_q <= touch_valid;
+        if (long_wr_q) begin
+          long_q[long_set_q][long_way_q] <= long_val_q;
+          if (new_pos_q[long_set_q] == long_pos_wr_q) begin
+            new_long_q[long_set_q] <= 1'b0;
+          end
+        end
+        if (line_written) begin
+          new_long_q[line_written_set] <= ins_long_q;
+        end
+        if (lookup) begin
+          u1_long_q <= long_q[tag_set] & tag_set_valid;
+          u1_new_long_q <= new_long_q[tag_set];
+        end
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (u1_valid) begin
+        u2_pos_q <= u1_va[1+:POS_W];
+      end
+      long_val_q <= u2.nkeep > UC_CNT_W'(DELIVER_W);
+      long_set_q <= chk_set;
+      long_way_q <= touch_way;
+      long_pos_wr_q <= u2_pos_q;
+      if (long_wr_q) begin
+        long_pos_q[long_set_q][long_way_q] <= long_pos_wr_q;
+      end
+      if (line_valid) begin
+        ins_long_q <= line_head.cnt > SLOT_CNT_W'(DELIVER_W);
+        ins_pos_q  <= line_tag[POS_W-1:0];
+      end
+      if (line_written) begin
+        new_pos_q[line_written_set] <= ins_pos_q;
+      end
+      if (lookup) begin
+        u1_long_pos_q <= long_pos_q[tag_set];
+        u1_new_pos_q  <= new_pos_q[tag_set];
+      end
+    end
+
+    always_comb begin
+      u1_long = u1_new_long_q && u1_new_pos_q == u1_va[1+:POS_W];
+      for (int w = 0; w < WAYS; w++) begin
+        if (u1_long_q[w] && u1_long_pos_q[w] == u1_va[1+:POS_W]) begin
+          u1_long = 1'b1;
+        end
+      end
+    end
+
+    assign issue_ok = !(u1_valid && u1_long) && !u3_blocked && !need_rewind_q && !req_valid &&
         !ic_busy_q;
-    logic unused_blocked;
-    assign unused_blocked = u3_blocked;
   end
 
   // A line never holds an instruction that crosses a page, so a miss in
