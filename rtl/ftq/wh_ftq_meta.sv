@@ -102,6 +102,7 @@ module wh_ftq_meta
   logic buf_bank;
   logic buf_drain;
   logic wr_bank;
+  logic wr_yield;
   logic wr_direct;
   logic wr_to_buf;
 
@@ -113,7 +114,16 @@ module wh_ftq_meta
   assign buf_bank = buf_ptr_q[0];
   assign buf_drain = buf_live && !bank_ck[buf_bank];
   assign wr_bank = wr_ptr[0];
-  assign wr_direct = wr_valid && !bank_ck[wr_bank] && !(buf_drain && buf_bank == wr_bank);
+
+  // A write to the training entry's bank goes through the buffer when the
+  // buffer is free or draining. With the queue full the two pointers lie an
+  // even distance apart, so they meet in one bank every cycle, and a write
+  // that went first held training to half rate and retired blocks to their
+  // entries.
+  assign wr_yield = wr_bank == tr_idx[0] && !bank_ck[wr_bank] &&
+      !(buf_drain && buf_bank == wr_bank) && (!buf_live || buf_drain);
+  assign wr_direct = wr_valid && !bank_ck[wr_bank] && !(buf_drain && buf_bank == wr_bank) &&
+      !wr_yield;
   assign wr_to_buf = wr_valid && !wr_direct;
 
   always_ff @(posedge clk or negedge rst_n) begin
