@@ -432,7 +432,11 @@ between fetch and BPU.
 Fetch addresses and predictions sit in flops. Training metadata and
 checkpoints sit in RAM, split into two one-port banks by index parity with a
 one-entry write buffer, because every block is written once and read once for
-training, and a redirect's read must win.
+training, and a redirect's read must win. A block's write goes through the
+buffer when it meets the training read in one bank and the buffer is free or
+draining. With the queue full the two pointers lie an even distance apart and
+meet in one bank in every cycle, so training would otherwise run at half rate
+while retired blocks hold their entries.
 
 ITLB
 ~~~~
@@ -657,6 +661,21 @@ the I-cache path, tells whether a block's first instruction starts 2 bytes in.
 U3 writes an entry only when it continues the restart point. A wrong guess
 costs a refetch at the restart point, which stays in micro-op mode.
 
+U0 starts a lookup every cycle in both builds. The small build writes four
+micro-ops a cycle, so a line that keeps more takes two cycles in U3, and the
+lookup behind it would reach U2 in the first of them and be lost. U0 therefore
+starts nothing in a cycle in which U1 holds a lookup that is expected to need
+two writes. The expectation comes from two records:
+
+* per way, whether its last hit kept more than four micro-ops, and the offset
+  in the line at which that lookup started, written a cycle after U2;
+* per set, the offset of its last install and whether that line holds more
+  than four micro-ops, for the first hit of a new line.
+
+U1 compares the offset of its lookup with both. A wrong guess either leaves
+one cycle idle or costs the lookup behind a refetch at the restart point,
+which stays in micro-op mode.
+
 Lines are built from the micro-ops that the I-cache path writes into the queue.
 The physical page of each block comes from the translation seen at its lookup
 by a block that the I-cache path takes, kept for 16 blocks. The probe after a
@@ -762,6 +781,34 @@ record with the physical address of the lookup, and the lookup misses.
 Parity is checked while PARITY_EN is set. UOPS_UC counts the micro-ops written
 from the micro-op path.
 
+Loop kernel rate, small build
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+We derive the rate of kernel8_rate_small from the stage tables: one block per
+cycle, a 16-byte window, four micro-ops written per cycle, eight per line and
+four ways. The program runs two loops.
+
+* The first loop is 132 instructions from its back edge round to the back
+  edge. Its other branches go to the instruction after them and its
+  alignment padding is executed, so it runs as straight code. It forms 33
+  blocks, of which 31 hold four micro-ops, one five and one three.
+  The five-micro-op line takes two writes, so a pass takes 34 cycles, which is
+  3.88 micro-ops per cycle. Its 33 lines fill no set past four ways.
+* The second loop has 40 instructions of mixed length in nine blocks. Five of
+  its lines fall in one set, so at least one lookup misses in every pass and
+  the pass goes back to the I-cache path, which decodes at most three a
+  cycle. From the micro-op cache alone it would take 15 cycles, 2.67 per
+  cycle, and we take the lower figure.
+
+The bench measures from 10% to 90% of the trace, which holds 233,610
+instructions of the first loop and 9,602 of the second. That gives
+243,212 micro-ops in 63,774 cycles, so the test asserts 3.81 micro-ops per
+cycle. From the same start to the end of the run the first loop alone is
+85% of the micro-ops, and the test asserts that share from the micro-op
+cache. Neither figure counts the FTQ, which must hold every block from its
+prediction until its training, so the rate also needs the backend to commit a
+block within about 20 cycles of its delivery.
+
 Synthesis
 ^^^^^^^^^
 
@@ -773,11 +820,10 @@ result on as one packed record (``uc_u2_t`` in ``wh_uop_cache_pkg``),
 ``wh_uop_cache_build`` assembles lines and ``wh_uop_cache_array`` holds the
 arrays, the valid bits and the victim choice.
 
-In the synthesis estimate the unit meets 2,500 ps with 8 ps to spare in the
-large build and 35 ps in the small one, and timing analysis before repair
-passes with +136.9 ps and +176.3 ps (``make synth-unit UNIT=wh_uop_cache``,
-with ``SYNTH_BUILD=small`` for the small build). The small figures are from
-the RTL before the last change to the order of the use marks.
+In the synthesis estimate the unit meets 2,500 ps with 8 ps to spare in both
+builds, and timing analysis before repair passes with +136.9 ps (large) and
++161.1 ps (small) (``make synth-unit UNIT=wh_uop_cache``, with
+``SYNTH_BUILD=small`` for the small build).
 ``fetch_block``,
 ``ovr_block`` and ``ic_uop`` arrive 40% into the cycle, so we keep tables and
 wide adders off the paths behind them:
