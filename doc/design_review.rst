@@ -308,6 +308,16 @@ got wrong, in the same form as above.
      - m
      - Each way's data RAMs take their read and write addresses from registers of their own, loaded only for that way. Every set compares the clear and install addresses itself, with no shared decoded word. A way's data RAMs read when its tag's offset bits match the lookup, so their read enables no longer wait for the translation.
      - make synth-unit UNIT=wh_uop_cache, both builds; every micro-op cache test
+   * - UOPC-6
+     - The small build writes four micro-ops a cycle, so a line that keeps more takes two cycles in U3, and U0 waited until U1 to U3 were empty before every lookup. A loop of four-micro-op blocks then ran from the micro-op cache at one block every four cycles, and kernel8_rate_small delivered 1.02 micro-ops per cycle, below the 2.8 of its I-cache path alone.
+     - M
+     - U0 starts a lookup every cycle and leaves a cycle idle only while U1 holds a lookup expected to need two writes, from a per-way record of its last hit and a per-set record of its last install (microarchitecture, section Micro-op cache).
+     - kernel8_rate_small (known below the 3.81 of the stage tables, FTQ-bound at 3.20; 89% from the micro-op cache), uc_*_small; uopc/uopc_loop_small, uopc/uopc_multi_line_small, uopc/uopc_all_small
+   * - FTQ-1
+     - With the FTQ full, the metadata write of the P3 block and the training read of the oldest retired block lie an even distance apart and meet in one bank in every cycle. The write went first, so training ran at half rate and retired blocks held entries that prediction needed.
+     - M
+     - A write that meets the training read in its bank goes through the write buffer when the buffer is free or draining.
+     - ftq/ftq_large_1, ftq/ftq_small_1 (a_no_buffer_overflow, a_one_access_per_bank); kernel8_rate_large, kernel8_rate_small
    * - REDIR-1
      - The 10-cycle limit on an I-cache hit was asserted by cfi_redirect_latency_large alone, and the 6-cycle limit by the two micro-op cache latency runs, so slower redirects in other tests went unseen. correlate_small measured redirects of 10 cycles to targets that earlier redirects had reached.
      - M

@@ -132,9 +132,10 @@ another target. Accuracy is measured after the first quarter of the program.
 |---|---|---|---|
 | Redirect to first micro-op, I-cache hit | at most 10 cycles | every one of 24,580 classified I-cache hits over the 165 front-end runs within 10 cycles (worst 10) | `make test`, the port checker in every front-end test |
 | Redirect to first micro-op, micro-op cache hit | at most 6 cycles | 5 cycles for every hot redirect of the control-flow program (18 of 18); over all front-end runs, 56 of 165 see a classified hit at 9 or 10 cycles (each run stops at its first) | `make test`, cfi_redirect_latency_uc_large and the port checker in every front-end test (known) |
-| Loop with a taken branch every 8 instructions, large | at least 5.0 micro-ops per cycle from the micro-op cache | 7.21 from the micro-op cache at offset 0 of a line (kernel8_at0_uc_large, six placements asserted); 6.20 over the whole run with the switch from the I-cache path | `make test`, kernel8_at*_uc_large, kernel8_rate_large |
-| Same loop, small build | none | 1.02 | `make test`, kernel8_rate_small |
-| Straight-line code, large | none | 5.31 | `make test`, straight_large |
+| Loop with a taken branch every 8 instructions, large | at least 5.0 micro-ops per cycle from the micro-op cache | 7.21 from the micro-op cache at offset 0 of a line (kernel8_at0_uc_large, six placements asserted); 7.28 over the whole run with the switch from the I-cache path | `make test`, kernel8_at*_uc_large, kernel8_rate_large |
+| Same loop, small build | none in the requirements; 3.81 micro-ops per cycle and 85% from the micro-op cache by the stage tables | 3.20, 89% from the micro-op cache | `make test`, kernel8_rate_small (known) |
+| Straight-line code, large | none | 5.34 | `make test`, straight_large |
+| Straight-line code, small | none | 1.59 (72 demand misses in 1,784 cycles) | `make test`, straight_small |
 | Returns predicted, recursion to depth 400, large | at least 99% | 99.57% | `make test`, recurse_returns_large |
 | Returns predicted, recursion through five call sites chosen by data, to depth 400, large | at least 99% | 99.92% | `make test`, recurse_sites_large |
 | Returns predicted inside the shadow stack's window, recursion to depth 600 | at least 99% | 100.0% large, 99.92% small | `make test`, deep_large, deep_small |
@@ -211,7 +212,8 @@ and on its synthesized netlist, and passed on both.
 
 Failing tests stay in `dv/tests/list` with a `known` line and their reason,
 and `make ci` reports them without failing. Every known failing test fails on
-a latency or a figure, none on a wrong micro-op or a hang.
+a latency or a figure, none on a wrong micro-op or a hang, except
+calls_uc_parity_small, whose random flips miss the lines it reads (below).
 
 Targets missed:
 
@@ -258,11 +260,40 @@ Targets missed:
   calls_redirect_latency_uc_large fails for want of a sample, because three
   of its sets see more line starts than ways and the specification leaves the
   victim choice open. Every classified I-cache hit meets its 10 cycles.
-- The small build's loop kernel runs at 1.02 micro-ops per cycle
-  (kernel8_rate_small, 1.04 before this release's micro-op cache changes),
-  and its micro-op cache delivers few of them. The small build has no rate
-  target, and the cause is not known. The README's earlier 2.81 was measured
-  before the micro-op cache was connected.
+- The small build's loop kernel runs at 3.20 micro-ops per cycle
+  (kernel8_rate_small), below the 3.81 that the stage tables give
+  (microarchitecture, section Loop kernel rate, small build), so the run is
+  known on its rate check. 89% of its micro-ops come from the micro-op cache,
+  above the 85% asserted. It ran at 1.02 because the small build's micro-op
+  path looked up one block every four cycles, and the FTQ's metadata writes
+  held training to half rate whenever the queue was full. Both are fixed.
+  What is left is the FTQ's 24 entries, which hold every block from its
+  prediction to its training. Between cycles 20,000 and 70,000 of the run
+  (the first loop) the queue is full in 17% of cycles, and on average 19.8
+  blocks wait between fetch and commit and 3.2 for training, because the
+  backend model completes each instruction 2 to 20 cycles after delivery and
+  commits in order. The same run with completion in 2 to 4 cycles
+  (`+complete_max=4`, a probe that is not in the list) runs the first loop at
+  3.88, as the tables give.
+- The second loop of the same program runs at about 1.7 micro-ops per cycle,
+  below the I-cache path alone. Five of its lines fall in one set of four
+  ways, so micro-op mode misses in every pass, and UC_ENTER hits bring it
+  back before the next miss. Each switch costs a refetch and a wait for the
+  I-cache path to drain.
+- The first loop of `dv/tests/cases/kernel8.S` does not take a branch every
+  eight instructions. Its labels stand before the alignment padding, so the
+  padding runs and every inner branch goes to the next instruction. Only the
+  back edge redirects, and each pass is 132 instructions of straight code.
+  kernel8_rate_large and kernel8_rate_small measure that program. The
+  placement runs kernel8_at*_uc_large use programs that take a branch every
+  eight instructions.
+- calls_uc_parity_small logs no UC_PARITY record and is listed as known. The
+  faster small build ends the run after 5,275 cycles instead of 6,710, and
+  none of its 85 random flips lands in a micro-op cache line that is read
+  again. The same run with every flip aimed at the micro-op cache at 100 per
+  mille logs the record, and so does the unit bench's parity test. The check
+  depends on where random flips land, so it should aim a flip at a line that
+  is read again.
 
 Sign-off not yet run on the final RTL:
 
