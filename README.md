@@ -145,7 +145,7 @@ another target. Accuracy is measured after the first quarter of the program.
 | Demand misses removed by the call-graph prefetcher, 2,000 functions over four I-caches | at least 60% | 3.2% large (6,310 with it, 6,520 without); 1.4% small (18,395 and 18,649) | `make test`, callgraph256_miss_reduction_large, callgraph128_miss_reduction_small (known) |
 | Same, small build, 500 functions over four of its I-caches | at least 60% | 26.4% (3,801 with it, 5,164 without) | `make test`, callgraph_s500_miss_reduction_small (known) |
 | Call-graph prefetches used | at least 50% | 85% large (6,183 of 7,314); 55% small; 96% on the 500-function program | `make test`, callgraph256_cgp_on_large, callgraph128_cgp_on_small, callgraph_s500_cgp_on_small |
-| Clock, unit synthesis estimate with wires | 2,500 ps | wh_cgp +21 ps, wh_ftq +12 ps, wh_uop_cache +8 ps (+35 ps small), wh_bpu +37 ps (+35 ps small build); wh_ras -15.9 ps large and +9.9 ps small | `make synth-unit UNIT=...` |
+| Clock, unit synthesis estimate with wires | 2,500 ps | wh_cgp +21 ps, wh_ftq +1 ps (+6 ps small), wh_uop_cache +8 ps (+8 ps small), wh_bpu +37 ps (+35 ps small build); wh_ras -15.9 ps large and +9.9 ps small | `make synth-unit UNIT=...` |
 | Clock, whole large design, synthesis estimate with wires | 2,500 ps | met with 0 ps to spare (+0.35 ps, `redirect_valid` to the I-cache's F1 block register); 767,764 cells, 248,682 µm² | `make synth` |
 | Clock, whole small design, synthesis estimate with wires | 2,500 ps | met with 11 ps to spare (+11.1 ps, BTB RAM to the micro-op cache's U1 block register); 468,050 cells, 110,753 µm² | `make synth SYNTH_BUILD=small` |
 | Line and branch coverage of the RTL, both builds | 90% each | 99.5% of 5,675 lines, 99.0% of 1,746 branches, 35 of 35 cover points | `make coverage` |
@@ -317,8 +317,13 @@ Sign-off not yet run on the final RTL:
   40 minutes on a loaded machine, so its setup and hold figures are not
   measured, and the estimate lists only the four worst register paths.
 - Thin margins in the unit synthesis estimates: wh_uop_cache meets 2,500 ps
-  by 8 ps (35 ps small, on the RTL one change earlier), wh_cgp by 21 ps with
-  a 6.0 ps hold miss before layout, wh_icache by 27 ps, wh_ftq by 12 ps.
+  by 8 ps in both builds, wh_cgp by 21 ps with a 6.0 ps hold miss before
+  layout, wh_icache by 27 ps, wh_ftq by 1 ps (6 ps small). The FTQ's worst
+  path runs from `pd_ptr` into the predecode merge. Before the training read
+  took priority over metadata writes the same RTL met by 2 ps (3 ps small),
+  and timing analysis before repair shows -1,150.7 ps (-946.1 ps small) from
+  `restart` to the metadata RAM's pins, against -1,121.8 ps
+  (-736.3 ps small) before.
   Before repair, the I-cache shows -1,172 ps into its data macros (the fill
   beat's parity tree fan-out) and -479 ps to `cgp_ev`.
 - Hold after routing is thin on the large decoder (+0.9 ps) and the aligner
