@@ -54,7 +54,9 @@ the invariants proved in ``formal/`` are bound into their units.
        the ports; a small watchdog limit leaves the stream unchanged
    * - measurements
      - redirect latency on an I-cache hit (limit 10), micro-ops per cycle on
-       the loop kernel (at least 5.0 in the large build), returns predicted
+       the loop kernel (at least 5.0 in the large build, and the 3.81 with
+       85% from the micro-op cache that the stage tables give for the small
+       build), returns predicted
        on recursion to depth 400 (at least 99% in the large build), one
        SHADOW_MISMATCH per unwind
    * - return stack and predictors
