@@ -139,8 +139,8 @@ another target. Accuracy is measured after the first quarter of the program.
 | Returns predicted, recursion to depth 400, large | at least 99% | 99.57% | `make test`, recurse_returns_large |
 | Returns predicted, recursion through five call sites chosen by data, to depth 400, large | at least 99% | 99.92% | `make test`, recurse_sites_large |
 | Returns predicted inside the shadow stack's window, recursion to depth 600 | at least 99% | 100.0% large, 99.92% small | `make test`, deep_large, deep_small |
-| Mispredicted branches, branches correlated with earlier ones | at most 5% | 0.44% large, 0.35% small (23.9% and 22.4% with TAGE off) | `make test`, correlate_large, correlate_small |
-| Mispredicted branches, loops with trip counts up to 32 | at most 5% | 3.61% large, 1.18% small (10.9% and 10.4% with TAGE off) | `make test`, trips_large, trips_small |
+| Mispredicted branches, branches correlated with earlier ones | at most 5% | 0.43% large, 0.41% small (23.4% and 22.9% with TAGE off) | `make test`, correlate_large, correlate_small |
+| Mispredicted branches, loops with trip counts up to 32 | at most 5% | 3.61% large, 1.74% small (10.9% and 12.1% with TAGE off) | `make test`, trips_large, trips_small |
 | Mispredicted dispatch jumps, bytecode interpreter | at most 10% | 0.33% large, 0.0% small (94.7% and 95.0% with ITTAGE off) | `make test`, interp_large, interp_small |
 | Demand misses removed by the call-graph prefetcher, 2,000 functions over four I-caches | at least 60% | 3.2% large (6,310 with it, 6,520 without); 1.4% small (18,395 and 18,649) | `make test`, callgraph256_miss_reduction_large, callgraph128_miss_reduction_small (known) |
 | Same, small build, 500 functions over four of its I-caches | at least 60% | 26.4% (3,801 with it, 5,164 without) | `make test`, callgraph_s500_miss_reduction_small (known) |
