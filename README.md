@@ -261,7 +261,8 @@ Targets missed:
   of its sets see more line starts than ways and the specification leaves the
   victim choice open. Every classified I-cache hit meets its 10 cycles.
 - The small build's loop kernel runs at 3.20 micro-ops per cycle
-  (kernel8_rate_small), below the 3.81 that the stage tables give
+  (kernel8_rate_small, 3.199 under Verilator), below the 3.81 that the
+  stage tables give
   (microarchitecture, section Loop kernel rate, small build), so the run is
   known on its rate check. 89% of its micro-ops come from the micro-op cache,
   above the 85% asserted. It ran at 1.02 because the small build's micro-op
@@ -287,10 +288,10 @@ Targets missed:
   kernel8_rate_large and kernel8_rate_small measure that program. The
   placement runs kernel8_at*_uc_large use programs that take a branch every
   eight instructions.
-- calls_uc_parity_small logs no UC_PARITY record and is listed as known. The
-  faster small build ends the run after 5,275 cycles instead of 6,710, and
-  none of its 85 random flips lands in a micro-op cache line that is read
-  again. The same run with every flip aimed at the micro-op cache at 100 per
+- calls_uc_parity_small logs no UC_PARITY record under the simulator and is
+  listed as known. Its Verilator run logs one. The faster small build ends
+  the simulator's run after 5,275 cycles instead of 6,710, and none of its
+  85 random flips lands in a micro-op cache line that is read again. The same run with every flip aimed at the micro-op cache at 100 per
   mille logs the record, and so does the unit bench's parity test. The check
   depends on where random flips land, so it should aim a flip at a line that
   is read again.
