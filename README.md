@@ -261,10 +261,9 @@ Targets missed:
   of its sets see more line starts than ways and the specification leaves the
   victim choice open. Every classified I-cache hit meets its 10 cycles.
 - The small build's loop kernel runs at 3.20 micro-ops per cycle
-  (kernel8_rate_small, 3.199 under Verilator), below the 3.81 that the
-  stage tables give
-  (microarchitecture, section Loop kernel rate, small build), so the run is
-  known on its rate check. 89% of its micro-ops come from the micro-op cache,
+  (kernel8_rate_small, 3.199 under Verilator), below the 3.81 that the stage
+  tables give (microarchitecture, section Loop kernel rate, small build), so
+  the run is known on its rate check. 89% of its micro-ops come from the micro-op cache,
   above the 85% asserted. It ran at 1.02 because the small build's micro-op
   path looked up one block every four cycles, and the FTQ's metadata writes
   held training to half rate whenever the queue was full. Both are fixed.
