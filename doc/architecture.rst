@@ -342,9 +342,25 @@ Port                    Meaning
 ``ras_ckpt_rd``         with ``ckpt_rd_valid``, the return-stack checkpoint stored with block k
 ``call_pred``           from a register in the cycle after P3, once per block that P3 did
                         not kill and whose final prediction is a taken CFI_CALL or
-                        CFI_ICALL, with its pointer, call address, target and return
-                        address
+                        CFI_ICALL, with its pointer, call address, target, return
+                        address and ``caller``, the frame on top of the return stack
+                        before the call's push (``ras_top_frame`` of the block's
+                        checkpoint)
 ======================= ========================================================================
+
+The return stack also has a read port for the call-graph prefetcher's
+walker. Its rules are given under Return stack, Walker read port.
+
+======================== ====== ========================== ===================================================
+Port                     Dir    Type                       Meaning
+======================== ====== ========================== ===================================================
+``walk_rd_valid``        in     logic                      a frame read, at most one a cycle
+``walk_rd_frame``        in     ``wh_ras_frame_t``         the frame to read (valid, alloc, depth)
+``walk_rsp_valid``       out    logic                      the answer, exactly one cycle after the request
+``walk_rsp``             out    ``wh_ras_frame_rsp_t``     found, return address, and the frame below
+``walk_restore_valid``   out    logic                      a checkpoint is restored in this cycle
+``walk_restore_alloc``   out    [RAS_FRAME_ALLOC_W-1:0]    next allocation number of the restored state
+======================== ====== ========================== ===================================================
 
 BTB allocation
 ~~~~~~~~~~~~~~
@@ -1234,3 +1250,91 @@ A commit-time redirect restores block k's checkpoint. Everything before k has
 committed, so the checkpoint's depth is the committed depth, including
 retired blocks whose shadow update is still in the training stream or the
 decode register.
+
+Walker read port
+^^^^^^^^^^^^^^^^
+
+The call-graph walker climbs above the call it starts at by reading frames
+of the return stack. A frame (``wh_ras_frame_t``) names a call the way a link
+does, by its allocation number and its absolute depth in speculative
+numbering, with a valid bit. Every predicted call reports its caller's frame,
+which is the top of the block's checkpoint before the call's push, and each
+answer names the frame below the one read, so the walker can go on climbing.
+
+We use these widths. The frame type is sized for the large build, and the
+small build uses its low bits. Every frame that the return stack produces
+has the unused high bits zero, and they are ignored in a request.
+
+================================= ======== ========
+Field                             Large    Small
+================================= ======== ========
+allocation number bits (W)        8        7
+depth bits                        11       9
+speculative slots                 32       16
+committed entries held for reads  9        9
+================================= ======== ========
+
+A request (``walk_rd_valid`` with ``walk_rd_frame``) is answered in the next
+cycle with ``walk_rsp_valid`` high, from a register, and the answer describes
+the return stack as its registers stood at the start of the request cycle,
+before any push, pop, commit or restore of that cycle. There is no
+backpressure. RAS_EN does not change the answers. During reset and in the
+cycle after it ends ``walk_rsp_valid`` is low.
+
+The answer depends on the age of the frame's allocation number ``A``. We write
+``C`` for the allocation number of the oldest call that has not committed,
+``N`` for the next allocation number of the current state, and
+``age(x) = (x - C) mod 2^W``.
+
+* Bottom. A frame with valid clear or depth zero is answered with ``found``
+  clear.
+* Live frame, ``age(A) < age(N)``. The frame is found when slot ``A mod
+  slots`` still holds allocation number ``A`` and the depth of its call equals
+  the frame's depth. Then ``ret_addr`` is the slot's return address and
+  ``below`` is the slot's link to the call under it. Otherwise (the slot was
+  reused by another call) ``found`` is clear.
+* Committed frame, ``age(A)`` of ``2^(W-1)`` or more (``A`` older than ``C``).
+  The frame is found when the committed stack is synchronized and a held
+  committed entry inside the surviving window has the frame's depth in
+  speculative numbering. Then ``ret_addr`` is that entry and ``below`` is the
+  frame one level down, with allocation number ``C - 1`` and depth one less,
+  which is how the return stack names a committed link. Otherwise ``found`` is
+  clear. While the committed stack is unsynchronized (after a longjmp, until
+  the search ends) every committed frame is answered with ``found`` clear.
+* Any other number (``age(A)`` from ``age(N)`` to ``2^(W-1) - 1``) names a
+  call of a squashed path beyond the current state and is answered with
+  ``found`` clear.
+
+``below.valid`` is clear when the depth under the frame is zero. With
+``found`` clear the other fields of ``walk_rsp`` are zero.
+
+The commit side of the shadow stack keeps held the word of the committed top
+and the two words below it, so the committed top and at least the eight
+committed entries under it are held in flops, more than the climb limit in
+both builds (8 large, 4 small). After a committed return crosses down into a
+new word, the word two below is read from the RAM like any other refill, and
+its entries are answered with ``found`` clear for the two cycles until it
+arrives. Entries that the speculative side holds may be found as well. A
+committed depth below the surviving window (more than 512 levels under the
+committed top, 128 in the small build) is never found.
+
+A committed frame is named by its depth alone. When its call's return
+commits and another call then commits at the same depth, a read of the old
+frame answers the new call's return address. The walker restarts at every
+predicted call that its trail does not expect, so it does not keep a climb
+point that long in normal operation. For the same reason a frame must not
+be kept across more than ``2^(W-1)`` allocations, after which its number can
+look live again.
+
+``walk_restore_valid`` is high in every cycle in which a checkpoint is
+restored, which is the cycle after a restart (backend, predecode or boot) and
+the cycle after a BPU override. ``walk_restore_alloc`` is then the next
+allocation number of the restored state, before the push of the redirecting
+instruction's own call, so that call takes exactly this number. The value is
+formed from the checkpoint read in the same cycle and arrives late. A frame
+whose allocation number ``A`` is not older than the restored pointer ``P``
+may be handed out again on the correct path. ``A`` is older than ``P`` when
+``(P - A) mod 2^W`` lies from 1 to ``2^(W-1)``, and not older otherwise (equal
+to ``P`` or ahead of it). The walker must drop such a frame in the restore
+cycle, and must not request it in the next cycle, because a request then can
+be answered from the slot that the correct path's call has just taken.
