@@ -136,6 +136,19 @@ module wh_ifu
   wh_err_t ras_err;
   logic ras_ev_mismatch;
 
+  // Return-stack frame reads, not yet used by the prefetcher
+  logic ras_walk_rd_valid;
+  wh_ras_frame_t ras_walk_rd_frame;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic ras_walk_rsp_valid;
+  wh_ras_frame_rsp_t ras_walk_rsp;
+  logic ras_walk_restore_valid;
+  logic [RAS_FRAME_ALLOC_W-1:0] ras_walk_restore_alloc;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign ras_walk_rd_valid = 1'b0;
+  assign ras_walk_rd_frame = '0;
+
   // BPU to call-graph prefetcher
   logic call_pred_valid;
   wh_call_pred_t call_pred;
@@ -357,6 +370,12 @@ module wh_ifu
       .train_valid(train_valid && bpu_train_ready && cgp_train_ready),
       .train_ready(ras_train_ready),
       .train(train),
+      .walk_rd_valid(ras_walk_rd_valid),
+      .walk_rd_frame(ras_walk_rd_frame),
+      .walk_rsp_valid(ras_walk_rsp_valid),
+      .walk_rsp(ras_walk_rsp),
+      .walk_restore_valid(ras_walk_restore_valid),
+      .walk_restore_alloc(ras_walk_restore_alloc),
       .err(ras_err),
       .ev_mismatch(ras_ev_mismatch)
   );

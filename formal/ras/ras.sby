@@ -12,7 +12,7 @@ cover: depth 8
 smtbmc yices
 
 [script]
-read_slang -DSYNTHESIS wh_pkg.sv wh_ram_1r1w.sv wh_ras_shadow.sv wh_ras_view.sv wh_ras.sv wh_ras_formal.sv --top wh_ras_formal
+read_slang -DSYNTHESIS wh_pkg.sv wh_ram_1r1w.sv wh_ras_shadow.sv wh_ras_view.sv wh_ras_walk.sv wh_ras.sv wh_ras_formal.sv --top wh_ras_formal
 prep -top wh_ras_formal
 memory_map
 
@@ -21,5 +21,6 @@ memory_map
 ../../rtl/common/wh_ram_1r1w.sv
 ../../rtl/ras/wh_ras_shadow.sv
 ../../rtl/ras/wh_ras_view.sv
+../../rtl/ras/wh_ras_walk.sv
 ../../rtl/ras/wh_ras.sv
 wh_ras_formal.sv

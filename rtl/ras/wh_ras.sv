@@ -38,6 +38,14 @@ module wh_ras
     output logic   train_ready,
     input  train_t train,
 
+    // Call-graph walker
+    input logic walk_rd_valid,
+    input wh_ras_frame_t walk_rd_frame,
+    output logic walk_rsp_valid,
+    output wh_ras_frame_rsp_t walk_rsp,
+    output logic walk_restore_valid,
+    output logic [RAS_FRAME_ALLOC_W-1:0] walk_restore_alloc,
+
     output wh_err_t err,
     output logic ev_mismatch
 );
@@ -512,6 +520,34 @@ module wh_ras
   assign spec_cursor = cur_q.top.depth - depth_t'(1);
 
   // ---------------------------------------------------------------------------
+  // WALKER PORT
+  // ---------------------------------------------------------------------------
+  // Frame reads see registers only, so the override and restore paths do not
+  // reach them. The restored pointer leaves with the late restored state.
+  wh_ras_walk #(
+      .CFG(CFG)
+  ) u_walk (
+      .clk(clk),
+      .rst_n(rst_n),
+      .rd_valid(walk_rd_valid),
+      .rd_frame(walk_rd_frame),
+      .commit_alloc(commit_alloc_q),
+      .next_alloc(cur_q.next_alloc),
+      .slot_addr(slot_addr_q),
+      .slot_link(slot_link_q),
+      .slot_alloc(slot_alloc_q),
+      .unsynced(sh_unsynced),
+      .held_spec(held_spec),
+      .held_usable(held_usable),
+      .held_value(held_value),
+      .rsp_valid(walk_rsp_valid),
+      .rsp(walk_rsp)
+  );
+
+  assign walk_restore_valid = rs_valid_q || ovr_valid_q;
+  assign walk_restore_alloc = RAS_FRAME_ALLOC_W'(base.next_alloc);
+
+  // ---------------------------------------------------------------------------
   // REGISTERS
   // ---------------------------------------------------------------------------
   always_ff @(posedge clk or negedge rst_n) begin
@@ -639,6 +675,18 @@ module wh_ras
   a_link_one_below :
   assert property (@(posedge clk) disable iff (!rst_n)
     base_top_kept |-> base_link_depth == base.top.depth - depth_t'(1));
+
+  // Predicted calls name their caller's frame through ras_top_frame, which
+  // must read the state as it is packed here.
+  wh_ras_frame_t ckpt_frame;
+
+  assign ckpt_frame = ras_top_frame(CFG, ckpt.state);
+
+  a_frame_layout :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ckpt_frame.alloc == RAS_FRAME_ALLOC_W'(out.top.alloc) &&
+        ckpt_frame.depth == RAS_FRAME_DEPTH_W'(out.top.depth) &&
+        ckpt_frame.valid == (out.top.depth != '0));
 
   // Calls in flight stay well inside half the number space, so that ages
   // compare exactly.

@@ -63,6 +63,12 @@ module tb_ras;
       .train_valid(train_valid),
       .train_ready(train_ready),
       .train(train),
+      .walk_rd_valid(1'b0),
+      .walk_rd_frame('0),
+      .walk_rsp_valid(),
+      .walk_rsp(),
+      .walk_restore_valid(),
+      .walk_restore_alloc(),
       .err(err),
       .ev_mismatch(ev_mismatch)
   );

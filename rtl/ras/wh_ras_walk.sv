@@ -1,0 +1,188 @@
+// Return-stack frame reads for the call-graph walker, answered from a register in the next cycle.
+module wh_ras_walk
+  import wh_pkg::*;
+#(
+    parameter wh_cfg_t CFG = WH_CFG_BUILD,
+    localparam int unsigned SLOTS = CFG.ras_entries,
+    localparam int unsigned SLOT_W = $clog2(SLOTS),
+    localparam int unsigned ALLOC_W = SLOT_W + 3,
+    localparam int unsigned DEPTH_W = $clog2(CFG.shadow_entries) + 2,
+    localparam int unsigned LINK_W = ALLOC_W + DEPTH_W,
+    localparam int unsigned HELD_ENTRIES = 8 * 4  // held words of four entries
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Request
+    input logic rd_valid,
+    // Frames carry the large build's widths, and only the low bits are read.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input wh_ras_frame_t rd_frame,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // Stack registers
+    input logic [ALLOC_W-1:0] commit_alloc,
+    input logic [ALLOC_W-1:0] next_alloc,  // of the current state
+    input logic [VA_W-1:0] slot_addr[SLOTS],
+    input logic [LINK_W-1:0] slot_link[SLOTS],
+    input logic [ALLOC_W-1:0] slot_alloc[SLOTS],
+    input logic unsynced,
+
+    // Held shadow entries by speculative depth
+    input logic [DEPTH_W-1:0] held_spec[HELD_ENTRIES],
+    input logic [HELD_ENTRIES-1:0] held_usable,
+    input logic [VA_W-1:0] held_value[HELD_ENTRIES],
+
+    // Answer
+    output logic rsp_valid,
+    output wh_ras_frame_rsp_t rsp
+);
+
+  typedef logic [ALLOC_W-1:0] alloc_t;
+  typedef logic [DEPTH_W-1:0] depth_t;
+
+  typedef struct packed {
+    alloc_t alloc;
+    depth_t depth;
+  } link_t;
+
+  function automatic wh_ras_frame_t frame_of(alloc_t alloc, depth_t depth);
+    wh_ras_frame_t f;
+    f.valid = depth != '0;
+    f.alloc = RAS_FRAME_ALLOC_W'(alloc);
+    f.depth = RAS_FRAME_DEPTH_W'(depth);
+    return f;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // FRAME AGE
+  // ---------------------------------------------------------------------------
+  alloc_t req_alloc;
+  depth_t req_depth;
+  logic   req_bottom;
+  alloc_t req_age;
+  logic   req_live;
+  logic   req_committed;
+
+  assign req_alloc = rd_frame.alloc[ALLOC_W-1:0];
+  assign req_depth = rd_frame.depth[DEPTH_W-1:0];
+  assign req_bottom = !rd_frame.valid || req_depth == '0;
+  assign req_age = req_alloc - commit_alloc;
+  assign req_live = req_age < alloc_t'(next_alloc - commit_alloc);
+  assign req_committed = req_age[ALLOC_W-1];
+
+  // ---------------------------------------------------------------------------
+  // LIVE FRAME
+  // ---------------------------------------------------------------------------
+  // The slot must still hold the frame's call, by number and by depth.
+  logic [SLOT_W-1:0] slot;
+  link_t slot_below;
+  logic live_found;
+
+  assign slot = req_alloc[SLOT_W-1:0];
+  assign slot_below = link_t'(slot_link[slot]);
+  assign live_found = slot_alloc[slot] == req_alloc && slot_below.depth + depth_t'(1) == req_depth;
+
+  // ---------------------------------------------------------------------------
+  // COMMITTED FRAME
+  // ---------------------------------------------------------------------------
+  // Held words carry distinct tags, so at most one entry matches.
+  logic held_found;
+  logic [VA_W-1:0] held_addr;
+
+  always_comb begin
+    held_found = 1'b0;
+    held_addr  = '0;
+    for (int i = 0; i < HELD_ENTRIES; i++) begin
+      if (held_usable[i] && held_spec[i] == req_depth) begin
+        held_found = 1'b1;
+        held_addr  = held_addr | held_value[i];
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // ANSWER
+  // ---------------------------------------------------------------------------
+  wh_ras_frame_rsp_t answer;
+
+  always_comb begin
+    answer = '0;
+    if (!req_bottom && req_live && live_found) begin
+      answer.found = 1'b1;
+      answer.ret_addr = slot_addr[slot];
+      answer.below = frame_of(slot_below.alloc, slot_below.depth);
+    end else if (!req_bottom && req_committed && !unsynced && held_found) begin
+      answer.found = 1'b1;
+      answer.ret_addr = held_addr;
+      answer.below = frame_of(commit_alloc - alloc_t'(1), req_depth - depth_t'(1));
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rsp_valid <= 1'b0;
+    end else begin
+      rsp_valid <= rd_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rd_valid) begin
+      rsp <= answer;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // ASSERTIONS
+  // ---------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  initial begin
+    assert (ALLOC_W <= RAS_FRAME_ALLOC_W);
+    assert (DEPTH_W <= RAS_FRAME_DEPTH_W);
+  end
+
+  // Request as seen at the answer
+  logic req_live_q;
+  logic req_committed_q;
+  logic unsynced_q;
+  alloc_t req_alloc_q;
+  alloc_t slot_alloc_q;
+  logic [VA_W-1:0] slot_addr_q;
+  link_t slot_below_q;
+
+  always_ff @(posedge clk) begin
+    if (rd_valid) begin
+      req_live_q <= !req_bottom && req_live;
+      req_committed_q <= !req_bottom && req_committed;
+      unsynced_q <= unsynced;
+      req_alloc_q <= req_alloc;
+      slot_alloc_q <= slot_alloc[slot];
+      slot_addr_q <= slot_addr[slot];
+      slot_below_q <= slot_below;
+    end
+  end
+
+  a_answer_next_cycle :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_valid |=> rsp_valid);
+
+  a_answer_only_after_request :
+  assert property (@(posedge clk) disable iff (!rst_n) !rd_valid |=> !rsp_valid);
+
+  a_live_found_is_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rsp_valid && rsp.found && req_live_q |->
+        slot_alloc_q == req_alloc_q && rsp.ret_addr == slot_addr_q &&
+        rsp.below.alloc == RAS_FRAME_ALLOC_W'(slot_below_q.alloc) &&
+        rsp.below.depth == RAS_FRAME_DEPTH_W'(slot_below_q.depth));
+
+  a_unsynced_none :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rsp_valid && req_committed_q && unsynced_q |-> !rsp.found);
+
+  a_found_has_age :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rsp_valid && rsp.found |-> req_live_q || req_committed_q);
+`endif
+
+endmodule
