@@ -1306,15 +1306,20 @@ The answer depends on the age of the frame's allocation number ``A``. We write
   ``found`` clear.
 
 ``below.valid`` is clear when the depth under the frame is zero. With
-``found`` clear the other fields of ``walk_rsp`` are zero.
+``found`` clear the other fields of ``walk_rsp`` are zero. Depths wrap
+modulo 2^11 (2^9 in the small build), and after a resynchronization the
+committed bottom no longer has depth zero. A frame whose depth is zero
+is therefore taken as the bottom even when a call lies under it, and the
+real bottom at a nonzero depth is answered with ``found`` clear. Either way
+a climb ends early and no wrong address is given.
 
 The commit side of the shadow stack keeps held the word of the committed top
 and the two words below it, so the committed top and at least the eight
 committed entries under it are held in flops, more than the climb limit in
 both builds (8 large, 4 small). After a committed return crosses down into a
 new word, the word two below is read from the RAM like any other refill, and
-its entries are answered with ``found`` clear for the two cycles until it
-arrives. Entries that the speculative side holds may be found as well. A
+its entries are answered with ``found`` clear until the read returns, two
+cycles later when the read port is free. Entries that the speculative side holds may be found as well. A
 committed depth below the surviving window (more than 512 levels under the
 committed top, 128 in the small build) is never found.
 
@@ -1337,4 +1342,6 @@ may be handed out again on the correct path. ``A`` is older than ``P`` when
 ``(P - A) mod 2^W`` lies from 1 to ``2^(W-1)``, and not older otherwise (equal
 to ``P`` or ahead of it). The walker must drop such a frame in the restore
 cycle, and must not request it in the next cycle, because a request then can
-be answered from the slot that the correct path's call has just taken.
+be answered from the slot that the correct path's call has just taken. An
+answer to a request of the restore cycle describes the stack before the
+restore, so its ``below`` frame is checked against the same pointer.
