@@ -524,6 +524,7 @@ module wh_ras
   // ---------------------------------------------------------------------------
   // Frame reads see registers only, so the override and restore paths do not
   // reach them. The restored pointer leaves with the late restored state.
+  (* keep_hierarchy *)
   wh_ras_walk #(
       .CFG(CFG)
   ) u_walk (
