@@ -24,6 +24,7 @@ bpu/wh_bpu.sv
 ras/wh_ras_shadow.sv
 ras/wh_ras_view.sv
 ras/wh_ras_walk.sv
+ras/wh_ras_step.sv
 ras/wh_ras.sv
 ftq/wh_ftq_meta.sv
 ftq/wh_ftq_pd_merge.sv

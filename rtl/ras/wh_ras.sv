@@ -431,11 +431,32 @@ module wh_ras
   assign out = step.out;
   assign out_entry = use_rd ? rd_view.out : reg_view.out;
 
+  // The checkpoint output takes its own copy of the step. The step that
+  // feeds the slots drives every slot compare and write, and synthesis left
+  // that fan-out on the path to the output.
+  state_t ckpt_state;
+
+  (* keep_hierarchy *)
+  wh_ras_step #(
+      .CFG(CFG)
+  ) u_ckpt_step (
+      .pop(eff_pop),
+      .push(eff_push),
+      .use_rd(use_rd),
+      .rd_base(rd_base),
+      .rd_top(rd_view.top),
+      .rd_below(rd_view.below),
+      .reg_base(reg_base),
+      .reg_top(reg_view.top),
+      .reg_below(reg_view.below),
+      .state(ckpt_state)
+  );
+
   always_comb begin
     ckpt = '0;
     ckpt.top_valid = ras_en && out_entry.valid;
     ckpt.top_addr = out_entry.addr;
-    ckpt.state = RAS_STATE_W'(out);
+    ckpt.state = RAS_STATE_W'(ckpt_state);
   end
 
   // The BPU holds a predicted call while every slot is taken. A restart's or
@@ -523,8 +544,8 @@ module wh_ras
   // WALKER PORT
   // ---------------------------------------------------------------------------
   // Frame reads see registers only, so the override and restore paths do not
-  // reach them. The restored pointer leaves with the late restored state.
-  (* keep_hierarchy *)
+  // reach them. The restored pointer is taken from the checkpoint as stored,
+  // ahead of the clamp to the commit point, to keep it off the restore path.
   wh_ras_walk #(
       .CFG(CFG)
   ) u_walk (
@@ -538,15 +559,26 @@ module wh_ras
       .slot_link(slot_link_q),
       .slot_alloc(slot_alloc_q),
       .unsynced(sh_unsynced),
-      .held_spec(held_spec),
-      .held_usable(held_usable),
-      .held_value(held_value),
+      .depth(sh_depth),
+      .count(sh_count),
+      .offset(sh_offset),
+      .held_valid(held_valid),
+      .held_tag(held_tag),
+      .held_data(held_data),
       .rsp_valid(walk_rsp_valid),
       .rsp(walk_rsp)
   );
 
   assign walk_restore_valid = rs_valid_q || ovr_valid_q;
-  assign walk_restore_alloc = RAS_FRAME_ALLOC_W'(base.next_alloc);
+  always_comb begin
+    walk_restore_alloc = RAS_FRAME_ALLOC_W'(ovr_state_q.next_alloc);
+    if (rs_valid_q) begin
+      walk_restore_alloc = RAS_FRAME_ALLOC_W'(commit_alloc_q);
+      if (ckpt_rd_valid) begin
+        walk_restore_alloc = RAS_FRAME_ALLOC_W'(ckpt_rd.state[ALLOC_W-1:0]);
+      end
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // REGISTERS
@@ -682,6 +714,9 @@ module wh_ras
   wh_ras_frame_t ckpt_frame;
 
   assign ckpt_frame = ras_top_frame(CFG, ckpt.state);
+
+  a_ckpt_step_copy :
+  assert property (@(posedge clk) disable iff (!rst_n) ckpt_state == out);
 
   a_frame_layout :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -8,7 +8,10 @@ module wh_ras_walk
     localparam int unsigned ALLOC_W = SLOT_W + 3,
     localparam int unsigned DEPTH_W = $clog2(CFG.shadow_entries) + 2,
     localparam int unsigned LINK_W = ALLOC_W + DEPTH_W,
-    localparam int unsigned HELD_ENTRIES = 8 * 4  // held words of four entries
+    localparam int unsigned SHADOW_IDX_W = $clog2(CFG.shadow_entries),
+    localparam int unsigned WORD_IDX_W = SHADOW_IDX_W - 2,
+    localparam int unsigned WORD_ENTRIES = 4,
+    localparam int unsigned HELD = 8
 ) (
     input logic clk,
     input logic rst_n,
@@ -26,12 +29,15 @@ module wh_ras_walk
     input logic [VA_W-1:0] slot_addr[SLOTS],
     input logic [LINK_W-1:0] slot_link[SLOTS],
     input logic [ALLOC_W-1:0] slot_alloc[SLOTS],
-    input logic unsynced,
 
-    // Held shadow entries by speculative depth
-    input logic [DEPTH_W-1:0] held_spec[HELD_ENTRIES],
-    input logic [HELD_ENTRIES-1:0] held_usable,
-    input logic [VA_W-1:0] held_value[HELD_ENTRIES],
+    // Committed stack
+    input logic unsynced,
+    input logic [DEPTH_W-1:0] depth,  // committed top, own numbering
+    input logic [SHADOW_IDX_W:0] count,  // entries in the window at and below the top
+    input logic [DEPTH_W-1:0] offset,  // speculative depth minus own depth
+    input logic [HELD-1:0] held_valid,
+    input logic [WORD_IDX_W-1:0] held_tag[HELD],
+    input logic [WORD_ENTRIES-1:0][VA_W-1:0] held_data[HELD],
 
     // Answer
     output logic rsp_valid,
@@ -46,11 +52,11 @@ module wh_ras_walk
     depth_t depth;
   } link_t;
 
-  function automatic wh_ras_frame_t frame_of(alloc_t alloc, depth_t depth);
+  function automatic wh_ras_frame_t frame_of(alloc_t alloc, depth_t frame_depth);
     wh_ras_frame_t f;
-    f.valid = depth != '0;
+    f.valid = frame_depth != '0;
     f.alloc = RAS_FRAME_ALLOC_W'(alloc);
-    f.depth = RAS_FRAME_DEPTH_W'(depth);
+    f.depth = RAS_FRAME_DEPTH_W'(frame_depth);
     return f;
   endfunction
 
@@ -86,20 +92,32 @@ module wh_ras_walk
   // ---------------------------------------------------------------------------
   // COMMITTED FRAME
   // ---------------------------------------------------------------------------
-  // Held words carry distinct tags, so at most one entry matches.
+  // The request depth is taken to the shadow stack's own numbering, so that
+  // one window check and a word tag compare find the entry. Depths inside the
+  // window map to distinct places in the ring, and held words carry distinct
+  // tags, so at most one word matches.
+  depth_t own;
+  depth_t below_top;
+  logic in_window;
+  logic [HELD-1:0] word_hit;
+  logic [WORD_ENTRIES-1:0][VA_W-1:0] word;
   logic held_found;
   logic [VA_W-1:0] held_addr;
 
+  assign own = req_depth - offset;
+  assign below_top = depth - own;
+  assign in_window = {1'b0, below_top} < {{(DEPTH_W - SHADOW_IDX_W) {1'b0}}, count};
+
   always_comb begin
-    held_found = 1'b0;
-    held_addr  = '0;
-    for (int i = 0; i < HELD_ENTRIES; i++) begin
-      if (held_usable[i] && held_spec[i] == req_depth) begin
-        held_found = 1'b1;
-        held_addr  = held_addr | held_value[i];
-      end
+    word = '0;
+    for (int h = 0; h < HELD; h++) begin
+      word_hit[h] = held_valid[h] && held_tag[h] == own[SHADOW_IDX_W-1:2];
+      word = word | (word_hit[h] ? held_data[h] : '0);
     end
   end
+
+  assign held_found = in_window && |word_hit;
+  assign held_addr  = word[own[1:0]];
 
   // ---------------------------------------------------------------------------
   // ANSWER
