@@ -359,7 +359,7 @@ Port                     Dir    Type                       Meaning
 ``walk_rsp_valid``       out    logic                      the answer, exactly one cycle after the request
 ``walk_rsp``             out    ``wh_ras_frame_rsp_t``     found, return address, and the frame below
 ``walk_restore_valid``   out    logic                      a checkpoint is restored in this cycle
-``walk_restore_alloc``   out    [RAS_FRAME_ALLOC_W-1:0]    next allocation number of the restored state
+``walk_restore_alloc``   out    [RAS_FRAME_ALLOC_W-1:0]    next allocation number of the restored checkpoint
 ======================== ====== ========================== ===================================================
 
 BTB allocation
@@ -1334,9 +1334,13 @@ look live again.
 ``walk_restore_valid`` is high in every cycle in which a checkpoint is
 restored, which is the cycle after a restart (backend, predecode or boot) and
 the cycle after a BPU override. ``walk_restore_alloc`` is then the next
-allocation number of the restored state, before the push of the redirecting
-instruction's own call, so that call takes exactly this number. The value is
-formed from the checkpoint read in the same cycle and arrives late. A frame
+allocation number stored in the restored checkpoint (the commit point ``C``
+for a restart without one), before the push of the redirecting
+instruction's own call, so that call takes this number. It is taken from the
+checkpoint read in the same cycle, through one multiplexer, and arrives late.
+A checkpoint of a flushed path can name a number behind ``C``. The restored
+state then starts at ``C``, and the older number given here only makes the
+walker drop more frames. A frame
 whose allocation number ``A`` is not older than the restored pointer ``P``
 may be handed out again on the correct path. ``A`` is older than ``P`` when
 ``(P - A) mod 2^W`` lies from 1 to ``2^(W-1)``, and not older otherwise (equal
