@@ -17,7 +17,10 @@ module wh_ras_formal
     input wh_ras_ckpt_t rd_free,
     input logic train_valid,
     input wh_train_t train,
-    input logic watch_now
+    input logic watch_now,
+    input logic walk_rd_valid,
+    input wh_ras_frame_t walk_rd_frame,
+    input logic [RAS_FRAME_ALLOC_W-1:0] frame_num  // call number whose frames are watched
 );
 
   function automatic wh_cfg_t formal_cfg();
@@ -48,6 +51,21 @@ module wh_ras_formal
   logic train_ready;
   wh_err_t err;
   logic ev_mismatch;
+  logic walk_valid;
+  logic walk_rsp_valid;
+  wh_ras_frame_rsp_t walk_rsp;
+
+  // Frame reads are left out of the main run, which does not finish at its
+  // depth with them, and have a run of their own.
+`ifdef FORMAL_WALK
+  assign walk_valid = walk_rd_valid;
+`else
+  assign walk_valid = 1'b0;
+`endif
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic walk_restore_valid;
+  logic [RAS_FRAME_ALLOC_W-1:0] walk_restore_alloc;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   wh_ras #(
       .CFG(CFG)
@@ -68,12 +86,12 @@ module wh_ras_formal
       .train_valid(train_valid),
       .train_ready(train_ready),
       .train(train),
-      .walk_rd_valid(1'b0),
-      .walk_rd_frame('0),
-      .walk_rsp_valid(),
-      .walk_rsp(),
-      .walk_restore_valid(),
-      .walk_restore_alloc(),
+      .walk_rd_valid(walk_valid),
+      .walk_rd_frame(walk_rd_frame),
+      .walk_rsp_valid(walk_rsp_valid),
+      .walk_rsp(walk_rsp),
+      .walk_restore_valid(walk_restore_valid),
+      .walk_restore_alloc(walk_restore_alloc),
       .err(err),
       .ev_mismatch(ev_mismatch)
   );
@@ -211,8 +229,84 @@ module wh_ras_formal
   always_comb assume (!watching || cur_in_flight >= watch_in_flight || watch_committed);
 
   // ---------------------------------------------------------------------------
+  // WATCHED CALL NUMBER
+  // ---------------------------------------------------------------------------
+  // The last return address pushed under one call number, from the push
+  // requests. A live frame that the walker port finds under that number must
+  // give exactly this address, whatever other calls took or left the slot.
+  logic num_valid;
+  logic [VA_W-1:0] num_addr;
+  logic [ALLOC_W-1:0] num;
+  logic [ALLOC_W-1:0] eff_num;
+  logic [ALLOC_W-1:0] act_num;
+
+  assign num = frame_num[ALLOC_W-1:0];
+  assign eff_num = u_dut.base.next_alloc;
+  assign act_num = u_dut.out.next_alloc;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      num_valid <= 1'b0;
+    end else if (u_dut.act_push && act_num == num) begin
+      num_valid <= 1'b1;
+      num_addr  <= act.ret_addr;
+    end else if (u_dut.eff_push && eff_num == num) begin
+      num_valid <= 1'b1;
+      num_addr  <= u_dut.eff_addr;
+    end
+  end
+
+  logic [RAS_FRAME_ALLOC_W-1:0] frame_num_q;
+
+  always_ff @(posedge clk) frame_num_q <= frame_num;
+
+  always_comb assume (frame_num[RAS_FRAME_ALLOC_W-1:ALLOC_W] == '0);
+  always_comb if (!init) assume (frame_num == frame_num_q);
+
+  // The request as the answer sees it
+  logic req_q;
+  logic req_num_q;
+  logic req_live_q;
+  logic req_committed_q;
+  logic req_unsynced_q;
+  logic num_valid_q;
+  logic [VA_W-1:0] num_addr_q;
+  logic [ALLOC_W-1:0] req_age;
+
+  assign req_age = walk_rd_frame.alloc[ALLOC_W-1:0] - commit_alloc;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      req_q <= 1'b0;
+    end else begin
+      req_q <= walk_valid;
+    end
+    req_num_q <= walk_rd_frame.alloc[ALLOC_W-1:0] == num;
+    req_live_q <= req_age < in_flight(cur_next);
+    req_committed_q <= req_age[ALLOC_W-1];
+    req_unsynced_q <= u_dut.sh_unsynced;
+    num_valid_q <= num_valid;
+    num_addr_q <= num_addr;
+  end
+
+  // ---------------------------------------------------------------------------
   // PROPERTIES
   // ---------------------------------------------------------------------------
+  always_comb begin
+    if (rst_n && !init) begin
+      ap_walk_answer :
+      assert (walk_rsp_valid == req_q);
+      if (walk_rsp_valid && walk_rsp.found && req_live_q && req_num_q) begin
+        ap_walk_live_frame :
+        assert (num_valid_q && walk_rsp.ret_addr == num_addr_q);
+      end
+      if (walk_rsp_valid && req_committed_q && req_unsynced_q) begin
+        ap_walk_unsynced :
+        assert (!walk_rsp.found);
+      end
+    end
+  end
+
   // An override shows in the cycle after it.
   logic ovr_restore_q;
   logic restore_watch;

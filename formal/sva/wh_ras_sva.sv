@@ -1,4 +1,4 @@
-// Concurrent checks that no push overwrites a slot a live checkpoint can reach, bound into wh_ras.
+// Concurrent checks that no push overwrites a slot a live checkpoint can reach and that walker reads give the pushed frame, bound into wh_ras.
 module wh_ras_sva
   import wh_pkg::*;
 #(
@@ -19,7 +19,17 @@ module wh_ras_sva
     input logic [STATE_W-1:0] out,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic [ALLOC_W-1:0] commit_alloc_q,
-    input logic [ALLOC_W-1:0] slot_alloc_q[SLOTS]
+    input logic [ALLOC_W-1:0] slot_alloc_q[SLOTS],
+
+    // Walker reads
+    input logic [STATE_W-1:0] cur_q,
+    input wh_ras_act_t act,
+    input logic [VA_W-1:0] eff_addr,
+    input logic sh_unsynced,
+    input logic walk_rd_valid,
+    input wh_ras_frame_t walk_rd_frame,
+    input logic walk_rsp_valid,
+    input wh_ras_frame_rsp_t walk_rsp
 );
 
   typedef logic [ALLOC_W-1:0] alloc_t;
@@ -50,6 +60,66 @@ module wh_ras_sva
   sva_restore_push_free :
   assert property (@(posedge clk) disable iff (!rst_n)
     eff_push && 32'(base_in_flight) < SLOTS |-> (alloc_t'(base_old - commit_alloc_q) >= base_in_flight));
+
+  // The last return address pushed under each call number. A live frame
+  // that the walker port finds must give exactly that address.
+  localparam int unsigned NUMBERS = 1 << ALLOC_W;
+
+  logic [NUMBERS-1:0] pushed_valid;
+  logic [VA_W-1:0] pushed_addr[NUMBERS];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pushed_valid <= '0;
+    end else begin
+      if (eff_push) begin
+        pushed_valid[base_next] <= 1'b1;
+        pushed_addr[base_next]  <= eff_addr;
+      end
+      if (act_push) begin
+        pushed_valid[out_next] <= 1'b1;
+        pushed_addr[out_next]  <= act.ret_addr;
+      end
+    end
+  end
+
+  alloc_t walk_alloc;
+  alloc_t walk_age;
+  alloc_t cur_in_flight;
+  logic walk_live_q;
+  logic walk_committed_q;
+  logic walk_unsynced_q;
+  logic walk_known_q;
+  logic [VA_W-1:0] walk_addr_q;
+
+  assign walk_alloc = walk_rd_frame.alloc[ALLOC_W-1:0];
+  assign walk_age = walk_alloc - commit_alloc_q;
+  assign cur_in_flight = cur_q[ALLOC_W-1:0] - commit_alloc_q;
+
+  always_ff @(posedge clk) begin
+    if (walk_rd_valid) begin
+      walk_live_q <= walk_age < cur_in_flight;
+      walk_committed_q <= walk_age[ALLOC_W-1];
+      walk_unsynced_q <= sh_unsynced;
+      walk_known_q <= pushed_valid[walk_alloc];
+      walk_addr_q <= pushed_addr[walk_alloc];
+    end
+  end
+
+  sva_walk_answer :
+  assert property (@(posedge clk) disable iff (!rst_n) walk_rd_valid |=> walk_rsp_valid);
+
+  sva_walk_no_answer :
+  assert property (@(posedge clk) disable iff (!rst_n) !walk_rd_valid |=> !walk_rsp_valid);
+
+  sva_walk_live_frame :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    walk_rsp_valid && walk_rsp.found && walk_live_q |->
+        walk_known_q && walk_rsp.ret_addr == walk_addr_q);
+
+  sva_walk_unsynced :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    walk_rsp_valid && walk_committed_q && walk_unsynced_q |-> !walk_rsp.found);
 
   sva_out_in_flight :
   assert property (@(posedge clk) disable iff (!rst_n)

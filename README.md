@@ -144,7 +144,7 @@ another target. Accuracy is measured after the first quarter of the program.
 | Demand misses removed by the call-graph prefetcher, 2,000 functions over four I-caches | at least 60% | 3.2% large (6,310 with it, 6,520 without); 1.4% small (18,395 and 18,649) | `make test`, callgraph256_miss_reduction_large, callgraph128_miss_reduction_small (known) |
 | Same, small build, 500 functions over four of its I-caches | at least 60% | 26.4% (3,801 with it, 5,164 without) | `make test`, callgraph_s500_miss_reduction_small (known) |
 | Call-graph prefetches used | at least 50% | 85% large (6,183 of 7,314); 55% small; 96% on the 500-function program | `make test`, callgraph256_cgp_on_large, callgraph128_cgp_on_small, callgraph_s500_cgp_on_small |
-| Clock, unit synthesis estimate with wires | 2,500 ps | wh_cgp +21 ps, wh_ftq +12 ps, wh_uop_cache +8 ps (+35 ps small), wh_bpu +37 ps (+35 ps small build); wh_ras -15.9 ps large and +9.9 ps small | `make synth-unit UNIT=...` |
+| Clock, unit synthesis estimate with wires | 2,500 ps | wh_cgp +21 ps, wh_ftq +12 ps, wh_uop_cache +8 ps (+35 ps small), wh_bpu +37 ps (+35 ps small build); wh_ras -11.0 ps large and +11.1 ps small | `make synth-unit UNIT=...` |
 | Clock, whole large design, synthesis estimate with wires | 2,500 ps | met with 0 ps to spare (+0.35 ps, `redirect_valid` to the I-cache's F1 block register); 767,764 cells, 248,682 µm² | `make synth` |
 | Clock, whole small design, synthesis estimate with wires | 2,500 ps | met with 11 ps to spare (+11.1 ps, BTB RAM to the micro-op cache's U1 block register); 468,050 cells, 110,753 µm² | `make synth SYNTH_BUILD=small` |
 | Line and branch coverage of the RTL, both builds | 90% each | 99.5% of 5,675 lines, 99.0% of 1,746 branches, 35 of 35 cover points | `make coverage` |
@@ -237,13 +237,19 @@ Targets missed:
   frames is the likely next step. The first attempt (sibling links) is in the
   design. The second (a link to the next call at any depth, with a return
   count) gave 6,628 misses with 44% used and was taken back out.
-- wh_ras misses 2,500 ps by 15.9 ps in its large build's synthesis estimate
-  (the small build meets it by 9.9 ps), after the override was registered,
-  each slot given a copy of the entry below and the restored checkpoint a
-  view of its own, which took it from -403.5 ps. What is left runs from a
-  restored checkpoint's depth through the compare with the 32 held shadow
-  entries to `ras_ckpt`. Synthesis also shows a 2.7 ps hold miss from a held
-  shadow word to the shadow RAM's write data. The unit has not been laid out.
+- wh_ras misses 2,500 ps by 11.0 ps in its large build's synthesis estimate
+  (the small build meets it by 11.1 ps), after the override was registered,
+  each slot given a copy of the entry below, the restored checkpoint a view
+  of its own and the checkpoint output its own copy of the restore step,
+  which took it from -403.5 ps. What is left runs from a restored
+  checkpoint's depth through the compare with the 32 held shadow entries to
+  `ras_ckpt`. The figure is not stable. While the walker read port was
+  added, versions that differed only in the port's logic and its restored
+  pointer output ranged from -132 ps to +0.7 ps (large) and from -31 ps to
+  +18 ps (small), the worst ones on a gate of the restore path left driving
+  35 loads unbuffered. Synthesis also shows hold
+  misses of 2.8 ps (3.0 ps small) from a held shadow word to the shadow RAM's
+  write data. The unit has not been laid out.
 - A redirect to a micro-op cache hit must reach the queue within 6 cycles.
   The port checker classifies every redirect of every front-end test from the
   ports and the bench's own records (interface specification, section
@@ -321,6 +327,20 @@ Limits of the checks:
   build after the four cycles in which a drop stops installs, so such a line
   can be installed. The code at that address is unchanged unless a FENCE.I
   follows, which clears every line.
+- The return stack's walker read port is tied off at the top until the
+  prefetcher uses it, and the return-stack bench drives none of its
+  requests, so no test checks its answers yet. The proof checks, at depth 7,
+  that an answer comes one cycle after its request, that a live frame found
+  under a call number gives the return address last pushed under that
+  number, and that no committed frame is found while the stack is
+  unsynchronized. Whether a committed frame's answer is the right entry is
+  not proved.
+- A committed frame is named by its depth alone, so once its return has
+  committed and another call has committed at the same depth, the walker
+  read port answers the new call's return address. A frame whose depth
+  wraps to zero is taken as the bottom of the stack, so a climb ends there
+  early. Both are stated in the specification (Return stack, Walker read
+  port).
 - M26 (the shadow stack's read enable set by default) is killed only by the
   return-stack bench's check that the shadow RAM is read for no word that is
   held or on its way. With the enable stuck high the held words stay right.
