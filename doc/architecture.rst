@@ -1278,8 +1278,9 @@ A request (``walk_rd_valid`` with ``walk_rd_frame``) is answered in the next
 cycle with ``walk_rsp_valid`` high, from a register, and the answer describes
 the return stack as its registers stood at the start of the request cycle,
 before any push, pop, commit or restore of that cycle. There is no
-backpressure. RAS_EN does not change the answers. During reset and in the
-cycle after it ends ``walk_rsp_valid`` is low.
+backpressure. RAS_EN does not change the answers. A request during reset is
+ignored, and ``walk_rsp_valid`` is low during reset and in the cycle after
+it ends.
 
 The answer depends on the age of the frame's allocation number ``A``. We write
 ``C`` for the allocation number of the oldest call that has not committed,
@@ -1319,9 +1320,10 @@ committed entries under it are held in flops, more than the climb limit in
 both builds (8 large, 4 small). After a committed return crosses down into a
 new word, the word two below is read from the RAM like any other refill, and
 its entries are answered with ``found`` clear until the read returns, two
-cycles later when the read port is free. Entries that the speculative side holds may be found as well. A
-committed depth below the surviving window (more than 512 levels under the
-committed top, 128 in the small build) is never found.
+cycles later when the read port is free. Entries that the speculative side
+holds may be found as well. A committed depth below the surviving window
+(more than 512 levels under the committed top, 128 in the small build) is
+never found.
 
 A committed frame is named by its depth alone. When its call's return
 commits and another call then commits at the same depth, a read of the old
@@ -1332,17 +1334,18 @@ be kept across more than ``2^(W-1)`` allocations, after which its number can
 look live again.
 
 ``walk_restore_valid`` is high in every cycle in which a checkpoint is
-restored, which is the cycle after a restart (backend, predecode or boot) and
-the cycle after a BPU override. ``walk_restore_alloc`` is then the next
-allocation number stored in the restored checkpoint (the commit point ``C``
-for a restart without one), before the push of the redirecting
+restored, which is the cycle after every restart (including the boot
+restart) and the cycle after a BPU override. ``walk_restore_alloc`` is then
+the next allocation number stored in the restored checkpoint (the commit
+point ``C`` for a restart without one), before the push of the redirecting
 instruction's own call, so that call takes this number. It is taken from the
-checkpoint read in the same cycle, through one multiplexer, and arrives late.
-A checkpoint of a flushed path can name a number behind ``C``. The restored
-state then starts at ``C``, and the older number given here only makes the
-walker drop more frames. A frame
-whose allocation number ``A`` is not older than the restored pointer ``P``
-may be handed out again on the correct path. ``A`` is older than ``P`` when
+checkpoint read in the same cycle, through one multiplexer, and arrives
+late. A checkpoint of a flushed path can name a number behind ``C``. The
+restored state then starts at ``C``, and the older number given here only
+makes the walker drop more frames.
+
+A frame whose allocation number ``A`` is not older than the restored
+pointer ``P`` may be handed out again on the correct path. ``A`` is older than ``P`` when
 ``(P - A) mod 2^W`` lies from 1 to ``2^(W-1)``, and not older otherwise (equal
 to ``P`` or ahead of it). The walker must drop such a frame in the restore
 cycle, and must not request it in the next cycle, because a request then can
