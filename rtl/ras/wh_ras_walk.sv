@@ -100,7 +100,6 @@ module wh_ras_walk
   depth_t below_top;
   logic in_window;
   logic [HELD-1:0] word_hit;
-  logic [WORD_ENTRIES-1:0][VA_W-1:0] word;
   logic held_found;
   logic [VA_W-1:0] held_addr;
 
@@ -108,16 +107,17 @@ module wh_ras_walk
   assign below_top = depth - own;
   assign in_window = {1'b0, below_top} < {{(DEPTH_W - SHADOW_IDX_W) {1'b0}}, count};
 
+  // The entry is picked in every word before the word, to keep the wide
+  // select down to one entry.
   always_comb begin
-    word = '0;
+    held_addr = '0;
     for (int h = 0; h < HELD; h++) begin
       word_hit[h] = held_valid[h] && held_tag[h] == own[SHADOW_IDX_W-1:2];
-      word = word | (word_hit[h] ? held_data[h] : '0);
+      held_addr   = held_addr | (word_hit[h] ? held_data[h][own[1:0]] : '0);
     end
   end
 
   assign held_found = in_window && |word_hit;
-  assign held_addr  = word[own[1:0]];
 
   // ---------------------------------------------------------------------------
   // ANSWER
