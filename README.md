@@ -144,7 +144,7 @@ another target. Accuracy is measured after the first quarter of the program.
 | Demand misses removed by the call-graph prefetcher, 2,000 functions over four I-caches | at least 60% | 3.2% large (6,310 with it, 6,520 without); 1.4% small (18,395 and 18,649) | `make test`, callgraph256_miss_reduction_large, callgraph128_miss_reduction_small (known) |
 | Same, small build, 500 functions over four of its I-caches | at least 60% | 26.4% (3,801 with it, 5,164 without) | `make test`, callgraph_s500_miss_reduction_small (known) |
 | Call-graph prefetches used | at least 50% | 85% large (6,183 of 7,314); 55% small; 96% on the 500-function program | `make test`, callgraph256_cgp_on_large, callgraph128_cgp_on_small, callgraph_s500_cgp_on_small |
-| Clock, unit synthesis estimate with wires | 2,500 ps | wh_cgp +21 ps, wh_ftq +12 ps, wh_uop_cache +8 ps (+35 ps small), wh_bpu +37 ps (+35 ps small build); wh_ras -11.0 ps large and +11.1 ps small | `make synth-unit UNIT=...` |
+| Clock, unit synthesis estimate with wires | 2,500 ps | wh_cgp +21 ps, wh_ftq +12 ps, wh_uop_cache +8 ps (+35 ps small), wh_bpu +37 ps (+35 ps small build); wh_ras -1.8 ps large and +30.2 ps small in the netlist's timing, but short by 55 ps and 36 ps in the estimate with wires | `make synth-unit UNIT=...` |
 | Clock, whole large design, synthesis estimate with wires | 2,500 ps | met with 0 ps to spare (+0.35 ps, `redirect_valid` to the I-cache's F1 block register); 767,764 cells, 248,682 µm² | `make synth` |
 | Clock, whole small design, synthesis estimate with wires | 2,500 ps | met with 11 ps to spare (+11.1 ps, BTB RAM to the micro-op cache's U1 block register); 468,050 cells, 110,753 µm² | `make synth SYNTH_BUILD=small` |
 | Line and branch coverage of the RTL, both builds | 90% each | 99.5% of 5,675 lines, 99.0% of 1,746 branches, 35 of 35 cover points | `make coverage` |
@@ -237,18 +237,20 @@ Targets missed:
   frames is the likely next step. The first attempt (sibling links) is in the
   design. The second (a link to the next call at any depth, with a return
   count) gave 6,628 misses with 44% used and was taken back out.
-- wh_ras misses 2,500 ps by 11.0 ps in its large build's synthesis estimate
-  (the small build meets it by 11.1 ps), after the override was registered,
+- wh_ras misses 2,500 ps by 1.8 ps in its large build's synthesis timing
+  (the small build meets it by 30.2 ps), after the override was registered,
   each slot given a copy of the entry below, the restored checkpoint a view
   of its own and the checkpoint output its own copy of the restore step,
-  which took it from -403.5 ps. What is left runs from a restored
-  checkpoint's depth through the compare with the 32 held shadow entries to
-  `ras_ckpt`. The figure is not stable. While the walker read port was
-  added, versions that differed only in the port's logic and its restored
-  pointer output ranged from -132 ps to +0.7 ps (large) and from -31 ps to
-  +18 ps (small), the worst ones on a gate of the restore path left driving
-  35 loads unbuffered. Synthesis also shows hold
-  misses of 2.8 ps (3.0 ps small) from a held shadow word to the shadow RAM's
+  which took it from -403.5 ps. The estimate with wires misses by 55 ps
+  (36 ps small), against 50 ps and 6 ps before the walker read port was
+  added, on the same path, which runs from a restored checkpoint's depth
+  through the compare with the 32 held shadow entries to `ras_ckpt` and
+  does not pass through the port. The figures are not stable. Versions
+  that differed only in the port's logic and its restored pointer output
+  ranged from -132 ps to +30 ps in the timing and from -61 ps to -17 ps in
+  the estimate, the worst ones on a gate of the restore path left driving
+  35 loads unbuffered. Synthesis also shows a 9.0 ps hold miss in the
+  large build (2.7 ps before) from a held shadow word to the shadow RAM's
   write data. The unit has not been laid out.
 - A redirect to a micro-op cache hit must reach the queue within 6 cycles.
   The port checker classifies every redirect of every front-end test from the
