@@ -570,6 +570,7 @@ module wh_ras
   );
 
   assign walk_restore_valid = rs_valid_q || ovr_valid_q;
+
   always_comb begin
     walk_restore_alloc = RAS_FRAME_ALLOC_W'(ovr_state_q.next_alloc);
     if (rs_valid_q) begin
