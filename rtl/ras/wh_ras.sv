@@ -38,6 +38,14 @@ module wh_ras
     output logic   train_ready,
     input  train_t train,
 
+    // Call-graph walker
+    input logic walk_rd_valid,
+    input wh_ras_frame_t walk_rd_frame,
+    output logic walk_rsp_valid,
+    output wh_ras_frame_rsp_t walk_rsp,
+    output logic walk_restore_valid,
+    output logic [RAS_FRAME_ALLOC_W-1:0] walk_restore_alloc,
+
     output wh_err_t err,
     output logic ev_mismatch
 );
@@ -423,11 +431,32 @@ module wh_ras
   assign out = step.out;
   assign out_entry = use_rd ? rd_view.out : reg_view.out;
 
+  // The checkpoint output takes its own copy of the step. The step that
+  // feeds the slots drives every slot compare and write, and synthesis left
+  // that fan-out on the path to the output.
+  state_t ckpt_state;
+
+  (* keep_hierarchy *)
+  wh_ras_step #(
+      .CFG(CFG)
+  ) u_ckpt_step (
+      .pop(eff_pop),
+      .push(eff_push),
+      .use_rd(use_rd),
+      .rd_base(rd_base),
+      .rd_top(rd_view.top),
+      .rd_below(rd_view.below),
+      .reg_base(reg_base),
+      .reg_top(reg_view.top),
+      .reg_below(reg_view.below),
+      .state(ckpt_state)
+  );
+
   always_comb begin
     ckpt = '0;
     ckpt.top_valid = ras_en && out_entry.valid;
     ckpt.top_addr = out_entry.addr;
-    ckpt.state = RAS_STATE_W'(out);
+    ckpt.state = RAS_STATE_W'(ckpt_state);
   end
 
   // The BPU holds a predicted call while every slot is taken. A restart's or
@@ -510,6 +539,47 @@ module wh_ras
   end
 
   assign spec_cursor = cur_q.top.depth - depth_t'(1);
+
+  // ---------------------------------------------------------------------------
+  // WALKER PORT
+  // ---------------------------------------------------------------------------
+  // Frame reads see registers only, so the override and restore paths do not
+  // reach them. The restored pointer is taken from the checkpoint as stored,
+  // ahead of the clamp to the commit point, to keep it off the restore path.
+  wh_ras_walk #(
+      .CFG(CFG)
+  ) u_walk (
+      .clk(clk),
+      .rst_n(rst_n),
+      .rd_valid(walk_rd_valid),
+      .rd_frame(walk_rd_frame),
+      .commit_alloc(commit_alloc_q),
+      .next_alloc(cur_q.next_alloc),
+      .slot_addr(slot_addr_q),
+      .slot_link(slot_link_q),
+      .slot_alloc(slot_alloc_q),
+      .unsynced(sh_unsynced),
+      .depth(sh_depth),
+      .count(sh_count),
+      .offset(sh_offset),
+      .held_valid(held_valid),
+      .held_tag(held_tag),
+      .held_data(held_data),
+      .rsp_valid(walk_rsp_valid),
+      .rsp(walk_rsp)
+  );
+
+  assign walk_restore_valid = rs_valid_q || ovr_valid_q;
+
+  always_comb begin
+    walk_restore_alloc = RAS_FRAME_ALLOC_W'(ovr_state_q.next_alloc);
+    if (rs_valid_q) begin
+      walk_restore_alloc = RAS_FRAME_ALLOC_W'(commit_alloc_q);
+      if (ckpt_rd_valid) begin
+        walk_restore_alloc = RAS_FRAME_ALLOC_W'(ckpt_rd.state[ALLOC_W-1:0]);
+      end
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // REGISTERS
@@ -639,6 +709,21 @@ module wh_ras
   a_link_one_below :
   assert property (@(posedge clk) disable iff (!rst_n)
     base_top_kept |-> base_link_depth == base.top.depth - depth_t'(1));
+
+  // Predicted calls name their caller's frame through ras_top_frame, which
+  // must read the state as it is packed here.
+  wh_ras_frame_t ckpt_frame;
+
+  assign ckpt_frame = ras_top_frame(CFG, ckpt.state);
+
+  a_ckpt_step_copy :
+  assert property (@(posedge clk) disable iff (!rst_n) ckpt_state == out);
+
+  a_frame_layout :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ckpt_frame.alloc == RAS_FRAME_ALLOC_W'(out.top.alloc) &&
+        ckpt_frame.depth == RAS_FRAME_DEPTH_W'(out.top.depth) &&
+        ckpt_frame.valid == (out.top.depth != '0));
 
   // Calls in flight stay well inside half the number space, so that ages
   // compare exactly.
