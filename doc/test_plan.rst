@@ -150,6 +150,71 @@ runs with a fixed seed before it compiles them.
   ``callgraph_s500`` is the same generator scaled to the small build's
   table of 512 call sites: 500 functions in 128 KB, four times the small
   I-cache (223,000 instructions).
+- ``callgraph.py`` also writes the prefetcher's acceptance programs, whose
+  shape was fixed before anything was measured on them. Each is a random
+  recursive tree: every function but ``f0`` has one caller, drawn uniformly
+  from the functions before it, and about one function in five also gets a
+  call from a second caller before it, as long as no function runs more
+  than three times a round. Callees are then shared and reached from
+  different return sites. ``main`` calls ``f0`` once a round.
+  ``callgraph_deep2000`` has 2,000 functions in 256 KB for the large build
+  and ``callgraph_deep500`` 500 functions in 128 KB for the small one, four
+  times each build's I-cache, over four rounds. ``callgraph_deep500_short``
+  is the 500-function program with three rounds, and
+  ``callgraph_deep500_short_fence`` adds the patched function of
+  ``callgraph128_fence`` to it.
+
+The generator prints the figures of each program it writes. A call's depth
+is its place on the stack below the function that runs the round (the driver,
+or ``f0`` in a tree), so a call made by that function has depth 1. The mean
+is taken over every call of one round, each counted as often as it runs. The
+generator fails, and the case flow with it, when the mean depth of
+``callgraph_deep2000`` is below 6 or that of a 500-function tree below 5.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 12 8 14 12 14
+
+   * - Program
+     - Call sites
+     - Roots
+     - Calls a round
+     - Mean depth
+     - Instructions
+   * - ``callgraph_deep2000``
+     - 2,399
+     - 1
+     - 3,243
+     - 7.13
+     - 427,524
+   * - ``callgraph_deep500``
+     - 599
+     - 1
+     - 787
+     - 5.67
+     - 207,964
+   * - ``callgraph_deep500_short``
+     - 599
+     - 1
+     - 787
+     - 5.67
+     - 155,976
+   * - ``callgraph256``, ``callgraph128``
+     - 2,767
+     - 739
+     - 3,494
+     - 2.69
+     - 462,652 and 226,624
+   * - ``callgraph_s500``
+     - 698
+     - 196
+     - 841
+     - 2.48
+     - 223,260
+
+Call sites count the call instructions in the functions and the driver. The
+large table holds 2,048 call sites and the small one 512, so both acceptance
+programs have more call sites than their build's table.
 - ``kernel8_at.py`` writes the loop of eight blocks, each of seven operations
   and a taken branch, with every block at byte offset 0, 2, 16, 32, 48 or 62
   of its line.
@@ -184,11 +249,12 @@ traffic is off (``+apb_pm=0``) in these runs, because it may clear counters.
    * - prefetches used
      - CGP_USED at least 50% of CGP_ISSUED in the enabled run
        (``+min_cgp_used_pct=50``). No prefetch issued is a failure
-   * - small build's acceptance
-     - ``callgraph_s500`` run with CGP_EN clear and set in the small build,
-       with the same ``compare`` line and ``+min_cgp_used_pct=50``. The
-       2,000-function runs of both builds stay in the suite as measured
-       figures
+   * - acceptance
+     - ``callgraph_deep2000`` in the large build and ``callgraph_deep500`` in
+       the small one, each run with CGP_EN clear and set from one seed, with
+       the ``compare`` line at 60% and ``+min_cgp_used_pct=50``. The
+       shallow programs (``callgraph256``, ``callgraph128``,
+       ``callgraph_s500``) keep their pairs in the suite as measured figures
    * - no call-graph fill after CGP_EN is cleared
      - ``+cgp_off_at=N`` makes the requester read CGP_ISSUED at cycle N-1000,
        read it again and clear CGP_EN at cycle N, and read it once more 64

@@ -242,7 +242,7 @@ def generated_sources(workdir, wanted):
             if wanted and name not in wanted:
                 continue
             source = pathlib.Path(workdir) / f"{name}.S"
-            run([sys.executable, str(generator), name, str(source)])
+            print(run([sys.executable, str(generator), name, str(source)]), end="")
             sources.append(source)
     return sources
 
