@@ -143,7 +143,9 @@ another target. Accuracy is measured after the first quarter of the program.
 | Mispredicted dispatch jumps, bytecode interpreter | at most 10% | 0.33% large, 0.0% small (94.7% and 95.0% with ITTAGE off) | `make test`, interp_large, interp_small |
 | Demand misses removed by the call-graph prefetcher, 2,000 functions over four I-caches | at least 60% | 3.2% large (6,310 with it, 6,520 without); 1.4% small (18,395 and 18,649) | `make test`, callgraph256_miss_reduction_large, callgraph128_miss_reduction_small (known) |
 | Same, small build, 500 functions over four of its I-caches | at least 60% | 26.4% (3,801 with it, 5,164 without) | `make test`, callgraph_s500_miss_reduction_small (known) |
+| Same, acceptance programs: random recursive trees of 2,000 functions (large) and 500 (small) with shared callees | at least 60% | design before the walker climbs the return stack: 0.0% large (5,405 with it and without); 24.8% small (3,618 and 4,812) | `make test`, callgraph_deep2000_miss_reduction_large, callgraph_deep500_miss_reduction_small (known) |
 | Call-graph prefetches used | at least 50% | 85% large (6,183 of 7,314); 55% small; 96% on the 500-function program | `make test`, callgraph256_cgp_on_large, callgraph128_cgp_on_small, callgraph_s500_cgp_on_small |
+| Call-graph prefetches used, acceptance programs | at least 50% | design before the walker climbs the return stack: 85% large (5,207 of 6,116); 95% small (3,672 of 3,857) | `make test`, callgraph_deep2000_cgp_on_large, callgraph_deep500_cgp_on_small |
 | Clock, unit synthesis estimate with wires | 2,500 ps | wh_cgp +21 ps, wh_ftq +12 ps, wh_uop_cache +8 ps (+35 ps small), wh_bpu +37 ps (+35 ps small build); wh_ras -15.9 ps large and +9.9 ps small | `make synth-unit UNIT=...` |
 | Clock, whole large design, synthesis estimate with wires | 2,500 ps | met with 0 ps to spare (+0.35 ps, `redirect_valid` to the I-cache's F1 block register); 767,764 cells, 248,682 µm² | `make synth` |
 | Clock, whole small design, synthesis estimate with wires | 2,500 ps | met with 11 ps to spare (+11.1 ps, BTB RAM to the micro-op cache's U1 block register); 468,050 cells, 110,753 µm² | `make synth SYNTH_BUILD=small` |
@@ -237,6 +239,14 @@ Targets missed:
   frames is the likely next step. The first attempt (sibling links) is in the
   design. The second (a link to the next call at any depth, with a return
   count) gave 6,628 misses with 44% used and was taken back out.
+- On the acceptance programs (random recursive trees with shared callees,
+  2,399 call sites for the large build's 2,048 entries and 599 for the small
+  build's 512), the design before the walker climbs the return stack removes
+  0.0% of the demand misses in the large build (5,405 with the prefetcher and
+  without) and 24.8% in the small build (3,618 and 4,812), against 60%
+  (callgraph_deep2000_miss_reduction_large,
+  callgraph_deep500_miss_reduction_small). 85% and 95% of its prefetches are
+  used.
 - wh_ras misses 2,500 ps by 15.9 ps in its large build's synthesis estimate
   (the small build meets it by 9.9 ps), after the override was registered,
   each slot given a copy of the entry below and the restored checkpoint a
