@@ -231,12 +231,12 @@ got wrong, in the same form as above.
      - A BTB upset gives a predicted-taken slot of kind none, or a taken slot at offset 0 of the block that completes a split instruction. An ordinary instruction is delivered with pred_taken set and a wrong pred_npc, or fetch leaves the path with no redirect, and the backend never corrects it because it resolves only control transfers.
      - C
      - A slot matches only a real transfer of its kind and otherwise falls through, and the completing parcel of a split instruction redirects a slot that sits on it. Both are in F3, with two new assertions.
-     - aligner/slot_none, aligner/slot_spill (both builds); callgraph256_btb_flip_large
+     - aligner/slot_none, aligner/slot_spill (both builds); callgraph_deep500_short_btb_flip_large
    * - UPSET-1
      - A RAM upset that keeps parity gives an I-cache tag equal to another way's, so a lookup hits in two ways and the data of both are ORed into the packet. An upset in a BTB tag makes two ways match one block, and the duplicate stays until that block is trained with a changed entry.
      - C
      - An I-cache lookup that matches two ways is a tag error: no hit and no packet from it, every matching way invalidated, IC_TAG_PARITY logged, and the block refetched. A BTB lookup predicts from the lowest matching way alone and clears the others in the next idle port cycle. The one-match assertions now hold in runs without flips, and new ones check the outcome under upsets.
-     - icache/dup_tag, icache/dup_tag_small; bpu/bpu_plant_large, bpu/bpu_plant_small; callgraph256_faults_large
+     - icache/dup_tag, icache/dup_tag_small; bpu/bpu_plant_large, bpu/bpu_plant_small; callgraph_deep500_short_faults_large
    * - ITTAGE-1
      - The ITTAGE path history rotated instead of shifting, so it kept every taken transfer since reset and a dispatch jump never saw the same index twice in one context. The small build mispredicted 92% of an interpreter's dispatch jumps, close to its figure with ITTAGE off.
      - M
@@ -352,7 +352,7 @@ review's numbers.
      - The walker issues line L at t=0, run-ahead asks for L at t=6, and a demand miss at t=20 merges into the MSHR, which becomes a demand fill with no call-graph bit. The prefetch saved cycles but counted as unused, so the throttle closed.
      - M
      - A demand miss that merges into a call-graph MSHR whose address was sent counts as a use for the throttle and CGP_USED. A run-ahead request for a line an MSHR holds is dropped, so the call-graph line keeps its bit and counts at its first hit.
-     - icache/cgp_paths, icache/cgp_paths_small; callgraph_s500_cgp_merge_large, callgraph_s500_cgp_merge_small (CGP_USED over APB)
+     - icache/cgp_paths, icache/cgp_paths_small; callgraph_deep500_short_cgp_merge_large, callgraph_deep500_short_cgp_merge_small (CGP_USED over APB)
    * - 25
      - S calls f, whose first instruction calls X. The learning write that allocates S reads its set, and the one that writes S's child link reads it a cycle later, before the first write lands, and allocates S again.
      - M

@@ -72,10 +72,11 @@ the invariants proved in ``formal/`` are bound into their units.
      - at least one classified sample of the class each run asks for, with
        the limits that every test applies
    * - micro-op cache and prefetch: instruction misses
-     - the call-graph prefetcher removes 60% of the demand misses and half of
-       its prefetches are used; the same programs under random latency,
-       out-of-order IDs, backpressure, bus errors, TLB faults, parity flips
-       and reset in traffic match the reference
+     - the call-graph prefetcher removes 60% of the demand misses of the
+       acceptance programs and half of its prefetches are used; a shorter
+       program of the same shape under random latency, out-of-order IDs,
+       backpressure, bus errors, TLB faults, parity flips and reset in
+       traffic matches the reference
    * - micro-op cache and prefetch: corner cases
      - code stores with FENCE.I while micro-op lines are built, FENCE.I with
        prefetches of the patched line in flight, parity flips in the micro-op
@@ -145,8 +146,6 @@ runs with a fixed seed before it compiles them.
   and ``main`` runs four rounds, so every function runs at least four times.
   ``callgraph256`` has 256 KB of code for the large build and ``callgraph128``
   128 KB for the small one (463,000 and 227,000 instructions).
-  ``callgraph128_fence`` also rewrites an instruction and executes FENCE.I
-  before each round, then calls a function whose callee is the patched one.
   ``callgraph_s500`` is the same generator scaled to the small build's
   table of 512 call sites: 500 functions in 128 KB, four times the small
   I-cache (223,000 instructions).
@@ -160,9 +159,10 @@ runs with a fixed seed before it compiles them.
   ``callgraph_deep2000`` has 2,000 functions in 256 KB for the large build
   and ``callgraph_deep500`` 500 functions in 128 KB for the small one, four
   times each build's I-cache, over four rounds. ``callgraph_deep500_short``
-  is the 500-function program with three rounds, and
-  ``callgraph_deep500_short_fence`` adds the patched function of
-  ``callgraph128_fence`` to it.
+  is the 500-function program with three rounds.
+  ``callgraph_deep500_short_fence`` also rewrites an instruction and
+  executes FENCE.I before each round, then calls a function whose callee is
+  the patched one.
 
 The generator prints the figures of each program it writes. A call's depth
 is its place on the stack below the function that runs the round (the driver,
@@ -278,6 +278,52 @@ warm-up answer with SLVERR from then on. Warmed-up prefetches tend to reach
 them first, but the ports do not tell a prefetch from a demand fill, so the
 run requires at least one PREFETCH_BUS record, a DEMAND_BUS record for every
 line whose access fault committed, and the stream to match the reference.
+
+The prefetcher's figures are measured on the acceptance programs. Every other
+call-graph run that measures no figure uses ``callgraph_deep500_short``,
+whose first round learns the table and whose other two rounds walk it. Every
+run must also match the reference one for one.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Test
+     - Checks
+   * - ``callgraph_deep2000_cgp_off_large``, ``callgraph_deep2000_cgp_on_large``
+     - DEMAND_MISSES over the last three rounds with CGP_EN clear and set,
+       and CGP_USED at least 50% of CGP_ISSUED with it set
+   * - ``callgraph_deep2000_miss_reduction_large``
+     - DEMAND_MISSES of the enabled run at least 60% below the disabled one
+   * - ``callgraph_deep500_cgp_off_small``, ``callgraph_deep500_cgp_on_small``,
+       ``callgraph_deep500_miss_reduction_small``
+     - the same on ``callgraph_deep500`` in the small build
+   * - ``callgraph_deep500_short_cgp_off_in_walk_large`` and ``_small``
+     - CGP_EN cleared in the second round (``+cgp_off_at``), with the
+       CGP_ISSUED checks above
+   * - ``callgraph_deep500_short_cgp_merge_large`` and ``_small``
+     - run-ahead off and 150 to 300 cycles of latency, CGP_USED at least 50%
+       of CGP_ISSUED and never above it
+   * - ``callgraph_deep500_short_stress_large`` and ``_small``
+     - random latency, out-of-order IDs, backpressure on AR and delivery,
+       late resolution or refetches
+   * - ``callgraph_deep500_short_pf_bus_error_large`` and ``_small``
+     - SLVERR on 12 lines first requested after the first round
+       (``+window_start_pm=333``), with the records above
+   * - ``callgraph_deep500_short_faults_large``
+     - Sv39 user mode with three faulting pages, parity flips and two
+       bus-error lines
+   * - ``callgraph_deep500_short_reset_small``
+     - two resets, each 20,000 to 120,000 cycles after the last, in Sv39
+       supervisor mode, so that both fall inside the program
+   * - ``callgraph_deep500_short_btb_flip_large``
+     - bit flips in the BPU's RAMs only (``+flip_ram=u_bpu``)
+   * - ``callgraph_deep500_short_fence_in_flight_large`` and ``_small``
+     - FENCE.I before every round with the patched line's fills in flight,
+       30 to 60 cycles of latency
+
+The shallow programs keep their disabled and enabled pairs and comparisons as
+measured figures.
 
 ``run_tests.py`` writes the RAM list of the RTL under test into its output
 folder before it builds the benches, so a RAM wrapper that a new unit adds

@@ -44,7 +44,6 @@ SHARED_SHARE = 5  # one function in this many gets a second caller
 PROGRAMS = {
     "callgraph256": ("graph", 2000, 256 * 1024, ROUNDS, False, 0),
     "callgraph128": ("graph", 2000, 128 * 1024, ROUNDS, False, 0),
-    "callgraph128_fence": ("graph", 2000, 128 * 1024, ROUNDS, True, 0),
     "callgraph_s500": ("graph", 500, 128 * 1024, ROUNDS, False, 0),
     "callgraph_deep2000": ("tree", 2000, 256 * 1024, ROUNDS, False, 6),
     "callgraph_deep500": ("tree", 500, 128 * 1024, ROUNDS, False, 5),
