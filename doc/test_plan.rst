@@ -163,6 +163,9 @@ runs with a fixed seed before it compiles them.
   ``callgraph_deep500_short_fence`` also rewrites an instruction and
   executes FENCE.I before each round, then calls a function whose callee is
   the patched one.
+- ``kernel8_at.py`` writes the loop of eight blocks, each of seven operations
+  and a taken branch, with every block at byte offset 0, 2, 16, 32, 48 or 62
+  of its line.
 
 The generator prints the figures of each program it writes. A call's depth
 is its place on the stack below the function that runs the round (the driver,
@@ -215,9 +218,6 @@ generator fails, and the case flow with it, when the mean depth of
 Call sites count the call instructions in the functions and the driver. The
 large table holds 2,048 call sites and the small one 512, so both acceptance
 programs have more call sites than their build's table.
-- ``kernel8_at.py`` writes the loop of eight blocks, each of seven operations
-  and a taken branch, with every block at byte offset 0, 2, 16, 32, 48 or 62
-  of its line.
 
 The warm-up is a share of the expected stream, given by
 ``+window_start_pm``. When the backend has committed that share, the APB
