@@ -246,7 +246,10 @@ Targets missed:
   without) and 24.8% in the small build (3,618 and 4,812), against 60%
   (callgraph_deep2000_miss_reduction_large,
   callgraph_deep500_miss_reduction_small). 85% and 95% of its prefetches are
-  used.
+  used. The bench's breakdown of the large run's 11,989 demand misses over
+  the whole run puts 76.1% on lines the prefetcher never requested and 11.8%
+  on its fills still in flight, and the walker restarted 7,442 times, 6,834
+  of them with the trail empty.
 - wh_ras misses 2,500 ps by 15.9 ps in its large build's synthesis estimate
   (the small build meets it by 9.9 ps), after the override was registered,
   each slot given a copy of the entry below and the restored checkpoint a
