@@ -279,8 +279,8 @@ them first, but the ports do not tell a prefetch from a demand fill, so the
 run requires at least one PREFETCH_BUS record, a DEMAND_BUS record for every
 line whose access fault committed, and the stream to match the reference.
 
-The prefetcher's figures are measured on the acceptance programs. Every other
-call-graph run that measures no figure uses ``callgraph_deep500_short``,
+The prefetcher's figures are measured on the acceptance programs. The
+call-graph runs that measure no figure use ``callgraph_deep500_short``,
 whose first round learns the table and whose other two rounds walk it. Every
 run must also match the reference one for one.
 
@@ -298,9 +298,12 @@ run must also match the reference one for one.
    * - ``callgraph_deep500_cgp_off_small``, ``callgraph_deep500_cgp_on_small``,
        ``callgraph_deep500_miss_reduction_small``
      - the same on ``callgraph_deep500`` in the small build
-   * - ``callgraph_deep500_short_cgp_off_in_walk_large`` and ``_small``
-     - CGP_EN cleared in the second round (``+cgp_off_at``), with the
-       CGP_ISSUED checks above
+   * - ``callgraph_deep500_short_cgp_off_in_walk_large`` and ``_small``,
+       ``callgraph_s500_cgp_off_in_walk_large``
+     - CGP_EN cleared in the second round of the tree (``+cgp_off_at``), with
+       the CGP_ISSUED checks above. The large run also stays on
+       ``callgraph_s500``, because under Verilator the tree's walker issued
+       nothing in the 1,000 cycles before the write at cycle 30,000
    * - ``callgraph_deep500_short_cgp_merge_large`` and ``_small``
      - run-ahead off and 150 to 300 cycles of latency, CGP_USED at least 50%
        of CGP_ISSUED and never above it

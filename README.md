@@ -250,6 +250,11 @@ Targets missed:
   the whole run puts 76.1% on lines the prefetcher never requested and 11.8%
   on its fills still in flight, and the walker restarted 7,442 times, 6,834
   of them with the trail empty.
+- callgraph_deep500_short_cgp_off_in_walk_large passes under the simulator
+  (24 call-graph fills in the 1,000 cycles before CGP_EN is cleared) but
+  fails under Verilator, where no call-graph fill comes in that window, so
+  the run does not reach its case. The same check on the shallow program
+  (callgraph_s500_cgp_off_in_walk_large) stays in the suite.
 - wh_ras misses 2,500 ps by 15.9 ps in its large build's synthesis estimate
   (the small build meets it by 9.9 ps), after the override was registered,
   each slot given a copy of the entry below and the restored checkpoint a
