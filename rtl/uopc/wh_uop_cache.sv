@@ -98,6 +98,7 @@ module wh_uop_cache
   // ---------------------------------------------------------------------------
   uc_mode_e mode_q;
   logic probe_first_q;  // the next lookup is the probe
+  logic handover_ic_q;  // the probe wrote part of its block, the rest goes to the I-cache path
   logic [HIT_CNT_W-1:0] hits_q;
 
   // Restart point as recovery tracks it, plus the block length when the
@@ -137,6 +138,7 @@ module wh_uop_cache
   logic [DATA_W-1:0] line_data;
   logic line_written;
   logic [SET_W-1:0] line_written_set;
+  logic [WAY_W-1:0] line_written_way;
   logic [3:0] clr_set_valid;
   logic [3:0][SET_W-1:0] clr_set;
   logic [1:0] clr_ways_valid;
@@ -186,6 +188,7 @@ module wh_uop_cache
       .wr_data(line_data),
       .wr_done(line_written),
       .wr_done_set(line_written_set),
+      .wr_done_way(line_written_way),
       .clr_all(fence_i),
       .clr_set_valid(clr_set_valid),
       .clr_set(clr_set),
@@ -294,6 +297,7 @@ module wh_uop_cache
       .tag_perr(tag_perr),
       .line_written(line_written),
       .line_set(line_written_set),
+      .line_way(line_written_way),
       .data_re(data_re),
       .data_way_re(data_way_re),
       .data_set(data_set),
@@ -392,6 +396,8 @@ module wh_uop_cache
   logic u3_finish;
   logic u3_free;
   logic u3_blocked;
+  logic u3_recheck;
+  logic u3_part;
 
   wh_uop_cache_deliver #(
       .CFG  (CFG),
@@ -403,6 +409,7 @@ module wh_uop_cache
       .uc_en(uc_en),
       .ovr_valid(ovr_valid),
       .ovr_ptr(ovr_ptr),
+      .ovr_block(ovr_block),
       .u2(u2),
       .mode(mode_q),
       .exp_ptr(exp_ptr_q),
@@ -427,6 +434,8 @@ module wh_uop_cache
       .u3_finish(u3_finish),
       .u3_free(u3_free),
       .u3_blocked(u3_blocked),
+      .u3_recheck(u3_recheck),
+      .u3_part(u3_part),
       .uq_ready(uq_ready),
       .wr_valid(wr_valid),
       .wr_uop(wr_uop),
@@ -518,7 +527,7 @@ module wh_uop_cache
     req_to_uc = 1'b0;
     if (mode_q == MODE_HANDOVER) begin
       req_valid = 1'b1;
-      req_to_uc = uc_en;
+      req_to_uc = uc_en && !handover_ic_q;
     end else if (ic_mixed) begin
       req_valid = 1'b1;
       req_to_uc = mode_q == MODE_UC;
@@ -609,6 +618,7 @@ module wh_uop_cache
     if (!rst_n) begin
       mode_q <= MODE_IC;
       probe_first_q <= 1'b0;
+      handover_ic_q <= 1'b0;
       hits_q <= '0;
       need_rewind_q <= 1'b0;
     end else begin
@@ -632,7 +642,8 @@ module wh_uop_cache
         if (mode_q == MODE_PROBE && u3_valid && u3_probe) begin
           if (u3_finish) begin
             mode_q <= MODE_HANDOVER;
-          end else if (!u3_fire) begin
+            handover_ic_q <= u3_part;
+          end else if (!u3_fire && !u3_recheck) begin
             mode_q <= MODE_IC;
           end
         end else if (mode_q == MODE_PROBE && !probe_first_q && !u1_valid && !u2.valid &&

@@ -38,6 +38,7 @@ module wh_uop_cache_array #(
     input logic [DATA_W-1:0] wr_data,
     output logic wr_done,  // a line is written in this cycle
     output logic [SET_W-1:0] wr_done_set,
+    output logic [WAY_W-1:0] wr_done_way,
 
     // Clears
     input logic clr_all,
@@ -136,6 +137,7 @@ module wh_uop_cache_array #(
 
   assign wr_done = ins_valid_q;
   assign wr_done_set = ins_set_q;
+  assign wr_done_way = ins_way_q;
 
   assign tag_set_valid = valid_q[tag_set];
   assign chk_valid = valid_q[chk_set];

@@ -121,6 +121,7 @@ module wh_uop_cache_check
   logic straddle;
   logic bad_jump;
   logic pred_ok;
+  logic line_ok;
   logic last_pred;  // the last kept micro-op is the predicted transfer
   uc_off_t last_end;
 
@@ -187,8 +188,8 @@ module wh_uop_cache_check
     // end disagrees with the transfer's length.
     pred_ok = !u2_block_q.taken || (last_pred && last_end == {1'b0, u2_block_q.len}) ||
         ({1'b0, u2_block_q.cfi_off} >= last_end && (on_slot == '0));
-    u2_hit = u2_hit_q && !dperr && cnt_ok && u2_nkeep != '0 && !straddle && pred_ok &&
-        !bad_jump && chk_valid[u2_way_q];
+    line_ok = u2_hit_q && !dperr && cnt_ok && chk_valid[u2_way_q];
+    u2_hit = line_ok && u2_nkeep != '0 && !straddle && pred_ok && !bad_jump;
   end
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -199,8 +200,13 @@ module wh_uop_cache_check
     u2.ptr = u2_ptr_q;
     u2.off = u2_off_q;
     u2.len = u2_block_q.len;
+    u2.taken = u2_block_q.taken;
+    u2.cfi_off = u2_block_q.cfi_off;
+    u2.cfi_kind = u2_block_q.cfi_kind;
     u2.target = u2_block_q.target;
     u2.hit = u2_hit;
+    u2.line_ok = line_ok;
+    u2.cnt = head.cnt;
     u2.probe = u2_probe_q;
     u2.resync = u2_resync_q;
     u2.uc = u2_uc_q;
@@ -217,12 +223,13 @@ module wh_uop_cache_check
   end
 
   // Next-position training from every hit, a cycle later to keep the table's
-  // write enables off the data read
+  // write enables off the data read. A hit cut at an end that an override
+  // replaces in this cycle does not train.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       next_wr <= 1'b0;
     end else begin
-      next_wr <= u2_valid_q && u2_hit;
+      next_wr <= u2_valid_q && u2_hit && !u2.ovr;
     end
   end
 

@@ -15,6 +15,9 @@ module wh_uop_cache_deliver
     input logic uc_en,
     input logic ovr_valid,
     input wh_ftq_ptr_t ovr_ptr,
+    /* verilator lint_off UNUSEDSIGNAL */  // start and fall-through slot are not needed past U2
+    input wh_block_t ovr_block,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // U2 result
     input uc_u2_t u2,
@@ -45,6 +48,8 @@ module wh_uop_cache_deliver
     output logic u3_finish,
     output logic u3_free,
     output logic u3_blocked,
+    output logic u3_recheck,
+    output logic u3_part,
 
     // Micro-op queue
     input logic uq_ready,
@@ -66,7 +71,14 @@ module wh_uop_cache_deliver
   logic [BLOCK_OFF_W-1:0] u3_off_q;
   logic [BLOCK_OFF_W-1:0] u3_len_q;
   logic [VA_W-1:0] u3_target_q;
+  logic u3_taken_q;
+  logic [BLOCK_OFF_W-1:0] u3_cfi_off_q;
+  wh_cfi_e u3_cfi_kind_q;
   logic u3_hit_q;
+  logic u3_line_ok_q;
+  logic [SLOT_CNT_W-1:0] u3_cnt_q;
+  logic u3_recheck_q;  // cut and checked again here
+  logic u3_part_q;  // written up to a micro-op that disagrees with the prediction
   logic u3_probe_q;
   logic u3_resync_q;
   logic u3_uc_q;
@@ -75,7 +87,7 @@ module wh_uop_cache_deliver
   logic [CNT_W-1:0] u3_nkeep_q;
   logic [CNT_W-1:0] u3_done_q;
   uc_uop_t u3_uop_q[SLOTS];
-  logic [BLOCK_OFF_W-1:0] u3_start_q[SLOTS];
+  uc_off_t u3_start_q[SLOTS];
   logic [VA_W-1:0] u3_pc_q[SLOTS];
   logic [VA_W-1:0] u3_target_of_q[SLOTS];
   logic [VA_W-1:0] u3_npc_q[SLOTS];
@@ -83,6 +95,11 @@ module wh_uop_cache_deliver
 
   logic u3_hold;
   logic u3_load;
+  logic u2_recheck;
+  logic re_hit;
+  logic re_part;
+  logic [CNT_W-1:0] re_nkeep;
+  logic [SLOTS-1:0] re_pred;
   logic [CNT_W-1:0] u3_left;
   logic [CNT_W-1:0] u3_count;
 
@@ -105,7 +122,7 @@ module wh_uop_cache_deliver
 
   always_comb begin
     u3_write = 1'b0;
-    if (u3_valid_q && u3_hit_q && u3_cont && uc_en && !u3_kill) begin
+    if (u3_valid_q && !u3_recheck_q && u3_hit_q && u3_cont && uc_en && !u3_kill) begin
       if (mode == MODE_UC) begin
         u3_write = u3_uc_q;
       end else if (mode == MODE_PROBE) begin
@@ -119,9 +136,16 @@ module wh_uop_cache_deliver
   // An entry of the micro-op path that waits for the I-cache path to catch up
   assign u3_hold = mode == MODE_UC && u3_uc_q && u3_hit_q && !u3_cont && waits && !u3_kill;
   assign u3_finish = u3_fire && u3_count == u3_left;
-  assign u3_blocked = u3_valid_q && (!uq_ready || u3_hold);
-  assign u3_free = !u3_valid_q || u3_finish || (!u3_write && !u3_hold);
-  assign u3_load = u2.valid && !u2.kill && !u2.ovr && u3_free;
+  assign u3_blocked = u3_valid_q && (!uq_ready || u3_hold || u3_recheck_q);
+  assign u3_free = !u3_valid_q || u3_finish || (!u3_write && !u3_hold && !u3_recheck_q);
+
+  // A probe that U2 loses to an override, or that misses only on the
+  // prediction, would cost the redirect the I-cache path's latency. U3 takes
+  // it with the block as it is now and spends one cycle on the cut and the
+  // check. Other overridden entries are dropped and refetched, as the next
+  // lookup offset came from the old end.
+  assign u2_recheck = u2.probe && (u2.ovr || (u2.line_ok && !u2.hit));
+  assign u3_load = u2.valid && !u2.kill && (!u2.ovr || u2_recheck) && u3_free;
 
   assign u3_valid = u3_valid_q;
   assign u3_ptr = u3_ptr_q;
@@ -131,20 +155,31 @@ module wh_uop_cache_deliver
   assign u3_uc = u3_uc_q;
   assign u3_page_end = u3_page_end_q;
   assign u3_started = u3_started_q;
+  assign u3_recheck = u3_valid_q && u3_recheck_q;
+  assign u3_part = u3_part_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       u3_valid_q <= 1'b0;
       u3_started_q <= 1'b0;
       u3_done_q <= '0;
+      u3_recheck_q <= 1'b0;
+      u3_part_q <= 1'b0;
     end else begin
       if (u3_load) begin
+        u3_part_q <= 1'b0;
         u3_valid_q <= 1'b1;
         u3_started_q <= 1'b0;
         u3_done_q <= '0;
-      end else if (u3_valid_q && (u3_kill || u3_finish || req_valid || (!u3_write && !u3_hold))) begin
+        u3_recheck_q <= u2_recheck;
+      end else if (u3_valid_q && (u3_kill || u3_finish || req_valid ||
+                                  (!u3_write && !u3_hold && !u3_recheck_q))) begin
         u3_valid_q   <= 1'b0;
         u3_started_q <= 1'b0;
+        u3_recheck_q <= 1'b0;
+      end else if (u3_recheck_q) begin
+        u3_recheck_q <= 1'b0;
+        u3_part_q <= re_part;
       end else if (u3_fire) begin
         u3_started_q <= 1'b1;
         u3_done_q <= u3_done_q + u3_count;
@@ -156,9 +191,14 @@ module wh_uop_cache_deliver
     if (u3_load) begin
       u3_ptr_q <= u2.ptr;
       u3_off_q <= u2.off;
-      u3_len_q <= u2.len;
-      u3_target_q <= u2.target;
+      u3_len_q <= u2.ovr ? ovr_block.len : u2.len;
+      u3_target_q <= u2.ovr ? ovr_block.target : u2.target;
+      u3_taken_q <= u2.ovr ? ovr_block.taken : u2.taken;
+      u3_cfi_off_q <= u2.ovr ? ovr_block.cfi_off : u2.cfi_off;
+      u3_cfi_kind_q <= u2.ovr ? ovr_block.cfi_kind : u2.cfi_kind;
       u3_hit_q <= u2.hit;
+      u3_line_ok_q <= u2.line_ok;
+      u3_cnt_q <= u2.cnt;
       u3_probe_q <= u2.probe;
       u3_resync_q <= u2.resync;
       u3_uc_q <= u2.uc;
@@ -167,13 +207,68 @@ module wh_uop_cache_deliver
       for (int i = 0; i < SLOTS; i++) begin
         u3_pred_q[i] <= u2.slot[i].pred;
         u3_uop_q[i] <= u2.slot[i].uop;
-        u3_start_q[i] <= u2.slot[i].start[BLOCK_OFF_W-1:0];
+        u3_start_q[i] <= u2.slot[i].start;
         u3_pc_q[i] <= u2.slot[i].pc;
         u3_target_of_q[i] <= u2.slot[i].target;
         u3_npc_q[i] <= u2.slot[i].npc;
       end
+    end else if (u3_recheck_q) begin
+      u3_hit_q   <= re_hit;
+      u3_nkeep_q <= re_nkeep;
+      u3_pred_q  <= re_pred;
     end
   end
+
+  // ---------------------------------------------------------------------------
+  // CUT AND CHECK AGAIN
+  // ---------------------------------------------------------------------------
+  // The rules of U2, on the block as it is now. The slot targets are absolute
+  // here, so a direct target is compared as it is. A micro-op that breaks a
+  // rule (a direct jump or call off the predicted slot, a transfer that does
+  // not match the prediction, a fused pair across the end) ends the part
+  // that is written. The I-cache path takes the block from there and its
+  // predecode corrects the prediction.
+
+  /* verilator lint_off UNUSEDSIGNAL */  // the recheck uses the slot's position and transfer fields
+  always_comb begin
+    logic kept;
+    logic on_slot;
+    logic flaw;
+    logic seen_flaw;
+    logic [CNT_W-1:0] full_nkeep;
+    logic [CNT_W-1:0] part_nkeep;
+    full_nkeep = '0;
+    part_nkeep = '0;
+    seen_flaw  = 1'b0;
+    for (int i = 0; i < SLOTS; i++) begin
+      uc_uop_t u;
+      uc_off_t cpos;
+      uc_off_t uop_end;
+      u = u3_uop_q[i];
+      cpos = u3_start_q[i] + uc_off_t'(cfi_pos(u.fused, u.rvc, u.cfi));
+      uop_end = u3_start_q[i] + uc_off_t'(u.len);
+      kept = SLOT_CNT_W'(i) < u3_cnt_q && u3_start_q[i] < {1'b0, u3_len_q};
+      on_slot = kept && u3_taken_q && cpos == {1'b0, u3_cfi_off_q};
+      re_pred[i] = on_slot && u.cfi == u3_cfi_kind_q &&
+          (!is_direct(u.cfi) || (u.tgt_rel && u3_target_of_q[i] == u3_target_q));
+      flaw = ((u.cfi == CFI_JUMP || u.cfi == CFI_CALL) && !on_slot) ||
+          (u3_taken_q && uop_end > {1'b0, u3_cfi_off_q} &&
+           !(re_pred[i] && uop_end == {1'b0, u3_len_q})) ||
+          (u.fused && u3_start_q[i] + (u.rvc ? uc_off_t'(2) : uc_off_t'(4)) >=
+           {1'b0, u3_len_q});
+      if (kept) begin
+        full_nkeep = CNT_W'(i + 1);
+        if (flaw && !seen_flaw) begin
+          seen_flaw  = 1'b1;
+          part_nkeep = CNT_W'(i);
+        end
+      end
+    end
+    re_part  = seen_flaw;
+    re_nkeep = seen_flaw ? part_nkeep : full_nkeep;
+    re_hit   = u3_line_ok_q && re_nkeep != '0;
+  end
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // ---------------------------------------------------------------------------
   // QUEUE WRITE
@@ -193,7 +288,7 @@ module wh_uop_cache_deliver
       wr_uop[s] = '0;
       wr_uop[s].pc = u3_pc_q[idx];
       wr_uop[s].ftq_ptr = u3_ptr_q;
-      wr_uop[s].ftq_off = u3_start_q[idx];
+      wr_uop[s].ftq_off = u3_start_q[idx][BLOCK_OFF_W-1:0];
       wr_uop[s].len = u.len;
       wr_uop[s].rvc = u.rvc;
       wr_uop[s].fused = u.fused;
@@ -240,7 +335,7 @@ module wh_uop_cache_deliver
     for (int i = 0; i < SLOTS; i++) begin
       logic [BLOCK_OFF_W-1:0] cpos;
       logic [3:0] clen;
-      cpos = u3_start_q[i] +
+      cpos = u3_start_q[i][BLOCK_OFF_W-1:0] +
           BLOCK_OFF_W'(cfi_pos(u3_uop_q[i].fused, u3_uop_q[i].rvc, u3_uop_q[i].cfi));
       clen = u3_uop_q[i].len - cfi_pos(u3_uop_q[i].fused, u3_uop_q[i].rvc, u3_uop_q[i].cfi);
       if (CNT_W'(i) < u3_nkeep_q && u3_uop_q[i].cfi != CFI_NONE) begin
@@ -297,6 +392,13 @@ module wh_uop_cache_deliver
     u3_nkeep_q != '0 && u3_nkeep_q <= CNT_W'(SLOTS));
   a_write_needs_ready :
   assert property (@(posedge clk) disable iff (!rst_n) (wr_valid != '0) |-> uq_ready);
+  a_recheck_probe :
+  assert property (@(posedge clk) disable iff (!rst_n) u3_valid_q && u3_recheck_q |-> u3_probe_q);
+  a_recheck_once :
+  assert property (@(posedge clk) disable iff (!rst_n) u3_valid_q && u3_recheck_q |=>
+    !u3_recheck_q);
+  a_no_write_in_recheck :
+  assert property (@(posedge clk) disable iff (!rst_n) u3_valid_q && u3_recheck_q |-> !u3_write);
   a_pd_order :
   assert property (@(posedge clk) disable iff (!rst_n) pd_valid && pd.cfi_valid[1] |->
     pd.cfi_valid[0] && pd.cfi_off[1] > pd.cfi_off[0]);

@@ -52,6 +52,7 @@ module wh_uop_cache_lookup
     input logic [WAYS-1:0] tag_perr,
     input logic line_written,
     input logic [SET_W-1:0] line_set,
+    input logic [WAY_W-1:0] line_way,
 
     // Data read of the hit way
     output logic data_re,
@@ -108,7 +109,6 @@ module wh_uop_cache_lookup
   uc_off_t u1_off_q;
   logic [VA_W-1:0] u1_va_q;
   logic [WAYS-1:0] u1_vsnap_q;
-  logic u1_conflict_q;
   logic u1_probe_q;
   logic u1_resync_q;
   logic u1_uc_q;
@@ -240,6 +240,12 @@ module wh_uop_cache_lookup
   assign tag_re = fetch_valid || hold;
   assign tag_set = u0_va[LINE_OFF_W+:SET_W];
 
+  // A way written in the cycle of its tag read returns the old tag, while its
+  // data read in U1 returns the new line, so that way is left out of the
+  // lookup. The other ways of the set read as usual.
+  logic [WAYS-1:0] u0_written;
+  assign u0_written = (line_written && line_set == tag_set) ? WAYS'(1) << line_way : '0;
+
   // ---------------------------------------------------------------------------
   // U1: TAG COMPARE
   // ---------------------------------------------------------------------------
@@ -266,7 +272,7 @@ module wh_uop_cache_lookup
     end
   end
 
-  assign u1_hit = u1_xl_ok && (u1_match != '0) && (u1_tperr_way == '0) && !u1_conflict_q;
+  assign u1_hit = u1_xl_ok && (u1_match != '0) && (u1_tperr_way == '0);
   assign u1_tperr = u1_tperr_way != '0;
 
   assign u1_valid = u1_valid_q;
@@ -430,8 +436,7 @@ module wh_uop_cache_lookup
       u1_block_q <= u0_block;
       u1_off_q <= u0_off;
       u1_va_q <= u0_va;
-      u1_vsnap_q <= tag_set_valid;
-      u1_conflict_q <= line_written && line_set == tag_set;
+      u1_vsnap_q <= tag_set_valid & ~u0_written;
       u1_probe_q <= mode == MODE_PROBE && probe_first;
       u1_resync_q <= resync_q;
       u1_uc_q <= mode == MODE_UC || mode == MODE_PROBE;

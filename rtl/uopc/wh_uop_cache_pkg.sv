@@ -74,8 +74,13 @@ package wh_uop_cache_pkg;
     wh_ftq_ptr_t ptr;
     logic [BLOCK_OFF_W-1:0] off;  // lookup offset in the block
     logic [BLOCK_OFF_W-1:0] len;
+    logic taken;
+    logic [BLOCK_OFF_W-1:0] cfi_off;
+    wh_cfi_e cfi_kind;
     logic [VA_W-1:0] target;  // predicted target of the block
     logic hit;
+    logic line_ok;  // tag hit with good parity and count, before the cut and the check
+    logic [SLOT_CNT_W-1:0] cnt;  // micro-ops stored in the line
     logic probe;
     logic resync;
     logic uc;  // looked up for the micro-op path
