@@ -228,6 +228,7 @@ module wh_uop_cache
       .in_valid(build_valid),
       .in_uop(ic_uop),
       .uc_wr(u3_fire),
+      .uc_wr_ptr(u3_ptr),
       .line_valid(line_valid),
       .line_set(line_set),
       .line_tag(line_tag),

@@ -33,6 +33,7 @@ module wh_uop_cache_build
     input logic [IN_W-1:0] in_valid,
     input uop_t in_uop[IN_W],
     input logic uc_wr,  // the micro-op path wrote the queue in this cycle
+    input wh_ftq_ptr_t uc_wr_ptr,
 
     // Line to install
     output logic line_valid,
@@ -170,6 +171,16 @@ module wh_uop_cache_build
   logic end_stage_q;  // the open line ends after these micro-ops
   logic end_prep_q;
   logic flush_ends;
+  logic uc_stage_q;  // the micro-op path wrote part of a block behind these
+  logic uc_prep_q;
+  wh_ftq_ptr_t uc_stage_ptr_q;
+  wh_ftq_ptr_t uc_prep_ptr_q;
+
+  // A rewind into a block past its start keeps that block's start delivered.
+  function automatic logic rewind_keeps(input wh_flush_t f, input wh_ftq_ptr_t ptr);
+    return f.valid && (f.src == FL_WATCHDOG || f.src == FL_REFETCH) && !f.all && f.off != '0 && ptr == f.ptr;
+  endfunction
+
   prepared_t prep_q[IN_W];
   prepared_t prep_n[IN_W];
 
@@ -207,6 +218,27 @@ module wh_uop_cache_build
       end_stage_q <= en && !fence_i && (uc_wr || flush_ends);
       end_prep_q  <= en && !fence_i && end_stage_q;
     end
+  end
+
+  logic uc_stage_kept;
+  assign uc_stage_kept = !uc_killed(flush, uc_stage_ptr_q) || rewind_keeps(flush, uc_stage_ptr_q);
+
+  // A block that the micro-op path wrote in part counts as seen, so that the
+  // I-cache path's micro-ops after a handover inside it start no line there.
+  // Such a line would only take a way, since lookups ask at block starts.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      uc_stage_q <= 1'b0;
+      uc_prep_q  <= 1'b0;
+    end else begin
+      uc_stage_q <= en && !fence_i && uc_wr && !uc_killed(flush, uc_wr_ptr);
+      uc_prep_q  <= en && !fence_i && uc_stage_q && uc_stage_kept;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    uc_stage_ptr_q <= uc_wr_ptr;
+    uc_prep_ptr_q  <= uc_stage_ptr_q;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -473,6 +505,11 @@ module wh_uop_cache_build
       emit_buf[0] = emit_buf[1];
     end
 
+    if (uc_prep_q) begin
+      seen_valid_n = 1'b1;
+      seen_ptr_n   = uc_prep_ptr_q;
+    end
+
     // The line of an older block stays open, and closes with the first
     // micro-op of another block, at the end it really has.
     if (!en || fence_i) begin
@@ -493,7 +530,7 @@ module wh_uop_cache_build
         emit = 2'b01;
         emit_buf[0] = emit_buf[1];
       end
-      if (!ftq_older(seen_ptr_n, flush.ptr)) begin
+      if (!ftq_older(seen_ptr_n, flush.ptr) && !rewind_keeps(flush, seen_ptr_n)) begin
         seen_valid_n = 1'b0;
       end
       first_n = 1'b0;
