@@ -462,15 +462,20 @@ module wh_uop_cache
   logic [IN_W-1:0] ic_stale;
   logic ic_mixed;
   logic ic_take;
+  logic uc_req;  // a refetch request of micro-op mode itself
+  logic uc_req_to_uc;
 
   // The small build delivers a line over two cycles, so it looks up one block
   // at a time rather than lose lookups behind a busy write stage.
   // Nothing is looked up for the micro-op path while the I-cache path still
   // owes older blocks, so that no lookup waits in U3 and is lost behind it.
+  // A mixed group from the I-cache path also raises a refetch, but only while
+  // that path owes blocks, so it is left out here. That keeps the late
+  // micro-op pointers off the fetch port and the ITLB request.
   if (DELIVER_W >= SLOTS) begin : gen_issue_full
-    assign issue_ok = !u3_blocked && !need_rewind_q && !req_valid && !ic_busy_q;
+    assign issue_ok = !u3_blocked && !need_rewind_q && !uc_req && !ic_busy_q;
   end else begin : gen_issue_one
-    assign issue_ok = !u1_valid && !u2.valid && !u3_valid && !need_rewind_q && !req_valid &&
+    assign issue_ok = !u1_valid && !u2.valid && !u3_valid && !need_rewind_q && !uc_req &&
         !ic_busy_q;
     logic unused_blocked;
     assign unused_blocked = u3_blocked;
@@ -523,29 +528,37 @@ module wh_uop_cache
   // older blocks, for a bounded time.
   assign u3_waits = ic_busy_q && wait_q != '1;
 
+  // Requests of micro-op mode itself
   always_comb begin
-    req_valid = 1'b0;
-    req_to_uc = 1'b0;
+    uc_req = 1'b0;
+    uc_req_to_uc = 1'b0;
+    if (mode_q == MODE_UC) begin
+      if (!uc_en && !u3_started) begin
+        uc_req = 1'b1;
+      end else if (u3_valid && u3_uc && !u3_started) begin
+        if (!u3_cont && !u3_waits) begin
+          uc_req = 1'b1;
+          uc_req_to_uc = 1'b1;
+        end else if (u3_cont && !u3_hit) begin
+          uc_req = 1'b1;
+        end
+      end else if (need_rewind_q && !u3_valid && !ic_busy_q) begin
+        uc_req = 1'b1;
+        uc_req_to_uc = 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
     if (mode_q == MODE_HANDOVER) begin
       req_valid = 1'b1;
       req_to_uc = uc_en && !handover_ic_q;
     end else if (ic_mixed) begin
       req_valid = 1'b1;
       req_to_uc = mode_q == MODE_UC;
-    end else if (mode_q == MODE_UC) begin
-      if (!uc_en && !u3_started) begin
-        req_valid = 1'b1;
-      end else if (u3_valid && u3_uc && !u3_started) begin
-        if (!u3_cont && !u3_waits) begin
-          req_valid = 1'b1;
-          req_to_uc = 1'b1;
-        end else if (u3_cont && !u3_hit) begin
-          req_valid = 1'b1;
-        end
-      end else if (need_rewind_q && !u3_valid && !ic_busy_q) begin
-        req_valid = 1'b1;
-        req_to_uc = 1'b1;
-      end
+    end else begin
+      req_valid = uc_req;
+      req_to_uc = uc_req_to_uc;
     end
   end
 
