@@ -132,7 +132,10 @@ U3        micro-op queue write, visible at the delivery port a cycle later
 
 A backend redirect arrives in cycle 0. P1 runs at the target in cycle 1 with
 F0 and U0 bypassed from it, so the first micro-op reaches the delivery port in
-cycle 5 on a micro-op cache hit and in cycle 9 on an I-cache hit.
+cycle 5 on a micro-op cache hit and in cycle 9 on an I-cache hit. When P3
+overrides the target's block or the block's prediction disagrees with its
+line, the micro-op cache path needs one more cycle (cycle 6), as described
+under Path switching.
 
 Direction and indirect predictors
 ---------------------------------
@@ -681,6 +684,18 @@ built, and the next redirect to its start missed the 6-cycle figure. FENCE.I
 and clearing UC_EN drop everything in flight, because the code may have
 changed.
 
+A lookup whose tag read meets an install into its set leaves out only the
+way being written. That way's tag RAM returns the old tag while its data RAM
+returns the new line in U1, so it cannot hit. The other ways of the set hit as
+usual, which matters for a target whose set is being filled by the lines of
+the blocks around it.
+
+A block that the micro-op path wrote in part counts as seen by the build, so
+the I-cache path's micro-ops after a handover inside it start no line. Such a
+line would be keyed where no lookup asks, and in the control-flow program it
+evicted a redirect target's line. The mark is staged like the build's other
+markers, and a rewind into the block past its start keeps it.
+
 A line whose tag matches a valid way (compared on an 8-bit fold held in flops)
 is not installed again. Up to two lines close in a cycle and install one per
 cycle. A new line takes the first invalid way, else the first way not marked
@@ -737,8 +752,30 @@ before the restart point and ends after it is dropped with a refetch.
 An override of a block in U0 or U1 rewrites it in place, as in the I-cache
 stages. This includes a block held for its next line. An override that ends
 the held block at or before the offset of that line leaves nothing to look
-up, so the hold ends and fetch goes on at the next block. An override of a
-block in U2 drops the entry and refetches at the restart point.
+up, so the hold ends and fetch goes on at the next block.
+
+The probe gets a second check in U3 when P3 overrides its block in U2, or
+when its line is good but the prediction check fails. The P3 override of the
+redirect's first block lands in U2, and a block whose BTB entry does not yet
+know a direct jump or call, or still predicts a transfer on an instruction
+that was rewritten, fails the check. Either way the redirect would go to the
+I-cache path at 9 or 10 cycles. U3 takes the probe with the block as it is
+now and spends one cycle on the cut and the check, from the stored micro-ops
+and their absolute targets:
+
+* If the whole cut passes, it is written as a hit, and the first micro-op
+  is at the port in cycle 6.
+* Otherwise the micro-ops before the first one that breaks a rule are
+  written (a direct jump or call off the predicted slot, a transfer that does
+  not match the prediction, a fused pair across the end). The handover then
+  refetches into I-cache mode at the restart point, so the I-cache path takes
+  the rest of the block and its predecode corrects the prediction.
+* If that first micro-op is the block's first, nothing is written and the
+  probe misses as before.
+
+An override of any other block in U2 drops the entry and refetches at the
+restart point, because the lookup of the block after it started from the
+old end.
 
 The I-cache path owes the blocks it took until the restart point passes the
 end of the last one, or for at most 63 cycles without a queue write. When it
@@ -773,14 +810,13 @@ result on as one packed record (``uc_u2_t`` in ``wh_uop_cache_pkg``),
 ``wh_uop_cache_build`` assembles lines and ``wh_uop_cache_array`` holds the
 arrays, the valid bits and the victim choice.
 
-In the synthesis estimate the unit meets 2,500 ps with 8 ps to spare in the
-large build and 35 ps in the small one, and timing analysis before repair
-passes with +136.9 ps and +176.3 ps (``make synth-unit UNIT=wh_uop_cache``,
-with ``SYNTH_BUILD=small`` for the small build). The small figures are from
-the RTL before the last change to the order of the use marks.
-``fetch_block``,
-``ovr_block`` and ``ic_uop`` arrive 40% into the cycle, so we keep tables and
-wide adders off the paths behind them:
+In the synthesis estimate the unit meets 2,500 ps with 40 ps to spare in the
+large build and 20 ps in the small one (``make synth-unit
+UNIT=wh_uop_cache``, with ``SYNTH_BUILD=small`` for the small build). Timing
+analysis before repair passed with +136.9 ps and +176.3 ps on the RTL before
+the second check of the probe, and has not been run to its end since.
+``fetch_block``, ``ovr_block`` and ``ic_uop`` arrive 40% into the cycle, so we
+keep tables and wide adders off the paths behind them:
 
 * A block that needs a second line is taken at its first lookup and held in
   U1, and U0 looks up its next line from there. ``fetch_ready`` then
@@ -795,6 +831,11 @@ wide adders off the paths behind them:
   line written in that cycle forwarded into the check. A line installs three
   cycles later than it did. I-cache line drops in these cycles are kept and
   applied to the lines they hit.
+* A lookup in micro-op mode waits only on the refetch requests of micro-op
+  mode. A mixed group from the I-cache path also raises one, but only while
+  that path owes blocks, which stops lookups anyway. With the check of
+  ``ic_uop`` against the restart point on the way to ``itlb_req_valid``,
+  the unit missed the period by 93 ps.
 * Address sums use a parallel-prefix adder, because synthesis builds a ripple
   chain from the plus operator. The target and next address of every slot
   are formed in U2, so the queue write is a multiplexer.

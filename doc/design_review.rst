@@ -313,6 +313,36 @@ got wrong, in the same form as above.
      - M
      - A check, not a design change. The port checker classifies every redirect of every top-level test from the ports and the testbench's own records, and fails a micro-op cache hit over 6 cycles or an I-cache hit over 10 (interface specification, section Redirect latency).
      - every test in ``dv/tests/list``, both builds (measures ``redirect_uc_hit_latency_max`` and ``redirect_ic_hit_latency_max``); the runs it fails are listed as known
+   * - UOPC-6
+     - A backend redirect's first block hits in U1, and P3 overrides that block while it is in U2. U3 dropped the overridden entry, the probe fell back to the I-cache path, and the redirect took 10 cycles (kernel8_at0_uc_large, a RD_MISPREDICT to 800000c0 at cycle 4115; loops_large, to 80000078 at cycle 4430).
+     - C
+     - U3 takes the probe with the overriding block, cuts and checks it again in one cycle and writes it in the next, so its first micro-op is at the port in cycle 6. Other overridden entries are still dropped, because the lookup after them started from the old end.
+     - kernel8_at0_uc_large to kernel8_at62_uc_large, kernel8_rate_large, loops_large, recurse_sites_large (port checker); assertions a_recheck_probe, a_recheck_once, a_no_write_in_recheck
+   * - UOPC-7
+     - A lookup's tag read meets the install of another line into its set. The lookup was made to miss in every way, so a target whose set was being filled with the lines of the blocks around it took 9 cycles (uc_beq_end_large, a RD_MISPREDICT to 80000076 at cycle 125).
+     - C
+     - Only the way being written is left out of the lookup, since its tag read returns the old tag while its data read returns the new line. The array reports the way it writes.
+     - uc_beq_end_large, uc_beq_end_small, uc_beq_end_share_small
+   * - UOPC-8
+     - A redirect target's line holds a direct jump or call that its BTB entry does not know yet (recurse_large), or the BTB still predicts a taken jump on an instruction that was rewritten to an ADDI (uc_btb_stale_large, 23 of 38 classified hits at 9 cycles, the first a RD_MISPREDICT to 800000c0 at cycle 215). The prediction check made the probe miss, and the I-cache path delivered it.
+     - C
+     - U3 checks such a probe again and writes the micro-ops before the first one that disagrees with the prediction. The handover then refetches into I-cache mode at the restart point, and the I-cache path's predecode corrects the block.
+     - uc_btb_stale_large, uc_btb_stale_small, uc_btb_stale_flip_large, uc_btb_stale_share_large, uc_btb_stale_share_small, recurse_large, recurse_sites_large
+   * - UOPC-9
+     - With UOPC-8 in place, the build started a line where the I-cache path resumed inside the probe's block, keyed where no lookup asks. In cfi_redirect_latency_uc_large such a line (the jump at 80000088) evicted the line of the target 8000008a, and the redirect to it at cycle 665 took 9 cycles.
+     - C
+     - A block that the micro-op path wrote in part counts as seen by the build, so no line starts inside it. A rewind into the block past its start keeps the mark.
+     - cfi_redirect_latency_uc_large, uc_fuse_cut_small
+   * - UOPC-10
+     - The target's first instruction is itself a direct jump or call that the BTB does not predict, or a transfer that the BTB predicts with another kind or target, so no part of the line passes the check and the I-cache path delivers the redirect in 9 cycles (interp_large, fuse_large, uc_evict_large, uc_beq_end_share_large).
+     - C
+     - None yet. The micro-op path would need an early redirect of its own, as the aligner raises, to deliver such a block. The runs stay listed as known.
+     - the known lines of ``dv/tests/list``
+   * - UOPC-11
+     - A block's first lookup meets an ITLB miss, so the build gets no physical page for it and its line is not built. The port checker takes the line as built once the walk has put the page in the ITLB, and the next redirect to the block takes 9 cycles (uc_switch_sv39_large, a RD_MISPREDICT to 80002434 at cycle 283).
+     - C
+     - None yet. The build would need the translation that the I-cache path gets after the walk. The runs stay listed as known.
+     - the known lines of ``dv/tests/list``
 
 Review of the call-graph prefetcher redesign
 ---------------------------------------------

@@ -88,7 +88,10 @@ micro-op cache. Both give the same struct for the same instruction and
 prediction, so the stream does not show which path delivered it, apart from
 timing and the UOPS_IC and UOPS_UC counters. The first micro-op after a
 redirect is at the delivery port in cycle 5 when its block hits the micro-op
-cache, and in cycle 9 when it hits the I-cache (the redirect in cycle 0).
+cache, and in cycle 9 when it hits the I-cache (the redirect in cycle 0). A
+micro-op cache hit takes cycle 6 when the branch predictor revises the
+block's end in its third stage, or when the block's prediction disagrees with
+the cached code after its first instruction.
 
 Micro-op format
 ~~~~~~~~~~~~~~~
@@ -297,9 +300,9 @@ Redirect latency
 The requirements allow 6 cycles from a redirect to the first micro-op on a
 micro-op cache hit and 10 on an I-cache hit, both with an ITLB hit. We count
 from the cycle in which ``redirect_valid`` is high to the first later cycle
-with ``deliver_valid[0]`` high, so the cycles 5 and 9 given under Micro-op
-delivery meet them with one cycle to spare. The testbench applies both limits
-to every redirect of every top-level test that it can classify.
+with ``deliver_valid[0]`` high, so the cycles given under Micro-op delivery
+meet them. The testbench applies both limits to every redirect of every
+top-level test that it can classify.
 
 The ports do not show which path delivered a micro-op, and this specification
 leaves the victim choice of every cache and of the ITLB open. A redirect is
