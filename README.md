@@ -131,7 +131,7 @@ another target. Accuracy is measured after the first quarter of the program.
 | Figure | Target | Measured | Make target, test |
 |---|---|---|---|
 | Redirect to first micro-op, I-cache hit | at most 10 cycles | every one of 24,580 classified I-cache hits over the 165 front-end runs within 10 cycles (worst 10) | `make test`, the port checker in every front-end test |
-| Redirect to first micro-op, micro-op cache hit | at most 6 cycles | 5 cycles for every hot redirect of the control-flow program (18 of 18); over all front-end runs, 56 of 165 see a classified hit at 9 or 10 cycles (each run stops at its first) | `make test`, cfi_redirect_latency_uc_large and the port checker in every front-end test (known) |
+| Redirect to first micro-op, micro-op cache hit | at most 6 cycles | 5 cycles for every classified hit of the control-flow program (17 of 17); 17 of the 69 runs listed for it or named uc_* and kernel8_* still see a classified hit at 9 cycles (worst 9) | `make test`, cfi_redirect_latency_uc_large and the port checker in every front-end test (known) |
 | Loop with a taken branch every 8 instructions, large | at least 5.0 micro-ops per cycle from the micro-op cache | 7.21 from the micro-op cache at offset 0 of a line (kernel8_at0_uc_large, six placements asserted); 6.20 over the whole run with the switch from the I-cache path | `make test`, kernel8_at*_uc_large, kernel8_rate_large |
 | Same loop, small build | none | 1.02 | `make test`, kernel8_rate_small |
 | Straight-line code, large | none | 5.31 | `make test`, straight_large |
@@ -144,7 +144,7 @@ another target. Accuracy is measured after the first quarter of the program.
 | Demand misses removed by the call-graph prefetcher, 2,000 functions over four I-caches | at least 60% | 3.2% large (6,310 with it, 6,520 without); 1.4% small (18,395 and 18,649) | `make test`, callgraph256_miss_reduction_large, callgraph128_miss_reduction_small (known) |
 | Same, small build, 500 functions over four of its I-caches | at least 60% | 26.4% (3,801 with it, 5,164 without) | `make test`, callgraph_s500_miss_reduction_small (known) |
 | Call-graph prefetches used | at least 50% | 85% large (6,183 of 7,314); 55% small; 96% on the 500-function program | `make test`, callgraph256_cgp_on_large, callgraph128_cgp_on_small, callgraph_s500_cgp_on_small |
-| Clock, unit synthesis estimate with wires | 2,500 ps | wh_cgp +21 ps, wh_ftq +12 ps, wh_uop_cache +8 ps (+35 ps small), wh_bpu +37 ps (+35 ps small build); wh_ras -15.9 ps large and +9.9 ps small | `make synth-unit UNIT=...` |
+| Clock, unit synthesis estimate with wires | 2,500 ps | wh_cgp +21 ps, wh_ftq +12 ps, wh_uop_cache +40 ps (+20 ps small), wh_bpu +37 ps (+35 ps small build); wh_ras -15.9 ps large and +9.9 ps small | `make synth-unit UNIT=...` |
 | Clock, whole large design, synthesis estimate with wires | 2,500 ps | met with 0 ps to spare (+0.35 ps, `redirect_valid` to the I-cache's F1 block register); 767,764 cells, 248,682 µm² | `make synth` |
 | Clock, whole small design, synthesis estimate with wires | 2,500 ps | met with 11 ps to spare (+11.1 ps, BTB RAM to the micro-op cache's U1 block register); 468,050 cells, 110,753 µm² | `make synth SYNTH_BUILD=small` |
 | Line and branch coverage of the RTL, both builds | 90% each | 99.5% of 5,675 lines, 99.0% of 1,746 branches, 35 of 35 cover points | `make coverage` |
@@ -247,17 +247,37 @@ Targets missed:
 - A redirect to a micro-op cache hit must reach the queue within 6 cycles.
   The port checker classifies every redirect of every front-end test from the
   ports and the bench's own records (interface specification, section
-  Redirect latency), and 56 of the 165 simulator runs of `make test` see a
-  classified hit that takes 9 or 10 cycles, so those runs are listed as known.
-  Targets first reached through a mispredicted branch or a predecode redirect
-  now keep their line and come back in 5 cycles (all 18 hot redirects of
-  cfi_redirect_latency_uc_large). The slow cases go to targets whose lines
-  were built long before in sets below their ways. We have not yet told apart
-  a line whose stored end disagrees with the block's present prediction,
-  which the specification lets miss, from a hit the design loses.
-  calls_redirect_latency_uc_large fails for want of a sample, because three
-  of its sets see more line starts than ways and the specification leaves the
-  victim choice open. Every classified I-cache hit meets its 10 cycles.
+  Redirect latency). We reran under the simulator the 61 runs that were
+  listed for it and the other uc_* and kernel8_* runs, 69 in all, with the
+  error limit raised so that every redirect was measured. 17 of them still
+  see a classified hit at 9 cycles (1 to 4 such hits a run, but 50 of 60 in
+  cfi_settings_large), and they stay listed as known. The other runs of
+  `make test` were not rerun on this RTL. The slow hits that we traced have
+  these causes:
+  - The target's first instruction is itself a direct jump or call that the
+    BTB does not predict, or a transfer predicted with another kind or
+    target, so no part of the line can be written (interp_large, fuse_large,
+    uc_evict_large, uc_beq_end_share_large, and fuse_gap_bus_error_large at
+    the same target as fuse_large). The micro-op path would need an early
+    redirect of its own.
+  - The block's first lookup met an ITLB miss, so the build had no physical
+    page and never built the line, while the checker takes it as built once
+    the walk is done (uc_switch_sv39_large, uc_switch_sv39_small).
+  - The line keyed at the target was never installed, for a reason not yet
+    found (indirect_large, uc_switch_large, and indirect_fast_l2_large and
+    indirect_mispredicts_large at the same target as indirect_large).
+  - In cfi_settings_large the design is in I-cache mode after those
+    redirects, as if UC_EN were clear, while the checker's record of the
+    CTRL writes has it set. This is not analysed yet, and it failed the same
+    way before.
+
+  The runs uc_beq_end_small, interp_pressure_large, indirect_pages_large,
+  shadow_call_before_commit_large and shadow_pressure_large were not traced.
+  The cross_large, cross_small and indirect_pages_large lines keep Verilator
+  figures that were not rerun. calls_redirect_latency_uc_large fails for want
+  of a sample, because three of its sets see more line starts than ways and
+  the specification leaves the victim choice open. Every classified I-cache
+  hit of the 69 runs meets its 10 cycles.
 - The small build's loop kernel runs at 1.02 micro-ops per cycle
   (kernel8_rate_small, 1.04 before this release's micro-op cache changes),
   and its micro-op cache delivers few of them. The small build has no rate
@@ -286,7 +306,7 @@ Sign-off not yet run on the final RTL:
   40 minutes on a loaded machine, so its setup and hold figures are not
   measured, and the estimate lists only the four worst register paths.
 - Thin margins in the unit synthesis estimates: wh_uop_cache meets 2,500 ps
-  by 8 ps (35 ps small, on the RTL one change earlier), wh_cgp by 21 ps with
+  by 40 ps (20 ps small), wh_cgp by 21 ps with
   a 6.0 ps hold miss before layout, wh_icache by 27 ps, wh_ftq by 12 ps.
   Before repair, the I-cache shows -1,172 ps into its data macros (the fill
   beat's parity tree fan-out) and -479 ps to `cgp_ev`.
