@@ -322,7 +322,7 @@ got wrong, in the same form as above.
      - A lookup's tag read meets the install of another line into its set. The lookup was made to miss in every way, so a target whose set was being filled with the lines of the blocks around it took 9 cycles (uc_beq_end_large, a RD_MISPREDICT to 80000076 at cycle 125).
      - C
      - Only the way being written is left out of the lookup, since its tag read returns the old tag while its data read returns the new line. The array reports the way it writes.
-     - uc_beq_end_large, uc_beq_end_small, uc_beq_end_share_small
+     - uc_beq_end_large, uc_beq_end_share_small
    * - UOPC-8
      - A redirect target's line holds a direct jump or call that its BTB entry does not know yet (recurse_large), or the BTB still predicts a taken jump on an instruction that was rewritten to an ADDI (uc_btb_stale_large, 23 of 38 classified hits at 9 cycles, the first a RD_MISPREDICT to 800000c0 at cycle 215). The prediction check made the probe miss, and the I-cache path delivered it.
      - C
