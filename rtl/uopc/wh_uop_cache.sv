@@ -205,6 +205,7 @@ module wh_uop_cache
   logic [BLOCK_OFF_W-1:0] info_len;
   logic [IN_W-1:0] build_valid;
   logic u3_fire;
+  wh_ftq_ptr_t u3_ptr;
 
   assign build_valid = ic_uop_valid & {IN_W{ic_wr_en && uq_ready}};
 
@@ -384,7 +385,6 @@ module wh_uop_cache
   logic req_to_uc;
   logic u3_waits;
   logic u3_valid;
-  wh_ftq_ptr_t u3_ptr;
   logic [BLOCK_OFF_W-1:0] u3_len;
   logic u3_hit;
   logic u3_probe;
