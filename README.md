@@ -273,8 +273,9 @@ Targets missed:
 
   The runs uc_beq_end_small, interp_pressure_large, indirect_pages_large,
   shadow_call_before_commit_large and shadow_pressure_large were not traced.
-  The cross_large, cross_small and indirect_pages_large lines keep Verilator
-  figures that were not rerun. calls_redirect_latency_uc_large fails for want
+  Under Verilator we reran only cross_large and cross_small, which now pass,
+  and indirect_pages_large, which fails as under the simulator.
+  calls_redirect_latency_uc_large fails for want
   of a sample, because three of its sets see more line starts than ways and
   the specification leaves the victim choice open. Every classified I-cache
   hit of the 69 runs meets its 10 cycles.
