@@ -278,7 +278,11 @@ Targets missed:
   calls_redirect_latency_uc_large fails for want
   of a sample, because three of its sets see more line starts than ways and
   the specification leaves the victim choice open. Every classified I-cache
-  hit of the 69 runs meets its 10 cycles.
+  hit of the 69 runs meets its 10 cycles. A uc_switch_large run with extra
+  monitors bound into the micro-op cache, which changes the simulator's
+  random streams, showed one I-cache hit over the limit: a RD_REFETCH to the
+  page-crossing instruction at 80002ffe took 11 cycles, with two P2
+  overrides in flight. No listed run shows it, and it was not analysed.
 - The small build's loop kernel runs at 1.02 micro-ops per cycle
   (kernel8_rate_small, 1.04 before this release's micro-op cache changes),
   and its micro-op cache delivers few of them. The small build has no rate
