@@ -281,7 +281,7 @@ Targets missed:
   hit of the 69 runs meets its 10 cycles. A uc_switch_large run with extra
   monitors bound into the micro-op cache, which changes the simulator's
   random streams, showed one I-cache hit over the limit: a RD_REFETCH to the
-  page-crossing instruction at 80002ffe took 11 cycles, with two P2
+  page-crossing instruction at 80002ffe took 11 cycles, with two BPU
   overrides in flight. No listed run shows it, and it was not analysed.
 - The small build's loop kernel runs at 1.02 micro-ops per cycle
   (kernel8_rate_small, 1.04 before this release's micro-op cache changes),
