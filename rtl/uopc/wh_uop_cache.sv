@@ -98,6 +98,7 @@ module wh_uop_cache
   // ---------------------------------------------------------------------------
   uc_mode_e mode_q;
   logic probe_first_q;  // the next lookup is the probe
+  logic handover_ic_q;  // the probe wrote part of its block, the rest goes to the I-cache path
   logic [HIT_CNT_W-1:0] hits_q;
 
   // Restart point as recovery tracks it, plus the block length when the
@@ -137,6 +138,7 @@ module wh_uop_cache
   logic [DATA_W-1:0] line_data;
   logic line_written;
   logic [SET_W-1:0] line_written_set;
+  logic [WAY_W-1:0] line_written_way;
   logic [3:0] clr_set_valid;
   logic [3:0][SET_W-1:0] clr_set;
   logic [1:0] clr_ways_valid;
@@ -186,6 +188,7 @@ module wh_uop_cache
       .wr_data(line_data),
       .wr_done(line_written),
       .wr_done_set(line_written_set),
+      .wr_done_way(line_written_way),
       .clr_all(fence_i),
       .clr_set_valid(clr_set_valid),
       .clr_set(clr_set),
@@ -202,6 +205,7 @@ module wh_uop_cache
   logic [BLOCK_OFF_W-1:0] info_len;
   logic [IN_W-1:0] build_valid;
   logic u3_fire;
+  wh_ftq_ptr_t u3_ptr;
 
   assign build_valid = ic_uop_valid & {IN_W{ic_wr_en && uq_ready}};
 
@@ -225,6 +229,7 @@ module wh_uop_cache
       .in_valid(build_valid),
       .in_uop(ic_uop),
       .uc_wr(u3_fire),
+      .uc_wr_ptr(u3_ptr),
       .line_valid(line_valid),
       .line_set(line_set),
       .line_tag(line_tag),
@@ -294,6 +299,7 @@ module wh_uop_cache
       .tag_perr(tag_perr),
       .line_written(line_written),
       .line_set(line_written_set),
+      .line_way(line_written_way),
       .data_re(data_re),
       .data_way_re(data_way_re),
       .data_set(data_set),
@@ -379,7 +385,6 @@ module wh_uop_cache
   logic req_to_uc;
   logic u3_waits;
   logic u3_valid;
-  wh_ftq_ptr_t u3_ptr;
   logic [BLOCK_OFF_W-1:0] u3_len;
   logic u3_hit;
   logic u3_probe;
@@ -392,6 +397,8 @@ module wh_uop_cache
   logic u3_finish;
   logic u3_free;
   logic u3_blocked;
+  logic u3_recheck;
+  logic u3_part;
 
   wh_uop_cache_deliver #(
       .CFG  (CFG),
@@ -403,6 +410,7 @@ module wh_uop_cache
       .uc_en(uc_en),
       .ovr_valid(ovr_valid),
       .ovr_ptr(ovr_ptr),
+      .ovr_block(ovr_block),
       .u2(u2),
       .mode(mode_q),
       .exp_ptr(exp_ptr_q),
@@ -427,6 +435,8 @@ module wh_uop_cache
       .u3_finish(u3_finish),
       .u3_free(u3_free),
       .u3_blocked(u3_blocked),
+      .u3_recheck(u3_recheck),
+      .u3_part(u3_part),
       .uq_ready(uq_ready),
       .wr_valid(wr_valid),
       .wr_uop(wr_uop),
@@ -452,11 +462,16 @@ module wh_uop_cache
   logic [IN_W-1:0] ic_stale;
   logic ic_mixed;
   logic ic_take;
+  logic uc_req;  // a refetch request of micro-op mode itself
+  logic uc_req_to_uc;
 
   // Nothing is looked up for the micro-op path while the I-cache path still
   // owes older blocks, so that no lookup waits in U3 and is lost behind it.
+  // A mixed group from the I-cache path also raises a refetch, but only while
+  // that path owes blocks, so it is left out here. That keeps the late
+  // micro-op pointers off the fetch port and the ITLB request.
   if (DELIVER_W >= SLOTS) begin : gen_issue_full
-    assign issue_ok = !u3_blocked && !need_rewind_q && !req_valid && !ic_busy_q;
+    assign issue_ok = !u3_blocked && !need_rewind_q && !uc_req && !ic_busy_q;
   end else begin : gen_issue_long
     // A line with more micro-ops than the write width takes two cycles in U3,
     // and the lookup right behind it would reach U2 in the first of them and
@@ -547,7 +562,7 @@ module wh_uop_cache
       end
     end
 
-    assign issue_ok = !(u1_valid && u1_long) && !u3_blocked && !need_rewind_q && !req_valid &&
+    assign issue_ok = !(u1_valid && u1_long) && !u3_blocked && !need_rewind_q && !uc_req &&
         !ic_busy_q;
   end
 
@@ -598,29 +613,37 @@ module wh_uop_cache
   // older blocks, for a bounded time.
   assign u3_waits = ic_busy_q && wait_q != '1;
 
+  // Requests of micro-op mode itself
   always_comb begin
-    req_valid = 1'b0;
-    req_to_uc = 1'b0;
+    uc_req = 1'b0;
+    uc_req_to_uc = 1'b0;
+    if (mode_q == MODE_UC) begin
+      if (!uc_en && !u3_started) begin
+        uc_req = 1'b1;
+      end else if (u3_valid && u3_uc && !u3_started) begin
+        if (!u3_cont && !u3_waits) begin
+          uc_req = 1'b1;
+          uc_req_to_uc = 1'b1;
+        end else if (u3_cont && !u3_hit) begin
+          uc_req = 1'b1;
+        end
+      end else if (need_rewind_q && !u3_valid && !ic_busy_q) begin
+        uc_req = 1'b1;
+        uc_req_to_uc = 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
     if (mode_q == MODE_HANDOVER) begin
       req_valid = 1'b1;
-      req_to_uc = uc_en;
+      req_to_uc = uc_en && !handover_ic_q;
     end else if (ic_mixed) begin
       req_valid = 1'b1;
       req_to_uc = mode_q == MODE_UC;
-    end else if (mode_q == MODE_UC) begin
-      if (!uc_en && !u3_started) begin
-        req_valid = 1'b1;
-      end else if (u3_valid && u3_uc && !u3_started) begin
-        if (!u3_cont && !u3_waits) begin
-          req_valid = 1'b1;
-          req_to_uc = 1'b1;
-        end else if (u3_cont && !u3_hit) begin
-          req_valid = 1'b1;
-        end
-      end else if (need_rewind_q && !u3_valid && !ic_busy_q) begin
-        req_valid = 1'b1;
-        req_to_uc = 1'b1;
-      end
+    end else begin
+      req_valid = uc_req;
+      req_to_uc = uc_req_to_uc;
     end
   end
 
@@ -694,6 +717,7 @@ module wh_uop_cache
     if (!rst_n) begin
       mode_q <= MODE_IC;
       probe_first_q <= 1'b0;
+      handover_ic_q <= 1'b0;
       hits_q <= '0;
       need_rewind_q <= 1'b0;
     end else begin
@@ -717,7 +741,8 @@ module wh_uop_cache
         if (mode_q == MODE_PROBE && u3_valid && u3_probe) begin
           if (u3_finish) begin
             mode_q <= MODE_HANDOVER;
-          end else if (!u3_fire) begin
+            handover_ic_q <= u3_part;
+          end else if (!u3_fire && !u3_recheck) begin
             mode_q <= MODE_IC;
           end
         end else if (mode_q == MODE_PROBE && !probe_first_q && !u1_valid && !u2.valid &&
