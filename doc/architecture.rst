@@ -1053,6 +1053,10 @@ Walker read port). With an answer R the walker reads the table at R:
 * on a miss it moves the climb point to the frame below and climbs again;
 * on none, or with no climb point left, the walk ends.
 
+The frame read leaves from a register. The walker decides to climb in one
+cycle, drives ``ras_rd_valid`` in the next and takes the answer in the cycle
+after that, so a climb with its table read takes five cycles.
+
 The walker climbs at most ``D`` frames above its start call (see below), and
 the walk ends when it has. A climbed frame itself is not put on the trail,
 because its call site was predicted before the start call, but the siblings

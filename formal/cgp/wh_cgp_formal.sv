@@ -10,6 +10,10 @@ module wh_cgp_formal
     input logic [3:0] lookahead,
     input logic call_pred_valid,
     input wh_call_pred_t call_pred,
+    input logic ras_rsp_valid,
+    input wh_ras_frame_rsp_t ras_rsp,
+    input logic ras_restore_valid,
+    input logic [RAS_FRAME_ALLOC_W-1:0] ras_restore_alloc,
     input logic train_valid,
     input wh_train_t train,
     input logic cgp_ready,
@@ -32,6 +36,8 @@ module wh_cgp_formal
   localparam wh_cfg_t CFG = formal_cfg();
 
   logic train_ready;
+  logic ras_rd_valid;
+  wh_ras_frame_t ras_rd_frame;
   logic cgp_valid;
   wh_line_req_t cgp_req;
   logic [4:0] pf_cap;
@@ -48,6 +54,12 @@ module wh_cgp_formal
       .lookahead(lookahead),
       .call_pred_valid(call_pred_valid),
       .call_pred(call_pred),
+      .ras_rd_valid(ras_rd_valid),
+      .ras_rd_frame(ras_rd_frame),
+      .ras_rsp_valid(ras_rsp_valid),
+      .ras_rsp(ras_rsp),
+      .ras_restore_valid(ras_restore_valid),
+      .ras_restore_alloc(ras_restore_alloc),
       .train_valid(train_valid),
       .train_ready(train_ready),
       .train(train),
@@ -87,12 +99,13 @@ module wh_cgp_formal
   end
 
   // Everything walked before the flush is gone one cycle later: the request
-  // register, the footprint queue, the trail, the walker and the call that
-  // would start it.
+  // register, the footprint queue, the trail, the walker, its climb point and
+  // frame read, and the call that would start it.
   always @(posedge clk) begin
     if (rst_n && !init && emptied_q) begin
       ap_emptied : assert (!u_dut.out_valid_q && u_dut.fq_cnt_q == '0 && !u_dut.walk_rd_req
                            && u_dut.u_walk.trail_cnt_q == '0 && u_dut.u_walk.st_q == '0
+                           && !u_dut.u_walk.climb_q.valid && !ras_rd_valid
                            && !u_dut.u_walk.cp_valid_q);
     end
   end
@@ -102,6 +115,7 @@ module wh_cgp_formal
       cp_issue : cover (cgp_valid && cgp_ready);
       cp_issue_after_fence : cover (cgp_valid && emptied_q == 1'b0 && u_dut.u_walk.trail_cnt_q != '0);
       cp_walk_after_restart : cover (cgp_valid && restart_q && !emptied_q);
+      cp_climb : cover (ras_rd_valid && ras_rsp_valid && u_dut.u_walk.trail_cnt_q != '0);
     end
   end
 

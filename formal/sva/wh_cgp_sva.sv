@@ -15,7 +15,8 @@ module wh_cgp_sva
     input logic cgp_valid,
     input logic out_valid_q,
     input logic [FQ_W-1:0] fq_cnt_q,
-    input logic walk_rd_req
+    input logic walk_rd_req,
+    input logic ras_rd_valid
 );
 
   logic emptied;
@@ -28,11 +29,11 @@ module wh_cgp_sva
   sva_disabled_quiet :
   assert property (@(posedge clk) disable iff (in_reset) !enable |-> !cgp_valid);
 
-  // A backend redirect, FENCE.I or a disable leaves no request, footprint or
-  // walk step from before it.
+  // A backend redirect, FENCE.I or a disable leaves no request, footprint,
+  // walk step or frame read from before it.
   sva_emptied :
   assert property (@(posedge clk) disable iff (in_reset)
-    emptied |=> !out_valid_q && fq_cnt_q == '0 && !walk_rd_req);
+    emptied |=> !out_valid_q && fq_cnt_q == '0 && !walk_rd_req && !ras_rd_valid);
 
 endmodule
 

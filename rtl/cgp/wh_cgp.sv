@@ -18,11 +18,23 @@ module wh_cgp
     /* verilator lint_on UNUSEDSIGNAL */
     input logic [3:0] lookahead,
 
-    // Predicted calls from the BPU at P3, of which the site and callee are used
+    // Predicted calls from the BPU at P3, of which the return address,
+    // callee and caller's frame are used
     input logic call_pred_valid,
     /* verilator lint_off UNUSEDSIGNAL */
     input wh_call_pred_t call_pred,
     /* verilator lint_on UNUSEDSIGNAL */
+
+    // Return-stack walker port
+    output logic ras_rd_valid,
+    output wh_ras_frame_t ras_rd_frame,
+    input logic ras_rsp_valid,
+    // Bit 0 of a return address is always clear.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input wh_ras_frame_rsp_t ras_rsp,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic ras_restore_valid,
+    input logic [RAS_FRAME_ALLOC_W-1:0] ras_restore_alloc,
 
     // Retired blocks from the FTQ
     input logic train_valid,
@@ -53,6 +65,7 @@ module wh_cgp
   localparam int unsigned ROW_W = WAYS * ENTRY_W;
   localparam int unsigned WALK_DEPTH = lookahead_max(CFG);
   localparam int unsigned FQ_W = $clog2(FQ_DEPTH + 1);
+  localparam int unsigned ALLOC_W = $clog2(CFG.ras_entries) + 3;
 
   typedef cgp_entry_t [WAYS-1:0] row_t;
 
@@ -110,12 +123,14 @@ module wh_cgp
   // ---------------------------------------------------------------------------
   // TABLE PORT
   // ---------------------------------------------------------------------------
-  // One access per cycle: the sweep, the walker's read, a pending learning
-  // write, then a learning read. A full record queue puts learning ahead of
-  // the walker. A learning op reads its row, builds the new row in the next
-  // cycle and writes it only when it differs, so one op is in flight at a
-  // time and no read passes a write to its set.
-  // Only the set of a learning record's site addresses the table here.
+  // One access per cycle: the sweep, a learning write, the walker's read,
+  // then a learning read. A learning op reads its row, builds the new row in
+  // the next cycle and writes it in the cycle after that, only when it
+  // differs. The write takes the port whatever else asks, and a full record
+  // queue puts the learning read ahead of the walker, so neither side waits
+  // for the other without bound. Walker reads never wait for a write to
+  // their set, because a stale entry costs at most one prefetch.
+  // Only the set of a learning record's key addresses the table here.
   /* verilator lint_off UNUSEDSIGNAL */
   cgp_link_t op_link;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -139,7 +154,7 @@ module wh_cgp
   row_t rd_row;
 
   assign learn_first = op_full || !walk_rd_req;
-  assign port_write = !sweep_q && wr_pend_q && learn_first;
+  assign port_write = !sweep_q && wr_pend_q;
   assign port_read_lr = !sweep_q && !wr_pend_q && !lr_cmp_q && op_valid && learn_first;
   assign walk_grant = !sweep_q && walk_rd_req && !port_write && !port_read_lr;
   assign op_pop = port_read_lr;
@@ -199,8 +214,8 @@ module wh_cgp
   row_t lr_row;
   logic lr_change;
 
-  assign lr_link = link_of(lr_op_q.site, SET_W);
-  assign op_link = link_of(op.site, SET_W);
+  assign lr_link = link_of(lr_op_q.ret_addr, SET_W);
+  assign op_link = link_of(op.ret_addr, SET_W);
   assign lr_tag = lr_link.tag;
   assign lr_age_way = WAY_W'(lfsr_q[7:3]);
 
@@ -286,6 +301,7 @@ module wh_cgp
   logic [FQ_W-1:0] fq_free;
   logic [1:0] fq_push;
   cgp_fp_req_t [1:0] fq_data;
+  walk_t walk;
 
   assign fq_free = FQ_W'(FQ_DEPTH) - fq_cnt_q;
 
@@ -293,6 +309,7 @@ module wh_cgp
       .WAYS(WAYS),
       .SET_W(SET_W),
       .DEPTH(WALK_DEPTH),
+      .ALLOC_W(ALLOC_W),
       .FQ_CNT_W(FQ_W)
   ) u_walk (
       .clk(clk),
@@ -301,15 +318,23 @@ module wh_cgp
       .active(!sweep_q),
       .lookahead(lookahead),
       .call_pred_valid(call_pred_valid),
-      .call_site(call_pred.site[VA_W-1:1]),
+      .call_ret(call_pred.ret_addr[VA_W-1:1]),
       .call_callee(line_of(call_pred.callee)),
+      .call_caller(call_pred.caller),
+      .ras_rd_valid(ras_rd_valid),
+      .ras_rd_frame(ras_rd_frame),
+      .ras_rsp_valid(ras_rsp_valid),
+      .ras_rsp(ras_rsp),
+      .ras_restore_valid(ras_restore_valid),
+      .ras_restore_alloc(ras_restore_alloc),
       .rd_req(walk_rd_req),
       .rd_set(walk_rd_set),
       .rd_grant(walk_grant),
       .rd_row(rd_row),
       .fq_free(fq_free),
       .fq_push(fq_push),
-      .fq_data(fq_data)
+      .fq_data(fq_data),
+      .walk(walk)
   );
 
   // ---------------------------------------------------------------------------
@@ -319,6 +344,7 @@ module wh_cgp
   // drives the I-cache's filter and probe read in the same cycle.
   cgp_fp_req_t [FQ_DEPTH-1:0] fq_q;
   logic fq_done;
+  logic head_stale;
   logic [FQ_W-1:0] fq_base;
   logic [FP_OFF_W-1:0] pick;
   footprint_t head_left;
@@ -337,8 +363,10 @@ module wh_cgp
     head_left[pick] = 1'b0;
   end
 
-  assign take_line = (fq_cnt_q != '0) && (!out_valid_q || cgp_ready);
-  assign fq_done   = take_line && (head_left == '0);
+  // A footprint of an older walk leaves without sending another line.
+  assign head_stale = (fq_cnt_q != '0) && (fq_q[0].walk != walk);
+  assign take_line = (fq_cnt_q != '0) && !head_stale && (!out_valid_q || cgp_ready);
+  assign fq_done = (take_line && (head_left == '0)) || head_stale;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -42,7 +42,7 @@ module wh_cgp_learn
 
   // An open call of the commit-side stack
   typedef struct packed {
-    site_t site;
+    site_t ret_addr;
     vline_t callee;
     vline_t ret_line;
     footprint_t callee_fp;
@@ -56,11 +56,11 @@ module wh_cgp_learn
   // cycle.
   logic t_valid_q;
   logic [VA_W-1:0] t_start_q;
+  site_t t_end_q;  // byte after the block
   logic t_empty_q;
   vline_t t_last_line_q;  // line of the block's last byte
   vline_t t_end_line_q;  // line of the byte after the block
-  logic [BLOCK_OFF_W-2:0] t_parcel_q;  // parcel of the final transfer
-  end_e t_end_q;
+  end_e t_kind_q;
   logic [VA_W-1:0] t_target_q;
 
   end_e blk_end;
@@ -86,20 +86,20 @@ module wh_cgp_learn
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       t_valid_q <= 1'b0;
-      t_end_q   <= END_NONE;
+      t_kind_q  <= END_NONE;
     end else begin
       t_valid_q <= train_valid;
-      t_end_q   <= blk_end;
+      t_kind_q  <= blk_end;
     end
   end
 
   always_ff @(posedge clk) begin
     if (train_valid) begin
       t_start_q <= train.start;
+      t_end_q <= site_t'((train.start + VA_W'(train.len)) >> 1);
       t_empty_q <= train.len == '0;
       t_last_line_q <= line_of(train.start + VA_W'(train.len) - VA_W'(1));
       t_end_line_q <= line_of(train.start + VA_W'(train.len));
-      t_parcel_q <= train.mispredict ? train.mis_off[BLOCK_OFF_W-1:1] : train.pred.cfi_off[BLOCK_OFF_W-1:1];
       t_target_q <= train.mispredict ? train.mis_target : train.pred.target;
     end
   end
@@ -156,17 +156,16 @@ module wh_cgp_learn
   logic emit;
   cgp_learn_t fresh;
 
-  assign is_call = t_valid_q && (t_end_q == END_CALL);
-  assign is_ret = t_valid_q && (t_end_q == END_RET);
+  assign is_call = t_valid_q && (t_kind_q == END_CALL);
+  assign is_ret = t_valid_q && (t_kind_q == END_RET);
 
-  // Blocks start on a parcel and transfers sit on parcels, so bit 0 of both
-  // is zero.
-  assign pushed.site = t_start_q[VA_W-1:1] + SITE_W'(t_parcel_q);
+  // A call ends its block, so the block end is its return address.
+  assign pushed.ret_addr = t_end_q;
   assign pushed.callee = line_of(t_target_q);
   assign pushed.ret_line = t_end_line_q;
   assign pushed.callee_fp = '0;
   assign pushed.child = '0;
-  assign pushed_link = link_of(pushed.site, SET_W);
+  assign pushed_link = link_of(pushed.ret_addr, SET_W);
 
   // The top frame's callee segment closes at its first call or its return.
   always_comb begin
@@ -184,7 +183,7 @@ module wh_cgp_learn
   assign emit   = (is_call || is_ret) && pend_q && (seg_q == SEG_RET);
 
   always_comb begin
-    fresh.site = pend_frame_q.site;
+    fresh.ret_addr = pend_frame_q.ret_addr;
     fresh.callee = pend_frame_q.callee;
     fresh.ret_line = pend_frame_q.ret_line;
     fresh.callee_fp = pend_frame_q.callee_fp;
@@ -199,7 +198,7 @@ module wh_cgp_learn
       pend_q <= 1'b0;
       seg_q  <= SEG_NONE;
     end else if (t_valid_q) begin
-      case (t_end_q)
+      case (t_kind_q)
         END_CALL: begin
           if (32'(sp_q) < STACK_DEPTH) begin
             sp_q <= sp_q + SP_W'(1);
@@ -226,7 +225,7 @@ module wh_cgp_learn
 
   always_ff @(posedge clk) begin
     if (t_valid_q) begin
-      case (t_end_q)
+      case (t_kind_q)
         END_CALL: begin
           for (int i = STACK_DEPTH - 1; i > 1; i--) begin
             stack_q[i] <= stack_q[i-1];

@@ -7,12 +7,14 @@ package wh_cgp_pkg;
   localparam int unsigned FP_OFF_W = 3;
   localparam int unsigned CGP_TAG_W = 14;
   localparam int unsigned LINK_SET_W = 9;  // widest table, small build uses the low bits
-  localparam int unsigned SITE_W = VA_W - 1;  // call-site address without bit 0
+  localparam int unsigned SITE_W = VA_W - 1;  // return address without bit 0
   localparam int unsigned PH_LIMIT = 16;  // calls a trail placeholder absorbs
+  localparam int unsigned WALK_W = 2;  // walk number
 
   typedef logic [VLINE_W-1:0] vline_t;
   typedef logic [FP_LINES-1:0] footprint_t;
   typedef logic [SITE_W-1:0] site_t;
+  typedef logic [WALK_W-1:0] walk_t;
 
   // A call site named by its table set and tag
   typedef struct packed {
@@ -36,7 +38,7 @@ package wh_cgp_pkg;
 
   // A call site completed at commit, written to the table once
   typedef struct packed {
-    site_t site;
+    site_t ret_addr;
     vline_t callee;
     vline_t ret_line;
     footprint_t callee_fp;
@@ -47,6 +49,7 @@ package wh_cgp_pkg;
 
   // Lines waiting for the I-cache port
   typedef struct packed {
+    walk_t walk;
     vline_t base;
     footprint_t fp;
   } cgp_fp_req_t;
@@ -56,9 +59,10 @@ package wh_cgp_pkg;
     return va[VA_W-1:LINE_OFF_W];
   endfunction
 
-  // Set and tag of a call site in a table of 2**set_w rows. The set folds in
-  // the bits above it, because the call sites of one function lie a few
-  // parcels apart and would otherwise share a quarter of the sets.
+  // Set and tag of a call site, from its return address, in a table of
+  // 2**set_w rows. The set folds in the bits above it, because the call sites
+  // of one function lie a few parcels apart and would otherwise share a
+  // quarter of the sets.
   function automatic cgp_link_t link_of(site_t site, int unsigned set_w);
     cgp_link_t link;
     link.valid = 1'b1;

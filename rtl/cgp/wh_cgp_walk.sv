@@ -1,11 +1,12 @@
-// Call-tree walker of the call-graph prefetcher: lookahead stack, trail and footprint requests.
+// Call-tree walker of the call-graph prefetcher: lookahead stack, climb through the return stack, trail and footprint requests.
 module wh_cgp_walk
   import wh_pkg::*;
   import wh_cgp_pkg::*;
 #(
     parameter int unsigned WAYS = 4,
     parameter int unsigned SET_W = 9,
-    parameter int unsigned DEPTH = 8,  // lookahead stack, trail and largest distance
+    parameter int unsigned DEPTH = 8,  // lookahead stack, trail, largest distance and climb limit
+    parameter int unsigned ALLOC_W = 8,  // return-stack allocation number
     parameter int unsigned FQ_CNT_W = 4,
     localparam int unsigned CNT_W = $clog2(DEPTH + 1)
 ) (
@@ -16,9 +17,21 @@ module wh_cgp_walk
     input logic [3:0] lookahead,
 
     // Predicted calls from the BPU at P3
-    input logic   call_pred_valid,
-    input site_t  call_site,
+    input logic call_pred_valid,
+    input site_t call_ret,
     input vline_t call_callee,
+    input wh_ras_frame_t call_caller,
+
+    // Return-stack walker port
+    output logic ras_rd_valid,
+    output wh_ras_frame_t ras_rd_frame,
+    input logic ras_rsp_valid,
+    input wh_ras_frame_rsp_t ras_rsp,
+    input logic ras_restore_valid,
+    // The small build's numbers are a bit narrower than the port.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic [RAS_FRAME_ALLOC_W-1:0] ras_restore_alloc,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // Table read port
     output logic rd_req,
@@ -29,15 +42,26 @@ module wh_cgp_walk
     // Footprint queue, up to two pushes a cycle in walk order
     input logic [FQ_CNT_W-1:0] fq_free,
     output logic [1:0] fq_push,
-    output cgp_fp_req_t [1:0] fq_data
+    output cgp_fp_req_t [1:0] fq_data,
+    output walk_t walk
 );
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     W_IDLE,
     W_READ,
     W_CMP,
-    W_POP
+    W_POP,
+    W_CLIMB,
+    W_FRAME,
+    W_ANSWER
   } walk_e;
+
+  // What a table read looks up
+  typedef enum logic [1:0] {
+    K_START,  // the predicted call the walk started at
+    K_SITE,   // a child or sibling
+    K_CLIMB   // the return address of a climbed frame
+  } kind_e;
 
   // A call whose return the walker has still to pass
   typedef struct packed {
@@ -53,6 +77,16 @@ module wh_cgp_walk
     logic [CGP_TAG_W-1:0] tag;
   } trail_t;
 
+  // A frame pushed on the squashed path has an allocation number not older
+  // than the restored pointer. Depths are not compared.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic squashed(wh_ras_frame_t frame);
+    logic [ALLOC_W-1:0] age;
+    age = frame.alloc[ALLOC_W-1:0] - ras_restore_alloc[ALLOC_W-1:0];
+    return ras_restore_valid && frame.valid && !age[ALLOC_W-1];
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // ---------------------------------------------------------------------------
   // PREDICTED CALL
   // ---------------------------------------------------------------------------
@@ -61,6 +95,7 @@ module wh_cgp_walk
   logic cp_valid_q;
   cgp_link_t cp_link_q;
   vline_t cp_callee_q;
+  wh_ras_frame_t cp_caller_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -72,8 +107,12 @@ module wh_cgp_walk
 
   always_ff @(posedge clk) begin
     if (call_pred_valid) begin
-      cp_link_q   <= link_of(call_site, SET_W);
+      cp_link_q   <= link_of(call_ret, SET_W);
       cp_callee_q <= call_callee;
+      cp_caller_q <= call_caller;
+      if (squashed(call_caller)) begin
+        cp_caller_q.valid <= 1'b0;
+      end
     end
   end
 
@@ -88,6 +127,8 @@ module wh_cgp_walk
   logic [CNT_W-1:0] retired;  // entries retired by this call
   logic absorb;
   logic restart;
+  walk_e st_q;
+  logic walk_live;
 
   // The BPU reports no call that predecode found, so a predicted call may
   // match an entry behind the head. It retires every entry up to the match.
@@ -104,11 +145,17 @@ module wh_cgp_walk
     end
   end
 
+  // A placeholder absorbs a call only while the walk runs and an entry lies
+  // behind it. Otherwise the call restarts the walker, so a skipped subtree
+  // never leaves it idle.
+  assign walk_live = st_q != W_IDLE;
+
   always_comb begin
     absorb  = 1'b0;
     restart = 1'b0;
     if (cp_valid_q && !found) begin
-      if (trail_cnt_q != '0 && trail_q[0].placeholder && 32'(absorb_q) < PH_LIMIT) begin
+      if (trail_cnt_q > CNT_W'(1) && trail_q[0].placeholder && walk_live
+          && 32'(absorb_q) < PH_LIMIT) begin
         absorb = 1'b1;
       end else begin
         restart = 1'b1;
@@ -119,15 +166,19 @@ module wh_cgp_walk
   // ---------------------------------------------------------------------------
   // WALK
   // ---------------------------------------------------------------------------
-  walk_e st_q;
+  kind_e kind_q;
   cgp_link_t cur_q;
-  logic start_q;  // cur_q is the call the walk started at
   vline_t start_callee_q;
+  wh_ras_frame_t climb_q;  // frame to climb to next
+  logic [CNT_W-1:0] climbs_q;
   level_t [DEPTH-1:0] stack_q;
   logic [CNT_W-1:0] sp_q;
+  walk_t walk_q;
+  logic frame_rd_q;
   logic [CNT_W-1:0] distance;
 
-  logic may_read;
+  logic may_step;
+  logic fq_room;
   logic [WAYS-1:0] way_hit;
   // The selected entry's valid, useful and tag bits are not needed.
   /* verilator lint_off UNUSEDSIGNAL */
@@ -138,15 +189,25 @@ module wh_cgp_walk
   logic pop;
   level_t popped;
   logic push_level;
+  logic climb_go;
+  logic climb_end;
+  logic answer_ok;
+  logic walk_end;
   logic trail_push;
   trail_t trail_in;
   walk_e st_next;
+  kind_e kind_next;
   cgp_link_t cur_next;
+  logic [1:0] fq_want;
 
   assign distance = (32'(lookahead) > DEPTH) ? CNT_W'(DEPTH) : CNT_W'(lookahead);
-  assign may_read = start_q || (trail_cnt_q < distance);
-  assign rd_req   = (st_q == W_READ) && may_read && (32'(fq_free) >= 2) && !restart && !clear;
-  assign rd_set   = cur_q.set[SET_W-1:0];
+  assign may_step = trail_cnt_q < distance;
+
+  // A call-site step may queue two footprints, a climbed frame one.
+  assign fq_room = (kind_q == K_CLIMB) ? (fq_free != '0) : (32'(fq_free) >= 2);
+  assign rd_req = (st_q == W_READ) && (kind_q == K_START || may_step) && fq_room
+      && !restart && !clear;
+  assign rd_set = cur_q.set[SET_W-1:0];
 
   always_comb begin
     entry = '0;
@@ -156,37 +217,54 @@ module wh_cgp_walk
         entry = rd_row[w];
       end
     end
-    hit = (|way_hit) && (!start_q || entry.callee == start_callee_q);
+    hit = (|way_hit) && (kind_q != K_START || entry.callee == start_callee_q);
   end
 
   assign cmp = st_q == W_CMP;
   assign pop = (st_q == W_POP) && (sp_q != '0) && (fq_free != '0);
   assign popped = stack_q[0];
-  assign push_level = cmp && hit && entry.child.valid;
+  assign push_level = cmp && hit && (kind_q != K_CLIMB) && entry.child.valid;
 
-  // A miss leaves one placeholder for however many subtrees it skips.
+  // Climb limit and the frame read
+  assign climb_end = (st_q == W_CLIMB) && (!climb_q.valid || climbs_q >= distance);
+  assign climb_go = (st_q == W_CLIMB) && !climb_end && may_step && (fq_free != '0);
+  assign answer_ok = ras_rsp_valid && ras_rsp.found && climb_q.valid && !squashed(climb_q);
+  assign walk_end = climb_end || (st_q == W_ANSWER && !answer_ok);
+
+  assign ras_rd_valid = frame_rd_q;
+  assign ras_rd_frame = climb_q;
+
+  // A miss leaves one placeholder for however many subtrees it skips. A
+  // climbed frame was predicted before the start call and is not recorded.
   always_comb begin
     trail_push = 1'b0;
     trail_in.placeholder = !hit;
     trail_in.set = cur_q.set;
     trail_in.tag = cur_q.tag;
-    if (cmp && !start_q) begin
-      trail_push = hit || (trail_cnt_q == '0) || !trail_q[trail_cnt_q-CNT_W'(1)].placeholder;
+    if (cmp) begin
+      case (kind_q)
+        K_SITE:
+        trail_push = hit || (trail_cnt_q == '0) || !trail_q[trail_cnt_q-CNT_W'(1)].placeholder;
+        K_START: trail_push = !hit;
+        default: trail_push = 1'b0;
+      endcase
     end
   end
 
-  logic [1:0] fq_want;
-
   // A restart drops the compare in flight with its footprints.
   assign fq_push = (restart || clear) ? 2'b00 : fq_want;
+  assign walk = walk_q;
 
   always_comb begin
     fq_want = '0;
+    fq_data[0].walk = walk_q;
     fq_data[0].base = entry.callee;
     fq_data[0].fp = entry.callee_fp;
+    fq_data[1].walk = walk_q;
     fq_data[1].base = entry.ret_line;
     fq_data[1].fp = entry.ret_fp;
     st_next = st_q;
+    kind_next = kind_q;
     cur_next = cur_q;
     case (st_q)
       W_READ: begin
@@ -195,14 +273,27 @@ module wh_cgp_walk
         end
       end
       W_CMP: begin
-        if (hit) begin
+        if (kind_q == K_CLIMB) begin
+          fq_data[0].base = entry.ret_line;
+          fq_data[0].fp = entry.ret_fp;
+          fq_want[0] = hit && entry.ret_fp != '0;
+          if (hit && entry.sibling.valid) begin
+            cur_next  = entry.sibling;
+            kind_next = K_SITE;
+            st_next   = W_READ;
+          end else begin
+            st_next = W_CLIMB;
+          end
+        end else if (hit) begin
           fq_want[0] = entry.callee_fp != '0;
           if (entry.child.valid) begin
-            cur_next = entry.child;
-            st_next  = W_READ;
+            cur_next  = entry.child;
+            kind_next = K_SITE;
+            st_next   = W_READ;
           end else begin
             fq_want[1] = entry.ret_fp != '0;
             cur_next = entry.sibling;
+            kind_next = K_SITE;
             st_next = entry.sibling.valid ? W_READ : W_POP;
           end
         end else begin
@@ -213,11 +304,29 @@ module wh_cgp_walk
         fq_data[0].base = popped.ret_line;
         fq_data[0].fp   = popped.ret_fp;
         if (sp_q == '0) begin
-          st_next = W_IDLE;
+          st_next = W_CLIMB;
         end else if (pop) begin
           fq_want[0] = popped.ret_fp != '0;
           cur_next = popped.sibling;
+          kind_next = K_SITE;
           st_next = popped.sibling.valid ? W_READ : W_POP;
+        end
+      end
+      W_CLIMB: begin
+        if (climb_end) begin
+          st_next = W_IDLE;
+        end else if (climb_go) begin
+          st_next = W_FRAME;
+        end
+      end
+      W_FRAME: st_next = W_ANSWER;
+      W_ANSWER: begin
+        if (answer_ok) begin
+          cur_next  = link_of(ras_rsp.ret_addr[VA_W-1:1], SET_W);
+          kind_next = K_CLIMB;
+          st_next   = W_READ;
+        end else begin
+          st_next = W_IDLE;
         end
       end
       default: ;
@@ -227,20 +336,42 @@ module wh_cgp_walk
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       st_q <= W_IDLE;
-      start_q <= 1'b0;
+      kind_q <= K_START;
       sp_q <= '0;
+      climbs_q <= '0;
+      climb_q <= '0;
+      walk_q <= '0;
+      frame_rd_q <= 1'b0;
     end else if (clear) begin
       st_q <= W_IDLE;
-      start_q <= 1'b0;
+      kind_q <= K_START;
       sp_q <= '0;
+      climbs_q <= '0;
+      climb_q <= '0;
+      walk_q <= walk_q + WALK_W'(1);
+      frame_rd_q <= 1'b0;
     end else if (restart) begin
       st_q <= W_READ;
-      start_q <= 1'b1;
+      kind_q <= K_START;
       sp_q <= '0;
+      climbs_q <= '0;
+      climb_q <= cp_caller_q;
+      if (squashed(cp_caller_q)) begin
+        climb_q.valid <= 1'b0;
+      end
+      walk_q <= walk_q + WALK_W'(1);
+      frame_rd_q <= 1'b0;
     end else begin
       st_q <= st_next;
-      if (cmp) begin
-        start_q <= 1'b0;
+      kind_q <= kind_next;
+      frame_rd_q <= climb_go;
+      if (climb_go) begin
+        climbs_q <= climbs_q + CNT_W'(1);
+      end
+      if (st_q == W_ANSWER && answer_ok) begin
+        climb_q <= ras_rsp.below;
+      end else if (squashed(climb_q)) begin
+        climb_q.valid <= 1'b0;
       end
       if (push_level) begin
         sp_q <= (32'(sp_q) < DEPTH) ? sp_q + CNT_W'(1) : sp_q;
@@ -276,12 +407,17 @@ module wh_cgp_walk
   // TRAIL
   // ---------------------------------------------------------------------------
   // Retirement takes the head, the walker's visit joins the tail. A restart
-  // drops both, and the walk's compare in the same cycle is not recorded.
+  // drops both, and the walk's compare in the same cycle is not recorded. A
+  // walk that ends removes a placeholder at the tail, because no entry
+  // behind it would ever retire it.
   logic [CNT_W-1:0] trail_left;
   logic trail_add;
+  logic trail_drop;
 
   assign trail_left = (cp_valid_q && found) ? trail_cnt_q - retired : trail_cnt_q;
-  assign trail_add  = trail_push && !restart && (32'(trail_left) < DEPTH);
+  assign trail_add = trail_push && !restart && (32'(trail_left) < DEPTH);
+  assign trail_drop = walk_end && !restart && (trail_left != '0)
+      && trail_q[trail_cnt_q-CNT_W'(1)].placeholder;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -291,7 +427,7 @@ module wh_cgp_walk
       trail_cnt_q <= '0;
       absorb_q <= '0;
     end else begin
-      trail_cnt_q <= trail_left + CNT_W'(trail_add);
+      trail_cnt_q <= trail_left + CNT_W'(trail_add) - CNT_W'(trail_drop);
       if (cp_valid_q && found) begin
         absorb_q <= '0;
       end else if (absorb) begin
@@ -322,7 +458,7 @@ module wh_cgp_walk
   assign in_reset = !rst_n;
 
   initial begin
-    assert (DEPTH == (1 << (CNT_W - 1)))
+    assert (DEPTH == (1 << (CNT_W - 1)) && ALLOC_W <= RAS_FRAME_ALLOC_W)
     else $error("walker depth must be a power of two");
   end
 
@@ -330,6 +466,8 @@ module wh_cgp_walk
   assert property (@(posedge clk) disable iff (in_reset) 32'(trail_cnt_q) <= DEPTH);
   a_stack_bound :
   assert property (@(posedge clk) disable iff (in_reset) 32'(sp_q) <= DEPTH);
+  a_climb_bound :
+  assert property (@(posedge clk) disable iff (in_reset) 32'(climbs_q) <= DEPTH);
   a_read_granted_when_asked :
   assert property (@(posedge clk) disable iff (in_reset) rd_grant |-> rd_req);
   a_push_has_room :
@@ -341,6 +479,14 @@ module wh_cgp_walk
   ));
   a_cleared_quiet :
   assert property (@(posedge clk) disable iff (in_reset) clear |-> !rd_req);
+  a_frame_read_answered :
+  assert property (@(posedge clk) disable iff (in_reset)
+    ras_rd_valid && !clear && !restart |=> st_q == W_ANSWER);
+  a_no_tail_placeholder_idle :
+  assert property (@(posedge clk) disable iff (in_reset)
+    st_q == W_IDLE && trail_cnt_q != '0 |-> !trail_q[trail_cnt_q-CNT_W'(1)].placeholder);
+  a_absorb_needs_live_walk :
+  assert property (@(posedge clk) disable iff (in_reset) absorb |-> walk_live);
 `endif
 
 endmodule
