@@ -964,7 +964,7 @@ callee line and the segment is the callee footprint of that call. After a
 return the base is the return line and the segment is the return-site
 footprint of the call that returned.
 
-A commit-side stack of 8 frames holds the open calls, and one pending
+A commit-side stack of 16 frames holds the open calls, and one pending
 record holds the call that returned last, until its sibling is known:
 
 * a call first completes the pending record, if any, with the segment as its
@@ -1116,7 +1116,7 @@ head. When none matches:
 * otherwise, or when the trail is empty, the walker restarts at the
   predicted call.
 
-A placeholder absorbs at most 16 calls, and the 17th call that matches no
+A placeholder absorbs at most 2 calls, and the third call that matches no
 entry restarts the walker. A match resets the count. A restart empties the
 trail and the lookahead stack, drops the walker's read in flight and starts
 again at the predicted call.
@@ -1135,7 +1135,10 @@ the depth reached inside a subtree is not known here. The entry behind the
 placeholder is the call the walker expects after the subtree (the sibling of
 a call above the missing one), so we retire up to that entry instead. A
 wrong path inside a skipped subtree is found when the subtree ends, or after
-16 calls.
+2 calls. A skipped subtree near the root of the call tree can hold hundreds
+of calls, and the walker has no lines for them. A small limit restarts the
+walker inside such a subtree after two calls, and the restarted walk climbs
+back out of it through the return stack.
 
 A flush with ``all`` set (a backend redirect), FENCE.I and CGP_EN clear empty
 the trail, the lookahead stack, the climb point, the footprint queue and the

@@ -796,9 +796,9 @@ walk number                         2 bits           2 bits
 lookahead distance maximum, trail   8                4
 lookahead stack                     8                4
 footprint queue                     8                8
-learning frames                     8                8
+learning frames                     16               16
 learning record queue               4                4
-calls a placeholder absorbs         16               16
+calls a placeholder absorbs         2                2
 aging of useful bits                1 miss in 8      1 miss in 8
 reset sweep                         512 cycles       128 cycles
 =================================== ================ ================

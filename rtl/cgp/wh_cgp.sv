@@ -107,7 +107,8 @@ module wh_cgp
   cgp_learn_t op;
 
   wh_cgp_learn #(
-      .SET_W(SET_W)
+      .SET_W(SET_W),
+      .STACK_DEPTH(LEARN_FRAMES)
   ) u_learn (
       .clk(clk),
       .rst_n(rst_n),

@@ -4,7 +4,7 @@ module wh_cgp_learn
   import wh_cgp_pkg::*;
 #(
     parameter  int unsigned SET_W       = 9,
-    parameter  int unsigned STACK_DEPTH = 8,
+    parameter  int unsigned STACK_DEPTH = 16,
     parameter  int unsigned QUEUE_DEPTH = 4,
     localparam int unsigned SP_W        = $clog2(STACK_DEPTH + 1),
     localparam int unsigned QCNT_W      = $clog2(QUEUE_DEPTH + 1)

@@ -8,7 +8,8 @@ package wh_cgp_pkg;
   localparam int unsigned CGP_TAG_W = 14;
   localparam int unsigned LINK_SET_W = 9;  // widest table, small build uses the low bits
   localparam int unsigned SITE_W = VA_W - 1;  // return address without bit 0
-  localparam int unsigned PH_LIMIT = 16;  // calls a trail placeholder absorbs
+  localparam int unsigned PH_LIMIT = 2;  // calls a trail placeholder absorbs
+  localparam int unsigned LEARN_FRAMES = 16;  // commit-side call frames
   localparam int unsigned WALK_W = 2;  // walk number
 
   typedef logic [VLINE_W-1:0] vline_t;

@@ -8,7 +8,8 @@ module wh_cgp_walk
     parameter int unsigned DEPTH = 8,  // lookahead stack, trail, largest distance and climb limit
     parameter int unsigned ALLOC_W = 8,  // return-stack allocation number
     parameter int unsigned FQ_CNT_W = 4,
-    localparam int unsigned CNT_W = $clog2(DEPTH + 1)
+    localparam int unsigned CNT_W = $clog2(DEPTH + 1),
+    localparam int unsigned ABSORB_W = $clog2(PH_LIMIT + 1)
 ) (
     input logic clk,
     input logic rst_n,
@@ -121,7 +122,7 @@ module wh_cgp_walk
   // ---------------------------------------------------------------------------
   trail_t [DEPTH-1:0] trail_q;
   logic [CNT_W-1:0] trail_cnt_q;
-  logic [4:0] absorb_q;
+  logic [ABSORB_W-1:0] absorb_q;
   logic [DEPTH-1:0] match;
   logic found;
   logic [CNT_W-1:0] retired;  // entries retired by this call
@@ -431,7 +432,7 @@ module wh_cgp_walk
       if (cp_valid_q && found) begin
         absorb_q <= '0;
       end else if (absorb) begin
-        absorb_q <= absorb_q + 5'd1;
+        absorb_q <= absorb_q + ABSORB_W'(1);
       end
     end
   end
