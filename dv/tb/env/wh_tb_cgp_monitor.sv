@@ -115,6 +115,13 @@ module wh_tb_cgp_monitor
   int unsigned climb_reads;
   int unsigned climb_hits;
   int unsigned climb_misses;
+  int unsigned climb_unlearned;
+  int unsigned miss_unlearned;
+  bit learned[longint unsigned];  // set and tag of every call site learning has completed
+  bit learned_addr[longint unsigned];
+  bit predicted_addr[longint unsigned];
+  int unsigned frames_unpredicted;
+  int unsigned frames_unlearned;
   int unsigned ends[3];
   int unsigned stale_footprints;
   int unsigned learn_records;
@@ -133,6 +140,10 @@ module wh_tb_cgp_monitor
     if (window_start_pm == 0) return 1'b1;
     if (wh_tb_top.env == null || wh_tb_top.env.axi == null) return 1'b0;
     return wh_tb_top.env.axi.window_open;
+  endfunction
+
+  function automatic longint unsigned link_key(wh_cgp_pkg::cgp_link_t link);
+    return longint'({link.set, link.tag});
   endfunction
 
   function automatic logic walker_held();
@@ -170,9 +181,15 @@ module wh_tb_cgp_monitor
           end
         end else if (int'(wh_tb_top.u_dut.u_cgp.u_walk.kind_q) == K_CLIMB) begin
           if (wh_tb_top.u_dut.u_cgp.u_walk.hit) climb_hits++;
-          else climb_misses++;
+          else begin
+            climb_misses++;
+            if (!learned.exists(link_key(wh_tb_top.u_dut.u_cgp.u_walk.cur_q))) climb_unlearned++;
+          end
         end else if (wh_tb_top.u_dut.u_cgp.u_walk.hit) walk_hits++;
-        else walk_misses++;
+        else begin
+          walk_misses++;
+          if (!learned.exists(link_key(wh_tb_top.u_dut.u_cgp.u_walk.cur_q))) miss_unlearned++;
+        end
       end
       if (wh_tb_top.u_dut.u_cgp.u_walk.climb_go && !wh_tb_top.u_dut.u_cgp.u_walk.clear
           && !wh_tb_top.u_dut.u_cgp.u_walk.restart) climb_reads++;
@@ -184,7 +201,20 @@ module wh_tb_cgp_monitor
         ends[int'(last_end) - int'(R_END_TOP)]++;
       end
       if (wh_tb_top.u_dut.u_cgp.clear && int'(wh_tb_top.u_dut.u_cgp.u_walk.st_q) != W_IDLE) clears++;
-      if (wh_tb_top.u_dut.u_cgp.u_learn.emit) learn_records++;
+      if (wh_tb_top.u_dut.u_cgp.call_pred_valid)
+        predicted_addr[longint'(wh_tb_top.u_dut.u_cgp.call_pred.ret_addr)] = 1'b1;
+      if (int'(wh_tb_top.u_dut.u_cgp.u_walk.st_q) == W_ANSWER
+          && wh_tb_top.u_dut.u_cgp.u_walk.answer_ok) begin
+        if (!predicted_addr.exists(longint'(wh_tb_top.u_dut.u_cgp.ras_rsp.ret_addr)))
+          frames_unpredicted++;
+        if (!learned_addr.exists(longint'(wh_tb_top.u_dut.u_cgp.ras_rsp.ret_addr))) frames_unlearned++;
+      end
+      if (wh_tb_top.u_dut.u_cgp.u_learn.emit) begin
+        learned_addr[longint'({wh_tb_top.u_dut.u_cgp.u_learn.fresh.ret_addr, 1'b0})] = 1'b1;
+        learn_records++;
+        learned[link_key(wh_cgp_pkg::link_of(wh_tb_top.u_dut.u_cgp.u_learn.fresh.ret_addr,
+                                             wh_tb_top.u_dut.u_cgp.SET_W))] = 1'b1;
+      end
       if (wh_tb_top.u_dut.u_cgp.u_learn.lost) learn_lost++;
       if (wh_tb_top.u_dut.u_cgp.port_write) learn_writes++;
       fp_pushed += wh_tb_top.u_dut.u_cgp.fq_push[0] + wh_tb_top.u_dut.u_cgp.fq_push[1];
@@ -306,8 +336,10 @@ module wh_tb_cgp_monitor
              misses, requests);
     $display("  walker: %0d restarts, %0d trail retires, %0d absorbed, %0d hits, %0d misses, %0d start misses, %0d footprints",
              restarts, retires, absorbed, walk_hits, walk_misses, start_misses, fp_pushed);
-    $display("  climbs: %0d frame reads, %0d table hits, %0d table misses", climb_reads,
-             climb_hits, climb_misses);
+    $display("  climbs: %0d frame reads, %0d table hits, %0d table misses (%0d never learned)",
+             climb_reads, climb_hits, climb_misses, climb_unlearned);
+    $display("  walk misses never learned: %0d; frames answered with an address never predicted %0d, never learned %0d",
+             miss_unlearned, frames_unpredicted, frames_unlearned);
     $display("  walks ended: %0d nothing left to climb, %0d answered none, %0d climb limit; %0d emptied while walking",
              ends[0], ends[1], ends[2], clears);
     $display("  trail: %0d retires past the head, %0d footprints of older walks dropped", skips,
