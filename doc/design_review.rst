@@ -368,3 +368,48 @@ review's numbers.
      - M
      - Learning collects every field of a call site in its commit-side frame and writes the entry once. One read-modify-write is in flight at a time, so no read passes a write to its set.
      - cgp/learn_first, cgp/learn_first_small; assertion a_one_access
+
+Review of the walker's climb
+----------------------------
+
+The call-tree walker removed 3.2% of the demand misses of the first
+2,000-function program. Most remaining misses were on lines never requested,
+and most restarts came because a walk could not climb above the call it
+started at. The table is now keyed by return address, and the walker climbs
+through the return stack's frames. One reviewer read the requirements and
+the whole plan for this change.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 36 4 30 25
+
+   * - #
+     - Failing case
+     - Sev
+     - Fix
+     - Covered by
+   * - 26
+     - main calls A, B and C, and B is absent from the table. The walk leaves a placeholder for B and ends, because main has no frame above. The placeholder then absorbs every call of B's subtree, C and C's subtree, so the trail never mismatches and the walker idles until the next backend redirect.
+     - C
+     - A walk that ends removes a placeholder at the trail's tail. A placeholder absorbs a call only while the walk runs and an entry lies behind it, and otherwise the call restarts the walker. A restart at a call that misses the table leaves a placeholder and climbs.
+     - cgp/placeholder, cgp/links (unit bench, both builds); assertions a_no_tail_placeholder_idle and a_absorb_needs_live_walk; callgraph256_cgp_on_large and the bench's miss breakdown (never_under_placeholder)
+   * - 27
+     - A loop calls A. Learning has read A's set and its write is pending. The walker asks for the same set at every step. If walker reads waited for writes and writes yielded to the walker, neither would move, learning would stop and FTQ training would back up until the BPU stalls.
+     - C
+     - A learning write takes the table port in its cycle, two cycles after its read, whatever else asks. A full record queue puts the learning read ahead of the walker. Walker reads never wait for a write.
+     - cgp/contention (unit bench, both builds); assertion a_one_access
+   * - 28
+     - The acceptance program first proposed fitted the table, so no callee was shared, and 18.6% of random call sites still fell in over-full sets of a 4-way table. It was also chosen after the first program's result.
+     - M
+     - The acceptance program is a random recursive tree with about one function in five called from a second site, about 2,400 call sites for 2,048 entries, settled before measuring. The specification states the table's resident share for random call sites (74.1% with 4 ways).
+     - callgraph acceptance runs of both builds (miss reduction and used share)
+   * - 29
+     - A redirect lands at depth 6 with every frame committed. The return stack's port answered committed frames only from the few words held near commit, so the walk ended after 2 to 4 levels. After a longjmp it would answer frames that the longjmp unwound.
+     - M
+     - The return stack holds at least the climb limit of committed entries in flops for the port, and the port answers none while the committed stack is unsynchronized.
+     - cgp/climb (unit bench, committed frames and the unsynchronized case); the return stack's unit bench
+   * - 30
+     - A predecode redirect squashes a call that took slot 5 with allocation number 37, which is also the climb point. The correct path's call takes slot 5 and number 37 again, so a later climb reads the wrong frame. Reads in flight at a backend redirect could also queue lines of the abandoned path.
+     - m
+     - Every walk carries a 2-bit number. Footprints of an older walk are dropped at the queue head, and a restart, a backend redirect, FENCE.I and CGP_EN clear drop the reads in flight. A restore drops a climb point, and ignores a frame answer, whose allocation number is not older than the restored pointer.
+     - cgp/restore, cgp/numbers (unit bench, both builds); formal/cgp (ap_emptied, bounded, depth 16)
