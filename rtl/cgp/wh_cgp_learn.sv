@@ -107,28 +107,43 @@ module wh_cgp_learn
   // ---------------------------------------------------------------------------
   // LINES TOUCHED
   // ---------------------------------------------------------------------------
+  typedef logic [VLINE_W-FP_OFF_W-1:0] group_t;  // eight-line group of a line
+
   seg_e seg_q;
   vline_t seg_base_q;
+  group_t seg_next_q;  // group after the base's
   footprint_t seg_fp_q;
 
-  vline_t first_dist;
-  vline_t last_dist;
+  vline_t first_line;
+  logic [FP_OFF_W-1:0] first_off;
+  logic [FP_OFF_W-1:0] last_off;
   footprint_t blk_fp;
   footprint_t seg_now;
 
-  assign first_dist = line_of(t_start_q) - seg_base_q;
-  assign last_dist  = t_last_line_q - seg_base_q;
+  // A line lies 0 to 7 lines past the base when it sits at or above the base
+  // in the base's group of eight, or below it in the next group. Two group
+  // compares replace a full-width subtract, which is too slow here.
+  function automatic logic in_reach(vline_t line, vline_t base, group_t next);
+    if (line[FP_OFF_W-1:0] >= base[FP_OFF_W-1:0]) begin
+      return line[VLINE_W-1:FP_OFF_W] == base[VLINE_W-1:FP_OFF_W];
+    end
+    return line[VLINE_W-1:FP_OFF_W] == next;
+  endfunction
+
+  assign first_line = line_of(t_start_q);
+  assign first_off  = first_line[FP_OFF_W-1:0] - seg_base_q[FP_OFF_W-1:0];
+  assign last_off   = t_last_line_q[FP_OFF_W-1:0] - seg_base_q[FP_OFF_W-1:0];
 
   // A block spans at most two lines. Lines before the base or eight or more
   // past it are not recorded.
   always_comb begin
     blk_fp = '0;
     if (!t_empty_q) begin
-      if (first_dist < VLINE_W'(FP_LINES)) begin
-        blk_fp[first_dist[FP_OFF_W-1:0]] = 1'b1;
+      if (in_reach(first_line, seg_base_q, seg_next_q)) begin
+        blk_fp[first_off] = 1'b1;
       end
-      if (last_dist < VLINE_W'(FP_LINES)) begin
-        blk_fp[last_dist[FP_OFF_W-1:0]] = 1'b1;
+      if (in_reach(t_last_line_q, seg_base_q, seg_next_q)) begin
+        blk_fp[last_off] = 1'b1;
       end
     end
   end
@@ -233,6 +248,7 @@ module wh_cgp_learn
           stack_q[1] <= top_closed;
           stack_q[0] <= pushed;
           seg_base_q <= pushed.callee;
+          seg_next_q <= pushed.callee[VLINE_W-1:FP_OFF_W] + group_t'(1);
           seg_fp_q   <= '0;
         end
         END_RET: begin
@@ -241,6 +257,7 @@ module wh_cgp_learn
           end
           pend_frame_q <= top_closed;
           seg_base_q <= top.ret_line;
+          seg_next_q <= top.ret_line[VLINE_W-1:FP_OFF_W] + group_t'(1);
           seg_fp_q <= '0;
         end
         END_OTHER: seg_fp_q <= '0;
