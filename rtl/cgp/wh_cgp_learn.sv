@@ -53,7 +53,15 @@ module wh_cgp_learn
   // BLOCK CAPTURE
   // ---------------------------------------------------------------------------
   // Learning never stalls the training stream, so it takes a block every
-  // cycle.
+  // cycle. The block is registered as it arrives and its end addresses are
+  // added in the next cycle, because the training port leaves too little of
+  // the cycle for a full-width add.
+  logic r_valid_q;
+  logic [VA_W-1:0] r_start_q;
+  logic [BLOCK_OFF_W-1:0] r_len_q;
+  end_e r_kind_q;
+  logic [VA_W-1:0] r_target_q;
+
   logic t_valid_q;
   logic [VA_W-1:0] t_start_q;
   site_t t_end_q;  // byte after the block
@@ -85,22 +93,31 @@ module wh_cgp_learn
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      r_valid_q <= 1'b0;
+      r_kind_q  <= END_NONE;
       t_valid_q <= 1'b0;
       t_kind_q  <= END_NONE;
     end else begin
-      t_valid_q <= train_valid;
-      t_kind_q  <= blk_end;
+      r_valid_q <= train_valid;
+      r_kind_q  <= blk_end;
+      t_valid_q <= r_valid_q;
+      t_kind_q  <= r_kind_q;
     end
   end
 
   always_ff @(posedge clk) begin
     if (train_valid) begin
-      t_start_q <= train.start;
-      t_end_q <= site_t'((train.start + VA_W'(train.len)) >> 1);
-      t_empty_q <= train.len == '0;
-      t_last_line_q <= line_of(train.start + VA_W'(train.len) - VA_W'(1));
-      t_end_line_q <= line_of(train.start + VA_W'(train.len));
-      t_target_q <= train.mispredict ? train.mis_target : train.pred.target;
+      r_start_q  <= train.start;
+      r_len_q    <= train.len;
+      r_target_q <= train.mispredict ? train.mis_target : train.pred.target;
+    end
+    if (r_valid_q) begin
+      t_start_q <= r_start_q;
+      t_end_q <= site_t'((r_start_q + VA_W'(r_len_q)) >> 1);
+      t_empty_q <= r_len_q == '0;
+      t_last_line_q <= line_of(r_start_q + VA_W'(r_len_q) - VA_W'(1));
+      t_end_line_q <= line_of(r_start_q + VA_W'(r_len_q));
+      t_target_q <= r_target_q;
     end
   end
 
