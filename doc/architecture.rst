@@ -950,11 +950,12 @@ Learning
 ^^^^^^^^
 
 Learning takes the FTQ's retired blocks. ``train_ready`` is always high, so it
-never stalls the BPU's training. For each block we take its final transfer
-(the mispredicted one when the block was redirected). A block is an event
-when that transfer is a taken call, indirect call, return or co-routine
-return. The return address of a retired call is the end of its block, as
-the shadow stack takes it.
+never stalls the BPU's training. A block is registered as it arrives, and its
+end addresses are added in the next cycle. For each block we take its final
+transfer (the mispredicted one when the block was redirected). A block is an
+event when that transfer is a taken call, indirect call, return or
+co-routine return. The return address of a retired call is the end of its
+block, as the shadow stack takes it.
 
 Lines are collected in segments. A segment starts at an event and ends at the
 next one, and its footprint has a base line. Every block of the segment,
