@@ -204,11 +204,12 @@ module wh_cgp_walk
   assign distance = (32'(lookahead) > DEPTH) ? CNT_W'(DEPTH) : CNT_W'(lookahead);
   assign may_step = trail_cnt_q < distance;
 
-  // A call-site step may queue two footprints, a climbed frame one.
-  assign fq_room = (kind_q == K_CLIMB) ? (fq_free != '0) : (32'(fq_free) >= 2);
-  assign rd_req = (st_q == W_READ) && (kind_q == K_START || may_step) && fq_room
-      && !restart && !clear;
-  assign rd_set = cur_q.set[SET_W-1:0];
+  // A call-site step may queue two footprints, a climbed frame one. A flush
+  // does not gate the read, to keep the flush inputs off the table port's
+  // priority path. The walker idles after it, so the read is not compared.
+  assign fq_room  = (kind_q == K_CLIMB) ? (fq_free != '0) : (32'(fq_free) >= 2);
+  assign rd_req   = (st_q == W_READ) && (kind_q == K_START || may_step) && fq_room && !restart;
+  assign rd_set   = cur_q.set[SET_W-1:0];
 
   always_comb begin
     entry = '0;
@@ -252,8 +253,9 @@ module wh_cgp_walk
     end
   end
 
-  // A restart drops the compare in flight with its footprints.
-  assign fq_push = (restart || clear) ? 2'b00 : fq_want;
+  // A restart drops the compare in flight with its footprints. A flush
+  // empties the queue in its own cycle.
+  assign fq_push = restart ? 2'b00 : fq_want;
   assign walk = walk_q;
 
   always_comb begin
@@ -479,7 +481,7 @@ module wh_cgp_walk
       {cp_valid_q && found, absorb, restart}
   ));
   a_cleared_quiet :
-  assert property (@(posedge clk) disable iff (in_reset) clear |-> !rd_req);
+  assert property (@(posedge clk) disable iff (in_reset) clear |=> !rd_req);
   a_frame_read_answered :
   assert property (@(posedge clk) disable iff (in_reset)
     ras_rd_valid && !clear && !restart |=> st_q == W_ANSWER);
