@@ -402,14 +402,14 @@ the whole plan for this change.
      - The acceptance program first proposed fitted the table, so no callee was shared, and 18.6% of random call sites still fell in over-full sets of a 4-way table. It was also chosen after the first program's result.
      - M
      - The acceptance program is a random recursive tree with about one function in five called from a second site, about 2,400 call sites for 2,048 entries, settled before measuring. The specification states the table's resident share for random call sites (74.1% with 4 ways).
-     - callgraph acceptance runs of both builds (miss reduction and used share)
+     - callgraph_deep2000_miss_reduction_large, callgraph_deep500_miss_reduction_small, callgraph_deep2000_cgp_on_large, callgraph_deep500_cgp_on_small (known, the figures are missed)
    * - 29
      - A redirect lands at depth 6 with every frame committed. The return stack's port answered committed frames only from the few words held near commit, so the walk ended after 2 to 4 levels. After a longjmp it would answer frames that the longjmp unwound.
      - M
      - The return stack holds at least the climb limit of committed entries in flops for the port, and the port answers none while the committed stack is unsynchronized.
-     - cgp/climb (unit bench, committed frames and the unsynchronized case); the return stack's unit bench
+     - cgp/climb, cgp/climb_small (unit bench, committed frames and the unsynchronized case); the return stack's unit bench
    * - 30
      - A predecode redirect squashes a call that took slot 5 with allocation number 37, which is also the climb point. The correct path's call takes slot 5 and number 37 again, so a later climb reads the wrong frame. Reads in flight at a backend redirect could also queue lines of the abandoned path.
      - m
      - Every walk carries a 2-bit number. Footprints of an older walk are dropped at the queue head, and a restart, a backend redirect, FENCE.I and CGP_EN clear drop the reads in flight. A restore drops a climb point, and ignores a frame answer, whose allocation number is not older than the restored pointer.
-     - cgp/restore, cgp/numbers (unit bench, both builds); formal/cgp (ap_emptied, bounded, depth 16)
+     - cgp/restore, cgp/numbers (unit bench, both builds); formal/cgp (ap_emptied, bounded, depth 32)
