@@ -81,10 +81,11 @@ module wh_cgp_walk
   // A frame pushed on the squashed path has an allocation number not older
   // than the restored pointer. Depths are not compared.
   /* verilator lint_off UNUSEDSIGNAL */
-  function automatic logic squashed(wh_ras_frame_t frame);
+  function automatic logic squashed(wh_ras_frame_t frame, logic restore,
+                                    logic [RAS_FRAME_ALLOC_W-1:0] restore_alloc);
     logic [ALLOC_W-1:0] age;
-    age = frame.alloc[ALLOC_W-1:0] - ras_restore_alloc[ALLOC_W-1:0];
-    return ras_restore_valid && frame.valid && !age[ALLOC_W-1];
+    age = frame.alloc[ALLOC_W-1:0] - restore_alloc[ALLOC_W-1:0];
+    return restore && frame.valid && !age[ALLOC_W-1];
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -111,7 +112,7 @@ module wh_cgp_walk
       cp_link_q   <= link_of(call_ret, SET_W);
       cp_callee_q <= call_callee;
       cp_caller_q <= call_caller;
-      if (squashed(call_caller)) begin
+      if (squashed(call_caller, ras_restore_valid, ras_restore_alloc)) begin
         cp_caller_q.valid <= 1'b0;
       end
     end
@@ -123,6 +124,7 @@ module wh_cgp_walk
   trail_t [DEPTH-1:0] trail_q;
   logic [CNT_W-1:0] trail_cnt_q;
   logic [ABSORB_W-1:0] absorb_q;
+  logic [CNT_W-2:0] tail;  // last trail entry, when there is one
   logic [DEPTH-1:0] match;
   logic found;
   logic [CNT_W-1:0] retired;  // entries retired by this call
@@ -130,6 +132,8 @@ module wh_cgp_walk
   logic restart;
   walk_e st_q;
   logic walk_live;
+
+  assign tail = trail_cnt_q[CNT_W-2:0] - (CNT_W - 1)'(1);
 
   // The BPU reports no call that predecode found, so a predicted call may
   // match an entry behind the head. It retires every entry up to the match.
@@ -230,7 +234,9 @@ module wh_cgp_walk
   // Climb limit and the frame read
   assign climb_end = (st_q == W_CLIMB) && (!climb_q.valid || climbs_q >= distance);
   assign climb_go = (st_q == W_CLIMB) && !climb_end && may_step && (fq_free != '0);
-  assign answer_ok = ras_rsp_valid && ras_rsp.found && climb_q.valid && !squashed(climb_q);
+  assign answer_ok = ras_rsp_valid && ras_rsp.found && climb_q.valid && !squashed(
+      climb_q, ras_restore_valid, ras_restore_alloc
+  );
   assign walk_end = climb_end || (st_q == W_ANSWER && !answer_ok);
 
   assign ras_rd_valid = frame_rd_q;
@@ -245,8 +251,7 @@ module wh_cgp_walk
     trail_in.tag = cur_q.tag;
     if (cmp) begin
       case (kind_q)
-        K_SITE:
-        trail_push = hit || (trail_cnt_q == '0) || !trail_q[trail_cnt_q-CNT_W'(1)].placeholder;
+        K_SITE:  trail_push = hit || (trail_cnt_q == '0) || !trail_q[tail].placeholder;
         K_START: trail_push = !hit;
         default: trail_push = 1'b0;
       endcase
@@ -359,7 +364,7 @@ module wh_cgp_walk
       sp_q <= '0;
       climbs_q <= '0;
       climb_q <= cp_caller_q;
-      if (squashed(cp_caller_q)) begin
+      if (squashed(cp_caller_q, ras_restore_valid, ras_restore_alloc)) begin
         climb_q.valid <= 1'b0;
       end
       walk_q <= walk_q + WALK_W'(1);
@@ -373,7 +378,7 @@ module wh_cgp_walk
       end
       if (st_q == W_ANSWER && answer_ok) begin
         climb_q <= ras_rsp.below;
-      end else if (squashed(climb_q)) begin
+      end else if (squashed(climb_q, ras_restore_valid, ras_restore_alloc)) begin
         climb_q.valid <= 1'b0;
       end
       if (push_level) begin
@@ -418,9 +423,8 @@ module wh_cgp_walk
   logic trail_drop;
 
   assign trail_left = (cp_valid_q && found) ? trail_cnt_q - retired : trail_cnt_q;
-  assign trail_add = trail_push && !restart && (32'(trail_left) < DEPTH);
-  assign trail_drop = walk_end && !restart && (trail_left != '0)
-      && trail_q[trail_cnt_q-CNT_W'(1)].placeholder;
+  assign trail_add  = trail_push && !restart && (32'(trail_left) < DEPTH);
+  assign trail_drop = walk_end && !restart && (trail_left != '0) && trail_q[tail].placeholder;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -487,7 +491,7 @@ module wh_cgp_walk
     ras_rd_valid && !clear && !restart |=> st_q == W_ANSWER);
   a_no_tail_placeholder_idle :
   assert property (@(posedge clk) disable iff (in_reset)
-    st_q == W_IDLE && trail_cnt_q != '0 |-> !trail_q[trail_cnt_q-CNT_W'(1)].placeholder);
+    st_q == W_IDLE && trail_cnt_q != '0 |-> !trail_q[tail].placeholder);
   a_absorb_needs_live_walk :
   assert property (@(posedge clk) disable iff (in_reset) absorb |-> walk_live);
 `endif
