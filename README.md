@@ -56,11 +56,12 @@ over 128, 512). Both target 400 MHz in ASAP7. The interface is specified in
 - 64 KB 8-way I-cache, VIPT, one access per block across a line boundary, tag
   and data parity, probe tags, tree PLRU, 16 MSHRs with way reservation,
   merging, stale fills after FENCE.I, and AXI4 fills in two 256-bit beats.
-- Call-graph prefetcher: 2,048 call sites, each with its callee and
-  return-site footprints and child and sibling links, a walker that runs
-  ahead of the BPU over the learned call tree with a lookahead stack and a
-  trail checked against the predicted calls, useful-bit replacement, and an
-  accuracy throttle that never closes below one MSHR.
+- Call-graph prefetcher: 2,048 call sites keyed by return address, each with
+  its callee and return-site footprints and child and sibling links, a walker
+  that runs ahead of the BPU over the learned call tree with a lookahead
+  stack, climbs through the return stack's frames and keeps a trail checked
+  against the predicted calls, useful-bit replacement, and an accuracy
+  throttle that never closes below one MSHR.
 - Micro-op cache of 4,096 micro-ops (8-way, 8 per line, physically tagged,
   parity on every line), built from the decoder's output, looked up at the
   restart point, checked against the block's prediction, inclusive of the
@@ -142,12 +143,12 @@ another target. Accuracy is measured after the first quarter of the program.
 | Mispredicted branches, branches correlated with earlier ones | at most 5% | 0.43% large, 0.41% small (23.4% and 22.9% with TAGE off) | `make test`, correlate_large, correlate_small |
 | Mispredicted branches, loops with trip counts up to 32 | at most 5% | 3.61% large, 1.74% small (10.9% and 12.1% with TAGE off) | `make test`, trips_large, trips_small |
 | Mispredicted dispatch jumps, bytecode interpreter | at most 10% | 0.33% large, 0.0% small (94.7% and 95.0% with ITTAGE off) | `make test`, interp_large, interp_small |
-| Demand misses removed by the call-graph prefetcher, 2,000 functions over four I-caches | at least 60% | 3.2% large (6,310 with it, 6,520 without); 1.4% small (18,395 and 18,649) | `make test`, callgraph256_miss_reduction_large, callgraph128_miss_reduction_small (known) |
-| Same, small build, 500 functions over four of its I-caches | at least 60% | 26.4% (3,801 with it, 5,164 without) | `make test`, callgraph_s500_miss_reduction_small (known) |
-| Same, acceptance programs: random recursive trees of 2,000 functions (large) and 500 (small) with shared callees | at least 60% | design before the walker climbs the return stack: 0.0% large (5,405 with it and without); 24.8% small (3,618 and 4,812) | `make test`, callgraph_deep2000_miss_reduction_large, callgraph_deep500_miss_reduction_small (known) |
-| Call-graph prefetches used | at least 50% | 85% large (6,183 of 7,314); 55% small; 96% on the 500-function program | `make test`, callgraph256_cgp_on_large, callgraph128_cgp_on_small, callgraph_s500_cgp_on_small |
-| Call-graph prefetches used, acceptance programs | at least 50% | design before the walker climbs the return stack: 85% large (5,207 of 6,116); 95% small (3,672 of 3,857) | `make test`, callgraph_deep2000_cgp_on_large, callgraph_deep500_cgp_on_small |
-| Clock, unit synthesis estimate with wires | 2,500 ps | wh_cgp +21 ps, wh_ftq +1 ps (+6 ps small), wh_uop_cache +8 ps (+8 ps small), wh_bpu +38 ps (+43 ps small build); wh_ras -1.8 ps large and +30.2 ps small in the netlist's timing, but short by 55 ps and 36 ps in the estimate with wires | `make synth-unit UNIT=...` |
+| Demand misses removed by the call-graph prefetcher, acceptance program, 2,000 functions in a random recursive tree, large | at least 60% | 1.5% (5,217 with it, 5,298 without) | `make test`, callgraph_deep2000_miss_reduction_large (known) |
+| Same, 500 functions, small | at least 60% | 41.3% (2,868 and 4,889) | `make test`, callgraph_deep500_miss_reduction_small (known) |
+| Same, first 2,000-function program over four I-caches | at least 60% | 5.6% large (6,159 and 6,524); 1.7% small (18,517 and 18,828) | `make test`, callgraph256_miss_reduction_large, callgraph128_miss_reduction_small (known) |
+| Same, small build, first 500-function program over four of its I-caches | at least 60% | 34.9% (3,366 and 5,172) | `make test`, callgraph_s500_miss_reduction_small (known) |
+| Call-graph prefetches used | at least 50% | 83% (9,666 of 11,697) large and 94% (5,550 of 5,889) small on the acceptance programs; 84% and 56% on the first 2,000-function program; 93% on the first 500-function program | `make test`, callgraph_deep2000_cgp_on_large, callgraph_deep500_cgp_on_small, callgraph256_cgp_on_large, callgraph128_cgp_on_small, callgraph_s500_cgp_on_small |
+| Clock, unit synthesis estimate with wires | 2,500 ps | wh_cgp +23 ps (+0.3 ps small), wh_ftq +1 ps (+6 ps small), wh_uop_cache +8 ps (+8 ps small), wh_bpu +38 ps (+43 ps small build); wh_ras -1.8 ps large and +30.2 ps small in the netlist's timing, but short by 55 ps and 36 ps in the estimate with wires | `make synth-unit UNIT=...` |
 | Clock, whole large design, synthesis estimate with wires | 2,500 ps | met with 0 ps to spare (+0.35 ps, `redirect_valid` to the I-cache's F1 block register); 767,764 cells, 248,682 µm² | `make synth` |
 | Clock, whole small design, synthesis estimate with wires | 2,500 ps | met with 11 ps to spare (+11.1 ps, BTB RAM to the micro-op cache's U1 block register); 468,050 cells, 110,753 µm² | `make synth SYNTH_BUILD=small` |
 | Line and branch coverage of the RTL, both builds | 90% each | 99.5% of 5,675 lines, 99.0% of 1,746 branches, 35 of 35 cover points | `make coverage` |
@@ -219,28 +220,38 @@ calls_uc_parity_small, whose random flips miss the lines it reads (below).
 
 Targets missed:
 
-- The call-graph prefetcher removes 3.2% of the demand misses of the
-  2,000-function program in the large build (6,310 with it, 6,520 without),
-  against the 60% target, after two attempts at the call-tree walker
-  (callgraph256_miss_reduction_large). The small build removes 1.4% on the
-  same program (18,395 and 18,649), whose call sites are four times its
-  table, and 26.4% on the 500-function program sized to its table (3,801 and
-  5,164, callgraph_s500_miss_reduction_small). Its prefetches are accurate
-  (85%, 55% and 96% used), but too few. The bench's breakdown of the large
-  run's 13,487 demand misses with the prefetcher on: 77.1% to lines it never
-  requested, 10.2% still in flight when fetch came, 6.7% dropped by the probe
-  tags, 2.4% filled and evicted before use, 1.5% dropped at the MSHR match,
-  1.3% still queued in the prefetcher, 0.4% with no MSHR free, 0.2% waiting
-  at the I-cache port, 0.1% dropped by a flush, none by the filter, the ITLB
-  or the cap. The walker restarts at 8,109 of 13,964 predicted calls. About
-  5,000 of those walks ended because the start call's subtree and siblings
-  were done, and the walker holds no frame above the start call, so it
-  cannot climb to the caller's next call. About 2,700 restarts came with the
-  trail empty while the walker was behind the BPU, and about 2,900 follow
-  backend redirects. Seeding the lookahead stack from the return stack's
-  frames is the likely next step. The first attempt (sibling links) is in the
-  design. The second (a link to the next call at any depth, with a return
-  count) gave 6,628 misses with 44% used and was taken back out.
+- The call-graph prefetcher misses the 60% target. On the large build's
+  acceptance program (2,000 functions in a random recursive tree, 2,399 call
+  sites) it removes 1.5% (5,217 with it, 5,298 without) of the demand misses,
+  and on the small build's (500 functions, 599 call sites) 41.3% (2,868 and
+  4,889). On the first 2,000-function program it removes 5.6% (6,159 and
+  6,524) large and 1.7% (18,517 and 18,828) small, and 34.9% (3,366 and 5,172)
+  on the 500-function program sized to the small table
+  (callgraph*_miss_reduction_*). Its prefetches are accurate (83% used large
+  and 94% small on the acceptance programs). The walker now climbs through the
+  return stack's frames, and the table is keyed by return address. Of the
+  large acceptance run's 5,217 demand misses with the prefetcher on, the
+  bench's breakdown gives 46.2% to lines never requested (of all misses: 18.0%
+  with the walker behind the BPU after a restart, 9.6% outside the learned
+  footprint, 7.3% with the call site absent from the table, 4.1% under a
+  placeholder, 3.2% first touches, 2.9% after the walk ended, 1.0% held at the
+  lookahead distance), 30.1% still in flight when fetch came and 14.2% dropped
+  by the probe tags. These classes are a heuristic of the bench: a line is
+  charged to the outcome of the last predicted call and the walker's state at
+  the miss. The walker restarts at 9,527 of 16,216 predicted calls, and 6,453
+  of 11,238 of its climbed frames miss the table, most of them (3,871) at call
+  sites whose learning had not completed by then. A step takes two cycles and
+  a climb five, so the walker is seldom far enough ahead: most of the
+  remaining misses are lines requested late or not yet reached. Two tuning
+  attempts were made on the acceptance programs. Sixteen learning frames
+  instead of eight alone gave 5,246 misses large and 3,340 small (5,102 and
+  3,231 before), and with a placeholder limit of two calls instead of sixteen
+  5,165 and 2,875, which is kept (these runs were on the RTL before this
+  release's last merges). The run without the prefetcher moved from 5,405 to
+  5,298 misses between the two versions of the rest of the design, so the
+  large build's reduction is within the spread of these runs. Reading the
+  climb's frames ahead of its table lookups, so that a climb costs no more
+  than a step, is the likely next step.
 - wh_ras misses 2,500 ps by 1.8 ps in its large build's synthesis timing
   (the small build meets it by 30.2 ps), after the override was registered,
   each slot given a copy of the entry below, the restored checkpoint a view
@@ -256,17 +267,6 @@ Targets missed:
   35 loads unbuffered. Synthesis also shows a 9.0 ps hold miss in the
   large build (2.7 ps before) from a held shadow word to the shadow RAM's
   write data. The unit has not been laid out.
-- On the acceptance programs (random recursive trees with shared callees,
-  2,399 call sites for the large build's 2,048 entries and 599 for the small
-  build's 512), the design before the walker climbs the return stack removes
-  0.0% of the demand misses in the large build (5,405 with the prefetcher and
-  without) and 24.8% in the small build (3,618 and 4,812), against 60%
-  (callgraph_deep2000_miss_reduction_large,
-  callgraph_deep500_miss_reduction_small). 85% and 95% of its prefetches are
-  used. The bench's breakdown of the large run's 11,989 demand misses over
-  the whole run puts 76.1% on lines the prefetcher never requested and 11.8%
-  on its fills still in flight, and the walker restarted 7,442 times, 6,834
-  of them with the trail empty.
 - callgraph_deep500_short_cgp_off_in_walk_large passes under the simulator
   (24 call-graph fills in the 1,000 cycles before CGP_EN is cleared) but
   fails under Verilator, where no call-graph fill comes in that window, so
@@ -349,14 +349,15 @@ Sign-off not yet run on the final RTL:
   The timing analysis after synthesis was stopped in both builds after 20 to
   40 minutes on a loaded machine, so its setup and hold figures are not
   measured, and the estimate lists only the four worst register paths.
-- Thin margins in the unit synthesis estimates: wh_uop_cache meets 2,500 ps
-  by 8 ps in both builds, wh_cgp by 21 ps with a 6.0 ps hold miss before
-  layout, wh_icache by 27 ps, wh_ftq by 1 ps (6 ps small). The FTQ's worst
+- Thin margins in the unit synthesis estimates: wh_uop_cache meets 2,500 ps by
+  8 ps in both builds, wh_cgp by 23 ps (0.3 ps small, through the table read,
+  tag compare and footprint queue) with a 6.0 ps hold miss before layout (16.8
+  ps small), wh_icache by 27 ps, wh_ftq by 1 ps (6 ps small). The FTQ's worst
   path runs from `pd_ptr` into the predecode merge. Before the training read
   took priority over metadata writes the same RTL met by 2 ps (3 ps small),
   and timing analysis before repair shows -1,150.7 ps (-946.1 ps small) from
-  `restart` to the metadata RAM's pins, against -1,121.8 ps
-  (-736.3 ps small) before.
+  `restart` to the metadata RAM's pins, against -1,121.8 ps (-736.3 ps small)
+  before.
   Before repair, the I-cache shows -1,172 ps into its data macros (the fill
   beat's parity tree fan-out) and -479 ps to `cgp_ev`.
 - Hold after routing is thin on the large decoder (+0.9 ps) and the aligner
@@ -369,7 +370,7 @@ Limits of the checks:
 - Proofs are bounded or small: the return stack at depth 8 with 4 slots, 8
   shadow entries and 4-bit addresses, assuming that an override comes alone
   and that a restored top is in flight or behind the commit point (depth 14
-  no longer finishes); the call-graph prefetcher at depth 16 with 4 sets; the
+  no longer finishes); the call-graph prefetcher at depth 32 with 4 sets; the
   micro-op cache by induction at 2 sets and 2 ways; the ITLB at 2 entries;
   the MSHR block alone with its interface assumed. Reads of committed
   return-stack entries are checked by the unit bench only.
@@ -379,10 +380,12 @@ Limits of the checks:
   into a failure.
 - The call-graph prefetcher retires a placeholder on the trail by the next
   trail entry, not by return-stack depth, because the BPU reports no
-  predicted returns to it. No test reaches the rule that a table miss right
-  after a placeholder adds nothing. Records dropped from a full learning
-  queue, the port priority between walker and learning, and writes that
-  change nothing are not checked. CGP_USED is bounded (at most CGP_ISSUED,
+  predicted returns to it, and a placeholder absorbs at most two calls. No
+  test reaches the rule that a table miss right after a placeholder adds
+  nothing. Records dropped from a full learning queue and writes that change
+  nothing are not checked. The front-end runs of this release climbed
+  through the return stack's walker port only in a local wire-up of the
+  return stack's branch, before the two were merged. CGP_USED is bounded (at most CGP_ISSUED,
   at least 50% of it), not counted against a reference. The AXI port does not
   tell a call-graph fill apart, so the disable test reads CGP_ISSUED.
 - The line build of the micro-op cache keeps micro-ops that the aligner or
