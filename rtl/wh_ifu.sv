@@ -136,18 +136,13 @@ module wh_ifu
   wh_err_t ras_err;
   logic ras_ev_mismatch;
 
-  // Return-stack frame reads, not yet used by the prefetcher
+  // Return-stack frame reads of the call-graph walker
   logic ras_walk_rd_valid;
   wh_ras_frame_t ras_walk_rd_frame;
-  /* verilator lint_off UNUSEDSIGNAL */
   logic ras_walk_rsp_valid;
   wh_ras_frame_rsp_t ras_walk_rsp;
   logic ras_walk_restore_valid;
   logic [RAS_FRAME_ALLOC_W-1:0] ras_walk_restore_alloc;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  assign ras_walk_rd_valid = 1'b0;
-  assign ras_walk_rd_frame = '0;
 
   // BPU to call-graph prefetcher
   logic call_pred_valid;
@@ -525,6 +520,12 @@ module wh_ifu
       .lookahead(settings.cgp_lookahead),
       .call_pred_valid(call_pred_valid),
       .call_pred(call_pred),
+      .ras_rd_valid(ras_walk_rd_valid),
+      .ras_rd_frame(ras_walk_rd_frame),
+      .ras_rsp_valid(ras_walk_rsp_valid),
+      .ras_rsp(ras_walk_rsp),
+      .ras_restore_valid(ras_walk_restore_valid),
+      .ras_restore_alloc(ras_walk_restore_alloc),
       .train_valid(train_valid && bpu_train_ready && ras_train_ready),
       .train_ready(cgp_train_ready),
       .train(train),
