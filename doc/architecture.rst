@@ -992,11 +992,12 @@ Learning
 ^^^^^^^^
 
 Learning takes the FTQ's retired blocks. ``train_ready`` is always high, so it
-never stalls the BPU's training. For each block we take its final transfer
-(the mispredicted one when the block was redirected). A block is an event
-when that transfer is a taken call, indirect call, return or co-routine
-return. The return address of a retired call is the end of its block, as
-the shadow stack takes it.
+never stalls the BPU's training. A block is registered as it arrives, and its
+end addresses are added in the next cycle. For each block we take its final
+transfer (the mispredicted one when the block was redirected). A block is an
+event when that transfer is a taken call, indirect call, return or
+co-routine return. The return address of a retired call is the end of its
+block, as the shadow stack takes it.
 
 Lines are collected in segments. A segment starts at an event and ends at the
 next one, and its footprint has a base line. Every block of the segment,
@@ -1006,7 +1007,7 @@ callee line and the segment is the callee footprint of that call. After a
 return the base is the return line and the segment is the return-site
 footprint of the call that returned.
 
-A commit-side stack of 8 frames holds the open calls, and one pending
+A commit-side stack of 16 frames holds the open calls, and one pending
 record holds the call that returned last, until its sibling is known:
 
 * a call first completes the pending record, if any, with the segment as its
@@ -1095,6 +1096,10 @@ Walker read port). With an answer R the walker reads the table at R:
 * on a miss it moves the climb point to the frame below and climbs again;
 * on none, or with no climb point left, the walk ends.
 
+The frame read leaves from a register. The walker decides to climb in one
+cycle, drives ``ras_rd_valid`` in the next and takes the answer in the cycle
+after that, so a climb with its table read takes five cycles.
+
 The walker climbs at most ``D`` frames above its start call (see below), and
 the walk ends when it has. A climbed frame itself is not put on the trail,
 because its call site was predicted before the start call, but the siblings
@@ -1154,7 +1159,7 @@ head. When none matches:
 * otherwise, or when the trail is empty, the walker restarts at the
   predicted call.
 
-A placeholder absorbs at most 16 calls, and the 17th call that matches no
+A placeholder absorbs at most 2 calls, and the third call that matches no
 entry restarts the walker. A match resets the count. A restart empties the
 trail and the lookahead stack, drops the walker's read in flight and starts
 again at the predicted call.
@@ -1173,7 +1178,10 @@ the depth reached inside a subtree is not known here. The entry behind the
 placeholder is the call the walker expects after the subtree (the sibling of
 a call above the missing one), so we retire up to that entry instead. A
 wrong path inside a skipped subtree is found when the subtree ends, or after
-16 calls.
+2 calls. A skipped subtree near the root of the call tree can hold hundreds
+of calls, and the walker has no lines for them. A small limit restarts the
+walker inside such a subtree after two calls, and the restarted walk climbs
+back out of it through the return stack.
 
 A flush with ``all`` set (a backend redirect), FENCE.I and CGP_EN clear empty
 the trail, the lookahead stack, the climb point, the footprint queue and the

@@ -4,7 +4,7 @@ module wh_cgp_learn
   import wh_cgp_pkg::*;
 #(
     parameter  int unsigned SET_W       = 9,
-    parameter  int unsigned STACK_DEPTH = 8,
+    parameter  int unsigned STACK_DEPTH = 16,
     parameter  int unsigned QUEUE_DEPTH = 4,
     localparam int unsigned SP_W        = $clog2(STACK_DEPTH + 1),
     localparam int unsigned QCNT_W      = $clog2(QUEUE_DEPTH + 1)
@@ -42,7 +42,7 @@ module wh_cgp_learn
 
   // An open call of the commit-side stack
   typedef struct packed {
-    site_t site;
+    site_t ret_addr;
     vline_t callee;
     vline_t ret_line;
     footprint_t callee_fp;
@@ -53,14 +53,22 @@ module wh_cgp_learn
   // BLOCK CAPTURE
   // ---------------------------------------------------------------------------
   // Learning never stalls the training stream, so it takes a block every
-  // cycle.
+  // cycle. The block is registered as it arrives and its end addresses are
+  // added in the next cycle, because the training port leaves too little of
+  // the cycle for a full-width add.
+  logic r_valid_q;
+  logic [VA_W-1:0] r_start_q;
+  logic [BLOCK_OFF_W-1:0] r_len_q;
+  end_e r_kind_q;
+  logic [VA_W-1:0] r_target_q;
+
   logic t_valid_q;
   logic [VA_W-1:0] t_start_q;
+  site_t t_end_q;  // byte after the block
   logic t_empty_q;
   vline_t t_last_line_q;  // line of the block's last byte
   vline_t t_end_line_q;  // line of the byte after the block
-  logic [BLOCK_OFF_W-2:0] t_parcel_q;  // parcel of the final transfer
-  end_e t_end_q;
+  end_e t_kind_q;
   logic [VA_W-1:0] t_target_q;
 
   end_e blk_end;
@@ -85,50 +93,74 @@ module wh_cgp_learn
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      r_valid_q <= 1'b0;
+      r_kind_q  <= END_NONE;
       t_valid_q <= 1'b0;
-      t_end_q   <= END_NONE;
+      t_kind_q  <= END_NONE;
     end else begin
-      t_valid_q <= train_valid;
-      t_end_q   <= blk_end;
+      r_valid_q <= train_valid;
+      r_kind_q  <= blk_end;
+      t_valid_q <= r_valid_q;
+      t_kind_q  <= r_kind_q;
     end
   end
 
   always_ff @(posedge clk) begin
     if (train_valid) begin
-      t_start_q <= train.start;
-      t_empty_q <= train.len == '0;
-      t_last_line_q <= line_of(train.start + VA_W'(train.len) - VA_W'(1));
-      t_end_line_q <= line_of(train.start + VA_W'(train.len));
-      t_parcel_q <= train.mispredict ? train.mis_off[BLOCK_OFF_W-1:1] : train.pred.cfi_off[BLOCK_OFF_W-1:1];
-      t_target_q <= train.mispredict ? train.mis_target : train.pred.target;
+      r_start_q  <= train.start;
+      r_len_q    <= train.len;
+      r_target_q <= train.mispredict ? train.mis_target : train.pred.target;
+    end
+    if (r_valid_q) begin
+      t_start_q <= r_start_q;
+      t_end_q <= site_t'((r_start_q + VA_W'(r_len_q)) >> 1);
+      t_empty_q <= r_len_q == '0;
+      t_last_line_q <= line_of(r_start_q + VA_W'(r_len_q) - VA_W'(1));
+      t_end_line_q <= line_of(r_start_q + VA_W'(r_len_q));
+      t_target_q <= r_target_q;
     end
   end
 
   // ---------------------------------------------------------------------------
   // LINES TOUCHED
   // ---------------------------------------------------------------------------
+  typedef logic [VLINE_W-FP_OFF_W-1:0] group_t;  // eight-line group of a line
+
   seg_e seg_q;
   vline_t seg_base_q;
+  group_t seg_next_q;  // group after the base's
   footprint_t seg_fp_q;
 
-  vline_t first_dist;
-  vline_t last_dist;
+  vline_t first_line;
+  logic [FP_OFF_W-1:0] first_off;
+  logic [FP_OFF_W-1:0] last_off;
   footprint_t blk_fp;
   footprint_t seg_now;
 
-  assign first_dist = line_of(t_start_q) - seg_base_q;
-  assign last_dist  = t_last_line_q - seg_base_q;
+  // A line lies 0 to 7 lines past the base when it sits at or above the base
+  // in the base's group of eight, or below it in the next group. Two group
+  // compares replace a full-width subtract, which is too slow here.
+  function automatic logic in_reach(vline_t line, vline_t base, group_t next);
+    if (line[FP_OFF_W-1:0] >= base[FP_OFF_W-1:0]) begin
+      return line[VLINE_W-1:FP_OFF_W] == base[VLINE_W-1:FP_OFF_W];
+    end
+    return line[VLINE_W-1:FP_OFF_W] == next;
+  endfunction
+
+  assign first_line = line_of(t_start_q);
+  assign first_off  = first_line[FP_OFF_W-1:0] - seg_base_q[FP_OFF_W-1:0];
+  assign last_off   = t_last_line_q[FP_OFF_W-1:0] - seg_base_q[FP_OFF_W-1:0];
 
   // A block spans at most two lines. Lines before the base or eight or more
   // past it are not recorded.
   always_comb begin
     blk_fp = '0;
     if (!t_empty_q) begin
-      if (first_dist < VLINE_W'(FP_LINES)) begin
-        blk_fp[first_dist[FP_OFF_W-1:0]] = 1'b1;
+      if (in_reach(first_line, seg_base_q, seg_next_q)) begin
+        blk_fp[first_off] = 1'b1;
       end
-      if (last_dist < VLINE_W'(FP_LINES)) begin
-        blk_fp[last_dist[FP_OFF_W-1:0]] = 1'b1;
+      if (in_reach(t_last_line_q, seg_base_q, seg_next_q)) begin
+        blk_fp[last_off] = 1'b1;
       end
     end
   end
@@ -156,17 +188,16 @@ module wh_cgp_learn
   logic emit;
   cgp_learn_t fresh;
 
-  assign is_call = t_valid_q && (t_end_q == END_CALL);
-  assign is_ret = t_valid_q && (t_end_q == END_RET);
+  assign is_call = t_valid_q && (t_kind_q == END_CALL);
+  assign is_ret = t_valid_q && (t_kind_q == END_RET);
 
-  // Blocks start on a parcel and transfers sit on parcels, so bit 0 of both
-  // is zero.
-  assign pushed.site = t_start_q[VA_W-1:1] + SITE_W'(t_parcel_q);
+  // A call ends its block, so the block end is its return address.
+  assign pushed.ret_addr = t_end_q;
   assign pushed.callee = line_of(t_target_q);
   assign pushed.ret_line = t_end_line_q;
   assign pushed.callee_fp = '0;
   assign pushed.child = '0;
-  assign pushed_link = link_of(pushed.site, SET_W);
+  assign pushed_link = link_of(pushed.ret_addr, SET_W);
 
   // The top frame's callee segment closes at its first call or its return.
   always_comb begin
@@ -184,7 +215,7 @@ module wh_cgp_learn
   assign emit   = (is_call || is_ret) && pend_q && (seg_q == SEG_RET);
 
   always_comb begin
-    fresh.site = pend_frame_q.site;
+    fresh.ret_addr = pend_frame_q.ret_addr;
     fresh.callee = pend_frame_q.callee;
     fresh.ret_line = pend_frame_q.ret_line;
     fresh.callee_fp = pend_frame_q.callee_fp;
@@ -199,7 +230,7 @@ module wh_cgp_learn
       pend_q <= 1'b0;
       seg_q  <= SEG_NONE;
     end else if (t_valid_q) begin
-      case (t_end_q)
+      case (t_kind_q)
         END_CALL: begin
           if (32'(sp_q) < STACK_DEPTH) begin
             sp_q <= sp_q + SP_W'(1);
@@ -226,7 +257,7 @@ module wh_cgp_learn
 
   always_ff @(posedge clk) begin
     if (t_valid_q) begin
-      case (t_end_q)
+      case (t_kind_q)
         END_CALL: begin
           for (int i = STACK_DEPTH - 1; i > 1; i--) begin
             stack_q[i] <= stack_q[i-1];
@@ -234,6 +265,7 @@ module wh_cgp_learn
           stack_q[1] <= top_closed;
           stack_q[0] <= pushed;
           seg_base_q <= pushed.callee;
+          seg_next_q <= pushed.callee[VLINE_W-1:FP_OFF_W] + group_t'(1);
           seg_fp_q   <= '0;
         end
         END_RET: begin
@@ -242,6 +274,7 @@ module wh_cgp_learn
           end
           pend_frame_q <= top_closed;
           seg_base_q <= top.ret_line;
+          seg_next_q <= top.ret_line[VLINE_W-1:FP_OFF_W] + group_t'(1);
           seg_fp_q <= '0;
         end
         END_OTHER: seg_fp_q <= '0;
