@@ -14,6 +14,8 @@ module tb_cgp;
   localparam int unsigned FRAMES = 8;
   localparam int unsigned ABSORB_MAX = 16;
   localparam longint unsigned SET_STRIDE = 64'd1 << (2 * SET_W + 1);  // same set, other tag
+  localparam int unsigned ALLOC_W = $clog2(CFG.ras_entries) + 3;  // return-stack allocation numbers
+  localparam int unsigned LEARN_BOUND = 32;  // cycles from a record's last block to its lines
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -28,6 +30,12 @@ module tb_cgp;
   logic [3:0] lookahead;
   logic call_pred_valid;
   wh_call_pred_t call_pred;
+  logic ras_rd_valid;
+  wh_ras_frame_t ras_rd_frame;
+  logic ras_rsp_valid;
+  wh_ras_frame_rsp_t ras_rsp;
+  logic ras_restore_valid;
+  logic [7:0] ras_restore_alloc;
   logic train_valid;
   logic train_ready;
   wh_train_t train;
@@ -53,6 +61,12 @@ module tb_cgp;
       .lookahead(lookahead),
       .call_pred_valid(call_pred_valid),
       .call_pred(call_pred),
+      .ras_rd_valid(ras_rd_valid),
+      .ras_rd_frame(ras_rd_frame),
+      .ras_rsp_valid(ras_rsp_valid),
+      .ras_rsp(ras_rsp),
+      .ras_restore_valid(ras_restore_valid),
+      .ras_restore_alloc(ras_restore_alloc),
       .train_valid(train_valid),
       .train_ready(train_ready),
       .train(train),
@@ -110,7 +124,7 @@ module tb_cgp;
   typedef struct {
     bit valid;
     bit useful;
-    longint unsigned site;
+    longint unsigned key;     // return address of the call
     longint unsigned callee;  // line numbers
     longint unsigned ret_line;
     bit [7:0] callee_fp;
@@ -131,28 +145,33 @@ module tb_cgp;
     return va >> LINE_OFF_W;
   endfunction
 
+  // Every call of the benches is four bytes long.
+  function automatic longint unsigned key_of(input longint unsigned site);
+    return site + 4;
+  endfunction
+
   // The upper index bits are folded in, so that the call sites of one
   // function spread over the table.
-  function automatic int set_of(input longint unsigned site);
-    return int'(((site >> 1) ^ (site >> (SET_W + 1))) & longint'(SETS - 1));
+  function automatic int set_of(input longint unsigned key);
+    return int'(((key >> 1) ^ (key >> (SET_W + 1))) & longint'(SETS - 1));
   endfunction
 
-  function automatic bit [13:0] tag_of(input longint unsigned site);
-    return 14'((site >> (SET_W + 1)) ^ (site >> 34));
+  function automatic bit [13:0] tag_of(input longint unsigned key);
+    return 14'((key >> (SET_W + 1)) ^ (key >> 34));
   endfunction
 
-  function automatic link_t link_of(input longint unsigned site);
+  function automatic link_t link_of(input longint unsigned key);
     link_t l;
     l.valid = 1'b1;
-    l.set   = 9'(set_of(site));
-    l.tag   = tag_of(site);
+    l.set   = 9'(set_of(key));
+    l.tag   = tag_of(key);
     return l;
   endfunction
 
   function automatic int way_of_link(input link_t l);
     if (!l.valid) return -1;
     for (int w = 0; w < WAYS; w++) begin
-      if (model_table[l.set][w].valid && link_of(model_table[l.set][w].site) == l) begin
+      if (model_table[l.set][w].valid && link_of(model_table[l.set][w].key) == l) begin
         return w;
       end
     end
@@ -160,9 +179,9 @@ module tb_cgp;
   endfunction
 
   function automatic void add_candidate(input entry_t e);
-    int set = set_of(e.site);
+    int set = set_of(e.key);
     for (int i = 0; i < candidates[set].size(); i++) begin
-      if (candidates[set][i].site == e.site) begin
+      if (candidates[set][i].key == e.key) begin
         candidates[set][i] = e;
         return;
       end
@@ -173,8 +192,8 @@ module tb_cgp;
   // One learning write: a hit overwrites its way, a miss takes an invalid
   // way, else the lowest way whose useful bit is clear, else nothing.
   function automatic void model_write(input entry_t e);
-    int set = set_of(e.site);
-    int way = way_of_link(link_of(e.site));
+    int set = set_of(e.key);
+    int way = way_of_link(link_of(e.key));
     e.valid  = 1'b1;
     e.useful = 1'b1;
     if (uncertain[set]) begin
@@ -255,11 +274,16 @@ module tb_cgp;
     seg_kind = SEG_NONE;
     seg_fp = '0;
     walker_empty();
+    stack_frames.delete();
+    unsynchronized = 1'b0;
+    watch_valid = 1'b0;
+    forbidden_valid = 1'b0;
+    restore_on_read = 1'b0;
+    climb_hold = 1'b0;
   endfunction
 
   function automatic void model_block(input longint unsigned start, input int len,
-                                      input block_end_e kind, input int cfi_off,
-                                      input longint unsigned target);
+                                      input block_end_e kind, input longint unsigned target);
     bit [7:0] fp = seg_fp | lines_of(start, len);
     entry_t f;
     if (kind == END_NONE) begin
@@ -278,21 +302,21 @@ module tb_cgp;
     if (pending_valid) begin
       pending.ret_fp  = fp;
       pending.sibling = '0;
-      if (kind == END_CALL) pending.sibling = link_of(start + longint'(cfi_off));
+      if (kind == END_CALL) pending.sibling = link_of(start + longint'(len));
       model_write(pending);
       pending_valid = 1'b0;
     end
     if (seg_kind == SEG_CALLEE && frames.size() > 0) begin
       frames[0].callee_fp = fp;
       frames[0].child = '0;
-      if (kind == END_CALL) frames[0].child = link_of(start + longint'(cfi_off));
+      if (kind == END_CALL) frames[0].child = link_of(start + longint'(len));
     end
     seg_kind = SEG_NONE;
     seg_fp   = '0;
 
     if (kind == END_CALL) begin
       f = '{default: '0};
-      f.site = start + longint'(cfi_off);
+      f.key = start + longint'(len);
       f.callee = line(target);
       f.ret_line = line(start + longint'(len));
       frames.push_front(f);
@@ -313,18 +337,15 @@ module tb_cgp;
   // The model takes the blocks from the training port.
   function automatic void observe(input wh_train_t t);
     wh_cfi_e cfi = CFI_NONE;
-    int cfi_off = 0;
     longint unsigned target = 0;
     block_end_e kind;
     if (t.mispredict) begin
       if (t.mis_taken) begin
         cfi = t.mis_cfi;
-        cfi_off = int'(t.mis_off);
         target = 64'(t.mis_target);
       end
     end else if (t.pred.taken) begin
       cfi = t.pred.cfi_kind;
-      cfi_off = int'(t.pred.cfi_off);
       target = 64'(t.pred.target);
     end
     case (cfi)
@@ -333,7 +354,7 @@ module tb_cgp;
       CFI_CORET: kind = END_CORET;
       default: kind = END_NONE;
     endcase
-    model_block(64'(t.start), int'(t.len), kind, cfi_off, target);
+    model_block(64'(t.start), int'(t.len), kind, target);
   endfunction
 
   always @(posedge clk) begin
@@ -343,12 +364,114 @@ module tb_cgp;
   end
 
   // ---------------------------------------------------------------------------
+  // REFERENCE MODEL: RETURN STACK
+  // ---------------------------------------------------------------------------
+  // The bench plays the return stack's walker read port. Frames are named by
+  // allocation number and depth, as the return stack names them, and the
+  // tests set up each chain. Committed frames answer none while the stack is
+  // unsynchronized.
+  typedef struct {
+    longint unsigned ret_addr;
+    wh_ras_frame_t below;
+    bit committed;
+  } stack_frame_t;
+
+  stack_frame_t stack_frames[bit [RAS_FRAME_ALLOC_W+RAS_FRAME_DEPTH_W-1:0]];
+  bit unsynchronized;
+
+  function automatic wh_ras_frame_t frame_of(input int alloc, input int depth);
+    wh_ras_frame_t f = '0;
+    if (depth == 0) return f;
+    f.valid = 1'b1;
+    f.alloc = RAS_FRAME_ALLOC_W'(alloc % (1 << ALLOC_W));
+    f.depth = RAS_FRAME_DEPTH_W'(depth);
+    return f;
+  endfunction
+
+  function automatic void set_frame(input wh_ras_frame_t f, input longint unsigned ret_addr,
+                                    input wh_ras_frame_t below, input bit committed = 1'b0);
+    stack_frame_t s;
+    s.ret_addr = ret_addr;
+    s.below = below;
+    s.committed = committed;
+    stack_frames[{f.alloc, f.depth}] = s;
+  endfunction
+
+  function automatic wh_ras_frame_rsp_t frame_answer(input wh_ras_frame_t f);
+    wh_ras_frame_rsp_t r = '0;
+    stack_frame_t s;
+    if (!f.valid || f.depth == 0 || !stack_frames.exists({f.alloc, f.depth})) begin
+      return r;
+    end
+    s = stack_frames[{f.alloc, f.depth}];
+    if (s.committed && unsynchronized) begin
+      return r;
+    end
+    r.found = 1'b1;
+    r.ret_addr = VA_W'(s.ret_addr);
+    r.below = s.below;
+    return r;
+  endfunction
+
+  // Frame reads and the answers a cycle later
+  int frame_reads;
+  int frames_none;
+  wh_ras_frame_t watch_frame;  // a test waits for a read of it
+  bit watch_valid;
+  bit watch_hit;
+  wh_ras_frame_t forbidden_frame;  // dropped by a restore, never to be read
+  bit forbidden_valid;
+  bit restore_on_read;  // restore in the cycle the watched frame is read
+  bit restore_request;
+  int restore_alloc;
+  wh_ras_frame_rsp_t answer;
+
+  always @(posedge clk) begin
+    ras_rsp_valid <= 1'b0;
+    ras_rsp <= '0;
+    if (rst_n && ras_rd_valid) begin
+      frame_reads++;
+      if (forbidden_valid && ras_rd_frame == forbidden_frame) begin
+        fail($sformatf(
+             "frame alloc %0d depth %0d read after a restore dropped it",
+             ras_rd_frame.alloc,
+             ras_rd_frame.depth
+             ));
+      end
+      if (watch_valid && ras_rd_frame == watch_frame) begin
+        watch_hit <= 1'b1;
+      end
+      answer = frame_answer(ras_rd_frame);
+      ras_rsp_valid <= 1'b1;
+      ras_rsp <= answer;
+      frames_none += int'(!answer.found);
+    end
+  end
+
+  // Restores, from a test or in the cycle of a watched read
+  always @(negedge clk) begin
+    ras_restore_valid = 1'b0;
+    if (restore_request) begin
+      ras_restore_valid = 1'b1;
+      ras_restore_alloc = 8'(restore_alloc);
+      restore_request   = 1'b0;
+      model_restore(restore_alloc);
+    end else if (rst_n && restore_on_read && ras_rd_valid && ras_rd_frame == watch_frame) begin
+      ras_restore_valid = 1'b1;
+      ras_restore_alloc = 8'(restore_alloc);
+      restore_on_read   = 1'b0;
+      model_restore(restore_alloc);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // REFERENCE MODEL: WALKER AND TRAIL
   // ---------------------------------------------------------------------------
   typedef enum int {
     W_IDLE,
     W_STEP,
-    W_POP
+    W_POP,
+    W_CLIMB
   } walk_e;
 
   typedef struct {
@@ -366,12 +489,21 @@ module tb_cgp;
   frame_t walk_stack[$];  // front is the top
   walk_e walk_state;
   link_t walk_next;
+  wh_ras_frame_t climb_point;
+  int climbs;
+  bit climb_hold;  // a test releases the first climb itself
   int absorbed;
   bit model_enable = 1'b1;
   int visits;  // call sites the model walker has visited, for cover counts
   int placeholders;
+  int placeholders_removed;
   int stack_drops;
   int matches_behind_head;
+  int climbed;
+  int climb_misses;
+  int climb_limits;
+  int most_absorbed;
+  int restarts;
 
   function automatic int distance();
     return (int'(lookahead) < int'(DIST_MAX)) ? int'(lookahead) : int'(DIST_MAX);
@@ -380,14 +512,43 @@ module tb_cgp;
   function automatic void walker_empty();
     trail.delete();
     walk_stack.delete();
-    walk_state = W_IDLE;
-    absorbed   = 0;
+    walk_state  = W_IDLE;
+    climb_point = '0;
+    climbs      = 0;
+    absorbed    = 0;
   endfunction
 
   function automatic void queue_lines(input longint unsigned base, input bit [7:0] fp);
     for (int i = 0; i < 8; i++) begin
       if (fp[i]) want.push_back((base + longint'(i)) << LINE_OFF_W);
     end
+  endfunction
+
+  // A restart advances the walk number. The lines of the older walk that
+  // were taken, and the one waiting in the request register, stay; the rest
+  // of its footprints are dropped.
+  function automatic void drop_older_walk();
+    int kept = seen.size() + int'(cgp_valid);
+    while (want.size() > kept) void'(want.pop_back());
+  endfunction
+
+  // A walk that ends with a placeholder as its last trail entry removes it,
+  // so that the BPU's next call restarts the walker.
+  function automatic void walk_end();
+    walk_state = W_IDLE;
+    if (trail.size() > 0 && trail[$].placeholder) begin
+      void'(trail.pop_back());
+      placeholders_removed++;
+    end
+  endfunction
+
+  function automatic void add_placeholder();
+    trail_t t;
+    if (trail.size() > 0 && trail[$].placeholder) return;
+    t.placeholder = 1'b1;
+    t.link = '0;
+    trail.push_back(t);
+    placeholders++;
   endfunction
 
   function automatic void visit(input entry_t e);
@@ -412,7 +573,38 @@ module tb_cgp;
     end
   endfunction
 
-  // Runs the walker until it ends or the trail is full.
+  // A climb reads the climb point's frame and then the table at its return
+  // address.
+  function automatic void climb();
+    wh_ras_frame_rsp_t r;
+    int way;
+    entry_t e;
+    if (!climb_point.valid) begin
+      walk_end();
+      return;
+    end
+    climbs++;
+    r = frame_answer(climb_point);
+    if (!r.found) begin
+      walk_end();
+      return;
+    end
+    climbed++;
+    climb_point = r.below;
+    way = way_of_link(link_of(64'(r.ret_addr)));
+    if (way < 0) begin
+      climb_misses++;
+      return;
+    end
+    e = model_table[set_of(64'(r.ret_addr))][way];
+    queue_lines(e.ret_line, e.ret_fp);
+    if (e.sibling.valid) begin
+      walk_state = W_STEP;
+      walk_next  = e.sibling;
+    end
+  endfunction
+
+  // Runs the walker until it ends or waits for the BPU.
   function automatic void walker_run();
     trail_t t;
     frame_t f;
@@ -428,18 +620,13 @@ module tb_cgp;
             trail.push_back(t);
             visit(model_table[walk_next.set][way]);
           end else begin
-            if (trail.size() == 0 || !trail[$].placeholder) begin
-              t.placeholder = 1'b1;
-              t.link = '0;
-              trail.push_back(t);
-              placeholders++;
-            end
+            add_placeholder();
             walk_state = W_POP;
           end
         end
         W_POP: begin
           if (walk_stack.size() == 0) begin
-            walk_state = W_IDLE;
+            walk_state = W_CLIMB;
           end else begin
             f = walk_stack.pop_front();
             queue_lines(f.ret_line, f.ret_fp);
@@ -447,24 +634,45 @@ module tb_cgp;
             walk_next  = f.sibling;
           end
         end
+        W_CLIMB: begin
+          if (!climb_point.valid) begin
+            walk_end();
+          end else if (climbs >= distance()) begin
+            climb_limits++;
+            walk_end();
+          end else if (trail.size() >= distance() || climb_hold) begin
+            return;
+          end else begin
+            climb();
+          end
+        end
         default: return;
       endcase
     end
   endfunction
 
-  function automatic void walker_restart(input longint unsigned site,
-                                         input longint unsigned callee);
-    int way = way_of_link(link_of(site));
+  function automatic void walker_restart(input longint unsigned key, input longint unsigned callee,
+                                         input wh_ras_frame_t caller);
+    int way = way_of_link(link_of(key));
+    restarts++;
+    drop_older_walk();
     walker_empty();
-    if (way >= 0 && model_table[set_of(site)][way].callee == line(callee)) begin
-      visit(model_table[set_of(site)][way]);
+    climb_point = caller;
+    if (way >= 0 && model_table[set_of(key)][way].callee == line(callee)) begin
+      visit(model_table[set_of(key)][way]);
+    end else begin
+      if (distance() > 0) add_placeholder();
+      walk_state = W_CLIMB;
     end
   endfunction
 
   // A call predicted at P3, compared with every call site on the trail: the
-  // oldest match retires itself and everything ahead of it.
-  function automatic void model_predict(input longint unsigned site, input longint unsigned callee);
-    link_t l = link_of(site);
+  // oldest match retires itself and everything ahead of it. A placeholder at
+  // the head absorbs a call only while the walk runs and something lies
+  // behind it.
+  function automatic void model_predict(input longint unsigned key, input longint unsigned callee,
+                                        input wh_ras_frame_t caller);
+    link_t l = link_of(key);
     int match = -1;
     if (!model_enable) return;
     foreach (trail[i]) begin
@@ -474,12 +682,23 @@ module tb_cgp;
       repeat (match + 1) void'(trail.pop_front());
       absorbed = 0;
       matches_behind_head += int'(match > 0);
-    end else if (trail.size() > 0 && trail[0].placeholder && absorbed < ABSORB_MAX) begin
+    end else if (trail.size() > 1 && trail[0].placeholder && walk_state != W_IDLE
+                 && absorbed < ABSORB_MAX) begin
       absorbed++;
+      if (absorbed > most_absorbed) most_absorbed = absorbed;
     end else begin
-      walker_restart(site, callee);
+      walker_restart(key, callee, caller);
     end
     walker_run();
+  endfunction
+
+  // A return-stack restore drops a climb point that is not older than the
+  // restored allocation pointer.
+  function automatic void model_restore(input int alloc);
+    bit [ALLOC_W-1:0] age = ALLOC_W'(int'(climb_point.alloc) - alloc);
+    if (climb_point.valid && !age[ALLOC_W-1]) begin
+      climb_point = '0;
+    end
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -564,16 +783,24 @@ module tb_cgp;
     cycles(20);
   endtask
 
-  task automatic predict(input longint unsigned site, input longint unsigned callee);
+  task automatic predict(input longint unsigned site, input longint unsigned callee,
+                         input wh_ras_frame_t caller = '0);
     call_pred_valid = 1'b1;
     call_pred.ptr = wh_ftq_ptr_t'(next_ptr);
     call_pred.site = VA_W'(site);
     call_pred.callee = VA_W'(callee);
-    call_pred.ret_addr = VA_W'(site + 4);
+    call_pred.ret_addr = VA_W'(key_of(site));
+    call_pred.caller = caller;
     next_ptr = (next_ptr + 3) % (1 << $bits(wh_ftq_ptr_t));
-    model_predict(site, callee);
+    model_predict(key_of(site), callee, caller);
     @(negedge clk);
     call_pred_valid = 1'b0;
+  endtask
+
+  task automatic restore(input int alloc);
+    restore_alloc   = alloc;
+    restore_request = 1'b1;
+    cycles(2);
   endtask
 
   task automatic flush_all();
@@ -647,12 +874,12 @@ module tb_cgp;
   endtask
 
   // A walk from a call site with an empty trail
-  task automatic walk(input string what, input longint unsigned site,
-                      input longint unsigned callee);
+  task automatic walk(input string what, input longint unsigned site, input longint unsigned callee,
+                      input wh_ras_frame_t caller = '0);
     flush_all();
     cycles(2);
     seen.delete();
-    predict(site, callee);
+    predict(site, callee, caller);
     compare($sformatf("%s, walk from %h to %h", what, site, callee));
   endtask
 
@@ -668,9 +895,9 @@ module tb_cgp;
     call_pred_valid = 1'b1;
     call_pred = '0;
     call_pred.ptr = wh_ftq_ptr_t'(next_ptr);
-    call_pred.site = VA_W'(e.site);
+    call_pred.site = VA_W'(e.key - 4);
     call_pred.callee = VA_W'(e.callee << LINE_OFF_W);
-    call_pred.ret_addr = VA_W'(e.site + 4);
+    call_pred.ret_addr = VA_W'(e.key);
     @(negedge clk);
     call_pred_valid = 1'b0;
     quiesce();
@@ -704,7 +931,8 @@ module tb_cgp;
       if (status == 0) begin
         found.push_back(e);
       end else if (status == 2) begin
-        fail($sformatf("%s: set %0d, site %h gave a stream of another entry", what, set, e.site));
+        fail($sformatf(
+             "%s: set %0d, return address %h gave a stream of another entry", what, set, e.key));
       end
     end
     checks++;
@@ -732,9 +960,9 @@ module tb_cgp;
       for (int w = 0; w < WAYS; w++) begin
         e = model_table[s][w];
         if (e.valid) begin
-          walk(what, e.site, e.callee << LINE_OFF_W);
+          walk(what, e.key - 4, e.callee << LINE_OFF_W);
           if ($urandom_range(2, 0) == 0) begin
-            walk({what, ", other callee"}, e.site, (e.callee + 3) << LINE_OFF_W);
+            walk({what, ", other callee"}, e.key - 4, (e.callee + 3) << LINE_OFF_W);
           end
         end
       end
@@ -1163,9 +1391,10 @@ module tb_cgp;
   endtask
 
   // Sites of one set: the first four get in, a fifth finds every way useful
-  // and gets in only after an aging step, replacing exactly one.
+  // and gets in only after an aging step, replacing exactly one. The sites
+  // are placed so that their return addresses fall into the set.
   function automatic longint unsigned set_site(input int set, input int n);
-    return 64'h0200_0000 + 64'(n) * SET_STRIDE + 64'(set) * 2;
+    return 64'h0200_0000 + 64'(n) * SET_STRIDE + 64'(set) * 2 - 4;
   endfunction
 
   task automatic learn_site(input longint unsigned site, input longint unsigned callee,
@@ -1187,7 +1416,7 @@ module tb_cgp;
 
   task automatic test_victim();
     int set = 37 % SETS;
-    int row = set_of(set_site(set, 0));
+    int row = set_of(key_of(set_site(set, 0)));
     longint unsigned site;
     int status;
     int tries;
@@ -1226,7 +1455,7 @@ module tb_cgp;
   // few change between rounds.
   task automatic test_useful();
     int set = 91 % SETS;
-    int row = set_of(set_site(set, 0));
+    int row = set_of(key_of(set_site(set, 0)));
     int changes = 0;
     int status;
     bit resident[6];
@@ -1242,7 +1471,7 @@ module tb_cgp;
       previous = resident;
       resolve_set($sformatf("round %0d", round), row);
       for (int n = 0; n < 6; n++) begin
-        resident[n] = way_of_link(link_of(set_site(set, n))) >= 0;
+        resident[n] = way_of_link(link_of(key_of(set_site(set, n)))) >= 0;
         if (round > 2 && resident[n] != previous[n]) changes++;
       end
     end
@@ -1401,12 +1630,12 @@ module tb_cgp;
   // call site is replaced, and the walk skips its subtree behind a
   // placeholder that absorbs the BPU's calls inside it.
   function automatic longint unsigned row_site(input int row, input int n);
-    return 64'h0100_0000 + 64'(n) * SET_STRIDE + 64'(row) * 2;
+    return 64'h0100_0000 + 64'(n) * SET_STRIDE + 64'(row) * 2 - 4;
   endfunction
 
   task automatic test_links();
     longint unsigned gone = tree_site(0, 1);
-    int row = set_of(gone);
+    int row = set_of(key_of(gone));
     int status;
     entry_t e;
     int tries;
@@ -1417,7 +1646,7 @@ module tb_cgp;
     tree_calls[4] = '{7};
     learn_tree();
     learn_tree();
-    e = model_table[row][way_of_link(link_of(gone))];
+    e = model_table[row][way_of_link(link_of(key_of(gone)))];
     set_lookahead(DIST_MAX);
     walk("tree", TREE_DRIVER, tree_entry(0));
     walk("subtree", tree_site(0, 2), tree_entry(3));
@@ -1612,6 +1841,416 @@ module tb_cgp;
   endtask
 
   // ---------------------------------------------------------------------------
+  // CLIMBING
+  // ---------------------------------------------------------------------------
+  // Frames of a path of calls, outermost first, at depths 1 and up. The
+  // lowest `committed` depths are committed, named as the return stack names
+  // them with the number just behind the oldest call in flight.
+  localparam int unsigned OLDEST = 20;
+  localparam int unsigned CHAIN_LAST = DIST_MAX + 2;
+  longint unsigned path_keys[$];
+
+  function automatic wh_ras_frame_t path_frame(input int depth, input int committed);
+    if (depth <= committed) return frame_of(OLDEST - 1, depth);
+    return frame_of(OLDEST + depth - committed - 1, depth);
+  endfunction
+
+  function automatic void set_path(input int committed);
+    stack_frames.delete();
+    foreach (path_keys[i]) begin
+      set_frame(path_frame(i + 1, committed), path_keys[i], path_frame(i, committed),
+                i + 1 <= committed);
+    end
+  endfunction
+
+  // The chain of test_overflow, called from its first driver, with the frames
+  // of the whole path. The call at chain_site(i) has depth i + 2.
+  task automatic learn_chain_path();
+    learn_chain(0, 4);
+    learn_chain(3, CHAIN_LAST);
+    path_keys.delete();
+    path_keys.push_back(64'h0003_0000 + 12 + 4);
+    for (int i = 0; i < CHAIN_LAST; i++) path_keys.push_back(key_of(chain_site(i)));
+  endtask
+
+  // A walk from the innermost call of the chain, which climbs its frames
+  task automatic climb_walk(input string what, input int committed);
+    wh_ras_frame_t caller = path_frame(CHAIN_LAST, committed);
+    set_path(committed);
+    walk(what, chain_site(CHAIN_LAST - 1), chain_entry(CHAIN_LAST), caller);
+  endtask
+
+  // Climbs across speculative and committed frames, the climb limit at every
+  // distance, a frame answered none while unsynchronized, and a frame whose
+  // return address misses the table
+  task automatic test_climb();
+    int first_count;
+    learn_chain_path();
+    set_lookahead(DIST_MAX);
+    climb_walk("climb, speculative frames", 0);
+    climb_walk("climb, speculative and committed frames", 4);
+    climb_walk("climb, committed frames", CHAIN_LAST + 1);
+    checks++;
+    if (climbed == 0) fail("the model walker never climbed");
+
+    first_count = climb_limits;
+    for (int d = 0; d <= 15; d++) begin
+      set_lookahead(d);
+      climb_walk($sformatf("climb limit at distance %0d", d), 4);
+    end
+    checks++;
+    if (climb_limits == first_count) fail("no walk reached the climb limit");
+    set_lookahead(DIST_MAX);
+
+    first_count = frames_none;
+    unsynchronized = 1'b1;
+    climb_walk("climb, committed frames unsynchronized", CHAIN_LAST - 2);
+    climb_walk("climb, every frame unsynchronized", CHAIN_LAST + 1);
+    unsynchronized = 1'b0;
+    checks++;
+    if (frames_none == first_count) fail("no frame read was answered none");
+
+    first_count = climb_misses;
+    path_keys[CHAIN_LAST-1] = 64'h0090_0004;
+    path_keys[CHAIN_LAST-3] = 64'h0090_0104;
+    climb_walk("climb through frames that miss the table", 3);
+    checks++;
+    if (climb_misses == first_count) fail("no climbed frame missed the table");
+  endtask
+
+  // The tree of test_links with the frames of its calls: a climb that finds
+  // a sibling goes on down the caller's later calls.
+  function automatic void tree_program();
+    for (int f = 0; f < 8; f++) tree_calls[f].delete();
+    tree_calls[0] = '{1, 2, 3};
+    tree_calls[2] = '{4};
+    tree_calls[3] = '{5, 6};
+    tree_calls[4] = '{7};
+  endfunction
+
+  task automatic test_climb_tree();
+    tree_program();
+    learn_tree();
+    learn_tree();
+    path_keys = '{key_of(TREE_DRIVER), key_of(tree_site(0, 1)), key_of(tree_site(2, 0))};
+    set_path(1);
+    for (int d = 1; d <= DIST_MAX; d++) begin
+      set_lookahead(d);
+      walk($sformatf("climb to a sibling, distance %0d", d), tree_site(4, 0), tree_entry(7),
+           path_frame(3, 1));
+      predict(tree_site(0, 2), tree_entry(3));
+      compare($sformatf("sibling of a climbed frame predicted, distance %0d", d));
+    end
+    set_lookahead(DIST_MAX);
+  endtask
+
+  // A restore of the return stack while the walker waits before a climb: a
+  // climb point that is not older than the restored pointer is dropped, and
+  // the correct path's call that takes its number again is never read.
+  task automatic restore_case(input string what, input int offset, input bit reuse);
+    wh_ras_frame_t point;
+    path_keys = '{key_of(TREE_DRIVER), key_of(tree_site(0, 2))};
+    set_path(1);
+    point = path_frame(2, 1);
+    set_lookahead(1);
+    walk({what, ", walk"}, tree_site(3, 0), tree_entry(5), point);
+    restore(int'(point.alloc) + offset);
+    if (reuse) begin
+      set_frame(point, key_of(tree_site(0, 0)), path_frame(1, 1));
+    end
+    if (offset <= 0) begin
+      forbidden_frame = point;
+      forbidden_valid = 1'b1;
+    end
+    predict(tree_site(3, 1), tree_entry(6));
+    compare({what, ", head predicted"});
+    forbidden_valid = 1'b0;
+  endtask
+
+  // The climb point read in the cycle of the restore: its answer is ignored.
+  task automatic restore_on_read_case(input string what, input int offset);
+    int limit = 0;
+    wh_ras_frame_t point;
+    path_keys = '{key_of(TREE_DRIVER), key_of(tree_site(0, 2))};
+    set_path(1);
+    point = path_frame(2, 1);
+    set_lookahead(DIST_MAX);
+    flush_all();
+    cycles(2);
+    seen.delete();
+    watch_frame = point;
+    watch_valid = 1'b1;
+    watch_hit = 1'b0;
+    restore_alloc = int'(point.alloc) + offset;
+    restore_on_read = 1'b1;
+    climb_hold = 1'b1;
+    predict(tree_site(3, 0), tree_entry(5), point);
+    while (!watch_hit && limit < 200) begin
+      @(negedge clk);
+      limit++;
+    end
+    checks++;
+    if (!watch_hit) fail({what, ": the climb point was never read"});
+    restore_on_read = 1'b0;
+    if (offset <= 0) begin
+      forbidden_frame = point;
+      forbidden_valid = 1'b1;
+    end
+    climb_hold = 1'b0;
+    walker_run();
+    watch_valid = 1'b0;
+    compare(what);
+    forbidden_valid = 1'b0;
+  endtask
+
+  task automatic test_restore();
+    tree_program();
+    learn_tree();
+    learn_tree();
+    restore_case("restore to the climb point's number", 0, 1'b1);
+    restore_case("restore behind the climb point", -3, 1'b1);
+    restore_case("restore ahead of the climb point", 1, 1'b0);
+    restore_case("restore half the numbers ahead", 1 << (ALLOC_W - 1), 1'b0);
+    restore_on_read_case("restore in the cycle of the climb read", 0);
+    restore_on_read_case("restore ahead, in the cycle of the climb read", 2);
+    set_lookahead(DIST_MAX);
+  endtask
+
+  // main calls A, B and C, B calls X, and B's frame is dropped by learning
+  // because B returns past its return line, so B is never in the table. The
+  // walk from A leaves a placeholder for B and ends; the calls of B's subtree
+  // and C must restart the walker.
+  localparam longint unsigned MAIN_CODE = 64'h0004_0000;
+  localparam longint unsigned FUNC_A = 64'h0064_0000;
+  localparam longint unsigned FUNC_B = 64'h0064_4000;
+  localparam longint unsigned FUNC_C = 64'h0064_8000;
+  localparam longint unsigned FUNC_X = 64'h0064_c000;
+
+  task automatic learn_main();
+    add(MAIN_CODE, 16, END_CALL, 12, FUNC_A);
+    add(FUNC_A, 16, END_RET, 12, MAIN_CODE + 16);
+    add(MAIN_CODE + 16, 16, END_CALL, 12, FUNC_B);
+    add(FUNC_B, 16, END_CALL, 12, FUNC_X);
+    add(FUNC_X, 16, END_NONE, 0, 0);
+    add(FUNC_X + 64, 16, END_RET, 12, FUNC_B + 16);
+    add(FUNC_B + 16, 16, END_RET, 12, MAIN_CODE + 160);
+    add(MAIN_CODE + 160, 16, END_CALL, 12, FUNC_C);
+    add(FUNC_C, 16, END_RET, 12, MAIN_CODE + 176);
+    add(MAIN_CODE + 176, 16, END_NONE, 0, 0);
+    add(64'h0070_0000, 8, END_CALL, 4, 64'h0071_0000);
+    add(64'h0071_0000, 8, END_RET, 4, 64'h0070_0008);
+    play();
+  endtask
+
+  task automatic main_calls(input string what, input wh_ras_frame_t main_frame);
+    wh_ras_frame_t b_frame = frame_of(OLDEST + 1, 2);
+    set_frame(b_frame, MAIN_CODE + 32, main_frame);
+    walk({what, ", A predicted"}, MAIN_CODE + 12, FUNC_A, main_frame);
+    predict(MAIN_CODE + 28, FUNC_B, main_frame);
+    compare({what, ", B predicted"});
+    predict(FUNC_B + 12, FUNC_X, b_frame);
+    compare({what, ", X predicted inside B"});
+    predict(MAIN_CODE + 172, FUNC_C, main_frame);
+    compare({what, ", C predicted"});
+  endtask
+
+  task automatic test_placeholder();
+    int first_count = placeholders_removed;
+    learn_main();
+    learn_main();
+    stack_frames.delete();
+    checks++;
+    if (way_of_link(link_of(MAIN_CODE + 32)) >= 0) fail("the model learned B's call site");
+    for (int d = 1; d <= DIST_MAX; d++) begin
+      set_lookahead(d);
+      main_calls($sformatf("main with no frame above, distance %0d", d), '0);
+      // A frame above main whose return address the table does not hold
+      set_frame(frame_of(OLDEST, 1), 64'h0090_0204, '0);
+      main_calls($sformatf("main with a frame above, distance %0d", d), frame_of(OLDEST, 1));
+    end
+    checks++;
+    if (placeholders_removed == first_count) fail("no walk ended with a placeholder");
+    set_lookahead(DIST_MAX);
+  endtask
+
+  // A loop calls A from site S, so S is its own sibling and the walker reads
+  // S's set at every step while the BPU predicts S every other cycle. A
+  // record that changes S's return-site footprint must show in the requests
+  // within LEARN_BOUND cycles of its last block.
+  localparam longint unsigned LOOP_DRIVER = 64'h0003_e000 + 12;
+  localparam longint unsigned LOOP_BODY = 64'h0069_0000;
+  localparam longint unsigned LOOP_SITE = LOOP_BODY + 64 + 12;
+  localparam longint unsigned LOOP_LEAF = 64'h006a_0000;
+  localparam longint unsigned LOOP_RETURN_LINE = LOOP_BODY + 64;  // line of S's return address
+
+  longint unsigned wide_line;
+  int wide_seen_at;  // cycle of the first request for the wide line
+  int record_done_at;  // cycle after the block that completes S's record
+  int cycle_count;
+  bit loop_running;
+  bit stray_line;
+
+  // One pass of the loop body after the call's return, touching line 3 past
+  // the return line when `wide` is set, then the call again
+  task automatic loop_iteration(input bit wide, input bit packed_blocks);
+    retire(LOOP_LEAF, 16, END_RET, 12, key_of(LOOP_SITE), 1'b0, packed_blocks);
+    retire(key_of(LOOP_SITE), 16, END_NONE, 0, 0, 1'b0, packed_blocks);
+    if (wide) retire((line(key_of(LOOP_SITE)) + 3) * 64, 16, END_NONE, 0, 0, 1'b0, packed_blocks);
+    retire(LOOP_SITE - 12, 16, END_CALL, 12, LOOP_LEAF, 1'b0, 1'b1);
+    record_done_at = cycle_count;
+    if (!packed_blocks) cycles(4);
+  endtask
+
+  // The loop is left by a co-routine return, which drops S's last record, so
+  // S keeps itself as its sibling.
+  task automatic learn_loop(input bit wide, input bit packed_blocks);
+    retire(LOOP_DRIVER - 12, 16, END_CALL, 12, LOOP_BODY, 1'b0, packed_blocks);
+    retire(LOOP_BODY, 16, END_NONE, 0, 0, 1'b0, packed_blocks);
+    retire(LOOP_SITE - 12, 16, END_CALL, 12, LOOP_LEAF, 1'b0, packed_blocks);
+    loop_iteration(wide, packed_blocks);
+    retire(LOOP_LEAF, 16, END_CORET, 12, 64'h0072_0000, 1'b0, packed_blocks);
+  endtask
+
+
+  always @(posedge clk) begin
+    cycle_count <= cycle_count + 1;
+    if (loop_running && rst_n && cgp_valid && cgp_ready) begin
+      if (64'(cgp_req.va) == wide_line << LINE_OFF_W) begin
+        if (wide_seen_at < 0) wide_seen_at <= cycle_count;
+      end else if (!(64'(cgp_req.va) inside {LOOP_LEAF, LOOP_RETURN_LINE})) begin
+        stray_line <= 1'b1;
+      end
+    end
+  end
+
+  task automatic loop_predictions(input int n);
+    for (int i = 0; i < n; i++) begin
+      predict(LOOP_SITE, LOOP_LEAF);
+      @(negedge clk);
+    end
+  endtask
+
+  task automatic contention_case(input string what, input bit packed_blocks);
+    int learned_at;
+    learn_loop(1'b0, 1'b0);
+    cycles(20);
+    set_lookahead(DIST_MAX);
+    flush_all();
+    cycles(2);
+    wide_line = line(key_of(LOOP_SITE)) + 3;
+    wide_seen_at = -1;
+    stray_line = 1'b0;
+    loop_running = 1'b1;
+    fork
+      loop_predictions(120);
+      begin
+        cycles(40);
+        learn_loop(1'b1, packed_blocks);
+      end
+    join_none
+    wait fork;
+    loop_running = 1'b0;
+    learned_at   = record_done_at;
+    checks++;
+    if (wide_seen_at < 0) begin
+      fail($sformatf("%s: the relearned footprint of S was never requested", what));
+    end else if (wide_seen_at - learned_at > int'(LEARN_BOUND)) begin
+      fail($sformatf(
+           "%s: the relearned footprint of S was requested %0d cycles after its record",
+           what,
+           wide_seen_at - learned_at
+           ));
+    end
+    checks++;
+    if (stray_line) fail({what, ": a line that is not S's was requested"});
+    flush_all();
+    quiesce();
+    seen.delete();
+    want.delete();
+    walk({what, ", S walked after learning"}, LOOP_SITE, LOOP_LEAF);
+  endtask
+
+  task automatic test_contention();
+    contention_case("one record", 1'b0);
+    contention_case("blocks back to back", 1'b1);
+  endtask
+
+  // Walk numbers: the older walk's read in flight and queued footprints are
+  // dropped after a restart, a backend redirect, FENCE.I and a disable. The
+  // I-cache takes nothing until the event, so only the line waiting in the
+  // request register survives a restart.
+  typedef enum int {
+    NUM_RESTART,
+    NUM_BACKEND,
+    NUM_FENCE,
+    NUM_DISABLE
+  } number_event_e;
+
+  task automatic number_case(input number_event_e kind, input int trigger);
+    string what;
+    int limit = 0;
+    number_event_e k = kind;
+    if (trigger < 0) what = $sformatf("%s with footprints queued", k.name());
+    else what = $sformatf("%s %0d cycles after the climb read's answer", k.name(), trigger);
+    set_path(4);
+    flush_all();
+    cycles(2);
+    seen.delete();
+    p_ready = 0;
+    watch_frame = path_frame(CHAIN_LAST, 4);
+    watch_valid = 1'b1;
+    watch_hit = 1'b0;
+    predict(chain_site(CHAIN_LAST - 1), chain_entry(CHAIN_LAST), watch_frame);
+    if (trigger < 0) begin
+      while (!cgp_valid && limit < 200) begin
+        @(negedge clk);
+        limit++;
+      end
+      cycles(4);
+    end else begin
+      while (!watch_hit && limit < 200) begin
+        @(negedge clk);
+        limit++;
+      end
+      checks++;
+      if (!watch_hit) fail({what, ": the climb point was never read"});
+      cycles(trigger);
+    end
+    watch_valid = 1'b0;
+    case (kind)
+      NUM_RESTART: predict(chain_site(0), chain_entry(1));
+      NUM_BACKEND: flush_all();
+      NUM_FENCE: begin
+        fence_i = 1'b1;
+        @(negedge clk);
+        fence_i = 1'b0;
+        walker_empty();
+        want.delete();
+      end
+      default: begin
+        enable = 1'b0;
+        @(negedge clk);
+        walker_empty();
+        want.delete();
+        cycles(4);
+        enable = 1'b1;
+      end
+    endcase
+    p_ready = 100;
+    compare(what);
+  endtask
+
+  task automatic test_numbers();
+    learn_chain_path();
+    set_lookahead(DIST_MAX);
+    for (int kind = NUM_RESTART; kind <= NUM_DISABLE; kind++) begin
+      for (int trigger = -1; trigger <= 2; trigger++) begin
+        number_case(number_event_e'(kind), trigger);
+      end
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
   // THROTTLE
   // ---------------------------------------------------------------------------
   int m_seen;
@@ -1712,6 +2351,12 @@ module tb_cgp;
       "recursion": test_recursion();
       "learn_first": test_learn_first();
       "stall": test_stall();
+      "climb": test_climb();
+      "climb_tree": test_climb_tree();
+      "restore": test_restore();
+      "placeholder": test_placeholder();
+      "contention": test_contention();
+      "numbers": test_numbers();
       default: fail({"unknown test ", name});
     endcase
   endtask
@@ -1735,7 +2380,13 @@ module tb_cgp;
         "recursion",
         "learn_first",
         "stall",
+        "climb",
+        "climb_tree",
+        "restore",
+        "placeholder",
+        "contention",
         "throttle",
+        "numbers",
         "drop"
     };
     enable = 1'b1;
@@ -1744,6 +2395,7 @@ module tb_cgp;
     lookahead = 4'd8;
     call_pred_valid = 1'b0;
     call_pred = '0;
+    ras_restore_alloc = '0;
     train_valid = 1'b0;
     train = '0;
     cgp_ev = '0;
@@ -1766,6 +2418,10 @@ module tb_cgp;
     cycles(10);
     $display("model walker: %0d visits, %0d placeholders, %0d stack drops, %0d later matches",
              visits, placeholders, stack_drops, matches_behind_head);
+    $display("model climbs: %0d frames climbed, %0d table misses, %0d at the limit, %0d reads",
+             climbed, climb_misses, climb_limits, frame_reads);
+    $display("model trail: %0d restarts, %0d placeholders removed, at most %0d calls absorbed",
+             restarts, placeholders_removed, most_absorbed);
     if (errors == 0 && checks > 0) begin
       $display("%0d checks", checks);
       $display("TEST PASSED");
@@ -1794,5 +2450,15 @@ module tb_cgp;
   always_ff @(posedge clk) offered_q <= rst_n && cgp_valid && !cgp_ready;
   cover property (@(posedge clk) disable iff (!rst_n) offered_q && !enable);
   cover property (@(posedge clk) disable iff (!rst_n) cgp_valid && call_pred_valid);
+
+  // Climbing and walk numbers
+  cover property (@(posedge clk) disable iff (!rst_n) ras_rsp_valid && ras_rsp.found);
+  cover property (@(posedge clk) disable iff (!rst_n) ras_rsp_valid && !ras_rsp.found);
+  cover property (@(posedge clk) disable iff (!rst_n) ras_rd_valid && ras_restore_valid);
+  cover property (@(posedge clk) disable iff (!rst_n) ras_rsp_valid && call_pred_valid);
+  cover property (@(posedge clk) disable iff (!rst_n) ras_rsp_valid && flush.valid && flush.all);
+  cover property (@(posedge clk) disable iff (!rst_n) ras_rsp_valid && fence_i);
+  cover property (@(posedge clk) disable iff (!rst_n) ras_rsp_valid && !enable);
+  cover property (@(posedge clk) disable iff (!rst_n) train_valid && call_pred_valid && cgp_valid);
 
 endmodule
