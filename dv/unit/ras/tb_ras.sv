@@ -43,6 +43,12 @@ module tb_ras;
   wh_train_t train;
   wh_err_t err;
   logic ev_mismatch;
+  logic walk_rd_valid;
+  wh_ras_frame_t walk_rd_frame;
+  logic walk_rsp_valid;
+  wh_ras_frame_rsp_t walk_rsp;
+  logic walk_restore_valid;
+  logic [RAS_FRAME_ALLOC_W-1:0] walk_restore_alloc;
 
   wh_ras #(
       .CFG(CFG)
@@ -63,6 +69,12 @@ module tb_ras;
       .train_valid(train_valid),
       .train_ready(train_ready),
       .train(train),
+      .walk_rd_valid(walk_rd_valid),
+      .walk_rd_frame(walk_rd_frame),
+      .walk_rsp_valid(walk_rsp_valid),
+      .walk_rsp(walk_rsp),
+      .walk_restore_valid(walk_restore_valid),
+      .walk_restore_alloc(walk_restore_alloc),
       .err(err),
       .ev_mismatch(ev_mismatch)
   );
@@ -315,6 +327,18 @@ module tb_ras;
   bit check_top;  // off while the model runs ahead of a resynchronization
   wh_ras_op_e req_wrong_op;
   bit req_wrong_op_set;
+  bit req_rd;  // a frame read on the walker port
+  wh_ras_frame_t req_rd_frame;
+
+  // Walker port answers and restores as seen in the current cycle
+  bit rd_last;
+  bit rsp_seen_valid;
+  wh_ras_frame_rsp_t rsp_seen;
+  bit restore_seen;
+  logic [ALLOC_W-1:0] restore_seen_alloc;
+  wh_ras_ckpt_t ovr_saved;  // checkpoint of the override of the last cycle
+  int n_frame_reads;
+  int n_restores_checked;
 
   bit rd_pending;
   bit ovr_pending;  // the override of the last cycle shows in this one
@@ -351,6 +375,8 @@ module tb_ras;
     act = '0;
     ckpt_rd_valid = 1'b0;
     ckpt_rd = '0;
+    walk_rd_valid = req_rd;
+    walk_rd_frame = req_rd ? req_rd_frame : '0;
     restart_now = 0;
     ovr_now = 0;
     bypass = rd_pending;
@@ -418,6 +444,7 @@ module tb_ras;
       b = blocks[$];
       ovr_valid = 1'b1;
       ovr_ckpt = b.ckpt;
+      ovr_saved = b.ckpt;
       ovr_act.op = b.op;
       ovr_act.ret_addr = push_addr_of(b);
       spec = b.pre;
@@ -442,6 +469,9 @@ module tb_ras;
     train = train_q.size() > 0 ? train_q[0] : '0;
 
     #1;
+    walker_port_check(bypass, ovr_last, restart_now);
+    rd_last = req_rd;
+    if (req_rd) n_frame_reads++;
 
     // Stack ahead of the P1 block. The return stack takes an override in
     // the next cycle, and the BPU writes no P1 block in between.
@@ -564,6 +594,8 @@ module tb_ras;
     req_pred_op = RAS_NONE;
     req_target = '0;
     req_target_top = 0;
+    req_rd = 0;
+    req_rd_frame = '0;
   endtask
 
   // ---------------------------------------------------------------------------
@@ -711,6 +743,249 @@ module tb_ras;
   endtask
 
   // ---------------------------------------------------------------------------
+  // WALKER PORT
+  // ---------------------------------------------------------------------------
+  // Every cycle: an answer exactly for a request of the cycle before, and a
+  // restore exactly in the cycle a checkpoint is restored, carrying the next
+  // allocation number of the restored state.
+  function automatic void walker_port_check(bit bypass, bit ovr_last, bit restart_now);
+    bit expect_restore;
+    bit known;
+    logic [ALLOC_W-1:0] expect_alloc;
+    rsp_seen_valid = walk_rsp_valid;
+    rsp_seen = walk_rsp;
+    if (walk_rsp_valid !== rd_last) begin
+      fail($sformatf(
+           "walker answer valid %b, a read in the cycle before %b", walk_rsp_valid, rd_last));
+    end
+    known = 1;
+    expect_restore = 0;
+    expect_alloc = '0;
+    if (bypass && rd_block != null) begin
+      expect_restore = 1;
+      expect_alloc   = rd_block.ckpt.state[ALLOC_W-1:0];
+    end else if (ovr_last && !restart_now) begin
+      expect_restore = 1;
+      expect_alloc   = ovr_saved.state[ALLOC_W-1:0];
+    end else if (ovr_last || bypass) begin
+      known = 0;
+    end
+    restore_seen = walk_restore_valid;
+    restore_seen_alloc = walk_restore_alloc[ALLOC_W-1:0];
+    if (!known) return;
+    if (walk_restore_valid !== expect_restore) begin
+      fail($sformatf(
+           "walk_restore_valid %b, a restore in this cycle %b", walk_restore_valid, expect_restore
+           ));
+    end else if (expect_restore) begin
+      n_restores_checked++;
+      if (walk_restore_alloc !== RAS_FRAME_ALLOC_W'(expect_alloc)) begin
+        fail($sformatf(
+             "walk_restore_alloc %0d, the restored state's next number %0d",
+             walk_restore_alloc,
+             expect_alloc
+             ));
+      end
+    end
+  endfunction
+
+  // One frame read, answered in the next cycle
+  task automatic read_frame(wh_ras_frame_t frame, output wh_ras_frame_rsp_t answer);
+    clear_requests();
+    req_rd = 1;
+    req_rd_frame = frame;
+    tick();
+    clear_requests();
+    tick();
+    answer = rsp_seen;
+  endtask
+
+  function automatic wh_ras_frame_t top_frame();
+    return ras_top_frame(CFG, ckpt.state);
+  endfunction
+
+  // Climbs the whole stack from its top frame, with nothing else happening,
+  // and compares each answer with the model. The top `live` entries are
+  // calls in flight and must be found. Of the committed entries the top
+  // nine must be found while the stack is synchronized and none while it is
+  // not; deeper ones may be found, and then must be right. Past the model's
+  // bottom nothing is found.
+  task automatic climb_check(string what, int live, bit unsynced);
+    wh_ras_frame_t frame;
+    wh_ras_frame_rsp_t answer;
+    int committed_index;
+    bit must_find;
+    frame = top_frame();
+    for (int i = 0; frame.valid && i <= spec.size(); i++) begin
+      read_frame(frame, answer);
+      committed_index = i - live;
+      if (i == spec.size()) begin
+        if (answer.found) begin
+          fail($sformatf("%s: frame under the model's bottom found with %h", what, answer.ret_addr
+               ));
+        end
+        break;
+      end
+      must_find = committed_index < 0 || (!unsynced && committed_index <= 8);
+      if (committed_index >= 0 && unsynced && answer.found) begin
+        fail($sformatf("%s: committed entry %0d found while unsynchronized", what, committed_index
+             ));
+        break;
+      end
+      if (!answer.found) begin
+        if (must_find) begin
+          fail($sformatf(
+               "%s: entry %0d below the top (alloc %0d, depth %0d) not found",
+               what,
+               i,
+               frame.alloc,
+               frame.depth
+               ));
+        end
+        break;
+      end
+      if (answer.ret_addr !== spec[spec.size()-1-i]) begin
+        fail($sformatf(
+             "%s: entry %0d below the top is %h, model %h",
+             what,
+             i,
+             answer.ret_addr,
+             spec[spec.size()-1-i]
+             ));
+        break;
+      end
+      if (answer.below.valid && DEPTH_W'(answer.below.depth) != DEPTH_W'(frame.depth - 1'b1)) begin
+        fail($sformatf(
+             "%s: frame at depth %0d has a frame below at depth %0d",
+             what,
+             frame.depth,
+             answer.below.depth
+             ));
+      end
+      frame = answer.below;
+    end
+  endtask
+
+  // Calls committed in the shadow stack, then calls held in flight
+  task automatic stack_of(int committed_calls, int live_calls);
+    reset_all();
+    retire_lat = 4;
+    for (int i = 0; i < committed_calls; i++) call();
+    drain();
+    hold_retire = 1;
+    for (int i = 0; i < live_calls; i++) call();
+    idle(4);
+  endtask
+
+  task automatic test_walk_port();
+    int br;
+    int restored;
+    wh_ras_frame_t squashed[3];
+    wh_ras_frame_rsp_t answer;
+    addr_t main_site;
+    addr_t setjmp_site;
+    $display("ras: walker read port");
+
+    // Speculative and committed frames, inside and beyond the held window
+    stack_of(3, 4);
+    climb_check("four calls in flight over three committed", 4, 0);
+    stack_of(12, 5);
+    climb_check("five calls in flight over twelve committed", 5, 0);
+    stack_of(30, 0);
+    climb_check("thirty committed calls", 0, 0);
+    stack_of(0, 6);
+    climb_check("six calls in flight", 6, 0);
+    hold_retire = 0;
+    drain();
+
+    // A mispredicted branch that the BPU took for a call, and two calls on
+    // its wrong path: after the restart their frames are answered none, and
+    // the correct path's call takes the first one's number again.
+    stack_of(5, 2);
+    block(RAS_NONE, RAS_PUSH);
+    br = blocks[$].seq;
+    squashed[0] = top_frame();
+    for (int i = 1; i < 3; i++) begin
+      wrong_block(RAS_PUSH);
+      squashed[i] = top_frame();
+    end
+    idle(1);
+    mis_restart(br);
+    idle(1);
+    restored = n_restores_checked;
+    if (!restore_seen) fail("no restore reported after the restart");
+    else if (restore_seen_alloc !== ALLOC_W'(squashed[0].alloc)) begin
+      fail($sformatf(
+           "restored pointer %0d, the first squashed call had %0d",
+           restore_seen_alloc,
+           squashed[0].alloc
+           ));
+    end
+    for (int i = 0; i < 3; i++) begin
+      read_frame(squashed[i], answer);
+      if (answer.found) begin
+        fail($sformatf(
+             "squashed frame %0d (alloc %0d) found with %h", i, squashed[i].alloc, answer.ret_addr
+             ));
+      end
+    end
+    climb_check("restored stack", 2, 0);
+    call();
+    idle(1);
+    if (top_frame().alloc !== squashed[0].alloc || top_frame().depth !== squashed[0].depth) begin
+      fail($sformatf(
+           "the correct path's call is alloc %0d depth %0d, the squashed one was %0d %0d",
+           top_frame().alloc,
+           top_frame().depth,
+           squashed[0].alloc,
+           squashed[0].depth
+           ));
+    end
+    read_frame(squashed[0], answer);
+    if (!answer.found || answer.ret_addr !== spec[$]) begin
+      fail("a reused frame number did not answer the correct path's call");
+    end
+    climb_check("restored stack and a call", 3, 0);
+    hold_retire = 0;
+    drain();
+    if (n_restores_checked == 0) fail("no restore was checked");
+
+    // longjmp to a popped setjmp entry: committed frames answer none until
+    // the next committed return resynchronizes, calls in flight still answer.
+    reset_all();
+    check_committed = 0;
+    call();
+    main_site = spec[$];
+    call();
+    setjmp_site = spec[$];
+    ret();
+    for (int i = 0; i < 12; i++) call();
+    drain();
+    check_top = 0;
+    ret(setjmp_site);
+    spec.delete();
+    spec.push_back(main_site);
+    drain();
+    climb_check("after a longjmp", 0, 1);
+    hold_retire = 1;
+    call();
+    call();
+    idle(4);
+    climb_check("calls in flight after a longjmp", 2, 1);
+    hold_retire = 0;
+    drain();
+    ret();
+    ret();
+    ret(main_site);
+    drain();
+    check_top = 1;
+    for (int i = 0; i < 4; i++) call();
+    drain();
+    climb_check("resynchronized", 0, 0);
+    drain();
+  endtask
+
+  // ---------------------------------------------------------------------------
   // RESET
   // ---------------------------------------------------------------------------
   task automatic reset_all();
@@ -723,6 +998,9 @@ module tb_ras;
     ovr_act = '0;
     ckpt_rd_valid = 1'b0;
     ckpt_rd = '0;
+    walk_rd_valid = 1'b0;
+    walk_rd_frame = '0;
+    rd_last = 0;
     train_valid = 1'b0;
     train = '0;
     ras_en = 1'b1;
@@ -965,8 +1243,11 @@ module tb_ras;
     check_top = 1;
     $display("ras: %0d returns mispredicted after the unwind", n_return_misses);
     if (n_return_misses > UNWIND_MISS_MAX) begin
-      fail($sformatf("%0d returns mispredicted after an unwind, at most %0d allowed",
-                     n_return_misses, UNWIND_MISS_MAX));
+      fail($sformatf(
+           "%0d returns mispredicted after an unwind, at most %0d allowed",
+           n_return_misses,
+           UNWIND_MISS_MAX
+           ));
     end
   endtask
 
@@ -1122,11 +1403,13 @@ module tb_ras;
     if (name == "disabled" || name == "all") test_disabled();
     if (name == "unwind_misses" || name == "all") test_unwind_misses();
     if (name == "word0" || name == "all") test_word0();
+    if (name == "walk_port" || name == "all") test_walk_port();
     $display("ras: %0d blocks, %0d of %0d returns predicted, %0d mispredicts, %0d overrides", n_p1,
              n_pops_predicted, n_pops, n_mis, n_ovr);
     $display(
         "ras: %0d commit-time restarts, %0d restores walked (%0d entries, %0d lost slots), %0d full stalls",
         n_commit_restart, n_walks, n_walk_entries, n_walk_lost, n_full);
+    $display("ras: %0d walker port reads, %0d restores checked", n_frame_reads, n_restores_checked);
     if (errors == 0) begin
       $display("TEST PASSED");
     end else begin
