@@ -379,11 +379,17 @@ module tb_cgp;
   stack_frame_t stack_frames[bit [RAS_FRAME_ALLOC_W+RAS_FRAME_DEPTH_W-1:0]];
   bit unsynchronized;
 
+  // Allocation numbers wrap in the return stack's width, and the high bits
+  // of a wider field are zero.
+  function automatic bit [ALLOC_W-1:0] alloc_bits(input int alloc);
+    return ALLOC_W'(alloc);
+  endfunction
+
   function automatic wh_ras_frame_t frame_of(input int alloc, input int depth);
     wh_ras_frame_t f = '0;
     if (depth == 0) return f;
     f.valid = 1'b1;
-    f.alloc = RAS_FRAME_ALLOC_W'(alloc % (1 << ALLOC_W));
+    f.alloc = RAS_FRAME_ALLOC_W'(alloc_bits(alloc));
     f.depth = RAS_FRAME_DEPTH_W'(depth);
     return f;
   endfunction
@@ -453,12 +459,12 @@ module tb_cgp;
     ras_restore_valid = 1'b0;
     if (restore_request) begin
       ras_restore_valid = 1'b1;
-      ras_restore_alloc = 8'(restore_alloc);
+      ras_restore_alloc = 8'(alloc_bits(restore_alloc));
       restore_request   = 1'b0;
       model_restore(restore_alloc);
     end else if (rst_n && restore_on_read && ras_rd_valid && ras_rd_frame == watch_frame) begin
       ras_restore_valid = 1'b1;
-      ras_restore_alloc = 8'(restore_alloc);
+      ras_restore_alloc = 8'(alloc_bits(restore_alloc));
       restore_on_read   = 1'b0;
       model_restore(restore_alloc);
     end
