@@ -369,7 +369,19 @@ Unit tests
        retirement, mismatch restarts and placeholders, the emptying events, a
        full footprint queue, replacement with useful bits, a callee whose
        first instruction is a call, returns with no frame and co-routine
-       returns, a random nested call graph, the throttle
+       returns, a random nested call graph, the throttle, climbs through
+       return-stack frames, restores of the return stack, walk numbers, and
+       learning beside a walker that reads one set at every step
+   * - ras
+     - the walker read port: frames in flight and committed ones inside and
+       beyond the held window, frames of a squashed path after a restart and
+       their numbers taken again, the restored pointer at every restore, and
+       committed frames answered none after a longjmp until the stack
+       resynchronizes (``ras_walk_large``, ``ras_walk_small``, review rows 29
+       and 30). The bench climbs from the top frame with the stack idle and
+       compares every answer with its model stack. Calls in flight and the
+       nine committed entries at the top must be found; deeper committed
+       entries may be answered none, and a found one must be right
 
 Call-graph prefetcher
 ~~~~~~~~~~~~~~~~~~~~~
@@ -378,13 +390,30 @@ The bench keeps a transaction-level model of the table, the learning frames
 and the walker, and feeds it the same retired blocks and predicted calls as
 the design. The model follows the frames of the learning stack and the
 pending record, builds each footprint from the first and last line of every
-block of a segment, and writes each call site once with its child and sibling
-links, with the allocation rules of the table. Its walker keeps the lookahead
-stack, the trail with placeholders and the count of absorbed calls, and it
+block of a segment, and writes each call site once under its return address,
+with its child and sibling links and the allocation rules of the table. Its
+walker keeps the lookahead stack, the trail with placeholders and the count
+of absorbed calls, the climb point and the number of frames climbed, and it
 stops where the design's must wait for the BPU. Expected requests are the
 model's footprints in walk order, each lowest line first, compared one for
 one with the lines taken on ``cgp_req`` once the port has been idle for 40
 cycles. Every check goes through the ports.
+
+The bench also plays the return stack's walker read port. Each test sets up
+the frames of its path, by allocation number and depth, with the committed
+ones numbered just behind the oldest call in flight as the return stack
+numbers them. A read is answered in the next cycle with the frame's return
+address and the frame below, or with none for an unknown frame, the bottom,
+and a committed frame while the bench marks the stack unsynchronized. The
+model climbs through the same frames. A restore that the bench drives drops
+the model's climb point when the point is not older than the restored
+pointer, and the bench fails any later read of a frame that a restore
+dropped.
+
+A restart advances the walk number. The model then keeps, of the older
+walk, the lines already taken and the one waiting on ``cgp_req``, and drops
+the rest. The tests that restart a walk in flight hold ``cgp_ready`` low, so
+exactly one line is waiting.
 
 A walk is started from an empty trail by a flush with ``all`` set and a
 predicted call. After learning, every entry of the model is walked with its
@@ -446,16 +475,62 @@ graph               a random nested call graph with indirect sites and mispredic
 reset               reset with requests waiting, the table empty after the sweep
 throttle            the allowance against the window rule, the floor of one, the cap
                     and PF_CAP
+climb               a chain of calls deeper than the climb limit, walked from its
+                    innermost call through frames in flight, committed frames and
+                    both mixed; the climb limit at every CGP_LOOKAHEAD value from 0 to
+                    15; committed frames answered none while unsynchronized, which
+                    ends the walk (review row 29); frames whose return addresses miss
+                    the table, which are climbed past
+climb_tree          a climb from a leaf of the tree that finds a caller's sibling and
+                    walks on down its later calls, and the BPU then predicting that
+                    sibling, at every distance
+restore             the walker waits before a climb while the BPU catches up; a restore
+                    to the climb point's number, or behind it, drops the point, and
+                    the correct path's call that takes the number again (with another
+                    return address) is never read (review row 30); restores one and
+                    half the numbers ahead keep it; the climb point read in the cycle
+                    of a restore, whose answer is ignored when the point is dropped
+placeholder         main calls A, B and C, B calls X, and B never enters the table; the
+                    walk from A ends and removes B's placeholder, so B, X and C each
+                    restart the walker and their lines are requested, with main at the
+                    bottom and with a frame above main, at every distance from 1 to
+                    the maximum (review row 26)
+contention          a loop calls A from S, so S is its own sibling, and the BPU predicts
+                    S every other cycle so that the walker reads S's set at every
+                    step; a record that changes S's return-site footprint must show
+                    in the requests within 32 cycles of its last block (review row
+                    27), retired with gaps and back to back; only S's lines may be
+                    requested
+numbers             a walk whose I-cache takes nothing meets a restart, a backend
+                    redirect, FENCE.I or a disable with footprints queued, in the
+                    cycle the climb read's answer arrives, and one and two cycles
+                    later; after a restart only the waiting line of the older walk
+                    may be sent, after the others nothing (review row 30)
 =================== ===================================================================
 
 Each test runs in both builds. The ``all_large`` and ``all_small`` runs chain
 every test with a reset between them. The model counts its walker's visits,
-placeholders and lookahead stack drops, and prints them at the end of a run;
-``links`` fails without a placeholder and ``overflow`` without a stack drop.
+placeholders, lookahead stack drops, frames climbed, climbs that miss the
+table, walks that reach the climb limit, restarts and removed placeholders,
+and prints them at the end of a run. ``links`` fails without a placeholder,
+``overflow`` without a stack drop, ``climb`` without a climb, a walk at the
+limit, a frame answered none and a climbed frame that misses, and
+``placeholder`` without a removed placeholder.
+
+The 32-cycle bound of ``contention`` is made of the specification's read of
+the record in the next free port cycle and its write two cycles later, the
+walker's next step at S (a read and a compare), and up to 8 one-line
+footprints ahead in the footprint queue, with a few cycles for the
+learning stage. A design in which the write waits for the walker and the
+walker waits for the write never requests the new line.
+
 The bench's cover points are a request held back by the I-cache, and a
 request standing at FENCE.I, at a flush with and without ``all``, while
-CGP_EN is clear, and in the cycle of a predicted call. We have not yet
-collected them over the runs.
+CGP_EN is clear, and in the cycle of a predicted call; a frame answered and
+a frame answered none; a restore in the cycle of a frame read; a frame
+answer in the cycle of a predicted call, of a flush with ``all``, of
+FENCE.I and of CGP_EN clear; and a retired block, a predicted call and a
+request in one cycle.
 
 Two checks of the earlier bench no longer apply. The return-site footprint is
 now requested by the walker in walk order rather than when fetch passes the
