@@ -1640,6 +1640,8 @@ module tb_cgp;
   endfunction
 
   task automatic test_links();
+    int distances[2] = '{2, DIST_MAX};
+    string what;
     longint unsigned gone = tree_site(0, 1);
     int row = set_of(key_of(gone));
     int status;
@@ -1672,30 +1674,40 @@ module tb_cgp;
       fail("the tree's call site stayed in a row that other sites were learned into 32 times");
     end
     resolve_set("row of the replaced site", row);
-    walk("tree with a replaced entry", TREE_DRIVER, tree_entry(0));
 
-    // The BPU takes the path through the skipped subtree.
-    predict(tree_site(0, 0), tree_entry(1));
-    compare("first call, before the skipped subtree");
-    predict(tree_site(0, 1), tree_entry(2));
-    compare("call of the skipped subtree");
-    predict(tree_site(2, 0), tree_entry(4));
-    compare("call inside the skipped subtree");
-    predict(tree_site(4, 0), tree_entry(7));
-    compare("second call inside the skipped subtree");
-    predict(tree_site(0, 2), tree_entry(3));
-    compare("call after the skipped subtree");
+    // The BPU takes the path through the skipped subtree. At distance 2 the
+    // walker still waits behind the placeholder, which absorbs the calls;
+    // at the maximum the walk has ended and they restart it.
+    foreach (distances[i]) begin
+      set_lookahead(distances[i]);
+      what = $sformatf("distance %0d", distances[i]);
+      walk({what, ", tree with a replaced entry"}, TREE_DRIVER, tree_entry(0));
+      predict(tree_site(0, 0), tree_entry(1));
+      compare({what, ", first call, before the skipped subtree"});
+      predict(tree_site(0, 1), tree_entry(2));
+      compare({what, ", call of the skipped subtree"});
+      predict(tree_site(2, 0), tree_entry(4));
+      compare({what, ", call inside the skipped subtree"});
+      predict(tree_site(4, 0), tree_entry(7));
+      compare({what, ", second call inside the skipped subtree"});
+      predict(tree_site(0, 2), tree_entry(3));
+      compare({what, ", call after the skipped subtree"});
 
+      // Sixteen calls are absorbed, the seventeenth restarts the walk.
+      walk({what, ", tree with a replaced entry, again"}, TREE_DRIVER, tree_entry(0));
+      predict(tree_site(0, 0), tree_entry(1));
+      for (int n = 0; n < ABSORB_MAX + 1; n++) begin
+        predict(tree_site(2, 0), tree_entry(4));
+        compare($sformatf("%s, call %0d that the placeholder may absorb", what, n + 1));
+      end
+    end
     checks++;
     if (placeholders == 0) fail("the model walker left no placeholder");
-
-    // Sixteen calls are absorbed, the seventeenth restarts the walk.
-    walk("tree with a replaced entry, again", TREE_DRIVER, tree_entry(0));
-    predict(tree_site(0, 0), tree_entry(1));
-    for (int n = 0; n < ABSORB_MAX + 1; n++) begin
-      predict(tree_site(2, 0), tree_entry(4));
-      compare($sformatf("call %0d that the placeholder may absorb", n + 1));
+    checks++;
+    if (most_absorbed < ABSORB_MAX) begin
+      fail($sformatf("the model's placeholder absorbed at most %0d calls", most_absorbed));
     end
+    set_lookahead(DIST_MAX);
   endtask
 
   // A chain of calls deeper than the lookahead stack: the bottom entry is
