@@ -440,9 +440,12 @@ trail               a head retired by its call, a call matching behind the head 
                     predecode redirect that keep the trail
 links               a tree walked through child and sibling links; one of its call
                     sites replaced by learning other sites of its set (the link reads
-                    as a miss and the subtree is skipped behind a placeholder); the
-                    calls of the skipped subtree absorbed, and the 17th call restarting
-                    the walk
+                    as a miss and the subtree is skipped behind a placeholder); at
+                    distance 2, where the walker waits behind the placeholder, the
+                    calls of the skipped subtree absorbed and the 17th call restarting
+                    the walk; at the maximum distance, where the walk has ended, the
+                    same calls restarting it. The test fails when the model never
+                    absorbs 16 calls
 overflow            a chain of calls two deeper than the lookahead stack, learned in two
                     passes within the eight learning frames, whose outermost return
                     site is never requested
