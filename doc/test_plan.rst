@@ -502,8 +502,9 @@ contention          a loop calls A from S, so S is its own sibling, and the BPU 
                     S every other cycle so that the walker reads S's set at every
                     step; a record that changes S's return-site footprint must show
                     in the requests within 32 cycles of its last block (review row
-                    27), retired with gaps and back to back; only S's lines may be
-                    requested
+                    27), retired with gaps, back to back, and behind four records of
+                    nested calls unwound one return a cycle, which fill the learning
+                    queue; only S's lines may be requested
 numbers             a walk whose I-cache takes nothing meets a restart, a backend
                     redirect, FENCE.I or a disable with footprints queued, in the
                     cycle the climb read's answer arrives, and one and two cycles

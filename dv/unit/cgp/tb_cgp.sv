@@ -2121,14 +2121,34 @@ module tb_cgp;
 
   // The loop is left by a co-routine return, which drops S's last record, so
   // S keeps itself as its sibling.
-  task automatic learn_loop(input bit wide, input bit packed_blocks);
+  task automatic learn_loop(input bit wide, input bit packed_blocks, input bit burst = 1'b0);
     retire(LOOP_DRIVER - 12, 16, END_CALL, 12, LOOP_BODY, 1'b0, packed_blocks);
     retire(LOOP_BODY, 16, END_NONE, 0, 0, 1'b0, packed_blocks);
+    if (burst) learn_burst();
     retire(LOOP_SITE - 12, 16, END_CALL, 12, LOOP_LEAF, 1'b0, packed_blocks);
     loop_iteration(wide, packed_blocks);
     retire(LOOP_LEAF, 16, END_CORET, 12, 64'h0072_0000, 1'b0, packed_blocks);
   endtask
 
+  // Four nested calls unwound one return a cycle, ahead of the loop: their
+  // records fill the learning queue, and the first call of the loop closes
+  // the last of them.
+  localparam longint unsigned BURST_CODE = 64'h006b_0000;
+
+  task automatic learn_burst();
+    retire(LOOP_BODY + 128, 16, END_CALL, 12, BURST_CODE, 1'b0, 1'b1);
+    for (int k = 0; k < 3; k++) begin
+      retire(BURST_CODE + 64'(k) * 64'h1000, 16, END_CALL, 12, BURST_CODE + 64'(k + 1) * 64'h1000,
+             1'b0, 1'b1);
+    end
+    retire(BURST_CODE + 64'h3000, 16, END_RET, 12, BURST_CODE + 64'h2010, 1'b0, 1'b1);
+    for (int k = 2; k > 0; k--) begin
+      retire(BURST_CODE + 64'(k) * 64'h1000 + 16, 16, END_RET, 12,
+             BURST_CODE + 64'(k - 1) * 64'h1000 + 16, 1'b0, 1'b1);
+    end
+    retire(BURST_CODE + 16, 16, END_RET, 12, LOOP_BODY + 144, 1'b0, 1'b1);
+    retire(LOOP_BODY + 144, 16, END_NONE, 0, 0, 1'b0, 1'b1);
+  endtask
 
   always @(posedge clk) begin
     cycle_count <= cycle_count + 1;
@@ -2148,7 +2168,8 @@ module tb_cgp;
     end
   endtask
 
-  task automatic contention_case(input string what, input bit packed_blocks);
+  task automatic contention_case(input string what, input bit packed_blocks,
+                                 input bit burst = 1'b0);
     int learned_at;
     learn_loop(1'b0, 1'b0);
     cycles(20);
@@ -2163,7 +2184,7 @@ module tb_cgp;
       loop_predictions(120);
       begin
         cycles(40);
-        learn_loop(1'b1, packed_blocks);
+        learn_loop(1'b1, packed_blocks, burst);
       end
     join_none
     wait fork;
@@ -2191,6 +2212,7 @@ module tb_cgp;
   task automatic test_contention();
     contention_case("one record", 1'b0);
     contention_case("blocks back to back", 1'b1);
+    contention_case("after four records back to back", 1'b0, 1'b1);
   endtask
 
   // Walk numbers: the older walk's read in flight and queued footprints are
