@@ -498,9 +498,9 @@ placeholder         main calls A, B and C, B calls X, and B never enters the tab
                     restart the walker and their lines are requested, with main at the
                     bottom and with a frame above main, at every distance from 1 to
                     the maximum (review row 26)
-contention          a loop calls A from S, so S is its own sibling, and the BPU predicts
-                    S every other cycle so that the walker reads S's set at every
-                    step; a record that changes S's return-site footprint must show
+contention          a loop calls A from S, so S is its own sibling; once the walk has
+                    filled the trail with S, the BPU predicts S every third cycle, so
+                    that the walker reads S's set at every step it takes; a record that changes S's return-site footprint must show
                     in the requests within 32 cycles of its last block (review row
                     27), retired with gaps, back to back, and behind four records of
                     nested calls unwound one return a cycle, which fill the learning

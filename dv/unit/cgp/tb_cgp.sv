@@ -1696,6 +1696,7 @@ module tb_cgp;
       // Sixteen calls are absorbed, the seventeenth restarts the walk.
       walk({what, ", tree with a replaced entry, again"}, TREE_DRIVER, tree_entry(0));
       predict(tree_site(0, 0), tree_entry(1));
+      compare({what, ", first call again"});
       for (int n = 0; n < ABSORB_MAX + 1; n++) begin
         predict(tree_site(2, 0), tree_entry(4));
         compare($sformatf("%s, call %0d that the placeholder may absorb", what, n + 1));
@@ -2092,7 +2093,7 @@ module tb_cgp;
   endtask
 
   // A loop calls A from site S, so S is its own sibling and the walker reads
-  // S's set at every step while the BPU predicts S every other cycle. A
+  // S's set at every step while the BPU keeps predicting S. A
   // record that changes S's return-site footprint must show in the requests
   // within LEARN_BOUND cycles of its last block.
   localparam longint unsigned LOOP_DRIVER = 64'h0003_e000 + 12;
@@ -2161,10 +2162,17 @@ module tb_cgp;
     end
   end
 
+  // The first call starts the walk, which fills the trail with S. The BPU
+  // then predicts S every third cycle, a little slower than the walker can
+  // step, so that each call retires the trail's head and the walker steps
+  // again. Calls every other cycle would meet an empty trail after any lost
+  // step and restart the walker at every call.
   task automatic loop_predictions(input int n);
+    predict(LOOP_SITE, LOOP_LEAF);
+    cycles(60);
     for (int i = 0; i < n; i++) begin
       predict(LOOP_SITE, LOOP_LEAF);
-      @(negedge clk);
+      cycles(2);
     end
   endtask
 
@@ -2181,9 +2189,9 @@ module tb_cgp;
     stray_line = 1'b0;
     loop_running = 1'b1;
     fork
-      loop_predictions(120);
+      loop_predictions(100);
       begin
-        cycles(40);
+        cycles(120);
         learn_loop(1'b1, packed_blocks, burst);
       end
     join_none
