@@ -2284,6 +2284,9 @@ module tb_cgp;
         enable = 1'b1;
       end
     endcase
+    // The I-cache takes nothing for a few more cycles, so that the event has
+    // taken effect before the waiting line leaves.
+    cycles(4);
     p_ready = 100;
     compare(what);
   endtask
