@@ -381,7 +381,10 @@ Unit tests
        and 30). The bench climbs from the top frame with the stack idle and
        compares every answer with its model stack. Calls in flight and the
        nine committed entries at the top must be found; deeper committed
-       entries may be answered none, and a found one must be right
+       entries may be answered none, and a found one must be right. In the
+       random runs the top frame is read in 30% of the cycles that restore
+       nothing, and a found answer must give the model's top at the start of
+       the request cycle, before that cycle's push or pop
 
 Call-graph prefetcher
 ~~~~~~~~~~~~~~~~~~~~~

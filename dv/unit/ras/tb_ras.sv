@@ -340,6 +340,15 @@ module tb_ras;
   int n_frame_reads;
   int n_restores_checked;
 
+  // Random reads of the top frame. The answer describes the stack at the
+  // start of the request cycle, before that cycle's own push or pop.
+  int p_top_read;
+  stack_t spec_start;
+  bit top_expect;
+  addr_t top_expect_addr;
+  int n_top_reads;
+  int n_top_found;
+
   bit rd_pending;
   bit ovr_pending;  // the override of the last cycle shows in this one
   bit walk_pending;
@@ -367,6 +376,7 @@ module tb_ras;
     // Inputs of this cycle
     @(negedge clk);
     cycle_count++;
+    spec_start = spec;
     restart = '0;
     ovr_valid = 1'b0;
     ovr_ckpt = '0;
@@ -470,6 +480,7 @@ module tb_ras;
 
     #1;
     walker_port_check(bypass, ovr_last, restart_now);
+    top_read(bypass || ovr_last);
     rd_last = req_rd;
     if (req_rd) n_frame_reads++;
 
@@ -789,6 +800,27 @@ module tb_ras;
     end
   endfunction
 
+  // The answer to the top read of the cycle before, then maybe another
+  // read, in a cycle whose checkpoint shows the registered stack
+  task automatic top_read(bit restoring);
+    if (top_expect && rsp_seen.found) begin
+      n_top_found++;
+      if (rsp_seen.ret_addr !== top_expect_addr) begin
+        fail($sformatf(
+             "top frame answered %h, model %h at the read", rsp_seen.ret_addr, top_expect_addr));
+      end
+    end
+    top_expect = 0;
+    if (req_rd || restoring || $urandom_range(99, 0) >= p_top_read) return;
+    req_rd = 1;
+    req_rd_frame = top_frame();
+    walk_rd_valid = 1'b1;
+    walk_rd_frame = req_rd_frame;
+    n_top_reads++;
+    top_expect = ckpt.top_valid && spec_start.size() > 0;
+    if (top_expect) top_expect_addr = spec_start[$];
+  endtask
+
   // One frame read, answered in the next cycle
   task automatic read_frame(wh_ras_frame_t frame, output wh_ras_frame_rsp_t answer);
     clear_requests();
@@ -1001,6 +1033,8 @@ module tb_ras;
     walk_rd_valid = 1'b0;
     walk_rd_frame = '0;
     rd_last = 0;
+    top_expect = 0;
+    p_top_read = 0;
     train_valid = 1'b0;
     train = '0;
     ras_en = 1'b1;
@@ -1053,6 +1087,7 @@ module tb_ras;
     p_commit_restart = 8;
     p_train_gap = 20;
     retire_lat = 8;
+    p_top_read = 30;
     run_random(RANDOM_CYCLES / 2);
     // Deeper stacks, over the shadow window in the large build
     p_call = 45;
@@ -1065,6 +1100,8 @@ module tb_ras;
     hold_retire = 0;
     drain();
     if (n_errs_logged != logged) fail("mismatch logged on a well-formed program");
+    if (n_top_found == 0) fail("no random read of the top frame was answered");
+    p_top_read = 0;
     if (n_full == 0 || n_walk_lost == 0 || n_mis == 0 || n_ovr == 0 || n_commit_restart == 0) begin
       fail("a stimulus class was never reached");
     end
@@ -1409,7 +1446,8 @@ module tb_ras;
     $display(
         "ras: %0d commit-time restarts, %0d restores walked (%0d entries, %0d lost slots), %0d full stalls",
         n_commit_restart, n_walks, n_walk_entries, n_walk_lost, n_full);
-    $display("ras: %0d walker port reads, %0d restores checked", n_frame_reads, n_restores_checked);
+    $display("ras: %0d walker port reads, %0d restores checked, %0d of %0d top reads found",
+             n_frame_reads, n_restores_checked, n_top_found, n_top_reads);
     if (errors == 0) begin
       $display("TEST PASSED");
     end else begin
