@@ -495,7 +495,10 @@ restore             the walker waits before a climb while the BPU catches up; a 
                     the correct path's call that takes the number again (with another
                     return address) is never read (review row 30); restores one and
                     half the numbers ahead keep it; the climb point read in the cycle
-                    of a restore, whose answer is ignored when the point is dropped
+                    of a restore, whose answer is ignored when the point is dropped;
+                    a restore in the cycle of the predicted call that brings the
+                    climb point, and one and two cycles later, to the point's number
+                    (dropped) and one ahead (kept)
 placeholder         main calls A, B and C, B calls X, and B never enters the table; the
                     walk from A ends and removes B's placeholder, so B, X and C each
                     restart the walker and their lines are requested, with main at the

@@ -454,9 +454,26 @@ module tb_cgp;
     end
   end
 
+  // A predicted call with a restore in its cycle or a few cycles later
+  bit call_request;
+  bit call_presented;
+  int restore_countdown = -1;
+
   // Restores, from a test or in the cycle of a watched read
   always @(negedge clk) begin
     ras_restore_valid = 1'b0;
+    if (call_presented) begin
+      call_pred_valid = 1'b0;
+      call_presented  = 1'b0;
+    end
+    if (call_request) begin
+      call_pred_valid = 1'b1;
+      call_request    = 1'b0;
+      call_presented  = 1'b1;
+      model_predict(64'(call_pred.ret_addr), 64'(call_pred.callee), call_pred.caller);
+    end
+    if (restore_countdown == 0) restore_request = 1'b1;
+    if (restore_countdown >= 0) restore_countdown--;
     if (restore_request) begin
       ras_restore_valid = 1'b1;
       ras_restore_alloc = 8'(alloc_bits(restore_alloc));
@@ -2022,6 +2039,39 @@ module tb_cgp;
     forbidden_valid = 1'b0;
   endtask
 
+  // The restore comes with the predicted call or a cycle after it, while the
+  // start call is read: the new climb point is checked as well.
+  task automatic restore_with_call_case(input string what, input int offset, input int delay);
+    wh_ras_frame_t point;
+    path_keys = '{key_of(TREE_DRIVER), key_of(tree_site(0, 2))};
+    set_path(1);
+    point = path_frame(2, 1);
+    set_lookahead(1);
+    flush_all();
+    cycles(2);
+    seen.delete();
+    call_pred = '0;
+    call_pred.ptr = wh_ftq_ptr_t'(next_ptr);
+    call_pred.site = VA_W'(tree_site(3, 0));
+    call_pred.callee = VA_W'(tree_entry(5));
+    call_pred.ret_addr = VA_W'(key_of(tree_site(3, 0)));
+    call_pred.caller = point;
+    next_ptr = (next_ptr + 3) % (1 << $bits(wh_ftq_ptr_t));
+    restore_alloc = int'(point.alloc) + offset;
+    restore_countdown = delay;
+    call_request = 1'b1;
+    cycles(delay + 3);
+    if (offset <= 0) begin
+      set_frame(point, key_of(tree_site(0, 0)), path_frame(1, 1));
+      forbidden_frame = point;
+      forbidden_valid = 1'b1;
+    end
+    compare({what, ", walk"});
+    predict(tree_site(3, 1), tree_entry(6));
+    compare({what, ", head predicted"});
+    forbidden_valid = 1'b0;
+  endtask
+
   task automatic test_restore();
     tree_program();
     learn_tree();
@@ -2032,6 +2082,12 @@ module tb_cgp;
     restore_case("restore half the numbers ahead", 1 << (ALLOC_W - 1), 1'b0);
     restore_on_read_case("restore in the cycle of the climb read", 0);
     restore_on_read_case("restore ahead, in the cycle of the climb read", 2);
+    for (int delay = 0; delay <= 2; delay++) begin
+      restore_with_call_case(
+          $sformatf("restore %0d cycles after the call to the caller's number", delay), 0, delay);
+      restore_with_call_case(
+          $sformatf("restore %0d cycles after the call ahead of the caller", delay), 1, delay);
+    end
     set_lookahead(DIST_MAX);
   endtask
 
