@@ -1910,10 +1910,11 @@ module tb_cgp;
   endtask
 
   // A walk from the innermost call of the chain, which climbs its frames
-  task automatic climb_walk(input string what, input int committed);
+  task automatic climb_walk(input string what, input int committed,
+                            input longint unsigned callee_offset = 0);
     wh_ras_frame_t caller = path_frame(CHAIN_LAST, committed);
     set_path(committed);
-    walk(what, chain_site(CHAIN_LAST - 1), chain_entry(CHAIN_LAST), caller);
+    walk(what, chain_site(CHAIN_LAST - 1), chain_entry(CHAIN_LAST) + callee_offset, caller);
   endtask
 
   // Climbs across speculative and committed frames, the climb limit at every
@@ -1926,6 +1927,8 @@ module tb_cgp;
     climb_walk("climb, speculative frames", 0);
     climb_walk("climb, speculative and committed frames", 4);
     climb_walk("climb, committed frames", CHAIN_LAST + 1);
+    // A start call whose callee changed counts as a miss and climbs.
+    climb_walk("climb from a call to another callee", 4, 64'h4000);
     checks++;
     if (climbed == 0) fail("the model walker never climbed");
 
