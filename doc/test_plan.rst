@@ -484,11 +484,10 @@ throttle            the allowance against the window rule, the floor of one, the
 climb               a chain of calls deeper than the climb limit, walked from its
                     innermost call through frames in flight, committed frames and
                     both mixed, and from a start call whose callee changed, which
-                    counts as a miss and climbs; the climb limit at every CGP_LOOKAHEAD
-                    value from 0 to
-                    15; committed frames answered none while unsynchronized, which
-                    ends the walk (review row 29); frames whose return addresses miss
-                    the table, which are climbed past
+                    counts as a miss and climbs; the climb limit at every
+                    CGP_LOOKAHEAD value from 0 to 15; committed frames answered none
+                    while unsynchronized, which ends the walk (review row 29); frames
+                    whose return addresses miss the table, which are climbed past
 climb_tree          a climb from a leaf of the tree that finds a caller's sibling and
                     walks on down its later calls, and the BPU then predicting that
                     sibling, at every distance
