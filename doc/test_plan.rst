@@ -445,13 +445,13 @@ links               a tree walked through child and sibling links; one of its ca
                     sites replaced by learning other sites of its set (the link reads
                     as a miss and the subtree is skipped behind a placeholder); at
                     distance 2, where the walker waits behind the placeholder, the
-                    calls of the skipped subtree absorbed and the 17th call restarting
-                    the walk; at the maximum distance, where the walk has ended, the
-                    same calls restarting it. The test fails when the model never
-                    absorbs 16 calls
+                    calls of the skipped subtree absorbed up to the placeholder's
+                    limit and the next call restarting the walk; at the maximum
+                    distance, where the walk has ended, the same calls restarting it.
+                    The test fails when the model never absorbs as many calls as the
+                    limit
 overflow            a chain of calls two deeper than the lookahead stack, learned in two
-                    passes within the eight learning frames, whose outermost return
-                    site is never requested
+                    passes, whose outermost return site is never requested
 recursion           a call site whose callee calls itself from it, walked at distances
                     0 to the maximum, ending when the trail is full
 learn_first         a callee whose first instruction is a call, with the caller, that

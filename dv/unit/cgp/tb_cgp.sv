@@ -11,8 +11,8 @@ module tb_cgp;
   localparam int unsigned WAYS = CFG.cgp_ways;
   localparam int unsigned SET_W = $clog2(SETS);
   localparam int unsigned DIST_MAX = (CFG.cgp_entries >= 2048) ? 8 : 4;  // trail and lookahead stack
-  localparam int unsigned FRAMES = 8;
-  localparam int unsigned ABSORB_MAX = 16;
+  localparam int unsigned FRAMES = 16;  // learning frames
+  localparam int unsigned ABSORB_MAX = 2;  // calls a placeholder absorbs
   localparam longint unsigned SET_STRIDE = 64'd1 << (2 * SET_W + 1);  // same set, other tag
   localparam int unsigned ALLOC_W = $clog2(CFG.ras_entries) + 3;  // return-stack allocation numbers
   localparam int unsigned LEARN_BOUND = 32;  // cycles from a record's last block to its lines
@@ -1710,7 +1710,7 @@ module tb_cgp;
       predict(tree_site(0, 2), tree_entry(3));
       compare({what, ", call after the skipped subtree"});
 
-      // Sixteen calls are absorbed, the seventeenth restarts the walk.
+      // The placeholder absorbs its limit of calls, and the next restarts the walk.
       walk({what, ", tree with a replaced entry, again"}, TREE_DRIVER, tree_entry(0));
       predict(tree_site(0, 0), tree_entry(1));
       compare({what, ", first call again"});
