@@ -377,12 +377,12 @@ Unit tests
        beyond the held window, frames of a squashed path after a restart and
        their numbers taken again, the restored pointer at every restore, and
        committed frames answered none after a longjmp until the stack
-       resynchronizes (``ras_walk_large``, ``ras_walk_small``, review rows 29
-       and 30). The bench climbs from the top frame with the stack idle and
-       compares every answer with its model stack. Calls in flight and the
-       nine committed entries at the top must be found; deeper committed
-       entries may be answered none, and a found one must be right. In the
-       random runs the top frame is read in 30% of the cycles that restore
+       resynchronizes (``ras_walk_large``, ``ras_walk_small``, Design review,
+       rows 29 and 30). The bench climbs from the top frame with the stack
+       idle and compares every answer with its model stack. Calls in flight
+       and the nine committed entries at the top must be found; deeper
+       committed entries may be answered none, and a found one must be right.
+       In the random runs the top frame is read in 30% of the cycles that restore
        nothing, and a found answer must give the model's top at the start of
        the request cycle, before that cycle's push or pop
 
@@ -445,11 +445,10 @@ links               a tree walked through child and sibling links; one of its ca
                     sites replaced by learning other sites of its set (the link reads
                     as a miss and the subtree is skipped behind a placeholder); at
                     distance 2, where the walker waits behind the placeholder, the
-                    calls of the skipped subtree absorbed up to the placeholder's
-                    limit and the next call restarting the walk; at the maximum
-                    distance, where the walk has ended, the same calls restarting it.
-                    The test fails when the model never absorbs as many calls as the
-                    limit
+                    calls of the skipped subtree absorbed up to the placeholder's limit
+                    and the next call restarting the walk; at the maximum distance,
+                    where the walk has ended, the same calls restarting it. The test
+                    fails when the model never absorbs as many calls as the limit
 overflow            a chain of calls two deeper than the lookahead stack, learned in two
                     passes, whose outermost return site is never requested
 recursion           a call site whose callee calls itself from it, walked at distances
@@ -482,41 +481,42 @@ reset               reset with requests waiting, the table empty after the sweep
 throttle            the allowance against the window rule, the floor of one, the cap
                     and PF_CAP
 climb               a chain of calls deeper than the climb limit, walked from its
-                    innermost call through frames in flight, committed frames and
-                    both mixed, and from a start call whose callee changed, which
-                    counts as a miss and climbs; the climb limit at every
-                    CGP_LOOKAHEAD value from 0 to 15; committed frames answered none
-                    while unsynchronized, which ends the walk (review row 29); frames
-                    whose return addresses miss the table, which are climbed past
+                    innermost call through frames in flight, committed frames and both
+                    mixed, and from a start call whose callee changed, which counts as
+                    a miss and climbs; the climb limit at every CGP_LOOKAHEAD value
+                    from 0 to 15; committed frames answered none while unsynchronized,
+                    which ends the walk (Design review, row 29); frames whose return
+                    addresses miss the table, which are climbed past
 climb_tree          a climb from a leaf of the tree that finds a caller's sibling and
                     walks on down its later calls, and the BPU then predicting that
                     sibling, at every distance
 restore             the walker waits before a climb while the BPU catches up; a restore
-                    to the climb point's number, or behind it, drops the point, and
-                    the correct path's call that takes the number again (with another
-                    return address) is never read (review row 30); restores one and
-                    half the numbers ahead keep it; the climb point read in the cycle
-                    of a restore, whose answer is ignored when the point is dropped;
-                    a restore in the cycle of the predicted call that brings the
-                    climb point, and one and two cycles later, to the point's number
-                    (dropped) and one ahead (kept)
+                    to the climb point's number, or behind it, drops the point, and the
+                    correct path's call that takes the number again (with another
+                    return address) is never read (Design review, row 30); restores one
+                    and half the numbers ahead keep it; the climb point read in the
+                    cycle of a restore, whose answer is ignored when the point is
+                    dropped; a restore in the cycle of the predicted call that brings
+                    the climb point, and one and two cycles later, to the point's
+                    number (dropped) and one ahead (kept)
 placeholder         main calls A, B and C, B calls X, and B never enters the table; the
                     walk from A ends and removes B's placeholder, so B, X and C each
                     restart the walker and their lines are requested, with main at the
-                    bottom and with a frame above main, at every distance from 1 to
-                    the maximum (review row 26)
+                    bottom and with a frame above main, at every distance from 1 to the
+                    maximum (Design review, row 26)
 contention          a loop calls A from S, so S is its own sibling; once the walk has
                     filled the trail with S, the BPU predicts S every third cycle, so
-                    that the walker reads S's set at every step it takes; a record that changes S's return-site footprint must show
-                    in the requests within 32 cycles of its last block (review row
-                    27), retired with gaps, back to back, and behind four records of
-                    nested calls unwound one return a cycle, which fill the learning
-                    queue; only S's lines may be requested
+                    that the walker reads S's set at every step it takes; a record that
+                    changes S's return-site footprint must show in the requests within
+                    32 cycles of its last block (Design review, row 27), retired with
+                    gaps, back to back, and behind four records of nested calls unwound
+                    one return a cycle, which fill the learning queue; only S's lines
+                    may be requested
 numbers             a walk whose I-cache takes nothing meets a restart, a backend
-                    redirect, FENCE.I or a disable with footprints queued, in the
-                    cycle the climb read's answer arrives, and one and two cycles
-                    later; after a restart only the waiting line of the older walk
-                    may be sent, after the others nothing (review row 30)
+                    redirect, FENCE.I or a disable with footprints queued, in the cycle
+                    the climb read's answer arrives, and one and two cycles later;
+                    after a restart only the waiting line of the older walk may be
+                    sent, after the others nothing (Design review, row 30)
 =================== ===================================================================
 
 Each test runs in both builds. The ``all_large`` and ``all_small`` runs chain
