@@ -535,6 +535,20 @@ footprints ahead in the footprint queue, with a few cycles for the
 learning stage. A design in which the write waits for the walker and the
 walker waits for the write never requests the new line.
 
+The loop's calls are predicted every third cycle on purpose. A call
+predicted every other cycle from an empty trail restarts the walker at every
+call, because the walker cannot put the loop's call on its trail within two
+cycles, and each restart drops the footprints that the start call has just
+queued. A probe of the contention loop with that spacing (not a test of the
+list) saw no request in 100 calls. This follows the specification's trail
+rules, and we list it as a weakness of the walker in a tight loop.
+
+The specification gives no latency from a predicted call to the restart it
+causes. When the I-cache takes the waiting line in the cycle after the call,
+the design sends one more line of the older walk's head footprint, so the
+``numbers`` test holds the I-cache for four cycles after each event and
+checks the stream after that.
+
 The bench's cover points are a request held back by the I-cache, and a
 request standing at FENCE.I, at a flush with and without ``all``, while
 CGP_EN is clear, and in the cycle of a predicted call; a frame answered and
