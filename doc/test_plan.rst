@@ -541,7 +541,7 @@ call, because the walker cannot put the loop's call on its trail within two
 cycles, and each restart drops the footprints that the start call has just
 queued. A probe of the contention loop with that spacing (not a test of the
 list) saw no request in 100 calls. This follows the specification's trail
-rules, and we list it as a weakness of the walker in a tight loop.
+rules, and it is a weakness of the walker in a tight loop.
 
 The specification gives no latency from a predicted call to the restart it
 causes. When the I-cache takes the waiting line in the cycle after the call,
