@@ -313,6 +313,80 @@ over every test. Each must be reached:
 - a redirect to a hot target, FENCE.I with a fill in flight, a redirect in
   the cycle a fill's last beat lands.
 
+Checks and known failures
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every failure message of the top-level bench starts with a prefix, and the
+runner (``run_tests.py``, also for the Verilator runs of ``make coverage``)
+gives each failing line of a log one of the checks below. An assertion in the
+RTL or in the bound proof properties has no prefix and is reported with its
+label.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 30 48
+
+   * - Check
+     - Message prefix
+     - What fails it
+   * - ``stream``
+     - ``check:``, ``backend:``, ``stream:``, ``micro-op mismatch:``
+     - a micro-op against the reference model or the trace, a watched case
+       not reached, the shadow-stack records and counter
+   * - ``progress``
+     - ``progress:``
+     - no commit within the bench's cycle watchdog, the cycle limit, closing
+       register reads that did not finish
+   * - ``protocol``
+     - ``port:``, ``axi:``, ``apb:``, ``walker:``
+     - a handshake or port rule, ARPROT, a second walk, a reused ARID
+   * - ``registers``
+     - ``registers:``
+     - register values, error log records, ``err_irq`` and counters
+   * - ``prediction``
+     - ``prediction:``
+     - the accuracy targets and the shadow-stack mismatch count
+   * - ``redirect-latency``
+     - ``redirect-latency:``
+     - a classified hit over its limit, or no sample of a class a run asks for
+   * - ``delivery-rate``
+     - ``delivery-rate:``
+     - micro-ops per cycle below ``+min_rate_milli``, or not measured
+   * - ``uc-share``
+     - ``uc-share:``
+     - UOPS_UC below ``+min_uc_pct``, or not measured
+   * - ``prefetch-use``
+     - ``prefetch-use:``
+     - CGP_USED below ``+min_cgp_used_pct`` of CGP_ISSUED, or not measured
+   * - ``miss-reduction``
+     - (``compare`` line)
+     - DEMAND_MISSES not reduced by the required share
+   * - ``assertion``
+     - (none, the label)
+     - a concurrent assertion of the RTL or of ``formal/sva``
+   * - ``setup``
+     - ``setup:``
+     - the bench could not load the program or build its environment
+   * - ``run``
+     - (none)
+     - a run that timed out, crashed, did not build, printed no ``TEST
+       PASSED`` line or exited non-zero, and a ``compare`` line whose test
+       failed or gave no figure
+
+A ``known NAME CHECK REASON`` line in ``dv/tests/list`` excuses only the
+failures of the checks it names (several are joined by commas). The run is
+reported as known when every failing line belongs to those checks, and as a
+failure with the first line of any other check otherwise. A failing line
+that matches no prefix fails the run as unparsed, which no known line can
+name. A run listed as known whose checks all passed is reported as a pass,
+with a note that its known line can go.
+
+A failing run stops at its first failure unless the run sets
+``+error_limit``, so the rest of its program is not checked. Targets read at
+the end of a run (delivery rate, micro-op cache share, prefetches used) then
+fail as not measured, and the run prints a ``note:`` line with the cycle and
+stream position where it stopped.
+
 Unit tests
 ----------
 

@@ -66,6 +66,7 @@ class Run:
         self.seconds = 0.0
         self.result_name = None  # its line in the test stage's results
         self.test_passed = False
+        self.failures = None  # a front-end test's failures, as (check, text)
 
 
 # ---------------------------------------------------------------------------
@@ -203,8 +204,11 @@ def run_binary(run, binary, runner, timeout, top_timeout):
             run.reason = runner.missing_inputs(run.command)
             return
         command = runner.verilator_command(binary, run.command) + [data_option]
-        run.passed, run.reason, run.seconds = runner.run_one(command, ROOT, log, top_timeout)
+        run.failures, run.seconds = runner.run_one(command, ROOT, log, top_timeout)
+        run.passed = not run.failures
         run.test_passed = run.passed
+        if run.failures:
+            run.reason = runner.describe(run.failures[0])
         return
     command = [str(binary)] + run.command + [data_option]
     with runner.job_slot():
@@ -289,11 +293,11 @@ def build_and_run(out, builds, runs, runner, jobs, timeout, top_timeout):
     cases.join()
     for run in runs:
         (run.workdir / "result").write_text(f"{'pass' if run.passed else 'fail'} {run.reason}\n")
-        state = "PASS" if run.passed else ("KNOWN" if run.known else "FAIL")
-        if run.passed:
+        verdict, reason = verdict_of(run, runner)
+        if verdict == "pass":
             say(f"PASS {run.label} {run.seconds:.0f} s")
         else:
-            say(f"{state} {run.label}: {run.reason}")
+            say(f"{verdict.upper()} {run.label}: {reason}")
     (out / "builds.txt").write_text("".join(
         f"{'-'.join(key[1:])}\t{problem or ''}\n" for key, problem in sorted(results.items())))
     return results
@@ -331,6 +335,20 @@ def read_results(out, runs, builds):
 # ---------------------------------------------------------------------------
 # TEST RESULTS
 # ---------------------------------------------------------------------------
+def verdict_of(run, runner):
+    """pass, known or fail, with the reason. A front-end test is known only
+    when every failure belongs to a check its known line names, as under the
+    simulator. A unit test's known line excuses the whole run."""
+    if run.build_key[0] == "top":
+        failures = run.failures
+        if failures is None:
+            failures = [] if run.test_passed else [("run", run.reason or "not run")]
+        return runner.settle(failures, run.known)
+    if run.test_passed:
+        return "pass", ""
+    return ("known" if run.known else "fail"), run.reason
+
+
 def write_test_results(out, runs, comparisons, runner, path):
     """The Verilator lines of the test stage: one a unit bench and build, one
     a front-end test and one a comparison, each judged as the simulator's."""
@@ -347,19 +365,27 @@ def write_test_results(out, runs, comparisons, runner, path):
                     measures.append(f"{name} verilator {measure} {value}")
         if not run.result_name:
             continue
-        if run.test_passed:
+        verdict, reason = verdict_of(run, runner)
+        if verdict == "pass":
+            if run.known and run.build_key[0] == "top":
+                say(f"PASS {run.label} [verilator] (listed known for "
+                    f"{','.join(run.known.checks)}, which did not fail: the known line can go)")
             lines.append(f"pass {run.result_name}")
-        elif run.known:
+        elif verdict == "known":
             lines.append(f"known {run.result_name}: {run.known}")
         else:
+            if run.known:
+                say(f"FAIL {run.label} [verilator]: {reason}, listed known for "
+                    f"{','.join(run.known.checks)} only")
             lines.append(f"fail {run.result_name}")
     for comparison in comparisons:
-        passed, reason = runner.compare(comparison, "verilator", outcomes, out,
-                                        lambda name: out / "top" / name / "run.log")
+        failures = runner.compare(comparison, "verilator", outcomes, out,
+                                  lambda name: out / "top" / name / "run.log")
+        verdict, reason = runner.settle(failures, comparison.known)
         result_name = f"top-{comparison.name}-verilator"
-        if passed:
+        if verdict == "pass":
             lines.append(f"pass {result_name}")
-        elif comparison.known:
+        elif verdict == "known":
             say(f"FAIL {comparison.name} [verilator]: {reason} (known: {comparison.known})")
             lines.append(f"known {result_name}: {comparison.known}")
         else:

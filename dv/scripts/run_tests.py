@@ -35,6 +35,31 @@ FAIL_PATTERNS = re.compile(r"TEST FAILED|%Error|^ERROR|Assertion failed|assertio
                            re.MULTILINE)
 MEASURE = re.compile(r"^measure: (\S+) (\S+)$", re.MULTILINE)
 
+# CHECKS
+# A known line names the checks it excuses. Every failing line of a log is
+# given one of these names, and a line that gets none fails as unparsed.
+CHECKS = ("stream", "progress", "protocol", "registers", "prediction", "redirect-latency",
+          "delivery-rate", "uc-share", "prefetch-use", "miss-reduction", "assertion", "setup",
+          "run")
+# Message prefixes of the bench, each with its check.
+PREFIX_CHECK = {name: name for name in CHECKS}
+PREFIX_CHECK.update({
+    "check": "stream",
+    "backend": "stream",
+    "micro-op mismatch": "stream",
+    "port": "protocol",
+    "axi": "protocol",
+    "apb": "protocol",
+    "walker": "protocol",
+})
+PREFIX = re.compile(r"^(%s):" % "|".join(
+    re.escape(p) for p in sorted(PREFIX_CHECK, key=len, reverse=True)))
+SIM_ERROR = re.compile(r"^ERROR: (?:(\S+?):(\d+): )?(.*)$")
+SIM_SCOPE = re.compile(r"^\s+Time: .*Scope: (\S+)")
+VERILATOR_ERROR = re.compile(
+    r"^(?:\[\d+\] )?%Error: (?:(\S+?):(\d+): )?(?:Assertion failed in (\S+?): )?(.*)$")
+STOP_NOTE = re.compile(r"^note: (the run stopped on its errors.*)$", re.MULTILINE)
+
 
 class Test:
     def __init__(self, name, program, build, seed, plusargs):
@@ -43,7 +68,7 @@ class Test:
         self.build = build
         self.seed = seed
         self.plusargs = plusargs
-        self.known = None
+        self.known = None  # a Known, when listed as failing
 
     @property
     def random_init(self):
@@ -59,7 +84,8 @@ class Comparison:
 
     "compare NAME TEST BASELINE MEASURE MIN_PCT" passes when MEASURE of TEST
     is at least MIN_PCT percent below MEASURE of BASELINE, and both tests
-    passed under the same simulator.
+    passed under the same simulator. A short reduction fails the check
+    miss-reduction.
     """
 
     def __init__(self, name, test, baseline, measure, min_pct):
@@ -69,6 +95,17 @@ class Comparison:
         self.measure = measure
         self.min_pct = min_pct
         self.known = None
+
+
+class Known:
+    """A known line: the checks whose failures it excuses, and the reason."""
+
+    def __init__(self, checks, reason):
+        self.checks = checks
+        self.reason = reason
+
+    def __str__(self):
+        return f"{','.join(self.checks)}: {self.reason}"
 
 
 # JOB POOL
@@ -146,9 +183,14 @@ def read_entries(path):
             continue
         words = line.split()
         if words[0] == "known":
-            if len(words) < 3:
-                sys.exit(f"{path}:{number}: known needs a test name and a reason")
-            known[words[1]] = " ".join(words[2:])
+            if len(words) < 4:
+                sys.exit(f"{path}:{number}: expected: known name check[,check] reason")
+            checks = tuple(words[2].split(","))
+            unlisted = [c for c in checks if c not in CHECKS]
+            if unlisted:
+                sys.exit(f"{path}:{number}: {', '.join(unlisted)} is not a check name; "
+                         f"the names are {', '.join(CHECKS)}")
+            known[words[1]] = Known(checks, " ".join(words[3:]))
             continue
         if words[0] == "compare":
             if len(words) != 6:
@@ -174,32 +216,33 @@ def read_entries(path):
 
 
 def compare(comparison, simulator, outcomes, out, log_of=None):
-    """Returns (passed, reason) of one comparison under one simulator.
-    LOG_OF gives a test's log when it is not OUT/SIMULATOR/NAME/run.log."""
+    """Returns the failures, as (check, text), of one comparison under one
+    simulator. A test of the pair that failed, did not run or gave no figure
+    fails the check run. LOG_OF gives a test's log when it is not
+    OUT/SIMULATOR/NAME/run.log."""
     values = {}
-    failed = []
+    failures = []
     for name in (comparison.test, comparison.baseline):
         outcome = outcomes.get((name, simulator))
         if outcome is None:
-            return False, f"{name} did not run"
+            return [("run", f"{name} did not run")]
         if not outcome:
-            failed.append(name)
+            failures.append(("run", f"{name} failed"))
         log = log_of(name) if log_of else out / simulator / name / "run.log"
         found = dict(MEASURE.findall(log.read_text(errors="replace"))) if log.exists() else {}
         if comparison.measure not in found:
-            return False, f"{name} reports no {comparison.measure}"
+            return failures + [("run", f"{name} reports no {comparison.measure}")]
         values[name] = float(found[comparison.measure])
     baseline = values[comparison.baseline]
     if baseline <= 0:
-        return False, f"{comparison.measure} of {comparison.baseline} is {baseline:g}"
+        return failures + [("run", f"{comparison.measure} of {comparison.baseline} is {baseline:g}")]
     reduction = 100.0 * (1.0 - values[comparison.test] / baseline)
     print(f"measure: {comparison.name} {simulator} {comparison.measure} "
           f"{values[comparison.test]:g} against {baseline:g}, {reduction:.1f}% lower", flush=True)
-    if failed:
-        return False, f"{' and '.join(failed)} failed"
     if reduction < comparison.min_pct:
-        return False, f"{reduction:.1f}% lower, {comparison.min_pct:g}% required"
-    return True, ""
+        failures.append(("miss-reduction",
+                         f"{reduction:.1f}% lower, {comparison.min_pct:g}% required"))
+    return failures
 
 
 # SOURCES
@@ -416,19 +459,92 @@ def write_ram_list(out, target=RAM_LIST):
 
 
 # RUN AND JUDGE
-def judge(log_text, returncode):
-    match = FAIL_PATTERNS.search(log_text)
+def check_of(message, source, scope):
+    """The check of one failure message. An assertion in the RTL or in the
+    proofs' bound properties carries no prefix and is named by its label."""
+    match = PREFIX.match(message)
     if match:
-        line = log_text[match.start():].splitlines()[0]
-        return False, line[:200]
-    if returncode != 0:
-        return False, f"exit code {returncode}"
-    if "TEST PASSED" not in log_text:
-        return False, "no TEST PASSED line"
+        return PREFIX_CHECK[match.group(1)], message
+    if source and "dv/tb/" not in source:
+        label = scope.split(".")[-1] if scope else "unnamed"
+        return "assertion", f"{label}: {message}"
+    return None, message
+
+
+def failures_of(log_text, returncode):
+    """Every failing line of a log as (check, line), in log order. A failing
+    line that names no check counts as the check unparsed, which no known
+    line can excuse."""
+    lines = log_text.splitlines()
+    found = []
+    for number, line in enumerate(lines):
+        if not FAIL_PATTERNS.search(line) or line.startswith("TEST FAILED"):
+            continue
+        check = None
+        text = line.strip()
+        match = VERILATOR_ERROR.match(line)
+        if match:
+            check, text = check_of(match.group(4), match.group(1), match.group(3))
+        else:
+            match = SIM_ERROR.match(line)
+            if match:
+                scope = None
+                if number + 1 < len(lines):
+                    scope_match = SIM_SCOPE.match(lines[number + 1])
+                    scope = scope_match.group(1) if scope_match else None
+                check, text = check_of(match.group(3), match.group(1), scope)
+        found.append((check or "unparsed", text[:200]))
+    ended = re.search(r"^TEST (PASSED|FAILED)", log_text, re.MULTILINE)
+    if not ended:
+        found.append(("run", "no TEST PASSED line"))
+    elif ended.group(1) == "FAILED" and not found:
+        found.append(("unparsed", "TEST FAILED with no failure message"))
+    elif not found and returncode != 0:
+        found.append(("run", f"exit code {returncode}"))
+    return found
+
+
+def describe(failure):
+    """One failure as text that starts with its check."""
+    check, text = failure
+    return text if text.startswith(f"{check}:") else f"{check}: {text}"
+
+
+def judge(log_text, returncode):
+    failures = failures_of(log_text, returncode)
+    if failures:
+        return False, describe(failures[0])
     return True, ""
 
 
+def settle(failures, known):
+    """Returns (verdict, reason) with verdict pass, known or fail. A run is
+    known only when every failure belongs to a check its known line names;
+    otherwise the first failure of another check is the reason."""
+    if not failures:
+        return "pass", ""
+    excused = known.checks if known else ()
+    for failure in failures:
+        if failure[0] not in excused:
+            return "fail", describe(failure)
+    checks = []
+    for check, _ in failures:
+        if check not in checks:
+            checks.append(check)
+    return "known", f"{', '.join(checks)} failed, first {describe(failures[0])}"
+
+
+def stop_note(log):
+    """The bench's note that a run stopped on its errors, or ''."""
+    if not log or not Path(log).exists():
+        return ""
+    match = STOP_NOTE.search(Path(log).read_text(errors="replace"))
+    return match.group(1) if match else ""
+
+
 def run_one(command, workdir, log, timeout):
+    """Runs one test and returns its failures, as (check, text), and its
+    time in seconds."""
     with job_slot():
         start = time.time()
         try:
@@ -439,14 +555,13 @@ def run_one(command, workdir, log, timeout):
                                         stderr=subprocess.STDOUT, timeout=timeout)
             code = result.returncode
         except subprocess.TimeoutExpired:
-            return False, f"timed out after {timeout} s", time.time() - start
+            return [("run", f"timed out after {timeout} s")], time.time() - start
         except OSError as error:
-            return False, str(error), time.time() - start
+            return [("run", str(error))], time.time() - start
         seconds = time.time() - start
     text = Path(log).read_text(errors="replace")
     text = text.split("\n", 1)[1] if "\n" in text else ""
-    passed, reason = judge(text, code)
-    return passed, reason, seconds
+    return failures_of(text, code), seconds
 
 
 def cost(test):
@@ -550,62 +665,69 @@ def main():
         log = workdir / "run.log"
         problem = missing_inputs(test)
         if problem:
-            return job, False, problem, 0.0, log
+            return job, [("run", problem)], 0.0, log
         artifact, problem = prepared[(simulator, test.build)]
         if problem:
-            return job, False, problem, 0.0, log
+            return job, [("run", problem)], 0.0, log
         if simulator == "sim":
             command, problem = simulator_command(artifact, test)
             if problem:
-                return job, False, problem, 0.0, log
+                return job, [("run", problem)], 0.0, log
         else:
             command = verilator_command(artifact, test)
-        passed, reason, seconds = run_one(command, ROOT, log, args.timeout)
-        return job, passed, reason, seconds, log
+        failures, seconds = run_one(command, ROOT, log, args.timeout)
+        return job, failures, seconds, log
 
     counts = {"passed": 0, "failed": 0, "blocking": 0}
     measures = []
     outcomes = {}
     results = open(args.results, "a") if args.results else None
 
-    def record(label, result_name, passed, reason, known, where):
-        if passed:
+    def record(label, result_name, failures, known, where, note=""):
+        verdict, reason = settle(failures, known)
+        suffix = f" ({where})" if where else ""
+        if verdict == "pass":
             counts["passed"] += 1
-            print(f"PASS {label}", flush=True)
+            if known:
+                print(f"PASS {label} (listed known for {','.join(known.checks)}, which did "
+                      f"not fail: the known line can go)", flush=True)
+            else:
+                print(f"PASS {label}", flush=True)
             result_line = f"pass {result_name}"
+        elif verdict == "known":
+            counts["failed"] += 1
+            extra = f"; {note}" if note else ""
+            print(f"FAIL {label}: {reason}{extra} (known: {known})", flush=True)
+            result_line = f"known {result_name}: {known}"
         else:
             counts["failed"] += 1
-            if known:
-                print(f"FAIL {label}: {reason} (known: {known})", flush=True)
-                result_line = f"known {result_name}: {known}"
-            else:
-                counts["blocking"] += 1
-                suffix = f" ({where})" if where else ""
-                print(f"FAIL {label}: {reason}{suffix}", flush=True)
-                result_line = f"fail {result_name}"
+            counts["blocking"] += 1
+            listed = f", listed known for {','.join(known.checks)} only" if known else ""
+            print(f"FAIL {label}: {reason}{suffix}{listed}", flush=True)
+            result_line = f"fail {result_name}"
         if results:
             results.write(result_line + "\n")
             results.flush()
 
     with concurrent.futures.ThreadPoolExecutor(
             max_workers=pool_workers(args.jobs, len(jobs))) as pool:
-        for job, passed, reason, seconds, log in pool.map(execute, jobs):
+        for job, failures, seconds, log in pool.map(execute, jobs):
             test, simulator = job
-            outcomes[(test.name, simulator)] = passed
+            outcomes[(test.name, simulator)] = not failures
             label = f"{test.name} [{simulator}]"
-            if passed:
+            if not failures:
                 label += f" {seconds:.0f} s"
-            record(label, f"top-{test.name}-{simulator}", passed, reason, test.known,
-                   log.relative_to(out))
+            record(label, f"top-{test.name}-{simulator}", failures, test.known,
+                   log.relative_to(out), stop_note(log))
             if log.exists():
                 for name, value in MEASURE.findall(log.read_text(errors="replace")):
                     measures.append(f"{test.name} {simulator} {name} {value}")
 
     for comparison in comparisons:
         for simulator in simulators:
-            passed, reason = compare(comparison, simulator, outcomes, out)
+            failures = compare(comparison, simulator, outcomes, out)
             record(f"{comparison.name} [{simulator}]", f"top-{comparison.name}-{simulator}",
-                   passed, reason, comparison.known, None)
+                   failures, comparison.known, None)
 
     (out / "measures.txt").write_text("\n".join(measures) + "\n")
     print(f"{counts['passed']} passed, {counts['failed']} failed")

@@ -43,6 +43,7 @@ class wh_tb_backend;
   longint unsigned cycle;
   longint unsigned last_progress;
   int unsigned errors;
+  int unsigned reported[string];  // messages printed, per check
 
   // MEASUREMENTS
   longint unsigned committed_uops;
@@ -173,8 +174,16 @@ class wh_tb_backend;
   endfunction
 
   function void fail(string text);
+    fail_as("backend", text);
+  endfunction
+
+  // The message cap is kept per check, so that a flood of one check cannot
+  // hide the first failure of another.
+  function void fail_as(string check, string text);
     errors++;
-    if (errors <= 20) $error("backend: cycle %0d: %s", cycle, text);
+    if (!reported.exists(check)) reported[check] = 0;
+    reported[check]++;
+    if (reported[check] <= 20) $error("%s: cycle %0d: %s", check, cycle, text);
   endfunction
 
   function bit [63:0] boot_pc();
@@ -584,7 +593,7 @@ class wh_tb_backend;
   endfunction
 
   function void fail_report(string text);
-    $error("backend: %s", text);
+    $error("prediction: %s", text);
     errors++;
   endfunction
 
@@ -731,7 +740,8 @@ class wh_tb_backend;
         latency_sum += latency;
         if (latency > latency_max) latency_max = latency;
         if (options.redirect_limit != 0 && latency > options.redirect_limit) begin
-          fail($sformatf("redirect to %h took %0d cycles on a cache hit", latency_target, latency));
+          fail_as("redirect-latency", $sformatf(
+                  "redirect to %h took %0d cycles on a cache hit", latency_target, latency));
         end
       end else begin
         latency_miss_samples++;
@@ -758,13 +768,13 @@ class wh_tb_backend;
         random.percent(options.deliver_ready_pct);
 
     if (!done && cycle - last_progress > options.watchdog_cycles) begin
-      fail($sformatf(
-           "no commit for %0d cycles; expecting pc %h",
-           options.watchdog_cycles,
-           pc_at(
-               commit_position
-           )
-           ));
+      fail_as("progress", $sformatf(
+              "no commit for %0d cycles; expecting pc %h",
+              options.watchdog_cycles,
+              pc_at(
+                  commit_position
+              )
+              ));
       done = 1;
     end
   endfunction
@@ -804,12 +814,12 @@ class wh_tb_backend;
       rate = real'(rate_uops) / real'(rate_stop_cycle - rate_start_cycle);
       $display("measure: uops_per_cycle %0.3f", rate);
       if (options.min_rate_milli != 0 && rate * 1000.0 < real'(options.min_rate_milli)) begin
-        $error("backend: %0.3f micro-ops per cycle, below the %0.3f required", rate,
+        $error("delivery-rate: %0.3f micro-ops per cycle, below the %0.3f required", rate,
                real'(options.min_rate_milli) / 1000.0);
         errors++;
       end
     end else if (options.min_rate_milli != 0) begin
-      $error("backend: the delivery rate was not measured");
+      $error("delivery-rate: the delivery rate was not measured");
       errors++;
     end
     if (returns != 0) begin

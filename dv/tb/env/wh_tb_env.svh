@@ -29,8 +29,12 @@ class wh_tb_env;
   endfunction
 
   function void fail(string text);
+    fail_as("setup", text);
+  endfunction
+
+  function void fail_as(string check, string text);
     setup_errors++;
-    $error("setup: %s", text);
+    $error("%s: %s", check, text);
   endfunction
 
   function bit build(wh_cfg_t cfg);

@@ -861,7 +861,7 @@ module wh_tb_port_checker
       if (window_walk) seen = {seen, ", a walk was requested"};
       if (uop.exc_valid) seen = {seen, ", the first micro-op carries an exception"};
       port_error($sformatf(
-                 "port: redirect %s at cycle %0d (time %0t) to %h took %0d cycles, %s",
+                 "redirect-latency: redirect %s at cycle %0d (time %0t) to %h took %0d cycles, %s",
                  latency_cause.name(),
                  latency_start,
                  $time,
@@ -924,10 +924,11 @@ module wh_tb_port_checker
     $display("measure: fence_i_with_fills_in_flight %0d", fence_fills_in_flight);
     // A test that asks for a class with no sample did not run its check.
     if (require_uc && uc_samples == 0) begin
-      $display("ERROR: no redirect classified as a micro-op cache hit was measured");
+      $display(
+          "ERROR: redirect-latency: no redirect classified as a micro-op cache hit was measured");
     end
     if (require_ic && ic_samples == 0) begin
-      $display("ERROR: no redirect classified as an I-cache hit was measured");
+      $display("ERROR: redirect-latency: no redirect classified as an I-cache hit was measured");
     end
   end
 

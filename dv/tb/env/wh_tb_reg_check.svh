@@ -91,6 +91,7 @@ class wh_tb_reg_check;
   int unsigned min_cgp_used_pct;  // CGP_USED against CGP_ISSUED
   int unsigned min_uc_pct;  // UOPS_UC against both micro-op counters
   bit cgp_used_bound;  // CGP_USED at most CGP_ISSUED, with neither cleared
+  bit targets_checked;  // the closing reads ran and the targets were compared
 
   function new(wh_tb_options options, wh_tb_axi axi, wh_tb_regs regs);
     this.options = options;
@@ -113,6 +114,13 @@ class wh_tb_reg_check;
   function void fail(string text);
     errors++;
     if (errors <= 20) $error("registers: cycle %0d: %s", cycle, text);
+  endfunction
+
+  // Targets read from the counters are printed past the cap of the register
+  // checks, so that they are never hidden behind those.
+  function void fail_target(string check, string text);
+    errors++;
+    $error("%s: cycle %0d: %s", check, cycle, text);
   endfunction
 
   // RESET
@@ -570,19 +578,22 @@ class wh_tb_reg_check;
   function void check_window_targets();
     longint unsigned issued, used, from_ic, from_uc;
     bit have;
+    targets_checked = 1;
     if (window_start_pm != 0 && !window_open) fail("the measurement window never opened");
     if (min_cgp_used_pct != 0) begin
       have = closing_counter(CNT_CGP_ISSUED, issued) && closing_counter(CNT_CGP_USED, used);
       if (!have) begin
-        fail("CGP_ISSUED and CGP_USED were not read at the end");
+        fail_target("prefetch-use", "CGP_ISSUED and CGP_USED were not read at the end");
       end else if (issued == 0) begin
-        fail($sformatf("no call-graph prefetch was issued, so at least %0d%% used is not met",
-                       min_cgp_used_pct));
+        fail_target("prefetch-use", $sformatf(
+                    "no call-graph prefetch was issued, so at least %0d%% used is not met",
+                    min_cgp_used_pct));
       end else begin
         $display("measure: cgp_used_pct %0.2f", 100.0 * real'(used) / real'(issued));
         if (used * 100 < issued * 64'(min_cgp_used_pct)) begin
-          fail($sformatf("%0d of %0d call-graph prefetches used, below %0d%%", used, issued,
-                         min_cgp_used_pct));
+          fail_target("prefetch-use", $sformatf(
+                      "%0d of %0d call-graph prefetches used, below %0d%%", used, issued,
+                      min_cgp_used_pct));
         end
       end
     end
@@ -605,14 +616,15 @@ class wh_tb_reg_check;
     if (min_uc_pct != 0) begin
       have = closing_counter(CNT_UOPS_IC, from_ic) && closing_counter(CNT_UOPS_UC, from_uc);
       if (!have) begin
-        fail("UOPS_IC and UOPS_UC were not read at the end");
+        fail_target("uc-share", "UOPS_IC and UOPS_UC were not read at the end");
       end else if (from_ic + from_uc == 0) begin
-        fail("no micro-op was counted in the measurement window");
+        fail_target("uc-share", "no micro-op was counted in the measurement window");
       end else begin
         $display("measure: uc_share_pct %0.2f", 100.0 * real'(from_uc) / real'(from_ic + from_uc));
         if (from_uc * 100 < (from_ic + from_uc) * 64'(min_uc_pct)) begin
-          fail($sformatf("%0d of %0d micro-ops came from the micro-op cache, below %0d%%",
-                         from_uc, from_ic + from_uc, min_uc_pct));
+          fail_target("uc-share", $sformatf(
+                      "%0d of %0d micro-ops came from the micro-op cache, below %0d%%", from_uc,
+                      from_ic + from_uc, min_uc_pct));
         end
       end
     end
@@ -663,6 +675,15 @@ class wh_tb_reg_check;
       if (final_valid[n]) $display("measure: cnt_%s %0d", counter_name(n), final_value[n]);
     end
     $display("measure: backend_mispredict_redirects %0d", mispredict_total - reset_mispredicts);
+
+    // A run that stops on its errors skips the closing reads, so its targets
+    // fail as not measured rather than pass unseen.
+    if (!targets_checked && min_cgp_used_pct != 0) begin
+      fail_target("prefetch-use", "not measured, because the closing register reads did not run");
+    end
+    if (!targets_checked && min_uc_pct != 0) begin
+      fail_target("uc-share", "not measured, because the closing register reads did not run");
+    end
   endfunction
 
   static function string kind_name(int unsigned kind);

@@ -206,7 +206,7 @@ module wh_tb_top;
           || cycle >= env.options.max_cycles) begin
         finish_test();
       end else if (closing && cycle >= close_deadline) begin
-        env.fail("the closing register reads did not finish");
+        env.fail_as("progress", "the closing register reads did not finish");
         finish_test();
       end
     end
@@ -292,9 +292,9 @@ module wh_tb_top;
     privileged = env.options.priv != PRIV_U
                  || m_axi_ar.addr[PA_W-1:PAGE_OFF_W] == env.options.trap_stub_pc[PA_W-1:PAGE_OFF_W];
     if (m_axi_ar.prot[0] != privileged) begin
-      env.fail($sformatf(
-               "ARPROT %b for %h, expected privileged=%0d", m_axi_ar.prot, m_axi_ar.addr, privileged
-               ));
+      env.fail_as(
+          "port", $sformatf(
+          "ARPROT %b for %h, expected privileged=%0d", m_axi_ar.prot, m_axi_ar.addr, privileged));
     end
   endfunction
 
@@ -312,13 +312,17 @@ module wh_tb_top;
     env.check.finish(env.apb.check);
     errors = env.errors();
     if (!env.backend.done && errors == 0) begin
-      env.fail($sformatf(
-               "stopped after %0d cycles at stream position %0d of %0d",
-               cycle,
-               env.backend.commit_position,
-               env.backend.stream.size()
-               ));
+      env.fail_as("progress", $sformatf(
+                  "stopped after %0d cycles at stream position %0d of %0d",
+                  cycle,
+                  env.backend.commit_position,
+                  env.backend.stream.size()
+                  ));
       errors = env.errors();
+    end else if (!env.backend.done) begin
+      $display(
+          "note: the run stopped on its errors in cycle %0d, at stream position %0d of %0d",
+          cycle, env.backend.commit_position, env.backend.stream.size());
     end
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);
