@@ -20,6 +20,9 @@ module tb_recovery_gate;
   wh_pd_redirect_t pd_redirect;
   logic bpu_ovr_valid;
   wh_ftq_ptr_t bpu_ovr_ptr;
+  logic uc_refetch_valid;
+  wh_ftq_ptr_t uc_refetch_ptr;
+  logic [BLOCK_OFF_W:0] uc_refetch_off;
   logic uq_wr_fire;
   wh_ftq_ptr_t uq_wr_last_ptr;
   logic [BLOCK_OFF_W:0] uq_wr_last_end;
@@ -31,6 +34,7 @@ module tb_recovery_gate;
   logic ic_demand_wait;
   logic itlb_walk_busy;
   logic ras_full_stall;
+  logic uc_busy;
   logic wd_en;
   logic [15:0] wd_limit;
   wh_flush_t flush;
@@ -52,6 +56,9 @@ module tb_recovery_gate;
       .pd_redirect(pd_redirect),
       .bpu_ovr_valid(bpu_ovr_valid),
       .bpu_ovr_ptr(bpu_ovr_ptr),
+      .uc_refetch_valid(uc_refetch_valid),
+      .uc_refetch_ptr(uc_refetch_ptr),
+      .uc_refetch_off(uc_refetch_off),
       .uq_wr_fire(uq_wr_fire),
       .uq_wr_last_ptr(uq_wr_last_ptr),
       .uq_wr_last_end(uq_wr_last_end),
@@ -63,6 +70,7 @@ module tb_recovery_gate;
       .ic_demand_wait(ic_demand_wait),
       .itlb_walk_busy(itlb_walk_busy),
       .ras_full_stall(ras_full_stall),
+      .uc_busy(uc_busy),
       .wd_en(wd_en),
       .wd_limit(wd_limit),
       .flush(flush),
@@ -86,6 +94,9 @@ module tb_recovery_gate;
     pd_redirect = '0;
     bpu_ovr_valid = 1'b0;
     bpu_ovr_ptr = '0;
+    uc_refetch_valid = 1'b0;
+    uc_refetch_ptr = '0;
+    uc_refetch_off = '0;
     uq_wr_fire = 1'b0;
     uq_wr_last_ptr = '0;
     uq_wr_last_end = '0;
@@ -97,6 +108,7 @@ module tb_recovery_gate;
     ic_demand_wait = 1'b0;
     itlb_walk_busy = 1'b0;
     ras_full_stall = 1'b0;
+    uc_busy = 1'b0;
     wd_en = 1'b1;
     wd_limit = 16'd1024;
   end
