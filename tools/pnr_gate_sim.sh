@@ -55,6 +55,21 @@ done
 sed 's/_ASAP7_75t_R\b/_ASAP7_75t_L/g' "$stdcell/empty.v" > "$models/empty_lvt.v"
 model_files+=("$models/empty_lvt.v")
 
+# RAM MACROS
+# A netlist with macros takes the project's own models of them from syn/ram.
+macro_files=()
+for macro in $(grep -oE '^\s*fake(ram|regfile)[0-9a-z_]+' "$netlist" | tr -d ' ' | sort -u); do
+  if [ ! -f "$root/syn/ram/$macro.sv" ]; then
+    echo "pnr_gate_sim: no model of the macro $macro in syn/ram" >&2
+    exit 5
+  fi
+  macro_files+=("$root/syn/ram/$macro.sv")
+done
+if [ ${#macro_files[@]} -gt 0 ]; then
+  macro_files=("$root/syn/ram/wh_sram_1rw_model.sv" "$root/syn/ram/wh_sram_1r1w_model.sv"
+    "${macro_files[@]}")
+fi
+
 # RUN
 rm -rf "$work"
 mkdir -p "$work"
@@ -66,6 +81,9 @@ cp "$netlist" "$work/$unit.v"
   echo "$root/rtl/wh_pkg.sv"
   for path in "${model_files[@]}"; do
     echo "-v $path"
+  done
+  for path in "${macro_files[@]}"; do
+    echo "$path"
   done
   echo "$work/$unit.v"
 } > "$work/files.f"
