@@ -381,11 +381,12 @@ that matches no prefix fails the run as unparsed, which no known line can
 name. A run listed as known whose checks all passed is reported as a pass,
 with a note that its known line can go.
 
-A failing run stops at its first failure unless the run sets
-``+error_limit``, so the rest of its program is not checked. Targets read at
-the end of a run (delivery rate, micro-op cache share, prefetches used) then
-fail as not measured, and the run prints a ``note:`` line with the cycle and
-stream position where it stopped.
+A run stops at its first failure unless it sets ``+error_limit``. The runner
+gives every run listed as known ``+error_limit=100000``, so that it goes on to
+the end of its program and its other checks see the whole run. When a run
+does stop early, the targets read at its end (delivery rate, micro-op cache
+share, prefetches used) fail as not measured, and the run prints a ``note:``
+line with the cycle and stream position where it stopped.
 
 Unit tests
 ----------

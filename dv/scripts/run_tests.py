@@ -58,6 +58,9 @@ SIM_ERROR = re.compile(r"^ERROR: (?:(\S+?):(\d+): )?(.*)$")
 SIM_SCOPE = re.compile(r"^\s+Time: .*Scope: (\S+)")
 VERILATOR_ERROR = re.compile(
     r"^(?:\[\d+\] )?%Error: (?:(\S+?):(\d+): )?(?:Assertion failed in (\S+?): )?(.*)$")
+# A run listed as known goes on past its failures to the end of its program,
+# so that every other check still sees the whole run.
+KNOWN_ERROR_LIMIT = 100000
 STOP_NOTE = re.compile(r"^note: (the run stopped on its errors.*)$", re.MULTILINE)
 
 
@@ -76,6 +79,8 @@ class Test:
 
     def sim_plusargs(self):
         args = [a for a in self.plusargs if a != "random_init"]
+        if self.known:
+            args.append(f"+error_limit={KNOWN_ERROR_LIMIT}")
         return [f"+case={CASES_DIR / self.program}", f"+seed={self.seed}"] + args
 
 
