@@ -157,14 +157,14 @@ router DRC violation, the routed netlist proved equal to the RTL, slack after
 routing at the slow (WC) and fast (BC) corners. Unit ports are timed against a
 virtual clock with 200 ps of source latency, and the last column gives the
 earliest and latest clock arrival of the unit's own routed tree at the slow
-corner. The rows of wh_aligner, wh_decoder, wh_itlb, wh_uop_queue, wh_regs
-and wh_recovery are of the final RTL. The rows of wh_ftq, wh_bpu and wh_icache
-are of earlier RTL, and wh_ras, wh_cgp and wh_uop_cache have not been laid
-out (see Known issues).
+corner. The rows of wh_aligner, wh_decoder, wh_itlb, wh_uop_queue, wh_regs,
+wh_recovery and wh_ftq are of the final RTL, in both builds. The rows of
+wh_bpu and wh_icache are of earlier RTL, and wh_ras, wh_cgp and wh_uop_cache
+have not been laid out (see Known issues).
 
 | Unit | Routed cells | Setup, WC | Hold, BC | Result | Clock tree, WC |
 |---|---|---|---|---|---|
-| wh_ftq | 68,820 | +103.2 ps | +14.6 ps | pass | 193 to 352 ps |
+| wh_ftq | 64,981 | +146.5 ps | +18.8 ps | pass; also leaves reset from X with known controls | 202 to 309 ps |
 | wh_bpu | 57,674 | +123.9 ps | +2.3 ps | pass | 158 to 240 ps |
 | wh_recovery | 1,897 | +46.5 ps | +7.9 ps | pass; also leaves reset from X with known controls (`make pnr-gate`, earlier RTL) | 183 to 194 ps |
 | wh_regs | 7,821 | +298.4 ps | +3.8 ps | pass | 181 to 195 ps |
@@ -172,26 +172,29 @@ out (see Known issues).
 | wh_decoder | 30,712 | +208.4 ps | +0.9 ps | pass; also leaves reset from X with known controls | 174 to 193 ps |
 | wh_icache | 221,979 | -213.1 ps | +11.4 ps | setup missed on input-to-output paths; routed with no violation and proved equal | 325 to 365 ps |
 | wh_bpu, small build | 56,720 | +94.9 ps | +10.7 ps | pass | 209 to 250 ps |
-| wh_ftq, small build | 51,055 | +208.0 ps | +10.9 ps | pass | 175 to 273 ps |
+| wh_ftq, small build | 52,412 | +223.6 ps | +8.5 ps | pass; also leaves reset from X with known controls | 142 to 249 ps |
 | wh_aligner | 36,972 | +213.6 ps | +1.7 ps | pass; also leaves reset from X with known controls | 178 to 195 ps |
 | wh_uop_queue | 81,678 | +103.9 ps | +14.9 ps | pass; also leaves reset from X with known controls | 216 to 241 ps |
 | wh_aligner, small build | 22,916 | +310.1 ps | +2.9 ps | pass; also leaves reset from X with known controls | 173 to 192 ps |
 | wh_uop_queue, small build | 32,407 | +126.0 ps | +15.3 ps | pass; also leaves reset from X with known controls | 169 to 191 ps |
 | wh_decoder, small build | 14,065 | +217.6 ps | +6.1 ps | pass; also leaves reset from X with known controls | 179 to 198 ps |
 | wh_itlb, small build | 22,833 | +513.5 ps | +6.7 ps | pass; also leaves reset from X with known controls | 184 to 202 ps |
+| wh_regs, small build | 7,907 | +308.6 ps | +6.3 ps | pass; also leaves reset from X with known controls | 177 to 196 ps |
+| wh_recovery, small build | 1,901 | +41.3 ps | +8.2 ps | pass; also leaves reset from X with known controls | 182 to 194 ps |
 
 Hold is repaired 5 ps past zero (`HOLD_SLACK_MARGIN` in `syn/config.mk`).
 Without that margin the large aligner ended 0.6 ps short at BC, on the path
 from the register `u_compact.inst[1219]` to the output `inst[1219]`, so the
 extracted wires of the final route took back a little of what repair had
-met. The rows of wh_itlb, wh_decoder, wh_aligner and wh_uop_queue were laid
-out with the margin, and the others without it.
+met. The rows of wh_itlb, wh_decoder, wh_aligner, wh_uop_queue and wh_ftq and
+the small wh_regs and wh_recovery were laid out with the margin, and the
+others without it.
 
 `make pnr-gate UNIT=wh_NAME` runs the routed netlist of a unit from unknown
 register values in the simulator, with the bench `syn/gate/tb_NAME_gate.sv`,
 and checks that every control output is known from the reset edge on and
-every payload whose valid is high. The decoder, ITLB and micro-op queue
-benches then drive known traffic. With `GATE_NETLIST=synth` it takes the
+every payload whose valid is high. The decoder, ITLB, micro-op queue,
+register block and FTQ benches then drive known traffic. With `GATE_NETLIST=synth` it takes the
 netlist of `synth-unit` instead. Results:
 
 | Netlist | Result | Make target |
@@ -200,12 +203,15 @@ netlist of `synth-unit` instead. Results:
 | wh_uop_queue, routed, both builds | pass | `make pnr-gate UNIT=wh_uop_queue GATE_VERILATOR=no` |
 | wh_decoder and wh_itlb, routed, both builds | pass | `make pnr-gate UNIT=... GATE_VERILATOR=no` |
 | wh_decoder and wh_itlb, synthesized, both builds | pass | `make pnr-gate UNIT=... GATE_NETLIST=synth GATE_VERILATOR=no` |
-| wh_recovery, routed, large | pass | `make pnr-gate` |
+| wh_recovery, routed, large | pass, on earlier RTL | `make pnr-gate` |
+| wh_recovery and wh_regs, routed, small | pass | `make pnr-gate UNIT=... SYNTH_BUILD=small` |
+| wh_ftq, routed, both builds | pass | `make pnr-gate UNIT=wh_ftq GATE_VERILATOR=no` |
 
 The Verilator build of the same benches takes over an hour on a netlist of
 80,000 cells on a shared machine, so it was left out of these runs. It was
-run once on the large aligner, on its routed netlist without the hold margin
-and on its synthesized netlist, and passed on both.
+run on the small wh_regs and wh_recovery, where it passed, and once on the
+large aligner, on its routed netlist without the hold margin and on its
+synthesized netlist, and passed on both.
 
 ## Known issues
 
