@@ -56,6 +56,8 @@ PREFIX = re.compile(r"^(%s):" % "|".join(
     re.escape(p) for p in sorted(PREFIX_CHECK, key=len, reverse=True)))
 SIM_ERROR = re.compile(r"^ERROR: (?:(\S+?):(\d+): )?(.*)$")
 SIM_SCOPE = re.compile(r"^\s+Time: .*Scope: (\S+)")
+# Verilator names a source file without its folder.
+BENCH_SOURCE = re.compile(r"(^|/)(dv/tb/|wh_tb_|wh_ref_)")
 VERILATOR_ERROR = re.compile(
     r"^(?:\[\d+\] )?%Error: (?:(\S+?):(\d+): )?(?:Assertion failed in (\S+?): )?(.*)$")
 # A run listed as known goes on past its failures to the end of its program,
@@ -470,7 +472,7 @@ def check_of(message, source, scope):
     match = PREFIX.match(message)
     if match:
         return PREFIX_CHECK[match.group(1)], message
-    if source and "dv/tb/" not in source:
+    if source and not BENCH_SOURCE.search(source):
         label = scope.split(".")[-1] if scope else "unnamed"
         return "assertion", f"{label}: {message}"
     return None, message
