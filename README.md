@@ -158,9 +158,9 @@ routing at the slow (WC) and fast (BC) corners. Unit ports are timed against a
 virtual clock with 200 ps of source latency, and the last column gives the
 earliest and latest clock arrival of the unit's own routed tree at the slow
 corner. The rows of wh_aligner, wh_decoder, wh_itlb, wh_uop_queue, wh_regs,
-wh_recovery and wh_ftq are of the final RTL, in both builds. The rows of
-wh_bpu and wh_icache are of earlier RTL, and wh_ras, wh_cgp and wh_uop_cache
-have not been laid out (see Known issues).
+wh_recovery, wh_ftq and wh_icache are of the final RTL, in both builds. The
+rows of wh_bpu are of earlier RTL, and wh_ras, wh_cgp and wh_uop_cache have
+not been laid out (see Known issues).
 
 | Unit | Routed cells | Setup, WC | Hold, BC | Result | Clock tree, WC |
 |---|---|---|---|---|---|
@@ -170,7 +170,7 @@ have not been laid out (see Known issues).
 | wh_regs | 7,821 | +298.4 ps | +3.8 ps | pass | 181 to 195 ps |
 | wh_itlb | 34,141 | +338.0 ps | +5.4 ps | pass; also leaves reset from X with known controls | 176 to 200 ps |
 | wh_decoder | 30,712 | +208.4 ps | +0.9 ps | pass; also leaves reset from X with known controls | 174 to 193 ps |
-| wh_icache | 221,979 | -213.1 ps | +11.4 ps | setup missed on input-to-output paths; routed with no violation and proved equal | 325 to 365 ps |
+| wh_icache | 246,729 | +26.4 ps | +14.3 ps | pass | 242 to 540 ps |
 | wh_bpu, small build | 56,720 | +94.9 ps | +10.7 ps | pass | 209 to 250 ps |
 | wh_ftq, small build | 52,412 | +223.6 ps | +8.5 ps | pass; also leaves reset from X with known controls | 142 to 249 ps |
 | wh_aligner | 36,972 | +213.6 ps | +1.7 ps | pass; also leaves reset from X with known controls | 178 to 195 ps |
@@ -181,14 +181,22 @@ have not been laid out (see Known issues).
 | wh_itlb, small build | 22,833 | +513.5 ps | +6.7 ps | pass; also leaves reset from X with known controls | 184 to 202 ps |
 | wh_regs, small build | 7,907 | +308.6 ps | +6.3 ps | pass; also leaves reset from X with known controls | 177 to 196 ps |
 | wh_recovery, small build | 1,901 | +41.3 ps | +8.2 ps | pass; also leaves reset from X with known controls | 182 to 194 ps |
+| wh_icache, small build | 122,915 | +30.3 ps | +14.0 ps | routed with no violation, timing met; equivalence check running at the time of writing | 328 to 385 ps |
 
 Hold is repaired 5 ps past zero (`HOLD_SLACK_MARGIN` in `syn/config.mk`).
 Without that margin the large aligner ended 0.6 ps short at BC, on the path
 from the register `u_compact.inst[1219]` to the output `inst[1219]`, so the
 extracted wires of the final route took back a little of what repair had
-met. The rows of wh_itlb, wh_decoder, wh_aligner, wh_uop_queue and wh_ftq and
-the small wh_regs and wh_recovery were laid out with the margin, and the
-others without it.
+met. The rows of wh_itlb, wh_decoder, wh_aligner, wh_uop_queue, wh_ftq and
+wh_icache and the small wh_regs and wh_recovery were laid out with the
+margin, and the others without it.
+
+The I-cache's input-to-output paths from `parity_en`, which missed setup by
+213.1 ps in the last layout, now start at a register, and the large I-cache
+meets setup by 26.4 ps. Its routed clock tree spreads from 242 to 540 ps at
+the slow corner, against 325 to 365 ps before. The small I-cache ran with its
+untried floorplan (a fixed 300 by 420 um die, two back-to-back pairs of
+register file columns) on its first attempt.
 
 `make pnr-gate UNIT=wh_NAME` runs the routed netlist of a unit from unknown
 register values in the simulator, with the bench `syn/gate/tb_NAME_gate.sv`,
