@@ -181,7 +181,7 @@ not been laid out (see Known issues).
 | wh_itlb, small build | 22,833 | +513.5 ps | +6.7 ps | pass; also leaves reset from X with known controls | 184 to 202 ps |
 | wh_regs, small build | 7,907 | +308.6 ps | +6.3 ps | pass; also leaves reset from X with known controls | 177 to 196 ps |
 | wh_recovery, small build | 1,901 | +41.3 ps | +8.2 ps | pass; also leaves reset from X with known controls | 182 to 194 ps |
-| wh_icache, small build | 122,915 | +30.3 ps | +14.0 ps | routed with no violation, timing met; equivalence check running at the time of writing | 328 to 385 ps |
+| wh_icache, small build | 122,915 | +30.3 ps | +14.0 ps | pass | 328 to 385 ps |
 
 Hold is repaired 5 ps past zero (`HOLD_SLACK_MARGIN` in `syn/config.mk`).
 Without that margin the large aligner ended 0.6 ps short at BC, on the path
