@@ -166,8 +166,8 @@ not been laid out (see Known issues).
 |---|---|---|---|---|---|
 | wh_ftq | 64,981 | +146.5 ps | +18.8 ps | pass; also leaves reset from X with known controls | 202 to 309 ps |
 | wh_bpu | 57,674 | +123.9 ps | +2.3 ps | pass | 158 to 240 ps |
-| wh_recovery | 1,897 | +46.5 ps | +7.9 ps | pass; also leaves reset from X with known controls (`make pnr-gate`, earlier RTL) | 183 to 194 ps |
-| wh_regs | 7,821 | +298.4 ps | +3.8 ps | pass | 181 to 195 ps |
+| wh_recovery | 1,897 | +46.5 ps | +7.9 ps | pass; also leaves reset from X with known controls | 183 to 194 ps |
+| wh_regs | 7,821 | +298.4 ps | +3.8 ps | pass; also leaves reset from X with known controls | 181 to 195 ps |
 | wh_itlb | 34,141 | +338.0 ps | +5.4 ps | pass; also leaves reset from X with known controls | 176 to 200 ps |
 | wh_decoder | 30,712 | +208.4 ps | +0.9 ps | pass; also leaves reset from X with known controls | 174 to 193 ps |
 | wh_icache | 246,729 | +26.4 ps | +14.3 ps | pass | 242 to 540 ps |
@@ -211,13 +211,12 @@ netlist of `synth-unit` instead. Results:
 | wh_uop_queue, routed, both builds | pass | `make pnr-gate UNIT=wh_uop_queue GATE_VERILATOR=no` |
 | wh_decoder and wh_itlb, routed, both builds | pass | `make pnr-gate UNIT=... GATE_VERILATOR=no` |
 | wh_decoder and wh_itlb, synthesized, both builds | pass | `make pnr-gate UNIT=... GATE_NETLIST=synth GATE_VERILATOR=no` |
-| wh_recovery, routed, large | pass, on earlier RTL | `make pnr-gate` |
-| wh_recovery and wh_regs, routed, small | pass | `make pnr-gate UNIT=... SYNTH_BUILD=small` |
+| wh_recovery and wh_regs, routed, both builds | pass | `make pnr-gate UNIT=...` |
 | wh_ftq, routed, both builds | pass | `make pnr-gate UNIT=wh_ftq GATE_VERILATOR=no` |
 
 The Verilator build of the same benches takes over an hour on a netlist of
 80,000 cells on a shared machine, so it was left out of these runs. It was
-run on the small wh_regs and wh_recovery, where it passed, and once on the
+run on wh_regs and wh_recovery in both builds, where it passed, and once on the
 large aligner, on its routed netlist without the hold margin and on its
 synthesized netlist, and passed on both.
 
