@@ -187,9 +187,10 @@ Hold is repaired 5 ps past zero (`HOLD_SLACK_MARGIN` in `syn/config.mk`).
 Without that margin the large aligner ended 0.6 ps short at BC, on the path
 from the register `u_compact.inst[1219]` to the output `inst[1219]`, so the
 extracted wires of the final route took back a little of what repair had
-met. The rows of wh_itlb, wh_decoder, wh_aligner, wh_uop_queue, wh_ftq and
-wh_icache and the small wh_regs and wh_recovery were laid out with the
-margin, and the others without it.
+met. The rows of wh_itlb, wh_decoder, wh_aligner, wh_uop_queue, wh_ftq,
+wh_icache, wh_regs and wh_recovery were laid out with the margin, and the
+others without it. The large wh_regs and wh_recovery, laid out again with it,
+gave the same figures as their rows.
 
 The I-cache's input-to-output paths from `parity_en`, which missed setup by
 213.1 ps in the last layout, now start at a register, and the large I-cache
