@@ -322,9 +322,11 @@ class wh_tb_apb;
     $display("measure: cgp_issued_before_off %0d", cgp_samples[1] - cgp_samples[0]);
     $display("measure: cgp_issued_settling %0d", cgp_samples[2] - cgp_samples[1]);
     $display("measure: cgp_issued_after_off %0d", issued - cgp_samples[2]);
+    // The disable must meet a walk in progress, or the run shows nothing.
     if (cgp_samples[1] <= cgp_samples[0]) begin
-      fail($sformatf("no call-graph fill in the %0d cycles before CGP_EN was cleared", CGP_OFF_LEAD
-           ));
+      errors++;
+      $error("case: cycle %0d: no call-graph fill in the %0d cycles before CGP_EN was cleared",
+             cycle, CGP_OFF_LEAD);
     end
     if (issued != cgp_samples[2]) begin
       fail($sformatf(
