@@ -6,6 +6,7 @@ module wh_uop_cache_build
     parameter wh_cfg_t CFG = WH_CFG_LARGE,
     parameter int unsigned IN_W = CFG.decode_w,
     parameter type uop_t = wh_uop_t,
+    parameter int unsigned DROP_HIST = 8,  // I-cache line drops remembered for blocks in flight
     localparam int unsigned SETS = CFG.uc_sets,
     localparam int unsigned SLOTS = CFG.uc_line_uops,
     localparam int unsigned SET_W = $clog2(SETS),
@@ -53,6 +54,15 @@ module wh_uop_cache_build
   localparam int unsigned INFO_N = 16;  // blocks between the I-cache lookup and the queue write
   localparam int unsigned INFO_W = $clog2(INFO_N);
   localparam int unsigned CNT_W = $clog2(SLOTS + 1);
+  localparam int unsigned IC_SET_W = $clog2(CFG.ic_sets);
+  localparam int unsigned DROP_CNT_W = $clog2(DROP_HIST + 2);
+
+  if (DROP_HIST < 3) begin : gen_drop_hist_check
+    $error("wh_uop_cache_build: DROP_HIST must hold at least three drops");
+  end
+
+  typedef logic [DROP_CNT_W-1:0] drop_cnt_t;
+  typedef logic [IC_SET_W-1:0] ic_set_t;
 
   typedef struct packed {
     logic valid;
@@ -61,6 +71,7 @@ module wh_uop_cache_build
     logic ok;
     logic hit;
     logic [BLOCK_OFF_W-1:0] len;
+    drop_cnt_t drops;  // I-cache line drops since the lookup, saturating
   } info_t;
 
   typedef struct packed {
@@ -75,6 +86,46 @@ module wh_uop_cache_build
   } line_buf_t;
 
   // ---------------------------------------------------------------------------
+  // I-CACHE LINE DROPS
+  // ---------------------------------------------------------------------------
+  // Micro-ops can sit in the aligner and decoder for any time behind a full
+  // queue, so a fixed window of drops cannot cover them. Each block record
+  // counts the drops since its lookup, and the last DROP_HIST drops are kept
+  // with their sets. A micro-op is not built when one of those drops hit its
+  // line or the next, or when its block saw more drops than are kept. The
+  // lookup comes a cycle before the I-cache reads the block, so every drop
+  // after the read is counted.
+  wh_ic_inval_t [1:0] inval_stage_q;
+  wh_ic_inval_t [1:0] inval_prep_q;
+  ic_set_t [DROP_HIST-1:0] drop_set_q;  // newest first
+  logic [1:0] drop_new;
+
+  assign drop_new = {inval_stage_q[1].valid, inval_stage_q[0].valid};
+
+  always_ff @(posedge clk) begin
+    unique case (drop_new)
+      2'b00: drop_set_q <= drop_set_q;
+      2'b01: drop_set_q <= {drop_set_q[DROP_HIST-2:0], inval_stage_q[0].set[IC_SET_W-1:0]};
+      2'b10: drop_set_q <= {drop_set_q[DROP_HIST-2:0], inval_stage_q[1].set[IC_SET_W-1:0]};
+      default:
+      drop_set_q <= {
+        drop_set_q[DROP_HIST-3:0],
+        inval_stage_q[1].set[IC_SET_W-1:0],
+        inval_stage_q[0].set[IC_SET_W-1:0]
+      };
+    endcase
+  end
+
+  function automatic drop_cnt_t drops_add(input drop_cnt_t count, input logic [1:0] added);
+    logic [DROP_CNT_W:0] sum;
+    sum = {1'b0, count} + (DROP_CNT_W + 1)'(added[0]) + (DROP_CNT_W + 1)'(added[1]);
+    if (sum > (DROP_CNT_W + 1)'(DROP_HIST + 1)) begin
+      sum = (DROP_CNT_W + 1)'(DROP_HIST + 1);
+    end
+    return drop_cnt_t'(sum);
+  endfunction
+
+  // ---------------------------------------------------------------------------
   // BLOCK TRANSLATIONS
   // ---------------------------------------------------------------------------
   info_t info_q[INFO_N];
@@ -86,26 +137,49 @@ module wh_uop_cache_build
         info_q[i] <= '0;
       end
       info_rr_q <= '0;
-    end else if (flush.valid) begin
-      // Older blocks keep their records, because their micro-ops may still
-      // be in the two stages below.
+    end else begin
       for (int i = 0; i < INFO_N; i++) begin
-        if (fence_i || !ftq_older(info_q[i].ptr, flush.ptr)) begin
-          info_q[i].valid <= 1'b0;
-        end
+        info_q[i].drops <= drops_add(info_q[i].drops, drop_new);
       end
-    end else if (info_valid) begin
-      logic found;
-      found = 1'b0;
-      for (int i = 0; i < INFO_N; i++) begin
-        if (info_q[i].valid && info_q[i].ptr == info_ptr) begin
-          found = 1'b1;
-          info_q[i] <= '{1'b1, info_ptr, info_ppn, info_ok, info_hit, info_len};
+
+      if (flush.valid) begin
+        // Older blocks keep their records, because their micro-ops may still
+        // be in the two stages below.
+        for (int i = 0; i < INFO_N; i++) begin
+          if (fence_i || !ftq_older(info_q[i].ptr, flush.ptr)) begin
+            info_q[i].valid <= 1'b0;
+          end
         end
-      end
-      if (!found) begin
-        info_q[info_rr_q] <= '{1'b1, info_ptr, info_ppn, info_ok, info_hit, info_len};
-        info_rr_q <= info_rr_q + INFO_W'(1);
+      end else if (info_valid) begin
+        logic found;
+        found = 1'b0;
+        for (int i = 0; i < INFO_N; i++) begin
+          if (info_q[i].valid && info_q[i].ptr == info_ptr) begin
+            found = 1'b1;
+            info_q[i] <= '{
+                1'b1,
+                info_ptr,
+                info_ppn,
+                info_ok,
+                info_hit,
+                info_len,
+                drops_add(info_q[i].drops, drop_new)
+            };
+          end
+        end
+        // A new record also counts the drop of the cycle before the lookup.
+        if (!found) begin
+          info_q[info_rr_q] <= '{
+              1'b1,
+              info_ptr,
+              info_ppn,
+              info_ok,
+              info_hit,
+              info_len,
+              drops_add('0, drop_new)
+          };
+          info_rr_q <= info_rr_q + INFO_W'(1);
+        end
       end
     end
   end
@@ -115,9 +189,10 @@ module wh_uop_cache_build
   // ---------------------------------------------------------------------------
   // The micro-ops reach this port late in the cycle, so they are registered
   // first and prepared in a second stage. A line installs two cycles later
-  // than it closes in the queue. I-cache line drops are kept for the two
-  // cycles and applied in the assembly, so that no line fetched before a drop
-  // installs after it.
+  // than it closes in the queue. Drops up to the cycle before the queue
+  // write are found through the block record in the preparation. Later ones
+  // are kept for the two stages and applied to the open line in the
+  // assembly, so that no line read before a drop installs after it.
   //
   // A flush, the backend's included, keeps the micro-ops of blocks older than
   // its first dropped block. They were taken by the queue and are the code at
@@ -142,6 +217,7 @@ module wh_uop_cache_build
     logic [PPN_W-1:0] ppn;
     logic found;  // the block's translation is known
     logic hit;  // the block's first lookup hit
+    logic stale;  // its I-cache line or the next was dropped since the lookup
     logic bad;
     logic last;  // last micro-op of its block
     logic jump;  // a transfer other than a conditional branch
@@ -162,8 +238,6 @@ module wh_uop_cache_build
     return found;
   endfunction
 
-  wh_ic_inval_t [1:0] inval_stage_q;
-  wh_ic_inval_t [1:0] inval_prep_q;
   logic [IN_W-1:0] stage_valid_q;
   staged_t stage_q[IN_W];
   logic [IN_W-1:0] prep_valid_q;
@@ -276,8 +350,20 @@ module wh_uop_cache_build
       logic [VA_W-1:0] cfi_pc;
       logic page_cross;
       staged_t st;
+      ic_set_t ic_line;
+      logic [DROP_HIST-1:0] drop_hit;
+      logic [DROP_HIST-1:0] drop_window;
       st = stage_q[j];
       info = info_of(info_q, st.ptr);
+
+      // Drops counted by the record, matched against the micro-op's line
+      ic_line = st.pc[LINE_OFF_W+:IC_SET_W];
+      for (int h = 0; h < DROP_HIST; h++) begin
+        drop_hit[h] = drop_set_q[h] == ic_line || drop_set_q[h] == ic_set_t'(ic_line + 1'b1);
+        drop_window[h] = DROP_CNT_W'(h) < info.drops;
+      end
+      prep_n[j].stale = info.drops > DROP_CNT_W'(DROP_HIST) || (drop_hit & drop_window) != '0;
+
       cfi_pc = uc_add(st.pc, VA_W'(cfi_pos(st.pack.fused, st.pack.rvc, st.pack.cfi)), 1'b0);
       page_cross = ({1'b0, st.pc[PAGE_OFF_W-1:0]} + (PAGE_OFF_W + 1)'(st.pack.len)) >
           (PAGE_OFF_W + 1)'(1 << PAGE_OFF_W);
@@ -290,7 +376,7 @@ module wh_uop_cache_build
       prep_n[j].ppn = info.ppn;
       prep_n[j].found = info.valid;
       prep_n[j].hit = info.hit;
-      prep_n[j].bad = !info.valid || !info.ok || st.exc || page_cross;
+      prep_n[j].bad = !info.valid || !info.ok || st.exc || page_cross || prep_n[j].stale;
       prep_n[j].last = {1'b0, st.off} + (BLOCK_OFF_W + 1)'(st.pack.len) >= {1'b0, info.len};
       prep_n[j].jump = st.pack.cfi != CFI_NONE && st.pack.cfi != CFI_BRANCH;
       prep_n[j].same_ptr = 1'b0;
@@ -395,10 +481,11 @@ module wh_uop_cache_build
         seen_ptr_n = pr.ptr;
         full = b.cnt == CNT_W'(SLOTS);
         can_start = !pr.bad && (new_blk || (cont && full));
-        // A line whose block lost its translation record is dropped rather
-        // than installed short, since a shorter copy would block the full one.
+        // A line whose block lost its translation record, or whose next
+        // micro-op is stale, is dropped rather than installed short, since a
+        // shorter copy would block the full one.
         if (b.open && (!cont || full || pr.bad)) begin
-          if (!b.skip && b.cnt != '0 && (pr.found || new_blk)) begin
+          if (!b.skip && b.cnt != '0 && (new_blk || (pr.found && !pr.stale))) begin
             if (!emit[0]) begin
               emit[0] = 1'b1;
               emit_buf[0] = b;
