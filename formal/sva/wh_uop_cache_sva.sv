@@ -159,6 +159,97 @@ module wh_uop_cache_build_sva #(
 
 endmodule
 
+// Concurrent check that no line is assembled or closed from micro-ops whose I-cache line was dropped after their block's lookup, bound into the line build.
+module wh_uop_cache_build_incl_sva
+  import wh_pkg::*;
+#(
+    parameter wh_cfg_t CFG = WH_CFG_LARGE,
+    localparam int unsigned IC_SET_W = $clog2(CFG.ic_sets),
+    localparam int unsigned PTRS = 2 ** $bits(wh_ftq_ptr_t)
+) (
+    input logic clk,
+    input logic rst_n,
+    input wh_flush_t flush,
+    input wh_ic_inval_t [1:0] ic_inval,
+    input logic info_valid,
+    input wh_ftq_ptr_t info_ptr,
+    input logic buf_open,
+    input wh_ftq_ptr_t buf_ptr,
+    input logic [VA_W-1:0] buf_base,
+    input logic [VA_W-1:0] buf_next,
+    input logic [1:0] emit,
+    input wh_ftq_ptr_t [1:0] emit_ptr,
+    input logic [1:0][VA_W-1:0] emit_base,
+    input logic [1:0][VA_W-1:0] emit_next
+);
+
+  // Cycle of each block's last lookup and of each I-cache set's last drop.
+  // The I-cache reads a block after its lookup, so a drop at or after the
+  // lookup may hit bytes the block read.
+  longint unsigned cycle;
+  longint unsigned lookup_cycle[PTRS];
+  longint unsigned drop_cycle[2**IC_SET_W];
+  bit lookup_seen[PTRS];
+  bit drop_seen[2**IC_SET_W];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cycle <= 0;
+      for (int p = 0; p < PTRS; p++) lookup_seen[p] <= 1'b0;
+      for (int s = 0; s < 2 ** IC_SET_W; s++) drop_seen[s] <= 1'b0;
+    end else begin
+      cycle <= cycle + 1;
+      if (info_valid && !flush.valid) begin
+        lookup_seen[info_ptr] <= 1'b1;
+        lookup_cycle[info_ptr] <= cycle;
+      end
+      for (int i = 0; i < 2; i++) begin
+        if (ic_inval[i].valid) begin
+          drop_seen[ic_inval[i].set[IC_SET_W-1:0]] <= 1'b1;
+          drop_cycle[ic_inval[i].set[IC_SET_W-1:0]] <= cycle;
+        end
+      end
+    end
+  end
+
+  function automatic bit dropped(input wh_ftq_ptr_t ptr, input logic [VA_W-1:0] base,
+                                 input logic [VA_W-1:0] next);
+    logic [VA_W-1:0] last;
+    logic [IC_SET_W-1:0] first_set;
+    logic [IC_SET_W-1:0] last_set;
+    last = next - VA_W'(1);
+    first_set = base[LINE_OFF_W+:IC_SET_W];
+    last_set = last[LINE_OFF_W+:IC_SET_W];
+    if (!lookup_seen[ptr]) return 1'b0;
+    return (drop_seen[first_set] && drop_cycle[first_set] >= lookup_cycle[ptr]) ||
+        (drop_seen[last_set] && drop_cycle[last_set] >= lookup_cycle[ptr]);
+  endfunction
+
+  // Taken from the tables before this cycle's update, so that a drop in the
+  // cycle of the check, which the design applies at the same edge, is left out
+  logic open_dropped;
+  logic [1:0] emit_dropped;
+
+  always_comb begin
+    open_dropped = dropped(buf_ptr, buf_base, buf_next);
+    for (int e = 0; e < 2; e++) begin
+      emit_dropped[e] = dropped(emit_ptr[e], emit_base[e], emit_next[e]);
+    end
+  end
+
+  // The lines in the install queue are covered by the drop window of
+  // wh_uop_cache_sva and the clear of wh_uop_cache_array_sva.
+  sva_open_line_not_dropped :
+  assert property (@(posedge clk) disable iff (!rst_n) buf_open |-> !open_dropped)
+  else $error("open line of block %0h at %0h to %0h, a line dropped since the lookup in cycle %0d",
+              buf_ptr, buf_base, buf_next, lookup_cycle[buf_ptr]);
+  sva_closed_line_not_dropped :
+  assert property (@(posedge clk) disable iff (!rst_n) emit[0] |-> !emit_dropped[0]);
+  sva_second_line_not_dropped :
+  assert property (@(posedge clk) disable iff (!rst_n) emit[1] |-> !emit_dropped[1]);
+
+endmodule
+
 bind wh_uop_cache wh_uop_cache_sva #(.CFG(CFG)) u_uop_cache_sva (.*);
 bind wh_uop_cache_array wh_uop_cache_array_sva #(
     .SETS(SETS),
@@ -167,3 +258,19 @@ bind wh_uop_cache_array wh_uop_cache_array_sva #(
     .*
 );
 bind wh_uop_cache_build wh_uop_cache_build_sva #(.IN_W(IN_W)) u_uop_cache_build_sva (.*);
+bind wh_uop_cache_build wh_uop_cache_build_incl_sva #(.CFG(CFG)) u_uop_cache_build_incl_sva (
+    .clk(clk),
+    .rst_n(rst_n),
+    .flush(flush),
+    .ic_inval(ic_inval),
+    .info_valid(info_valid),
+    .info_ptr(info_ptr),
+    .buf_open(buf_open_q),
+    .buf_ptr(buf_data_q.ptr),
+    .buf_base(buf_data_q.base),
+    .buf_next(buf_data_q.next_pc),
+    .emit(emit),
+    .emit_ptr({emit_buf[1].ptr, emit_buf[0].ptr}),
+    .emit_base({emit_buf[1].base, emit_buf[0].base}),
+    .emit_next({emit_buf[1].next_pc, emit_buf[0].next_pc})
+);
