@@ -752,10 +752,41 @@ Inclusion and fences
 
 When an I-cache line loses its valid bit, ``uc_inval`` clears every line in
 the micro-op cache sets of that line and of the line before it, which may hold
-an instruction that ends in this one. A line being built in those sets is
-dropped. FENCE.I clears every valid bit, also against an install in the same
-cycle, and drops the line being built, so nothing delivered after a FENCE.I
-comes from code cached before it.
+an instruction that ends in this one. FENCE.I clears every valid bit, also
+against an install in the same cycle, and drops everything in the line build,
+so nothing delivered after a FENCE.I comes from code cached before it.
+
+Clearing the sets is not enough for the micro-ops still on their way. A block
+is read at F2 and reaches the line build at least 5 cycles later, and the
+install follows 4 cycles after that, so the path from the read to the install
+is at least 9 cycles long. The aligner and the decoder can hold a block for
+any time behind a full queue or while a split instruction waits for its next
+block (the front-end runs of ``uc_drop_*`` measured up to 67 cycles from the
+I-cache to the build). The rule is that no line is installed from a micro-op
+whose I-cache line, or the next line for an instruction that ends there, was
+dropped after its block was read. We keep it as follows:
+
+* Every block the I-cache path takes gets a record in the build at its
+  micro-op cache lookup (U1), which comes a cycle before the I-cache reads it.
+  From the cycle before the lookup on, the record counts the drops reported
+  on ``uc_inval`` (fill victims, tag and data parity invalidations), and the
+  count saturates one above the history depth.
+* The build keeps the sets of the last 8 drops (``DROP_HIST``). When a
+  micro-op reaches the build, it is stale if one of the drops counted by its
+  block hit its own I-cache line or the next one, or if its block counted
+  more drops than the history holds.
+* A stale micro-op starts no line, and the open line of its block is dropped
+  rather than installed short.
+* Drops from the cycle of the queue write on are applied to the open line,
+  the closed lines waiting to install and the install itself, as before.
+
+A history of fixed depth alone would not cover a stall, so the count stands in
+for it. A block that counted more drops than the history holds is never built
+on that pass. We accept that, because it takes more than eight fills or parity
+errors while the block is in flight. The record cannot tell a victim from the
+block's own line, so a block that missed and whose fill evicted a line of its
+set is not built on that pass either. FENCE.I needs no record, because it
+comes with a backend flush that empties the aligner and decoder.
 
 A parity error invalidates the way (tag) or line (data), logs a UC_PARITY
 record with the physical address of the lookup, and the lookup misses.

@@ -308,6 +308,11 @@ got wrong, in the same form as above.
      - m
      - Each way's data RAMs take their read and write addresses from registers of their own, loaded only for that way. Every set compares the clear and install addresses itself, with no shared decoded word. A way's data RAMs read when its tag's offset bits match the lookup, so their read enables no longer wait for the translation.
      - make synth-unit UNIT=wh_uop_cache, both builds; every micro-op cache test
+   * - UOPC-6
+     - A block is read at F2 and its micro-ops wait in the aligner and decoder behind a full queue. A fill evicts its line, or a later read of the line finds a data parity error and invalidates it. The micro-ops reach the line build after the four cycles in which a drop stopped installs, and the line is installed from code that the I-cache no longer holds.
+     - C
+     - Each block record of the line build counts the I-cache line drops from its lookup on, and the build keeps the sets of the last 8 drops. A micro-op whose line or next line was dropped since its block's lookup, or whose block counted more drops than are kept, starts no line and drops the open line of its block. Later drops are applied to the open and closed lines as before.
+     - uc_drop_evict_large, uc_drop_evict_small (fill victims), uc_drop_parity_large, uc_drop_parity_small (data parity), each requiring micro-ops that reach the build after their line was dropped (``uc_drop_in_flight_fill``, ``uc_drop_in_flight_parity``); assertions ``sva_open_line_not_dropped`` and ``sva_closed_line_not_dropped`` in every test; proof uopc-build
    * - REDIR-1
      - The 10-cycle limit on an I-cache hit was asserted by cfi_redirect_latency_large alone, and the 6-cycle limit by the two micro-op cache latency runs, so slower redirects in other tests went unseen. correlate_small measured redirects of 10 cycles to targets that earlier redirects had reached.
      - M

@@ -6,6 +6,7 @@ module wh_uop_cache_build
     parameter wh_cfg_t CFG = WH_CFG_LARGE,
     parameter int unsigned IN_W = CFG.decode_w,
     parameter type uop_t = wh_uop_t,
+    parameter int unsigned INFO_N = 16,  // blocks between the I-cache lookup and the queue write
     parameter int unsigned DROP_HIST = 8,  // I-cache line drops remembered for blocks in flight
     localparam int unsigned SETS = CFG.uc_sets,
     localparam int unsigned SLOTS = CFG.uc_line_uops,
@@ -51,7 +52,6 @@ module wh_uop_cache_build
     output logic first_in  // the block's first instruction starts 2 bytes in
 );
 
-  localparam int unsigned INFO_N = 16;  // blocks between the I-cache lookup and the queue write
   localparam int unsigned INFO_W = $clog2(INFO_N);
   localparam int unsigned CNT_W = $clog2(SLOTS + 1);
   localparam int unsigned IC_SET_W = $clog2(CFG.ic_sets);

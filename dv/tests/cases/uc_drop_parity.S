@@ -1,6 +1,6 @@
   .option norelax
 
-  .equ PASSES, 3
+  .equ PASSES, 5
 
   .text
   .globl main

@@ -144,7 +144,7 @@ another target. Accuracy is measured after the first quarter of the program.
 | Demand misses removed by the call-graph prefetcher, 2,000 functions over four I-caches | at least 60% | 3.2% large (6,310 with it, 6,520 without); 1.4% small (18,395 and 18,649) | `make test`, callgraph256_miss_reduction_large, callgraph128_miss_reduction_small (known) |
 | Same, small build, 500 functions over four of its I-caches | at least 60% | 26.4% (3,801 with it, 5,164 without) | `make test`, callgraph_s500_miss_reduction_small (known) |
 | Call-graph prefetches used | at least 50% | 85% large (6,183 of 7,314); 55% small; 96% on the 500-function program | `make test`, callgraph256_cgp_on_large, callgraph128_cgp_on_small, callgraph_s500_cgp_on_small |
-| Clock, unit synthesis estimate with wires | 2,500 ps | wh_cgp +21 ps, wh_ftq +12 ps, wh_uop_cache +8 ps (+35 ps small), wh_bpu +37 ps (+35 ps small build); wh_ras -15.9 ps large and +9.9 ps small | `make synth-unit UNIT=...` |
+| Clock, unit synthesis estimate with wires | 2,500 ps | wh_cgp +21 ps, wh_ftq +12 ps, wh_uop_cache +3 ps (+52 ps small), wh_bpu +37 ps (+35 ps small build); wh_ras -15.9 ps large and +9.9 ps small | `make synth-unit UNIT=...` |
 | Clock, whole large design, synthesis estimate with wires | 2,500 ps | met with 0 ps to spare (+0.35 ps, `redirect_valid` to the I-cache's F1 block register); 767,764 cells, 248,682 µm² | `make synth` |
 | Clock, whole small design, synthesis estimate with wires | 2,500 ps | met with 11 ps to spare (+11.1 ps, BTB RAM to the micro-op cache's U1 block register); 468,050 cells, 110,753 µm² | `make synth SYNTH_BUILD=small` |
 | Line and branch coverage of the RTL, both builds | 90% each | 99.5% of 5,675 lines, 99.0% of 1,746 branches, 35 of 35 cover points | `make coverage` |
@@ -286,7 +286,8 @@ Sign-off not yet run on the final RTL:
   40 minutes on a loaded machine, so its setup and hold figures are not
   measured, and the estimate lists only the four worst register paths.
 - Thin margins in the unit synthesis estimates: wh_uop_cache meets 2,500 ps
-  by 8 ps (35 ps small, on the RTL one change earlier), wh_cgp by 21 ps with
+  by 3 ps (52 ps small), on a path from `ic_uop` to `refetch_valid` that the
+  line build's drop history does not touch, wh_cgp by 21 ps with
   a 6.0 ps hold miss before layout, wh_icache by 27 ps, wh_ftq by 12 ps.
   Before repair, the I-cache shows -1,172 ps into its data macros (the fill
   beat's parity tree fan-out) and -479 ps to `cgp_ev`.
@@ -316,11 +317,6 @@ Limits of the checks:
   change nothing are not checked. CGP_USED is bounded (at most CGP_ISSUED,
   at least 50% of it), not counted against a reference. The AXI port does not
   tell a call-graph fill apart, so the disable test reads CGP_ISSUED.
-- The line build of the micro-op cache keeps micro-ops that the aligner or
-  decoder still held when their I-cache line was dropped. They reach the
-  build after the four cycles in which a drop stops installs, so such a line
-  can be installed. The code at that address is unchanged unless a FENCE.I
-  follows, which clears every line.
 - M26 (the shadow stack's read enable set by default) is killed only by the
   return-stack bench's check that the shadow RAM is read for no word that is
   held or on its way. With the enable stuck high the held words stay right.
