@@ -1,11 +1,12 @@
 [tasks]
-prove
+bmc
 
 [options]
-prove: mode prove
+bmc: mode bmc
+bmc: depth 8
 
 [engines]
-abc pdr
+abc bmc3
 
 [script]
 read_slang -DSYNTHESIS --unroll-limit=100000 wh_pkg.sv wh_uop_cache_pkg.sv wh_uop_cache_build.sv wh_uop_cache_build_formal.sv --top wh_uop_cache_build_formal

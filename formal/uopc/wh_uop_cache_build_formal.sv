@@ -177,12 +177,11 @@ module wh_uop_cache_build_formal
     end
   end
 
-  // A line touches the I-cache lines of its first byte and its last byte.
-  function automatic logic touches(input logic [VA_W-1:0] base, input logic [VA_W-1:0] next,
-                                   input logic [IC_SET_W-1:0] line);
-    logic [VA_W-1:0] last;
-    last = next - VA_W'(1);
-    return base[LINE_OFF_W+:IC_SET_W] == line || last[LINE_OFF_W+:IC_SET_W] == line;
+  // A line lies in the I-cache line of its first micro-op and the next one,
+  // since a line holds less than 64 bytes. The check takes both, whether or
+  // not the line reaches the next.
+  function automatic logic touches(input logic [VA_W-1:0] base, input logic [IC_SET_W-1:0] line);
+    return base[LINE_OFF_W+:IC_SET_W] == line || IC_SET_W'(base[LINE_OFF_W+:IC_SET_W] + 1'b1) == line;
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -200,10 +199,10 @@ module wh_uop_cache_build_formal
 
   always_comb begin
     open_dropped = u_build.buf_open_q && u_build.buf_data_q.ptr == w_ptr_q && w_dropped_q &&
-        touches(u_build.buf_data_q.base, u_build.buf_data_q.next_pc, w_line_q);
+        touches(u_build.buf_data_q.base, w_line_q);
     for (int e = 0; e < 2; e++) begin
       emit_dropped[e] = u_build.emit[e] && u_build.emit_buf[e].ptr == w_ptr_q && w_dropped_q &&
-          touches(u_build.emit_buf[e].base, u_build.emit_buf[e].next_pc, w_line_q);
+          touches(u_build.emit_buf[e].base, w_line_q);
     end
   end
 
