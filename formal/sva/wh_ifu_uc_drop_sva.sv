@@ -75,6 +75,14 @@ module wh_ifu_uc_drop_sva
           drop_parity[ic_inval[i].set[IC_SET_W-1:0]] <= i == 1;
         end
       end
+      fill_count <= fill_count + $countones(hit_now & ~hit_parity);
+      parity_count <= parity_count + $countones(hit_parity);
+    end
+  end
+
+  // WAIT BETWEEN THE I-CACHE AND THE BUILD
+  always @(posedge clk) begin
+    if (rst_n) begin
       for (int j = 0; j < CFG.decode_w; j++) begin
         if (uc_en && ic_wr_en && uq_ready && dec_valid[j]) begin
           longint unsigned wait_cycles;
@@ -83,8 +91,6 @@ module wh_ifu_uc_drop_sva
           if (wait_cycles > wait_max) wait_max = wait_cycles;
         end
       end
-      fill_count <= fill_count + $countones(hit_now & ~hit_parity);
-      parity_count <= parity_count + $countones(hit_parity);
     end
   end
 

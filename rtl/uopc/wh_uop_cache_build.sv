@@ -57,8 +57,8 @@ module wh_uop_cache_build
   localparam int unsigned IC_SET_W = $clog2(CFG.ic_sets);
   localparam int unsigned DROP_CNT_W = $clog2(DROP_HIST + 2);
 
-  if (DROP_HIST < 3) begin : gen_drop_hist_check
-    $error("wh_uop_cache_build: DROP_HIST must hold at least three drops");
+  if (DROP_HIST < 2) begin : gen_drop_hist_check
+    $error("wh_uop_cache_build: DROP_HIST must hold the two drops of a cycle");
   end
 
   typedef logic [DROP_CNT_W-1:0] drop_cnt_t;
@@ -103,17 +103,14 @@ module wh_uop_cache_build
   assign drop_new = {inval_stage_q[1].valid, inval_stage_q[0].valid};
 
   always_ff @(posedge clk) begin
-    unique case (drop_new)
-      2'b00: drop_set_q <= drop_set_q;
-      2'b01: drop_set_q <= {drop_set_q[DROP_HIST-2:0], inval_stage_q[0].set[IC_SET_W-1:0]};
-      2'b10: drop_set_q <= {drop_set_q[DROP_HIST-2:0], inval_stage_q[1].set[IC_SET_W-1:0]};
-      default:
-      drop_set_q <= {
-        drop_set_q[DROP_HIST-3:0],
-        inval_stage_q[1].set[IC_SET_W-1:0],
-        inval_stage_q[0].set[IC_SET_W-1:0]
-      };
-    endcase
+    ic_set_t [DROP_HIST-1:0] history;
+    history = drop_set_q;
+    for (int i = 0; i < 2; i++) begin
+      if (drop_new[i]) begin
+        history = {history[DROP_HIST-2:0], inval_stage_q[i].set[IC_SET_W-1:0]};
+      end
+    end
+    drop_set_q <= history;
   end
 
   function automatic drop_cnt_t drops_add(input drop_cnt_t count, input logic [1:0] added);

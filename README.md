@@ -302,7 +302,10 @@ Limits of the checks:
   shadow entries and 4-bit addresses, assuming that an override comes alone
   and that a restored top is in flight or behind the commit point (depth 14
   no longer finishes); the call-graph prefetcher at depth 16 with 4 sets; the
-  micro-op cache by induction at 2 sets and 2 ways; the ITLB at 2 entries;
+  micro-op cache by induction at 2 sets and 2 ways, and its line build
+  bounded at 8 steps with 4 block records and 3 drops kept, for micro-ops
+  that wait in the aligner and decoder while their I-cache line is dropped;
+  the ITLB at 2 entries;
   the MSHR block alone with its interface assumed. Reads of committed
   return-stack entries are checked by the unit bench only.
 - The micro-op cache proof took 282 s, and 829 s on a busy machine, against
