@@ -757,14 +757,16 @@ against an install in the same cycle, and drops everything in the line build,
 so nothing delivered after a FENCE.I comes from code cached before it.
 
 Clearing the sets is not enough for the micro-ops still on their way. A block
-is read at F2 and reaches the line build at least 5 cycles later, and the
+leaves F2 and reaches the line build 5 cycles later at the earliest, and the
 install follows 4 cycles after that, so the path from the read to the install
-is at least 9 cycles long. The aligner and the decoder can hold a block for
-any time behind a full queue or while a split instruction waits for its next
-block (the front-end runs of ``uc_drop_*`` measured up to 67 cycles from the
-I-cache to the build). The rule is that no line is installed from a micro-op
-whose I-cache line, or the next line for an instruction that ends there, was
-dropped after its block was read. We keep it as follows:
+takes at least 9 cycles. The aligner and the decoder can hold a block for any
+time behind a full queue or while a split instruction waits for its next
+block. The longest wait from F2 to the build seen in the runs was 71 cycles in
+the large build and 82 in the small one (``uc_read_to_build_max`` of
+uc_drop_parity_large and uc_drop_parity_small, ``make test``). The rule is
+that no line is installed from a micro-op whose I-cache line was dropped after
+its block was read, nor from one whose instruction ends in the next line when
+that line was dropped. We keep it as follows:
 
 * Every block the I-cache path takes gets a record in the build at its
   micro-op cache lookup (U1), which comes a cycle before the I-cache reads it.
