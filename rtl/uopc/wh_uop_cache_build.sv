@@ -212,9 +212,8 @@ module wh_uop_cache_build
     logic [VA_W-1:0] next_pc;
     wh_ftq_ptr_t ptr;
     logic [PPN_W-1:0] ppn;
-    logic found;  // the block's translation is known
+    logic close_ok;  // the open line of its block may install short before it
     logic hit;  // the block's first lookup hit
-    logic stale;  // its I-cache line or the next was dropped since the lookup
     logic bad;
     logic last;  // last micro-op of its block
     logic jump;  // a transfer other than a conditional branch
@@ -350,6 +349,7 @@ module wh_uop_cache_build
       ic_set_t ic_line;
       logic [DROP_HIST-1:0] drop_hit;
       logic [DROP_HIST-1:0] drop_window;
+      logic stale;
       st = stage_q[j];
       info = info_of(info_q, st.ptr);
 
@@ -359,7 +359,7 @@ module wh_uop_cache_build
         drop_hit[h] = drop_set_q[h] == ic_line || drop_set_q[h] == ic_set_t'(ic_line + 1'b1);
         drop_window[h] = DROP_CNT_W'(h) < info.drops;
       end
-      prep_n[j].stale = info.drops > DROP_CNT_W'(DROP_HIST) || (drop_hit & drop_window) != '0;
+      stale = info.drops > DROP_CNT_W'(DROP_HIST) || (drop_hit & drop_window) != '0;
 
       cfi_pc = uc_add(st.pc, VA_W'(cfi_pos(st.pack.fused, st.pack.rvc, st.pack.cfi)), 1'b0);
       page_cross = ({1'b0, st.pc[PAGE_OFF_W-1:0]} + (PAGE_OFF_W + 1)'(st.pack.len)) >
@@ -371,9 +371,9 @@ module wh_uop_cache_build
       prep_n[j].next_pc = uc_add(st.pc, VA_W'(st.pack.len), 1'b0);
       prep_n[j].ptr = st.ptr;
       prep_n[j].ppn = info.ppn;
-      prep_n[j].found = info.valid;
+      prep_n[j].close_ok = info.valid && !stale;
       prep_n[j].hit = info.hit;
-      prep_n[j].bad = !info.valid || !info.ok || st.exc || page_cross || prep_n[j].stale;
+      prep_n[j].bad = !info.valid || !info.ok || st.exc || page_cross || stale;
       prep_n[j].last = {1'b0, st.off} + (BLOCK_OFF_W + 1)'(st.pack.len) >= {1'b0, info.len};
       prep_n[j].jump = st.pack.cfi != CFI_NONE && st.pack.cfi != CFI_BRANCH;
       prep_n[j].same_ptr = 1'b0;
@@ -482,7 +482,7 @@ module wh_uop_cache_build
         // micro-op is stale, is dropped rather than installed short, since a
         // shorter copy would block the full one.
         if (b.open && (!cont || full || pr.bad)) begin
-          if (!b.skip && b.cnt != '0 && (new_blk || (pr.found && !pr.stale))) begin
+          if (!b.skip && b.cnt != '0 && (new_blk || pr.close_ok)) begin
             if (!emit[0]) begin
               emit[0] = 1'b1;
               emit_buf[0] = b;
