@@ -308,7 +308,7 @@ Limits of the checks:
   the ITLB at 2 entries;
   the MSHR block alone with its interface assumed. Reads of committed
   return-stack entries are checked by the unit bench only.
-- The micro-op cache proof took 60 s in its last run, and 282 s and 829 s
+- The micro-op cache proof took 71 s in its last run, and 282 s and 829 s
   in earlier ones, against the 600 s limit of `make formal`. Every time limit in CI is wall-clock, so a
   heavily loaded machine can turn a slow proof or a long mutant run (M19)
   into a failure.
