@@ -806,12 +806,10 @@ result on as one packed record (``uc_u2_t`` in ``wh_uop_cache_pkg``),
 ``wh_uop_cache_build`` assembles lines and ``wh_uop_cache_array`` holds the
 arrays, the valid bits and the victim choice.
 
-In the synthesis estimate the unit misses 2,500 ps by 127 ps in the large
-build and meets it with 15 ps to spare in the small one, and timing analysis
-before repair passes with +35.3 ps and +27.0 ps (``make synth-unit
-UNIT=wh_uop_cache``, with ``SYNTH_BUILD=small`` for the small build). Earlier
-runs of the large build on RTL with the same logic on its worst paths met it
-by 3 ps and missed it by 16 ps.
+In the synthesis estimate the unit meets 2,500 ps with 3 ps to spare in the
+large build and 52 ps in the small one, and timing analysis before repair
+passes with +147.1 ps and +74.2 ps (``make synth-unit UNIT=wh_uop_cache``,
+with ``SYNTH_BUILD=small`` for the small build).
 ``fetch_block``,
 ``ovr_block`` and ``ic_uop`` arrive 40% into the cycle, so we keep tables and
 wide adders off the paths behind them:

@@ -57,8 +57,8 @@ module wh_uop_cache_build
   localparam int unsigned IC_SET_W = $clog2(CFG.ic_sets);
   localparam int unsigned DROP_CNT_W = $clog2(DROP_HIST + 2);
 
-  if (DROP_HIST < 2) begin : gen_drop_hist_check
-    $error("wh_uop_cache_build: DROP_HIST must hold the two drops of a cycle");
+  if (DROP_HIST < 3) begin : gen_drop_hist_check
+    $error("wh_uop_cache_build: DROP_HIST must hold at least three drops");
   end
 
   typedef logic [DROP_CNT_W-1:0] drop_cnt_t;
@@ -103,14 +103,17 @@ module wh_uop_cache_build
   assign drop_new = {inval_stage_q[1].valid, inval_stage_q[0].valid};
 
   always_ff @(posedge clk) begin
-    ic_set_t [DROP_HIST-1:0] history;
-    history = drop_set_q;
-    for (int i = 0; i < 2; i++) begin
-      if (drop_new[i]) begin
-        history = {history[DROP_HIST-2:0], inval_stage_q[i].set[IC_SET_W-1:0]};
-      end
-    end
-    drop_set_q <= history;
+    unique case (drop_new)
+      2'b00: drop_set_q <= drop_set_q;
+      2'b01: drop_set_q <= {drop_set_q[DROP_HIST-2:0], inval_stage_q[0].set[IC_SET_W-1:0]};
+      2'b10: drop_set_q <= {drop_set_q[DROP_HIST-2:0], inval_stage_q[1].set[IC_SET_W-1:0]};
+      default:
+      drop_set_q <= {
+        drop_set_q[DROP_HIST-3:0],
+        inval_stage_q[1].set[IC_SET_W-1:0],
+        inval_stage_q[0].set[IC_SET_W-1:0]
+      };
+    endcase
   end
 
   function automatic drop_cnt_t drops_add(input drop_cnt_t count, input logic [1:0] added);
@@ -212,8 +215,9 @@ module wh_uop_cache_build
     logic [VA_W-1:0] next_pc;
     wh_ftq_ptr_t ptr;
     logic [PPN_W-1:0] ppn;
-    logic close_ok;  // the open line of its block may install short before it
+    logic found;  // the block's translation is known
     logic hit;  // the block's first lookup hit
+    logic stale;  // its I-cache line or the next was dropped since the lookup
     logic bad;
     logic last;  // last micro-op of its block
     logic jump;  // a transfer other than a conditional branch
@@ -349,7 +353,6 @@ module wh_uop_cache_build
       ic_set_t ic_line;
       logic [DROP_HIST-1:0] drop_hit;
       logic [DROP_HIST-1:0] drop_window;
-      logic stale;
       st = stage_q[j];
       info = info_of(info_q, st.ptr);
 
@@ -359,7 +362,7 @@ module wh_uop_cache_build
         drop_hit[h] = drop_set_q[h] == ic_line || drop_set_q[h] == ic_set_t'(ic_line + 1'b1);
         drop_window[h] = DROP_CNT_W'(h) < info.drops;
       end
-      stale = info.drops > DROP_CNT_W'(DROP_HIST) || (drop_hit & drop_window) != '0;
+      prep_n[j].stale = info.drops > DROP_CNT_W'(DROP_HIST) || (drop_hit & drop_window) != '0;
 
       cfi_pc = uc_add(st.pc, VA_W'(cfi_pos(st.pack.fused, st.pack.rvc, st.pack.cfi)), 1'b0);
       page_cross = ({1'b0, st.pc[PAGE_OFF_W-1:0]} + (PAGE_OFF_W + 1)'(st.pack.len)) >
@@ -371,9 +374,9 @@ module wh_uop_cache_build
       prep_n[j].next_pc = uc_add(st.pc, VA_W'(st.pack.len), 1'b0);
       prep_n[j].ptr = st.ptr;
       prep_n[j].ppn = info.ppn;
-      prep_n[j].close_ok = info.valid && !stale;
+      prep_n[j].found = info.valid;
       prep_n[j].hit = info.hit;
-      prep_n[j].bad = !info.valid || !info.ok || st.exc || page_cross || stale;
+      prep_n[j].bad = !info.valid || !info.ok || st.exc || page_cross || prep_n[j].stale;
       prep_n[j].last = {1'b0, st.off} + (BLOCK_OFF_W + 1)'(st.pack.len) >= {1'b0, info.len};
       prep_n[j].jump = st.pack.cfi != CFI_NONE && st.pack.cfi != CFI_BRANCH;
       prep_n[j].same_ptr = 1'b0;
@@ -482,7 +485,7 @@ module wh_uop_cache_build
         // micro-op is stale, is dropped rather than installed short, since a
         // shorter copy would block the full one.
         if (b.open && (!cont || full || pr.bad)) begin
-          if (!b.skip && b.cnt != '0 && (new_blk || pr.close_ok)) begin
+          if (!b.skip && b.cnt != '0 && (new_blk || (pr.found && !pr.stale))) begin
             if (!emit[0]) begin
               emit[0] = 1'b1;
               emit_buf[0] = b;

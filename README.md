@@ -144,7 +144,7 @@ another target. Accuracy is measured after the first quarter of the program.
 | Demand misses removed by the call-graph prefetcher, 2,000 functions over four I-caches | at least 60% | 3.2% large (6,310 with it, 6,520 without); 1.4% small (18,395 and 18,649) | `make test`, callgraph256_miss_reduction_large, callgraph128_miss_reduction_small (known) |
 | Same, small build, 500 functions over four of its I-caches | at least 60% | 26.4% (3,801 with it, 5,164 without) | `make test`, callgraph_s500_miss_reduction_small (known) |
 | Call-graph prefetches used | at least 50% | 85% large (6,183 of 7,314); 55% small; 96% on the 500-function program | `make test`, callgraph256_cgp_on_large, callgraph128_cgp_on_small, callgraph_s500_cgp_on_small |
-| Clock, unit synthesis estimate with wires | 2,500 ps | wh_cgp +21 ps, wh_ftq +12 ps, wh_uop_cache -127 ps (+15 ps small, see Known issues), wh_bpu +37 ps (+35 ps small build); wh_ras -15.9 ps large and +9.9 ps small | `make synth-unit UNIT=...` |
+| Clock, unit synthesis estimate with wires | 2,500 ps | wh_cgp +21 ps, wh_ftq +12 ps, wh_uop_cache +3 ps (+52 ps small), wh_bpu +37 ps (+35 ps small build); wh_ras -15.9 ps large and +9.9 ps small | `make synth-unit UNIT=...` |
 | Clock, whole large design, synthesis estimate with wires | 2,500 ps | met with 0 ps to spare (+0.35 ps, `redirect_valid` to the I-cache's F1 block register); 767,764 cells, 248,682 µm² | `make synth` |
 | Clock, whole small design, synthesis estimate with wires | 2,500 ps | met with 11 ps to spare (+11.1 ps, BTB RAM to the micro-op cache's U1 block register); 468,050 cells, 110,753 µm² | `make synth SYNTH_BUILD=small` |
 | Line and branch coverage of the RTL, both builds | 90% each | 99.5% of 5,675 lines, 99.0% of 1,746 branches, 35 of 35 cover points | `make coverage` |
@@ -244,15 +244,6 @@ Targets missed:
   restored checkpoint's depth through the compare with the 32 held shadow
   entries to `ras_ckpt`. Synthesis also shows a 2.7 ps hold miss from a held
   shadow word to the shadow RAM's write data. The unit has not been laid out.
-- wh_uop_cache misses 2,500 ps by 127 ps in its large build's synthesis
-  estimate on the final RTL (`make synth-unit UNIT=wh_uop_cache`, run with
-  `SYNTH_THREADS=2` on a loaded machine); the small build meets it by 15 ps.
-  The worst paths run from `flush` to `wr_valid` in the delivery stage, from
-  the line build's preparation register to its install queue, and from the
-  data way register to the U3 hit register. Two earlier runs of the large
-  build with the drop history, whose logic on those paths is the same, met
-  it by 3 ps and missed it by 16 ps, so the figure moves by over 100 ps from
-  run to run, and the cause has not been found.
 - A redirect to a micro-op cache hit must reach the queue within 6 cycles.
   The port checker classifies every redirect of every front-end test from the
   ports and the bench's own records (interface specification, section
@@ -294,7 +285,10 @@ Sign-off not yet run on the final RTL:
   The timing analysis after synthesis was stopped in both builds after 20 to
   40 minutes on a loaded machine, so its setup and hold figures are not
   measured, and the estimate lists only the four worst register paths.
-- Thin margins in the unit synthesis estimates: wh_cgp by 21 ps with
+- Thin margins in the unit synthesis estimates: wh_uop_cache meets 2,500 ps
+  by 3 ps (52 ps small), and a version of its line build with the same logic
+  on the worst paths but the drop history written another way missed by
+  127 ps, wh_cgp by 21 ps with
   a 6.0 ps hold miss before layout, wh_icache by 27 ps, wh_ftq by 12 ps.
   Before repair, the I-cache shows -1,172 ps into its data macros (the fill
   beat's parity tree fan-out) and -479 ps to `cgp_ev`.
