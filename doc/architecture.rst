@@ -824,10 +824,43 @@ Inclusion and fences
 
 When an I-cache line loses its valid bit, ``uc_inval`` clears every line in
 the micro-op cache sets of that line and of the line before it, which may hold
-an instruction that ends in this one. A line being built in those sets is
-dropped. FENCE.I clears every valid bit, also against an install in the same
-cycle, and drops the line being built, so nothing delivered after a FENCE.I
-comes from code cached before it.
+an instruction that ends in this one. FENCE.I clears every valid bit, also
+against an install in the same cycle, and drops everything in the line build,
+so nothing delivered after a FENCE.I comes from code cached before it.
+
+Clearing the sets is not enough for the micro-ops still on their way. A block
+leaves F2 and reaches the line build 5 cycles later at the earliest, and the
+install follows 4 cycles after that, so the path from the read to the install
+takes at least 9 cycles. The aligner and the decoder can hold a block for any
+time behind a full queue or while a split instruction waits for its next
+block. The longest wait from F2 to the build seen in the runs was 71 cycles in
+the large build and 82 in the small one (``uc_read_to_build_max`` of
+uc_drop_parity_large and uc_drop_parity_small, ``make test``). The rule is
+that no line is installed from a micro-op whose I-cache line was dropped after
+its block was read, nor from one whose instruction ends in the next line when
+that line was dropped. We keep it as follows:
+
+* Every block the I-cache path takes gets a record in the build at its
+  micro-op cache lookup (U1), which comes a cycle before the I-cache reads it.
+  From the cycle before the lookup on, the record counts the drops reported
+  on ``uc_inval`` (fill victims, tag and data parity invalidations), and the
+  count saturates one above the history depth.
+* The build keeps the sets of the last 8 drops (``DROP_HIST``). When a
+  micro-op reaches the build, it is stale if one of the drops counted by its
+  block hit its own I-cache line or the next one, or if its block counted
+  more drops than the history holds.
+* A stale micro-op starts no line, and the open line of its block is dropped
+  rather than installed short.
+* Drops from the cycle of the queue write on are applied to the open line,
+  the closed lines waiting to install and the install itself, as before.
+
+A history of fixed depth alone would not cover a stall, so the count stands in
+for it. A block that counted more drops than the history holds is never built
+on that pass. We accept that, because it takes more than eight fills or parity
+errors while the block is in flight. The record cannot tell a victim from the
+block's own line, so a block that missed and whose fill evicted a line of its
+set is not built on that pass either. FENCE.I needs no record, because it
+comes with a backend flush that empties the aligner and decoder.
 
 A parity error invalidates the way (tag) or line (data), logs a UC_PARITY
 record with the physical address of the lookup, and the lookup misses.
@@ -873,11 +906,11 @@ result on as one packed record (``uc_u2_t`` in ``wh_uop_cache_pkg``),
 ``wh_uop_cache_build`` assembles lines and ``wh_uop_cache_array`` holds the
 arrays, the valid bits and the victim choice.
 
-In the synthesis estimate the unit meets 2,500 ps with 40 ps to spare in the
-large build and 20 ps in the small one, and timing analysis before repair
-passes with +166.3 ps and +91.5 ps for setup and +8.5 ps for hold in both
-(``make synth-unit UNIT=wh_uop_cache``, with ``SYNTH_BUILD=small`` for the
-small build).
+In the synthesis estimate the unit met 2,500 ps on the branches that last
+changed it, with 40 ps to spare in the large build and 20 ps in the small
+one after the lookup changes, and with 3 ps and 52 ps after the line-build
+changes (``make synth-unit UNIT=wh_uop_cache``, with ``SYNTH_BUILD=small``
+for the small build). The merged RTL is given in the README.
 ``fetch_block``, ``ovr_block`` and ``ic_uop`` arrive 40% into the cycle, so we
 keep tables and wide adders off the paths behind them:
 

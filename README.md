@@ -148,7 +148,7 @@ another target. Accuracy is measured after the first quarter of the program.
 | Same, first 2,000-function program over four I-caches | at least 60% | 5.6% large (6,159 and 6,524); 1.7% small (18,517 and 18,828) | `make test`, callgraph256_miss_reduction_large, callgraph128_miss_reduction_small (known) |
 | Same, small build, first 500-function program over four of its I-caches | at least 60% | 34.9% (3,366 and 5,172) | `make test`, callgraph_s500_miss_reduction_small (known) |
 | Call-graph prefetches used | at least 50% | 83% (9,666 of 11,697) large and 94% (5,550 of 5,889) small on the acceptance programs; 84% and 56% on the first 2,000-function program; 93% on the first 500-function program | `make test`, callgraph_deep2000_cgp_on_large, callgraph_deep500_cgp_on_small, callgraph256_cgp_on_large, callgraph128_cgp_on_small, callgraph_s500_cgp_on_small |
-| Clock, unit synthesis estimate with wires | 2,500 ps | wh_cgp +23 ps (+0.3 ps small), wh_ftq +1 ps (+6 ps small), wh_uop_cache +8 ps (+8 ps small), wh_bpu +38 ps (+43 ps small build); wh_ras -1.8 ps large and +30.2 ps small in the netlist's timing, but short by 55 ps and 36 ps in the estimate with wires | `make synth-unit UNIT=...` |
+| Clock, unit synthesis estimate with wires | 2,500 ps | wh_cgp +23 ps (+0.3 ps small), wh_ftq +1 ps (+6 ps small), wh_uop_cache +3 ps (+52 ps small) on the line-build branch and +40 ps (+20 ps small) on the lookup branch, wh_bpu +38 ps (+43 ps small build); wh_ras -1.8 ps large and +30.2 ps small in the netlist's timing, but short by 55 ps and 36 ps in the estimate with wires | `make synth-unit UNIT=...` |
 | Clock, whole large design, synthesis estimate with wires | 2,500 ps | met with 0 ps to spare (+0.35 ps, `redirect_valid` to the I-cache's F1 block register); 767,764 cells, 248,682 µm² | `make synth` |
 | Clock, whole small design, synthesis estimate with wires | 2,500 ps | met with 11 ps to spare (+11.1 ps, BTB RAM to the micro-op cache's U1 block register); 468,050 cells, 110,753 µm² | `make synth SYNTH_BUILD=small` |
 | Line and branch coverage of the RTL, both builds | 90% each | 99.5% of 5,675 lines, 99.0% of 1,746 branches, 35 of 35 cover points | `make coverage` |
@@ -389,7 +389,9 @@ Sign-off not yet run on the final RTL:
   40 minutes on a loaded machine, so its setup and hold figures are not
   measured, and the estimate lists only the four worst register paths.
 - Thin margins in the unit synthesis estimates: wh_uop_cache meets 2,500 ps
-  by 40 ps (20 ps small) on the last figures of its own branch, wh_cgp by
+  by 3 ps (52 ps small) on the line-build branch, and a version of its line
+  build with the same logic on the worst paths but the drop history written
+  another way missed by 127 ps, wh_cgp by
   23 ps (0.3 ps small, through the table read, tag compare and footprint
   queue) with a 6.0 ps hold miss before layout (16.8 ps small), wh_icache by
   27 ps, wh_ftq by 1 ps (6 ps small). The FTQ's worst
@@ -411,11 +413,14 @@ Limits of the checks:
   shadow entries and 4-bit addresses, assuming that an override comes alone
   and that a restored top is in flight or behind the commit point (depth 14
   no longer finishes); the call-graph prefetcher at depth 32 with 4 sets; the
-  micro-op cache by induction at 2 sets and 2 ways; the ITLB at 2 entries;
+  micro-op cache by induction at 2 sets and 2 ways, and its line build
+  bounded at 8 steps with 4 block records and 3 drops kept, for micro-ops
+  that wait in the aligner and decoder while their I-cache line is dropped;
+  the ITLB at 2 entries;
   the MSHR block alone with its interface assumed. Reads of committed
   return-stack entries are checked by the unit bench only.
-- The micro-op cache proof took 282 s, and 829 s on a busy machine, against
-  the 600 s limit of `make formal`. Every time limit in CI is wall-clock, so a
+- The micro-op cache proof took 71 s in its last run, and 282 s and 829 s
+  in earlier ones, against the 600 s limit of `make formal`. Every time limit in CI is wall-clock, so a
   heavily loaded machine can turn a slow proof or a long mutant run (M19)
   into a failure.
 - The call-graph prefetcher retires a placeholder on the trail by the next
@@ -428,19 +433,6 @@ Limits of the checks:
   return stack's branch, before the two were merged. CGP_USED is bounded (at most CGP_ISSUED,
   at least 50% of it), not counted against a reference. The AXI port does not
   tell a call-graph fill apart, so the disable test reads CGP_ISSUED.
-- The line build of the micro-op cache keeps micro-ops that the aligner or
-  decoder still held when their I-cache line was dropped. They reach the
-  build after the four cycles in which a drop stops installs, so such a line
-  can be installed. The code at that address is unchanged unless a FENCE.I
-  follows, which clears every line.
-- The return stack's walker read port is tied off at the top until the
-  prefetcher uses it, and the return-stack bench drives none of its
-  requests, so no test checks its answers yet. The proof checks, at depth 7,
-  that an answer comes one cycle after its request, that a live frame found
-  under a call number gives the return address last pushed under that
-  number, and that no committed frame is found while the stack is
-  unsynchronized. Whether a committed frame's answer is the right entry is
-  not proved.
 - A committed frame is named by its depth alone, so once its return has
   committed and another call has committed at the same depth, the walker
   read port answers the new call's return address. A frame whose depth
