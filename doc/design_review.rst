@@ -344,7 +344,7 @@ got wrong, in the same form as above.
      - U3 checks such a probe again and writes the micro-ops before the first one that disagrees with the prediction. The handover then refetches into I-cache mode at the restart point, and the I-cache path's predecode corrects the block.
      - uc_btb_stale_large, uc_btb_stale_small, uc_btb_stale_flip_large, uc_btb_stale_share_large, uc_btb_stale_share_small, recurse_large, recurse_sites_large
    * - UOPC-11
-     - With UOPC-8 in place, the build started a line where the I-cache path resumed inside the probe's block, keyed where no lookup asks. In cfi_redirect_latency_uc_large such a line (the jump at 80000088) evicted the line of the target 8000008a, and the redirect to it at cycle 665 took 9 cycles.
+     - With UOPC-10 in place, the build started a line where the I-cache path resumed inside the probe's block, keyed where no lookup asks. In cfi_redirect_latency_uc_large such a line (the jump at 80000088) evicted the line of the target 8000008a, and the redirect to it at cycle 665 took 9 cycles.
      - C
      - A block that the micro-op path wrote in part counts as seen by the build, so no line starts inside it. A rewind into the block past its start keeps the mark.
      - cfi_redirect_latency_uc_large, uc_fuse_cut_small
@@ -358,6 +358,11 @@ got wrong, in the same form as above.
      - C
      - None yet. The build would need the translation that the I-cache path gets after the walk. The runs stay listed as known.
      - the known lines of ``dv/tests/list``
+   * - KNOWN-1
+     - A known line excused every failure of its run, and a known run stopped at its first failing redirect, so kernel8_at0_uc_large to kernel8_at62_uc_large, listed for the redirect latency, never measured their 5.0 micro-ops per cycle and the micro-op cache share they assert, and other checks of the listed runs went unseen.
+     - M
+     - A check, not a design change. Every failure message of the front-end testbench carries the name of its check, a known line names the checks it excuses, a known run runs to the end of its program, and any failing line of another check, or one that names no check, fails the run (test plan, section Checks and known failures).
+     - every known line of ``dv/tests/list``, under the simulator and Verilator; kernel8_at0_uc_large to kernel8_at62_uc_large measure 7.21 to 7.23 micro-ops per cycle
 
 Review of the call-graph prefetcher redesign
 ---------------------------------------------

@@ -401,6 +401,23 @@ of a program's layout.
        first micro-op line and misses its second. The page-crossing ADDI is
        never cached, so every iteration switches paths inside a block and
        inside that instruction. Two runs use Sv39 with 4 KB pages.
+   * - ``uc_drop_evict``
+     - Forty rounds of calls to twelve functions whose bodies share one
+       I-cache set, more than the ways of either build, with the delivery
+       port held back 40% of the time. Each call's fill evicts a line that a
+       block read a few calls before, while that block's micro-ops still
+       wait in the aligner and decoder. ``+uc_drop_fill_min=20`` requires at
+       least 20 micro-ops that reach the line build after their I-cache line
+       was dropped, counted by ``formal/sva/wh_ifu_uc_drop_sva.sv`` from the
+       F2 packet, and the line build's assertions show that no line built
+       from them is installed.
+   * - ``uc_drop_parity``
+     - Five passes over a straight body larger than the micro-op cache and
+       smaller than the I-cache, with a data parity flip planted in every
+       I-cache row every 1,200 cycles (``+data_flip_period=1200``), so a
+       later read of a line finds the error and invalidates it while micro-ops
+       of an earlier read of it are in flight. ``+uc_drop_parity_min=10``
+       requires at least 10 such micro-ops.
 
 We could not build the address-space case with QEMU user mode, which runs no
 SFENCE.VMA or ASID change, and the specification does not give the BTB tag
