@@ -1155,6 +1155,10 @@ FENCE.I and a CGP_EN clear. A table read or frame read in flight carries the
 number of the walk that made it, and its answer is dropped when the number
 has moved on since. Each footprint in the queue carries its walk's number,
 and a footprint of an older walk is dropped before it sends another line.
+The walk number moves at the end of the cycle after ``call_pred`` arrives,
+because the trail compare works from a register. A line that the request
+register takes in that cycle still belongs to the older walk, so one line of
+it can be sent after the call that restarts the walker.
 After a backend redirect, FENCE.I or CGP_EN clear the walker idles until the
 next predicted call.
 

@@ -47,7 +47,8 @@ over 128, 512). Both target 400 MHz in ASAP7. The interface is specified in
 - Return stack: 32 speculative slots linked in allocation order, checkpointed
   per block, over a 512-entry shadow call stack of committed state that
   refills underflow, checks every committed return, logs a mismatch and
-  resynchronizes after an unwind or a longjmp.
+  resynchronizes after an unwind or a longjmp, with a read port for the
+  prefetcher's walker.
 - 48-block FTQ with BPU, prefetch, fetch and commit pointers, retire-through
   commit, checkpoints in two one-port banks, and FTQ run-ahead line requests.
 - 48-entry fully associative ITLB, Sv39 and Sv48 with every page size, M/S/U
@@ -57,11 +58,11 @@ over 128, 512). Both target 400 MHz in ASAP7. The interface is specified in
   and data parity, probe tags, tree PLRU, 16 MSHRs with way reservation,
   merging, stale fills after FENCE.I, and AXI4 fills in two 256-bit beats.
 - Call-graph prefetcher: 2,048 call sites keyed by return address, each with
-  its callee and return-site footprints and child and sibling links, a walker
-  that runs ahead of the BPU over the learned call tree with a lookahead
-  stack, climbs through the return stack's frames and keeps a trail checked
-  against the predicted calls, useful-bit replacement, and an accuracy
-  throttle that never closes below one MSHR.
+  its callee and return-site footprints and child and sibling links, a
+  walker that runs ahead of the BPU over the learned call tree with a
+  lookahead stack, climbs to the callers through the return stack's frames,
+  and keeps a trail checked against the predicted calls, useful-bit
+  replacement, and an accuracy throttle that never closes below one MSHR.
 - Micro-op cache of 4,096 micro-ops (8-way, 8 per line, physically tagged,
   parity on every line), built from the decoder's output, looked up at the
   restart point, checked against the block's prediction, inclusive of the
@@ -270,8 +271,8 @@ Targets missed:
   the BPU predicts the same call every other cycle from an empty trail (a
   tight loop around one call), every call restarts the walker and nothing is
   issued. A probe of the prefetcher bench, not in the list, saw no request in
-  100 such calls. The specification gives no latency from a predicted call to
-  its restart, and the bench allows the old walk's footprint one more line.
+  100 such calls. One line of the older walk can still be sent after the
+  call that restarts the walker (microarchitecture, section Walk numbers).
 - wh_ras misses 2,500 ps by 1.8 ps in its large build's synthesis timing
   (the small build meets it by 30.2 ps), after the override was registered,
   each slot given a copy of the entry below, the restored checkpoint a view
