@@ -150,8 +150,8 @@ another target. Accuracy is measured after the first quarter of the program.
 | Same, small build, first 500-function program over four of its I-caches | at least 60% | 34.9% (3,366 and 5,172) | `make test`, callgraph_s500_miss_reduction_small (known) |
 | Call-graph prefetches used | at least 50% | 83% (9,666 of 11,697) large and 94% (5,550 of 5,889) small on the acceptance programs; 84% and 56% on the first 2,000-function program; 93% on the first 500-function program | `make test`, callgraph_deep2000_cgp_on_large, callgraph_deep500_cgp_on_small, callgraph256_cgp_on_large, callgraph128_cgp_on_small, callgraph_s500_cgp_on_small |
 | Clock, unit synthesis estimate with wires | 2,500 ps | wh_cgp +23 ps (+0.3 ps small), wh_ftq +1 ps (+6 ps small), wh_uop_cache +3 ps (+52 ps small) on the line-build branch and +40 ps (+20 ps small) on the lookup branch, wh_bpu +38 ps (+43 ps small build); wh_ras -1.8 ps large and +30.2 ps small in the netlist's timing, but short by 55 ps and 36 ps in the estimate with wires | `make synth-unit UNIT=...` |
-| Clock, whole large design, synthesis estimate with wires | 2,500 ps | met with 0 ps to spare (+0.35 ps, `redirect_valid` to the I-cache's F1 block register); 767,764 cells, 248,682 µm² | `make synth` |
-| Clock, whole small design, synthesis estimate with wires | 2,500 ps | met with 11 ps to spare (+11.1 ps, BTB RAM to the micro-op cache's U1 block register); 468,050 cells, 110,753 µm² | `make synth SYNTH_BUILD=small` |
+| Clock, whole large design, synthesis estimate with wires | 2,500 ps | RTL before this release's prefetcher, return stack and micro-op cache changes: met with 0 ps to spare (+0.35 ps, `redirect_valid` to the I-cache's F1 block register); 767,764 cells, 248,682 µm² | `make synth` |
+| Clock, whole small design, synthesis estimate with wires | 2,500 ps | same RTL: met with 11 ps to spare (+11.1 ps, BTB RAM to the micro-op cache's U1 block register); 468,050 cells, 110,753 µm² | `make synth SYNTH_BUILD=small` |
 | Line and branch coverage of the RTL, both builds | 90% each | 99.5% of 5,675 lines, 99.0% of 1,746 branches, 35 of 35 cover points | `make coverage` |
 | `.ci/run` on 8 cores | about 30 minutes | 35 minutes (2,110 s wall, 15,337 s of processor time) | `.ci/run` |
 
