@@ -144,11 +144,11 @@ another target. Accuracy is measured after the first quarter of the program.
 | Mispredicted branches, branches correlated with earlier ones | at most 5% | 0.43% large, 0.41% small (23.4% and 22.9% with TAGE off) | `make test`, correlate_large, correlate_small |
 | Mispredicted branches, loops with trip counts up to 32 | at most 5% | 3.61% large, 1.74% small (10.9% and 12.1% with TAGE off) | `make test`, trips_large, trips_small |
 | Mispredicted dispatch jumps, bytecode interpreter | at most 10% | 0.33% large, 0.0% small (94.7% and 95.0% with ITTAGE off) | `make test`, interp_large, interp_small |
-| Demand misses removed by the call-graph prefetcher, acceptance program, 2,000 functions in a random recursive tree, large | at least 60% | 1.5% (5,217 with it, 5,298 without) | `make test`, callgraph_deep2000_miss_reduction_large (known) |
-| Same, 500 functions, small | at least 60% | 41.3% (2,868 and 4,889) | `make test`, callgraph_deep500_miss_reduction_small (known) |
-| Same, first 2,000-function program over four I-caches | at least 60% | 5.6% large (6,159 and 6,524); 1.7% small (18,517 and 18,828) | `make test`, callgraph256_miss_reduction_large, callgraph128_miss_reduction_small (known) |
-| Same, small build, first 500-function program over four of its I-caches | at least 60% | 34.9% (3,366 and 5,172) | `make test`, callgraph_s500_miss_reduction_small (known) |
-| Call-graph prefetches used | at least 50% | 83% (9,666 of 11,697) large and 94% (5,550 of 5,889) small on the acceptance programs; 84% and 56% on the first 2,000-function program; 93% on the first 500-function program | `make test`, callgraph_deep2000_cgp_on_large, callgraph_deep500_cgp_on_small, callgraph256_cgp_on_large, callgraph128_cgp_on_small, callgraph_s500_cgp_on_small |
+| Demand misses removed by the call-graph prefetcher, acceptance program, 2,000 functions in a random recursive tree, large | at least 60% | 1.8% (5,210 with it, 5,305 without) | `make test`, callgraph_deep2000_miss_reduction_large (known) |
+| Same, 500 functions, small | at least 60% | 41.0% (2,911 and 4,935) | `make test`, callgraph_deep500_miss_reduction_small (known) |
+| Same, first 2,000-function program over four I-caches | at least 60% | 6.4% large (6,089 and 6,508); 1.2% small (18,385 and 18,616) | `make test`, callgraph256_miss_reduction_large, callgraph128_miss_reduction_small (known) |
+| Same, small build, first 500-function program over four of its I-caches | at least 60% | 36.5% (3,252 and 5,124) | `make test`, callgraph_s500_miss_reduction_small (known) |
+| Call-graph prefetches used | at least 50% | 82% large and 95% small on the acceptance programs; 83% and 56% on the first 2,000-function program; 93% on the first 500-function program | `make test`, callgraph_deep2000_cgp_on_large, callgraph_deep500_cgp_on_small, callgraph256_cgp_on_large, callgraph128_cgp_on_small, callgraph_s500_cgp_on_small |
 | Clock, unit synthesis estimate with wires | 2,500 ps | wh_cgp +23 ps (+0.3 ps small), wh_ftq +1 ps (+6 ps small), wh_uop_cache +3 ps (+52 ps small) on the line-build branch and +40 ps (+20 ps small) on the lookup branch, wh_bpu +38 ps (+43 ps small build); wh_ras -1.8 ps large and +30.2 ps small in the netlist's timing, but short by 55 ps and 36 ps in the estimate with wires | `make synth-unit UNIT=...` |
 | Clock, whole large design, synthesis estimate with wires | 2,500 ps | RTL before this release's prefetcher, return stack and micro-op cache changes: met with 0 ps to spare (+0.35 ps, `redirect_valid` to the I-cache's F1 block register); 767,764 cells, 248,682 µm² | `make synth` |
 | Clock, whole small design, synthesis estimate with wires | 2,500 ps | same RTL: met with 11 ps to spare (+11.1 ps, BTB RAM to the micro-op cache's U1 block register); 468,050 cells, 110,753 µm² | `make synth SYNTH_BUILD=small` |
@@ -238,15 +238,16 @@ Targets missed:
 
 - The call-graph prefetcher misses the 60% target. On the large build's
   acceptance program (2,000 functions in a random recursive tree, 2,399 call
-  sites) it removes 1.5% (5,217 with it, 5,298 without) of the demand misses,
-  and on the small build's (500 functions, 599 call sites) 41.3% (2,868 and
-  4,889). On the first 2,000-function program it removes 5.6% (6,159 and
-  6,524) large and 1.7% (18,517 and 18,828) small, and 34.9% (3,366 and 5,172)
+  sites) it removes 1.8% (5,210 with it, 5,305 without) of the demand misses,
+  and on the small build's (500 functions, 599 call sites) 41.0% (2,911 and
+  4,935). On the first 2,000-function program it removes 6.4% (6,089 and
+  6,508) large and 1.2% (18,385 and 18,616) small, and 36.5% (3,252 and 5,124)
   on the 500-function program sized to the small table
-  (callgraph*_miss_reduction_*). Its prefetches are accurate (83% used large
-  and 94% small on the acceptance programs). The walker climbs through the
-  return stack's frames, and the table is keyed by return address. Of the
-  large acceptance run's 5,217 demand misses with the prefetcher on, the
+  (callgraph*_miss_reduction_*, in the last `.ci/run`). Its prefetches are
+  accurate (82% used large and 95% small on the acceptance programs). The
+  walker climbs through the return stack's frames, and the table is keyed by
+  return address. Of a large acceptance run's 5,217 demand misses with the
+  prefetcher on, on the RTL one timing change before the final one, the
   bench's breakdown gives 46.2% to lines never requested (of all misses: 18.0%
   with the walker behind the BPU after a restart, 9.6% outside the learned
   footprint, 7.3% with the call site absent from the table, 4.1% under a
