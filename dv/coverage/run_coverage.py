@@ -150,10 +150,8 @@ def unit_runs(out, units):
         for name, build, seed, plusargs in tests:
             key = ("unit", unit, build)
             run = Run(f"unit-{unit}-{name}", key, out / "unit" / unit / name)
-            # The first test of each unit and build stands for the bench in
-            # the test stage, as one Verilator run per build.
-            if key not in builds:
-                run.result_name = f"unit-{unit}-verilator-{build}"
+            # Every test of the bench has a line of its own in the test stage.
+            run.result_name = f"unit-{unit}-{name}-verilator"
             builds[key] = (unit, fields["top"], fields["sources"], build,
                            fields.get("verilator_make", ""))
             run.known = known.get(name)

@@ -231,8 +231,7 @@ synthesized netlist, and passed on both.
 Failing tests stay in `dv/tests/list` with a `known` line that names the
 check it excuses and gives the reason, and `make ci` reports them without
 failing. Any other failing check of such a run fails it. Every known failing
-test fails on a latency or a figure, or (the one prefetcher disable run under
-Verilator) on not reaching its case, none on a wrong micro-op or a hang.
+test fails on a latency or a figure, none on a wrong micro-op or a hang.
 
 Targets missed:
 
@@ -289,18 +288,13 @@ Targets missed:
   35 loads unbuffered. Synthesis also shows a 9.0 ps hold miss in the
   large build (2.7 ps before) from a held shadow word to the shadow RAM's
   write data. The unit has not been laid out.
-- callgraph_deep500_short_cgp_off_in_walk_large passes under the simulator
-  (24 call-graph fills in the 1,000 cycles before CGP_EN is cleared) but
-  fails under Verilator, where no call-graph fill comes in that window, so
-  the run does not reach its case (check `case`). The same check on the
-  shallow program (callgraph_s500_cgp_off_in_walk_large) stays in the suite.
 - A redirect to a micro-op cache hit must reach the queue within 6 cycles.
   The port checker classifies every redirect of every front-end test from the
   ports and the bench's own records (interface specification, section
   Redirect latency). A hit whose prediction check fails, or whose block an
   override revises, is now checked again in the write stage and written up to
   the first micro-op that disagrees, and a lookup beside an install in the
-  same set misses only in the way being written. 18 runs still see a
+  same set misses only in the way being written. 16 runs still see a
   classified hit at 9 cycles (1 to 4 such hits a run, but 50 of 60 in
   cfi_settings_large), and they stay listed as known (check
   `redirect-latency`). The slow hits that we traced have these causes:
@@ -321,8 +315,11 @@ Targets missed:
     CTRL writes has it set. This is not analysed yet, and it failed the same
     way before.
 
-  The runs uc_beq_end_small, interp_pressure_large, indirect_pages_large,
-  shadow_call_before_commit_large and shadow_pressure_large were not traced.
+  The runs uc_beq_end_small, interp_pressure_large, indirect_pages_large and
+  shadow_call_before_commit_large were not traced. Some pass in one of the
+  two simulators (fuse_large, shadow_call_before_commit_large and
+  uc_switch_large under Verilator, uc_beq_end_small under the simulator),
+  and their lines stay while the other fails.
   calls_redirect_latency_uc_large fails for want of a sample, because three
   of its sets see more line starts than ways and the specification leaves
   the victim choice open. Every classified I-cache hit meets its 10 cycles.
@@ -331,6 +328,14 @@ Targets missed:
   the limit: a RD_REFETCH to the page-crossing instruction at 80002ffe took
   11 cycles, with two BPU overrides in flight. No listed run shows it, and it
   was not analysed.
+- The predictor bench's bpu_ras_large fails under Verilator and is listed as
+  known in its unit configuration. In that run the return stack never fills
+  (73 actions, 24 calls, no cycle of the RAS-full stall that the test asks
+  for), so it stops on too few return-stack events. The simulator's run
+  passes. Until this release the test stage counted only the first test of
+  each unit bench and build under Verilator, and the others ran for coverage
+  alone, so this failure was not reported. Every unit test now has its own
+  Verilator result. The cause has not been analysed.
 - The small build's loop kernel runs at 3.20 micro-ops per cycle
   (kernel8_rate_small, 3.199 under Verilator), below the 3.81 that the stage
   tables give (microarchitecture, section Loop kernel rate, small build), so
