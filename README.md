@@ -152,8 +152,8 @@ another target. Accuracy is measured after the first quarter of the program.
 | Clock, unit synthesis estimate with wires | 2,500 ps | wh_cgp +23 ps (+0.3 ps small), wh_ftq +1 ps (+6 ps small), wh_uop_cache +3 ps (+52 ps small) on the line-build branch and +40 ps (+20 ps small) on the lookup branch, wh_bpu +38 ps (+43 ps small build); wh_ras -1.8 ps large and +30.2 ps small in the netlist's timing, but short by 55 ps and 36 ps in the estimate with wires | `make synth-unit UNIT=...` |
 | Clock, whole large design, synthesis estimate with wires | 2,500 ps | RTL before this release's prefetcher, return stack and micro-op cache changes: met with 0 ps to spare (+0.35 ps, `redirect_valid` to the I-cache's F1 block register); 767,764 cells, 248,682 µm² | `make synth` |
 | Clock, whole small design, synthesis estimate with wires | 2,500 ps | same RTL: met with 11 ps to spare (+11.1 ps, BTB RAM to the micro-op cache's U1 block register); 468,050 cells, 110,753 µm² | `make synth SYNTH_BUILD=small` |
-| Line and branch coverage of the RTL, both builds | 90% each | 99.5% of 5,675 lines, 99.0% of 1,746 branches, 35 of 35 cover points | `make coverage` |
-| `.ci/run` on 8 cores | about 30 minutes | 35 minutes (2,110 s wall, 15,337 s of processor time) | `.ci/run` |
+| Line and branch coverage of the RTL, both builds | 90% each | 99.4% of 5,951 lines, 99.2% of 1,824 branches, 45 of 45 cover points | `make coverage` |
+| `.ci/run` on 8 cores | about 30 minutes | 30 minutes (1,795 s wall, 13,713 s of processor time) | `.ci/run` |
 
 Units laid out one by one (one configuration and one constraint file; the
 steps of `make pnr`, that is `synth-unit`, `pnr-unit` and the release check,
@@ -456,14 +456,14 @@ Limits of the checks:
   standard cells, on a fixed 440 um core, at an offset of 0.030 um from the
   M5 tracks. On the site grid alone three of the four pairs left 6,651 router
   violations at their pin edges.
-- The port clock's 200 ps latency is the early end of the measured trees
-  (158 to 365 ps at the slow corner). The I-cache's own tree arrives at 325
-  to 365 ps, so its input paths are credited up to 165 ps and its outputs
-  charged as much, compared with a neighbour on a tree of its own delay.
-- `.ci/run` took 35 minutes on 8 cores (2,110 s wall), against about half
-  an hour, and used 15,337 s of processor time, of which 9,283 s are the
-  Verilator runs with coverage of every test and 5,001 s the simulator's
-  front-end runs. On a 2-core machine that is over 125 minutes, past the
-  120-minute limit of a CI run. The 13 call-graph runs are about 60% of the
-  front-end work, and the ones that measure no figure (stress, bus error,
-  faults, reset, BTB flip, FENCE.I in flight) could use a shorter program.
+- The port clock's 200 ps latency lies near the early end of the measured
+  trees (142 to 540 ps at the slow corner). The large I-cache's own tree
+  arrives at 242 to 540 ps, so its input paths are credited up to 340 ps and
+  its outputs charged as much, compared with a neighbour on a tree of its
+  own delay.
+- `.ci/run` took 30 minutes on 8 cores (1,795 s wall) and used 13,713 s of
+  processor time, of which 7,499 s are the Verilator runs with coverage of
+  every test and 5,147 s the simulator's front-end runs. On a 2-core machine
+  that is about 115 minutes, close to the 120-minute limit of a CI run. The
+  call-graph runs that measure no figure now use a three-round 500-function
+  program.
