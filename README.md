@@ -267,6 +267,15 @@ Targets missed:
   the large build's reduction is within the spread of these runs. Reading the
   climb's frames ahead of its table lookups, so that a climb costs no more
   than a step, is the likely next step.
+  On the first 2,000-function program (callgraph256_cgp_on_large, last
+  `.ci/run`), of its 6,089 demand misses 52.9% go to lines never requested
+  (3.6% first touches, 11.7% call site absent, 9.5% outside the learned
+  footprint, 5.9% after the walk ended with nothing left to climb, 0.8% after
+  the port answered none, 16.9% with the walker behind the BPU after a
+  restart, 1.0% held at the lookahead distance, 3.5% under a placeholder),
+  23.7% to fills still in flight, 15.1% to lines dropped by the probe tags and
+  3.0% to lines filled and evicted before use. The walker restarted 10,824
+  times, 6,274 of them with the trail empty.
 - The walker restarts at a predicted call that finds the trail empty. When
   the BPU predicts the same call every other cycle from an empty trail (a
   tight loop around one call), every call restarts the walker and nothing is
