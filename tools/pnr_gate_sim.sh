@@ -78,6 +78,7 @@ cp "$netlist" "$work/$unit.v"
   for define in "${defines[@]}"; do
     echo "$define"
   done
+  echo "+incdir+$root/syn/gate"
   echo "$root/rtl/wh_pkg.sv"
   for path in "${model_files[@]}"; do
     echo "-v $path"
