@@ -2,13 +2,10 @@
 module tb_recovery_gate;
   import wh_pkg::*;
 
-  localparam int RESET_CYCLES = 4;
-  localparam int RUN_CYCLES = 32;
+  localparam string GATE_NAME = "tb_recovery_gate";
   localparam logic [XLEN-1:0] BOOT_PC = 64'h0000_0000_8000_0000;
 
-  logic clk = 1'b0;
-  logic rst_n = 1'b1;
-  always #5 clk = ~clk;
+`include "wh_gate_check.svh"
 
   // ---------------------------------------------------------------------------
   // DUT
@@ -118,16 +115,7 @@ module tb_recovery_gate;
   // ---------------------------------------------------------------------------
   // Every valid, the privilege state and the fence pulse must be known from
   // the reset edge on, and a payload whenever its valid is high.
-  int errors = 0;
-  bit checking = 1'b0;
   int restarts = 0;
-
-  task automatic check_known(input string what, input logic unknown);
-    if (unknown) begin
-      errors++;
-      $error("%s is unknown at %0t", what, $time);
-    end
-  endtask
 
   always @(negedge clk) begin
     if (checking) begin
@@ -152,19 +140,8 @@ module tb_recovery_gate;
   // SEQUENCE
   // ---------------------------------------------------------------------------
   initial begin
-    #2 rst_n = 1'b0;
-    #1 checking = 1'b1;
-    repeat (RESET_CYCLES) @(posedge clk);
-    @(negedge clk) rst_n = 1'b1;
-    repeat (RUN_CYCLES) @(posedge clk);
-    @(negedge clk);
-    if (restarts == 0) begin
-      errors++;
-      $error("no restart after reset");
-    end
-    if (errors == 0)
-      $display("PASS tb_recovery_gate: control outputs known, %0d restart cycles", restarts);
-    else $error("FAIL tb_recovery_gate: %0d unknown control outputs", errors);
-    $finish;
+    gate_reset();
+    check_true("no restart after reset", restarts != 0);
+    gate_finish($sformatf("%0d restart cycles", restarts));
   end
 endmodule
