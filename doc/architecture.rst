@@ -1403,8 +1403,11 @@ entry below are formed in a view of their own (``wh_ras_view``), apart from
 the view of the registered states, and chosen at the end. Each view compares
 every slot and every held shadow entry with the state at once, and the held
 entries carry their depth in speculative numbering, formed from registers,
-so a restored depth meets only equality compares. With RAS_EN clear
-``top_valid`` stays low and both stacks keep running.
+so a restored depth meets only equality compares. The restored view's
+committed lookup, whose compare and wide select take most of the cycle's
+input-to-output budget, is chosen last of all, after every other source of
+the top entry, so it passes a single choice on its way to ``ras_ckpt``. With
+RAS_EN clear ``top_valid`` stays low and both stacks keep running.
 
 Shadow stack
 ^^^^^^^^^^^^

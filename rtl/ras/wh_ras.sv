@@ -231,6 +231,9 @@ module wh_ras
     link_t below;
     entry_t entry;  // top entry, or after a pop the entry below
     entry_t out;  // top entry after the push
+    logic lookup_pick;  // out is the committed lookup
+    entry_t lookup;
+    entry_t early;  // out when the lookup is not picked
   } view_t;
 
   // The call below a slot's own call is older, so it is live in a state that
@@ -273,7 +276,10 @@ module wh_ras
   state_t rd_base;
   alloc_t reg_flight;
   alloc_t rd_flight;
+  // The split top entry is read from the restored view alone.
+  /* verilator lint_off UNUSEDSIGNAL */
   view_t reg_view;
+  /* verilator lint_on UNUSEDSIGNAL */
   view_t rd_view;
   logic use_rd;
   state_t base;
@@ -341,7 +347,12 @@ module wh_ras
       .entry_valid(reg_view.entry.valid),
       .entry_addr(reg_view.entry.addr),
       .out_valid(reg_view.out.valid),
-      .out_addr(reg_view.out.addr)
+      .out_addr(reg_view.out.addr),
+      .lookup_pick(reg_view.lookup_pick),
+      .lookup_valid(reg_view.lookup.valid),
+      .lookup_addr(reg_view.lookup.addr),
+      .early_valid(reg_view.early.valid),
+      .early_addr(reg_view.early.addr)
   );
 
   (* keep_hierarchy *)
@@ -371,7 +382,12 @@ module wh_ras
       .entry_valid(rd_view.entry.valid),
       .entry_addr(rd_view.entry.addr),
       .out_valid(rd_view.out.valid),
-      .out_addr(rd_view.out.addr)
+      .out_addr(rd_view.out.addr),
+      .lookup_pick(rd_view.lookup_pick),
+      .lookup_valid(rd_view.lookup.valid),
+      .lookup_addr(rd_view.lookup.addr),
+      .early_valid(rd_view.early.valid),
+      .early_addr(rd_view.early.addr)
   );
   assign use_rd = rs_valid_q && ckpt_rd_valid;
   assign base   = use_rd ? rd_base : reg_base;
@@ -452,10 +468,20 @@ module wh_ras
       .state(ckpt_state)
   );
 
+  // The restored checkpoint's committed lookup meets one choice on its way
+  // to the output. Every other source of the top entry is chosen ahead of it.
+  logic   ckpt_lookup;
+  entry_t ckpt_early;
+  entry_t ckpt_entry;
+
+  assign ckpt_lookup = use_rd && rd_view.lookup_pick;
+  assign ckpt_early  = use_rd ? rd_view.early : reg_view.out;
+  assign ckpt_entry  = ckpt_lookup ? rd_view.lookup : ckpt_early;
+
   always_comb begin
     ckpt = '0;
-    ckpt.top_valid = ras_en && out_entry.valid;
-    ckpt.top_addr = out_entry.addr;
+    ckpt.top_valid = ras_en && ckpt_entry.valid;
+    ckpt.top_addr = ckpt_entry.addr;
     ckpt.state = RAS_STATE_W'(ckpt_state);
   end
 
@@ -513,7 +539,12 @@ module wh_ras
       .entry_valid(out_view.entry.valid),
       .entry_addr(out_view.entry.addr),
       .out_valid(out_view.out.valid),
-      .out_addr(out_view.out.addr)
+      .out_addr(out_view.out.addr),
+      .lookup_pick(out_view.lookup_pick),
+      .lookup_valid(out_view.lookup.valid),
+      .lookup_addr(out_view.lookup.addr),
+      .early_valid(out_view.early.valid),
+      .early_addr(out_view.early.addr)
   );
 
   // The top may be the slot the restart or override pushes in this cycle.
@@ -718,6 +749,9 @@ module wh_ras
 
   a_ckpt_step_copy :
   assert property (@(posedge clk) disable iff (!rst_n) ckpt_state == out);
+
+  a_ckpt_entry_split :
+  assert property (@(posedge clk) disable iff (!rst_n) ckpt_entry == out_entry);
 
   a_frame_layout :
   assert property (@(posedge clk) disable iff (!rst_n)

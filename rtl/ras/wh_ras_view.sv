@@ -43,7 +43,14 @@ module wh_ras_view
     output logic entry_valid,  // top entry, or after a pop the entry below
     output logic [VA_W-1:0] entry_addr,
     output logic out_valid,  // top entry after the push
-    output logic [VA_W-1:0] out_addr
+    output logic [VA_W-1:0] out_addr,
+
+    // The same top entry split at its last choice
+    output logic lookup_pick,  // out is the committed lookup
+    output logic lookup_valid,
+    output logic [VA_W-1:0] lookup_addr,
+    output logic early_valid,  // out when the lookup is not picked
+    output logic [VA_W-1:0] early_addr
 );
 
   // ---------------------------------------------------------------------------
@@ -136,6 +143,14 @@ module wh_ras_view
 
   assign push_addr = push_base + VA_W'(push_off);
   assign out_valid = push || entry_valid;
-  assign out_addr  = push ? push_addr : entry_addr;
+  assign out_addr = push ? push_addr : entry_addr;
+
+  // The committed lookup ends in the deepest compare and the widest select,
+  // so a caller that is short of time can take it through a single choice.
+  assign lookup_pick = !push && !from_slot;
+  assign lookup_valid = committed_valid;
+  assign lookup_addr = committed_addr;
+  assign early_valid = push || slot_valid;
+  assign early_addr = push ? push_addr : slot_addr_picked;
 
 endmodule
