@@ -68,6 +68,13 @@ endif
 export MACRO_PLACEMENT_TCL = $(WH_ROOT)/syn/wh_icache_macros.tcl
 endif
 
+# RETURN-STACK FLOORPLAN
+# The shadow stack's register files go in a row by syn/wh_ras_macros.tcl, so
+# that no pin edge faces another macro.
+ifeq ($(DESIGN_NAME),wh_ras)
+export MACRO_PLACEMENT_TCL = $(WH_ROOT)/syn/wh_ras_macros.tcl
+endif
+
 # PINS
 # Several units have more port bits than every second track of the die edge
 # holds, so pins may take every track.
