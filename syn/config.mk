@@ -75,6 +75,14 @@ ifeq ($(DESIGN_NAME),wh_ras)
 export MACRO_PLACEMENT_TCL = $(WH_ROOT)/syn/wh_ras_macros.tcl
 endif
 
+# CALL-GRAPH PREFETCHER HOLD
+# The small unit's clock tree arrives up to 14 ps earlier at BC once the final
+# route is extracted than in repair, which left a register-to-port path 0.5 ps
+# short, so its repair aims 25 ps past zero.
+ifeq ($(DESIGN_NAME)-$(WH_BUILD),wh_cgp-small)
+export HOLD_SLACK_MARGIN = 25
+endif
+
 # PINS
 # Several units have more port bits than every second track of the die edge
 # holds, so pins may take every track.
