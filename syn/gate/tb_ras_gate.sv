@@ -8,7 +8,7 @@ module tb_ras_gate;
   localparam logic [VA_W-1:0] RET_BASE = VA_W'(64'h8000_1004);
   localparam logic [VA_W-1:0] OVR_RET = VA_W'(64'h8000_2010);
 
-`include "wh_gate_check.svh"
+  `include "wh_gate_check.svh"
 
   // ---------------------------------------------------------------------------
   // DUT
@@ -147,10 +147,10 @@ module tb_ras_gate;
 
     // A mispredicted return in the block after the calls
     restart.valid = 1'b1;
-    restart.src = FL_BACKEND;
-    restart.cfi = CFI_RET;
+    restart.src   = FL_BACKEND;
+    restart.cfi   = CFI_RET;
     restart.taken = 1'b1;
-    restart.len = 4'd4;
+    restart.len   = 4'd4;
     @(negedge clk);
     idle_inputs();
     ckpt_rd_valid = 1'b1;
