@@ -8,7 +8,11 @@ SHELL := /bin/bash
 ROOT := $(abspath ..)
 OUT ?= $(ROOT)/build/formal
 RESULTS ?= $(ROOT)/build/results
+# Each prover process may use TIME_LIMIT seconds of processor time, so a
+# loaded machine does not fail a proof that would finish. WALL_LIMIT only
+# stops a run that hangs.
 TIME_LIMIT ?= 600
+WALL_LIMIT ?= 1800
 
 # NAME:SBY:TASK for every task of every .sby one folder down. The main task
 # (prove or bmc) takes the folder's name, joined by the file's name when the
@@ -42,11 +46,11 @@ sources:
 	@[ -n "$(RUNS)" ] || echo "fail formal: no .sby file found" | tee -a $(RESULTS)/formal.txt
 
 # A run passes only when the tool reports PASS; an error, an undecided
-# induction, a failed check or a time-out is a fail.
+# induction, a failed check or either time limit is a fail.
 define RUN_RULE
 run-$(1): sources
 	@mkdir -p $(OUT)
-	@if (cd $(dir $(2)) && $(ROOT)/dv/scripts/job_slot.sh timeout $(TIME_LIMIT) sby -f --prefix $(OUT)/$(1) $(notdir $(2)) $(3)) \
+	@if (cd $(dir $(2)) && $(ROOT)/dv/scripts/job_slot.sh prlimit --cpu=$(TIME_LIMIT) timeout $(WALL_LIMIT) sby -f --prefix $(OUT)/$(1) $(notdir $(2)) $(3)) \
 	      > $(OUT)/$(1).log 2>&1 \
 	      && grep -q "DONE (PASS" $(OUT)/$(1).log; then \
 	  echo "pass formal-$(1)" | tee -a $(RESULTS)/formal.txt; \

@@ -425,9 +425,13 @@ Limits of the checks:
   the MSHR block alone with its interface assumed. Reads of committed
   return-stack entries are checked by the unit bench only.
 - The micro-op cache proof took 71 s in its last run, and 282 s and 829 s
-  in earlier ones, against the 600 s limit of `make formal`. Every time limit in CI is wall-clock, so a
-  heavily loaded machine can turn a slow proof or a long mutant run (M19)
-  into a failure.
+  in earlier ones. `make formal` limits each prover process to 600 s of
+  processor time, with a wall-clock limit of 1,800 s against a hang. The
+  return-stack proof, which needs about 120 s of processor time, ran out of
+  the former 600 s wall-clock limit once on a machine loaded about six times
+  over, which is why the limit counts processor time now. The limits of the
+  tests and mutants are still wall-clock, so a heavily loaded machine can
+  turn a long mutant run (M19) or a long test into a failure.
 - The call-graph prefetcher retires a placeholder on the trail by the next
   trail entry, not by return-stack depth, because the BPU reports no
   predicted returns to it, and a placeholder absorbs at most two calls. No
