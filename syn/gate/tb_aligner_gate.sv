@@ -2,15 +2,12 @@
 module tb_aligner_gate;
   import wh_pkg::*;
 
+  localparam string GATE_NAME = "tb_aligner_gate";
   localparam wh_cfg_t CFG = WH_CFG_BUILD;
   localparam int LANES = CFG.decode_w;
   localparam int INST_W = $bits(wh_inst_t);
-  localparam int RESET_CYCLES = 4;
-  localparam int RUN_CYCLES = 32;
 
-  logic clk = 1'b0;
-  logic rst_n = 1'b1;
-  always #5 clk = ~clk;
+  `include "wh_gate_check.svh"
 
   // ---------------------------------------------------------------------------
   // DUT
@@ -69,16 +66,6 @@ module tb_aligner_gate;
   // ---------------------------------------------------------------------------
   // Every valid, the ready and the parcel flag must be known from the reset
   // edge on, and a payload whenever its valid is high.
-  int errors = 0;
-  bit checking = 1'b0;
-
-  task automatic check_known(input string what, input logic unknown);
-    if (unknown) begin
-      errors++;
-      $error("%s is unknown at %0t", what, $time);
-    end
-  endtask
-
   always @(negedge clk) begin
     if (checking) begin
       check_known("fpkt_ready", $isunknown(fpkt_ready));
@@ -99,11 +86,7 @@ module tb_aligner_gate;
   // SEQUENCE
   // ---------------------------------------------------------------------------
   initial begin
-    #2 rst_n = 1'b0;
-    #1 checking = 1'b1;
-    repeat (RESET_CYCLES) @(posedge clk);
-    @(negedge clk) rst_n = 1'b1;
-    repeat (RUN_CYCLES) @(posedge clk);
+    gate_reset();
 
     // A full flush from the idle state
     @(negedge clk) begin
@@ -113,12 +96,7 @@ module tb_aligner_gate;
     @(negedge clk) flush = '0;
     repeat (RUN_CYCLES) @(posedge clk);
     @(negedge clk);
-    if (fpkt_ready !== 1'b1) begin
-      errors++;
-      $error("fpkt_ready low when idle after reset");
-    end
-    if (errors == 0) $display("PASS tb_aligner_gate: control outputs known");
-    else $error("FAIL tb_aligner_gate: %0d unknown control outputs", errors);
-    $finish;
+    check_true("fpkt_ready low when idle after reset", fpkt_ready === 1'b1);
+    gate_finish("idle after a full flush");
   end
 endmodule

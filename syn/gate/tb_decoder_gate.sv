@@ -2,19 +2,16 @@
 module tb_decoder_gate;
   import wh_pkg::*;
 
+  localparam string GATE_NAME = "tb_decoder_gate";
   localparam wh_cfg_t CFG = WH_CFG_BUILD;
   localparam int LANES = CFG.decode_w;
   localparam int INST_W = $bits(wh_inst_t);
   localparam int UOP_W = $bits(wh_uop_t);
-  localparam int RESET_CYCLES = 4;
-  localparam int RUN_CYCLES = 32;
   localparam int FEED_CYCLES = 16;
   localparam logic [VA_W-1:0] BOOT_PC = VA_W'(64'h8000_0000);
   localparam logic [31:0] ADDI = 32'h0010_8093;  // addi x1, x1, 1
 
-  logic clk = 1'b0;
-  logic rst_n = 1'b1;
-  always #5 clk = ~clk;
+  `include "wh_gate_check.svh"
 
   // ---------------------------------------------------------------------------
   // DUT
@@ -60,16 +57,7 @@ module tb_decoder_gate;
   // ---------------------------------------------------------------------------
   // The valids and the ready must be known from the reset edge on, and a
   // micro-op whenever its valid is high.
-  int errors = 0;
-  bit checking = 1'b0;
   int uops = 0;
-
-  task automatic check_known(input string what, input logic unknown);
-    if (unknown) begin
-      errors++;
-      $error("%s is unknown at %0t", what, $time);
-    end
-  endtask
 
   always @(negedge clk) begin
     if (checking) begin
@@ -90,11 +78,7 @@ module tb_decoder_gate;
   // After the idle run, rows of known instructions follow, one block of
   // LANES instructions a row.
   initial begin
-    #2 rst_n = 1'b0;
-    #1 checking = 1'b1;
-    repeat (RESET_CYCLES) @(posedge clk);
-    @(negedge clk) rst_n = 1'b1;
-    repeat (RUN_CYCLES) @(posedge clk);
+    gate_reset();
 
     for (int row = 0; row < FEED_CYCLES; row++) begin
       @(negedge clk) begin
@@ -114,18 +98,7 @@ module tb_decoder_gate;
     @(negedge clk) inst_valid = '0;
     repeat (RUN_CYCLES) @(posedge clk);
     @(negedge clk);
-    if (uops == 0) begin
-      errors++;
-      $error("no micro-op after reset");
-    end
-    if (errors == 0) $display("PASS tb_decoder_gate: control outputs known, %0d micro-ops", uops);
-    else $error("FAIL tb_decoder_gate: %0d unknown outputs", errors);
-    $finish;
-  end
-
-  initial begin
-    #100000;
-    $error("FAIL tb_decoder_gate: watchdog expired");
-    $finish;
+    check_true("no micro-op after reset", uops != 0);
+    gate_finish($sformatf("%0d micro-ops", uops));
   end
 endmodule

@@ -2,15 +2,12 @@
 module tb_ftq_gate;
   import wh_pkg::*;
 
+  localparam string GATE_NAME = "tb_ftq_gate";
   localparam wh_cfg_t CFG = WH_CFG_BUILD;
-  localparam int RESET_CYCLES = 4;
-  localparam int RUN_CYCLES = 32;
   localparam int BLOCKS = 8;
   localparam logic [VA_W-1:0] BOOT_PC = VA_W'(64'h8000_0000);
 
-  logic clk = 1'b0;
-  logic rst_n = 1'b1;
-  always #5 clk = ~clk;
+  `include "wh_gate_check.svh"
 
   // ---------------------------------------------------------------------------
   // DUT
@@ -115,16 +112,7 @@ module tb_ftq_gate;
   // ---------------------------------------------------------------------------
   // Every valid, ready and status output and the write pointer must be known
   // from the reset edge on, and a payload whenever its valid is high.
-  int errors = 0;
-  bit checking = 1'b0;
   int fetched = 0;
-
-  task automatic check_known(input string what, input logic unknown);
-    if (unknown) begin
-      errors++;
-      $error("%s is unknown at %0t", what, $time);
-    end
-  endtask
 
   always @(negedge clk) begin
     if (checking) begin
@@ -154,11 +142,7 @@ module tb_ftq_gate;
   // each with its metadata in the next cycle, then committed.
   initial begin
     wh_ftq_ptr_t last_ptr;
-    #2 rst_n = 1'b0;
-    #1 checking = 1'b1;
-    repeat (RESET_CYCLES) @(posedge clk);
-    @(negedge clk) rst_n = 1'b1;
-    repeat (RUN_CYCLES) @(posedge clk);
+    gate_reset();
 
     last_ptr = '0;
     for (int block = 0; block < BLOCKS; block++) begin
@@ -187,19 +171,7 @@ module tb_ftq_gate;
     @(negedge clk) commit_valid = 1'b0;
     repeat (RUN_CYCLES) @(posedge clk);
     @(negedge clk);
-    if (fetched == 0) begin
-      errors++;
-      $error("no block fetched after reset");
-    end
-    if (errors == 0)
-      $display("PASS tb_ftq_gate: control outputs known, %0d blocks fetched", fetched);
-    else $error("FAIL tb_ftq_gate: %0d unknown outputs", errors);
-    $finish;
-  end
-
-  initial begin
-    #100000;
-    $error("FAIL tb_ftq_gate: watchdog expired");
-    $finish;
+    check_true("no block fetched after reset", fetched != 0);
+    gate_finish($sformatf("%0d blocks fetched", fetched));
   end
 endmodule

@@ -2,16 +2,13 @@
 module tb_itlb_gate;
   import wh_pkg::*;
 
-  localparam int RESET_CYCLES = 4;
-  localparam int RUN_CYCLES = 32;
+  localparam string GATE_NAME = "tb_itlb_gate";
   localparam int LOOKUPS = 8;
   localparam logic [VA_W-1:0] CODE_VA = VA_W'(64'h0000_0040_0000);
   localparam logic [SATP_PPN_W-1:0] ROOT_PPN = SATP_PPN_W'(20'h8_0000);
   localparam logic [PPN_W-1:0] CODE_PPN = PPN_W'(20'h8_1234);
 
-  logic clk = 1'b0;
-  logic rst_n = 1'b1;
-  always #5 clk = ~clk;
+  `include "wh_gate_check.svh"
 
   // ---------------------------------------------------------------------------
   // DUT
@@ -94,16 +91,7 @@ module tb_itlb_gate;
   // ---------------------------------------------------------------------------
   // Hit, miss, the walk request and the busy flag must be known from the reset
   // edge on, and a response or request whenever it is valid.
-  int errors = 0;
-  bit checking = 1'b0;
   int hits = 0;
-
-  task automatic check_known(input string what, input logic unknown);
-    if (unknown) begin
-      errors++;
-      $error("%s is unknown at %0t", what, $time);
-    end
-  endtask
 
   always @(negedge clk) begin
     if (checking) begin
@@ -141,11 +129,7 @@ module tb_itlb_gate;
   endtask
 
   initial begin
-    #2 rst_n = 1'b0;
-    #1 checking = 1'b1;
-    repeat (RESET_CYCLES) @(posedge clk);
-    @(negedge clk) rst_n = 1'b1;
-    repeat (RUN_CYCLES) @(posedge clk);
+    gate_reset();
 
     for (int index = 0; index < LOOKUPS; index++) lookup(CODE_VA + VA_W'(8 * index));
 
@@ -160,18 +144,7 @@ module tb_itlb_gate;
     end
     repeat (RUN_CYCLES) @(posedge clk);
     @(negedge clk);
-    if (hits < LOOKUPS) begin
-      errors++;
-      $error("only %0d hits after reset", hits);
-    end
-    if (errors == 0) $display("PASS tb_itlb_gate: control outputs known, %0d hits", hits);
-    else $error("FAIL tb_itlb_gate: %0d unknown outputs", errors);
-    $finish;
-  end
-
-  initial begin
-    #100000;
-    $error("FAIL tb_itlb_gate: watchdog expired");
-    $finish;
+    check_true($sformatf("only %0d hits after reset", hits), hits >= LOOKUPS);
+    gate_finish($sformatf("%0d hits", hits));
   end
 endmodule

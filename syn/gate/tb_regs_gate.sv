@@ -2,10 +2,9 @@
 module tb_regs_gate;
   import wh_pkg::*;
 
+  localparam string GATE_NAME = "tb_regs_gate";
   localparam int SOURCES = 4;
   localparam int ERR_W = $bits(wh_err_t);
-  localparam int RESET_CYCLES = 4;
-  localparam int RUN_CYCLES = 32;
   localparam int EVENT_CYCLES = 16;
   localparam logic [APB_ADDR_W-1:0] OFF_ID = 12'h000;
   localparam logic [APB_ADDR_W-1:0] OFF_CTRL = 12'h010;
@@ -16,9 +15,7 @@ module tb_regs_gate;
   localparam logic [APB_ADDR_W-1:0] OFF_UNMAPPED = 12'h300;
   localparam logic [31:0] ID_VALUE = 32'h5748_0100;
 
-  logic clk = 1'b0;
-  logic rst_n = 1'b1;
-  always #5 clk = ~clk;
+  `include "wh_gate_check.svh"
 
   // ---------------------------------------------------------------------------
   // DUT
@@ -63,16 +60,7 @@ module tb_regs_gate;
   // ---------------------------------------------------------------------------
   // PREADY, err_irq and the settings must be known from the reset edge on,
   // and PRDATA and PSLVERR whenever PREADY is high.
-  int errors = 0;
-  bit checking = 1'b0;
   int transfers = 0;
-
-  task automatic check_known(input string what, input logic unknown);
-    if (unknown) begin
-      errors++;
-      $error("%s is unknown at %0t", what, $time);
-    end
-  endtask
 
   always @(negedge clk) begin
     if (checking) begin
@@ -107,10 +95,7 @@ module tb_regs_gate;
   task automatic expect_read(input logic [APB_ADDR_W-1:0] address, input logic [31:0] value);
     logic [31:0] seen;
     apb_access(1'b0, address, '0, seen);
-    if (seen !== value) begin
-      errors++;
-      $error("read of %h gave %h, expected %h", address, seen, value);
-    end
+    check_true($sformatf("read of %h gave %h, expected %h", address, seen, value), seen === value);
   endtask
 
   task automatic read_known(input logic [APB_ADDR_W-1:0] address);
@@ -126,11 +111,7 @@ module tb_regs_gate;
   // cycles of counter events and one error record, each read back.
   initial begin
     logic [31:0] unused;
-    #2 rst_n = 1'b0;
-    #1 checking = 1'b1;
-    repeat (RESET_CYCLES) @(posedge clk);
-    @(negedge clk) rst_n = 1'b1;
-    repeat (RUN_CYCLES) @(posedge clk);
+    gate_reset();
 
     expect_read(OFF_ID, ID_VALUE);
     apb_access(1'b1, OFF_WD_LIMIT, 32'h0000_0200, unused);
@@ -163,18 +144,6 @@ module tb_regs_gate;
     read_known(OFF_CNT_BASE);
     read_known(OFF_CNT_BASE + 12'h004);
     repeat (4) @(posedge clk);
-    @(negedge clk);
-    if (errors == 0) begin
-      $display("PASS tb_regs_gate: control outputs known, %0d transfers", transfers);
-    end else begin
-      $error("FAIL tb_regs_gate: %0d unknown or wrong outputs", errors);
-    end
-    $finish;
-  end
-
-  initial begin
-    #100000;
-    $error("FAIL tb_regs_gate: watchdog expired");
-    $finish;
+    gate_finish($sformatf("%0d transfers", transfers));
   end
 endmodule

@@ -2,18 +2,15 @@
 module tb_uop_queue_gate;
   import wh_pkg::*;
 
+  localparam string GATE_NAME = "tb_uop_queue_gate";
   localparam wh_cfg_t CFG = WH_CFG_BUILD;
   localparam int WR_W = CFG.decode_w;
   localparam int RD_W = CFG.deliver_w;
   localparam int UOP_W = $bits(wh_uop_t);
-  localparam int RESET_CYCLES = 4;
-  localparam int RUN_CYCLES = 32;
   localparam int FEED_CYCLES = 24;
   localparam logic [VA_W-1:0] BOOT_PC = VA_W'(64'h8000_0000);
 
-  logic clk = 1'b0;
-  logic rst_n = 1'b1;
-  always #5 clk = ~clk;
+  `include "wh_gate_check.svh"
 
   // ---------------------------------------------------------------------------
   // DUT
@@ -71,16 +68,7 @@ module tb_uop_queue_gate;
   // ---------------------------------------------------------------------------
   // The valids, readies, fire pulses and the write count must be known from
   // the reset edge on, and a micro-op whenever its valid is high.
-  int errors = 0;
-  bit checking = 1'b0;
   int delivered = 0;
-
-  task automatic check_known(input string what, input logic unknown);
-    if (unknown) begin
-      errors++;
-      $error("%s is unknown at %0t", what, $time);
-    end
-  endtask
 
   always @(negedge clk) begin
     if (checking) begin
@@ -106,11 +94,7 @@ module tb_uop_queue_gate;
   // After the idle run, rows of known micro-ops are written while delivery
   // runs, then a full flush empties the queue.
   initial begin
-    #2 rst_n = 1'b0;
-    #1 checking = 1'b1;
-    repeat (RESET_CYCLES) @(posedge clk);
-    @(negedge clk) rst_n = 1'b1;
-    repeat (RUN_CYCLES) @(posedge clk);
+    gate_reset();
 
     for (int row = 0; row < FEED_CYCLES; row++) begin
       @(negedge clk) begin
@@ -136,19 +120,7 @@ module tb_uop_queue_gate;
     @(negedge clk) flush = '0;
     repeat (RUN_CYCLES) @(posedge clk);
     @(negedge clk);
-    if (delivered == 0) begin
-      errors++;
-      $error("no micro-op delivered after reset");
-    end
-    if (errors == 0)
-      $display("PASS tb_uop_queue_gate: control outputs known, %0d micro-ops delivered", delivered);
-    else $error("FAIL tb_uop_queue_gate: %0d unknown outputs", errors);
-    $finish;
-  end
-
-  initial begin
-    #100000;
-    $error("FAIL tb_uop_queue_gate: watchdog expired");
-    $finish;
+    check_true("no micro-op delivered after reset", delivered != 0);
+    gate_finish($sformatf("%0d micro-ops delivered", delivered));
   end
 endmodule
