@@ -37,6 +37,7 @@ wh_uop_cache   decoded lines, lookup pipeline, line build, path switching   RAMs
 wh_uop_queue   in-order output queue, one write port for both paths         flops
 wh_recovery    redirect arbitration, FENCE.I, SFENCE.VMA, watchdog          flops
 wh_ras         speculative return stack, shadow call stack                  slots in flops, shadow in RAM
+wh_regs        APB4 settings, error log, event counters, err_irq            flops
 wh_ifu         top level                                                    none
 ============== ============================================================ =========================================
 

@@ -744,8 +744,9 @@ are counted.
 Call-graph prefetcher unit
 --------------------------
 
-The unit bench drives ``wh_cgp`` alone. Its parameters are ``CFG`` and the
-type ``line_req_t`` (``wh_line_req_t``). Every port is synchronous to
+The unit bench drives ``wh_cgp`` alone. Its parameters are ``CFG``, the
+type ``line_req_t`` (``wh_line_req_t``) and ``FQ_DEPTH``, the footprint
+queue's depth (8, which the top level keeps). Every port is synchronous to
 ``clk``, and the behaviour behind them is given in the microarchitecture
 notes, section Call-graph prefetcher.
 
