@@ -5,7 +5,7 @@ module tb_recovery_gate;
   localparam string GATE_NAME = "tb_recovery_gate";
   localparam logic [XLEN-1:0] BOOT_PC = 64'h0000_0000_8000_0000;
 
-`include "wh_gate_check.svh"
+  `include "wh_gate_check.svh"
 
   // ---------------------------------------------------------------------------
   // DUT
