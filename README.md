@@ -106,8 +106,10 @@ The test command is `make ci`. It runs:
 and ends with the wall and processor time of each stage and one line, `N
 passed, N failed`. `.ci/run` installs the Debian packages the tests use and calls it.
 `make model` checks the fill-path models (no error found, 886,440 and
-413,343 states, in the last run) and `make synth` (or `make synth-unit
-UNIT=wh_ftq`) synthesizes and times the design; both run outside CI.
+413,343 states, on the final fill path; the second model took 763 s with its
+verifier held to two cores of a loaded machine) and `make synth` (or `make
+synth-unit UNIT=wh_ftq`) synthesizes and times the design; both run outside
+CI.
 
 Each bench is built once for Verilator, with coverage, and those runs serve
 both the test and the coverage stage. The stages run side by side and share
