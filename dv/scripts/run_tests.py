@@ -253,8 +253,16 @@ def compare(comparison, simulator, outcomes, out, log_of=None):
 
 
 # SOURCES
+# A netlist under test replaces the RTL. The bench is then built with
+# WH_GATE_LEVEL, which leaves out everything that reaches inside the design,
+# and without the proofs' assertions, which are bound into RTL modules.
+GATE_FILES = None
+
+
 def rtl_sources(build):
     """The RTL file list of the build, or every RTL file with packages first."""
+    if GATE_FILES:
+        return ["-f", str(GATE_FILES)]
     rtl = Path(os.environ.get("RTL_ROOT", ROOT / "rtl")).resolve()
     listed = rtl / f"wh_ifu_{build}.f"
     if listed.exists():
@@ -282,7 +290,8 @@ def bench_sources():
         files += [str(f) for f in refs]
     # The invariants proved in formal/ are bound into every instance of their
     # units, so the top-level runs check them too.
-    files += sorted(str(f) for f in (ROOT / "formal" / "sva").glob("*.sv"))
+    if not GATE_FILES:
+        files += sorted(str(f) for f in (ROOT / "formal" / "sva").glob("*.sv"))
     files += [str(ENV_DIR / "wh_tb_pkg.sv"), str(ENV_DIR / "wh_tb_port_checker.sv"),
               str(ENV_DIR / "wh_tb_top.sv")]
     return files
@@ -294,6 +303,8 @@ def write_filelist(out, build):
     lines = []
     if build == "small":
         lines.append("+define+WH_BUILD_SMALL")
+    if GATE_FILES:
+        lines.append("+define+WH_GATE_LEVEL")
     lines += rtl_sources(build) + bench_sources()
     path.write_text("\n".join(lines) + "\n")
     return path
@@ -617,6 +628,7 @@ def main():
     parser.add_argument("--cases", help="folder of the .hex and .trace files")
     parser.add_argument("--results", help="file to append pass, fail and known lines to")
     parser.add_argument("--plusargs", default="", help="added to every test, such as +verbose=1")
+    parser.add_argument("--gate-files", help="file list of a netlist to test in place of the RTL")
     parser.add_argument("--ram-list", action="store_true",
                         help=f"write {RAM_LIST.relative_to(ROOT)} from the RTL and stop")
     args = parser.parse_args()
@@ -624,6 +636,11 @@ def main():
     if args.cases:
         global CASES_DIR
         CASES_DIR = Path(args.cases).resolve()
+    if args.gate_files:
+        global GATE_FILES
+        GATE_FILES = Path(args.gate_files).resolve()
+        if not GATE_FILES.is_file():
+            sys.exit(f"no gate-level file list {GATE_FILES}")
 
     out = Path(args.out).resolve()
     if args.ram_list:
@@ -643,11 +660,12 @@ def main():
     # programs, built by the case flow when missing
     prepare_cases(tests)
 
-    # the RAM list of this RTL
+    # the RAM list of this RTL; a netlist has no RAM wrappers to flip
     global RAM_LIST_DIR
     try:
-        write_ram_list(out, out / "ram_list" / RAM_LIST.name)
-        RAM_LIST_DIR = out / "ram_list"
+        if not GATE_FILES:
+            write_ram_list(out, out / "ram_list" / RAM_LIST.name)
+            RAM_LIST_DIR = out / "ram_list"
     except (subprocess.CalledProcessError, OSError, StopIteration, ValueError) as error:
         print(f"RAM list not regenerated ({error}); the parity tests use {RAM_LIST}", flush=True)
 

@@ -1,5 +1,7 @@
 // Top level of the front-end testbench.
+`ifndef WH_GATE_LEVEL
 `include "wh_tb_cgp_monitor.sv"
+`endif
 
 module wh_tb_top;
   timeunit 1ns; timeprecision 1ps;
@@ -28,6 +30,16 @@ module wh_tb_top;
   wh_axi_r_t m_axi_r;
   logic [DELIVER_W-1:0] deliver_valid;
   wh_uop_t deliver_uop[DELIVER_W];
+`ifdef WH_GATE_LEVEL
+  // The netlist carries the delivery lanes as one vector, lane 0 at the top.
+  logic [DELIVER_W*$bits(wh_uop_t)-1:0] deliver_lanes;
+
+  always_comb begin
+    for (int unsigned slot = 0; slot < DELIVER_W; slot++) begin
+      deliver_uop[slot] = deliver_lanes[(DELIVER_W-1-slot)*$bits(wh_uop_t)+:$bits(wh_uop_t)];
+    end
+  end
+`endif
   logic deliver_ready;
   logic redirect_valid;
   wh_redirect_t redirect;
@@ -40,6 +52,34 @@ module wh_tb_top;
   wh_walk_rsp_t walk_rsp;
   logic err_irq;
 
+`ifdef WH_GATE_LEVEL
+  wh_ifu u_dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .boot_pc(boot_pc),
+      .apb_req(apb_req),
+      .apb_rsp(apb_rsp),
+      .m_axi_arvalid(m_axi_arvalid),
+      .m_axi_arready(m_axi_arready),
+      .m_axi_ar(m_axi_ar),
+      .m_axi_rvalid(m_axi_rvalid),
+      .m_axi_rready(m_axi_rready),
+      .m_axi_r(m_axi_r),
+      .deliver_valid(deliver_valid),
+      .deliver_uop(deliver_lanes),
+      .deliver_ready(deliver_ready),
+      .redirect_valid(redirect_valid),
+      .redirect(redirect),
+      .commit_valid(commit_valid),
+      .commit(commit),
+      .walk_req_valid(walk_req_valid),
+      .walk_req_ready(walk_req_ready),
+      .walk_req(walk_req),
+      .walk_rsp_valid(walk_rsp_valid),
+      .walk_rsp(walk_rsp),
+      .err_irq(err_irq)
+  );
+`else
   wh_ifu #(
       .CFG(CFG)
   ) u_dut (
@@ -68,10 +108,19 @@ module wh_tb_top;
       .walk_rsp(walk_rsp),
       .err_irq(err_irq)
   );
+`endif
 
   // RAM FLIPS
-  // Instance paths of every RAM wrapper, for parity injection.
+  // Instance paths of every RAM wrapper, for parity injection. A netlist has
+  // no wrappers to reach, so a flip test fails on it.
+`ifdef WH_GATE_LEVEL
+  localparam int unsigned RAM_COUNT = 0;
+
+  task automatic ram_flip(int unsigned which, int unsigned row, int unsigned bit_index);
+  endtask
+`else
   `include "wh_tb_ram_list.svh"
+`endif
 
   // MODELS
   wh_tb_env env;
@@ -124,14 +173,18 @@ module wh_tb_top;
     if (!env.build(CFG)) finish_test();
     boot_pc = env.backend.boot_pc();
     env.backend.prepare_passes(env.apb);
-    if (env.options.flip_pm != 0 && RAM_COUNT == 0) env.fail("no RAM instances to flip");
+    if ((env.options.flip_pm != 0 || env.options.data_flip_period != 0) && RAM_COUNT == 0)
+      env.fail("no RAM instances to flip");
     resets_left = env.options.resets;
     release_at = 64'(env.random.between(3, 12));
     // A random start state may leave the reset synchronizer's output low, so
     // the reset edge below would reach no flop behind it and they would hold
     // random values until the first clock. Real flops follow the reset level
     // at once; starting the synchronizer released gives the same effect.
+    // A netlist starts from X instead, which the reset edge clears.
+`ifndef WH_GATE_LEVEL
     u_dut.u_reset_sync.stage = 2'b11;
+`endif
     reset_at = 0;
     #1 rst_n = 1'b0;
   end
@@ -241,6 +294,7 @@ module wh_tb_top;
   // I-CACHE DATA FLIPS
   // One bit of every row of every data RAM, so that the next hit on any
   // line cached before finds a parity error.
+`ifndef WH_GATE_LEVEL
   for (genvar way = 0; way < CFG.ic_ways; way++) begin : g_data_flip
     always @(data_flip) begin
       for (int unsigned row = 0; row < CFG.ic_sets; row++) begin
@@ -249,6 +303,7 @@ module wh_tb_top;
       end
     end
   end
+`endif
 
   // RESET IN TRAFFIC
   function automatic void schedule_reset();
@@ -306,7 +361,9 @@ module wh_tb_top;
     $display("measure: axi_error_beats %0d", env.axi.error_beats);
     $display("measure: walks %0d", env.walker.walks);
     env.apb.report();
+`ifndef WH_GATE_LEVEL
     u_cgp_monitor.report();
+`endif
     $display("measure: ram_flips %0d", flips);
     $display("checker: %s", env.check.reference.summary());
     env.check.finish(env.apb.check);
@@ -346,6 +403,37 @@ module wh_tb_top;
   cover property (@(posedge clk) disable iff (!rst_n)
       redirect_valid && redirect.cause == RD_REFETCH && commit_valid);
 
+  // The prefetcher monitor reads the design's own registers, and the port
+  // checker is bound into the RTL top. On a netlist the monitor is left out
+  // and the checker watches the same ports from here.
+`ifdef WH_GATE_LEVEL
+  wh_tb_port_checker #(
+      .CFG(CFG)
+  ) u_port_checker (
+      .clk(clk),
+      .rst_n(rst_n),
+      .apb_req(apb_req),
+      .apb_rsp(apb_rsp),
+      .m_axi_arvalid(m_axi_arvalid),
+      .m_axi_arready(m_axi_arready),
+      .m_axi_ar(m_axi_ar),
+      .m_axi_rvalid(m_axi_rvalid),
+      .m_axi_rready(m_axi_rready),
+      .m_axi_r(m_axi_r),
+      .deliver_valid(deliver_valid),
+      .deliver_uop(deliver_uop),
+      .deliver_ready(deliver_ready),
+      .redirect_valid(redirect_valid),
+      .redirect(redirect),
+      .commit_valid(commit_valid),
+      .walk_req_valid(walk_req_valid),
+      .walk_req_ready(walk_req_ready),
+      .walk_req(walk_req),
+      .walk_rsp_valid(walk_rsp_valid),
+      .walk_rsp(walk_rsp),
+      .err_irq(err_irq)
+  );
+`else
   wh_tb_cgp_monitor u_cgp_monitor (
       .clk(clk),
       .rst_n(rst_n)
@@ -377,5 +465,6 @@ module wh_tb_top;
       .walk_rsp(walk_rsp),
       .err_irq(err_irq)
   );
+`endif
 
 endmodule
