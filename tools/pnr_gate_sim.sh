@@ -1,5 +1,6 @@
 #!/bin/bash
 set -euo pipefail
+source "$(dirname "$0")/gate_models.sh"
 
 # ARGUMENTS
 # UNIT TESTBENCH TOP BUILD_FOLDER [large|small]. GATE_NETLIST=synth takes the
@@ -29,63 +30,24 @@ else
   netlist=$build/pnr/results/asap7/$unit$suffix/base/6_final.v
   work=$build/gate/$unit$suffix
 fi
-models=${TMPDIR:-/tmp}/wh_asap7_cell_models
 
 if [ ! -s "$netlist" ]; then
   echo "pnr_gate_sim: $netlist is missing" >&2
   exit 5
 fi
 
-# CELL MODELS
-# The platform models only the RVT cells. The LVT cells behave alike, so a
-# renamed copy of the RVT models is made outside the repository at run time.
-stdcell=$FLOW_HOME/platforms/asap7/verilog/stdcell
-mkdir -p "$models"
-model_files=()
-for path in "$stdcell"/*RVT*.v "$stdcell/empty.v"; do
-  model_files+=("$path")
-done
-for path in "$stdcell"/*RVT*.v; do
-  name=$(basename "$path" | sed 's/RVT/LVT/')
-  # Cells only: the primitives are shared with the RVT files.
-  awk '/^primitive/ { skip = 1 } !skip { print } /^endprimitive/ { skip = 0 }' "$path" |
-    sed 's/_ASAP7_75t_R\b/_ASAP7_75t_L/g' > "$models/$name"
-  model_files+=("$models/$name")
-done
-sed 's/_ASAP7_75t_R\b/_ASAP7_75t_L/g' "$stdcell/empty.v" > "$models/empty_lvt.v"
-model_files+=("$models/empty_lvt.v")
-
-# RAM MACROS
-# A netlist with macros takes the project's own models of them from syn/ram.
-macro_files=()
-for macro in $(grep -oE '^\s*fake(ram|regfile)[0-9a-z_]+' "$netlist" | tr -d ' ' | sort -u); do
-  if [ ! -f "$root/syn/ram/$macro.sv" ]; then
-    echo "pnr_gate_sim: no model of the macro $macro in syn/ram" >&2
-    exit 5
-  fi
-  macro_files+=("$root/syn/ram/$macro.sv")
-done
-if [ ${#macro_files[@]} -gt 0 ]; then
-  macro_files=("$root/syn/ram/wh_sram_1rw_model.sv" "$root/syn/ram/wh_sram_1r1w_model.sv"
-    "${macro_files[@]}")
-fi
-
 # RUN
 rm -rf "$work"
 mkdir -p "$work"
 cp "$netlist" "$work/$unit.v"
+gate_models "$netlist" "$root" > "$work/models.f" || exit 5
 {
   for define in "${defines[@]}"; do
     echo "$define"
   done
   echo "+incdir+$root/syn/gate"
   echo "$root/rtl/wh_pkg.sv"
-  for path in "${model_files[@]}"; do
-    echo "-v $path"
-  done
-  for path in "${macro_files[@]}"; do
-    echo "$path"
-  done
+  cat "$work/models.f"
   echo "$work/$unit.v"
 } > "$work/files.f"
 

@@ -63,3 +63,8 @@ PNR_UNITS := wh_recovery wh_itlb wh_decoder wh_aligner wh_ftq wh_bpu wh_ras wh_c
 # A routed unit netlist from unknown register values.
 # $(call PNR_GATE_SIM,top,testbench,testbench top)
 PNR_GATE_SIM = tools/pnr_gate_sim.sh $(1) $(2) $(3) $(OUT) $(SYNTH_BUILD)
+
+# WHOLE-DESIGN GATE LEVEL
+# One front-end test on the netlist of the whole design from synthesis.
+# $(call GATE_TOP_SIM,test)
+GATE_TOP_SIM = tools/gate_top_sim.sh $(OUT) $(1) $(SYNTH_BUILD)
