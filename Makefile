@@ -14,7 +14,7 @@ RTL_F_small := rtl/wh_ifu_small.f
 
 export SIM SIM_SEED SIM_RANDOM_TEMPLATE
 
-.PHONY: all ci lint elab test unit top verilator formal mutants coverage coverage-report model synth synth-unit synth-units pnr-unit pnr pnr-gate summary clean
+.PHONY: all ci lint elab test unit top verilator formal mutants coverage coverage-report model synth synth-unit synth-units pnr-unit pnr pnr-gate gate-top summary clean
 
 all: ci
 
@@ -175,6 +175,19 @@ pnr-gate:
 	  echo "pass $(GATE_NAME)$(GATE_NOTE)" | tee -a $(RESULTS)/pnr.txt; \
 	else \
 	  tail -20 $(OUT)/$(GATE_NAME).log; echo "fail $(GATE_NAME)$(GATE_NOTE)" | tee -a $(RESULTS)/pnr.txt; \
+	  exit 1; \
+	fi
+
+# One front-end test of dv/tests/list on the whole design's netlist from
+# `make synth`, in place of the RTL.
+GATE_TEST ?= straight_$(SYNTH_BUILD)
+
+gate-top:
+	@mkdir -p $(RESULTS) $(OUT)
+	@if $(call GATE_TOP_SIM,$(GATE_TEST)) > $(OUT)/gate-top-$(GATE_TEST).log 2>&1; then \
+	  echo "pass gate-top-$(GATE_TEST)" | tee -a $(RESULTS)/gate.txt; \
+	else \
+	  tail -20 $(OUT)/gate-top-$(GATE_TEST).log; echo "fail gate-top-$(GATE_TEST)" | tee -a $(RESULTS)/gate.txt; \
 	  exit 1; \
 	fi
 
