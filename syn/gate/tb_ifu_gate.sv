@@ -137,9 +137,11 @@ module tb_ifu_gate;
   // Every valid and ready, the APB response and the interrupt must be known
   // from the reset edge on, and a payload whenever its valid is high.
   int delivered = 0;
+  int cycles = 0;
 
   always @(negedge clk) begin
     if (checking) begin
+      cycles++;
       check_known("apb_rsp.pready", $isunknown(apb_rsp.pready));
       check_known("apb_rsp.pslverr", $isunknown(apb_rsp.pslverr));
       check_known("m_axi_arvalid", $isunknown(m_axi_arvalid));
@@ -170,6 +172,7 @@ module tb_ifu_gate;
     repeat (RUN_CYCLES) @(posedge clk);
     check_true("fill after reset", fills != 0);
     check_true("micro-op delivered after reset", delivered != 0);
-    gate_finish($sformatf("%0d fills, %0d micro-ops delivered", fills, delivered));
+    gate_finish($sformatf("%0d cycles, %0d fills, %0d micro-ops delivered", cycles, fills,
+                          delivered));
   end
 endmodule
