@@ -107,7 +107,8 @@ and ends with the wall and processor time of each stage and one line, `N
 passed, N failed`. `.ci/run` installs the Debian packages the tests use and calls it.
 `make model` checks the fill-path models (no error found, 886,440 and
 413,343 states, in the last run) and `make synth` (or `make synth-unit
-UNIT=wh_ftq`) synthesizes and times the design; both run outside CI.
+UNIT=wh_ftq`) synthesizes and times the design; both run outside CI, as does
+`make gate-top`, which runs a front-end test on the netlist of `make synth`.
 
 Each bench is built once for Verilator, with coverage, and those runs serve
 both the test and the coverage stage. The stages run side by side and share
@@ -150,8 +151,8 @@ another target. Accuracy is measured after the first quarter of the program.
 | Same, small build, first 500-function program over four of its I-caches | at least 60% | 36.5% (3,252 and 5,124) | `make test`, callgraph_s500_miss_reduction_small (known) |
 | Call-graph prefetches used | at least 50% | 82% large and 95% small on the acceptance programs; 83% and 56% on the first 2,000-function program; 93% on the first 500-function program | `make test`, callgraph_deep2000_cgp_on_large, callgraph_deep500_cgp_on_small, callgraph256_cgp_on_large, callgraph128_cgp_on_small, callgraph_s500_cgp_on_small |
 | Clock, unit synthesis estimate with wires | 2,500 ps | wh_cgp +23 ps (+0.3 ps small), wh_ftq +1 ps (+6 ps small), wh_uop_cache +3 ps (+52 ps small) on the line-build branch and +40 ps (+20 ps small) on the lookup branch, wh_bpu +38 ps (+43 ps small build); wh_ras -1.8 ps large and +30.2 ps small in the netlist's timing, but short by 55 ps and 36 ps in the estimate with wires | `make synth-unit UNIT=...` |
-| Clock, whole large design, synthesis estimate with wires | 2,500 ps | RTL before this release's prefetcher, return stack and micro-op cache changes: met with 0 ps to spare (+0.35 ps, `redirect_valid` to the I-cache's F1 block register); 767,764 cells, 248,682 µm² | `make synth` |
-| Clock, whole small design, synthesis estimate with wires | 2,500 ps | same RTL: met with 11 ps to spare (+11.1 ps, BTB RAM to the micro-op cache's U1 block register); 468,050 cells, 110,753 µm² | `make synth SYNTH_BUILD=small` |
+| Clock, whole large design, synthesis estimate with wires | 2,500 ps | met with 54 ps to spare (+54.5 ps, the BPU's P2 register to recovery's `point_off_q`); 809,153 cells, 263,999 µm² | `make synth` |
+| Clock, whole small design, synthesis estimate with wires | 2,500 ps | met with 2 ps to spare (+2.0 ps, BTB RAM to the micro-op cache's U1 register `u1_next_adv_q`); 501,402 cells, 117,158 µm² | `make synth SYNTH_BUILD=small` |
 | Line and branch coverage of the RTL, both builds | 90% each | 99.4% of 5,951 lines, 99.2% of 1,824 branches, 45 of 45 cover points | `make coverage` |
 | `.ci/run` on 8 cores | about 30 minutes | 30 minutes (1,795 s wall, 13,713 s of processor time) | `.ci/run` |
 
@@ -219,6 +220,22 @@ netlist of `synth-unit` instead. Results:
 | wh_decoder and wh_itlb, synthesized, both builds | pass | `make pnr-gate UNIT=... GATE_NETLIST=synth GATE_VERILATOR=no` |
 | wh_recovery and wh_regs, routed, both builds | pass | `make pnr-gate UNIT=...` |
 | wh_ftq, routed, both builds | pass | `make pnr-gate UNIT=wh_ftq GATE_VERILATOR=no` |
+| wh_ifu, synthesized, large | pass: 67 cycles checked, 24 fills, 268 micro-ops delivered | `make pnr-gate UNIT=wh_ifu GATE_NETLIST=synth GATE_VERILATOR=no` |
+| wh_ifu, synthesized, small | pass: 67 cycles checked, 6 fills, 96 micro-ops delivered | the same with `SYNTH_BUILD=small` |
+
+The whole design's bench answers every fill with a line of NOPs and checks
+the delivered micro-ops too. `make gate-top` runs one front-end test of
+`dv/tests/list` on the whole design's netlist from `make synth`, from X, in
+place of the RTL. The bench is then built with `WH_GATE_LEVEL`, which leaves
+out the RAM flips, the prefetcher's miss monitor and the bound assertions of
+`formal/sva`, and its port checker watches the netlist's ports. Results, each
+with the same cycle count as the RTL run:
+
+| Netlist and test | Result | Make target |
+|---|---|---|
+| large, straight_large | pass, 850 cycles (50 s, 1.8 GB peak) | `make gate-top` |
+| large, loops_reset_large | pass, 25,840 cycles with three resets in traffic (313 s, 2.3 GB peak) | `make gate-top GATE_TEST=loops_reset_large` |
+| small, straight_small | pass, 1,784 cycles (38 s, 1.1 GB peak) | `make gate-top SYNTH_BUILD=small` |
 
 The Verilator build of the same benches takes over an hour on a netlist of
 80,000 cells on a shared machine, so it was left out of these runs. It was
@@ -385,15 +402,18 @@ Sign-off not yet run on the final RTL:
   bank (a one-signal change in `wh_ftq_meta`). wh_bpu was laid out before the
   predicted call carried its caller's frame, and wh_ras, wh_cgp and
   wh_uop_cache have not been laid out in either build.
-- No gate-level run of the whole design was made. Per unit, the routed
-  netlists of wh_aligner, wh_decoder, wh_itlb, wh_uop_queue, wh_recovery,
-  wh_regs and wh_ftq (both builds) leave reset from X with every control
-  output known (`make pnr-gate`). wh_icache has no gate bench.
-- `make synth` of the whole design was not run on the final RTL. Before this
-  release's changes it met 2,500 ps in its estimate by 0 ps in the large
-  build (`redirect_valid` to the I-cache's F1 block register) and by 11 ps in
-  the small one, and its timing analysis after synthesis was stopped in both
-  builds after 20 to 40 minutes on a loaded machine.
+- The gate-level runs of the whole design use the netlist of synthesis, which
+  has no layout, and the cell models without timing. No routed netlist of
+  the whole design exists. On a netlist the front-end bench checks the ports
+  and the micro-op stream only, without the invariants of `formal/sva`.
+  wh_icache has no gate bench of its own.
+- The whole small design meets 2,500 ps in its synthesis estimate by 2 ps,
+  from a BTB RAM output through the micro-op cache's lookup to its U1
+  register. Its timing analysis after synthesis, with ideal clocks and no
+  wires, shows -261.3 ps (-176.9 ps large) from `redirect_valid` into the
+  FTQ's metadata RAM, and -20.4 ps of hold in both builds from the predictor
+  training queue into the TAGE and ITTAGE RAM pins, both before repair.
+  `make synth` took 18 minutes small and 28 minutes large.
 - Thin margins in the unit synthesis estimates: wh_uop_cache meets 2,500 ps
   by 3 ps (52 ps small) on the line-build branch and by 40 ps (20 ps small)
   on the lookup branch, not yet measured on the merged RTL, and a version of
@@ -454,7 +474,7 @@ Limits of the checks:
 - Verilator counts coverage on procedural code only, so continuous
   assignments without a condition and package functions carry no points.
 - OpenSTA on the unplaced whole-design netlist shows the reset network, which
-  is unbuffered before placement, at -27.6 ns.
+  is unbuffered before placement, at -61.1 ns (-41.7 ns small).
 - Three flop arrays exceed 4,096 bits because the microarchitecture keeps them
   in flops for their many ports: the micro-op queue (12,320 bits, 8 read and
   8 write ports), the uBTB (4,928 bits, searched in one cycle) and the FTQ
