@@ -592,9 +592,11 @@ module wh_tb_port_checker
   endfunction
 
   // PORT EVENTS
+  // The register block ignores address bits 1:0, and the requester sets them
+  // at random, so CTRL is matched on the word address.
   function automatic void observe_apb();
     if (apb_req.psel && apb_req.penable && apb_req.pwrite && apb_rsp.pready && !apb_rsp.pslverr
-        && apb_req.paddr[11:0] == 12'h010 && apb_req.pstrb[0]) begin
+        && apb_req.paddr[11:2] == wh_tb_pkg::REG_CTRL[11:2] && apb_req.pstrb[0]) begin
       uc_en = apb_req.pwdata[0];
       ctrl_write_cycle = latency_cycle;
       if (!uc_en) built.delete();
