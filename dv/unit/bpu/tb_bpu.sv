@@ -2023,6 +2023,9 @@ module tb;
     int call_off;
     int seen;
     int stall_cycles;
+    int hold;  // stall cycles still owed to the held call block
+    int held_call;
+    int forced_stalls;
 
     check_on = 0;
     ftq_wr_ready = 1'b0;
@@ -2067,18 +2070,37 @@ module tb;
         expect_seq.push_back(after[i]);
       end
     end
-    // Stall on a full stack whenever a call block is at P1.
+    // Stall on a full stack whenever a call block is at P1. Every third call
+    // block is held for one to three stall cycles, and the stack is full at
+    // random in other cycles. A random draw alone can miss the one P1 cycle of
+    // every call block, as the Verilator run of seed 1 did.
     seen = 0;
     stall_cycles = 0;
+    hold = 0;
+    held_call = -1;
+    forced_stalls = 0;
     while (seen < expect_seq.size() - 4) begin
-      ras_full = ($urandom_range(0, 3) == 0);
+      if (seen % 3 == 0 && seen != held_call) begin
+        held_call = seen;
+        if (seen % 9 == 0) begin
+          hold = $urandom_range(1, 3);
+          forced_stalls += hold;
+        end
+      end
+      ras_full = (hold != 0) || ($urandom_range(0, 3) == 0);
       @(posedge clk);
       if (ras_full_stall) begin
         stall_cycles++;
+        if (hold != 0) hold--;
         if (ftq_wr_valid) fail("a call block was offered while the stack was full");
         if (!(ftq_wr_block.taken && ftq_wr_block.cfi_kind == CFI_CALL)) begin
           fail("stall for a block that does not push");
         end
+      end
+      if (ras_full && ftq_wr_valid && ftq_wr_ready && ftq_wr_block.taken &&
+          ftq_wr_block.cfi_kind == CFI_CALL) begin
+        fail($sformatf("call block at %h written while the stack was full", ftq_wr_block.start));
+        hold = 0;
       end
       if (ftq_wr_valid && ftq_wr_ready) begin
         if (ftq_wr_block.start != expect_seq[seen]) begin
@@ -2145,9 +2167,12 @@ module tb;
     end
     ftq_wr_ready = 1'b0;
     step(8);
-    $display("ras: %0d actions, %0d overrides, %0d calls, %0d stall cycles", ras_acts, ras_ovrs,
-             calls_seen, stall_cycles);
-    if (ras_acts < 60 || calls_seen < 20 || stall_cycles == 0) fail("too few return-stack events");
+    $display("ras: %0d actions, %0d overrides, %0d calls, %0d stall cycles (%0d on held calls)",
+             ras_acts, ras_ovrs, calls_seen, stall_cycles, forced_stalls);
+    if (hold != 0) fail($sformatf("%0d stall cycles of a held call block never came", hold));
+    if (ras_acts < 60 || calls_seen < 20 || stall_cycles < forced_stalls || stall_cycles == 0) begin
+      fail("too few return-stack events");
+    end
   endtask
 
   // ---------------------------------------------------------------------------
