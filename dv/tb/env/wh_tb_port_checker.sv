@@ -515,8 +515,11 @@ module wh_tb_port_checker
   // MICRO-OP CACHE LINES
   // A line can be keyed at the first micro-op of every block and after every
   // full line. Each such micro-op counts against its set whichever path
-  // delivered it, and its line counts as built once a later block shows that
-  // the block closed with no fault micro-op.
+  // delivered it. Only the line at the block's first micro-op counts as
+  // built, once a later block shows that the block closed with no fault
+  // micro-op. A line after a full line is left out, because the I-cache path
+  // starts none after a handover inside the block, and the ports do not show
+  // a handover.
   function automatic void note_key(logic [VA_W-1:0] pc);
     if (uc_seen.exists(pc)) return;
     uc_seen[pc] = 1;
@@ -576,7 +579,7 @@ module wh_tb_port_checker
       if (key) begin
         note_key(uop.pc);
         // a line holds no page-crossing instruction
-        if (32'(uop.pc[PAGE_OFF_W-1:0]) + 32'(uop.len) <= 32'(1 << PAGE_OFF_W)) begin
+        if (uops == 0 && 32'(uop.pc[PAGE_OFF_W-1:0]) + 32'(uop.len) <= 32'(1 << PAGE_OFF_W)) begin
           keys.push_back(uop.pc);
         end
       end
