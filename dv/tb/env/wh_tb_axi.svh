@@ -11,6 +11,7 @@ class wh_tb_axi;
     bit [1:0] resp0;
     bit [1:0] resp1;
     int unsigned beat;
+    bit refill;  // the line was filled before, since the last reset
     longint unsigned request_cycle;
     longint unsigned ready_cycle;
   } fill_t;
@@ -33,6 +34,7 @@ class wh_tb_axi;
   // next clear of the line, after that fault, decides again.
   bit stale_error_lines[line_index_t];
   longint unsigned last_request[line_index_t];
+  bit filled[line_index_t];  // lines whose last beat has landed since the last reset
 
   // since the last reset
   error_fill_t error_fill_list[$];
@@ -70,6 +72,7 @@ class wh_tb_axi;
     first_error_beat.delete();
     fault_commits.delete();
     stale_error_lines.delete();
+    filled.delete();
     window_open = 0;
     late_lines.delete();
     arready = 0;
@@ -139,6 +142,11 @@ class wh_tb_axi;
     return rvalid && r.last;
   endfunction
 
+  // The same, for a burst of a line that an earlier burst already filled.
+  function bit refill_last_beat_next();
+    return rvalid && r.last && fills[presented].refill;
+  endfunction
+
   // One cycle: the handshakes seen now, then the outputs of the next cycle.
   function void step(longint unsigned cycle, bit in_reset, bit arvalid, wh_axi_ar_t ar, bit rready);
     if (in_reset) begin
@@ -151,8 +159,12 @@ class wh_tb_axi;
       fill_t fill = fills[presented];
       if (r.resp != AXI_RESP_OKAY) note_error_beat(fill, cycle);
       fill.beat++;
-      if (fill.beat == 2) fills.delete(presented);
-      else fills[presented] = fill;
+      if (fill.beat == 2) begin
+        filled[fill.address[PA_W-1:LINE_OFF_W]] = 1'b1;
+        fills.delete(presented);
+      end else begin
+        fills[presented] = fill;
+      end
       rvalid = 0;
     end
 
@@ -213,6 +225,7 @@ class wh_tb_axi;
       if (fill.resp1 != AXI_RESP_OKAY) fill.data1 = {4{random.next()}};
     end
     fill.beat = 0;
+    fill.refill = filled.exists(index);
     fill.request_cycle = cycle;
     fill.ready_cycle = cycle +
         random.triangle(options.axi_lat_min, options.axi_lat_mode, options.axi_lat_max);

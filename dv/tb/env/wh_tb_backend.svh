@@ -52,6 +52,7 @@ class wh_tb_backend;
   longint unsigned traps;
   longint unsigned interrupts;
   longint unsigned refetches;
+  longint unsigned refill_redirects;  // refetches sent as a line filled before lands again
   longint unsigned redirects;
   longint unsigned returns;
   longint unsigned returns_right;
@@ -109,6 +110,15 @@ class wh_tb_backend;
   int shadow_expect;
   int unsigned refetch_return_pm;  // per mille of committed returns followed by a refetch
   bit refetch_return_next;  // that refetch names the next block, not the return's
+
+  // SPLIT PAGES UNMAPPED AGAIN
+  // Second pages of page-crossing instructions that committed since their
+  // page was last unmapped, the pages that the stub's SFENCE.VMA unmapped,
+  // and the pages the current trap's handler has just mapped.
+  bit split_committed[bit [63:0]];
+  bit unmapped_pages[bit [63:0]];
+  bit [63:0] cleared_pages[$];
+  longint unsigned split_refaults;
 
   function new(wh_tb_options options, wh_tb_random random, wh_tb_memory memory,
                wh_tb_stream stream_source, wh_tb_walker walker, wh_tb_axi axi, wh_tb_check check,
@@ -223,8 +233,10 @@ class wh_tb_backend;
 
   function void clear_fault(wh_tb_entry_t entry);
     bit translated = entry_translated(entry);
+    cleared_pages.delete();
     for (int unsigned half = 0; half < entry.len / 2; half++) begin
       bit [63:0] va = entry.pc + 2 * half;
+      cleared_pages.push_back(va >> PAGE_OFF_W);
       if (translated) begin
         wh_tb_walker::result_t result;
         walker.clear_fault(va[VA_W-1:0]);
@@ -234,6 +246,44 @@ class wh_tb_backend;
         axi.clear_error(PA_W'(va));
       end
     end
+  endfunction
+
+  function bit just_cleared(bit [63:0] page);
+    foreach (cleared_pages[i]) begin
+      if (cleared_pages[i] == page) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  static function bit crosses_page(wh_tb_entry_t entry);
+    return entry.kind == ENTRY_TRACE && entry.len == 4 && entry.pc[PAGE_OFF_W-1:0] == 12'hffe;
+  endfunction
+
+  // The stub's SFENCE.VMA unmaps the second page of every page-crossing
+  // instruction that has committed since, so that an instruction fetched
+  // with a good translation faults on its next fetch. A page that this
+  // trap's handler has just mapped stays mapped, and so does one whose
+  // instruction has not committed again, so that every fault is followed
+  // by progress.
+  function void unmap_split_pages();
+    wh_tb_walker::fault_e kinds[$];
+    bit [63:0] pages[$];
+    kinds.push_back(wh_tb_walker::FAULT_INVALID);
+    if (options.fault_perm) begin
+      kinds.push_back(wh_tb_walker::FAULT_NO_EXECUTE);
+      kinds.push_back(wh_tb_walker::FAULT_NOT_ACCESSED);
+    end
+    foreach (split_committed[page]) begin
+      if (!just_cleared(page)) pages.push_back(page);
+    end
+    foreach (pages[i]) begin
+      bit [63:0] va = pages[i] << PAGE_OFF_W;
+      split_committed.delete(pages[i]);
+      if (walker.set_fault(va[VA_W-1:0], kinds[random.below(kinds.size())])) begin
+        unmapped_pages[pages[i]] = 1'b1;
+      end
+    end
+    cleared_pages.delete();
   endfunction
 
   // An access fault from a line that answers with bus errors, for the
@@ -424,6 +474,11 @@ class wh_tb_backend;
       if (item.uop.exc_cause == EXC_ILLEGAL) begin
         take_trap(item, item.position + 1);
       end else begin
+        bit [63:0] fault_page = item.uop.tval >> PAGE_OFF_W;
+        if (unmapped_pages.exists(fault_page)) begin
+          if (crosses_page(entry)) split_refaults++;
+          unmapped_pages.delete(fault_page);
+        end
         note_bus_fault(item.uop, entry);
         clear_fault(entry);
         take_trap(item, item.position);
@@ -440,6 +495,9 @@ class wh_tb_backend;
 
     committed_uops++;
     committed_instructions += item.uop.fused ? 2 : 1;
+    if (options.refault_split && crosses_page(entry)) begin
+      split_committed[(entry.pc+2)>>PAGE_OFF_W] = 1'b1;
+    end
     if (item.uop.cfi == CFI_RET || item.uop.cfi == CFI_CORET) begin
       returns++;
       if (!item.mispredict) returns_right++;
@@ -461,6 +519,7 @@ class wh_tb_backend;
         commit_at(RD_FENCE_I, item);
       end
       SERIAL_SFENCE_VMA: begin
+        if (options.refault_split && entry.kind == ENTRY_STUB) unmap_split_pages();
         commit_at(RD_SFENCE_VMA, item);
         redirect.sfence_va_valid = entry.bits[19:15] != 0;
         redirect.sfence_asid_valid = entry.bits[24:20] != 0;
@@ -473,6 +532,7 @@ class wh_tb_backend;
         end else if (random.per_mille(
                 options.refetch_pm
             ) || (options.refetch_on_fill && axi.last_beat_next())) begin
+          if (options.refetch_on_fill && axi.refill_last_beat_next()) refill_redirects++;
           commit_at(RD_REFETCH, item);
           refetches++;
         end
@@ -803,6 +863,21 @@ class wh_tb_backend;
     $display("measure: interrupts %0d", interrupts);
     $display("measure: refetches %0d", refetches);
     $display("measure: wrong_path_uops %0d", wrong_path_uops);
+    if (options.refetch_on_fill) begin
+      $display("measure: refill_redirects %0d", refill_redirects);
+      if (refill_redirects < options.refill_redirect_min) begin
+        $error("case: %0d refetches in the cycle a refill lands, %0d required", refill_redirects,
+               options.refill_redirect_min);
+        errors++;
+      end
+    end
+    if (options.refault_split) begin
+      $display("measure: split_refaults %0d", split_refaults);
+      if (split_refaults == 0) begin
+        $error("case: no page-crossing instruction faulted after SFENCE.VMA unmapped its page");
+        errors++;
+      end
+    end
     if (latency_samples != 0) begin
       $display("measure: redirect_hit_latency_max %0d", latency_max);
       $display("measure: redirect_hit_latency_mean %0.2f",

@@ -132,6 +132,9 @@ class wh_tb_env;
     if ((options.fault_pages != 0 || options.fault_split) && !options.translated()) begin
       fail("page faults need a translated mode");
     end
+    if (options.refault_split && (!options.fault_split || options.trap_direct)) begin
+      fail("+refault_split needs +fault_split and the trap stub");
+    end
     if (options.translated()) begin
       for (int unsigned n = 0; n < options.fault_pages && code_pages.size() != 0; n++) begin
         int unsigned pick = random.below(code_pages.size());

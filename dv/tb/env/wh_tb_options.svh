@@ -35,6 +35,7 @@ class wh_tb_options;
   int unsigned walk_ready_pct = 100;
   int unsigned fault_pages = 0;  // code pages that start out faulting
   bit fault_split = 0;  // pages holding the second half of a split instruction
+  bit refault_split = 0;  // the trap stub's SFENCE.VMA unmaps the other split pages again
   bit fault_access = 0;  // walker access faults among the kinds
   bit fault_perm = 1;  // X, A, U and superpage checks among the kinds
 
@@ -49,6 +50,7 @@ class wh_tb_options;
   int unsigned refetch_pm = 0;  // per mille of commits followed by a refetch
   int unsigned interrupt_pm = 0;  // per mille of commits preceded by an interrupt
   bit refetch_on_fill = 0;  // refetch in the cycle a fill's last beat lands
+  int unsigned refill_redirect_min = 0;  // such refetches as a line filled before lands again
   bit trap_direct = 0;  // traps return at once instead of through the stub
 
   // reset in traffic
@@ -123,6 +125,7 @@ class wh_tb_options;
     void'($value$plusargs("walk_ready_pct=%d", walk_ready_pct));
     void'($value$plusargs("fault_pages=%d", fault_pages));
     fault_split  = $test$plusargs("fault_split");
+    refault_split = $test$plusargs("refault_split");
     fault_access = $test$plusargs("fault_access");
     if ($test$plusargs("no_fault_perm")) fault_perm = 0;
 
@@ -136,6 +139,7 @@ class wh_tb_options;
     void'($value$plusargs("refetch_pm=%d", refetch_pm));
     void'($value$plusargs("interrupt_pm=%d", interrupt_pm));
     refetch_on_fill = $test$plusargs("refetch_on_fill");
+    void'($value$plusargs("refill_redirect_min=%d", refill_redirect_min));
     trap_direct = $test$plusargs("trap_direct");
 
     void'($value$plusargs("resets=%d", resets));
