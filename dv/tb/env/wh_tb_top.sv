@@ -89,6 +89,7 @@ module wh_tb_top;
   longint unsigned reset_at;
   longint unsigned release_at;
   longint unsigned flips;
+  bit flipped_rams[int unsigned];  // RAMs that took a flip, with +flip_all_rams
   bit finishing;
 
   initial begin
@@ -171,7 +172,13 @@ module wh_tb_top;
       if (!in_reset && env.options.flip_pm != 0 && RAM_COUNT != 0 && env.random.per_mille(
               env.options.flip_pm
           )) begin
-        ram_flip(env.random.below(RAM_COUNT), env.random.next(), env.random.next());
+        if (env.options.flip_all_rams) begin
+          int unsigned which = env.random.below(RAM_COUNT);
+          ram_flip(which, env.random.next(), env.random.next());
+          if (ram_chosen(which)) flipped_rams[which] = 1'b1;
+        end else begin
+          ram_flip(env.random.below(RAM_COUNT), env.random.next(), env.random.next());
+        end
         env.apb.check.note_flip(4'b1110, cycle);
         flips++;
         wh_tb_pkg::ram_flips++;
@@ -285,6 +292,19 @@ module wh_tb_top;
     env.walker.rsp = wh_walk_rsp_t'({4{env.random.next()}});
   endfunction
 
+  function automatic void check_all_rams_flipped();
+    int unsigned chosen = 0;
+    for (int unsigned which = 0; which < RAM_COUNT; which++) begin
+      if (!ram_chosen(which)) continue;
+      chosen++;
+      if (!flipped_rams.exists(which)) begin
+        env.fail_as("case", $sformatf("no bit flip reached %s", ram_path(which)));
+      end
+    end
+    $display("measure: rams_flipped %0d", flipped_rams.num());
+    $display("measure: rams_flippable %0d", chosen);
+  endfunction
+
   // Fills for the stub page are made in M-mode, the program's in its own mode.
   function automatic void check_arprot();
     bit privileged;
@@ -308,6 +328,7 @@ module wh_tb_top;
     env.apb.report();
     u_cgp_monitor.report();
     $display("measure: ram_flips %0d", flips);
+    if (env.options.flip_all_rams) check_all_rams_flipped();
     $display("checker: %s", env.check.reference.summary());
     env.check.finish(env.apb.check);
     errors = env.errors();
