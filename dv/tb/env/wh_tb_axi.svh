@@ -137,6 +137,14 @@ class wh_tb_axi;
     return fills.size() != 0;
   endfunction
 
+  // A burst of the line is outstanding.
+  function bit line_in_flight(bit [PA_W-1:0] address);
+    foreach (fills[i]) begin
+      if (fills[i].address[PA_W-1:LINE_OFF_W] == address[PA_W-1:LINE_OFF_W]) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
   // The R beat presented in the next cycle is the last of its burst.
   function bit last_beat_next();
     return rvalid && r.last;

@@ -53,6 +53,7 @@ class wh_tb_backend;
   longint unsigned interrupts;
   longint unsigned refetches;
   longint unsigned refill_redirects;  // refetches sent as a line filled before lands again
+  longint unsigned fences_over_fills;  // FENCE.I with a fill of a line it patches outstanding
   longint unsigned redirects;
   longint unsigned returns;
   longint unsigned returns_right;
@@ -286,6 +287,18 @@ class wh_tb_backend;
     cleared_pages.delete();
   endfunction
 
+  // A fill of a line that the FENCE.I at trace_index patches is still on
+  // the bus. It carries the old code, which nothing after the FENCE.I may
+  // deliver.
+  function bit patched_line_in_flight(int trace_index);
+    if (!stream_source.fence_writes.exists(trace_index)) return 1'b0;
+    foreach (stream_source.fence_writes[trace_index][i]) begin
+      bit [63:0] pc = stream_source.fence_writes[trace_index][i].pc;
+      if (axi.line_in_flight(stream_source.program_pa(pc))) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
   // An access fault from a line that answers with bus errors, for the
   // error-log checks.
   function void note_bus_fault(wh_uop_t uop, wh_tb_entry_t entry);
@@ -515,6 +528,7 @@ class wh_tb_backend;
         commit_at(RD_XRET, item);
       end
       SERIAL_FENCE_I: begin
+        if (patched_line_in_flight(entry.trace_index)) fences_over_fills++;
         stream_source.publish_writes(entry.trace_index);
         commit_at(RD_FENCE_I, item);
       end
@@ -868,6 +882,14 @@ class wh_tb_backend;
       if (refill_redirects < options.refill_redirect_min) begin
         $error("case: %0d refetches in the cycle a refill lands, %0d required", refill_redirects,
                options.refill_redirect_min);
+        errors++;
+      end
+    end
+    if (stream_source.fence_writes.size() != 0) begin
+      $display("measure: fences_over_fills %0d", fences_over_fills);
+      if (fences_over_fills < options.fence_line_in_flight_min) begin
+        $error("case: %0d FENCE.I with a fill of a patched line outstanding, %0d required",
+               fences_over_fills, options.fence_line_in_flight_min);
         errors++;
       end
     end

@@ -50,6 +50,7 @@ class wh_tb_options;
   int unsigned refetch_pm = 0;  // per mille of commits followed by a refetch
   int unsigned interrupt_pm = 0;  // per mille of commits preceded by an interrupt
   bit refetch_on_fill = 0;  // refetch in the cycle a fill's last beat lands
+  int unsigned fence_line_in_flight_min = 0;  // FENCE.I with a fill of a line it patches
   int unsigned refill_redirect_min = 0;  // such refetches as a line filled before lands again
   bit trap_direct = 0;  // traps return at once instead of through the stub
 
@@ -140,6 +141,7 @@ class wh_tb_options;
     void'($value$plusargs("refetch_pm=%d", refetch_pm));
     void'($value$plusargs("interrupt_pm=%d", interrupt_pm));
     refetch_on_fill = $test$plusargs("refetch_on_fill");
+    void'($value$plusargs("fence_line_in_flight_min=%d", fence_line_in_flight_min));
     void'($value$plusargs("refill_redirect_min=%d", refill_redirect_min));
     trap_direct = $test$plusargs("trap_direct");
 
