@@ -23,72 +23,179 @@ keeps the committed call stack. Port checks bound to the top cover the AXI,
 walker, APB and delivery handshakes and the latency of every redirect, and
 the invariants proved in ``formal/`` are bound into their units.
 
+Every test of ``dv/tests/list`` belongs to one of the groups below. A name
+with ``*`` stands for every test that matches it, and ``_large``/``_small``
+for a test in each build.
+
 .. list-table::
    :header-rows: 1
-   :widths: 30 70
+   :widths: 22 40 38
 
-   * - Group (``dv/tests/list``)
+   * - Group
+     - Tests
      - What it shows
    * - every program, both builds
-     - the stream is right under random latency, out-of-order IDs and
-       backpressure on every port
-   * - in-order, slow and fast L2, pressure
+     - ``calls``, ``cfi``, ``fuse``, ``indirect``, ``loops``, ``recurse``,
+       ``rvc_split``, ``straight`` and ``unwind``, each ``_large``/``_small``
+     - the stream is right under random latency (4 to 40 cycles), any order
+       of IDs and backpressure on AR and delivery
+   * - AXI ordering and latency
+     - ``loops_in_order_large``, ``calls_slow_l2_small``,
+       ``indirect_fast_l2_large``
      - fill ordering and the MSHRs under extreme latencies
+   * - backpressure
+     - ``calls_pressure_large``, ``fuse_pressure_small``, ``cfi_refetch_large``
+     - backpressure on every port, deep wrong paths and random refetches
    * - random initial state
+     - ``rvc_split_init_*``, ``calls_init_large``, ``recurse_sites_init_large``
      - nothing relies on initial values
-   * - Sv39, Sv48, superpages, user mode, page faults, direct traps
-     - translation, permission checks and fault micro-ops
-   * - bus errors, split bus errors, gap bus errors
-     - a demand bus error faults exactly that instruction; a run-ahead error is
-       only logged
-   * - parity flips, data parity
-     - flips in every RAM leave the stream unchanged and are logged
-   * - reset in traffic, access after reset
-     - reset of the block alone, mid-traffic, and the first cycle after it
+   * - translation
+     - ``calls_sv39_user_large``, ``recurse_sv48_super_small``,
+       ``indirect_pages_large``, ``straight_sv48_user_small``,
+       ``calls_direct_trap_large``, ``indirect_interrupts_large``,
+       ``recurse_interrupts_small``
+     - Sv39, Sv48, superpages, user mode, planted page and access faults,
+       direct traps and interrupts
+   * - demand-fill bus errors
+     - ``calls_bus_error_large``, ``loops_bus_error_small``,
+       ``rvc_split_bus_split_large``, ``straight_bus_error_direct_small``
+     - SLVERR and DECERR fault exactly the instruction whose parcel lies in the
+       line, including the second parcel of a split instruction
+   * - reset in traffic
+     - ``loops_reset_large``, ``calls_reset_small``
+     - reset of the block in mid-traffic, held 1 to 20 cycles, with traffic on
+       every port in the first cycle after ``rst_n`` rises
+   * - parity flips
+     - ``straight_parity_large``, ``calls_parity_small``,
+       ``loops_parity_all_large``, ``calls_parity_all_small``
+     - flips in the RAMs leave the stream unchanged, and the ``_all`` runs
+       require a flip in every RAM of the build (``+flip_all_rams``)
    * - corner cases
-     - a split instruction whose second page faults, FENCE.I with a fill of the
-       line in flight, SFENCE.VMA during a page-crossing fetch, a redirect in
-       the cycle a fill with a parity error lands
-   * - registers, error log, interrupt, counters, watchdog
-     - the register map, log records, ``err_irq`` and the mispredict count at
-       the ports; a small watchdog limit leaves the stream unchanged
+     - ``rvc_split_page_fault_split_*``, ``straight_fence_i_in_flight_large``,
+       ``rvc_split_sfence_crossing_large``, ``rvc_split_sfence_unmap_large``,
+       ``rvc_split_sfence_unmap_uc_small``,
+       ``calls_redirect_on_parity_fill_large``,
+       ``loops_redirect_on_parity_refill_large``,
+       ``calls_redirect_on_parity_refill_small``
+     - see Corner cases below
    * - measurements
+     - ``loops_rate_large``, ``cfi_redirect_latency_large``,
+       ``kernel8_rate_*``, ``kernel8_pressure_large``,
+       ``recurse_returns_large``, ``unwind_returns_large``
      - redirect latency on an I-cache hit (limit 10), micro-ops per cycle on
        the loop kernel (at least 5.0 in the large build, and the 3.81 with
        85% from the micro-op cache that the stage tables give for the small
-       build), returns predicted
-       on recursion to depth 400 (at least 99% in the large build), one
-       SHADOW_MISMATCH per unwind
+       build), returns predicted on recursion to depth 400 (at least 99% in
+       the large build), one SHADOW_MISMATCH per unwind
+   * - registers, error log, interrupt, counters, watchdog
+     - ``straight_regs_large``, ``loops_regs_reset_small``,
+       ``cfi_settings_large``, ``fuse_gap_bus_error_large``,
+       ``rvc_split_gap_bus_error_small``, ``loops_demand_bus_log_large``,
+       ``calls_demand_bus_log_small``, ``loops_data_parity_large``,
+       ``recurse_data_parity_small``, ``calls_err_irq_large``,
+       ``fuse_err_irq_small``, ``indirect_mispredicts_large``,
+       ``cfi_mispredicts_small``, ``straight_watchdog_large``,
+       ``calls_watchdog_slow_small``, ``loops_watchdog_large``
+     - the register map, log records, ``err_irq`` and the mispredict count at
+       the ports. A bus error that only run-ahead, prefetch or a wrong path
+       reaches is logged as PREFETCH_BUS and faults nothing. A small watchdog
+       limit leaves the stream unchanged
    * - return stack and predictors
+     - ``recurse_sites_*``, ``correlate_*``, ``trips_*``, ``interp_*``,
+       ``shadow_*``, ``deep_*``, ``cross_*``
      - the accuracy targets below, the shadow-stack records and counter
        against the reference, recursion deeper than the shadow stack, and
        deep calls, unwinds and wrong-path calls under random latency,
        backpressure and redirects
    * - micro-op cache and prefetch: the I-cache path alone
+     - ``*_ic_only_*``
      - calls, loops, rvc_split and fuse in both builds with UC_EN clear, so
        that the I-cache path keeps its own runs now that the micro-op cache is
        on after reset
    * - micro-op cache and prefetch: loop kernel at six offsets
+     - ``kernel8_at*_uc_large``
      - 5.0 micro-ops per cycle from the micro-op cache, large build
    * - micro-op cache and prefetch: redirect latency
+     - ``cfi_redirect_latency_*``, ``calls_redirect_latency_*``
      - at least one classified sample of the class each run asks for, with
        the limits that every test applies
    * - micro-op cache and prefetch: instruction misses
+     - ``callgraph*``
      - the call-graph prefetcher removes 60% of the demand misses of the
        acceptance programs and half of its prefetches are used; a shorter
        program of the same shape under random latency, out-of-order IDs,
        backpressure, bus errors, TLB faults, parity flips and reset in
        traffic matches the reference
    * - micro-op cache and prefetch: corner cases
+     - ``smc_*``, ``callgraph_deep500_short_fence_in_flight_*``,
+       ``loops_uc_parity_large``, ``calls_uc_parity_small``,
+       ``calls_redirect_on_parity_fill_uc_*``,
+       ``rvc_split_sfence_crossing_uc_large``
      - code stores with FENCE.I while micro-op lines are built, FENCE.I with
-       prefetches of the patched line in flight, parity flips in the micro-op
-       cache, a redirect in the cycle a fill with a parity error lands,
-       SFENCE.VMA during a page-crossing fetch
+       a fill of the patched line on the bus, parity flips in the micro-op
+       cache, a redirect in the cycle a fill lands, SFENCE.VMA during a
+       page-crossing fetch
    * - micro-op cache: directed cases
+     - ``uc_*``
      - a line hit by blocks with other ends, a BTB entry that predicts a
        taken jump on an ordinary instruction of a cached line, a fused pair
-       cut by a shorter block, inclusion after I-cache evictions, and path
-       switches inside a block and inside split instructions
+       cut by a shorter block, inclusion after I-cache evictions, path
+       switches inside a block and inside split instructions, and line drops
+       between the I-cache read and the line build
+
+Corner cases
+~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Tests
+     - Case and the check that shows it was reached
+   * - ``rvc_split_page_fault_split_*``
+     - a 32-bit instruction across a page end whose second page faults. The
+       fault micro-op has ``len`` 4 and ``tval`` at the second parcel
+       (``stream``)
+   * - ``rvc_split_sfence_crossing_large``,
+       ``rvc_split_sfence_crossing_uc_large``
+     - the second page of each crossing instruction faults first, and the
+       trap handler's SFENCE.VMA maps it before the instruction is fetched
+       again
+   * - ``rvc_split_sfence_unmap_large``, ``rvc_split_sfence_unmap_uc_small``
+     - the reverse order. With ``+refault_split`` the SFENCE.VMA of every
+       trap (interrupts at 20 per mille of commits) unmaps the second page of
+       each crossing instruction that has committed since its page was last
+       mapped, so an instruction fetched with a good translation must fault
+       on its next fetch. A run with no such fault fails ``case``
+       (``split_refaults``, 1 large and 2 small in the simulator)
+   * - ``straight_fence_i_in_flight_large``,
+       ``callgraph_deep500_short_fence_in_flight_*``, ``smc_evict_*``
+     - FENCE.I with fills in flight. The bench counts the FENCE.I that
+       commit while a fill of a line they patch is on the bus
+       (``fences_over_fills``), whose data is the old code. Only
+       ``smc_evict``, whose patched line is evicted before each FENCE.I and
+       called right after it, reaches that (38 of 40 in both builds), and
+       requires 10 (``+fence_line_in_flight_min``). The call-graph runs show
+       0 in both builds. The ports do not tell a run-ahead or call-graph fill
+       from a demand fill
+   * - ``calls_redirect_on_parity_fill_*``,
+       ``loops_redirect_on_parity_refill_large``,
+       ``calls_redirect_on_parity_refill_small``
+     - a refetch in the cycle a fill's last beat lands (``+refetch_on_fill``).
+       Parity is checked on reads of the arrays, so a fill with a parity
+       error is the refill of a line that a data parity error dropped. The
+       ``_refill`` runs flip a bit in every I-cache row every 600 cycles with
+       the micro-op cache off, and count the refetches sent as a line filled
+       before lands again (``refill_redirects``, 18 large and 5 small), at
+       least one being required (``+refill_redirect_min``). The
+       ``_parity_fill`` runs flip bits of random RAMs and count nothing
+   * - ``deep_*``
+     - recursion deeper than the shadow stack, see Return stack and
+       predictor tests
+
+The figures in this table come from simulator runs of these tests alone
+(``dv/scripts/run_tests.py --simulators sim --only NAME``, the runner of
+``make top``), on the list's seeds.
 
 Redirect latency
 ~~~~~~~~~~~~~~~~
@@ -99,9 +206,9 @@ classifies the redirect when it arrives as a micro-op cache hit, an I-cache
 hit or neither, by the rules of the interface specification, section
 Redirect latency, and fails the test when a micro-op cache hit takes more
 than 6 cycles or an I-cache hit more than 10. The check runs in every test of
-``dv/tests/list`` in both builds, with no plusarg. Before, only
-``cfi_redirect_latency_large`` held the I-cache figure, through the backend
-model's own check, which it still runs.
+``dv/tests/list`` in both builds, with no plusarg.
+``cfi_redirect_latency_large`` and ``cfi_redirect_latency_ic_large`` also
+run the backend model's own limit on cache hits (``+redirect_limit=10``).
 
 The classification uses only the ports and the testbench's own records: the
 ARs and R beats of every fill, the walks and their leaves, the micro-ops
@@ -129,13 +236,13 @@ give few samples. Every run reports:
        ``target_range``, ``itlb_miss``, ``line_not_filled``, ``ram_flip``,
        ``set_full``, ``fetch_fault``, ``fill_into_set``, ``superseded``
 
-We ran the whole list under the simulator with the check (``make top``'s
-``run_tests.py``, simulator only, with ``+error_limit=100000`` so that a run
-counts all its cases). No classified I-cache hit took more than 10 cycles,
-and the worst was 10. Classified micro-op cache hits took 9 or 10 cycles in
-65 tests that passed before, most of them in the large build. Those tests
-are listed as known, each with its count and first case. The Verilator half
-of the list was not run with the check.
+Seventeen runs are listed as known on this check. In sixteen of them,
+fourteen in the large build, classified micro-op cache hits take 9 cycles,
+and each known line gives the count and the first case.
+``calls_redirect_latency_uc_large`` measures no micro-op cache hit at all,
+because three of its sets see more line starts than ways. No run is listed
+for an I-cache hit over 10 cycles. The requirement of 6 cycles on a
+micro-op cache hit is therefore not met.
 
 Micro-op cache and prefetch measurements
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -324,8 +431,9 @@ run must also match the reference one for one.
    * - ``callgraph_deep500_short_btb_flip_large``
      - bit flips in the BPU's RAMs only (``+flip_ram=u_bpu``)
    * - ``callgraph_deep500_short_fence_in_flight_large`` and ``_small``
-     - FENCE.I before every round with the patched line's fills in flight,
-       30 to 60 cycles of latency
+     - FENCE.I before every round, 30 to 60 cycles of latency. No FENCE.I
+       met a fill of the patched line on the bus (``fences_over_fills`` 0
+       in both builds), so ``smc_evict_*`` holds that case
 
 The shallow programs keep their disabled and enabled pairs and comparisons as
 measured figures.
@@ -497,8 +605,12 @@ label.
      - DEMAND_MISSES not reduced by the required share
    * - ``case``
      - ``case:``
-     - a run that did not reach the case it was written for, such as a
-       disable of the prefetcher that met no walk in progress
+     - a run that did not reach the case it was written for: a disable of
+       the prefetcher that met no walk in progress, too few FENCE.I over a
+       fill of a patched line (``+fence_line_in_flight_min``), too few
+       refetches as a refill lands (``+refill_redirect_min``), no fault after
+       SFENCE.VMA unmapped a page (``+refault_split``), a RAM that took no
+       flip (``+flip_all_rams``)
    * - ``assertion``
      - (none, the label)
      - a concurrent assertion of the RTL or of ``formal/sva``
@@ -519,12 +631,159 @@ that matches no prefix fails the run as unparsed, which no known line can
 name. A run listed as known whose checks all passed is reported as a pass,
 with a note that its known line can go.
 
+A ``known NAME REASON`` line in a unit configuration (``dv/unit/*/unit.cfg``)
+names no check. The unit runner and the Verilator runner excuse every
+failure of that test, a time-out, an assertion and a wrong result included,
+in both simulators. The one such line, ``bpu_ras_large``, is a Verilator
+failure whose simulator run passes, so a new failure of that test would be
+reported as known in either simulator.
+
 A run stops at its first failure unless it sets ``+error_limit``. The runner
 gives every run listed as known ``+error_limit=100000``, so that it goes on to
 the end of its program and its other checks see the whole run. When a run
 does stop early, the targets read at its end (delivery rate, micro-op cache
 share, prefetches used) fail as not measured, and the run prints a ``note:``
 line with the cycle and stream position where it stopped.
+
+Requirements and their tests
+----------------------------
+
+Each requirement of the tests is listed with the runs that show it and the
+check that decides it. Unless a known line says otherwise, every run also
+passes ``stream``, ``protocol`` and ``assertion``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 40 30
+
+   * - Requirement
+     - Tests
+     - Deciding check
+   * - micro-ops that survive flushes match the reference one for one
+     - every test
+     - ``stream``
+   * - under random AXI latency, out-of-order IDs and backpressure
+     - every program group, ``loops_in_order_large``, ``calls_slow_l2_small``,
+       ``indirect_fast_l2_large``, the pressure runs,
+       ``callgraph_deep500_short_stress_*``
+     - ``stream``, ``protocol``
+   * - SLVERR on chosen lines, and a demand-fill bus error faults exactly
+       that instruction
+     - ``calls_bus_error_large``, ``loops_bus_error_small``,
+       ``rvc_split_bus_split_large``, ``straight_bus_error_direct_small``,
+       ``loops_demand_bus_log_large``, ``calls_demand_bus_log_small``
+       (SLVERR only)
+     - ``stream`` (the reference requires the access-fault micro-op at every
+       instruction with a parcel in the line and nowhere else), and
+       ``registers`` (DEMAND_BUS records) in the ``_log_`` runs
+   * - a data parity error refetches
+     - ``loops_data_parity_large``, ``recurse_data_parity_small``,
+       ``loops_redirect_on_parity_refill_large``,
+       ``calls_redirect_on_parity_refill_small``
+     - ``stream``, ``registers`` (IC_DATA_PARITY), and the refills counted
+       by ``refill_redirects``
+   * - a prefetch error is only logged
+     - ``fuse_gap_bus_error_large``, ``rvc_split_gap_bus_error_small``,
+       ``callgraph_deep500_short_pf_bus_error_*``
+     - ``stream`` (no fault micro-op), ``registers`` (PREFETCH_BUS)
+   * - parity flips in every array
+     - ``loops_parity_all_large``, ``calls_parity_all_small``, with
+       ``straight_parity_large``, ``calls_parity_small``,
+       ``callgraph_deep500_short_faults_large``
+     - ``stream``, and ``case`` for a RAM that took no flip
+   * - TLB faults
+     - the translation group, ``rvc_split_page_fault_split_*``,
+       ``callgraph_deep500_short_faults_large``
+     - ``stream``
+   * - reset under traffic
+     - ``loops_reset_large``, ``calls_reset_small``,
+       ``loops_regs_reset_small``, ``callgraph_deep500_short_reset_small``
+     - ``stream``, ``protocol``
+   * - 99% of returns predicted on recursion to depth 400
+     - ``recurse_returns_large``, ``recurse_sites_large``
+     - ``prediction`` (``+return_hit_min_pm=990``)
+   * - an unwind of several frames logs the mismatch and resynchronizes, and
+       the following returns are predicted again
+     - ``unwind_returns_large``, ``shadow_unwind_*``,
+       ``shadow_call_before_commit_large``
+     - ``stream`` (records and counter against the reference),
+       ``prediction`` (``+unwind_miss_max=2``)
+   * - 2,000 functions over four I-caches, 60% of demand misses removed and
+       50% of prefetches used
+     - ``callgraph_deep2000_cgp_on_large``, ``callgraph_deep2000_cgp_off_large``,
+       ``callgraph_deep2000_miss_reduction_large``, and the same shape in the
+       other call-graph pairs
+     - ``miss-reduction`` (known), ``prefetch-use``
+   * - loop kernel with a taken branch every eight instructions, 5.0
+       micro-ops per cycle from the micro-op cache, large build
+     - ``kernel8_at*_uc_large``
+     - ``delivery-rate``, ``uc-share``
+   * - redirect within 6 cycles on a micro-op cache hit and 10 on an I-cache
+       hit
+     - every test, ``cfi_redirect_latency_*``, ``calls_redirect_latency_*``
+     - ``redirect-latency`` (known in 17 runs)
+   * - every FTQ entry commits or flushes exactly once
+     - the ``ftq`` proof, and its properties bound into ``wh_ftq`` in every
+       top-level test and the FTQ bench
+     - the proof, ``assertion``
+   * - no two MSHRs hold the same line
+     - the ``icache-mshr`` proof and its bound properties, and the port
+       checker's rule of one burst a line in every top-level test
+     - the proof, ``assertion``, ``protocol``
+   * - nothing delivered after a FENCE.I comes from code cached before it
+     - ``smc_*``, ``uc_btb_stale_*``, ``straight_fence_i_in_flight_large``,
+       ``callgraph_deep500_short_fence_in_flight_*``
+     - ``stream``, whose reference applies the code stores at each FENCE.I
+   * - a restored return-stack checkpoint equals the stack before the
+       speculation
+     - the ``ras`` and ``ras-walk`` proofs (bounded), the return-stack bench
+     - the proofs, ``assertion``, the bench's model
+   * - a 32-bit instruction across a page whose second page faults
+     - ``rvc_split_page_fault_split_*``
+     - ``stream``
+   * - FENCE.I while a prefetch of the same line is in flight
+     - ``smc_evict_*``
+     - ``stream``, ``case``
+   * - SFENCE.VMA during a page-crossing fetch
+     - ``rvc_split_sfence_crossing_*``, ``rvc_split_sfence_unmap_*``
+     - ``stream``, ``case``
+   * - a redirect in the cycle a fill with a parity error lands
+     - ``loops_redirect_on_parity_refill_large``,
+       ``calls_redirect_on_parity_refill_small``
+     - ``stream``, ``case``
+   * - recursion deeper than the shadow stack
+     - ``deep_*``
+     - ``stream``, ``prediction``
+   * - no port accepts a transfer while the block is in reset
+     - every test, from the first edge and across every reset
+     - ``protocol`` (the port checker's reset rules)
+   * - each reset alone, in mid-traffic, and with an access in the first
+       cycle after it
+     - the reset runs above, since the block is one reset domain (interface
+       specification, section Reset)
+     - ``stream``, ``protocol``, ``registers``
+   * - random initial state
+     - ``rvc_split_init_*``, ``calls_init_large``, ``recurse_sites_init_large``
+     - ``stream``, ``protocol``
+
+These requirements are not met or not fully shown:
+
+- The 6-cycle limit on a micro-op cache hit is missed in 16 runs (worst 9
+  cycles), and ``calls_redirect_latency_uc_large`` has no sample.
+- The call-graph prefetcher misses its 60% on every program, the acceptance
+  programs included (``miss-reduction``, known).
+- In the first cycle after ``rst_n`` rises the bench drives a redirect, a
+  commit, a walker response, AR ready and an APB setup phase, which the
+  block must ignore, and the APB transfer must then complete in cycle 4
+  (``protocol``). No redirect, commit or walker response is presented in
+  cycle 3, the first cycle in which the block takes them.
+- The ports do not tell a prefetch from a demand fill, so the FENCE.I case
+  shows a fill of the patched line on the bus, not which unit issued it.
+- Arrays kept in flops (the uBTB, the ITLB, the FTQ's blocks, the return
+  stack's slots, the queues) take no flips. The flips reach every RAM
+  wrapper.
+- A unit configuration's known line excuses the whole test (see Checks and
+  known failures).
 
 Unit tests
 ----------
@@ -572,6 +831,14 @@ Unit tests
        near misses, random words against an independent decode table, and
        direct targets and AUIPC sums from PCs on both sides of the bit 21 and
        bit 32 carries and at both ends of the address space
+   * - uopc
+     - lookups at the restart point and at other offsets of a cached line,
+       a fused pair cut by a shorter block, the prediction check, blocks
+       longer than one micro-op line, inclusion after I-cache evictions,
+       FENCE.I during a line build, parity on tags and data, reset, page-crossing
+       instructions never cached, victims, invalidation during a build, the
+       predecode summary, overrides (one held), UC_EN clear, an ITLB miss and the
+       delivery rate. ``uopc_all_*`` runs every scenario from reset in turn
    * - uopq, recovery, regs, ram
      - queue order under flushes; source priority and the watchdog hang with
        a full FTQ; the register map, log and counters; the RAM tiling, and
@@ -732,8 +999,9 @@ numbers             a walk whose I-cache takes nothing meets a restart, a backen
                     sent, after the others nothing (Design review, row 30)
 =================== ===================================================================
 
-Each test runs in both builds. The ``all_large`` and ``all_small`` runs chain
-every test with a reset between them. The model counts its walker's visits,
+Each test runs in both builds, except ``table``, ``relearn`` and ``reset``,
+which run in the large build alone. The ``all_large`` and ``all_small`` runs
+chain every test with a reset between them. The model counts its walker's visits,
 placeholders, lookahead stack drops, frames climbed, climbs that miss the
 table, walks that reach the climb limit, restarts and removed placeholders,
 and prints them at the end of a run. ``links`` fails without a placeholder,
@@ -884,16 +1152,15 @@ least 99% of the returns after the warm-up must be predicted.
 Cases from the reviews of the plan
 ----------------------------------
 
-These come from the reviews of the plan and are now directed tests. The redirect to a micro-op cache hit is now
+These come from the reviews of the plan and are now directed tests. The
+redirect to a micro-op cache hit is now
 ``cfi_redirect_latency_uc_large`` and ``calls_redirect_latency_uc_large``, and
 the 2,000-function program is ``callgraph256_miss_reduction_large`` and
 ``callgraph128_miss_reduction_small``. The BTB entry from another address
 space is reached by ``uc_btb_stale`` with code rewritten at one address, and
-the fused pair by ``uc_fuse_cut`` (see Micro-op cache directed cases). For
-the page-crossing case,
-``rvc_split_sfence_crossing_uc_large`` runs the micro-op cache with pages that
-fault first and are mapped by the trap handler, not yet the reverse order
-that the case asks for.
+the fused pair by ``uc_fuse_cut`` (see Micro-op cache directed cases). The
+page-crossing case is ``rvc_split_sfence_unmap_uc_small`` (UC_ENTER 1) and
+``rvc_split_sfence_unmap_large`` (see Corner cases).
 
 .. list-table::
    :header-rows: 1
