@@ -744,10 +744,11 @@ are counted.
 Call-graph prefetcher unit
 --------------------------
 
-The unit bench drives ``wh_cgp`` alone. Its parameters are ``CFG`` and the
-type ``line_req_t`` (``wh_line_req_t``). Every port is synchronous to
-``clk``, and the behaviour behind them is given in the microarchitecture
-notes, section Call-graph prefetcher.
+The unit bench drives ``wh_cgp`` alone. Its parameters are ``CFG``
+(``WH_CFG_LARGE`` by default), the type ``line_req_t`` (``wh_line_req_t``)
+and ``FQ_DEPTH``, the depth of the footprint queue (8). Every port is
+synchronous to ``clk``, and the behaviour behind them is given in the
+microarchitecture notes, section Call-graph prefetcher.
 
 ================== ======= =================== ===========================================
 Port               Dir     Type                Use
