@@ -173,7 +173,10 @@ module wh_tb_top;
               env.options.flip_pm
           )) begin
         if (env.options.flip_all_rams) begin
-          int unsigned which = env.random.below(RAM_COUNT);
+          // A declaration's initial value here would be static and taken at
+          // time zero, so the RAM is chosen by a statement.
+          int unsigned which;
+          which = env.random.below(RAM_COUNT);
           ram_flip(which, env.random.next(), env.random.next());
           if (ram_chosen(which)) flipped_rams[which] = 1'b1;
         end else begin
