@@ -240,9 +240,18 @@ Seventeen runs are listed as known on this check. In sixteen of them,
 fourteen in the large build, classified micro-op cache hits take 9 cycles,
 and each known line gives the count and the first case.
 ``calls_redirect_latency_uc_large`` measures no micro-op cache hit at all,
-because three of its sets see more line starts than ways. No run is listed
-for an I-cache hit over 10 cycles. The requirement of 6 cycles on a
-micro-op cache hit is therefore not met.
+because three of its sets see more line starts than ways. The requirement of
+6 cycles on a micro-op cache hit is therefore not met.
+
+A known line excuses every failure of its check, so an I-cache hit over 10
+cycles in a run listed for its micro-op cache hits is reported as known. We
+ran the seventeen runs and ``kernel8_rate_small`` again under the simulator
+alone (``dv/scripts/run_tests.py --simulators sim --only NAME``, on the
+list's seeds). Fifteen had micro-op cache hits at 9 cycles, and
+``uc_beq_end_small`` passed. ``uc_switch_large`` also had an I-cache hit at
+11 cycles (a RD_REFETCH at cycle 14,574 to the page-crossing instruction at
+``80002ffe``), which its known line excuses. Every other classified I-cache
+hit of these runs took at most 10 cycles.
 
 Micro-op cache and prefetch measurements
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -768,8 +777,12 @@ passes ``stream``, ``protocol`` and ``assertion``.
 
 These requirements are not met or not fully shown:
 
-- The 6-cycle limit on a micro-op cache hit is missed in 16 runs (worst 9
-  cycles), and ``calls_redirect_latency_uc_large`` has no sample.
+- The 6-cycle limit on a micro-op cache hit is missed (worst 9 cycles). 16
+  runs are listed as known for it, and ``calls_redirect_latency_uc_large``
+  has no sample.
+- The 10-cycle limit on an I-cache hit is missed once in ``uc_switch_large``
+  (11 cycles), under the known line of its micro-op cache hits (see
+  Redirect latency).
 - The call-graph prefetcher misses its 60% on every program, the acceptance
   programs included (``miss-reduction``, known).
 - In the first cycle after ``rst_n`` rises the bench drives a redirect, a
