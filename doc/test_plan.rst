@@ -167,17 +167,18 @@ Corner cases
        each crossing instruction that has committed since its page was last
        mapped, so an instruction fetched with a good translation must fault
        on its next fetch. A run with no such fault fails ``case``
-       (``split_refaults``, 1 large and 2 small in the simulator)
+       (``split_refaults``, 1 large and 2 small in both simulators)
    * - ``straight_fence_i_in_flight_large``,
        ``callgraph_deep500_short_fence_in_flight_*``, ``smc_evict_*``
      - FENCE.I with fills in flight. The bench counts the FENCE.I that
        commit while a fill of a line they patch is on the bus
        (``fences_over_fills``), whose data is the old code. Only
        ``smc_evict``, whose patched line is evicted before each FENCE.I and
-       called right after it, reaches that (38 of 40 in both builds), and
-       requires 10 (``+fence_line_in_flight_min``). The call-graph runs show
-       0 in both builds. The ports do not tell a run-ahead or call-graph fill
-       from a demand fill
+       called right after it, reaches that (38 of 40 in both builds under the
+       simulator, 37 under Verilator), and requires 10
+       (``+fence_line_in_flight_min``). The call-graph runs show 0 in both
+       builds under the simulator. The ports do not tell a run-ahead or
+       call-graph fill from a demand fill
    * - ``calls_redirect_on_parity_fill_*``,
        ``loops_redirect_on_parity_refill_large``,
        ``calls_redirect_on_parity_refill_small``
@@ -186,16 +187,18 @@ Corner cases
        error is the refill of a line that a data parity error dropped. The
        ``_refill`` runs flip a bit in every I-cache row every 600 cycles with
        the micro-op cache off, and count the refetches sent as a line filled
-       before lands again (``refill_redirects``, 18 large and 5 small), at
-       least one being required (``+refill_redirect_min``). The
+       before lands again (``refill_redirects``, 18 large and 5 small under
+       the simulator, 15 and 4 under Verilator), at least one being required
+       (``+refill_redirect_min``). The
        ``_parity_fill`` runs flip bits of random RAMs and count nothing
    * - ``deep_*``
      - recursion deeper than the shadow stack, see Return stack and
        predictor tests
 
-The figures in this table come from simulator runs of these tests alone
-(``dv/scripts/run_tests.py --simulators sim --only NAME``, the runner of
-``make top``), on the list's seeds.
+The figures in this table come from runs of these tests alone
+(``dv/scripts/run_tests.py --simulators sim,verilator --only NAME``, the
+runner of ``make top``), on the list's seeds. Every new run passed in both
+simulators.
 
 Redirect latency
 ~~~~~~~~~~~~~~~~
@@ -442,7 +445,8 @@ run must also match the reference one for one.
    * - ``callgraph_deep500_short_fence_in_flight_large`` and ``_small``
      - FENCE.I before every round, 30 to 60 cycles of latency. No FENCE.I
        met a fill of the patched line on the bus (``fences_over_fills`` 0
-       in both builds), so ``smc_evict_*`` holds that case
+       in both builds under the simulator), so ``smc_evict_*`` holds that
+       case
 
 The shallow programs keep their disabled and enabled pairs and comparisons as
 measured figures.
