@@ -661,8 +661,8 @@ line with the cycle and stream position where it stopped.
 Requirements and their tests
 ----------------------------
 
-Each requirement of the tests is listed with the runs that show it and the
-check that decides it. Unless a known line says otherwise, every run also
+Each requirement that the tests must show is listed with the runs that show
+it and the check that decides it. Unless a known line says otherwise, every run also
 passes ``stream``, ``protocol`` and ``assertion``.
 
 .. list-table::
@@ -693,8 +693,8 @@ passes ``stream``, ``protocol`` and ``assertion``.
      - ``loops_data_parity_large``, ``recurse_data_parity_small``,
        ``loops_redirect_on_parity_refill_large``,
        ``calls_redirect_on_parity_refill_small``
-     - ``stream``, ``registers`` (IC_DATA_PARITY), and the refills counted
-       by ``refill_redirects``
+     - ``stream``, ``registers`` (IC_DATA_PARITY), and in the ``_refill``
+       runs ``case`` on the refills counted by ``refill_redirects``
    * - a prefetch error is only logged
      - ``fuse_gap_bus_error_large``, ``rvc_split_gap_bus_error_small``,
        ``callgraph_deep500_short_pf_bus_error_*``
