@@ -254,7 +254,10 @@ list's seeds). Fifteen had micro-op cache hits at 9 cycles, and
 ``uc_beq_end_small`` passed. ``uc_switch_large`` also had an I-cache hit at
 11 cycles (a RD_REFETCH at cycle 14,574 to the page-crossing instruction at
 ``80002ffe``), which its known line excuses. Every other classified I-cache
-hit of these runs took at most 10 cycles.
+hit of these runs took at most 10 cycles. Under Verilator
+(``--simulators verilator``) ``fuse_large``, ``shadow_call_before_commit_large``
+and ``uc_switch_large`` passed, the others failed on their named check
+alone, and no classified I-cache hit took more than 10 cycles.
 
 Micro-op cache and prefetch measurements
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
