@@ -239,25 +239,30 @@ give few samples. Every run reports:
        ``target_range``, ``itlb_miss``, ``line_not_filled``, ``ram_flip``,
        ``set_full``, ``fetch_fault``, ``fill_into_set``, ``superseded``
 
-Seventeen runs are listed as known on this check. In sixteen of them,
-fourteen in the large build, classified micro-op cache hits take 9 cycles,
-and each known line gives the count and the first case.
-``calls_redirect_latency_uc_large`` measures no micro-op cache hit at all,
-because three of its sets see more line starts than ways. The requirement of
-6 cycles on a micro-op cache hit is therefore not met.
+The micro-op cache class and the I-cache class are separate checks, so a
+known line for one does not excuse the other. Ten runs are listed as known on
+``redirect-latency-uc``. In nine of them, seven in the large build,
+classified micro-op cache hits take 9 cycles, and each known line gives the
+count and the first case. ``calls_redirect_latency_uc_large`` measures no
+micro-op cache hit at all, because three of its sets see more line starts
+than ways. The requirement of 6 cycles on a micro-op cache hit is therefore
+not met. ``uc_switch_large`` is also known on ``redirect-latency-ic``: under
+the simulator a RD_REFETCH at cycle 14,574 to the page-crossing instruction
+at ``80002ffe`` takes 11 cycles.
 
-A known line excuses every failure of its check, so an I-cache hit over 10
-cycles in a run listed for its micro-op cache hits is reported as known. We
-ran the seventeen runs and ``kernel8_rate_small`` again under the simulator
-alone (``dv/scripts/run_tests.py --simulators sim --only NAME``, on the
-list's seeds). Fifteen had micro-op cache hits at 9 cycles, and
-``uc_beq_end_small`` passed. ``uc_switch_large`` also had an I-cache hit at
-11 cycles (a RD_REFETCH at cycle 14,574 to the page-crossing instruction at
-``80002ffe``), which its known line excuses. Every other classified I-cache
-hit of these runs took at most 10 cycles. Under Verilator
-(``--simulators verilator``) ``fuse_large``, ``shadow_call_before_commit_large``
-and ``uc_switch_large`` passed, the others failed on their named check
-alone, and no classified I-cache hit took more than 10 cycles.
+We ran the known runs and ``kernel8_rate_small`` again under both simulators
+(``dv/scripts/run_tests.py --only NAME``, on the list's seeds). Each failed
+on its named check alone, and none on a wrong micro-op, a hang, the watchdog
+or an assertion. ``uc_beq_end_small`` passed under the simulator, and
+``fuse_large``, ``shadow_call_before_commit_large`` and ``uc_switch_large``
+under Verilator. Seven runs that were known on this check
+(``interp_large``, ``interp_pressure_large``, ``indirect_large``,
+``indirect_fast_l2_large``, ``indirect_mispredicts_large``,
+``indirect_pages_large`` and ``cfi_settings_large``) pass in both
+simulators since two checker faults were fixed. The checker missed CTRL
+writes whose address had bits 1:0 set, which the register block ignores,
+and it claimed lines keyed after a full line of a block, which this
+specification does not claim.
 
 Micro-op cache and prefetch measurements
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -604,9 +609,18 @@ label.
    * - ``prediction``
      - ``prediction:``
      - the accuracy targets and the shadow-stack mismatch count
+   * - ``redirect-latency-uc``
+     - ``redirect-latency-uc:``
+     - a classified micro-op cache hit over 6 cycles, or no such sample in a
+       run that asks for one
+   * - ``redirect-latency-ic``
+     - ``redirect-latency-ic:``
+     - a classified I-cache hit over 10 cycles, or no such sample in a run
+       that asks for one
    * - ``redirect-latency``
      - ``redirect-latency:``
-     - a classified hit over its limit, or no sample of a class a run asks for
+     - the latency tests' own limit (``+redirect_limit``) on a hit the
+       backend model sees
    * - ``delivery-rate``
      - ``delivery-rate:``
      - micro-ops per cycle below ``+min_rate_milli``, or not measured
@@ -648,11 +662,10 @@ name. A run listed as known whose checks all passed is reported as a pass,
 with a note that its known line can go.
 
 A ``known NAME REASON`` line in a unit configuration (``dv/unit/*/unit.cfg``)
-names no check. The unit runner and the Verilator runner excuse every
+names no check. The unit runner and the Verilator runner would excuse every
 failure of that test, a time-out, an assertion and a wrong result included,
-in both simulators. The one such line, ``bpu_ras_large``, is a Verilator
-failure whose simulator run passes, so a new failure of that test would be
-reported as known in either simulator.
+in both simulators. No unit configuration holds such a line now, and one
+added later must be read with that in mind.
 
 A run stops at its first failure unless it sets ``+error_limit``. The runner
 gives every run listed as known ``+error_limit=100000``, so that it goes on to
@@ -737,7 +750,8 @@ passes ``stream``, ``protocol`` and ``assertion``.
    * - redirect within 6 cycles on a micro-op cache hit and 10 on an I-cache
        hit
      - every test, ``cfi_redirect_latency_*``, ``calls_redirect_latency_*``
-     - ``redirect-latency`` (known in 17 runs)
+     - ``redirect-latency-uc`` (known in 10 runs), ``redirect-latency-ic``
+       (known in one)
    * - every FTQ entry commits or flushes exactly once
      - the ``ftq`` proof, and its properties bound into ``wh_ftq`` in every
        top-level test and the FTQ bench
@@ -802,8 +816,8 @@ These requirements are not met or not fully shown:
 - Arrays kept in flops (the uBTB, the ITLB, the FTQ's blocks, the return
   stack's slots, the queues) take no flips. The flips reach every RAM
   wrapper.
-- A unit configuration's known line excuses the whole test (see Checks and
-  known failures).
+- A unit configuration's known line would excuse the whole test (see Checks
+  and known failures). None is listed.
 
 Unit tests
 ----------

@@ -39,7 +39,7 @@ MEASURE = re.compile(r"^measure: (\S+) (\S+)$", re.MULTILINE)
 # A known line names the checks it excuses. Every failing line of a log is
 # given one of these names, and a line that gets none fails as unparsed.
 CHECKS = ("stream", "progress", "protocol", "registers", "prediction", "redirect-latency",
-          "delivery-rate", "uc-share", "prefetch-use", "miss-reduction", "case", "assertion",
+          "redirect-latency-uc", "redirect-latency-ic", "delivery-rate", "uc-share", "prefetch-use", "miss-reduction", "case", "assertion",
           "setup", "run")
 # Message prefixes of the bench, each with its check.
 PREFIX_CHECK = {name: name for name in CHECKS}

@@ -866,7 +866,8 @@ module wh_tb_port_checker
       if (window_walk) seen = {seen, ", a walk was requested"};
       if (uop.exc_valid) seen = {seen, ", the first micro-op carries an exception"};
       port_error($sformatf(
-                 "redirect-latency: redirect %s at cycle %0d (time %0t) to %h took %0d cycles, %s",
+                 "%s: redirect %s at cycle %0d (time %0t) to %h took %0d cycles, %s",
+                 latency_class == CLASS_UC ? "redirect-latency-uc" : "redirect-latency-ic",
                  latency_cause.name(),
                  latency_start,
                  $time,
@@ -930,10 +931,10 @@ module wh_tb_port_checker
     // A test that asks for a class with no sample did not run its check.
     if (require_uc && uc_samples == 0) begin
       $display(
-          "ERROR: redirect-latency: no redirect classified as a micro-op cache hit was measured");
+          "ERROR: redirect-latency-uc: no redirect classified as a micro-op cache hit was measured");
     end
     if (require_ic && ic_samples == 0) begin
-      $display("ERROR: redirect-latency: no redirect classified as an I-cache hit was measured");
+      $display("ERROR: redirect-latency-ic: no redirect classified as an I-cache hit was measured");
     end
   end
 
