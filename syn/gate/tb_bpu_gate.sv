@@ -1,4 +1,4 @@
-// Reset of the routed BPU netlist from unknown register values, then a trained call.
+// Reset of the routed BPU netlist from unknown register values, then learned jumps and overrides.
 module tb_bpu_gate;
   import wh_pkg::*;
 
@@ -15,6 +15,11 @@ module tb_bpu_gate;
   localparam logic [VA_W-1:0] CALLEE = VA_W'(64'h8000_2040);
   localparam int CALL_OFF = 4;
   localparam int JUMP_OFF = 8;
+
+  // Ring of jumps, more than the uBTB holds, learned once the BTB sweep is done
+  localparam int RING_BLOCKS = CFG.ubtb_entries + 8;
+  localparam logic [VA_W-1:0] RING_START = VA_W'(64'h8001_0000);
+  localparam int SWEEP_CYCLES = CFG.btb_sets + 64;
 
   // Return stack as the P1 block sees it: a frame at depth 3 on top
   localparam logic [ALLOC_W-1:0] TOP_ALLOC = ALLOC_W'(5);
@@ -170,6 +175,7 @@ module tb_bpu_gate;
   int fires = 0;
   int metas = 0;
   int calls = 0;
+  int overrides = 0;
   int chain_seen = 0;
   bit chain_on = 1'b0;
   logic [VA_W-1:0] fall_next = BOOT_PC;
@@ -196,6 +202,8 @@ module tb_bpu_gate;
         check_known("ftq_ovr_block", $isunknown(ftq_ovr_block));
         check_known("ras_ovr_ckpt", $isunknown(ras_ovr_ckpt));
         check_known("ras_ovr_act", $isunknown(ras_ovr_act));
+        check_true("override block", ring_jump(ftq_ovr_block));
+        overrides++;
       end
       if (ftq_meta_valid === 1'b1) begin
         check_known("ftq_meta_ptr", $isunknown(ftq_meta_ptr));
@@ -236,6 +244,23 @@ module tb_bpu_gate;
   // ---------------------------------------------------------------------------
   // STIMULUS
   // ---------------------------------------------------------------------------
+  function automatic logic [VA_W-1:0] ring_start(input int index);
+    return RING_START + VA_W'((index % RING_BLOCKS) * 2 * W);
+  endfunction
+
+  // Every override in the bench is a ring block that the uBTB lost and the
+  // BTB still holds.
+  function automatic bit ring_jump(input wh_block_t block);
+    int index;
+    bit placed;
+    bit jump;
+    index  = int'((block.start - RING_START) / VA_W'(2 * W));
+    placed = block.start >= RING_START && index < RING_BLOCKS;
+    placed = placed && block.start == ring_start(index) && block.target == ring_start(index + 1);
+    jump   = block.taken && block.cfi_kind == CFI_JUMP && block.cfi_off == BLOCK_OFF_W'(JUMP_OFF);
+    return placed && jump && block.len == BLOCK_OFF_W'(JUMP_OFF + 4);
+  endfunction
+
   // The boot restart is commit-time and carries no transfer, as recovery
   // sends it. A later one is a mispredicted jump at the end of block ptr.
   task automatic start_at(input logic [VA_W-1:0] pc, input wh_ftq_ptr_t ptr, input bit boot);
@@ -314,6 +339,7 @@ module tb_bpu_gate;
   endtask
 
   initial begin
+    string summary;
     gate_reset();
 
     // Fall-through blocks from the boot address
@@ -344,7 +370,22 @@ module tb_bpu_gate;
       check_chain_block(i + 1, CALLEE, JUMP_OFF, CFI_JUMP, CALL_START);
     end
     check_true("no call predicted", calls != 0);
+
+    // The ring, learned after the sweep, runs with BTB overrides where the
+    // uBTB has lost its blocks.
+    repeat (SWEEP_CYCLES) @(posedge clk);
+    for (int i = 0; i < RING_BLOCKS; i++) begin
+      send_train(redirect_record(ring_start(i), JUMP_OFF, CFI_JUMP, ring_start(i + 1)));
+    end
+    repeat (8) @(posedge clk);
+    start_at(ring_start(0), last_meta_ptr, 1'b0);
+    repeat (2 * RING_BLOCKS) @(posedge clk);
+    @(negedge clk) ftq_wr_ready = 1'b0;
+    repeat (8) @(posedge clk);
+    check_true("no override", overrides != 0);
     check_true("no metadata written", metas != 0);
-    gate_finish($sformatf("%0d blocks, %0d metadata writes, %0d calls", fires, metas, calls));
+    summary = $sformatf("%0d blocks, %0d overrides, %0d metadata writes, %0d calls", fires,
+                        overrides, metas, calls);
+    gate_finish(summary);
   end
 endmodule
