@@ -68,6 +68,19 @@ endif
 export MACRO_PLACEMENT_TCL = $(WH_ROOT)/syn/wh_icache_macros.tcl
 endif
 
+# BPU FLOORPLAN
+# The large BPU's clock pin went to a corner of a 412 um die, and its tree
+# reached 497 ps at the slow corner, against the 200 ps that the port budgets
+# take for it.
+ifeq ($(DESIGN_NAME),wh_bpu)
+ifneq ($(WH_BUILD),small)
+# The RAM macros are 82% of the design area, so 40% left the rows 12% full.
+export CORE_UTILIZATION = 55
+# The tree starts from the middle of the top edge instead of a corner.
+export PRE_IO_PLACEMENT_TCL = $(WH_ROOT)/syn/wh_bpu_pins.tcl
+endif
+endif
+
 # PINS
 # Several units have more port bits than every second track of the die edge
 # holds, so pins may take every track.
