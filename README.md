@@ -35,7 +35,19 @@ over 128, 512). Both target 400 MHz in ASAP7. The interface is specified in
 [doc/test_plan.rst](doc/test_plan.rst). The C register header is
 `sw/wh_ifu_regs.h`.
 
-## Features
+## Release 1.0
+
+Release 1.0 holds every unit and feature of the requirements in both builds.
+Its sign-off was run on the final RTL: every unit laid out in both builds
+with its routed netlist proved equal to the RTL, the whole design
+synthesized and timed in both builds, and the netlists of synthesis run in
+the simulator, the whole design through front-end tests and every unit
+through a reset from X. The tables below give each target beside its
+measured figure and the make target that measured it. The known issues list
+the targets that are missed and the limits of the checks. None of them is a
+wrong micro-op, a data corruption or a hang.
+
+### Features
 
 - 64-entry zero-bubble uBTB, and a block-keyed main BTB (8K entries, 4-way)
   that overrides it in the second cycle, with far targets through a region
@@ -74,61 +86,7 @@ over 128, 512). Both target 400 MHz in ASAP7. The interface is specified in
 - Recovery of every redirect source, FENCE.I, SFENCE.VMA, and a watchdog.
 - APB4 register block with enables, watchdog limit, error log and counters.
 
-## Layout
-
-| Folder | Content |
-|---|---|
-| rtl/ | the design, one module per file, and the two file lists |
-| dv/ | unit testbenches, the top-level testbench and reference model, test programs, mutant table |
-| doc/ | interface specification, microarchitecture, design review |
-| formal/ | proofs at small sizes and their assertions for simulation |
-| model/ | protocol models of the I-cache fill path |
-| syn/ | constraints, layout settings and the RAM macro mapping |
-| sw/ | the C register header |
-| lint/ | lint waivers, each with its reason |
-| tools/ | everything that names the team's simulator, synthesis, layout and equivalence tools ([tools/README.rst](tools/README.rst)) |
-
-## Running
-
-The test command is `make ci`. It runs:
-
-- `lint`: Verilator `-Wall` and slang on both builds;
-- `elab`: the synthesis front end's check for latches, loops and undriven or
-  multiply driven nets, on both builds;
-- `test`: the unit testbenches and the top-level tests under the simulator
-  (`unit`, `top`), and every test of both again under Verilator
-  (`verilator`);
-- `formal`: every proof and cover task of the `.sby` files in `formal/`;
-- `mutants`: the mutant table of `dv/mutants/`;
-- `coverage`: line and branch coverage of the RTL and the cover points of the
-  test plan, from the data of the Verilator runs;
-
-and ends with the wall and processor time of each stage and one line, `N
-passed, N failed`. `.ci/run` installs the Debian packages the tests use and calls it.
-`make model` checks the fill-path models (no error found, 886,440 and
-413,343 states, on the final fill path; the second model took 763 s with its
-verifier held to two cores of a loaded machine) and `make synth` (or `make
-synth-unit UNIT=wh_ftq`) synthesizes and times the design; both run outside
-CI, as does `make gate-top`, which runs a front-end test on the netlist of
-`make synth`.
-
-Each bench is built once for Verilator, with coverage, and those runs serve
-both the test and the coverage stage. The stages run side by side and share
-one pool of `JOBS` slots (`nproc` by default), in which every build, test,
-proof and mutant takes one slot, and the longest front-end tests start
-first. A test that runs past its time limit (900 s for a unit test, 1,800 s
-for a front-end test) fails, and so does a stage that ends on a signal or
-leaves no result.
-
-Test programs in `dv/tests/cases/` are compiled with `gcc-riscv64-unknown-elf`.
-Spike is not served by any package registry these machines reach, so Debian's
-QEMU user-mode emulator (`qemu-riscv64`, package `qemu-user`) stands in for it.
-It logs the address of every executed instruction, and the trace flow takes
-the instruction bits from the program image, with code stores applied at each
-FENCE.I. The top-level bench checks every micro-op that survives the flushes
-against the reference model's decode of that trace.
-
-## Measured results
+### Results
 
 Figures from the simulator runs of `make test`, unless the last column names
 another target. Accuracy is measured after the first quarter of the program.
@@ -157,6 +115,8 @@ another target. Accuracy is measured after the first quarter of the program.
 | Clock, whole small design, synthesis estimate with wires | 2,500 ps | met with 2 ps to spare (+2.0 ps, BTB RAM to the micro-op cache's U1 register `u1_next_adv_q`); 501,402 cells, 117,158 µm² | `make synth SYNTH_BUILD=small` |
 | Line and branch coverage of the RTL, both builds | 90% each | 99.4% of 5,951 lines, 99.2% of 1,824 branches, 45 of 45 cover points | `make coverage` |
 | `.ci/run` on 8 cores | about 30 minutes | 30 minutes (1,795 s wall, 13,713 s of processor time) | `.ci/run` |
+
+### Layout and gate level
 
 Units laid out one by one (one configuration and one constraint file; the
 steps of `make pnr`, that is `synth-unit`, `pnr-unit` and the release check,
@@ -245,7 +205,7 @@ run on wh_regs and wh_recovery in both builds, where it passed, and once on the
 large aligner, on its routed netlist without the hold margin and on its
 synthesized netlist, and passed on both.
 
-## Known issues
+### Known issues
 
 Failing tests stay in `dv/tests/list` with a `known` line that names the
 check it excuses and gives the reason, and `make ci` reports them without
@@ -502,3 +462,58 @@ Limits of the checks:
   that is about 115 minutes, close to the 120-minute limit of a CI run. The
   call-graph runs that measure no figure now use a three-round 500-function
   program.
+
+## Folders
+
+| Folder | Content |
+|---|---|
+| rtl/ | the design, one module per file, and the two file lists |
+| dv/ | unit testbenches, the top-level testbench and reference model, test programs, mutant table |
+| doc/ | interface specification, microarchitecture, design review |
+| formal/ | proofs at small sizes and their assertions for simulation |
+| model/ | protocol models of the I-cache fill path |
+| syn/ | constraints, layout settings and the RAM macro mapping |
+| sw/ | the C register header |
+| lint/ | lint waivers, each with its reason |
+| tools/ | everything that names the team's simulator, synthesis, layout and equivalence tools ([tools/README.rst](tools/README.rst)) |
+
+## Running
+
+The test command is `make ci`. It runs:
+
+- `lint`: Verilator `-Wall` and slang on both builds;
+- `elab`: the synthesis front end's check for latches, loops and undriven or
+  multiply driven nets, on both builds;
+- `test`: the unit testbenches and the top-level tests under the simulator
+  (`unit`, `top`), and every test of both again under Verilator
+  (`verilator`);
+- `formal`: every proof and cover task of the `.sby` files in `formal/`;
+- `mutants`: the mutant table of `dv/mutants/`;
+- `coverage`: line and branch coverage of the RTL and the cover points of the
+  test plan, from the data of the Verilator runs;
+
+and ends with the wall and processor time of each stage and one line, `N
+passed, N failed`. `.ci/run` installs the Debian packages the tests use and calls it.
+`make model` checks the fill-path models (no error found, 886,440 and
+413,343 states, on the final fill path; the second model took 763 s with its
+verifier held to two cores of a loaded machine) and `make synth` (or `make
+synth-unit UNIT=wh_ftq`) synthesizes and times the design; both run outside
+CI, as does `make gate-top`, which runs a front-end test on the netlist of
+`make synth`.
+
+Each bench is built once for Verilator, with coverage, and those runs serve
+both the test and the coverage stage. The stages run side by side and share
+one pool of `JOBS` slots (`nproc` by default), in which every build, test,
+proof and mutant takes one slot, and the longest front-end tests start
+first. A test that runs past its time limit (900 s for a unit test, 1,800 s
+for a front-end test) fails, and so does a stage that ends on a signal or
+leaves no result.
+
+Test programs in `dv/tests/cases/` are compiled with `gcc-riscv64-unknown-elf`.
+Spike is not served by any package registry these machines reach, so Debian's
+QEMU user-mode emulator (`qemu-riscv64`, package `qemu-user`) stands in for it.
+It logs the address of every executed instruction, and the trace flow takes
+the instruction bits from the program image, with code stores applied at each
+FENCE.I. The top-level bench checks every micro-op that survives the flushes
+against the reference model's decode of that trace.
+
