@@ -93,10 +93,10 @@ another target. Accuracy is measured after the first quarter of the program.
 
 | Figure | Target | Measured | Make target, test |
 |---|---|---|---|
-| Redirect to first micro-op, I-cache hit | at most 10 cycles | every one of 24,580 classified I-cache hits over the 165 front-end runs within 10 cycles (worst 10) | `make test`, the port checker in every front-end test |
-| Redirect to first micro-op, micro-op cache hit | at most 6 cycles | 5 cycles for every classified hit of the control-flow program (17 of 17); 17 of the 69 runs listed for it or named uc_* and kernel8_* still see a classified hit at 9 cycles (worst 9) | `make test`, cfi_redirect_latency_uc_large and the port checker in every front-end test (known) |
+| Redirect to first micro-op, I-cache hit | at most 10 cycles | every classified I-cache hit of every front-end run within 10 cycles but one: a refetch to a page-crossing instruction in uc_switch_large took 11 cycles under the simulator | `make test`, the port checker in every front-end test (uc_switch_large known) |
+| Redirect to first micro-op, micro-op cache hit | at most 6 cycles | 5 cycles for every classified hit of the control-flow program (17 of 17); nine front-end runs still see a classified hit at 9 cycles (worst 9), and calls_redirect_latency_uc_large has no classified hit | `make test`, cfi_redirect_latency_uc_large and the port checker in every front-end test (known) |
 | Loop with a taken branch every 8 instructions, large | at least 5.0 micro-ops per cycle from the micro-op cache | 7.21 from the micro-op cache at offset 0 of a line (kernel8_at0_uc_large, six placements asserted); 7.28 over the whole run with the switch from the I-cache path | `make test`, kernel8_at*_uc_large, kernel8_rate_large |
-| Same loop, small build | none in the requirements; 3.81 micro-ops per cycle and 85% from the micro-op cache by the stage tables | 3.20, 89% from the micro-op cache | `make test`, kernel8_rate_small (known) |
+| Same loop, small build | none in the requirements; 3.81 micro-ops per cycle and 85% from the micro-op cache by the stage tables | 3.15, 86% from the micro-op cache | `make test`, kernel8_rate_small (known) |
 | Straight-line code, large | none | 5.34 | `make test`, straight_large |
 | Straight-line code, small | none | 1.59 (72 demand misses in 1,784 cycles) | `make test`, straight_small |
 | Returns predicted, recursion to depth 400, large | at least 99% | 99.57% | `make test`, recurse_returns_large |
@@ -243,9 +243,18 @@ Targets missed:
   3,231 before), and with a placeholder limit of two calls instead of sixteen
   5,165 and 2,875, which is kept. The run without the prefetcher moved from
   5,405 to 5,298 misses between two versions of the rest of the design, so
-  the large build's reduction is within the spread of these runs. Reading the
-  climb's frames ahead of its table lookups, so that a climb costs no more
-  than a step, is the likely next step.
+  the large build's reduction is within the spread of these runs. A third
+  attempt read the return stack's frames ahead of the climbs, so that a
+  climb cost two cycles like a step, and let a pop and a restart read their
+  rows in their own cycles. It gave 0.4% large (5,286 and 5,305) and 41.8%
+  small (2,874 and 4,935), and was not kept. The walker restarted less often
+  (7,877 times against 9,400) and fell behind the BPU less (609 misses
+  against 851), but its walks reached the top of the stack or the climb
+  limit sooner and more lines fell under placeholders. What binds is the
+  table's coverage of the call sites and the climb limit, not the walker's
+  speed. One table read a cycle would put the read, the tag compare, the link
+  select and the next row address in one cycle, on a path that meets
+  2,500 ps by 6 to 23 ps with one of them.
   On the first 2,000-function program (callgraph256_cgp_on_large, last
   `.ci/run`), of its 6,089 demand misses 52.9% go to lines never requested
   (3.6% first touches, 11.7% call site absent, 9.5% outside the learned
@@ -279,56 +288,58 @@ Targets missed:
 - A redirect to a micro-op cache hit must reach the queue within 6 cycles.
   The port checker classifies every redirect of every front-end test from the
   ports and the bench's own records (interface specification, section
-  Redirect latency). A hit whose prediction check fails, or whose block an
-  override revises, is now checked again in the write stage and written up to
-  the first micro-op that disagrees, and a lookup beside an install in the
-  same set misses only in the way being written. 16 runs still see a
-  classified hit at 9 cycles (1 to 4 such hits a run, but 50 of 60 in
-  cfi_settings_large), and they stay listed as known (check
-  `redirect-latency`). The slow hits that we traced have these causes:
-  - The target's first instruction is itself a direct jump or call that the
-    BTB does not predict, or a transfer predicted with another kind or
-    target, so no part of the line can be written (interp_large, fuse_large,
-    uc_evict_large, uc_beq_end_share_large, and fuse_gap_bus_error_large at
-    the same target as fuse_large). The micro-op path would need an early
-    redirect of its own.
+  Redirect latency) and checks the micro-op cache class
+  (`redirect-latency-uc`) and the I-cache class (`redirect-latency-ic`)
+  apart. A hit whose prediction check fails, or whose block an override
+  revises, is checked again in the write stage and written up to the first
+  micro-op that disagrees, and a lookup beside an install in the same set
+  misses only in the way being written. Nine runs still see a classified
+  micro-op cache hit at 9 cycles, 1 to 4 such hits a run, and stay known on
+  `redirect-latency-uc`. Their causes:
+  - The target's first instruction is a direct jump or call that the BTB
+    does not predict yet, or a transfer predicted with another kind or
+    target, so no part of the line can be written (fuse_large,
+    fuse_gap_bus_error_large, uc_evict_large, uc_beq_end_share_large,
+    uc_beq_end_small). In shadow_call_before_commit_large the call's block
+    had retired, but the FTQ passes a retired block to training only once a
+    younger block retires, which came a cycle after the redirect. The
+    micro-op path would need an early redirect of its own.
   - The block's first lookup met an ITLB miss, so the build had no physical
     page and never built the line, while the checker takes it as built once
     the walk is done (uc_switch_sv39_large, uc_switch_sv39_small).
-  - The line keyed at the target was never installed, for a reason not yet
-    found (indirect_large, uc_switch_large, and indirect_fast_l2_large and
-    indirect_mispredicts_large at the same target as indirect_large).
-  - In cfi_settings_large the design is in I-cache mode after those
-    redirects, as if UC_EN were clear, while the checker's record of the
-    CTRL writes has it set. This is not analysed yet, and it failed the same
-    way before.
+  - In uc_switch_large one RD_REFETCH at cycle 483 misses a line built 45
+    cycles before. Its cause was not traced.
 
-  The runs uc_beq_end_small, interp_pressure_large, indirect_pages_large and
-  shadow_call_before_commit_large were not traced. Some pass in one of the
-  two simulators (fuse_large, shadow_call_before_commit_large and
-  uc_switch_large under Verilator, uc_beq_end_small under the simulator),
-  and their lines stay while the other fails.
   calls_redirect_latency_uc_large fails for want of a sample, because three
   of its sets see more line starts than ways and the specification leaves
-  the victim choice open. Every classified I-cache hit meets its 10 cycles.
-  A uc_switch_large run with extra monitors bound into the micro-op cache,
-  which changes the simulator's random streams, showed one I-cache hit over
-  the limit: a RD_REFETCH to the page-crossing instruction at 80002ffe took
-  11 cycles, with two BPU overrides in flight. No listed run shows it, and it
-  was not analysed.
-- The predictor bench's bpu_ras_large fails under Verilator and is listed as
-  known in its unit configuration. In that run the return stack never fills
-  (73 actions, 24 calls, no cycle of the RAS-full stall that the test asks
-  for), so it stops on too few return-stack events. The simulator's run
-  passes. Until this release the test stage counted only the first test of
-  each unit bench and build under Verilator, and the others ran for coverage
-  alone, so this failure was not reported. Every unit test now has its own
-  Verilator result. The cause has not been analysed.
-- The small build's loop kernel runs at 3.20 micro-ops per cycle
-  (kernel8_rate_small, 3.199 under Verilator), below the 3.81 that the stage
+  the victim choice open. Some of these runs pass in one of the two
+  simulators (fuse_large, shadow_call_before_commit_large and
+  uc_switch_large under Verilator, uc_beq_end_small under the simulator),
+  and their lines stay while the other fails. Seven runs that were known on
+  this check pass in both simulators since two checker faults were fixed:
+  it missed CTRL writes whose address had bits 1:0 set, which the register
+  block ignores (so cfi_settings_large took the cleared UC_EN for slow
+  hits), and it claimed lines keyed after a full line of a block, which the
+  specification does not claim.
+- Redirects to a line keyed after a full line of a block are not classified,
+  and they are slow. Nine of the ten such redirects that the checker had
+  claimed in the known runs took 9 cycles, among them a target at 80000074
+  in indirect_pages_large whose first instruction is no transfer and which
+  needed no walk. The line build starts a line there so that a lookup will
+  find it, but we have not found why these lookups miss. They cost the
+  latency only.
+- One I-cache hit misses its 10 cycles: in uc_switch_large, under the
+  simulator, a RD_REFETCH at cycle 14,574 to the page-crossing instruction at
+  80002ffe takes 11 cycles, with two BPU overrides in flight. The run is
+  also known on `redirect-latency-ic` for it, and its Verilator run passes.
+  Every other classified I-cache hit meets 10 cycles.
+- The small build's loop kernel runs at 3.15 micro-ops per cycle
+  (kernel8_rate_small, 3.14 under Verilator), below the 3.81 that the stage
   tables give (microarchitecture, section Loop kernel rate, small build), so
-  the run is known on its rate check (`delivery-rate`). 89% of its micro-ops
-  come from the micro-op cache, above the 85% asserted. It ran at 1.02
+  the run is known on its rate check (`delivery-rate`). 86% of its micro-ops
+  come from the micro-op cache, above the 85% asserted. An earlier run,
+  before the last merges of this release's micro-op cache changes, gave 3.20
+  with 89%. The cause of the drop was not traced. It ran at 1.02
   because the small build's micro-op path looked up one block every four
   cycles, and the FTQ's metadata writes held training to half rate whenever
   the queue was full. Both are fixed. What is left is the FTQ's 24 entries,
