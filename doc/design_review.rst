@@ -363,6 +363,21 @@ got wrong, in the same form as above.
      - M
      - A check, not a design change. Every failure message of the front-end testbench carries the name of its check, a known line names the checks it excuses, a known run runs to the end of its program, and any failing line of another check, or one that names no check, fails the run (test plan, section Checks and known failures).
      - every known line of ``dv/tests/list``, under the simulator and Verilator; kernel8_at0_uc_large to kernel8_at62_uc_large measure 7.21 to 7.23 micro-ops per cycle
+   * - KNOWN-2
+     - uc_switch_large was listed for its slow micro-op cache hits on a check that also held the I-cache limit, so a refetch to a page-crossing instruction that took 11 cycles on an I-cache hit was reported as known and not seen.
+     - M
+     - A check, not a design change. The two limits are the checks ``redirect-latency-uc`` and ``redirect-latency-ic``, and a known line names the one it excuses. The 11-cycle case is listed on its own.
+     - uc_switch_large (known on both, each case in its line); every front-end test
+   * - CHK-1
+     - The port checker matched CTRL writes on the full APB address, while the register block ignores address bits 1:0, so in cfi_settings_large it missed a write that cleared UC_EN and took 50 redirects in I-cache mode for slow micro-op cache hits. It also claimed lines keyed after a full line of a block, which the interface specification does not claim.
+     - m
+     - The checker matches CTRL on the word address and claims a line only where a block started. Seven runs listed for the redirect latency pass in both simulators. Redirects to lines keyed after a full line are listed as a known weakness, because nine of ten took 9 cycles.
+     - cfi_settings_large, interp_large, interp_pressure_large, indirect_large, indirect_fast_l2_large, indirect_mispredicts_large, indirect_pages_large
+   * - CHK-2
+     - bpu_ras_large raised the return stack's full flag on a random one cycle in four, and a call block sits in P1 for one cycle, so under Verilator's random stream no call ever met the flag and the test ended on too few return-stack events.
+     - m
+     - Every third call block holds the flag until it has stalled 1 to 3 cycles, and a call block written while the stack is full fails the test.
+     - bpu/bpu_ras_large, bpu/bpu_ras_small, both simulators
 
 Review of the call-graph prefetcher redesign
 ---------------------------------------------
