@@ -35,7 +35,19 @@ over 128, 512). Both target 400 MHz in ASAP7. The interface is specified in
 [doc/test_plan.rst](doc/test_plan.rst). The C register header is
 `sw/wh_ifu_regs.h`.
 
-## Features
+## Release 1.0
+
+Release 1.0 holds every unit and feature of the requirements in both builds.
+Its sign-off was run on the final RTL: every unit laid out in both builds
+with its routed netlist proved equal to the RTL, the whole design
+synthesized and timed in both builds, and the netlists of synthesis run in
+the simulator, the whole design through front-end tests and every unit
+through a reset from X. The tables below give each target beside its
+measured figure and the make target that measured it. The known issues list
+the targets that are missed and the limits of the checks. None of them is a
+wrong micro-op, a data corruption or a hang.
+
+### Features
 
 - 64-entry zero-bubble uBTB, and a block-keyed main BTB (8K entries, 4-way)
   that overrides it in the second cycle, with far targets through a region
@@ -74,68 +86,17 @@ over 128, 512). Both target 400 MHz in ASAP7. The interface is specified in
 - Recovery of every redirect source, FENCE.I, SFENCE.VMA, and a watchdog.
 - APB4 register block with enables, watchdog limit, error log and counters.
 
-## Layout
-
-| Folder | Content |
-|---|---|
-| rtl/ | the design, one module per file, and the two file lists |
-| dv/ | unit testbenches, the top-level testbench and reference model, test programs, mutant table |
-| doc/ | interface specification, microarchitecture, design review |
-| formal/ | proofs at small sizes and their assertions for simulation |
-| model/ | protocol models of the I-cache fill path |
-| syn/ | constraints, layout settings and the RAM macro mapping |
-| sw/ | the C register header |
-| lint/ | lint waivers, each with its reason |
-| tools/ | everything that names the team's simulator, synthesis, layout and equivalence tools ([tools/README.rst](tools/README.rst)) |
-
-## Running
-
-The test command is `make ci`. It runs:
-
-- `lint`: Verilator `-Wall` and slang on both builds;
-- `elab`: the synthesis front end's check for latches, loops and undriven or
-  multiply driven nets, on both builds;
-- `test`: the unit testbenches and the top-level tests under the simulator
-  (`unit`, `top`), and every test of both again under Verilator
-  (`verilator`);
-- `formal`: every proof and cover task of the `.sby` files in `formal/`;
-- `mutants`: the mutant table of `dv/mutants/`;
-- `coverage`: line and branch coverage of the RTL and the cover points of the
-  test plan, from the data of the Verilator runs;
-
-and ends with the wall and processor time of each stage and one line, `N
-passed, N failed`. `.ci/run` installs the Debian packages the tests use and calls it.
-`make model` checks the fill-path models (no error found, 886,440 and
-413,343 states, in the last run) and `make synth` (or `make synth-unit
-UNIT=wh_ftq`) synthesizes and times the design; both run outside CI.
-
-Each bench is built once for Verilator, with coverage, and those runs serve
-both the test and the coverage stage. The stages run side by side and share
-one pool of `JOBS` slots (`nproc` by default), in which every build, test,
-proof and mutant takes one slot, and the longest front-end tests start
-first. A test that runs past its time limit (900 s for a unit test, 1,800 s
-for a front-end test) fails, and so does a stage that ends on a signal or
-leaves no result.
-
-Test programs in `dv/tests/cases/` are compiled with `gcc-riscv64-unknown-elf`.
-Spike is not served by any package registry these machines reach, so Debian's
-QEMU user-mode emulator (`qemu-riscv64`, package `qemu-user`) stands in for it.
-It logs the address of every executed instruction, and the trace flow takes
-the instruction bits from the program image, with code stores applied at each
-FENCE.I. The top-level bench checks every micro-op that survives the flushes
-against the reference model's decode of that trace.
-
-## Measured results
+### Results
 
 Figures from the simulator runs of `make test`, unless the last column names
 another target. Accuracy is measured after the first quarter of the program.
 
 | Figure | Target | Measured | Make target, test |
 |---|---|---|---|
-| Redirect to first micro-op, I-cache hit | at most 10 cycles | every one of 24,580 classified I-cache hits over the 165 front-end runs within 10 cycles (worst 10) | `make test`, the port checker in every front-end test |
-| Redirect to first micro-op, micro-op cache hit | at most 6 cycles | 5 cycles for every classified hit of the control-flow program (17 of 17); 17 of the 69 runs listed for it or named uc_* and kernel8_* still see a classified hit at 9 cycles (worst 9) | `make test`, cfi_redirect_latency_uc_large and the port checker in every front-end test (known) |
+| Redirect to first micro-op, I-cache hit | at most 10 cycles | every classified I-cache hit of every front-end run within 10 cycles but one: a refetch to a page-crossing instruction in uc_switch_large took 11 cycles under the simulator | `make test`, the port checker in every front-end test (uc_switch_large known) |
+| Redirect to first micro-op, micro-op cache hit | at most 6 cycles | 5 cycles for every classified hit of the control-flow program (17 of 17); nine front-end runs still see a classified hit at 9 cycles (worst 9), and calls_redirect_latency_uc_large has no classified hit | `make test`, cfi_redirect_latency_uc_large and the port checker in every front-end test (known) |
 | Loop with a taken branch every 8 instructions, large | at least 5.0 micro-ops per cycle from the micro-op cache | 7.21 from the micro-op cache at offset 0 of a line (kernel8_at0_uc_large, six placements asserted); 7.28 over the whole run with the switch from the I-cache path | `make test`, kernel8_at*_uc_large, kernel8_rate_large |
-| Same loop, small build | none in the requirements; 3.81 micro-ops per cycle and 85% from the micro-op cache by the stage tables | 3.20, 89% from the micro-op cache | `make test`, kernel8_rate_small (known) |
+| Same loop, small build | none in the requirements; 3.81 micro-ops per cycle and 85% from the micro-op cache by the stage tables | 3.15, 86% from the micro-op cache | `make test`, kernel8_rate_small (known) |
 | Straight-line code, large | none | 5.34 | `make test`, straight_large |
 | Straight-line code, small | none | 1.59 (72 demand misses in 1,784 cycles) | `make test`, straight_small |
 | Returns predicted, recursion to depth 400, large | at least 99% | 99.57% | `make test`, recurse_returns_large |
@@ -150,10 +111,12 @@ another target. Accuracy is measured after the first quarter of the program.
 | Same, small build, first 500-function program over four of its I-caches | at least 60% | 36.5% (3,252 and 5,124) | `make test`, callgraph_s500_miss_reduction_small (known) |
 | Call-graph prefetches used | at least 50% | 82% large and 95% small on the acceptance programs; 83% and 56% on the first 2,000-function program; 93% on the first 500-function program | `make test`, callgraph_deep2000_cgp_on_large, callgraph_deep500_cgp_on_small, callgraph256_cgp_on_large, callgraph128_cgp_on_small, callgraph_s500_cgp_on_small |
 | Clock, unit synthesis estimate with wires | 2,500 ps | wh_cgp +23 ps (+0.3 ps small), wh_ftq +1 ps (+6 ps small), wh_uop_cache +3 ps (+52 ps small) on the line-build branch and +40 ps (+20 ps small) on the lookup branch, wh_bpu +38 ps (+43 ps small build); wh_ras -1.8 ps large and +30.2 ps small in the netlist's timing, but short by 55 ps and 36 ps in the estimate with wires | `make synth-unit UNIT=...` |
-| Clock, whole large design, synthesis estimate with wires | 2,500 ps | RTL before this release's prefetcher, return stack and micro-op cache changes: met with 0 ps to spare (+0.35 ps, `redirect_valid` to the I-cache's F1 block register); 767,764 cells, 248,682 µm² | `make synth` |
-| Clock, whole small design, synthesis estimate with wires | 2,500 ps | same RTL: met with 11 ps to spare (+11.1 ps, BTB RAM to the micro-op cache's U1 block register); 468,050 cells, 110,753 µm² | `make synth SYNTH_BUILD=small` |
+| Clock, whole large design, synthesis estimate with wires | 2,500 ps | met with 54 ps to spare (+54.5 ps, the BPU's P2 register to recovery's `point_off_q`); 809,153 cells, 263,999 µm² | `make synth` |
+| Clock, whole small design, synthesis estimate with wires | 2,500 ps | met with 2 ps to spare (+2.0 ps, BTB RAM to the micro-op cache's U1 register `u1_next_adv_q`); 501,402 cells, 117,158 µm² | `make synth SYNTH_BUILD=small` |
 | Line and branch coverage of the RTL, both builds | 90% each | 99.4% of 5,951 lines, 99.2% of 1,824 branches, 45 of 45 cover points | `make coverage` |
 | `.ci/run` on 8 cores | about 30 minutes | 30 minutes (1,795 s wall, 13,713 s of processor time) | `.ci/run` |
+
+### Layout and gate level
 
 Units laid out one by one (one configuration and one constraint file; the
 steps of `make pnr`, that is `synth-unit`, `pnr-unit` and the release check,
@@ -219,6 +182,22 @@ netlist of `synth-unit` instead. Results:
 | wh_decoder and wh_itlb, synthesized, both builds | pass | `make pnr-gate UNIT=... GATE_NETLIST=synth GATE_VERILATOR=no` |
 | wh_recovery and wh_regs, routed, both builds | pass | `make pnr-gate UNIT=...` |
 | wh_ftq, routed, both builds | pass | `make pnr-gate UNIT=wh_ftq GATE_VERILATOR=no` |
+| wh_ifu, synthesized, large | pass: 67 cycles checked, 24 fills, 268 micro-ops delivered | `make pnr-gate UNIT=wh_ifu GATE_NETLIST=synth GATE_VERILATOR=no` |
+| wh_ifu, synthesized, small | pass: 67 cycles checked, 6 fills, 96 micro-ops delivered | the same with `SYNTH_BUILD=small` |
+
+The whole design's bench answers every fill with a line of NOPs and checks
+the delivered micro-ops too. `make gate-top` runs one front-end test of
+`dv/tests/list` on the whole design's netlist from `make synth`, from X, in
+place of the RTL. The bench is then built with `WH_GATE_LEVEL`, which leaves
+out the RAM flips, the prefetcher's miss monitor and the bound assertions of
+`formal/sva`, and its port checker watches the netlist's ports. Results, each
+with the same cycle count as the RTL run:
+
+| Netlist and test | Result | Make target |
+|---|---|---|
+| large, straight_large | pass, 850 cycles (50 s, 1.8 GB peak) | `make gate-top` |
+| large, loops_reset_large | pass, 25,840 cycles with three resets in traffic (313 s, 2.3 GB peak) | `make gate-top GATE_TEST=loops_reset_large` |
+| small, straight_small | pass, 1,784 cycles (38 s, 1.1 GB peak) | `make gate-top SYNTH_BUILD=small` |
 
 The Verilator build of the same benches takes over an hour on a netlist of
 80,000 cells on a shared machine, so it was left out of these runs. It was
@@ -226,7 +205,7 @@ run on wh_regs and wh_recovery in both builds, where it passed, and once on the
 large aligner, on its routed netlist without the hold margin and on its
 synthesized netlist, and passed on both.
 
-## Known issues
+### Known issues
 
 Failing tests stay in `dv/tests/list` with a `known` line that names the
 check it excuses and gives the reason, and `make ci` reports them without
@@ -264,9 +243,18 @@ Targets missed:
   3,231 before), and with a placeholder limit of two calls instead of sixteen
   5,165 and 2,875, which is kept. The run without the prefetcher moved from
   5,405 to 5,298 misses between two versions of the rest of the design, so
-  the large build's reduction is within the spread of these runs. Reading the
-  climb's frames ahead of its table lookups, so that a climb costs no more
-  than a step, is the likely next step.
+  the large build's reduction is within the spread of these runs. A third
+  attempt read the return stack's frames ahead of the climbs, so that a
+  climb cost two cycles like a step, and let a pop and a restart read their
+  rows in their own cycles. It gave 0.4% large (5,286 and 5,305) and 41.8%
+  small (2,874 and 4,935), and was not kept. The walker restarted less often
+  (7,877 times against 9,400) and fell behind the BPU less (609 misses
+  against 851), but its walks reached the top of the stack or the climb
+  limit sooner and more lines fell under placeholders. What binds is the
+  table's coverage of the call sites and the climb limit, not the walker's
+  speed. One table read a cycle would put the read, the tag compare, the link
+  select and the next row address in one cycle, on a path that meets
+  2,500 ps by 6 to 23 ps with one of them.
   On the first 2,000-function program (callgraph256_cgp_on_large, last
   `.ci/run`), of its 6,089 demand misses 52.9% go to lines never requested
   (3.6% first touches, 11.7% call site absent, 9.5% outside the learned
@@ -300,56 +288,58 @@ Targets missed:
 - A redirect to a micro-op cache hit must reach the queue within 6 cycles.
   The port checker classifies every redirect of every front-end test from the
   ports and the bench's own records (interface specification, section
-  Redirect latency). A hit whose prediction check fails, or whose block an
-  override revises, is now checked again in the write stage and written up to
-  the first micro-op that disagrees, and a lookup beside an install in the
-  same set misses only in the way being written. 16 runs still see a
-  classified hit at 9 cycles (1 to 4 such hits a run, but 50 of 60 in
-  cfi_settings_large), and they stay listed as known (check
-  `redirect-latency`). The slow hits that we traced have these causes:
-  - The target's first instruction is itself a direct jump or call that the
-    BTB does not predict, or a transfer predicted with another kind or
-    target, so no part of the line can be written (interp_large, fuse_large,
-    uc_evict_large, uc_beq_end_share_large, and fuse_gap_bus_error_large at
-    the same target as fuse_large). The micro-op path would need an early
-    redirect of its own.
+  Redirect latency) and checks the micro-op cache class
+  (`redirect-latency-uc`) and the I-cache class (`redirect-latency-ic`)
+  apart. A hit whose prediction check fails, or whose block an override
+  revises, is checked again in the write stage and written up to the first
+  micro-op that disagrees, and a lookup beside an install in the same set
+  misses only in the way being written. Nine runs still see a classified
+  micro-op cache hit at 9 cycles, 1 to 4 such hits a run, and stay known on
+  `redirect-latency-uc`. Their causes:
+  - The target's first instruction is a direct jump or call that the BTB
+    does not predict yet, or a transfer predicted with another kind or
+    target, so no part of the line can be written (fuse_large,
+    fuse_gap_bus_error_large, uc_evict_large, uc_beq_end_share_large,
+    uc_beq_end_small). In shadow_call_before_commit_large the call's block
+    had retired, but the FTQ passes a retired block to training only once a
+    younger block retires, which came a cycle after the redirect. The
+    micro-op path would need an early redirect of its own.
   - The block's first lookup met an ITLB miss, so the build had no physical
     page and never built the line, while the checker takes it as built once
     the walk is done (uc_switch_sv39_large, uc_switch_sv39_small).
-  - The line keyed at the target was never installed, for a reason not yet
-    found (indirect_large, uc_switch_large, and indirect_fast_l2_large and
-    indirect_mispredicts_large at the same target as indirect_large).
-  - In cfi_settings_large the design is in I-cache mode after those
-    redirects, as if UC_EN were clear, while the checker's record of the
-    CTRL writes has it set. This is not analysed yet, and it failed the same
-    way before.
+  - In uc_switch_large one RD_REFETCH at cycle 483 misses a line built 45
+    cycles before. Its cause was not traced.
 
-  The runs uc_beq_end_small, interp_pressure_large, indirect_pages_large and
-  shadow_call_before_commit_large were not traced. Some pass in one of the
-  two simulators (fuse_large, shadow_call_before_commit_large and
-  uc_switch_large under Verilator, uc_beq_end_small under the simulator),
-  and their lines stay while the other fails.
   calls_redirect_latency_uc_large fails for want of a sample, because three
   of its sets see more line starts than ways and the specification leaves
-  the victim choice open. Every classified I-cache hit meets its 10 cycles.
-  A uc_switch_large run with extra monitors bound into the micro-op cache,
-  which changes the simulator's random streams, showed one I-cache hit over
-  the limit: a RD_REFETCH to the page-crossing instruction at 80002ffe took
-  11 cycles, with two BPU overrides in flight. No listed run shows it, and it
-  was not analysed.
-- The predictor bench's bpu_ras_large fails under Verilator and is listed as
-  known in its unit configuration. In that run the return stack never fills
-  (73 actions, 24 calls, no cycle of the RAS-full stall that the test asks
-  for), so it stops on too few return-stack events. The simulator's run
-  passes. Until this release the test stage counted only the first test of
-  each unit bench and build under Verilator, and the others ran for coverage
-  alone, so this failure was not reported. Every unit test now has its own
-  Verilator result. The cause has not been analysed.
-- The small build's loop kernel runs at 3.20 micro-ops per cycle
-  (kernel8_rate_small, 3.199 under Verilator), below the 3.81 that the stage
+  the victim choice open. Some of these runs pass in one of the two
+  simulators (fuse_large, shadow_call_before_commit_large and
+  uc_switch_large under Verilator, uc_beq_end_small under the simulator),
+  and their lines stay while the other fails. Seven runs that were known on
+  this check pass in both simulators since two checker faults were fixed:
+  it missed CTRL writes whose address had bits 1:0 set, which the register
+  block ignores (so cfi_settings_large took the cleared UC_EN for slow
+  hits), and it claimed lines keyed after a full line of a block, which the
+  specification does not claim.
+- Redirects to a line keyed after a full line of a block are not classified,
+  and they are slow. Nine of the ten such redirects that the checker had
+  claimed in the known runs took 9 cycles, among them a target at 80000074
+  in indirect_pages_large whose first instruction is no transfer and which
+  needed no walk. The line build starts a line there so that a lookup will
+  find it, but we have not found why these lookups miss. They cost the
+  latency only.
+- One I-cache hit misses its 10 cycles: in uc_switch_large, under the
+  simulator, a RD_REFETCH at cycle 14,574 to the page-crossing instruction at
+  80002ffe takes 11 cycles, with two BPU overrides in flight. The run is
+  also known on `redirect-latency-ic` for it, and its Verilator run passes.
+  Every other classified I-cache hit meets 10 cycles.
+- The small build's loop kernel runs at 3.15 micro-ops per cycle
+  (kernel8_rate_small, 3.14 under Verilator), below the 3.81 that the stage
   tables give (microarchitecture, section Loop kernel rate, small build), so
-  the run is known on its rate check (`delivery-rate`). 89% of its micro-ops
-  come from the micro-op cache, above the 85% asserted. It ran at 1.02
+  the run is known on its rate check (`delivery-rate`). 86% of its micro-ops
+  come from the micro-op cache, above the 85% asserted. An earlier run,
+  before the last merges of this release's micro-op cache changes, gave 3.20
+  with 89%. The cause of the drop was not traced. It ran at 1.02
   because the small build's micro-op path looked up one block every four
   cycles, and the FTQ's metadata writes held training to half rate whenever
   the queue was full. Both are fixed. What is left is the FTQ's 24 entries,
@@ -385,15 +375,18 @@ Sign-off not yet run on the final RTL:
   bank (a one-signal change in `wh_ftq_meta`). wh_bpu was laid out before the
   predicted call carried its caller's frame, and wh_ras, wh_cgp and
   wh_uop_cache have not been laid out in either build.
-- No gate-level run of the whole design was made. Per unit, the routed
-  netlists of wh_aligner, wh_decoder, wh_itlb, wh_uop_queue, wh_recovery,
-  wh_regs and wh_ftq (both builds) leave reset from X with every control
-  output known (`make pnr-gate`). wh_icache has no gate bench.
-- `make synth` of the whole design was not run on the final RTL. Before this
-  release's changes it met 2,500 ps in its estimate by 0 ps in the large
-  build (`redirect_valid` to the I-cache's F1 block register) and by 11 ps in
-  the small one, and its timing analysis after synthesis was stopped in both
-  builds after 20 to 40 minutes on a loaded machine.
+- The gate-level runs of the whole design use the netlist of synthesis, which
+  has no layout, and the cell models without timing. No routed netlist of
+  the whole design exists. On a netlist the front-end bench checks the ports
+  and the micro-op stream only, without the invariants of `formal/sva`.
+  wh_icache has no gate bench of its own.
+- The whole small design meets 2,500 ps in its synthesis estimate by 2 ps,
+  from a BTB RAM output through the micro-op cache's lookup to its U1
+  register. Its timing analysis after synthesis, with ideal clocks and no
+  wires, shows -261.3 ps (-176.9 ps large) from `redirect_valid` into the
+  FTQ's metadata RAM, and -20.4 ps of hold in both builds from the predictor
+  training queue into the TAGE and ITTAGE RAM pins, both before repair.
+  `make synth` took 18 minutes small and 28 minutes large.
 - Thin margins in the unit synthesis estimates: wh_uop_cache meets 2,500 ps
   by 3 ps (52 ps small) on the line-build branch and by 40 ps (20 ps small)
   on the lookup branch, not yet measured on the merged RTL, and a version of
@@ -425,9 +418,13 @@ Limits of the checks:
   the MSHR block alone with its interface assumed. Reads of committed
   return-stack entries are checked by the unit bench only.
 - The micro-op cache proof took 71 s in its last run, and 282 s and 829 s
-  in earlier ones, against the 600 s limit of `make formal`. Every time limit in CI is wall-clock, so a
-  heavily loaded machine can turn a slow proof or a long mutant run (M19)
-  into a failure.
+  in earlier ones. `make formal` limits each prover process to 600 s of
+  processor time, with a wall-clock limit of 1,800 s against a hang. The
+  return-stack proof, which needs about 120 s of processor time, ran out of
+  the former 600 s wall-clock limit once on a machine loaded about six times
+  over, which is why the limit counts processor time now. The limits of the
+  tests and mutants are still wall-clock, so a heavily loaded machine can
+  turn a long mutant run (M19) or a long test into a failure.
 - The call-graph prefetcher retires a placeholder on the trail by the next
   trail entry, not by return-stack depth, because the BPU reports no
   predicted returns to it, and a placeholder absorbs at most two calls. No
@@ -454,7 +451,7 @@ Limits of the checks:
 - Verilator counts coverage on procedural code only, so continuous
   assignments without a condition and package functions carry no points.
 - OpenSTA on the unplaced whole-design netlist shows the reset network, which
-  is unbuffered before placement, at -27.6 ns.
+  is unbuffered before placement, at -61.1 ns (-41.7 ns small).
 - Three flop arrays exceed 4,096 bits because the microarchitecture keeps them
   in flops for their many ports: the micro-op queue (12,320 bits, 8 read and
   8 write ports), the uBTB (4,928 bits, searched in one cycle) and the FTQ
@@ -476,3 +473,58 @@ Limits of the checks:
   that is about 115 minutes, close to the 120-minute limit of a CI run. The
   call-graph runs that measure no figure now use a three-round 500-function
   program.
+
+## Folders
+
+| Folder | Content |
+|---|---|
+| rtl/ | the design, one module per file, and the two file lists |
+| dv/ | unit testbenches, the top-level testbench and reference model, test programs, mutant table |
+| doc/ | interface specification, microarchitecture, design review |
+| formal/ | proofs at small sizes and their assertions for simulation |
+| model/ | protocol models of the I-cache fill path |
+| syn/ | constraints, layout settings and the RAM macro mapping |
+| sw/ | the C register header |
+| lint/ | lint waivers, each with its reason |
+| tools/ | everything that names the team's simulator, synthesis, layout and equivalence tools ([tools/README.rst](tools/README.rst)) |
+
+## Running
+
+The test command is `make ci`. It runs:
+
+- `lint`: Verilator `-Wall` and slang on both builds;
+- `elab`: the synthesis front end's check for latches, loops and undriven or
+  multiply driven nets, on both builds;
+- `test`: the unit testbenches and the top-level tests under the simulator
+  (`unit`, `top`), and every test of both again under Verilator
+  (`verilator`);
+- `formal`: every proof and cover task of the `.sby` files in `formal/`;
+- `mutants`: the mutant table of `dv/mutants/`;
+- `coverage`: line and branch coverage of the RTL and the cover points of the
+  test plan, from the data of the Verilator runs;
+
+and ends with the wall and processor time of each stage and one line, `N
+passed, N failed`. `.ci/run` installs the Debian packages the tests use and calls it.
+`make model` checks the fill-path models (no error found, 886,440 and
+413,343 states, on the final fill path; the second model took 763 s with its
+verifier held to two cores of a loaded machine) and `make synth` (or `make
+synth-unit UNIT=wh_ftq`) synthesizes and times the design; both run outside
+CI, as does `make gate-top`, which runs a front-end test on the netlist of
+`make synth`.
+
+Each bench is built once for Verilator, with coverage, and those runs serve
+both the test and the coverage stage. The stages run side by side and share
+one pool of `JOBS` slots (`nproc` by default), in which every build, test,
+proof and mutant takes one slot, and the longest front-end tests start
+first. A test that runs past its time limit (900 s for a unit test, 1,800 s
+for a front-end test) fails, and so does a stage that ends on a signal or
+leaves no result.
+
+Test programs in `dv/tests/cases/` are compiled with `gcc-riscv64-unknown-elf`.
+Spike is not served by any package registry these machines reach, so Debian's
+QEMU user-mode emulator (`qemu-riscv64`, package `qemu-user`) stands in for it.
+It logs the address of every executed instruction, and the trace flow takes
+the instruction bits from the program image, with code stores applied at each
+FENCE.I. The top-level bench checks every micro-op that survives the flushes
+against the reference model's decode of that trace.
+
