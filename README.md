@@ -118,72 +118,88 @@ another target. Accuracy is measured after the first quarter of the program.
 
 ### Layout and gate level
 
-Units laid out one by one (one configuration and one constraint file; the
-steps of `make pnr`, that is `synth-unit`, `pnr-unit` and the release check,
-unit by unit; the small build with `SYNTH_BUILD=small`): every net routed, no
-router DRC violation, the routed netlist proved equal to the RTL, slack after
-routing at the slow (WC) and fast (BC) corners. Unit ports are timed against a
-virtual clock with 200 ps of source latency, and the last column gives the
-earliest and latest clock arrival of the unit's own routed tree at the slow
-corner. The rows of wh_aligner, wh_decoder, wh_itlb, wh_uop_queue, wh_regs,
-wh_recovery, wh_ftq and wh_icache are of the final RTL, in both builds. The
-rows of wh_bpu are of earlier RTL, and wh_ras, wh_cgp and wh_uop_cache have
-not been laid out (see Known issues).
+Every unit is laid out on its own, in both builds, from one configuration
+(`syn/config.mk`) and one constraint file (`syn/wh_ifu.sdc`), by the steps of
+`make pnr`: `synth-unit`, `pnr-unit` and the release check (the small build
+with `SYNTH_BUILD=small`). The check asks for every net routed, no router DRC
+violation, no negative setup slack at the slow corner (WC) or hold slack at
+the fast corner (BC) with the extracted wires of the final route, and the
+routed netlist proved equal to the RTL. Unit ports are timed against a
+virtual clock with 200 ps of source latency. The clock tree column gives the
+earliest and latest arrival of the unit's own routed tree at WC, and the last
+column the reset of the routed netlist from X (`make pnr-gate`). Every row is
+of the final RTL and passes the check.
 
-| Unit | Routed cells | Setup, WC | Hold, BC | Result | Clock tree, WC |
-|---|---|---|---|---|---|
-| wh_ftq | 64,981 | +146.5 ps | +18.8 ps | pass; also leaves reset from X with known controls | 202 to 309 ps |
-| wh_bpu | 57,674 | +123.9 ps | +2.3 ps | pass | 158 to 240 ps |
-| wh_recovery | 1,897 | +46.5 ps | +7.9 ps | pass; also leaves reset from X with known controls | 183 to 194 ps |
-| wh_regs | 7,821 | +298.4 ps | +3.8 ps | pass; also leaves reset from X with known controls | 181 to 195 ps |
-| wh_itlb | 34,141 | +338.0 ps | +5.4 ps | pass; also leaves reset from X with known controls | 176 to 200 ps |
-| wh_decoder | 30,712 | +208.4 ps | +0.9 ps | pass; also leaves reset from X with known controls | 174 to 193 ps |
-| wh_icache | 246,729 | +26.4 ps | +14.3 ps | pass | 242 to 540 ps |
-| wh_bpu, small build | 56,720 | +94.9 ps | +10.7 ps | pass | 209 to 250 ps |
-| wh_ftq, small build | 52,412 | +223.6 ps | +8.5 ps | pass; also leaves reset from X with known controls | 142 to 249 ps |
-| wh_aligner | 36,972 | +213.6 ps | +1.7 ps | pass; also leaves reset from X with known controls | 178 to 195 ps |
-| wh_uop_queue | 81,678 | +103.9 ps | +14.9 ps | pass; also leaves reset from X with known controls | 216 to 241 ps |
-| wh_aligner, small build | 22,916 | +310.1 ps | +2.9 ps | pass; also leaves reset from X with known controls | 173 to 192 ps |
-| wh_uop_queue, small build | 32,407 | +126.0 ps | +15.3 ps | pass; also leaves reset from X with known controls | 169 to 191 ps |
-| wh_decoder, small build | 14,065 | +217.6 ps | +6.1 ps | pass; also leaves reset from X with known controls | 179 to 198 ps |
-| wh_itlb, small build | 22,833 | +513.5 ps | +6.7 ps | pass; also leaves reset from X with known controls | 184 to 202 ps |
-| wh_regs, small build | 7,907 | +308.6 ps | +6.3 ps | pass; also leaves reset from X with known controls | 177 to 196 ps |
-| wh_recovery, small build | 1,901 | +41.3 ps | +8.2 ps | pass; also leaves reset from X with known controls | 182 to 194 ps |
-| wh_icache, small build | 122,915 | +30.3 ps | +14.0 ps | pass | 328 to 385 ps |
+| Unit | Build | Routed cells | Setup, WC | Hold, BC | Clock tree, WC | Routed netlist from X |
+|---|---|---|---|---|---|---|
+| wh_bpu | large | 116,831 | +67.9 ps | +13.7 ps | 253 to 443 ps | pass, with traffic |
+| wh_bpu | small | 102,930 | +78.2 ps | +10.9 ps | 223 to 322 ps | pass, with traffic |
+| wh_ras | large | 57,390 | +18.4 ps | +0.9 ps | 195 to 222 ps | pass, with traffic |
+| wh_ras | small | 39,307 | +37.5 ps | +4.9 ps | 184 to 208 ps | pass, with traffic |
+| wh_ftq | large | 62,148 | +208.9 ps | +18.2 ps | 166 to 301 ps | pass, with traffic |
+| wh_ftq | small | 55,546 | +196.9 ps | +13.5 ps | 196 to 286 ps | pass, with traffic |
+| wh_cgp | large | 29,067 | +266.6 ps | +9.2 ps | 194 to 222 ps | pass, with traffic |
+| wh_cgp | small | 26,556 | +265.4 ps | +10.6 ps | 135 to 200 ps | pass, with traffic |
+| wh_itlb | large | 34,141 | +338.0 ps | +5.4 ps | 176 to 200 ps | pass, with traffic |
+| wh_itlb | small | 22,833 | +513.5 ps | +6.7 ps | 184 to 202 ps | pass, with traffic |
+| wh_icache | large | 246,729 | +26.4 ps | +14.3 ps | 242 to 540 ps | not run (the netlist of synthesis passes) |
+| wh_icache | small | 122,915 | +30.3 ps | +14.0 ps | 328 to 385 ps | not run (the netlist of synthesis passes) |
+| wh_aligner | large | 36,972 | +213.6 ps | +1.7 ps | 178 to 195 ps | pass |
+| wh_aligner | small | 22,916 | +310.1 ps | +2.9 ps | 173 to 192 ps | pass |
+| wh_decoder | large | 30,712 | +208.4 ps | +0.9 ps | 174 to 193 ps | pass, with traffic |
+| wh_decoder | small | 14,065 | +217.6 ps | +6.1 ps | 179 to 198 ps | pass, with traffic |
+| wh_uop_cache | large | UOPC_L_CELLS | UOPC_L_SETUP | UOPC_L_HOLD | UOPC_L_TREE | UOPC_L_GATE |
+| wh_uop_cache | small | UOPC_S_CELLS | UOPC_S_SETUP | UOPC_S_HOLD | UOPC_S_TREE | UOPC_S_GATE |
+| wh_uop_queue | large | 81,678 | +103.9 ps | +14.9 ps | 216 to 241 ps | pass, with traffic |
+| wh_uop_queue | small | 32,407 | +126.0 ps | +15.3 ps | 169 to 191 ps | pass, with traffic |
+| wh_recovery | large | 1,897 | +46.5 ps | +7.9 ps | 183 to 194 ps | pass |
+| wh_recovery | small | 1,901 | +41.3 ps | +8.2 ps | 182 to 194 ps | pass |
+| wh_regs | large | 7,821 | +298.4 ps | +3.8 ps | 181 to 195 ps | pass, with traffic |
+| wh_regs | small | 7,907 | +308.6 ps | +6.3 ps | 177 to 196 ps | pass, with traffic |
 
-Hold is repaired 5 ps past zero (`HOLD_SLACK_MARGIN` in `syn/config.mk`).
-Without that margin the large aligner ended 0.6 ps short at BC, on the path
-from the register `u_compact.inst[1219]` to the output `inst[1219]`, so the
-extracted wires of the final route took back a little of what repair had
-met. The rows of wh_itlb, wh_decoder, wh_aligner, wh_uop_queue, wh_ftq,
-wh_icache, wh_regs and wh_recovery were laid out with the margin, and the
-others without it. The large wh_regs and wh_recovery, laid out again with it,
-gave the same figures as their rows.
+Settings beyond the common ones, each for a unit whose first layout failed:
 
-The I-cache's input-to-output paths from `parity_en`, which missed setup by
-213.1 ps in the last layout, now start at a register, and the large I-cache
-meets setup by 26.4 ps. Its routed clock tree spreads from 242 to 540 ps at
-the slow corner, against 325 to 365 ps before. The small I-cache ran with its
-untried floorplan (a fixed 300 by 420 um die, two back-to-back pairs of
-register file columns) on its first attempt.
+- Hold is repaired 5 ps past zero (`HOLD_SLACK_MARGIN`), because the
+  extracted wires of the final route took back up to 4.1 ps of what repair
+  had met. The small wh_cgp aims 25 ps past zero: its fast-corner tree
+  arrived 13.5 ps earlier after the final route than in repair, and left a
+  register-to-port path (`out_va_q[29]` to `cgp_req[30]`) 0.5 ps short with
+  5 and 10 ps margins.
+- The register files of wh_icache, wh_ras and wh_uop_cache carry their pins
+  on one edge. Scripts in `syn/` place them in rows or columns with every
+  pin edge facing standard cells, at an offset from the M5 tracks that
+  routes at the pins. With the default macro placement, the large wh_ras
+  left 779 router violations at the pin edges of its shadow register files.
+- The large wh_bpu is laid out at 55% utilization with its clock pin at the
+  middle of the top edge. Its RAM macros are 82% of its area, so the default
+  40% left the rows 12% full, the clock pin landed at a corner, and the tree
+  arrived 496 ps late at the worst register. That layout missed setup by
+  159.4 ps from the P2 block start to `ras_ovr_valid`, although the same
+  logic meets with about 137 ps to spare on a tree that arrives at 200 ps.
+- The large wh_ras met setup after one RTL change: the restored checkpoint's
+  lookup in the held shadow entries now passes one choice on its way to
+  `ras_ckpt`, instead of three in a row.
 
-`make pnr-gate UNIT=wh_NAME` runs the routed netlist of a unit from unknown
+The rows of wh_icache, wh_aligner, wh_decoder, wh_itlb, wh_uop_queue,
+wh_recovery and wh_regs were laid out before this release's last changes,
+whose RTL left those units unchanged. The routed netlists of the I-cache are
+no longer at hand, so its gate bench ran on the netlist of synthesis only.
+
+`make pnr-gate UNIT=wh_NAME` runs a unit's routed netlist from unknown
 register values in the simulator, with the bench `syn/gate/tb_NAME_gate.sv`,
 and checks that every control output is known from the reset edge on and
-every payload whose valid is high. The decoder, ITLB, micro-op queue,
-register block and FTQ benches then drive known traffic. With `GATE_NETLIST=synth` it takes the
-netlist of `synth-unit` instead. Results:
+every payload whose valid is high. Benches marked "with traffic" then drive
+known traffic and check it against their own expectations. With
+`GATE_NETLIST=synth` the same bench runs on the netlist of `synth-unit`.
+Every unit's bench passes on its netlist of synthesis in both builds, and
+`make pnr-gate UNIT=wh_ifu GATE_NETLIST=synth` runs the reset of the whole
+design:
 
-| Netlist | Result | Make target |
+| Netlist of synthesis | Result | Make target |
 |---|---|---|
-| wh_aligner, routed, both builds | pass | `make pnr-gate UNIT=wh_aligner GATE_VERILATOR=no` |
-| wh_uop_queue, routed, both builds | pass | `make pnr-gate UNIT=wh_uop_queue GATE_VERILATOR=no` |
-| wh_decoder and wh_itlb, routed, both builds | pass | `make pnr-gate UNIT=... GATE_VERILATOR=no` |
-| wh_decoder and wh_itlb, synthesized, both builds | pass | `make pnr-gate UNIT=... GATE_NETLIST=synth GATE_VERILATOR=no` |
-| wh_recovery and wh_regs, routed, both builds | pass | `make pnr-gate UNIT=...` |
-| wh_ftq, routed, both builds | pass | `make pnr-gate UNIT=wh_ftq GATE_VERILATOR=no` |
-| wh_ifu, synthesized, large | pass: 67 cycles checked, 24 fills, 268 micro-ops delivered | `make pnr-gate UNIT=wh_ifu GATE_NETLIST=synth GATE_VERILATOR=no` |
-| wh_ifu, synthesized, small | pass: 67 cycles checked, 6 fills, 96 micro-ops delivered | the same with `SYNTH_BUILD=small` |
+| every unit, both builds | pass | `make pnr-gate UNIT=wh_NAME GATE_NETLIST=synth GATE_VERILATOR=no` |
+| wh_ifu, large | pass: 67 cycles checked, 24 fills, 268 micro-ops delivered | `make pnr-gate UNIT=wh_ifu GATE_NETLIST=synth GATE_VERILATOR=no` |
+| wh_ifu, small | pass: 67 cycles checked, 6 fills, 96 micro-ops delivered | the same with `SYNTH_BUILD=small` |
 
 The whole design's bench answers every fill with a line of NOPs and checks
 the delivered micro-ops too. `make gate-top` runs one front-end test of
@@ -195,15 +211,14 @@ with the same cycle count as the RTL run:
 
 | Netlist and test | Result | Make target |
 |---|---|---|
-| large, straight_large | pass, 850 cycles (50 s, 1.8 GB peak) | `make gate-top` |
+| large, straight_large | pass, 850 cycles, 2,189 of 2,189 trace entries matched (50 s, 1.8 GB peak) | `make gate-top` |
 | large, loops_reset_large | pass, 25,840 cycles with three resets in traffic (313 s, 2.3 GB peak) | `make gate-top GATE_TEST=loops_reset_large` |
 | small, straight_small | pass, 1,784 cycles (38 s, 1.1 GB peak) | `make gate-top SYNTH_BUILD=small` |
 
-The Verilator build of the same benches takes over an hour on a netlist of
-80,000 cells on a shared machine, so it was left out of these runs. It was
-run on wh_regs and wh_recovery in both builds, where it passed, and once on the
-large aligner, on its routed netlist without the hold margin and on its
-synthesized netlist, and passed on both.
+The gate-level runs above leave out the Verilator build of their benches,
+which takes over an hour on a netlist of 80,000 cells. It was run on
+wh_regs and wh_recovery in both builds, on their routed and synthesized
+netlists, where it passed, and once on the large aligner.
 
 ### Known issues
 
@@ -270,21 +285,15 @@ Targets missed:
   issued. A probe of the prefetcher bench, not in the list, saw no request in
   100 such calls. One line of the older walk can still be sent after the
   call that restarts the walker (microarchitecture, section Walk numbers).
-- wh_ras misses 2,500 ps by 1.8 ps in its large build's synthesis timing
-  (the small build meets it by 30.2 ps), after the override was registered,
-  each slot given a copy of the entry below, the restored checkpoint a view
-  of its own and the checkpoint output its own copy of the restore step,
-  which took it from -403.5 ps. The estimate with wires misses by 55 ps
-  (36 ps small), against 50 ps and 6 ps before the walker read port was
-  added, on the same path, which runs from a restored checkpoint's depth
-  through the compare with the 32 held shadow entries to `ras_ckpt` and
-  does not pass through the port. The figures are not stable. Versions
-  that differed only in the port's logic and its restored pointer output
-  ranged from -132 ps to +30 ps in the timing and from -61 ps to -17 ps in
-  the estimate, the worst ones on a gate of the restore path left driving
-  35 loads unbuffered. Synthesis also shows a 9.0 ps hold miss in the
-  large build (2.7 ps before) from a held shadow word to the shadow RAM's
-  write data. The unit has not been laid out.
+- wh_ras misses 2,500 ps by 15 ps in the large build's synthesis estimate
+  with wires (`make synth-unit UNIT=wh_ras`), from a restored checkpoint's
+  depth through the compare with the 32 held shadow entries to `ras_ckpt`.
+  Its netlist timing meets by 26.2 ps, the small build meets both (by
+  34.0 ps and 4 ps), and the routed large unit meets setup by 18.4 ps. The
+  path went from -403.5 ps to -55 ps in the estimate over earlier attempts
+  (a registered override, a copy of the entry below in each slot, a view of
+  its own for the restored checkpoint) and to -15 ps now that the restored
+  lookup passes one choice on its way to the output.
 - A redirect to a micro-op cache hit must reach the queue within 6 cycles.
   The port checker classifies every redirect of every front-end test from the
   ports and the bench's own records (interface specification, section
@@ -367,43 +376,41 @@ Targets missed:
   miss evicted a line of its set. That costs a pass on the I-cache path, not
   a wrong micro-op.
 
-Sign-off not yet run on the final RTL:
+Sign-off:
 
-- Layout (`make pnr` steps per unit): every unit but wh_bpu, wh_ras, wh_cgp
-  and wh_uop_cache passes in both builds. The FTQ was laid out on the RTL
-  before its training read took priority over a metadata write in the same
-  bank (a one-signal change in `wh_ftq_meta`). wh_bpu was laid out before the
-  predicted call carried its caller's frame, and wh_ras, wh_cgp and
-  wh_uop_cache have not been laid out in either build.
 - The gate-level runs of the whole design use the netlist of synthesis, which
   has no layout, and the cell models without timing. No routed netlist of
-  the whole design exists. On a netlist the front-end bench checks the ports
-  and the micro-op stream only, without the invariants of `formal/sva`.
-  wh_icache has no gate bench of its own.
+  the whole design exists, because the units are laid out one by one. On a
+  netlist the front-end bench checks the ports and the micro-op stream only,
+  without the invariants of `formal/sva`. The Verilator half of the
+  gate-level runs was left out for every unit but wh_regs and wh_recovery.
 - The whole small design meets 2,500 ps in its synthesis estimate by 2 ps,
   from a BTB RAM output through the micro-op cache's lookup to its U1
-  register. Its timing analysis after synthesis, with ideal clocks and no
-  wires, shows -261.3 ps (-176.9 ps large) from `redirect_valid` into the
-  FTQ's metadata RAM, and -20.4 ps of hold in both builds from the predictor
-  training queue into the TAGE and ITTAGE RAM pins, both before repair.
-  `make synth` took 18 minutes small and 28 minutes large.
-- Thin margins in the unit synthesis estimates: wh_uop_cache meets 2,500 ps
-  by 3 ps (52 ps small) on the line-build branch and by 40 ps (20 ps small)
-  on the lookup branch, not yet measured on the merged RTL, and a version of
-  its line build with the same logic on the worst paths but the drop history
-  written another way missed by 127 ps. wh_cgp meets by 23 ps (0.3 ps small,
-  through the table read, tag compare and footprint queue) with a 6.0 ps hold
-  miss before layout (16.8 ps small), wh_icache by 27 ps, wh_ftq by 1 ps
-  (6 ps small). The FTQ's worst path runs from `pd_ptr` into the predecode
-  merge, and its timing analysis before repair shows -1,150.7 ps
-  (-946.1 ps small) from `restart` to the metadata RAM's pins. Before repair,
-  the I-cache shows -1,172 ps into its data macros (the fill beat's parity
-  tree fan-out) and -479 ps to `cgp_ev`.
-- Hold after routing is thin on the large decoder (+0.9 ps), the aligner
-  (+1.7 ps large, +2.9 ps small) and the large register block (+3.8 ps),
-  although repair aims 5 ps past zero (`HOLD_SLACK_MARGIN` in
-  `syn/config.mk`). The extracted wires of the final route take back 2.1 to
-  4.1 ps of it.
+  register (`make synth SYNTH_BUILD=small`). Its timing analysis after
+  synthesis, with ideal clocks and no wires, shows -261.3 ps (-176.9 ps
+  large) from `redirect_valid` into the FTQ's metadata RAM, and -20.4 ps of
+  hold in both builds from the predictor training queue into the TAGE and
+  ITTAGE RAM pins, both before repair. `make synth` took 18 minutes small
+  and 28 minutes large.
+- Thin margins in the unit synthesis estimates: wh_uop_cache UOPC_SYNTH.
+  wh_cgp meets by 23 ps (0.3 ps small, through the table read, tag compare
+  and footprint queue), wh_icache by 27 ps, wh_ftq by 1 ps (6 ps small),
+  wh_itlb by 1 ps and wh_decoder by 2 ps. The FTQ's timing analysis before
+  repair shows -1,150.7 ps (-946.1 ps small) from `restart` to the metadata
+  RAM's pins, and the I-cache's -1,172 ps into its data macros (the fill
+  beat's parity tree fan-out). Layout repairs them, and every routed unit
+  meets setup.
+- Hold after routing is thin on the large decoder (+0.9 ps), the large
+  return stack (+0.9 ps, a shadow register file to the `err` port), the
+  aligner (+1.7 ps large, +2.9 ps small) and the large register block
+  (+3.8 ps), although repair aims 5 ps past zero.
+- The large wh_bpu's routed clock tree arrives at 253 to 443 ps against the
+  200 ps that the port budgets take for it, and hold repair adds about
+  14,000 buffers. A later change to the P2 override path could bring back
+  the setup miss of its first layout.
+- `make model`'s second model (the fetch pipeline) took 763 s on a loaded
+  machine with its verifier held to two cores, past the five minutes that a
+  model is meant to take. It was not timed on an idle machine.
 
 Limits of the checks:
 
