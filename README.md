@@ -148,8 +148,8 @@ of the final RTL and passes the check.
 | wh_aligner | small | 22,916 | +310.1 ps | +2.9 ps | 173 to 192 ps | pass |
 | wh_decoder | large | 30,712 | +208.4 ps | +0.9 ps | 174 to 193 ps | pass, with traffic |
 | wh_decoder | small | 14,065 | +217.6 ps | +6.1 ps | 179 to 198 ps | pass, with traffic |
-| wh_uop_cache | large | UOPC_L_CELLS | UOPC_L_SETUP | UOPC_L_HOLD | UOPC_L_TREE | UOPC_L_GATE |
-| wh_uop_cache | small | UOPC_S_CELLS | UOPC_S_SETUP | UOPC_S_HOLD | UOPC_S_TREE | UOPC_S_GATE |
+| wh_uop_cache | large | 321,876 | +25.3 ps | +1.1 ps | 391 to 467 ps | pass, with traffic |
+| wh_uop_cache | small | 179,669 | +62.6 ps | +1.7 ps | 339 to 384 ps | pass, with traffic |
 | wh_uop_queue | large | 81,678 | +103.9 ps | +14.9 ps | 216 to 241 ps | pass, with traffic |
 | wh_uop_queue | small | 32,407 | +126.0 ps | +15.3 ps | 169 to 191 ps | pass, with traffic |
 | wh_recovery | large | 1,897 | +46.5 ps | +7.9 ps | 183 to 194 ps | pass |
