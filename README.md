@@ -110,7 +110,7 @@ another target. Accuracy is measured after the first quarter of the program.
 | Same, first 2,000-function program over four I-caches | at least 60% | 6.4% large (6,089 and 6,508); 1.2% small (18,385 and 18,616) | `make test`, callgraph256_miss_reduction_large, callgraph128_miss_reduction_small (known) |
 | Same, small build, first 500-function program over four of its I-caches | at least 60% | 36.5% (3,252 and 5,124) | `make test`, callgraph_s500_miss_reduction_small (known) |
 | Call-graph prefetches used | at least 50% | 82% large and 95% small on the acceptance programs; 83% and 56% on the first 2,000-function program; 93% on the first 500-function program | `make test`, callgraph_deep2000_cgp_on_large, callgraph_deep500_cgp_on_small, callgraph256_cgp_on_large, callgraph128_cgp_on_small, callgraph_s500_cgp_on_small |
-| Clock, unit synthesis estimate with wires | 2,500 ps | wh_cgp +23 ps (+0.3 ps small), wh_ftq +1 ps (+6 ps small), wh_uop_cache +3 ps (+52 ps small) on the line-build branch and +40 ps (+20 ps small) on the lookup branch, wh_bpu +38 ps (+43 ps small build); wh_ras -1.8 ps large and +30.2 ps small in the netlist's timing, but short by 55 ps and 36 ps in the estimate with wires | `make synth-unit UNIT=...` |
+| Clock, unit synthesis estimate with wires | 2,500 ps | every unit meets it in both builds but the large wh_ras, which misses by 15 ps (its netlist timing meets by 26.2 ps, and its layout meets); thinnest: wh_uop_cache +3 ps (+16 ps small), wh_itlb +1 ps, wh_ftq +1 ps (+6 ps small), wh_decoder +2 ps, wh_regs +3 ps, wh_cgp +23 ps (+0.3 ps small), wh_bpu +38 ps (+43 ps small) | `make synth-unit UNIT=...` |
 | Clock, whole large design, synthesis estimate with wires | 2,500 ps | met with 54 ps to spare (+54.5 ps, the BPU's P2 register to recovery's `point_off_q`); 809,153 cells, 263,999 µm² | `make synth` |
 | Clock, whole small design, synthesis estimate with wires | 2,500 ps | met with 2 ps to spare (+2.0 ps, BTB RAM to the micro-op cache's U1 register `u1_next_adv_q`); 501,402 cells, 117,158 µm² | `make synth SYNTH_BUILD=small` |
 | Line and branch coverage of the RTL, both builds | 90% each | 99.4% of 5,951 lines, 99.2% of 1,824 branches, 45 of 45 cover points | `make coverage` |
@@ -392,8 +392,10 @@ Sign-off:
   hold in both builds from the predictor training queue into the TAGE and
   ITTAGE RAM pins, both before repair. `make synth` took 18 minutes small
   and 28 minutes large.
-- Thin margins in the unit synthesis estimates: wh_uop_cache UOPC_SYNTH.
-  wh_cgp meets by 23 ps (0.3 ps small, through the table read, tag compare
+- Thin margins in the unit synthesis estimates: wh_uop_cache meets 2,500 ps
+  by 3 ps (16 ps small, `make synth-unit UNIT=wh_uop_cache`), and a version
+  of its line build with the same logic on the worst paths but the drop
+  history written another way missed by 127 ps. wh_cgp meets by 23 ps (0.3 ps small, through the table read, tag compare
   and footprint queue), wh_icache by 27 ps, wh_ftq by 1 ps (6 ps small),
   wh_itlb by 1 ps and wh_decoder by 2 ps. The FTQ's timing analysis before
   repair shows -1,150.7 ps (-946.1 ps small) from `restart` to the metadata
