@@ -47,7 +47,7 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export HOLD_SLACK_MARGIN = 5
 
 # FLOORPLAN AND PLACEMENT
-ifneq ($(DESIGN_NAME),wh_icache)
+ifeq ($(filter $(DESIGN_NAME),wh_icache wh_uop_cache),)
 export CORE_UTILIZATION ?= 40
 endif
 export CORE_ASPECT_RATIO = 1
@@ -66,6 +66,21 @@ export DIE_AREA = 0 0 440 440
 export CORE_AREA = 2 2 438 438
 endif
 export MACRO_PLACEMENT_TCL = $(WH_ROOT)/syn/wh_icache_macros.tcl
+endif
+
+# MICRO-OP CACHE FLOORPLAN
+# The data register files go in columns by syn/wh_uop_cache_macros.tcl, which
+# needs a fixed core: fourteen macros a column set the large core's height,
+# thirteen the small one's, and the column pairs the widths.
+ifeq ($(DESIGN_NAME),wh_uop_cache)
+ifeq ($(WH_BUILD),small)
+export DIE_AREA = 0 0 270 260
+export CORE_AREA = 2 2 268 258
+else
+export DIE_AREA = 0 0 440 450
+export CORE_AREA = 2 2 438 448
+endif
+export MACRO_PLACEMENT_TCL = $(WH_ROOT)/syn/wh_uop_cache_macros.tcl
 endif
 
 # PINS
