@@ -69,16 +69,16 @@ export MACRO_PLACEMENT_TCL = $(WH_ROOT)/syn/wh_icache_macros.tcl
 endif
 
 # MICRO-OP CACHE FLOORPLAN
-# The data register files go in columns by syn/wh_uop_cache_macros.tcl, which
-# needs a fixed core: fourteen macros a column set the large core's height,
-# thirteen the small one's, and the column pairs the widths.
+# The data register files go in columns by syn/wh_uop_cache_macros.tcl, one
+# tile of every way a column, which needs a fixed core: two tiers of columns
+# set the large core's height and three the small one's.
 ifeq ($(DESIGN_NAME),wh_uop_cache)
 ifeq ($(WH_BUILD),small)
-export DIE_AREA = 0 0 270 260
-export CORE_AREA = 2 2 268 258
+export DIE_AREA = 0 0 270 290
+export CORE_AREA = 2 2 268 288
 else
-export DIE_AREA = 0 0 440 450
-export CORE_AREA = 2 2 438 448
+export DIE_AREA = 0 0 400 520
+export CORE_AREA = 2 2 398 518
 endif
 export MACRO_PLACEMENT_TCL = $(WH_ROOT)/syn/wh_uop_cache_macros.tcl
 endif

@@ -24,18 +24,13 @@ proc snap_x {value} {
   return [expr {$::pin_offset + round(($value - $::pin_offset) / $::pin_grid) * $::pin_grid}]
 }
 
-# MACROS BY WAY
-# Tiles in row and column order of the way's wrapper. The database keeps the
+# MACROS BY TILE
+# A column holds one tile of the data word in every way, so each slice of the
+# write data and of the way multiplexer stays beside its own column. In columns
+# of one way each data bit crossed the core to all the ways, and the global
+# route of the large build stayed far short of tracks. The database keeps the
 # brackets of the names escaped.
-proc tile_rank {name} {
-  set row 0
-  set col 0
-  regexp {g_row\\?\[([0-9]+)\\?\]} $name -> row
-  regexp {g_col\\?\[([0-9]+)\\?\]} $name -> col
-  return [expr {$row * 1000 + $col}]
-}
-
-array set way_macros {}
+array set tile_macros {}
 set macro_w 0.0
 set macro_h 0.0
 foreach inst [$block getInsts] {
@@ -47,59 +42,67 @@ foreach inst [$block getInsts] {
   if {![regexp {g_way\\?\[([0-9]+)\\?\]} $name -> way]} {
     error "wh_uop_cache_macros: no way in macro name $name"
   }
-  lappend way_macros($way) [list [tile_rank $name] $name]
+  set row 0
+  set col 0
+  regexp {g_row\\?\[([0-9]+)\\?\]} $name -> row
+  regexp {g_col\\?\[([0-9]+)\\?\]} $name -> col
+  lappend tile_macros([expr {$row * 1000 + $col}]) [list $way $name]
   set macro_w [expr {double([$master getWidth]) / $units}]
   set macro_h [expr {double([$master getHeight]) / $units}]
 }
 
-# COLUMNS
-# A way takes as few columns as the core height allows, filled evenly.
-set gap 2.0
-set per_column [expr {int(($core_h + $gap) / ($macro_h + $gap))}]
 set columns {}
-foreach way [lsort -integer [array names way_macros]] {
-  set tiles [lsort -integer -index 0 $way_macros($way)]
-  set count [llength $tiles]
-  set way_columns [expr {($count + $per_column - 1) / $per_column}]
-  set height [expr {($count + $way_columns - 1) / $way_columns}]
-  for {set first 0} {$first < $count} {incr first $height} {
-    lappend columns [lrange $tiles $first [expr {$first + $height - 1}]]
-  }
+foreach tile [lsort -integer [array names tile_macros]] {
+  lappend columns [lsort -integer -index 0 $tile_macros($tile)]
 }
 
+set gap 2.0
 set tallest 0
 foreach column $columns {
   set tallest [expr {max($tallest, [llength $column])}]
 }
 set stack_h [expr {$tallest * $macro_h + ($tallest - 1) * $gap}]
-if {$stack_h > $core_h} {
-  error "wh_uop_cache_macros: a column of $tallest macros does not fit the core"
-}
-set y_start [expr {$core_y0 + ($core_h - $stack_h) / 2}]
 
-# CHANNELS
-# An inner channel takes two pin edges and an outer one a single edge, so the
-# outer channels are half as wide. The backs of a pair stay a micron apart
-# because each macro is snapped to its own pin grid.
+# TIERS AND CHANNELS
+# The columns go in as few tiers as leave every channel wide enough. An inner
+# channel takes two pin edges and an outer one a single edge, so the outer
+# channels are half as wide. The backs of a pair stay a micron apart because
+# each macro is snapped to its own pin grid.
 set back_gap 1.0
-set pairs [expr {([llength $columns] + 1) / 2}]
+set min_channel 24.0
+set min_tier_gap 20.0
 set pair_w [expr {2 * $macro_w + $back_gap}]
-set inner [expr {($core_w - $pairs * $pair_w) / $pairs}]
-if {$inner < 20.0} {
-  error "wh_uop_cache_macros: channels of [format %.1f $inner] um are too narrow"
+set tiers 0
+for {set count 1} {$count <= [llength $columns]} {incr count} {
+  set per_tier [expr {([llength $columns] + $count - 1) / $count}]
+  set pairs [expr {($per_tier + 1) / 2}]
+  set inner [expr {($core_w - $pairs * $pair_w) / $pairs}]
+  if {$count * $stack_h + ($count - 1) * $min_tier_gap > $core_h} {
+    break
+  }
+  if {$inner >= $min_channel} {
+    set tiers $count
+    break
+  }
 }
+if {$tiers == 0} {
+  error "wh_uop_cache_macros: [llength $columns] columns of $tallest macros do not fit the core"
+}
+set tier_h [expr {$core_h / $tiers}]
 
 # PLACEMENT
 # The left column of a pair is placed as drawn and the right one mirrored, so
 # that every pin edge faces a channel.
 set index 0
 foreach column $columns {
-  set pair [expr {$index / 2}]
-  set right [expr {$index % 2}]
+  set tier [expr {$index / $per_tier}]
+  set slot [expr {$index % $per_tier}]
+  set pair [expr {$slot / 2}]
+  set right [expr {$slot % 2}]
   set pair_x [expr {$core_x0 + $inner / 2 + $pair * ($pair_w + $inner)}]
   set x [snap_x [expr {$pair_x + $right * ($macro_w + $back_gap)}]]
   set orientation [expr {$right ? "MY" : "R0"}]
-  set y $y_start
+  set y [expr {$core_y0 + $tier * $tier_h + ($tier_h - $stack_h) / 2}]
   foreach entry $column {
     place_macro -macro_name [lindex $entry 1] -location [list $x [snap $y $row_h]] \
       -orientation $orientation
