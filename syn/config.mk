@@ -81,6 +81,10 @@ export DIE_AREA = 0 0 400 520
 export CORE_AREA = 2 2 398 518
 endif
 export MACRO_PLACEMENT_TCL = $(WH_ROOT)/syn/wh_uop_cache_macros.tcl
+# Hold repair pads thousands of paths from the ports under a tree of about
+# 500 ps, and at the default density the rows beside their registers had no
+# room left for the buffers.
+export PLACE_DENSITY = 0.40
 endif
 
 # PINS
