@@ -47,7 +47,7 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export HOLD_SLACK_MARGIN = 5
 
 # FLOORPLAN AND PLACEMENT
-ifneq ($(DESIGN_NAME),wh_icache)
+ifeq ($(filter $(DESIGN_NAME),wh_icache wh_uop_cache),)
 export CORE_UTILIZATION ?= 40
 endif
 export CORE_ASPECT_RATIO = 1
@@ -94,6 +94,25 @@ endif
 # short, so its repair aims 25 ps past zero.
 ifeq ($(DESIGN_NAME)-$(WH_BUILD),wh_cgp-small)
 export HOLD_SLACK_MARGIN = 25
+endif
+
+# MICRO-OP CACHE FLOORPLAN
+# The data register files go in columns by syn/wh_uop_cache_macros.tcl, one
+# tile of every way a column, which needs a fixed core: two tiers of columns
+# set the large core's height and three the small one's.
+ifeq ($(DESIGN_NAME),wh_uop_cache)
+ifeq ($(WH_BUILD),small)
+export DIE_AREA = 0 0 270 290
+export CORE_AREA = 2 2 268 288
+else
+export DIE_AREA = 0 0 400 520
+export CORE_AREA = 2 2 398 518
+endif
+export MACRO_PLACEMENT_TCL = $(WH_ROOT)/syn/wh_uop_cache_macros.tcl
+# Hold repair pads thousands of paths from the ports under a tree of about
+# 500 ps, and at the default density the rows beside their registers had no
+# room left for the buffers.
+export PLACE_DENSITY = 0.40
 endif
 
 # PINS
