@@ -427,10 +427,9 @@ module wh_tb_top;
   cover property (@(posedge clk) disable iff (!rst_n)
       redirect_valid && redirect.cause == RD_REFETCH && commit_valid);
 
-  // The prefetcher monitor reads the design's own registers, and the port
-  // checker is bound into the RTL top. On a netlist the monitor is left out
-  // and the checker watches the same ports from here.
-`ifdef WH_GATE_LEVEL
+  // The port checker watches the ports alone, so it runs on a netlist too.
+  // The prefetcher monitor reads the design's own registers and is left out
+  // there.
   wh_tb_port_checker #(
       .CFG(CFG)
   ) u_port_checker (
@@ -457,37 +456,11 @@ module wh_tb_top;
       .walk_rsp(walk_rsp),
       .err_irq(err_irq)
   );
-`else
+
+`ifndef WH_GATE_LEVEL
   wh_tb_cgp_monitor u_cgp_monitor (
       .clk(clk),
       .rst_n(rst_n)
-  );
-
-  bind wh_ifu wh_tb_port_checker #(
-      .CFG(CFG)
-  ) u_port_checker (
-      .clk(clk),
-      .rst_n(rst_n),
-      .apb_req(apb_req),
-      .apb_rsp(apb_rsp),
-      .m_axi_arvalid(m_axi_arvalid),
-      .m_axi_arready(m_axi_arready),
-      .m_axi_ar(m_axi_ar),
-      .m_axi_rvalid(m_axi_rvalid),
-      .m_axi_rready(m_axi_rready),
-      .m_axi_r(m_axi_r),
-      .deliver_valid(deliver_valid),
-      .deliver_uop(deliver_uop),
-      .deliver_ready(deliver_ready),
-      .redirect_valid(redirect_valid),
-      .redirect(redirect),
-      .commit_valid(commit_valid),
-      .walk_req_valid(walk_req_valid),
-      .walk_req_ready(walk_req_ready),
-      .walk_req(walk_req),
-      .walk_rsp_valid(walk_rsp_valid),
-      .walk_rsp(walk_rsp),
-      .err_irq(err_irq)
   );
 `endif
 
