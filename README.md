@@ -170,6 +170,11 @@ Settings beyond the common ones, each for a unit whose first layout failed:
   pin edge facing standard cells, at an offset from the M5 tracks that
   routes at the pins. With the default macro placement, the large wh_ras
   left 779 router violations at the pin edges of its shadow register files.
+  The micro-op cache's columns each hold one data tile of every way, because
+  columns of one way sent every data bit across the core and left the global
+  route 197,000 tracks short. It is placed at a density of 0.40, because at
+  0.60 hold repair found no room for its buffers beside the registers that
+  take the ports and ended at -136.1 ps.
 - The large wh_bpu is laid out at 55% utilization with its clock pin at the
   middle of the top edge. Its RAM macros are 82% of its area, so the default
   40% left the rows 12% full, the clock pin landed at a corner, and the tree
