@@ -45,7 +45,11 @@ the simulator, the whole design through front-end tests and every unit
 through a reset from X. The tables below give each target beside its
 measured figure and the make target that measured it. The known issues list
 the targets that are missed and the limits of the checks. None of them is a
-wrong micro-op, a data corruption or a hang.
+wrong micro-op, a data corruption or a hang. The misses are the call-graph
+prefetcher's 60% (1.8% large and 41.0% small on the acceptance programs), the
+6-cycle redirect on a micro-op cache hit (1 to 4 hits at 9 cycles in each of
+nine runs), one I-cache redirect at 11 cycles against 10, and the large
+return stack's synthesis estimate (15 ps short, while its layout meets).
 
 ### Features
 
