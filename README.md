@@ -117,8 +117,8 @@ another target. Accuracy is measured after the first quarter of the program.
 | Clock, unit synthesis estimate with wires | 2,500 ps | every unit meets it in both builds but the large wh_ras, which misses by 15 ps (its netlist timing meets by 26.2 ps, and its layout meets); thinnest: wh_uop_cache +3 ps (+16 ps small), wh_itlb +1 ps, wh_ftq +1 ps (+6 ps small), wh_decoder +2 ps, wh_regs +3 ps, wh_cgp +23 ps (+0.3 ps small), wh_bpu +38 ps (+43 ps small) | `make synth-unit UNIT=...` |
 | Clock, whole large design, synthesis estimate with wires | 2,500 ps | met with 54 ps to spare (+54.5 ps, the BPU's P2 register to recovery's `point_off_q`); 809,153 cells, 263,999 µm² | `make synth` |
 | Clock, whole small design, synthesis estimate with wires | 2,500 ps | met with 2 ps to spare (+2.0 ps, BTB RAM to the micro-op cache's U1 register `u1_next_adv_q`); 501,402 cells, 117,158 µm² | `make synth SYNTH_BUILD=small` |
-| Line and branch coverage of the RTL, both builds | 90% each | 99.4% of 5,951 lines, 99.2% of 1,824 branches, 45 of 45 cover points | `make coverage` |
-| `.ci/run` on 8 cores | about 30 minutes | 30 minutes (1,795 s wall, 13,713 s of processor time) | `.ci/run` |
+| Line and branch coverage of the RTL, both builds | 90% each | 99.4% of 5,954 lines, 99.2% of 1,830 branches, 45 of 45 cover points | `make coverage` |
+| `.ci/run` on 8 cores | about 30 minutes | 53 minutes (3,168 s wall) in the last run, which shared the 8 cores with the layouts of two units; 15,970 s of processor time. The run before, alone on the machine with 13,713 s of processor time, took 30 minutes | `.ci/run` |
 
 ### Layout and gate level
 
@@ -485,12 +485,14 @@ Limits of the checks:
   arrives at 242 to 540 ps, so its input paths are credited up to 340 ps and
   its outputs charged as much, compared with a neighbour on a tree of its
   own delay.
-- `.ci/run` took 30 minutes on 8 cores (1,795 s wall) and used 13,713 s of
-  processor time, of which 7,499 s are the Verilator runs with coverage of
-  every test and 5,147 s the simulator's front-end runs. On a 2-core machine
-  that is about 115 minutes, close to the 120-minute limit of a CI run. The
-  call-graph runs that measure no figure now use a three-round 500-function
-  program.
+- The last `.ci/run` (806 passed, 0 failed) used 15,970 s of processor
+  time, of which 9,162 s are the Verilator runs with coverage of every test
+  and 5,576 s the simulator's front-end runs. It shared the machine with two
+  layouts, which inflates processor time somewhat, and ten front-end tests
+  were added in this release. On a 2-core machine that is about 133 minutes,
+  past the 120-minute limit of a CI run, so CI needs a machine of more than
+  2 cores. The run before it, alone on 8 cores, used 13,713 s (about
+  115 minutes on 2 cores) and took 30 minutes.
 
 ## Folders
 
