@@ -118,6 +118,14 @@ module wh_tb_top;
 
   task automatic ram_flip(int unsigned which, int unsigned row, int unsigned bit_index);
   endtask
+
+  function automatic string ram_path(int unsigned which);
+    return "";
+  endfunction
+
+  function automatic bit ram_chosen(int unsigned which);
+    return 1'b0;
+  endfunction
 `else
   `include "wh_tb_ram_list.svh"
 `endif
