@@ -604,8 +604,9 @@ package wh_pkg;
 
   // Answer of the return stack's walker read port, a cycle after the request
   typedef struct packed {
-    logic found;                // frame held; otherwise the port answers none
+    logic found;                // frame and its target held; otherwise the port answers none
     logic [VA_W-1:0] ret_addr;  // return address the frame holds
+    logic [VA_W-1:0] target;    // its call's target, the entry of the function it entered
     wh_ras_frame_t below;       // frame under it, valid clear when none
   } wh_ras_frame_rsp_t;
 
@@ -650,8 +651,19 @@ package wh_pkg;
     logic [VA_W-1:0] site;      // address of the call instruction
     logic [VA_W-1:0] callee;    // predicted target
     logic [VA_W-1:0] ret_addr;  // address after the call
-    wh_ras_frame_t caller;      // frame on top before the call's push
+    wh_ras_frame_t caller;      // frame on top before the call's push, one level up
+    logic caller_found;         // caller's return address and target held
+    logic [VA_W-1:0] caller_ret;     // return address of the caller's frame
+    logic [VA_W-1:0] caller_target;  // entry of the function that makes the call
+    wh_ras_frame_t caller_below;     // frame under the caller, valid clear when none
   } wh_call_pred_t;
+
+  // Up to two lines of one aligned 128-byte pair, taken whole by the I-cache's
+  // call-graph port. Line b of the pair has VA[6] = b.
+  typedef struct packed {
+    logic [VA_W-1:LINE_OFF_W+1] pair;
+    logic [1:0] lines;
+  } wh_line_pair_req_t;
 
   // Prefetch-class events of the I-cache, for the throttle.
   typedef struct packed {
