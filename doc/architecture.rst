@@ -29,8 +29,8 @@ wh_bpu         uBTB, main BTB, TAGE, ITTAGE, histories, stages P1 to P3     BTB 
 wh_ftq         fetch blocks, four pointers, checkpoints, training dispatch  blocks in flops, metadata in RAM
 wh_itlb        fully associative TLB, demand and prefetch ports, walker     flops
 wh_icache      tags, data, probe tags, MSHRs, AXI manager, parity           RAMs, valid bits in flops
-wh_cgp         call-site table, learning, call-tree walker, footprint       table in RAM, queues in flops
-               queue, throttle
+wh_cgp         table of calling functions, learning, call-graph walker,     table in RAM, queues in flops
+               footprint queue, throttle
 wh_aligner     predecode, boundaries, split instructions, early redirect    flops
 wh_decoder     decode lanes, fusion                                         none
 wh_uop_cache   decoded lines, lookup pipeline, line build, path switching   RAMs, valid bits in flops
@@ -960,116 +960,155 @@ FTQ run-ahead can run no further ahead than the BPU, and the BPU predicts
 about as fast as fetch consumes, so after a call into cold code run-ahead
 asks for a line only a few cycles before fetch needs it. A prefetcher that
 acts on the call the BPU has just predicted asks for the same lines at the
-same moment. We therefore keep a learned call tree and walk it ahead of the
-BPU: from a predicted call, the walker visits the call sites that are
-expected to follow and requests their callee and return-site lines while the
-BPU is still several calls behind. When the walk has used up the calls of the
+same moment. We therefore keep a learned call graph and walk it ahead of the
+BPU: from a predicted call, the walker visits the calls that are expected to
+follow and requests their callee and return-site lines while the BPU is
+still several calls behind. When the walk has used up the calls of the
 function it started in, it climbs through the return stack's frames to the
 callers and goes on with their next calls.
+
+The table holds one entry per function that makes calls, with its calls in
+program order, not one per call site. The acceptance program has about 2,400
+call sites for 2,048 entries, so a table of call sites could not hold them,
+and each missing site cost its whole subtree together with every later call
+of its caller. About half of a random call tree's functions are leaves, and
+a leaf needs no entry of its own, because its footprint is kept in each of
+its callers' call lists. A missing entry then costs only the calls below
+that one function.
+
+This departs from the requirements' table of 2K call-site entries, each with
+its callee and a footprint. Our table keeps 2K entries and gives every
+learned call site its callee and both footprints, but an entry is a part of
+a calling function's call list. Its bits stay those of the call-site table
+it replaces (164 bits an entry).
 
 Table
 ^^^^^
 
 The table is a ``wh_ram_1rw`` of 512 rows (128 in the small build), each
-holding the four ways of a set. It has one entry per call site, keyed by the
-call's return address, that is the call instruction's address plus its
-length. The return address names the call site exactly, and it is also what a
-return-stack frame holds, so a frame names its entry without knowing whether
-the call was compressed. The set is bits 9:1 of the return address XORed with
-bits 18:10 (bits 7:1 with 14:8 in the small build), because the call sites of
-one function lie a few parcels apart and would otherwise fall into a quarter
-of the sets. The 14-bit tag is bits 23:10 (21:8 small) XORed with bits
-47:34. An entry holds:
+holding the four ways of a set. It is keyed by a function's entry address
+``E``, the target of the calls into it. An entry holds one part of the
+function's call list. A function has at most four parts, and part ``p`` of
+``E`` lives at ``key_of(E, p)`` in ``wh_cgp_pkg``. With ``e = E[47:1]`` and
+``S`` the set bits (9 large, 7 small), the set is ``e[S-1:0] ^ e[2S-1:S]``
+with ``p`` XORed into its top two bits, and the 11-bit tag is
+``e[S+10:S] ^ e[46:36]`` with ``p`` XORed into its top two bits. The parts of
+one function therefore fall into four different sets. An entry holds:
 
-============ ====== ===================================================
+============ ====== =========================================================
 Field        Bits   Content
-============ ====== ===================================================
+============ ====== =========================================================
 valid        1      entry in use
 useful       1      entry is kept when its set is over-full
-tag          14     return-address tag
-callee       42     line of the callee entry (VA[47:6])
-ret_line     42     line of the return address (VA[47:6])
-callee_fp    8      lines callee + 0 to callee + 7 that the callee touched
-ret_fp       8      lines ret_line + 0 to + 7 touched after the return
-child        24     first call retired inside the callee: valid, set, tag
-sibling      24     first call retired in the caller after the return and
-                    before the caller returned: valid, set, tag
-============ ====== ===================================================
+tag          11     partial tag of the entry address and part
+cont         1      the function made more calls than this part holds
+slot 0 to 2  3 x 50 the part's calls in program order, slot 0 first
+============ ====== =========================================================
 
-A link names a call site by the set and tag of its entry (the set field is
-9 bits wide in both builds, and the small build uses its low 7). A link is
-looked up like a call site, so an entry replaced since the link was learned
-reads as a miss.
+================ ====== =====================================================
+Slot field       Bits   Content
+================ ====== =====================================================
+valid            1      a learned call
+ret_off          10     return address minus ``E``, in parcels
+code             2      callee's VA[47:21] against ``E``'s: same, plus one,
+                        minus one (``cgp_code_e``)
+callee_lo        20     callee VA[20:1]
+callee_fp        8      lines callee + 0 to + 7 that the callee's own code
+                        touched, its callees excluded
+ret_fp           8      lines ret + 0 to + 7 touched after the return, up to
+                        the caller's next call or return
+calls            1      the callee made calls and has an entry of its own
+================ ====== =====================================================
+
+The return address of a slot is ``E + 2 * ret_off`` and its line is the base
+of ``ret_fp``. The callee is rebuilt from ``E``'s upper bits, the code and
+``callee_lo`` (``callee_of``), and its line is the base of ``callee_fp``. A
+call is not learned, and takes no slot, when its return address lies before
+``E`` or 2 KB or more past it, or when its callee is out of the code's reach
+(``CC_FAR``). Later calls of the same function still take slots. Calls
+beyond the twelfth of a function are not learned, and part 3 never has
+``cont`` set.
+
+========================================== ================ ================
+Storage                                    Large            Small
+========================================== ================ ================
+table entries                              2,048            512
+table bits                                 335,872          83,968
+learning frames (16), flops                about 4,000      about 4,000
+learning record queue (4), flops           about 650        about 650
+walker trail, lookahead stack, footprint   about 2,600      about 1,500
+queue and row registers, flops
+return-stack frame targets (slots, held    about 26,000     about 7,000
+entries, shadow RAM), bits
+========================================== ================ ================
 
 After reset a sweep clears one row per cycle, and the table predicts and
 learns nothing until it ends.
 
-Replacement keeps a stable subset resident when more call sites recur in a
-set than it has ways. A learning write allocates an invalid way, else the
-lowest way whose useful bit is clear. When every way is valid and useful it
+Replacement keeps a stable subset resident when more parts recur in a set
+than it has ways. A learning write allocates an invalid way, else the lowest
+way whose useful bit is clear. When every way is valid and useful it
 allocates nothing, and about one such write in eight, chosen by a
-free-running LFSR, instead clears the useful bit of one way that the LFSR
-picks. An entry is allocated with its useful bit set, and every learning
-write that finds it sets it again. A resident call site that recurs every
-round therefore keeps its way, and a call site that never gets in costs one
-aging step in eight of its misses.
+free-running LFSR (its low three bits zero), instead clears the useful bit
+of the way that LFSR bits 7:3 pick. An entry is allocated with its useful
+bit set, and every learning write that finds it sets it again. A write that
+would leave its row unchanged is skipped.
 
-For N call sites spread at random over S sets of W ways, the number in one
-set is close to Poisson with mean N/S, and the share that can be resident is
-E[min(X, W)] / (N/S). The deep acceptance program has about 2,400 call sites
-for 2,048 entries (about 600 for 512 in the small build), which gives a
-resident share of 74.1% with 4 ways (78.8% with 8 ways, 85.3% at most for any
-table of this size). The first 2,000-function program, with 2,767 call sites,
-gives 67.7%.
+For parts spread at random over S sets of W ways, the number in one set is
+close to Poisson with mean N/S, and the share that can be resident is
+E[min(X, W)] / (N/S). The deep acceptance program has 2,000 functions, of
+which 1,098 make calls, with 2,399 calls in 1,309 parts. With the table's
+hash on the program's own addresses 1,220 of the 1,309 parts fit their sets
+(93.2%, and 92.8% by the Poisson estimate), against 74.1% for a table of the
+2,399 call sites. The small acceptance program has 276 calling functions of
+500, with 599 calls in 323 parts, of which 301 fit (93.2%). No function of
+either program makes more than ten calls.
 
 Learning
 ^^^^^^^^
 
 Learning takes the FTQ's retired blocks. ``train_ready`` is always high, so it
-never stalls the BPU's training. A block is registered as it arrives, and its
-end addresses are added in the next cycle. For each block we take its final
-transfer (the mispredicted one when the block was redirected). A block is an
-event when that transfer is a taken call, indirect call, return or
-co-routine return. The return address of a retired call is the end of its
-block, as the shadow stack takes it.
+never stalls the BPU's training. For each block we take its final transfer
+(the mispredicted one when a redirect named the block). A block is an event
+when that transfer is a taken call or indirect call (a call), a return, or a
+co-routine return. The return address of a call is the end of its block and
+its callee is the transfer's target, as the shadow stack takes them.
 
-Lines are collected in segments. A segment starts at an event and ends at the
-next one, and its footprint has a base line. Every block of the segment,
-including the one that ends it, adds the lines it touches (its first and last
-byte) that lie 0 to 7 lines past the base. After a call the base is the
-callee line and the segment is the callee footprint of that call. After a
-return the base is the return line and the segment is the return-site
-footprint of the call that returned.
+A commit-side stack of 16 frames holds the open functions. A frame holds the
+function's entry address, the return address of the call that entered it,
+the footprint of its own code (based at its entry line), a made-calls bit,
+the number of the part being built and its slots, and the slot whose
+return-site footprint is open, if any. Every retired block adds the lines of
+its first and last byte to the top frame's own footprint and to its open
+return-site footprint, where they lie 0 to 7 lines past the footprint's
+base. Then:
 
-A commit-side stack of 16 frames holds the open calls, and one pending
-record holds the call that returned last, until its sibling is known:
+* a call from the top frame F to G closes F's open return-site footprint.
+  When F's part already holds three slots, the part is queued with ``cont``
+  set and F goes on in its next part (after part 3 no call is learned). The
+  call takes the next slot with its return offset and callee when it can be
+  learned, and sets F's made-calls bit. A frame for G is pushed with G's
+  entry, the return address, an empty footprint and part 0. A push onto a
+  full stack drops the bottom frame, which writes nothing.
+* a return pops the top frame G. When its target equals G's return address,
+  G's part is queued with ``cont`` clear if G made calls, and the new top
+  frame F takes G's own footprint and made-calls bit into its newest slot
+  (``callee_fp`` and ``calls``). That slot's return-site footprint then opens,
+  based at the return target's line. A return whose target differs from G's
+  return address drops every frame, and nothing is written for them. A
+  return with the stack empty does nothing.
+* a co-routine return drops every frame.
 
-* a call first completes the pending record, if any, with the segment as its
-  return-site footprint and this call as its sibling, and queues it for
-  writing. If the top frame's callee segment is still open, the segment
-  becomes the top frame's callee footprint and this call its child. Then
-  the call pushes a frame (return address, callee line, return line, no
-  child). A push onto a full stack drops the bottom frame, which is never
-  written.
-* a return first completes the pending record, if any, with the segment as
-  its return-site footprint and no sibling, and queues it. If the top
-  frame's callee segment is still open, the segment becomes its callee
-  footprint and it has no child. Then the return pops the top frame. When
-  the return's target lies in the frame's return line the frame becomes
-  the pending record, otherwise it is dropped. A return with the stack empty
-  only completes the pending record.
-* a co-routine return drops the pending record and every frame.
+A function that made no call writes nothing. At a function's return its
+newest slot is written with the return-site footprint gathered so far. A
+part therefore never mixes the calls of two functions, and a function's
+calls stay in program order.
 
-Every call site is thus written once, with all of its fields, when its
-return and its sibling (or the caller's return) are known. Completed
-records wait in a 4-entry queue. A record that finds the queue full is
-dropped.
-
-A write is one read-modify-write of one row. It reads the row, builds the new
-row in the next cycle (a hit overwrites every field of its way, a miss
+Completed parts wait in a 4-entry queue. A part that finds the queue full is
+dropped. A write is one read-modify-write of one row. It reads the row,
+builds the new row in the next cycle (a hit overwrites its way whole, a miss
 allocates as above) and writes it in the cycle after that, only when it
-changed. One write is in flight at a time, so a learning read of a set never
-passes a learning write to it.
+changed. One write is in flight at a time.
 
 The table has one port. The reset sweep comes first. A learning write takes
 the port in its cycle, whatever else asks, so a read of learning is always
@@ -1077,39 +1116,61 @@ followed by its write two cycles later. Otherwise the walker's read goes
 first, and a learning read takes the port when the walker does not ask for
 it or when the record queue is full. The walker never waits for a learning
 write to land before it reads the same set, because a stale entry costs at
-most one prefetch. Neither side can therefore wait for the other without
-bound: a record at the head of a full queue is read in the next free cycle of
-the sweep and write, and written two cycles later, and the walker loses at
+most one prefetch. Neither side can wait for the other without bound: a
+record at the head of a full queue is read in the next cycle free of the
+sweep and a write, and written two cycles later, and the walker loses at
 most two port cycles to each record.
 
 Walker
 ^^^^^^
 
-A call predicted at P3 reaches the prefetcher from the BPU's register in the
-next cycle (``call_pred``), with its return address and the return stack's
-link to the caller's frame (``call_pred.caller``, the frame that was on top
-before the call's push). It restarts the walker when the trail compare says
-so (see Trail). The walker reads one entry per step. A step reads the row in
-one cycle and compares in the next, so it visits at most one call site every
-two cycles. At a call site S that hits:
+A call predicted at P3 reaches the prefetcher in ``call_pred`` with its
+return address, its callee, and its caller frame f, the frame on top of the
+return stack before the call's push. The report carries f's link (``caller``,
+with f's depth), f's return address and call target (``caller_ret``,
+``caller_target``; the target is the entry of the function P that makes the
+call), the link of the frame under f (``caller_below``), and whether f's
+address and target are held (``caller_found``). The depth of a call is its
+return-stack depth after its push, f's depth plus one (1 when ``caller`` is
+not valid). The walker tracks the depth of every call it visits.
 
-* S's callee footprint, based at S's callee line, is queued;
-* if S has a child, S's return line, return-site footprint and sibling are
-  pushed on the lookahead stack and the walker steps to the child;
-* otherwise S's return-site footprint is queued and the walker steps to S's
-  sibling, or pops when S has none.
+A restart at a predicted call C, with callee G and depth d, reads P's parts
+from part 0 until one holds a valid slot whose ``ret_off`` equals
+``(C.ret_addr - P) / 2``, and goes on from that slot as below. The restart's
+own call is never put on the trail, because the BPU has already predicted
+it.
 
-A pop takes the top of the lookahead stack, queues its return-site
-footprint and steps to its sibling, or pops again when it has none. One pop
-takes a cycle. On a table miss the walker leaves a placeholder on the trail
-and pops, so one missing entry skips one subtree, not the rest of the walk.
-With the stack empty and no sibling left, the walker climbs.
+* When the slot's callee differs from G (an indirect call), G is used and
+  its footprint is taken as unknown: the walker queues G's entry line and the
+  next line and reads G's part 0. On a hit it walks G's calls as for a
+  calling callee, and on a miss it puts a placeholder of depth d on the
+  trail. It then goes on at P's next slot.
+* When P's entry misses, the slot is not found in P's parts, or
+  ``caller_found`` is clear, the walker queues G's entry line and the next
+  line, reads G's part 0 and walks G's calls on a hit, then puts a
+  placeholder of depth d - 1 (f's depth) on the trail and climbs. P's later
+  calls are deeper than the placeholder and are absorbed by it.
 
-The call the walker starts at is looked up like any other. It must hit with
-a callee line equal to the predicted callee, or it counts as a miss (an
-indirect call whose target changed has the wrong footprints and links): a
-placeholder is left and the walker climbs. The start call is never put on the
-trail, because the BPU has already predicted it.
+At a slot S, a call from F to G at depth d, the walker queues G's callee
+footprint and puts S on the trail with its return address and depth. When S
+has ``calls`` set, S goes on the lookahead stack with its return-site
+footprint and the place of F's next slot, and the walker reads G's part 0.
+Otherwise it queues S's return-site footprint in the same cycle and moves to
+F's next slot without a table read. Most callees of the acceptance programs
+are leaves, so most steps take one cycle and read no row.
+
+F's next slot is the next valid slot of the part. After the part's last
+slot the walker reads F's next part when ``cont`` is set, and otherwise F's
+calls are done. It then pops the lookahead stack, queues the popped slot's
+return-site footprint and goes on at the popped function's next slot. With
+the stack empty it climbs.
+
+A missing part of a calling callee (its part 0, or a continuation part) puts
+a placeholder on the trail, and the walk goes on at F's next slot (after a
+missing continuation part, F's calls are done). The placeholder of a missing
+part 0 has the depth of the call into the callee, and that of a missing
+continuation part the depth of the call into F, so the calls of the skipped
+subtree are deeper than it.
 
 The lookahead stack holds 8 entries in the large build and 4 in the small
 one. A push onto a full stack drops its bottom entry, so the walk climbs
@@ -1118,35 +1179,30 @@ early above that depth. Empty footprints are not queued.
 Climbing
 ^^^^^^^^
 
-At a restart the walker keeps the predicted call's ``caller`` frame as its
-climb point. To climb, it reads the frame through the return stack's walker
-read port (``ras_rd``), which answers in the next cycle with the frame's
-return address and the frame below it, or with none (see Return stack rules,
-Walker read port). With an answer R the walker reads the table at R:
+At a restart the walker keeps f as its climb point, with f's return
+address R_f, depth and the link below it. To climb from P it reads the frame
+under f through the return stack's walker read port (``ras_rd``). The port
+answers in the next cycle with that frame's return address, call target Q,
+the function that P returns into, and the link under it, or with none (see
+Return stack rules, Walker read port). With an answer, the walker reads Q's
+parts in order until one holds the slot at offset ``(R_f - Q) / 2``, queues
+that slot's return-site footprint, and goes on at Q's next slot, whose calls
+have depth ``depth(f) - 1``. The answered frame's return address, depth and
+link become the next climb point. A missing entry of Q, or a missing slot,
+climbs again. An answer of none, or a climb point with no frame under it,
+ends the walk.
 
-* on a hit it queues the entry's return-site footprint, moves the climb point
-  to the frame below and steps to the entry's sibling, or climbs again when
-  it has none;
-* on a miss it moves the climb point to the frame below and climbs again;
-* on none, or with no climb point left, the walk ends.
-
-The frame read leaves from a register. The walker decides to climb in one
-cycle, drives ``ras_rd_valid`` in the next and takes the answer in the cycle
-after that, so a climb with its table read takes five cycles.
-
-The walker climbs at most ``D`` frames above its start call (see below), and
-the walk ends when it has. A climbed frame itself is not put on the trail,
-because its call site was predicted before the start call, but the siblings
-it leads to are.
+The walker climbs at most ``D`` frames above its start call (see Distance),
+and the walk ends when it has. A climbed slot itself is not put on the
+trail, because its call was predicted before the start call, but the calls
+after it are.
 
 A restore of the return stack (BPU override or predecode redirect) does not
 end the walk. The return stack reports the restored allocation pointer
 (``ras_restore``), and when the climb point names a frame whose allocation
 number is not older than that pointer, the frame was pushed on the squashed
 path and the correct path will hand its number out again, so the climb point
-is dropped. A climb read answered after that is ignored. Allocation numbers
-are compared by the sign of their difference in the return stack's number
-width.
+is dropped. A climb read answered after that is ignored.
 
 Walk numbers
 ^^^^^^^^^^^^
@@ -1156,86 +1212,68 @@ FENCE.I and a CGP_EN clear. A table read or frame read in flight carries the
 number of the walk that made it, and its answer is dropped when the number
 has moved on since. Each footprint in the queue carries its walk's number,
 and a footprint of an older walk is dropped before it sends another line.
-The walk number moves at the end of the cycle after ``call_pred`` arrives,
-because the trail compare works from a register. A line that the request
-register takes in that cycle still belongs to the older walk, so one line of
-it can be sent after the call that restarts the walker.
-After a backend redirect, FENCE.I or CGP_EN clear the walker idles until the
-next predicted call.
+A request that the output register already holds still belongs to the older
+walk, so one request of it can be sent after the call that restarts the
+walker. After a backend redirect, FENCE.I or CGP_EN clear the walker idles
+until the next predicted call.
 
 Distance
 ^^^^^^^^
 
 The lookahead distance ``D`` is the smaller of the CGP_LOOKAHEAD register
 and the build's maximum, 8 large and 4 small. The walker starts a step to a
-call site other than the start call, and a climb, only while the trail holds
-fewer than ``D`` entries. It waits while the trail is full and goes on as the
-BPU's predicted calls retire the trail's head. With ``D`` zero the walker only
-prefetches the start call's callee and, when it has no child, its return
-site.
-
-A step starts only when the footprint queue has room for two footprints,
-and a pop or a climb only when it has room for one, so a full queue stalls
-the walker and no footprint is dropped.
+slot other than the restart's, and a climb, only while the trail holds fewer
+than ``D`` entries. It waits while the trail is full and goes on as the
+BPU's predicted calls retire the trail's head. A full footprint queue also
+stalls it, so no footprint is dropped.
 
 Trail
 ^^^^^
 
-The trail lists, oldest first, the call sites that the walker has visited
-and the BPU has not yet predicted. It holds ``D`` entries at most (8 large,
-4 small). An entry is a set and tag, or a placeholder for a skipped subtree.
-A miss that follows a placeholder at the trail's tail adds nothing.
+The trail lists, oldest first, the slots that the walker has visited and the
+BPU has not yet predicted, each with its return address and depth, and
+placeholders with the depth of the call whose subtree they skip. It holds
+``D`` entries at most.
 
-Each call predicted at P3 is compared, by set and tag of its return address,
-with every call-site entry of the trail. When one or more match, the oldest
-match and every entry ahead of it are retired. The BPU reports no call that
-predecode found, so the call it predicts next may match an entry behind the
-head. When none matches:
+Each predicted call C is compared with the trail. A slot entry matches when
+its return address and depth both equal C's. The oldest match and every
+entry ahead of it retire. Without a match:
 
-* with a placeholder at the head, the walk still running and an entry behind
-  the placeholder, the call is absorbed by the placeholder;
-* otherwise, or when the trail is empty, the walker restarts at the
-  predicted call.
+* with a placeholder of depth ``d_ph`` at the head and C deeper than
+  ``d_ph``, C lies inside the skipped subtree and is absorbed;
+* with a placeholder at the head and C no deeper than it, the placeholder
+  retires and C is compared with the entries behind it;
+* otherwise, or with the trail empty while the walker is not visiting C
+  itself, the walker restarts at C.
 
-A placeholder absorbs at most 2 calls, and the third call that matches no
-entry restarts the walker. A match resets the count. A restart empties the
-trail and the lookahead stack, drops the walker's read in flight and starts
-again at the predicted call.
+A restart empties the trail and the lookahead stack, drops the walker's
+reads in flight and starts again at C.
 
-A placeholder must never leave the walker idle while the BPU runs the skipped
-subtree. When a walk ends with a placeholder as the last trail entry, the
-placeholder is removed. A call that would fall under a placeholder with
-nothing behind it, or under any placeholder after the walk has ended,
-restarts the walker. A restart at a call that misses the table leaves a
-placeholder and climbs, so such a call costs only the walk's place, not its
-lead.
+A placeholder must never leave the walker idle while the BPU runs a long
+skipped subtree. Once a placeholder at the head has absorbed more than
+PH_LIMIT calls, or once the walk has ended, the next call that it would
+absorb restarts the walker there instead, and that walk climbs back out
+through the return stack. A walk never ends with a placeholder as the last
+trail entry: the placeholder is removed, because no entry behind it would
+ever retire it.
 
-The plan retires the calls of a skipped subtree by return-stack depth. The
-BPU reports predicted calls to the prefetcher but not predicted returns, so
-the depth reached inside a subtree is not known here. The entry behind the
-placeholder is the call the walker expects after the subtree (the sibling of
-a call above the missing one), so we retire up to that entry instead. A
-wrong path inside a skipped subtree is found when the subtree ends, or after
-2 calls. A skipped subtree near the root of the call tree can hold hundreds
-of calls, and the walker has no lines for them. A small limit restarts the
-walker inside such a subtree after two calls, and the restarted walk climbs
-back out of it through the return stack.
-
-A flush with ``all`` set (a backend redirect), FENCE.I and CGP_EN clear empty
-the trail, the lookahead stack, the climb point, the footprint queue and the
-request register. A BPU override, a predecode redirect, a watchdog restart
-and a refetch empty nothing. The blocks that an override squashes never
-reached P3, the trail compare finds any change of path that the others make,
-and the climb point is checked against the restored return stack as above.
+A flush with ``all`` set (a backend redirect), FENCE.I and CGP_EN clear
+empty the trail, the lookahead stack, the climb point, the footprint queue
+and the request register. A BPU override, a predecode redirect, a watchdog
+restart and a refetch empty nothing. The blocks that an override squashes
+never reached P3, the trail compare finds any change of path that the
+others make, and the climb point is checked against the restored return
+stack as above.
 
 Issue
 ^^^^^
 
-The footprint queue holds 8 footprints (base line and bitmap). Its head sends
-its lowest remaining line on the I-cache's call-graph port
-(``cgp_req.prefetch`` set) through a request register and leaves when its
-last line is taken. Requests the throttle or the cap hold back wait in the
-register.
+The footprint queue holds 8 footprints (base line and bitmap) and takes two
+a cycle. Its head sends requests on the I-cache's call-graph port through a
+request register, as ``wh_line_pair_req_t``: the aligned 128-byte pair of the
+head's lowest remaining line, with both of the pair's lines when both are in
+the footprint. A footprint leaves when its last line is taken. Requests that
+the throttle or the cap hold back wait in the register.
 
 ================================ ===============================================
 Event                            Effect on the prefetcher

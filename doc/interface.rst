@@ -745,10 +745,10 @@ Call-graph prefetcher unit
 --------------------------
 
 The unit bench drives ``wh_cgp`` alone. Its parameters are ``CFG``
-(``WH_CFG_LARGE`` by default), the type ``line_req_t`` (``wh_line_req_t``)
-and ``FQ_DEPTH``, the depth of the footprint queue (8). Every port is
-synchronous to ``clk``, and the behaviour behind them is given in the
-microarchitecture notes, section Call-graph prefetcher.
+(``WH_CFG_LARGE`` by default), the type ``line_req_t``
+(``wh_line_pair_req_t``) and ``FQ_DEPTH``, the depth of the footprint queue
+(8). Every port is synchronous to ``clk``, and the behaviour behind them is
+given in the microarchitecture notes, section Call-graph prefetcher.
 
 ================== ======= =================== ===========================================
 Port               Dir     Type                Use
@@ -763,22 +763,24 @@ flush              in      wh_flush_t          a flush with ``valid``, ``all`` a
                                                walker, any other is ignored
 lookahead          in      [3:0]               CGP_LOOKAHEAD.DIST
 call_pred_valid    in      logic               a call predicted at P3
-call_pred          in      wh_call_pred_t      its site, callee, return address and
-                                               the caller's return-stack frame
+call_pred          in      wh_call_pred_t      its return address, callee, and the
+                                               caller frame's link, return address,
+                                               call target and link below
 ras_rd_valid       out     logic               a frame read on the return stack's
                                                walker port, at most one a cycle
 ras_rd_frame       out     wh_ras_frame_t      the frame read
 ras_rsp_valid      in      logic               the answer, the cycle after the read
-ras_rsp            in      wh_ras_frame_rsp_t  return address and frame below, or
-                                               none (``found`` clear)
+ras_rsp            in      wh_ras_frame_rsp_t  return address, call target and frame
+                                               below, or none (``found`` clear)
 ras_restore_valid  in      logic               the return stack restored a checkpoint
 ras_restore_alloc  in      [7:0]               its restored allocation pointer
 train_valid        in      logic               a retired block
 train_ready        out     logic               always high
 train              in      wh_train_t          the retired block
-cgp_valid          out     logic               a line request
-cgp_ready          in      logic               the I-cache takes it
-cgp_req            out     line_req_t          line address, ``prefetch`` set
+cgp_valid          out     logic               a request for one or two lines
+cgp_ready          in      logic               the I-cache takes it whole
+cgp_req            out     line_req_t          the 128-byte pair (VA[47:7]) and a mask
+                                               of its lines, bit b for VA[6] = b
 cgp_ev             in      wh_cgp_events_t     issued, used and unused events
 throttle_window    in      [15:0]              THR_WINDOW.WINDOW
 throttle_hi        in      [15:0]              THR_LEVEL.HI
@@ -793,8 +795,8 @@ The figures a bench needs are:
 Figure                              Large            Small
 =================================== ================ ================
 table rows x ways                   512 x 4          128 x 4
-set of a return address             9:1 ^ 18:10      7:1 ^ 14:8
-tag of a return address             23:10 ^ 47:34    21:8 ^ 47:34
+parts of a function, slots a part   4, 3             4, 3
+set bits of ``key_of``              9                7
 climb limit above the start call    8                4
 walk number                         2 bits           2 bits
 lookahead distance maximum, trail   8                4
@@ -802,10 +804,11 @@ lookahead stack                     8                4
 footprint queue                     8                8
 learning frames                     16               16
 learning record queue               4                4
-calls a placeholder absorbs         2                2
+calls a placeholder absorbs         PH_LIMIT         PH_LIMIT
 aging of useful bits                1 miss in 8      1 miss in 8
 reset sweep                         512 cycles       128 cycles
 =================================== ================ ================
 
 A request stays on ``cgp_req`` until taken, unless the walker is emptied.
-Lines of one footprint are sent lowest first, and footprints in walk order.
+Lines of one footprint are sent lowest first, a pair at a time, and
+footprints in walk order. A mask never names a line outside its footprint.
