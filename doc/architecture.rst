@@ -361,7 +361,7 @@ Port                     Dir    Type                       Meaning
 ``walk_rd_valid``        in     logic                      a frame read, at most one a cycle
 ``walk_rd_frame``        in     ``wh_ras_frame_t``         the frame to read (valid, alloc, depth)
 ``walk_rsp_valid``       out    logic                      the answer, exactly one cycle after the request
-``walk_rsp``             out    ``wh_ras_frame_rsp_t``     found, return address, and the frame below
+``walk_rsp``             out    ``wh_ras_frame_rsp_t``     found, return address, call target, frame below
 ``walk_restore_valid``   out    logic                      a checkpoint is restored in this cycle
 ``walk_restore_alloc``   out    [RAS_FRAME_ALLOC_W-1:0]    next allocation number of the restored checkpoint
 ======================== ====== ========================== ===================================================
@@ -640,11 +640,17 @@ as recovery tracks it. We keep these rules:
   from a flag fixed when the line was built, because one line serves blocks
   with different ends.
 * Before the queue write, a predicted-taken slot must sit on a transfer of the
-  predicted kind, and a direct transfer must have the predicted target.
-  Otherwise the lookup is a miss. The micro-op path skips predecode, and the
-  backend resolves only control transfers, so without this check a BTB entry
-  trained by another process would deliver an ordinary instruction as a taken
-  jump and the wrong path would commit.
+  predicted kind. Otherwise the lookup is a miss at the restart point. The
+  micro-op path skips predecode, and the backend resolves only control
+  transfers, so without this check a BTB entry trained by another process
+  would deliver an ordinary instruction as a taken jump and the wrong path
+  would commit.
+* A hit line holds its transfers' kinds and direct targets, so the micro-op
+  path redirects early as predecode does. When a hit block predicted to fall
+  through holds a direct jump or call (JAL, C.J), or a predicted-taken direct
+  transfer has another target than the line's, the path writes the
+  micro-ops up to and including that transfer and raises an early redirect
+  to the encoded target. See Micro-op path early redirect below.
 * A block that needs more than one line looks them up one after another at
   the next instruction address. In micro-op mode the block leaves the fetch
   port at its first lookup and is held in U1 for the next one.
@@ -1513,8 +1519,17 @@ The call-graph walker climbs above the call it starts at by reading frames
 of the return stack. A frame (``wh_ras_frame_t``) names a call the way a link
 does, by its allocation number and its absolute depth in speculative
 numbering, with a valid bit. Every predicted call reports its caller's frame,
-which is the top of the block's checkpoint before the call's push, and each
-answer names the frame below the one read, so the walker can go on climbing.
+which is the top of the block's checkpoint before the call's push, with that
+frame's return address, call target and the frame below it. Each answer names
+the frame below the one read, so the walker can go on climbing.
+
+Every frame holds its call's target beside its return address: the
+speculative slots, the committed entries held in flops and the shadow stack
+RAM, so that a frame refilled from the RAM keeps its target. A predicted
+call's target is its predicted callee. The call that a restart or a
+predecode redirect pushes from its actual kind takes the redirect's target,
+and a committed call takes its block's final transfer target, as the
+shadow stack takes the return address.
 
 We use these widths. The frame type is sized for the large build, and the
 small build uses its low bits. Every frame that the return stack produces
@@ -1546,20 +1561,24 @@ The answer depends on the age of the frame's allocation number ``A``. We write
   clear.
 * Live frame, ``age(A) < age(N)``. The frame is found when slot ``A mod
   slots`` still holds allocation number ``A`` and the depth of its call equals
-  the frame's depth. Then ``ret_addr`` is the slot's return address and
-  ``below`` is the slot's link to the call under it. Otherwise (the slot was
+  the frame's depth. Then ``ret_addr`` is the slot's return address,
+  ``target`` its call's target, and ``below`` is the slot's link to the call
+  under it. Otherwise (the slot was
   reused by another call) ``found`` is clear.
 * Committed frame, ``age(A)`` of ``2^(W-1)`` or more (``A`` older than ``C``).
   The frame is found when the committed stack is synchronized and a held
   committed entry inside the surviving window has the frame's depth in
-  speculative numbering. Then ``ret_addr`` is that entry and ``below`` is the
-  frame one level down, with allocation number ``C - 1`` and depth one less,
-  which is how the return stack names a committed link. Otherwise ``found`` is
-  clear. While the committed stack is unsynchronized (after a longjmp, until
+  speculative numbering. Then ``ret_addr`` and ``target`` are that entry's,
+  and ``below`` is the frame one level down, with allocation number ``C - 1``
+  and depth one less, which is how the return stack names a committed link.
+  Otherwise ``found`` is clear. While the committed stack is unsynchronized (after a longjmp, until
   the search ends) every committed frame is answered with ``found`` clear.
 * Any other number (``age(A)`` from ``age(N)`` to ``2^(W-1) - 1``) names a
   call of a squashed path beyond the current state and is answered with
   ``found`` clear.
+
+A frame whose call target is not held is answered with ``found`` clear, as
+if the frame were not held.
 
 ``below.valid`` is clear when the depth under the frame is zero. With
 ``found`` clear the other fields of ``walk_rsp`` are zero. Depths wrap
