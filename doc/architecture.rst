@@ -496,8 +496,11 @@ block then waits on the fill, whose wake-up replays it.
 Each MSHR reserves its set and way when it allocates. Victim choice skips every
 reserved way, stale ones included, and a miss waits when every way of its set
 is reserved. Beats are written straight into the reserved way. The victim's
-valid bit is cleared with the first beat, and the tag is written and made
-valid after the last beat if neither beat had an error. FENCE.I clears every
+valid bit is cleared when its MSHR reserves the way, so that neither a lookup
+nor a prefetch probe finds a line that is about to be overwritten, and a
+prefetch of that line goes on into another way. A line is therefore never
+valid in two ways. The tag is written and made valid after the last beat if
+neither beat had an error. FENCE.I clears every
 valid bit and marks busy MSHRs stale. A stale MSHR still collects its beats, so
 its ID and way stay busy, but it installs nothing and wakes nothing.
 
@@ -511,7 +514,23 @@ replay each of their counterexamples.
 
 Run-ahead and call-graph requests pass, in order, a recent-request filter,
 the ITLB prefetch port, the probe tags and the MSHR match before they
-allocate. A miss or a fault in the ITLB drops the request silently. A backend
+allocate. A call-graph request names up to two lines of one aligned 128-byte
+pair (``wh_line_pair_req_t``), and both are checked in one cycle: the pair
+is translated once, each line has its own filter lookup, and the probe tags
+are banked by VA[6], the low bit of the set, so the two lines read different
+banks. A leaf call of the acceptance program needs about four lines while the
+BPU passes it in five or six blocks, so one check a cycle shared with
+run-ahead would only keep pace with the BPU. Run-ahead requests pass the
+filter before they take their turn, so a line that both ask for costs one
+check. Fills are still allocated at most one a cycle, because most checked
+lines are dropped as present or already requested, and the lines of a pair
+that survive the checks wait for allocation in order.
+
+A call-graph line that the probe finds present is dropped, and it marks its
+way most recently used in the set's tree PLRU (probe refresh). Without that,
+a line found present when the walker asked for it could be evicted before
+fetch reached it. The update takes a cycle in which demand does not write the
+replacement state, and it is dropped when none comes within 4 cycles. A miss or a fault in the ITLB drops the request silently. A backend
 redirect drops the requests in that pipeline, because their fills would go
 out with the privilege of the new path. Every drop is counted, so a cycle with
 drops in two stages adds two to PF_DROPPED.
@@ -553,7 +572,7 @@ sample, not every line.
 
 The I-cache reports every line that loses its valid bit to the micro-op
 cache on ``uc_inval``, with its set (VA[12:6]). Port 0 carries the victim
-cleared at a fill's first beat and port 1 a parity invalidation. When both
+cleared when its MSHR reserves the way and port 1 a parity invalidation. When both
 lines of a crossing block are invalidated in one cycle, line B is reported a
 cycle later. FENCE.I is not reported, because the micro-op cache takes it
 directly.
