@@ -1211,8 +1211,8 @@ answers in the next cycle with that frame's return address, call target Q,
 the function that P returns into, and the link under it, or with none (see
 Return stack rules, Walker read port). With an answer, the walker reads Q's
 parts in order until one holds the slot at offset ``(R_f - Q) / 2``, queues
-that slot's return-site footprint, and goes on at Q's next slot, whose calls
-have depth ``depth(f) - 1``. The answered frame's return address, depth and
+that slot's return-site footprint, and goes on at Q's next slot. Q's calls
+have the depth of f, because f is the frame of one of them. The answered frame's return address, depth and
 link become the next climb point. A missing entry of Q, or a missing slot,
 climbs again. An answer of none, or a climb point with no frame under it,
 ends the walk.
