@@ -1275,9 +1275,9 @@ A restart empties the trail and the lookahead stack, drops the walker's
 reads in flight and starts again at C.
 
 A placeholder must never leave the walker idle while the BPU runs a long
-skipped subtree. Once a placeholder at the head has absorbed more than
-PH_LIMIT calls, or once the walk has ended, the next call that it would
-absorb restarts the walker there instead, and that walk climbs back out
+skipped subtree. Once a placeholder at the head has absorbed PH_LIMIT
+calls, or once the walk has ended, the next call that it would absorb
+restarts the walker there instead, and that walk climbs back out
 through the return stack. A walk never ends with a placeholder as the last
 trail entry: the placeholder is removed, because no entry behind it would
 ever retire it.
