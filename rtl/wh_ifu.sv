@@ -141,6 +141,9 @@ module wh_ifu
   wh_ras_frame_t ras_walk_rd_frame;
   logic ras_walk_rsp_valid;
   wh_ras_frame_rsp_t ras_walk_rsp;
+  logic ras_caller_rd_valid;
+  wh_ras_frame_t ras_caller_rd_frame;
+  wh_ras_frame_rsp_t ras_caller_rsp;
   logic ras_walk_restore_valid;
   logic [RAS_FRAME_ALLOC_W-1:0] ras_walk_restore_alloc;
 
@@ -342,6 +345,9 @@ module wh_ifu
       .ras_ovr_act(ras_ovr_act),
       .ras_ckpt_rd_valid(ras_ckpt_rd_valid),
       .ras_ckpt_rd(ras_ckpt_rd),
+      .ras_caller_rd_valid(ras_caller_rd_valid),
+      .ras_caller_rd_frame(ras_caller_rd_frame),
+      .ras_caller_rsp(ras_caller_rsp),
       .call_pred_valid(call_pred_valid),
       .call_pred(call_pred)
   );
@@ -371,6 +377,9 @@ module wh_ifu
       .walk_rsp(ras_walk_rsp),
       .walk_restore_valid(ras_walk_restore_valid),
       .walk_restore_alloc(ras_walk_restore_alloc),
+      .call_rd_valid(ras_caller_rd_valid),
+      .call_rd_frame(ras_caller_rd_frame),
+      .call_rsp(ras_caller_rsp),
       .err(ras_err),
       .ev_mismatch(ras_ev_mismatch)
   );

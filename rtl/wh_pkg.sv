@@ -576,6 +576,7 @@ package wh_pkg;
   typedef struct packed {
     wh_ras_op_e op;
     logic [VA_W-1:0] ret_addr;  // address after the call, for a push
+    logic [VA_W-1:0] target;    // predicted callee, for a push
   } wh_ras_act_t;
 
   // Return stack ahead of one block. A pop at this point predicts top_addr

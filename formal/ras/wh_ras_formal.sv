@@ -54,6 +54,7 @@ module wh_ras_formal
   logic walk_valid;
   logic walk_rsp_valid;
   wh_ras_frame_rsp_t walk_rsp;
+  wh_ras_frame_rsp_t call_rsp;
 
   // Frame reads are left out of the main run, which does not finish at its
   // depth with them, and have a run of their own.
@@ -92,6 +93,9 @@ module wh_ras_formal
       .walk_rsp(walk_rsp),
       .walk_restore_valid(walk_restore_valid),
       .walk_restore_alloc(walk_restore_alloc),
+      .call_rd_valid(walk_valid),
+      .call_rd_frame(walk_rd_frame),
+      .call_rsp(call_rsp),
       .err(err),
       .ev_mismatch(ev_mismatch)
   );
@@ -198,6 +202,9 @@ module wh_ras_formal
   always_comb begin
     assume (act.ret_addr[VA_W-1:ADDR_FREE] == '0);
     assume (ovr_act.ret_addr[VA_W-1:ADDR_FREE] == '0);
+    assume (act.target[VA_W-1:ADDR_FREE] == '0);
+    assume (ovr_act.target[VA_W-1:ADDR_FREE] == '0);
+    assume (restart.pc[VA_W-1:ADDR_FREE] == '0);
     assume (rd_free.start[VA_W-1:ADDR_FREE] == '0);
     assume (train.start[VA_W-1:ADDR_FREE] == '0);
     assume (train.mis_target[VA_W-1:ADDR_FREE] == '0);
@@ -231,11 +238,15 @@ module wh_ras_formal
   // ---------------------------------------------------------------------------
   // WATCHED CALL NUMBER
   // ---------------------------------------------------------------------------
-  // The last return address pushed under one call number, from the push
-  // requests. A live frame that the walker port finds under that number must
-  // give exactly this address, whatever other calls took or left the slot.
+  // The last return address and call target pushed under one call number,
+  // from the push requests. A live frame that the walker port finds under
+  // that number must give exactly these, whatever other calls took or left
+  // the slot. A restart's call takes the restart address as its target.
   logic num_valid;
   logic [VA_W-1:0] num_addr;
+  logic [VA_W-1:0] num_target;
+  logic [VA_W-1:0] restart_pc_q;
+  logic [VA_W-1:0] ovr_target_q;
   logic [ALLOC_W-1:0] num;
   logic [ALLOC_W-1:0] eff_num;
   logic [ALLOC_W-1:0] act_num;
@@ -248,12 +259,19 @@ module wh_ras_formal
     if (!rst_n) begin
       num_valid <= 1'b0;
     end else if (u_dut.act_push && act_num == num) begin
-      num_valid <= 1'b1;
-      num_addr  <= act.ret_addr;
+      num_valid  <= 1'b1;
+      num_addr   <= act.ret_addr;
+      num_target <= act.target;
     end else if (u_dut.eff_push && eff_num == num) begin
-      num_valid <= 1'b1;
-      num_addr  <= u_dut.eff_addr;
+      num_valid  <= 1'b1;
+      num_addr   <= u_dut.eff_addr;
+      num_target <= u_dut.rs_valid_q ? restart_pc_q : ovr_target_q;
     end
+  end
+
+  always_ff @(posedge clk) begin
+    if (restart.valid) restart_pc_q <= restart.pc;
+    if (ovr_valid) ovr_target_q <= ovr_act.target;
   end
 
   logic [RAS_FRAME_ALLOC_W-1:0] frame_num_q;
@@ -271,6 +289,7 @@ module wh_ras_formal
   logic req_unsynced_q;
   logic num_valid_q;
   logic [VA_W-1:0] num_addr_q;
+  logic [VA_W-1:0] num_target_q;
   logic [ALLOC_W-1:0] req_age;
 
   assign req_age = walk_rd_frame.alloc[ALLOC_W-1:0] - commit_alloc;
@@ -287,6 +306,7 @@ module wh_ras_formal
     req_unsynced_q <= u_dut.sh_unsynced;
     num_valid_q <= num_valid;
     num_addr_q <= num_addr;
+    num_target_q <= num_target;
   end
 
   // ---------------------------------------------------------------------------
@@ -298,7 +318,11 @@ module wh_ras_formal
       assert (walk_rsp_valid == req_q);
       if (walk_rsp_valid && walk_rsp.found && req_live_q && req_num_q) begin
         ap_walk_live_frame :
-        assert (num_valid_q && walk_rsp.ret_addr == num_addr_q);
+        assert (num_valid_q && walk_rsp.ret_addr == num_addr_q &&
+                walk_rsp.target == {num_target_q[VA_W-1:1], 1'b0});
+      end
+      if (walk_rsp_valid) begin
+        ap_caller_port_same : assert (call_rsp == walk_rsp);
       end
       if (walk_rsp_valid && req_committed_q && req_unsynced_q) begin
         ap_walk_unsynced :

@@ -58,6 +58,11 @@ module wh_bpu
     output logic ras_ckpt_rd_valid,
     output wh_ras_ckpt_t ras_ckpt_rd,
 
+    // Return stack: caller frame of the P2 block, answered at P3
+    output logic ras_caller_rd_valid,
+    output wh_ras_frame_t ras_caller_rd_frame,
+    input wh_ras_frame_rsp_t ras_caller_rsp,
+
     // Calls predicted at P3, for the call-graph prefetcher
     output logic call_pred_valid,
     output wh_call_pred_t call_pred
@@ -115,12 +120,13 @@ module wh_bpu
 
   // A taken block ends right after its transfer, so start + len is the
   // return address. The function reads the start, length and transfer
-  // fields only.
+  // fields and the target only.
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic wh_ras_act_t ras_act_of(input wh_block_t b);
     wh_ras_act_t act;
     act.op = b.taken ? ras_op_of(b.cfi_kind) : RAS_NONE;
     act.ret_addr = b.start + VA_W'(b.len);
+    act.target = b.target;
     return act;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
@@ -609,6 +615,13 @@ module wh_bpu
   // The call is presented from a register in the cycle after P3, because a
   // restart that arrives late in the P3 cycle steers the choice of block. A
   // restart in the register's cycle reaches the prefetcher as its own flush.
+  //
+  // The return stack reads the caller frame of every block as it leaves P2
+  // and answers in its P3 cycle, so the frame's addresses join the report
+  // in the same register.
+  assign ras_caller_rd_valid = p2_valid;
+  assign ras_caller_rd_frame = ras_top_frame(CFG, p2.ras.state);
+
   logic p3_call;
   logic [VA_W-1:0] p3_kept_site;
   logic [VA_W-1:0] p3_kept_ret;
@@ -637,6 +650,10 @@ module wh_bpu
       call_pred.callee <= p3_final.target;
       call_pred.ret_addr <= p3_take ? p3_new_ret : p3_kept_ret;
       call_pred.caller <= ras_top_frame(CFG, p3.ras.state);
+      call_pred.caller_found <= ras_caller_rsp.found;
+      call_pred.caller_ret <= ras_caller_rsp.ret_addr;
+      call_pred.caller_target <= ras_caller_rsp.target;
+      call_pred.caller_below <= ras_caller_rsp.below;
     end
   end
 

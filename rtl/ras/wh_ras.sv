@@ -46,6 +46,11 @@ module wh_ras
     output logic walk_restore_valid,
     output logic [RAS_FRAME_ALLOC_W-1:0] walk_restore_alloc,
 
+    // Caller frame of the block in the BPU's P2 stage
+    input logic call_rd_valid,
+    input wh_ras_frame_t call_rd_frame,
+    output wh_ras_frame_rsp_t call_rsp,
+
     output wh_err_t err,
     output logic ev_mismatch
 );
@@ -58,6 +63,7 @@ module wh_ras
   localparam int unsigned WORD_ENTRIES = 4;
   localparam int unsigned WORD_IDX_W = SHADOW_IDX_W - 2;
   localparam int unsigned HELD = 8;
+  localparam int unsigned TARGET_W = VA_W - 1;  // call targets drop their zero bit
 
   typedef logic [ALLOC_W-1:0] alloc_t;
   typedef logic [DEPTH_W-1:0] depth_t;
@@ -86,6 +92,7 @@ module wh_ras
   logic [HELD-1:0] held_valid;
   logic [WORD_IDX_W-1:0] held_tag[HELD];
   logic [WORD_ENTRIES-1:0][VA_W-1:0] held_data[HELD];
+  logic [WORD_ENTRIES-1:0][TARGET_W-1:0] held_target[HELD];
   depth_t sh_depth;
   logic [SHADOW_IDX_W:0] sh_count;
   logic sh_unsynced;
@@ -108,6 +115,7 @@ module wh_ras
       .held_valid(held_valid),
       .held_tag(held_tag),
       .held_data(held_data),
+      .held_target(held_target),
       .depth(sh_depth),
       .count(sh_count),
       .unsynced(sh_unsynced),
@@ -125,6 +133,7 @@ module wh_ras
   state_t cur_q;
   alloc_t commit_alloc_q;  // oldest call not yet committed
   logic [VA_W-1:0] slot_addr_q[SLOTS];
+  logic [TARGET_W-1:0] slot_target_q[SLOTS];  // entry of the called function
   link_t slot_link_q[SLOTS];
   alloc_t slot_alloc_q[SLOTS];  // call the slot holds
   logic [VA_W-1:0] slot_below_q[SLOTS];  // return address of the call below
@@ -133,11 +142,13 @@ module wh_ras
   logic rs_commit_q;
   wh_cfi_e rs_cfi_q;
   logic [BLOCK_OFF_W:0] rs_end_off_q;  // end of the redirecting instruction in its block
+  logic [TARGET_W-1:0] rs_target_q;
 
   logic ovr_valid_q;
   state_t ovr_state_q;
   wh_ras_op_e ovr_op_q;
   logic [VA_W-1:0] ovr_addr_q;
+  logic [TARGET_W-1:0] ovr_target_q;
 
   // Allocation numbers run three bits past the slot index so that age
   // compares stay exact over every reference a live checkpoint can hold.
@@ -287,6 +298,7 @@ module wh_ras
   logic eff_pop;
   logic eff_push;
   logic [VA_W-1:0] eff_addr;
+  logic [TARGET_W-1:0] eff_target;
 
   assign eff_pop = eff_op == RAS_POP || eff_op == RAS_POP_PUSH;
   assign eff_push = eff_op == RAS_PUSH || eff_op == RAS_POP_PUSH;
@@ -403,7 +415,10 @@ module wh_ras
 
   // Only a restored checkpoint carries a block start, and a restart without
   // one (the boot restart) pushes nothing.
-  assign eff_addr = use_rd ? ckpt_rd.start + VA_W'(rs_end_off_q) : ovr_addr_q;
+  assign eff_addr   = use_rd ? ckpt_rd.start + VA_W'(rs_end_off_q) : ovr_addr_q;
+
+  // A redirecting call's target is where the redirect resumes.
+  assign eff_target = rs_valid_q ? rs_target_q : ovr_target_q;
 
   // ---------------------------------------------------------------------------
   // STACK AHEAD OF THE P1 BLOCK
@@ -587,6 +602,7 @@ module wh_ras
       .commit_alloc(commit_alloc_q),
       .next_alloc(cur_q.next_alloc),
       .slot_addr(slot_addr_q),
+      .slot_target(slot_target_q),
       .slot_link(slot_link_q),
       .slot_alloc(slot_alloc_q),
       .unsynced(sh_unsynced),
@@ -596,11 +612,50 @@ module wh_ras
       .held_valid(held_valid),
       .held_tag(held_tag),
       .held_data(held_data),
+      .held_target(held_target),
       .rsp_valid(walk_rsp_valid),
       .rsp(walk_rsp)
   );
 
   assign walk_restore_valid = rs_valid_q || ovr_valid_q;
+
+  // ---------------------------------------------------------------------------
+  // CALLER PORT
+  // ---------------------------------------------------------------------------
+  // The frame on top of a P2 block's checkpoint, answered in its P3 cycle so
+  // that the BPU registers it with the block's call report. The frame was
+  // pushed before the block left P1, so its slot is written by then, and no
+  // slot a live checkpoint reaches is taken over before the block retires.
+  // The port has its own copy of the walker's read logic, which reads
+  // registers only.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic call_rsp_valid;  // checked in the read module
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  wh_ras_walk #(
+      .CFG(CFG)
+  ) u_call (
+      .clk(clk),
+      .rst_n(rst_n),
+      .rd_valid(call_rd_valid),
+      .rd_frame(call_rd_frame),
+      .commit_alloc(commit_alloc_q),
+      .next_alloc(cur_q.next_alloc),
+      .slot_addr(slot_addr_q),
+      .slot_target(slot_target_q),
+      .slot_link(slot_link_q),
+      .slot_alloc(slot_alloc_q),
+      .unsynced(sh_unsynced),
+      .depth(sh_depth),
+      .count(sh_count),
+      .offset(sh_offset),
+      .held_valid(held_valid),
+      .held_tag(held_tag),
+      .held_data(held_data),
+      .held_target(held_target),
+      .rsp_valid(call_rsp_valid),
+      .rsp(call_rsp)
+  );
 
   always_comb begin
     walk_restore_alloc = RAS_FRAME_ALLOC_W'(ovr_state_q.next_alloc);
@@ -647,10 +702,12 @@ module wh_ras
   always_ff @(posedge clk) begin
     if (restart.valid) begin
       rs_end_off_q <= (BLOCK_OFF_W + 1)'(restart.off) + (BLOCK_OFF_W + 1)'(restart.len);
+      rs_target_q  <= restart.pc[VA_W-1:1];
     end
     if (ovr_valid) begin
-      ovr_state_q <= state_t'(ovr_ckpt.state[STATE_USED-1:0]);
-      ovr_addr_q  <= ovr_act.ret_addr;
+      ovr_state_q  <= state_t'(ovr_ckpt.state[STATE_USED-1:0]);
+      ovr_addr_q   <= ovr_act.ret_addr;
+      ovr_target_q <= ovr_act.target[VA_W-1:1];
     end
   end
 
@@ -667,14 +724,16 @@ module wh_ras
       end
     end
     if (eff_push) begin
-      slot_addr_q[slot_of(base.next_alloc)]  <= eff_addr;
-      slot_link_q[slot_of(base.next_alloc)]  <= eff_mid;
-      slot_below_q[slot_of(base.next_alloc)] <= mid_addr;
+      slot_addr_q[slot_of(base.next_alloc)]   <= eff_addr;
+      slot_target_q[slot_of(base.next_alloc)] <= eff_target;
+      slot_link_q[slot_of(base.next_alloc)]   <= eff_mid;
+      slot_below_q[slot_of(base.next_alloc)]  <= mid_addr;
     end
     if (act_push) begin
-      slot_addr_q[slot_of(out.next_alloc)]  <= act.ret_addr;
-      slot_link_q[slot_of(out.next_alloc)]  <= act_mid;
-      slot_below_q[slot_of(out.next_alloc)] <= act_mid_addr;
+      slot_addr_q[slot_of(out.next_alloc)]   <= act.ret_addr;
+      slot_target_q[slot_of(out.next_alloc)] <= act.target[VA_W-1:1];
+      slot_link_q[slot_of(out.next_alloc)]   <= act_mid;
+      slot_below_q[slot_of(out.next_alloc)]  <= act_mid_addr;
     end
   end
 

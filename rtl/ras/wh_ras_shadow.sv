@@ -9,6 +9,7 @@ module wh_ras_shadow
     localparam int unsigned DEPTH_W = ENTRY_IDX_W + 2,
     localparam int unsigned WORD_ENTRIES = 4,
     localparam int unsigned WORDS = ENTRIES / WORD_ENTRIES,
+    localparam int unsigned TARGET_W = VA_W - 1,  // call target without its zero bit
     localparam int unsigned WORD_IDX_W = ENTRY_IDX_W - 2,
     localparam int unsigned HELD = 8
 ) (
@@ -27,6 +28,7 @@ module wh_ras_shadow
     output logic [HELD-1:0] held_valid,
     output logic [WORD_IDX_W-1:0] held_tag[HELD],
     output logic [WORD_ENTRIES-1:0][VA_W-1:0] held_data[HELD],
+    output logic [WORD_ENTRIES-1:0][TARGET_W-1:0] held_target[HELD],
     output logic [DEPTH_W-1:0] depth,  // committed depth, own numbering
     output logic [ENTRY_IDX_W:0] count,  // entries that survive below and at depth
     output logic unsynced,
@@ -42,6 +44,7 @@ module wh_ras_shadow
   typedef logic [DEPTH_W-1:0] depth_t;
   typedef logic [WORD_IDX_W-1:0] word_idx_t;
   typedef logic [WORD_ENTRIES-1:0][VA_W-1:0] word_t;
+  typedef logic [WORD_ENTRIES-1:0][TARGET_W-1:0] target_word_t;
   typedef logic [ENTRY_IDX_W:0] count_t;
   typedef logic [$clog2(HELD)-1:0] held_idx_t;
 
@@ -108,6 +111,7 @@ module wh_ras_shadow
   logic [HELD-1:0] held_valid_q;
   word_idx_t held_tag_q[HELD];
   word_t held_data_q[HELD];
+  target_word_t held_target_q[HELD];
 
   typedef enum logic [1:0] {
     SEARCH_IDLE,
@@ -365,6 +369,7 @@ module wh_ras_shadow
   logic held_write_hit;
   held_idx_t held_write_idx;
   word_t write_word;
+  target_word_t write_target;
 
   assign entry_write = c1_go && push_op && !search_start;
   assign call_commit = entry_write;
@@ -380,28 +385,32 @@ module wh_ras_shadow
     end
     write_word = held_data_q[held_write_idx];
     write_word[next_depth[1:0]] = c1_push_addr_q;
+    write_target = held_target_q[held_write_idx];
+    write_target[next_depth[1:0]] = c1_target_q[VA_W-1:1];
   end
 
   // ---------------------------------------------------------------------------
   // RAM AND READ SCHEDULE
   // ---------------------------------------------------------------------------
   // Every write to a word goes through its held copy and on to the RAM in the
-  // same cycle, so the RAM is never behind the held words.
+  // same cycle, so the RAM is never behind the held words. A RAM word holds
+  // the call targets of its entries above their return addresses.
   logic ram_re;
   word_idx_t ram_raddr;
   word_t ram_rdata;
+  target_word_t ram_rtarget;
 
   wh_ram_1r1w #(
       .DEPTH(WORDS),
-      .WIDTH(WORD_ENTRIES * VA_W)
+      .WIDTH(WORD_ENTRIES * (VA_W + TARGET_W))
   ) u_ram (
       .clk(clk),
       .re(ram_re),
       .raddr(ram_raddr),
-      .rdata(ram_rdata),
+      .rdata({ram_rtarget, ram_rdata}),
       .we(entry_write),
       .waddr(word_of(next_depth)),
-      .wdata(write_word)
+      .wdata({write_target, write_word})
   );
 
   logic rd_valid_q;
@@ -491,10 +500,12 @@ module wh_ras_shadow
 
   always_ff @(posedge clk) begin
     if (capture) begin
-      held_data_q[high_free] <= ram_rdata;
+      held_data_q[high_free]   <= ram_rdata;
+      held_target_q[high_free] <= ram_rtarget;
     end
     if (entry_write) begin
-      held_data_q[held_write_idx] <= write_word;
+      held_data_q[held_write_idx]   <= write_word;
+      held_target_q[held_write_idx] <= write_target;
     end
   end
 
@@ -644,6 +655,7 @@ module wh_ras_shadow
   assign held_valid = held_valid_q;
   assign held_tag = held_tag_q;
   assign held_data = held_data_q;
+  assign held_target = held_target_q;
   assign depth = depth_q;
   assign count = count_q;
   assign unsynced = unsynced_q;

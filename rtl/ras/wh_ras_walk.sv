@@ -1,4 +1,4 @@
-// Return-stack frame reads for the call-graph walker, answered from a register in the next cycle.
+// Return-stack frame read, answered from a register in the next cycle.
 module wh_ras_walk
   import wh_pkg::*;
 #(
@@ -11,7 +11,8 @@ module wh_ras_walk
     localparam int unsigned SHADOW_IDX_W = $clog2(CFG.shadow_entries),
     localparam int unsigned WORD_IDX_W = SHADOW_IDX_W - 2,
     localparam int unsigned WORD_ENTRIES = 4,
-    localparam int unsigned HELD = 8
+    localparam int unsigned HELD = 8,
+    localparam int unsigned TARGET_W = VA_W - 1
 ) (
     input logic clk,
     input logic rst_n,
@@ -27,6 +28,7 @@ module wh_ras_walk
     input logic [ALLOC_W-1:0] commit_alloc,
     input logic [ALLOC_W-1:0] next_alloc,  // of the current state
     input logic [VA_W-1:0] slot_addr[SLOTS],
+    input logic [TARGET_W-1:0] slot_target[SLOTS],
     input logic [LINK_W-1:0] slot_link[SLOTS],
     input logic [ALLOC_W-1:0] slot_alloc[SLOTS],
 
@@ -38,6 +40,7 @@ module wh_ras_walk
     input logic [HELD-1:0] held_valid,
     input logic [WORD_IDX_W-1:0] held_tag[HELD],
     input logic [WORD_ENTRIES-1:0][VA_W-1:0] held_data[HELD],
+    input logic [WORD_ENTRIES-1:0][TARGET_W-1:0] held_target[HELD],
 
     // Answer
     output logic rsp_valid,
@@ -102,6 +105,7 @@ module wh_ras_walk
   logic [HELD-1:0] word_hit;
   logic held_found;
   logic [VA_W-1:0] held_addr;
+  logic [TARGET_W-1:0] held_call;
 
   assign own = req_depth - offset;
   assign below_top = depth - own;
@@ -111,9 +115,11 @@ module wh_ras_walk
   // select down to one entry.
   always_comb begin
     held_addr = '0;
+    held_call = '0;
     for (int h = 0; h < HELD; h++) begin
       word_hit[h] = held_valid[h] && held_tag[h] == own[SHADOW_IDX_W-1:2];
       held_addr   = held_addr | (word_hit[h] ? held_data[h][own[1:0]] : '0);
+      held_call   = held_call | (word_hit[h] ? held_target[h][own[1:0]] : '0);
     end
   end
 
@@ -129,10 +135,12 @@ module wh_ras_walk
     if (!req_bottom && req_live && live_found) begin
       answer.found = 1'b1;
       answer.ret_addr = slot_addr[slot];
+      answer.target = {slot_target[slot], 1'b0};
       answer.below = frame_of(slot_below.alloc, slot_below.depth);
     end else if (!req_bottom && req_committed && !unsynced && held_found) begin
       answer.found = 1'b1;
       answer.ret_addr = held_addr;
+      answer.target = {held_call, 1'b0};
       answer.below = frame_of(commit_alloc - alloc_t'(1), req_depth - depth_t'(1));
     end
   end
@@ -167,6 +175,7 @@ module wh_ras_walk
   alloc_t req_alloc_q;
   alloc_t slot_alloc_q;
   logic [VA_W-1:0] slot_addr_q;
+  logic [TARGET_W-1:0] slot_target_q;
   link_t slot_below_q;
 
   always_ff @(posedge clk) begin
@@ -177,6 +186,7 @@ module wh_ras_walk
       req_alloc_q <= req_alloc;
       slot_alloc_q <= slot_alloc[slot];
       slot_addr_q <= slot_addr[slot];
+      slot_target_q <= slot_target[slot];
       slot_below_q <= slot_below;
     end
   end
@@ -191,7 +201,7 @@ module wh_ras_walk
   assert property (@(posedge clk) disable iff (!rst_n)
     rsp_valid && rsp.found && req_live_q |->
         slot_alloc_q == req_alloc_q && rsp.ret_addr == slot_addr_q &&
-        rsp.below.alloc == RAS_FRAME_ALLOC_W'(slot_below_q.alloc) &&
+        rsp.target == {slot_target_q, 1'b0} && rsp.below.alloc == RAS_FRAME_ALLOC_W'(slot_below_q.alloc) &&
         rsp.below.depth == RAS_FRAME_DEPTH_W'(slot_below_q.depth));
 
   a_unsynced_none :

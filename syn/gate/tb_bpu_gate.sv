@@ -26,6 +26,8 @@ module tb_bpu_gate;
   localparam logic [DEPTH_W-1:0] TOP_DEPTH = DEPTH_W'(3);
   localparam logic [ALLOC_W-1:0] NEXT_ALLOC = ALLOC_W'(6);
   localparam logic [VA_W-1:0] TOP_ADDR = VA_W'(64'h8000_3008);
+  localparam logic [VA_W-1:0] TOP_CALLEE = VA_W'(64'h8000_0f00);
+  localparam logic [ALLOC_W-1:0] BELOW_ALLOC = ALLOC_W'(4);
 
 `include "wh_gate_check.svh"
 
@@ -62,6 +64,9 @@ module tb_bpu_gate;
   wh_ras_act_t ras_ovr_act;
   logic ras_ckpt_rd_valid;
   wh_ras_ckpt_t ras_ckpt_rd;
+  logic ras_caller_rd_valid;
+  wh_ras_frame_t ras_caller_rd_frame;
+  wh_ras_frame_rsp_t ras_caller_rsp;
   logic call_pred_valid;
   wh_call_pred_t call_pred;
 
@@ -98,6 +103,9 @@ module tb_bpu_gate;
       .ras_ovr_act(ras_ovr_act),
       .ras_ckpt_rd_valid(ras_ckpt_rd_valid),
       .ras_ckpt_rd(ras_ckpt_rd),
+      .ras_caller_rd_valid(ras_caller_rd_valid),
+      .ras_caller_rd_frame(ras_caller_rd_frame),
+      .ras_caller_rsp(ras_caller_rsp),
       .call_pred_valid(call_pred_valid),
       .call_pred(call_pred)
   );
@@ -139,6 +147,8 @@ module tb_bpu_gate;
   bit seen_meta;
   wh_ftq_ptr_t seen_meta_ptr;
   logic [BPU_CKPT_W-1:0] seen_ckpt;
+  bit seen_caller_rd;
+  wh_ras_frame_t seen_caller_frame;
 
   assign ftq_wr_ptr = (ftq_ovr_valid === 1'b1) ? ptr_inc(ftq_ovr_ptr) : ptr_q;
 
@@ -148,6 +158,28 @@ module tb_bpu_gate;
     seen_meta = ftq_meta_valid === 1'b1;
     seen_meta_ptr = ftq_meta_ptr;
     seen_ckpt = ftq_ckpt;
+    seen_caller_rd = ras_caller_rd_valid === 1'b1;
+    seen_caller_frame = ras_caller_rd_frame;
+  end
+
+  // The return stack answers its one frame, and none for any other.
+  function automatic wh_ras_frame_rsp_t caller_answer(input wh_ras_frame_t frame);
+    wh_ras_frame_rsp_t rsp;
+    rsp = '0;
+    if (frame.valid && frame.alloc == RAS_FRAME_ALLOC_W'(TOP_ALLOC) &&
+        frame.depth == RAS_FRAME_DEPTH_W'(TOP_DEPTH)) begin
+      rsp.found = 1'b1;
+      rsp.ret_addr = TOP_ADDR;
+      rsp.target = TOP_CALLEE;
+      rsp.below.valid = 1'b1;
+      rsp.below.alloc = RAS_FRAME_ALLOC_W'(BELOW_ALLOC);
+      rsp.below.depth = RAS_FRAME_DEPTH_W'(TOP_DEPTH - DEPTH_W'(1));
+    end
+    return rsp;
+  endfunction
+
+  always @(posedge clk) begin
+    if (seen_caller_rd) ras_caller_rsp <= caller_answer(seen_caller_frame);
   end
 
   always @(posedge clk or negedge rst_n) begin
@@ -195,8 +227,15 @@ module tb_bpu_gate;
       check_known("ras_ovr_valid", $isunknown(ras_ovr_valid));
       check_known("ras_ckpt_rd_valid", $isunknown(ras_ckpt_rd_valid));
       check_known("call_pred_valid", $isunknown(call_pred_valid));
+      check_known("ras_caller_rd_valid", $isunknown(ras_caller_rd_valid));
+      if (ras_caller_rd_valid === 1'b1) begin
+        check_known("ras_caller_rd_frame", $isunknown(ras_caller_rd_frame));
+      end
       if (ftq_wr_valid === 1'b1) check_known("ftq_wr_block", $isunknown(ftq_wr_block));
       if (ras_act_valid === 1'b1) check_known("ras_act", $isunknown(ras_act));
+      if (ras_act_valid === 1'b1 && ras_act.op == RAS_PUSH) begin
+        check_true("ras_act.target", ras_act.target == CALLEE);
+      end
       if (ftq_ovr_valid === 1'b1) begin
         check_known("ftq_ovr_ptr", $isunknown(ftq_ovr_ptr));
         check_known("ftq_ovr_block", $isunknown(ftq_ovr_block));
@@ -222,6 +261,13 @@ module tb_bpu_gate;
                    call_pred.caller.valid &&
                    call_pred.caller.alloc == RAS_FRAME_ALLOC_W'(TOP_ALLOC) &&
                    call_pred.caller.depth == RAS_FRAME_DEPTH_W'(TOP_DEPTH));
+        check_true("call_pred.caller_found", call_pred.caller_found);
+        check_true("call_pred.caller_ret", call_pred.caller_ret == TOP_ADDR);
+        check_true("call_pred.caller_target", call_pred.caller_target == TOP_CALLEE);
+        check_true("call_pred.caller_below",
+                   call_pred.caller_below.valid &&
+                   call_pred.caller_below.alloc == RAS_FRAME_ALLOC_W'(BELOW_ALLOC) &&
+                   call_pred.caller_below.depth == RAS_FRAME_DEPTH_W'(TOP_DEPTH - DEPTH_W'(1)));
         calls++;
       end
 

@@ -7,6 +7,8 @@ module tb_ras_gate;
   localparam int CALLS = 3;
   localparam logic [VA_W-1:0] RET_BASE = VA_W'(64'h8000_1004);
   localparam logic [VA_W-1:0] OVR_RET = VA_W'(64'h8000_2010);
+  localparam logic [VA_W-1:0] CALLEE_BASE = VA_W'(64'h8004_0100);
+  localparam logic [VA_W-1:0] OVR_CALLEE = VA_W'(64'h8006_0042);
 
   `include "wh_gate_check.svh"
 
@@ -33,6 +35,9 @@ module tb_ras_gate;
   wh_ras_frame_rsp_t walk_rsp;
   logic walk_restore_valid;
   logic [RAS_FRAME_ALLOC_W-1:0] walk_restore_alloc;
+  logic call_rd_valid;
+  wh_ras_frame_t call_rd_frame;
+  wh_ras_frame_rsp_t call_rsp;
   wh_err_t err;
   logic ev_mismatch;
 
@@ -59,6 +64,9 @@ module tb_ras_gate;
       .walk_rsp(walk_rsp),
       .walk_restore_valid(walk_restore_valid),
       .walk_restore_alloc(walk_restore_alloc),
+      .call_rd_valid(call_rd_valid),
+      .call_rd_frame(call_rd_frame),
+      .call_rsp(call_rsp),
       .err(err),
       .ev_mismatch(ev_mismatch)
   );
@@ -77,6 +85,8 @@ module tb_ras_gate;
     ckpt_rd = '0;
     walk_rd_valid = 1'b0;
     walk_rd_frame = '0;
+    call_rd_valid = 1'b0;
+    call_rd_frame = '0;
   endtask
 
   initial begin
@@ -91,7 +101,10 @@ module tb_ras_gate;
   // ---------------------------------------------------------------------------
   // The stack state is read by the BPU in every cycle, so it must be known
   // once reset is released.
-  bit running = 1'b0;
+  bit   running = 1'b0;
+  logic call_rsp_due = 1'b0;
+
+  always @(posedge clk) call_rsp_due <= call_rd_valid === 1'b1;
 
   always @(negedge clk) begin
     if (checking) begin
@@ -105,6 +118,7 @@ module tb_ras_gate;
       if (rst_n === 1'b1) check_known("ckpt.state", $isunknown(ckpt.state));
       if (ckpt.top_valid === 1'b1) check_known("ckpt.top_addr", $isunknown(ckpt.top_addr));
       if (walk_rsp_valid === 1'b1) check_known("walk_rsp", $isunknown(walk_rsp));
+      if (call_rsp_due) check_known("call_rsp", $isunknown(call_rsp));
       if (walk_restore_valid === 1'b1) begin
         check_known("walk_restore_alloc", $isunknown(walk_restore_alloc));
       end
@@ -123,15 +137,18 @@ module tb_ras_gate;
   // ---------------------------------------------------------------------------
   // Three calls, a restart at the block after them whose return pops the
   // third, a pop by the next block, a walker read of the remaining frame,
-  // and an override of the third call's block with a call of its own.
+  // and an override of the third call's block with a call of its own, whose
+  // frame the caller port then reads.
   wh_ras_ckpt_t ahead[CALLS+1];  // checkpoint ahead of each call and after the last
   logic [VA_W-1:0] ret_addr[CALLS];
+  logic [VA_W-1:0] callee[CALLS];
 
   initial begin
     gate_reset();
 
     for (int call = 0; call < CALLS; call++) begin
       ret_addr[call] = RET_BASE + VA_W'(call * 64);
+      callee[call]   = CALLEE_BASE + VA_W'(call * 256);
       @(negedge clk);
       check_true("room for a call", full === 1'b0);
       ahead[call] = ckpt;
@@ -139,6 +156,7 @@ module tb_ras_gate;
       act_valid = 1'b1;
       act.op = RAS_PUSH;
       act.ret_addr = ret_addr[call];
+      act.target = callee[call];
     end
     @(negedge clk);
     idle_inputs();
@@ -177,17 +195,35 @@ module tb_ras_gate;
     check_true("walker answer", walk_rsp_valid === 1'b1 && walk_rsp.found === 1'b1);
     check_true($sformatf("walker frame %h, expected %h", walk_rsp.ret_addr, ret_addr[0]),
                walk_rsp.ret_addr === ret_addr[0]);
+    check_true($sformatf("walker target %h, expected %h", walk_rsp.target, callee[0]),
+               walk_rsp.target === callee[0]);
 
     ovr_valid = 1'b1;
     ovr_ckpt = ahead[CALLS-1];
     ovr_act.op = RAS_PUSH;
     ovr_act.ret_addr = OVR_RET;
+    ovr_act.target = OVR_CALLEE;
     @(negedge clk);
     idle_inputs();
     expect_top("after the override", OVR_RET);
     check_true("override reported to the walker", walk_restore_valid === 1'b1);
 
+    // Call targets keep their even bits only.
+    @(negedge clk);
+    call_rd_valid = 1'b1;
+    call_rd_frame = ras_top_frame(CFG, ckpt.state);
+    @(negedge clk);
+    idle_inputs();
+    check_true("caller frame found", call_rsp.found === 1'b1);
+    check_true($sformatf(
+               "caller frame %h %h, expected %h %h",
+               call_rsp.ret_addr,
+               call_rsp.target,
+               OVR_RET,
+               OVR_CALLEE & ~VA_W'(1)
+               ), call_rsp.ret_addr === OVR_RET && call_rsp.target === (OVR_CALLEE & ~VA_W'(1)));
+
     repeat (RUN_CYCLES) @(posedge clk);
-    gate_finish("calls, a restore, an override and a frame read checked");
+    gate_finish("calls, a restore, an override and two frame reads checked");
   end
 endmodule
