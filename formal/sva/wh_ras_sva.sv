@@ -1,4 +1,4 @@
-// Concurrent checks that no push overwrites a slot a live checkpoint can reach and that walker reads give the pushed frame, bound into wh_ras.
+// Concurrent checks that no push overwrites a slot a live checkpoint can reach and that frame reads give the pushed frame, bound into wh_ras.
 module wh_ras_sva
   import wh_pkg::*;
 #(
@@ -7,7 +7,8 @@ module wh_ras_sva
     localparam int unsigned SLOT_W = $clog2(SLOTS),
     localparam int unsigned ALLOC_W = SLOT_W + 3,
     localparam int unsigned DEPTH_W = $clog2(CFG.shadow_entries) + 2,
-    localparam int unsigned STATE_W = 2 * ALLOC_W + DEPTH_W
+    localparam int unsigned STATE_W = 2 * ALLOC_W + DEPTH_W,
+    localparam int unsigned TARGET_W = VA_W - 1
 ) (
     input logic clk,
     input logic rst_n,
@@ -25,11 +26,18 @@ module wh_ras_sva
     input logic [STATE_W-1:0] cur_q,
     input wh_ras_act_t act,
     input logic [VA_W-1:0] eff_addr,
+    input logic [TARGET_W-1:0] eff_target,
     input logic sh_unsynced,
     input logic walk_rd_valid,
     input wh_ras_frame_t walk_rd_frame,
     input logic walk_rsp_valid,
-    input wh_ras_frame_rsp_t walk_rsp
+    input wh_ras_frame_rsp_t walk_rsp,
+
+    // Caller reads
+    input logic call_rd_valid,
+    input wh_ras_frame_t call_rd_frame,
+    input logic call_rsp_valid,
+    input wh_ras_frame_rsp_t call_rsp
 );
 
   typedef logic [ALLOC_W-1:0] alloc_t;
@@ -61,24 +69,27 @@ module wh_ras_sva
   assert property (@(posedge clk) disable iff (!rst_n)
     eff_push && 32'(base_in_flight) < SLOTS |-> (alloc_t'(base_old - commit_alloc_q) >= base_in_flight));
 
-  // The last return address pushed under each call number. A live frame
-  // that the walker port finds must give exactly that address.
+  // The last return address and call target pushed under each call number.
+  // A live frame that either read port finds must give exactly those.
   localparam int unsigned NUMBERS = 1 << ALLOC_W;
 
   logic [NUMBERS-1:0] pushed_valid;
   logic [VA_W-1:0] pushed_addr[NUMBERS];
+  logic [TARGET_W-1:0] pushed_target[NUMBERS];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pushed_valid <= '0;
     end else begin
       if (eff_push) begin
-        pushed_valid[base_next] <= 1'b1;
-        pushed_addr[base_next]  <= eff_addr;
+        pushed_valid[base_next]  <= 1'b1;
+        pushed_addr[base_next]   <= eff_addr;
+        pushed_target[base_next] <= eff_target;
       end
       if (act_push) begin
-        pushed_valid[out_next] <= 1'b1;
-        pushed_addr[out_next]  <= act.ret_addr;
+        pushed_valid[out_next]  <= 1'b1;
+        pushed_addr[out_next]   <= act.ret_addr;
+        pushed_target[out_next] <= act.target[VA_W-1:1];
       end
     end
   end
@@ -91,6 +102,7 @@ module wh_ras_sva
   logic walk_unsynced_q;
   logic walk_known_q;
   logic [VA_W-1:0] walk_addr_q;
+  logic [TARGET_W-1:0] walk_target_q;
 
   assign walk_alloc = walk_rd_frame.alloc[ALLOC_W-1:0];
   assign walk_age = walk_alloc - commit_alloc_q;
@@ -103,6 +115,7 @@ module wh_ras_sva
       walk_unsynced_q <= sh_unsynced;
       walk_known_q <= pushed_valid[walk_alloc];
       walk_addr_q <= pushed_addr[walk_alloc];
+      walk_target_q <= pushed_target[walk_alloc];
     end
   end
 
@@ -115,11 +128,57 @@ module wh_ras_sva
   sva_walk_live_frame :
   assert property (@(posedge clk) disable iff (!rst_n)
     walk_rsp_valid && walk_rsp.found && walk_live_q |->
-        walk_known_q && walk_rsp.ret_addr == walk_addr_q);
+        walk_known_q && walk_rsp.ret_addr == walk_addr_q && walk_rsp.target == {walk_target_q, 1'b0});
 
   sva_walk_unsynced :
   assert property (@(posedge clk) disable iff (!rst_n)
     walk_rsp_valid && walk_committed_q && walk_unsynced_q |-> !walk_rsp.found);
+
+  // CALLER READS
+  alloc_t call_alloc;
+  alloc_t call_age;
+  logic call_live_q;
+  logic call_committed_q;
+  logic call_unsynced_q;
+  logic call_known_q;
+  logic [VA_W-1:0] call_addr_q;
+  logic [TARGET_W-1:0] call_target_q;
+
+  assign call_alloc = call_rd_frame.alloc[ALLOC_W-1:0];
+  assign call_age   = call_alloc - commit_alloc_q;
+
+  always_ff @(posedge clk) begin
+    if (call_rd_valid) begin
+      call_live_q <= call_age < cur_in_flight;
+      call_committed_q <= call_age[ALLOC_W-1];
+      call_unsynced_q <= sh_unsynced;
+      call_known_q <= pushed_valid[call_alloc];
+      call_addr_q <= pushed_addr[call_alloc];
+      call_target_q <= pushed_target[call_alloc];
+    end
+  end
+
+  sva_call_answer :
+  assert property (@(posedge clk) disable iff (!rst_n) call_rd_valid |=> call_rsp_valid);
+
+  sva_call_live_frame :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    call_rsp_valid && call_rsp.found && call_live_q |->
+        call_known_q && call_rsp.ret_addr == call_addr_q && call_rsp.target == {call_target_q, 1'b0});
+
+  sva_call_unsynced :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    call_rsp_valid && call_committed_q && call_unsynced_q |-> !call_rsp.found);
+
+  // Both ports answer the same frame alike.
+  logic same_frame_q;
+
+  always_ff @(posedge clk) begin
+    same_frame_q <= walk_rd_valid && call_rd_valid && walk_rd_frame == call_rd_frame;
+  end
+
+  sva_ports_agree :
+  assert property (@(posedge clk) disable iff (!rst_n) same_frame_q |-> call_rsp == walk_rsp);
 
   sva_out_in_flight :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -260,7 +260,38 @@ module wh_bpu
   assign ftq_wr_block = p1_block;
 
   assign ras_act_valid = p1_fire;
-  assign ras_act = ras_act_of(p1_block);
+
+  // The P1 push takes its call target from a block formed without the
+  // return stack's top, so that the restored checkpoint, which arrives late,
+  // does not reach the return stack's slots through this unit. Only a
+  // co-routine return's target differs, and it is then the uBTB's.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wh_block_t p1_own_block;
+  logic [VA_W-1:0] p1_own_next_pc;
+  wh_bpu_hupd_t p1_own_hupd;
+  wh_bpu_conds_t p1_own_conds;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  wh_bpu_block_form #(
+      .CFG(CFG)
+  ) u_p1_push_form (
+      .start(p1_pc),
+      .hit(ubtb_hit),
+      .entry(ubtb_entry),
+      .far_upper(p1_far_upper),
+      .hi_fault(p1_hi_fault),
+      .tgt_valid(1'b0),
+      .tgt('0),
+      .block(p1_own_block),
+      .next_pc(p1_own_next_pc),
+      .hupd(p1_own_hupd),
+      .conds(p1_own_conds)
+  );
+
+  always_comb begin
+    ras_act = ras_act_of(p1_block);
+    ras_act.target = p1_own_block.target;
+  end
 
   // ---------------------------------------------------------------------------
   // P2 STAGE
