@@ -1,4 +1,4 @@
-# Return-stack macro placement: the shadow stack's register files in one row
+# Return-stack macro placement: the shadow stack's register files in rows
 # near the top of the core, each pin edge facing a channel of standard cells.
 #
 # The register files carry every signal pin on their left edge, on M4. Left
@@ -48,19 +48,33 @@ if {$count == 0} {
 
 # PLACEMENT
 # Each macro sits in the middle of an equal share of the core width, as drawn,
-# so its pins face left into a channel. A margin above keeps room for the
-# wires of the top edge's ports.
+# so its pins face left into a channel. A row takes as many macros as leave
+# channels of 12 um, and further rows go below it, with their top and bottom
+# edges, which carry no pins, facing each other across a gap. A margin above
+# keeps room for the wires of the top edge's ports.
 set top_margin 6.0
-set share [expr {($core_x1 - $core_x0) / $count}]
-set channel [expr {$share - $macro_w}]
-if {$channel < 12.0} {
-  error "wh_ras_macros: channels of [format %.1f $channel] um are too narrow"
+set row_gap 4.0
+set min_channel 12.0
+set core_w [expr {$core_x1 - $core_x0}]
+set row_max [expr {int(floor($core_w / ($macro_w + $min_channel)))}]
+if {$row_max < 1} {
+  error "wh_ras_macros: a core of [format %.1f $core_w] um holds no macro with its channel"
 }
-set y [snap [expr {$core_y1 - $top_margin - $macro_h}] $row_h]
+set rows [expr {($count + $row_max - 1) / $row_max}]
+set per_row [expr {($count + $rows - 1) / $rows}]
+set share [expr {$core_w / $per_row}]
+set channel [expr {$share - $macro_w}]
+set y0 [expr {$core_y1 - $top_margin - $macro_h}]
+if {$y0 - ($rows - 1) * ($macro_h + $row_gap) < [expr {double([$core yMin]) / $units}]} {
+  error "wh_ras_macros: $rows rows of macros do not fit the core height"
+}
 
 set index 0
 foreach name [lsort -dictionary $macros] {
-  set x [snap_x [expr {$core_x0 + $index * $share + $channel / 2}]]
+  set row [expr {$index / $per_row}]
+  set column [expr {$index % $per_row}]
+  set x [snap_x [expr {$core_x0 + $column * $share + $channel / 2}]]
+  set y [snap [expr {$y0 - $row * ($macro_h + $row_gap)}] $row_h]
   place_macro -macro_name $name -location [list $x $y] -orientation R0
   incr index
 }
