@@ -624,10 +624,9 @@ module wh_ras
   // ---------------------------------------------------------------------------
   // The frame on top of a P2 block's checkpoint, answered in its P3 cycle so
   // that the BPU registers it with the block's call report. The frame was
-  // pushed before the block left P1, so its slot is written by then, and no
-  // slot a live checkpoint reaches is taken over before the block retires.
-  // The port has its own copy of the walker's read logic, which reads
-  // registers only.
+  // pushed before the block left P1, so its slot is written by the read. The
+  // port has its own copy of the frame read, which sees registers only and
+  // stays off the restore path.
   /* verilator lint_off UNUSEDSIGNAL */
   logic call_rsp_valid;  // checked in the read module
   /* verilator lint_on UNUSEDSIGNAL */
