@@ -46,6 +46,7 @@ icache/wh_icache_front.sv
 icache/wh_icache_f2.sv
 icache/wh_icache.sv
 cgp/wh_cgp_learn.sv
+cgp/wh_cgp_trail.sv
 cgp/wh_cgp_walk.sv
 cgp/wh_cgp_throttle.sv
 cgp/wh_cgp.sv

@@ -1,10 +1,11 @@
-// Call-graph prefetcher: call-site table, learning writes, call-tree walker and line issue.
+// Call-graph prefetcher: table of calling functions, learning writes, call-graph walker and line-pair requests.
 module wh_cgp
   import wh_pkg::*;
   import wh_cgp_pkg::*;
 #(
     parameter wh_cfg_t CFG = WH_CFG_LARGE,
-    parameter type line_req_t = wh_line_req_t,
+    parameter type line_req_t = wh_line_pair_req_t,
+    parameter int unsigned PH_LIMIT = 8,  // calls a placeholder absorbs before a restart
     parameter int unsigned FQ_DEPTH = 8,
     localparam int unsigned CAP_W = 5
 ) (
@@ -18,21 +19,15 @@ module wh_cgp
     /* verilator lint_on UNUSEDSIGNAL */
     input logic [3:0] lookahead,
 
-    // Predicted calls from the BPU at P3, of which the return address,
-    // callee and caller's frame are used
+    // Predicted calls from the BPU at P3
     input logic call_pred_valid,
-    /* verilator lint_off UNUSEDSIGNAL */
     input wh_call_pred_t call_pred,
-    /* verilator lint_on UNUSEDSIGNAL */
 
     // Return-stack walker port
     output logic ras_rd_valid,
     output wh_ras_frame_t ras_rd_frame,
     input logic ras_rsp_valid,
-    // Bit 0 of a return address is always clear.
-    /* verilator lint_off UNUSEDSIGNAL */
     input wh_ras_frame_rsp_t ras_rsp,
-    /* verilator lint_on UNUSEDSIGNAL */
     input logic ras_restore_valid,
     input logic [RAS_FRAME_ALLOC_W-1:0] ras_restore_alloc,
 
@@ -41,7 +36,7 @@ module wh_cgp
     output logic train_ready,
     input wh_train_t train,
 
-    // Line requests to the I-cache
+    // Line-pair requests to the I-cache
     output logic cgp_valid,
     input logic cgp_ready,
     output line_req_t cgp_req,
@@ -107,7 +102,6 @@ module wh_cgp
   cgp_learn_t op;
 
   wh_cgp_learn #(
-      .SET_W(SET_W),
       .STACK_DEPTH(LEARN_FRAMES)
   ) u_learn (
       .clk(clk),
@@ -131,9 +125,9 @@ module wh_cgp
   // queue puts the learning read ahead of the walker, so neither side waits
   // for the other without bound. Walker reads never wait for a write to
   // their set, because a stale entry costs at most one prefetch.
-  // Only the set of a learning record's key addresses the table here.
+  // Only the set of a learning part's key addresses the table here.
   /* verilator lint_off UNUSEDSIGNAL */
-  cgp_link_t op_link;
+  cgp_key_t op_key;
   /* verilator lint_on UNUSEDSIGNAL */
   logic walk_rd_req;
   logic [SET_W-1:0] walk_rd_set;
@@ -171,7 +165,7 @@ module wh_cgp
     end else if (port_write) begin
       ram_addr = wr_row_q;
     end else begin
-      ram_addr = op_link.set[SET_W-1:0];
+      ram_addr = op_key.set[SET_W-1:0];
     end
   end
 
@@ -195,12 +189,10 @@ module wh_cgp
   // A hit rewrites its way and marks it useful. A miss allocates an invalid
   // way, else one that is not useful. With every way useful it allocates
   // nothing, and one such miss in eight clears the useful bit of a way
-  // picked by the LFSR, so that a set holding more recurring call sites than
+  // picked by the LFSR, so that a set holding more recurring parts than
   // ways keeps a stable subset resident.
   logic [7:0] lfsr_q;
-  /* verilator lint_off UNUSEDSIGNAL */
-  cgp_link_t lr_link;
-  /* verilator lint_on UNUSEDSIGNAL */
+  cgp_key_t lr_key;
   logic [CGP_TAG_W-1:0] lr_tag;
   logic [WAYS-1:0] lr_hit;
   logic [WAY_W-1:0] lr_hit_way;
@@ -215,9 +207,9 @@ module wh_cgp
   row_t lr_row;
   logic lr_change;
 
-  assign lr_link = link_of(lr_op_q.ret_addr, SET_W);
-  assign op_link = link_of(op.ret_addr, SET_W);
-  assign lr_tag = lr_link.tag;
+  assign lr_key = key_of(lr_op_q.entry, lr_op_q.part, SET_W);
+  assign op_key = key_of(op.entry, op.part, SET_W);
+  assign lr_tag = lr_key.tag;
   assign lr_age_way = WAY_W'(lfsr_q[7:3]);
 
   always_comb begin
@@ -254,12 +246,8 @@ module wh_cgp
     lr_new.valid = 1'b1;
     lr_new.useful = 1'b1;
     lr_new.tag = lr_tag;
-    lr_new.callee = lr_op_q.callee;
-    lr_new.ret_line = lr_op_q.ret_line;
-    lr_new.callee_fp = lr_op_q.callee_fp;
-    lr_new.ret_fp = lr_op_q.ret_fp;
-    lr_new.child = lr_op_q.child;
-    lr_new.sibling = lr_op_q.sibling;
+    lr_new.cont = lr_op_q.cont;
+    lr_new.slot = lr_op_q.slot;
     lr_row = rd_row;
     if ((|lr_hit) || lr_found) begin
       lr_row[lr_way] = lr_new;
@@ -290,7 +278,7 @@ module wh_cgp
       lr_op_q <= op;
     end
     if (lr_cmp_q) begin
-      wr_row_q  <= lr_link.set[SET_W-1:0];
+      wr_row_q  <= lr_key.set[SET_W-1:0];
       wr_data_q <= lr_row;
     end
   end
@@ -302,7 +290,10 @@ module wh_cgp
   logic [FQ_W-1:0] fq_free;
   logic [1:0] fq_push;
   cgp_fp_req_t [1:0] fq_data;
+  logic new_walk;
+  /* verilator lint_off UNUSEDSIGNAL */
   walk_t walk;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   assign fq_free = FQ_W'(FQ_DEPTH) - fq_cnt_q;
 
@@ -311,7 +302,8 @@ module wh_cgp
       .SET_W(SET_W),
       .DEPTH(WALK_DEPTH),
       .ALLOC_W(ALLOC_W),
-      .FQ_CNT_W(FQ_W)
+      .FQ_CNT_W(FQ_W),
+      .PH_LIMIT(PH_LIMIT)
   ) u_walk (
       .clk(clk),
       .rst_n(rst_n),
@@ -319,9 +311,7 @@ module wh_cgp
       .active(!sweep_q),
       .lookahead(lookahead),
       .call_pred_valid(call_pred_valid),
-      .call_ret(call_pred.ret_addr[VA_W-1:1]),
-      .call_callee(line_of(call_pred.callee)),
-      .call_caller(call_pred.caller),
+      .call_pred(call_pred),
       .ras_rd_valid(ras_rd_valid),
       .ras_rd_frame(ras_rd_frame),
       .ras_rsp_valid(ras_rsp_valid),
@@ -335,23 +325,28 @@ module wh_cgp
       .fq_free(fq_free),
       .fq_push(fq_push),
       .fq_data(fq_data),
+      .restart(new_walk),
       .walk(walk)
   );
 
   // ---------------------------------------------------------------------------
   // FOOTPRINT QUEUE
   // ---------------------------------------------------------------------------
-  // The line sent to the I-cache comes from a register, because its address
-  // drives the I-cache's filter and probe read in the same cycle.
+  // The head footprint sends the aligned pair of its lowest line, with the
+  // pair's second line when the footprint holds it too. The request comes
+  // from a register, because its address drives the I-cache's filter and
+  // probe read in the same cycle. A restart drops every queued footprint,
+  // since they belong to the walk it ends.
   cgp_fp_req_t [FQ_DEPTH-1:0] fq_q;
   logic fq_done;
-  logic head_stale;
   logic [FQ_W-1:0] fq_base;
   logic [FP_OFF_W-1:0] pick;
+  vline_t pick_line;
+  logic pick_pair;  // the next line, in the same pair, is wanted too
   footprint_t head_left;
   logic take_line;
   logic out_valid_q;
-  logic [VA_W-1:0] out_va_q;
+  line_req_t out_req_q;
 
   always_comb begin
     pick = '0;
@@ -360,14 +355,17 @@ module wh_cgp
         pick = FP_OFF_W'(b);
       end
     end
+    pick_line = fq_q[0].base + vline_t'(pick);
+    pick_pair = !pick_line[0] && (pick != FP_OFF_W'(FP_LINES - 1)) && fq_q[0].fp[pick+FP_OFF_W'(1)];
     head_left = fq_q[0].fp;
     head_left[pick] = 1'b0;
+    if (pick_pair) begin
+      head_left[pick+FP_OFF_W'(1)] = 1'b0;
+    end
   end
 
-  // A footprint of an older walk leaves without sending another line.
-  assign head_stale = (fq_cnt_q != '0) && (fq_q[0].walk != walk);
-  assign take_line = (fq_cnt_q != '0) && !head_stale && (!out_valid_q || cgp_ready);
-  assign fq_done = (take_line && (head_left == '0)) || head_stale;
+  assign take_line = (fq_cnt_q != '0) && (!out_valid_q || cgp_ready);
+  assign fq_done   = take_line && (head_left == '0);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -383,21 +381,21 @@ module wh_cgp
 
   always_ff @(posedge clk) begin
     if (take_line) begin
-      out_va_q <= {fq_q[0].base + vline_t'(pick), {LINE_OFF_W{1'b0}}};
+      out_req_q.pair  <= pick_line[VLINE_W-1:1];
+      out_req_q.lines <= pick_line[0] ? 2'b10 : {pick_pair, 1'b1};
     end
   end
 
   assign cgp_valid = out_valid_q && enable;
-  assign cgp_req.va = out_va_q;
-  assign cgp_req.prefetch = 1'b1;
+  assign cgp_req   = out_req_q;
 
   // The walker pushes only into room it saw, so the pushes always fit.
-  assign fq_base = fq_cnt_q - FQ_W'(fq_done);
+  assign fq_base   = fq_cnt_q - FQ_W'(fq_done);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fq_cnt_q <= '0;
-    end else if (clear) begin
+    end else if (clear || new_walk) begin
       fq_cnt_q <= '0;
     end else begin
       fq_cnt_q <= fq_base + FQ_W'(fq_push[0]) + FQ_W'(fq_push[1]);
@@ -446,7 +444,7 @@ module wh_cgp
   assign in_reset = !rst_n;
 
   initial begin
-    assert (SETS * WAYS == CFG.cgp_entries && (1 << SET_W) == SETS && SET_W <= LINK_SET_W)
+    assert (SETS * WAYS == CFG.cgp_entries && (1 << SET_W) == SETS && SET_W <= KEY_SET_W)
     else $error("call-graph table size must be a power-of-two number of rows");
     assert (FQ_DEPTH == (1 << (FQ_W - 1)))
     else $error("footprint queue depth must be a power of two");
@@ -457,9 +455,8 @@ module wh_cgp
     cgp_valid && !cgp_ready && !clear |=> !enable || (cgp_valid && $stable(
       cgp_req
   )));
-  a_req_line :
-  assert property (@(posedge clk) disable iff (in_reset)
-    cgp_valid |-> cgp_req.va[LINE_OFF_W-1:0] == '0 && cgp_req.prefetch);
+  a_req_lines :
+  assert property (@(posedge clk) disable iff (in_reset) cgp_valid |-> cgp_req.lines != '0);
   a_head_has_lines :
   assert property (@(posedge clk) disable iff (in_reset) fq_cnt_q != '0 |-> fq_q[0].fp != '0);
   a_one_access :

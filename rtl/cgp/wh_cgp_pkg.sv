@@ -23,6 +23,7 @@ package wh_cgp_pkg;
   typedef logic [FUNC_W-1:0] func_t;
   typedef logic [PART_W-1:0] part_t;
   typedef logic [WALK_W-1:0] walk_t;
+  typedef logic [RAS_FRAME_DEPTH_W-1:0] depth_t;
 
   // Upper callee bits relative to the upper bits of the calling function's
   // entry. A callee out of this reach is not learned.
@@ -66,6 +67,13 @@ package wh_cgp_pkg;
     logic cont;
     cgp_slot_t [CGP_SLOTS-1:0] slot;
   } cgp_learn_t;
+
+  // A call the walker has visited ahead of the BPU, or a subtree it skipped
+  typedef struct packed {
+    logic placeholder;
+    func_t ret;  // return address, not used by a placeholder
+    depth_t depth;  // return-stack depth of the call, or of the skipped call
+  } cgp_trail_t;
 
   // Lines waiting for the I-cache port
   typedef struct packed {
@@ -112,9 +120,9 @@ package wh_cgp_pkg;
     logic [VA_W-CALLEE_UP_LSB-1:0] up;
     up = e[FUNC_W-1:CALLEE_LO_W];
     case (s.code)
-      CC_PLUS: up = up + 1'b1;
+      CC_PLUS:  up = up + 1'b1;
       CC_MINUS: up = up - 1'b1;
-      default: ;
+      default:  ;
     endcase
     return {up, s.callee_lo, 1'b0};
   endfunction

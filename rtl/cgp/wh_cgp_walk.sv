@@ -1,15 +1,15 @@
-// Call-tree walker of the call-graph prefetcher: lookahead stack, climb through the return stack, trail and footprint requests.
+// Call-graph walker: function parts depth first, the lookahead stack, climbs through the return stack and the footprints it queues.
 module wh_cgp_walk
   import wh_pkg::*;
   import wh_cgp_pkg::*;
 #(
     parameter int unsigned WAYS = 4,
     parameter int unsigned SET_W = 9,
-    parameter int unsigned DEPTH = 8,  // lookahead stack, trail, largest distance and climb limit
+    parameter int unsigned DEPTH = 8,  // trail, lookahead stack, largest distance and climb limit
     parameter int unsigned ALLOC_W = 8,  // return-stack allocation number
     parameter int unsigned FQ_CNT_W = 4,
-    localparam int unsigned CNT_W = $clog2(DEPTH + 1),
-    localparam int unsigned ABSORB_W = $clog2(PH_LIMIT + 1)
+    parameter int unsigned PH_LIMIT = 8,
+    localparam int unsigned CNT_W = $clog2(DEPTH + 1)
 ) (
     input logic clk,
     input logic rst_n,
@@ -19,15 +19,19 @@ module wh_cgp_walk
 
     // Predicted calls from the BPU at P3
     input logic call_pred_valid,
-    input site_t call_ret,
-    input vline_t call_callee,
-    input wh_ras_frame_t call_caller,
+    // The block pointer and the call's own address are not used.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input wh_call_pred_t call_pred,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // Return-stack walker port
     output logic ras_rd_valid,
     output wh_ras_frame_t ras_rd_frame,
     input logic ras_rsp_valid,
+    // Bit 0 of a return address or target is always clear.
+    /* verilator lint_off UNUSEDSIGNAL */
     input wh_ras_frame_rsp_t ras_rsp,
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic ras_restore_valid,
     // The small build's numbers are a bit narrower than the port.
     /* verilator lint_off UNUSEDSIGNAL */
@@ -44,39 +48,47 @@ module wh_cgp_walk
     input logic [FQ_CNT_W-1:0] fq_free,
     output logic [1:0] fq_push,
     output cgp_fp_req_t [1:0] fq_data,
+    output logic restart,
     output walk_t walk
 );
 
-  typedef enum logic [2:0] {
+  typedef enum logic [3:0] {
     W_IDLE,
     W_READ,
-    W_CMP,
+    W_WAIT,
+    W_SLOT,
     W_POP,
+    W_MISS,
     W_CLIMB,
     W_FRAME,
     W_ANSWER
   } walk_e;
 
-  // What a table read looks up
-  typedef enum logic [1:0] {
-    K_START,  // the predicted call the walk started at
-    K_SITE,   // a child or sibling
-    K_CLIMB   // the return address of a climbed frame
+  // What a table read is for
+  typedef enum logic [2:0] {
+    K_START,   // the restart call's slot in its caller
+    K_CLIMB,   // the slot of a climbed frame in the function it returns into
+    K_CALLEE,  // first part of a callee that made calls
+    K_TOP,     // first part of the restart's callee when its caller is unknown
+    K_CONT     // next part of the current function
   } kind_e;
 
-  // A call whose return the walker has still to pass
   typedef struct packed {
-    vline_t ret_line;
-    footprint_t ret_fp;
-    cgp_link_t sibling;
+    logic cont;
+    cgp_slot_t [CGP_SLOTS-1:0] slot;
+  } calls_t;
+
+  // A function whose callee the walker has entered
+  typedef struct packed {
+    func_t func;
+    part_t part;
+    depth_t depth;  // depth of its calls
+    calls_t calls;
+    logic [CGP_SLOTS-1:0] left;  // slots still to visit
+    logic [SLOT_W-1:0] at;  // the entered call, whose return site is queued at the pop
   } level_t;
 
-  // A visited call site, or a skipped subtree
-  typedef struct packed {
-    logic placeholder;
-    logic [LINK_SET_W-1:0] set;
-    logic [CGP_TAG_W-1:0] tag;
-  } trail_t;
+  localparam footprint_t ENTRY_PAIR = footprint_t'(2'b11);
 
   // A frame pushed on the squashed path has an allocation number not older
   // than the restored pointer. Depths are not compared.
@@ -89,15 +101,25 @@ module wh_cgp_walk
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
+  function automatic vline_t line_at(func_t f);
+    return line_of({f, 1'b0});
+  endfunction
+
   // ---------------------------------------------------------------------------
   // PREDICTED CALL
   // ---------------------------------------------------------------------------
   // The call is registered before the trail compare, because its address
   // arrives late from the BPU's last override.
   logic cp_valid_q;
-  cgp_link_t cp_link_q;
-  vline_t cp_callee_q;
+  func_t cp_ret_q;
+  logic [VA_W-1:0] cp_callee_q;
+  depth_t cp_depth_q;
+  func_t cp_func_q;  // entry of the function that makes the call
+  logic cp_found_q;
+  logic cp_climb_q;
   wh_ras_frame_t cp_caller_q;
+  func_t cp_caller_ret_q;
+  wh_ras_frame_t cp_below_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -109,350 +131,565 @@ module wh_cgp_walk
 
   always_ff @(posedge clk) begin
     if (call_pred_valid) begin
-      cp_link_q   <= link_of(call_ret, SET_W);
-      cp_callee_q <= call_callee;
-      cp_caller_q <= call_caller;
-      if (squashed(call_caller, ras_restore_valid, ras_restore_alloc)) begin
-        cp_caller_q.valid <= 1'b0;
-      end
+      cp_ret_q <= func_of(call_pred.ret_addr);
+      cp_callee_q <= call_pred.callee;
+      cp_depth_q <= call_pred.caller.valid ? call_pred.caller.depth + depth_t'(1) : depth_t'(1);
+      cp_func_q <= func_of(call_pred.caller_target);
+      cp_found_q <= call_pred.caller_found && call_pred.caller.valid;
+      cp_climb_q <= call_pred.caller_found && call_pred.caller.valid && !squashed(
+          call_pred.caller, ras_restore_valid, ras_restore_alloc
+      ) && !squashed(
+          call_pred.caller_below, ras_restore_valid, ras_restore_alloc
+      );
+      cp_caller_q <= call_pred.caller;
+      cp_caller_ret_q <= func_of(call_pred.caller_ret);
+      cp_below_q <= call_pred.caller_below;
     end
   end
 
+  // Offset of the call's return address in its caller
+  func_t cp_off;
+  logic  cp_seek_ok;
+
+  assign cp_off = cp_ret_q - cp_func_q;
+  assign cp_seek_ok = cp_found_q && (cp_off[FUNC_W-1:RET_OFF_W] == '0);
+
   // ---------------------------------------------------------------------------
-  // TRAIL COMPARE
+  // WALK STATE
   // ---------------------------------------------------------------------------
-  trail_t [DEPTH-1:0] trail_q;
-  logic [CNT_W-1:0] trail_cnt_q;
-  logic [ABSORB_W-1:0] absorb_q;
-  logic [CNT_W-2:0] tail;  // last trail entry, when there is one
-  logic [DEPTH-1:0] match;
-  logic found;
-  logic [CNT_W-1:0] retired;  // entries retired by this call
-  logic absorb;
-  logic restart;
   walk_e st_q;
-  logic walk_live;
-
-  assign tail = trail_cnt_q[CNT_W-2:0] - (CNT_W - 1)'(1);
-
-  // The BPU reports no call that predecode found, so a predicted call may
-  // match an entry behind the head. It retires every entry up to the match.
-  always_comb begin
-    found   = 1'b0;
-    retired = '0;
-    for (int i = DEPTH - 1; i >= 0; i--) begin
-      match[i] = (CNT_W'(i) < trail_cnt_q) && !trail_q[i].placeholder
-              && trail_q[i].set == cp_link_q.set && trail_q[i].tag == cp_link_q.tag;
-      if (match[i]) begin
-        found   = 1'b1;
-        retired = CNT_W'(i + 1);
-      end
-    end
-  end
-
-  // A placeholder absorbs a call only while the walk runs and an entry lies
-  // behind it. Otherwise the call restarts the walker, so a skipped subtree
-  // never leaves it idle.
-  assign walk_live = st_q != W_IDLE;
-
-  always_comb begin
-    absorb  = 1'b0;
-    restart = 1'b0;
-    if (cp_valid_q && !found) begin
-      if (trail_cnt_q > CNT_W'(1) && trail_q[0].placeholder && walk_live
-          && 32'(absorb_q) < PH_LIMIT) begin
-        absorb = 1'b1;
-      end else begin
-        restart = 1'b1;
-      end
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // WALK
-  // ---------------------------------------------------------------------------
   kind_e kind_q;
-  cgp_link_t cur_q;
-  vline_t start_callee_q;
-  wh_ras_frame_t climb_q;  // frame to climb to next
-  logic [CNT_W-1:0] climbs_q;
+  func_t func_q;  // function whose part is read or walked
+  part_t part_q;
+  depth_t depth_q;  // depth of its calls
+  logic [RET_OFF_W-1:0] seek_q;  // return offset looked for at a restart or climb
+  logic [VA_W-1:0] start_callee_q;
+  calls_t ent_q;
+  logic hit_q;
+  logic [CGP_SLOTS-1:0] left_q;
+  logic no_trail_q;  // next slot is the restart call itself
+  logic ret_only_q;  // next slot is a climbed call, only its return site is queued
+  logic consume_q;  // next slot was matched by a prediction and stays off the trail
+  logic ph_pend_q;  // restart's caller missed, a placeholder goes on before the climb
+  depth_t ph_depth_q;
   level_t [DEPTH-1:0] stack_q;
   logic [CNT_W-1:0] sp_q;
+  logic [CNT_W-1:0] climbs_q;
+  logic climb_valid_q;
+  wh_ras_frame_t climb_frame_q;  // caller frame of the function being left
+  func_t climb_ret_q;
+  depth_t climb_depth_q;
+  wh_ras_frame_t climb_below_q;  // frame read at the next climb
   walk_t walk_q;
   logic frame_rd_q;
-  logic [CNT_W-1:0] distance;
 
-  logic may_step;
+  logic [CNT_W-1:0] distance;
+  logic [CNT_W-1:0] trail_cnt;
+  logic trail_room;
   logic fq_room;
-  logic [WAYS-1:0] way_hit;
-  // The selected entry's valid, useful and tag bits are not needed.
-  /* verilator lint_off UNUSEDSIGNAL */
-  cgp_entry_t entry;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic hit;
-  logic cmp;
-  logic pop;
-  level_t popped;
-  logic push_level;
-  logic climb_go;
-  logic climb_end;
-  logic answer_ok;
-  logic walk_end;
-  logic trail_push;
-  trail_t trail_in;
-  walk_e st_next;
-  kind_e kind_next;
-  cgp_link_t cur_next;
-  logic [1:0] fq_want;
+  logic fq_room2;
+  logic walk_live;
 
   assign distance = (32'(lookahead) > DEPTH) ? CNT_W'(DEPTH) : CNT_W'(lookahead);
-  assign may_step = trail_cnt_q < distance;
-
-  // A call-site step may queue two footprints, a climbed frame one. A flush
-  // does not gate the read, to keep the flush inputs off the table port's
-  // priority path. The walker idles after it, so the read is not compared.
-  assign fq_room  = (kind_q == K_CLIMB) ? (fq_free != '0) : (32'(fq_free) >= 2);
-  assign rd_req   = (st_q == W_READ) && (kind_q == K_START || may_step) && fq_room && !restart;
-  assign rd_set   = cur_q.set[SET_W-1:0];
-
-  always_comb begin
-    entry = '0;
-    for (int w = 0; w < WAYS; w++) begin
-      way_hit[w] = rd_row[w].valid && rd_row[w].tag == cur_q.tag;
-      if (way_hit[w]) begin
-        entry = rd_row[w];
-      end
-    end
-    hit = (|way_hit) && (kind_q != K_START || entry.callee == start_callee_q);
-  end
-
-  assign cmp = st_q == W_CMP;
-  assign pop = (st_q == W_POP) && (sp_q != '0) && (fq_free != '0);
-  assign popped = stack_q[0];
-  assign push_level = cmp && hit && (kind_q != K_CLIMB) && entry.child.valid;
-
-  // Climb limit and the frame read
-  assign climb_end = (st_q == W_CLIMB) && (!climb_q.valid || climbs_q >= distance);
-  assign climb_go = (st_q == W_CLIMB) && !climb_end && may_step && (fq_free != '0);
-  assign answer_ok = ras_rsp_valid && ras_rsp.found && climb_q.valid && !squashed(
-      climb_q, ras_restore_valid, ras_restore_alloc
-  );
-  assign walk_end = climb_end || (st_q == W_ANSWER && !answer_ok);
-
-  assign ras_rd_valid = frame_rd_q;
-  assign ras_rd_frame = climb_q;
-
-  // A miss leaves one placeholder for however many subtrees it skips. A
-  // climbed frame was predicted before the start call and is not recorded.
-  always_comb begin
-    trail_push = 1'b0;
-    trail_in.placeholder = !hit;
-    trail_in.set = cur_q.set;
-    trail_in.tag = cur_q.tag;
-    if (cmp) begin
-      case (kind_q)
-        K_SITE:  trail_push = hit || (trail_cnt_q == '0) || !trail_q[tail].placeholder;
-        K_START: trail_push = !hit;
-        default: trail_push = 1'b0;
-      endcase
-    end
-  end
-
-  // A restart drops the compare in flight with its footprints. A flush
-  // empties the queue in its own cycle.
-  assign fq_push = restart ? 2'b00 : fq_want;
+  assign trail_room = trail_cnt < distance;
+  assign fq_room = fq_free != '0;
+  assign fq_room2 = 32'(fq_free) >= 2;
+  assign walk_live = st_q != W_IDLE;
   assign walk = walk_q;
 
+  // ---------------------------------------------------------------------------
+  // TABLE READ
+  // ---------------------------------------------------------------------------
+  cgp_key_t key;
+  logic [WAYS-1:0] way_hit;
+  // The selected way's valid, useful and tag bits are not kept.
+  /* verilator lint_off UNUSEDSIGNAL */
+  cgp_entry_t sel;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic rd_hit;
+  logic [CGP_SLOTS-1:0] rd_valid;
+  logic [CGP_SLOTS-1:0] seek_hit;
+  logic [CGP_SLOTS-1:0] seek_from;  // the sought slot and the slots after it
+  logic seek_found;
+  logic more_parts;
+
+  assign key = key_of(func_q, part_q, SET_W);
+  assign rd_req = st_q == W_READ;
+  assign rd_set = key.set[SET_W-1:0];
+
   always_comb begin
-    fq_want = '0;
+    sel = '0;
+    for (int w = 0; w < WAYS; w++) begin
+      way_hit[w] = rd_row[w].valid && rd_row[w].tag == key.tag;
+      if (way_hit[w]) begin
+        sel = rd_row[w];
+      end
+    end
+    rd_hit = |way_hit;
+    for (int k = 0; k < CGP_SLOTS; k++) begin
+      rd_valid[k] = sel.slot[k].valid;
+      seek_hit[k] = rd_hit && sel.slot[k].valid && sel.slot[k].ret_off == seek_q;
+    end
+    seek_found = |seek_hit;
+    seek_from  = '0;
+    for (int k = 0; k < CGP_SLOTS; k++) begin
+      seek_from[k] = (k > 0 && seek_from[k-1]) || seek_hit[k];
+    end
+    seek_from = seek_from & rd_valid;
+  end
+
+  assign more_parts = part_q != part_t'(CGP_PARTS - 1);
+
+  // ---------------------------------------------------------------------------
+  // SLOT STEP
+  // ---------------------------------------------------------------------------
+  logic [SLOT_W-1:0] cur_at;
+  logic [CGP_SLOTS-1:0] cur_bit;
+  cgp_slot_t cur;
+  func_t cur_ret;
+  logic [VA_W-1:0] cur_callee;
+  logic differ;
+  logic [VA_W-1:0] callee;
+  logic cur_calls;
+  logic [CGP_SLOTS-1:0] rest;
+  logic have_slot;
+  logic visiting;
+  logic consume;
+  logic slot_trail;
+  logic slot_go;
+  logic slot_miss;
+  logic part_done;
+
+  always_comb begin
+    cur_at = '0;
+    for (int k = CGP_SLOTS - 1; k >= 0; k--) begin
+      if (left_q[k]) begin
+        cur_at = SLOT_W'(k);
+      end
+    end
+    cur_bit = '0;
+    cur_bit[cur_at] = 1'b1;
+    cur = ent_q.slot[cur_at];
+  end
+
+  // An indirect call at the restart may go elsewhere than the call learned
+  // at its slot. The predicted callee is then walked with an unknown
+  // footprint of its entry line and the next.
+  assign cur_ret = func_q + func_t'(cur.ret_off);
+  assign cur_callee = callee_of(func_q, cur);
+  assign differ = no_trail_q && (cur_callee != start_callee_q);
+  assign callee = differ ? start_callee_q : cur_callee;
+  assign cur_calls = (cur.calls || differ) && !ret_only_q;
+  assign rest = left_q & ~cur_bit;
+  assign have_slot = hit_q && (left_q != '0);
+
+  assign visiting = (st_q == W_SLOT) && have_slot && !no_trail_q && !ret_only_q
+      && (cur_ret == cp_ret_q) && (depth_q == cp_depth_q);
+  assign slot_trail = !no_trail_q && !ret_only_q && !consume && !consume_q;
+  assign slot_go = (st_q == W_SLOT) && have_slot && fq_room2 && (!slot_trail || trail_room);
+  assign slot_miss = (st_q == W_SLOT) && !hit_q && ((kind_q == K_TOP) || trail_room);
+  assign part_done = (st_q == W_SLOT) && hit_q && (left_q == '0);
+
+  // ---------------------------------------------------------------------------
+  // POP AND CLIMB
+  // ---------------------------------------------------------------------------
+  level_t top;
+  // Only the return site of the entered call is queued at a pop.
+  /* verilator lint_off UNUSEDSIGNAL */
+  cgp_slot_t top_slot;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic pop_go;
+  logic ph_go;
+  logic climb_none;
+  logic climb_limit;
+  logic climb_go;
+  logic answer_ok;
+  func_t answer_func;
+  func_t answer_off;
+  logic miss_go;
+
+  assign top = stack_q[0];
+  assign top_slot = top.calls.slot[top.at];
+  assign pop_go = (st_q == W_POP) && (sp_q != '0) && fq_room;
+  assign ph_go = (st_q == W_POP) && (sp_q == '0) && ph_pend_q && trail_room;
+  assign miss_go = (st_q == W_MISS) && fq_room;
+
+  assign climb_none = !climb_valid_q || !climb_below_q.valid;
+  assign climb_limit = climbs_q >= distance;
+  assign climb_go = (st_q == W_CLIMB) && !climb_none && !climb_limit;
+  assign answer_ok = ras_rsp_valid && ras_rsp.found && climb_valid_q && !squashed(
+      climb_below_q, ras_restore_valid, ras_restore_alloc
+  );
+  assign answer_func = func_of(ras_rsp.target);
+  assign answer_off = climb_ret_q - answer_func;
+
+  assign ras_rd_valid = frame_rd_q;
+  assign ras_rd_frame = climb_below_q;
+
+  // ---------------------------------------------------------------------------
+  // TRAIL
+  // ---------------------------------------------------------------------------
+  logic trail_push;
+  cgp_trail_t trail_in;
+  // Compare outcomes, kept for the bench's monitor
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic retire;
+  logic absorb;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_comb begin
+    trail_push = 1'b0;
+    trail_in.placeholder = 1'b1;
+    trail_in.ret = cur_ret;
+    trail_in.depth = depth_q - depth_t'(1);
+    if (slot_go && slot_trail) begin
+      trail_push = 1'b1;
+      trail_in.placeholder = 1'b0;
+      trail_in.depth = depth_q;
+    end else if (slot_miss && kind_q != K_TOP) begin
+      trail_push = 1'b1;
+    end else if (ph_go) begin
+      trail_push = 1'b1;
+      trail_in.depth = ph_depth_q;
+    end
+  end
+
+  wh_cgp_trail #(
+      .DEPTH(DEPTH),
+      .PH_LIMIT(PH_LIMIT)
+  ) u_trail (
+      .clk(clk),
+      .rst_n(rst_n),
+      .clear(clear),
+      .call_valid(cp_valid_q),
+      .call_ret(cp_ret_q),
+      .call_depth(cp_depth_q),
+      .visiting(visiting),
+      .walk_live(walk_live),
+      .push(trail_push),
+      .push_entry(trail_in),
+      .restart(restart),
+      .retire(retire),
+      .absorb(absorb),
+      .consume(consume),
+      .count(trail_cnt)
+  );
+
+  // ---------------------------------------------------------------------------
+  // FOOTPRINTS
+  // ---------------------------------------------------------------------------
+  always_comb begin
+    fq_push = '0;
     fq_data[0].walk = walk_q;
-    fq_data[0].base = entry.callee;
-    fq_data[0].fp = entry.callee_fp;
+    fq_data[0].base = line_of(callee);
+    fq_data[0].fp = differ ? ENTRY_PAIR : cur.callee_fp;
     fq_data[1].walk = walk_q;
-    fq_data[1].base = entry.ret_line;
-    fq_data[1].fp = entry.ret_fp;
+    fq_data[1].base = line_at(cur_ret);
+    fq_data[1].fp = cur.ret_fp;
+    case (st_q)
+      W_SLOT: begin
+        fq_push[0] = slot_go && !ret_only_q && (fq_data[0].fp != '0);
+        fq_push[1] = slot_go && !cur_calls && (fq_data[1].fp != '0);
+      end
+      W_POP: begin
+        fq_data[0].base = line_at(top.func + func_t'(top_slot.ret_off));
+        fq_data[0].fp = top_slot.ret_fp;
+        fq_push[0] = pop_go && (top_slot.ret_fp != '0);
+      end
+      W_MISS: begin
+        fq_data[0].base = line_of(start_callee_q);
+        fq_data[0].fp = ENTRY_PAIR;
+        fq_push[0] = miss_go;
+      end
+      default: ;
+    endcase
+  end
+
+  // ---------------------------------------------------------------------------
+  // NEXT STEP
+  // ---------------------------------------------------------------------------
+  walk_e st_next;
+
+  always_comb begin
     st_next = st_q;
-    kind_next = kind_q;
-    cur_next = cur_q;
     case (st_q)
       W_READ: begin
         if (rd_grant) begin
-          st_next = W_CMP;
+          st_next = W_WAIT;
         end
       end
-      W_CMP: begin
-        if (kind_q == K_CLIMB) begin
-          fq_data[0].base = entry.ret_line;
-          fq_data[0].fp = entry.ret_fp;
-          fq_want[0] = hit && entry.ret_fp != '0;
-          if (hit && entry.sibling.valid) begin
-            cur_next  = entry.sibling;
-            kind_next = K_SITE;
-            st_next   = W_READ;
+      W_WAIT: begin
+        if (kind_q == K_START || kind_q == K_CLIMB) begin
+          if (seek_found) begin
+            st_next = W_SLOT;
+          end else if (rd_hit && sel.cont && more_parts) begin
+            st_next = W_READ;
           end else begin
-            st_next = W_CLIMB;
-          end
-        end else if (hit) begin
-          fq_want[0] = entry.callee_fp != '0;
-          if (entry.child.valid) begin
-            cur_next  = entry.child;
-            kind_next = K_SITE;
-            st_next   = W_READ;
-          end else begin
-            fq_want[1] = entry.ret_fp != '0;
-            cur_next = entry.sibling;
-            kind_next = K_SITE;
-            st_next = entry.sibling.valid ? W_READ : W_POP;
+            st_next = (kind_q == K_START) ? W_MISS : W_CLIMB;
           end
         end else begin
+          st_next = W_SLOT;
+        end
+      end
+      W_SLOT: begin
+        if (slot_go) begin
+          if (cur_calls) begin
+            st_next = W_READ;
+          end else if (rest == '0) begin
+            st_next = (ent_q.cont && more_parts) ? W_READ : W_POP;
+          end
+        end else if (slot_miss) begin
           st_next = W_POP;
+        end else if (part_done) begin
+          st_next = (ent_q.cont && more_parts) ? W_READ : W_POP;
         end
       end
       W_POP: begin
-        fq_data[0].base = popped.ret_line;
-        fq_data[0].fp   = popped.ret_fp;
-        if (sp_q == '0) begin
+        if (pop_go) begin
+          st_next = W_SLOT;
+        end else if (sp_q == '0 && (!ph_pend_q || ph_go)) begin
           st_next = W_CLIMB;
-        end else if (pop) begin
-          fq_want[0] = popped.ret_fp != '0;
-          cur_next = popped.sibling;
-          kind_next = K_SITE;
-          st_next = popped.sibling.valid ? W_READ : W_POP;
+        end
+      end
+      W_MISS: begin
+        if (miss_go) begin
+          st_next = W_READ;
         end
       end
       W_CLIMB: begin
-        if (climb_end) begin
-          st_next = W_IDLE;
-        end else if (climb_go) begin
+        if (climb_go) begin
           st_next = W_FRAME;
+        end else begin
+          st_next = W_IDLE;
         end
       end
       W_FRAME: st_next = W_ANSWER;
       W_ANSWER: begin
-        if (answer_ok) begin
-          cur_next  = link_of(ras_rsp.ret_addr[VA_W-1:1], SET_W);
-          kind_next = K_CLIMB;
-          st_next   = W_READ;
-        end else begin
+        if (!answer_ok) begin
           st_next = W_IDLE;
+        end else if (answer_off[FUNC_W-1:RET_OFF_W] == '0) begin
+          st_next = W_READ;
+        end else begin
+          st_next = W_CLIMB;
         end
       end
       default: ;
     endcase
   end
 
+  // ---------------------------------------------------------------------------
+  // CONTROL REGISTERS
+  // ---------------------------------------------------------------------------
+  logic stack_push;
+
+  assign stack_push = slot_go && cur_calls;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       st_q <= W_IDLE;
       kind_q <= K_START;
+      part_q <= '0;
+      hit_q <= 1'b0;
+      left_q <= '0;
+      no_trail_q <= 1'b0;
+      ret_only_q <= 1'b0;
+      consume_q <= 1'b0;
+      ph_pend_q <= 1'b0;
       sp_q <= '0;
       climbs_q <= '0;
-      climb_q <= '0;
+      climb_valid_q <= 1'b0;
       walk_q <= '0;
       frame_rd_q <= 1'b0;
     end else if (clear) begin
       st_q <= W_IDLE;
       kind_q <= K_START;
+      part_q <= '0;
+      hit_q <= 1'b0;
+      left_q <= '0;
+      no_trail_q <= 1'b0;
+      ret_only_q <= 1'b0;
+      consume_q <= 1'b0;
+      ph_pend_q <= 1'b0;
       sp_q <= '0;
       climbs_q <= '0;
-      climb_q <= '0;
+      climb_valid_q <= 1'b0;
       walk_q <= walk_q + WALK_W'(1);
       frame_rd_q <= 1'b0;
     end else if (restart) begin
-      st_q <= W_READ;
+      st_q <= cp_seek_ok ? W_READ : W_MISS;
       kind_q <= K_START;
+      part_q <= '0;
+      hit_q <= 1'b0;
+      left_q <= '0;
+      no_trail_q <= 1'b0;
+      ret_only_q <= 1'b0;
+      consume_q <= 1'b0;
+      ph_pend_q <= 1'b0;
       sp_q <= '0;
       climbs_q <= '0;
-      climb_q <= cp_caller_q;
-      if (squashed(cp_caller_q, ras_restore_valid, ras_restore_alloc)) begin
-        climb_q.valid <= 1'b0;
-      end
+      climb_valid_q <= cp_climb_q && !squashed(
+          cp_caller_q, ras_restore_valid, ras_restore_alloc
+      ) && !squashed(
+          cp_below_q, ras_restore_valid, ras_restore_alloc
+      );
       walk_q <= walk_q + WALK_W'(1);
       frame_rd_q <= 1'b0;
     end else begin
       st_q <= st_next;
-      kind_q <= kind_next;
       frame_rd_q <= climb_go;
       if (climb_go) begin
         climbs_q <= climbs_q + CNT_W'(1);
       end
-      if (st_q == W_ANSWER && answer_ok) begin
-        climb_q <= ras_rsp.below;
-      end else if (squashed(climb_q, ras_restore_valid, ras_restore_alloc)) begin
-        climb_q.valid <= 1'b0;
+      if (squashed(
+              climb_frame_q, ras_restore_valid, ras_restore_alloc
+          ) || squashed(
+              climb_below_q, ras_restore_valid, ras_restore_alloc
+          )) begin
+        climb_valid_q <= 1'b0;
       end
-      if (push_level) begin
+
+      if (consume && !slot_go) begin
+        consume_q <= 1'b1;
+      end else if (slot_go) begin
+        consume_q <= 1'b0;
+      end
+
+      case (st_q)
+        W_WAIT: begin
+          if (kind_q == K_START || kind_q == K_CLIMB) begin
+            hit_q <= seek_found;
+            left_q <= seek_from;
+            no_trail_q <= kind_q == K_START;
+            ret_only_q <= kind_q == K_CLIMB;
+            if (!seek_found && rd_hit && sel.cont && more_parts) begin
+              part_q <= part_q + part_t'(1);
+            end
+          end else begin
+            hit_q  <= rd_hit;
+            left_q <= rd_hit ? rd_valid : '0;
+          end
+        end
+        W_SLOT: begin
+          if (slot_go) begin
+            no_trail_q <= 1'b0;
+            ret_only_q <= 1'b0;
+            left_q <= rest;
+            if (cur_calls) begin
+              kind_q <= K_CALLEE;
+              part_q <= '0;
+            end else if (rest == '0 && ent_q.cont && more_parts) begin
+              kind_q <= K_CONT;
+              part_q <= part_q + part_t'(1);
+            end
+          end else if (part_done && ent_q.cont && more_parts) begin
+            kind_q <= K_CONT;
+            part_q <= part_q + part_t'(1);
+          end
+        end
+        W_POP: begin
+          if (pop_go) begin
+            part_q <= top.part;
+            hit_q  <= 1'b1;
+            left_q <= top.left;
+          end else if (ph_go) begin
+            ph_pend_q <= 1'b0;
+          end
+        end
+        W_MISS: begin
+          if (miss_go) begin
+            kind_q <= K_TOP;
+            part_q <= '0;
+            ph_pend_q <= 1'b1;
+          end
+        end
+        W_ANSWER: begin
+          if (answer_ok) begin
+            kind_q <= K_CLIMB;
+            part_q <= '0;
+          end
+        end
+        default: ;
+      endcase
+
+      // A push onto a full stack drops the bottom entry.
+      if (stack_push) begin
         sp_q <= (32'(sp_q) < DEPTH) ? sp_q + CNT_W'(1) : sp_q;
-      end else if (pop) begin
+      end else if (pop_go) begin
         sp_q <= sp_q - CNT_W'(1);
       end
     end
   end
 
-  // A push onto a full stack drops the bottom entry.
+  // ---------------------------------------------------------------------------
+  // DATA REGISTERS
+  // ---------------------------------------------------------------------------
   always_ff @(posedge clk) begin
     if (restart) begin
-      cur_q <= cp_link_q;
+      func_q <= cp_func_q;
+      depth_q <= cp_depth_q;
+      seek_q <= cp_off[RET_OFF_W-1:0];
       start_callee_q <= cp_callee_q;
+      climb_frame_q <= cp_caller_q;
+      climb_ret_q <= cp_caller_ret_q;
+      climb_depth_q <= cp_caller_q.depth;
+      climb_below_q <= cp_below_q;
     end else begin
-      cur_q <= cur_next;
+      case (st_q)
+        W_WAIT: begin
+          ent_q.cont <= sel.cont;
+          ent_q.slot <= sel.slot;
+        end
+        W_SLOT: begin
+          if (stack_push) begin
+            func_q  <= func_of(callee);
+            depth_q <= depth_q + depth_t'(1);
+          end
+        end
+        W_POP: begin
+          if (pop_go) begin
+            func_q  <= top.func;
+            depth_q <= top.depth;
+            ent_q   <= top.calls;
+          end
+        end
+        W_MISS: begin
+          if (miss_go) begin
+            func_q <= func_of(start_callee_q);
+            depth_q <= depth_q + depth_t'(1);
+            ph_depth_q <= depth_q - depth_t'(1);
+          end
+        end
+        W_ANSWER: begin
+          if (answer_ok) begin
+            func_q <= answer_func;
+            depth_q <= climb_depth_q;
+            seek_q <= answer_off[RET_OFF_W-1:0];
+            climb_frame_q <= climb_below_q;
+            climb_ret_q <= func_of(ras_rsp.ret_addr);
+            climb_depth_q <= climb_below_q.depth;
+            climb_below_q <= ras_rsp.below;
+          end
+        end
+        default: ;
+      endcase
     end
-    if (push_level) begin
+  end
+
+  always_ff @(posedge clk) begin
+    if (stack_push && !restart && !clear) begin
       for (int i = DEPTH - 1; i > 0; i--) begin
         stack_q[i] <= stack_q[i-1];
       end
-      stack_q[0].ret_line <= entry.ret_line;
-      stack_q[0].ret_fp   <= entry.ret_fp;
-      stack_q[0].sibling  <= entry.sibling;
-    end else if (pop) begin
+      stack_q[0].func <= func_q;
+      stack_q[0].part <= part_q;
+      stack_q[0].depth <= depth_q;
+      stack_q[0].calls <= ent_q;
+      stack_q[0].left <= rest;
+      stack_q[0].at <= cur_at;
+    end else if (pop_go && !restart && !clear) begin
       for (int i = 0; i < DEPTH - 1; i++) begin
         stack_q[i] <= stack_q[i+1];
       end
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // TRAIL
-  // ---------------------------------------------------------------------------
-  // Retirement takes the head, the walker's visit joins the tail. A restart
-  // drops both, and the walk's compare in the same cycle is not recorded. A
-  // walk that ends removes a placeholder at the tail, because no entry
-  // behind it would ever retire it.
-  logic [CNT_W-1:0] trail_left;
-  logic trail_add;
-  logic trail_drop;
-
-  assign trail_left = (cp_valid_q && found) ? trail_cnt_q - retired : trail_cnt_q;
-  assign trail_add  = trail_push && !restart && (32'(trail_left) < DEPTH);
-  assign trail_drop = walk_end && !restart && (trail_left != '0) && trail_q[tail].placeholder;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      trail_cnt_q <= '0;
-      absorb_q <= '0;
-    end else if (clear || restart) begin
-      trail_cnt_q <= '0;
-      absorb_q <= '0;
-    end else begin
-      trail_cnt_q <= trail_left + CNT_W'(trail_add) - CNT_W'(trail_drop);
-      if (cp_valid_q && found) begin
-        absorb_q <= '0;
-      end else if (absorb) begin
-        absorb_q <= absorb_q + ABSORB_W'(1);
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (cp_valid_q && found) begin
-      for (int i = 0; i < DEPTH; i++) begin
-        if (i + 32'(retired) < DEPTH) begin
-          trail_q[i] <= trail_q[i+32'(retired)];
-        end
-      end
-    end
-    if (trail_add) begin
-      trail_q[trail_left[CNT_W-2:0]] <= trail_in;
     end
   end
 
@@ -469,8 +706,6 @@ module wh_cgp_walk
     else $error("walker depth must be a power of two");
   end
 
-  a_trail_bound :
-  assert property (@(posedge clk) disable iff (in_reset) 32'(trail_cnt_q) <= DEPTH);
   a_stack_bound :
   assert property (@(posedge clk) disable iff (in_reset) 32'(sp_q) <= DEPTH);
   a_climb_bound :
@@ -480,20 +715,22 @@ module wh_cgp_walk
   a_push_has_room :
   assert property (@(posedge clk) disable iff (in_reset)
     32'(fq_push[0]) + 32'(fq_push[1]) <= 32'(fq_free));
-  a_one_outcome :
-  assert property (@(posedge clk) disable iff (in_reset) $onehot0(
-      {cp_valid_q && found, absorb, restart}
-  ));
+  a_push_has_lines :
+  assert property (@(posedge clk) disable iff (in_reset)
+    (fq_push[0] -> fq_data[0].fp != '0) && (fq_push[1] -> fq_data[1].fp != '0));
   a_cleared_quiet :
-  assert property (@(posedge clk) disable iff (in_reset) clear |=> !rd_req);
+  assert property (@(posedge clk) disable iff (in_reset) clear |=> !rd_req && !ras_rd_valid);
   a_frame_read_answered :
   assert property (@(posedge clk) disable iff (in_reset)
     ras_rd_valid && !clear && !restart |=> st_q == W_ANSWER);
-  a_no_tail_placeholder_idle :
+  a_trail_within_distance :
   assert property (@(posedge clk) disable iff (in_reset)
-    st_q == W_IDLE && trail_cnt_q != '0 |-> !trail_q[tail].placeholder);
-  a_absorb_needs_live_walk :
-  assert property (@(posedge clk) disable iff (in_reset) absorb |-> walk_live);
+    trail_push && !restart && !clear |-> trail_room || consume);
+  a_slot_left_valid :
+  assert property (@(posedge clk) disable iff (in_reset)
+    st_q == W_SLOT && hit_q |-> (left_q & ~{
+      ent_q.slot[2].valid, ent_q.slot[1].valid, ent_q.slot[0].valid
+    }) == '0);
 `endif
 
 endmodule
