@@ -209,7 +209,7 @@ module wh_ifu
   // Call-graph prefetch requests
   logic cgp_valid;
   logic cgp_ready;
-  wh_line_req_t cgp_req;
+  wh_line_pair_req_t cgp_req;
   logic [4:0] cgp_pf_cap;
 
   // Aligner to decoder

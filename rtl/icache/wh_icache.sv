@@ -43,7 +43,7 @@ module wh_icache
     input wh_line_req_t ra_req,
     input logic cgp_valid,
     output logic cgp_ready,
-    input wh_line_req_t cgp_req,
+    input wh_line_pair_req_t cgp_req,
 
     // ITLB prefetch port
     output logic itlb_pf_req_valid,
@@ -603,6 +603,29 @@ module wh_icache
   assign vic_allow[1] = ~rs_mask[1];
   assign vic_valid[1] = vr_valid[VR_VIC_PF];
 
+  // Pair port, one line at a time
+  logic cgp_second_q;
+  logic cgp_line_valid;
+  logic cgp_line_ready;
+  logic cgp_line_b;
+  wh_line_req_t cgp_line_req;
+
+  assign cgp_line_b = cgp_second_q || !cgp_req.lines[0];
+  assign cgp_line_valid = cgp_valid && (|cgp_req.lines);
+  assign cgp_line_req.va = {cgp_req.pair, cgp_line_b, {LINE_OFF_W{1'b0}}};
+  assign cgp_line_req.prefetch = 1'b1;
+  assign cgp_ready = (cgp_line_ready && (cgp_line_b || !cgp_req.lines[1])) || !(|cgp_req.lines);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cgp_second_q <= 1'b0;
+    end else if (cgp_valid && cgp_ready) begin
+      cgp_second_q <= 1'b0;
+    end else if (cgp_line_valid && cgp_line_ready) begin
+      cgp_second_q <= 1'b1;
+    end
+  end
+
   wh_icache_prefetch #(
       .WAYS  (WAYS),
       .SETS  (SETS),
@@ -617,9 +640,9 @@ module wh_icache
       .ra_valid(ra_valid),
       .ra_ready(ra_ready),
       .ra_req(ra_req),
-      .cgp_valid(cgp_valid),
-      .cgp_ready(cgp_ready),
-      .cgp_req(cgp_req),
+      .cgp_valid(cgp_line_valid),
+      .cgp_ready(cgp_line_ready),
+      .cgp_req(cgp_line_req),
       .itlb_pf_req_valid(itlb_pf_req_valid),
       .itlb_pf_req_va(itlb_pf_req_va),
       .itlb_pf_rsp(itlb_pf_rsp),
@@ -756,9 +779,9 @@ module wh_icache
 
   // A fill the run-ahead path allocated counts as a prefetch when its address
   // is sent.
-  assign ev_pf_issued = ar_fire && ar_ahead[ar_fire_id];
+  assign ev_pf_issued  = ar_fire && ar_ahead[ar_fire_id];
   assign cgp_ev.issued = ar_fire && ar_pf[ar_fire_id];
-  assign cgp_ev.used = cgp_used || cgp_merged;
+  assign cgp_ev.used   = cgp_used || cgp_merged;
   assign cgp_ev.unused = cgp_unused;
 
   // A demand miss that merges into a call-graph fill already sent on AR

@@ -40,7 +40,7 @@ module tb_icache_gate;
   wh_line_req_t ra_req;
   logic cgp_valid;
   logic cgp_ready;
-  wh_line_req_t cgp_req;
+  wh_line_pair_req_t cgp_req;
   logic itlb_pf_req_valid;
   logic [VA_W-1:0] itlb_pf_req_va;
   wh_xlate_t itlb_pf_rsp;
@@ -306,8 +306,8 @@ module tb_icache_gate;
     @(negedge clk) begin
       if (call_graph) begin
         cgp_valid = 1'b1;
-        cgp_req.va = va;
-        cgp_req.prefetch = 1'b1;
+        cgp_req.pair = va[VA_W-1:LINE_OFF_W+1];
+        cgp_req.lines = 2'b11;
       end else begin
         ra_valid = 1'b1;
         ra_req.va = va;
@@ -360,7 +360,7 @@ module tb_icache_gate;
     repeat (RUN_CYCLES) @(posedge clk);
 
     @(negedge clk);
-    lines = BLOCKS * CFG.fetch_bytes / LINE_BYTES + 3;
+    lines = BLOCKS * CFG.fetch_bytes / LINE_BYTES + 4;
     check_true($sformatf("%0d packets", packets), packets == BLOCKS + REFETCH_BLOCKS);
     check_true($sformatf("%0d bursts, expected at least %0d", bursts_taken, lines),
                bursts_taken >= lines);
