@@ -510,7 +510,7 @@ module wh_ifu
   // ---------------------------------------------------------------------------
   wh_cgp #(
       .CFG(CFG),
-      .line_req_t(wh_line_req_t)
+      .line_req_t(wh_line_pair_req_t)
   ) u_cgp (
       .clk(clk),
       .rst_n(rst_sync_n),
