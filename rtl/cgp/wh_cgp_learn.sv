@@ -102,8 +102,18 @@ module wh_cgp_learn
   // ---------------------------------------------------------------------------
   // Offsets, footprint lines and the callee code are taken a cycle ahead of
   // the stack update, against the frame that will be on top once the block
-  // ahead has been applied. That frame is the top, its neighbour or the
-  // frame being pushed, so no wide add sits in the stack's own loop.
+  // ahead has been applied: the top, its neighbour or the frame being pushed.
+  // Each candidate gets its own adders and the results are picked afterwards,
+  // so neither a wide add nor the pick's fanout sits in the stack's own loop.
+  typedef enum logic [1:0] {
+    NEXT_TOP,
+    NEXT_BELOW,
+    NEXT_PUSHED
+  } next_e;
+
+  localparam int unsigned Candidates = 3;
+  localparam int unsigned SiteBase = Candidates;  // base of the open return site
+
   logic t_valid_q;
   event_e t_event_q;
   logic [VA_W-1:0] t_target_q;
@@ -112,7 +122,8 @@ module wh_cgp_learn
   footprint_t t_site_fp_q;
   logic t_match_q;  // return target equals the next top's return address
   logic t_learnable_q;
-  cgp_slot_t t_slot_q;
+  logic [RET_OFF_W-1:0] t_ret_off_q;
+  cgp_code_e t_code_q;
 
   frame_t [STACK_DEPTH-1:0] stack_q;
   logic [SP_W-1:0] sp_q;
@@ -120,66 +131,85 @@ module wh_cgp_learn
   logic [SLOT_W-1:0] site_slot_q;
   vline_t site_base_q;
 
-  func_t next_entry;
-  func_t next_ret_addr;
-  vline_t next_site_base;
-  logic [VA_W-1:0] r_end;
-  func_t r_ret_span;  // return address minus entry, in parcels
-  cgp_code_e r_code;
-  cgp_slot_t r_slot;
+  next_e next_top;
+  func_t [Candidates-1:0] cand_entry;
+  func_t [Candidates-1:0] cand_ret_addr;
+  vline_t [Candidates:0] cand_base;
+  footprint_t [Candidates:0] cand_lines;
+  logic [Candidates-1:0] cand_learnable;
+  logic [Candidates-1:0] cand_match;
+  cgp_code_e [Candidates-1:0] cand_code;
+  logic [Candidates-1:0][RET_OFF_W-1:0] cand_ret_off;
+  func_t r_ret_addr;
+  logic [LINE_OFF_W:0] r_last_byte;  // offset of the last byte from the first byte's line
+  logic r_cross;
 
-  // Lines 0 to 7 past the base that the block's first and last bytes fall in
-  function automatic footprint_t lines_of(logic [VA_W-1:0] start, logic [BLOCK_OFF_W-1:0] len,
-                                          vline_t base);
-    logic [VA_W-1:0] base_va;
-    vline_t first_off;
-    vline_t last_off;
+  // Lines 0 to 7 past the base among the block's first line and, when the
+  // block crosses into it, the next one
+  function automatic footprint_t lines_of(vline_t first, logic crosses, logic empty, vline_t base);
+    vline_t off;
+    logic [FP_OFF_W-1:0] next_off;
+    logic near;
     footprint_t lines;
-    base_va = {base, LINE_OFF_W'(0)};
-    first_off = line_of(start) - base;
-    last_off = line_of(start - base_va + VA_W'(len) - VA_W'(1));
+    off = first - base;
+    next_off = off[FP_OFF_W-1:0] + FP_OFF_W'(1);
+    near = off < vline_t'(FP_LINES);
     lines = '0;
-    if (len != '0) begin
-      if (first_off < vline_t'(FP_LINES)) begin
-        lines[first_off[FP_OFF_W-1:0]] = 1'b1;
+    if (!empty) begin
+      if (near) begin
+        lines[off[FP_OFF_W-1:0]] = 1'b1;
       end
-      if (last_off < vline_t'(FP_LINES)) begin
-        lines[last_off[FP_OFF_W-1:0]] = 1'b1;
+      if (crosses && ((near && (next_off != '0)) || (&off))) begin
+        lines[next_off] = 1'b1;
       end
     end
     return lines;
   endfunction
 
   always_comb begin
-    next_entry = stack_q[0].entry;
-    next_ret_addr = stack_q[0].ret_addr;
-    next_site_base = site_base_q;
-    if (t_valid_q) begin
-      case (t_event_q)
-        EV_CALL: begin
-          next_entry = func_of(t_target_q);
-          next_ret_addr = t_ret_addr_q;
-        end
-        EV_RET: begin
-          next_entry = stack_q[1].entry;
-          next_ret_addr = stack_q[1].ret_addr;
-          next_site_base = line_of(t_target_q);
-        end
-        default: ;
-      endcase
+    next_top = NEXT_TOP;
+    if (t_valid_q && (t_event_q == EV_CALL)) begin
+      next_top = NEXT_PUSHED;
+    end else if (t_valid_q && (t_event_q == EV_RET)) begin
+      next_top = NEXT_BELOW;
     end
   end
 
-  assign r_end = r_start_q + VA_W'(r_len_q);
-  assign r_ret_span = func_of(r_end) - next_entry;
-  assign r_code = callee_code(next_entry, r_target_q);
+  // Blocks hold whole parcels, so the end is taken in parcels.
+  assign r_ret_addr = func_of(r_start_q) + FUNC_W'(r_len_q[BLOCK_OFF_W-1:1]);
+  assign r_last_byte = {1'b0, r_start_q[LINE_OFF_W-1:0]} + (LINE_OFF_W + 1)'(r_len_q) - (LINE_OFF_W + 1)'(1);
+  assign r_cross = r_last_byte[LINE_OFF_W];
+
+  assign cand_entry[NEXT_TOP] = stack_q[0].entry;
+  assign cand_entry[NEXT_BELOW] = stack_q[1].entry;
+  assign cand_entry[NEXT_PUSHED] = func_of(t_target_q);
+  assign cand_ret_addr[NEXT_TOP] = stack_q[0].ret_addr;
+  assign cand_ret_addr[NEXT_BELOW] = stack_q[1].ret_addr;
+  assign cand_ret_addr[NEXT_PUSHED] = t_ret_addr_q;
+
+  // The pushed function's entry line is also the return site after a return.
+  always_comb begin
+    for (int i = 0; i < Candidates; i++) begin
+      cand_base[i] = line_of({cand_entry[i], 1'b0});
+    end
+    cand_base[SiteBase] = site_base_q;
+  end
 
   always_comb begin
-    r_slot = '0;
-    r_slot.valid = 1'b1;
-    r_slot.ret_off = r_ret_span[RET_OFF_W-1:0];
-    r_slot.code = r_code;
-    r_slot.callee_lo = r_target_q[CALLEE_LO_W:1];
+    for (int i = 0; i <= Candidates; i++) begin
+      cand_lines[i] = lines_of(line_of(r_start_q), r_cross, r_len_q == '0, cand_base[i]);
+    end
+  end
+
+  always_comb begin
+    for (int i = 0; i < Candidates; i++) begin
+      func_t span;
+      span = r_ret_addr - cand_entry[i];
+      cand_code[i] = callee_code(cand_entry[i], r_target_q);
+      cand_ret_off[i] = span[RET_OFF_W-1:0];
+      cand_learnable[i] = (span[FUNC_W-1:RET_OFF_W] == '0) && (cand_code[i] != CC_FAR);
+      cand_match[i] = func_of(r_target_q) == cand_ret_addr[i];
+    end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -195,12 +225,13 @@ module wh_cgp_learn
   always_ff @(posedge clk) begin
     if (r_valid_q) begin
       t_target_q <= r_target_q;
-      t_ret_addr_q <= func_of(r_end);
-      t_own_fp_q <= lines_of(r_start_q, r_len_q, line_of({next_entry, 1'b0}));
-      t_site_fp_q <= lines_of(r_start_q, r_len_q, next_site_base);
-      t_match_q <= func_of(r_target_q) == next_ret_addr;
-      t_learnable_q <= (r_ret_span[FUNC_W-1:RET_OFF_W] == '0) && (r_code != CC_FAR);
-      t_slot_q <= r_slot;
+      t_ret_addr_q <= r_ret_addr;
+      t_own_fp_q <= cand_lines[next_top];
+      t_site_fp_q <= (next_top == NEXT_BELOW) ? cand_lines[NEXT_PUSHED] : cand_lines[SiteBase];
+      t_match_q <= cand_match[next_top];
+      t_learnable_q <= cand_learnable[next_top];
+      t_ret_off_q <= cand_ret_off[next_top];
+      t_code_q <= cand_code[next_top];
     end
   end
 
@@ -256,7 +287,11 @@ module wh_cgp_learn
       caller.slot  = '0;
     end
     if (take_slot) begin
-      caller.slot[caller.count] = t_slot_q;
+      caller.slot[caller.count] = '0;
+      caller.slot[caller.count].valid = 1'b1;
+      caller.slot[caller.count].ret_off = t_ret_off_q;
+      caller.slot[caller.count].code = t_code_q;
+      caller.slot[caller.count].callee_lo = t_target_q[CALLEE_LO_W:1];
       caller.count = caller.count + SLOT_W'(1);
     end
   end
