@@ -1,4 +1,4 @@
-// Reset of the routed call-graph prefetcher netlist from unknown register values, then one learned call site.
+// Reset of the routed call-graph prefetcher netlist from unknown register values, then one learned calling function.
 module tb_cgp_gate;
   import wh_pkg::*;
 
@@ -6,11 +6,11 @@ module tb_cgp_gate;
   localparam string GATE_NAME = "tb_cgp_gate";
   localparam int SWEEP_CYCLES = CFG.cgp_entries / CFG.cgp_ways;
   localparam int WALK_CYCLES = 64;
-  localparam logic [VA_W-1:0] SITE = VA_W'(64'h8000_1040);  // call instruction
+  localparam logic [VA_W-1:0] MAIN_SITE = VA_W'(64'h8000_0100);  // call into the function
+  localparam logic [VA_W-1:0] FUNC = VA_W'(64'h8000_1000);
+  localparam logic [VA_W-1:0] SITE = VA_W'(64'h8000_1040);  // its call of the callee
   localparam logic [VA_W-1:0] CALLEE = VA_W'(64'h8001_0000);
   localparam logic [7:0] CALLEE_LINES = 8'b0000_0101;
-  localparam logic [VA_W-1:0] LEAF_SITE = VA_W'(64'h8000_3000);
-  localparam logic [VA_W-1:0] LEAF = VA_W'(64'h8000_5000);
 
   `include "wh_gate_check.svh"
 
@@ -34,7 +34,7 @@ module tb_cgp_gate;
   wh_train_t train;
   logic cgp_valid;
   logic cgp_ready;
-  wh_line_req_t cgp_req;
+  wh_line_pair_req_t cgp_req;
   wh_cgp_events_t cgp_ev;
   logic [15:0] throttle_window;
   logic [15:0] throttle_hi;
@@ -123,12 +123,17 @@ module tb_cgp_gate;
   end
 
   always @(posedge clk) begin
+    longint unsigned line;
     if (checking && cgp_valid === 1'b1 && cgp_ready === 1'b1) begin
-      sent.push_back(line_of_va(cgp_req.va));
-      check_true($sformatf("prefetch %h is line aligned", cgp_req.va),
-                 cgp_req.va[LINE_OFF_W-1:0] == '0);
-      check_true($sformatf("prefetch %h names a retired line", cgp_req.va), touched.exists(
-                 line_of_va(cgp_req.va)));
+      check_true($sformatf("prefetch of pair %h names a line", cgp_req.pair), cgp_req.lines != '0);
+      for (int b = 0; b < 2; b++) begin
+        if (cgp_req.lines[b]) begin
+          line = (longint'(cgp_req.pair) << 1) | longint'(b);
+          sent.push_back(line);
+          check_true($sformatf("prefetch of line %h names a retired line", line), touched.exists(
+                     line));
+        end
+      end
     end
   end
 
@@ -157,18 +162,17 @@ module tb_cgp_gate;
     repeat (4) @(negedge clk);
   endtask
 
-  // A call from SITE into two lines of CALLEE, its return, the return
-  // site, and a leaf call after it that closes the return site's footprint
-  task automatic learn_site();
+  // A call into FUNC, its call of two lines of CALLEE, the return to the
+  // return site and FUNC's own return, which writes FUNC's first part
+  task automatic learn_function();
+    retire(MAIN_SITE - VA_W'(12), 16, CFI_CALL, FUNC);
     retire(SITE - VA_W'(12), 16, CFI_CALL, CALLEE);
     for (int line = 0; line < 8; line++) begin
       if (CALLEE_LINES[line]) begin
         retire(CALLEE + VA_W'(line * 64), 16, (line == 2) ? CFI_RET : CFI_NONE, SITE + VA_W'(4));
       end
     end
-    retire(SITE + VA_W'(4), 12, CFI_NONE, '0);
-    retire(LEAF_SITE - VA_W'(4), 8, CFI_CALL, LEAF);
-    retire(LEAF, 8, CFI_RET, LEAF_SITE + VA_W'(4));
+    retire(SITE + VA_W'(4), 12, CFI_RET, MAIN_SITE + VA_W'(4));
   endtask
 
   // ---------------------------------------------------------------------------
@@ -178,7 +182,7 @@ module tb_cgp_gate;
     gate_reset();
     repeat (SWEEP_CYCLES) @(posedge clk);
 
-    learn_site();
+    learn_function();
     repeat (WALK_CYCLES) @(posedge clk);
     check_true("nothing sent before the call is predicted", sent.size() == 0);
 
@@ -187,12 +191,18 @@ module tb_cgp_gate;
     call_pred.site = SITE;
     call_pred.callee = CALLEE;
     call_pred.ret_addr = SITE + VA_W'(4);
+    call_pred.caller.valid = 1'b1;
+    call_pred.caller.alloc = RAS_FRAME_ALLOC_W'(1);
+    call_pred.caller.depth = RAS_FRAME_DEPTH_W'(1);
+    call_pred.caller_found = 1'b1;
+    call_pred.caller_ret = MAIN_SITE + VA_W'(4);
+    call_pred.caller_target = FUNC;
     @(negedge clk);
     call_pred_valid = 1'b0;
     call_pred = '0;
     repeat (WALK_CYCLES) @(posedge clk);
 
     check_true("the callee's first line is prefetched", line_of_va(CALLEE) inside {sent});
-    gate_finish($sformatf("%0d lines prefetched after one learned call site", sent.size()));
+    gate_finish($sformatf("%0d lines prefetched after one learned function", sent.size()));
   end
 endmodule
