@@ -409,6 +409,14 @@ module wh_cgp_learn
   logic in_reset;
   assign in_reset = !rst_n;
 
+  logic [CGP_SLOTS-1:0] op_slot_valid;
+
+  always_comb begin
+    for (int i = 0; i < CGP_SLOTS; i++) begin
+      op_slot_valid[i] = op.slot[i].valid;
+    end
+  end
+
   a_pop_valid :
   assert property (@(posedge clk) disable iff (in_reset) op_pop |-> op_valid);
   a_queue_bound :
@@ -426,11 +434,10 @@ module wh_cgp_learn
   a_linked_calls :
   assert property (@(posedge clk) disable iff (in_reset) have_below |-> stack_q[1].made_calls);
   a_part_order :
-  assert property (@(posedge clk) disable iff (in_reset)
-      op_valid |-> !(op.slot[1].valid && !op.slot[0].valid) && !(op.slot[2].valid && !op.slot[1].valid));
+  assert property (@(posedge clk) disable iff (in_reset) op_valid |-> (op_slot_valid & (op_slot_valid + 1'b1)) == '0);
   a_cont_full :
   assert property (@(posedge clk) disable iff (in_reset)
-      op_valid && op.cont |-> op.slot[2].valid && (op.part != LastPart));
+      op_valid && op.cont |-> (&op_slot_valid) && (op.part != LastPart));
   a_push_one :
   assert property (@(posedge clk) disable iff (in_reset) !(spill && finish));
 `endif
