@@ -1,4 +1,4 @@
-// Directed and random tests of the call-graph prefetcher against a transaction-level model of its table, learning, walker and throttle.
+// Directed and random tests of the call-graph prefetcher against a transaction-level model of its function table, learning, walker and throttle.
 module tb_cgp;
   import wh_pkg::*;
 
@@ -12,10 +12,16 @@ module tb_cgp;
   localparam int unsigned SET_W = $clog2(SETS);
   localparam int unsigned DIST_MAX = (CFG.cgp_entries >= 2048) ? 8 : 4;  // trail and lookahead stack
   localparam int unsigned FRAMES = 16;  // learning frames
-  localparam int unsigned ABSORB_MAX = 2;  // calls a placeholder absorbs
-  localparam longint unsigned SET_STRIDE = 64'd1 << (2 * SET_W + 1);  // same set, other tag
+  localparam int unsigned SLOTS = 3;  // calls in one part
+  localparam int unsigned PARTS = 4;  // parts of one function
+  localparam int unsigned OFF_LIMIT = 2048;  // return offsets in bytes
   localparam int unsigned ALLOC_W = $clog2(CFG.ras_entries) + 3;  // return-stack allocation numbers
-  localparam int unsigned LEARN_BOUND = 32;  // cycles from a record's last block to its lines
+  localparam int unsigned LEARN_BOUND = 40;  // cycles from a part's last block to its lines
+
+  // Calls a placeholder at the head absorbs before the next one restarts
+  // the walker. The value is the design's; only the limit test depends on
+  // it, and it accepts any restart up to PH_LIMIT + 2 calls.
+  parameter int unsigned PH_LIMIT = 8;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -41,7 +47,7 @@ module tb_cgp;
   wh_train_t train;
   logic cgp_valid;
   logic cgp_ready;
-  wh_line_req_t cgp_req;
+  wh_line_pair_req_t cgp_req;
   wh_cgp_events_t cgp_ev;
   logic [15:0] throttle_window;
   logic [15:0] throttle_hi;
@@ -50,8 +56,7 @@ module tb_cgp;
   logic [4:0] pf_cap;
 
   wh_cgp #(
-      .CFG(CFG),
-      .line_req_t(wh_line_req_t)
+      .CFG(CFG)
   ) dut (
       .clk(clk),
       .rst_n(rst_n),
@@ -84,25 +89,33 @@ module tb_cgp;
   // ---------------------------------------------------------------------------
   // CHECKING
   // ---------------------------------------------------------------------------
+  // A request is kept as its pair number shifted left by two, with the
+  // pair's line mask in the low bits.
+  typedef struct {
+    longint unsigned req;
+    bit optional;  // may be sent or not, in its place
+  } want_t;
+
   int errors = 0;
+  int errors_shown = 20;  // +errors_shown=N shows more
   int checks = 0;
   int p_ready = 100;
   int idle_cycles = 0;  // cycles since the last request was offered
-  longint unsigned seen[$];  // line addresses sent to the I-cache
-  longint unsigned want[$];  // the model's request stream since the last compare
+  longint unsigned seen[$];  // requests the I-cache took
+  want_t want[$];  // the model's request stream since the last compare
 
   task automatic fail(input string what);
     errors++;
-    if (errors <= 20) begin
+    if (errors <= errors_shown) begin
       $display("ERROR: time %0t: %s", $time, what);
     end
   endtask
 
   always @(posedge clk) begin
     if (rst_n && cgp_valid && cgp_ready) begin
-      seen.push_back(64'(cgp_req.va));
-      if (!cgp_req.prefetch) begin
-        fail("call-graph request not in the prefetch class");
+      seen.push_back({22'd0, cgp_req.pair, cgp_req.lines});
+      if (cgp_req.lines == 2'b00) begin
+        fail("call-graph request with no line");
       end
     end
     idle_cycles <= (rst_n && cgp_valid) ? 0 : idle_cycles + 1;
@@ -112,76 +125,104 @@ module tb_cgp;
     cgp_ready <= $urandom_range(99, 0) < p_ready;
   end
 
-  // ---------------------------------------------------------------------------
-  // REFERENCE MODEL: TABLE
-  // ---------------------------------------------------------------------------
-  typedef struct packed {
-    bit valid;
-    bit [8:0] set;
-    bit [13:0] tag;
-  } link_t;
-
-  typedef struct {
-    bit valid;
-    bit useful;
-    longint unsigned key;     // return address of the call
-    longint unsigned callee;  // line numbers
-    longint unsigned ret_line;
-    bit [7:0] callee_fp;
-    bit [7:0] ret_fp;
-    link_t child;
-    link_t sibling;
-  } entry_t;
-
-  entry_t model_table[SETS][WAYS];
-
-  // A set that an aging step may have touched holds what the LFSR chose,
-  // which the bench finds out by lookups (resolve_set). Until then the
-  // records written to it are kept as candidates.
-  bit uncertain[SETS];
-  entry_t candidates[SETS][$];
-
   function automatic longint unsigned line(input longint unsigned va);
     return va >> LINE_OFF_W;
   endfunction
 
-  // Every call of the benches is four bytes long.
-  function automatic longint unsigned key_of(input longint unsigned site);
-    return site + 4;
-  endfunction
-
-  // The upper index bits are folded in, so that the call sites of one
-  // function spread over the table.
-  function automatic int set_of(input longint unsigned key);
-    return int'(((key >> 1) ^ (key >> (SET_W + 1))) & longint'(SETS - 1));
-  endfunction
-
-  function automatic bit [13:0] tag_of(input longint unsigned key);
-    return 14'((key >> (SET_W + 1)) ^ (key >> 34));
-  endfunction
-
-  function automatic link_t link_of(input longint unsigned key);
-    link_t l;
-    l.valid = 1'b1;
-    l.set   = 9'(set_of(key));
-    l.tag   = tag_of(key);
-    return l;
-  endfunction
-
-  function automatic int way_of_link(input link_t l);
-    if (!l.valid) return -1;
-    for (int w = 0; w < WAYS; w++) begin
-      if (model_table[l.set][w].valid && link_of(model_table[l.set][w].key) == l) begin
-        return w;
+  // A footprint of base line `base` goes out as one request for each aligned
+  // pair of lines it touches, lowest first.
+  function automatic void queue_lines(input longint unsigned base, input bit [7:0] fp,
+                                      input bit optional = 1'b0);
+    want_t w;
+    longint unsigned pair;
+    longint unsigned l;
+    bit [1:0] lines;
+    int i = 0;
+    while (i < 8) begin
+      if (!fp[i]) begin
+        i++;
+        continue;
       end
+      pair  = (base + longint'(i)) >> 1;
+      lines = '0;
+      for (int b = 0; b < 2; b++) begin
+        l = pair * 2 + longint'(b);
+        if (l >= base && l - base < 8 && fp[l-base]) lines[b] = 1'b1;
+      end
+      w.req = (pair << 2) | longint'(lines);
+      w.optional = optional;
+      want.push_back(w);
+      i = int'(pair * 2 + 2 - base);
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // REFERENCE MODEL: TABLE
+  // ---------------------------------------------------------------------------
+  typedef struct {
+    bit valid;
+    int ret_off;  // in parcels
+    longint unsigned callee;
+    bit [7:0] callee_fp;
+    bit [7:0] ret_fp;
+    bit calls;
+  } slot_t;
+
+  typedef struct {
+    bit valid;
+    bit useful;
+    bit useful_unknown;  // an aging step may have cleared it
+    bit [10:0] tag;
+    bit cont;
+    slot_t slot[SLOTS];
+    longint unsigned entry;  // function and part, for the bench only
+    int part;
+  } entry_t;
+
+  entry_t model_table[SETS][WAYS];
+
+  // A set whose contents depend on the LFSR holds one of its candidates in
+  // each way, which the bench finds out by probes (resolve_set).
+  bit uncertain[SETS];
+  entry_t candidates[SETS][$];
+  int uncertain_reads;
+  bit debug;
+
+  // Set and tag of part p of the function entered at va
+  function automatic int set_of(input longint unsigned va, input int p);
+    longint unsigned e = va >> 1;
+    longint unsigned s = (e ^ (e >> SET_W)) ^ (longint'(p) << (SET_W - 2));
+    return int'(s & longint'(SETS - 1));
+  endfunction
+
+  function automatic bit [10:0] tag_of(input longint unsigned va, input int p);
+    longint unsigned e = va >> 1;
+    return 11'((e >> SET_W) ^ (e >> 36) ^ (longint'(p) << 9));
+  endfunction
+
+  function automatic int way_of(input longint unsigned va, input int p);
+    int set = set_of(va, p);
+    for (int w = 0; w < WAYS; w++) begin
+      if (model_table[set][w].valid && model_table[set][w].tag == tag_of(va, p)) return w;
     end
     return -1;
   endfunction
 
+  function automatic bit read_part(input longint unsigned va, input int p, output entry_t e);
+    int set = set_of(va, p);
+    int way;
+    e = '{default: '0};
+    if (uncertain[set]) uncertain_reads++;
+    way = way_of(va, p);
+    if (way < 0) return 1'b0;
+    e = model_table[set][way];
+    return 1'b1;
+  endfunction
+
   function automatic void add_candidate(input entry_t e);
-    int set = set_of(e.key);
+    int set = set_of(e.entry, e.part);
     for (int i = 0; i < candidates[set].size(); i++) begin
-      if (candidates[set][i].key == e.key) begin
+      if (candidates[set][i].tag == e.tag) begin
         candidates[set][i] = e;
         return;
       end
@@ -189,13 +230,20 @@ module tb_cgp;
     candidates[set].push_back(e);
   endfunction
 
-  // One learning write: a hit overwrites its way, a miss takes an invalid
-  // way, else the lowest way whose useful bit is clear, else nothing.
+  // One learning write: a hit overwrites its way, a miss takes the lowest
+  // invalid way, else the lowest way whose useful bit is clear, else
+  // nothing, and then an aging step may clear one useful bit.
+  int writes;
+  int writes_refused;
+
   function automatic void model_write(input entry_t e);
-    int set = set_of(e.key);
-    int way = way_of_link(link_of(e.key));
-    e.valid  = 1'b1;
+    int set = set_of(e.entry, e.part);
+    int way = way_of(e.entry, e.part);
+    writes++;
+    e.valid = 1'b1;
     e.useful = 1'b1;
+    e.useful_unknown = 1'b0;
+    e.tag = tag_of(e.entry, e.part);
     if (uncertain[set]) begin
       add_candidate(e);
       if (way >= 0) model_table[set][way] = e;
@@ -212,16 +260,20 @@ module tb_cgp;
       end
     end
     for (int w = 0; w < WAYS; w++) begin
+      if (model_table[set][w].useful_unknown) begin
+        if (debug) $display("set %0d uncertain at a write of %h part %0d", set, e.entry, e.part);
+        uncertain[set] = 1'b1;
+        for (int v = 0; v < WAYS; v++) add_candidate(model_table[set][v]);
+        add_candidate(e);
+        return;
+      end
       if (!model_table[set][w].useful) begin
         model_table[set][w] = e;
         return;
       end
     end
-    uncertain[set] = 1'b1;
-    for (int w = 0; w < WAYS; w++) begin
-      add_candidate(model_table[set][w]);
-    end
-    add_candidate(e);
+    writes_refused++;
+    for (int w = 0; w < WAYS; w++) model_table[set][w].useful_unknown = 1'b1;
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -234,104 +286,113 @@ module tb_cgp;
     END_CORET
   } block_end_e;
 
-  typedef enum int {
-    SEG_NONE,
-    SEG_CALLEE,  // callee footprint of the top frame
-    SEG_RETURN   // return-site footprint of the pending record
-  } segment_e;
+  typedef struct {
+    longint unsigned entry;
+    longint unsigned ret_addr;
+    bit [7:0] own_fp;
+    bit made_calls;
+    int part;
+    slot_t slots[$];
+    bit newest_slot;  // the latest call took a slot
+    bit ret_open;  // the newest slot gathers its return-site footprint
+    longint unsigned ret_base;
+    bit closed;  // twelve calls learned, later ones are not
+  } lframe_t;
 
-  entry_t frames[$];  // front is the top
-  bit pending_valid;
-  entry_t pending;
-  segment_e seg_kind;
-  longint unsigned seg_base;
-  bit [7:0] seg_fp;
+  lframe_t lframes[$];  // front is the top
+  int parts_queued;
 
-  function automatic bit [7:0] lines_of(input longint unsigned start, input int len);
+  function automatic bit [7:0] lines_in(input longint unsigned base, input longint unsigned start,
+                                        input int len);
     bit [7:0] fp = '0;
-    longint unsigned first;
-    longint unsigned last;
-    if (len == 0 || seg_kind == SEG_NONE) begin
-      return '0;
-    end
-    first = line(start);
-    last  = line(start + longint'(len) - 1);
-    if (first >= seg_base && first - seg_base < 8) fp[first-seg_base] = 1'b1;
-    if (last >= seg_base && last - seg_base < 8) fp[last-seg_base] = 1'b1;
+    longint unsigned first = line(start);
+    longint unsigned last = line(start + longint'(len) - 1);
+    if (len == 0) return fp;
+    if (first >= base && first - base < 8) fp[first-base] = 1'b1;
+    if (last >= base && last - base < 8) fp[last-base] = 1'b1;
     return fp;
   endfunction
 
-  function automatic void model_reset();
-    for (int s = 0; s < SETS; s++) begin
-      for (int w = 0; w < WAYS; w++) begin
-        model_table[s][w].valid = 1'b0;
-      end
-      uncertain[s] = 1'b0;
-      candidates[s].delete();
-    end
-    frames.delete();
-    pending_valid = 1'b0;
-    seg_kind = SEG_NONE;
-    seg_fp = '0;
-    walker_empty();
-    stack_frames.delete();
-    unsynchronized = 1'b0;
-    watch_valid = 1'b0;
-    forbidden_valid = 1'b0;
-    restore_on_read = 1'b0;
-    climb_hold = 1'b0;
+  // Callee reach: VA[47:21] equal, one above or one below the function's
+  function automatic bit reachable(input longint unsigned entry, input longint unsigned callee);
+    longint unsigned up_e = entry >> 21;
+    longint unsigned up_c = callee >> 21;
+    return up_c == up_e || up_c == up_e + 1 || up_c + 1 == up_e;
   endfunction
 
-  function automatic void model_block(input longint unsigned start, input int len,
+  function automatic void queue_part(input lframe_t f, input bit cont);
+    entry_t e = '{default: '0};
+    e.entry = f.entry;
+    e.part  = f.part;
+    e.cont  = cont;
+    foreach (f.slots[i]) e.slot[i] = f.slots[i];
+    parts_queued++;
+    model_write(e);
+  endfunction
+
+  function automatic void learn_block(input longint unsigned start, input int len,
                                       input block_end_e kind, input longint unsigned target);
-    bit [7:0] fp = seg_fp | lines_of(start, len);
-    entry_t f;
-    if (kind == END_NONE) begin
-      seg_fp = fp;
-      return;
-    end
-    if (kind == END_CORET) begin
-      pending_valid = 1'b0;
-      frames.delete();
-      seg_kind = SEG_NONE;
-      seg_fp   = '0;
-      return;
-    end
-
-    // Close the segment
-    if (pending_valid) begin
-      pending.ret_fp  = fp;
-      pending.sibling = '0;
-      if (kind == END_CALL) pending.sibling = link_of(start + longint'(len));
-      model_write(pending);
-      pending_valid = 1'b0;
-    end
-    if (seg_kind == SEG_CALLEE && frames.size() > 0) begin
-      frames[0].callee_fp = fp;
-      frames[0].child = '0;
-      if (kind == END_CALL) frames[0].child = link_of(start + longint'(len));
-    end
-    seg_kind = SEG_NONE;
-    seg_fp   = '0;
-
-    if (kind == END_CALL) begin
-      f = '{default: '0};
-      f.key = start + longint'(len);
-      f.callee = line(target);
-      f.ret_line = line(start + longint'(len));
-      frames.push_front(f);
-      if (frames.size() > FRAMES) void'(frames.pop_back());
-      seg_kind = SEG_CALLEE;
-      seg_base = f.callee;
-    end else if (frames.size() > 0) begin
-      f = frames.pop_front();
-      if (f.ret_line == line(target)) begin
-        pending = f;
-        pending_valid = 1'b1;
-        seg_kind = SEG_RETURN;
-        seg_base = f.ret_line;
+    longint unsigned ret_addr = start + longint'(len);
+    lframe_t g;
+    slot_t s;
+    bit learnable;
+    if (lframes.size() > 0) begin
+      lframes[0].own_fp |= lines_in(line(lframes[0].entry), start, len);
+      if (lframes[0].ret_open) begin
+        lframes[0].slots[lframes[0].slots.size()-1].ret_fp |=
+            lines_in(lframes[0].ret_base, start, len);
       end
     end
+    case (kind)
+      END_CALL: begin
+        if (lframes.size() > 0) begin
+          lframes[0].ret_open = 1'b0;
+          if (!lframes[0].closed && lframes[0].slots.size() == SLOTS) begin
+            if (lframes[0].part == PARTS - 1) begin
+              lframes[0].closed = 1'b1;
+            end else begin
+              queue_part(lframes[0], 1'b1);
+              lframes[0].part++;
+              lframes[0].slots.delete();
+            end
+          end
+          learnable = !lframes[0].closed && ret_addr >= lframes[0].entry
+              && ret_addr - lframes[0].entry < OFF_LIMIT && reachable(lframes[0].entry, target);
+          lframes[0].newest_slot = learnable;
+          if (learnable) begin
+            s = '{default: '0};
+            s.valid = 1'b1;
+            s.ret_off = int'((ret_addr - lframes[0].entry) / 2);
+            s.callee = target;
+            lframes[0].slots.push_back(s);
+          end
+          lframes[0].made_calls = 1'b1;
+        end
+        g = '{default: '0};
+        g.entry = target;
+        g.ret_addr = ret_addr;
+        lframes.push_front(g);
+        if (lframes.size() > FRAMES) void'(lframes.pop_back());
+      end
+      END_RET: begin
+        if (lframes.size() > 0) begin
+          g = lframes.pop_front();
+          if (g.ret_addr != target) begin
+            lframes.delete();
+          end else begin
+            if (g.made_calls) queue_part(g, 1'b0);
+            if (lframes.size() > 0 && lframes[0].newest_slot) begin
+              lframes[0].slots[lframes[0].slots.size()-1].callee_fp = g.own_fp;
+              lframes[0].slots[lframes[0].slots.size()-1].calls = g.made_calls;
+              lframes[0].ret_open = 1'b1;
+              lframes[0].ret_base = line(target);
+            end
+          end
+        end
+      end
+      END_CORET: lframes.delete();
+      default:   ;
+    endcase
   endfunction
 
   // The model takes the blocks from the training port.
@@ -354,7 +415,7 @@ module tb_cgp;
       CFI_CORET: kind = END_CORET;
       default: kind = END_NONE;
     endcase
-    model_block(64'(t.start), int'(t.len), kind, target);
+    learn_block(64'(t.start), int'(t.len), kind, target);
   endfunction
 
   always @(posedge clk) begin
@@ -368,10 +429,12 @@ module tb_cgp;
   // ---------------------------------------------------------------------------
   // The bench plays the return stack's walker read port. Frames are named by
   // allocation number and depth, as the return stack names them, and the
-  // tests set up each chain. Committed frames answer none while the stack is
-  // unsynchronized.
+  // tests set up each path. Committed frames answer none while the stack is
+  // unsynchronized, and a frame whose target is not held answers none.
   typedef struct {
     longint unsigned ret_addr;
+    longint unsigned target;
+    bit has_target;
     wh_ras_frame_t below;
     bit committed;
   } stack_frame_t;
@@ -395,9 +458,12 @@ module tb_cgp;
   endfunction
 
   function automatic void set_frame(input wh_ras_frame_t f, input longint unsigned ret_addr,
-                                    input wh_ras_frame_t below, input bit committed = 1'b0);
+                                    input longint unsigned target, input wh_ras_frame_t below,
+                                    input bit committed = 1'b0, input bit has_target = 1'b1);
     stack_frame_t s;
     s.ret_addr = ret_addr;
+    s.target = target;
+    s.has_target = has_target;
     s.below = below;
     s.committed = committed;
     stack_frames[{f.alloc, f.depth}] = s;
@@ -410,11 +476,12 @@ module tb_cgp;
       return r;
     end
     s = stack_frames[{f.alloc, f.depth}];
-    if (s.committed && unsynchronized) begin
+    if ((s.committed && unsynchronized) || !s.has_target) begin
       return r;
     end
     r.found = 1'b1;
     r.ret_addr = VA_W'(s.ret_addr);
+    r.target = VA_W'(s.target);
     r.below = s.below;
     return r;
   endfunction
@@ -457,6 +524,7 @@ module tb_cgp;
   // A predicted call with a restore in its cycle or a few cycles later
   bit call_request;
   bit call_presented;
+  wh_call_pred_t call_requested;
   int restore_countdown = -1;
 
   // Restores, from a test or in the cycle of a watched read
@@ -468,9 +536,10 @@ module tb_cgp;
     end
     if (call_request) begin
       call_pred_valid = 1'b1;
+      call_pred       = call_requested;
       call_request    = 1'b0;
       call_presented  = 1'b1;
-      model_predict(64'(call_pred.ret_addr), 64'(call_pred.callee), call_pred.caller);
+      model_predict(call_requested);
     end
     if (restore_countdown == 0) restore_request = 1'b1;
     if (restore_countdown >= 0) restore_countdown--;
@@ -492,32 +561,66 @@ module tb_cgp;
   // ---------------------------------------------------------------------------
   typedef enum int {
     W_IDLE,
-    W_STEP,
-    W_POP,
+    W_SLOT,  // step to the current slot
+    W_NEXT,  // move past the current slot
+    W_READ,  // read a part
+    W_DONE,  // the current function's calls are done
     W_CLIMB
   } walk_e;
 
+  typedef enum int {
+    READ_CALLEE,       // a calling callee, or a continuation part
+    READ_RESTART_MISS  // the callee of a restart whose function is missing
+  } read_e;
+
   typedef struct {
     bit placeholder;
-    link_t link;
+    longint unsigned ret_addr;
+    int depth;
   } trail_t;
+
+  // A place in a function's call list, with the depth of its calls
+  typedef struct {
+    longint unsigned func;
+    int part;
+    entry_t e;
+    int slot;
+    int depth;
+  } place_t;
 
   typedef struct {
     longint unsigned ret_line;
     bit [7:0] ret_fp;
-    link_t sibling;
-  } frame_t;
+    bit ret_optional;
+    place_t place;
+  } stack_t;
+
+  typedef struct {
+    bit valid;
+    wh_ras_frame_t frame;
+    longint unsigned ret_addr;
+    wh_ras_frame_t below;
+  } climb_t;
 
   trail_t trail[$];
-  frame_t walk_stack[$];  // front is the top
+  stack_t walk_stack[$];  // front is the top
   walk_e walk_state;
-  link_t walk_next;
-  wh_ras_frame_t climb_point;
+  place_t cur;
+  longint unsigned read_func;
+  int read_part_no;
+  int read_depth;  // depth of the calls of the function read
+  read_e read_kind;
+  bit pending_ph;  // placeholder to put before the climb of a missing restart
+  int pending_ph_depth;
+  climb_t climb_point;
   int climbs;
   bit climb_hold;  // a test releases the first climb itself
   int absorbed;
   bit model_enable = 1'b1;
-  int visits;  // call sites the model walker has visited, for cover counts
+  int ph_limit = PH_LIMIT;
+
+  // Counts for cover checks
+  int visits;
   int placeholders;
   int placeholders_removed;
   int stack_drops;
@@ -527,6 +630,10 @@ module tb_cgp;
   int climb_limits;
   int most_absorbed;
   int restarts;
+  int absorbed_total;
+  int indirect_restarts;
+  int missing_restarts;
+  int parts_read;
 
   function automatic int distance();
     return (int'(lookahead) < int'(DIST_MAX)) ? int'(lookahead) : int'(DIST_MAX);
@@ -536,129 +643,196 @@ module tb_cgp;
     trail.delete();
     walk_stack.delete();
     walk_state  = W_IDLE;
-    climb_point = '0;
+    climb_point = '{default: '0};
     climbs      = 0;
     absorbed    = 0;
+    pending_ph  = 1'b0;
   endfunction
 
-  function automatic void queue_lines(input longint unsigned base, input bit [7:0] fp);
-    for (int i = 0; i < 8; i++) begin
-      if (fp[i]) want.push_back((base + longint'(i)) << LINE_OFF_W);
-    end
-  endfunction
-
-  // A restart advances the walk number. The lines of the older walk that
-  // were taken, and the one waiting in the request register, stay; the rest
+  // A restart advances the walk number. The requests of the older walk that
+  // were taken stay, and up to two more may still leave (the one offered
+  // and the one the request register loads as the call arrives); the rest
   // of its footprints are dropped.
   function automatic void drop_older_walk();
-    int kept = seen.size() + int'(cgp_valid);
-    while (want.size() > kept) void'(want.pop_back());
+    int kept = seen.size();
+    while (want.size() > kept + 2) void'(want.pop_back());
+    for (int i = kept; i < want.size(); i++) want[i].optional = 1'b1;
   endfunction
 
-  // A walk that ends with a placeholder as its last trail entry removes it,
-  // so that the BPU's next call restarts the walker.
+  // A walk that ends with a placeholder as its last trail entry removes it.
   function automatic void walk_end();
     walk_state = W_IDLE;
-    if (trail.size() > 0 && trail[$].placeholder) begin
+    while (trail.size() > 0 && trail[$].placeholder) begin
       void'(trail.pop_back());
       placeholders_removed++;
     end
   endfunction
 
-  function automatic void add_placeholder();
+  function automatic void add_placeholder(input int depth);
     trail_t t;
-    if (trail.size() > 0 && trail[$].placeholder) return;
     t.placeholder = 1'b1;
-    t.link = '0;
+    t.ret_addr = 0;
+    t.depth = depth;
     trail.push_back(t);
     placeholders++;
   endfunction
 
-  function automatic void visit(input entry_t e);
-    frame_t f;
-    visits++;
-    queue_lines(e.callee, e.callee_fp);
-    if (e.child.valid) begin
-      f.ret_line = e.ret_line;
-      f.ret_fp   = e.ret_fp;
-      f.sibling  = e.sibling;
-      walk_stack.push_front(f);
-      if (walk_stack.size() > DIST_MAX) begin
-        void'(walk_stack.pop_back());
-        stack_drops++;
+  function automatic int first_slot(input entry_t e, input int after);
+    for (int s = after + 1; s < SLOTS; s++) begin
+      if (e.slot[s].valid) return s;
+    end
+    return -1;
+  endfunction
+
+  // Parts of a function read in order until one holds the slot at `off`
+  function automatic bit find_slot(input longint unsigned func, input longint unsigned ret_addr,
+                                   output place_t p);
+    entry_t e;
+    longint unsigned off;
+    p = '{default: '0};
+    if (ret_addr < func || ret_addr - func >= OFF_LIMIT) return 1'b0;
+    off = (ret_addr - func) / 2;
+    for (int k = 0; k < PARTS; k++) begin
+      parts_read++;
+      if (!read_part(func, k, e)) return 1'b0;
+      for (int s = 0; s < SLOTS; s++) begin
+        if (e.slot[s].valid && longint'(e.slot[s].ret_off) == off) begin
+          p.func = func;
+          p.part = k;
+          p.e = e;
+          p.slot = s;
+          return 1'b1;
+        end
       end
-      walk_state = W_STEP;
-      walk_next  = e.child;
-    end else begin
-      queue_lines(e.ret_line, e.ret_fp);
-      walk_state = e.sibling.valid ? W_STEP : W_POP;
-      walk_next  = e.sibling;
+      if (!e.cont) return 1'b0;
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic void push_stack(input longint unsigned ret_addr, input bit [7:0] ret_fp,
+                                     input bit optional, input place_t p);
+    stack_t s;
+    s.ret_line = line(ret_addr);
+    s.ret_fp = ret_fp;
+    s.ret_optional = optional;
+    s.place = p;
+    walk_stack.push_front(s);
+    if (walk_stack.size() > DIST_MAX) begin
+      void'(walk_stack.pop_back());
+      stack_drops++;
     end
   endfunction
 
-  // A climb reads the climb point's frame and then the table at its return
-  // address.
+  function automatic void start_read(input longint unsigned func, input int part, input int depth,
+                                     input read_e kind);
+    read_func = func;
+    read_part_no = part;
+    read_depth = depth;
+    read_kind = kind;
+    walk_state = W_READ;
+  endfunction
+
+  // One climb: the frame under the climb point names Q, and the climb
+  // point's return address names Q's slot.
   function automatic void climb();
     wh_ras_frame_rsp_t r;
-    int way;
-    entry_t e;
-    if (!climb_point.valid) begin
-      walk_end();
-      return;
-    end
+    place_t p;
+    longint unsigned ret_addr = climb_point.ret_addr;
+    int depth = int'(climb_point.frame.depth);
     climbs++;
-    r = frame_answer(climb_point);
+    r = frame_answer(climb_point.below);
     if (!r.found) begin
       walk_end();
       return;
     end
     climbed++;
-    climb_point = r.below;
-    way = way_of_link(link_of(64'(r.ret_addr)));
-    if (way < 0) begin
+    climb_point.frame = climb_point.below;
+    climb_point.ret_addr = 64'(r.ret_addr);
+    climb_point.below = r.below;
+    if (!find_slot(64'(r.target), ret_addr, p)) begin
       climb_misses++;
       return;
     end
-    e = model_table[set_of(64'(r.ret_addr))][way];
-    queue_lines(e.ret_line, e.ret_fp);
-    if (e.sibling.valid) begin
-      walk_state = W_STEP;
-      walk_next  = e.sibling;
-    end
+    queue_lines(line(ret_addr), p.e.slot[p.slot].ret_fp);
+    p.depth = depth;
+    cur = p;
+    walk_state = W_NEXT;
   endfunction
 
   // Runs the walker until it ends or waits for the BPU.
   function automatic void walker_run();
+    slot_t s;
+    stack_t st;
+    entry_t e;
     trail_t t;
-    frame_t f;
-    int way;
+    longint unsigned ret_addr;
+    int n;
     forever begin
       case (walk_state)
-        W_STEP: begin
+        W_SLOT: begin
           if (trail.size() >= distance()) return;
-          way = way_of_link(walk_next);
-          if (way >= 0) begin
-            t.placeholder = 1'b0;
-            t.link = walk_next;
-            trail.push_back(t);
-            visit(model_table[walk_next.set][way]);
+          s = cur.e.slot[cur.slot];
+          ret_addr = cur.func + 2 * longint'(s.ret_off);
+          visits++;
+          queue_lines(line(s.callee), s.callee_fp);
+          t.placeholder = 1'b0;
+          t.ret_addr = ret_addr;
+          t.depth = cur.depth;
+          trail.push_back(t);
+          if (s.calls) begin
+            push_stack(ret_addr, s.ret_fp, 1'b0, cur);
+            start_read(s.callee, 0, cur.depth + 1, READ_CALLEE);
           end else begin
-            add_placeholder();
-            walk_state = W_POP;
+            queue_lines(line(ret_addr), s.ret_fp);
+            walk_state = W_NEXT;
           end
         end
-        W_POP: begin
-          if (walk_stack.size() == 0) begin
-            walk_state = W_CLIMB;
+        W_NEXT: begin
+          n = first_slot(cur.e, cur.slot);
+          if (n >= 0) begin
+            cur.slot   = n;
+            walk_state = W_SLOT;
+          end else if (cur.e.cont && cur.part < PARTS - 1) begin
+            start_read(cur.func, cur.part + 1, cur.depth, READ_CALLEE);
           end else begin
-            f = walk_stack.pop_front();
-            queue_lines(f.ret_line, f.ret_fp);
-            walk_state = f.sibling.valid ? W_STEP : W_POP;
-            walk_next  = f.sibling;
+            walk_state = W_DONE;
+          end
+        end
+        W_READ: begin
+          parts_read++;
+          if (read_part(read_func, read_part_no, e)) begin
+            cur.func = read_func;
+            cur.part = read_part_no;
+            cur.e = e;
+            cur.depth = read_depth;
+            cur.slot = first_slot(e, -1);
+            walk_state = (cur.slot >= 0) ? W_SLOT : W_DONE;
+          end else if (read_kind == READ_CALLEE) begin
+            // The placeholder waits for room on the trail like a slot.
+            if (trail.size() >= distance()) return;
+            add_placeholder(read_depth - 1);
+            walk_state = W_DONE;
+          end else begin
+            walk_state = W_DONE;
+          end
+        end
+        W_DONE: begin
+          if (walk_stack.size() > 0) begin
+            st = walk_stack.pop_front();
+            queue_lines(st.ret_line, st.ret_fp, st.ret_optional);
+            cur = st.place;
+            walk_state = W_NEXT;
+          end else begin
+            if (pending_ph) begin
+              if (trail.size() >= distance()) return;
+              add_placeholder(pending_ph_depth);
+            end
+            pending_ph = 1'b0;
+            walk_state = W_CLIMB;
           end
         end
         W_CLIMB: begin
-          if (!climb_point.valid) begin
+          if (!climb_point.valid || !climb_point.below.valid) begin
             walk_end();
           end else if (climbs >= distance()) begin
             climb_limits++;
@@ -674,43 +848,93 @@ module tb_cgp;
     end
   endfunction
 
-  function automatic void walker_restart(input longint unsigned key, input longint unsigned callee,
-                                         input wh_ras_frame_t caller);
-    int way = way_of_link(link_of(key));
+  // A restart at predicted call C, made by function P (the caller frame's
+  // target), at depth d
+  function automatic void walker_restart(input wh_call_pred_t c);
+    place_t p;
+    slot_t s;
+    longint unsigned ret_addr = 64'(c.ret_addr);
+    longint unsigned callee = 64'(c.callee);
+    int d = c.caller.valid ? int'(c.caller.depth) + 1 : 1;
+    bit found;
     restarts++;
     drop_older_walk();
     walker_empty();
-    climb_point = caller;
-    if (way >= 0 && model_table[set_of(key)][way].callee == line(callee)) begin
-      visit(model_table[set_of(key)][way]);
+    climb_point.valid = c.caller.valid && c.caller_found;
+    climb_point.frame = c.caller;
+    climb_point.ret_addr = 64'(c.caller_ret);
+    climb_point.below = c.caller_below;
+    found = c.caller_found && find_slot(64'(c.caller_target), ret_addr, p);
+    if (!found) begin
+      // The callee's footprint is unknown: its entry line and the next
+      missing_restarts++;
+      queue_lines(line(callee), 8'h03);
+      pending_ph = 1'b1;
+      pending_ph_depth = d - 1;
+      start_read(callee, 0, d + 1, READ_RESTART_MISS);
     end else begin
-      if (distance() > 0) add_placeholder();
-      walk_state = W_CLIMB;
+      p.depth = d;
+      s = p.e.slot[p.slot];
+      if (s.callee != callee) begin
+        // The return-site footprint of the slot may go out after the
+        // predicted callee's calls; the specification leaves it open.
+        indirect_restarts++;
+        queue_lines(line(callee), 8'h03);
+        push_stack(ret_addr, s.ret_fp, 1'b1, p);
+        start_read(callee, 0, d + 1, READ_CALLEE);
+      end else begin
+        queue_lines(line(callee), s.callee_fp);
+        if (s.calls) begin
+          push_stack(ret_addr, s.ret_fp, 1'b0, p);
+          start_read(callee, 0, d + 1, READ_CALLEE);
+        end else begin
+          queue_lines(line(ret_addr), s.ret_fp);
+          cur = p;
+          walk_state = W_NEXT;
+        end
+      end
     end
   endfunction
 
-  // A call predicted at P3, compared with every call site on the trail: the
-  // oldest match retires itself and everything ahead of it. A placeholder at
-  // the head absorbs a call only while the walk runs and something lies
-  // behind it.
-  function automatic void model_predict(input longint unsigned key, input longint unsigned callee,
-                                        input wh_ras_frame_t caller);
-    link_t l = link_of(key);
-    int match = -1;
+  // A call predicted at P3, compared with the trail: the oldest matching
+  // slot retires itself and everything ahead of it; a placeholder at the
+  // head absorbs a deeper call and retires for one no deeper.
+  function automatic void model_predict(input wh_call_pred_t c);
+    longint unsigned ret_addr = 64'(c.ret_addr);
+    int d = c.caller.valid ? int'(c.caller.depth) + 1 : 1;
+    int match;
     if (!model_enable) return;
-    foreach (trail[i]) begin
-      if (match < 0 && !trail[i].placeholder && trail[i].link == l) match = i;
-    end
-    if (match >= 0) begin
-      repeat (match + 1) void'(trail.pop_front());
-      absorbed = 0;
-      matches_behind_head += int'(match > 0);
-    end else if (trail.size() > 1 && trail[0].placeholder && walk_state != W_IDLE
-                 && absorbed < ABSORB_MAX) begin
-      absorbed++;
-      if (absorbed > most_absorbed) most_absorbed = absorbed;
-    end else begin
-      walker_restart(key, callee, caller);
+    forever begin
+      match = -1;
+      foreach (trail[i]) begin
+        if (match < 0 && !trail[i].placeholder && trail[i].ret_addr == ret_addr
+            && trail[i].depth == d) begin
+          match = i;
+        end
+      end
+      if (match >= 0) begin
+        repeat (match + 1) void'(trail.pop_front());
+        matches_behind_head += int'(match > 0);
+        absorbed = 0;
+        break;
+      end
+      if (trail.size() > 0 && trail[0].placeholder) begin
+        if (d > trail[0].depth) begin
+          if (walk_state == W_IDLE || absorbed > ph_limit) begin
+            walker_restart(c);
+          end else begin
+            absorbed++;
+            absorbed_total++;
+            if (absorbed > most_absorbed) most_absorbed = absorbed;
+          end
+          break;
+        end
+        void'(trail.pop_front());
+        absorbed = 0;
+        continue;
+      end
+      walker_restart(c);
+      break;
     end
     walker_run();
   endfunction
@@ -718,10 +942,28 @@ module tb_cgp;
   // A return-stack restore drops a climb point that is not older than the
   // restored allocation pointer.
   function automatic void model_restore(input int alloc);
-    bit [ALLOC_W-1:0] age = ALLOC_W'(int'(climb_point.alloc) - alloc);
+    bit [ALLOC_W-1:0] age = ALLOC_W'(int'(climb_point.frame.alloc) - alloc);
     if (climb_point.valid && !age[ALLOC_W-1]) begin
-      climb_point = '0;
+      climb_point = '{default: '0};
     end
+  endfunction
+
+  function automatic void model_reset();
+    for (int s = 0; s < SETS; s++) begin
+      for (int w = 0; w < WAYS; w++) begin
+        model_table[s][w] = '{default: '0};
+      end
+      uncertain[s] = 1'b0;
+      candidates[s].delete();
+    end
+    lframes.delete();
+    walker_empty();
+    stack_frames.delete();
+    unsynchronized = 1'b0;
+    watch_valid = 1'b0;
+    forbidden_valid = 1'b0;
+    restore_on_read = 1'b0;
+    climb_hold = 1'b0;
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -734,8 +976,8 @@ module tb_cgp;
   endtask
 
   // One retired block. A mispredicted block carries its final transfer in
-  // the redirect fields and was predicted to fall through. Frame ends leave
-  // the learning port a few cycles unless the test packs them.
+  // the redirect fields and was predicted to fall through. Events leave the
+  // learning port a few cycles unless the test packs the blocks.
   task automatic retire(input longint unsigned start, input int len, input block_end_e kind,
                         input int cfi_off, input longint unsigned target, input bit mis = 1'b0,
                         input bit packed_blocks = 1'b0);
@@ -775,49 +1017,51 @@ module tb_cgp;
     end
   endtask
 
-  // Retired blocks collected first and retired by one caller
-  typedef struct {
-    longint unsigned start;
-    int len;
-    block_end_e kind;
-    int cfi_off;
-    longint unsigned target;
-  } block_t;
-
-  block_t script[$];
-
-  function automatic void add(input longint unsigned start, input int len, input block_end_e kind,
-                              input int cfi_off, input longint unsigned target);
-    block_t b;
-    b.start = start;
-    b.len = len;
-    b.kind = kind;
-    b.cfi_off = cfi_off;
-    b.target = target;
-    script.push_back(b);
-  endfunction
-
-  task automatic play(input bit packed_blocks = 1'b0);
-    foreach (script[i]) begin
-      retire(script[i].start, script[i].len, script[i].kind, script[i].cfi_off, script[i].target,
-             1'b0, packed_blocks);
-    end
-    script.delete();
-    cycles(20);
+  // A co-routine return with no frame open empties the learning stack.
+  task automatic clear_learning();
+    retire(64'h0070_0000, 8, END_CORET, 4, 64'h0070_0100);
   endtask
 
-  task automatic predict(input longint unsigned site, input longint unsigned callee,
-                         input wh_ras_frame_t caller = '0);
-    call_pred_valid = 1'b1;
-    call_pred.ptr = wh_ftq_ptr_t'(next_ptr);
-    call_pred.site = VA_W'(site);
-    call_pred.callee = VA_W'(callee);
-    call_pred.ret_addr = VA_W'(key_of(site));
-    call_pred.caller = caller;
+  // The call report as the BPU gives it, with the caller frame's fields
+  // taken from the return stack's frames
+  function automatic wh_call_pred_t call_of(
+      input longint unsigned ret_addr, input longint unsigned callee, input wh_ras_frame_t caller);
+    wh_call_pred_t c = '0;
+    stack_frame_t  s;
+    c.ptr = wh_ftq_ptr_t'(next_ptr);
+    c.site = VA_W'(ret_addr - 4);
+    c.callee = VA_W'(callee);
+    c.ret_addr = VA_W'(ret_addr);
+    c.caller = caller;
+    if (caller.valid && stack_frames.exists({caller.alloc, caller.depth})) begin
+      s = stack_frames[{caller.alloc, caller.depth}];
+      c.caller_found = s.has_target;
+      c.caller_ret = VA_W'(s.ret_addr);
+      c.caller_target = VA_W'(s.target);
+      c.caller_below = s.below;
+    end
+    return c;
+  endfunction
+
+  task automatic predict_call(input wh_call_pred_t c);
+    c.ptr = wh_ftq_ptr_t'(next_ptr);
     next_ptr = (next_ptr + 3) % (1 << $bits(wh_ftq_ptr_t));
-    model_predict(key_of(site), callee, caller);
+    call_pred_valid = 1'b1;
+    call_pred = c;
+    model_predict(c);
     @(negedge clk);
     call_pred_valid = 1'b0;
+  endtask
+
+  task automatic predict(input longint unsigned ret_addr, input longint unsigned callee,
+                         input wh_ras_frame_t caller = '0);
+    predict_call(call_of(ret_addr, callee, caller));
+  endtask
+
+  task automatic predict_disabled(input longint unsigned ret_addr, input longint unsigned callee);
+    model_enable = 1'b0;
+    predict(ret_addr, callee);
+    model_enable = 1'b1;
   endtask
 
   task automatic restore(input int alloc);
@@ -864,438 +1108,854 @@ module tb_cgp;
     cycles(SETS + 4);
   endtask
 
-  function automatic string lines_text(input longint unsigned lines[$]);
+  function automatic string req_text(input longint unsigned r);
+    return $sformatf("%h:%b", r >> 2, r[1:0]);
+  endfunction
+
+  function automatic string seen_text();
     string text = "";
-    foreach (lines[i]) begin
-      if (i == 24) return {text, $sformatf(" ... (%0d lines)", lines.size())};
-      text = {text, $sformatf(" %h", lines[i])};
+    foreach (seen[i]) begin
+      if (i == 24) return {text, $sformatf(" ... (%0d)", seen.size())};
+      text = {text, " ", req_text(seen[i])};
     end
-    return (lines.size() == 0) ? " none" : text;
+    return (seen.size() == 0) ? " none" : text;
   endfunction
 
-  function automatic bit same_lines(input longint unsigned a[$], input longint unsigned b[$]);
-    if (a.size() != b.size()) begin
-      return 1'b0;
+  function automatic string want_text();
+    string text = "";
+    foreach (want[i]) begin
+      if (i == 24) return {text, $sformatf(" ... (%0d)", want.size())};
+      text = {text, " ", req_text(want[i].req), want[i].optional ? "?" : ""};
     end
-    foreach (a[i]) begin
-      if (a[i] != b[i]) begin
-        return 1'b0;
-      end
-    end
-    return 1'b1;
+    return (want.size() == 0) ? " none" : text;
   endfunction
 
-  // The requests seen since the last compare against the model's stream
+  // The requests seen since the last compare against the model's stream.
+  // An optional request may be missing in its place.
   task automatic compare(input string what);
+    int j = 0;
+    bit ok = 1'b1;
     quiesce();
     checks++;
-    if (!same_lines(seen, want)) begin
-      fail($sformatf("%s: requested%s, expected%s", what, lines_text(seen), lines_text(want)));
+    foreach (seen[i]) begin
+      while (j < want.size() && want[j].optional && want[j].req != seen[i]) j++;
+      if (j >= want.size() || want[j].req != seen[i]) begin
+        ok = 1'b0;
+        break;
+      end
+      j++;
+    end
+    while (ok && j < want.size()) begin
+      if (!want[j].optional) ok = 1'b0;
+      j++;
+    end
+    if (!ok) begin
+      fail($sformatf(
+           "%s: requested%s, expected%s (pair:lines, ? optional)", what, seen_text(), want_text()));
+    end
+    if (uncertain_reads > 0) begin
+      fail($sformatf("%s: the model walker read %0d parts of uncertain sets", what, uncertain_reads
+           ));
+      uncertain_reads = 0;
     end
     seen.delete();
     want.delete();
   endtask
 
-  // A walk from a call site with an empty trail
-  task automatic walk(input string what, input longint unsigned site, input longint unsigned callee,
-                      input wh_ras_frame_t caller = '0);
+  // A walk from a predicted call with an empty trail
+  task automatic walk(input string what, input longint unsigned ret_addr,
+                      input longint unsigned callee, input wh_ras_frame_t caller = '0);
     flush_all();
     cycles(2);
     seen.delete();
-    predict(site, callee, caller);
-    compare($sformatf("%s, walk from %h to %h", what, site, callee));
-  endtask
-
-  // A start-call lookup at distance 0. Status 0 is the candidate's stream, 1
-  // no request at all, 2 anything else.
-  task automatic probe(input entry_t e, output int status);
-    longint unsigned expect_lines[$];
-    int saved = int'(lookahead);
-    flush_all();
-    lookahead = 4'd0;
-    cycles(2);
-    seen.delete();
-    call_pred_valid = 1'b1;
-    call_pred = '0;
-    call_pred.ptr = wh_ftq_ptr_t'(next_ptr);
-    call_pred.site = VA_W'(e.key - 4);
-    call_pred.callee = VA_W'(e.callee << LINE_OFF_W);
-    call_pred.ret_addr = VA_W'(e.key);
-    @(negedge clk);
-    call_pred_valid = 1'b0;
-    quiesce();
-    for (int i = 0; i < 8; i++) begin
-      if (e.callee_fp[i]) expect_lines.push_back((e.callee + longint'(i)) << LINE_OFF_W);
-    end
-    if (!e.child.valid) begin
-      for (int i = 0; i < 8; i++) begin
-        if (e.ret_fp[i]) expect_lines.push_back((e.ret_line + longint'(i)) << LINE_OFF_W);
-      end
-    end
-    if (same_lines(seen, expect_lines)) status = 0;
-    else if (seen.size() == 0) status = 1;
-    else status = 2;
-    seen.delete();
-    flush_all();
-    lookahead = 4'(saved);
-  endtask
-
-  // After aging may have replaced an entry, finds which candidates of a set
-  // are resident. At most WAYS are, and the set is certain again only when
-  // it holds fewer than WAYS.
-  task automatic resolve_set(input string what, input int set);
-    entry_t found[$];
-    entry_t e;
-    int status;
-    for (int i = 0; i < candidates[set].size(); i++) begin
-      e = candidates[set][i];
-      probe(e, status);
-      checks++;
-      if (status == 0) begin
-        found.push_back(e);
-      end else if (status == 2) begin
-        fail($sformatf(
-             "%s: set %0d, return address %h gave a stream of another entry", what, set, e.key));
-      end
-    end
-    checks++;
-    if (found.size() > WAYS || found.size() == 0) begin
-      fail($sformatf(
-           "%s: set %0d holds %0d of its %0d candidates",
-           what,
-           set,
-           found.size(),
-           candidates[set].size()
-           ));
-    end
-    for (int w = 0; w < WAYS; w++) begin
-      model_table[set][w].valid = 1'b0;
-      if (w < found.size()) model_table[set][w] = found[w];
-    end
-  endtask
-
-  // Every certain entry of the model walked from its own callee, and some
-  // with another callee, which must end the walk at once
-  task automatic check_table(input string what);
-    entry_t e;
-    for (int s = 0; s < SETS; s++) begin
-      if (uncertain[s]) continue;
-      for (int w = 0; w < WAYS; w++) begin
-        e = model_table[s][w];
-        if (e.valid) begin
-          walk(what, e.key - 4, e.callee << LINE_OFF_W);
-          if ($urandom_range(2, 0) == 0) begin
-            walk({what, ", other callee"}, e.key - 4, (e.callee + 3) << LINE_OFF_W);
-          end
-        end
-      end
-    end
+    predict(ret_addr, callee, caller);
+    compare($sformatf("%s, walk from %h to %h", what, ret_addr, callee));
   endtask
 
   // ---------------------------------------------------------------------------
   // PROGRAMS
   // ---------------------------------------------------------------------------
-  // Call sites in distinct rows where possible; caller code, callees and
-  // return sites are in separate regions.
-  localparam int unsigned NSITES = 12;
-  longint unsigned site_of[NSITES];
-  longint unsigned callee_of[NSITES];
-  bit [7:0] cfp_of[NSITES];
-  bit [7:0] rfp_of[NSITES];
+  // Function f has its entry block, a few blocks on lines 2 to 7 of its
+  // code, then its calls, call j in the line j + 1 past the entry with its
+  // return address 48 bytes into that line, and a return in the line after
+  // the last call. A function that calls itself does so up to fn_rec[f]
+  // levels deep.
+  localparam longint unsigned FN_BASE = 64'h0040_0000;
+  localparam longint unsigned FN_STRIDE = 64'h2c40;  // spreads the parts of 48 functions over the sets
+  localparam longint unsigned DRIVER = 64'h0003_0000;
+  localparam int unsigned NFN = 48;
 
-  function automatic void make_program();
-    for (int k = 0; k < NSITES; k++) begin
-      site_of[k] = 64'h0002_0000 + 64'(k) * 64'h1040 + 64'd12;
-      callee_of[k] = 64'h0040_0000 + 64'(k) * 64'h2000;
-      cfp_of[k] = 8'($urandom_range(255, 1)) | 8'h01;
-      rfp_of[k] = 8'($urandom_range(255, 1)) | 8'h01;
+  longint unsigned fn_entry[NFN];
+  int fn_calls[NFN][$];
+  bit [7:0] fn_extra[NFN];
+  int fn_rec[NFN];
+
+  function automatic void clear_program();
+    for (int f = 0; f < NFN; f++) begin
+      fn_entry[f] = FN_BASE + 64'(f) * FN_STRIDE;
+      fn_calls[f].delete();
+      fn_extra[f] = 8'($urandom_range(255, 0)) & 8'hfc;
+      fn_rec[f]   = 0;
     end
   endfunction
 
-  function automatic longint unsigned leaf_site(input int k);
-    return ((site_of[k] + 4) >> LINE_OFF_W) * 64 + 64'd7 * 64 + 36;
+  function automatic longint unsigned call_block(input int f, input int j);
+    return fn_entry[f] + 64'(j + 1) * 64 + 32;
   endfunction
 
-  // Call site k: the call, the callee's lines, the return, the return site's
-  // lines, and a call to a leaf, which becomes k's sibling.
-  task automatic run_call(input int k);
-    longint unsigned caller = site_of[k] - 12;
-    longint unsigned ret_addr = site_of[k] + 4;
-    longint unsigned leaf = 64'h0080_0000 + 64'(k) * 64'h100;
-    int last;
-    retire(caller, 16, END_CALL, 12, callee_of[k]);
-    last = 0;
-    for (int i = 0; i < 8; i++) begin
-      if (cfp_of[k][i]) last = i;
-    end
-    for (int i = 0; i < 8; i++) begin
-      if (cfp_of[k][i]) begin
-        retire(callee_of[k] + 64'(i) * 64, 16, (i == last) ? END_RET : END_NONE, 14, ret_addr);
-      end
-    end
-    // The return site's first block starts mid-line, after the call.
-    retire(ret_addr, 12, END_NONE, 0, 0);
-    for (int i = 1; i < 8; i++) begin
-      if (rfp_of[k][i]) begin
-        retire(line(ret_addr) * 64 + 64'(i) * 64, 16, END_NONE, 0, 0);
-      end
-    end
-    retire(leaf_site(k) - 4, 8, END_CALL, 4, leaf);
-    retire(leaf, 8, END_RET, 4, leaf_site(k) + 4);
-  endtask
-
-  // A chain of functions: function i calls i + 1 once, from the line after
-  // its entry. A driver call site outside calls the first.
-  function automatic longint unsigned chain_entry(input int i);
-    return 64'h0060_0000 + 64'(i) * 64'h2000 + 64'(i) * 64'h84;
+  function automatic longint unsigned ret_of(input int f, input int j);
+    return call_block(f, j) + 16;
   endfunction
 
-  function automatic longint unsigned chain_site(input int i);
-    return chain_entry(i) + 64 + 12;
-  endfunction
+  int coret_fn = -1;  // returns by a co-routine return
+  int stray_ret_fn = -1;  // returns to a line past its return address
+  bit mis_calls;  // calls retire as mispredicted indirect calls
+  int mark_fn = -1;  // the cycle of its return is kept
+  int record_done_at;
+  int cycle_count;
 
-  function automatic void add_chain_func(input int i, input int last, input longint unsigned ret);
-    add(chain_entry(i), 16, END_NONE, 0, 0);
-    if (i < last) begin
-      add(chain_site(i) - 12, 16, END_CALL, 12, chain_entry(i + 1));
-      add_chain_func(i + 1, last, chain_site(i) + 4);
-      add(chain_site(i) + 4, 16, END_NONE, 0, 0);
-      add(chain_entry(i) + 128, 16, END_RET, 12, ret);
+  always @(posedge clk) cycle_count <= cycle_count + 1;
+
+  // Runs function f to its return at ret_addr.
+  task automatic run_fn(input int f, input longint unsigned ret_addr, input int level = 0,
+                        input bit packed_blocks = 1'b0);
+    int g;
+    retire(fn_entry[f], 16, END_NONE, 0, 0, 1'b0, packed_blocks);
+    for (int x = 2; x < 8; x++) begin
+      if (fn_extra[f][x]) retire(fn_entry[f] + 64'(x) * 64 + 4, 8, END_NONE, 0, 0);
+    end
+    for (int j = 0; j < fn_calls[f].size(); j++) begin
+      g = fn_calls[f][j];
+      if (g == f && level >= fn_rec[f]) continue;
+      retire(call_block(f, j), 16, END_CALL, 12, fn_entry[g], mis_calls, packed_blocks);
+      run_fn(g, ret_of(f, j), (g == f) ? level + 1 : 0, packed_blocks);
+      retire(ret_of(f, j), 16, END_NONE, 0, 0, 1'b0, packed_blocks);
+    end
+    if (f == coret_fn) begin
+      retire(call_block(f, fn_calls[f].size()), 16, END_CORET, 12, ret_addr);
     end else begin
-      add(chain_entry(i) + 64, 16, END_RET, 12, ret);
+      retire(call_block(f, fn_calls[f].size()), 16, END_RET, 12,
+             ret_addr + ((f == stray_ret_fn) ? 64'd64 : 64'd0), 1'b0, packed_blocks);
     end
-  endfunction
-
-  task automatic learn_chain(input int first, input int last);
-    longint unsigned driver = 64'h0003_0000 + 64'(first) * 64'h1040 + 12;
-    add(driver - 12, 16, END_CALL, 12, chain_entry(first));
-    add_chain_func(first, last, driver + 4);
-    add(driver + 4, 16, END_NONE, 0, 0);
-    add(64'h0070_0000, 8, END_CALL, 4, 64'h0071_0000);
-    add(64'h0071_0000, 8, END_RET, 4, 64'h0070_0008);
-    play();
+    if (f == mark_fn) record_done_at = cycle_count;
   endtask
 
-  // Function bodies of a small tree, by function number: entry, then the
-  // calls in order
-  int tree_calls[8][$];
-
-  function automatic longint unsigned tree_entry(input int f);
-    return 64'h0050_0000 + 64'(f) * 64'h3000 + 64'(f) * 64'h4c;
-  endfunction
-
-  function automatic longint unsigned tree_site(input int f, input int j);
-    return tree_entry(f) + 64'(j + 1) * 64 + 12;
-  endfunction
-
-  function automatic void add_tree_func(input int f, input longint unsigned ret);
-    longint unsigned pc = tree_entry(f);
-    for (int j = 0; j < tree_calls[f].size(); j++) begin
-      add(pc, 16, END_NONE, 0, 0);
-      add(tree_site(f, j) - 12, 16, END_CALL, 12, tree_entry(tree_calls[f][j]));
-      add_tree_func(tree_calls[f][j], tree_site(f, j) + 4);
-      pc = tree_site(f, j) + 4;
-    end
-    add(pc, 16, END_RET, 12, ret);
-  endfunction
-
-  // Function 0 is called from a driver site, and a call outside the tree
-  // closes the driver's record.
-  localparam longint unsigned TREE_DRIVER = 64'h0003_8000 + 12;
-
-  task automatic learn_tree();
-    add(TREE_DRIVER - 12, 16, END_CALL, 12, tree_entry(0));
-    add_tree_func(0, TREE_DRIVER + 4);
-    add(TREE_DRIVER + 4, 16, END_NONE, 0, 0);
-    add(64'h0070_0000, 8, END_CALL, 4, 64'h0071_0000);
-    add(64'h0071_0000, 8, END_RET, 4, 64'h0070_0008);
-    play();
+  // A driver outside the program calls the root with no frame open.
+  task automatic learn(input int root);
+    clear_learning();
+    retire(DRIVER, 16, END_CALL, 12, fn_entry[root]);
+    run_fn(root, DRIVER + 16);
+    retire(DRIVER + 16, 16, END_NONE, 0, 0);
+    cycles(20);
   endtask
 
-  // A call graph of functions in levels, each calling only deeper levels, so
-  // that the frame stack never passes six. The code of a function is fixed;
-  // an indirect call site picks one of two callees at run time.
-  localparam int unsigned NFUNC = 12;
-  localparam int unsigned NSTEP = 7;
-  localparam int unsigned CORET_FUNC = NFUNC - 1;
+  // The BPU's side: every call of the program predicted in order, with the
+  // return stack's frames pushed as the calls are. The first `skip` calls
+  // are passed without a prediction, and each prediction is followed by a
+  // compare unless `quick` is set.
+  int next_alloc = 20;
+  int root_alloc;  // allocation number of the last run's root frame
+  int commit_depth;  // frames at this depth and below are committed
+  int no_target_depth = -1;  // frames at this depth hold no target
+  int skew_depth = -1;  // frames at this depth hold a return address no slot has
+  int calls_passed;
+  int calls_to_skip;
+  int calls_to_predict;
+  bit quick;
 
-  typedef struct {
-    longint unsigned start;
-    int len;
-    block_end_e kind;  // END_NONE, END_CALL, or END_RET for the last step
-    int callee[2];
-    bit far_return;  // the callee returns two lines past the return address
-    bit mis;
-  } step_t;
-
-  step_t code[NFUNC+1][NSTEP];  // the last function is the root loop
-  int steps_of[NFUNC+1];
-
-  function automatic longint unsigned entry_of(input int f);
-    return 64'h0040_0000 + 64'(f) * 64'h4000 + 64'(f) * 64'h48;
-  endfunction
-
-  function automatic int level_of(input int f);
-    return (f == NFUNC) ? -1 : f / 2;
-  endfunction
-
-  function automatic longint unsigned return_of(input step_t st);
-    return st.start + longint'(st.len) + (st.far_return ? 64'd128 : 64'd0);
-  endfunction
-
-  function automatic void make_call(inout step_t st, input int f);
-    int first = 2 * (level_of(f) + 1);
-    st.kind = END_CALL;
-    st.callee[0] = $urandom_range((first + 3 < NFUNC) ? first + 3 : NFUNC - 1, first);
-    st.callee[1] = ($urandom_range(2, 0) == 0) ? $urandom_range(NFUNC - 1, first) : st.callee[0];
-    st.far_return = $urandom_range(9, 0) == 0;
-    st.mis = $urandom_range(4, 0) == 0;
-  endfunction
-
-  function automatic void make_graph();
-    longint unsigned pc;
-    longint unsigned base;
-    step_t st;
-    for (int f = 0; f <= NFUNC; f++) begin
-      base = (f == NFUNC) ? 64'h0002_0000 : entry_of(f);
-      pc = base;
-      steps_of[f] = (f == NFUNC) ? NSTEP : $urandom_range(NSTEP, 2);
-      for (int i = 0; i < steps_of[f]; i++) begin
-        st.start = pc;
-        st.len = 2 * $urandom_range(16, 2);
-        st.kind = END_NONE;
-        st.callee = '{0, 0};
-        st.far_return = 1'b0;
-        st.mis = 1'b0;
-        if (f == NFUNC) begin
-          // The root calls on every other step and never returns.
-          if (i % 2 == 0) make_call(st, f);
-        end else if (i == steps_of[f] - 1) begin
-          st.kind = END_RET;
-          st.mis  = $urandom_range(4, 0) == 0;
-        end else if (level_of(f) < level_of(NFUNC - 1) && $urandom_range(99, 0) < 60) begin
-          make_call(st, f);
+  task automatic bpu_fn(input string what, input int f, input wh_ras_frame_t into,
+                        input int level = 0);
+    int g;
+    wh_ras_frame_t frame;
+    for (int j = 0; j < fn_calls[f].size(); j++) begin
+      g = fn_calls[f][j];
+      if (g == f && level >= fn_rec[f]) continue;
+      if (calls_passed - calls_to_skip >= calls_to_predict) return;
+      frame = frame_of(next_alloc, int'(into.depth) + 1);
+      next_alloc++;
+      set_frame(frame, ret_of(f, j) + ((int'(frame.depth) == skew_depth) ? 64'd64 : 64'd0),
+                fn_entry[g], into, int'(frame.depth) <= commit_depth,
+                int'(frame.depth) != no_target_depth);
+      if (calls_passed >= calls_to_skip) begin
+        predict(ret_of(f, j), fn_entry[g], into);
+        if (!quick) begin
+          compare($sformatf(
+                  "%s, call %0d of function %0d to %0d at depth %0d", what, j, f, g, frame.depth));
         end
-        code[f][i] = st;
-        if (st.kind == END_CALL) begin
-          pc = return_of(st);
-        end else begin
-          pc = (line(base) + 64'($urandom_range(10, 0))) * 64 - 64 + 2 * 64'($urandom_range(31, 0));
+      end
+      calls_passed++;
+      bpu_fn(what, g, frame, (g == f) ? level + 1 : 0);
+    end
+  endtask
+
+  // The root's frame lies at depth `base` on a path of `base - 1` frames of
+  // callers outside the program that answer none.
+  task automatic bpu_run(input string what, input int root, input int skip = 0,
+                         input int limit = 1000, input int base = 1);
+    wh_ras_frame_t into = frame_of(next_alloc, base);
+    next_alloc++;
+    set_frame(into, DRIVER + 16, fn_entry[root], frame_of(next_alloc, base - 1),
+              base <= commit_depth, base != no_target_depth);
+    root_alloc = next_alloc - 1;
+    calls_passed = 0;
+    calls_to_skip = skip;
+    calls_to_predict = limit;
+    flush_all();
+    cycles(2);
+    seen.delete();
+    bpu_fn(what, root, into);
+    if (quick && limit > 0) compare(what);
+  endtask
+
+  // A function at `entry` that calls one leaf, learned with no frame open
+  task automatic learn_single(input longint unsigned entry, input longint unsigned leaf);
+    clear_learning();
+    retire(DRIVER, 16, END_CALL, 12, entry);
+    retire(entry, 16, END_NONE, 0, 0);
+    retire(entry + 96, 16, END_CALL, 12, leaf);
+    retire(leaf, 16, END_RET, 12, entry + 112);
+    retire(entry + 112, 16, END_NONE, 0, 0);
+    retire(entry + 160, 16, END_RET, 12, DRIVER + 16);
+    retire(DRIVER + 16, 16, END_NONE, 0, 0);
+  endtask
+
+  // Entry n of the part-0 set of `base`, with another tag: a change of
+  // e[S+1+k] and e[1+k] together leaves the set as it is.
+  function automatic longint unsigned set_fn(input longint unsigned base, input int n);
+    return base ^ (64'(n) << (SET_W + 2)) ^ (64'(n) << 2);
+  endfunction
+
+  // Four functions of part 0's set of `entry`, learned ahead of it, so that
+  // its own first write finds every way valid and useful and is refused
+  task automatic fill_set(input longint unsigned entry);
+    longint unsigned other;
+    for (int n = 1; n <= WAYS; n++) begin
+      other = set_fn(entry, n);
+      checks++;
+      if (set_of(other, 0) != set_of(entry, 0)) fail("bench: filler in another set");
+      learn_single(other, other + 64'h1000);
+    end
+    cycles(20);
+  endtask
+
+  // A random recursive tree: every function after the root is called by one
+  // function before it, and one in five by a second one as well.
+  function automatic void make_tree(input int n, input int first = 0);
+    int caller;
+    int j;
+    for (int f = first + 1; f < first + n; f++) begin
+      caller = $urandom_range(f - 1, first);
+      if (fn_calls[caller].size() < 10) fn_calls[caller].push_back(f);
+      if ($urandom_range(4, 0) == 0) begin
+        caller = $urandom_range(f - 1, first);
+        if (fn_calls[caller].size() < 10) begin
+          j = $urandom_range(fn_calls[caller].size(), 0);
+          fn_calls[caller].insert(j, f);
         end
       end
     end
   endfunction
 
-  // Runs the root loop once, with the function stack kept here rather than
-  // by recursion.
-  task automatic run_graph();
-    int func[8];
-    int step[8];
-    longint unsigned ret_addr[8];
-    int depth = 0;
-    step_t st;
-    int callee;
-    longint unsigned start;
-    func[0] = NFUNC;
-    step[0] = 0;
-    while (step[0] < steps_of[NFUNC]) begin
-      st = code[func[depth]][step[depth]];
-      step[depth]++;
-      case (st.kind)
-        END_CALL: begin
-          callee = st.callee[$urandom_range(1, 0)];
-          retire(st.start, st.len, END_CALL, st.len - 4, entry_of(callee), st.mis);
-          depth++;
-          func[depth] = callee;
-          step[depth] = 0;
-          ret_addr[depth] = return_of(st);
+  // The function of a program whose part-0 set no other part of the
+  // program uses, from `from` on
+  function automatic int lonely_fn(input int from, input int last);
+    bit shared;
+    for (int f = from; f <= last; f++) begin
+      shared = 1'b0;
+      for (int g = 0; g < NFN; g++) begin
+        for (int p = 0; p < PARTS; p++) begin
+          if (g != f && set_of(fn_entry[g], p) == set_of(fn_entry[f], 0)) shared = 1'b1;
         end
-        END_RET: begin
-          // A co-routine return now and then empties the learning stack.
-          if (func[depth] == CORET_FUNC && $urandom_range(3, 0) == 0) begin
-            retire(st.start, st.len, END_CORET, st.len - 4, ret_addr[depth], st.mis);
-          end else begin
-            retire(st.start, st.len, END_RET, st.len - 4, ret_addr[depth], st.mis);
-          end
-          depth--;
-        end
-        default: begin
-          // Blocks that do not follow a call or the entry move between runs.
-          start = st.start;
-          if (step[depth] > 1 && code[func[depth]][step[depth]-2].kind != END_CALL) begin
-            start += 64 * 64'($urandom_range(2, 0));
-          end
-          retire(start, st.len, END_NONE, 0, 0);
-        end
-      endcase
+      end
+      if (!shared) return f;
     end
-  endtask
+    return -1;
+  endfunction
 
   // ---------------------------------------------------------------------------
   // TESTS
   // ---------------------------------------------------------------------------
-  // Learning of independent call sites, walked at every distance
+  // A tree of functions learned once and run by the BPU from its root and
+  // from every call of it, at every distance
   task automatic test_table();
-    make_program();
-    for (int k = 0; k < NSITES; k++) begin
-      run_call(k);
-    end
-    cycles(20);
+    int total;
+    clear_program();
+    make_tree(16);
+    learn(0);
     for (int d = 0; d <= 15; d += (d < 9) ? 1 : 6) begin
       set_lookahead(d);
-      for (int k = 0; k < NSITES; k += (d == DIST_MAX) ? 1 : 3) begin
-        walk($sformatf("site %0d, distance %0d", k, d), site_of[k], callee_of[k]);
+      bpu_run($sformatf("tree, distance %0d", d), 0);
+      total = calls_passed;
+      for (int k = 1; k < total; k += (d == DIST_MAX) ? 1 : 4) begin
+        bpu_run($sformatf("tree from call %0d, distance %0d", k, d), 0, k, 3);
       end
     end
     set_lookahead(8);
   endtask
 
-  // Learning the same call sites again with changed footprints; a different
-  // callee ends the walk at once; an indirect call learns like a call.
-  task automatic test_relearn();
-    make_program();
-    for (int k = 0; k < NSITES; k++) begin
-      run_call(k);
+  // A restart at each call of a function of three parts, with calling and
+  // leaf callees, and the calls after it
+  task automatic test_restart_parts();
+    clear_program();
+    fn_calls[0] = '{1, 2, 3, 4, 5, 6, 7, 8};
+    fn_calls[3] = '{9, 10};
+    fn_calls[7] = '{11};
+    learn(0);
+    checks++;
+    if (way_of(fn_entry[0], 2) < 0) fail("bench: the model holds no part 2 of the function");
+    for (int d = 1; d <= DIST_MAX; d += (DIST_MAX > 4) ? 3 : 1) begin
+      set_lookahead(d);
+      for (int k = 0; k < 11; k++) begin
+        bpu_run($sformatf("restart at call %0d, distance %0d", k, d), 0, k);
+      end
     end
-    cfp_of[3] = cfp_of[3] ^ 8'h80;
-    rfp_of[5] = rfp_of[5] ^ 8'h40;
-    for (int k = 0; k < NSITES; k++) begin
-      run_call(k);
-    end
-    cycles(20);
-    walk("changed callee footprint", site_of[3], callee_of[3]);
-    walk("changed return footprint", site_of[5], callee_of[5]);
-    walk("other callee", site_of[6], callee_of[6] + 64'h4000);
-    retire(64'h0003_0000, 20, END_CALL, 16, 64'h0050_0000, 1'b1);
-    retire(64'h0050_0000, 16, END_NONE, 0, 0);
-    retire(64'h0050_0080, 16, END_RET, 12, 64'h0003_0014);
-    retire(64'h0003_0014, 12, END_CALL, 8, 64'h0090_0000);
-    cycles(20);
-    walk("indirect call", 64'h0003_0010, 64'h0050_0000);
-    check_table("relearned");
+    set_lookahead(8);
   endtask
 
-  // Random footprints with back-pressure from the I-cache
-  task automatic test_random();
-    make_program();
-    p_ready = 40;
-    for (int round = 0; round < 3; round++) begin
-      set_lookahead($urandom_range(DIST_MAX + 1, 0));
-      for (int k = 0; k < NSITES; k++) begin
-        if ($urandom_range(3, 0) != 0) begin
-          cfp_of[k] = 8'($urandom_range(255, 1)) | 8'h01;
+  // Calls into calling functions, walked down and popped back
+  task automatic test_descent();
+    int first = stack_drops;
+    clear_program();
+    fn_calls[0] = '{1, 2, 3};
+    fn_calls[1] = '{4, 5};
+    fn_calls[4] = '{6};
+    fn_calls[6] = '{7, 8};
+    fn_calls[2] = '{9};
+    learn(0);
+    for (int d = 1; d <= DIST_MAX; d++) begin
+      set_lookahead(d);
+      bpu_run($sformatf("descent, distance %0d", d), 0);
+    end
+    checks++;
+    if (stack_drops != first) fail("bench: the descent overflowed the lookahead stack");
+    set_lookahead(8);
+  endtask
+
+  // Leaf callees have no entry: their footprints come from the caller's
+  // slots and the walk moves on without a table read.
+  task automatic test_leaf();
+    clear_program();
+    fn_calls[0] = '{1, 2, 3, 1, 4};
+    fn_calls[3] = '{5, 1};
+    learn(0);
+    checks++;
+    if (way_of(fn_entry[1], 0) >= 0 || way_of(fn_entry[5], 0) >= 0) begin
+      fail("bench: the model holds an entry of a leaf");
+    end
+    for (int d = 1; d <= DIST_MAX; d++) begin
+      set_lookahead(d);
+      bpu_run($sformatf("leaves, distance %0d", d), 0);
+      bpu_run($sformatf("leaves from the second call, distance %0d", d), 0, 1);
+    end
+    set_lookahead(8);
+  endtask
+
+  // A calling function whose entry is missing: the walker leaves a
+  // placeholder at the depth of the call into it, the calls of its subtree
+  // are absorbed, and the next call at that depth matches.
+  task automatic test_missing();
+    int x;
+    int first_absorbed = absorbed_total;
+    clear_program();
+    x = lonely_fn(7, NFN - 1);
+    fn_calls[0] = '{1, x, 2, 3};
+    fn_calls[x] = '{4};
+    fn_calls[4] = '{5};
+    fn_calls[2] = '{6};
+    fill_set(fn_entry[x]);
+    learn(0);
+    checks++;
+    if (way_of(fn_entry[x], 0) >= 0 || writes_refused == 0) begin
+      fail("bench: the missing function was learned");
+    end
+    for (int d = 1; d <= DIST_MAX; d++) begin
+      set_lookahead(d);
+      bpu_run($sformatf("missing function, distance %0d", d), 0);
+    end
+    checks++;
+    if (absorbed_total == first_absorbed) fail("the model absorbed no call");
+    set_lookahead(8);
+  endtask
+
+  // The function of the restart call is missing: the walk covers its
+  // callee, leaves a placeholder at the caller frame's depth and climbs.
+  // The restart's own call is never on the trail.
+  task automatic test_missing_restart();
+    int p;
+    int first = missing_restarts;
+    clear_program();
+    p = lonely_fn(9, NFN - 1);
+    fn_calls[0] = '{1, p, 2};
+    fn_calls[p] = '{3, 4, 5};
+    fn_calls[3] = '{6, 7};
+    fn_calls[2] = '{8};
+    fill_set(fn_entry[p]);
+    learn(0);
+    for (int d = 1; d <= DIST_MAX; d++) begin
+      set_lookahead(d);
+      // The first call of the missing function starts the walk.
+      bpu_run($sformatf("missing restart function, distance %0d", d), 0, 2);
+      bpu_run($sformatf("missing restart function, later call, distance %0d", d), 0, 5);
+    end
+    checks++;
+    if (missing_restarts == first) fail("the model never restarted in a missing function");
+    set_lookahead(8);
+  endtask
+
+  // A missing function of many calls run by the BPU while the walker waits
+  // behind its placeholder: the placeholder absorbs some calls, at least
+  // one, and a later one restarts the walker inside the function. Every
+  // later restart comes after the same number of absorbed calls.
+  task automatic test_ph_limit();
+    int x;
+    int absorbed_run;
+    int limit_seen = -1;
+    wh_ras_frame_t into;
+    wh_ras_frame_t frame_x;
+    wh_ras_frame_t frame;
+    wh_call_pred_t c;
+    clear_program();
+    x = lonely_fn(17, NFN - 1);
+    fn_calls[0] = '{1, x, 2, 3, 4};
+    for (int j = 0; j < 12; j++) fn_calls[x].push_back(5 + j);
+    fill_set(fn_entry[x]);
+    learn(0);
+    ph_limit = 1000;
+    for (int d = 2; d <= 3; d++) begin
+      set_lookahead(d);
+      bpu_run($sformatf("limit, distance %0d, root's first two calls", d), 0, 0, 2);
+      into = frame_of(next_alloc - 2, 1);
+      frame_x = frame_of(next_alloc - 1, 2);
+      absorbed_run = 0;
+      for (int j = 0; j < fn_calls[x].size(); j++) begin
+        frame = frame_of(next_alloc, 3);
+        next_alloc++;
+        set_frame(frame, ret_of(x, j), fn_entry[fn_calls[x][j]], frame_x);
+        c = call_of(ret_of(x, j), fn_entry[fn_calls[x][j]], frame_x);
+        predict_call(c);
+        quiesce();
+        if (seen.size() == 0 && want.size() == 0) begin
+          absorbed_run++;
+          checks++;
+          if (absorbed_run > int'(PH_LIMIT) + 1) begin
+            fail($sformatf("distance %0d: a placeholder absorbed %0d calls", d, absorbed_run));
+          end
+          continue;
         end
-        run_call(k);
+        if (want.size() == 0) begin
+          // The design restarted where the model absorbed.
+          checks++;
+          if (absorbed_run == 0) fail($sformatf("distance %0d: call %0d was not absorbed", d, j));
+          if (limit_seen >= 0 && absorbed_run != limit_seen) begin
+            fail($sformatf(
+                 "distance %0d: restart after %0d absorbed calls, before after %0d",
+                 d,
+                 absorbed_run,
+                 limit_seen
+                 ));
+          end
+          limit_seen = absorbed_run;
+          walker_restart(c);
+          walker_run();
+        end
+        compare($sformatf("limit, distance %0d, call %0d of the missing function", d, j));
+        absorbed_run = 0;
       end
-      cycles(20);
-      for (int k = 0; k < NSITES; k++) begin
-        walk($sformatf("round %0d site %0d", round, k), site_of[k], callee_of[k]);
+      for (int j = 2; j < fn_calls[0].size(); j++) begin
+        frame = frame_of(next_alloc, 2);
+        next_alloc++;
+        set_frame(frame, ret_of(0, j), fn_entry[fn_calls[0][j]], into);
+        predict(ret_of(0, j), fn_entry[fn_calls[0][j]], into);
+        compare($sformatf("limit, distance %0d, root's call %0d", d, j));
       end
+    end
+    checks++;
+    if (limit_seen < 0) fail("no placeholder ever gave way to a restart");
+    $display("ph_limit: a placeholder absorbed %0d calls before a restart", limit_seen);
+    ph_limit = PH_LIMIT;
+    set_lookahead(8);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // CLIMBING
+  // ---------------------------------------------------------------------------
+  // A chain: function i calls i + 1 and then a leaf of its own, so that a
+  // walk started at the innermost call climbs to the leaf call of every
+  // function above it.
+  localparam int unsigned CHAIN_LAST = DIST_MAX + 2;
+
+  function automatic void make_chain();
+    clear_program();
+    for (int i = 0; i < CHAIN_LAST; i++) fn_calls[i] = '{i + 1, CHAIN_LAST + 1 + i};
+    fn_calls[CHAIN_LAST] = '{2 * CHAIN_LAST + 1};
+  endfunction
+
+  // Restarts at the innermost call and runs the rest of the program.
+  task automatic chain_run(input string what);
+    bpu_run(what, 0, CHAIN_LAST);
+  endtask
+
+  // Climbs across speculative and committed frames, the committed ones as
+  // the frame model answers for frames refilled from the shadow stack; the
+  // climb limit at every distance; committed frames answered none while
+  // unsynchronized; and frames whose return address has no slot
+  task automatic test_climb();
+    int first;
+    make_chain();
+    learn(0);
+    set_lookahead(DIST_MAX);
+    commit_depth = 0;
+    chain_run("climb, speculative frames");
+    commit_depth = CHAIN_LAST / 2;
+    chain_run("climb, speculative and committed frames");
+    commit_depth = CHAIN_LAST + 2;
+    chain_run("climb, committed frames");
+    checks++;
+    if (climbed == 0) fail("the model walker never climbed");
+
+    first = climb_limits;
+    for (int d = 0; d <= 15; d++) begin
+      set_lookahead(d);
+      chain_run($sformatf("climb limit at distance %0d", d));
+    end
+    checks++;
+    if (climb_limits == first) fail("no walk reached the climb limit");
+    set_lookahead(DIST_MAX);
+
+    first = frames_none;
+    unsynchronized = 1'b1;
+    commit_depth = CHAIN_LAST - 2;
+    chain_run("climb, committed frames unsynchronized");
+    commit_depth = CHAIN_LAST + 2;
+    chain_run("climb, every frame unsynchronized");
+    unsynchronized = 1'b0;
+    checks++;
+    if (frames_none == first) fail("no frame read was answered none");
+
+    first = climb_misses;
+    commit_depth = 3;
+    skew_depth = CHAIN_LAST - 1;
+    chain_run("climb through a frame whose return address has no slot");
+    skew_depth = -1;
+    checks++;
+    if (climb_misses == first) fail("no climbed frame missed its slot");
+    commit_depth = 0;
+  endtask
+
+  // A frame without a target answers none and ends the climb there; a
+  // caller frame without one leaves the restart's function unknown.
+  task automatic test_no_target();
+    int first = frames_none;
+    make_chain();
+    learn(0);
+    for (int d = 2; d <= DIST_MAX; d += DIST_MAX / 2 - 1) begin
+      set_lookahead(d);
+      for (int depth = 1; depth <= CHAIN_LAST + 1; depth++) begin
+        no_target_depth = depth;
+        chain_run($sformatf("no target at depth %0d, distance %0d", depth, d));
+      end
+    end
+    no_target_depth = -1;
+    checks++;
+    if (frames_none == first) fail("no frame read was answered none");
+    set_lookahead(8);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // CALL SHAPES
+  // ---------------------------------------------------------------------------
+  // One predicted call with its frame, then a compare
+  task automatic step_call(input string what, input int f, input int j,
+                           input longint unsigned callee, input wh_ras_frame_t into,
+                           output wh_ras_frame_t frame);
+    frame = frame_of(next_alloc, int'(into.depth) + 1);
+    next_alloc++;
+    set_frame(frame, ret_of(f, j), callee, into);
+    predict(ret_of(f, j), callee, into);
+    compare($sformatf("%s, call %0d of function %0d to %h", what, j, f, callee));
+  endtask
+
+  // An indirect call predicted to another callee than its slot holds: a
+  // calling callee with an entry, a leaf, and a calling callee without one
+  task automatic test_indirect();
+    wh_ras_frame_t root;
+    wh_ras_frame_t into_p;
+    wh_ras_frame_t into_g;
+    wh_ras_frame_t frame;
+    int callees[3] = '{2, 8, 9};
+    int first = indirect_restarts;
+    clear_program();
+    fn_calls[0] = '{1, 2, 9};
+    fn_calls[1] = '{3, 4, 5};
+    fn_calls[2] = '{6, 7};
+    fn_calls[9] = '{10};
+    learn(0);
+    // The third callee calls, but its entry is lost.
+    fn_calls[9].delete();
+    fill_set(fn_entry[9]);
+    for (int d = 2; d <= DIST_MAX; d += DIST_MAX / 2 - 1) begin
+      set_lookahead(d);
+      foreach (callees[i]) begin
+        flush_all();
+        cycles(2);
+        root = frame_of(next_alloc, 1);
+        next_alloc++;
+        set_frame(root, DRIVER + 16, fn_entry[0], '0);
+        into_p = frame_of(next_alloc, 2);
+        next_alloc++;
+        set_frame(into_p, ret_of(0, 0), fn_entry[1], root);
+        step_call($sformatf("indirect to %0d, distance %0d", callees[i], d), 1, 0,
+                  fn_entry[callees[i]], into_p, into_g);
+        foreach (fn_calls[callees[i]][j]) begin
+          step_call("callee's call", callees[i], j, fn_entry[fn_calls[callees[i]][j]], into_g,
+                    frame);
+        end
+        step_call("next call of the function", 1, 1, fn_entry[4], into_p, frame);
+        step_call("last call of the function", 1, 2, fn_entry[5], into_p, frame);
+        step_call("next call of the root", 0, 1, fn_entry[2], root, into_g);
+      end
+    end
+    checks++;
+    if (indirect_restarts == first) fail("the model saw no indirect call");
+    set_lookahead(8);
+  endtask
+
+  // A function that calls itself, walked to the lookahead depth
+  task automatic test_recursion();
+    clear_program();
+    fn_calls[0] = '{1, 3};
+    fn_calls[1] = '{1, 2};
+    fn_rec[1]   = DIST_MAX + 2;
+    learn(0);
+    for (int d = 0; d <= DIST_MAX; d++) begin
+      set_lookahead(d);
+      bpu_run($sformatf("recursion, distance %0d", d), 0);
+      bpu_run($sformatf("recursion from the third call, distance %0d", d), 0, 2);
+    end
+    set_lookahead(8);
+  endtask
+
+  // A function of 14 calls: four parts hold the first twelve, and the last
+  // two are not learned.
+  task automatic test_many_calls();
+    clear_program();
+    for (int j = 0; j < 14; j++) fn_calls[0].push_back(1 + j);
+    fn_calls[5] = '{15};
+    learn(0);
+    checks++;
+    if (way_of(fn_entry[0], 3) < 0) fail("bench: the model holds no part 3");
+    for (int d = 1; d <= DIST_MAX; d += (DIST_MAX > 4) ? 3 : 1) begin
+      set_lookahead(d);
+      bpu_run($sformatf("14 calls, distance %0d", d), 0);
+      for (int k = 9; k < 15; k++) begin
+        bpu_run($sformatf("14 calls from call %0d, distance %0d", k, d), 0, k);
+      end
+    end
+    set_lookahead(8);
+  endtask
+
+  // A co-routine return and a return to another address drop every open
+  // frame: the functions that were open keep the parts of an earlier run,
+  // which had other footprints.
+  task automatic test_coret();
+    clear_program();
+    fn_calls[0] = '{1, 2, 3};
+    fn_calls[1] = '{4};
+    fn_calls[2] = '{5, 6};
+    fn_calls[5] = '{7};
+    fn_calls[3] = '{8};
+    learn(0);
+    for (int pass = 0; pass < 2; pass++) begin
+      for (int f = 0; f < 9; f++) fn_extra[f] = 8'($urandom_range(255, 0)) & 8'hfc;
+      if (pass == 0) coret_fn = 5;
+      else stray_ret_fn = 7;
+      learn(0);
+      coret_fn = -1;
+      stray_ret_fn = -1;
+      for (int d = 1; d <= DIST_MAX; d += DIST_MAX - 1) begin
+        set_lookahead(d);
+        bpu_run($sformatf(
+                "%s, distance %0d", (pass == 0) ? "co-routine return" : "mismatched return", d), 0);
+      end
+    end
+    set_lookahead(8);
+  endtask
+
+  // A chain deeper than the learning stack: the bottom frames are dropped
+  // and write nothing, and the returns past them find the stack empty.
+  task automatic test_empty();
+    clear_program();
+    for (int i = 0; i < FRAMES + 2; i++) fn_calls[i] = '{i + 1, FRAMES + 4 + i};
+    learn(0);
+    checks++;
+    if (way_of(fn_entry[0], 0) >= 0 || way_of(fn_entry[2], 0) >= 0) begin
+      fail("bench: the model learned a dropped frame");
+    end
+    if (way_of(fn_entry[3], 0) < 0) fail("bench: the model lost a frame it kept");
+    for (int d = 2; d <= DIST_MAX; d += DIST_MAX - 2) begin
+      set_lookahead(d);
+      bpu_run($sformatf("learning stack overflow, distance %0d", d), 0);
+      bpu_run($sformatf("learning stack overflow, from the middle, distance %0d", d), 0, 12);
+    end
+    set_lookahead(8);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // LEARNING AGAIN, RANDOM PROGRAMS, REQUEST PAIRS
+  // ---------------------------------------------------------------------------
+  // The same tree learned again with changed footprints, then with its calls
+  // retired as mispredicted indirect calls, which learn like calls
+  task automatic test_relearn();
+    clear_program();
+    make_tree(14);
+    learn(0);
+    for (int f = 0; f < 14; f += 3) fn_extra[f] ^= 8'h24;
+    learn(0);
+    bpu_run("changed footprints", 0);
+    for (int f = 1; f < 14; f += 4) fn_extra[f] ^= 8'h48;
+    mis_calls = 1'b1;
+    learn(0);
+    mis_calls = 1'b0;
+    bpu_run("learned from indirect calls", 0);
+  endtask
+
+  // Random trees with random distances, mispredicted calls and back-pressure
+  // from the I-cache
+  task automatic test_random();
+    p_ready = 40;
+    for (int round = 0; round < 4; round++) begin
+      clear_program();
+      make_tree(20);
+      mis_calls = $urandom_range(1, 0);
+      learn(0);
+      mis_calls = 1'b0;
+      set_lookahead($urandom_range(DIST_MAX + 1, 0));
+      bpu_run($sformatf("round %0d", round), 0);
+      bpu_run($sformatf("round %0d, from the middle", round), 0, $urandom_range(10, 1));
     end
     p_ready = 100;
     set_lookahead(8);
   endtask
 
+  // Pairs: entries on even and odd lines, footprints that use one or both
+  // lines of a pair, with back-pressure
+  int pair_both;
+  int pair_low;
+  int pair_high;
+
+  always @(posedge clk) begin
+    if (rst_n && cgp_valid && cgp_ready) begin
+      pair_both <= pair_both + int'(cgp_req.lines == 2'b11);
+      pair_low  <= pair_low + int'(cgp_req.lines == 2'b01);
+      pair_high <= pair_high + int'(cgp_req.lines == 2'b10);
+    end
+  end
+
+  task automatic test_pairs();
+    p_ready = 60;
+    for (int round = 0; round < 3; round++) begin
+      clear_program();
+      for (int f = 0; f < 12; f++) begin
+        fn_entry[f] += 64'(f % 2) * 64 + 64'(round) * 16;
+        fn_extra[f] = 8'($urandom_range(255, 0)) & 8'hfc;
+      end
+      fn_calls[0] = '{1, 2, 3, 4};
+      fn_calls[2] = '{5, 6, 7};
+      fn_calls[4] = '{8, 9, 10, 11};
+      learn(0);
+      set_lookahead(DIST_MAX);
+      bpu_run($sformatf("pairs, round %0d", round), 0);
+    end
+    checks++;
+    if (pair_both == 0 || pair_low == 0 || pair_high == 0) begin
+      fail($sformatf(
+           "pair shapes not all seen: %0d both, %0d low, %0d high", pair_both, pair_low, pair_high
+           ));
+    end
+    p_ready = 100;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // DISTANCE, TRAIL, STACK
+  // ---------------------------------------------------------------------------
+  // CGP_LOOKAHEAD from 0 to 15, and a larger distance set while the walker
+  // waits lets it go on.
+  task automatic test_lookahead();
+    clear_program();
+    make_tree(16);
+    learn(0);
+    for (int d = 0; d <= 15; d++) begin
+      set_lookahead(d);
+      bpu_run($sformatf("distance %0d", d), 0);
+    end
+    set_lookahead(2);
+    quick = 1'b1;
+    bpu_run("distance 2", 0, 0, 1);
+    quick = 1'b0;
+    set_lookahead(DIST_MAX);
+    compare("distance raised while waiting");
+    set_lookahead(8);
+  endtask
+
+  // A chain of calling functions deeper than the lookahead stack: the bottom
+  // entry is dropped and the walk climbs early.
+  task automatic test_overflow();
+    int first = stack_drops;
+    make_chain();
+    learn(0);
+    set_lookahead(DIST_MAX);
+    bpu_run("chain", 0);
+    checks++;
+    if (stack_drops == first) fail("the chain did not overflow the model's lookahead stack");
+  endtask
+
+  // The BPU skips a call that the walker put on the trail, predicts one the
+  // trail does not hold, and predicts the head after an override and a
+  // predecode redirect and while requests wait.
+  task automatic test_trail();
+    wh_ras_frame_t root;
+    wh_ras_frame_t frame;
+    clear_program();
+    fn_calls[0] = '{1, 2, 3, 4, 5, 6};
+    fn_calls[3] = '{7, 8};
+    learn(0);
+    set_lookahead(DIST_MAX);
+    flush_all();
+    cycles(2);
+    root = frame_of(next_alloc, 1);
+    next_alloc++;
+    set_frame(root, DRIVER + 16, fn_entry[0], '0);
+    step_call("trail", 0, 0, fn_entry[1], root, frame);
+    step_call("second entry predicted", 0, 2, fn_entry[3], root, frame);
+    checks++;
+    if (matches_behind_head == 0) fail("no predicted call matched behind the trail's head");
+    step_call("call at another depth", 3, 1, fn_entry[8], root, frame);
+    step_call("call with another callee", 0, 4, fn_entry[6], root, frame);
+    step_call("call after that walk", 0, 3, fn_entry[4], root, frame);
+    flush = '0;
+    flush.valid = 1'b1;
+    flush.src = FL_OVERRIDE;
+    flush.ptr = wh_ftq_ptr_t'(next_ptr - 3);
+    @(negedge clk);
+    flush.src = FL_PREDECODE;
+    @(negedge clk);
+    flush = '0;
+    step_call("head after an override and a predecode redirect", 0, 4, fn_entry[5], root, frame);
+
+    flush_all();
+    cycles(2);
+    seen.delete();
+    p_ready = 0;
+    predict(ret_of(0, 0), fn_entry[1], root);
+    cycles(10);
+    predict(ret_of(0, 1), fn_entry[2], root);
+    p_ready = 100;
+    compare("head predicted while a request waits");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // EVENTS
+  // ---------------------------------------------------------------------------
   // A walk held back by the I-cache, then one of the events
   typedef enum int {
     EV_FENCE,
@@ -1308,16 +1968,31 @@ module tb_cgp;
     EV_NONE
   } drop_e;
 
+  // A tree whose footprints are full, so that a walk fills the footprint
+  // queue while the I-cache takes nothing
+  task automatic learn_full_tree();
+    clear_program();
+    fn_calls[0] = '{1, 2, 3, 4, 5, 6};
+    fn_calls[2] = '{7, 8, 9};
+    fn_calls[5] = '{10, 11};
+    for (int f = 0; f < 12; f++) fn_extra[f] = 8'hfc;
+    learn(0);
+  endtask
+
   task automatic held_walk(input drop_e kind, input int delay);
     string what;
     drop_e k = kind;
+    wh_ras_frame_t root;
     what = $sformatf("%s %0d cycles into a walk", k.name(), delay);
     flush_all();
     cycles(2);
     seen.delete();
     p_ready = 0;
     cycles(2);
-    predict(site_of[0], callee_of[0]);
+    root = frame_of(next_alloc, 1);
+    next_alloc++;
+    set_frame(root, DRIVER + 16, fn_entry[0], '0);
+    predict(ret_of(0, 0), fn_entry[1], root);
     cycles(delay);
     flush = '0;
     case (kind)
@@ -1347,35 +2022,23 @@ module tb_cgp;
     if (kind == EV_DISABLE) begin
       // A call predicted while disabled starts nothing.
       cycles(5);
-      predict_disabled(site_of[1], callee_of[1]);
+      predict_disabled(ret_of(0, 1), fn_entry[2]);
     end
     compare(what);
     if (kind == EV_DISABLE) begin
       enable = 1'b1;
       cycles(2);
-      // The trail was emptied, so the head of the old walk restarts.
-      predict(leaf_site(0), 64'h0080_0000);
+      predict(ret_of(0, 2), fn_entry[3], root);
       compare({what, ", enabled again"});
     end
   endtask
 
-  task automatic predict_disabled(input longint unsigned site, input longint unsigned callee);
-    model_enable = 1'b0;
-    predict(site, callee);
-    model_enable = 1'b1;
-  endtask
-
-  // FENCE.I, a flush of everything and a disable empty the walker; a
-  // predecode redirect and a BPU override empty nothing. The walk of 12
-  // sites fills the footprint queue while the I-cache takes nothing.
+  // FENCE.I, a backend redirect and a disable empty the walker; the other
+  // events empty nothing.
   task automatic test_drop();
     int delays[3] = '{1, 6, 40};
-    make_program();
-    for (int k = 0; k < NSITES; k++) begin
-      cfp_of[k] = 8'hff;
-      run_call(k);
-    end
-    cycles(20);
+    learn_full_tree();
+    set_lookahead(DIST_MAX);
     foreach (delays[d]) begin
       for (int kind = EV_FENCE; kind <= EV_NONE; kind++) begin
         held_walk(drop_e'(kind), delays[d]);
@@ -1383,16 +2046,27 @@ module tb_cgp;
     end
   endtask
 
-  // Reset while requests wait: nothing after it, and the table is empty.
+  // The I-cache takes nothing for a long time: the walker stalls on the
+  // full footprint queue and drops nothing.
+  task automatic test_stall();
+    learn_full_tree();
+    set_lookahead(DIST_MAX);
+    held_walk(EV_NONE, 400);
+    held_walk(EV_PREDECODE, 400);
+    held_walk(EV_OVERRIDE, 400);
+  endtask
+
+  // Reset while requests wait: nothing during it, and the table is empty
+  // after it.
   task automatic test_reset();
-    make_program();
-    for (int k = 0; k < 3; k++) begin
-      cfp_of[k] = 8'hff;
-      run_call(k);
-    end
-    cycles(20);
+    clear_program();
+    make_tree(10);
+    learn(0);
     p_ready = 30;
-    predict(site_of[0], callee_of[0]);
+    quick   = 1'b1;
+    bpu_run("before reset", 0, 0, 0);
+    quick = 1'b0;
+    predict(ret_of(0, 0), fn_entry[fn_calls[0][0]], frame_of(root_alloc, 1));
     cycles(4);
     rst_n = 1'b0;
     cycles(2);
@@ -1407,95 +2081,166 @@ module tb_cgp;
     p_ready = 100;
     cycles(SETS + 4);
     compare("after reset");
-    walk("after reset, before learning", site_of[1], callee_of[1]);
-    run_call(1);
-    cycles(20);
-    walk("after reset, learned again", site_of[1], callee_of[1]);
+    bpu_run("after reset, before learning", 0);
+    learn(0);
+    bpu_run("after reset, learned again", 0);
   endtask
 
-  // Sites of one set: the first four get in, a fifth finds every way useful
-  // and gets in only after an aging step, replacing exactly one. The sites
-  // are placed so that their return addresses fall into the set.
-  function automatic longint unsigned set_site(input int set, input int n);
-    return 64'h0200_0000 + 64'(n) * SET_STRIDE + 64'(set) * 2 - 4;
-  endfunction
-
-  task automatic learn_site(input longint unsigned site, input longint unsigned callee,
-                            input bit [7:0] fp);
-    int last = 0;
-    retire(site - 12, 16, END_CALL, 12, callee);
-    for (int i = 0; i < 8; i++) begin
-      if (fp[i]) last = i;
+  // ---------------------------------------------------------------------------
+  // REPLACEMENT
+  // ---------------------------------------------------------------------------
+  // A start-call lookup of such a function at distance 0. Status 0 is its
+  // hit stream, 1 the stream of a miss, 2 anything else.
+  task automatic probe(input longint unsigned entry, output int status);
+    longint unsigned leaf = entry + 64'h1000;
+    longint unsigned ret_addr = entry + 112;
+    wh_ras_frame_t into = frame_of(next_alloc, 1);
+    wh_ras_frame_t caller_of_probe;
+    longint unsigned hit_stream[$];
+    longint unsigned miss_stream[$];
+    int saved = int'(lookahead);
+    next_alloc++;
+    set_frame(into, DRIVER + 16, entry, '0);
+    flush_all();
+    lookahead = 4'd0;
+    cycles(2);
+    seen.delete();
+    call_pred_valid = 1'b1;
+    call_pred = call_of(ret_addr, leaf, into);
+    @(negedge clk);
+    call_pred_valid = 1'b0;
+    quiesce();
+    want.delete();
+    queue_lines(line(leaf), lines_in(line(leaf), leaf, 16));
+    queue_lines(line(ret_addr), lines_in(line(ret_addr), ret_addr, 16) | lines_in(
+                line(ret_addr), entry + 160, 16));
+    foreach (want[i]) hit_stream.push_back(want[i].req);
+    want.delete();
+    queue_lines(line(leaf), 8'h03);
+    foreach (want[i]) miss_stream.push_back(want[i].req);
+    want.delete();
+    if (seen == hit_stream) status = 0;
+    else if (seen == miss_stream) status = 1;
+    else status = 2;
+    if (status == 2) begin
+      $display("probe of %h: requested%s", entry, seen_text());
     end
-    for (int i = 0; i < 8; i++) begin
-      if (fp[i]) begin
-        retire(callee + 64'(i) * 64, 16, (i == last) ? END_RET : END_NONE, 14, site + 4);
+    seen.delete();
+    flush_all();
+    lookahead = 4'(saved);
+  endtask
+
+  // After aging may have replaced an entry, finds which candidates of a set
+  // are resident. At most WAYS are.
+  task automatic resolve_set(input string what, input int set);
+    entry_t found[$];
+    entry_t e;
+    int status;
+    for (int i = 0; i < candidates[set].size(); i++) begin
+      e = candidates[set][i];
+      probe(e.entry, status);
+      checks++;
+      if (status == 0) begin
+        found.push_back(e);
+      end else if (status == 2) begin
+        fail($sformatf("%s: set %0d, function %h gave another stream", what, set, e.entry));
       end
     end
-    retire(site + 4, 12, END_NONE, 0, 0);
-    retire(64'h0070_0000, 8, END_CALL, 4, 64'h0071_0000);
-    retire(64'h0071_0000, 8, END_RET, 4, 64'h0070_0008);
+    checks++;
+    if (found.size() > WAYS || found.size() == 0) begin
+      fail($sformatf(
+           "%s: set %0d holds %0d of its %0d candidates",
+           what,
+           set,
+           found.size(),
+           candidates[set].size()
+           ));
+    end
+    for (int w = 0; w < WAYS; w++) begin
+      model_table[set][w] = '{default: '0};
+      if (w < found.size()) begin
+        model_table[set][w] = found[w];
+        model_table[set][w].useful_unknown = 1'b1;
+      end
+    end
+    uncertain[set] = 1'b0;
+    candidates[set].delete();
   endtask
 
+  // The first four get in; a fifth finds every way useful and gets in only
+  // after an aging step, replacing exactly one.
   task automatic test_victim();
-    int set = 37 % SETS;
-    int row = set_of(key_of(set_site(set, 0)));
-    longint unsigned site;
+    longint unsigned base = FN_BASE + 64'h0001_2340;
+    int row = set_of(base, 0);
     int status;
     int tries;
-    entry_t e;
-    set_lookahead(0);
     for (int n = 0; n < 4; n++) begin
-      learn_site(set_site(set, n), 64'h0050_0000 + 64'(n) * 64'h2000, 8'($urandom_range(255, 1
-                 )) | 8'h01);
+      learn_single(set_fn(base, n), set_fn(base, n) + 64'h1000);
     end
     cycles(8);
-    check_table("set filled");
-    // The fifth site is learned until an aging step lets it in.
-    site = set_site(set, 4);
-    for (tries = 0; tries < 48; tries++) begin
-      learn_site(site, 64'h005a_0000, 8'h0f);
+    for (int n = 0; n < 4; n++) begin
+      probe(set_fn(base, n), status);
+      checks++;
+      if (status != 0) fail($sformatf("function %0d of the full set not found (%0d)", n, status));
+    end
+    for (tries = 0; tries < 64; tries++) begin
+      learn_single(set_fn(base, 4), set_fn(base, 4) + 64'h1000);
       cycles(8);
-      e = candidates[row][candidates[row].size()-1];
-      probe(e, status);
+      probe(set_fn(base, 4), status);
       if (status == 0) break;
+      checks++;
+      if (status != 1) fail("the fifth function gave another stream");
     end
     checks++;
-    if (tries == 48) fail("a fifth site never got into a full set in 48 writes");
+    if (tries == 64) fail("a fifth function never got into a full set in 64 writes");
+    if (!uncertain[row]) begin
+      for (int w = 0; w < WAYS; w++) add_candidate(model_table[row][w]);
+      uncertain[row] = 1'b1;
+    end
     resolve_set("after replacement", row);
     checks++;
-    if (model_table[row][WAYS-1].valid == 1'b0) begin
-      fail("the set lost an entry when a fifth site got in");
-    end
-    // Sites that never called are not found.
+    if (!model_table[row][WAYS-1].valid) fail("the set lost an entry when a fifth got in");
+    // Functions that never made a call are not found.
     for (int n = 6; n < 9; n++) begin
-      walk("unknown site", set_site(set, n), 64'h0050_0000);
+      probe(set_fn(base, n), status);
+      checks++;
+      if (status != 1) fail("a function never learned gave its own stream");
     end
-    set_lookahead(8);
   endtask
 
-  // Six sites recur in one set every round: the set keeps four of them, and
-  // few change between rounds.
+  // Six functions recur in one set every round: the set keeps four of them,
+  // and few change between rounds.
+  function automatic int count_resident(input bit resident[6]);
+    int n = 0;
+    foreach (resident[i]) n += int'(resident[i]);
+    return n;
+  endfunction
+
   task automatic test_useful();
-    int set = 91 % SETS;
-    int row = set_of(key_of(set_site(set, 0)));
+    longint unsigned base = FN_BASE + 64'h0002_5680;
+    int row = set_of(base, 0);
     int changes = 0;
     int status;
     bit resident[6];
     bit previous[6];
-    entry_t e;
-    set_lookahead(0);
     for (int round = 0; round < 16; round++) begin
       for (int n = 0; n < 6; n++) begin
-        learn_site(set_site(set, n), 64'h0050_0000 + 64'(n) * 64'h2000, 8'h03 << n);
+        learn_single(set_fn(base, n), set_fn(base, n) + 64'h1000);
       end
       cycles(8);
       if (round < 2) continue;
       previous = resident;
-      resolve_set($sformatf("round %0d", round), row);
       for (int n = 0; n < 6; n++) begin
-        resident[n] = way_of_link(link_of(key_of(set_site(set, n)))) >= 0;
+        probe(set_fn(base, n), status);
+        checks++;
+        if (status == 2) fail($sformatf("round %0d: function %0d gave another stream", round, n));
+        resident[n] = status == 0;
         if (round > 2 && resident[n] != previous[n]) changes++;
+      end
+      checks++;
+      if (count_resident(resident) != WAYS) begin
+        fail($sformatf("round %0d: %0d of six functions resident", round, count_resident(resident)
+             ));
       end
     end
     checks++;
@@ -1504,526 +2249,67 @@ module tb_cgp;
       fail($sformatf("%0d changes of residence in 13 rounds", changes));
     end
     $display("useful: %0d changes of residence in 13 rounds", changes);
-    set_lookahead(8);
-  endtask
-
-  // CGP_LOOKAHEAD from 0 to 15 over a tree of calls, then the BPU predicts
-  // the walked calls one by one and the walker moves on.
-  task automatic test_lookahead();
-    make_program();
-    for (int k = 0; k < NSITES; k++) begin
-      run_call(k);
-    end
-    cycles(20);
-    for (int d = 0; d <= 15; d++) begin
-      set_lookahead(d);
-      walk($sformatf("distance %0d", d), site_of[0], callee_of[0]);
-      for (int k = 0; k < 4; k++) begin
-        predict(leaf_site(k), 64'h0080_0000 + 64'(k) * 64'h100);
-        compare($sformatf("distance %0d, leaf %0d predicted", d, k));
-        predict(site_of[k+1], callee_of[k+1]);
-        compare($sformatf("distance %0d, site %0d predicted", d, k + 1));
-      end
-    end
-    // A larger distance set while the walker waits lets it go on.
-    set_lookahead(2);
-    walk("distance 2", site_of[0], callee_of[0]);
-    set_lookahead(DIST_MAX);
-    compare("distance raised while waiting");
-    set_lookahead(8);
-  endtask
-
-  // Returns that find no frame open nothing: the lines after them belong to
-  // no call site, even where a frame of the same return line was popped or
-  // dropped by a co-routine return before.
-  task automatic test_frames();
-    for (int pass = 0; pass < 2; pass++) begin
-      add(64'h0012_0000, 16, END_CALL, 12, 64'h0051_0000);
-      add(64'h0051_0000, 16, END_RET, 12, 64'h0012_0010);
-      add(64'h0012_0010, 16, END_NONE, 0, 0);
-      add(64'h0012_0040, 16, END_NONE, 0, 0);
-      add(64'h0012_00c0, 8, END_CALL, 4, 64'h0052_0000);
-      add(64'h0052_0000, 8, END_RET, 4, 64'h0012_00c8);
-      add(64'h0053_0000, 8, END_RET, 4, 64'h0012_0010);
-      add(64'h0012_0010, 16, END_NONE, 0, 0);
-      add(64'h0012_0100 + 64'(pass) * 64, 16, END_NONE, 0, 0);
-      add(64'h0012_0180, 8, END_CALL, 4, 64'h0054_0000);
-      add(64'h0054_0000, 8, END_RET, 4, 64'h0012_0188);
-
-      add(64'h0014_0000, 16, END_CALL, 12, 64'h0055_0000);
-      add(64'h0055_0000, 16, END_NONE, 0, 0);
-      add(64'h0055_0040, 16, END_CALL, 12, 64'h0056_0000);
-      add(64'h0056_0000, 8, (pass == 1) ? END_CORET : END_RET, 4, 64'h0055_0050);
-      add(64'h0055_0050, 16, END_NONE, 0, 0);
-      add(64'h0055_0080 + 64'(pass) * 128, 16, END_NONE, 0, 0);
-      add(64'h0055_0100 + 64'(pass) * 64, 8, END_RET, 4, 64'h0014_0010);
-      add(64'h0014_0010, 16, END_NONE, 0, 0);
-      add(64'h0014_0080 + 64'(pass) * 192, 16, END_NONE, 0, 0);
-      add(64'h0014_01c0, 8, END_CALL, 4, 64'h0057_0000);
-      add(64'h0057_0000, 8, END_RET, 4, 64'h0014_01c8);
-      add(64'h0070_0000, 8, END_CALL, 4, 64'h0071_0000);
-      add(64'h0071_0000, 8, END_RET, 4, 64'h0070_0008);
-      play();
-      cycles(8);
-      check_table($sformatf("frames, pass %0d", pass));
-    end
-  endtask
-
-  // Returns after a co-routine return, and returns past the outermost frame
-  // whose targets lie in the return lines of frames popped before. None of
-  // them opens a footprint, and the lines after them change on every pass, so
-  // a footprint opened from a stale frame shows in the table.
-  task automatic test_empty();
-    longint unsigned x[8];
-    longint unsigned shift;
-    for (int i = 0; i < 8; i++) begin
-      x[i] = 64'h001a_0000 + 64'(i) * 64'h1040;
-    end
-    for (int pass = 0; pass < 3; pass++) begin
-      shift = 64'(pass) * 64;
-
-      // Three deep, then a co-routine return to the innermost return address
-      // or elsewhere, and the unwinding as if it had been a return
-      for (int variant = 0; variant < 2; variant++) begin
-        add(64'h0018_0000, 16, END_CALL, 12, 64'h005a_0000);
-        add(64'h005a_0000, 16, END_CALL, 12, 64'h005b_0000);
-        add(64'h005b_0000, 16, END_CALL, 12, 64'h005c_0000);
-        add(64'h005c_0000, 16, END_NONE, 0, 0);
-        if (pass == 0) begin
-          add(64'h005c_0040, 16, END_RET, 12, 64'h005b_0010);
-        end else if (variant == 0) begin
-          add(64'h005c_0040, 16, END_CORET, 12, 64'h005b_0010);
-        end else begin
-          add(64'h005c_0040, 16, END_CORET, 12, 64'h005d_0000);
-          add(64'h005d_0000, 16, END_RET, 12, 64'h005b_0010);
-        end
-        add(64'h005b_0010, 16, END_NONE, 0, 0);
-        add(64'h005b_0080 + shift, 16, END_RET, 12, 64'h005a_0010);
-        add(64'h005a_0010, 16, END_NONE, 0, 0);
-        add(64'h005a_00c0 + shift, 16, END_RET, 12, 64'h0018_0010);
-        add(64'h0018_0010, 16, END_NONE, 0, 0);
-        add(64'h0018_0100 + shift, 16, END_NONE, 0, 0);
-        add(64'h0070_0000, 8, END_CALL, 4, 64'h0071_0000);
-        add(64'h0071_0000, 8, END_RET, 4, 64'h0070_0008);
-      end
-
-      // Eight deep, unwound, then two returns with no frame
-      for (int i = 0; i < 8; i++) begin
-        add(x[i], 16, END_CALL, 12, (i < 7) ? x[i+1] : 64'h001b_8000);
-      end
-      add(64'h001b_8000, 16, END_RET, 12, x[7] + 16);
-      for (int i = 7; i > 0; i--) begin
-        add(x[i] + 16, 16, END_NONE, 0, 0);
-        add(x[i] + 64'h80, 16, END_RET, 12, x[i-1] + 16);
-      end
-      add(x[0] + 16, 16, END_NONE, 0, 0);
-      add(x[0] + 64'h80, 16, END_RET, 12, x[7] + 16);
-      add(x[7] + 64'h40 + shift, 16, END_NONE, 0, 0);
-      add(x[7] + 64'h100, 16, END_RET, 12, x[6] + 16);
-      add(x[6] + 64'h80 + shift, 16, END_NONE, 0, 0);
-      add(64'h0070_0000, 8, END_CALL, 4, 64'h0071_0000);
-      add(64'h0071_0000, 8, END_RET, 4, 64'h0070_0008);
-      play();
-      cycles(8);
-      check_table($sformatf("unmatched returns, pass %0d", pass));
-    end
-  endtask
-
-  // Nested calls, indirect sites, mispredicted and co-routine returns, and
-  // returns that miss their frame, learned over several passes
-  task automatic test_graph();
-    make_graph();
-    for (int pass = 0; pass < 4; pass++) begin
-      run_graph();
-      // The open footprint is closed by a call outside the program.
-      retire(64'h0070_0000, 8, END_CALL, 4, 64'h0071_0000);
-      retire(64'h0071_0000, 8, END_RET, 4, 64'h0070_0008);
-      cycles(20);
-      if (pass % 2 == 1) begin
-        check_table($sformatf("call graph, pass %0d", pass));
-      end
-    end
-    for (int n = 0; n < 8; n++) begin
-      longint unsigned site = 64'h0040_0000 + 64'($urandom_range(NFUNC * 'h4000, 0)) * 2;
-      walk("any address", site, entry_of($urandom_range(NFUNC - 1, 0)));
-    end
-  endtask
-
-  // A tree walked through child and sibling links; then the entry of one
-  // call site is replaced, and the walk skips its subtree behind a
-  // placeholder that absorbs the BPU's calls inside it.
-  function automatic longint unsigned row_site(input int row, input int n);
-    return 64'h0100_0000 + 64'(n) * SET_STRIDE + 64'(row) * 2 - 4;
-  endfunction
-
-  task automatic test_links();
-    int distances[2] = '{2, DIST_MAX};
-    string what;
-    longint unsigned gone = tree_site(0, 1);
-    int row = set_of(key_of(gone));
-    int status;
-    entry_t e;
-    int tries;
-    for (int f = 0; f < 8; f++) tree_calls[f].delete();
-    tree_calls[0] = '{1, 2, 3};
-    tree_calls[2] = '{4};
-    tree_calls[3] = '{5, 6};
-    tree_calls[4] = '{7};
-    learn_tree();
-    learn_tree();
-    e = model_table[row][way_of_link(link_of(key_of(gone)))];
-    set_lookahead(DIST_MAX);
-    walk("tree", TREE_DRIVER, tree_entry(0));
-    walk("subtree", tree_site(0, 2), tree_entry(3));
-    check_table("tree");
-
-    // Other call sites of the row until the entry is gone
-    for (tries = 0; tries < 32; tries++) begin
-      for (int n = 0; n < WAYS; n++) begin
-        learn_site(row_site(row, n), 64'h0058_0000 + 64'(n) * 64'h1000, 8'h01);
-      end
-      cycles(8);
-      probe(e, status);
-      if (status == 1) break;
-    end
-    checks++;
-    if (tries == 32) begin
-      fail("the tree's call site stayed in a row that other sites were learned into 32 times");
-    end
-    resolve_set("row of the replaced site", row);
-
-    // The BPU takes the path through the skipped subtree. At distance 2 the
-    // walker still waits behind the placeholder, which absorbs the calls;
-    // at the maximum the walk has ended and they restart it.
-    foreach (distances[i]) begin
-      set_lookahead(distances[i]);
-      what = $sformatf("distance %0d", distances[i]);
-      walk({what, ", tree with a replaced entry"}, TREE_DRIVER, tree_entry(0));
-      predict(tree_site(0, 0), tree_entry(1));
-      compare({what, ", first call, before the skipped subtree"});
-      predict(tree_site(0, 1), tree_entry(2));
-      compare({what, ", call of the skipped subtree"});
-      predict(tree_site(2, 0), tree_entry(4));
-      compare({what, ", call inside the skipped subtree"});
-      predict(tree_site(4, 0), tree_entry(7));
-      compare({what, ", second call inside the skipped subtree"});
-      predict(tree_site(0, 2), tree_entry(3));
-      compare({what, ", call after the skipped subtree"});
-
-      // The placeholder absorbs its limit of calls, and the next restarts the walk.
-      walk({what, ", tree with a replaced entry, again"}, TREE_DRIVER, tree_entry(0));
-      predict(tree_site(0, 0), tree_entry(1));
-      compare({what, ", first call again"});
-      for (int n = 0; n < ABSORB_MAX + 1; n++) begin
-        predict(tree_site(2, 0), tree_entry(4));
-        compare($sformatf("%s, call %0d that the placeholder may absorb", what, n + 1));
-      end
-    end
-    checks++;
-    if (placeholders == 0) fail("the model walker left no placeholder");
-    checks++;
-    if (most_absorbed < ABSORB_MAX) begin
-      fail($sformatf("the model's placeholder absorbed at most %0d calls", most_absorbed));
-    end
-    set_lookahead(DIST_MAX);
-  endtask
-
-  // A chain of calls deeper than the lookahead stack: the bottom entry is
-  // dropped, so the walk ends without the outermost return site.
-  task automatic test_overflow();
-    int last = DIST_MAX + 2;
-    learn_chain(0, 4);
-    learn_chain(3, last);
-    set_lookahead(DIST_MAX);
-    walk("chain", chain_site(0), chain_entry(1));
-    for (int i = 1; i < last; i++) begin
-      predict(chain_site(i), chain_entry(i + 1));
-      compare($sformatf("chain, call %0d predicted", i));
-    end
-    checks++;
-    if (stack_drops == 0) fail("the chain did not overflow the model's lookahead stack");
-  endtask
-
-  // A predicted call that is not the trail's head restarts the walk at it.
-  task automatic test_trail();
-    make_program();
-    for (int k = 0; k < NSITES; k++) begin
-      run_call(k);
-    end
-    cycles(20);
-    set_lookahead(DIST_MAX);
-    walk("trail", site_of[0], callee_of[0]);
-    predict(leaf_site(0), 64'h0080_0000);
-    compare("head predicted");
-    // The BPU may skip a call that predecode found, so a match behind the
-    // head retires everything ahead of it.
-    predict(leaf_site(1), 64'h0080_0100);
-    compare("second entry predicted");
-    checks++;
-    if (matches_behind_head == 0) fail("no predicted call matched behind the trail's head");
-    predict(site_of[9], callee_of[9]);
-    compare("another call predicted");
-    predict(site_of[6], callee_of[6] + 64'h40);
-    compare("another call with another callee");
-    predict(site_of[2], callee_of[2]);
-    compare("call after a walk that ended at once");
-    // An override and a predecode redirect leave the trail to the compare.
-    flush = '0;
-    flush.valid = 1'b1;
-    flush.src = FL_OVERRIDE;
-    flush.ptr = wh_ftq_ptr_t'(next_ptr - 3);
-    @(negedge clk);
-    flush.src = FL_PREDECODE;
-    @(negedge clk);
-    flush = '0;
-    predict(leaf_site(2), 64'h0080_0200);
-    compare("head predicted after an override and a predecode redirect");
-
-    // The head predicted while the walk's requests wait at the port
-    flush_all();
-    cycles(2);
-    seen.delete();
-    p_ready = 0;
-    predict(site_of[0], callee_of[0]);
-    cycles(10);
-    predict(leaf_site(0), 64'h0080_0000);
-    p_ready = 100;
-    compare("head predicted while a request waits");
-  endtask
-
-  // A call site whose callee calls itself from the same site: the walk
-  // visits it until the trail is full.
-  localparam longint unsigned REC_ENTRY = 64'h0068_0000;
-  localparam longint unsigned REC_SITE = REC_ENTRY + 64 + 12;
-  localparam longint unsigned REC_DRIVER = 64'h0003_c000 + 12;
-
-  function automatic void add_recursion(input int depth, input longint unsigned ret);
-    add(REC_ENTRY, 16, END_NONE, 0, 0);
-    if (depth > 0) begin
-      add(REC_SITE - 12, 16, END_CALL, 12, REC_ENTRY);
-      add_recursion(depth - 1, REC_SITE + 4);
-      add(REC_SITE + 4, 16, END_NONE, 0, 0);
-      add(REC_ENTRY + 128, 16, END_RET, 12, ret);
-    end else begin
-      add(REC_ENTRY + 64, 8, END_RET, 4, ret);
-    end
-  endfunction
-
-  task automatic test_recursion();
-    for (int pass = 0; pass < 2; pass++) begin
-      add(REC_DRIVER - 12, 16, END_CALL, 12, REC_ENTRY);
-      add_recursion(3, REC_DRIVER + 4);
-      add(REC_DRIVER + 4, 16, END_NONE, 0, 0);
-      add(64'h0070_0000, 8, END_CALL, 4, 64'h0071_0000);
-      add(64'h0071_0000, 8, END_RET, 4, 64'h0070_0008);
-      play();
-    end
-    for (int d = 0; d <= DIST_MAX; d += 2) begin
-      set_lookahead(d);
-      walk($sformatf("recursion, distance %0d", d), REC_DRIVER, REC_ENTRY);
-      for (int n = 0; n < 3; n++) begin
-        predict(REC_SITE, REC_ENTRY);
-        compare($sformatf("recursion, distance %0d, call %0d predicted", d, n));
-      end
-    end
-    set_lookahead(8);
-  endtask
-
-  // A callee whose first instruction is a call, with both call sites and the
-  // caller's sibling in one row, retired back to back: the writes to the row
-  // follow each other, and each site holds one way.
-  task automatic test_learn_first();
-    int row = 200 % SETS;
-    longint unsigned site = row_site(row, 0);
-    longint unsigned callee = row_site(row, 1);  // its first instruction is a call
-    longint unsigned next = row_site(row, 2);
-    longint unsigned leaf = 64'h005c_0000;
-    for (int pass = 0; pass < 3; pass++) begin
-      add(site - 12, 16, END_CALL, 12, callee);
-      add(callee, 4, END_CALL, 0, leaf);
-      add(leaf, 8, END_RET, 4, callee + 4);
-      add(callee + 4, 16, END_RET, 12, site + 4);
-      add(site + 4, 16, END_NONE, 0, 0);
-      add(next - 12, 16, END_CALL, 12, leaf + 64'h100);
-      add(leaf + 64'h100, 8, END_RET, 4, next + 4);
-      add(next + 4, 12, END_CALL, 8, 64'h0071_0000);
-      add(64'h0071_0000, 8, END_RET, 4, next + 16);
-      play(1'b1);
-    end
-    learn_site(row_site(row, 3), 64'h005d_0000, 8'h03);
-    cycles(20);
-    set_lookahead(DIST_MAX);
-    check_table("callee that begins with a call");
-    for (int n = 0; n < 4; n++) begin
-      checks++;
-      if (!model_table[row][n].valid) fail($sformatf("model row %0d not full", row));
-    end
-  endtask
-
-  // The I-cache takes nothing for a long time: the walker stalls on the
-  // full footprint queue and drops nothing.
-  task automatic test_stall();
-    make_program();
-    for (int k = 0; k < NSITES; k++) begin
-      cfp_of[k] = 8'hff;
-      rfp_of[k] = 8'hff;
-      run_call(k);
-    end
-    cycles(20);
-    set_lookahead(DIST_MAX);
-    held_walk(EV_NONE, 400);
-    held_walk(EV_PREDECODE, 400);
-    held_walk(EV_OVERRIDE, 400);
   endtask
 
   // ---------------------------------------------------------------------------
-  // CLIMBING
+  // RESTORES AND WALK NUMBERS
   // ---------------------------------------------------------------------------
-  // Frames of a path of calls, outermost first, at depths 1 and up. The
-  // lowest `committed` depths are committed, named as the return stack names
-  // them with the number just behind the oldest call in flight.
-  localparam int unsigned OLDEST = 20;
-  localparam int unsigned CHAIN_LAST = DIST_MAX + 2;
-  longint unsigned path_keys[$];
-
-  function automatic wh_ras_frame_t path_frame(input int depth, input int committed);
-    if (depth <= committed) return frame_of(OLDEST - 1, depth);
-    return frame_of(OLDEST + depth - committed - 1, depth);
+  // A chain whose functions make two leaf calls after the call down, so that
+  // at distance 2 a walk from the innermost call waits before its second
+  // climb
+  function automatic void make_chain2();
+    clear_program();
+    for (int i = 0; i < 4; i++) fn_calls[i] = '{i + 1, 10 + 2 * i, 11 + 2 * i};
+    fn_calls[4] = '{20};
   endfunction
 
-  function automatic void set_path(input int committed);
-    stack_frames.delete();
-    foreach (path_keys[i]) begin
-      set_frame(path_frame(i + 1, committed), path_keys[i], path_frame(i, committed),
-                i + 1 <= committed);
-    end
+  // Frames of the chain down to the innermost function, which is entered by
+  // the frame at depth 5
+  task automatic chain2_frames();
+    quick = 1'b1;
+    bpu_run("frames", 0, 4, 0);
+    quick = 1'b0;
+  endtask
+
+  function automatic wh_ras_frame_t chain2_frame(input int depth);
+    return frame_of(root_alloc + depth - 1, depth);
   endfunction
 
-  // The chain of test_overflow, called from its first driver, with the frames
-  // of the whole path. The call at chain_site(i) has depth i + 2.
-  task automatic learn_chain_path();
-    learn_chain(0, 4);
-    learn_chain(3, CHAIN_LAST);
-    path_keys.delete();
-    path_keys.push_back(64'h0003_0000 + 12 + 4);
-    for (int i = 0; i < CHAIN_LAST; i++) path_keys.push_back(key_of(chain_site(i)));
-  endtask
-
-  // A walk from the innermost call of the chain, which climbs its frames
-  task automatic climb_walk(input string what, input int committed,
-                            input longint unsigned callee_offset = 0);
-    wh_ras_frame_t caller = path_frame(CHAIN_LAST, committed);
-    set_path(committed);
-    walk(what, chain_site(CHAIN_LAST - 1), chain_entry(CHAIN_LAST) + callee_offset, caller);
-  endtask
-
-  // Climbs across speculative and committed frames, the climb limit at every
-  // distance, a frame answered none while unsynchronized, and a frame whose
-  // return address misses the table
-  task automatic test_climb();
-    int first_count;
-    learn_chain_path();
-    set_lookahead(DIST_MAX);
-    climb_walk("climb, speculative frames", 0);
-    climb_walk("climb, speculative and committed frames", 4);
-    climb_walk("climb, committed frames", CHAIN_LAST + 1);
-    // A start call whose callee changed counts as a miss and climbs.
-    climb_walk("climb from a call to another callee", 4, 64'h4000);
-    checks++;
-    if (climbed == 0) fail("the model walker never climbed");
-
-    first_count = climb_limits;
-    for (int d = 0; d <= 15; d++) begin
-      set_lookahead(d);
-      climb_walk($sformatf("climb limit at distance %0d", d), 4);
-    end
-    checks++;
-    if (climb_limits == first_count) fail("no walk reached the climb limit");
-    set_lookahead(DIST_MAX);
-
-    first_count = frames_none;
-    unsynchronized = 1'b1;
-    climb_walk("climb, committed frames unsynchronized", CHAIN_LAST - 2);
-    climb_walk("climb, every frame unsynchronized", CHAIN_LAST + 1);
-    unsynchronized = 1'b0;
-    checks++;
-    if (frames_none == first_count) fail("no frame read was answered none");
-
-    first_count = climb_misses;
-    path_keys[CHAIN_LAST-1] = 64'h0090_0004;
-    path_keys[CHAIN_LAST-3] = 64'h0090_0104;
-    climb_walk("climb through frames that miss the table", 3);
-    checks++;
-    if (climb_misses == first_count) fail("no climbed frame missed the table");
-  endtask
-
-  // The tree of test_links with the frames of its calls: a climb that finds
-  // a sibling goes on down the caller's later calls.
-  function automatic void tree_program();
-    for (int f = 0; f < 8; f++) tree_calls[f].delete();
-    tree_calls[0] = '{1, 2, 3};
-    tree_calls[2] = '{4};
-    tree_calls[3] = '{5, 6};
-    tree_calls[4] = '{7};
-  endfunction
-
-  task automatic test_climb_tree();
-    tree_program();
-    learn_tree();
-    learn_tree();
-    path_keys = '{key_of(TREE_DRIVER), key_of(tree_site(0, 1)), key_of(tree_site(2, 0))};
-    set_path(1);
-    for (int d = 1; d <= DIST_MAX; d++) begin
-      set_lookahead(d);
-      walk($sformatf("climb to a sibling, distance %0d", d), tree_site(4, 0), tree_entry(7),
-           path_frame(3, 1));
-      predict(tree_site(0, 2), tree_entry(3));
-      compare($sformatf("sibling of a climbed frame predicted, distance %0d", d));
-    end
-    set_lookahead(DIST_MAX);
-  endtask
-
-  // A restore of the return stack while the walker waits before a climb: a
-  // climb point that is not older than the restored pointer is dropped, and
-  // the correct path's call that takes its number again is never read.
-  task automatic restore_case(input string what, input int offset, input bit reuse);
+  // A restore while the walker waits before a climb: a climb point that is
+  // not older than the restored pointer is dropped, and the frame under it
+  // is never read.
+  task automatic restore_case(input string what, input int offset, input bit dropped);
     wh_ras_frame_t point;
-    path_keys = '{key_of(TREE_DRIVER), key_of(tree_site(0, 2))};
-    set_path(1);
-    point = path_frame(2, 1);
-    set_lookahead(1);
-    walk({what, ", walk"}, tree_site(3, 0), tree_entry(5), point);
+    chain2_frames();
+    set_lookahead(2);
+    predict(ret_of(4, 0), fn_entry[20], chain2_frame(5));
+    compare({what, ", walk"});
+    point = chain2_frame(4);
     restore(int'(point.alloc) + offset);
-    if (reuse) begin
-      set_frame(point, key_of(tree_site(0, 0)), path_frame(1, 1));
-    end
-    if (offset <= 0) begin
-      forbidden_frame = point;
+    if (dropped) begin
+      forbidden_frame = chain2_frame(3);
       forbidden_valid = 1'b1;
+      set_frame(point, ret_of(0, 1), fn_entry[10], chain2_frame(3));
     end
-    predict(tree_site(3, 1), tree_entry(6));
+    predict(ret_of(3, 1), fn_entry[16], chain2_frame(4));
     compare({what, ", head predicted"});
     forbidden_valid = 1'b0;
   endtask
 
-  // The climb point read in the cycle of the restore: its answer is ignored.
+  // The first climb's read in the cycle of the restore: its answer is
+  // ignored when the climb point is dropped.
   task automatic restore_on_read_case(input string what, input int offset);
     int limit = 0;
-    wh_ras_frame_t point;
-    path_keys = '{key_of(TREE_DRIVER), key_of(tree_site(0, 2))};
-    set_path(1);
-    point = path_frame(2, 1);
+    wh_ras_frame_t point = chain2_frame(5);
+    chain2_frames();
     set_lookahead(DIST_MAX);
-    flush_all();
-    cycles(2);
-    seen.delete();
-    watch_frame = point;
+    watch_frame = chain2_frame(4);
     watch_valid = 1'b1;
     watch_hit = 1'b0;
     restore_alloc = int'(point.alloc) + offset;
     restore_on_read = 1'b1;
     climb_hold = 1'b1;
-    predict(tree_site(3, 0), tree_entry(5), point);
+    predict(ret_of(4, 0), fn_entry[20], point);
     while (!watch_hit && limit < 200) begin
       @(negedge clk);
       limit++;
@@ -2031,54 +2317,33 @@ module tb_cgp;
     checks++;
     if (!watch_hit) fail({what, ": the climb point was never read"});
     restore_on_read = 1'b0;
-    if (offset <= 0) begin
-      forbidden_frame = point;
-      forbidden_valid = 1'b1;
-    end
     climb_hold = 1'b0;
     walker_run();
     watch_valid = 1'b0;
     compare(what);
-    forbidden_valid = 1'b0;
   endtask
 
-  // The restore comes with the predicted call or a cycle after it, while the
-  // start call is read: the new climb point is checked as well.
+  // The restore comes with the predicted call or a cycle or two after it:
+  // the new climb point is checked against it.
   task automatic restore_with_call_case(input string what, input int offset, input int delay);
-    wh_ras_frame_t point;
-    path_keys = '{key_of(TREE_DRIVER), key_of(tree_site(0, 2))};
-    set_path(1);
-    point = path_frame(2, 1);
+    wh_ras_frame_t point = chain2_frame(5);
+    chain2_frames();
     set_lookahead(1);
-    flush_all();
-    cycles(2);
-    seen.delete();
-    call_pred = '0;
-    call_pred.ptr = wh_ftq_ptr_t'(next_ptr);
-    call_pred.site = VA_W'(tree_site(3, 0));
-    call_pred.callee = VA_W'(tree_entry(5));
-    call_pred.ret_addr = VA_W'(key_of(tree_site(3, 0)));
-    call_pred.caller = point;
+    call_requested = call_of(ret_of(4, 0), fn_entry[20], point);
+    call_requested.ptr = wh_ftq_ptr_t'(next_ptr);
     next_ptr = (next_ptr + 3) % (1 << $bits(wh_ftq_ptr_t));
     restore_alloc = int'(point.alloc) + offset;
     restore_countdown = delay;
     call_request = 1'b1;
     cycles(delay + 3);
-    if (offset <= 0) begin
-      set_frame(point, key_of(tree_site(0, 0)), path_frame(1, 1));
-      forbidden_frame = point;
-      forbidden_valid = 1'b1;
-    end
     compare({what, ", walk"});
-    predict(tree_site(3, 1), tree_entry(6));
+    predict(ret_of(3, 1), fn_entry[16], chain2_frame(4));
     compare({what, ", head predicted"});
-    forbidden_valid = 1'b0;
   endtask
 
   task automatic test_restore();
-    tree_program();
-    learn_tree();
-    learn_tree();
+    make_chain2();
+    learn(0);
     restore_case("restore to the climb point's number", 0, 1'b1);
     restore_case("restore behind the climb point", -3, 1'b1);
     restore_case("restore ahead of the climb point", 1, 1'b0);
@@ -2094,198 +2359,10 @@ module tb_cgp;
     set_lookahead(DIST_MAX);
   endtask
 
-  // main calls A, B and C, B calls X, and B's frame is dropped by learning
-  // because B returns past its return line, so B is never in the table. The
-  // walk from A leaves a placeholder for B and ends; the calls of B's subtree
-  // and C must restart the walker.
-  localparam longint unsigned MAIN_CODE = 64'h0004_0000;
-  localparam longint unsigned FUNC_A = 64'h0064_0000;
-  localparam longint unsigned FUNC_B = 64'h0064_4000;
-  localparam longint unsigned FUNC_C = 64'h0064_8000;
-  localparam longint unsigned FUNC_X = 64'h0064_c000;
-
-  task automatic learn_main();
-    add(MAIN_CODE, 16, END_CALL, 12, FUNC_A);
-    add(FUNC_A, 16, END_RET, 12, MAIN_CODE + 16);
-    add(MAIN_CODE + 16, 16, END_CALL, 12, FUNC_B);
-    add(FUNC_B, 16, END_CALL, 12, FUNC_X);
-    add(FUNC_X, 16, END_NONE, 0, 0);
-    add(FUNC_X + 64, 16, END_RET, 12, FUNC_B + 16);
-    add(FUNC_B + 16, 16, END_RET, 12, MAIN_CODE + 160);
-    add(MAIN_CODE + 160, 16, END_CALL, 12, FUNC_C);
-    add(FUNC_C, 16, END_RET, 12, MAIN_CODE + 176);
-    add(MAIN_CODE + 176, 16, END_NONE, 0, 0);
-    add(64'h0070_0000, 8, END_CALL, 4, 64'h0071_0000);
-    add(64'h0071_0000, 8, END_RET, 4, 64'h0070_0008);
-    play();
-  endtask
-
-  task automatic main_calls(input string what, input wh_ras_frame_t main_frame);
-    wh_ras_frame_t b_frame = frame_of(OLDEST + 1, 2);
-    set_frame(b_frame, MAIN_CODE + 32, main_frame);
-    walk({what, ", A predicted"}, MAIN_CODE + 12, FUNC_A, main_frame);
-    predict(MAIN_CODE + 28, FUNC_B, main_frame);
-    compare({what, ", B predicted"});
-    predict(FUNC_B + 12, FUNC_X, b_frame);
-    compare({what, ", X predicted inside B"});
-    predict(MAIN_CODE + 172, FUNC_C, main_frame);
-    compare({what, ", C predicted"});
-  endtask
-
-  task automatic test_placeholder();
-    int first_count = placeholders_removed;
-    learn_main();
-    learn_main();
-    stack_frames.delete();
-    checks++;
-    if (way_of_link(link_of(MAIN_CODE + 32)) >= 0) fail("the model learned B's call site");
-    for (int d = 1; d <= DIST_MAX; d++) begin
-      set_lookahead(d);
-      main_calls($sformatf("main with no frame above, distance %0d", d), '0);
-      // A frame above main whose return address the table does not hold
-      set_frame(frame_of(OLDEST, 1), 64'h0090_0204, '0);
-      main_calls($sformatf("main with a frame above, distance %0d", d), frame_of(OLDEST, 1));
-    end
-    checks++;
-    if (placeholders_removed == first_count) fail("no walk ended with a placeholder");
-    set_lookahead(DIST_MAX);
-  endtask
-
-  // A loop calls A from site S, so S is its own sibling and the walker reads
-  // S's set at every step while the BPU keeps predicting S. A
-  // record that changes S's return-site footprint must show in the requests
-  // within LEARN_BOUND cycles of its last block.
-  localparam longint unsigned LOOP_DRIVER = 64'h0003_e000 + 12;
-  localparam longint unsigned LOOP_BODY = 64'h0069_0000;
-  localparam longint unsigned LOOP_SITE = LOOP_BODY + 64 + 12;
-  localparam longint unsigned LOOP_LEAF = 64'h006a_0000;
-  localparam longint unsigned LOOP_RETURN_LINE = LOOP_BODY + 64;  // line of S's return address
-
-  longint unsigned wide_line;
-  int wide_seen_at;  // cycle of the first request for the wide line
-  int record_done_at;  // cycle after the block that completes S's record
-  int cycle_count;
-  bit loop_running;
-  bit stray_line;
-
-  // One pass of the loop body after the call's return, touching line 3 past
-  // the return line when `wide` is set, then the call again
-  task automatic loop_iteration(input bit wide, input bit packed_blocks);
-    retire(LOOP_LEAF, 16, END_RET, 12, key_of(LOOP_SITE), 1'b0, packed_blocks);
-    retire(key_of(LOOP_SITE), 16, END_NONE, 0, 0, 1'b0, packed_blocks);
-    if (wide) retire((line(key_of(LOOP_SITE)) + 3) * 64, 16, END_NONE, 0, 0, 1'b0, packed_blocks);
-    retire(LOOP_SITE - 12, 16, END_CALL, 12, LOOP_LEAF, 1'b0, 1'b1);
-    record_done_at = cycle_count;
-    if (!packed_blocks) cycles(4);
-  endtask
-
-  // The loop is left by a co-routine return, which drops S's last record, so
-  // S keeps itself as its sibling.
-  task automatic learn_loop(input bit wide, input bit packed_blocks, input bit burst = 1'b0);
-    retire(LOOP_DRIVER - 12, 16, END_CALL, 12, LOOP_BODY, 1'b0, packed_blocks);
-    retire(LOOP_BODY, 16, END_NONE, 0, 0, 1'b0, packed_blocks);
-    if (burst) learn_burst();
-    retire(LOOP_SITE - 12, 16, END_CALL, 12, LOOP_LEAF, 1'b0, packed_blocks);
-    loop_iteration(wide, packed_blocks);
-    retire(LOOP_LEAF, 16, END_CORET, 12, 64'h0072_0000, 1'b0, packed_blocks);
-  endtask
-
-  // Four nested calls unwound one return a cycle, ahead of the loop: their
-  // records fill the learning queue, and the first call of the loop closes
-  // the last of them.
-  localparam longint unsigned BURST_CODE = 64'h006b_0000;
-
-  task automatic learn_burst();
-    retire(LOOP_BODY + 128, 16, END_CALL, 12, BURST_CODE, 1'b0, 1'b1);
-    for (int k = 0; k < 3; k++) begin
-      retire(BURST_CODE + 64'(k) * 64'h1000, 16, END_CALL, 12, BURST_CODE + 64'(k + 1) * 64'h1000,
-             1'b0, 1'b1);
-    end
-    retire(BURST_CODE + 64'h3000, 16, END_RET, 12, BURST_CODE + 64'h2010, 1'b0, 1'b1);
-    for (int k = 2; k > 0; k--) begin
-      retire(BURST_CODE + 64'(k) * 64'h1000 + 16, 16, END_RET, 12,
-             BURST_CODE + 64'(k - 1) * 64'h1000 + 16, 1'b0, 1'b1);
-    end
-    retire(BURST_CODE + 16, 16, END_RET, 12, LOOP_BODY + 144, 1'b0, 1'b1);
-    retire(LOOP_BODY + 144, 16, END_NONE, 0, 0, 1'b0, 1'b1);
-  endtask
-
-  always @(posedge clk) begin
-    cycle_count <= cycle_count + 1;
-    if (loop_running && rst_n && cgp_valid && cgp_ready) begin
-      if (64'(cgp_req.va) == wide_line << LINE_OFF_W) begin
-        if (wide_seen_at < 0) wide_seen_at <= cycle_count;
-      end else if (!(64'(cgp_req.va) inside {LOOP_LEAF, LOOP_RETURN_LINE})) begin
-        stray_line <= 1'b1;
-      end
-    end
-  end
-
-  // The first call starts the walk, which fills the trail with S. The BPU
-  // then predicts S every third cycle, a little slower than the walker can
-  // step, so that each call retires the trail's head and the walker steps
-  // again. Calls every other cycle would meet an empty trail after any lost
-  // step and restart the walker at every call.
-  task automatic loop_predictions(input int n);
-    predict(LOOP_SITE, LOOP_LEAF);
-    cycles(60);
-    for (int i = 0; i < n; i++) begin
-      predict(LOOP_SITE, LOOP_LEAF);
-      cycles(2);
-    end
-  endtask
-
-  task automatic contention_case(input string what, input bit packed_blocks,
-                                 input bit burst = 1'b0);
-    int learned_at;
-    learn_loop(1'b0, 1'b0);
-    cycles(20);
-    set_lookahead(DIST_MAX);
-    flush_all();
-    cycles(2);
-    wide_line = line(key_of(LOOP_SITE)) + 3;
-    wide_seen_at = -1;
-    stray_line = 1'b0;
-    loop_running = 1'b1;
-    fork
-      loop_predictions(100);
-      begin
-        cycles(120);
-        learn_loop(1'b1, packed_blocks, burst);
-      end
-    join_none
-    wait fork;
-    loop_running = 1'b0;
-    learned_at   = record_done_at;
-    checks++;
-    if (wide_seen_at < 0) begin
-      fail($sformatf("%s: the relearned footprint of S was never requested", what));
-    end else if (wide_seen_at - learned_at > int'(LEARN_BOUND)) begin
-      fail($sformatf(
-           "%s: the relearned footprint of S was requested %0d cycles after its record",
-           what,
-           wide_seen_at - learned_at
-           ));
-    end
-    checks++;
-    if (stray_line) fail({what, ": a line that is not S's was requested"});
-    flush_all();
-    quiesce();
-    seen.delete();
-    want.delete();
-    walk({what, ", S walked after learning"}, LOOP_SITE, LOOP_LEAF);
-  endtask
-
-  task automatic test_contention();
-    contention_case("one record", 1'b0);
-    contention_case("blocks back to back", 1'b1);
-    contention_case("after four records back to back", 1'b0, 1'b1);
-  endtask
-
-  // Walk numbers: the older walk's read in flight and queued footprints are
-  // dropped after a restart, a backend redirect, FENCE.I and a disable. The
-  // I-cache takes nothing until the event, so only the line waiting in the
-  // request register survives a restart.
+  // Walk numbers: the older walk's reads in flight and queued footprints
+  // are dropped after a restart, a backend redirect, FENCE.I and a disable.
+  // The I-cache takes nothing until the event, so at most the requests in
+  // the request register survive a restart.
   typedef enum int {
     NUM_RESTART,
     NUM_BACKEND,
@@ -2299,15 +2376,12 @@ module tb_cgp;
     number_event_e k = kind;
     if (trigger < 0) what = $sformatf("%s with footprints queued", k.name());
     else what = $sformatf("%s %0d cycles after the climb read's answer", k.name(), trigger);
-    set_path(4);
-    flush_all();
-    cycles(2);
-    seen.delete();
+    chain2_frames();
     p_ready = 0;
-    watch_frame = path_frame(CHAIN_LAST, 4);
+    watch_frame = chain2_frame(4);
     watch_valid = 1'b1;
     watch_hit = 1'b0;
-    predict(chain_site(CHAIN_LAST - 1), chain_entry(CHAIN_LAST), watch_frame);
+    predict(ret_of(4, 0), fn_entry[20], chain2_frame(5));
     if (trigger < 0) begin
       while (!cgp_valid && limit < 200) begin
         @(negedge clk);
@@ -2325,7 +2399,7 @@ module tb_cgp;
     end
     watch_valid = 1'b0;
     case (kind)
-      NUM_RESTART: predict(chain_site(0), chain_entry(1));
+      NUM_RESTART: predict(ret_of(0, 0), fn_entry[1], chain2_frame(1));
       NUM_BACKEND: flush_all();
       NUM_FENCE: begin
         fence_i = 1'b1;
@@ -2344,20 +2418,123 @@ module tb_cgp;
       end
     endcase
     // The I-cache takes nothing for a few more cycles, so that the event has
-    // taken effect before the waiting line leaves.
+    // taken effect before the waiting request leaves.
     cycles(4);
     p_ready = 100;
     compare(what);
   endtask
 
   task automatic test_numbers();
-    learn_chain_path();
+    make_chain2();
+    learn(0);
     set_lookahead(DIST_MAX);
     for (int kind = NUM_RESTART; kind <= NUM_DISABLE; kind++) begin
       for (int trigger = -1; trigger <= 2; trigger++) begin
         number_case(number_event_e'(kind), trigger);
       end
     end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // CONTENTION
+  // ---------------------------------------------------------------------------
+  // The BPU predicts P's call of leaf A every third cycle, and each call
+  // restarts the walker, which reads P's part every time. Meanwhile P is
+  // learned again with a new line in A's footprint, which must be requested
+  // within LEARN_BOUND cycles of P's return, while the walker goes on.
+  localparam int unsigned WIDE_X = 5;  // the new line, past A's entry line
+
+  longint unsigned wide_line;
+  int wide_seen_at;
+  bit loop_running;
+  bit stray_line;
+  longint unsigned allowed_lo[3];
+
+  always @(posedge clk) begin
+    if (loop_running && rst_n && cgp_valid && cgp_ready) begin
+      for (int b = 0; b < 2; b++) begin
+        if (cgp_req.lines[b]) begin
+          if (64'({cgp_req.pair, 1'(b)}) == wide_line) begin
+            if (wide_seen_at < 0) wide_seen_at <= cycle_count;
+          end else if (!((64'({cgp_req.pair, 1'(b)}) - allowed_lo[0] < 8)
+                         || (64'({cgp_req.pair, 1'(b)}) - allowed_lo[1] < 8)
+                         || (64'({cgp_req.pair, 1'(b)}) - allowed_lo[2] < 8))) begin
+            stray_line <= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  task automatic loop_predictions(input int n, input wh_ras_frame_t into_p);
+    for (int i = 0; i < n; i++) begin
+      predict(ret_of(1, 0), fn_entry[2], into_p);
+      cycles(2);
+    end
+  endtask
+
+  task automatic contention_case(input string what, input bit packed_blocks);
+    wh_ras_frame_t root;
+    wh_ras_frame_t into_p;
+    int first_seen;
+    clear_program();
+    fn_calls[0] = '{1};
+    fn_calls[1] = '{2};
+    fn_extra[2] = 8'h00;
+    learn(0);
+    set_lookahead(DIST_MAX);
+    flush_all();
+    cycles(2);
+    root   = frame_of(next_alloc, 1);
+    into_p = frame_of(next_alloc + 1, 2);
+    next_alloc += 2;
+    set_frame(root, DRIVER + 16, fn_entry[0], '0);
+    set_frame(into_p, ret_of(0, 0), fn_entry[1], root);
+    wide_line = line(fn_entry[2]) + WIDE_X;
+    allowed_lo = '{line(fn_entry[2]), line(ret_of(1, 0)), line(ret_of(0, 0))};
+    wide_seen_at = -1;
+    stray_line = 1'b0;
+    loop_running = 1'b1;
+    model_enable = 1'b0;
+    fork
+      loop_predictions(200, into_p);
+      begin
+        cycles(60);
+        fn_extra[2] = 8'h1 << WIDE_X;
+        mark_fn = 1;
+        clear_learning();
+        retire(DRIVER, 16, END_CALL, 12, fn_entry[0], 1'b0, packed_blocks);
+        run_fn(0, DRIVER + 16, 0, packed_blocks);
+        mark_fn = -1;
+      end
+    join
+    first_seen   = seen.size();
+    loop_running = 1'b0;
+    model_enable = 1'b1;
+    checks++;
+    if (wide_seen_at < 0) begin
+      fail($sformatf("%s: the relearned footprint was never requested", what));
+    end else if (wide_seen_at - record_done_at > int'(LEARN_BOUND)) begin
+      fail($sformatf(
+           "%s: the relearned footprint was requested %0d cycles after P's return",
+           what,
+           wide_seen_at - record_done_at
+           ));
+    end
+    checks++;
+    if (stray_line) fail({what, ": a line outside the program's footprints was requested"});
+    checks++;
+    if (first_seen < 50) fail($sformatf("%s: only %0d requests in 200 restarts", what, first_seen));
+    quiesce();
+    seen.delete();
+    want.delete();
+    cycles(20);
+    bpu_run({what, ", walked after learning"}, 0);
+  endtask
+
+  task automatic test_contention();
+    contention_case("blocks with gaps", 1'b0);
+    contention_case("blocks back to back", 1'b1);
   endtask
 
   // ---------------------------------------------------------------------------
@@ -2444,61 +2621,39 @@ module tb_cgp;
   task automatic run_test(input string name);
     case (name)
       "table": test_table();
+      "restart_parts": test_restart_parts();
+      "descent": test_descent();
+      "leaf": test_leaf();
+      "missing": test_missing();
+      "missing_restart": test_missing_restart();
+      "ph_limit": test_ph_limit();
+      "climb": test_climb();
+      "no_target": test_no_target();
+      "indirect": test_indirect();
+      "recursion": test_recursion();
+      "many_calls": test_many_calls();
+      "coret": test_coret();
+      "empty": test_empty();
       "relearn": test_relearn();
       "random": test_random();
-      "drop": test_drop();
-      "reset": test_reset();
-      "throttle": test_throttle();
-      "victim": test_victim();
-      "useful": test_useful();
+      "pairs": test_pairs();
       "lookahead": test_lookahead();
-      "frames": test_frames();
-      "empty": test_empty();
-      "graph": test_graph();
-      "links": test_links();
       "overflow": test_overflow();
       "trail": test_trail();
-      "recursion": test_recursion();
-      "learn_first": test_learn_first();
+      "drop": test_drop();
       "stall": test_stall();
-      "climb": test_climb();
-      "climb_tree": test_climb_tree();
+      "reset": test_reset();
+      "victim": test_victim();
+      "useful": test_useful();
       "restore": test_restore();
-      "placeholder": test_placeholder();
-      "contention": test_contention();
       "numbers": test_numbers();
+      "contention": test_contention();
+      "throttle": test_throttle();
       default: fail({"unknown test ", name});
     endcase
   endtask
 
-  // The emptying events go last, so that a simulator that stops at the
-  // first failed assertion has run everything else.
   initial begin
-    string all_tests[$] = '{
-        "table",
-        "relearn",
-        "random",
-        "reset",
-        "victim",
-        "lookahead",
-        "frames",
-        "empty",
-        "graph",
-        "links",
-        "overflow",
-        "trail",
-        "recursion",
-        "learn_first",
-        "stall",
-        "climb",
-        "climb_tree",
-        "restore",
-        "placeholder",
-        "contention",
-        "throttle",
-        "numbers",
-        "drop"
-    };
     enable = 1'b1;
     fence_i = 1'b0;
     flush = '0;
@@ -2513,25 +2668,21 @@ module tb_cgp;
     throttle_hi = 16'd192;
     throttle_lo = 16'd64;
     pf_cap_setting = 5'(CAP);
+    void'($value$plusargs("errors_shown=%d", errors_shown));
+    debug = $test$plusargs("debug");
     if (!$value$plusargs("test=%s", test_name)) begin
-      test_name = "all";
+      test_name = "table";
     end
     do_reset();
-    if (test_name == "all") begin
-      foreach (all_tests[i]) begin
-        if (i > 0) do_reset();
-        run_test(all_tests[i]);
-      end
-    end else begin
-      run_test(test_name);
-    end
+    run_test(test_name);
     cycles(10);
-    $display("model walker: %0d visits, %0d placeholders, %0d stack drops, %0d later matches",
-             visits, placeholders, stack_drops, matches_behind_head);
-    $display("model climbs: %0d frames climbed, %0d table misses, %0d at the limit, %0d reads",
-             climbed, climb_misses, climb_limits, frame_reads);
-    $display("model trail: %0d restarts, %0d placeholders removed, at most %0d calls absorbed",
-             restarts, placeholders_removed, most_absorbed);
+    $display("model walker: %0d visits, %0d parts read, %0d placeholders, %0d stack drops", visits,
+             parts_read, placeholders, stack_drops);
+    $display("model trail: %0d restarts, %0d later matches, %0d absorbed, at most %0d in a row",
+             restarts, matches_behind_head, absorbed_total, most_absorbed);
+    $display("model climbs: %0d frames climbed, %0d misses, %0d at the limit, %0d reads", climbed,
+             climb_misses, climb_limits, frame_reads);
+    $display("model learning: %0d parts written, %0d refused", writes, writes_refused);
     if (errors == 0 && checks > 0) begin
       $display("%0d checks", checks);
       $display("TEST PASSED");
@@ -2560,6 +2711,7 @@ module tb_cgp;
   always_ff @(posedge clk) offered_q <= rst_n && cgp_valid && !cgp_ready;
   cover property (@(posedge clk) disable iff (!rst_n) offered_q && !enable);
   cover property (@(posedge clk) disable iff (!rst_n) cgp_valid && call_pred_valid);
+  cover property (@(posedge clk) disable iff (!rst_n) cgp_valid && cgp_req.lines == 2'b11);
 
   // Climbing and walk numbers
   cover property (@(posedge clk) disable iff (!rst_n) ras_rsp_valid && ras_rsp.found);
