@@ -187,6 +187,7 @@ module tb_cgp;
   entry_t candidates[SETS][$];
   int uncertain_reads;
   bit debug;
+  bit climb_free;
 
   // Set and tag of part p of the function entered at va
   function automatic int set_of(input longint unsigned va, input int p);
@@ -749,6 +750,10 @@ module tb_cgp;
     climb_point.frame = climb_point.below;
     climb_point.ret_addr = 64'(r.ret_addr);
     climb_point.below = r.below;
+    if (debug) begin
+      $display("climb %0d: frame depth %0d, function %h, return %h", climbs,
+               climb_point.frame.depth, r.target, ret_addr);
+    end
     if (!find_slot(64'(r.target), ret_addr, p)) begin
       climb_misses++;
       return;
@@ -834,10 +839,10 @@ module tb_cgp;
         W_CLIMB: begin
           if (!climb_point.valid || !climb_point.below.valid) begin
             walk_end();
-          end else if (climbs >= distance()) begin
+          end else if (climbs >= ((climb_free && distance() == 0) ? 1 : distance())) begin
             climb_limits++;
             walk_end();
-          end else if (trail.size() >= distance() || climb_hold) begin
+          end else if ((!climb_free && trail.size() >= distance()) || climb_hold) begin
             return;
           end else begin
             climb();
@@ -1273,7 +1278,7 @@ module tb_cgp;
       if (calls_passed - calls_to_skip >= calls_to_predict) return;
       frame = frame_of(next_alloc, int'(into.depth) + 1);
       next_alloc++;
-      set_frame(frame, ret_of(f, j) + ((int'(frame.depth) == skew_depth) ? 64'd64 : 64'd0),
+      set_frame(frame, ret_of(f, j) + ((int'(frame.depth) == skew_depth) ? 64'd32 : 64'd0),
                 fn_entry[g], into, int'(frame.depth) <= commit_depth,
                 int'(frame.depth) != no_target_depth);
       if (calls_passed >= calls_to_skip) begin
@@ -2466,10 +2471,12 @@ module tb_cgp;
     end
   end
 
+  int gap = 5;
+
   task automatic loop_predictions(input int n, input wh_ras_frame_t into_p);
     for (int i = 0; i < n; i++) begin
       predict(ret_of(1, 0), fn_entry[2], into_p);
-      cycles(2);
+      cycles(gap);
     end
   endtask
 
@@ -2670,6 +2677,7 @@ module tb_cgp;
     pf_cap_setting = 5'(CAP);
     void'($value$plusargs("errors_shown=%d", errors_shown));
     debug = $test$plusargs("debug");
+    climb_free = $test$plusargs("climb_free");
     if (!$value$plusargs("test=%s", test_name)) begin
       test_name = "table";
     end
