@@ -44,7 +44,6 @@ module wh_icache_mshr_formal #(
   // ---------------------------------------------------------------------------
   logic free_any;
   logic [ID_W-1:0] free_id;
-  logic [CNT_W-1:0] free_cnt;
   logic [CNT_W-1:0] pf_cnt;
   logic [NMATCH-1:0] m_hit;
   logic [NMATCH-1:0][ID_W-1:0] m_id;
@@ -62,7 +61,6 @@ module wh_icache_mshr_formal #(
   logic [SET_W-1:0] fill_set;
   logic [WAY_W-1:0] fill_way;
   logic fill_upper;
-  logic fill_clr;
   logic fill_ins;
   logic [LINE_W-1:0] fill_line;
   logic fill_pref;
@@ -94,7 +92,6 @@ module wh_icache_mshr_formal #(
       .alloc_priv(alloc_priv),
       .free_any(free_any),
       .free_id(free_id),
-      .free_cnt(free_cnt),
       .pf_cnt(pf_cnt),
       .m_line(m_line),
       .m_hit(m_hit),
@@ -126,7 +123,6 @@ module wh_icache_mshr_formal #(
       .fill_set(fill_set),
       .fill_way(fill_way),
       .fill_upper(fill_upper),
-      .fill_clr(fill_clr),
       .fill_ins(fill_ins),
       .fill_line(fill_line),
       .fill_pref(fill_pref),
@@ -206,7 +202,8 @@ module wh_icache_mshr_formal #(
       // F2 match ports skip held entries, and F2 allocates a held line only
       // in the cycle it releases it.
       for (int i = 0; i < MSHRS; i++) begin
-        if (alloc_valid && u_dut.hold_q[i] && !u_dut.rel_mask[i]) assume (u_dut.line_q[i] != alloc_line);
+        if (alloc_valid && u_dut.hold_q[i] && !u_dut.rel_mask[i])
+          assume (u_dut.line_q[i] != alloc_line);
       end
       for (int p = 0; p < NMERGE; p++) begin
         if (mg_valid[p]) assume (u_dut.busy_q[mg_id[p]]);

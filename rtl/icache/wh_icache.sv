@@ -70,7 +70,7 @@ module wh_icache
     output logic [1:0] ev_demand_miss,
     output logic ev_pf_issued,
     output logic ev_pf_used,
-    output logic [1:0] ev_pf_dropped,
+    output logic [2:0] ev_pf_dropped,
 
     // Lines that lost their valid bit, for micro-op cache inclusion
     output wh_ic_inval_t [1:0] uc_inval,
@@ -94,12 +94,20 @@ module wh_icache
   // Valid-row read ports
   localparam int unsigned VR_A = 0;
   localparam int unsigned VR_B = 1;
-  localparam int unsigned VR_PROBE = 2;
-  localparam int unsigned VR_VIC_DM = 3;
-  localparam int unsigned VR_VIC_PF = 4;
-  localparam int unsigned VR_F2_A = 5;
-  localparam int unsigned VR_F2_B = 6;
-  localparam int unsigned NVR = 7;
+  localparam int unsigned VR_VIC_DM = 2;
+  localparam int unsigned VR_VIC_PF = 3;
+  localparam int unsigned VR_F2_A = 4;
+  localparam int unsigned VR_F2_B = 5;
+  localparam int unsigned NVR = 6;
+  localparam int unsigned NBANK = 2;
+  localparam int unsigned ROW_W = SET_W - 1;
+
+  // Replacement touches
+  localparam int unsigned TOUCH_FILL = 0;
+  localparam int unsigned TOUCH_A = 1;
+  localparam int unsigned TOUCH_B = 2;
+  localparam int unsigned TOUCH_REFRESH = 3;
+  localparam int unsigned NTOUCH = TOUCH_REFRESH + NBANK;
 
   // Error-queue inputs
   localparam int unsigned EV_TAG_A = 0;
@@ -135,7 +143,6 @@ module wh_icache
   logic alloc_pf;
   logic free_any;
   logic [ID_W-1:0] free_id;
-  logic [CNT_W-1:0] free_cnt;
   logic [CNT_W-1:0] pf_cnt;
   logic [2:0][LINE_W-1:0] m_line;
   logic [2:0] m_hit;
@@ -171,7 +178,6 @@ module wh_icache
   logic [SET_W-1:0] fill_set;
   logic [WAY_W-1:0] fill_way;
   logic fill_upper;
-  logic fill_clr;
   logic fill_ins;
   logic [LINE_W-1:0] fill_line;
   logic fill_pref;
@@ -188,26 +194,31 @@ module wh_icache
   logic [1:0][WAYS-1:0] vic_valid;
   logic [1:0] vic_found;
   logic [1:0][WAY_W-1:0] vic_way;
-  logic [2:0] touch_valid;
-  logic [2:0][SET_W-1:0] touch_set;
-  logic [2:0][WAY_W-1:0] touch_way;
+  logic [NTOUCH-1:0] touch_valid;
+  logic [NTOUCH-1:0][SET_W-1:0] touch_set;
+  logic [NTOUCH-1:0][WAY_W-1:0] touch_way;
 
-  // Run-ahead path
-  logic [SET_W-1:0] pr_set;
-  logic [WAYS-1:0] pr_re;
-  logic [WAYS-1:0][TAG_W-1:0] pr_tag;
-  logic [WAYS-1:0] pr_perr;
+  // Run-ahead and prefetch path
+  logic [ROW_W-1:0] pr_row;
+  logic [NBANK-1:0][WAYS-1:0] pr_re;
+  logic [NBANK-1:0][WAYS-1:0][TAG_W-1:0] pr_tag;
+  logic [NBANK-1:0][WAYS-1:0] pr_perr;
+  logic [1:0][ROW_W-1:0] pv_row;
+  logic [1:0][NBANK-1:0][WAYS-1:0] pv_valid;
   logic pf_alloc_req;
   logic [LINE_W-1:0] pf_alloc_line;
   logic pf_alloc_pf;
   logic pf_alloc_grant;
-  logic [1:0] pf_dropped;
+  logic [2:0] pf_dropped;
   logic [SET_W-1:0] pf_vic_set;
+  logic [NBANK-1:0] rf_valid;
+  logic [NBANK-1:0][SET_W-1:0] rf_set;
+  logic [NBANK-1:0][WAY_W-1:0] rf_way;
 
   // Settings and event counts pass through flops, so that no port reaches
   // another port or the F2 compare in the same cycle.
   logic parity_en_q;
-  logic [1:0] pf_dropped_q;
+  logic [2:0] pf_dropped_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -356,7 +367,7 @@ module wh_icache
       .rd_perr_a(tperr_a_raw),
       .rd_tag_b(tag_b),
       .rd_perr_b(tperr_b_raw),
-      .pr_set(pr_set),
+      .pr_row(pr_row),
       .pr_re(pr_re),
       .pr_tag(pr_tag),
       .pr_perr(pr_perr),
@@ -499,21 +510,29 @@ module wh_icache
   // A prefetched line taking its first demand hit counts as a used prefetch.
   assign ev_pf_used = |(use_mask[LA] & vr_pref[VR_F2_A]) || |(use_mask[LB] & vr_pref[VR_F2_B]);
 
-  assign touch_valid[0] = fill_ins;
-  assign touch_set[0] = fill_set;
-  assign touch_way[0] = fill_way;
-  assign touch_valid[1] = |use_mask[LA];
-  assign touch_set[1] = f2_set[LA];
-  assign touch_way[1] = hit_way[LA];
-  assign touch_valid[2] = |use_mask[LB];
-  assign touch_set[2] = f2_set[LB];
-  assign touch_way[2] = hit_way[LB];
+  assign touch_valid[TOUCH_FILL] = fill_ins;
+  assign touch_set[TOUCH_FILL] = fill_set;
+  assign touch_way[TOUCH_FILL] = fill_way;
+  assign touch_valid[TOUCH_A] = |use_mask[LA];
+  assign touch_set[TOUCH_A] = f2_set[LA];
+  assign touch_way[TOUCH_A] = hit_way[LA];
+  assign touch_valid[TOUCH_B] = |use_mask[LB];
+  assign touch_set[TOUCH_B] = f2_set[LB];
+  assign touch_way[TOUCH_B] = hit_way[LB];
+
+  // Probe refresh, only in cycles without a demand touch
+  for (genvar b = 0; b < NBANK; b++) begin : g_refresh
+    assign touch_valid[TOUCH_REFRESH+b] = rf_valid[b];
+    assign touch_set[TOUCH_REFRESH+b]   = rf_set[b];
+    assign touch_way[TOUCH_REFRESH+b]   = rf_way[b];
+  end
 
   wh_icache_valid #(
-      .WAYS(WAYS),
-      .SETS(SETS),
-      .NRD (NVR),
-      .NINV(NLINE)
+      .WAYS (WAYS),
+      .SETS (SETS),
+      .NRD  (NVR),
+      .NINV (NLINE),
+      .NPAIR(2)
   ) u_valid (
       .clk(clk),
       .rst_n(rst_n),
@@ -521,9 +540,11 @@ module wh_icache
       .rd_set(vr_set),
       .rd_valid(vr_valid),
       .rd_pref(vr_pref),
-      .clr_valid(fill_clr),
-      .clr_set(fill_set),
-      .clr_way(fill_way),
+      .pair_row(pv_row),
+      .pair_valid(pv_valid),
+      .clr_valid(alloc_valid),
+      .clr_set(alloc_set),
+      .clr_way(alloc_way),
       .ins_valid(fill_ins),
       .ins_set(fill_set),
       .ins_way(fill_way),
@@ -542,7 +563,8 @@ module wh_icache
   // ---------------------------------------------------------------------------
   // MICRO-OP CACHE INCLUSION
   // ---------------------------------------------------------------------------
-  // Port 0 reports the victim of a fill and port 1 a parity invalidation.
+  // Port 0 reports the victim an MSHR reserves and port 1 a parity
+  // invalidation.
   // When both lines of a block are invalidated together, line B goes out a
   // cycle later. The block replays after a parity invalidation, so no new
   // one comes in that cycle (checked below).
@@ -552,7 +574,7 @@ module wh_icache
   always_comb begin
     uc_inval = '0;
     uc_inval[0].valid = clr_lost;
-    uc_inval[0].set = MAX_IC_SET_W'(fill_set);
+    uc_inval[0].set = MAX_IC_SET_W'(alloc_set);
     uc_inval[1].valid = inv_pend_q || (|inv_lost);
     if (inv_pend_q) begin
       uc_inval[1].set = MAX_IC_SET_W'(inv_pend_set_q);
@@ -578,7 +600,7 @@ module wh_icache
   wh_icache_plru #(
       .WAYS  (WAYS),
       .SETS  (SETS),
-      .NTOUCH(3),
+      .NTOUCH(NTOUCH),
       .NVIC  (2)
   ) u_plru (
       .clk(clk),
@@ -596,35 +618,11 @@ module wh_icache
   // ---------------------------------------------------------------------------
   // RUN-AHEAD AND PREFETCH
   // ---------------------------------------------------------------------------
-  assign vr_set[VR_PROBE] = pr_set;
   assign vic_set[1] = pf_vic_set;
   assign rs_set[1] = pf_vic_set;
   assign vr_set[VR_VIC_PF] = pf_vic_set;
   assign vic_allow[1] = ~rs_mask[1];
   assign vic_valid[1] = vr_valid[VR_VIC_PF];
-
-  // Pair port, one line at a time
-  logic cgp_second_q;
-  logic cgp_line_valid;
-  logic cgp_line_ready;
-  logic cgp_line_b;
-  wh_line_req_t cgp_line_req;
-
-  assign cgp_line_b = cgp_second_q || !cgp_req.lines[0];
-  assign cgp_line_valid = cgp_valid && (|cgp_req.lines);
-  assign cgp_line_req.va = {cgp_req.pair, cgp_line_b, {LINE_OFF_W{1'b0}}};
-  assign cgp_line_req.prefetch = 1'b1;
-  assign cgp_ready = (cgp_line_ready && (cgp_line_b || !cgp_req.lines[1])) || !(|cgp_req.lines);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      cgp_second_q <= 1'b0;
-    end else if (cgp_valid && cgp_ready) begin
-      cgp_second_q <= 1'b0;
-    end else if (cgp_line_valid && cgp_line_ready) begin
-      cgp_second_q <= 1'b1;
-    end
-  end
 
   wh_icache_prefetch #(
       .WAYS  (WAYS),
@@ -640,22 +638,22 @@ module wh_icache
       .ra_valid(ra_valid),
       .ra_ready(ra_ready),
       .ra_req(ra_req),
-      .cgp_valid(cgp_line_valid),
-      .cgp_ready(cgp_line_ready),
-      .cgp_req(cgp_line_req),
+      .cgp_valid(cgp_valid),
+      .cgp_ready(cgp_ready),
+      .cgp_req(cgp_req),
       .itlb_pf_req_valid(itlb_pf_req_valid),
       .itlb_pf_req_va(itlb_pf_req_va),
       .itlb_pf_rsp(itlb_pf_rsp),
-      .pr_set(pr_set),
+      .pr_row(pr_row),
       .pr_re(pr_re),
-      .pr_valid_row(vr_valid[VR_PROBE]),
       .pr_tag(pr_tag),
       .pr_perr(pr_perr),
+      .vr_row(pv_row),
+      .vr_valid(pv_valid),
       .ins_valid(fill_ins),
       .ins_set(fill_set),
       .dm_starved(f2_starved_q),
       .free_any(free_any),
-      .free_cnt(free_cnt),
       .pf_cnt(pf_cnt),
       .m_line(m_line[2]),
       .m_hit(m_hit[2]),
@@ -665,6 +663,10 @@ module wh_icache
       .alloc_line(pf_alloc_line),
       .alloc_pf(pf_alloc_pf),
       .alloc_grant(pf_alloc_grant),
+      .demand_touch(touch_valid[TOUCH_A] || touch_valid[TOUCH_B]),
+      .rf_valid(rf_valid),
+      .rf_set(rf_set),
+      .rf_way(rf_way),
       .dropped(pf_dropped)
   );
 
@@ -703,7 +705,6 @@ module wh_icache
       .alloc_priv(priv != PRIV_U),
       .free_any(free_any),
       .free_id(free_id),
-      .free_cnt(free_cnt),
       .pf_cnt(pf_cnt),
       .m_line(m_line),
       .m_hit(m_hit),
@@ -735,7 +736,6 @@ module wh_icache
       .fill_set(fill_set),
       .fill_way(fill_way),
       .fill_upper(fill_upper),
-      .fill_clr(fill_clr),
       .fill_ins(fill_ins),
       .fill_line(fill_line),
       .fill_pref(fill_pref),

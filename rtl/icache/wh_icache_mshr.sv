@@ -26,7 +26,6 @@ module wh_icache_mshr #(
     input  logic              alloc_priv,    // ARPROT privileged bit
     output logic              free_any,
     output logic [  ID_W-1:0] free_id,
-    output logic [ CNT_W-1:0] free_cnt,
     output logic [ CNT_W-1:0] pf_cnt,
 
     // Line match against every busy MSHR, stale included. The first NMERGE
@@ -73,7 +72,6 @@ module wh_icache_mshr #(
     output logic [SET_W-1:0] fill_set,
     output logic [WAY_W-1:0] fill_way,
     output logic fill_upper,
-    output logic fill_clr,
     output logic fill_ins,
     output logic [LINE_W-1:0] fill_line,
     output logic fill_pref,
@@ -114,11 +112,9 @@ module wh_icache_mshr #(
         free_id = ID_W'(i);
       end
     end
-    free_cnt = '0;
-    pf_cnt   = '0;
+    pf_cnt = '0;
     for (int i = 0; i < MSHRS; i++) begin
-      free_cnt = free_cnt + CNT_W'(!busy_q[i]);
-      pf_cnt   = pf_cnt + CNT_W'(busy_q[i] && pf_q[i]);
+      pf_cnt = pf_cnt + CNT_W'(busy_q[i] && pf_q[i]);
     end
   end
 
@@ -177,7 +173,6 @@ module wh_icache_mshr #(
   assign fill_pref = ahead_q[beat_id] && !demand_q[beat_id];
   assign fill_cgp = pf_q[beat_id];
   assign fill_wr = beat_valid && !beat_stale;
-  assign fill_clr = beat_valid && !beat_stale && !beat1_q[beat_id];
   assign fill_ins = beat_valid && beat_last && !beat_stale && !beat_any_err;
 
   assign done_valid = beat_valid && beat_last;

@@ -1,4 +1,4 @@
-// I-cache tag arrays: lookup banks split by set parity, and the probe copy.
+// I-cache tag arrays: lookup banks and probe copy banks, each split by set parity.
 module wh_icache_tags #(
     parameter int unsigned WAYS = 8,
     parameter int unsigned SETS = 128,
@@ -6,7 +6,8 @@ module wh_icache_tags #(
     localparam int unsigned SET_W = $clog2(SETS),
     localparam int unsigned ROW_W = SET_W - 1,
     localparam int unsigned ENTRY_W = TAG_W + 1,
-    localparam int unsigned WAY_W = (WAYS > 1) ? $clog2(WAYS) : 1
+    localparam int unsigned WAY_W = (WAYS > 1) ? $clog2(WAYS) : 1,
+    localparam int unsigned NBANK = 2
 ) (
     input logic clk,
 
@@ -19,11 +20,11 @@ module wh_icache_tags #(
     output logic [WAYS-1:0][TAG_W-1:0] rd_tag_b,
     output logic [WAYS-1:0] rd_perr_b,
 
-    // Probe copy
-    input logic [SET_W-1:0] pr_set,
-    input logic [WAYS-1:0] pr_re,
-    output logic [WAYS-1:0][TAG_W-1:0] pr_tag,
-    output logic [WAYS-1:0] pr_perr,
+    // Probe copy: sets 2r and 2r+1 of one pair row
+    input logic [ROW_W-1:0] pr_row,
+    input logic [NBANK-1:0][WAYS-1:0] pr_re,
+    output logic [NBANK-1:0][WAYS-1:0][TAG_W-1:0] pr_tag,
+    output logic [NBANK-1:0][WAYS-1:0] pr_perr,
 
     // Install, written to both copies
     input logic wr_valid,
@@ -65,7 +66,8 @@ module wh_icache_tags #(
   // ---------------------------------------------------------------------------
   logic [WAYS-1:0][ENTRY_W-1:0] even_q;
   logic [WAYS-1:0][ENTRY_W-1:0] odd_q;
-  logic [WAYS-1:0][ENTRY_W-1:0] probe_q;
+  logic [WAYS-1:0][ENTRY_W-1:0] probe_even_q;
+  logic [WAYS-1:0][ENTRY_W-1:0] probe_odd_q;
 
   for (genvar w = 0; w < WAYS; w++) begin : g_way
     logic we_way;
@@ -98,25 +100,40 @@ module wh_icache_tags #(
     );
 
     wh_ram_1r1w #(
-        .DEPTH(SETS),
+        .DEPTH(SETS / 2),
         .WIDTH(ENTRY_W)
-    ) u_probe (
+    ) u_probe_even (
         .clk(clk),
-        .re(pr_re[w]),
-        .raddr(pr_set),
-        .rdata(probe_q[w]),
-        .we(we_way),
-        .waddr(wr_set),
+        .re(pr_re[0][w]),
+        .raddr(pr_row),
+        .rdata(probe_even_q[w]),
+        .we(we_way && !wr_set[0]),
+        .waddr(wr_set[SET_W-1:1]),
+        .wdata(wr_entry)
+    );
+
+    wh_ram_1r1w #(
+        .DEPTH(SETS / 2),
+        .WIDTH(ENTRY_W)
+    ) u_probe_odd (
+        .clk(clk),
+        .re(pr_re[1][w]),
+        .raddr(pr_row),
+        .rdata(probe_odd_q[w]),
+        .we(we_way && wr_set[0]),
+        .waddr(wr_set[SET_W-1:1]),
         .wdata(wr_entry)
     );
 
     // Parity check
-    assign rd_tag_a[w] = a_odd_q ? odd_q[w][TAG_W-1:0] : even_q[w][TAG_W-1:0];
-    assign rd_tag_b[w] = a_odd_q ? even_q[w][TAG_W-1:0] : odd_q[w][TAG_W-1:0];
-    assign rd_perr_a[w] = a_odd_q ? ^odd_q[w] : ^even_q[w];
-    assign rd_perr_b[w] = a_odd_q ? ^even_q[w] : ^odd_q[w];
-    assign pr_tag[w] = probe_q[w][TAG_W-1:0];
-    assign pr_perr[w] = ^probe_q[w];
+    assign rd_tag_a[w]   = a_odd_q ? odd_q[w][TAG_W-1:0] : even_q[w][TAG_W-1:0];
+    assign rd_tag_b[w]   = a_odd_q ? even_q[w][TAG_W-1:0] : odd_q[w][TAG_W-1:0];
+    assign rd_perr_a[w]  = a_odd_q ? ^odd_q[w] : ^even_q[w];
+    assign rd_perr_b[w]  = a_odd_q ? ^even_q[w] : ^odd_q[w];
+    assign pr_tag[0][w]  = probe_even_q[w][TAG_W-1:0];
+    assign pr_tag[1][w]  = probe_odd_q[w][TAG_W-1:0];
+    assign pr_perr[0][w] = ^probe_even_q[w];
+    assign pr_perr[1][w] = ^probe_odd_q[w];
   end
 
   // ---------------------------------------------------------------------------

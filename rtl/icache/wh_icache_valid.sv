@@ -4,7 +4,9 @@ module wh_icache_valid #(
     parameter  int unsigned SETS  = 128,
     parameter  int unsigned NRD   = 5,
     parameter  int unsigned NINV  = 2,
+    parameter  int unsigned NPAIR = 2,
     localparam int unsigned SET_W = $clog2(SETS),
+    localparam int unsigned ROW_W = SET_W - 1,
     localparam int unsigned WAY_W = (WAYS > 1) ? $clog2(WAYS) : 1
 ) (
     input logic clk,
@@ -16,7 +18,11 @@ module wh_icache_valid #(
     output logic [NRD-1:0][ WAYS-1:0] rd_valid,
     output logic [NRD-1:0][ WAYS-1:0] rd_pref,
 
-    // Fill: first beat clears the victim, install sets the line
+    // Rows of a set pair, sets 2r and 2r+1
+    input  logic [NPAIR-1:0][ROW_W-1:0]           pair_row,
+    output logic [NPAIR-1:0][      1:0][WAYS-1:0] pair_valid,
+
+    // Fill: the reservation clears the victim, install sets the line
     input logic clr_valid,
     input logic [SET_W-1:0] clr_set,
     input logic [WAY_W-1:0] clr_way,
@@ -128,6 +134,10 @@ module wh_icache_valid #(
     for (int p = 0; p < NRD; p++) begin
       rd_valid[p] = valid_q[rd_set[p]];
       rd_pref[p]  = pref_q[rd_set[p]];
+    end
+    for (int p = 0; p < NPAIR; p++) begin
+      pair_valid[p][0] = valid_q[{pair_row[p], 1'b0}];
+      pair_valid[p][1] = valid_q[{pair_row[p], 1'b1}];
     end
   end
 
