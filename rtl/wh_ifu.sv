@@ -202,7 +202,7 @@ module wh_ifu
   logic [1:0] ic_ev_demand_miss;
   logic ic_ev_pf_issued;
   logic ic_ev_pf_used;
-  logic [1:0] ic_ev_pf_dropped;
+  logic [2:0] ic_ev_pf_dropped;
   wh_ic_inval_t [1:0] ic_uc_inval;
   wh_cgp_events_t ic_cgp_ev;
 

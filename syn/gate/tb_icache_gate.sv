@@ -58,7 +58,7 @@ module tb_icache_gate;
   logic [1:0] ev_demand_miss;
   logic ev_pf_issued;
   logic ev_pf_used;
-  logic [1:0] ev_pf_dropped;
+  logic [2:0] ev_pf_dropped;
   wh_ic_inval_t [1:0] uc_inval;
   wh_cgp_events_t cgp_ev;
 
