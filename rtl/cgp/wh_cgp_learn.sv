@@ -100,11 +100,10 @@ module wh_cgp_learn
   // ---------------------------------------------------------------------------
   // BLOCK AGAINST THE NEXT TOP FRAME
   // ---------------------------------------------------------------------------
-  // Offsets, footprint lines and the callee code are taken a cycle ahead of
-  // the stack update, against the frame that will be on top once the block
-  // ahead has been applied: the top, its neighbour or the frame being pushed.
-  // Each candidate gets its own adders and the results are picked afterwards,
-  // so neither a wide add nor the pick's fanout sits in the stack's own loop.
+  // Offsets, lines and callee codes are taken a cycle ahead of the stack
+  // update, against every frame that can be on top once the block ahead is
+  // applied (the top, its neighbour or the pushed frame). The pick follows the
+  // adders, so that its fanout stays off their path and out of the stack loop.
   typedef enum logic [1:0] {
     NEXT_TOP,
     NEXT_BELOW,
@@ -180,6 +179,7 @@ module wh_cgp_learn
   assign r_last_byte = {1'b0, r_start_q[LINE_OFF_W-1:0]} + (LINE_OFF_W + 1)'(r_len_q) - (LINE_OFF_W + 1)'(1);
   assign r_cross = r_last_byte[LINE_OFF_W];
 
+  // Candidate tops
   assign cand_entry[NEXT_TOP] = stack_q[0].entry;
   assign cand_entry[NEXT_BELOW] = stack_q[1].entry;
   assign cand_entry[NEXT_PUSHED] = func_of(t_target_q);
@@ -195,12 +195,14 @@ module wh_cgp_learn
     cand_base[SiteBase] = site_base_q;
   end
 
+  // Footprint lines
   always_comb begin
     for (int i = 0; i <= Candidates; i++) begin
       cand_lines[i] = lines_of(line_of(r_start_q), r_cross, r_len_q == '0, cand_base[i]);
     end
   end
 
+  // Return offset, callee code and return match
   always_comb begin
     for (int i = 0; i < Candidates; i++) begin
       func_t span;
@@ -222,6 +224,7 @@ module wh_cgp_learn
     end
   end
 
+  // Picked for the next top
   always_ff @(posedge clk) begin
     if (r_valid_q) begin
       t_target_q <= r_target_q;
@@ -317,6 +320,7 @@ module wh_cgp_learn
     end
   end
 
+  // Depth and open return site
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sp_q <= '0;
@@ -335,6 +339,7 @@ module wh_cgp_learn
     end
   end
 
+  // Frames
   always_ff @(posedge clk) begin
     if (is_call) begin
       for (int i = STACK_DEPTH - 1; i > 1; i--) begin
