@@ -138,8 +138,6 @@ module wh_cgp_walk
       cp_found_q <= call_pred.caller_found && call_pred.caller.valid;
       cp_climb_q <= call_pred.caller_found && call_pred.caller.valid && !squashed(
           call_pred.caller, ras_restore_valid, ras_restore_alloc
-      ) && !squashed(
-          call_pred.caller_below, ras_restore_valid, ras_restore_alloc
       );
       cp_caller_q <= call_pred.caller;
       cp_caller_ret_q <= func_of(call_pred.caller_ret);
@@ -164,6 +162,8 @@ module wh_cgp_walk
   depth_t depth_q;  // depth of its calls
   logic [RET_OFF_W-1:0] seek_q;  // return offset looked for at a restart or climb
   logic [VA_W-1:0] start_callee_q;
+  func_t start_ret_q;
+  depth_t start_depth_q;
   calls_t ent_q;
   logic hit_q;
   logic [CGP_SLOTS-1:0] left_q;
@@ -253,6 +253,7 @@ module wh_cgp_walk
   logic cur_calls;
   logic [CGP_SLOTS-1:0] rest;
   logic have_slot;
+  logic visit_slot;
   logic visiting;
   logic consume;
   logic slot_trail;
@@ -283,9 +284,14 @@ module wh_cgp_walk
   assign rest = left_q & ~cur_bit;
   assign have_slot = hit_q && (left_q != '0);
 
-  assign visiting = (st_q == W_SLOT) && have_slot && !no_trail_q && !ret_only_q
+  // The restart call predicted again with the trail empty is the call the
+  // walk started from, so it does not restart the walker.
+  assign visit_slot = (st_q == W_SLOT) && have_slot && !no_trail_q && !ret_only_q
+      && (distance != '0)
       && (cur_ret == cp_ret_q) && (depth_q == cp_depth_q);
-  assign slot_trail = !no_trail_q && !ret_only_q && !consume && !consume_q;
+  assign visiting = visit_slot
+      || (walk_live && (start_ret_q == cp_ret_q) && (start_depth_q == cp_depth_q));
+  assign slot_trail = !no_trail_q && !ret_only_q && !(consume && visit_slot) && !consume_q;
   assign slot_go = (st_q == W_SLOT) && have_slot && fq_room2 && (!slot_trail || trail_room);
   assign slot_miss = (st_q == W_SLOT) && !hit_q && ((kind_q == K_TOP) || trail_room);
   assign part_done = (st_q == W_SLOT) && hit_q && (left_q == '0);
@@ -316,9 +322,9 @@ module wh_cgp_walk
 
   assign climb_none = !climb_valid_q || !climb_below_q.valid;
   assign climb_limit = climbs_q >= distance;
-  assign climb_go = (st_q == W_CLIMB) && !climb_none && !climb_limit;
+  assign climb_go = (st_q == W_CLIMB) && !climb_none && !climb_limit && trail_room;
   assign answer_ok = ras_rsp_valid && ras_rsp.found && climb_valid_q && !squashed(
-      climb_below_q, ras_restore_valid, ras_restore_alloc
+      climb_frame_q, ras_restore_valid, ras_restore_alloc
   );
   assign answer_func = func_of(ras_rsp.target);
   assign answer_off = climb_ret_q - answer_func;
@@ -457,10 +463,10 @@ module wh_cgp_walk
         end
       end
       W_CLIMB: begin
-        if (climb_go) begin
-          st_next = W_FRAME;
-        end else begin
+        if (climb_none || climb_limit) begin
           st_next = W_IDLE;
+        end else if (climb_go) begin
+          st_next = W_FRAME;
         end
       end
       W_FRAME: st_next = W_ANSWER;
@@ -527,11 +533,7 @@ module wh_cgp_walk
       ph_pend_q <= 1'b0;
       sp_q <= '0;
       climbs_q <= '0;
-      climb_valid_q <= cp_climb_q && !squashed(
-          cp_caller_q, ras_restore_valid, ras_restore_alloc
-      ) && !squashed(
-          cp_below_q, ras_restore_valid, ras_restore_alloc
-      );
+      climb_valid_q <= cp_climb_q && !squashed(cp_caller_q, ras_restore_valid, ras_restore_alloc);
       walk_q <= walk_q + WALK_W'(1);
       frame_rd_q <= 1'b0;
     end else begin
@@ -540,15 +542,11 @@ module wh_cgp_walk
       if (climb_go) begin
         climbs_q <= climbs_q + CNT_W'(1);
       end
-      if (squashed(
-              climb_frame_q, ras_restore_valid, ras_restore_alloc
-          ) || squashed(
-              climb_below_q, ras_restore_valid, ras_restore_alloc
-          )) begin
+      if (squashed(climb_frame_q, ras_restore_valid, ras_restore_alloc)) begin
         climb_valid_q <= 1'b0;
       end
 
-      if (consume && !slot_go) begin
+      if (consume && visit_slot && !slot_go) begin
         consume_q <= 1'b1;
       end else if (slot_go) begin
         consume_q <= 1'b0;
@@ -559,8 +557,8 @@ module wh_cgp_walk
           if (kind_q == K_START || kind_q == K_CLIMB) begin
             hit_q <= seek_found;
             left_q <= seek_from;
-            no_trail_q <= kind_q == K_START;
-            ret_only_q <= kind_q == K_CLIMB;
+            no_trail_q <= seek_found && (kind_q == K_START);
+            ret_only_q <= seek_found && (kind_q == K_CLIMB);
             if (!seek_found && rd_hit && sel.cont && more_parts) begin
               part_q <= part_q + part_t'(1);
             end
@@ -629,6 +627,8 @@ module wh_cgp_walk
       depth_q <= cp_depth_q;
       seek_q <= cp_off[RET_OFF_W-1:0];
       start_callee_q <= cp_callee_q;
+      start_ret_q <= cp_ret_q;
+      start_depth_q <= cp_depth_q;
       climb_frame_q <= cp_caller_q;
       climb_ret_q <= cp_caller_ret_q;
       climb_depth_q <= cp_caller_q.depth;
@@ -693,6 +693,7 @@ module wh_cgp_walk
     end
   end
 
+
   // ---------------------------------------------------------------------------
   // ASSERTIONS
   // ---------------------------------------------------------------------------
@@ -725,7 +726,7 @@ module wh_cgp_walk
     ras_rd_valid && !clear && !restart |=> st_q == W_ANSWER);
   a_trail_within_distance :
   assert property (@(posedge clk) disable iff (in_reset)
-    trail_push && !restart && !clear |-> trail_room || consume);
+    trail_push && !restart && !clear |-> trail_room);
   a_slot_left_valid :
   assert property (@(posedge clk) disable iff (in_reset)
     st_q == W_SLOT && hit_q |-> (left_q & ~{
