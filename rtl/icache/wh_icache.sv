@@ -129,6 +129,7 @@ module wh_icache
   logic [NLINE-1:0][SET_W-1:0] use_set;
   logic [NLINE-1:0][WAYS-1:0] use_mask;
   logic clr_lost;
+  logic [SET_W-1:0] clr_lost_set;
   logic [NLINE-1:0] inv_lost;
   logic cgp_used;
   logic cgp_unused;
@@ -555,6 +556,7 @@ module wh_icache
       .use_set(use_set),
       .use_mask(use_mask),
       .clr_lost(clr_lost),
+      .clr_lost_set(clr_lost_set),
       .inv_lost(inv_lost),
       .cgp_used(cgp_used),
       .cgp_unused(cgp_unused)
@@ -563,8 +565,8 @@ module wh_icache
   // ---------------------------------------------------------------------------
   // MICRO-OP CACHE INCLUSION
   // ---------------------------------------------------------------------------
-  // Port 0 reports the victim an MSHR reserves and port 1 a parity
-  // invalidation.
+  // Port 0 reports the victim an MSHR reserved in the previous cycle and
+  // port 1 a parity invalidation.
   // When both lines of a block are invalidated together, line B goes out a
   // cycle later. The block replays after a parity invalidation, so no new
   // one comes in that cycle (checked below).
@@ -574,7 +576,7 @@ module wh_icache
   always_comb begin
     uc_inval = '0;
     uc_inval[0].valid = clr_lost;
-    uc_inval[0].set = MAX_IC_SET_W'(alloc_set);
+    uc_inval[0].set = MAX_IC_SET_W'(clr_lost_set);
     uc_inval[1].valid = inv_pend_q || (|inv_lost);
     if (inv_pend_q) begin
       uc_inval[1].set = MAX_IC_SET_W'(inv_pend_set_q);

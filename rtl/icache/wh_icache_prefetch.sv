@@ -85,10 +85,17 @@ module wh_icache_prefetch
     output logic [DROP_W-1:0] dropped
 );
 
-  // Settings above the configured cap saturate.
-  logic [CNT_W-1:0] cap;
+  // Settings above the configured cap saturate. The cap passes through a
+  // flop, because it steers the probe read address.
+  logic [CNT_W-1:0] cap_q;
 
-  assign cap = (32'(pf_cap) > PF_CAP) ? CNT_W'(PF_CAP) : CNT_W'(pf_cap);
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cap_q <= '0;
+    end else begin
+      cap_q <= (32'(pf_cap) > PF_CAP) ? CNT_W'(PF_CAP) : CNT_W'(pf_cap);
+    end
+  end
 
   function automatic logic [1:0] line_bit(logic b);
     return b ? 2'b10 : 2'b01;
@@ -152,7 +159,7 @@ module wh_icache_prefetch
   // Call-graph lines in flight count against the cap as if each one will
   // allocate. Most are dropped as present, so one free place is enough to go.
   assign p1_pf_cnt = (p1_valid_q && p1_pf_q) ? (CNT_W + 1)'(p1_cnt) : '0;
-  assign pf_room   = {1'b0, pf_cnt} + p1_pf_cnt + q_pf_cnt < {1'b0, cap};
+  assign pf_room   = {1'b0, pf_cnt} + p1_pf_cnt + q_pf_cnt < {1'b0, cap_q};
 
   // ---------------------------------------------------------------------------
   // P0: TURN, TRANSLATION AND PROBE READ
@@ -334,8 +341,9 @@ module wh_icache_prefetch
   // P1: TRANSLATION AND PROBE COMPARE
   // ---------------------------------------------------------------------------
   // A way counts only if it was valid at the read and still is, so a victim
-  // reserved since the read is absent, and a way installed since the read
-  // (whose old word was read) is left to the stale check.
+  // reserved since the read is absent. An install into the set since the
+  // read may have brought the line into a way whose old word was read, so
+  // the line is dropped rather than risk a second copy.
   logic xl_ok;
   logic [TAG_W-1:0] pa_tag;
   logic [NBANK-1:0][WAYS-1:0] live;
@@ -364,7 +372,8 @@ module wh_icache_prefetch
       // A way with bad probe parity might hold the line, so it is dropped.
       present[b] = |found[b];
       bad[b] = |(live[b] & pr_perr[b]);
-      pass[b] = p1_valid_q && p1_lines_q[b] && xl_ok && !present[b] && !bad[b] && !flushing;
+      pass[b] = p1_valid_q && p1_lines_q[b] && xl_ok && !present[b] && !bad[b] && !p1_stale[b]
+             && !flushing;
       refresh[b] = p1_valid_q && p1_lines_q[b] && p1_pf_q && xl_ok && present[b] && !bad[b]
                 && !fence_i;
     end
@@ -407,7 +416,7 @@ module wh_icache_prefetch
   assign h_valid = q_cnt_q != '0;
   assign m_line = q_line_q[0];
   assign vic_set = q_set_q[0];
-  assign class_ok = !q_pf_q[0] || (pf_cnt < cap);
+  assign class_ok = !q_pf_q[0] || (pf_cnt < cap_q);
   assign h_drop = h_valid && (q_dead_q[0] || q_stale_q[0] || m_hit || !class_ok || flushing);
   assign alloc_req = h_valid && !h_drop && free_any && vic_found && !dm_starved;
   assign alloc_line = q_line_q[0];
@@ -442,7 +451,7 @@ module wh_icache_prefetch
           q_pf_q[i] <= p1_pf_q;
           q_line_q[i] <= p1_line[b];
           q_set_q[i] <= p1_set[b];
-          q_stale_q[i] <= p1_stale[b];
+          q_stale_q[i] <= 1'b0;
           q_dead_q[i] <= 1'b0;
         end
       end
@@ -506,10 +515,12 @@ module wh_icache_prefetch
   // ---------------------------------------------------------------------------
   // DROP EVENT
   // ---------------------------------------------------------------------------
-  // Filter hits as requests enter, slots emptied by a flush, lines taken in a
-  // flush, lines that fail translation or the probe, and the queue head.
-  // A flush refuses new requests, so at most six lines drop in one cycle.
+  // Filter hits as requests enter, lines a slot loses to the other port,
+  // slots emptied by a flush, lines that fail translation or the probe, and
+  // the queue head. A slot that waits refuses new requests, and a flush
+  // refuses all, so at most six lines drop in one cycle.
   logic [DROP_W-1:0] drop_in;
+  logic [DROP_W-1:0] drop_keep;
   logic [DROP_W-1:0] drop_slot;
   logic [DROP_W-1:0] drop_p1;
 
@@ -518,13 +529,18 @@ module wh_icache_prefetch
   ) : '0) + (cgp_in ? count2(
       cgp_req.lines & ~cgp_left
   ) : '0);
+  assign drop_keep = ((ra_h_valid_q && !pick_ra) ? count2(
+      ra_h_lines_q & ~ra_h_keep
+  ) : '0) + ((cgp_h_valid_q && !pick_cgp) ? count2(
+      cgp_h_lines_q & ~cgp_h_keep
+  ) : '0);
   assign drop_slot = flushing ? (ra_h_valid_q ? count2(
       ra_h_lines_q
   ) : '0) + (cgp_h_valid_q ? count2(
       cgp_h_lines_q
   ) : '0) : '0;
   assign drop_p1 = p1_valid_q ? count2(p1_lines_q & ~pass) : '0;
-  assign dropped = drop_in + drop_slot + drop_p1 + DROP_W'(h_drop);
+  assign dropped = drop_in + drop_keep + drop_slot + drop_p1 + DROP_W'(h_drop);
 
   // ---------------------------------------------------------------------------
   // ASSERTIONS
@@ -555,7 +571,7 @@ module wh_icache_prefetch
   assert property (@(posedge clk) disable iff (in_reset) flushing |-> !ra_ready && !cgp_ready);
   a_drop_bound :
   assert property (@(posedge clk) disable iff (in_reset)
-    32'(drop_in) + 32'(drop_slot) + 32'(drop_p1) + 32'(h_drop) <= 6);
+    32'(drop_in) + 32'(drop_keep) + 32'(drop_slot) + 32'(drop_p1) + 32'(h_drop) <= 6);
 `endif
 
 endmodule

@@ -38,8 +38,10 @@ module wh_icache_valid #(
     input logic [NINV-1:0][SET_W-1:0] use_set,
     input logic [NINV-1:0][ WAYS-1:0] use_mask,
 
-    // Lines that lose their valid bit in this cycle, FENCE.I aside
+    // Lines that lose their valid bit, FENCE.I aside. A reserved victim is
+    // reported in the next cycle.
     output logic clr_lost,
+    output logic [SET_W-1:0] clr_lost_set,
     output logic [NINV-1:0] inv_lost,
 
     // Call-graph lines: first demand hit, and loss before any hit
@@ -109,12 +111,37 @@ module wh_icache_valid #(
   // Both lines of a block can take their first hit in one cycle, and a victim
   // and a parity invalidation can meet; each such pair counts once. FENCE.I
   // clears the call-graph bits without counting them.
-  logic clr_cgp;
+  logic clr_now;
+  logic clr_cgp_now;
+  logic clr_cgp_q;
+  logic clr_lost_q;
+  logic [SET_W-1:0] clr_set_q;
   logic [NINV-1:0] inv_cgp;
   logic [NINV-1:0] use_cgp;
 
-  assign clr_lost = clr_valid && valid_q[clr_set][clr_way];
-  assign clr_cgp  = clr_lost && cgp_q[clr_set][clr_way];
+  assign clr_now = clr_valid && valid_q[clr_set][clr_way];
+  assign clr_cgp_now = clr_now && cgp_q[clr_set][clr_way];
+
+  // The reservation is decided late in the cycle, after the F2 compare, so
+  // its report and count leave through flops.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      clr_lost_q <= 1'b0;
+      clr_cgp_q  <= 1'b0;
+    end else begin
+      clr_lost_q <= clr_now;
+      clr_cgp_q  <= clr_cgp_now;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (clr_now) begin
+      clr_set_q <= clr_set;
+    end
+  end
+
+  assign clr_lost = clr_lost_q;
+  assign clr_lost_set = clr_set_q;
 
   always_comb begin
     for (int p = 0; p < NINV; p++) begin
@@ -125,7 +152,7 @@ module wh_icache_valid #(
   end
 
   assign cgp_used   = |use_cgp;
-  assign cgp_unused = clr_cgp || (|inv_cgp);
+  assign cgp_unused = clr_cgp_q || (|inv_cgp);
 
   // ---------------------------------------------------------------------------
   // READ PORTS
