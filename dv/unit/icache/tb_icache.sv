@@ -36,7 +36,7 @@ module tb_icache;
   wh_line_req_t ra_req;
   logic cgp_valid;
   logic cgp_ready;
-  wh_line_req_t cgp_req;
+  wh_line_pair_req_t cgp_req;
   logic itlb_pf_req_valid;
   logic [VA_W-1:0] itlb_pf_req_va;
   wh_xlate_t itlb_pf_rsp;
@@ -147,7 +147,9 @@ module tb_icache;
   int unsigned p_cgp;
   int unsigned p_flip;
   longint unsigned ra_script[$];
-  longint unsigned cgp_script[$];
+  longint unsigned cgp_script[$];  // one line a request
+  wh_line_pair_req_t cgp_pairs[$];  // taken before cgp_script
+  logic cgp_paired;  // the request on the port came from cgp_pairs
   logic ra_scripted;  // the request on the port came from ra_script
   bit req_flush_all;
   bit req_fence;
@@ -170,6 +172,11 @@ module tb_icache;
   int unsigned ev_cgp_unused;
   int unsigned inval_sets[2][$];  // sets reported on each inclusion port
   int unsigned busy_lookups;  // F2 lookups sent while the walk was busy
+  int unsigned pf_xlates;  // requests on the ITLB prefetch port
+  int unsigned last_alloc_set;
+  int unsigned last_alloc_way;
+  longint unsigned last_alloc_line;
+  longint unsigned inval_cycle[2][$];  // cycle of every inclusion report
   longint unsigned ovr_pkt_cycle;  // cycle the last overridden block left
   wh_ftq_ptr_t ovr_watch;
   bit ovr_watch_valid;
@@ -204,6 +211,14 @@ module tb_icache;
   function automatic void fail(string msg);
     $display("ERROR: cycle %0d: %s", cycle, msg);
     errors++;
+  endfunction
+
+  // One line of its pair
+  function automatic wh_line_pair_req_t pair_of(longint unsigned va);
+    wh_line_pair_req_t r;
+    r.pair  = va[VA_W-1:LINE_OFF_W+1];
+    r.lines = va[LINE_OFF_W] ? 2'b10 : 2'b01;
+    return r;
   endfunction
 
   function automatic bit is_flushed(wh_flush_t f, wh_ftq_ptr_t p);
@@ -405,7 +420,11 @@ module tb_icache;
       for (int p = 0; p < 2; p++) begin
         if (uc_inval[p].valid) begin
           inval_sets[p].push_back(32'(uc_inval[p].set));
+          inval_cycle[p].push_back(cycle);
         end
+      end
+      if (itlb_pf_req_valid) begin
+        pf_xlates++;
       end
       // Without a block offered, a lookup can only be a retry of the held one.
       if (itlb_walk_busy && itlb_dm_req_valid && !fetch_valid) begin
@@ -437,6 +456,9 @@ module tb_icache;
         fill_owed[id]   = 1;
         fill_set_of[id] = 32'(dut.alloc_set);
         fill_way_of[id] = 32'(dut.alloc_way);
+        last_alloc_set  = 32'(dut.alloc_set);
+        last_alloc_way  = 32'(dut.alloc_way);
+        last_alloc_line = 64'(dut.alloc_line);
       end
       if (m_axi_rvalid && m_axi_rready) begin
         axi.txns[r_idx].beats++;
@@ -457,8 +479,12 @@ module tb_icache;
       if (ra_valid && ra_ready && ra_scripted) begin
         void'(ra_script.pop_front());
       end
-      if (cgp_valid && cgp_ready && !random_ra && cgp_script.size() > 0) begin
-        void'(cgp_script.pop_front());
+      if (cgp_valid && cgp_ready && !random_ra) begin
+        if (cgp_paired && cgp_pairs.size() > 0) begin
+          void'(cgp_pairs.pop_front());
+        end else if (!cgp_paired && cgp_script.size() > 0) begin
+          void'(cgp_script.pop_front());
+        end
       end
       if (err.valid) begin
         err_count[err.kind]++;
@@ -604,16 +630,20 @@ module tb_icache;
         end
       end
       if (!(cgp_valid && !cgp_ready)) begin
-        wh_line_req_t r;
-        r = '0;
-        r.prefetch = 1'b1;
-        r.va = VA_W'((ftq.region_base + 64'($urandom_range(ftq.region_bytes - 1, 0))) & ~64'h3F);
+        wh_line_pair_req_t r;
+        r = pair_of(ftq.region_base + 64'($urandom_range(ftq.region_bytes - 1, 0)));
+        r.lines = 2'($urandom_range(3, 1));
+        cgp_paired <= 1'b0;
         if (random_ra) begin
           cgp_valid <= $urandom_range(99, 0) < p_cgp;
+        end else if (cgp_pairs.size() > 0) begin
+          cgp_valid  <= 1'b1;
+          cgp_paired <= 1'b1;
+          r = cgp_pairs[0];
         end else begin
           cgp_valid <= cgp_script.size() > 0;
           if (cgp_script.size() > 0) begin
-            r.va = VA_W'(cgp_script[0]);
+            r = pair_of(cgp_script[0]);
           end
         end
         cgp_req <= r;
@@ -824,6 +854,7 @@ module tb_icache;
       end
     end
     inval_sets[port].delete();
+    inval_cycle[port].delete();
   endtask
 
   // Call-graph fills are told apart from run-ahead fills: issued, used on the
@@ -1016,6 +1047,305 @@ module tb_icache;
                      ars((base + 64'hC00) >> 6)));
     end
     expect_cgp("fence", 3, 1, 0);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // LINE PAIRS, PROBE REFRESH AND VICTIM RESERVATION
+  // ---------------------------------------------------------------------------
+  function automatic wh_line_pair_req_t pair_req(longint unsigned va, logic [1:0] lines);
+    wh_line_pair_req_t r;
+    r = pair_of(va);
+    r.lines = lines;
+    return r;
+  endfunction
+
+  // Ways of set s that hold line, valid
+  function automatic int unsigned ways_holding(int unsigned s, longint unsigned line);
+    int unsigned n;
+    n = 0;
+    for (int w = 0; w < WAYS; w++) begin
+      if (dut.u_valid.valid_q[s][w] && way_line.exists(s * WAYS + w)
+          && way_line[s*WAYS+w] == line) begin
+        n++;
+      end
+    end
+    return n;
+  endfunction
+
+  task automatic demand_line(longint unsigned va, string what);
+    send_block(va, 16);
+    wait_delivered(400, what);
+  endtask
+
+  // Both lines of a pair are checked in one cycle under one translation:
+  // both absent, both present, and one of each. Lines are made present by
+  // demand fetches, which leave the recent-request filter empty, so that
+  // the probe tags drop them.
+  task automatic test_cgp_pair();
+    longint unsigned base;
+    int unsigned xlates;
+    int unsigned drops;
+    int unsigned drop_cycles;
+    longint unsigned fills;
+    directed_setup();
+    fence();
+    base = 64'h8026_0000;
+
+    // BOTH ABSENT
+    xlates = pf_xlates;
+    drops = ev_dropped;
+    cgp_pairs.push_back(pair_req(base, 2'b11));
+    wait_ar(base >> 6, 1, 200, "cgp_pair both absent, line 0");
+    wait_ar((base + 64) >> 6, 1, 200, "cgp_pair both absent, line 1");
+    wait_idle_axi(400);
+    if (pf_xlates != xlates + 1) begin
+      fail($sformatf("cgp_pair: %0d translations for one pair, expected 1", pf_xlates - xlates));
+    end
+    if (ev_dropped != drops) begin
+      fail($sformatf("cgp_pair: %0d drops of two absent lines", ev_dropped - drops));
+    end
+    expect_cgp("cgp_pair both absent", 2, 0, 0);
+
+    // BOTH PRESENT
+    demand_line(base + 64'h100, "cgp_pair present 0");
+    demand_line(base + 64'h140, "cgp_pair present 1");
+    wait_idle_axi(400);
+    xlates = pf_xlates;
+    drops = ev_dropped;
+    drop_cycles = ev_drop_pairs;
+    fills = axi.ar_count;
+    cgp_pairs.push_back(pair_req(base + 64'h100, 2'b11));
+    cycles(20);
+    if (axi.ar_count != fills) begin
+      fail($sformatf("cgp_pair: %0d fills for two present lines", axi.ar_count - fills));
+    end
+    if (ev_dropped != drops + 2 || ev_drop_pairs != drop_cycles + 1) begin
+      fail($sformatf(
+           "cgp_pair: two present lines gave %0d drops in %0d two-drop cycles, expected 2 in 1",
+           ev_dropped - drops,
+           ev_drop_pairs - drop_cycles
+           ));
+    end
+    if (pf_xlates != xlates + 1) begin
+      fail($sformatf("cgp_pair: %0d translations for a present pair, expected 1",
+                     pf_xlates - xlates));
+    end
+
+    // ONE PRESENT, ONE ABSENT
+    demand_line(base + 64'h200, "cgp_pair one present");
+    wait_idle_axi(400);
+    xlates = pf_xlates;
+    drops = ev_dropped;
+    fills = axi.ar_count;
+    cgp_pairs.push_back(pair_req(base + 64'h200, 2'b11));
+    wait_ar((base + 64'h240) >> 6, 1, 200, "cgp_pair absent half");
+    wait_idle_axi(400);
+    if (axi.ar_count != fills + 1 || ars((base + 64'h200) >> 6) != 1) begin
+      fail($sformatf("cgp_pair: %0d fills for one present and one absent line, %0d of the present one",
+                     axi.ar_count - fills, ars((base + 64'h200) >> 6)));
+    end
+    if (ev_dropped != drops + 1) begin
+      fail($sformatf("cgp_pair: %0d drops for one present line", ev_dropped - drops));
+    end
+    if (pf_xlates != xlates + 1) begin
+      fail($sformatf("cgp_pair: %0d translations for a mixed pair, expected 1", pf_xlates - xlates));
+    end
+    expect_cgp("cgp_pair mixed", 3, 0, 0);
+
+    // ONE LINE OF A PAIR, THE UPPER ONE
+    fills = axi.ar_count;
+    cgp_pairs.push_back(pair_req(base + 64'h300, 2'b10));
+    wait_ar((base + 64'h340) >> 6, 1, 200, "cgp_pair upper line");
+    wait_idle_axi(400);
+    if (axi.ar_count != fills + 1 || ars((base + 64'h300) >> 6) != 0) begin
+      fail("cgp_pair: a pair asking for its upper line fetched the lower one");
+    end
+    expect_cgp("cgp_pair upper", 4, 0, 0);
+  endtask
+
+  // Run-ahead and a pair ask for the same line in one cycle, then run-ahead
+  // ahead of the pair: the line costs one check and one fill each time.
+  task automatic test_cgp_ra_pair();
+    longint unsigned base;
+    int unsigned xlates;
+    int unsigned drops;
+    longint unsigned fills;
+    directed_setup();
+    fence();
+    base = 64'h8027_0000;
+
+    xlates = pf_xlates;
+    drops = ev_dropped;
+    fills = axi.ar_count;
+    @(negedge clk);
+    ra_script.push_back(base);
+    cgp_pairs.push_back(pair_req(base, 2'b01));
+    wait_ar(base >> 6, 1, 200, "cgp_ra_pair same cycle");
+    wait_idle_axi(400);
+    if (axi.ar_count != fills + 1) begin
+      fail($sformatf("cgp_ra_pair: %0d fills for one line asked twice", axi.ar_count - fills));
+    end
+    if (pf_xlates != xlates + 1) begin
+      fail($sformatf("cgp_ra_pair: %0d translations for one line asked twice, expected 1",
+                     pf_xlates - xlates));
+    end
+    if (ev_dropped != drops + 1) begin
+      fail($sformatf("cgp_ra_pair: %0d drops for one line asked twice, expected 1",
+                     ev_dropped - drops));
+    end
+
+    // Run-ahead first, the pair a cycle later, with the other line absent
+    xlates = pf_xlates;
+    fills = axi.ar_count;
+    @(negedge clk);
+    ra_script.push_back(base + 64'h100);
+    @(negedge clk);
+    cgp_pairs.push_back(pair_req(base + 64'h100, 2'b11));
+    wait_ar((base + 64'h140) >> 6, 1, 200, "cgp_ra_pair other line");
+    wait_idle_axi(400);
+    if (axi.ar_count != fills + 2 || ars((base + 64'h100) >> 6) != 1) begin
+      fail($sformatf("cgp_ra_pair: %0d fills, %0d of the line asked twice",
+                     axi.ar_count - fills, ars((base + 64'h100) >> 6)));
+    end
+    if (pf_xlates > xlates + 2) begin
+      fail($sformatf("cgp_ra_pair: %0d translations for a run-ahead line and a pair",
+                     pf_xlates - xlates));
+    end
+  endtask
+
+  // Fills every way of a set by demand, oldest first, so that the tree
+  // PLRU names the first line as the next victim.
+  task automatic fill_set(longint unsigned base, string what);
+    for (int unsigned k = 0; k < WAYS; k++) begin
+      demand_line(base + 64'(k) * 64'(SETS * 64), what);
+    end
+    wait_idle_axi(400);
+  endtask
+
+  // A call-graph line dropped as present becomes most recently used, so the
+  // next fill of its set takes another way. The same steps without the
+  // prefetch, in another set, evict the line.
+  task automatic test_probe_refresh();
+    longint unsigned stride;
+    longint unsigned plain;
+    longint unsigned kept;
+    int unsigned drops;
+    longint unsigned fills;
+    directed_setup();
+    fence();
+    stride = 64'(SETS * 64);
+    plain = 64'h8028_0040;
+    kept = 64'h8028_0080;
+
+    // Without a prefetch the first line is the victim
+    fill_set(plain, "probe_refresh plain");
+    demand_line(plain + 64'(WAYS) * stride, "probe_refresh plain new line");
+    wait_idle_axi(400);
+    demand_line(plain, "probe_refresh plain first line");
+    wait_idle_axi(400);
+    if (ars(plain >> 6) != 2) begin
+      fail("probe_refresh: without a prefetch the oldest line was not the victim");
+    end
+
+    // The dropped prefetch refreshes the first line
+    fill_set(kept, "probe_refresh kept");
+    drops = ev_dropped;
+    fills = axi.ar_count;
+    cgp_script.push_back(kept);
+    cycles(16);
+    if (ev_dropped != drops + 1 || axi.ar_count != fills) begin
+      fail("probe_refresh: a call-graph request for a present line was not dropped");
+    end
+    demand_line(kept + 64'(WAYS) * stride, "probe_refresh kept new line");
+    wait_idle_axi(400);
+    if (ways_holding(set_of(kept), kept >> 6) != 1) begin
+      fail("probe_refresh: the refreshed line was the next victim of its set");
+    end
+    demand_line(kept, "probe_refresh kept first line");
+    wait_idle_axi(400);
+    if (ars(kept >> 6) != 1) begin
+      fail($sformatf("probe_refresh: the refreshed line was fetched %0d times", ars(kept >> 6)));
+    end
+    demand_line(kept + stride, "probe_refresh second line");
+    wait_idle_axi(400);
+    if (ars((kept + stride) >> 6) != 2) begin
+      fail("probe_refresh: the line after the refreshed one was not the victim");
+    end
+  endtask
+
+  // A run-ahead miss reserves the way of a valid line. From then on neither
+  // the probe tags nor a lookup find that line: a call-graph request fetches
+  // it into another way, and so does a demand block. The reservation is
+  // reported on the inclusion port before the fill's first beat.
+  task automatic test_victim_reserve();
+    longint unsigned stride;
+    longint unsigned base;
+    longint unsigned incoming;
+    longint unsigned victim;
+    int unsigned s;
+    longint unsigned reserved_at;
+    directed_setup();
+    fence();
+    stride = 64'(SETS * 64);
+
+    for (int pass = 0; pass < 2; pass++) begin
+      base = 64'h8029_0100 + 64'(pass) * 64'h40;
+      s = set_of(base);
+      incoming = base + 64'(WAYS) * stride;
+      fill_set(base, "victim_reserve fill");
+      inval_sets[0].delete();
+      inval_cycle[0].delete();
+      axi.hold_all = 1;
+      ra_script.push_back(incoming);
+      wait_ar(incoming >> 6, 1, 200, "victim_reserve reservation");
+      reserved_at = cycle;
+      if (last_alloc_set != s || last_alloc_line != incoming >> 6) begin
+        fail($sformatf("victim_reserve: the incoming line was given set %0d, expected %0d",
+                       last_alloc_set, s));
+        axi.hold_all = 0;
+        return;
+      end
+      if (!way_line.exists(s * WAYS + last_alloc_way)) begin
+        fail("victim_reserve: the reserved way held no line");
+        axi.hold_all = 0;
+        return;
+      end
+      victim = way_line[s*WAYS+last_alloc_way];
+      cycles(2);
+      if (ways_holding(s, victim) != 0) begin
+        fail($sformatf("victim_reserve: line %0h still valid in its reserved way", victim << 6));
+      end
+      if (inval_sets[0].size() != 1 || inval_sets[0][0] != s) begin
+        fail($sformatf("victim_reserve: %0d inclusion reports at the reservation, expected one of set %0d",
+                       inval_sets[0].size(), s));
+      end
+      if (pass == 0) begin
+        cgp_script.push_back(victim << 6);
+        wait_ar(victim, 2, 200, "victim_reserve probe");
+      end else begin
+        send_block((victim << 6) + 8, 16);
+        wait_ar(victim, 2, 200, "victim_reserve lookup");
+      end
+      axi.hold_all = 0;
+      wait_delivered(400, "victim_reserve");
+      wait_idle_axi(400);
+      if (ways_holding(s, victim) != 1) begin
+        fail($sformatf("victim_reserve: line %0h valid in %0d ways after the fills",
+                       victim << 6, ways_holding(s, victim)));
+      end
+      if (ways_holding(s, incoming >> 6) != 1) begin
+        fail("victim_reserve: the incoming line was not installed once");
+      end
+      demand_line((victim << 6) + 24, "victim_reserve hit");
+      wait_idle_axi(400);
+      if (ars(victim) != 2) begin
+        fail($sformatf("victim_reserve: line %0h fetched %0d times, expected 2",
+                       victim << 6, ars(victim)));
+      end
+      if (inval_sets[0].size() != 2) begin
+        fail($sformatf("victim_reserve: %0d inclusion reports, expected 2", inval_sets[0].size()));
+      end
+    end
   endtask
 
   // ---------------------------------------------------------------------------
@@ -2470,6 +2800,7 @@ module tb_icache;
     ev_cgp_used = 0;
     ev_cgp_unused = 0;
     busy_lookups = 0;
+    pf_xlates = 0;
     ovr_pkt_cycle = 0;
     ovr_watch = '0;
     ovr_watch_valid = 0;
@@ -2532,6 +2863,7 @@ module tb_icache;
     ra_scripted = 1'b0;
     ra_req = '0;
     cgp_valid = 1'b0;
+    cgp_paired = 1'b0;
     cgp_req = '0;
     fpkt_ready = 1'b0;
     m_axi_arready = 1'b0;
@@ -2574,6 +2906,10 @@ module tb_icache;
       "cgp_class": test_cgp_class();
       "cgp_inval": test_cgp_inval();
       "cgp_paths": test_cgp_paths();
+      "cgp_pair": test_cgp_pair();
+      "cgp_ra_pair": test_cgp_ra_pair();
+      "probe_refresh": test_probe_refresh();
+      "victim_reserve": test_victim_reserve();
       "dup_tag": test_dup_tag();
       default: begin
         longint unsigned last;
