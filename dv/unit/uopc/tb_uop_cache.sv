@@ -206,6 +206,12 @@ module tb_uop_cache;
   // ---------------------------------------------------------------------------
   logic backend_valid;
   wh_ftq_ptr_t backend_ptr;
+  logic rd_valid;  // early redirect of the micro-op path
+  wh_pd_redirect_t rd;
+  int n_rd;
+  assign rd_valid = 1'b0;
+  assign rd = '0;
+  wh_pd_redirect_t rd_taken_log[$];  // redirects taken, oldest first
 
   always_comb begin
     flush = '0;
@@ -219,6 +225,10 @@ module tb_uop_cache;
       flush.src = FL_REFETCH;
       flush.ptr = refetch_ptr;
       flush.off = refetch_off;
+    end else if (rd_valid) begin
+      flush.valid = 1'b1;
+      flush.src = FL_PREDECODE;
+      flush.ptr = inc(rd.ptr);
     end
   end
 
@@ -292,6 +302,43 @@ module tb_uop_cache;
     u.pred_taken = blk[p].taken && int'(blk[p].cfi_off) == cpos;
     u.pred_npc = u.pred_taken ? blk[p].target : pc + VA_W'(in.len);
     return u;
+  endfunction
+
+  function automatic bit is_direct(wh_cfi_e kind);
+    return kind == CFI_BRANCH || kind == CFI_JUMP || kind == CFI_CALL;
+  endfunction
+
+  // Early redirect owed at the instruction at off of block p: a direct jump
+  // or call in a block predicted to fall through, or a predicted-taken direct
+  // transfer whose encoded target differs. A taken slot on another kind is a
+  // miss, not a redirect.
+  function automatic bit redirect_at(wh_ftq_ptr_t p, int off);
+    inst_t in;
+    logic [VA_W-1:0] pc;
+    if (!blk.exists(p)) return 0;
+    pc = blk[p].start + VA_W'(off);
+    if (!prog.exists(pc)) return 0;
+    in = prog[pc];
+    if (blk[p].taken) begin
+      return off == int'(blk[p].cfi_off) && in.cfi == blk[p].cfi_kind && is_direct(in.cfi) &&
+          in.target != blk[p].target;
+    end
+    return in.cfi == CFI_JUMP || in.cfi == CFI_CALL;
+  endfunction
+
+  function automatic wh_pd_redirect_t redirect_of(wh_ftq_ptr_t p, int off);
+    wh_pd_redirect_t r;
+    inst_t in;
+    in = prog[blk[p].start+VA_W'(off)];
+    r = '0;
+    r.ptr = p;
+    r.off = BLOCK_OFF_W'(off);
+    r.len = 4'(in.len);
+    r.inst_pc = blk[p].start + VA_W'(off);
+    r.target = in.target;
+    r.taken = 1'b1;
+    r.cfi = in.cfi;
+    return r;
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -392,6 +439,45 @@ module tb_uop_cache;
     if (rst_n) begin
       cycle <= cycle + 1;
 
+      // Early redirect against the stream: block k is cut after the transfer
+      // before this cycle's micro-ops are compared, and every younger block
+      // is dropped.
+      if (rd_valid && !backend_valid && !refetch_valid) begin
+        wh_ftq_ptr_t p;
+        int off;
+        bit seen;
+        n_rd++;
+        p = exp_ptr;
+        off = exp_off;
+        normalize(p, off);
+        seen = 0;
+        while (blk.exists(p) && p == wh_ftq_ptr_t'(rd.ptr) && off < int'(blk[p].len) + 2 &&
+               prog.exists(blk[p].start + VA_W'(off))) begin
+          if (redirect_at(p, off)) begin
+            seen = 1;
+            break;
+          end
+          off += prog[blk[p].start+VA_W'(off)].len;
+        end
+        if (!seen) begin
+          fail($sformatf("early redirect of block %0d at offset %0d to %h with none owed",
+                         rd.ptr, rd.off, rd.target));
+        end else if (rd != redirect_of(p, off)) begin
+          fail($sformatf("early redirect %p, expected %p", rd, redirect_of(p, off)));
+        end else if (!from_uc || !uq_wr_fire) begin
+          fail("early redirect raised without a micro-op cache write");
+        end
+        if (seen) begin
+          blk[p].len = BLOCK_OFF_W'(off + int'(rd.len));
+          blk[p].taken = 1'b1;
+          blk[p].cfi_off = BLOCK_OFF_W'(off);
+          blk[p].cfi_kind = rd.cfi;
+          blk[p].target = rd.target;
+          rd_taken_log.push_back(rd);
+        end
+        bpu_ptr = inc(wh_ftq_ptr_t'(rd.ptr));
+      end
+
       // Written micro-ops against the stream
       if (uq_wr_fire) begin
         for (int j = 0; j < DW; j++) begin
@@ -399,6 +485,9 @@ module tb_uop_cache;
             wh_uop_t e;
             normalize(exp_ptr, exp_off);
             e = expected_uop(exp_ptr, exp_off);
+            if (from_uc && redirect_at(exp_ptr, exp_off) && !rd_valid) begin
+              fail($sformatf("no early redirect for the transfer at %h", e.pc));
+            end
             if (!same_uop(q_uop[j], e)) begin
               fail($sformatf("%s slot %0d: pc %h ptr %0d off %0d op %0d taken %0d npc %h tgt %h, expected pc %h ptr %0d off %0d op %0d taken %0d npc %h tgt %h",
                              from_uc ? "micro-op path" : "I-cache path", j, q_uop[j].pc,
@@ -602,11 +691,78 @@ module tb_uop_cache;
   endtask
 
   // ---------------------------------------------------------------------------
+  // EARLY REDIRECT SEQUENCES
+  // ---------------------------------------------------------------------------
+  // A backend redirect raised in the cycle of the next early redirect
+  bit kill_next_rd;
+  int n_rd_killed;
+
+  always @(negedge clk) begin
+    if (rst_n && kill_next_rd && rd_valid) begin
+      kill_next_rd = 0;
+      n_rd_killed++;
+      backend_valid = 1'b1;
+      backend_ptr = bpu_ptr;
+      @(negedge clk);
+      backend_valid = 1'b0;
+    end
+  end
+
+  // A transfer at s to t, alone in its line, and a block at t that jumps
+  // back: both run from the micro-op cache once warm.
+  task automatic put_jump_pair(logic [VA_W-1:0] s, logic [VA_W-1:0] t, bit rvc, wh_cfi_e kind);
+    put_cfi(s, rvc, kind, t);
+    put_run(s + (rvc ? 2 : 4), 8);
+    put_run(t, 3);
+    put_cfi(t + 12, 1'b0, CFI_JUMP, s);
+  endtask
+
+  task automatic warm_jump_pair(logic [VA_W-1:0] s, logic [VA_W-1:0] t, bit rvc, wh_cfi_e kind);
+    int start;
+    start = n_uc_uops;
+    for (int i = 0; i < 40 && n_uc_uops - start < 10; i++) begin
+      push_block(make_block(s, rvc ? 2 : 4, 1'b1, 0, kind, t));
+      push_block(make_block(t, 16, 1'b1, 12, CFI_JUMP, s));
+      repeat (6) @(negedge clk);
+    end
+    run_until_idle(400);
+    if (n_uc_uops - start < 10) fail($sformatf("the jump at %h never reached the micro-op path", s));
+  endtask
+
+  task automatic wait_redirect(int count, int limit, string what);
+    for (int c = 0; c < limit && n_rd < count; c++) @(negedge clk);
+    if (n_rd < count) fail($sformatf("%s: no early redirect", what));
+  endtask
+
+  // After a backend redirect, block s predicted to fall through (or taken
+  // with the wrong target) hits a line that starts with the transfer; the
+  // micro-op path delivers it and redirects to t.
+  task automatic early_hit(logic [VA_W-1:0] s, logic [VA_W-1:0] t, wh_block_t b, string what);
+    int rds;
+    int uc;
+    rds = n_rd;
+    uc = n_uc_uops;
+    backend_restart();
+    push_block(b);
+    wait_redirect(rds + 1, 40, what);
+    if (n_uc_uops == uc) fail($sformatf("%s: the transfer did not come from the micro-op cache", what));
+    if (rd_taken_log.size() > 0 && rd_taken_log[$].target != t) begin
+      fail($sformatf("%s: redirect to %h, expected %h", what, rd_taken_log[$].target, t));
+    end
+    push_block(make_block(t, 16, 1'b1, 12, CFI_JUMP, s));
+    push_block(make_block(s, b.len, b.taken, b.cfi_off, b.cfi_kind, b.target));
+    wait_redirect(rds + 2, 60, {what, ", again in micro-op mode"});
+    push_block(make_block(t, 16, 1'b1, 12, CFI_JUMP, s));
+    run_until_idle(400);
+  endtask
+
+  // ---------------------------------------------------------------------------
   // TESTS
   // ---------------------------------------------------------------------------
   string test_name;
   int uc_before;
   int refetch_before;
+  int rd_before;
 
   // Every scenario in turn, from reset, so that one run exercises the whole unit
   localparam string SCENARIOS[18] = '{
@@ -664,6 +820,9 @@ module tb_uop_cache;
     n_refetch_ic = 0;
     n_err = 0;
     n_pd = 0;
+    n_rd = 0;
+    rd_taken_log.delete();
+    kill_next_rd = 0;
     forbid_pc = '1;
     prog.delete();
     reset_dut();
@@ -746,7 +905,8 @@ module tb_uop_cache;
         if (n_refetch_ic == refetch_before) fail("a cut inside a fused pair did not miss");
       end
 
-      // A predicted-taken slot on an ordinary instruction, then a wrong direct target
+      // A predicted-taken slot on an ordinary instruction misses; a wrong
+      // direct target redirects early to the encoded one.
       "pred_check": begin
         logic [VA_W-1:0] s;
         s = BASE + 48'h300;
@@ -757,12 +917,12 @@ module tb_uop_cache;
         run_until_idle(400);
         if (n_refetch_ic == refetch_before) fail("a taken slot on an ALU instruction hit");
         warm(s, 8);
-        refetch_before = n_refetch_ic;
+        rd_before = n_rd;
         push_block(make_block(s, 32, 1'b1, 28, CFI_BRANCH, s + 48'h40));
         put_run(s + 48'h40, 2);
         push_block(make_block(s + 48'h40, 8, 1'b0, 0, CFI_NONE, '0));
         run_until_idle(400);
-        if (n_refetch_ic == refetch_before) fail("a wrong direct target hit");
+        if (n_rd == rd_before) fail("a wrong direct target did not redirect early");
       end
 
       // Twelve compressed instructions need two lines, looked up in turn
@@ -1164,6 +1324,148 @@ module tb_uop_cache;
                  last_cycle - first_cycle + 1, rate);
         if (uops != 40 * 8) fail($sformatf("%0d of %0d loop micro-ops from the micro-op cache", uops, 40 * 8));
         if (CFG.deliver_w >= 8 && rate < 5.0) fail($sformatf("loop rate %.2f below 5.0", rate));
+      end
+
+      // Lines that start with a JAL, a C.J and a call the block does not
+      // predict: the transfer is delivered from the micro-op cache and
+      // redirects early to its target, with the call's return address.
+      "early_jump": begin
+        logic [VA_W-1:0] s;
+        logic [VA_W-1:0] t;
+        for (int v = 0; v < 3; v++) begin
+          bit rvc;
+          wh_cfi_e kind;
+          rvc = v == 1;
+          kind = v == 2 ? CFI_CALL : CFI_JUMP;
+          s = BASE + 48'h7000 + VA_W'(v) * 48'h200;
+          t = s + 48'h100;
+          put_jump_pair(s, t, rvc, kind);
+          warm_jump_pair(s, t, rvc, kind);
+          early_hit(s, t, make_block(s, 32, 1'b0, 0, CFI_NONE, '0),
+                    $sformatf("early_jump %s", v == 0 ? "JAL" : (v == 1 ? "C.J" : "call")));
+          if (rd_taken_log.size() > 0 && rd_taken_log[$].cfi != kind) begin
+            fail("early_jump: redirect of another kind");
+          end
+        end
+
+        // A JAL whose first parcel is the block's last: the block is cut 2
+        // bytes past its predicted end, and the next entry starts at offset 0.
+        s = BASE + 48'h7800;
+        t = BASE + 48'h7900;
+        put_fused(s);
+        put_run(s + 8, 5);
+        put_alu(s + 28, 1'b1);
+        put_cfi(s + 30, 1'b0, CFI_JUMP, t);
+        put_run(t, 3);
+        put_cfi(t + 12, 1'b0, CFI_JUMP, s);
+        for (int i = 0; i < 12; i++) begin
+          push_block(make_block(s, 34, 1'b1, 30, CFI_JUMP, t));
+          push_block(make_block(t, 16, 1'b1, 12, CFI_JUMP, s));
+          repeat (6) @(negedge clk);
+        end
+        run_until_idle(400);
+        early_hit(s, t, make_block(s, 32, 1'b0, 0, CFI_NONE, '0), "early_jump at the block end");
+      end
+
+      // Predicted-taken direct transfers whose predicted target differs from
+      // the encoded one: a JAL and a conditional branch
+      "early_target": begin
+        logic [VA_W-1:0] s;
+        logic [VA_W-1:0] t;
+        s = BASE + 48'h8000;
+        t = s + 48'h100;
+        put_jump_pair(s, t, 1'b0, CFI_JUMP);
+        warm_jump_pair(s, t, 1'b0, CFI_JUMP);
+        early_hit(s, t, make_block(s, 4, 1'b1, 0, CFI_JUMP, t + 48'h40), "early_target JAL");
+        s = BASE + 48'h8400;
+        put_loop(s, 8);
+        warm(s, 8);
+        rd_before = n_rd;
+        push_block(make_block(s, 32, 1'b1, 28, CFI_BRANCH, s + 48'h40));
+        wait_redirect(rd_before + 1, 40, "early_target branch");
+        loop_blocks(s, 8, 2);
+        run_until_idle(400);
+      end
+
+      // A predicted-taken slot on an ALU instruction stays a miss at the
+      // restart point, with no early redirect.
+      "early_taken_alu": begin
+        logic [VA_W-1:0] s;
+        s = BASE + 48'h8800;
+        put_loop(s, 8);
+        warm(s, 8);
+        refetch_before = n_refetch_ic;
+        rd_before = n_rd;
+        push_block(make_block(s, 12, 1'b1, 8, CFI_JUMP, s));
+        run_until_idle(400);
+        if (n_refetch_ic == refetch_before) fail("a taken slot on an ALU instruction hit");
+        if (n_rd != rd_before) fail("a taken slot on an ALU instruction redirected early");
+      end
+
+      // A backend redirect in the cycle of the early redirect wins; the
+      // stream goes on from the backend's target.
+      "early_priority": begin
+        logic [VA_W-1:0] s;
+        logic [VA_W-1:0] t;
+        logic [VA_W-1:0] u;
+        s = BASE + 48'h9000;
+        t = s + 48'h100;
+        u = s + 48'h300;
+        put_jump_pair(s, t, 1'b0, CFI_CALL);
+        put_loop(u, 4);
+        warm_jump_pair(s, t, 1'b0, CFI_CALL);
+        for (int i = 0; i < 2; i++) begin
+          backend_restart();
+          kill_next_rd = 1;
+          push_block(make_block(s, 32, 1'b0, 0, CFI_NONE, '0));
+          for (int c = 0; c < 40 && kill_next_rd; c++) @(negedge clk);
+          if (kill_next_rd) begin
+            fail("early_priority: no early redirect to preempt");
+            kill_next_rd = 0;
+          end
+          @(negedge clk);
+          loop_blocks(u, 4, 3);
+          run_until_idle(400);
+        end
+        if (n_rd != 0) fail($sformatf("early_priority: %0d preempted redirects taken", n_rd));
+      end
+
+      // Block k right after a backend redirect, overridden at P2 or P3: the
+      // early redirect follows the prediction P3 left, whether the override
+      // adds the jump or removes it.
+      "early_override": begin
+        logic [VA_W-1:0] s;
+        logic [VA_W-1:0] t;
+        s = BASE + 48'h9800;
+        t = s + 48'h100;
+        put_jump_pair(s, t, 1'b0, CFI_JUMP);
+        warm_jump_pair(s, t, 1'b0, CFI_JUMP);
+        for (int d = 1; d <= 2; d++) begin
+          for (int add = 0; add < 2; add++) begin
+            wh_ftq_ptr_t k;
+            rd_before = n_rd;
+            backend_restart();
+            k = bpu_ptr;
+            push_block(add ? make_block(s, 4, 1'b1, 0, CFI_JUMP, t) :
+                           make_block(s, 32, 1'b0, 0, CFI_NONE, '0));
+            repeat (d) @(negedge clk);
+            blk[k] = add ? make_block(s, 32, 1'b0, 0, CFI_NONE, '0) :
+                           make_block(s, 4, 1'b1, 0, CFI_JUMP, t);
+            ovr_valid = 1'b1;
+            ovr_ptr = k;
+            ovr_block = blk[k];
+            @(negedge clk);
+            ovr_valid = 1'b0;
+            if (!add) push_block(make_block(t, 16, 1'b1, 12, CFI_JUMP, s));
+            else wait_redirect(rd_before + 1, 40, $sformatf("early_override at P%0d", d + 1));
+            if (add) push_block(make_block(t, 16, 1'b1, 12, CFI_JUMP, s));
+            run_until_idle(400);
+            if (!add && n_rd != rd_before) begin
+              fail($sformatf("early_override at P%0d: redirect for a prediction the override repaired",
+                             d + 1));
+            end
+          end
+        end
       end
 
       default: fail($sformatf("unknown test %s", name));
