@@ -49,6 +49,9 @@ module tb_ras;
   wh_ras_frame_rsp_t walk_rsp;
   logic walk_restore_valid;
   logic [RAS_FRAME_ALLOC_W-1:0] walk_restore_alloc;
+  logic call_rd_valid;
+  wh_ras_frame_t call_rd_frame;
+  wh_ras_frame_rsp_t call_rsp;
 
   wh_ras #(
       .CFG(CFG)
@@ -75,6 +78,9 @@ module tb_ras;
       .walk_rsp(walk_rsp),
       .walk_restore_valid(walk_restore_valid),
       .walk_restore_alloc(walk_restore_alloc),
+      .call_rd_valid(call_rd_valid),
+      .call_rd_frame(call_rd_frame),
+      .call_rsp(call_rsp),
       .err(err),
       .ev_mismatch(ev_mismatch)
   );
@@ -93,6 +99,7 @@ module tb_ras;
     wh_ras_op_e op;
     addr_t start;
     addr_t target;
+    addr_t pred_target;  // callee the BPU predicts for a call
     bit right;
     bit mispredicted;
     bit resolved;
@@ -113,6 +120,11 @@ module tb_ras;
   int errors;
   addr_t next_addr;
 
+  // Call target of every frame, by its return address. Return addresses are
+  // never reused, so the latest push of an address gives its frame's target.
+  addr_t target_of[addr_t];
+  int n_targets_checked;
+
   // Stimulus knobs
   int p_p1;
   int p_call;
@@ -121,6 +133,7 @@ module tb_ras;
   int p_mis;
   int p_ovr;
   int p_commit_restart;
+  int p_target_mis;
   int p_train_gap;
   int retire_lat;
   bit hold_retire;
@@ -140,6 +153,7 @@ module tb_ras;
   int n_errs_logged;
   int n_train_stall;
   int n_full;
+  int n_target_mis;
   bit count_misses;
   int n_return_misses;  // right-path returns whose predicted top is not the model's
 
@@ -175,6 +189,14 @@ module tb_ras;
 
   function automatic addr_t push_addr_of(block_c b);
     return b.start + addr_t'(BLOCK_LEN);
+  endfunction
+
+  function automatic bit pushes(wh_ras_op_e op);
+    return op == RAS_PUSH || op == RAS_POP_PUSH;
+  endfunction
+
+  function automatic addr_t expected_target(addr_t ret_addr);
+    return target_of.exists(ret_addr) ? target_of[ret_addr] : '0;
   endfunction
 
   // Training record of a retired block, formed as the FTQ forms it
@@ -318,6 +340,7 @@ module tb_ras;
   wh_ras_op_e req_pred_op;  // kind the BPU predicts
   addr_t req_target;
   bit req_target_top;  // a return to the top of the model stack at P1
+  bit req_target_wrong;  // a call predicted with another callee
   bit req_ovr_planned;
   bit req_wrong;  // block of a wrong path, random kind
   int req_mis_restart;  // block number, or -1
@@ -344,8 +367,10 @@ module tb_ras;
   // start of the request cycle, before that cycle's own push or pop.
   int p_top_read;
   stack_t spec_start;
+  addr_t spec_start_target;
   bit top_expect;
   addr_t top_expect_addr;
+  addr_t top_expect_target;
   int n_top_reads;
   int n_top_found;
 
@@ -356,6 +381,24 @@ module tb_ras;
   stack_t walk_model;
   block_c rd_block;
   bit p1_done;
+
+  // Caller frame of a call, read in the cycle after its P1 and answered in
+  // the next. Stage 0 is the read of this cycle, stage 1 the one before.
+  typedef struct {
+    bit valid;
+    wh_ras_frame_t frame;
+    addr_t ret_addr;
+    addr_t target;
+    bit must_find;
+    bit must_not_find;
+    bit disturbed;  // a restore in the read cycle or the next
+  } caller_read_t;
+  caller_read_t caller_next;  // set at P1 for the next cycle
+  caller_read_t caller_rd[2];
+  bit caller_must_find;
+  bit caller_must_not_find;
+  int n_caller_checked;
+  int n_caller_found;
 
   function automatic int find_block(int seq);
     foreach (blocks[i]) begin
@@ -377,6 +420,7 @@ module tb_ras;
     @(negedge clk);
     cycle_count++;
     spec_start = spec;
+    spec_start_target = spec.size() > 0 ? expected_target(spec[$]) : '0;
     restart = '0;
     ovr_valid = 1'b0;
     ovr_ckpt = '0;
@@ -387,6 +431,11 @@ module tb_ras;
     ckpt_rd = '0;
     walk_rd_valid = req_rd;
     walk_rd_frame = req_rd ? req_rd_frame : '0;
+    caller_rd[1] = caller_rd[0];
+    caller_rd[0] = caller_next;
+    caller_next.valid = 0;
+    call_rd_valid = caller_rd[0].valid;
+    call_rd_frame = caller_rd[0].valid ? caller_rd[0].frame : '0;
     restart_now = 0;
     ovr_now = 0;
     bypass = rd_pending;
@@ -437,6 +486,7 @@ module tb_ras;
       restart.pc = b.target;
       spec = b.pre;
       apply_op(spec, b.op, push_addr_of(b));
+      if (pushes(b.op)) target_of[push_addr_of(b)] = b.target;
       on_wrong = 0;
       b.mispredicted = 0;
       b.resolved = 1;
@@ -457,8 +507,10 @@ module tb_ras;
       ovr_saved = b.ckpt;
       ovr_act.op = b.op;
       ovr_act.ret_addr = push_addr_of(b);
+      ovr_act.target = b.target;
       spec = b.pre;
       apply_op(spec, b.op, push_addr_of(b));
+      if (pushes(b.op)) target_of[push_addr_of(b)] = b.target;
       b.pred_op = b.op;
       b.ovr_planned = 0;
       ovr_now = 1;
@@ -480,6 +532,11 @@ module tb_ras;
 
     #1;
     walker_port_check(bypass, ovr_last, restart_now);
+    if (restart_now || ovr_now || bypass || ovr_last) begin
+      caller_rd[0].disturbed = 1;
+      caller_rd[1].disturbed = 1;
+    end
+    caller_check(caller_rd[1]);
     top_read(bypass || ovr_last);
     rd_last = req_rd;
     if (req_rd) n_frame_reads++;
@@ -518,12 +575,18 @@ module tb_ras;
         end
         if (req_pred_op == req_op) b.pred_op = b.op;
         b.target = req_target;
-        b.mispredicted = b.pred_op != b.op && !req_ovr_planned;
-        b.ovr_planned = req_ovr_planned && b.pred_op != b.op;
+        b.pred_target = b.target;
+        // A call predicted with another callee is repaired like a wrong kind.
+        if (req_target_wrong && b.op == RAS_PUSH && b.pred_op == RAS_PUSH) begin
+          b.pred_target = fresh_addr();
+        end
+        b.mispredicted = (b.pred_op != b.op || b.pred_target != b.target) && !req_ovr_planned;
+        b.ovr_planned  = req_ovr_planned && (b.pred_op != b.op || b.pred_target != b.target);
       end else begin
         b.op = req_wrong_op_set ? req_wrong_op : wh_ras_op_e'($urandom_range(3, 0));
         b.pred_op = b.op;
         b.target = fresh_addr();
+        b.pred_target = b.target;
         b.mispredicted = 0;
       end
       b.start = fresh_addr() - addr_t'(BLOCK_LEN);
@@ -535,6 +598,7 @@ module tb_ras;
         act_valid = 1'b1;
         act.op = b.pred_op;
         act.ret_addr = push_addr_of(b);
+        act.target = b.pred_target;
         if (b.op == RAS_POP && b.right) begin
           n_pops++;
           if (count_misses && (!ckpt.top_valid || ckpt.top_addr !== b.target)) n_return_misses++;
@@ -543,6 +607,17 @@ module tb_ras;
           if (ckpt.top_valid && must_not_predict) fail("return predicted");
         end
         apply_op(spec, b.pred_op, push_addr_of(b));
+        if (check_top && b.pred_op == RAS_PUSH && top_frame().valid && b.pre.size() > 0) begin
+          caller_next.valid = 1;
+          caller_next.frame = top_frame();
+          caller_next.ret_addr = b.pre[$];
+          caller_next.target = expected_target(b.pre[$]);
+          caller_next.must_find = caller_must_find;
+          caller_next.must_not_find = caller_must_not_find;
+          caller_next.disturbed = 0;
+        end
+        if (pushes(b.pred_op)) target_of[push_addr_of(b)] = b.pred_target;
+        if (b.pred_target != b.target) n_target_mis++;
         if (b.mispredicted) on_wrong = 1;
         blocks.push_back(b);
         seq_count++;
@@ -605,6 +680,7 @@ module tb_ras;
     req_pred_op = RAS_NONE;
     req_target = '0;
     req_target_top = 0;
+    req_target_wrong = 0;
     req_rd = 0;
     req_rd_frame = '0;
   endtask
@@ -651,7 +727,10 @@ module tb_ras;
     end
     req_pred_op = req_op;
     req_target_top = 1;
-    if ($urandom_range(99, 0) < p_mis) begin
+    if (req_op == RAS_PUSH && $urandom_range(99, 0) < p_target_mis) begin
+      req_target_wrong = 1;
+      req_ovr_planned  = $urandom_range(99, 0) < p_ovr;
+    end else if ($urandom_range(99, 0) < p_mis) begin
       req_pred_op = wh_ras_op_e'($urandom_range(3, 0));
       req_ovr_planned = $urandom_range(99, 0) < p_ovr;
     end
@@ -678,7 +757,8 @@ module tb_ras;
   // DIRECTED STEPS
   // ---------------------------------------------------------------------------
   // One right-path block, retried while the stack is full
-  task automatic block(wh_ras_op_e op, wh_ras_op_e pred_op, addr_t target = '0);
+  task automatic block(wh_ras_op_e op, wh_ras_op_e pred_op, addr_t target = '0,
+                       bit target_wrong = 0, bit ovr_planned = 0);
     do begin
       clear_requests();
       req_p1 = 1;
@@ -686,6 +766,8 @@ module tb_ras;
       req_pred_op = pred_op;
       req_target = target;
       req_target_top = target == '0;
+      req_target_wrong = target_wrong;
+      req_ovr_planned = ovr_planned;
       tick();
     end while (!p1_done);
   endtask
@@ -800,6 +882,39 @@ module tb_ras;
     end
   endfunction
 
+  // Caller frame answer of a call, against the stack ahead of the call
+  function automatic void caller_check(caller_read_t r);
+    if (!r.valid || r.disturbed) return;
+    n_caller_checked++;
+    if (!call_rsp.found) begin
+      if (r.must_find) begin
+        fail($sformatf(
+             "caller frame (alloc %0d, depth %0d) of a call not found", r.frame.alloc, r.frame.depth
+             ));
+      end
+      return;
+    end
+    n_caller_found++;
+    if (r.must_not_find) begin
+      fail($sformatf("caller frame %h found while unsynchronized", call_rsp.ret_addr));
+    end else if (call_rsp.ret_addr !== r.ret_addr || call_rsp.target !== r.target) begin
+      fail($sformatf(
+           "caller frame answered return %h target %h, model %h %h",
+           call_rsp.ret_addr,
+           call_rsp.target,
+           r.ret_addr,
+           r.target
+           ));
+    end else if (call_rsp.below.valid &&
+                 DEPTH_W'(call_rsp.below.depth) != DEPTH_W'(r.frame.depth - 1'b1)) begin
+      fail($sformatf(
+           "caller frame at depth %0d has a frame below at depth %0d",
+           r.frame.depth,
+           call_rsp.below.depth
+           ));
+    end
+  endfunction
+
   // The answer to the top read of the cycle before, then maybe another
   // read, in a cycle whose checkpoint shows the registered stack
   task automatic top_read(bit restoring);
@@ -808,7 +923,15 @@ module tb_ras;
       if (rsp_seen.ret_addr !== top_expect_addr) begin
         fail($sformatf(
              "top frame answered %h, model %h at the read", rsp_seen.ret_addr, top_expect_addr));
+      end else if (rsp_seen.target !== top_expect_target) begin
+        fail($sformatf(
+             "top frame %h answered target %h, model %h at the read",
+             rsp_seen.ret_addr,
+             rsp_seen.target,
+             top_expect_target
+             ));
       end
+      n_targets_checked++;
     end
     top_expect = 0;
     if (req_rd || restoring || $urandom_range(99, 0) >= p_top_read) return;
@@ -818,7 +941,10 @@ module tb_ras;
     walk_rd_frame = req_rd_frame;
     n_top_reads++;
     top_expect = ckpt.top_valid && spec_start.size() > 0;
-    if (top_expect) top_expect_addr = spec_start[$];
+    if (top_expect) begin
+      top_expect_addr   = spec_start[$];
+      top_expect_target = spec_start_target;
+    end
   endtask
 
   // One frame read, answered in the next cycle
@@ -886,6 +1012,20 @@ module tb_ras;
              ));
         break;
       end
+      if (answer.target !== expected_target(spec[spec.size()-1-i])) begin
+        fail($sformatf(
+             "%s: entry %0d below the top (return %h) has target %h, model %h",
+             what,
+             i,
+             answer.ret_addr,
+             answer.target,
+             expected_target(
+                 spec[spec.size()-1-i]
+             )
+             ));
+        break;
+      end
+      n_targets_checked++;
       if (answer.below.valid && DEPTH_W'(answer.below.depth) != DEPTH_W'(frame.depth - 1'b1)) begin
         fail($sformatf(
              "%s: frame at depth %0d has a frame below at depth %0d",
@@ -1017,6 +1157,133 @@ module tb_ras;
     drain();
   endtask
 
+  // Call targets on the walker port: calls in flight, committed frames inside
+  // and beyond the held window, frames refilled after an unwind, frames after
+  // restores, and none while the committed stack is unsynchronized
+  task automatic test_targets();
+    int br;
+    int checked_before;
+    addr_t main_site;
+    addr_t setjmp_site;
+    $display("ras: call targets on the walker port");
+    checked_before = n_targets_checked;
+
+    // CALLS IN FLIGHT AND COMMITTED FRAMES
+    stack_of(4, 5);
+    climb_check("targets of five calls in flight over four committed", 5, 0);
+    caller_must_find = 1;
+    call();
+    idle(2);
+    caller_must_find = 0;
+    hold_retire = 0;
+    drain();
+    stack_of(24, 0);
+    climb_check("targets of 24 committed calls", 0, 0);
+    caller_must_find = 1;
+    call();
+    idle(2);
+    caller_must_find = 0;
+    hold_retire = 0;
+    drain();
+    ret();
+
+    // REFILL AFTER AN UNWIND
+    for (int i = 0; i < 16; i++) ret();
+    drain();
+    climb_check("targets refilled after 16 returns", 0, 0);
+    caller_must_find = 1;
+    call();
+    idle(2);
+    caller_must_find = 0;
+    drain();
+    ret();
+    drain();
+    hold_retire = 1;
+    for (int i = 0; i < 3; i++) ret();
+    idle(4);
+    climb_check("targets under three returns in flight", 0, 0);
+    hold_retire = 0;
+    drain();
+
+    // MISPREDICTED CALLEES
+    reset_all();
+    for (int i = 0; i < 3; i++) call();
+    drain();
+    hold_retire = 1;
+    block(RAS_PUSH, RAS_PUSH, fresh_addr(), 1, 0);
+    br = blocks[$].seq;
+    wrong_block(RAS_PUSH);
+    idle(1);
+    climb_check("a mispredicted callee before its restart", 2, 0);
+    mis_restart(br);
+    idle(1);
+    climb_check("a mispredicted callee after its restart", 1, 0);
+    block(RAS_PUSH, RAS_PUSH, fresh_addr(), 1, 1);
+    idle(2);
+    climb_check("a mispredicted callee after its override", 2, 0);
+    hold_retire = 0;
+    drain();
+    climb_check("repaired callees committed", 0, 0);
+
+    // RESTORED CHECKPOINTS
+    stack_of(2, 2);
+    block(RAS_NONE, RAS_PUSH);
+    br = blocks[$].seq;
+    wrong_block(RAS_PUSH);
+    wrong_block(RAS_PUSH);
+    idle(1);
+    mis_restart(br);
+    idle(1);
+    climb_check("targets after a mispredict restore", 2, 0);
+    call();
+    idle(1);
+    climb_check("target of a reused frame number", 3, 0);
+    commit_restart(blocks[0].seq);
+    idle(2);
+    climb_check("targets after a commit-time restore", 0, 0);
+    call();
+    idle(1);
+    climb_check("a call after a commit-time restore", 1, 0);
+    hold_retire = 0;
+    drain();
+
+    // UNSYNCHRONIZED
+    reset_all();
+    check_committed = 0;
+    call();
+    main_site = spec[$];
+    call();
+    setjmp_site = spec[$];
+    ret();
+    for (int i = 0; i < 12; i++) call();
+    drain();
+    check_top = 0;
+    ret(setjmp_site);
+    spec.delete();
+    spec.push_back(main_site);
+    drain();
+    climb_check("targets after a longjmp", 0, 1);
+    hold_retire = 1;
+    caller_must_not_find = 1;
+    call();
+    idle(4);
+    caller_must_not_find = 0;
+    climb_check("a call in flight after a longjmp", 1, 1);
+    hold_retire = 0;
+    drain();
+    ret();
+    ret(main_site);
+    drain();
+    check_top = 1;
+    for (int i = 0; i < 3; i++) call();
+    drain();
+    climb_check("targets after resynchronizing", 0, 0);
+    drain();
+    $display("ras: %0d targets checked", n_targets_checked - checked_before);
+    if (n_targets_checked - checked_before < 60) fail("fewer than 60 frame targets were checked");
+    if (n_caller_found == 0) fail("no caller frame was found");
+  endtask
+
   // ---------------------------------------------------------------------------
   // RESET
   // ---------------------------------------------------------------------------
@@ -1032,6 +1299,13 @@ module tb_ras;
     ckpt_rd = '0;
     walk_rd_valid = 1'b0;
     walk_rd_frame = '0;
+    call_rd_valid = 1'b0;
+    call_rd_frame = '0;
+    caller_next.valid = 0;
+    caller_rd[0].valid = 0;
+    caller_rd[1].valid = 0;
+    caller_must_find = 0;
+    caller_must_not_find = 0;
     rd_last = 0;
     top_expect = 0;
     p_top_read = 0;
@@ -1057,6 +1331,7 @@ module tb_ras;
     count_misses = 0;
     retire_lat = 6;
     p_train_gap = 0;
+    p_target_mis = 0;
     rst_n = 1'b0;
     repeat (3) @(posedge clk);
     #2 rst_n = 1'b1;
@@ -1085,6 +1360,7 @@ module tb_ras;
     p_mis = 12;
     p_ovr = 40;
     p_commit_restart = 8;
+    p_target_mis = 6;
     p_train_gap = 20;
     retire_lat = 8;
     p_top_read = 30;
@@ -1101,8 +1377,10 @@ module tb_ras;
     drain();
     if (n_errs_logged != logged) fail("mismatch logged on a well-formed program");
     if (n_top_found == 0) fail("no random read of the top frame was answered");
+    if (n_caller_found == 0) fail("no caller frame of a random call was answered");
     p_top_read = 0;
-    if (n_full == 0 || n_walk_lost == 0 || n_mis == 0 || n_ovr == 0 || n_commit_restart == 0) begin
+    if (n_full == 0 || n_walk_lost == 0 || n_mis == 0 || n_ovr == 0 || n_commit_restart == 0 ||
+        n_target_mis == 0) begin
       fail("a stimulus class was never reached");
     end
   endtask
@@ -1441,6 +1719,7 @@ module tb_ras;
     if (name == "unwind_misses" || name == "all") test_unwind_misses();
     if (name == "word0" || name == "all") test_word0();
     if (name == "walk_port" || name == "all") test_walk_port();
+    if (name == "targets" || name == "all") test_targets();
     $display("ras: %0d blocks, %0d of %0d returns predicted, %0d mispredicts, %0d overrides", n_p1,
              n_pops_predicted, n_pops, n_mis, n_ovr);
     $display(
@@ -1448,6 +1727,9 @@ module tb_ras;
         n_commit_restart, n_walks, n_walk_entries, n_walk_lost, n_full);
     $display("ras: %0d walker port reads, %0d restores checked, %0d of %0d top reads found",
              n_frame_reads, n_restores_checked, n_top_found, n_top_reads);
+    $display(
+        "ras: %0d frame targets checked, %0d callees mispredicted, %0d of %0d caller frames found",
+        n_targets_checked, n_target_mis, n_caller_found, n_caller_checked);
     if (errors == 0) begin
       $display("TEST PASSED");
     end else begin
