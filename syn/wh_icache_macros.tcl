@@ -33,14 +33,13 @@ proc snap_x {value} {
 }
 
 # COLUMNS
-# A column holds one way: the lower-half data bank, the upper-half data bank,
-# then the probe tag copy, each in column order of its wrapper. The database
-# keeps the brackets of the names escaped.
+# A column holds one way: the lower-half data bank, then the upper-half data
+# bank, each in column order of its wrapper. The tag banks, the probe copy's
+# included, are under the macro limit and stay flops. The database keeps the
+# brackets of the names escaped.
 proc macro_rank {name} {
-  set bank 2
-  if {[string match "*u_lo.*" $name]} {
-    set bank 0
-  } elseif {[string match "*u_hi.*" $name]} {
+  set bank 0
+  if {[string match "*u_hi.*" $name]} {
     set bank 1
   }
   set col 0
