@@ -11,14 +11,18 @@ module wh_tb_cgp_monitor
   typedef enum int {
     R_NEVER,
     R_FIRST_TOUCH,
-    R_SITE_ABSENT,
-    R_OUTSIDE_FP,
+    R_ABSENT_NEVER,
+    R_ABSENT_REPLACED,
+    R_ABSENT_FULL,
+    R_SLOT_NOT_FOUND,
+    R_PLACEHOLDER,
     R_END_TOP,
     R_END_NONE,
     R_END_LIMIT,
     R_BEHIND,
+    R_LEFT_WALK,
     R_HELD,
-    R_PLACEHOLDER,
+    R_OUTSIDE_FP,
     R_STALE_WALK,
     R_QUEUED,
     R_WAITING,
@@ -27,7 +31,6 @@ module wh_tb_cgp_monitor
     R_PROBE,
     R_MSHR_MATCH,
     R_CAP,
-    R_NO_MSHR,
     R_FLUSHED,
     R_IN_FLIGHT,
     R_EVICTED,
@@ -37,14 +40,18 @@ module wh_tb_cgp_monitor
   localparam string NAMES[R_COUNT] = '{
       "never_requested",
       "never_first_touch",
-      "never_site_absent",
-      "never_outside_footprint",
+      "never_entry_never_learned",
+      "never_entry_replaced",
+      "never_entry_set_full",
+      "never_slot_not_found",
+      "never_under_placeholder",
       "never_walk_ended_top",
       "never_walk_ended_none",
       "never_walk_ended_limit",
       "never_behind_at_restart",
+      "never_left_the_walk",
       "never_held_at_distance",
-      "never_under_placeholder",
+      "never_outside_footprint",
       "dropped_older_walk",
       "queued_in_prefetcher",
       "waiting_at_icache_port",
@@ -53,30 +60,24 @@ module wh_tb_cgp_monitor
       "dropped_probe",
       "dropped_mshr_match",
       "dropped_cap",
-      "dropped_no_mshr",
       "dropped_flush",
       "issued_in_flight",
       "filled_evicted"
   };
 
-  // What happened at the last call the BPU predicted
-  typedef enum int {
-    C_NONE,
-    C_VISITED,
-    C_PLACEHOLDER,
-    C_BEHIND,
-    C_ABSENT,
-    C_ENDED
-  } call_outcome_e;
-
-  // Walker states and lookup kinds, as numbered in the walker
+  // Walker states and read kinds, as numbered in the walker
   localparam int W_IDLE = 0;
-  localparam int W_READ = 1;
-  localparam int W_CMP = 2;
-  localparam int W_CLIMB = 4;
-  localparam int W_ANSWER = 6;
+  localparam int W_WAIT = 2;
+  localparam int W_SLOT = 3;
+  localparam int W_POP = 4;
+  localparam int W_CLIMB = 6;
+  localparam int W_ANSWER = 8;
   localparam int K_START = 0;
-  localparam int K_CLIMB = 2;
+  localparam int K_CLIMB = 1;
+  localparam int K_CALLEE = 2;
+  localparam int K_TOP = 3;
+  localparam int K_CONT = 4;
+  localparam int KINDS = 5;
 
   typedef struct {
     reason_e state;
@@ -89,51 +90,51 @@ module wh_tb_cgp_monitor
   int unsigned counts[R_COUNT];
   int unsigned misses;
   int unsigned requests;
+  int unsigned pair_requests;
   longint unsigned cycle;
-  longint unsigned r1_line;
-  longint unsigned r2_line;
-  logic r1_cgp;
-  logic r2_cgp;
   int unsigned window_start_pm;
-  call_outcome_e last_call;
+  reason_e last_call;  // what the last predicted call left behind
   reason_e last_end;
+
+  // Table residence by set and tag, from the learning writes
+  bit ever_resident[longint unsigned];
+  bit refused[longint unsigned];
 
   // Walker and learning activity
   int unsigned restarts;
   int unsigned restart_empty;
   int unsigned restart_ended;
   int unsigned restart_placeholder;
-  int unsigned restart_skipped;
   int unsigned restart_other;
-  int unsigned skips;
-  int unsigned clears;
   int unsigned retires;
+  int unsigned consumed;
+  int unsigned skips;
   int unsigned absorbed;
-  int unsigned walk_hits;
-  int unsigned walk_misses;
-  int unsigned start_misses;
+  int unsigned clears;
+  int unsigned slot_steps;
+  int unsigned leaf_steps;
+  int unsigned pops;
+  int unsigned reads[KINDS];
+  int unsigned read_misses[KINDS];
+  int unsigned miss_never[KINDS];
+  int unsigned miss_replaced[KINDS];
+  int unsigned miss_full[KINDS];
+  int unsigned seek_not_found[KINDS];
+  int unsigned placeholders;
   int unsigned climb_reads;
-  int unsigned climb_hits;
-  int unsigned climb_misses;
-  int unsigned climb_unlearned;
-  int unsigned miss_unlearned;
-  bit learned[longint unsigned];  // set and tag of every call site learning has completed
-  bit learned_addr[longint unsigned];
-  bit predicted_addr[longint unsigned];
-  int unsigned frames_unpredicted;
-  int unsigned frames_unlearned;
   int unsigned ends[3];
-  int unsigned stale_footprints;
-  int unsigned learn_records;
-  int unsigned learn_lost;
+  int unsigned held_cycles;
+  int unsigned dropped_footprints;
+  int unsigned learn_parts;
   int unsigned learn_writes;
+  int unsigned learn_refused;
   int unsigned fp_pushed;
 
   initial begin
     window_start_pm = 0;
     void'($value$plusargs("window_start_pm=%d", window_start_pm));
-    last_call = C_NONE;
-    last_end = R_END_TOP;
+    last_call = R_OUTSIDE_FP;
+    last_end  = R_END_TOP;
   end
 
   function automatic logic in_window();
@@ -142,81 +143,131 @@ module wh_tb_cgp_monitor
     return wh_tb_top.env.axi.window_open;
   endfunction
 
-  function automatic longint unsigned link_key(wh_cgp_pkg::cgp_link_t link);
-    return longint'({link.set, link.tag});
+  function automatic longint unsigned key_code(wh_cgp_pkg::cgp_key_t key);
+    return longint'({key.set, key.tag});
+  endfunction
+
+  function automatic reason_e absent_why(longint unsigned key);
+    if (ever_resident.exists(key)) return R_ABSENT_REPLACED;
+    if (refused.exists(key)) return R_ABSENT_FULL;
+    return R_ABSENT_NEVER;
   endfunction
 
   function automatic logic walker_held();
     int st = int'(wh_tb_top.u_dut.u_cgp.u_walk.st_q);
-    return !wh_tb_top.u_dut.u_cgp.u_walk.may_step
-        && ((st == W_READ && int'(wh_tb_top.u_dut.u_cgp.u_walk.kind_q) != K_START) || st == W_CLIMB);
+    return !wh_tb_top.u_dut.u_cgp.u_walk.trail_room
+        && (st == W_SLOT || st == W_POP || st == W_CLIMB);
   endfunction
 
+  // ---------------------------------------------------------------------------
+  // LEARNING AND WALKER
+  // ---------------------------------------------------------------------------
   always @(posedge clk) begin
+    longint unsigned key;
+    int kind;
+    int st;
     if (rst_n) begin
+      st   = int'(wh_tb_top.u_dut.u_cgp.u_walk.st_q);
+      kind = int'(wh_tb_top.u_dut.u_cgp.u_walk.kind_q);
+
+      // Learning writes decide which parts are resident.
+      if (wh_tb_top.u_dut.u_cgp.op_pop) learn_parts++;
+      if (wh_tb_top.u_dut.u_cgp.port_write) learn_writes++;
+      if (wh_tb_top.u_dut.u_cgp.lr_cmp_q) begin
+        key = key_code(wh_tb_top.u_dut.u_cgp.lr_key);
+        if ((|wh_tb_top.u_dut.u_cgp.lr_hit) || wh_tb_top.u_dut.u_cgp.lr_found) begin
+          ever_resident[key] = 1'b1;
+        end else begin
+          refused[key] = 1'b1;
+          learn_refused++;
+        end
+      end
+
+      // Predicted calls
       if (wh_tb_top.u_dut.u_cgp.u_walk.restart) begin
         restarts++;
-        if (wh_tb_top.u_dut.u_cgp.u_walk.trail_cnt_q == 0) restart_empty++;
-        else if (!wh_tb_top.u_dut.u_cgp.u_walk.walk_live) restart_ended++;
-        else if (wh_tb_top.u_dut.u_cgp.u_walk.trail_q[0].placeholder) restart_placeholder++;
-        else restart_other++;
-        if (!wh_tb_top.u_dut.u_cgp.u_walk.walk_live) last_call = C_ENDED;
-        else last_call = C_BEHIND;
+        if (wh_tb_top.u_dut.u_cgp.u_walk.trail_cnt == 0) begin
+          if (st == W_IDLE) begin
+            restart_ended++;
+            last_call = last_end;
+          end else begin
+            restart_empty++;
+            last_call = R_BEHIND;
+          end
+        end else if (st == W_IDLE) begin
+          restart_ended++;
+          last_call = last_end;
+        end else if (wh_tb_top.u_dut.u_cgp.u_walk.u_trail.trail_q[0].placeholder) begin
+          restart_placeholder++;
+          last_call = R_PLACEHOLDER;
+        end else begin
+          restart_other++;
+          last_call = R_LEFT_WALK;
+        end
       end
-      if (wh_tb_top.u_dut.u_cgp.u_walk.cp_valid_q && wh_tb_top.u_dut.u_cgp.u_walk.found) begin
+      if (wh_tb_top.u_dut.u_cgp.u_walk.retire) begin
         retires++;
-        last_call = C_VISITED;
-        if (wh_tb_top.u_dut.u_cgp.u_walk.retired > 1) skips++;
+        last_call = R_OUTSIDE_FP;
+        if (wh_tb_top.u_dut.u_cgp.u_walk.u_trail.match_next > 1) skips++;
+      end
+      if (wh_tb_top.u_dut.u_cgp.u_walk.consume) begin
+        consumed++;
+        last_call = R_OUTSIDE_FP;
       end
       if (wh_tb_top.u_dut.u_cgp.u_walk.absorb) begin
         absorbed++;
-        last_call = C_PLACEHOLDER;
+        last_call = R_PLACEHOLDER;
       end
-      if (wh_tb_top.u_dut.u_cgp.u_walk.cmp && !wh_tb_top.u_dut.u_cgp.u_walk.restart
-          && !wh_tb_top.u_dut.u_cgp.u_walk.clear) begin
-        if (int'(wh_tb_top.u_dut.u_cgp.u_walk.kind_q) == K_START) begin
-          if (!wh_tb_top.u_dut.u_cgp.u_walk.hit) begin
-            start_misses++;
-            if (last_call == C_BEHIND || last_call == C_ENDED) last_call = C_ABSENT;
+
+      // Table reads
+      if (st == W_WAIT && !wh_tb_top.u_dut.u_cgp.u_walk.restart && !wh_tb_top.u_dut.u_cgp.clear) begin
+        key = key_code(wh_tb_top.u_dut.u_cgp.u_walk.key);
+        reads[kind]++;
+        if (!wh_tb_top.u_dut.u_cgp.u_walk.rd_hit) begin
+          read_misses[kind]++;
+          case (absent_why(
+              key
+          ))
+            R_ABSENT_REPLACED: miss_replaced[kind]++;
+            R_ABSENT_FULL: miss_full[kind]++;
+            default: miss_never[kind]++;
+          endcase
+          if (kind == K_START && wh_tb_top.u_dut.u_cgp.u_walk.part_q == 0) begin
+            last_call = absent_why(key);
           end
-        end else if (int'(wh_tb_top.u_dut.u_cgp.u_walk.kind_q) == K_CLIMB) begin
-          if (wh_tb_top.u_dut.u_cgp.u_walk.hit) climb_hits++;
-          else begin
-            climb_misses++;
-            if (!learned.exists(link_key(wh_tb_top.u_dut.u_cgp.u_walk.cur_q))) climb_unlearned++;
-          end
-        end else if (wh_tb_top.u_dut.u_cgp.u_walk.hit) walk_hits++;
-        else begin
-          walk_misses++;
-          if (!learned.exists(link_key(wh_tb_top.u_dut.u_cgp.u_walk.cur_q))) miss_unlearned++;
+        end else if ((kind == K_START || kind == K_CLIMB) && !wh_tb_top.u_dut.u_cgp.u_walk.seek_found
+                     && !(wh_tb_top.u_dut.u_cgp.u_walk.sel.cont
+                          && wh_tb_top.u_dut.u_cgp.u_walk.more_parts)) begin
+          seek_not_found[kind]++;
+          if (kind == K_START) last_call = R_SLOT_NOT_FOUND;
         end
       end
-      if (wh_tb_top.u_dut.u_cgp.u_walk.climb_go && !wh_tb_top.u_dut.u_cgp.u_walk.clear
-          && !wh_tb_top.u_dut.u_cgp.u_walk.restart) climb_reads++;
-      if (wh_tb_top.u_dut.u_cgp.u_walk.walk_end && !wh_tb_top.u_dut.u_cgp.u_walk.clear
-          && !wh_tb_top.u_dut.u_cgp.u_walk.restart) begin
-        if (int'(wh_tb_top.u_dut.u_cgp.u_walk.st_q) == W_ANSWER) last_end = R_END_NONE;
-        else if (!wh_tb_top.u_dut.u_cgp.u_walk.climb_q.valid) last_end = R_END_TOP;
-        else last_end = R_END_LIMIT;
-        ends[int'(last_end) - int'(R_END_TOP)]++;
+      if (wh_tb_top.u_dut.u_cgp.u_walk.slot_go) begin
+        slot_steps++;
+        if (!wh_tb_top.u_dut.u_cgp.u_walk.cur_calls) leaf_steps++;
       end
-      if (wh_tb_top.u_dut.u_cgp.clear && int'(wh_tb_top.u_dut.u_cgp.u_walk.st_q) != W_IDLE) clears++;
-      if (wh_tb_top.u_dut.u_cgp.call_pred_valid)
-        predicted_addr[longint'(wh_tb_top.u_dut.u_cgp.call_pred.ret_addr)] = 1'b1;
-      if (int'(wh_tb_top.u_dut.u_cgp.u_walk.st_q) == W_ANSWER
-          && wh_tb_top.u_dut.u_cgp.u_walk.answer_ok) begin
-        if (!predicted_addr.exists(longint'(wh_tb_top.u_dut.u_cgp.ras_rsp.ret_addr)))
-          frames_unpredicted++;
-        if (!learned_addr.exists(longint'(wh_tb_top.u_dut.u_cgp.ras_rsp.ret_addr))) frames_unlearned++;
+      if (wh_tb_top.u_dut.u_cgp.u_walk.pop_go) pops++;
+      if (wh_tb_top.u_dut.u_cgp.u_walk.trail_push
+          && wh_tb_top.u_dut.u_cgp.u_walk.trail_in.placeholder)
+        placeholders++;
+      if (walker_held()) held_cycles++;
+      if (wh_tb_top.u_dut.u_cgp.u_walk.climb_go) climb_reads++;
+
+      // Walk ends
+      if (!wh_tb_top.u_dut.u_cgp.clear && !wh_tb_top.u_dut.u_cgp.u_walk.restart) begin
+        if (st == W_CLIMB && wh_tb_top.u_dut.u_cgp.u_walk.climb_none) begin
+          last_end = R_END_TOP;
+          ends[0]++;
+        end else if (st == W_CLIMB && wh_tb_top.u_dut.u_cgp.u_walk.climb_limit) begin
+          last_end = R_END_LIMIT;
+          ends[2]++;
+        end else if (st == W_ANSWER && !wh_tb_top.u_dut.u_cgp.u_walk.answer_ok) begin
+          last_end = R_END_NONE;
+          ends[1]++;
+        end
       end
-      if (wh_tb_top.u_dut.u_cgp.u_learn.emit) begin
-        learned_addr[longint'({wh_tb_top.u_dut.u_cgp.u_learn.fresh.ret_addr, 1'b0})] = 1'b1;
-        learn_records++;
-        learned[link_key(wh_cgp_pkg::link_of(wh_tb_top.u_dut.u_cgp.u_learn.fresh.ret_addr,
-                                             wh_tb_top.u_dut.u_cgp.SET_W))] = 1'b1;
-      end
-      if (wh_tb_top.u_dut.u_cgp.u_learn.lost) learn_lost++;
-      if (wh_tb_top.u_dut.u_cgp.port_write) learn_writes++;
+      if (wh_tb_top.u_dut.u_cgp.clear && st != W_IDLE) clears++;
+      if (wh_tb_top.u_dut.u_cgp.new_walk) dropped_footprints += wh_tb_top.u_dut.u_cgp.fq_cnt_q;
       fp_pushed += wh_tb_top.u_dut.u_cgp.fq_push[0] + wh_tb_top.u_dut.u_cgp.fq_push[1];
     end
   end
@@ -229,11 +280,22 @@ module wh_tb_cgp_monitor
   endfunction
 
   function automatic logic queued(longint unsigned line);
+    longint unsigned base;
     for (int i = 0; i < wh_tb_top.u_dut.u_cgp.fq_cnt_q; i++) begin
-      longint unsigned base = longint'(wh_tb_top.u_dut.u_cgp.fq_q[i].base);
+      base = longint'(wh_tb_top.u_dut.u_cgp.fq_q[i].base);
       for (int b = 0; b < 8; b++) begin
         if (wh_tb_top.u_dut.u_cgp.fq_q[i].fp[b] && base + b == line) return 1'b1;
       end
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic logic waiting(longint unsigned line);
+    longint unsigned pair;
+    if (!wh_tb_top.u_dut.u_cgp.out_valid_q) return 1'b0;
+    pair = longint'(wh_tb_top.u_dut.u_cgp.out_req_q.pair);
+    for (int b = 0; b < 2; b++) begin
+      if (wh_tb_top.u_dut.u_cgp.out_req_q.lines[b] && pair * 2 + b == line) return 1'b1;
     end
     return 1'b0;
   endfunction
@@ -243,13 +305,7 @@ module wh_tb_cgp_monitor
   // not know which call's footprint should have held the line.
   function automatic reason_e never_why(longint unsigned line);
     if (!seen.exists(line)) return R_FIRST_TOUCH;
-    case (last_call)
-      C_ABSENT: return R_SITE_ABSENT;
-      C_PLACEHOLDER: return R_PLACEHOLDER;
-      C_BEHIND: return R_BEHIND;
-      C_ENDED: return last_end;
-      default: ;
-    endcase
+    if (last_call != R_OUTSIDE_FP) return last_call;
     if (int'(wh_tb_top.u_dut.u_cgp.u_walk.st_q) == W_IDLE) return last_end;
     if (walker_held()) return R_HELD;
     return R_OUTSIDE_FP;
@@ -258,69 +314,85 @@ module wh_tb_cgp_monitor
   function automatic reason_e classify(longint unsigned line, logic merged);
     if (merged && status.exists(line) && status[line].state == R_IN_FLIGHT) return R_IN_FLIGHT;
     if (queued(line)) return R_QUEUED;
-    if (wh_tb_top.u_dut.u_cgp.out_valid_q
-        && longint'(wh_tb_top.u_dut.u_cgp.out_va_q[VA_W-1:LINE_OFF_W]) == line) begin
-      return R_WAITING;
-    end
+    if (waiting(line)) return R_WAITING;
     if (!status.exists(line) || cycle - status[line].cycle > STALE_CYCLES) return never_why(line);
     if (status[line].state == R_IN_FLIGHT) return merged ? R_IN_FLIGHT : R_EVICTED;
     return status[line].state;
   endfunction
 
+  // ---------------------------------------------------------------------------
+  // I-CACHE PREFETCH PATH
+  // ---------------------------------------------------------------------------
   always @(posedge clk) begin
+    longint unsigned line;
+    longint unsigned pair;
+    logic [1:0] left;
+    reason_e why;
     if (!rst_n) begin
       cycle <= 0;
     end else begin
       cycle <= cycle + 1;
 
-      // Footprints of an older walk
-      if (wh_tb_top.u_dut.u_cgp.head_stale) begin
-        longint unsigned base = longint'(wh_tb_top.u_dut.u_cgp.fq_q[0].base);
-        stale_footprints++;
-        for (int b = 0; b < 8; b++) begin
-          if (wh_tb_top.u_dut.u_cgp.fq_q[0].fp[b]) mark(base + b, R_STALE_WALK);
+      // Footprints of a walk that a restart ended
+      if (wh_tb_top.u_dut.u_cgp.new_walk) begin
+        for (int i = 0; i < wh_tb_top.u_dut.u_cgp.fq_cnt_q; i++) begin
+          for (int b = 0; b < 8; b++) begin
+            if (wh_tb_top.u_dut.u_cgp.fq_q[i].fp[b]) begin
+              mark(longint'(wh_tb_top.u_dut.u_cgp.fq_q[i].base) + b, R_STALE_WALK);
+            end
+          end
         end
       end
 
-      // R0: accept and filter
-      if (wh_tb_top.u_dut.u_icache.u_prefetch.take && wh_tb_top.u_dut.u_icache.u_prefetch.pick_cgp) begin
-        longint unsigned line = longint'(wh_tb_top.u_dut.u_icache.u_prefetch.cgp_req.va[VA_W-1:LINE_OFF_W]);
-        requests++;
-        seen[line] = 1'b1;
-        if (!wh_tb_top.u_dut.u_icache.u_prefetch.go) begin
-          mark(line, wh_tb_top.u_dut.u_icache.u_prefetch.flt_hit ? R_FILTER : R_FLUSHED);
+      // Pairs taken at the port, and lines the filter drops
+      if (wh_tb_top.u_dut.u_icache.u_prefetch.cgp_in) begin
+        pair = longint'(wh_tb_top.u_dut.u_icache.u_prefetch.cgp_req.pair);
+        left = wh_tb_top.u_dut.u_icache.u_prefetch.cgp_left;
+        pair_requests++;
+        for (int b = 0; b < 2; b++) begin
+          if (wh_tb_top.u_dut.u_icache.u_prefetch.cgp_req.lines[b]) begin
+            line = pair * 2 + b;
+            requests++;
+            seen[line] = 1'b1;
+            if (!left[b]) mark(line, R_FILTER);
+          end
         end
       end
-      r1_cgp  <= wh_tb_top.u_dut.u_icache.u_prefetch.go && wh_tb_top.u_dut.u_icache.u_prefetch.pick_cgp;
-      r1_line <= longint'(wh_tb_top.u_dut.u_icache.u_prefetch.req_line);
 
-      // R1: translation and probe
-      if (r1_cgp && !wh_tb_top.u_dut.u_icache.u_prefetch.r1_pass) begin
-        if (!wh_tb_top.u_dut.u_icache.u_prefetch.xl_ok) mark(r1_line, R_ITLB);
-        else if (wh_tb_top.u_dut.u_icache.u_prefetch.probe_hit || wh_tb_top.u_dut.u_icache.u_prefetch.probe_bad)
-          mark(r1_line, R_PROBE);
-        else mark(r1_line, R_FLUSHED);
+      // Translation and probe
+      if (wh_tb_top.u_dut.u_icache.u_prefetch.p1_valid_q && wh_tb_top.u_dut.u_icache.u_prefetch.p1_pf_q) begin
+        for (int b = 0; b < 2; b++) begin
+          if (wh_tb_top.u_dut.u_icache.u_prefetch.p1_lines_q[b]) begin
+            line = longint'(wh_tb_top.u_dut.u_icache.u_prefetch.p1_line[b]);
+            if (!wh_tb_top.u_dut.u_icache.u_prefetch.xl_ok) mark(line, R_ITLB);
+            else if (wh_tb_top.u_dut.u_icache.u_prefetch.present[b]
+                     || wh_tb_top.u_dut.u_icache.u_prefetch.bad[b]) begin
+              mark(line, R_PROBE);
+            end
+          end
+        end
       end
-      r2_cgp  <= r1_cgp && wh_tb_top.u_dut.u_icache.u_prefetch.r1_pass;
-      r2_line <= r1_line;
 
-      // R2: MSHR match and allocation
-      if (r2_cgp) begin
-        if (wh_tb_top.u_dut.u_icache.u_prefetch.alloc_grant) mark(r2_line, R_IN_FLIGHT);
-        else if (wh_tb_top.u_dut.u_icache.u_prefetch.m_hit) mark(r2_line, R_MSHR_MATCH);
-        else if (!wh_tb_top.u_dut.u_icache.u_prefetch.class_ok) mark(r2_line, R_CAP);
-        else if (wh_tb_top.u_dut.u_icache.u_prefetch.r2_stale_q) mark(r2_line, R_PROBE);
-        else mark(r2_line, R_NO_MSHR);
+      // Allocation at the head of the line queue
+      if (wh_tb_top.u_dut.u_icache.u_prefetch.h_valid && wh_tb_top.u_dut.u_icache.u_prefetch.q_pf_q[0]) begin
+        line = longint'(wh_tb_top.u_dut.u_icache.u_prefetch.q_line_q[0]);
+        if (wh_tb_top.u_dut.u_icache.u_prefetch.alloc_grant) mark(line, R_IN_FLIGHT);
+        else if (wh_tb_top.u_dut.u_icache.u_prefetch.h_drop) begin
+          if (wh_tb_top.u_dut.u_icache.u_prefetch.m_hit) mark(line, R_MSHR_MATCH);
+          else if (!wh_tb_top.u_dut.u_icache.u_prefetch.class_ok) mark(line, R_CAP);
+          else if (wh_tb_top.u_dut.u_icache.u_prefetch.q_stale_q[0]) mark(line, R_PROBE);
+          else mark(line, R_FLUSHED);
+        end
       end
 
       // Demand misses, both lines of a block
       for (int l = 0; l < 2; l++) begin
         if (wh_tb_top.u_dut.u_icache.u_f2.dm_event[l]) begin
-          longint unsigned line = longint'(wh_tb_top.u_dut.u_icache.f2_line[l]);
-          reason_e why = classify(line, wh_tb_top.u_dut.u_icache.m_hit[l]);
+          line = longint'(wh_tb_top.u_dut.u_icache.f2_line[l]);
+          why  = classify(line, wh_tb_top.u_dut.u_icache.m_hit[l]);
           if (in_window()) begin
             counts[why]++;
-            if (why >= R_FIRST_TOUCH && why <= R_PLACEHOLDER) counts[R_NEVER]++;
+            if (why >= R_FIRST_TOUCH && why <= R_OUTSIDE_FP) counts[R_NEVER]++;
             misses++;
           end
           seen[line] = 1'b1;
@@ -330,27 +402,39 @@ module wh_tb_cgp_monitor
     end
   end
 
+  // ---------------------------------------------------------------------------
+  // REPORT
+  // ---------------------------------------------------------------------------
   function automatic void report();
+    string kinds[KINDS] = '{"restart", "climb", "callee", "restart callee", "next part"};
     if (!wh_tb_top.u_dut.settings.cgp_en) return;
-    $display("call-graph prefetch: %0d demand misses, %0d line requests taken at the I-cache",
-             misses, requests);
-    $display("  walker: %0d restarts, %0d trail retires, %0d absorbed, %0d hits, %0d misses, %0d start misses, %0d footprints",
-             restarts, retires, absorbed, walk_hits, walk_misses, start_misses, fp_pushed);
-    $display("  climbs: %0d frame reads, %0d table hits, %0d table misses (%0d never learned)",
-             climb_reads, climb_hits, climb_misses, climb_unlearned);
-    $display("  walk misses never learned: %0d; frames answered with an address never predicted %0d, never learned %0d",
-             miss_unlearned, frames_unpredicted, frames_unlearned);
-    $display("  walks ended: %0d nothing left to climb, %0d answered none, %0d climb limit; %0d emptied while walking",
-             ends[0], ends[1], ends[2], clears);
-    $display("  trail: %0d retires past the head, %0d footprints of older walks dropped", skips,
-             stale_footprints);
-    $display("  restarts: %0d trail empty, %0d walk ended, %0d placeholder, %0d other",
-             restart_empty, restart_ended, restart_placeholder, restart_other);
-    $display("  learning: %0d records, %0d lost, %0d table writes", learn_records, learn_lost,
-             learn_writes);
-    $display("  %-26s %8s %7s", "reason", "misses", "share");
+    $display("call-graph prefetch: %0d demand misses, %0d pairs (%0d lines) taken at the I-cache",
+             misses, pair_requests, requests);
+    $display("  walker: %0d restarts, %0d trail retires, %0d visited at the walker, %0d absorbed",
+             restarts, retires, consumed, absorbed);
+    $display("  steps: %0d slots (%0d leaves), %0d pops, %0d placeholders, %0d footprints queued",
+             slot_steps, leaf_steps, pops, placeholders, fp_pushed);
+    for (int k = 0; k < KINDS; k++) begin
+      $display(
+          "  %-15s reads %6d, entry absent %6d (never learned %0d, replaced %0d, set full %0d), slot not found %0d",
+          kinds[k], reads[k], read_misses[k], miss_never[k], miss_replaced[k], miss_full[k],
+          seek_not_found[k]);
+    end
+    $display("  climbs: %0d frame reads", climb_reads);
+    $display(
+        "  walks ended: %0d nothing left to climb, %0d answered none, %0d climb limit; %0d emptied while walking",
+        ends[0], ends[1], ends[2], clears);
+    $display(
+        "  trail: %0d retires past the head, %0d cycles held at the distance, %0d footprints dropped at restarts",
+        skips, held_cycles, dropped_footprints);
+    $display(
+        "  restarts: %0d behind with the trail empty, %0d walk ended, %0d placeholder, %0d left the walk",
+        restart_empty, restart_ended, restart_placeholder, restart_other);
+    $display("  learning: %0d parts, %0d table writes, %0d refused in full sets", learn_parts,
+             learn_writes, learn_refused);
+    $display("  %-28s %8s %7s", "reason", "misses", "share");
     for (int r = 0; r < R_COUNT; r++) begin
-      $display("  %-26s %8d %6.1f%%", NAMES[r], counts[r],
+      $display("  %-28s %8d %6.1f%%", NAMES[r], counts[r],
                misses == 0 ? 0.0 : 100.0 * real'(counts[r]) / real'(misses));
       $display("measure: cgp_miss_%s %0d", NAMES[r], counts[r]);
     end
