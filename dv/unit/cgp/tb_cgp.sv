@@ -293,7 +293,8 @@ module tb_cgp;
     bit [7:0] own_fp;
     bit made_calls;
     int part;
-    slot_t slots[$];
+    slot_t slots[SLOTS];
+    int used;  // slots of the part taken
     bit newest_slot;  // the latest call took a slot
     bit ret_open;  // the newest slot gathers its return-site footprint
     longint unsigned ret_base;
@@ -321,12 +322,40 @@ module tb_cgp;
     return up_c == up_e || up_c == up_e + 1 || up_c + 1 == up_e;
   endfunction
 
+  function automatic slot_t empty_slot();
+    slot_t s;
+    s.valid = 1'b0;
+    s.ret_off = 0;
+    s.callee = 0;
+    s.callee_fp = '0;
+    s.ret_fp = '0;
+    s.calls = 1'b0;
+    return s;
+  endfunction
+
+  function automatic lframe_t new_lframe(input longint unsigned entry,
+                                         input longint unsigned ret_addr);
+    lframe_t f;
+    f.entry = entry;
+    f.ret_addr = ret_addr;
+    f.own_fp = '0;
+    f.made_calls = 1'b0;
+    f.part = 0;
+    foreach (f.slots[i]) f.slots[i] = empty_slot();
+    f.used = 0;
+    f.newest_slot = 1'b0;
+    f.ret_open = 1'b0;
+    f.ret_base = 0;
+    f.closed = 1'b0;
+    return f;
+  endfunction
+
   function automatic void queue_part(input lframe_t f, input bit cont);
     entry_t e = '{default: '0};
     e.entry = f.entry;
     e.part  = f.part;
     e.cont  = cont;
-    foreach (f.slots[i]) e.slot[i] = f.slots[i];
+    for (int i = 0; i < f.used; i++) e.slot[i] = f.slots[i];
     parts_queued++;
     model_write(e);
   endfunction
@@ -334,45 +363,43 @@ module tb_cgp;
   function automatic void learn_block(input longint unsigned start, input int len,
                                       input block_end_e kind, input longint unsigned target);
     longint unsigned ret_addr = start + longint'(len);
+    lframe_t f;
     lframe_t g;
-    slot_t s;
     bit learnable;
     if (lframes.size() > 0) begin
-      lframes[0].own_fp |= lines_in(line(lframes[0].entry), start, len);
-      if (lframes[0].ret_open) begin
-        lframes[0].slots[lframes[0].slots.size()-1].ret_fp |=
-            lines_in(lframes[0].ret_base, start, len);
-      end
+      f = lframes[0];
+      f.own_fp |= lines_in(line(f.entry), start, len);
+      if (f.ret_open) f.slots[f.used-1].ret_fp |= lines_in(f.ret_base, start, len);
+      lframes[0] = f;
     end
     case (kind)
       END_CALL: begin
         if (lframes.size() > 0) begin
-          lframes[0].ret_open = 1'b0;
-          if (!lframes[0].closed && lframes[0].slots.size() == SLOTS) begin
-            if (lframes[0].part == PARTS - 1) begin
-              lframes[0].closed = 1'b1;
+          f = lframes[0];
+          f.ret_open = 1'b0;
+          if (!f.closed && f.used == SLOTS) begin
+            if (f.part == PARTS - 1) begin
+              f.closed = 1'b1;
             end else begin
-              queue_part(lframes[0], 1'b1);
-              lframes[0].part++;
-              lframes[0].slots.delete();
+              queue_part(f, 1'b1);
+              f.part++;
+              foreach (f.slots[i]) f.slots[i] = empty_slot();
+              f.used = 0;
             end
           end
-          learnable = !lframes[0].closed && ret_addr >= lframes[0].entry
-              && ret_addr - lframes[0].entry < OFF_LIMIT && reachable(lframes[0].entry, target);
-          lframes[0].newest_slot = learnable;
+          learnable = !f.closed && ret_addr >= f.entry && ret_addr - f.entry < OFF_LIMIT
+              && reachable(f.entry, target);
+          f.newest_slot = learnable;
           if (learnable) begin
-            s = '{default: '0};
-            s.valid = 1'b1;
-            s.ret_off = int'((ret_addr - lframes[0].entry) / 2);
-            s.callee = target;
-            lframes[0].slots.push_back(s);
+            f.slots[f.used].valid   = 1'b1;
+            f.slots[f.used].ret_off = int'((ret_addr - f.entry) / 2);
+            f.slots[f.used].callee  = target;
+            f.used++;
           end
-          lframes[0].made_calls = 1'b1;
+          f.made_calls = 1'b1;
+          lframes[0]   = f;
         end
-        g = '{default: '0};
-        g.entry = target;
-        g.ret_addr = ret_addr;
-        lframes.push_front(g);
+        lframes.push_front(new_lframe(target, ret_addr));
         if (lframes.size() > FRAMES) void'(lframes.pop_back());
       end
       END_RET: begin
@@ -383,10 +410,12 @@ module tb_cgp;
           end else begin
             if (g.made_calls) queue_part(g, 1'b0);
             if (lframes.size() > 0 && lframes[0].newest_slot) begin
-              lframes[0].slots[lframes[0].slots.size()-1].callee_fp = g.own_fp;
-              lframes[0].slots[lframes[0].slots.size()-1].calls = g.made_calls;
-              lframes[0].ret_open = 1'b1;
-              lframes[0].ret_base = line(target);
+              f = lframes[0];
+              f.slots[f.used-1].callee_fp = g.own_fp;
+              f.slots[f.used-1].calls = g.made_calls;
+              f.ret_open = 1'b1;
+              f.ret_base = line(target);
+              lframes[0] = f;
             end
           end
         end
