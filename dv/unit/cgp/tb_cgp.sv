@@ -2334,8 +2334,9 @@ module tb_cgp;
   // ignored when the climb point is dropped.
   task automatic restore_on_read_case(input string what, input int offset);
     int limit = 0;
-    wh_ras_frame_t point = chain2_frame(5);
+    wh_ras_frame_t point;
     chain2_frames();
+    point = chain2_frame(5);
     set_lookahead(DIST_MAX);
     watch_frame = chain2_frame(4);
     watch_valid = 1'b1;
@@ -2357,19 +2358,24 @@ module tb_cgp;
     compare(what);
   endtask
 
-  // The restore comes with the predicted call or a cycle or two after it:
-  // the new climb point is checked against it.
+  // The restore comes with the predicted call or a cycle after it: the new
+  // climb point is checked against it. Both come before any climb read is
+  // answered, because the walker reads the caller's part first.
   task automatic restore_with_call_case(input string what, input int offset, input int delay);
-    wh_ras_frame_t point = chain2_frame(5);
+    wh_ras_frame_t point;
     chain2_frames();
+    point = chain2_frame(5);
     set_lookahead(1);
     call_requested = call_of(ret_of(4, 0), fn_entry[20], point);
     call_requested.ptr = wh_ftq_ptr_t'(next_ptr);
     next_ptr = (next_ptr + 3) % (1 << $bits(wh_ftq_ptr_t));
     restore_alloc = int'(point.alloc) + offset;
     restore_countdown = delay;
+    climb_hold = 1'b1;
     call_request = 1'b1;
     cycles(delay + 3);
+    climb_hold = 1'b0;
+    walker_run();
     compare({what, ", walk"});
     predict(ret_of(3, 1), fn_entry[16], chain2_frame(4));
     compare({what, ", head predicted"});
@@ -2384,7 +2390,7 @@ module tb_cgp;
     restore_case("restore half the numbers ahead", 1 << (ALLOC_W - 1), 1'b0);
     restore_on_read_case("restore in the cycle of the climb read", 0);
     restore_on_read_case("restore ahead, in the cycle of the climb read", 2);
-    for (int delay = 0; delay <= 2; delay++) begin
+    for (int delay = 0; delay <= 1; delay++) begin
       restore_with_call_case(
           $sformatf("restore %0d cycles after the call to the caller's number", delay), 0, delay);
       restore_with_call_case(
