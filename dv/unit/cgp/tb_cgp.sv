@@ -162,7 +162,8 @@ module tb_cgp;
   typedef struct {
     bit valid;
     int ret_off;  // in parcels
-    longint unsigned callee;
+    longint unsigned callee;  // as learned; a walk rebuilds it from its own entry
+    int code;  // callee's 2 MB region against the function's: 0, +1 or -1
     bit [7:0] callee_fp;
     bit [7:0] ret_fp;
     bit calls;
@@ -315,6 +316,13 @@ module tb_cgp;
     return fp;
   endfunction
 
+  // The callee of a slot read at function `func`, whose entry may differ
+  // from the learned one's where partial tags alias
+  function automatic longint unsigned callee_of(input longint unsigned func, input slot_t s);
+    longint unsigned up = (func >> 21) + longint'(s.code);
+    return (up << 21) | (s.callee & 64'h1f_fffe);
+  endfunction
+
   // Callee reach: VA[47:21] equal, one above or one below the function's
   function automatic bit reachable(input longint unsigned entry, input longint unsigned callee);
     longint unsigned up_e = entry >> 21;
@@ -327,6 +335,7 @@ module tb_cgp;
     s.valid = 1'b0;
     s.ret_off = 0;
     s.callee = 0;
+    s.code = 0;
     s.callee_fp = '0;
     s.ret_fp = '0;
     s.calls = 1'b0;
@@ -394,6 +403,7 @@ module tb_cgp;
             f.slots[f.used].valid   = 1'b1;
             f.slots[f.used].ret_off = int'((ret_addr - f.entry) / 2);
             f.slots[f.used].callee  = target;
+            f.slots[f.used].code    = int'(longint'(target >> 21) - longint'(f.entry >> 21));
             f.used++;
           end
           f.made_calls = 1'b1;
@@ -806,6 +816,7 @@ module tb_cgp;
         W_SLOT: begin
           if (trail.size() >= distance()) return;
           s = cur.e.slot[cur.slot];
+          s.callee = callee_of(cur.func, s);
           ret_addr = cur.func + 2 * longint'(s.ret_off);
           visits++;
           queue_lines(line(s.callee), s.callee_fp);
@@ -909,6 +920,7 @@ module tb_cgp;
     end else begin
       p.depth = d;
       s = p.e.slot[p.slot];
+      s.callee = callee_of(p.func, s);
       if (s.callee != callee) begin
         // The return-site footprint of the slot may go out after the
         // predicted callee's calls; the specification leaves it open.
@@ -1624,6 +1636,14 @@ module tb_cgp;
     fn_calls[CHAIN_LAST] = '{2 * CHAIN_LAST + 1};
   endfunction
 
+  // The same with four leaf calls ahead of the call down, so that each
+  // climbed slot lies in its function's second part
+  function automatic void make_wide_chain();
+    clear_program();
+    for (int i = 0; i < CHAIN_LAST; i++) fn_calls[i] = '{40, 41, 42, 43, i + 1, 44};
+    fn_calls[CHAIN_LAST] = '{45};
+  endfunction
+
   // Restarts at the innermost call and runs the rest of the program.
   task automatic chain_run(input string what);
     bpu_run(what, 0, CHAIN_LAST);
@@ -1674,6 +1694,16 @@ module tb_cgp;
     checks++;
     if (climb_misses == first) fail("no climbed frame missed its slot");
     commit_depth = 0;
+
+    make_wide_chain();
+    learn(0);
+    for (int d = 2; d <= DIST_MAX; d += DIST_MAX - 2) begin
+      set_lookahead(d);
+      commit_depth = 2;
+      bpu_run($sformatf("climb into second parts, distance %0d", d), 0, 5 * CHAIN_LAST);
+    end
+    commit_depth = 0;
+    set_lookahead(8);
   endtask
 
   // A frame without a target answers none and ends the climb there; a
@@ -1830,6 +1860,77 @@ module tb_cgp;
       set_lookahead(d);
       bpu_run($sformatf("learning stack overflow, distance %0d", d), 0);
       bpu_run($sformatf("learning stack overflow, from the middle, distance %0d", d), 0, 12);
+    end
+    set_lookahead(8);
+  endtask
+
+  // Calls that take no slot: a return address 2 KB or more past the entry,
+  // a callee out of reach and a return address before the entry. Later
+  // calls still take slots, among them callees one 2 MB region above and
+  // below the function's (the plus and minus codes). In the small build the
+  // far callee's part 0 has the function's own set and partial tag, so its
+  // walk reads the function's slots against the callee's entry.
+  localparam longint unsigned REACH_FN = 64'h0050_0000;
+  localparam int unsigned REACH_CALLS = 7;
+
+  longint unsigned reach_block [REACH_CALLS];
+  longint unsigned reach_callee[REACH_CALLS];
+
+  function automatic void make_reach();
+    reach_block = '{
+        REACH_FN + 64'h40,
+        REACH_FN + 64'h900,
+        REACH_FN + 64'h100,
+        REACH_FN - 64'h100,
+        REACH_FN + 64'h140,
+        REACH_FN + 64'h180,
+        REACH_FN + 64'h1a0
+    };
+    reach_callee = '{
+        REACH_FN + 64'h8000,
+        REACH_FN + 64'h9000,
+        64'h0900_0000,
+        REACH_FN + 64'ha000,
+        REACH_FN + 64'h20_0000,
+        REACH_FN - 64'h20_0000,
+        REACH_FN + 64'hb000
+    };
+  endfunction
+
+  task automatic test_reach();
+    wh_ras_frame_t into;
+    wh_ras_frame_t frame;
+    make_reach();
+    clear_learning();
+    retire(DRIVER, 16, END_CALL, 12, REACH_FN);
+    retire(REACH_FN, 16, END_NONE, 0, 0);
+    for (int k = 0; k < REACH_CALLS; k++) begin
+      retire(reach_block[k], 16, END_CALL, 12, reach_callee[k]);
+      retire(reach_callee[k], 16, END_NONE, 0, 0);
+      retire(reach_callee[k] + 64'h40 * 64'(k % 3), 16, END_RET, 12, reach_block[k] + 16);
+      retire(reach_block[k] + 16, 16, END_NONE, 0, 0);
+    end
+    retire(REACH_FN + 64'h1c0, 16, END_RET, 12, DRIVER + 16);
+    retire(DRIVER + 16, 16, END_NONE, 0, 0);
+    cycles(20);
+    checks++;
+    if (way_of(REACH_FN, 1) < 0) fail("bench: the model holds no second part");
+    for (int d = 1; d <= DIST_MAX; d += DIST_MAX - 1) begin
+      for (int start = 0; start < REACH_CALLS; start++) begin
+        set_lookahead(d);
+        flush_all();
+        cycles(2);
+        into = frame_of(next_alloc, 1);
+        next_alloc++;
+        set_frame(into, DRIVER + 16, REACH_FN, '0);
+        for (int k = start; k < REACH_CALLS; k++) begin
+          frame = frame_of(next_alloc, 2);
+          next_alloc++;
+          set_frame(frame, reach_block[k] + 16, reach_callee[k], into);
+          predict(reach_block[k] + 16, reach_callee[k], into);
+          compare($sformatf("reach, distance %0d, from call %0d, call %0d", d, start, k));
+        end
+      end
     end
     set_lookahead(8);
   endtask
@@ -2676,6 +2777,7 @@ module tb_cgp;
       "many_calls": test_many_calls();
       "coret": test_coret();
       "empty": test_empty();
+      "reach": test_reach();
       "relearn": test_relearn();
       "random": test_random();
       "pairs": test_pairs();
