@@ -2844,6 +2844,26 @@ module tb_cgp;
   end
 
   // ---------------------------------------------------------------------------
+  // PORT RULES
+  // ---------------------------------------------------------------------------
+  // An offered pair waits whole for the I-cache, unless a backend redirect,
+  // FENCE.I or a disable empties the request register. A disable withdraws
+  // the request in its own cycle.
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cgp_valid && !cgp_ready && !(flush.valid && flush.all) && !fence_i && enable
+      |=> !enable || (cgp_valid && $stable(
+      cgp_req
+  )))
+  else fail("an offered call-graph request changed or left before the I-cache took it");
+
+  // A climb reads only a frame that exists.
+  assert property (@(posedge clk) disable iff (!rst_n) ras_rd_valid |-> ras_rd_frame.valid)
+  else fail("walker read of a frame link that names no frame");
+
+  assert property (@(posedge clk) disable iff (!rst_n) train_ready)
+  else fail("training port not ready");
+
+  // ---------------------------------------------------------------------------
   // COVER POINTS
   // ---------------------------------------------------------------------------
   cover property (@(posedge clk) disable iff (!rst_n) cgp_valid && !cgp_ready);
