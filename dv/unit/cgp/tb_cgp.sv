@@ -188,7 +188,6 @@ module tb_cgp;
   entry_t candidates[SETS][$];
   int uncertain_reads;
   bit debug;
-  bit climb_free;
 
   // Set and tag of part p of the function entered at va
   function automatic int set_of(input longint unsigned va, input int p);
@@ -879,10 +878,10 @@ module tb_cgp;
         W_CLIMB: begin
           if (!climb_point.valid || !climb_point.below.valid) begin
             walk_end();
-          end else if (climbs >= ((climb_free && distance() == 0) ? 1 : distance())) begin
+          end else if (climbs >= distance()) begin
             climb_limits++;
             walk_end();
-          end else if ((!climb_free && trail.size() >= distance()) || climb_hold) begin
+          end else if (trail.size() >= distance() || climb_hold) begin
             return;
           end else begin
             climb();
@@ -2814,7 +2813,6 @@ module tb_cgp;
     pf_cap_setting = 5'(CAP);
     void'($value$plusargs("errors_shown=%d", errors_shown));
     debug = $test$plusargs("debug");
-    climb_free = $test$plusargs("climb_free");
     if (!$value$plusargs("test=%s", test_name)) begin
       test_name = "table";
     end
