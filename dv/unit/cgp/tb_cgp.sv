@@ -434,7 +434,10 @@ module tb_cgp;
     endcase
   endfunction
 
-  // The model takes the blocks from the training port.
+  // The model takes the blocks from the training port, except during the
+  // sweep after reset, when the unit learns nothing.
+  bit sweeping;
+
   function automatic void observe(input wh_train_t t);
     wh_cfi_e cfi = CFI_NONE;
     longint unsigned target = 0;
@@ -458,7 +461,7 @@ module tb_cgp;
   endfunction
 
   always @(posedge clk) begin
-    if (rst_n && train_valid && train_ready) begin
+    if (rst_n && train_valid && train_ready && !sweeping) begin
       observe(train);
     end
   end
@@ -2220,6 +2223,38 @@ module tb_cgp;
     bpu_run("after reset, learned again", 0);
   endtask
 
+  // A function retired and a call predicted during the sweep after reset
+  // leave nothing, because the table learns and predicts nothing until the
+  // sweep ends.
+  localparam longint unsigned SWEEP_FN = FN_BASE + 64'h0003_4560;
+
+  task automatic test_sweep();
+    int start;
+    int status;
+    rst_n = 1'b0;
+    cycles(3);
+    rst_n = 1'b1;
+    start = cycle_count;
+    model_reset();
+    seen.delete();
+    want.delete();
+    sweeping = 1'b1;
+    learn_single(SWEEP_FN, SWEEP_FN + 64'h1000);
+    predict_disabled(SWEEP_FN + 112, SWEEP_FN + 64'h1000);
+    checks++;
+    if (cycle_count - start >= int'(SETS)) begin
+      fail("bench: the sweep ended before the function retired");
+    end
+    while (cycle_count - start < int'(SETS) + 4) @(negedge clk);
+    sweeping = 1'b0;
+    compare("after the sweep");
+    probe(SWEEP_FN, status);
+    checks++;
+    if (status != 1) begin
+      fail($sformatf("a function retired during the sweep was learned (probe status %0d)", status));
+    end
+  endtask
+
   // ---------------------------------------------------------------------------
   // REPLACEMENT
   // ---------------------------------------------------------------------------
@@ -2229,7 +2264,6 @@ module tb_cgp;
     longint unsigned leaf = entry + 64'h1000;
     longint unsigned ret_addr = entry + 112;
     wh_ras_frame_t into = frame_of(next_alloc, 1);
-    wh_ras_frame_t caller_of_probe;
     longint unsigned hit_stream[$];
     longint unsigned miss_stream[$];
     int saved = int'(lookahead);
@@ -2786,6 +2820,7 @@ module tb_cgp;
       "drop": test_drop();
       "stall": test_stall();
       "reset": test_reset();
+      "sweep": test_sweep();
       "victim": test_victim();
       "useful": test_useful();
       "restore": test_restore();
