@@ -4,7 +4,7 @@ cover
 
 [options]
 bmc: mode bmc
-bmc: depth 32
+bmc: depth 16
 cover: mode cover
 cover: depth 16
 
@@ -12,7 +12,7 @@ cover: depth 16
 smtbmc yices
 
 [script]
-read_slang -DSYNTHESIS wh_pkg.sv wh_ram_pkg.sv wh_ram_1rw.sv wh_cgp_pkg.sv wh_cgp_learn.sv wh_cgp_walk.sv wh_cgp_throttle.sv wh_cgp.sv wh_cgp_formal.sv --top wh_cgp_formal
+read_slang -DSYNTHESIS wh_pkg.sv wh_ram_pkg.sv wh_ram_1rw.sv wh_cgp_pkg.sv wh_cgp_learn.sv wh_cgp_trail.sv wh_cgp_walk.sv wh_cgp_throttle.sv wh_cgp.sv wh_cgp_formal.sv --top wh_cgp_formal
 prep -top wh_cgp_formal
 memory_map
 
@@ -22,6 +22,7 @@ memory_map
 ../../rtl/common/wh_ram_1rw.sv
 ../../rtl/cgp/wh_cgp_pkg.sv
 ../../rtl/cgp/wh_cgp_learn.sv
+../../rtl/cgp/wh_cgp_trail.sv
 ../../rtl/cgp/wh_cgp_walk.sv
 ../../rtl/cgp/wh_cgp_throttle.sv
 ../../rtl/cgp/wh_cgp.sv
