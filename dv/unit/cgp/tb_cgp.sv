@@ -19,7 +19,7 @@ module tb_cgp;
   localparam int unsigned LEARN_BOUND = 40;  // cycles from a part's last block to its lines
 
   // Calls a placeholder at the head absorbs before the next one restarts
-  // the walker. The value is the design's; only the limit test depends on
+  // the walker. The value is the design's. Only the limit test depends on
   // it, and it accepts any restart up to PH_LIMIT + 2 calls.
   parameter int unsigned PH_LIMIT = 8;
 
@@ -163,7 +163,7 @@ module tb_cgp;
     bit valid;
     int ret_off;  // in parcels
     longint unsigned callee;  // as learned; a walk rebuilds it from its own entry
-    int code;  // callee's 2 MB region against the function's: 0, +1 or -1
+    int code;  // callee's 2 MB region less the function's (0, 1 or -1)
     bit [7:0] callee_fp;
     bit [7:0] ret_fp;
     bit calls;
@@ -231,9 +231,9 @@ module tb_cgp;
     candidates[set].push_back(e);
   endfunction
 
-  // One learning write: a hit overwrites its way, a miss takes the lowest
-  // invalid way, else the lowest way whose useful bit is clear, else
-  // nothing, and then an aging step may clear one useful bit.
+  // One learning write. A hit overwrites its way, and a miss takes the
+  // lowest invalid way, else the lowest way whose useful bit is clear, else
+  // nothing, after which an aging step may clear one useful bit.
   int writes;
   int writes_refused;
 
@@ -322,7 +322,7 @@ module tb_cgp;
     return (up << 21) | (s.callee & 64'h1f_fffe);
   endfunction
 
-  // Callee reach: VA[47:21] equal, one above or one below the function's
+  // Callee VA[47:21] equal to the function's, one above or one below
   function automatic bit reachable(input longint unsigned entry, input longint unsigned callee);
     longint unsigned up_e = entry >> 21;
     longint unsigned up_c = callee >> 21;
@@ -693,7 +693,7 @@ module tb_cgp;
 
   // A restart advances the walk number. The requests of the older walk that
   // were taken stay, and up to two more may still leave (the one offered
-  // and the one the request register loads as the call arrives); the rest
+  // and the one the request register loads as the call arrives). The rest
   // of its footprints are dropped.
   function automatic void drop_older_walk();
     int kept = seen.size();
@@ -774,7 +774,7 @@ module tb_cgp;
     walk_state = W_READ;
   endfunction
 
-  // One climb: the frame under the climb point names Q, and the climb
+  // One climb. The frame under the climb point names Q, and the climb
   // point's return address names Q's slot.
   function automatic void climb();
     wh_ras_frame_rsp_t r;
@@ -913,7 +913,7 @@ module tb_cgp;
     climb_point.below = c.caller_below;
     found = c.caller_found && find_slot(64'(c.caller_target), ret_addr, p);
     if (!found) begin
-      // The callee's footprint is unknown: its entry line and the next
+      // Unknown callee footprint, so its entry line and the next
       missing_restarts++;
       queue_lines(line(callee), 8'h03);
       pending_ph = 1'b1;
@@ -924,8 +924,8 @@ module tb_cgp;
       s = p.e.slot[p.slot];
       s.callee = callee_of(p.func, s);
       if (s.callee != callee) begin
-        // The return-site footprint of the slot may go out after the
-        // predicted callee's calls; the specification leaves it open.
+        // The slot's return-site footprint may go out after the predicted
+        // callee's calls or not at all, which the specification leaves open.
         indirect_restarts++;
         queue_lines(line(callee), 8'h03);
         push_stack(ret_addr, s.ret_fp, 1'b1, p);
@@ -944,9 +944,9 @@ module tb_cgp;
     end
   endfunction
 
-  // A call predicted at P3, compared with the trail: the oldest matching
-  // slot retires itself and everything ahead of it; a placeholder at the
-  // head absorbs a deeper call and retires for one no deeper.
+  // A call predicted at P3, compared with the trail. The oldest matching
+  // slot retires itself and everything ahead of it, and a placeholder at
+  // the head absorbs a deeper call and retires for one no deeper.
   function automatic void model_predict(input wh_call_pred_t c);
     longint unsigned ret_addr = 64'(c.ret_addr);
     int d = c.caller.valid ? int'(c.caller.depth) + 1 : 1;
@@ -1297,7 +1297,7 @@ module tb_cgp;
     cycles(20);
   endtask
 
-  // The BPU's side: every call of the program predicted in order, with the
+  // The BPU's side. Every call of the program is predicted in order, with the
   // return stack's frames pushed as the calls are. The first `skip` calls
   // are passed without a prediction, and each prediction is followed by a
   // compare unless `quick` is set.
@@ -1367,7 +1367,7 @@ module tb_cgp;
     retire(DRIVER + 16, 16, END_NONE, 0, 0);
   endtask
 
-  // Entry n of the part-0 set of `base`, with another tag: a change of
+  // Entry n of the part-0 set of `base`, with another tag. A change of
   // e[S+1+k] and e[1+k] together leaves the set as it is.
   function automatic longint unsigned set_fn(input longint unsigned base, input int n);
     return base ^ (64'(n) << (SET_W + 2)) ^ (64'(n) << 2);
@@ -1386,7 +1386,7 @@ module tb_cgp;
     cycles(20);
   endtask
 
-  // A random recursive tree: every function after the root is called by one
+  // A random recursive tree, where every function after the root is called by one
   // function before it, and one in five by a second one as well.
   function automatic void make_tree(input int n, input int first = 0);
     int caller;
@@ -1479,8 +1479,8 @@ module tb_cgp;
     set_lookahead(8);
   endtask
 
-  // Leaf callees have no entry: their footprints come from the caller's
-  // slots and the walk moves on without a table read.
+  // Leaf callees have no entry. Their footprints come from the caller's
+  // slots, and the walk moves on without a table read.
   task automatic test_leaf();
     clear_program();
     fn_calls[0] = '{1, 2, 3, 1, 4};
@@ -1498,7 +1498,7 @@ module tb_cgp;
     set_lookahead(8);
   endtask
 
-  // A calling function whose entry is missing: the walker leaves a
+  // A calling function whose entry is missing. The walker leaves a
   // placeholder at the depth of the call into it, the calls of its subtree
   // are absorbed, and the next call at that depth matches.
   task automatic test_missing();
@@ -1525,7 +1525,7 @@ module tb_cgp;
     set_lookahead(8);
   endtask
 
-  // The function of the restart call is missing: the walk covers its
+  // The function of the restart call is missing. The walk covers its
   // callee, leaves a placeholder at the caller frame's depth and climbs.
   // The restart's own call is never on the trail.
   task automatic test_missing_restart();
@@ -1551,7 +1551,7 @@ module tb_cgp;
   endtask
 
   // A missing function of many calls run by the BPU while the walker waits
-  // behind its placeholder: the placeholder absorbs some calls, at least
+  // behind its placeholder. The placeholder absorbs some calls, at least
   // one, and a later one restarts the walker inside the function. Every
   // later restart comes after the same number of absorbed calls.
   task automatic test_ph_limit();
@@ -1627,7 +1627,7 @@ module tb_cgp;
   // ---------------------------------------------------------------------------
   // CLIMBING
   // ---------------------------------------------------------------------------
-  // A chain: function i calls i + 1 and then a leaf of its own, so that a
+  // A chain where function i calls i + 1 and then a leaf of its own, so that a
   // walk started at the innermost call climbs to the leaf call of every
   // function above it.
   localparam int unsigned CHAIN_LAST = DIST_MAX + 2;
@@ -1651,10 +1651,10 @@ module tb_cgp;
     bpu_run(what, 0, CHAIN_LAST);
   endtask
 
-  // Climbs across speculative and committed frames, the committed ones as
-  // the frame model answers for frames refilled from the shadow stack; the
-  // climb limit at every distance; committed frames answered none while
-  // unsynchronized; and frames whose return address has no slot
+  // Climbs across speculative and committed frames (the committed ones
+  // answered as frames refilled from the shadow stack are), the climb limit
+  // at every distance, committed frames answered none while unsynchronized,
+  // frames whose return address has no slot, and slots in second parts
   task automatic test_climb();
     int first;
     make_chain();
@@ -1708,7 +1708,7 @@ module tb_cgp;
     set_lookahead(8);
   endtask
 
-  // A frame without a target answers none and ends the climb there; a
+  // A frame without a target answers none and ends the climb there. A
   // caller frame without one leaves the restart's function unknown.
   task automatic test_no_target();
     int first = frames_none;
@@ -1741,8 +1741,8 @@ module tb_cgp;
     compare($sformatf("%s, call %0d of function %0d to %h", what, j, f, callee));
   endtask
 
-  // An indirect call predicted to another callee than its slot holds: a
-  // calling callee with an entry, a leaf, and a calling callee without one
+  // An indirect call predicted to another callee than its slot holds, which
+  // is a calling callee with an entry, a leaf, or a calling callee without one
   task automatic test_indirect();
     wh_ras_frame_t root;
     wh_ras_frame_t into_p;
@@ -1801,7 +1801,7 @@ module tb_cgp;
     set_lookahead(8);
   endtask
 
-  // A function of 14 calls: four parts hold the first twelve, and the last
+  // A function of 14 calls. Four parts hold the first twelve, and the last
   // two are not learned.
   task automatic test_many_calls();
     clear_program();
@@ -1821,7 +1821,7 @@ module tb_cgp;
   endtask
 
   // A co-routine return and a return to another address drop every open
-  // frame: the functions that were open keep the parts of an earlier run,
+  // frame. The functions that were open keep the parts of an earlier run,
   // which had other footprints.
   task automatic test_coret();
     clear_program();
@@ -1847,7 +1847,7 @@ module tb_cgp;
     set_lookahead(8);
   endtask
 
-  // A chain deeper than the learning stack: the bottom frames are dropped
+  // A chain deeper than the learning stack. The bottom frames are dropped
   // and write nothing, and the returns past them find the stack empty.
   task automatic test_empty();
     clear_program();
@@ -1974,8 +1974,8 @@ module tb_cgp;
     set_lookahead(8);
   endtask
 
-  // Pairs: entries on even and odd lines, footprints that use one or both
-  // lines of a pair, with back-pressure
+  // Entries on even and odd lines and footprints that use one or both lines
+  // of a pair, with back-pressure
   int pair_both;
   int pair_low;
   int pair_high;
@@ -2034,7 +2034,7 @@ module tb_cgp;
     set_lookahead(8);
   endtask
 
-  // A chain of calling functions deeper than the lookahead stack: the bottom
+  // A chain of calling functions deeper than the lookahead stack. The bottom
   // entry is dropped and the walk climbs early.
   task automatic test_overflow();
     int first = stack_drops;
@@ -2170,8 +2170,8 @@ module tb_cgp;
     end
   endtask
 
-  // FENCE.I, a backend redirect and a disable empty the walker; the other
-  // events empty nothing.
+  // FENCE.I, a backend redirect and a disable empty the walker, and the
+  // other events empty nothing.
   task automatic test_drop();
     int delays[3] = '{1, 6, 40};
     learn_full_tree();
@@ -2183,7 +2183,7 @@ module tb_cgp;
     end
   endtask
 
-  // The I-cache takes nothing for a long time: the walker stalls on the
+  // The I-cache takes nothing for a long time. The walker stalls on the
   // full footprint queue and drops nothing.
   task automatic test_stall();
     learn_full_tree();
@@ -2193,8 +2193,8 @@ module tb_cgp;
     held_walk(EV_OVERRIDE, 400);
   endtask
 
-  // Reset while requests wait: nothing during it, and the table is empty
-  // after it.
+  // Reset while requests wait. Nothing is requested during it, and the
+  // table is empty after it.
   task automatic test_reset();
     clear_program();
     make_tree(10);
@@ -2335,7 +2335,7 @@ module tb_cgp;
     candidates[set].delete();
   endtask
 
-  // The first four get in; a fifth finds every way useful and gets in only
+  // The first four get in. A fifth finds every way useful and gets in only
   // after an aging step, replacing exactly one.
   task automatic test_victim();
     longint unsigned base = FN_BASE + 64'h0001_2340;
@@ -2376,7 +2376,7 @@ module tb_cgp;
     end
   endtask
 
-  // Six functions recur in one set every round: the set keeps four of them,
+  // Six functions recur in one set every round. The set keeps four of them,
   // and few change between rounds.
   function automatic int count_resident(input bit resident[6]);
     int n = 0;
@@ -2443,7 +2443,7 @@ module tb_cgp;
     return frame_of(root_alloc + depth - 1, depth);
   endfunction
 
-  // A restore while the walker waits before a climb: a climb point that is
+  // A restore while the walker waits before a climb. A climb point that is
   // not older than the restored pointer is dropped, and the frame under it
   // is never read.
   task automatic restore_case(input string what, input int offset, input bit dropped);
@@ -2464,7 +2464,7 @@ module tb_cgp;
     forbidden_valid = 1'b0;
   endtask
 
-  // The first climb's read in the cycle of the restore: its answer is
+  // The first climb's read in the cycle of the restore. Its answer is
   // ignored when the climb point is dropped.
   task automatic restore_on_read_case(input string what, input int offset);
     int limit = 0;
@@ -2492,7 +2492,7 @@ module tb_cgp;
     compare(what);
   endtask
 
-  // The restore comes with the predicted call or a cycle after it: the new
+  // The restore comes with the predicted call or a cycle after it. The new
   // climb point is checked against it. Both come before any climb read is
   // answered, because the walker reads the caller's part first.
   task automatic restore_with_call_case(input string what, input int offset, input int delay);
@@ -2533,7 +2533,7 @@ module tb_cgp;
     set_lookahead(DIST_MAX);
   endtask
 
-  // Walk numbers: the older walk's reads in flight and queued footprints
+  // Walk numbers. The older walk's reads in flight and queued footprints
   // are dropped after a restart, a backend redirect, FENCE.I and a disable.
   // The I-cache takes nothing until the event, so at most the requests in
   // the request register survive a restart.
