@@ -2612,7 +2612,7 @@ module tb_cgp;
   // ---------------------------------------------------------------------------
   // CONTENTION
   // ---------------------------------------------------------------------------
-  // The BPU predicts P's call of leaf A every third cycle, and each call
+  // The BPU predicts P's call of leaf A every sixth cycle, and each call
   // restarts the walker, which reads P's part every time. Meanwhile P is
   // learned again with a new line in A's footprint, which must be requested
   // within LEARN_BOUND cycles of P's return, while the walker goes on.
@@ -2640,16 +2640,14 @@ module tb_cgp;
     end
   end
 
-  int gap = 5;
-
-  task automatic loop_predictions(input int n, input wh_ras_frame_t into_p);
+  task automatic loop_predictions(input int n, input wh_ras_frame_t into_p, input int gap);
     for (int i = 0; i < n; i++) begin
       predict(ret_of(1, 0), fn_entry[2], into_p);
       cycles(gap);
     end
   endtask
 
-  task automatic contention_case(input string what, input bit packed_blocks);
+  task automatic contention_case(input string what, input bit packed_blocks, input int gap);
     wh_ras_frame_t root;
     wh_ras_frame_t into_p;
     int first_seen;
@@ -2673,7 +2671,7 @@ module tb_cgp;
     loop_running = 1'b1;
     model_enable = 1'b0;
     fork
-      loop_predictions(200, into_p);
+      loop_predictions(200, into_p, gap);
       begin
         cycles(60);
         fn_extra[2] = 8'h1 << WIDE_X;
@@ -2709,8 +2707,10 @@ module tb_cgp;
   endtask
 
   task automatic test_contention();
-    contention_case("blocks with gaps", 1'b0);
-    contention_case("blocks back to back", 1'b1);
+    contention_case("blocks with gaps", 1'b0, 5);
+    contention_case("blocks back to back", 1'b1, 5);
+    // The same call every third cycle, while the walk it started still runs
+    contention_case("calls every third cycle", 1'b0, 2);
   endtask
 
   // ---------------------------------------------------------------------------
