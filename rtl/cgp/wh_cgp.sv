@@ -5,7 +5,7 @@ module wh_cgp
 #(
     parameter wh_cfg_t CFG = WH_CFG_LARGE,
     parameter type line_req_t = wh_line_pair_req_t,
-    parameter int unsigned PH_LIMIT = 8,  // calls a placeholder absorbs before a restart
+    parameter int unsigned PH_LIMIT = 2,  // calls a placeholder absorbs before a restart
     parameter int unsigned FQ_DEPTH = 8,
     localparam int unsigned CAP_W = 5
 ) (
@@ -101,12 +101,14 @@ module wh_cgp
   logic op_pop;
   cgp_learn_t op;
 
+  // Blocks retired during the sweep are not learned, because the table
+  // learns nothing until the sweep ends.
   wh_cgp_learn #(
       .STACK_DEPTH(LEARN_FRAMES)
   ) u_learn (
       .clk(clk),
       .rst_n(rst_n),
-      .train_valid(train_valid),
+      .train_valid(train_valid && !sweep_q),
       .train_ready(train_ready),
       .train(train),
       .op_valid(op_valid),

@@ -4,7 +4,7 @@ module wh_cgp_trail
   import wh_cgp_pkg::*;
 #(
     parameter int unsigned DEPTH = 8,
-    parameter int unsigned PH_LIMIT = 8,  // calls a placeholder absorbs before a restart
+    parameter int unsigned PH_LIMIT = 2,  // calls a placeholder absorbs before a restart
     localparam int unsigned CNT_W = $clog2(DEPTH + 1),
     localparam int unsigned ABSORB_W = $clog2(PH_LIMIT + 1)
 ) (

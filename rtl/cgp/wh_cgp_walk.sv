@@ -8,7 +8,7 @@ module wh_cgp_walk
     parameter int unsigned DEPTH = 8,  // trail, lookahead stack, largest distance and climb limit
     parameter int unsigned ALLOC_W = 8,  // return-stack allocation number
     parameter int unsigned FQ_CNT_W = 4,
-    parameter int unsigned PH_LIMIT = 8,
+    parameter int unsigned PH_LIMIT = 2,
     localparam int unsigned CNT_W = $clog2(DEPTH + 1)
 ) (
     input logic clk,
@@ -170,7 +170,6 @@ module wh_cgp_walk
   logic no_trail_q;  // next slot is the restart call itself
   logic ret_only_q;  // next slot is a climbed call, only its return site is queued
   logic consume_q;  // next slot was matched by a prediction and stays off the trail
-  logic pend_q;  // newest predicted call waits for the walker's next trail entry
   logic ph_pend_q;  // restart's caller missed, a placeholder goes on before the climb
   depth_t ph_depth_q;
   level_t [DEPTH-1:0] stack_q;
@@ -254,9 +253,7 @@ module wh_cgp_walk
   logic cur_calls;
   logic [CGP_SLOTS-1:0] rest;
   logic have_slot;
-  logic slot_match;  // the current slot is the newest predicted call
   logic visit_slot;
-  logic visit_start;
   logic visiting;
   logic consume;
   logic slot_trail;
@@ -289,13 +286,12 @@ module wh_cgp_walk
 
   // The restart call predicted again with the trail empty is the call the
   // walk started from, so it does not restart the walker.
-  assign slot_match = (cur_ret == cp_ret_q) && (depth_q == cp_depth_q);
   assign visit_slot = (st_q == W_SLOT) && have_slot && !no_trail_q && !ret_only_q
-      && (distance != '0) && slot_match;
-  assign visit_start = walk_live && (start_ret_q == cp_ret_q) && (start_depth_q == cp_depth_q);
-  assign visiting = walk_live && (distance != '0);
-  assign slot_trail = !no_trail_q && !ret_only_q && !(consume && visit_slot) && !consume_q
-      && !(pend_q && slot_match);
+      && (distance != '0)
+      && (cur_ret == cp_ret_q) && (depth_q == cp_depth_q);
+  assign visiting = visit_slot
+      || (walk_live && (start_ret_q == cp_ret_q) && (start_depth_q == cp_depth_q));
+  assign slot_trail = !no_trail_q && !ret_only_q && !(consume && visit_slot) && !consume_q;
   assign slot_go = (st_q == W_SLOT) && have_slot && fq_room2 && (!slot_trail || trail_room);
   assign slot_miss = (st_q == W_SLOT) && !hit_q && ((kind_q == K_TOP) || trail_room);
   assign part_done = (st_q == W_SLOT) && hit_q && (left_q == '0);
@@ -341,8 +337,6 @@ module wh_cgp_walk
   // ---------------------------------------------------------------------------
   logic trail_push;
   cgp_trail_t trail_in;
-  logic call_restart;
-  logic pend_restart;
   // Compare outcomes, kept for the bench's monitor
   /* verilator lint_off UNUSEDSIGNAL */
   logic retire;
@@ -372,7 +366,7 @@ module wh_cgp_walk
   ) u_trail (
       .clk(clk),
       .rst_n(rst_n),
-      .clear(clear || pend_restart),
+      .clear(clear),
       .call_valid(cp_valid_q),
       .call_ret(cp_ret_q),
       .call_depth(cp_depth_q),
@@ -380,41 +374,12 @@ module wh_cgp_walk
       .walk_live(walk_live),
       .push(trail_push),
       .push_entry(trail_in),
-      .restart(call_restart),
+      .restart(restart),
       .retire(retire),
       .absorb(absorb),
       .consume(consume),
       .count(trail_cnt)
   );
-
-  // A call predicted with the trail empty while the walk runs is compared
-  // with the walk's next trail entry instead, because the walker is still on
-  // its way there. A slot other than the call, a placeholder the call lies
-  // outside of, or the end of the walk then restarts the walker at the call,
-  // whose record the predicted-call registers still hold.
-  logic pend_active;
-  logic pend_done;
-  logic walk_end;
-
-  assign pend_active = pend_q || (consume && !visit_slot && !visit_start);
-  assign walk_end = ((st_q == W_CLIMB) && (climb_none || climb_limit))
-      || ((st_q == W_ANSWER) && !answer_ok);
-  assign pend_done = (slot_go && !slot_trail && slot_match) || (trail_push && trail_in.placeholder);
-
-  always_comb begin
-    pend_restart = 1'b0;
-    if (pend_active && !clear && !call_restart) begin
-      if (slot_go && slot_trail) begin
-        pend_restart = 1'b1;
-      end else if (trail_push && trail_in.placeholder && (cp_depth_q <= trail_in.depth)) begin
-        pend_restart = 1'b1;
-      end else if (walk_end) begin
-        pend_restart = 1'b1;
-      end
-    end
-  end
-
-  assign restart = call_restart || pend_restart;
 
   // ---------------------------------------------------------------------------
   // FOOTPRINTS
@@ -535,7 +500,6 @@ module wh_cgp_walk
       no_trail_q <= 1'b0;
       ret_only_q <= 1'b0;
       consume_q <= 1'b0;
-      pend_q <= 1'b0;
       ph_pend_q <= 1'b0;
       sp_q <= '0;
       climbs_q <= '0;
@@ -551,7 +515,6 @@ module wh_cgp_walk
       no_trail_q <= 1'b0;
       ret_only_q <= 1'b0;
       consume_q <= 1'b0;
-      pend_q <= 1'b0;
       ph_pend_q <= 1'b0;
       sp_q <= '0;
       climbs_q <= '0;
@@ -567,7 +530,6 @@ module wh_cgp_walk
       no_trail_q <= 1'b0;
       ret_only_q <= 1'b0;
       consume_q <= 1'b0;
-      pend_q <= 1'b0;
       ph_pend_q <= 1'b0;
       sp_q <= '0;
       climbs_q <= '0;
@@ -584,7 +546,6 @@ module wh_cgp_walk
         climb_valid_q <= 1'b0;
       end
 
-      pend_q <= pend_active && !pend_done;
       if (consume && visit_slot && !slot_go) begin
         consume_q <= 1'b1;
       end else if (slot_go) begin
