@@ -214,8 +214,16 @@ module wh_cgp_walk
   logic more_parts;
 
   assign key = key_of(func_q, part_q, SET_W);
-  assign rd_req = st_q == W_READ;
-  assign rd_set = key.set[SET_W-1:0];
+  // A calling slot asks for its callee's first part in its own cycle, so
+  // that a descent costs one cycle less when the port is free.
+  logic early_rd;
+  // Its tag is compared in the next cycle, from the callee's own key.
+  /* verilator lint_off UNUSEDSIGNAL */
+  cgp_key_t callee_key;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign rd_req = (st_q == W_READ) || early_rd;
+  assign rd_set = (st_q == W_READ) ? key.set[SET_W-1:0] : callee_key.set[SET_W-1:0];
 
   always_comb begin
     sel = '0;
@@ -293,6 +301,9 @@ module wh_cgp_walk
       || (walk_live && (start_ret_q == cp_ret_q) && (start_depth_q == cp_depth_q));
   assign slot_trail = !no_trail_q && !ret_only_q && !(consume && visit_slot) && !consume_q;
   assign slot_go = (st_q == W_SLOT) && have_slot && fq_room2 && (!slot_trail || trail_room);
+  assign callee_key = key_of(func_of(callee), '0, SET_W);
+  assign early_rd = (st_q == W_SLOT) && have_slot && cur_calls && fq_room2
+      && ((no_trail_q || ret_only_q || consume_q) || trail_room);
   assign slot_miss = (st_q == W_SLOT) && !hit_q && ((kind_q == K_TOP) || trail_room);
   assign part_done = (st_q == W_SLOT) && hit_q && (left_q == '0);
 
@@ -440,7 +451,7 @@ module wh_cgp_walk
       W_SLOT: begin
         if (slot_go) begin
           if (cur_calls) begin
-            st_next = W_READ;
+            st_next = rd_grant ? W_WAIT : W_READ;
           end else if (rest == '0) begin
             st_next = (ent_q.cont && more_parts) ? W_READ : W_POP;
           end
