@@ -20,7 +20,7 @@ module tb_cgp;
 
   // Calls a placeholder at the head absorbs before the next one restarts
   // the walker. The value is the design's. Only the limit test depends on
-  // it, and it accepts any restart up to PH_LIMIT + 2 calls.
+  // it, and it accepts any restart up to PH_LIMIT + 1 calls.
   parameter int unsigned PH_LIMIT = 8;
 
   logic clk = 1'b0;
@@ -968,7 +968,7 @@ module tb_cgp;
       end
       if (trail.size() > 0 && trail[0].placeholder) begin
         if (d > trail[0].depth) begin
-          if (walk_state == W_IDLE || absorbed > ph_limit) begin
+          if (walk_state == W_IDLE || absorbed >= ph_limit) begin
             walker_restart(c);
           end else begin
             absorbed++;
@@ -1585,7 +1585,7 @@ module tb_cgp;
         if (seen.size() == 0 && want.size() == 0) begin
           absorbed_run++;
           checks++;
-          if (absorbed_run > int'(PH_LIMIT) + 1) begin
+          if (absorbed_run > int'(PH_LIMIT)) begin
             fail($sformatf("distance %0d: a placeholder absorbed %0d calls", d, absorbed_run));
           end
           continue;
