@@ -222,8 +222,27 @@ module wh_cgp_walk
   cgp_key_t callee_key;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign rd_req = (st_q == W_READ) || early_rd;
-  assign rd_set = (st_q == W_READ) ? key.set[SET_W-1:0] : callee_key.set[SET_W-1:0];
+  // A restart asks for its caller's first part in the cycle of the compare
+  // for the same reason.
+  logic start_rd;
+  // Its tag is compared in the next cycle, from the caller's own key.
+  /* verilator lint_off UNUSEDSIGNAL */
+  cgp_key_t start_key;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign start_key = key_of(cp_func_q, '0, SET_W);
+  assign start_rd = restart && cp_seek_ok;
+  assign rd_req = (st_q == W_READ) || early_rd || start_rd;
+
+  always_comb begin
+    if (start_rd) begin
+      rd_set = start_key.set[SET_W-1:0];
+    end else if (st_q == W_READ) begin
+      rd_set = key.set[SET_W-1:0];
+    end else begin
+      rd_set = callee_key.set[SET_W-1:0];
+    end
+  end
 
   always_comb begin
     sel = '0;
@@ -533,7 +552,11 @@ module wh_cgp_walk
       walk_q <= walk_q + WALK_W'(1);
       frame_rd_q <= 1'b0;
     end else if (restart) begin
-      st_q <= cp_seek_ok ? W_READ : W_MISS;
+      if (!cp_seek_ok) begin
+        st_q <= W_MISS;
+      end else begin
+        st_q <= rd_grant ? W_WAIT : W_READ;
+      end
       kind_q <= K_START;
       part_q <= '0;
       hit_q <= 1'b0;
