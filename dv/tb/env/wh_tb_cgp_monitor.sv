@@ -129,6 +129,7 @@ module wh_tb_cgp_monitor
   int unsigned learn_writes;
   int unsigned learn_refused;
   int unsigned fp_pushed;
+  longint unsigned state_cycles[9];  // by walker state
 
   initial begin
     window_start_pm = 0;
@@ -169,6 +170,7 @@ module wh_tb_cgp_monitor
     if (rst_n) begin
       st   = int'(wh_tb_top.u_dut.u_cgp.u_walk.st_q);
       kind = int'(wh_tb_top.u_dut.u_cgp.u_walk.kind_q);
+      if (st < 9) state_cycles[st]++;
 
       // Learning writes decide which parts are resident.
       if (wh_tb_top.u_dut.u_cgp.op_pop) learn_parts++;
@@ -421,6 +423,10 @@ module wh_tb_cgp_monitor
           seek_not_found[k]);
     end
     $display("  climbs: %0d frame reads", climb_reads);
+    $display(
+        "  walker cycles: %0d idle, %0d read, %0d read answer, %0d slot, %0d pop, %0d unknown caller, %0d climb, %0d frame read, %0d frame answer",
+        state_cycles[0], state_cycles[1], state_cycles[2], state_cycles[3], state_cycles[4],
+        state_cycles[5], state_cycles[6], state_cycles[7], state_cycles[8]);
     $display(
         "  walks ended: %0d nothing left to climb, %0d answered none, %0d climb limit; %0d emptied while walking",
         ends[0], ends[1], ends[2], clears);
