@@ -205,14 +205,14 @@ module wh_ifu
   logic [1:0] ic_ev_demand_miss;
   logic ic_ev_pf_issued;
   logic ic_ev_pf_used;
-  logic [1:0] ic_ev_pf_dropped;
+  logic [2:0] ic_ev_pf_dropped;
   wh_ic_inval_t [1:0] ic_uc_inval;
   wh_cgp_events_t ic_cgp_ev;
 
   // Call-graph prefetch requests
   logic cgp_valid;
   logic cgp_ready;
-  wh_line_req_t cgp_req;
+  wh_line_pair_req_t cgp_req;
   logic [4:0] cgp_pf_cap;
 
   // Aligner to decoder
@@ -519,7 +519,7 @@ module wh_ifu
   // ---------------------------------------------------------------------------
   wh_cgp #(
       .CFG(CFG),
-      .line_req_t(wh_line_req_t)
+      .line_req_t(wh_line_pair_req_t)
   ) u_cgp (
       .clk(clk),
       .rst_n(rst_sync_n),
