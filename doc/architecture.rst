@@ -349,7 +349,8 @@ Port                    Meaning
                         CFI_ICALL, with its pointer, call address, target, return
                         address and ``caller``, the frame on top of the return stack
                         before the call's push (``ras_top_frame`` of the block's
-                        checkpoint)
+                        checkpoint), with that frame's return address, call
+                        target and the frame below, read in P2 (``caller_*``)
 ======================= ========================================================================
 
 The return stack also has a read port for the call-graph prefetcher's
@@ -1059,11 +1060,11 @@ Storage                                    Large            Small
 ========================================== ================ ================
 table entries                              2,048            512
 table bits                                 335,872          83,968
-learning frames (16), flops                about 4,000      about 4,000
-learning record queue (4), flops           about 650        about 650
+learning frames (16), flops                4,128            4,128
+learning record queue (4), flops           800              800
 walker trail, lookahead stack, footprint   about 2,600      about 1,500
 queue and row registers, flops
-return-stack frame targets (slots, held    about 26,000     about 7,000
+return-stack frame targets (slots, held    27,072           8,272
 entries, shadow RAM), bits
 ========================================== ================ ================
 
@@ -1127,7 +1128,24 @@ base. Then:
 A function that made no call writes nothing. At a function's return its
 newest slot is written with the return-site footprint gathered so far. A
 part therefore never mixes the calls of two functions, and a function's
-calls stay in program order.
+calls stay in program order. We also keep these rules:
+
+* a function that made calls writes its part at its return even when none
+  of the part's slots is valid (every call in it could not be learned);
+* a call that finds the part full moves the function to its next part even
+  when the call itself is not learned, and every call, learned or not,
+  closes the open return-site footprint;
+* the block that ends with a return adds its lines to the returning
+  function's footprints before the pop, and a block of length zero adds no
+  line;
+* retired blocks that arrive during the reset sweep are not learned.
+
+Learning registers a block as it arrives, forms its lines, return offset and
+callee code in the next cycle against each frame that can then be on top
+(the top, the frame below it, or the frame being pushed), and updates the
+stack in the third, so a completed part reaches the queue three cycles after
+its last block. The stack is a shift register whose top is its first frame,
+so each cycle touches only the top frame and its neighbour.
 
 Completed parts wait in a 4-entry queue. A part that finds the queue full is
 dropped. A write is one read-modify-write of one row. It reads the row,
@@ -1392,7 +1410,7 @@ Parameter                  Large            Small
 ========================== ================ ================
 speculative slots          32               16
 shadow entries             512              128
-shadow RAM                 128 x 192 bits   32 x 192 bits
+shadow RAM                 128 x 380 bits   32 x 380 bits
 held shadow words          8                8
 resynchronization scan     4                4
 checkpoint state           27 bits          23 bits
@@ -1544,11 +1562,25 @@ the frame below the one read, so the walker can go on climbing.
 
 Every frame holds its call's target beside its return address: the
 speculative slots, the committed entries held in flops and the shadow stack
-RAM, so that a frame refilled from the RAM keeps its target. A predicted
-call's target is its predicted callee. The call that a restart or a
-predecode redirect pushes from its actual kind takes the redirect's target,
-and a committed call takes its block's final transfer target, as the
-shadow stack takes the return address.
+RAM, so that a frame refilled from the RAM keeps its target. A call pushed at
+P1 takes the target of its block as a second block former gives it without
+the return-stack top, because the top of a restored checkpoint arrives too
+late for the slots' write. A co-routine return pushed at P1 therefore keeps
+the uBTB's stored target rather than the popped address. A call pushed by an
+override takes the final block's target, the call that a restart pushes from
+its actual kind takes the restart address, and a committed call takes its
+block's final transfer target, as the shadow stack takes the return address.
+The 47 target bits of each entry widen a shadow RAM word of four entries from
+192 to 380 bits.
+
+The caller frame of a predicted call is read through a second port with the
+walker port's rules (``call_rd``). The BPU asks it in every block's P2 cycle
+for the frame on top of the block's checkpoint (``ras_top_frame`` of the
+state), the return stack registers the answer at the end of that cycle, and
+the BPU registers it into ``call_pred`` with the block's other fields at the
+end of P3. The top frame was pushed before the block left P1, so its slot is
+already written when the port reads it. The port reads registers only, so it
+stays off the override and restore paths.
 
 We use these widths. The frame type is sized for the large build, and the
 small build uses its low bits. Every frame that the return stack produces
