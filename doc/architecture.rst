@@ -365,6 +365,9 @@ Port                     Dir    Type                       Meaning
 ``walk_rsp``             out    ``wh_ras_frame_rsp_t``     found, return address, call target, frame below
 ``walk_restore_valid``   out    logic                      a checkpoint is restored in this cycle
 ``walk_restore_alloc``   out    [RAS_FRAME_ALLOC_W-1:0]    next allocation number of the restored checkpoint
+``call_rd_valid``        in     logic                      a caller-frame read of the P2 block
+``call_rd_frame``        in     ``wh_ras_frame_t``         the frame on top of the P2 block's checkpoint
+``call_rsp``             out    ``wh_ras_frame_rsp_t``     the answer, the next cycle, by the walker port's rules
 ======================== ====== ========================== ===================================================
 
 BTB allocation
