@@ -1269,8 +1269,9 @@ Distance
 The lookahead distance ``D`` is the smaller of the CGP_LOOKAHEAD register
 and the build's maximum, 8 large and 4 small. The walker starts a step to a
 slot other than the restart's, and a climb, only while the trail holds fewer
-than ``D`` entries. It waits while the trail is full and goes on as the
-BPU's predicted calls retire the trail's head. A full footprint queue also
+than ``D`` entries, and a placeholder also waits for room on the trail. It
+waits while the trail is full and goes on as the BPU's predicted calls retire
+the trail's head. A full footprint queue also
 stalls it, so no footprint is dropped.
 
 Trail
