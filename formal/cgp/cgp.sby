@@ -6,7 +6,7 @@ cover
 bmc: mode bmc
 bmc: depth 16
 cover: mode cover
-cover: depth 16
+cover: depth 24
 
 [engines]
 smtbmc yices
