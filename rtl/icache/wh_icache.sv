@@ -883,6 +883,22 @@ module wh_icache
   a_err_overflow :
   assert property (@(posedge clk) disable iff (in_reset) !overflow);
 
+  // A reserved victim is invalid from the next cycle on, so neither a lookup
+  // nor a probe finds it while its way is refilled.
+  logic res_valid_q;
+  logic [SET_W-1:0] res_set_q;
+  logic [WAY_W-1:0] res_way_q;
+
+  always_ff @(posedge clk) begin
+    res_valid_q <= alloc_valid;
+    res_set_q   <= alloc_set;
+    res_way_q   <= alloc_way;
+  end
+
+  a_victim_cleared :
+  assert property (@(posedge clk) disable iff (in_reset)
+    res_valid_q |-> !u_valid.valid_q[res_set_q][res_way_q]);
+
   // A line found in two ways is gone from every one of them a cycle later, so
   // the set holds at most the one copy its refill brings.
   for (genvar l = 0; l < NLINE; l++) begin : g_multi_gone
