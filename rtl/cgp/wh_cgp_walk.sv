@@ -8,7 +8,7 @@ module wh_cgp_walk
     parameter int unsigned DEPTH = 8,  // trail, lookahead stack, largest distance and climb limit
     parameter int unsigned ALLOC_W = 8,  // return-stack allocation number
     parameter int unsigned FQ_CNT_W = 4,
-    parameter int unsigned PH_LIMIT = 8,
+    parameter int unsigned PH_LIMIT = 2,
     localparam int unsigned CNT_W = $clog2(DEPTH + 1)
 ) (
     input logic clk,
@@ -138,8 +138,6 @@ module wh_cgp_walk
       cp_found_q <= call_pred.caller_found && call_pred.caller.valid;
       cp_climb_q <= call_pred.caller_found && call_pred.caller.valid && !squashed(
           call_pred.caller, ras_restore_valid, ras_restore_alloc
-      ) && !squashed(
-          call_pred.caller_below, ras_restore_valid, ras_restore_alloc
       );
       cp_caller_q <= call_pred.caller;
       cp_caller_ret_q <= func_of(call_pred.caller_ret);
@@ -164,6 +162,8 @@ module wh_cgp_walk
   depth_t depth_q;  // depth of its calls
   logic [RET_OFF_W-1:0] seek_q;  // return offset looked for at a restart or climb
   logic [VA_W-1:0] start_callee_q;
+  func_t start_ret_q;
+  depth_t start_depth_q;
   calls_t ent_q;
   logic hit_q;
   logic [CGP_SLOTS-1:0] left_q;
@@ -214,8 +214,35 @@ module wh_cgp_walk
   logic more_parts;
 
   assign key = key_of(func_q, part_q, SET_W);
-  assign rd_req = st_q == W_READ;
-  assign rd_set = key.set[SET_W-1:0];
+  // A calling slot asks for its callee's first part in its own cycle, so
+  // that a descent costs one cycle less when the port is free.
+  logic early_rd;
+  // Its tag is compared in the next cycle, from the callee's own key.
+  /* verilator lint_off UNUSEDSIGNAL */
+  cgp_key_t callee_key;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // A restart asks for its caller's first part in the cycle of the compare
+  // for the same reason.
+  logic start_rd;
+  // Its tag is compared in the next cycle, from the caller's own key.
+  /* verilator lint_off UNUSEDSIGNAL */
+  cgp_key_t start_key;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign start_key = key_of(cp_func_q, '0, SET_W);
+  assign start_rd = restart && cp_seek_ok;
+  assign rd_req = (st_q == W_READ) || early_rd || start_rd;
+
+  always_comb begin
+    if (start_rd) begin
+      rd_set = start_key.set[SET_W-1:0];
+    end else if (st_q == W_READ) begin
+      rd_set = key.set[SET_W-1:0];
+    end else begin
+      rd_set = callee_key.set[SET_W-1:0];
+    end
+  end
 
   always_comb begin
     sel = '0;
@@ -253,6 +280,7 @@ module wh_cgp_walk
   logic cur_calls;
   logic [CGP_SLOTS-1:0] rest;
   logic have_slot;
+  logic visit_slot;
   logic visiting;
   logic consume;
   logic slot_trail;
@@ -283,10 +311,18 @@ module wh_cgp_walk
   assign rest = left_q & ~cur_bit;
   assign have_slot = hit_q && (left_q != '0);
 
-  assign visiting = (st_q == W_SLOT) && have_slot && !no_trail_q && !ret_only_q
+  // The restart call predicted again with the trail empty is the call the
+  // walk started from, so it does not restart the walker.
+  assign visit_slot = (st_q == W_SLOT) && have_slot && !no_trail_q && !ret_only_q
+      && (distance != '0)
       && (cur_ret == cp_ret_q) && (depth_q == cp_depth_q);
-  assign slot_trail = !no_trail_q && !ret_only_q && !consume && !consume_q;
+  assign visiting = visit_slot
+      || (walk_live && (start_ret_q == cp_ret_q) && (start_depth_q == cp_depth_q));
+  assign slot_trail = !no_trail_q && !ret_only_q && !(consume && visit_slot) && !consume_q;
   assign slot_go = (st_q == W_SLOT) && have_slot && fq_room2 && (!slot_trail || trail_room);
+  assign callee_key = key_of(func_of(callee), '0, SET_W);
+  assign early_rd = (st_q == W_SLOT) && have_slot && cur_calls && fq_room2
+      && ((no_trail_q || ret_only_q || consume_q) || trail_room);
   assign slot_miss = (st_q == W_SLOT) && !hit_q && ((kind_q == K_TOP) || trail_room);
   assign part_done = (st_q == W_SLOT) && hit_q && (left_q == '0);
 
@@ -316,9 +352,9 @@ module wh_cgp_walk
 
   assign climb_none = !climb_valid_q || !climb_below_q.valid;
   assign climb_limit = climbs_q >= distance;
-  assign climb_go = (st_q == W_CLIMB) && !climb_none && !climb_limit;
+  assign climb_go = (st_q == W_CLIMB) && !climb_none && !climb_limit && trail_room;
   assign answer_ok = ras_rsp_valid && ras_rsp.found && climb_valid_q && !squashed(
-      climb_below_q, ras_restore_valid, ras_restore_alloc
+      climb_frame_q, ras_restore_valid, ras_restore_alloc
   );
   assign answer_func = func_of(ras_rsp.target);
   assign answer_off = climb_ret_q - answer_func;
@@ -434,7 +470,7 @@ module wh_cgp_walk
       W_SLOT: begin
         if (slot_go) begin
           if (cur_calls) begin
-            st_next = W_READ;
+            st_next = rd_grant ? W_WAIT : W_READ;
           end else if (rest == '0) begin
             st_next = (ent_q.cont && more_parts) ? W_READ : W_POP;
           end
@@ -457,10 +493,10 @@ module wh_cgp_walk
         end
       end
       W_CLIMB: begin
-        if (climb_go) begin
-          st_next = W_FRAME;
-        end else begin
+        if (climb_none || climb_limit) begin
           st_next = W_IDLE;
+        end else if (climb_go) begin
+          st_next = W_FRAME;
         end
       end
       W_FRAME: st_next = W_ANSWER;
@@ -516,7 +552,11 @@ module wh_cgp_walk
       walk_q <= walk_q + WALK_W'(1);
       frame_rd_q <= 1'b0;
     end else if (restart) begin
-      st_q <= cp_seek_ok ? W_READ : W_MISS;
+      if (!cp_seek_ok) begin
+        st_q <= W_MISS;
+      end else begin
+        st_q <= rd_grant ? W_WAIT : W_READ;
+      end
       kind_q <= K_START;
       part_q <= '0;
       hit_q <= 1'b0;
@@ -527,11 +567,7 @@ module wh_cgp_walk
       ph_pend_q <= 1'b0;
       sp_q <= '0;
       climbs_q <= '0;
-      climb_valid_q <= cp_climb_q && !squashed(
-          cp_caller_q, ras_restore_valid, ras_restore_alloc
-      ) && !squashed(
-          cp_below_q, ras_restore_valid, ras_restore_alloc
-      );
+      climb_valid_q <= cp_climb_q && !squashed(cp_caller_q, ras_restore_valid, ras_restore_alloc);
       walk_q <= walk_q + WALK_W'(1);
       frame_rd_q <= 1'b0;
     end else begin
@@ -540,15 +576,11 @@ module wh_cgp_walk
       if (climb_go) begin
         climbs_q <= climbs_q + CNT_W'(1);
       end
-      if (squashed(
-              climb_frame_q, ras_restore_valid, ras_restore_alloc
-          ) || squashed(
-              climb_below_q, ras_restore_valid, ras_restore_alloc
-          )) begin
+      if (squashed(climb_frame_q, ras_restore_valid, ras_restore_alloc)) begin
         climb_valid_q <= 1'b0;
       end
 
-      if (consume && !slot_go) begin
+      if (consume && visit_slot && !slot_go) begin
         consume_q <= 1'b1;
       end else if (slot_go) begin
         consume_q <= 1'b0;
@@ -559,8 +591,8 @@ module wh_cgp_walk
           if (kind_q == K_START || kind_q == K_CLIMB) begin
             hit_q <= seek_found;
             left_q <= seek_from;
-            no_trail_q <= kind_q == K_START;
-            ret_only_q <= kind_q == K_CLIMB;
+            no_trail_q <= seek_found && (kind_q == K_START);
+            ret_only_q <= seek_found && (kind_q == K_CLIMB);
             if (!seek_found && rd_hit && sel.cont && more_parts) begin
               part_q <= part_q + part_t'(1);
             end
@@ -629,6 +661,8 @@ module wh_cgp_walk
       depth_q <= cp_depth_q;
       seek_q <= cp_off[RET_OFF_W-1:0];
       start_callee_q <= cp_callee_q;
+      start_ret_q <= cp_ret_q;
+      start_depth_q <= cp_depth_q;
       climb_frame_q <= cp_caller_q;
       climb_ret_q <= cp_caller_ret_q;
       climb_depth_q <= cp_caller_q.depth;
@@ -693,6 +727,7 @@ module wh_cgp_walk
     end
   end
 
+
   // ---------------------------------------------------------------------------
   // ASSERTIONS
   // ---------------------------------------------------------------------------
@@ -725,7 +760,7 @@ module wh_cgp_walk
     ras_rd_valid && !clear && !restart |=> st_q == W_ANSWER);
   a_trail_within_distance :
   assert property (@(posedge clk) disable iff (in_reset)
-    trail_push && !restart && !clear |-> trail_room || consume);
+    trail_push && !restart && !clear |-> trail_room);
   a_slot_left_valid :
   assert property (@(posedge clk) disable iff (in_reset)
     st_q == W_SLOT && hit_q |-> (left_q & ~{

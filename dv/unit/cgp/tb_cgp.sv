@@ -19,8 +19,8 @@ module tb_cgp;
   localparam int unsigned LEARN_BOUND = 40;  // cycles from a part's last block to its lines
 
   // Calls a placeholder at the head absorbs before the next one restarts
-  // the walker. The value is the design's; only the limit test depends on
-  // it, and it accepts any restart up to PH_LIMIT + 2 calls.
+  // the walker. The value is the design's. Only the limit test depends on
+  // it, and it accepts any restart up to PH_LIMIT + 1 calls.
   parameter int unsigned PH_LIMIT = 8;
 
   logic clk = 1'b0;
@@ -162,7 +162,8 @@ module tb_cgp;
   typedef struct {
     bit valid;
     int ret_off;  // in parcels
-    longint unsigned callee;
+    longint unsigned callee;  // as learned; a walk rebuilds it from its own entry
+    int code;  // callee's 2 MB region less the function's (0, 1 or -1)
     bit [7:0] callee_fp;
     bit [7:0] ret_fp;
     bit calls;
@@ -187,7 +188,6 @@ module tb_cgp;
   entry_t candidates[SETS][$];
   int uncertain_reads;
   bit debug;
-  bit climb_free;
 
   // Set and tag of part p of the function entered at va
   function automatic int set_of(input longint unsigned va, input int p);
@@ -231,9 +231,9 @@ module tb_cgp;
     candidates[set].push_back(e);
   endfunction
 
-  // One learning write: a hit overwrites its way, a miss takes the lowest
-  // invalid way, else the lowest way whose useful bit is clear, else
-  // nothing, and then an aging step may clear one useful bit.
+  // One learning write. A hit overwrites its way, and a miss takes the
+  // lowest invalid way, else the lowest way whose useful bit is clear, else
+  // nothing, after which an aging step may clear one useful bit.
   int writes;
   int writes_refused;
 
@@ -293,7 +293,8 @@ module tb_cgp;
     bit [7:0] own_fp;
     bit made_calls;
     int part;
-    slot_t slots[$];
+    slot_t slots[SLOTS];
+    int used;  // slots of the part taken
     bit newest_slot;  // the latest call took a slot
     bit ret_open;  // the newest slot gathers its return-site footprint
     longint unsigned ret_base;
@@ -314,11 +315,47 @@ module tb_cgp;
     return fp;
   endfunction
 
-  // Callee reach: VA[47:21] equal, one above or one below the function's
+  // The callee of a slot read at function `func`, whose entry may differ
+  // from the learned one's where partial tags alias
+  function automatic longint unsigned callee_of(input longint unsigned func, input slot_t s);
+    longint unsigned up = (func >> 21) + longint'(s.code);
+    return (up << 21) | (s.callee & 64'h1f_fffe);
+  endfunction
+
+  // Callee VA[47:21] equal to the function's, one above or one below
   function automatic bit reachable(input longint unsigned entry, input longint unsigned callee);
     longint unsigned up_e = entry >> 21;
     longint unsigned up_c = callee >> 21;
     return up_c == up_e || up_c == up_e + 1 || up_c + 1 == up_e;
+  endfunction
+
+  function automatic slot_t empty_slot();
+    slot_t s;
+    s.valid = 1'b0;
+    s.ret_off = 0;
+    s.callee = 0;
+    s.code = 0;
+    s.callee_fp = '0;
+    s.ret_fp = '0;
+    s.calls = 1'b0;
+    return s;
+  endfunction
+
+  function automatic lframe_t new_lframe(input longint unsigned entry,
+                                         input longint unsigned ret_addr);
+    lframe_t f;
+    f.entry = entry;
+    f.ret_addr = ret_addr;
+    f.own_fp = '0;
+    f.made_calls = 1'b0;
+    f.part = 0;
+    foreach (f.slots[i]) f.slots[i] = empty_slot();
+    f.used = 0;
+    f.newest_slot = 1'b0;
+    f.ret_open = 1'b0;
+    f.ret_base = 0;
+    f.closed = 1'b0;
+    return f;
   endfunction
 
   function automatic void queue_part(input lframe_t f, input bit cont);
@@ -326,7 +363,7 @@ module tb_cgp;
     e.entry = f.entry;
     e.part  = f.part;
     e.cont  = cont;
-    foreach (f.slots[i]) e.slot[i] = f.slots[i];
+    for (int i = 0; i < f.used; i++) e.slot[i] = f.slots[i];
     parts_queued++;
     model_write(e);
   endfunction
@@ -334,45 +371,44 @@ module tb_cgp;
   function automatic void learn_block(input longint unsigned start, input int len,
                                       input block_end_e kind, input longint unsigned target);
     longint unsigned ret_addr = start + longint'(len);
+    lframe_t f;
     lframe_t g;
-    slot_t s;
     bit learnable;
     if (lframes.size() > 0) begin
-      lframes[0].own_fp |= lines_in(line(lframes[0].entry), start, len);
-      if (lframes[0].ret_open) begin
-        lframes[0].slots[lframes[0].slots.size()-1].ret_fp |=
-            lines_in(lframes[0].ret_base, start, len);
-      end
+      f = lframes[0];
+      f.own_fp |= lines_in(line(f.entry), start, len);
+      if (f.ret_open) f.slots[f.used-1].ret_fp |= lines_in(f.ret_base, start, len);
+      lframes[0] = f;
     end
     case (kind)
       END_CALL: begin
         if (lframes.size() > 0) begin
-          lframes[0].ret_open = 1'b0;
-          if (!lframes[0].closed && lframes[0].slots.size() == SLOTS) begin
-            if (lframes[0].part == PARTS - 1) begin
-              lframes[0].closed = 1'b1;
+          f = lframes[0];
+          f.ret_open = 1'b0;
+          if (!f.closed && f.used == SLOTS) begin
+            if (f.part == PARTS - 1) begin
+              f.closed = 1'b1;
             end else begin
-              queue_part(lframes[0], 1'b1);
-              lframes[0].part++;
-              lframes[0].slots.delete();
+              queue_part(f, 1'b1);
+              f.part++;
+              foreach (f.slots[i]) f.slots[i] = empty_slot();
+              f.used = 0;
             end
           end
-          learnable = !lframes[0].closed && ret_addr >= lframes[0].entry
-              && ret_addr - lframes[0].entry < OFF_LIMIT && reachable(lframes[0].entry, target);
-          lframes[0].newest_slot = learnable;
+          learnable = !f.closed && ret_addr >= f.entry && ret_addr - f.entry < OFF_LIMIT
+              && reachable(f.entry, target);
+          f.newest_slot = learnable;
           if (learnable) begin
-            s = '{default: '0};
-            s.valid = 1'b1;
-            s.ret_off = int'((ret_addr - lframes[0].entry) / 2);
-            s.callee = target;
-            lframes[0].slots.push_back(s);
+            f.slots[f.used].valid   = 1'b1;
+            f.slots[f.used].ret_off = int'((ret_addr - f.entry) / 2);
+            f.slots[f.used].callee  = target;
+            f.slots[f.used].code    = int'(longint'(target >> 21) - longint'(f.entry >> 21));
+            f.used++;
           end
-          lframes[0].made_calls = 1'b1;
+          f.made_calls = 1'b1;
+          lframes[0]   = f;
         end
-        g = '{default: '0};
-        g.entry = target;
-        g.ret_addr = ret_addr;
-        lframes.push_front(g);
+        lframes.push_front(new_lframe(target, ret_addr));
         if (lframes.size() > FRAMES) void'(lframes.pop_back());
       end
       END_RET: begin
@@ -383,10 +419,12 @@ module tb_cgp;
           end else begin
             if (g.made_calls) queue_part(g, 1'b0);
             if (lframes.size() > 0 && lframes[0].newest_slot) begin
-              lframes[0].slots[lframes[0].slots.size()-1].callee_fp = g.own_fp;
-              lframes[0].slots[lframes[0].slots.size()-1].calls = g.made_calls;
-              lframes[0].ret_open = 1'b1;
-              lframes[0].ret_base = line(target);
+              f = lframes[0];
+              f.slots[f.used-1].callee_fp = g.own_fp;
+              f.slots[f.used-1].calls = g.made_calls;
+              f.ret_open = 1'b1;
+              f.ret_base = line(target);
+              lframes[0] = f;
             end
           end
         end
@@ -396,7 +434,10 @@ module tb_cgp;
     endcase
   endfunction
 
-  // The model takes the blocks from the training port.
+  // The model takes the blocks from the training port, except during the
+  // sweep after reset, when the unit learns nothing.
+  bit sweeping;
+
   function automatic void observe(input wh_train_t t);
     wh_cfi_e cfi = CFI_NONE;
     longint unsigned target = 0;
@@ -420,7 +461,7 @@ module tb_cgp;
   endfunction
 
   always @(posedge clk) begin
-    if (rst_n && train_valid && train_ready) begin
+    if (rst_n && train_valid && train_ready && !sweeping) begin
       observe(train);
     end
   end
@@ -652,7 +693,7 @@ module tb_cgp;
 
   // A restart advances the walk number. The requests of the older walk that
   // were taken stay, and up to two more may still leave (the one offered
-  // and the one the request register loads as the call arrives); the rest
+  // and the one the request register loads as the call arrives). The rest
   // of its footprints are dropped.
   function automatic void drop_older_walk();
     int kept = seen.size();
@@ -733,7 +774,7 @@ module tb_cgp;
     walk_state = W_READ;
   endfunction
 
-  // One climb: the frame under the climb point names Q, and the climb
+  // One climb. The frame under the climb point names Q, and the climb
   // point's return address names Q's slot.
   function automatic void climb();
     wh_ras_frame_rsp_t r;
@@ -777,6 +818,7 @@ module tb_cgp;
         W_SLOT: begin
           if (trail.size() >= distance()) return;
           s = cur.e.slot[cur.slot];
+          s.callee = callee_of(cur.func, s);
           ret_addr = cur.func + 2 * longint'(s.ret_off);
           visits++;
           queue_lines(line(s.callee), s.callee_fp);
@@ -839,10 +881,10 @@ module tb_cgp;
         W_CLIMB: begin
           if (!climb_point.valid || !climb_point.below.valid) begin
             walk_end();
-          end else if (climbs >= ((climb_free && distance() == 0) ? 1 : distance())) begin
+          end else if (climbs >= distance()) begin
             climb_limits++;
             walk_end();
-          end else if ((!climb_free && trail.size() >= distance()) || climb_hold) begin
+          end else if (trail.size() >= distance() || climb_hold) begin
             return;
           end else begin
             climb();
@@ -871,7 +913,7 @@ module tb_cgp;
     climb_point.below = c.caller_below;
     found = c.caller_found && find_slot(64'(c.caller_target), ret_addr, p);
     if (!found) begin
-      // The callee's footprint is unknown: its entry line and the next
+      // Unknown callee footprint, so its entry line and the next
       missing_restarts++;
       queue_lines(line(callee), 8'h03);
       pending_ph = 1'b1;
@@ -880,9 +922,10 @@ module tb_cgp;
     end else begin
       p.depth = d;
       s = p.e.slot[p.slot];
+      s.callee = callee_of(p.func, s);
       if (s.callee != callee) begin
-        // The return-site footprint of the slot may go out after the
-        // predicted callee's calls; the specification leaves it open.
+        // The slot's return-site footprint may go out after the predicted
+        // callee's calls or not at all, which the specification leaves open.
         indirect_restarts++;
         queue_lines(line(callee), 8'h03);
         push_stack(ret_addr, s.ret_fp, 1'b1, p);
@@ -901,9 +944,9 @@ module tb_cgp;
     end
   endfunction
 
-  // A call predicted at P3, compared with the trail: the oldest matching
-  // slot retires itself and everything ahead of it; a placeholder at the
-  // head absorbs a deeper call and retires for one no deeper.
+  // A call predicted at P3, compared with the trail. The oldest matching
+  // slot retires itself and everything ahead of it, and a placeholder at
+  // the head absorbs a deeper call and retires for one no deeper.
   function automatic void model_predict(input wh_call_pred_t c);
     longint unsigned ret_addr = 64'(c.ret_addr);
     int d = c.caller.valid ? int'(c.caller.depth) + 1 : 1;
@@ -925,7 +968,7 @@ module tb_cgp;
       end
       if (trail.size() > 0 && trail[0].placeholder) begin
         if (d > trail[0].depth) begin
-          if (walk_state == W_IDLE || absorbed > ph_limit) begin
+          if (walk_state == W_IDLE || absorbed >= ph_limit) begin
             walker_restart(c);
           end else begin
             absorbed++;
@@ -1254,7 +1297,7 @@ module tb_cgp;
     cycles(20);
   endtask
 
-  // The BPU's side: every call of the program predicted in order, with the
+  // The BPU's side. Every call of the program is predicted in order, with the
   // return stack's frames pushed as the calls are. The first `skip` calls
   // are passed without a prediction, and each prediction is followed by a
   // compare unless `quick` is set.
@@ -1324,7 +1367,7 @@ module tb_cgp;
     retire(DRIVER + 16, 16, END_NONE, 0, 0);
   endtask
 
-  // Entry n of the part-0 set of `base`, with another tag: a change of
+  // Entry n of the part-0 set of `base`, with another tag. A change of
   // e[S+1+k] and e[1+k] together leaves the set as it is.
   function automatic longint unsigned set_fn(input longint unsigned base, input int n);
     return base ^ (64'(n) << (SET_W + 2)) ^ (64'(n) << 2);
@@ -1343,7 +1386,7 @@ module tb_cgp;
     cycles(20);
   endtask
 
-  // A random recursive tree: every function after the root is called by one
+  // A random recursive tree, where every function after the root is called by one
   // function before it, and one in five by a second one as well.
   function automatic void make_tree(input int n, input int first = 0);
     int caller;
@@ -1436,8 +1479,8 @@ module tb_cgp;
     set_lookahead(8);
   endtask
 
-  // Leaf callees have no entry: their footprints come from the caller's
-  // slots and the walk moves on without a table read.
+  // Leaf callees have no entry. Their footprints come from the caller's
+  // slots, and the walk moves on without a table read.
   task automatic test_leaf();
     clear_program();
     fn_calls[0] = '{1, 2, 3, 1, 4};
@@ -1455,7 +1498,7 @@ module tb_cgp;
     set_lookahead(8);
   endtask
 
-  // A calling function whose entry is missing: the walker leaves a
+  // A calling function whose entry is missing. The walker leaves a
   // placeholder at the depth of the call into it, the calls of its subtree
   // are absorbed, and the next call at that depth matches.
   task automatic test_missing();
@@ -1482,7 +1525,7 @@ module tb_cgp;
     set_lookahead(8);
   endtask
 
-  // The function of the restart call is missing: the walk covers its
+  // The function of the restart call is missing. The walk covers its
   // callee, leaves a placeholder at the caller frame's depth and climbs.
   // The restart's own call is never on the trail.
   task automatic test_missing_restart();
@@ -1508,7 +1551,7 @@ module tb_cgp;
   endtask
 
   // A missing function of many calls run by the BPU while the walker waits
-  // behind its placeholder: the placeholder absorbs some calls, at least
+  // behind its placeholder. The placeholder absorbs some calls, at least
   // one, and a later one restarts the walker inside the function. Every
   // later restart comes after the same number of absorbed calls.
   task automatic test_ph_limit();
@@ -1542,7 +1585,7 @@ module tb_cgp;
         if (seen.size() == 0 && want.size() == 0) begin
           absorbed_run++;
           checks++;
-          if (absorbed_run > int'(PH_LIMIT) + 1) begin
+          if (absorbed_run > int'(PH_LIMIT)) begin
             fail($sformatf("distance %0d: a placeholder absorbed %0d calls", d, absorbed_run));
           end
           continue;
@@ -1584,7 +1627,7 @@ module tb_cgp;
   // ---------------------------------------------------------------------------
   // CLIMBING
   // ---------------------------------------------------------------------------
-  // A chain: function i calls i + 1 and then a leaf of its own, so that a
+  // A chain where function i calls i + 1 and then a leaf of its own, so that a
   // walk started at the innermost call climbs to the leaf call of every
   // function above it.
   localparam int unsigned CHAIN_LAST = DIST_MAX + 2;
@@ -1595,15 +1638,23 @@ module tb_cgp;
     fn_calls[CHAIN_LAST] = '{2 * CHAIN_LAST + 1};
   endfunction
 
+  // The same with four leaf calls ahead of the call down, so that each
+  // climbed slot lies in its function's second part
+  function automatic void make_wide_chain();
+    clear_program();
+    for (int i = 0; i < CHAIN_LAST; i++) fn_calls[i] = '{40, 41, 42, 43, i + 1, 44};
+    fn_calls[CHAIN_LAST] = '{45};
+  endfunction
+
   // Restarts at the innermost call and runs the rest of the program.
   task automatic chain_run(input string what);
     bpu_run(what, 0, CHAIN_LAST);
   endtask
 
-  // Climbs across speculative and committed frames, the committed ones as
-  // the frame model answers for frames refilled from the shadow stack; the
-  // climb limit at every distance; committed frames answered none while
-  // unsynchronized; and frames whose return address has no slot
+  // Climbs across speculative and committed frames (the committed ones
+  // answered as frames refilled from the shadow stack are), the climb limit
+  // at every distance, committed frames answered none while unsynchronized,
+  // frames whose return address has no slot, and slots in second parts
   task automatic test_climb();
     int first;
     make_chain();
@@ -1645,9 +1696,19 @@ module tb_cgp;
     checks++;
     if (climb_misses == first) fail("no climbed frame missed its slot");
     commit_depth = 0;
+
+    make_wide_chain();
+    learn(0);
+    for (int d = 2; d <= DIST_MAX; d += DIST_MAX - 2) begin
+      set_lookahead(d);
+      commit_depth = 2;
+      bpu_run($sformatf("climb into second parts, distance %0d", d), 0, 5 * CHAIN_LAST);
+    end
+    commit_depth = 0;
+    set_lookahead(8);
   endtask
 
-  // A frame without a target answers none and ends the climb there; a
+  // A frame without a target answers none and ends the climb there. A
   // caller frame without one leaves the restart's function unknown.
   task automatic test_no_target();
     int first = frames_none;
@@ -1680,8 +1741,8 @@ module tb_cgp;
     compare($sformatf("%s, call %0d of function %0d to %h", what, j, f, callee));
   endtask
 
-  // An indirect call predicted to another callee than its slot holds: a
-  // calling callee with an entry, a leaf, and a calling callee without one
+  // An indirect call predicted to another callee than its slot holds, which
+  // is a calling callee with an entry, a leaf, or a calling callee without one
   task automatic test_indirect();
     wh_ras_frame_t root;
     wh_ras_frame_t into_p;
@@ -1740,7 +1801,7 @@ module tb_cgp;
     set_lookahead(8);
   endtask
 
-  // A function of 14 calls: four parts hold the first twelve, and the last
+  // A function of 14 calls. Four parts hold the first twelve, and the last
   // two are not learned.
   task automatic test_many_calls();
     clear_program();
@@ -1760,7 +1821,7 @@ module tb_cgp;
   endtask
 
   // A co-routine return and a return to another address drop every open
-  // frame: the functions that were open keep the parts of an earlier run,
+  // frame. The functions that were open keep the parts of an earlier run,
   // which had other footprints.
   task automatic test_coret();
     clear_program();
@@ -1786,7 +1847,7 @@ module tb_cgp;
     set_lookahead(8);
   endtask
 
-  // A chain deeper than the learning stack: the bottom frames are dropped
+  // A chain deeper than the learning stack. The bottom frames are dropped
   // and write nothing, and the returns past them find the stack empty.
   task automatic test_empty();
     clear_program();
@@ -1801,6 +1862,77 @@ module tb_cgp;
       set_lookahead(d);
       bpu_run($sformatf("learning stack overflow, distance %0d", d), 0);
       bpu_run($sformatf("learning stack overflow, from the middle, distance %0d", d), 0, 12);
+    end
+    set_lookahead(8);
+  endtask
+
+  // Calls that take no slot: a return address 2 KB or more past the entry,
+  // a callee out of reach and a return address before the entry. Later
+  // calls still take slots, among them callees one 2 MB region above and
+  // below the function's (the plus and minus codes). In the small build the
+  // far callee's part 0 has the function's own set and partial tag, so its
+  // walk reads the function's slots against the callee's entry.
+  localparam longint unsigned REACH_FN = 64'h0050_0000;
+  localparam int unsigned REACH_CALLS = 7;
+
+  longint unsigned reach_block [REACH_CALLS];
+  longint unsigned reach_callee[REACH_CALLS];
+
+  function automatic void make_reach();
+    reach_block = '{
+        REACH_FN + 64'h40,
+        REACH_FN + 64'h900,
+        REACH_FN + 64'h100,
+        REACH_FN - 64'h100,
+        REACH_FN + 64'h140,
+        REACH_FN + 64'h180,
+        REACH_FN + 64'h1a0
+    };
+    reach_callee = '{
+        REACH_FN + 64'h8000,
+        REACH_FN + 64'h9000,
+        64'h0900_0000,
+        REACH_FN + 64'ha000,
+        REACH_FN + 64'h20_0000,
+        REACH_FN - 64'h20_0000,
+        REACH_FN + 64'hb000
+    };
+  endfunction
+
+  task automatic test_reach();
+    wh_ras_frame_t into;
+    wh_ras_frame_t frame;
+    make_reach();
+    clear_learning();
+    retire(DRIVER, 16, END_CALL, 12, REACH_FN);
+    retire(REACH_FN, 16, END_NONE, 0, 0);
+    for (int k = 0; k < REACH_CALLS; k++) begin
+      retire(reach_block[k], 16, END_CALL, 12, reach_callee[k]);
+      retire(reach_callee[k], 16, END_NONE, 0, 0);
+      retire(reach_callee[k] + 64'h40 * 64'(k % 3), 16, END_RET, 12, reach_block[k] + 16);
+      retire(reach_block[k] + 16, 16, END_NONE, 0, 0);
+    end
+    retire(REACH_FN + 64'h1c0, 16, END_RET, 12, DRIVER + 16);
+    retire(DRIVER + 16, 16, END_NONE, 0, 0);
+    cycles(20);
+    checks++;
+    if (way_of(REACH_FN, 1) < 0) fail("bench: the model holds no second part");
+    for (int d = 1; d <= DIST_MAX; d += DIST_MAX - 1) begin
+      for (int start = 0; start < REACH_CALLS; start++) begin
+        set_lookahead(d);
+        flush_all();
+        cycles(2);
+        into = frame_of(next_alloc, 1);
+        next_alloc++;
+        set_frame(into, DRIVER + 16, REACH_FN, '0);
+        for (int k = start; k < REACH_CALLS; k++) begin
+          frame = frame_of(next_alloc, 2);
+          next_alloc++;
+          set_frame(frame, reach_block[k] + 16, reach_callee[k], into);
+          predict(reach_block[k] + 16, reach_callee[k], into);
+          compare($sformatf("reach, distance %0d, from call %0d, call %0d", d, start, k));
+        end
+      end
     end
     set_lookahead(8);
   endtask
@@ -1842,8 +1974,8 @@ module tb_cgp;
     set_lookahead(8);
   endtask
 
-  // Pairs: entries on even and odd lines, footprints that use one or both
-  // lines of a pair, with back-pressure
+  // Entries on even and odd lines and footprints that use one or both lines
+  // of a pair, with back-pressure
   int pair_both;
   int pair_low;
   int pair_high;
@@ -1902,7 +2034,7 @@ module tb_cgp;
     set_lookahead(8);
   endtask
 
-  // A chain of calling functions deeper than the lookahead stack: the bottom
+  // A chain of calling functions deeper than the lookahead stack. The bottom
   // entry is dropped and the walk climbs early.
   task automatic test_overflow();
     int first = stack_drops;
@@ -2038,8 +2170,8 @@ module tb_cgp;
     end
   endtask
 
-  // FENCE.I, a backend redirect and a disable empty the walker; the other
-  // events empty nothing.
+  // FENCE.I, a backend redirect and a disable empty the walker, and the
+  // other events empty nothing.
   task automatic test_drop();
     int delays[3] = '{1, 6, 40};
     learn_full_tree();
@@ -2051,7 +2183,7 @@ module tb_cgp;
     end
   endtask
 
-  // The I-cache takes nothing for a long time: the walker stalls on the
+  // The I-cache takes nothing for a long time. The walker stalls on the
   // full footprint queue and drops nothing.
   task automatic test_stall();
     learn_full_tree();
@@ -2061,8 +2193,8 @@ module tb_cgp;
     held_walk(EV_OVERRIDE, 400);
   endtask
 
-  // Reset while requests wait: nothing during it, and the table is empty
-  // after it.
+  // Reset while requests wait. Nothing is requested during it, and the
+  // table is empty after it.
   task automatic test_reset();
     clear_program();
     make_tree(10);
@@ -2091,6 +2223,38 @@ module tb_cgp;
     bpu_run("after reset, learned again", 0);
   endtask
 
+  // A function retired and a call predicted during the sweep after reset
+  // leave nothing, because the table learns and predicts nothing until the
+  // sweep ends.
+  localparam longint unsigned SWEEP_FN = FN_BASE + 64'h0003_4560;
+
+  task automatic test_sweep();
+    int start;
+    int status;
+    rst_n = 1'b0;
+    cycles(3);
+    rst_n = 1'b1;
+    start = cycle_count;
+    model_reset();
+    seen.delete();
+    want.delete();
+    sweeping = 1'b1;
+    learn_single(SWEEP_FN, SWEEP_FN + 64'h1000);
+    predict_disabled(SWEEP_FN + 112, SWEEP_FN + 64'h1000);
+    checks++;
+    if (cycle_count - start >= int'(SETS)) begin
+      fail("bench: the sweep ended before the function retired");
+    end
+    while (cycle_count - start < int'(SETS) + 4) @(negedge clk);
+    sweeping = 1'b0;
+    compare("after the sweep");
+    probe(SWEEP_FN, status);
+    checks++;
+    if (status != 1) begin
+      fail($sformatf("a function retired during the sweep was learned (probe status %0d)", status));
+    end
+  endtask
+
   // ---------------------------------------------------------------------------
   // REPLACEMENT
   // ---------------------------------------------------------------------------
@@ -2100,7 +2264,6 @@ module tb_cgp;
     longint unsigned leaf = entry + 64'h1000;
     longint unsigned ret_addr = entry + 112;
     wh_ras_frame_t into = frame_of(next_alloc, 1);
-    wh_ras_frame_t caller_of_probe;
     longint unsigned hit_stream[$];
     longint unsigned miss_stream[$];
     int saved = int'(lookahead);
@@ -2172,7 +2335,7 @@ module tb_cgp;
     candidates[set].delete();
   endtask
 
-  // The first four get in; a fifth finds every way useful and gets in only
+  // The first four get in. A fifth finds every way useful and gets in only
   // after an aging step, replacing exactly one.
   task automatic test_victim();
     longint unsigned base = FN_BASE + 64'h0001_2340;
@@ -2213,7 +2376,7 @@ module tb_cgp;
     end
   endtask
 
-  // Six functions recur in one set every round: the set keeps four of them,
+  // Six functions recur in one set every round. The set keeps four of them,
   // and few change between rounds.
   function automatic int count_resident(input bit resident[6]);
     int n = 0;
@@ -2280,7 +2443,7 @@ module tb_cgp;
     return frame_of(root_alloc + depth - 1, depth);
   endfunction
 
-  // A restore while the walker waits before a climb: a climb point that is
+  // A restore while the walker waits before a climb. A climb point that is
   // not older than the restored pointer is dropped, and the frame under it
   // is never read.
   task automatic restore_case(input string what, input int offset, input bit dropped);
@@ -2301,12 +2464,13 @@ module tb_cgp;
     forbidden_valid = 1'b0;
   endtask
 
-  // The first climb's read in the cycle of the restore: its answer is
+  // The first climb's read in the cycle of the restore. Its answer is
   // ignored when the climb point is dropped.
   task automatic restore_on_read_case(input string what, input int offset);
     int limit = 0;
-    wh_ras_frame_t point = chain2_frame(5);
+    wh_ras_frame_t point;
     chain2_frames();
+    point = chain2_frame(5);
     set_lookahead(DIST_MAX);
     watch_frame = chain2_frame(4);
     watch_valid = 1'b1;
@@ -2328,19 +2492,24 @@ module tb_cgp;
     compare(what);
   endtask
 
-  // The restore comes with the predicted call or a cycle or two after it:
-  // the new climb point is checked against it.
+  // The restore comes with the predicted call or a cycle after it. The new
+  // climb point is checked against it. Both come before any climb read is
+  // answered, because the walker reads the caller's part first.
   task automatic restore_with_call_case(input string what, input int offset, input int delay);
-    wh_ras_frame_t point = chain2_frame(5);
+    wh_ras_frame_t point;
     chain2_frames();
+    point = chain2_frame(5);
     set_lookahead(1);
     call_requested = call_of(ret_of(4, 0), fn_entry[20], point);
     call_requested.ptr = wh_ftq_ptr_t'(next_ptr);
     next_ptr = (next_ptr + 3) % (1 << $bits(wh_ftq_ptr_t));
     restore_alloc = int'(point.alloc) + offset;
     restore_countdown = delay;
+    climb_hold = 1'b1;
     call_request = 1'b1;
     cycles(delay + 3);
+    climb_hold = 1'b0;
+    walker_run();
     compare({what, ", walk"});
     predict(ret_of(3, 1), fn_entry[16], chain2_frame(4));
     compare({what, ", head predicted"});
@@ -2355,7 +2524,7 @@ module tb_cgp;
     restore_case("restore half the numbers ahead", 1 << (ALLOC_W - 1), 1'b0);
     restore_on_read_case("restore in the cycle of the climb read", 0);
     restore_on_read_case("restore ahead, in the cycle of the climb read", 2);
-    for (int delay = 0; delay <= 2; delay++) begin
+    for (int delay = 0; delay <= 1; delay++) begin
       restore_with_call_case(
           $sformatf("restore %0d cycles after the call to the caller's number", delay), 0, delay);
       restore_with_call_case(
@@ -2364,7 +2533,7 @@ module tb_cgp;
     set_lookahead(DIST_MAX);
   endtask
 
-  // Walk numbers: the older walk's reads in flight and queued footprints
+  // Walk numbers. The older walk's reads in flight and queued footprints
   // are dropped after a restart, a backend redirect, FENCE.I and a disable.
   // The I-cache takes nothing until the event, so at most the requests in
   // the request register survive a restart.
@@ -2443,7 +2612,7 @@ module tb_cgp;
   // ---------------------------------------------------------------------------
   // CONTENTION
   // ---------------------------------------------------------------------------
-  // The BPU predicts P's call of leaf A every third cycle, and each call
+  // The BPU predicts P's call of leaf A every sixth cycle, and each call
   // restarts the walker, which reads P's part every time. Meanwhile P is
   // learned again with a new line in A's footprint, which must be requested
   // within LEARN_BOUND cycles of P's return, while the walker goes on.
@@ -2471,16 +2640,14 @@ module tb_cgp;
     end
   end
 
-  int gap = 5;
-
-  task automatic loop_predictions(input int n, input wh_ras_frame_t into_p);
+  task automatic loop_predictions(input int n, input wh_ras_frame_t into_p, input int gap);
     for (int i = 0; i < n; i++) begin
       predict(ret_of(1, 0), fn_entry[2], into_p);
       cycles(gap);
     end
   endtask
 
-  task automatic contention_case(input string what, input bit packed_blocks);
+  task automatic contention_case(input string what, input bit packed_blocks, input int gap);
     wh_ras_frame_t root;
     wh_ras_frame_t into_p;
     int first_seen;
@@ -2504,7 +2671,7 @@ module tb_cgp;
     loop_running = 1'b1;
     model_enable = 1'b0;
     fork
-      loop_predictions(200, into_p);
+      loop_predictions(200, into_p, gap);
       begin
         cycles(60);
         fn_extra[2] = 8'h1 << WIDE_X;
@@ -2540,8 +2707,10 @@ module tb_cgp;
   endtask
 
   task automatic test_contention();
-    contention_case("blocks with gaps", 1'b0);
-    contention_case("blocks back to back", 1'b1);
+    contention_case("blocks with gaps", 1'b0, 5);
+    contention_case("blocks back to back", 1'b1, 5);
+    // The same call every third cycle, while the walk it started still runs
+    contention_case("calls every third cycle", 1'b0, 2);
   endtask
 
   // ---------------------------------------------------------------------------
@@ -2641,6 +2810,7 @@ module tb_cgp;
       "many_calls": test_many_calls();
       "coret": test_coret();
       "empty": test_empty();
+      "reach": test_reach();
       "relearn": test_relearn();
       "random": test_random();
       "pairs": test_pairs();
@@ -2650,6 +2820,7 @@ module tb_cgp;
       "drop": test_drop();
       "stall": test_stall();
       "reset": test_reset();
+      "sweep": test_sweep();
       "victim": test_victim();
       "useful": test_useful();
       "restore": test_restore();
@@ -2677,7 +2848,6 @@ module tb_cgp;
     pf_cap_setting = 5'(CAP);
     void'($value$plusargs("errors_shown=%d", errors_shown));
     debug = $test$plusargs("debug");
-    climb_free = $test$plusargs("climb_free");
     if (!$value$plusargs("test=%s", test_name)) begin
       test_name = "table";
     end
@@ -2705,6 +2875,26 @@ module tb_cgp;
     $display("TEST FAILED: time-out");
     $finish;
   end
+
+  // ---------------------------------------------------------------------------
+  // PORT RULES
+  // ---------------------------------------------------------------------------
+  // An offered pair waits whole for the I-cache, unless a backend redirect,
+  // FENCE.I or a disable empties the request register. A disable withdraws
+  // the request in its own cycle.
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cgp_valid && !cgp_ready && !(flush.valid && flush.all) && !fence_i && enable
+      |=> !enable || (cgp_valid && $stable(
+      cgp_req
+  )))
+  else fail("an offered call-graph request changed or left before the I-cache took it");
+
+  // A climb reads only a frame that exists.
+  assert property (@(posedge clk) disable iff (!rst_n) ras_rd_valid |-> ras_rd_frame.valid)
+  else fail("walker read of a frame link that names no frame");
+
+  assert property (@(posedge clk) disable iff (!rst_n) train_ready)
+  else fail("training port not ready");
 
   // ---------------------------------------------------------------------------
   // COVER POINTS
