@@ -177,6 +177,9 @@ module wh_ifu
   logic uc_refetch_valid;
   wh_ftq_ptr_t uc_refetch_ptr;
   logic [BLOCK_OFF_W:0] uc_refetch_off;
+  logic uc_redirect_valid;
+  wh_pd_redirect_t uc_redirect;
+  logic uc_redirect_taken;
   logic uc_busy;
   wh_err_t uc_err;
   /* verilator lint_off UNUSEDSIGNAL */
@@ -275,6 +278,9 @@ module wh_ifu
       .redirect(redirect),
       .pd_redirect_valid(pd_redirect_valid),
       .pd_redirect(pd_redirect),
+      .uc_redirect_valid(uc_redirect_valid),
+      .uc_redirect(uc_redirect),
+      .uc_redirect_taken(uc_redirect_taken),
       .bpu_ovr_valid(ftq_ovr_valid),
       .bpu_ovr_ptr(ftq_ovr_ptr),
       .uc_refetch_valid(uc_refetch_valid),
@@ -465,6 +471,7 @@ module wh_ifu
       .clk(clk),
       .rst_n(rst_sync_n),
       .flush(flush),
+      .restart(restart),
       .fence_i(fence_i),
       .uc_en(settings.uc_en),
       .parity_en(settings.parity_en),
@@ -497,6 +504,9 @@ module wh_ifu
       .refetch_valid(uc_refetch_valid),
       .refetch_ptr(uc_refetch_ptr),
       .refetch_off(uc_refetch_off),
+      .redirect_valid(uc_redirect_valid),
+      .redirect(uc_redirect),
+      .redirect_taken(uc_redirect_taken),
       .busy(uc_busy),
       .pd_valid(uc_pd_valid),
       .pd_ptr(uc_pd_ptr),

@@ -9,6 +9,8 @@ module wh_recovery_formal
     input wh_redirect_t redirect,
     input logic pd_redirect_valid,
     input wh_pd_redirect_t pd_redirect,
+    input logic uc_redirect_valid,
+    input wh_pd_redirect_t uc_redirect,
     input logic bpu_ovr_valid,
     input wh_ftq_ptr_t bpu_ovr_ptr,
     input logic uq_wr_fire,
@@ -46,6 +48,7 @@ module wh_recovery_formal
   wh_satp_t satp;
   logic [XLEN-1:0] hi_tval;
   wh_err_t wd_err;
+  logic uc_redirect_taken;
 
   wh_recovery #(
       .CFG(CFG)
@@ -57,6 +60,9 @@ module wh_recovery_formal
       .redirect(redirect),
       .pd_redirect_valid(pd_redirect_valid),
       .pd_redirect(pd_redirect),
+      .uc_redirect_valid(uc_redirect_valid),
+      .uc_redirect(uc_redirect),
+      .uc_redirect_taken(uc_redirect_taken),
       .bpu_ovr_valid(bpu_ovr_valid),
       .bpu_ovr_ptr(bpu_ovr_ptr),
       .uc_refetch_valid(1'b0),
@@ -99,6 +105,7 @@ module wh_recovery_formal
       assume (32'(redirect.ftq_ptr[FTQ_IDX_W-1:0]) < ENTRIES);
       assume (redirect.cause <= RD_REFETCH);
       assume (32'(pd_redirect.ptr[FTQ_IDX_W-1:0]) < ENTRIES);
+      assume (32'(uc_redirect.ptr[FTQ_IDX_W-1:0]) < ENTRIES);
       assume (32'(bpu_ovr_ptr[FTQ_IDX_W-1:0]) < ENTRIES);
       assume (32'(uq_wr_last_ptr[FTQ_IDX_W-1:0]) < ENTRIES);
     end
@@ -119,6 +126,15 @@ module wh_recovery_formal
   logic wd_holds;
   logic wd_expect;
   logic any_redirect;
+  logic uc_wins;
+  wh_pd_redirect_t early;
+
+  // The early redirects of both paths share a level, and the older block
+  // wins, the micro-op path on a tie.
+  assign uc_wins = uc_redirect_valid && (!pd_redirect_valid || !ftq_older(
+      pd_redirect.ptr, uc_redirect.ptr
+  ));
+  assign early = uc_wins ? uc_redirect : pd_redirect;
 
   assign commit_time = redirect.cause != RD_MISPREDICT;
   assign backend_first = (commit_time && redirect.ftq_off == '0) ? redirect.ftq_ptr : inc(
@@ -138,7 +154,8 @@ module wh_recovery_formal
   assign wd_pause = ic_demand_wait || itlb_walk_busy || ((ftq_full || ras_full_stall) && !ftq_owed);
   assign wd_counts = wd_holds && !wd_pause;
   assign wd_expect = wd_en && !boot_q && !redirect_valid && run_q >= limit;
-  assign any_redirect = boot_q || redirect_valid || wd_err.valid || pd_redirect_valid;
+  assign any_redirect = boot_q || redirect_valid || wd_err.valid || pd_redirect_valid ||
+      uc_redirect_valid;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -190,13 +207,14 @@ module wh_recovery_formal
         assert (flush.valid && !flush.all && flush.src == FL_WATCHDOG &&
                               flush.ptr == point_ptr_q && flush.off == point_off_q &&
                               !restart.valid && wd_err.valid && wd_err.kind == ERR_WATCHDOG);
-      end else if (pd_redirect_valid) begin
+      end else if (pd_redirect_valid || uc_redirect_valid) begin
         ap_predecode :
         assert (flush.valid && !flush.all && flush.src == FL_PREDECODE && flush.ptr == inc(
-            pd_redirect.ptr
-        ) && restart.valid && restart.src == FL_PREDECODE && restart.ptr == pd_redirect.ptr &&
-            restart.off == pd_redirect.off && restart.pc == pd_redirect.target &&
-            !restart.commit_time && !wd_err.valid);
+            early.ptr
+        ) && restart.valid && restart.src == FL_PREDECODE && restart.ptr == early.ptr &&
+            restart.off == early.off && restart.len == early.len && restart.pc == early.target &&
+            restart.taken == early.taken && restart.cfi == early.cfi && !restart.commit_time &&
+            !wd_err.valid && uc_redirect_taken == uc_wins);
       end else if (bpu_ovr_valid) begin
         ap_override :
         assert (flush.valid && !flush.all && flush.src == FL_OVERRIDE &&
@@ -205,6 +223,10 @@ module wh_recovery_formal
         ap_override_ptr : assert (flush.ptr == inc(bpu_ovr_ptr));
       end else begin
         ap_quiet : assert (!flush.valid && !restart.valid && !wd_err.valid);
+      end
+      if (!(pd_redirect_valid || uc_redirect_valid) || boot_q || redirect_valid || wd_expect ||
+          wd_err.valid) begin
+        ap_uc_not_taken : assert (!uc_redirect_taken);
       end
 
       // Restart goes with a backend or predecode flush only
@@ -239,6 +261,9 @@ module wh_recovery_formal
   always_ff @(posedge clk) begin
     if (rst_n) begin
       cp_all_sources : cover (!boot_q && redirect_valid && pd_redirect_valid && bpu_ovr_valid);
+      cp_both_early :
+      cover (!boot_q && !redirect_valid && pd_redirect_valid && uc_redirect_valid && !uc_wins);
+      cp_uc_early : cover (uc_redirect_taken && bpu_ovr_valid);
       cp_count : cover (run_q == RUN_W'(4) && wd_pause);
       cp_fire : cover (wd_err.valid && wd_limit == 16'd3);
     end

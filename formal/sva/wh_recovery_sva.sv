@@ -12,6 +12,9 @@ module wh_recovery_sva
     input redirect_t redirect,
     input logic pd_redirect_valid,
     input wh_pd_redirect_t pd_redirect,
+    input logic uc_redirect_valid,
+    input wh_pd_redirect_t uc_redirect,
+    input logic uc_redirect_taken,
     input logic bpu_ovr_valid,
     input wh_ftq_ptr_t bpu_ovr_ptr,
     input logic uc_refetch_valid,
@@ -63,6 +66,9 @@ module wh_recovery_sva
   logic take_refetch;
   logic take_predecode;
   logic take_override;
+  logic early_valid;
+  logic uc_wins;
+  wh_pd_redirect_t early;
 
   assign commit_time = redirect.cause != RD_MISPREDICT;
   assign backend_first = (commit_time && redirect.ftq_off == '0) ? redirect.ftq_ptr : inc(
@@ -79,13 +85,21 @@ module wh_recovery_sva
   assign wd_pause = ic_demand_wait || itlb_walk_busy || ((ftq_full || ras_full_stall) && !ftq_owed);
   assign wd_counts = wd_holds && !wd_pause;
   assign wd_expect = wd_en && !boot_q && !redirect_valid && run_q >= limit;
-  assign any_redirect = boot_q || redirect_valid || wd_err.valid || pd_redirect_valid;
+  assign any_redirect = boot_q || redirect_valid || wd_err.valid || pd_redirect_valid ||
+      uc_redirect_valid;
   assign take_backend = !boot_q && redirect_valid;
   assign take_refetch = !boot_q && !redirect_valid && !wd_err.valid && uc_refetch_valid;
+  // The early redirects of both paths share a level, the older block first
+  // and the micro-op path on a tie.
+  assign early_valid = pd_redirect_valid || uc_redirect_valid;
+  assign uc_wins = uc_redirect_valid && (!pd_redirect_valid || !ftq_older(
+      pd_redirect.ptr, uc_redirect.ptr
+  ));
+  assign early = uc_wins ? uc_redirect : pd_redirect;
   assign take_predecode = !boot_q && !redirect_valid && !wd_err.valid && !uc_refetch_valid &&
-      pd_redirect_valid;
+      early_valid;
   assign take_override = !boot_q && !redirect_valid && !wd_err.valid && !uc_refetch_valid &&
-      !pd_redirect_valid && bpu_ovr_valid;
+      !early_valid && bpu_ovr_valid;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -145,13 +159,17 @@ module wh_recovery_sva
   assert property (@(posedge clk) disable iff (!rst_n)
     take_predecode |-> flush.valid && !flush.all && flush.src == FL_PREDECODE &&
         flush.ptr == inc(
-      pd_redirect.ptr
-  ) && restart.valid && restart.src == FL_PREDECODE && restart.ptr == pd_redirect.ptr &&
-      restart.off == pd_redirect.off && restart.pc == pd_redirect.target && !restart.commit_time &&
-      !wd_err.valid);
+      early.ptr
+  ) && restart.valid && restart.src == FL_PREDECODE && restart.ptr == early.ptr && restart.off ==
+      early.off && restart.len == early.len && restart.pc == early.target && restart.taken ==
+      early.taken && restart.cfi == early.cfi && !restart.commit_time && !wd_err.valid);
+  sva_rec_uc_taken :
+  assert property (@(posedge clk) disable iff (!rst_n) uc_redirect_taken == (take_predecode && uc_wins));
   // Block k stays in flight; only younger blocks are flushed.
   sva_rec_override_ptr :
-  assert property (@(posedge clk) disable iff (!rst_n) take_override |-> flush.ptr == inc(bpu_ovr_ptr));
+  assert property (@(posedge clk) disable iff (!rst_n) take_override |-> flush.ptr == inc(
+      bpu_ovr_ptr
+  ));
   sva_rec_override :
   assert property (@(posedge clk) disable iff (!rst_n)
     take_override |-> flush.valid && !flush.all && flush.src == FL_OVERRIDE && !restart.valid &&
@@ -159,7 +177,7 @@ module wh_recovery_sva
   sva_rec_quiet :
   assert property (@(posedge clk) disable iff (!rst_n)
     !boot_q && !redirect_valid && !wd_err.valid && !uc_refetch_valid && !pd_redirect_valid &&
-        !bpu_ovr_valid |->
+        !uc_redirect_valid && !bpu_ovr_valid |->
         !flush.valid && !restart.valid && !wd_err.valid);
 
   // Restart goes with a backend or predecode flush only

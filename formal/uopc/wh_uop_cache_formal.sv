@@ -9,6 +9,8 @@ module wh_uop_cache_formal
     input logic clk,
     input logic rst_n,
     input wh_flush_t flush,
+    input wh_restart_t restart,
+    input logic redirect_taken,
     input logic fence_i,
     input logic uc_en,
     input logic parity_en,
@@ -78,6 +80,7 @@ module wh_uop_cache_formal
       .clk(clk),
       .rst_n(rst_n),
       .flush(flush),
+      .restart(restart),
       .fence_i(fence_i),
       .uc_en(uc_en),
       .parity_en(parity_en),
@@ -110,6 +113,9 @@ module wh_uop_cache_formal
       .refetch_valid(),
       .refetch_ptr(),
       .refetch_off(),
+      .redirect_valid(),
+      .redirect(),
+      .redirect_taken(redirect_taken),
       .busy(),
       .pd_valid(),
       .pd_ptr(),
@@ -129,6 +135,9 @@ module wh_uop_cache_formal
 
   // Recovery sends FENCE.I with a backend flush.
   always_comb assume (!fence_i || (flush.valid && flush.all && flush.src == FL_BACKEND));
+
+  // An early redirect of this path is taken as a predecode-level flush.
+  always_comb assume (!redirect_taken || (flush.valid && !flush.all && flush.src == FL_PREDECODE));
 
   // ---------------------------------------------------------------------------
   // HISTORY

@@ -14,6 +14,9 @@ module wh_recovery
     input redirect_t redirect,
     input logic pd_redirect_valid,
     input wh_pd_redirect_t pd_redirect,
+    input logic uc_redirect_valid,  // early redirect of the micro-op path
+    input wh_pd_redirect_t uc_redirect,
+    output logic uc_redirect_taken,
     input logic bpu_ovr_valid,
     input wh_ftq_ptr_t bpu_ovr_ptr,
     input logic uc_refetch_valid,  // hand delivery over at the restart point
@@ -101,7 +104,10 @@ module wh_recovery
   logic take_watchdog;
   logic take_refetch;
   logic take_predecode;
+  logic take_uc_redirect;
   logic take_override;
+  logic early_valid;
+  wh_pd_redirect_t early;
 
   assign backend = redirect_valid;
   assign commit_time = redirect.cause != RD_MISPREDICT;
@@ -119,17 +125,30 @@ module wh_recovery
   assign wd_limit_eff = (wd_limit == '0) ? WD_W'(1) : wd_limit;
   assign wd_fire = wd_en && wd_count_q >= wd_limit_eff;
 
-  // Priority: reset, backend, watchdog, refetch, predecode, override. A
+  // Priority: reset, backend, watchdog, refetch, early redirect, override. A
   // predecode redirect lost to a refetch is raised again when its block is
-  // fetched again.
+  // fetched again. The early redirects of the two paths share one level, and
+  // the older block wins, because the younger one is on the path it drops.
+  // On a tie the micro-op path wins, as the I-cache path's copy of a block
+  // that the micro-op path writes is never delivered.
   logic refetch_or_higher;
+  logic uc_first;
+
+  assign uc_first = uc_redirect_valid && (!pd_redirect_valid || !ftq_older(
+      pd_redirect.ptr, uc_redirect.ptr
+  ));
+  assign early_valid = pd_redirect_valid || uc_redirect_valid;
+  assign early = uc_first ? uc_redirect : pd_redirect;
+
   assign take_boot = boot_q;
   assign take_backend = !take_boot && backend;
   assign take_watchdog = !take_boot && !backend && wd_fire;
   assign take_refetch = !take_boot && !backend && !wd_fire && uc_refetch_valid;
   assign refetch_or_higher = take_boot || backend || wd_fire || uc_refetch_valid;
-  assign take_predecode = !refetch_or_higher && pd_redirect_valid;
-  assign take_override = !refetch_or_higher && !pd_redirect_valid && bpu_ovr_valid;
+  assign take_predecode = !refetch_or_higher && early_valid;
+  assign take_uc_redirect = take_predecode && uc_first;
+  assign take_override = !refetch_or_higher && !early_valid && bpu_ovr_valid;
+  assign uc_redirect_taken = take_uc_redirect;
 
   // ---------------------------------------------------------------------------
   // FLUSH AND RESTART
@@ -178,16 +197,16 @@ module wh_recovery
     end else if (take_predecode) begin
       flush.valid = 1'b1;
       flush.src = FL_PREDECODE;
-      flush.ptr = ptr_inc(pd_redirect.ptr);
+      flush.ptr = ptr_inc(early.ptr);
       restart.valid = 1'b1;
       restart.src = FL_PREDECODE;
-      restart.ptr = pd_redirect.ptr;
-      restart.off = pd_redirect.off;
-      restart.pc = pd_redirect.target;
-      restart.taken = pd_redirect.taken;
-      restart.cfi = pd_redirect.cfi;
-      restart.len = pd_redirect.len;
-      restart.inst_pc = pd_redirect.inst_pc;
+      restart.ptr = early.ptr;
+      restart.off = early.off;
+      restart.pc = early.target;
+      restart.taken = early.taken;
+      restart.cfi = early.cfi;
+      restart.len = early.len;
+      restart.inst_pc = early.inst_pc;
     end else if (take_override) begin
       flush.valid = 1'b1;
       flush.src   = FL_OVERRIDE;
@@ -306,7 +325,9 @@ module wh_recovery
   a_refetch_at_point :
   assert property (@(posedge clk) disable iff (!rst_n)
     take_refetch |-> (uc_refetch_ptr == point_ptr_q && uc_refetch_off == point_off_q) ||
-        (uc_refetch_ptr == ptr_inc(point_ptr_q) && uc_refetch_off == '0));
+        (uc_refetch_ptr == ptr_inc(
+      point_ptr_q
+  ) && uc_refetch_off == '0));
   a_refetch_ptr_range :
   assert property (@(posedge clk) disable iff (!rst_n)
     uc_refetch_valid |-> 32'(uc_refetch_ptr[FTQ_IDX_W-1:0]) < FTQ_ENTRIES);
@@ -351,6 +372,18 @@ module wh_recovery
   a_pd_ptr_range :
   assert property (@(posedge clk) disable iff (!rst_n)
     pd_redirect_valid |-> 32'(pd_redirect.ptr[FTQ_IDX_W-1:0]) < FTQ_ENTRIES);
+  a_uc_ptr_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    uc_redirect_valid |-> 32'(uc_redirect.ptr[FTQ_IDX_W-1:0]) < FTQ_ENTRIES);
+  // Only the path that delivers a block redirects for it.
+  a_one_path_per_block :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    pd_redirect_valid && uc_redirect_valid |-> pd_redirect.ptr != uc_redirect.ptr);
+  a_early_taken_older :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    take_predecode && pd_redirect_valid && uc_redirect_valid |-> !ftq_older(
+      uc_first ? pd_redirect.ptr : uc_redirect.ptr, restart.ptr
+  ));
   a_point_ptr_range :
   assert property (@(posedge clk) disable iff (!rst_n)
     32'(point_ptr_q[FTQ_IDX_W-1:0]) < FTQ_ENTRIES);

@@ -11,6 +11,9 @@ module wh_uop_cache
     input logic clk,
     input logic rst_n,
     input wh_flush_t flush,
+    /* verilator lint_off UNUSEDSIGNAL */  // the cut of an early redirect is read here
+    input wh_restart_t restart,
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic fence_i,
 
     // Settings
@@ -63,6 +66,9 @@ module wh_uop_cache
     output logic refetch_valid,
     output wh_ftq_ptr_t refetch_ptr,
     output logic [BLOCK_OFF_W:0] refetch_off,
+    output logic redirect_valid,  // early redirect of a hit
+    output wh_pd_redirect_t redirect,
+    input logic redirect_taken,  // recovery takes it in this cycle
     output logic busy,
 
     // Predecode summary of every block the micro-op path delivers, for training
@@ -112,8 +118,23 @@ module wh_uop_cache
 
   logic flush_backend;
   logic flush_rewind;
-  assign flush_backend = flush.valid && flush.all;
-  assign flush_rewind  = flush.valid && (flush.src == FL_REFETCH || flush.src == FL_WATCHDOG);
+  logic flush_redirect;
+  assign flush_backend  = flush.valid && flush.all;
+  assign flush_rewind   = flush.valid && (flush.src == FL_REFETCH || flush.src == FL_WATCHDOG);
+  assign flush_redirect = flush.valid && flush.src == FL_PREDECODE;
+
+  // An early redirect of this path keeps the entry it writes but drops every
+  // other copy of that block in the lookup stages, such as the next line of
+  // a long block, which lies past the redirecting transfer.
+  wh_flush_t   flush_lookup;
+  wh_ftq_ptr_t u3_ptr;
+
+  always_comb begin
+    flush_lookup = flush;
+    if (redirect_taken) begin
+      flush_lookup.ptr = u3_ptr;
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // ARRAYS AND BUILD
@@ -205,7 +226,6 @@ module wh_uop_cache
   logic [BLOCK_OFF_W-1:0] info_len;
   logic [IN_W-1:0] build_valid;
   logic u3_fire;
-  wh_ftq_ptr_t u3_ptr;
 
   assign build_valid = ic_uop_valid & {IN_W{ic_wr_en && uq_ready}};
 
@@ -270,7 +290,9 @@ module wh_uop_cache
   ) u_lookup (
       .clk(clk),
       .rst_n(rst_n),
-      .flush(flush),
+      .flush(flush_lookup),
+      .redirect_valid(flush_redirect),
+      .redirect_next_ptr(flush.ptr),
       .uc_en(uc_en),
       .parity_en(parity_en),
       .mode(mode_q),
@@ -345,7 +367,7 @@ module wh_uop_cache
   ) u_check (
       .clk(clk),
       .rst_n(rst_n),
-      .flush(flush),
+      .flush(flush_lookup),
       .parity_en(parity_en),
       .ovr_valid(ovr_valid),
       .ovr_ptr(ovr_ptr),
@@ -437,6 +459,8 @@ module wh_uop_cache
       .u3_blocked(u3_blocked),
       .u3_recheck(u3_recheck),
       .u3_part(u3_part),
+      .redirect_valid(redirect_valid),
+      .redirect(redirect),
       .uq_ready(uq_ready),
       .wr_valid(wr_valid),
       .wr_uop(wr_uop),
@@ -770,6 +794,46 @@ module wh_uop_cache
     end
   end
 
+  // An early redirect from either path cuts its block after the transfer,
+  // which can end 2 bytes past the predicted end. The next block then starts
+  // at offset 0, so the block's length for the restart point is the cut,
+  // not the prediction the lookup or the line build saw.
+  logic cut_valid_q;
+  wh_ftq_ptr_t cut_ptr_q;
+  logic [BLOCK_OFF_W-1:0] cut_len_q;
+  logic restart_cut;
+  logic [BLOCK_OFF_W-1:0] restart_cut_len;
+  logic wr_cut;
+  logic [BLOCK_OFF_W-1:0] wr_cut_len;
+
+  assign restart_cut = restart.valid && restart.src == FL_PREDECODE;
+  assign restart_cut_len = restart.off + BLOCK_OFF_W'(restart.len);
+
+  always_comb begin
+    wr_cut = 1'b0;
+    wr_cut_len = cut_len_q;
+    if (restart_cut && restart.ptr == uq_wr_last_ptr) begin
+      wr_cut = 1'b1;
+      wr_cut_len = restart_cut_len;
+    end else if (cut_valid_q && cut_ptr_q == uq_wr_last_ptr) begin
+      wr_cut = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cut_valid_q <= 1'b0;
+      cut_ptr_q   <= '0;
+      cut_len_q   <= '0;
+    end else if (flush_backend || flush_rewind) begin
+      cut_valid_q <= 1'b0;
+    end else if (restart_cut) begin
+      cut_valid_q <= 1'b1;
+      cut_ptr_q   <= restart.ptr;
+      cut_len_q   <= restart_cut_len;
+    end
+  end
+
   // Restart point
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -792,8 +856,12 @@ module wh_uop_cache
       exp_ptr_q <= uq_wr_last_ptr;
       exp_end_q <= uq_wr_last_end;
       exp_fresh_q <= 1'b0;
-      exp_len_ok_q <= u3_fire || ic_last_len_ok;
-      exp_len_q <= u3_fire ? u3_len : ic_last_len;
+      exp_len_ok_q <= u3_fire || ic_last_len_ok || wr_cut;
+      if (wr_cut) begin
+        exp_len_q <= wr_cut_len;
+      end else begin
+        exp_len_q <= u3_fire ? u3_len : ic_last_len;
+      end
     end
   end
 
@@ -809,6 +877,10 @@ module wh_uop_cache
   assert property (@(posedge clk) disable iff (!rst_n) refetch_valid |-> (wr_valid == '0));
   a_handover_refetches :
   assert property (@(posedge clk) disable iff (!rst_n) mode_q == MODE_HANDOVER |-> refetch_valid);
+  a_redirect_writes :
+  assert property (@(posedge clk) disable iff (!rst_n) redirect_taken |-> redirect_valid && u3_fire);
+  a_redirect_taken_only :
+  assert property (@(posedge clk) disable iff (!rst_n) redirect_taken |-> flush_redirect);
   a_strand_ends_wait :
   assert property (@(posedge clk) disable iff (!rst_n) strand_q == STRAND_CYCLES |=>
     !ic_busy_q || $past(

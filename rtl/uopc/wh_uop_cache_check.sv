@@ -79,6 +79,7 @@ module wh_uop_cache_check
   logic u2_hit;
   logic [CNT_W-1:0] u2_nkeep;
   logic [SLOTS-1:0] u2_pred;
+  logic [SLOTS-1:0] u2_redirect;  // first early-redirect transfer, one-hot
   uc_uop_t [SLOTS-1:0] u2_uop;
   uc_off_t [SLOTS-1:0] u2_start;
   logic [SLOTS-1:0][VA_W-1:0] u2_pc;
@@ -120,6 +121,7 @@ module wh_uop_cache_check
   logic [SLOTS-1:0] on_slot;
   logic straddle;
   logic bad_jump;
+  logic redirect_any;
   logic pred_ok;
   logic line_ok;
   logic last_pred;  // the last kept micro-op is the predicted transfer
@@ -148,10 +150,13 @@ module wh_uop_cache_check
     straddle = 1'b0;
     last_pred = 1'b0;
     bad_jump = 1'b0;
+    redirect_any = 1'b0;
     cnt_ok = head.cnt != '0 && head.cnt <= SLOT_CNT_W'(SLOTS);
     for (int i = 0; i < SLOTS; i++) begin
       uc_uop_t u;
       uc_off_t cpos;
+      logic hidden_jump;
+      logic wrong_target;
       u = slot[i].uop;
       u2_uop[i] = u;
       any_perr = any_perr || ^slot[i];
@@ -162,10 +167,23 @@ module wh_uop_cache_check
           uc_add3(u2_va_q, VA_W'({1'b0, u.rel} + 7'(cfi_pos(u.fused, u.rvc, u.cfi))), u.delta) : '0;
       cpos = u2_start[i] + uc_off_t'(cfi_pos(u.fused, u.rvc, u.cfi));
       kept[i] = SLOT_CNT_W'(i) < head.cnt && u2_start[i] < {1'b0, u2_block_q.len};
-      on_slot[i] = kept[i] && u2_block_q.taken && cpos == {1'b0, u2_block_q.cfi_off};
-      u2_pred[i] = on_slot[i] && u.cfi == u2_block_q.cfi_kind &&
+      // The backend names a fused transfer by its first instruction, so the
+      // predictor can learn the slot there.
+      on_slot[i] = kept[i] && u2_block_q.taken && (cpos == {1'b0, u2_block_q.cfi_off} ||
+          (cpos != u2_start[i] && u2_start[i] == {1'b0, u2_block_q.cfi_off}));
+      u2_pred[i] = on_slot[i] && kind_ok(u, u2_block_q.cfi_kind) &&
           (!is_direct(u.cfi) || (u.tgt_rel && u.delta == exp_delta));
-      if (kept[i]) begin
+
+      // Early redirect as predecode makes it: a direct jump or call ahead of
+      // the predicted end, or the predicted direct transfer with another
+      // target or end. A slot of the wrong kind stays a miss.
+      hidden_jump = (u.cfi == CFI_JUMP || u.cfi == CFI_CALL) && !on_slot[i] &&
+          (!u2_block_q.taken || cpos < {1'b0, u2_block_q.cfi_off});
+      wrong_target = on_slot[i] && kind_ok(u, u2_block_q.cfi_kind) && is_direct(u.cfi) &&
+          (u.delta != exp_delta || u2_start[i] + uc_off_t'(u.len) != {1'b0, u2_block_q.len});
+      u2_redirect[i] = kept[i] && !redirect_any && u.tgt_rel && (hidden_jump || wrong_target);
+
+      if (kept[i] && !redirect_any) begin
         u2_nkeep  = CNT_W'(i + 1);
         last_pred = u2_pred[i];
         last_end  = u2_start[i] + uc_off_t'(u.len);
@@ -177,6 +195,7 @@ module wh_uop_cache_check
           bad_jump = 1'b1;
         end
       end
+      redirect_any = redirect_any || u2_redirect[i];
     end
     dperr = parity_en && any_perr;
 
@@ -188,8 +207,11 @@ module wh_uop_cache_check
     // end disagrees with the transfer's length.
     pred_ok = !u2_block_q.taken || (last_pred && last_end == {1'b0, u2_block_q.len}) ||
         ({1'b0, u2_block_q.cfi_off} >= last_end && (on_slot == '0));
+    // The line is cut after a redirecting transfer, and nothing ahead of it
+    // can break a rule: the predicted slot and the block's end lie at or
+    // past it.
     line_ok = u2_hit_q && !dperr && cnt_ok && chk_valid[u2_way_q];
-    u2_hit = line_ok && u2_nkeep != '0 && !straddle && pred_ok && !bad_jump;
+    u2_hit = line_ok && u2_nkeep != '0 && (redirect_any || (!straddle && pred_ok && !bad_jump));
   end
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -216,6 +238,7 @@ module wh_uop_cache_check
       u2.slot[i].uop = u2_uop[i];
       u2.slot[i].start = u2_start[i];
       u2.slot[i].pred = u2_pred[i];
+      u2.slot[i].redirect = u2_redirect[i];
       u2.slot[i].pc = u2_pc[i];
       u2.slot[i].target = u2_target_of[i];
       u2.slot[i].npc = u2_npc[i];

@@ -51,6 +51,10 @@ module wh_uop_cache_deliver
     output logic u3_recheck,
     output logic u3_part,
 
+    // Early redirect, raised with the write of the transfer
+    output logic redirect_valid,
+    output wh_pd_redirect_t redirect,
+
     // Micro-op queue
     input logic uq_ready,
     output logic [DELIVER_W-1:0] wr_valid,
@@ -92,6 +96,7 @@ module wh_uop_cache_deliver
   logic [VA_W-1:0] u3_target_of_q[SLOTS];
   logic [VA_W-1:0] u3_npc_q[SLOTS];
   logic [SLOTS-1:0] u3_pred_q;
+  logic [SLOTS-1:0] u3_redirect_q;
 
   logic u3_hold;
   logic u3_load;
@@ -100,6 +105,7 @@ module wh_uop_cache_deliver
   logic re_part;
   logic [CNT_W-1:0] re_nkeep;
   logic [SLOTS-1:0] re_pred;
+  logic [SLOTS-1:0] re_redirect;
   logic [CNT_W-1:0] u3_left;
   logic [CNT_W-1:0] u3_count;
 
@@ -120,17 +126,23 @@ module wh_uop_cache_deliver
   assign u3_left  = u3_nkeep_q - u3_done_q;
   assign u3_count = (u3_left > CNT_W'(DELIVER_W)) ? CNT_W'(DELIVER_W) : u3_left;
 
+  // The early redirect leaves the flush out, because the flush depends on it.
+  // Recovery drops the redirect whenever a flush of higher priority removes
+  // the entry.
+  logic u3_may_write;
+
   always_comb begin
-    u3_write = 1'b0;
-    if (u3_valid_q && !u3_recheck_q && u3_hit_q && u3_cont && uc_en && !u3_kill) begin
+    u3_may_write = 1'b0;
+    if (u3_valid_q && !u3_recheck_q && u3_hit_q && u3_cont && uc_en) begin
       if (mode == MODE_UC) begin
-        u3_write = u3_uc_q;
+        u3_may_write = u3_uc_q;
       end else if (mode == MODE_PROBE) begin
-        u3_write = u3_probe_q;
+        u3_may_write = u3_probe_q;
       end
     end
   end
 
+  assign u3_write = u3_may_write && !u3_kill;
   assign u3_fire = u3_write && uq_ready;
 
   // An entry of the micro-op path that waits for the I-cache path to catch up
@@ -206,6 +218,7 @@ module wh_uop_cache_deliver
       u3_nkeep_q <= u2.nkeep;
       for (int i = 0; i < SLOTS; i++) begin
         u3_pred_q[i] <= u2.slot[i].pred;
+        u3_redirect_q[i] <= u2.slot[i].redirect && !u2.ovr;
         u3_uop_q[i] <= u2.slot[i].uop;
         u3_start_q[i] <= u2.slot[i].start;
         u3_pc_q[i] <= u2.slot[i].pc;
@@ -213,9 +226,10 @@ module wh_uop_cache_deliver
         u3_npc_q[i] <= u2.slot[i].npc;
       end
     end else if (u3_recheck_q) begin
-      u3_hit_q   <= re_hit;
+      u3_hit_q <= re_hit;
       u3_nkeep_q <= re_nkeep;
-      u3_pred_q  <= re_pred;
+      u3_pred_q <= re_pred;
+      u3_redirect_q <= re_redirect;
     end
   end
 
@@ -234,12 +248,12 @@ module wh_uop_cache_deliver
     logic kept;
     logic on_slot;
     logic flaw;
-    logic seen_flaw;
-    logic [CNT_W-1:0] full_nkeep;
-    logic [CNT_W-1:0] part_nkeep;
-    full_nkeep = '0;
-    part_nkeep = '0;
-    seen_flaw  = 1'b0;
+    logic hidden_jump;
+    logic wrong_target;
+    logic stop;
+    re_nkeep = '0;
+    re_part = 1'b0;
+    stop = 1'b0;
     for (int i = 0; i < SLOTS; i++) begin
       uc_uop_t u;
       uc_off_t cpos;
@@ -248,25 +262,33 @@ module wh_uop_cache_deliver
       cpos = u3_start_q[i] + uc_off_t'(cfi_pos(u.fused, u.rvc, u.cfi));
       uop_end = u3_start_q[i] + uc_off_t'(u.len);
       kept = SLOT_CNT_W'(i) < u3_cnt_q && u3_start_q[i] < {1'b0, u3_len_q};
-      on_slot = kept && u3_taken_q && cpos == {1'b0, u3_cfi_off_q};
-      re_pred[i] = on_slot && u.cfi == u3_cfi_kind_q &&
+      on_slot = kept && u3_taken_q && (cpos == {1'b0, u3_cfi_off_q} ||
+          (cpos != u3_start_q[i] && u3_start_q[i] == {1'b0, u3_cfi_off_q}));
+      re_pred[i] = on_slot && kind_ok(u, u3_cfi_kind_q) &&
           (!is_direct(u.cfi) || (u.tgt_rel && u3_target_of_q[i] == u3_target_q));
+      hidden_jump = (u.cfi == CFI_JUMP || u.cfi == CFI_CALL) && !on_slot &&
+          (!u3_taken_q || cpos < {1'b0, u3_cfi_off_q});
+      wrong_target = on_slot && kind_ok(u, u3_cfi_kind_q) && is_direct(u.cfi) &&
+          (u3_target_of_q[i] != u3_target_q || uop_end != {1'b0, u3_len_q});
       flaw = ((u.cfi == CFI_JUMP || u.cfi == CFI_CALL) && !on_slot) ||
           (u3_taken_q && uop_end > {1'b0, u3_cfi_off_q} &&
            !(re_pred[i] && uop_end == {1'b0, u3_len_q})) ||
           (u.fused && u3_start_q[i] + (u.rvc ? uc_off_t'(2) : uc_off_t'(4)) >=
            {1'b0, u3_len_q});
-      if (kept) begin
-        full_nkeep = CNT_W'(i + 1);
-        if (flaw && !seen_flaw) begin
-          seen_flaw  = 1'b1;
-          part_nkeep = CNT_W'(i);
+      re_redirect[i] = kept && !stop && u.tgt_rel && (hidden_jump || wrong_target);
+      if (kept && !stop) begin
+        if (re_redirect[i]) begin
+          re_nkeep = CNT_W'(i + 1);
+          stop = 1'b1;
+        end else if (flaw) begin
+          re_part = 1'b1;
+          stop = 1'b1;
+        end else begin
+          re_nkeep = CNT_W'(i + 1);
         end
       end
     end
-    re_part  = seen_flaw;
-    re_nkeep = seen_flaw ? part_nkeep : full_nkeep;
-    re_hit   = u3_line_ok_q && re_nkeep != '0;
+    re_hit = u3_line_ok_q && re_nkeep != '0;
   end
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -305,8 +327,12 @@ module wh_uop_cache_deliver
       wr_uop[s].rl = u.rl;
       wr_uop[s].cfi = u.cfi;
       wr_uop[s].target = u3_target_of_q[idx];
-      wr_uop[s].pred_taken = u3_pred_q[idx];
-      wr_uop[s].pred_npc = u3_pred_q[idx] ? u3_target_q : u3_npc_q[idx];
+      wr_uop[s].pred_taken = u3_pred_q[idx] || u3_redirect_q[idx];
+      if (u3_redirect_q[idx]) begin
+        wr_uop[s].pred_npc = u3_target_of_q[idx];
+      end else begin
+        wr_uop[s].pred_npc = u3_pred_q[idx] ? u3_target_q : u3_npc_q[idx];
+      end
       wr_uop[s].exc_valid = 1'b0;
       wr_uop[s].exc_cause = EXC_NONE;
       wr_uop[s].tval = '0;
@@ -315,6 +341,32 @@ module wh_uop_cache_deliver
   end
 
   assign uops_written = u3_fire ? 4'(u3_count) : 4'd0;
+
+  // ---------------------------------------------------------------------------
+  // EARLY REDIRECT
+  // ---------------------------------------------------------------------------
+  // The redirecting transfer is the last kept micro-op, so the write that
+  // finishes the entry carries it. Its fields come from the U3 registers.
+  always_comb begin
+    logic [3:0] pos;
+    redirect = '0;
+    redirect.ptr = u3_ptr_q;
+    redirect.taken = 1'b1;
+    pos = '0;
+    for (int i = 0; i < SLOTS; i++) begin
+      if (u3_redirect_q[i]) begin
+        pos = cfi_pos(u3_uop_q[i].fused, u3_uop_q[i].rvc, u3_uop_q[i].cfi);
+        redirect.off = u3_start_q[i][BLOCK_OFF_W-1:0] + BLOCK_OFF_W'(pos);
+        redirect.len = u3_uop_q[i].len - pos;
+        redirect.inst_pc = u3_pc_q[i];
+        redirect.target = u3_target_of_q[i];
+        redirect.cfi = uc_pd_kind(u3_uop_q[i].fused, u3_uop_q[i].fuse, u3_uop_q[i].cfi);
+      end
+    end
+    redirect.inst_pc = uc_add(redirect.inst_pc, VA_W'(pos), 1'b0);
+  end
+
+  assign redirect_valid = u3_may_write && uq_ready && u3_count == u3_left && u3_redirect_q != '0;
 
   // ---------------------------------------------------------------------------
   // PREDECODE SUMMARY
@@ -345,7 +397,8 @@ module wh_uop_cache_deliver
         if (!seen[1]) begin
           u3_pd.cfi_valid[seen[0]] = 1'b1;
           u3_pd.cfi_off[seen[0]] = cpos;
-          u3_pd.cfi_kind[seen[0]] = u3_uop_q[i].cfi;
+          u3_pd.cfi_kind[seen[0]] =
+              uc_pd_kind(u3_uop_q[i].fused, u3_uop_q[i].fuse, u3_uop_q[i].cfi);
           u3_pd.cfi_len[seen[0]] = clen;
           u3_pd.cfi_target[seen[0]] = u3_target_of_q[i];
           seen = {seen[0], 1'b1};
@@ -399,6 +452,12 @@ module wh_uop_cache_deliver
     !u3_recheck_q);
   a_no_write_in_recheck :
   assert property (@(posedge clk) disable iff (!rst_n) u3_valid_q && u3_recheck_q |-> !u3_write);
+  a_redirect_one :
+  assert property (@(posedge clk) disable iff (!rst_n) u3_valid_q |-> $onehot0(u3_redirect_q));
+  a_redirect_last_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    u3_valid_q && !u3_recheck_q && u3_hit_q && u3_redirect_q != '0 |->
+    u3_redirect_q == SLOTS'(1) << (u3_nkeep_q - CNT_W'(1)));
   a_pd_order :
   assert property (@(posedge clk) disable iff (!rst_n) pd_valid && pd.cfi_valid[1] |->
     pd.cfi_valid[0] && pd.cfi_off[1] > pd.cfi_off[0]);

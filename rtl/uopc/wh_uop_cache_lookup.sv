@@ -12,6 +12,8 @@ module wh_uop_cache_lookup
     input logic clk,
     input logic rst_n,
     input wh_flush_t flush,
+    input logic redirect_valid,  // early redirect: the next block starts at offset 0
+    input wh_ftq_ptr_t redirect_next_ptr,
     input logic uc_en,
     input logic parity_en,
 
@@ -405,6 +407,13 @@ module wh_uop_cache_lookup
       off_ptr_q <= flush.ptr;
       off_q <= flush.off;
       resync_q <= 1'b1;
+      hold_q <= 1'b0;
+    end else if (redirect_valid) begin
+      // The offset learned at the hit of the redirecting block was for the
+      // block that followed it on the old path.
+      off_ptr_q <= redirect_next_ptr;
+      off_q <= '0;
+      resync_q <= 1'b0;
       hold_q <= 1'b0;
     end else begin
       if (u0_take && u0_skip) begin

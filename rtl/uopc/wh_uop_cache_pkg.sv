@@ -61,6 +61,7 @@ package wh_uop_cache_pkg;
     uc_uop_t uop;
     uc_off_t start;  // offset in the block
     logic pred;  // the block's predicted transfer
+    logic redirect;  // direct transfer that redirects early, the last kept
     logic [VA_W-1:0] pc;
     logic [VA_W-1:0] target;  // of its transfer
     logic [VA_W-1:0] npc;  // address after it
@@ -97,6 +98,26 @@ package wh_uop_cache_pkg;
     end
     return 4'd0;
   endfunction
+
+  // Kind of a transfer as predecode reports it. A fused AUIPC-JALR is decoded
+  // with its target, as a direct call or jump, but predecode sees the JALR
+  // alone, and the predictor learns the indirect kind from it.
+  function automatic wh_cfi_e uc_pd_kind(input logic fused, input wh_fuse_e fuse,
+                                         input wh_cfi_e cfi);
+    if (fused && fuse == FUSE_AUIPC_JALR) begin
+      return (cfi == CFI_CALL) ? CFI_ICALL : CFI_IND;
+    end
+    return cfi;
+  endfunction
+
+  // A fused AUIPC-JALR matches the kind the predictor learned from either
+  // path: the indirect kind from predecode or the decoded kind from a
+  // redirect that named the micro-op.
+  /* verilator lint_off UNUSEDSIGNAL */  // only the kind fields matter here
+  function automatic logic kind_ok(input uc_uop_t u, input wh_cfi_e kind);
+    return u.cfi == kind || uc_pd_kind(u.fused, u.fuse, u.cfi) == kind;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   function automatic logic is_direct(input wh_cfi_e kind);
     return kind == CFI_BRANCH || kind == CFI_JUMP || kind == CFI_CALL;

@@ -15,6 +15,9 @@ module tb_recovery_gate;
   wh_redirect_t redirect;
   logic pd_redirect_valid;
   wh_pd_redirect_t pd_redirect;
+  logic uc_redirect_valid;
+  wh_pd_redirect_t uc_redirect;
+  logic uc_redirect_taken;
   logic bpu_ovr_valid;
   wh_ftq_ptr_t bpu_ovr_ptr;
   logic uc_refetch_valid;
@@ -51,6 +54,9 @@ module tb_recovery_gate;
       .redirect(redirect),
       .pd_redirect_valid(pd_redirect_valid),
       .pd_redirect(pd_redirect),
+      .uc_redirect_valid(uc_redirect_valid),
+      .uc_redirect(uc_redirect),
+      .uc_redirect_taken(uc_redirect_taken),
       .bpu_ovr_valid(bpu_ovr_valid),
       .bpu_ovr_ptr(bpu_ovr_ptr),
       .uc_refetch_valid(uc_refetch_valid),
@@ -89,6 +95,8 @@ module tb_recovery_gate;
     redirect = '0;
     pd_redirect_valid = 1'b0;
     pd_redirect = '0;
+    uc_redirect_valid = 1'b0;
+    uc_redirect = '0;
     bpu_ovr_valid = 1'b0;
     bpu_ovr_ptr = '0;
     uc_refetch_valid = 1'b0;
@@ -124,6 +132,7 @@ module tb_recovery_gate;
       check_known("sfence.valid", $isunknown(sfence.valid));
       check_known("wd_err.valid", $isunknown(wd_err.valid));
       check_known("fence_i", $isunknown(fence_i));
+      check_known("uc_redirect_taken", $isunknown(uc_redirect_taken));
       check_known("priv", $isunknown(priv));
       check_known("satp", $isunknown(satp));
       if (flush.valid === 1'b1) check_known("flush", $isunknown(flush));

@@ -14,13 +14,14 @@ module tb_uop_cache_gate;
   localparam int IN_FLIGHT = 8;  // blocks pushed and not yet delivered
   localparam logic [VA_W-1:0] LOOP_PC = 48'h0000_8000_1000;
 
-`include "wh_gate_check.svh"
+  `include "wh_gate_check.svh"
 
   // ---------------------------------------------------------------------------
   // DUT
   // ---------------------------------------------------------------------------
   // The netlist carries the micro-op lanes as one vector, lane 0 at the top.
   wh_flush_t flush;
+  wh_restart_t restart;
   logic fence_i;
   logic uc_en;
   logic parity_en;
@@ -54,6 +55,9 @@ module tb_uop_cache_gate;
   logic refetch_valid;
   wh_ftq_ptr_t refetch_ptr;
   logic [BLOCK_OFF_W:0] refetch_off;
+  logic redirect_valid;
+  wh_pd_redirect_t redirect;
+  logic redirect_taken;
   logic busy;
   logic pd_valid;
   wh_ftq_ptr_t pd_ptr;
@@ -73,6 +77,7 @@ module tb_uop_cache_gate;
       .clk(clk),
       .rst_n(rst_n),
       .flush(flush),
+      .restart(restart),
       .fence_i(fence_i),
       .uc_en(uc_en),
       .parity_en(parity_en),
@@ -105,6 +110,9 @@ module tb_uop_cache_gate;
       .refetch_valid(refetch_valid),
       .refetch_ptr(refetch_ptr),
       .refetch_off(refetch_off),
+      .redirect_valid(redirect_valid),
+      .redirect(redirect),
+      .redirect_taken(redirect_taken),
       .busy(busy),
       .pd_valid(pd_valid),
       .pd_ptr(pd_ptr),
@@ -194,8 +202,11 @@ module tb_uop_cache_gate;
   // ---------------------------------------------------------------------------
   logic backend_valid = 1'b0;
 
+  // An early redirect of the micro-op path is taken when nothing outranks it.
   always_comb begin
     flush = '0;
+    restart = '0;
+    redirect_taken = 1'b0;
     if (backend_valid) begin
       flush.valid = 1'b1;
       flush.src   = FL_BACKEND;
@@ -206,6 +217,20 @@ module tb_uop_cache_gate;
       flush.src   = FL_REFETCH;
       flush.ptr   = refetch_ptr;
       flush.off   = refetch_off;
+    end else if (redirect_valid === 1'b1) begin
+      flush.valid = 1'b1;
+      flush.src = FL_PREDECODE;
+      flush.ptr = 32'(redirect.ptr[FTQ_IDX_W-1:0]) == CFG.ftq_entries - 1 ?
+          {~redirect.ptr[FTQ_IDX_W], {FTQ_IDX_W{1'b0}}} : redirect.ptr + 1'b1;
+      restart.valid = 1'b1;
+      restart.src = FL_PREDECODE;
+      restart.ptr = redirect.ptr;
+      restart.off = redirect.off;
+      restart.len = redirect.len;
+      restart.pc = redirect.target;
+      restart.taken = redirect.taken;
+      restart.cfi = redirect.cfi;
+      redirect_taken = 1'b1;
     end
   end
 
@@ -376,6 +401,7 @@ module tb_uop_cache_gate;
       check_known("ic_drop", $isunknown(ic_drop));
       check_known("wr_valid", $isunknown(wr_valid));
       check_known("refetch_valid", $isunknown(refetch_valid));
+      check_known("redirect_valid", $isunknown(redirect_valid));
       check_known("busy", $isunknown(busy));
       check_known("pd_valid", $isunknown(pd_valid));
       check_known("err.valid", $isunknown(err.valid));
@@ -387,6 +413,7 @@ module tb_uop_cache_gate;
         if (wr_valid[lane] === 1'b1) check_known("wr_uop", $isunknown(wr_lane(lane)));
       end
       if (refetch_valid === 1'b1) check_known("refetch", $isunknown({refetch_ptr, refetch_off}));
+      if (redirect_valid === 1'b1) check_known("redirect", $isunknown(redirect));
       if (pd_valid === 1'b1) check_known("pd", $isunknown({pd_ptr, pd}));
       if (err.valid === 1'b1) check_known("err", $isunknown(err));
     end
