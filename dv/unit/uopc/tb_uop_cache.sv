@@ -67,6 +67,7 @@ module tb_uop_cache;
       .clk(clk),
       .rst_n(rst_n),
       .flush(flush),
+      .restart(restart),
       .fence_i(fence_i),
       .uc_en(uc_en),
       .parity_en(parity_en),
@@ -99,6 +100,9 @@ module tb_uop_cache;
       .refetch_valid(refetch_valid),
       .refetch_ptr(refetch_ptr),
       .refetch_off(refetch_off),
+      .redirect_valid(rd_valid),
+      .redirect(rd),
+      .redirect_taken(rd_taken),
       .busy(busy),
       .pd_valid(pd_valid),
       .pd_ptr(pd_ptr),
@@ -141,8 +145,15 @@ module tb_uop_cache;
 
   function automatic void put_cfi(logic [VA_W-1:0] pc, bit rvc, wh_cfi_e kind,
                                   logic [VA_W-1:0] target);
-    prog[pc] = '{rvc ? 2 : 4, rvc, 1'b0, (kind == CFI_BRANCH) ? OP_BEQ : OP_JAL, OP_ILLEGAL, kind,
-                 target};
+    prog[pc] = '{
+        rvc ? 2 : 4,
+        rvc,
+        1'b0,
+        (kind == CFI_BRANCH) ? OP_BEQ : OP_JAL,
+        OP_ILLEGAL,
+        kind,
+        target
+    };
   endfunction
 
   // Straight code of n 4-byte instructions from pc
@@ -198,7 +209,7 @@ module tb_uop_cache;
   endtask
 
   assign fetch_valid = rst_n && fch_ptr != bpu_ptr;
-  assign fetch_ptr = fch_ptr;
+  assign fetch_ptr   = fch_ptr;
   assign fetch_block = blk.exists(fch_ptr) ? blk[fch_ptr] : '0;
 
   // ---------------------------------------------------------------------------
@@ -209,26 +220,50 @@ module tb_uop_cache;
   logic rd_valid;  // early redirect of the micro-op path
   wh_pd_redirect_t rd;
   int n_rd;
-  assign rd_valid = 1'b0;
-  assign rd = '0;
+  logic rd_taken;
+  wh_restart_t restart;
   wh_pd_redirect_t rd_taken_log[$];  // redirects taken, oldest first
 
   always_comb begin
     flush = '0;
     if (backend_valid) begin
       flush.valid = 1'b1;
-      flush.src = FL_BACKEND;
-      flush.all = 1'b1;
-      flush.ptr = backend_ptr;
+      flush.src   = FL_BACKEND;
+      flush.all   = 1'b1;
+      flush.ptr   = backend_ptr;
     end else if (refetch_valid) begin
       flush.valid = 1'b1;
-      flush.src = FL_REFETCH;
-      flush.ptr = refetch_ptr;
-      flush.off = refetch_off;
+      flush.src   = FL_REFETCH;
+      flush.ptr   = refetch_ptr;
+      flush.off   = refetch_off;
     end else if (rd_valid) begin
       flush.valid = 1'b1;
-      flush.src = FL_PREDECODE;
-      flush.ptr = inc(rd.ptr);
+      flush.src   = FL_PREDECODE;
+      flush.ptr   = inc(rd.ptr);
+    end
+  end
+
+  // Restart of prediction, as recovery forms it for the flush above
+  assign rd_taken = rd_valid && !backend_valid && !refetch_valid;
+
+  always_comb begin
+    restart = '0;
+    if (backend_valid) begin
+      restart.valid = 1'b1;
+      restart.src = FL_BACKEND;
+      restart.ptr = backend_ptr;
+      restart.commit_time = 1'b1;
+      restart.cfi = CFI_NONE;
+    end else if (rd_taken) begin
+      restart.valid = 1'b1;
+      restart.src = FL_PREDECODE;
+      restart.ptr = rd.ptr;
+      restart.off = rd.off;
+      restart.len = rd.len;
+      restart.pc = rd.target;
+      restart.inst_pc = rd.inst_pc;
+      restart.taken = rd.taken;
+      restart.cfi = rd.cfi;
     end
   end
 
@@ -246,14 +281,14 @@ module tb_uop_cache;
     logic req;
     logic [VA_W-1:0] va;
     req = itlb_own ? itlb_req_valid : (ic_fetch_valid && ic_fetch_ready);
-    va = itlb_own ? itlb_req_va : fetch_block.start;
+    va  = itlb_own ? itlb_req_va : fetch_block.start;
     itlb_rsp <= '0;
     if (req) begin
       if (miss_vpn_valid && va[VA_W-1:PAGE_OFF_W] == miss_vpn) begin
         itlb_rsp.miss <= 1'b1;
       end else begin
         itlb_rsp.hit <= 1'b1;
-        itlb_rsp.pa <= {va[VA_W-1:PAGE_OFF_W] ^ PA_FLIP, va[PAGE_OFF_W-1:0]};
+        itlb_rsp.pa  <= {va[VA_W-1:PAGE_OFF_W] ^ PA_FLIP, va[PAGE_OFF_W-1:0]};
       end
     end
   end
@@ -266,7 +301,9 @@ module tb_uop_cache;
   int exp_off;
 
   task automatic normalize(inout wh_ftq_ptr_t p, inout int off);
-    while (blk.exists(p) && p != bpu_ptr && off >= int'(blk[p].len)) begin
+    while (blk.exists(
+        p
+    ) && p != bpu_ptr && off >= int'(blk[p].len)) begin
       off -= int'(blk[p].len);
       p = inc(p);
     end
@@ -278,7 +315,7 @@ module tb_uop_cache;
     logic [VA_W-1:0] pc;
     int cpos;
     pc = blk[p].start + VA_W'(off);
-    u = '0;
+    u  = '0;
     if (!prog.exists(pc)) begin
       return u;
     end
@@ -361,7 +398,9 @@ module tb_uop_cache;
     ic_group_n = 0;
     p = ic_ptr;
     off = ic_off;
-    while (blk.exists(p) && p != bpu_ptr && off >= int'(blk[p].len)) begin
+    while (blk.exists(
+        p
+    ) && p != bpu_ptr && off >= int'(blk[p].len)) begin
       off -= int'(blk[p].len);
       p = inc(p);
     end
@@ -399,10 +438,10 @@ module tb_uop_cache;
   always_comb begin
     from_uc = wr_valid != '0;
     for (int j = 0; j < DW; j++) begin
-      q_uop[j] = wr_uop[j];
+      q_uop[j]   = wr_uop[j];
       q_valid[j] = wr_valid[j];
       if (!from_uc && j < IN_W) begin
-        q_uop[j] = ic_uop[j];
+        q_uop[j]   = ic_uop[j];
         q_valid[j] = ic_uop_valid[j] && ic_wr_en;
       end
     end
@@ -447,12 +486,15 @@ module tb_uop_cache;
         int off;
         bit seen;
         n_rd++;
-        p = exp_ptr;
+        p   = exp_ptr;
         off = exp_off;
         normalize(p, off);
         seen = 0;
-        while (blk.exists(p) && p == wh_ftq_ptr_t'(rd.ptr) && off < int'(blk[p].len) + 2 &&
-               prog.exists(blk[p].start + VA_W'(off))) begin
+        while (blk.exists(
+            p
+        ) && p == wh_ftq_ptr_t'(rd.ptr) && off < int'(blk[p].len) + 2 && prog.exists(
+            blk[p].start + VA_W'(off)
+        )) begin
           if (redirect_at(p, off)) begin
             seen = 1;
             break;
@@ -460,8 +502,12 @@ module tb_uop_cache;
           off += prog[blk[p].start+VA_W'(off)].len;
         end
         if (!seen) begin
-          fail($sformatf("early redirect of block %0d at offset %0d to %h with none owed",
-                         rd.ptr, rd.off, rd.target));
+          fail($sformatf(
+               "early redirect of block %0d at offset %0d to %h with none owed",
+               rd.ptr,
+               rd.off,
+               rd.target
+               ));
         end else if (rd != redirect_of(p, off)) begin
           fail($sformatf("early redirect %p, expected %p", rd, redirect_of(p, off)));
         end else if (!from_uc || !uq_wr_fire) begin
@@ -489,11 +535,25 @@ module tb_uop_cache;
               fail($sformatf("no early redirect for the transfer at %h", e.pc));
             end
             if (!same_uop(q_uop[j], e)) begin
-              fail($sformatf("%s slot %0d: pc %h ptr %0d off %0d op %0d taken %0d npc %h tgt %h, expected pc %h ptr %0d off %0d op %0d taken %0d npc %h tgt %h",
-                             from_uc ? "micro-op path" : "I-cache path", j, q_uop[j].pc,
-                             q_uop[j].ftq_ptr, q_uop[j].ftq_off, q_uop[j].op,
-                             q_uop[j].pred_taken, q_uop[j].pred_npc, q_uop[j].target, e.pc,
-                             e.ftq_ptr, e.ftq_off, e.op, e.pred_taken, e.pred_npc, e.target));
+              fail($sformatf(
+                   "%s slot %0d: pc %h ptr %0d off %0d op %0d taken %0d npc %h tgt %h, expected pc %h ptr %0d off %0d op %0d taken %0d npc %h tgt %h",
+                   from_uc ? "micro-op path" : "I-cache path",
+                   j,
+                   q_uop[j].pc,
+                   q_uop[j].ftq_ptr,
+                   q_uop[j].ftq_off,
+                   q_uop[j].op,
+                   q_uop[j].pred_taken,
+                   q_uop[j].pred_npc,
+                   q_uop[j].target,
+                   e.pc,
+                   e.ftq_ptr,
+                   e.ftq_off,
+                   e.op,
+                   e.pred_taken,
+                   e.pred_npc,
+                   e.target
+                   ));
             end
             if (from_uc && q_uop[j].pc == forbid_pc) begin
               fail($sformatf("micro-op at %h delivered from the micro-op cache", forbid_pc));
@@ -534,15 +594,15 @@ module tb_uop_cache;
         fch_ptr <= flush.ptr;
         exp_ptr <= flush.ptr;
         exp_off <= 0;
-        ic_ptr <= flush.ptr;
-        ic_off <= 0;
+        ic_ptr  <= flush.ptr;
+        ic_off  <= 0;
         ic_taken.delete();
       end else if (flush.valid) begin
         fch_ptr <= flush.ptr;
         exp_ptr <= flush.ptr;
         exp_off <= int'(flush.off);
-        ic_ptr <= flush.ptr;
-        ic_off <= int'(flush.off);
+        ic_ptr  <= flush.ptr;
+        ic_off  <= int'(flush.off);
         foreach (ic_taken[p]) begin
           if (!ftq_older(p, flush.ptr)) begin
             ic_taken.delete(p);
@@ -575,8 +635,8 @@ module tb_uop_cache;
     end else begin
       if (pd_valid) begin
         wh_pd_info_t e;
-        e = (pd_acc_valid && pd_acc_ptr == pd_ptr) ? pd_acc :
-            (pd_done.exists(pd_ptr) ? pd_done[pd_ptr] : '0);
+        e = (pd_acc_valid && pd_acc_ptr == pd_ptr) ?
+            pd_acc : (pd_done.exists(pd_ptr) ? pd_done[pd_ptr] : '0);
         n_pd++;
         if (pd != e) begin
           fail($sformatf("predecode summary of block %0d: %h, expected %h", pd_ptr, pd, e));
@@ -622,7 +682,7 @@ module tb_uop_cache;
   task automatic backend_restart();
     @(negedge clk);
     backend_valid = 1'b1;
-    backend_ptr = bpu_ptr;
+    backend_ptr   = bpu_ptr;
     @(negedge clk);
     backend_valid = 1'b0;
   endtask
@@ -637,8 +697,8 @@ module tb_uop_cache;
     end
     normalize(exp_ptr, exp_off);
     if (exp_ptr != bpu_ptr) begin
-      fail($sformatf("stream stopped at block %0d offset %0d, %0d blocks pushed", exp_ptr,
-                     exp_off, bpu_ptr));
+      fail($sformatf(
+           "stream stopped at block %0d offset %0d, %0d blocks pushed", exp_ptr, exp_off, bpu_ptr));
     end
   endtask
 
@@ -702,7 +762,7 @@ module tb_uop_cache;
       kill_next_rd = 0;
       n_rd_killed++;
       backend_valid = 1'b1;
-      backend_ptr = bpu_ptr;
+      backend_ptr   = bpu_ptr;
       @(negedge clk);
       backend_valid = 1'b0;
     end
@@ -726,7 +786,8 @@ module tb_uop_cache;
       repeat (6) @(negedge clk);
     end
     run_until_idle(400);
-    if (n_uc_uops - start < 10) fail($sformatf("the jump at %h never reached the micro-op path", s));
+    if (n_uc_uops - start < 10)
+      fail($sformatf("the jump at %h never reached the micro-op path", s));
   endtask
 
   task automatic wait_redirect(int count, int limit, string what);
@@ -741,11 +802,12 @@ module tb_uop_cache;
     int rds;
     int uc;
     rds = n_rd;
-    uc = n_uc_uops;
+    uc  = n_uc_uops;
     backend_restart();
     push_block(b);
     wait_redirect(rds + 1, 40, what);
-    if (n_uc_uops == uc) fail($sformatf("%s: the transfer did not come from the micro-op cache", what));
+    if (n_uc_uops == uc)
+      fail($sformatf("%s: the transfer did not come from the micro-op cache", what));
     if (rd_taken_log.size() > 0 && rd_taken_log[$].target != t) begin
       fail($sformatf("%s: redirect to %h, expected %h", what, rd_taken_log[$].target, t));
     end
@@ -763,6 +825,7 @@ module tb_uop_cache;
   int uc_before;
   int refetch_before;
   int rd_before;
+  int ic_before;
 
   // Every scenario in turn, from reset, so that one run exercises the whole unit
   localparam string SCENARIOS[18] = '{
@@ -821,6 +884,7 @@ module tb_uop_cache;
     n_err = 0;
     n_pd = 0;
     n_rd = 0;
+    n_rd_killed = 0;
     rd_taken_log.delete();
     kill_next_rd = 0;
     forbid_pc = '1;
@@ -829,8 +893,9 @@ module tb_uop_cache;
   endtask
 
   task automatic report(string name);
-    $display("%s: micro-op path %0d, I-cache path %0d; refetches to micro-op mode %0d, to I-cache mode %0d; parity errors %0d; summaries %0d",
-             name, n_uc_uops, n_ic_uops, n_refetch_uc, n_refetch_ic, n_err, n_pd);
+    $display(
+        "%s: micro-op path %0d, I-cache path %0d; refetches to micro-op mode %0d, to I-cache mode %0d; parity errors %0d; summaries %0d; early redirects %0d, %0d preempted",
+        name, n_uc_uops, n_ic_uops, n_refetch_uc, n_refetch_ic, n_err, n_pd, n_rd, n_rd_killed);
   endtask
 
   task automatic run_scenario(string name);
@@ -843,8 +908,8 @@ module tb_uop_cache;
         loop_blocks(BASE, 8, 20);
         run_until_idle(400);
         if (n_uc_uops - uc_before != 20 * 8) begin
-          fail($sformatf("%0d of %0d micro-ops came from the micro-op cache",
-                         n_uc_uops - uc_before, 20 * 8));
+          fail($sformatf(
+               "%0d of %0d micro-ops came from the micro-op cache", n_uc_uops - uc_before, 20 * 8));
         end
         if (dut.mode_q != 2'd3) fail("not in micro-op mode after a warm loop");
       end
@@ -940,8 +1005,10 @@ module tb_uop_cache;
         for (int i = 0; i < 10; i++) push_block(make_block(s, 24, 1'b1, 22, CFI_BRANCH, s));
         run_until_idle(600);
         if (n_uc_uops - uc_before != 120) begin
-          fail($sformatf("%0d of 120 micro-ops of two-line blocks from the micro-op cache",
-                         n_uc_uops - uc_before));
+          fail($sformatf(
+               "%0d of 120 micro-ops of two-line blocks from the micro-op cache",
+               n_uc_uops - uc_before
+               ));
         end
       end
 
@@ -954,7 +1021,7 @@ module tb_uop_cache;
         for (int k = 0; k < 2; k++) begin
           @(negedge clk);
           ic_inval[0].valid = 1'b1;
-          ic_inval[0].set = 7'(s[12:6] + 7'(k));
+          ic_inval[0].set   = 7'(s[12:6] + 7'(k));
           @(negedge clk);
           ic_inval = '0;
           if (dut.u_array.valid_q[s[LINE_OFF_W+:SET_W]] != '0) begin
@@ -965,10 +1032,11 @@ module tb_uop_cache;
         // A drop two sets away leaves it
         @(negedge clk);
         ic_inval[1].valid = 1'b1;
-        ic_inval[1].set = 7'(s[12:6] + 7'd2);
+        ic_inval[1].set   = 7'(s[12:6] + 7'd2);
         @(negedge clk);
         ic_inval = '0;
-        if (dut.u_array.valid_q[s[LINE_OFF_W+:SET_W]] == '0) fail("unrelated drop cleared the line");
+        if (dut.u_array.valid_q[s[LINE_OFF_W+:SET_W]] == '0)
+          fail("unrelated drop cleared the line");
       end
 
       // FENCE.I while a line is being built leaves nothing behind
@@ -988,7 +1056,7 @@ module tb_uop_cache;
         @(negedge clk);
         fence_i = 1'b1;
         backend_restart();
-        fence_i = 1'b0;
+        fence_i   = 1'b0;
         uc_before = n_uc_uops;
         loop_blocks(s, 8, 1);
         run_until_idle(200);
@@ -1082,8 +1150,14 @@ module tb_uop_cache;
           warm(s[k], 8);
           expect_lines = (k < WAYS) ? k + 1 : WAYS;
           if ($countones(dut.u_array.valid_q[set]) != expect_lines) begin
-            fail($sformatf("%0d valid ways in the set after %0d distinct lines, expected %0d",
-                           $countones(dut.u_array.valid_q[set]), k + 1, expect_lines));
+            fail($sformatf(
+                 "%0d valid ways in the set after %0d distinct lines, expected %0d",
+                 $countones(
+                     dut.u_array.valid_q[set]
+                 ),
+                 k + 1,
+                 expect_lines
+                 ));
           end
         end
       end
@@ -1109,18 +1183,23 @@ module tb_uop_cache;
             if (d >= 0) begin
               repeat (d) @(negedge clk);
               ic_inval[k%2].valid = 1'b1;
-              ic_inval[k%2].set = 7'(s[12:6] + 7'(k));
+              ic_inval[k%2].set   = 7'(s[12:6] + 7'(k));
               @(negedge clk);
               ic_inval = '0;
             end
             run_until_idle(200);
             if ((d < 0 || k == 2) && dut.u_array.valid_q[s[LINE_OFF_W+:SET_W]] == '0) begin
-              fail($sformatf("a line built %s was not installed",
-                             d < 0 ? "without a drop" : "across an unrelated drop"));
+              fail($sformatf(
+                   "a line built %s was not installed",
+                   d < 0 ? "without a drop" : "across an unrelated drop"
+                   ));
             end
             if (d >= 0 && k < 2 && dut.u_array.valid_q[s[LINE_OFF_W+:SET_W]] != '0) begin
-              fail($sformatf("a line built across a drop of I-cache set %0d, %0d cycles in, was installed",
-                             s[12:6] + 7'(k), d));
+              fail($sformatf(
+                   "a line built across a drop of I-cache set %0d, %0d cycles in, was installed",
+                   s[12:6] + 7'(k),
+                   d
+                   ));
             end
           end
         end
@@ -1143,8 +1222,10 @@ module tb_uop_cache;
         for (int i = 0; i < 10; i++) push_block(make_block(s, 24, 1'b1, 22, CFI_BRANCH, s));
         run_until_idle(600);
         if (n_uc_uops - uc_before != 120) begin
-          fail($sformatf("%0d of 120 micro-ops of two-line blocks from the micro-op cache",
-                         n_uc_uops - uc_before));
+          fail($sformatf(
+               "%0d of 120 micro-ops of two-line blocks from the micro-op cache",
+               n_uc_uops - uc_before
+               ));
         end
         if (n_pd == 0) fail("no predecode summary from the micro-op path");
       end
@@ -1180,7 +1261,7 @@ module tb_uop_cache;
           end
           if (blk.exists(k)) begin
             ovr_valid = 1'b1;
-            ovr_ptr = k;
+            ovr_ptr   = k;
             ovr_block = blk[k];
             @(negedge clk);
             ovr_valid = 1'b0;
@@ -1198,7 +1279,7 @@ module tb_uop_cache;
           push_block(make_block(t, 16, 1'b1, 12, CFI_BRANCH, s));
           repeat (d) @(negedge clk);
           ovr_valid = 1'b1;
-          ovr_ptr = k;
+          ovr_ptr   = k;
           ovr_block = blk[k];
           @(negedge clk);
           ovr_valid = 1'b0;
@@ -1255,7 +1336,8 @@ module tb_uop_cache;
             end
           end
         end
-        if (n_uc_uops == uc_before) fail("no micro-op cache delivery under overrides of held blocks");
+        if (n_uc_uops == uc_before)
+          fail("no micro-op cache delivery under overrides of held blocks");
       end
 
       // Clearing UC_EN in micro-op mode hands the stream back to the I-cache
@@ -1289,7 +1371,8 @@ module tb_uop_cache;
           repeat (6) @(negedge clk);
         end
         run_until_idle(400);
-        if (dut.u_array.valid_q[s[LINE_OFF_W+:SET_W]] != '0) fail("a line installed without a translation");
+        if (dut.u_array.valid_q[s[LINE_OFF_W+:SET_W]] != '0)
+          fail("a line installed without a translation");
         if (n_uc_uops != 0) fail("micro-op cache delivery without a translation");
         miss_vpn_valid = 1'b0;
         warm(s, 8);
@@ -1322,7 +1405,8 @@ module tb_uop_cache;
         rate = real'(uops) / real'(last_cycle - first_cycle + 1);
         $display("rate: %0d micro-ops in %0d cycles, %.2f per cycle", uops,
                  last_cycle - first_cycle + 1, rate);
-        if (uops != 40 * 8) fail($sformatf("%0d of %0d loop micro-ops from the micro-op cache", uops, 40 * 8));
+        if (uops != 40 * 8)
+          fail($sformatf("%0d of %0d loop micro-ops from the micro-op cache", uops, 40 * 8));
         if (CFG.deliver_w >= 8 && rate < 5.0) fail($sformatf("loop rate %.2f below 5.0", rate));
       end
 
@@ -1341,8 +1425,8 @@ module tb_uop_cache;
           t = s + 48'h100;
           put_jump_pair(s, t, rvc, kind);
           warm_jump_pair(s, t, rvc, kind);
-          early_hit(s, t, make_block(s, 32, 1'b0, 0, CFI_NONE, '0),
-                    $sformatf("early_jump %s", v == 0 ? "JAL" : (v == 1 ? "C.J" : "call")));
+          early_hit(s, t, make_block(s, 32, 1'b0, 0, CFI_NONE, '0), $sformatf(
+                    "early_jump %s", v == 0 ? "JAL" : (v == 1 ? "C.J" : "call")));
           if (rd_taken_log.size() > 0 && rd_taken_log[$].cfi != kind) begin
             fail("early_jump: redirect of another kind");
           end
@@ -1446,11 +1530,11 @@ module tb_uop_cache;
             rd_before = n_rd;
             backend_restart();
             k = bpu_ptr;
-            push_block(add ? make_block(s, 4, 1'b1, 0, CFI_JUMP, t) :
-                           make_block(s, 32, 1'b0, 0, CFI_NONE, '0));
+            push_block(add ? make_block(s, 4, 1'b1, 0, CFI_JUMP, t) : make_block(
+                       s, 32, 1'b0, 0, CFI_NONE, '0));
             repeat (d) @(negedge clk);
             blk[k] = add ? make_block(s, 32, 1'b0, 0, CFI_NONE, '0) :
-                           make_block(s, 4, 1'b1, 0, CFI_JUMP, t);
+                make_block(s, 4, 1'b1, 0, CFI_JUMP, t);
             ovr_valid = 1'b1;
             ovr_ptr = k;
             ovr_block = blk[k];
@@ -1461,11 +1545,49 @@ module tb_uop_cache;
             if (add) push_block(make_block(t, 16, 1'b1, 12, CFI_JUMP, s));
             run_until_idle(400);
             if (!add && n_rd != rd_before) begin
-              fail($sformatf("early_override at P%0d: redirect for a prediction the override repaired",
-                             d + 1));
+              fail($sformatf(
+                   "early_override at P%0d: redirect for a prediction the override repaired", d + 1
+                   ));
             end
           end
         end
+      end
+
+      // The line is dropped before a backend redirect to it: the I-cache
+      // path delivers the block, and the micro-op path raises nothing for it.
+      "early_miss": begin
+        logic [VA_W-1:0] s;
+        logic [VA_W-1:0] t;
+        s = BASE + 48'ha000;
+        t = s + 48'h100;
+        put_jump_pair(s, t, 1'b0, CFI_CALL);
+        warm_jump_pair(s, t, 1'b0, CFI_CALL);
+        @(negedge clk);
+        ic_inval[0].valid = 1'b1;
+        ic_inval[0].set   = 7'(s[12:6]);
+        @(negedge clk);
+        ic_inval  = '0;
+        rd_before = n_rd;
+        ic_before = n_ic_uops;
+        backend_restart();
+        push_block(make_block(s, 4, 1'b1, 0, CFI_CALL, t));
+        run_until_idle(400);
+        if (n_ic_uops == ic_before)
+          fail("early_miss: the dropped line's block did not come from the I-cache");
+        if (n_rd != rd_before)
+          fail("early_miss: the micro-op path redirected for a block it missed");
+        // The I-cache path built the line again: drop it once more.
+        @(negedge clk);
+        ic_inval[0].valid = 1'b1;
+        ic_inval[0].set   = 7'(s[12:6]);
+        @(negedge clk);
+        ic_inval  = '0;
+        rd_before = n_rd;
+        backend_restart();
+        push_block(make_block(s, 32, 1'b0, 0, CFI_NONE, '0));
+        run_until_idle(400);
+        if (n_rd != rd_before)
+          fail("early_miss: the micro-op path redirected for a block it did not deliver");
       end
 
       default: fail($sformatf("unknown test %s", name));
@@ -1475,26 +1597,34 @@ module tb_uop_cache;
   // Flips one stored bit of the tag (kind 0) or data (kind 1) word of a way
   task automatic flip(int way, int kind, int row, int bit_index);
     case (way)
-      0: if (kind == 0) dut.u_array.g_way[0].u_tag.flip(row, bit_index % 8);
-         else dut.u_array.g_way[0].u_data.flip(row, bit_index);
-      1: if (kind == 0) dut.u_array.g_way[1].u_tag.flip(row, bit_index % 8);
-         else dut.u_array.g_way[1].u_data.flip(row, bit_index);
-      2: if (kind == 0) dut.u_array.g_way[2].u_tag.flip(row, bit_index % 8);
-         else dut.u_array.g_way[2].u_data.flip(row, bit_index);
-      3: if (kind == 0) dut.u_array.g_way[3].u_tag.flip(row, bit_index % 8);
-         else dut.u_array.g_way[3].u_data.flip(row, bit_index);
+      0:
+      if (kind == 0) dut.u_array.g_way[0].u_tag.flip(row, bit_index % 8);
+      else dut.u_array.g_way[0].u_data.flip(row, bit_index);
+      1:
+      if (kind == 0) dut.u_array.g_way[1].u_tag.flip(row, bit_index % 8);
+      else dut.u_array.g_way[1].u_data.flip(row, bit_index);
+      2:
+      if (kind == 0) dut.u_array.g_way[2].u_tag.flip(row, bit_index % 8);
+      else dut.u_array.g_way[2].u_data.flip(row, bit_index);
+      3:
+      if (kind == 0) dut.u_array.g_way[3].u_tag.flip(row, bit_index % 8);
+      else dut.u_array.g_way[3].u_data.flip(row, bit_index);
       default: ;
     endcase
     if (WAYS > 4) begin
       case (way)
-        4: if (kind == 0) dut.u_array.g_way[4 % WAYS].u_tag.flip(row, bit_index % 8);
-           else dut.u_array.g_way[4 % WAYS].u_data.flip(row, bit_index);
-        5: if (kind == 0) dut.u_array.g_way[5 % WAYS].u_tag.flip(row, bit_index % 8);
-           else dut.u_array.g_way[5 % WAYS].u_data.flip(row, bit_index);
-        6: if (kind == 0) dut.u_array.g_way[6 % WAYS].u_tag.flip(row, bit_index % 8);
-           else dut.u_array.g_way[6 % WAYS].u_data.flip(row, bit_index);
-        7: if (kind == 0) dut.u_array.g_way[7 % WAYS].u_tag.flip(row, bit_index % 8);
-           else dut.u_array.g_way[7 % WAYS].u_data.flip(row, bit_index);
+        4:
+        if (kind == 0) dut.u_array.g_way[4%WAYS].u_tag.flip(row, bit_index % 8);
+        else dut.u_array.g_way[4%WAYS].u_data.flip(row, bit_index);
+        5:
+        if (kind == 0) dut.u_array.g_way[5%WAYS].u_tag.flip(row, bit_index % 8);
+        else dut.u_array.g_way[5%WAYS].u_data.flip(row, bit_index);
+        6:
+        if (kind == 0) dut.u_array.g_way[6%WAYS].u_tag.flip(row, bit_index % 8);
+        else dut.u_array.g_way[6%WAYS].u_data.flip(row, bit_index);
+        7:
+        if (kind == 0) dut.u_array.g_way[7%WAYS].u_tag.flip(row, bit_index % 8);
+        else dut.u_array.g_way[7%WAYS].u_data.flip(row, bit_index);
         default: ;
       endcase
     end
