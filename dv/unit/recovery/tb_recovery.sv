@@ -19,6 +19,9 @@ module tb_recovery;
   wh_redirect_t redirect;
   logic pd_redirect_valid;
   wh_pd_redirect_t pd_redirect;
+  logic uc_redirect_valid;
+  wh_pd_redirect_t uc_redirect;
+  logic uc_redirect_taken;
   logic bpu_ovr_valid;
   wh_ftq_ptr_t bpu_ovr_ptr;
   logic uq_wr_fire;
@@ -56,6 +59,9 @@ module tb_recovery;
       .redirect(redirect),
       .pd_redirect_valid(pd_redirect_valid),
       .pd_redirect(pd_redirect),
+      .uc_redirect_valid(uc_redirect_valid),
+      .uc_redirect(uc_redirect),
+      .uc_redirect_taken(uc_redirect_taken),
       .bpu_ovr_valid(bpu_ovr_valid),
       .bpu_ovr_ptr(bpu_ovr_ptr),
       .uc_refetch_valid(uc_refetch_valid),
@@ -102,6 +108,8 @@ module tb_recovery;
     redirect = '0;
     pd_redirect_valid = 1'b0;
     pd_redirect = '0;
+    uc_redirect_valid = 1'b0;
+    uc_redirect = '0;
     bpu_ovr_valid = 1'b0;
     bpu_ovr_ptr = '0;
     uc_refetch_valid = 1'b0;
@@ -315,8 +323,10 @@ module tb_recovery;
     bpu_ovr_valid = 1'b1;
     bpu_ovr_ptr = 7'h10;
     @(posedge clk);
-    check(flush.valid && !flush.all && flush.src == FL_REFETCH && flush.ptr == 7'h0e &&
-          flush.off == 7'd34, "refetch flush at the restart point");
+    check(
+        flush.valid && !flush.all && flush.src == FL_REFETCH && flush.ptr == 7'h0e &&
+          flush.off == 7'd34,
+        "refetch flush at the restart point");
     check(!restart.valid && !wd_err.valid && !fence_i && !sfence.valid, "refetch side effects");
     @(negedge clk);
     pd_redirect_valid = 1'b0;
@@ -341,12 +351,12 @@ module tb_recovery;
     run_until_watchdog(WD_LIMIT, waited);
     check(waited < 0, "watchdog fired early");
     uc_refetch_valid = 1'b1;
-    uc_refetch_ptr = 7'h0f;
+    uc_refetch_ptr   = 7'h0f;
     @(posedge clk);
     check(flush.src == FL_WATCHDOG && wd_err.valid, "watchdog beats a refetch");
     @(negedge clk);
     idle_inputs();
-    uc_busy = 1'b0;
+    uc_busy  = 1'b0;
 
     // A backend redirect in the firing cycle wins.
     ftq_owed = 1'b1;
@@ -362,6 +372,82 @@ module tb_recovery;
     idle_inputs();
     ftq_owed = 1'b0;
     @(negedge clk);
+
+    // EARLY REDIRECT OF THE MICRO-OP PATH
+    // Alone: predecode's flush and restart, with the call's kind and address
+    // for the return stack's push
+    uc_redirect_valid = 1'b1;
+    uc_redirect.ptr = 7'h11;
+    uc_redirect.off = 6'd30;
+    uc_redirect.len = 4'd4;
+    uc_redirect.inst_pc = 48'h7000_101e;
+    uc_redirect.target = 48'h7000_4000;
+    uc_redirect.taken = 1'b1;
+    uc_redirect.cfi = CFI_CALL;
+    @(posedge clk);
+    check(
+        flush.valid && !flush.all && flush.src == FL_PREDECODE && flush.ptr == 7'h12 &&
+          flush.off == '0,
+        "micro-op early redirect flush");
+    check(
+        restart.valid && restart.src == FL_PREDECODE && restart.ptr == 7'h11 &&
+          restart.off == 6'd30 && restart.len == 4'd4 && restart.inst_pc == 48'h7000_101e &&
+          restart.pc == 48'h7000_4000 && restart.taken && restart.cfi == CFI_CALL &&
+          !restart.commit_time,
+        "micro-op early redirect restart");
+    check(uc_redirect_taken, "micro-op early redirect taken");
+    @(negedge clk);
+    idle_inputs();
+
+    // Both paths in one cycle: the older block wins, in either order
+    for (int older_uc = 0; older_uc < 2; older_uc++) begin
+      uc_redirect_valid = 1'b1;
+      uc_redirect.ptr = older_uc ? 7'h13 : 7'h14;
+      uc_redirect.inst_pc = 48'h5000;
+      uc_redirect.target = 48'h5100;
+      uc_redirect.cfi = CFI_JUMP;
+      uc_redirect.taken = 1'b1;
+      uc_redirect.len = 4'd4;
+      pd_redirect_valid = 1'b1;
+      pd_redirect.ptr = older_uc ? 7'h14 : 7'h13;
+      pd_redirect.inst_pc = 48'h6000;
+      pd_redirect.target = 48'h6100;
+      pd_redirect.cfi = CFI_JUMP;
+      pd_redirect.taken = 1'b1;
+      pd_redirect.len = 4'd2;
+      @(posedge clk);
+      check(
+          flush.valid && flush.src == FL_PREDECODE && flush.ptr == 7'h14 &&
+            restart.ptr == 7'h13 && restart.pc == (older_uc ? 48'h5100 : 48'h6100),
+          $sformatf("older early redirect wins (%s older)", older_uc ? "micro-op" : "predecode"));
+      check(uc_redirect_taken == (older_uc == 1), "micro-op early redirect taken only when older");
+      @(negedge clk);
+      idle_inputs();
+    end
+
+    // A backend redirect beats it, and it beats an override
+    uc_redirect_valid = 1'b1;
+    uc_redirect.ptr = 7'h15;
+    uc_redirect.target = 48'h5200;
+    bpu_ovr_valid = 1'b1;
+    bpu_ovr_ptr = 7'h16;
+    @(posedge clk);
+    check(flush.src == FL_PREDECODE && flush.ptr == 7'h16 && restart.pc == 48'h5200,
+          "micro-op early redirect beats an override");
+    @(negedge clk);
+    bpu_ovr_valid = 1'b0;
+    redirect_valid = 1'b1;
+    redirect.cause = RD_MISPREDICT;
+    redirect.ftq_ptr = 7'h17;
+    redirect.ftq_off = 6'd2;
+    redirect.target = 64'h8000;
+    redirect.priv = PRIV_M;
+    @(posedge clk);
+    check(flush.src == FL_BACKEND && flush.all && restart.pc == 48'h8000,
+          "backend beats a micro-op early redirect");
+    check(!uc_redirect_taken, "micro-op early redirect taken under a backend redirect");
+    @(negedge clk);
+    idle_inputs();
 
     if (errors == 0) begin
       $display("TEST PASSED");
