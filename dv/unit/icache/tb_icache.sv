@@ -1205,7 +1205,7 @@ module tb_icache;
   endtask
 
   // Run-ahead and a pair ask for the same line in one cycle, then run-ahead
-  // ahead of the pair: the line costs one check and one fill each time.
+  // ahead of the pair. The line costs one check and one fill each time.
   task automatic test_cgp_ra_pair();
     longint unsigned base;
     int unsigned xlates;
@@ -1319,7 +1319,7 @@ module tb_icache;
   endtask
 
   // A run-ahead miss reserves the way of a valid line. From then on neither
-  // the probe tags nor a lookup find that line: a call-graph request fetches
+  // the probe tags nor a lookup find that line, and a call-graph request fetches
   // it into another way, and so does a demand block. The reservation is
   // reported on the inclusion port before the fill's first beat.
   task automatic test_victim_reserve();

@@ -344,6 +344,7 @@ module tb_ras;
   bit req_ovr_planned;
   bit req_wrong;  // block of a wrong path, random kind
   int req_mis_restart;  // block number, or -1
+  bit req_early;  // the restart is an early redirect of either delivery path
   int req_commit_restart;  // block number, or -1
   bit must_predict;  // a return issued in this cycle must be predicted
   bit must_not_predict;
@@ -407,7 +408,7 @@ module tb_ras;
     return -1;
   endfunction
 
-  task automatic tick();
+  task automatic tick_body();
     int k;
     block_c b;
     bit restart_now;
@@ -474,7 +475,7 @@ module tb_ras;
       k = find_block(req_mis_restart);
       b = blocks[k];
       restart.valid = 1'b1;
-      restart.src = FL_BACKEND;
+      restart.src = req_early ? FL_PREDECODE : FL_BACKEND;
       restart.ptr = wh_ftq_ptr_t'(b.seq);
       restart.commit_time = 1'b0;
       restart.off = BLOCK_OFF_W'(INST_OFF);
@@ -482,7 +483,7 @@ module tb_ras;
       restart.taken = b.op != RAS_NONE;
       restart.len = 4'd4;
       // Recovery leaves inst_pc at zero on a backend restart.
-      restart.inst_pc = '0;
+      restart.inst_pc = req_early ? b.start + addr_t'(INST_OFF) : '0;
       restart.pc = b.target;
       spec = b.pre;
       apply_op(spec, b.op, push_addr_of(b));
@@ -668,6 +669,22 @@ module tb_ras;
     end
   endtask
 
+  // Every step runs the cycle in this one process. Verilator inlines a task
+  // at each of its calls, and the cycle inlined at every directed step would
+  // make a C++ file too large to compile.
+  bit tick_req = 0;
+
+  always begin
+    wait (tick_req);
+    tick_body();
+    tick_req = 0;
+  end
+
+  task automatic tick();
+    tick_req = 1;
+    wait (!tick_req);
+  endtask
+
   task automatic clear_requests();
     req_p1 = 0;
     req_wrong = 0;
@@ -675,6 +692,7 @@ module tb_ras;
     req_wrong_op = RAS_NONE;
     req_ovr_planned = 0;
     req_mis_restart = -1;
+    req_early = 0;
     req_commit_restart = -1;
     req_op = RAS_NONE;
     req_pred_op = RAS_NONE;
@@ -819,6 +837,13 @@ module tb_ras;
   task automatic mis_restart(int seq);
     clear_requests();
     req_mis_restart = seq;
+    tick();
+  endtask
+
+  task automatic early_restart(int seq);
+    clear_requests();
+    req_mis_restart = seq;
+    req_early = 1;
     tick();
   endtask
 
@@ -1224,6 +1249,23 @@ module tb_ras;
     hold_retire = 0;
     drain();
     climb_check("repaired callees committed", 0, 0);
+
+    // EARLY REDIRECT OF AN UNPREDICTED CALL, PUSHED WITH THE REDIRECT'S TARGET
+    stack_of(2, 1);
+    block(RAS_PUSH, RAS_NONE, fresh_addr());
+    br = blocks[$].seq;
+    wrong_block(RAS_NONE);
+    early_restart(br);
+    idle(1);
+    climb_check("an unpredicted call after its early redirect", 2, 0);
+    caller_must_find = 1;
+    call();
+    idle(2);
+    caller_must_find = 0;
+    climb_check("a call under an early-redirected call", 3, 0);
+    hold_retire = 0;
+    drain();
+    climb_check("an early-redirected call committed", 0, 0);
 
     // RESTORED CHECKPOINTS
     stack_of(2, 2);

@@ -374,7 +374,7 @@ module tb_recovery;
     @(negedge clk);
 
     // EARLY REDIRECT OF THE MICRO-OP PATH
-    // Alone: predecode's flush and restart, with the call's kind and address
+    // Alone it gives predecode's flush and restart, with the call's kind and address
     // for the return stack's push
     uc_redirect_valid = 1'b1;
     uc_redirect.ptr = 7'h11;
@@ -399,7 +399,7 @@ module tb_recovery;
     @(negedge clk);
     idle_inputs();
 
-    // Both paths in one cycle: the older block wins, in either order
+    // With both paths in one cycle the older block wins, in either order
     for (int older_uc = 0; older_uc < 2; older_uc++) begin
       uc_redirect_valid = 1'b1;
       uc_redirect.ptr = older_uc ? 7'h13 : 7'h14;

@@ -345,7 +345,7 @@ module tb_uop_cache;
     return kind == CFI_BRANCH || kind == CFI_JUMP || kind == CFI_CALL;
   endfunction
 
-  // Early redirect owed at the instruction at off of block p: a direct jump
+  // Early redirect owed at the instruction at off of block p, for a direct jump
   // or call in a block predicted to fall through, or a predicted-taken direct
   // transfer whose encoded target differs. A taken slot on another kind is a
   // miss, not a redirect.
@@ -478,7 +478,7 @@ module tb_uop_cache;
     if (rst_n) begin
       cycle <= cycle + 1;
 
-      // Early redirect against the stream: block k is cut after the transfer
+      // Early redirect against the stream. Block k is cut after the transfer
       // before this cycle's micro-ops are compared, and every younger block
       // is dropped.
       if (rd_valid && !backend_valid && !refetch_valid) begin
@@ -769,7 +769,7 @@ module tb_uop_cache;
   end
 
   // A transfer at s to t, alone in its line, and a block at t that jumps
-  // back: both run from the micro-op cache once warm.
+  // back. Both run from the micro-op cache once warm.
   task automatic put_jump_pair(logic [VA_W-1:0] s, logic [VA_W-1:0] t, bit rvc, wh_cfi_e kind);
     put_cfi(s, rvc, kind, t);
     put_run(s + (rvc ? 2 : 4), 8);
@@ -1411,7 +1411,7 @@ module tb_uop_cache;
       end
 
       // Lines that start with a JAL, a C.J and a call the block does not
-      // predict: the transfer is delivered from the micro-op cache and
+      // predict. The transfer is delivered from the micro-op cache and
       // redirects early to its target, with the call's return address.
       "early_jump": begin
         logic [VA_W-1:0] s;
@@ -1432,7 +1432,7 @@ module tb_uop_cache;
           end
         end
 
-        // A JAL whose first parcel is the block's last: the block is cut 2
+        // A JAL whose first parcel is the block's last. The block is cut 2
         // bytes past its predicted end, and the next entry starts at offset 0.
         s = BASE + 48'h7800;
         t = BASE + 48'h7900;
@@ -1452,7 +1452,7 @@ module tb_uop_cache;
       end
 
       // Predicted-taken direct transfers whose predicted target differs from
-      // the encoded one: a JAL and a conditional branch
+      // the encoded one, for a JAL and a conditional branch
       "early_target": begin
         logic [VA_W-1:0] s;
         logic [VA_W-1:0] t;
@@ -1514,7 +1514,7 @@ module tb_uop_cache;
         if (n_rd != 0) fail($sformatf("early_priority: %0d preempted redirects taken", n_rd));
       end
 
-      // Block k right after a backend redirect, overridden at P2 or P3: the
+      // Block k right after a backend redirect, overridden at P2 or P3. The
       // early redirect follows the prediction P3 left, whether the override
       // adds the jump or removes it.
       "early_override": begin
@@ -1553,7 +1553,7 @@ module tb_uop_cache;
         end
       end
 
-      // The line is dropped before a backend redirect to it: the I-cache
+      // The line is dropped before a backend redirect to it. The I-cache
       // path delivers the block, and the micro-op path raises nothing for it.
       "early_miss": begin
         logic [VA_W-1:0] s;
@@ -1576,7 +1576,7 @@ module tb_uop_cache;
           fail("early_miss: the dropped line's block did not come from the I-cache");
         if (n_rd != rd_before)
           fail("early_miss: the micro-op path redirected for a block it missed");
-        // The I-cache path built the line again: drop it once more.
+        // The I-cache path built the line again, so it is dropped once more.
         @(negedge clk);
         ic_inval[0].valid = 1'b1;
         ic_inval[0].set   = 7'(s[12:6]);
