@@ -98,6 +98,8 @@ module wh_icache_f2
     output logic [NLINE-1:0][SET_W-1:0] f2_set,
     output logic [NLINE-1:0][WAYS-1:0] inv_mask,
     output logic [NLINE-1:0][WAYS-1:0] use_mask,
+    output logic [NLINE-1:0][WAYS-1:0] use_hit,  // use_mask before the flush
+    output logic use_live,  // no flush takes the block in this cycle
     output logic [NLINE-1:0][WAY_W-1:0] hit_way,
 
     // Error events
@@ -542,7 +544,8 @@ module wh_icache_f2
   // hit ways.
   logic use_now;
 
-  assign use_now = eval && eval_ok && !f2_kill;
+  assign use_live = !f2_kill;
+  assign use_now  = eval && eval_ok && use_live;
 
   always_comb begin
     for (int l = 0; l < NLINE; l++) begin
@@ -556,7 +559,8 @@ module wh_icache_f2
       if (eval && act[l]) begin
         inv_mask[l] = tperr[l] | (multi[l] ? match[l] : '0) | (dpar[l] ? hit[l] : '0);
       end
-      use_mask[l] = (use_now && act[l]) ? hit[l] : '0;
+      use_hit[l]  = (eval && eval_ok && act[l]) ? hit[l] : '0;
+      use_mask[l] = use_live ? use_hit[l] : '0;
     end
   end
 
