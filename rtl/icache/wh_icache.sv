@@ -128,6 +128,8 @@ module wh_icache
   logic [NLINE-1:0][WAYS-1:0] inv_mask;
   logic [NLINE-1:0][SET_W-1:0] use_set;
   logic [NLINE-1:0][WAYS-1:0] use_mask;
+  logic [NLINE-1:0][WAYS-1:0] use_hit;
+  logic use_live;
   logic clr_lost;
   logic [SET_W-1:0] clr_lost_set;
   logic [NLINE-1:0] inv_lost;
@@ -481,6 +483,8 @@ module wh_icache
       .f2_set(f2_set),
       .inv_mask(inv_mask),
       .use_mask(use_mask),
+      .use_hit(use_hit),
+      .use_live(use_live),
       .hit_way(hit_way),
       .f2_line(f2_line),
       .tag_err(tag_err),
@@ -509,7 +513,9 @@ module wh_icache
   assign vr_set[VR_F2_A] = f2_set[LA];
   assign vr_set[VR_F2_B] = f2_set[LB];
   // A prefetched line taking its first demand hit counts as a used prefetch.
-  assign ev_pf_used = |(use_mask[LA] & vr_pref[VR_F2_A]) || |(use_mask[LB] & vr_pref[VR_F2_B]);
+  // The flush arrives late in the cycle, so it is applied last.
+  assign ev_pf_used = (|(use_hit[LA] & vr_pref[VR_F2_A]) || |(use_hit[LB] & vr_pref[VR_F2_B]))
+                   && use_live;
 
   assign touch_valid[TOUCH_FILL] = fill_ins;
   assign touch_set[TOUCH_FILL] = fill_set;
@@ -882,6 +888,22 @@ module wh_icache
   assert property (@(posedge clk) disable iff (in_reset) cgp_ev.issued |-> ev_pf_issued);
   a_err_overflow :
   assert property (@(posedge clk) disable iff (in_reset) !overflow);
+
+  // A reserved victim is invalid from the next cycle on, so neither a lookup
+  // nor a probe finds it while its way is refilled.
+  logic res_valid_q;
+  logic [SET_W-1:0] res_set_q;
+  logic [WAY_W-1:0] res_way_q;
+
+  always_ff @(posedge clk) begin
+    res_valid_q <= alloc_valid;
+    res_set_q   <= alloc_set;
+    res_way_q   <= alloc_way;
+  end
+
+  a_victim_cleared :
+  assert property (@(posedge clk) disable iff (in_reset)
+    res_valid_q |-> !u_valid.valid_q[res_set_q][res_way_q]);
 
   // A line found in two ways is gone from every one of them a cycle later, so
   // the set holds at most the one copy its refill brings.
