@@ -524,17 +524,44 @@ is translated once, each line has its own filter lookup, and the probe tags
 are banked by VA[6], the low bit of the set, so the two lines read different
 banks. A leaf call of the acceptance program needs about four lines while the
 BPU passes it in five or six blocks, so one check a cycle shared with
-run-ahead would only keep pace with the BPU. Run-ahead requests pass the
-filter before they take their turn, so a line that both ask for costs one
-check. Fills are still allocated at most one a cycle, because most checked
-lines are dropped as present or already requested, and the lines of a pair
-that survive the checks wait for allocation in order.
+run-ahead would only keep pace with the BPU. Fills are still allocated at
+most one a cycle, because most checked lines are dropped as present or
+already requested.
+
+The path has these stages:
+
+* Each port has a one-entry holding slot, and a request is looked up in the
+  recent-request filter as it enters its slot. The filter holds the last 8
+  pairs taken, each with its line mask, and a line it knows is dropped.
+  Run-ahead requests are a pair with one line, so they pass the filter
+  before they take their turn, and a pair taken in a cycle also clears its
+  lines from the other slot and from the requests entering, so a line that
+  both ports ask for is checked once.
+* P0 takes one slot a cycle, by the turn rule below, sends the pair's
+  address to the ITLB prefetch port and reads both probe banks. The probe
+  tags are two banks of flops by VA[6] (64 x 37 bits a way and bank in the
+  large build), under the size at which arrays become macros.
+* P1 compares both lines with the translation and the probe tags. A way
+  counts only if it was valid at the read and still is, so a victim reserved
+  since the read is absent. An install into the set since the read drops the
+  line rather than risk a second copy. Lines that pass enter a 6-entry
+  in-order queue.
+* The queue head is matched against the MSHRs and allocates when an MSHR and
+  a way are free and no demand miss waits. A match, an install into its set
+  since the probe, a flush, or a call-graph line whose class has reached the
+  cap since it was taken drops the head.
+
+A pair is taken only when the queue has room for both its lines and every
+line still in P1, so P1 never stalls. Call-graph lines in P1 and in the
+queue count against the cap as if each one will allocate. Every dropped line
+is counted, up to six in one cycle (PF_DROPPED, ``pf_dropped`` 3 bits).
 
 A call-graph line that the probe finds present is dropped, and it marks its
 way most recently used in the set's tree PLRU (probe refresh). Without that,
 a line found present when the walker asked for it could be evicted before
-fetch reached it. The update takes a cycle in which demand does not write the
-replacement state, and it is dropped when none comes within 4 cycles. A miss or a fault in the ITLB drops the request silently. A backend
+fetch reached it. The update takes a cycle in which demand does not touch
+the replacement state. Each bank keeps up to 4 waiting updates, oldest
+first, and an update still waiting 4 cycles after its probe is dropped. A miss or a fault in the ITLB drops the request silently. A backend
 redirect drops the requests in that pipeline, because their fills would go
 out with the privilege of the new path. Every drop is counted, so a cycle with
 drops in two stages adds two to PF_DROPPED.
@@ -563,8 +590,8 @@ the ``cgp_ev`` events the throttle counts:
 * used, on the first demand hit on a call-graph line, and when a demand miss
   merges into a prefetch-class MSHR whose address was sent on AR, because
   the prefetch was then earlier than the demand,
-* unused, when a call-graph line is evicted or loses its valid bit to a
-  parity error before any demand hit.
+* unused, when a call-graph line loses its valid bit as a victim (at the
+  reservation) or to a parity error before any demand hit.
 
 A merge into a prefetch-class MSHR before its address was sent counts neither
 as issued nor as used.
@@ -576,7 +603,10 @@ sample, not every line.
 
 The I-cache reports every line that loses its valid bit to the micro-op
 cache on ``uc_inval``, with its set (VA[12:6]). Port 0 carries the victim
-cleared when its MSHR reserves the way and port 1 a parity invalidation. When both
+cleared when its MSHR reserves the way, from flops a cycle after the
+reservation, and port 1 a parity invalidation. The victim's old bytes stay in
+the way until the first beat, which comes later than that, so the late report
+still reaches the micro-op cache before any byte of the line changes. When both
 lines of a crossing block are invalidated in one cycle, line B is reported a
 cycle later. FENCE.I is not reported, because the micro-op cache takes it
 directly.
