@@ -804,7 +804,7 @@ lookahead stack                     8                4
 footprint queue                     8                8
 learning frames                     16               16
 learning record queue               4                4
-calls a placeholder absorbs         PH_LIMIT         PH_LIMIT
+calls a placeholder absorbs         2                2
 aging of useful bits                1 miss in 8      1 miss in 8
 reset sweep                         512 cycles       128 cycles
 =================================== ================ ================
