@@ -1095,8 +1095,9 @@ table entries                              2,048            512
 table bits                                 335,872          83,968
 learning frames (16), flops                4,128            4,128
 learning record queue (4), flops           800              800
-walker trail, lookahead stack, footprint   about 2,600      about 1,500
-queue and row registers, flops
+walker lookahead stack, trail, footprint   1,728, 472,      864, 236,
+queue, flops                               416              416
+other walker and call registers, flops     about 750        about 750
 return-stack frame targets (slots, held    27,072           8,272
 entries, shadow RAM), bits
 ========================================== ================ ================
