@@ -140,6 +140,11 @@ module wh_recovery
   assign early_valid = pd_redirect_valid || uc_redirect_valid;
   assign early = uc_first ? uc_redirect : pd_redirect;
 
+  // Both first dropped blocks are formed beside the age compare, which then
+  // only selects one.
+  wh_ftq_ptr_t early_next;
+  assign early_next = uc_first ? ptr_inc(uc_redirect.ptr) : ptr_inc(pd_redirect.ptr);
+
   assign take_boot = boot_q;
   assign take_backend = !take_boot && backend;
   assign take_watchdog = !take_boot && !backend && wd_fire;
@@ -153,6 +158,23 @@ module wh_recovery
   // ---------------------------------------------------------------------------
   // FLUSH AND RESTART
   // ---------------------------------------------------------------------------
+  // The watchdog's compare settles last, so the pointer of the sources below
+  // the backend is chosen without it and the watchdog picks last.
+  wh_ftq_ptr_t low_ptr;
+  wh_ftq_ptr_t rewind_or_low_ptr;
+
+  always_comb begin
+    if (uc_refetch_valid) begin
+      low_ptr = uc_refetch_ptr;
+    end else if (early_valid) begin
+      low_ptr = early_next;
+    end else begin
+      low_ptr = ptr_inc(bpu_ovr_ptr);
+    end
+  end
+
+  assign rewind_or_low_ptr = wd_fire ? point_ptr_q : low_ptr;
+
   // Boot is a commit-time restart of an empty queue at entry 0, so every unit
   // resynchronizes without a checkpoint. A backend restart leaves inst_pc at
   // zero: the predictor reapplies the redirecting instruction from ptr and off.
@@ -187,17 +209,17 @@ module wh_recovery
     end else if (take_watchdog) begin
       flush.valid = 1'b1;
       flush.src   = FL_WATCHDOG;
-      flush.ptr   = point_ptr_q;
+      flush.ptr   = rewind_or_low_ptr;
       flush.off   = point_off_q;
     end else if (take_refetch) begin
       flush.valid = 1'b1;
       flush.src   = FL_REFETCH;
-      flush.ptr   = uc_refetch_ptr;
+      flush.ptr   = rewind_or_low_ptr;
       flush.off   = uc_refetch_off;
     end else if (take_predecode) begin
       flush.valid = 1'b1;
       flush.src = FL_PREDECODE;
-      flush.ptr = ptr_inc(early.ptr);
+      flush.ptr = rewind_or_low_ptr;
       restart.valid = 1'b1;
       restart.src = FL_PREDECODE;
       restart.ptr = early.ptr;
@@ -210,7 +232,7 @@ module wh_recovery
     end else if (take_override) begin
       flush.valid = 1'b1;
       flush.src   = FL_OVERRIDE;
-      flush.ptr   = ptr_inc(bpu_ovr_ptr);
+      flush.ptr   = rewind_or_low_ptr;
     end
   end
 

@@ -831,6 +831,10 @@ module wh_uop_cache
       cut_valid_q <= 1'b1;
       cut_ptr_q   <= restart.ptr;
       cut_len_q   <= restart_cut_len;
+    end else if (uq_wr_fire && ftq_older(cut_ptr_q, uq_wr_last_ptr)) begin
+      // Dropped once a younger block is written, before its pointer can
+      // come round again.
+      cut_valid_q <= 1'b0;
     end
   end
 

@@ -201,10 +201,9 @@ module wh_uop_cache_check
 
     // A predicted-taken slot inside the part of the block this line covers
     // must sit on a transfer of its kind and, if direct, of its target. A
-    // direct jump or call anywhere else was not predicted; predecode on the
-    // I-cache path redirects it, and the backend expects it to.
-    // The taken transfer must also be the last micro-op kept, or the block's
-    // end disagrees with the transfer's length.
+    // direct jump or call past the slot was not predicted, and the backend
+    // would not catch it. The taken transfer must also be the last micro-op
+    // kept, or the block's end disagrees with the transfer's length.
     pred_ok = !u2_block_q.taken || (last_pred && last_end == {1'b0, u2_block_q.len}) ||
         ({1'b0, u2_block_q.cfi_off} >= last_end && (on_slot == '0));
     // The line is cut after a redirecting transfer, and nothing ahead of it

@@ -237,11 +237,11 @@ module wh_uop_cache_deliver
   // CUT AND CHECK AGAIN
   // ---------------------------------------------------------------------------
   // The rules of U2, on the block as it is now. The slot targets are absolute
-  // here, so a direct target is compared as it is. A micro-op that breaks a
-  // rule (a direct jump or call off the predicted slot, a transfer that does
-  // not match the prediction, a fused pair across the end) ends the part
-  // that is written. The I-cache path takes the block from there and its
-  // predecode corrects the prediction.
+  // here, so a direct target is compared as it is. A transfer that redirects
+  // early is written last. Any other micro-op that breaks a rule (a transfer
+  // that does not match the prediction, a fused pair across the end) ends
+  // the part that is written before it. The I-cache path takes the block
+  // from there and its predecode corrects the prediction.
 
   /* verilator lint_off UNUSEDSIGNAL */  // the recheck uses the slot's position and transfer fields
   always_comb begin
