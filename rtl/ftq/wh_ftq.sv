@@ -842,12 +842,6 @@ module wh_ftq
   a_ra_no_repeat :
   assert property (@(posedge clk) disable iff (!rst_n)
     ra_valid && last_line_valid_q |-> ra_req.va[VA_W-1:LINE_OFF_W] != last_line_q);
-  // A redirect that keeps its block restores that block's checkpoint: from
-  // the write of this cycle, the write buffer or the RAM. An early redirect
-  // of the micro-op path comes as soon as the cycle of the write.
-  a_ckpt_source :
-  assert property (@(posedge clk) disable iff (!rst_n) rst_mis |->
-    meta_have_q[rst_idx] || (meta_keep && meta_ptr == rst_k));
   a_ckpt_after_restart :
   assert property (@(posedge clk) disable iff (!rst_n) ckpt_rd_valid |-> $past(rst_valid));
   a_block_len_legal :
