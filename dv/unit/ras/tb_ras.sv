@@ -722,6 +722,7 @@ module tb_ras;
             7, 0
         ) == 0) begin
       req_mis_restart = blocks[m].seq;
+      req_early = $urandom_range(1, 0) == 1;
     end else if (allow_restart && blocks.size() > 0 && $urandom_range(
             999, 0
         ) < p_commit_restart) begin
