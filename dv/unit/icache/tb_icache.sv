@@ -1122,13 +1122,15 @@ module tb_icache;
     int unsigned drops;
     int unsigned drop_cycles;
     longint unsigned fills;
+    int unsigned first_ar;
     directed_setup();
     fence();
-    base   = 64'h8026_0000;
+    base = 64'h8026_0000;
 
-    // BOTH ABSENT
+    // BOTH ABSENT, ALLOCATED IN ORDER
     xlates = pf_xlates;
-    drops  = ev_dropped;
+    drops = ev_dropped;
+    first_ar = axi.ar_log.size();
     cgp_pairs.push_back(pair_req(base, 2'b11));
     wait_ar(base >> 6, 1, 200, "cgp_pair both absent, line 0");
     wait_ar((base + 64) >> 6, 1, 200, "cgp_pair both absent, line 1");
@@ -1140,6 +1142,9 @@ module tb_icache;
       fail($sformatf("cgp_pair: %0d drops of two absent lines", ev_dropped - drops));
     end
     expect_cgp("cgp_pair both absent", 2, 0, 0);
+    if (axi.ar_log.size() != first_ar + 2 || axi.ar_log[first_ar].line != base >> 6) begin
+      fail("cgp_pair: the lines of a pair were not fetched lower line first");
+    end
 
     // BOTH PRESENT
     demand_line(base + 64'h100, "cgp_pair present 0");
