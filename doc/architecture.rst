@@ -411,11 +411,15 @@ reset           1           everything; boot restart at ``boot_pc``
 backend         2           ``all``; restart at the target from block k's checkpoint
 watchdog        3           ``ptr``, ``off`` = restart point; no restart
 predecode       4           ``ptr = k+1``; restart at the corrected target
+micro-op path   4           ``ptr = k+1``; restart at the encoded target
 BPU override    5           ``ptr = k+1``; k is updated in flight
 =============== =========== ========================================================
 
 A lower-priority source in the same cycle is dropped, because its block is
-flushed by the higher one. On a watchdog flush the FTQ moves its fetch pointer
+flushed by the higher one. When predecode and the micro-op path both raise an
+early redirect in one cycle, the one for the older block is taken, and the
+micro-op path's on a tie. Recovery tells the micro-op cache when it took its
+redirect (``uc_redirect_taken``). On a watchdog flush the FTQ moves its fetch pointer
 back to the restart block and keeps every entry. The aligner then drops the
 bytes before the restart offset, which may lie past the end of that block.
 
@@ -438,8 +442,10 @@ between fetch and BPU.
 * A commit-time redirect at (k, off) drops k when the offset is zero. With a
   nonzero offset, k is cut there and retires through the redirect. The
   pointers restart at the first dropped block.
-* A predecode redirect cuts k like a mispredict. The fetch pointer restarts at
-  k+1, because k is already fetched.
+* An early redirect from predecode or the micro-op path cuts k like a
+  mispredict, after the redirecting transfer, which may end 2 bytes past the
+  predicted end. The fetch pointer restarts at k+1, because k is already
+  fetched.
 * A block that a mispredict or predecode redirect cut is fetched again only
   by a refetch or watchdog rewind to a restart point inside it, and then as
   cut, ending at the redirecting transfer with its resolved direction and
@@ -799,6 +805,52 @@ mark that would fill the set clears the set's other marks. Lines keyed at many
 block starts in one 64-byte region share a set, and a round-robin victim
 evicted a target reached only by redirects while lines built once on a path
 not taken again stayed.
+
+Micro-op path early redirect
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+A hit line holds the kinds and direct targets of its transfers, so the
+micro-op path finds what predecode would find. U2 checks every kept micro-op
+of a hit against the block's prediction and registers the result. The hit
+redirects early on the first of these:
+
+* a direct jump or call (JAL, C.J, or a fused AUIPC and JALR) ahead of the
+  predicted end, or anywhere in a block predicted to fall through;
+* the predicted direct transfer, when its encoded target or its end differs
+  from the prediction.
+
+The line is cut after that transfer, which is written with its encoded
+target as ``pred_npc``, and the queue write that finishes the block raises
+the redirect (``wh_pd_redirect_t``). It is raised in the queue-write stage,
+after the line's parity check, so a line that fails parity redirects
+nothing. A predicted-taken slot on a micro-op that is not a transfer of its
+kind stays a miss at the restart point.
+
+The redirect restores what a predecode redirect restores: the BPU and its
+histories from block k's checkpoint, and the return stack, with a call's push
+from its actual kind. Block k's metadata and checkpoint are written into the
+FTQ at P1 + 3, the earliest cycle in which its queue write can come, and the
+FTQ serves a checkpoint read from that write, then from its write buffer,
+then from its RAM. A redirect for a block still in the P stages or the write
+buffer therefore restores the right row. The compare uses block k as it
+stood after U1. If P3 overrides k in its U2 cycle, a probe is cut and checked
+again in U3 before it writes, and any other lookup is dropped and refetched.
+U3 never comes before P1 + 3, so no override of k can arrive after its write.
+
+The redirect cuts k after the transfer and resets the next block's lookup
+offset to 0, in place of the offset computed at the hit, because the next
+block now starts at the encoded target. The restart point stays at k's cut
+end, which is offset 0 of k+1. After a backend redirect both paths hold the
+first block, and only the path that delivers it may redirect for it. When
+the micro-op path delivers it, the handover drops the I-cache path's copy of
+k. When it is taken, the micro-op cache also drops the other copies of k in
+U0 to U2, such as the next line of a long block.
+
+A fused AUIPC and JALR matches both the kind the decoder gives it (call or
+jump) and the indirect kind that predecode reports, and a slot learned at the
+first instruction of a fused transfer counts as on it, because the backend
+names a fused micro-op by its first instruction. The micro-op path's predecode
+summary and its restart give such a pair the indirect kind.
 
 Path switching
 ^^^^^^^^^^^^^^
