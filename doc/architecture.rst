@@ -765,7 +765,11 @@ Lines are built from the micro-ops that the I-cache path writes into the queue.
 The physical page of each block comes from the translation seen at its lookup
 by a block that the I-cache path takes, kept for 16 blocks. The probe after a
 redirect is such a lookup, so a target that is only ever reached by redirects
-is built too. A line starts at the first micro-op
+is built too. A lookup that meets an ITLB miss records no translation, so the
+block is not built in that pass, and a later pass with a translation builds
+it. The line build closes at most two lines a cycle, so when one decode group
+closes three (a full line, a short line after it and the next block's line),
+the third is not built. A line starts at the first micro-op
 of a block or right after a full line, so it begins where a lookup will ask
 for it. It ends at the block end, when full, after any transfer other than a
 conditional branch, and before a page-crossing instruction. No path from the

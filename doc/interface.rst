@@ -328,7 +328,10 @@ be held:
 - A block started at the target at the delivery port, its first instruction
   does not cross a page, and it held no micro-op with an exception. The
   target translated to the same physical address then as it does now, since
-  lines are keyed by physical address.
+  lines are keyed by physical address. No walk of the target's page was
+  requested between the redirect before that block and the block, because a
+  block whose micro-op cache lookup met an ITLB miss has no physical page in
+  the line build and is not built in that pass.
 - A micro-op of a later block was presented before the next redirect, so the
   line closed, and no redirect that discards the block came within 6 cycles
   of it. The line build runs behind the queue, and this specification does
