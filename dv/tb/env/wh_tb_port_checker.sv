@@ -260,6 +260,7 @@ module wh_tb_port_checker
   int unsigned ic_limit;
   bit require_uc;
   bit require_ic;
+  int unsigned uc_samples_min;
   longint unsigned latency_cycle;
 
   // lines and sets as seen at the ports
@@ -284,6 +285,7 @@ module wh_tb_port_checker
   int unsigned block_uops;
   bit block_fault;
   logic [VA_W-1:0] block_keys[$];
+  itlb_entry_t pass_walks[$];  // pages walked since the last redirect or reset
 
   // translations the ITLB holds
   itlb_entry_t itlb[$];
@@ -323,14 +325,16 @@ module wh_tb_port_checker
   longint unsigned ic_over;
   longint unsigned skipped[SKIP_COUNT];
   longint unsigned fence_redirects;
+  longint unsigned walked_blocks;  // block starts left out after a walk of their page
   longint unsigned fence_fills_in_flight;  // FENCE.I redirects with a fill outstanding
 
   initial begin
     int unsigned value;
-    uc_limit   = UC_LIMIT;
-    ic_limit   = IC_LIMIT;
+    uc_limit = UC_LIMIT;
+    ic_limit = IC_LIMIT;
     require_uc = 0;
     require_ic = 0;
+    uc_samples_min = 0;
     // These only ask for samples, and may tighten the limit.
     if ($value$plusargs("uc_redirect_limit=%d", value)) begin
       require_uc = 1;
@@ -340,6 +344,7 @@ module wh_tb_port_checker
       require_ic = 1;
       if (value < ic_limit) ic_limit = value;
     end
+    void'($value$plusargs("uc_redirect_samples_min=%d", uc_samples_min));
     latency_cycle = 0;
     uc_samples = 0;
     uc_max = 0;
@@ -351,6 +356,7 @@ module wh_tb_port_checker
     ic_over = 0;
     foreach (skipped[i]) skipped[i] = 0;
     fence_redirects = 0;
+    walked_blocks = 0;
     fence_fills_in_flight = 0;
     hot_redirect = 0;
     latency_armed = 0;
@@ -403,6 +409,7 @@ module wh_tb_port_checker
     ctrl_write_cycle = 0;
     block_open = 0;
     block_keys.delete();
+    pass_walks.delete();
     itlb.delete();
     itlb_overflow = 0;
     walk_pending  = 0;
@@ -535,6 +542,17 @@ module wh_tb_port_checker
     return built[key].flips != record.flips || built[key].pa != record.pa;
   endfunction
 
+  // A block whose first lookup after a redirect met an ITLB miss is not
+  // built in that pass. The ports do not show when a block was looked up, so
+  // no block of a page walked in the pass counts as built until the next
+  // redirect.
+  function automatic bit walked_in_pass(logic [VA_W-1:0] va);
+    foreach (pass_walks[index]) begin
+      if (entry_covers(pass_walks[index], va[VA_W-1:PAGE_OFF_W])) return 1;
+    end
+    return 0;
+  endfunction
+
   function automatic void observe_delivery();
     bit open = block_open;
     wh_ftq_ptr_t ptr = block_ptr;
@@ -580,7 +598,8 @@ module wh_tb_port_checker
         note_key(uop.pc);
         // a line holds no page-crossing instruction
         if (uops == 0 && 32'(uop.pc[PAGE_OFF_W-1:0]) + 32'(uop.len) <= 32'(1 << PAGE_OFF_W)) begin
-          keys.push_back(uop.pc);
+          if (!walked_in_pass(uop.pc)) keys.push_back(uop.pc);
+          else if (deliver_ready && !redirect_valid) walked_blocks++;
         end
       end
       uops++;
@@ -645,8 +664,12 @@ module wh_tb_port_checker
   endfunction
 
   function automatic void observe_walks();
+    itlb_entry_t page;
     if (walk_rsp_valid && walk_pending) begin
       walk_pending = 0;
+      if (pass_walks.size() != 0 && !walk_rsp.page_fault && !walk_rsp.access_fault) begin
+        pass_walks[$].level = walk_rsp.level;
+      end
       if (!walk_discard && !(redirect_valid && redirect.cause == RD_SFENCE_VMA)) begin
         itlb_install(walk_rsp);
       end
@@ -657,6 +680,9 @@ module wh_tb_port_checker
       walk_vpn = walk_req.vpn;
       walk_asid = walk_req.asid;
       if (latency_armed) window_walk = 1;
+      page = '0;
+      page.vpn = walk_req.vpn;
+      pass_walks.push_back(page);
     end
   endfunction
 
@@ -804,6 +830,7 @@ module wh_tb_port_checker
     if (cur_translated) translated_since_clear = 1;
     block_open = 0;
     block_keys.delete();
+    pass_walks.delete();
 
     classify(redirect);
     hot_redirect = latency_class == CLASS_UC;
@@ -926,12 +953,18 @@ module wh_tb_port_checker
     full_sets = 0;
     foreach (uc_set_keys[set]) if (uc_set_keys[set] > CFG.uc_ways) full_sets++;
     $display("measure: redirect_uc_sets_over_ways %0d", full_sets);
+    $display("measure: redirect_uc_blocks_after_walk %0d", walked_blocks);
     $display("measure: fence_i_redirects %0d", fence_redirects);
     $display("measure: fence_i_with_fills_in_flight %0d", fence_fills_in_flight);
     // A test that asks for a class with no sample did not run its check.
     if (require_uc && uc_samples == 0) begin
       $display(
           "ERROR: redirect-latency-uc: no redirect classified as a micro-op cache hit was measured");
+    end
+    if (uc_samples < uc_samples_min) begin
+      $display(
+          "ERROR: redirect-latency-uc: %0d redirects classified as micro-op cache hits, %0d required",
+          uc_samples, uc_samples_min);
     end
     if (require_ic && ic_samples == 0) begin
       $display("ERROR: redirect-latency-ic: no redirect classified as an I-cache hit was measured");
