@@ -52,6 +52,8 @@ class wh_tb_backend;
   longint unsigned traps;
   longint unsigned interrupts;
   longint unsigned refetches;
+  longint unsigned mispredict_cycle;  // cycle of the last RD_MISPREDICT
+  longint unsigned refetch_gaps[8];  // refetches after a mispredicted transfer, by cycles since it
   longint unsigned refill_redirects;  // refetches sent as a line filled before lands again
   longint unsigned fences_over_fills;  // FENCE.I with a fill of a line it patches outstanding
   longint unsigned redirects;
@@ -153,9 +155,9 @@ class wh_tb_backend;
     void'($value$plusargs("refetch_return_pm=%d", refetch_return_pm));
     refetch_return_next = $test$plusargs("refetch_return_next");
     baseline_pass = $value$plusargs("baseline_ctrl=%h", baseline_ctrl);
-    measure_accuracy = $test$plusargs("accuracy") || baseline_pass || branch_miss_max_pm != 0
-        || indirect_miss_max_pm != 0 || return_hit_min_pm != 0 || window_hit_min_pm != 0
-        || $test$plusargs("unwind_miss_max");
+    measure_accuracy = $test$plusargs("accuracy") || baseline_pass || branch_miss_max_pm != 0 ||
+        indirect_miss_max_pm != 0 || return_hit_min_pm != 0 || window_hit_min_pm != 0 ||
+        $test$plusargs("unwind_miss_max");
     baseline_done = 0;
     transfers_counted = 0;
     program_transfers = 0;
@@ -445,6 +447,7 @@ class wh_tb_backend;
         fetch_position = item.next_position;
         path_ok = 1;
         mispredicts++;
+        mispredict_cycle = cycle + 1;
         return;
       end
     end
@@ -540,8 +543,18 @@ class wh_tb_backend;
         redirect.sfence_asid = ASID_W'(options.asid);
       end
       default: begin
-        if (refetch_return_pm != 0 && is_return(item.uop) && random.per_mille(refetch_return_pm)) begin
+        if (refetch_return_pm != 0 && is_return(
+                item.uop
+            ) && random.per_mille(
+                refetch_return_pm
+            )) begin
           refetch_after_return(item);
+          refetches++;
+        end else if (item.mispredict && random.per_mille(options.refetch_mispredicted_pm)) begin
+          if (cycle + 1 - mispredict_cycle < 64'(refetch_gaps.size())) begin
+            refetch_gaps[cycle+1-mispredict_cycle]++;
+          end
+          commit_at(RD_REFETCH, item);
           refetches++;
         end else if (random.per_mille(
                 options.refetch_pm
@@ -682,12 +695,19 @@ class wh_tb_backend;
       return;
     end
     if (rate > real'(limit)) begin
-      fail_report($sformatf("%0.1f per mille of %s mispredicted, above the %0d allowed", rate,
-                            name, limit));
+      fail_report($sformatf(
+                  "%0.1f per mille of %s mispredicted, above the %0d allowed", rate, name, limit));
     end
     if (baseline_done && !(rate < share(base_misses, base_total))) begin
-      fail_report($sformatf("%0.1f per mille of %s mispredicted, no better than %0.1f with CTRL %h",
-                            rate, name, share(base_misses, base_total), baseline_ctrl));
+      fail_report($sformatf(
+                  "%0.1f per mille of %s mispredicted, no better than %0.1f with CTRL %h",
+                  rate,
+                  name,
+                  share(
+                      base_misses, base_total
+                  ),
+                  baseline_ctrl
+                  ));
     end
   endfunction
 
@@ -702,12 +722,19 @@ class wh_tb_backend;
       return;
     end
     if (rate < real'(limit)) begin
-      fail_report($sformatf("%0.1f per mille of %s predicted, below the %0d required", rate, name,
-                            limit));
+      fail_report($sformatf(
+                  "%0.1f per mille of %s predicted, below the %0d required", rate, name, limit));
     end
     if (baseline_done && !(rate > share(base_hits, base_total))) begin
-      fail_report($sformatf("%0.1f per mille of %s predicted, no better than %0.1f with CTRL %h",
-                            rate, name, share(base_hits, base_total), baseline_ctrl));
+      fail_report($sformatf(
+                  "%0.1f per mille of %s predicted, no better than %0.1f with CTRL %h",
+                  rate,
+                  name,
+                  share(
+                      base_hits, base_total
+                  ),
+                  baseline_ctrl
+                  ));
     end
   endfunction
 
@@ -727,13 +754,19 @@ class wh_tb_backend;
     if ($test$plusargs("unwind_miss_max")) begin
       if (accuracy.unwinds == 0) fail_report("no unwind committed");
       if (accuracy.unwind_worst > unwind_miss_max) begin
-        fail_report($sformatf("%0d returns mispredicted after one unwind, at most %0d allowed",
-                              accuracy.unwind_worst, unwind_miss_max));
+        fail_report($sformatf(
+                    "%0d returns mispredicted after one unwind, at most %0d allowed",
+                    accuracy.unwind_worst,
+                    unwind_miss_max
+                    ));
       end
     end
     if (shadow_expect >= 0 && stack.mismatches() != shadow_expect) begin
-      fail_report($sformatf("the reference shadow stack has %0d mismatches, the program is built for %0d",
-                            stack.mismatches(), shadow_expect));
+      fail_report($sformatf(
+                  "the reference shadow stack has %0d mismatches, the program is built for %0d",
+                  stack.mismatches(),
+                  shadow_expect
+                  ));
     end
   endfunction
 
@@ -876,6 +909,11 @@ class wh_tb_backend;
     $display("measure: traps %0d", traps);
     $display("measure: interrupts %0d", interrupts);
     $display("measure: refetches %0d", refetches);
+    if (options.refetch_mispredicted_pm != 0) begin
+      foreach (refetch_gaps[gap]) begin
+        $display("measure: refetch_after_mispredict_gap_%0d %0d", gap, refetch_gaps[gap]);
+      end
+    end
     $display("measure: wrong_path_uops %0d", wrong_path_uops);
     if (options.refetch_on_fill) begin
       $display("measure: refill_redirects %0d", refill_redirects);

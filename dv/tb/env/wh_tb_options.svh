@@ -50,6 +50,7 @@ class wh_tb_options;
   int unsigned refetch_pm = 0;  // per mille of commits followed by a refetch
   int unsigned interrupt_pm = 0;  // per mille of commits preceded by an interrupt
   bit refetch_on_fill = 0;  // refetch in the cycle a fill's last beat lands
+  int unsigned refetch_mispredicted_pm = 0;  // per mille of mispredicted transfers refetched after
   int unsigned fence_line_in_flight_min = 0;  // FENCE.I with a fill of a line it patches
   int unsigned refill_redirect_min = 0;  // such refetches as a line filled before lands again
   bit trap_direct = 0;  // traps return at once instead of through the stub
@@ -126,9 +127,9 @@ class wh_tb_options;
     void'($value$plusargs("walk_lat_max=%d", walk_lat_max));
     void'($value$plusargs("walk_ready_pct=%d", walk_ready_pct));
     void'($value$plusargs("fault_pages=%d", fault_pages));
-    fault_split  = $test$plusargs("fault_split");
+    fault_split   = $test$plusargs("fault_split");
     refault_split = $test$plusargs("refault_split");
-    fault_access = $test$plusargs("fault_access");
+    fault_access  = $test$plusargs("fault_access");
     if ($test$plusargs("no_fault_perm")) fault_perm = 0;
 
     void'($value$plusargs("deliver_ready_pct=%d", deliver_ready_pct));
@@ -141,6 +142,7 @@ class wh_tb_options;
     void'($value$plusargs("refetch_pm=%d", refetch_pm));
     void'($value$plusargs("interrupt_pm=%d", interrupt_pm));
     refetch_on_fill = $test$plusargs("refetch_on_fill");
+    void'($value$plusargs("refetch_mispredicted_pm=%d", refetch_mispredicted_pm));
     void'($value$plusargs("fence_line_in_flight_min=%d", fence_line_in_flight_min));
     void'($value$plusargs("refill_redirect_min=%d", refill_redirect_min));
     trap_direct = $test$plusargs("trap_direct");
