@@ -261,6 +261,7 @@ module wh_tb_port_checker
   bit require_uc;
   bit require_ic;
   int unsigned uc_samples_min;
+  int unsigned fence_fills_min;  // FENCE.I redirects with a fill outstanding
   longint unsigned latency_cycle;
 
   // lines and sets as seen at the ports
@@ -335,6 +336,7 @@ module wh_tb_port_checker
     require_uc = 0;
     require_ic = 0;
     uc_samples_min = 0;
+    fence_fills_min = 0;
     // These only ask for samples, and may tighten the limit.
     if ($value$plusargs("uc_redirect_limit=%d", value)) begin
       require_uc = 1;
@@ -345,6 +347,7 @@ module wh_tb_port_checker
       if (value < ic_limit) ic_limit = value;
     end
     void'($value$plusargs("uc_redirect_samples_min=%d", uc_samples_min));
+    void'($value$plusargs("fence_fills_in_flight_min=%d", fence_fills_min));
     latency_cycle = 0;
     uc_samples = 0;
     uc_max = 0;
@@ -960,6 +963,10 @@ module wh_tb_port_checker
     if (require_uc && uc_samples == 0) begin
       $display(
           "ERROR: redirect-latency-uc: no redirect classified as a micro-op cache hit was measured");
+    end
+    if (fence_fills_in_flight < fence_fills_min) begin
+      $display("ERROR: case: %0d FENCE.I redirects with a fill outstanding, %0d required",
+               fence_fills_in_flight, fence_fills_min);
     end
     if (uc_samples < uc_samples_min) begin
       $display(
