@@ -550,7 +550,9 @@ class wh_tb_backend;
             )) begin
           refetch_after_return(item);
           refetches++;
-        end else if (item.mispredict && random.per_mille(options.refetch_mispredicted_pm)) begin
+        end else if (options.refetch_mispredicted_pm != 0 && item.mispredict && random.per_mille(
+                options.refetch_mispredicted_pm
+            )) begin
           if (cycle + 1 - mispredict_cycle < 64'(refetch_gaps.size())) begin
             refetch_gaps[cycle+1-mispredict_cycle]++;
           end

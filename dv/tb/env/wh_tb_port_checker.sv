@@ -278,6 +278,7 @@ module wh_tb_port_checker
   bit uc_en;
   longint unsigned ctrl_write_cycle;  // 0 when CTRL was not written since reset
   bit uc_seen[logic [VA_W-1:0]];
+  bit full_line_keys[logic [VA_W-1:0]];  // keyed after a full line, never built
   int unsigned uc_set_keys[CFG.uc_sets];
   built_t built[logic [VA_W-1:0]];
   logic [VA_W-1:0] recent_keys[$];  // built within BUILD_LAG cycles
@@ -327,6 +328,7 @@ module wh_tb_port_checker
   longint unsigned skipped[SKIP_COUNT];
   longint unsigned fence_redirects;
   longint unsigned walked_blocks;  // block starts left out after a walk of their page
+  longint unsigned full_line_targets;  // redirects to a line keyed after a full line only
   longint unsigned fence_fills_in_flight;  // FENCE.I redirects with a fill outstanding
 
   initial begin
@@ -360,6 +362,7 @@ module wh_tb_port_checker
     foreach (skipped[i]) skipped[i] = 0;
     fence_redirects = 0;
     walked_blocks = 0;
+    full_line_targets = 0;
     fence_fills_in_flight = 0;
     hot_redirect = 0;
     latency_armed = 0;
@@ -387,6 +390,7 @@ module wh_tb_port_checker
     ic_seen.delete();
     foreach (ic_set_lines[set]) ic_set_lines[set] = 0;
     uc_seen.delete();
+    full_line_keys.delete();
     foreach (uc_set_keys[set]) uc_set_keys[set] = 0;
     built.delete();
     recent_keys.delete();
@@ -599,6 +603,7 @@ module wh_tb_port_checker
       if (uop.exc_valid) fault = 1;
       if (key) begin
         note_key(uop.pc);
+        if (uops != 0) full_line_keys[uop.pc] = 1;
         // a line holds no page-crossing instruction
         if (uops == 0 && 32'(uop.pc[PAGE_OFF_W-1:0]) + 32'(uop.len) <= 32'(1 << PAGE_OFF_W)) begin
           if (!walked_in_pass(uop.pc)) keys.push_back(uop.pc);
@@ -739,6 +744,7 @@ module wh_tb_port_checker
       return;
     end
     set = uc_set(va);
+    if (full_line_keys.exists(va) && !built.exists(va)) full_line_targets++;
     if (uc_holds(va)) begin
       latency_class = CLASS_UC;
       latency_facts = $sformatf(
@@ -957,6 +963,7 @@ module wh_tb_port_checker
     foreach (uc_set_keys[set]) if (uc_set_keys[set] > CFG.uc_ways) full_sets++;
     $display("measure: redirect_uc_sets_over_ways %0d", full_sets);
     $display("measure: redirect_uc_blocks_after_walk %0d", walked_blocks);
+    $display("measure: redirect_to_full_line_keys %0d", full_line_targets);
     $display("measure: fence_i_redirects %0d", fence_redirects);
     $display("measure: fence_i_with_fills_in_flight %0d", fence_fills_in_flight);
     // A test that asks for a class with no sample did not run its check.
