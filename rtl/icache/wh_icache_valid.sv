@@ -4,7 +4,9 @@ module wh_icache_valid #(
     parameter  int unsigned SETS  = 128,
     parameter  int unsigned NRD   = 5,
     parameter  int unsigned NINV  = 2,
+    parameter  int unsigned NPAIR = 2,
     localparam int unsigned SET_W = $clog2(SETS),
+    localparam int unsigned ROW_W = SET_W - 1,
     localparam int unsigned WAY_W = (WAYS > 1) ? $clog2(WAYS) : 1
 ) (
     input logic clk,
@@ -16,7 +18,11 @@ module wh_icache_valid #(
     output logic [NRD-1:0][ WAYS-1:0] rd_valid,
     output logic [NRD-1:0][ WAYS-1:0] rd_pref,
 
-    // Fill: first beat clears the victim, install sets the line
+    // Rows of a set pair, sets 2r and 2r+1
+    input  logic [NPAIR-1:0][ROW_W-1:0]           pair_row,
+    output logic [NPAIR-1:0][      1:0][WAYS-1:0] pair_valid,
+
+    // Fill: the reservation clears the victim, install sets the line
     input logic clr_valid,
     input logic [SET_W-1:0] clr_set,
     input logic [WAY_W-1:0] clr_way,
@@ -32,8 +38,10 @@ module wh_icache_valid #(
     input logic [NINV-1:0][SET_W-1:0] use_set,
     input logic [NINV-1:0][ WAYS-1:0] use_mask,
 
-    // Lines that lose their valid bit in this cycle, FENCE.I aside
+    // Lines that lose their valid bit, FENCE.I aside. A reserved victim is
+    // reported in the next cycle.
     output logic clr_lost,
+    output logic [SET_W-1:0] clr_lost_set,
     output logic [NINV-1:0] inv_lost,
 
     // Call-graph lines: first demand hit, and loss before any hit
@@ -103,12 +111,37 @@ module wh_icache_valid #(
   // Both lines of a block can take their first hit in one cycle, and a victim
   // and a parity invalidation can meet; each such pair counts once. FENCE.I
   // clears the call-graph bits without counting them.
-  logic clr_cgp;
+  logic clr_now;
+  logic clr_cgp_now;
+  logic clr_cgp_q;
+  logic clr_lost_q;
+  logic [SET_W-1:0] clr_set_q;
   logic [NINV-1:0] inv_cgp;
   logic [NINV-1:0] use_cgp;
 
-  assign clr_lost = clr_valid && valid_q[clr_set][clr_way];
-  assign clr_cgp  = clr_lost && cgp_q[clr_set][clr_way];
+  assign clr_now = clr_valid && valid_q[clr_set][clr_way];
+  assign clr_cgp_now = clr_now && cgp_q[clr_set][clr_way];
+
+  // The reservation is decided late in the cycle, after the F2 compare, so
+  // its report and count leave through flops.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      clr_lost_q <= 1'b0;
+      clr_cgp_q  <= 1'b0;
+    end else begin
+      clr_lost_q <= clr_now;
+      clr_cgp_q  <= clr_cgp_now;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (clr_now) begin
+      clr_set_q <= clr_set;
+    end
+  end
+
+  assign clr_lost = clr_lost_q;
+  assign clr_lost_set = clr_set_q;
 
   always_comb begin
     for (int p = 0; p < NINV; p++) begin
@@ -119,7 +152,7 @@ module wh_icache_valid #(
   end
 
   assign cgp_used   = |use_cgp;
-  assign cgp_unused = clr_cgp || (|inv_cgp);
+  assign cgp_unused = clr_cgp_q || (|inv_cgp);
 
   // ---------------------------------------------------------------------------
   // READ PORTS
@@ -128,6 +161,10 @@ module wh_icache_valid #(
     for (int p = 0; p < NRD; p++) begin
       rd_valid[p] = valid_q[rd_set[p]];
       rd_pref[p]  = pref_q[rd_set[p]];
+    end
+    for (int p = 0; p < NPAIR; p++) begin
+      pair_valid[p][0] = valid_q[{pair_row[p], 1'b0}];
+      pair_valid[p][1] = valid_q[{pair_row[p], 1'b1}];
     end
   end
 
