@@ -553,7 +553,7 @@ class wh_tb_backend;
         end else if (options.refetch_mispredicted_pm != 0 && item.mispredict && random.per_mille(
                 options.refetch_mispredicted_pm
             )) begin
-          if (cycle + 1 - mispredict_cycle < 64'(refetch_gaps.size())) begin
+          if (cycle + 1 - mispredict_cycle < 64'($size(refetch_gaps))) begin
             refetch_gaps[cycle+1-mispredict_cycle]++;
           end
           commit_at(RD_REFETCH, item);

@@ -839,7 +839,14 @@ module wh_tb_port_checker
     if (cur_translated) translated_since_clear = 1;
     block_open = 0;
     block_keys.delete();
+
+    // A walk still in flight may answer the first lookups of the new pass.
     pass_walks.delete();
+    if (walk_pending) begin
+      itlb_entry_t page = '0;
+      page.vpn = walk_vpn;
+      pass_walks.push_back(page);
+    end
 
     classify(redirect);
     hot_redirect = latency_class == CLASS_UC;
