@@ -8,7 +8,7 @@ module wh_cgp_walk
     parameter int unsigned DEPTH = 8,  // trail, lookahead stack, largest distance and climb limit
     parameter int unsigned ALLOC_W = 8,  // return-stack allocation number
     parameter int unsigned FQ_CNT_W = 4,
-    parameter int unsigned PH_LIMIT = 8,
+    parameter int unsigned PH_LIMIT = 2,
     localparam int unsigned CNT_W = $clog2(DEPTH + 1)
 ) (
     input logic clk,
@@ -214,8 +214,35 @@ module wh_cgp_walk
   logic more_parts;
 
   assign key = key_of(func_q, part_q, SET_W);
-  assign rd_req = st_q == W_READ;
-  assign rd_set = key.set[SET_W-1:0];
+  // A calling slot asks for its callee's first part in its own cycle, so
+  // that a descent costs one cycle less when the port is free.
+  logic early_rd;
+  // Its tag is compared in the next cycle, from the callee's own key.
+  /* verilator lint_off UNUSEDSIGNAL */
+  cgp_key_t callee_key;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // A restart asks for its caller's first part in the cycle of the compare
+  // for the same reason.
+  logic start_rd;
+  // Its tag is compared in the next cycle, from the caller's own key.
+  /* verilator lint_off UNUSEDSIGNAL */
+  cgp_key_t start_key;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign start_key = key_of(cp_func_q, '0, SET_W);
+  assign start_rd = restart && cp_seek_ok;
+  assign rd_req = (st_q == W_READ) || early_rd || start_rd;
+
+  always_comb begin
+    if (start_rd) begin
+      rd_set = start_key.set[SET_W-1:0];
+    end else if (st_q == W_READ) begin
+      rd_set = key.set[SET_W-1:0];
+    end else begin
+      rd_set = callee_key.set[SET_W-1:0];
+    end
+  end
 
   always_comb begin
     sel = '0;
@@ -293,6 +320,9 @@ module wh_cgp_walk
       || (walk_live && (start_ret_q == cp_ret_q) && (start_depth_q == cp_depth_q));
   assign slot_trail = !no_trail_q && !ret_only_q && !(consume && visit_slot) && !consume_q;
   assign slot_go = (st_q == W_SLOT) && have_slot && fq_room2 && (!slot_trail || trail_room);
+  assign callee_key = key_of(func_of(callee), '0, SET_W);
+  assign early_rd = (st_q == W_SLOT) && have_slot && cur_calls && fq_room2
+      && ((no_trail_q || ret_only_q || consume_q) || trail_room);
   assign slot_miss = (st_q == W_SLOT) && !hit_q && ((kind_q == K_TOP) || trail_room);
   assign part_done = (st_q == W_SLOT) && hit_q && (left_q == '0);
 
@@ -440,7 +470,7 @@ module wh_cgp_walk
       W_SLOT: begin
         if (slot_go) begin
           if (cur_calls) begin
-            st_next = W_READ;
+            st_next = rd_grant ? W_WAIT : W_READ;
           end else if (rest == '0) begin
             st_next = (ent_q.cont && more_parts) ? W_READ : W_POP;
           end
@@ -522,7 +552,11 @@ module wh_cgp_walk
       walk_q <= walk_q + WALK_W'(1);
       frame_rd_q <= 1'b0;
     end else if (restart) begin
-      st_q <= cp_seek_ok ? W_READ : W_MISS;
+      if (!cp_seek_ok) begin
+        st_q <= W_MISS;
+      end else begin
+        st_q <= rd_grant ? W_WAIT : W_READ;
+      end
       kind_q <= K_START;
       part_q <= '0;
       hit_q <= 1'b0;
