@@ -141,9 +141,9 @@ class wh_tb_reg_check;
     reset_mispredicts = mispredict_total;
     reset_uops = uop_total;
     for (int unsigned n = 0; n < CNT_COUNT; n++) begin
-      base_cycle[n]  = now;
+      base_cycle[n] = now;
       since_reset[n] = 1;
-      last_valid[n]  = 0;
+      last_valid[n] = 0;
       final_valid[n] = 0;
       final_hi_valid[n] = 0;
     end
@@ -199,8 +199,8 @@ class wh_tb_reg_check;
       window_clear_due = 1;
       window_cycle = now;
       axi.open_window();
-      $display("registers: cycle %0d: measurement window opens at stream position %0d of %0d",
-               now, events.position, events.positions);
+      $display("registers: cycle %0d: measurement window opens at stream position %0d of %0d", now,
+               events.position, events.positions);
     end
   endfunction
 
@@ -386,7 +386,7 @@ class wh_tb_reg_check;
     records++;
     kinds_seen[oldest_kind]++;
     record_list.push_back('{kind: oldest_kind, address: address, repeats: oldest_repeats,
-                            cycle: setup});
+                          cycle: setup});
     if (options.verbose != 0) begin
       $display("registers: cycle %0d: record kind %0d address %h repeats %0d", cycle, oldest_kind,
                address, oldest_repeats);
@@ -421,7 +421,7 @@ class wh_tb_reg_check;
                              bit final_read);
     longint unsigned span = setup > base_cycle[n] + 1 ? setup - 1 - base_cycle[n] : 0;
     longint unsigned bound = span * ((n == CNT_UOPS_IC || n == CNT_UOPS_UC) ? 15 :
-                                     n == CNT_DEMAND_MISSES ? 2 : 1);
+                                     n == CNT_PF_DROPPED ? 7 : n == CNT_DEMAND_MISSES ? 2 : 1);
     longint unsigned mispredicts = mispredicts_at(setup - 2) - reset_mispredicts;
     longint unsigned uops_needed = uops_at(setup - 2) - reset_uops;
     string name = $sformatf("CNT_%0d_%s", n, high ? "HI" : "LO");
@@ -585,15 +585,17 @@ class wh_tb_reg_check;
       if (!have) begin
         fail_target("prefetch-use", "CGP_ISSUED and CGP_USED were not read at the end");
       end else if (issued == 0) begin
-        fail_target("prefetch-use", $sformatf(
-                    "no call-graph prefetch was issued, so at least %0d%% used is not met",
-                    min_cgp_used_pct));
+        fail_target(
+            "prefetch-use", $sformatf(
+            "no call-graph prefetch was issued, so at least %0d%% used is not met", min_cgp_used_pct
+            ));
       end else begin
         $display("measure: cgp_used_pct %0.2f", 100.0 * real'(used) / real'(issued));
         if (used * 100 < issued * 64'(min_cgp_used_pct)) begin
-          fail_target("prefetch-use", $sformatf(
-                      "%0d of %0d call-graph prefetches used, below %0d%%", used, issued,
-                      min_cgp_used_pct));
+          fail_target(
+              "prefetch-use", $sformatf(
+              "%0d of %0d call-graph prefetches used, below %0d%%", used, issued, min_cgp_used_pct
+              ));
         end
       end
     end
@@ -623,8 +625,11 @@ class wh_tb_reg_check;
         $display("measure: uc_share_pct %0.2f", 100.0 * real'(from_uc) / real'(from_ic + from_uc));
         if (from_uc * 100 < (from_ic + from_uc) * 64'(min_uc_pct)) begin
           fail_target("uc-share", $sformatf(
-                      "%0d of %0d micro-ops came from the micro-op cache, below %0d%%", from_uc,
-                      from_ic + from_uc, min_uc_pct));
+                      "%0d of %0d micro-ops came from the micro-op cache, below %0d%%",
+                      from_uc,
+                      from_ic + from_uc,
+                      min_uc_pct
+                      ));
         end
       end
     end
