@@ -493,39 +493,39 @@ reviewer read the requirements and the whole plan for each change.
      - main calls down to depth 12 and returns to depth 3. The frames at depths 1 to 4 were only in the shadow stack RAM, which held no targets, so the frames refilled into flops have none. The next call of the function at depth 3 then has a caller frame without a target, the walker cannot find that function's parts, and every later call of it restarts a walk that covers only its callee.
      - M
      - The shadow stack RAM holds each frame's call target beside its return address, and refills carry it into the flops.
-     - COVER_31
+     - ras/ras_targets, ras/ras_targets_small (frames refilled from the shadow stack); cgp/climb, cgp/climb_small (climbs through refilled frames); formal/ras (ras-walk, the walker answer with its target)
    * - 32
      - A leaf call of the acceptance program needs about three callee lines and a return-site line, while the BPU passes it in five or six blocks. With one line a cycle through the filter, the ITLB prefetch port and the probe tags, shared with run-ahead, the walker only keeps pace with the BPU.
      - M
      - The call-graph port takes two lines of one 128-byte pair at once. The pair is translated once, each line has its own filter lookup, and the probe tags are banked by VA[6]. Run-ahead requests pass the filter before their turn. Fills are still allocated at most one a cycle.
-     - COVER_32
+     - icache/cgp_pair, icache/cgp_ra_pair and their _small runs; formal/icache (icache-prefetch, the line account and drop bound); callgraph_deep2000_cgp_on_large, callgraph_deep500_cgp_on_small
    * - 33
      - Three slots with a 47-bit callee and a full tag make an entry of about 275 bits, so 2,048 entries take 563 Kbit, more than the I-cache's data array and with no budget in the plan.
      - M
      - Callees are stored as 20 low-order bits with a 2-bit carry code against the function's entry, with three slots and an 11-bit partial tag, so an entry is 164 bits and the table 335,872 bits, the size of the call-site table it replaces. The specification states the departure from the requirements' call-site table.
-     - COVER_33
+     - the entry format in the microarchitecture notes (section Call-graph prefetcher, Table), 164 bits in ``wh_cgp_pkg``; cgp/reach, cgp/reach_small (callee codes and calls that cannot be learned)
    * - 34
      - A restart at call C in function P finds P missing. The walker reads C's callee and climbs to P's caller. P's next call matches none of the trail's slots and no placeholder is at its head, so it restarts the walker, and for all of P's run the walker is at most one call ahead. If the restart also put C on the trail, a missing callee's first call would be compared with C and restart the walker inside it.
      - M
      - When the restart function misses, a placeholder with its caller frame's depth goes on the trail ahead of the climb, so P's later calls are absorbed by depth. A restart never puts its own call on the trail.
-     - COVER_34
+     - cgp/missing_restart, cgp/missing_restart_small, cgp/missing, cgp/missing_small
    * - 35
      - A demand miss to line Y reserves way w, which holds line X, and X stays valid until Y's first beat. The walker asks for X, the probe finds it, the prefetch is dropped and the refresh marks a way that is already lost. X is overwritten, and fetch misses on it later.
      - m
      - A victim's valid bit is cleared when its MSHR reserves the way, so a lookup or a probe finds the line absent and a prefetch fetches it into another way. A line is never valid in two ways.
-     - COVER_35
+     - icache/victim_reserve, icache/victim_reserve_small; assertion a_victim_cleared
    * - 36
      - A backend redirect lands at a line that starts with a JAL the BTB does not predict. P3 and the micro-op path's compare of block k fall in the same cycle, so k's checkpoint is still in the P stages, and an early redirect would restore the row that index k held one FTQ lap earlier. A P3 override of k in that cycle could also change the prediction the compare used.
      - C
      - The micro-op path raises its early redirect in the queue-write stage, after the parity check, against k's prediction as P3 left it, and recovery takes k's checkpoint and metadata from the P stages or the FTQ's write buffer while they are there.
-     - COVER_36
+     - uopc/uopc_early_override, uopc/uopc_early_priority and their _small runs; uc_early_large, uc_early_small, uc_early_refetch_large, uc_early_refetch_small
    * - 37
      - Block k starts at S and is predicted to fall through to S+32. The hit line was built when a 32-bit JAL at S+30 was predicted taken, so the next block's restart offset computed at the hit is 2. The early redirect makes the block at the JAL's target T the next entry, and a restart at T+2 splits T's first instruction.
      - C
      - An early redirect from either path cuts entry k after the redirecting transfer, which may end 2 bytes past the predicted end, and sets the restart point to offset 0 of the next entry.
-     - COVER_37
+     - uopc/uopc_early_jump, uopc/uopc_early_jump_small (a JAL that ends 2 bytes past the block); uc_early_large, uc_early_small
    * - 38
      - A predicted-taken JAL with a stale BTB target hits. One rule made a differing direct target a miss at the restart point and another made it an early redirect, so the design and the reference model could each follow a different one.
      - m
      - A differing direct target is an early redirect. Only a predicted-taken slot on an instruction that is not a transfer of its kind stays a miss at the restart point.
-     - COVER_38
+     - uopc/uopc_early_target, uopc/uopc_early_taken_alu and their _small runs; uc_early_stale_large, uc_early_stale_small
