@@ -547,6 +547,24 @@ of a program's layout.
        later read of a line finds the error and invalidates it while micro-ops
        of an earlier read of it are in flight. ``+uc_drop_parity_min=10``
        requires at least 10 such micro-ops.
+   * - ``uc_early``
+     - 24 sites, each at the start of its own 64-byte line (8 JAL, 8 C.J and
+       8 calls). Each site is reached once, then a branch the BTB has never
+       seen sends the backend back to it before the site's block can train
+       the BTB, so the redirect lands on a built line that starts with a
+       direct transfer the BTB does not predict. ``uc_early_large`` and
+       ``uc_early_small`` require at least 20 micro-op cache hit samples
+       within 6 cycles (``+uc_redirect_samples_min=20``) and every return
+       predicted after warm-up (``+return_hit_min_pm=1000``), which checks the
+       call's return-stack push. ``uc_early_refetch_*`` add a refetch when each
+       mispredicted branch commits, 3 to 6 cycles after the mispredict, so
+       that some meet the early redirect in one cycle. That meeting is
+       arranged by timing and not confirmed at a signal.
+   * - ``uc_early_stale``
+     - Each of 12 rounds rewrites a site's JAL to a new target, with FENCE.I,
+       so the BTB still holds the previous round's target and the hit redirects
+       early on the differing target (``uc_early_stale_large`` and ``_small``,
+       at least 10 samples).
 
 We could not build the address-space case with QEMU user mode, which runs no
 SFENCE.VMA or ASID change, and the specification does not give the BTB tag
@@ -856,7 +874,16 @@ Unit tests
        parity on both lines, a tag flipped to equal another way's with good
        and bad parity, streaming, latency under fills, overrides in
        flight, walk retry, events, the prefetch cap, and the six fill-path
-       decisions of the protocol models
+       decisions of the protocol models; the call-graph port's pairs (both
+       lines absent, both present, one of each, the upper line alone) with
+       one translation and the lower line fetched first, run-ahead and a pair
+       asking for one line in the same cycle and a cycle apart (one check, one
+       fill), a line dropped as present that is then not the next victim
+       (probe refresh, with a control set that shows it would have been), and
+       a reserved victim that is invalid at once, reported on the inclusion
+       port, and fetched into another way by a probe and by a lookup
+       (``cgp_pair``, ``cgp_ra_pair``, ``probe_refresh``, ``victim_reserve``,
+       each also ``_small``)
    * - aligner
      - splits across block, line and page, split faults, half blocks, every
        early-redirect case, C.ADDIW, throughput, the held-parcel signal
@@ -872,20 +899,24 @@ Unit tests
        FENCE.I during a line build, parity on tags and data, reset, page-crossing
        instructions never cached, victims, invalidation during a build, the
        predecode summary, overrides (one held), UC_EN clear, an ITLB miss and the
-       delivery rate. ``uopc_all_*`` runs every scenario from reset in turn
+       delivery rate. ``uopc_all_*`` runs every scenario from reset in turn.
+       The early redirect: a hit that holds an unpredicted JAL, C.J and call,
+       and a JAL ending 2 bytes past the block (``uopc_early_jump``), a wrong
+       direct target of a jump and of a branch (``uopc_early_target``), a
+       predicted-taken slot on an ALU micro-op, which stays a miss
+       (``uopc_early_taken_alu``), a backend redirect in the same cycle
+       (``uopc_early_priority``), an override at P2 or P3 right after a
+       backend redirect (``uopc_early_override``), and a block the path
+       misses, for which it raises nothing (``uopc_early_miss``), each also
+       ``_small``. The recovery bench takes the micro-op path's redirect
+       alone, against predecode in both orders (the older block wins),
+       against a backend redirect and against an override
    * - uopq, recovery, regs, ram
      - queue order under flushes; source priority and the watchdog hang with
        a full FTQ; the register map, log and counters; the RAM tiling, and
        read data that changes in every cycle after no read
    * - cgp
-     - walks through child and sibling links at every lookahead distance, a
-       link to a replaced entry, lookahead stack overflow, recursion, trail
-       retirement, mismatch restarts and placeholders, the emptying events, a
-       full footprint queue, replacement with useful bits, a callee whose
-       first instruction is a call, returns with no frame and co-routine
-       returns, a random nested call graph, the throttle, climbs through
-       return-stack frames, restores of the return stack, walk numbers, and
-       learning beside a walker that reads one set at every step
+     - the cases of the table below, section Call-graph prefetcher
    * - ras
      - the walker read port: frames in flight and committed ones inside and
        beyond the held window, frames of a squashed path after a restart and
@@ -898,186 +929,136 @@ Unit tests
        committed entries may be answered none, and a found one must be right.
        In the random runs the top frame is read in 30% of the cycles that restore
        nothing, and a found answer must give the model's top at the start of
-       the request cycle, before that cycle's push or pop
+       the request cycle, before that cycle's push or pop. Every answer also
+       checks the frame's call target, and the caller port is checked for
+       every predicted call. ``ras_targets`` and ``ras_targets_small`` check
+       the targets of frames in flight, committed frames inside and beyond
+       the held window, frames refilled after 16 returns, frames after a
+       mispredict restore, an override, a commit-time restore and an early
+       redirect of an unpredicted call, and none while unsynchronized
 
 Call-graph prefetcher
 ~~~~~~~~~~~~~~~~~~~~~
 
-The bench keeps a transaction-level model of the table, the learning frames
-and the walker, and feeds it the same retired blocks and predicted calls as
-the design. The model follows the frames of the learning stack and the
-pending record, builds each footprint from the first and last line of every
-block of a segment, and writes each call site once under its return address,
-with its child and sibling links and the allocation rules of the table. Its
-walker keeps the lookahead stack, the trail with placeholders and the count
-of absorbed calls, the climb point and the number of frames climbed, and it
-stops where the design's must wait for the BPU. Expected requests are the
-model's footprints in walk order, each lowest line first, compared one for
-one with the lines taken on ``cgp_req`` once the port has been idle for 40
-cycles. Every check goes through the ports.
+The bench keeps a transaction-level model of the table of calling
+functions, the learning stack and the walker, and feeds it the same retired
+blocks and predicted calls as the design. The model builds each function's
+parts from its calls and returns, with the own and return-site footprints of
+every slot, and writes them under the set and tag of the specification's
+hash, which the bench computes itself. Its walker keeps the restart through
+the caller's parts, the lookahead stack, the trail with slots and
+placeholders by depth, the count of absorbed calls, the climb point and the
+number of frames climbed, and it stops where the design's must wait for the
+BPU. Expected requests are the model's footprints in walk order, each turned
+into the aligned pairs of its lines, lowest first, and compared in set and
+order with the pairs taken on ``cgp_req`` after each predicted call. The
+cycle of a request is not checked. Every check goes through the ports, and
+the table is checked through the walks it produces.
 
 The bench also plays the return stack's walker read port. Each test sets up
-the frames of its path, by allocation number and depth, with the committed
-ones numbered just behind the oldest call in flight as the return stack
-numbers them. A read is answered in the next cycle with the frame's return
-address and the frame below, or with none for an unknown frame, the bottom,
-and a committed frame while the bench marks the stack unsynchronized. The
-model climbs through the same frames. A restore that the bench drives drops
-the model's climb point when the point is not older than the restored
-pointer, and the bench fails any later read of a frame that a restore
-dropped.
+the frames of its path, by allocation number and depth, each with its
+return address and call target, with the committed ones numbered just
+behind the oldest call in flight as the return stack numbers them. A read is
+answered in the next cycle with the frame's return address, call target and
+the frame below, or with none for an unknown frame, the bottom, a frame
+without a target, and a committed frame while the bench marks the stack
+unsynchronized. Each predicted call carries its caller frame's fields as the
+BPU reports them.
 
 A restart advances the walk number. The model then keeps, of the older
-walk, the lines already taken and the one waiting on ``cgp_req``, and drops
-the rest. The tests that restart a walk in flight hold ``cgp_ready`` low, so
-exactly one line is waiting.
+walk, the requests already taken, and accepts up to two more (the one
+offered and the one the request register loads as the call arrives).
 
-A walk is started from an empty trail by a flush with ``all`` set and a
-predicted call. After learning, every entry of the model is walked with its
-own callee, and some with another, which must end the walk at once.
+The useful bits make replacement depend on the LFSR. When a learning write
+finds every way of a set valid and useful, the model marks the set uncertain
+and keeps each part written to it as a candidate. The bench then looks up
+each candidate at lookahead distance 0 and rebuilds the set from the ones
+found, which must be at most four and at least one.
 
-The useful bits make replacement depend on the LFSR, which the
-specification does not give. When a learning write finds every way of a set
-valid and useful, the model marks the set uncertain and keeps each record
-written to it as a candidate. The bench then looks up each candidate at
-lookahead distance 0 and rebuilds the set from the ones found, which must be
-at most four and at least one. Uncertain sets are left out of the table walks.
+================ ===================================================================
+Test             Checks
+================ ===================================================================
+table            a tree of functions learned once and run by the BPU from its root,
+                 at several distances
+restart_parts    a restart at each call of a function of three parts, with calling
+                 and leaf callees
+descent          calls into calling functions, walked down and popped back
+leaf             leaf callees with no entry, whose footprints come from the
+                 caller's slots
+missing          a calling function whose entry is missing: a placeholder at the
+                 depth of the call into it absorbs the calls of its subtree, and the
+                 next call at its depth is matched (Design review, row 34)
+missing_restart  the restart's own function missing: the callee's entry lines, a
+                 placeholder at the caller frame's depth and a climb; the restart's
+                 call is never on the trail (row 34)
+ph_limit         a missing function of many calls run by the BPU while the walker
+                 waits: the restart after the placeholder's limit, then at the same
+                 count every time
+climb            climbs across speculative, committed and refilled frames, and into
+                 second parts (row 31)
+no_target        a frame without a target answers none and ends the climb; a caller
+                 frame without one leaves the restart's function unknown
+indirect         an indirect call predicted to another callee than its slot holds:
+                 a calling callee with an entry, a leaf, and a calling callee
+                 without one
+recursion        a function that calls itself, walked to the lookahead depth
+many_calls       a function of 14 calls: four parts hold the first twelve, the last
+                 two are not learned
+coret            a co-routine return and a return to another address drop every
+                 open frame; the functions keep the parts of an earlier run
+empty            a chain deeper than the 16 learning frames: the bottom frames write
+                 nothing, and returns past them find the stack empty
+reach            calls that take no slot (a return address 2 KB or more past the
+                 entry, before it, a callee out of reach) beside callees one 2 MB
+                 region above and below (row 33)
+relearn          the same tree learned again with changed footprints, then retired
+                 as mispredicted indirect calls
+random           random trees with random distances, mispredicted calls and I-cache
+                 back-pressure
+pairs            entries on even and odd lines, footprints that use one or both
+                 lines of a pair, with back-pressure
+lookahead        CGP_LOOKAHEAD from 0 to 15, and a larger distance set while the
+                 walker waits
+overflow         a chain of calling functions deeper than the lookahead stack: the
+                 bottom entry is dropped and the walk climbs early
+trail            a skipped trail entry, a call the trail does not hold, and the head
+                 predicted after an override, a predecode redirect and while
+                 requests wait
+drop             FENCE.I, a backend redirect and a disable empty the walker during a
+                 held walk; the other events empty nothing
+stall            a walk held back for a long time: the full footprint queue stalls
+                 the walker and nothing is dropped
+reset, sweep     reset with requests waiting; a function retired and a call
+                 predicted during the sweep leave nothing
+victim, useful   a fifth function in a full set gets in only after an aging step and
+                 replaces exactly one; six functions recurring in one set keep four
+                 resident with few changes
+restore          a restore while the walker waits before a climb drops a climb point
+                 that is not older than the restored pointer, and the frame under it
+                 is never read; the restore in the cycle of the climb read and of
+                 the predicted call (row 30)
+numbers          the older walk's reads and footprints dropped after a restart, a
+                 backend redirect, FENCE.I and a disable (row 30)
+contention       P's call of a leaf predicted every sixth and every third cycle, each
+                 restarting the walker, while P is learned again with a new line,
+                 which must be requested within 40 cycles of P's return (row 27)
+throttle         the allowance against the window rule, the floor of one, the cap
+                 and PF_CAP
+================ ===================================================================
 
-=================== ===================================================================
-Test                Checks
-=================== ===================================================================
-table               twelve call sites linked through their siblings, walked at every
-                    CGP_LOOKAHEAD value from 0 to 9 and at 15
-lookahead           the same walks at each value from 0 to 15, the BPU then predicting
-                    the walked calls one by one, and a distance raised while the walker
-                    waits
-trail               a head retired by its call, a call matching behind the head that
-                    retires every entry ahead of it, a mismatch restarting the walk, a
-                    restart whose callee differs (nothing queued), an override and a
-                    predecode redirect that keep the trail
-links               a tree walked through child and sibling links; one of its call
-                    sites replaced by learning other sites of its set (the link reads
-                    as a miss and the subtree is skipped behind a placeholder); at
-                    distance 2, where the walker waits behind the placeholder, the
-                    calls of the skipped subtree absorbed up to the placeholder's limit
-                    and the next call restarting the walk; at the maximum distance,
-                    where the walk has ended, the same calls restarting it. The test
-                    fails when the model never absorbs as many calls as the limit
-overflow            a chain of calls two deeper than the lookahead stack, learned in two
-                    passes, whose outermost return site is never requested
-recursion           a call site whose callee calls itself from it, walked at distances
-                    0 to the maximum, ending when the trail is full
-learn_first         a callee whose first instruction is a call, with the caller, that
-                    call and the caller's sibling in one set, retired back to back,
-                    three times; a fourth site then fills the set and all four walk
-drop                FENCE.I, a backend flush with ``all`` and CGP_EN clear, 1, 6 and
-                    40 cycles into a walk that the I-cache holds back, must request
-                    nothing more; a call predicted while disabled starts nothing, and
-                    after enabling the old trail is gone. A watchdog restart, a
-                    refetch, a predecode redirect, a BPU override and no event must
-                    give the whole walk
-stall               a walk of 24 footprints held back for 400 cycles, then the whole
-                    stream in order, with and without an override or a predecode
-                    redirect in the walk
-victim              four sites fill a set; a fifth, learned until it gets in, replaces
-                    exactly one
-useful              six sites recur in one set for 16 rounds; the set always holds four,
-                    with at most 13 changes of residence over the last 13 rounds (least
-                    recently used replacement would make 26)
-relearn, random     changed footprints, another callee, an indirect call retired as a
-                    mispredict, and random footprints under I-cache backpressure at
-                    random distances
-frames, empty       returns that match no frame, co-routine returns and eight-deep
-                    unwinds open no footprint
-graph               a random nested call graph with indirect sites and mispredicted
-                    returns, learned over four passes and walked from every entry
-reset               reset with requests waiting, the table empty after the sweep
-throttle            the allowance against the window rule, the floor of one, the cap
-                    and PF_CAP
-climb               a chain of calls deeper than the climb limit, walked from its
-                    innermost call through frames in flight, committed frames and both
-                    mixed, and from a start call whose callee changed, which counts as
-                    a miss and climbs; the climb limit at every CGP_LOOKAHEAD value
-                    from 0 to 15; committed frames answered none while unsynchronized,
-                    which ends the walk (Design review, row 29); frames whose return
-                    addresses miss the table, which are climbed past
-climb_tree          a climb from a leaf of the tree that finds a caller's sibling and
-                    walks on down its later calls, and the BPU then predicting that
-                    sibling, at every distance
-restore             the walker waits before a climb while the BPU catches up; a restore
-                    to the climb point's number, or behind it, drops the point, and the
-                    correct path's call that takes the number again (with another
-                    return address) is never read (Design review, row 30); restores one
-                    and half the numbers ahead keep it; the climb point read in the
-                    cycle of a restore, whose answer is ignored when the point is
-                    dropped; a restore in the cycle of the predicted call that brings
-                    the climb point, and one and two cycles later, to the point's
-                    number (dropped) and one ahead (kept)
-placeholder         main calls A, B and C, B calls X, and B never enters the table; the
-                    walk from A ends and removes B's placeholder, so B, X and C each
-                    restart the walker and their lines are requested, with main at the
-                    bottom and with a frame above main, at every distance from 1 to the
-                    maximum (Design review, row 26)
-contention          a loop calls A from S, so S is its own sibling; once the walk has
-                    filled the trail with S, the BPU predicts S every third cycle, so
-                    that the walker reads S's set at every step it takes; a record that
-                    changes S's return-site footprint must show in the requests within
-                    32 cycles of its last block (Design review, row 27), retired with
-                    gaps, back to back, and behind four records of nested calls unwound
-                    one return a cycle, which fill the learning queue; only S's lines
-                    may be requested
-numbers             a walk whose I-cache takes nothing meets a restart, a backend
-                    redirect, FENCE.I or a disable with footprints queued, in the cycle
-                    the climb read's answer arrives, and one and two cycles later;
-                    after a restart only the waiting line of the older walk may be
-                    sent, after the others nothing (Design review, row 30)
-=================== ===================================================================
+Each test runs in both builds. Tests of the earlier bench for the table of
+call sites are gone with that table: ``frames``, ``links`` and
+``learn_first`` checked call-site records and their child and sibling
+links, ``graph`` and ``climb_tree`` are covered by ``random`` and ``climb``,
+and ``placeholder`` by ``missing`` and ``missing_restart``.
 
-Each test runs in both builds, except ``table``, ``relearn`` and ``reset``,
-which run in the large build alone. The ``all_large`` and ``all_small`` runs
-chain every test with a reset between them. The model counts its walker's visits,
-placeholders, lookahead stack drops, frames climbed, climbs that miss the
-table, walks that reach the climb limit, restarts and removed placeholders,
-and prints them at the end of a run. ``links`` fails without a placeholder,
-``overflow`` without a stack drop, ``climb`` without a climb, a walk at the
-limit, a frame answered none and a climbed frame that misses, and
-``placeholder`` without a removed placeholder.
-
-The 32-cycle bound of ``contention`` is made of the specification's read of
-the record in the next free port cycle and its write two cycles later, the
-walker's next step at S (a read and a compare), and up to 8 one-line
-footprints ahead in the footprint queue, with a few cycles for the
-learning stage. A design in which the write waits for the walker and the
-walker waits for the write never requests the new line.
-
-The loop's calls are predicted every third cycle on purpose. A call
-predicted every other cycle from an empty trail restarts the walker at every
-call, because the walker cannot put the loop's call on its trail within two
-cycles, and each restart drops the footprints that the start call has just
-queued. A probe of the contention loop with that spacing (not a test of the
-list) saw no request in 100 calls. This follows the specification's trail
-rules, and it is a weakness of the walker in a tight loop.
-
-The specification gives no latency from a predicted call to the restart it
-causes. When the I-cache takes the waiting line in the cycle after the call,
-the design sends one more line of the older walk's head footprint, so the
-``numbers`` test holds the I-cache for four cycles after each event and
-checks the stream after that.
-
-The bench's cover points are a request held back by the I-cache, and a
-request standing at FENCE.I, at a flush with and without ``all``, while
-CGP_EN is clear, and in the cycle of a predicted call; a frame answered and
-a frame answered none; a restore in the cycle of a frame read; a frame
-answer in the cycle of a predicted call, of a flush with ``all``, of
-FENCE.I and of CGP_EN clear; and a retired block, a predicted call and a
-request in one cycle.
-
-Two checks of the earlier bench no longer apply. The return-site footprint is
-now requested by the walker in walk order rather than when fetch passes the
-call, so the fetch port and its tests are gone. The count of table writes was
-taken from inside the design, so relearning the same footprints is now
-checked through the requests only, and a write that changes nothing is not
-seen.
+The same call predicted every third cycle with an empty trail restarts the
+walker each time, and in a probe with that spacing no request was sent. This
+follows the trail rules, and it is a weakness of the walker in a tight loop.
+A part dropped from a full learning queue, and an unlearnable call after a
+full part, are not tested. A call that cannot be learned, followed by the
+return of its callee, must leave the earlier slot's return-site footprint
+closed; the bench does not check that case.
 
 Prediction accuracy targets
 ---------------------------
