@@ -542,10 +542,7 @@ module wh_icache_f2
   // A line counts as used when a lookup finds the whole block there, whether
   // or not the packet leaves at once, because later cycles no longer see the
   // hit ways.
-  logic use_now;
-
   assign use_live = !f2_kill;
-  assign use_now  = eval && eval_ok && use_live;
 
   always_comb begin
     for (int l = 0; l < NLINE; l++) begin
