@@ -63,26 +63,34 @@ return stack's synthesis estimate (15 ps short, while its layout meets).
 - Return stack: 32 speculative slots linked in allocation order, checkpointed
   per block, over a 512-entry shadow call stack of committed state that
   refills underflow, checks every committed return, logs a mismatch and
-  resynchronizes after an unwind or a longjmp, with a read port for the
-  prefetcher's walker.
+  resynchronizes after an unwind or a longjmp. Every frame keeps its call's
+  target, and two read ports give the prefetcher's walker and the BPU's call
+  report a frame's return address, target and the frame below.
 - 48-block FTQ with BPU, prefetch, fetch and commit pointers, retire-through
   commit, checkpoints in two one-port banks, and FTQ run-ahead line requests.
 - 48-entry fully associative ITLB, Sv39 and Sv48 with every page size, M/S/U
   checks, one demand walk, SFENCE.VMA by address and ASID, and a defined
   result for overlapping mappings.
 - 64 KB 8-way I-cache, VIPT, one access per block across a line boundary, tag
-  and data parity, probe tags, tree PLRU, 16 MSHRs with way reservation,
-  merging, stale fills after FENCE.I, and AXI4 fills in two 256-bit beats.
-- Call-graph prefetcher: 2,048 call sites keyed by return address, each with
-  its callee and return-site footprints and child and sibling links, a
-  walker that runs ahead of the BPU over the learned call tree with a
-  lookahead stack, climbs to the callers through the return stack's frames,
-  and keeps a trail checked against the predicted calls, useful-bit
-  replacement, and an accuracy throttle that never closes below one MSHR.
+  and data parity, tree PLRU, 16 MSHRs with way reservation (the victim
+  cleared at the reservation), merging, stale fills after FENCE.I, and AXI4
+  fills in two 256-bit beats. Its prefetch path checks two lines a cycle
+  (one translation a pair, a filter lookup a line, probe tags banked by
+  VA[6]) and refreshes the replacement state of a line found present.
+- Call-graph prefetcher: a 2,048-entry table of calling functions, each
+  entry a part of one function's call list with the callee and return-site
+  footprints of up to three calls, learned at commit from the retired
+  blocks; a walker that runs ahead of the BPU through those lists with a
+  lookahead stack, steps over leaf calls a cycle each, climbs to the callers
+  by the call targets of the return stack's frames, and keeps a trail of
+  calls and placeholders by depth checked against the predicted calls;
+  useful-bit replacement, and an accuracy throttle that never closes below
+  one MSHR.
 - Micro-op cache of 4,096 micro-ops (8-way, 8 per line, physically tagged,
   parity on every line), built from the decoder's output, looked up at the
-  restart point, checked against the block's prediction, inclusive of the
-  I-cache, with hysteresis between the two delivery paths.
+  restart point, checked against the block's prediction with an early
+  redirect of its own for a direct transfer the prediction missed, inclusive
+  of the I-cache, with hysteresis between the two delivery paths.
 - Predecode of the whole window, split instructions across blocks, lines and
   pages, the restart point, compaction from two blocks, and early redirects.
 - 6-wide RV64GC decode (RV64IMAFDC, Zicsr, Zifencei) into the micro-op
