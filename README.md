@@ -38,18 +38,21 @@ over 128, 512). Both target 400 MHz in ASAP7. The interface is specified in
 ## Release 1.0
 
 Release 1.0 holds every unit and feature of the requirements in both builds.
-Its sign-off was run on the final RTL: every unit laid out in both builds
-with its routed netlist proved equal to the RTL, the whole design
-synthesized and timed in both builds, and the netlists of synthesis run in
-the simulator, the whole design through front-end tests and every unit
-through a reset from X. The tables below give each target beside its
-measured figure and the make target that measured it. The known issues list
-the targets that are missed and the limits of the checks. None of them is a
-wrong micro-op, a data corruption or a hang. The misses are the call-graph
-prefetcher's 60% (1.8% large and 41.0% small on the acceptance programs), the
-6-cycle redirect on a micro-op cache hit (1 to 4 hits at 9 cycles in each of
-nine runs), one I-cache redirect at 11 cycles against 10, and the large
-return stack's synthesis estimate (15 ps short, while its layout meets).
+Its sign-off was run on the RTL of the release, and this version changes
+four parts of it: the call-graph prefetcher's table now holds one entry per
+calling function, every return-stack frame carries its call's target, the
+I-cache's prefetch path checks two lines a cycle, and the micro-op path
+redirects early as predecode does. The units that these changes touch were
+laid out again, and the layout table says which rows are of the new RTL. The
+tables below give each target beside its measured figure and the make target
+that measured it. The known issues list the targets that are missed and the
+limits of the checks. None of them is a wrong micro-op, a data corruption or
+a hang. The misses are the call-graph prefetcher's 60% in the large build
+(28.7% on its acceptance program, while the small build's removes 62.8%),
+the synthesis estimates of the large return stack and micro-op cache (11 ps
+and 12 ps short), and the layouts listed under Layout and gate level. Every
+redirect to a micro-op cache hit that the bench classifies now meets 6
+cycles, and every I-cache hit 10.
 
 ### Features
 
@@ -105,8 +108,8 @@ another target. Accuracy is measured after the first quarter of the program.
 
 | Figure | Target | Measured | Make target, test |
 |---|---|---|---|
-| Redirect to first micro-op, I-cache hit | at most 10 cycles | every classified I-cache hit of every front-end run within 10 cycles but one: a refetch to a page-crossing instruction in uc_switch_large took 11 cycles under the simulator | `make test`, the port checker in every front-end test (uc_switch_large known) |
-| Redirect to first micro-op, micro-op cache hit | at most 6 cycles | 5 cycles for every classified hit of the control-flow program (17 of 17); nine front-end runs still see a classified hit at 9 cycles (worst 9), and calls_redirect_latency_uc_large has no classified hit | `make test`, cfi_redirect_latency_uc_large and the port checker in every front-end test (known) |
+| Redirect to first micro-op, I-cache hit | at most 10 cycles | every classified I-cache hit of every front-end run within 10 cycles | `make test`, the port checker in every front-end test |
+| Redirect to first micro-op, micro-op cache hit | at most 6 cycles | every classified hit of every front-end run within 6 cycles (5 for the control-flow program, 17 of 17, and for the early-redirect programs, 24 to 40 hits a run); calls_redirect_latency_uc_large has no classified hit | `make test`, cfi_redirect_latency_uc_large, uc_early_*, and the port checker in every front-end test (calls_redirect_latency_uc_large known) |
 | Loop with a taken branch every 8 instructions, large | at least 5.0 micro-ops per cycle from the micro-op cache | 7.21 from the micro-op cache at offset 0 of a line (kernel8_at0_uc_large, six placements asserted); 7.28 over the whole run with the switch from the I-cache path | `make test`, kernel8_at*_uc_large, kernel8_rate_large |
 | Same loop, small build | none in the requirements; 3.81 micro-ops per cycle and 85% from the micro-op cache by the stage tables | 3.15, 86% from the micro-op cache | `make test`, kernel8_rate_small (known) |
 | Straight-line code, large | none | 5.34 | `make test`, straight_large |
@@ -117,14 +120,14 @@ another target. Accuracy is measured after the first quarter of the program.
 | Mispredicted branches, branches correlated with earlier ones | at most 5% | 0.43% large, 0.41% small (23.4% and 22.9% with TAGE off) | `make test`, correlate_large, correlate_small |
 | Mispredicted branches, loops with trip counts up to 32 | at most 5% | 3.61% large, 1.74% small (10.9% and 12.1% with TAGE off) | `make test`, trips_large, trips_small |
 | Mispredicted dispatch jumps, bytecode interpreter | at most 10% | 0.33% large, 0.0% small (94.7% and 95.0% with ITTAGE off) | `make test`, interp_large, interp_small |
-| Demand misses removed by the call-graph prefetcher, acceptance program, 2,000 functions in a random recursive tree, large | at least 60% | 1.8% (5,210 with it, 5,305 without) | `make test`, callgraph_deep2000_miss_reduction_large (known) |
-| Same, 500 functions, small | at least 60% | 41.0% (2,911 and 4,935) | `make test`, callgraph_deep500_miss_reduction_small (known) |
-| Same, first 2,000-function program over four I-caches | at least 60% | 6.4% large (6,089 and 6,508); 1.2% small (18,385 and 18,616) | `make test`, callgraph256_miss_reduction_large, callgraph128_miss_reduction_small (known) |
-| Same, small build, first 500-function program over four of its I-caches | at least 60% | 36.5% (3,252 and 5,124) | `make test`, callgraph_s500_miss_reduction_small (known) |
-| Call-graph prefetches used | at least 50% | 82% large and 95% small on the acceptance programs; 83% and 56% on the first 2,000-function program; 93% on the first 500-function program | `make test`, callgraph_deep2000_cgp_on_large, callgraph_deep500_cgp_on_small, callgraph256_cgp_on_large, callgraph128_cgp_on_small, callgraph_s500_cgp_on_small |
-| Clock, unit synthesis estimate with wires | 2,500 ps | every unit meets it in both builds but the large wh_ras, which misses by 15 ps (its netlist timing meets by 26.2 ps, and its layout meets); thinnest: wh_uop_cache +3 ps (+16 ps small), wh_itlb +1 ps, wh_ftq +1 ps (+6 ps small), wh_decoder +2 ps, wh_regs +3 ps, wh_cgp +23 ps (+0.3 ps small), wh_bpu +38 ps (+43 ps small) | `make synth-unit UNIT=...` |
-| Clock, whole large design, synthesis estimate with wires | 2,500 ps | met with 54 ps to spare (+54.5 ps, the BPU's P2 register to recovery's `point_off_q`); 809,153 cells, 263,999 µm² | `make synth` |
-| Clock, whole small design, synthesis estimate with wires | 2,500 ps | met with 2 ps to spare (+2.0 ps, BTB RAM to the micro-op cache's U1 register `u1_next_adv_q`); 501,402 cells, 117,158 µm² | `make synth SYNTH_BUILD=small` |
+| Demand misses removed by the call-graph prefetcher, acceptance program, 2,000 functions in a random recursive tree, large | at least 60% | 28.7% (3,843 with it, 5,391 without) | `make test`, callgraph_deep2000_miss_reduction_large (known) |
+| Same, 500 functions, small | at least 60% | 62.8% (1,805 and 4,848) | `make test`, callgraph_deep500_miss_reduction_small |
+| Same, first 2,000-function program over four I-caches | at least 60% | 18.1% large (5,496 and 6,712); 7.4% small (17,617 and 19,026) | `make test`, callgraph256_miss_reduction_large, callgraph128_miss_reduction_small (known) |
+| Same, small build, first 500-function program over four of its I-caches | at least 60% | 48.0% (2,744 and 5,272) | `make test`, callgraph_s500_miss_reduction_small (known) |
+| Call-graph prefetches used | at least 50% | 86.7% large and 95.6% small on the acceptance programs; 87.0% and 66.6% on the first 2,000-function program; 96.6% on the first 500-function program | `make test`, callgraph_deep2000_cgp_on_large, callgraph_deep500_cgp_on_small, callgraph256_cgp_on_large, callgraph128_cgp_on_small, callgraph_s500_cgp_on_small |
+| Clock, unit synthesis estimate with wires | 2,500 ps | every unit meets it in both builds but two large ones: wh_ras misses by 11 ps (its layout meets by 23.7 ps) and wh_uop_cache by 12 ps; thinnest: wh_recovery +0.6 ps (+4.2 ps small), wh_icache +4.6 ps (+21.5 ps small), wh_itlb +1 ps, wh_ftq +1 ps (+6 ps small), wh_decoder +2 ps, wh_regs +3 ps, wh_cgp +17.7 ps (+55.7 ps small), wh_bpu +44 ps (+31 ps small), wh_uop_cache +8 ps small, wh_ras +10 ps small | `make synth-unit UNIT=...` |
+| Clock, whole large design, synthesis estimate with wires | 2,500 ps | on the release's RTL, not run again on this version: met with 54 ps to spare (+54.5 ps, the BPU's P2 register to recovery's `point_off_q`); 809,153 cells, 263,999 µm² | `make synth` |
+| Clock, whole small design, synthesis estimate with wires | 2,500 ps | on the release's RTL, not run again on this version: met with 2 ps to spare (+2.0 ps, BTB RAM to the micro-op cache's U1 register `u1_next_adv_q`); 501,402 cells, 117,158 µm² | `make synth SYNTH_BUILD=small` |
 | Line and branch coverage of the RTL, both builds | 90% each | 99.4% of 5,954 lines, 99.2% of 1,830 branches, 45 of 45 cover points | `make coverage` |
 | `.ci/run` on 8 cores | about 30 minutes | 53 minutes (3,168 s wall) in the last run, which shared the 8 cores with the layouts of two units; 15,970 s of processor time. The run before, alone on the machine with 13,713 s of processor time, took 30 minutes | `.ci/run` |
 
@@ -139,33 +142,50 @@ the fast corner (BC) with the extracted wires of the final route, and the
 routed netlist proved equal to the RTL. Unit ports are timed against a
 virtual clock with 200 ps of source latency. The clock tree column gives the
 earliest and latest arrival of the unit's own routed tree at WC, and the last
-column the reset of the routed netlist from X (`make pnr-gate`). Every row is
-of the final RTL and passes the check.
+column the reset of the routed netlist from X (`make pnr-gate`).
+
+The rows of wh_bpu, wh_ras, wh_cgp, wh_icache, wh_recovery and the small
+wh_uop_cache are of this version's RTL, laid out again after its changes.
+The rows of wh_ftq, wh_itlb, wh_aligner, wh_decoder, wh_uop_queue and wh_regs
+are of the release's layouts, and those units' RTL is unchanged since. The
+large wh_uop_cache, whose RTL changed for the early redirect, was not laid out
+again, and its row is the release's. Three rows of this version miss the
+check, and each is a listed miss:
+
+- the large wh_bpu misses setup by 37.0 ps, from the P2 register to the
+  `ftq_wr_valid` port, on a clock tree that reaches the start register at
+  403 ps against the 200 ps that the port budgets take for it. A second
+  layout at 62% utilization instead of 55% came out at -68.1 ps (a BTB macro
+  to `ras_ovr_valid`, tree 201 to 489 ps) and was not kept;
+- the large wh_icache misses setup by 41.6 ps, from the `flush` input to the
+  F2 tag register `f2_pa_tag_q`, after one layout. Its synthesis estimate met
+  by only 4.6 ps;
+- SMALL_UOPC_LINE
 
 | Unit | Build | Routed cells | Setup, WC | Hold, BC | Clock tree, WC | Routed netlist from X |
 |---|---|---|---|---|---|---|
-| wh_bpu | large | 116,831 | +67.9 ps | +13.7 ps | 253 to 443 ps | pass, with traffic |
-| wh_bpu | small | 102,930 | +78.2 ps | +10.9 ps | 223 to 322 ps | pass, with traffic |
-| wh_ras | large | 57,390 | +18.4 ps | +0.9 ps | 195 to 222 ps | pass, with traffic |
-| wh_ras | small | 39,307 | +37.5 ps | +4.9 ps | 184 to 208 ps | pass, with traffic |
+| wh_bpu | large | 118,587 | **-37.0 ps** | +13.7 ps | 214 to 414 ps | pass, with traffic (of the failing layout) |
+| wh_bpu | small | 105,210 | +90.8 ps | +10.9 ps | 208 to 344 ps | pass, with traffic |
+| wh_ras | large | 76,000 | +23.7 ps | +5.7 ps | 220 to 259 ps | pass, with traffic |
+| wh_ras | small | 54,214 | +37.9 ps | +0.7 ps | 190 to 218 ps | pass, with traffic |
 | wh_ftq | large | 62,148 | +208.9 ps | +18.2 ps | 166 to 301 ps | pass, with traffic |
 | wh_ftq | small | 55,546 | +196.9 ps | +13.5 ps | 196 to 286 ps | pass, with traffic |
-| wh_cgp | large | 29,067 | +266.6 ps | +9.2 ps | 194 to 222 ps | pass, with traffic |
-| wh_cgp | small | 26,556 | +265.4 ps | +10.6 ps | 135 to 200 ps | pass, with traffic |
+| wh_cgp | large | 44,649 | +199.3 ps | +6.4 ps | 215 to 254 ps | pass, with traffic |
+| wh_cgp | small | 39,869 | +250.2 ps | +9.8 ps | 138 to 207 ps | pass, with traffic |
 | wh_itlb | large | 34,141 | +338.0 ps | +5.4 ps | 176 to 200 ps | pass, with traffic |
 | wh_itlb | small | 22,833 | +513.5 ps | +6.7 ps | 184 to 202 ps | pass, with traffic |
-| wh_icache | large | 246,729 | +26.4 ps | +14.3 ps | 242 to 540 ps | not run (the netlist of synthesis passes) |
-| wh_icache | small | 122,915 | +30.3 ps | +14.0 ps | 328 to 385 ps | not run (the netlist of synthesis passes) |
+| wh_icache | large | 270,576 | **-41.6 ps** | +10.4 ps | 425 to 496 ps | not run |
+| wh_icache | small | 137,767 | +88.4 ps | +11.6 ps | 277 to 328 ps | pass |
 | wh_aligner | large | 36,972 | +213.6 ps | +1.7 ps | 178 to 195 ps | pass |
 | wh_aligner | small | 22,916 | +310.1 ps | +2.9 ps | 173 to 192 ps | pass |
 | wh_decoder | large | 30,712 | +208.4 ps | +0.9 ps | 174 to 193 ps | pass, with traffic |
 | wh_decoder | small | 14,065 | +217.6 ps | +6.1 ps | 179 to 198 ps | pass, with traffic |
-| wh_uop_cache | large | 321,876 | +25.3 ps | +1.1 ps | 391 to 467 ps | pass, with traffic |
+| wh_uop_cache | large | 321,876 | +25.3 ps | +1.1 ps | 391 to 467 ps | pass, with traffic (release RTL; not laid out again) |
 | wh_uop_cache | small | 179,669 | +62.6 ps | +1.7 ps | 339 to 384 ps | pass, with traffic |
 | wh_uop_queue | large | 81,678 | +103.9 ps | +14.9 ps | 216 to 241 ps | pass, with traffic |
 | wh_uop_queue | small | 32,407 | +126.0 ps | +15.3 ps | 169 to 191 ps | pass, with traffic |
-| wh_recovery | large | 1,897 | +46.5 ps | +7.9 ps | 183 to 194 ps | pass |
-| wh_recovery | small | 1,901 | +41.3 ps | +8.2 ps | 182 to 194 ps | pass |
+| wh_recovery | large | 2,065 | +39.5 ps | +10.1 ps | 186 to 197 ps | pass |
+| wh_recovery | small | 2,088 | +42.1 ps | +10.5 ps | 184 to 195 ps | pass |
 | wh_regs | large | 7,821 | +298.4 ps | +3.8 ps | 181 to 195 ps | pass, with traffic |
 | wh_regs | small | 7,907 | +308.6 ps | +6.3 ps | 177 to 196 ps | pass, with traffic |
 
@@ -197,10 +217,10 @@ Settings beyond the common ones, each for a unit whose first layout failed:
   lookup in the held shadow entries now passes one choice on its way to
   `ras_ckpt`, instead of three in a row.
 
-The rows of wh_icache, wh_aligner, wh_decoder, wh_itlb, wh_uop_queue,
-wh_recovery and wh_regs were laid out before this release's last changes,
-whose RTL left those units unchanged. The routed netlists of the I-cache are
-no longer at hand, so its gate bench ran on the netlist of synthesis only.
+The routed small I-cache's netlist passes its gate bench. The large
+I-cache's failing layout was not run through it. The I-cache's RTL lost one
+unused signal after these layouts, which changes no logic, and the
+equivalence of its routed netlists was proved against the RTL before that.
 
 `make pnr-gate UNIT=wh_NAME` runs a unit's routed netlist from unknown
 register values in the simulator, with the bench `syn/gate/tb_NAME_gate.sv`,
@@ -218,8 +238,10 @@ design:
 | wh_ifu, large | pass: 67 cycles checked, 24 fills, 268 micro-ops delivered | `make pnr-gate UNIT=wh_ifu GATE_NETLIST=synth GATE_VERILATOR=no` |
 | wh_ifu, small | pass: 67 cycles checked, 6 fills, 96 micro-ops delivered | the same with `SYNTH_BUILD=small` |
 
-The whole design's bench answers every fill with a line of NOPs and checks
-the delivered micro-ops too. `make gate-top` runs one front-end test of
+These gate-level runs of the whole design, and `make gate-top` below, were
+made on the release's RTL and were not run again on this version. The whole
+design's bench answers every fill with a line of NOPs and checks the
+delivered micro-ops too. `make gate-top` runs one front-end test of
 `dv/tests/list` on the whole design's netlist from `make synth`, from X, in
 place of the RTL. The bench is then built with `WH_GATE_LEVEL`, which leaves
 out the RAM flips, the prefetcher's miss monitor and the bound assertions of
@@ -246,119 +268,110 @@ test fails on a latency or a figure, none on a wrong micro-op or a hang.
 
 Targets missed:
 
-- The call-graph prefetcher misses the 60% target. On the large build's
-  acceptance program (2,000 functions in a random recursive tree, 2,399 call
-  sites) it removes 1.8% (5,210 with it, 5,305 without) of the demand misses,
-  and on the small build's (500 functions, 599 call sites) 41.0% (2,911 and
-  4,935). On the first 2,000-function program it removes 6.4% (6,089 and
-  6,508) large and 1.2% (18,385 and 18,616) small, and 36.5% (3,252 and 5,124)
-  on the 500-function program sized to the small table
-  (callgraph*_miss_reduction_*, in the last `.ci/run`). Its prefetches are
-  accurate (82% used large and 95% small on the acceptance programs). The
-  walker climbs through the return stack's frames, and the table is keyed by
-  return address. Of a large acceptance run's 5,217 demand misses with the
-  prefetcher on, on the RTL one timing change before the final one, the
-  bench's breakdown gives 46.2% to lines never requested (of all misses: 18.0%
-  with the walker behind the BPU after a restart, 9.6% outside the learned
-  footprint, 7.3% with the call site absent from the table, 4.1% under a
-  placeholder, 3.2% first touches, 2.9% after the walk ended, 1.0% held at the
-  lookahead distance), 30.1% still in flight when fetch came and 14.2% dropped
-  by the probe tags. These classes are a heuristic of the bench: a line is
-  charged to the outcome of the last predicted call and the walker's state at
-  the miss. The walker restarts at 9,527 of 16,216 predicted calls, and 6,453
-  of 11,238 of its climbed frames miss the table, most of them (3,871) at call
-  sites whose learning had not completed by then. A step takes two cycles and
-  a climb five, so the walker is seldom far enough ahead: most of the
-  remaining misses are lines requested late or not yet reached. Two tuning
-  attempts were made on the acceptance programs. Sixteen learning frames
-  instead of eight alone gave 5,246 misses large and 3,340 small (5,102 and
-  3,231 before), and with a placeholder limit of two calls instead of sixteen
-  5,165 and 2,875, which is kept. The run without the prefetcher moved from
-  5,405 to 5,298 misses between two versions of the rest of the design, so
-  the large build's reduction is within the spread of these runs. A third
-  attempt read the return stack's frames ahead of the climbs, so that a
-  climb cost two cycles like a step, and let a pop and a restart read their
-  rows in their own cycles. It gave 0.4% large (5,286 and 5,305) and 41.8%
-  small (2,874 and 4,935), and was not kept. The walker restarted less often
-  (7,877 times against 9,400) and fell behind the BPU less (609 misses
-  against 851), but its walks reached the top of the stack or the climb
-  limit sooner and more lines fell under placeholders. What binds is the
-  table's coverage of the call sites and the climb limit, not the walker's
-  speed. One table read a cycle would put the read, the tag compare, the link
-  select and the next row address in one cycle, on a path that meets
-  2,500 ps by 6 to 23 ps with one of them.
-  On the first 2,000-function program (callgraph256_cgp_on_large, last
-  `.ci/run`), of its 6,089 demand misses 52.9% go to lines never requested
-  (3.6% first touches, 11.7% call site absent, 9.5% outside the learned
-  footprint, 5.9% after the walk ended with nothing left to climb, 0.8% after
-  the port answered none, 16.9% with the walker behind the BPU after a
-  restart, 1.0% held at the lookahead distance, 3.5% under a placeholder),
-  23.7% to fills still in flight, 15.1% to lines dropped by the probe tags and
-  3.0% to lines filled and evicted before use. The walker restarted 10,824
-  times, 6,274 of them with the trail empty.
+- The call-graph prefetcher misses the 60% target in the large build. The
+  table now holds one entry per calling function with its calls in order,
+  and the walker climbs by the call targets of the return stack's frames. On
+  the large build's acceptance program (2,000 functions in a random
+  recursive tree, 2,399 call sites) it removes 28.7% of the demand misses
+  (3,843 with it, 5,391 without), against 1.8% with the table of call sites.
+  On the small build's (500 functions, 599 call sites) it removes 62.8%
+  (1,805 and 4,848), which meets the target. On the earlier programs it
+  removes 18.1% large (5,496 and 6,712) and 7.4% small (17,617 and 19,026) of
+  the first 2,000-function program, and 48.0% (2,744 and 5,272) of the
+  500-function program sized to the small table. 86.7% of its prefetches are
+  used large and 95.6% small on the acceptance programs
+  (callgraph*_miss_reduction_*, callgraph*_cgp_on_*, simulator runs of
+  `make test`). Of the large run's remaining misses, the bench's breakdown
+  gives 30.0% to fills still in flight when fetch came, 26.0% to requests
+  dropped by the recent-request filter (a request for the line was already
+  recent, most often one still in flight), 8.1% to lines the probe found
+  present and that were evicted later, 8.1% to call-graph lines dropped at
+  the cap, 2.2% to a match with an MSHR, 3.2% to footprints of an older walk,
+  3.7% to requests queued in the prefetcher or waiting at the I-cache port,
+  2.7% to lines filled and evicted before use, and 15.8% to lines never
+  requested (3.5% outside the learned footprint, 2.8% with the walker behind
+  the BPU at a restart, 2.6% under a placeholder, 2.2% held at the lookahead
+  distance, 1.8% with a function entry absent (never learned, replaced or in
+  an over-full set), 1.0% with the slot not found, 0.9% after the walk
+  ended, 0.6% after a walk the BPU left, 0.5% first touches). These classes
+  are a heuristic of the bench: a line is charged to the last request for it
+  and to the walker's state at the miss. So most of the remaining misses are
+  lines that were requested, but too late. The walker was idle in 108,095 of
+  its cycles, mostly after the 1,125 backend redirects that emptied a walk
+  and after walks that ended, and it restarted 6,039 times for 12,977
+  predicted calls, 2,828 of them behind the BPU with the trail empty. Of its
+  9,339 climbed functions 4,428 had no entry, 3,655 of them never learned:
+  a function's part is written when it is full or at the function's return,
+  so the functions near the root, which return last, are learned last.
+  Learning itself loses nothing on these programs (7,352 parts, none
+  dropped). Two tuning attempts were made on the new design. A placeholder
+  limit of two calls instead of eight gave 3,903 misses large and 1,838
+  small (3,857 and 1,984 before), and reading the callee's or caller's part
+  in the cycle of its slot or restart 3,906 and 1,805, both kept. Deferring
+  a restart when the trail is empty (4,017 large) and holding a call-graph
+  line at the cap instead of dropping it (4,142 large, 1,846 small) made it
+  worse and were not kept. The large build's reduction is bound by the
+  walker's lead over the BPU, which the plan's lookahead distance of 8 trail
+  entries and its rule of writing a part at its function's return limit.
 - The walker restarts at a predicted call that finds the trail empty. When
-  the BPU predicts the same call every other cycle from an empty trail (a
+  the BPU predicts the same call every third cycle from an empty trail (a
   tight loop around one call), every call restarts the walker and nothing is
   issued. A probe of the prefetcher bench, not in the list, saw no request in
-  100 such calls. One line of the older walk can still be sent after the
-  call that restarts the walker (microarchitecture, section Walk numbers).
-- wh_ras misses 2,500 ps by 15 ps in the large build's synthesis estimate
+  200 such calls; every sixth cycle works. Up to two requests of the older
+  walk can still be sent after the call that restarts the walker
+  (microarchitecture, section Walk numbers).
+- The footprints in the walker's queue still carry a walk number, which
+  nothing reads, because a restart empties the queue instead.
+- Probe refresh often finds no free cycle: on the large acceptance run 7,142
+  of about 24,000 refreshes were dropped after their 4-cycle window, because
+  demand touches the replacement state almost every cycle.
+- wh_ras misses 2,500 ps by 11 ps in the large build's synthesis estimate
   with wires (`make synth-unit UNIT=wh_ras`), from a restored checkpoint's
-  depth through the compare with the 32 held shadow entries to `ras_ckpt`.
-  Its netlist timing meets by 26.2 ps, the small build meets both (by
-  34.0 ps and 4 ps), and the routed large unit meets setup by 18.4 ps. The
-  path went from -403.5 ps to -55 ps in the estimate over earlier attempts
-  (a registered override, a copy of the entry below in each slot, a view of
-  its own for the restored checkpoint) and to -15 ps now that the restored
-  lookup passes one choice on its way to the output.
+  depth through the compare with the 32 held shadow entries to `ras_ckpt`
+  (12 ps on the RTL before the frames carried their targets, in a run on the
+  same machine). The small build meets by 10 ps, and the routed large unit
+  meets setup by 23.7 ps. The path went from -403.5 ps to -55 ps in the
+  estimate over earlier attempts (a registered override, a copy of the entry
+  below in each slot, a view of its own for the restored checkpoint) and to
+  -15 ps once the restored lookup passed one choice on its way to the
+  output.
+- wh_uop_cache misses 2,500 ps by 12 ps in the large build's synthesis
+  estimate (`make synth-unit UNIT=wh_uop_cache`), from the decoder's
+  micro-ops (`ic_uop`, an input that the unit constraints put at 40% of the
+  cycle) to `refetch_valid`. The early redirect does not touch that path,
+  and the same path met by 13 ps on RTL that differed only in how the early
+  redirect's cut record is cleared. The small build meets by 8 ps.
 - A redirect to a micro-op cache hit must reach the queue within 6 cycles.
   The port checker classifies every redirect of every front-end test from the
   ports and the bench's own records (interface specification, section
   Redirect latency) and checks the micro-op cache class
   (`redirect-latency-uc`) and the I-cache class (`redirect-latency-ic`)
-  apart. A hit whose prediction check fails, or whose block an override
-  revises, is checked again in the write stage and written up to the first
-  micro-op that disagrees, and a lookup beside an install in the same set
-  misses only in the way being written. Nine runs still see a classified
-  micro-op cache hit at 9 cycles, 1 to 4 such hits a run, and stay known on
-  `redirect-latency-uc`. Their causes:
-  - The target's first instruction is a direct jump or call that the BTB
-    does not predict yet, or a transfer predicted with another kind or
-    target, so no part of the line can be written (fuse_large,
-    fuse_gap_bus_error_large, uc_evict_large, uc_beq_end_share_large,
-    uc_beq_end_small). In shadow_call_before_commit_large the call's block
-    had retired, but the FTQ passes a retired block to training only once a
-    younger block retires, which came a cycle after the redirect. The
-    micro-op path would need an early redirect of its own.
-  - The block's first lookup met an ITLB miss, so the build had no physical
-    page and never built the line, while the checker takes it as built once
-    the walk is done (uc_switch_sv39_large, uc_switch_sv39_small).
-  - In uc_switch_large one RD_REFETCH at cycle 483 misses a line built 45
-    cycles before. Its cause was not traced.
-
-  calls_redirect_latency_uc_large fails for want of a sample, because three
-  of its sets see more line starts than ways and the specification leaves
-  the victim choice open. Some of these runs pass in one of the two
-  simulators (fuse_large, shadow_call_before_commit_large and
-  uc_switch_large under Verilator, uc_beq_end_small under the simulator),
-  and their lines stay while the other fails. Seven runs that were known on
-  this check pass in both simulators since two checker faults were fixed:
-  it missed CTRL writes whose address had bits 1:0 set, which the register
-  block ignores (so cfi_settings_large took the cleared UC_EN for slow
-  hits), and it claimed lines keyed after a full line of a block, which the
-  specification does not claim.
-- Redirects to a line keyed after a full line of a block are not classified,
-  and they are slow. Nine of the ten such redirects that the checker had
-  claimed in the known runs took 9 cycles, among them a target at 80000074
-  in indirect_pages_large whose first instruction is no transfer and which
-  needed no walk. The line build starts a line there so that a lookup will
-  find it, but we have not found why these lookups miss. They cost the
-  latency only.
-- One I-cache hit misses its 10 cycles: in uc_switch_large, under the
-  simulator, a RD_REFETCH at cycle 14,574 to the page-crossing instruction at
-  80002ffe takes 11 cycles, with two BPU overrides in flight. The run is
-  also known on `redirect-latency-ic` for it, and its Verilator run passes.
-  Every other classified I-cache hit meets 10 cycles.
+  apart. With the micro-op path's early redirect, every classified micro-op
+  cache hit of every front-end run meets 6 cycles, among them the nine runs
+  that had hits at 9 cycles and the new early-redirect programs (uc_early_*,
+  5 cycles). calls_redirect_latency_uc_large still fails for want of a
+  sample, because three of its sets see more line starts than ways and the
+  specification leaves the victim choice open. A block whose lookup met an
+  ITLB miss is not built in that pass, and the checker follows that now.
+- Redirects to a line keyed after a full line of a block are classified as
+  I-cache hits when their lines are filled, because the specification claims
+  a micro-op cache line only where a block starts, and they meet 10 cycles.
+  The line build starts a line there so that a lookup will find it, but we
+  have not found why many of these lookups miss. They cost the latency only.
+- Two slow cases in uc_switch_large were traced. A RD_REFETCH at cycle 483
+  misses a line that was never installed, because one decode group closed
+  three lines (a full line, a one-micro-op line after it and the next
+  block's line) and the line build closes at most two a cycle, so the third
+  is dropped. A RD_REFETCH at cycle 14,574 to the page-crossing instruction
+  at 80002ffe took 11 cycles against 10 on an earlier merge of this change,
+  because a P3 override of the next block, which the crossing instruction
+  needs, came while that block was in F2, and F2 presented it a cycle late.
+  Both runs of the test now meet their limits, but only because the timing
+  changed, and the run keeps its known line on `redirect-latency-ic`.
+- An early redirect from a probe costs about 2 cycles on its target block,
+  because the handover refetch drops the I-cache path's copy of the
+  redirecting block. A fused AUIPC and JALR that the return-stack hints make a
+  return still misses the micro-op cache.
 - The small build's loop kernel runs at 3.15 micro-ops per cycle
   (kernel8_rate_small, 3.14 under Verilator), below the 3.81 that the stage
   tables give (microarchitecture, section Loop kernel rate, small build), so
@@ -409,24 +422,32 @@ Sign-off:
   hold in both builds from the predictor training queue into the TAGE and
   ITTAGE RAM pins, both before repair. `make synth` took 18 minutes small
   and 28 minutes large.
-- Thin margins in the unit synthesis estimates: wh_uop_cache meets 2,500 ps
-  by 3 ps (16 ps small, `make synth-unit UNIT=wh_uop_cache`), and a version
-  of its line build with the same logic on the worst paths but the drop
-  history written another way missed by 127 ps. wh_cgp meets by 23 ps (0.3 ps small, through the table read, tag compare
-  and footprint queue), wh_icache by 27 ps, wh_ftq by 1 ps (6 ps small),
-  wh_itlb by 1 ps and wh_decoder by 2 ps. The FTQ's timing analysis before
-  repair shows -1,150.7 ps (-946.1 ps small) from `restart` to the metadata
-  RAM's pins, and the I-cache's -1,172 ps into its data macros (the fill
-  beat's parity tree fan-out). Layout repairs them, and every routed unit
-  meets setup.
-- Hold after routing is thin on the large decoder (+0.9 ps), the large
-  return stack (+0.9 ps, a shadow register file to the `err` port), the
-  aligner (+1.7 ps large, +2.9 ps small) and the large register block
-  (+3.8 ps), although repair aims 5 ps past zero.
-- The large wh_bpu's routed clock tree arrives at 253 to 443 ps against the
-  200 ps that the port budgets take for it, and hold repair adds about
-  14,000 buffers. A later change to the P2 override path could bring back
-  the setup miss of its first layout.
+- Thin margins in the unit synthesis estimates: wh_recovery meets 2,500 ps
+  by 0.6 ps (4.2 ps small, `wd_limit` to the flush pointer, about 10 ps of
+  which the early redirect's age compare costs), wh_icache by 4.6 ps (21.5 ps
+  small, an F2 tag register to `ev_demand_miss`, against 27 ps before the
+  two-line prefetch path; nearly identical RTL gave +23, +7 and +5 ps),
+  wh_uop_cache small by 8 ps, wh_ras small by 10 ps, wh_cgp by 17.7 ps (a
+  frame answer to the walker's state), wh_ftq by 1 ps (6 ps small), wh_itlb
+  by 1 ps and wh_decoder by 2 ps. The FTQ's timing analysis before repair
+  shows -1,150.7 ps (-946.1 ps small) from `restart` to the metadata RAM's
+  pins, and the I-cache's -2,107 ps on the fill write into the PLRU tree
+  (wires estimated by fan-out, before repair). Layout repairs them.
+- Hold after routing is thin on the large decoder (+0.9 ps), the small
+  return stack (+0.7 ps), the aligner (+1.7 ps large, +2.9 ps small) and the
+  large register block (+3.8 ps), although repair aims 5 ps past zero.
+- The large wh_bpu's routed clock tree arrives at 214 to 414 ps against the
+  200 ps that the port budgets take for it, and its layout of this version
+  misses setup by 37.0 ps on a register-to-port path from P2 (see Layout and
+  gate level). The logic of that path takes about 1,285 ps, which would meet
+  on a tree that arrived at 200 ps. The caller-frame read that this version
+  adds in P2, and the second block former that gives the P1 push its target,
+  load the P2 registers and the P1 block. The fix belongs in the RTL of the
+  P2 override and the FTQ write, or in the clock tree's start, and was not
+  made.
+- The large I-cache's layout misses setup by 41.6 ps from the `flush` input
+  into F2's tag register, on a path that its synthesis estimate met by
+  4.6 ps. Only one layout was made of this version.
 - `make model`'s second model (the fetch pipeline) took 763 s on a loaded
   machine with its verifier held to two cores, past the five minutes that a
   model is meant to take. It was not timed on an idle machine.
@@ -436,7 +457,9 @@ Limits of the checks:
 - Proofs are bounded or small: the return stack at depth 8 with 4 slots, 8
   shadow entries and 4-bit addresses, assuming that an override comes alone
   and that a restored top is in flight or behind the commit point (depth 14
-  no longer finishes); the call-graph prefetcher at depth 32 with 4 sets; the
+  no longer finishes); the call-graph prefetcher at depth 16 with 4 sets (depth
+  17 and 18 took about four minutes a step); the I-cache's prefetch path by
+  induction at 4 MSHRs, 2 ways and 4 sets; the
   micro-op cache by induction at 2 sets and 2 ways, and its line build
   bounded at 8 steps with 4 block records and 3 drops kept, for micro-ops
   that wait in the aligner and decoder while their I-cache line is dropped;
@@ -451,16 +474,30 @@ Limits of the checks:
   over, which is why the limit counts processor time now. The limits of the
   tests and mutants are still wall-clock, so a heavily loaded machine can
   turn a long mutant run (M19) or a long test into a failure.
-- The call-graph prefetcher retires a placeholder on the trail by the next
-  trail entry, not by return-stack depth, because the BPU reports no
-  predicted returns to it, and a placeholder absorbs at most two calls. No
-  test reaches the rule that a table miss right after a placeholder adds
-  nothing. Records dropped from a full learning queue and writes that change
-  nothing are not checked. The queue-full case of the learning and walker
-  contention test cannot see from the ports whether the learning queue
-  filled. CGP_USED is bounded (at most CGP_ISSUED, at least 50% of it), not
-  counted against a reference. The AXI port does not
-  tell a call-graph fill apart, so the disable test reads CGP_ISSUED.
+- The call-graph bench checks the set and order of the requested pairs
+  after each predicted call, not their cycle, and the table only through the
+  walks it produces. It accepts up to two requests of an older walk after a
+  restart. A part dropped from a full learning queue, an unlearnable call
+  after a full part, and the return of a callee entered by a call that could
+  not be learned (which must leave the earlier slot's return-site footprint
+  closed) are not tested; a planted fault of the last kind passes the bench.
+  The port priority rule is checked only through the 40-cycle learning bound
+  of the contention test. CGP_USED is bounded (at most CGP_ISSUED, at least
+  50% of it), not counted against a reference. The AXI port does not tell a
+  call-graph fill apart, so the disable test reads CGP_ISSUED. In the
+  disable-in-walk runs only 4 call-graph fills (large) were issued in the
+  1,000 cycles before the disable, a thin sample.
+- The unit benches do not check where the early redirect's checkpoint comes
+  from (the P stages, the FTQ's write buffer or its RAM), probe refresh being
+  dropped after its window, or the caller frame in the BPU's call report
+  (only at the return stack's port). A frame without a target cannot be
+  built in the return stack, so that answer of none is tested in the
+  call-graph bench only. The I-cache and return-stack benches read a few
+  internal names (the probe banks, the allocation signals, the shadow
+  stack), so a rename in the RTL breaks their build.
+- The meeting of a refetch and the micro-op path's early redirect in one
+  cycle (uc_early_refetch_*) is arranged by timing and not confirmed at a
+  signal.
 - A committed frame is named by its depth alone, so once its return has
   committed and another call has committed at the same depth, the walker
   read port answers the new call's return address. A frame whose depth
