@@ -1950,12 +1950,10 @@ module tb;
       if (restart.valid) last_restart = restart;
       if (ras_act_valid) begin
         ras_acts++;
-        if (ras_act !=
-            '{
-                op: (ftq_wr_block.taken ? ras_op_of(ftq_wr_block.cfi_kind) : RAS_NONE),
-                ret_addr: ftq_wr_block.start + VA_W'(ftq_wr_block.len)
-            }
-            ) begin
+        // A push carries the predicted callee as its frame's call target.
+        if (ras_act.op != (ftq_wr_block.taken ? ras_op_of(ftq_wr_block.cfi_kind) : RAS_NONE) ||
+            ras_act.ret_addr != ftq_wr_block.start + VA_W'(ftq_wr_block.len) ||
+            (ras_act.op == RAS_PUSH && ras_act.target != ftq_wr_block.target)) begin
           fail($sformatf("return-stack action %p for block %s", ras_act, block_str(ftq_wr_block)));
         end
         if (ftq_wr_block.taken && (ftq_wr_block.cfi_kind == CFI_RET) &&
