@@ -96,6 +96,14 @@ ifeq ($(DESIGN_NAME)-$(WH_BUILD),wh_cgp-small)
 export HOLD_SLACK_MARGIN = 25
 endif
 
+# MICRO-OP CACHE HOLD
+# The small unit's first layout after the early redirect ended 0.1 ps short
+# of hold at BC with the common 5 ps margin, so its repair aims 25 ps past
+# zero as the small call-graph prefetcher's does.
+ifeq ($(DESIGN_NAME)-$(WH_BUILD),wh_uop_cache-small)
+export HOLD_SLACK_MARGIN = 25
+endif
+
 # MICRO-OP CACHE FLOORPLAN
 # The data register files go in columns by syn/wh_uop_cache_macros.tcl, one
 # tile of every way a column, which needs a fixed core: two tiers of columns
