@@ -128,8 +128,8 @@ another target. Accuracy is measured after the first quarter of the program.
 | Clock, unit synthesis estimate with wires | 2,500 ps | every unit meets it in both builds but two large ones: wh_ras misses by 11 ps (its layout meets by 23.7 ps) and wh_uop_cache by 12 ps; thinnest: wh_recovery +0.6 ps (+4.2 ps small), wh_icache +4.6 ps (+21.5 ps small), wh_itlb +1 ps, wh_ftq +1 ps (+6 ps small), wh_decoder +2 ps, wh_regs +3 ps, wh_cgp +17.7 ps (+55.7 ps small), wh_bpu +44 ps (+31 ps small), wh_uop_cache +8 ps small, wh_ras +10 ps small | `make synth-unit UNIT=...` |
 | Clock, whole large design, synthesis estimate with wires | 2,500 ps | on the release's RTL, not run again on this version: met with 54 ps to spare (+54.5 ps, the BPU's P2 register to recovery's `point_off_q`); 809,153 cells, 263,999 µm² | `make synth` |
 | Clock, whole small design, synthesis estimate with wires | 2,500 ps | on the release's RTL, not run again on this version: met with 2 ps to spare (+2.0 ps, BTB RAM to the micro-op cache's U1 register `u1_next_adv_q`); 501,402 cells, 117,158 µm² | `make synth SYNTH_BUILD=small` |
-| Line and branch coverage of the RTL, both builds | 90% each | 99.4% of 5,954 lines, 99.2% of 1,830 branches, 45 of 45 cover points | `make coverage` |
-| `.ci/run` on 8 cores | about 30 minutes | 53 minutes (3,168 s wall) in the last run, which shared the 8 cores with the layouts of two units; 15,970 s of processor time. The run before, alone on the machine with 13,713 s of processor time, took 30 minutes | `.ci/run` |
+| Line and branch coverage of the RTL, both builds | 90% each | 99.4% of 6,362 lines, 99.0% of 1,924 branches, 46 of 46 cover points, in a run whose predictor bench did not build under Verilator (fixed since, its 22 tests then passing there) | `make coverage` |
+| `.ci/run` on 8 cores | about 30 minutes | 62 minutes (3,717 s wall, 16,280 s of processor time) for `make ci` on a clean clone of this version, beside four layouts and their equivalence checks on the same 8 cores. The release's run alone on the machine took 30 minutes with 13,713 s of processor time | `make ci`, `.ci/run` |
 
 ### Layout and gate level
 
@@ -160,7 +160,15 @@ check, and each is a listed miss:
 - the large wh_icache misses setup by 41.6 ps, from the `flush` input to the
   F2 tag register `f2_pa_tag_q`, after one layout. Its synthesis estimate met
   by only 4.6 ps;
-- SMALL_UOPC_LINE
+- the large wh_cgp meets setup and hold and routes cleanly, but the
+  equivalence check of its routed netlist with the RTL ended undecided
+  (exit 2, no relation found between the registers of the two) with a
+  1,800 s budget and again with 3,600 s, so the check fails. The small
+  wh_cgp's routed netlist is proved equal.
+
+The small wh_uop_cache's first layout of this version ended 0.1 ps short of
+hold at the fast corner with the common 5 ps repair margin, and its second,
+with repair aimed 25 ps past zero, passes.
 
 | Unit | Build | Routed cells | Setup, WC | Hold, BC | Clock tree, WC | Routed netlist from X |
 |---|---|---|---|---|---|---|
@@ -170,7 +178,7 @@ check, and each is a listed miss:
 | wh_ras | small | 54,214 | +37.9 ps | +0.7 ps | 190 to 218 ps | pass, with traffic |
 | wh_ftq | large | 62,148 | +208.9 ps | +18.2 ps | 166 to 301 ps | pass, with traffic |
 | wh_ftq | small | 55,546 | +196.9 ps | +13.5 ps | 196 to 286 ps | pass, with traffic |
-| wh_cgp | large | 44,649 | +199.3 ps | +6.4 ps | 215 to 254 ps | pass, with traffic |
+| wh_cgp | large | 44,649 | +199.3 ps | +6.4 ps | 215 to 254 ps | pass, with traffic (equivalence not proved) |
 | wh_cgp | small | 39,869 | +250.2 ps | +9.8 ps | 138 to 207 ps | pass, with traffic |
 | wh_itlb | large | 34,141 | +338.0 ps | +5.4 ps | 176 to 200 ps | pass, with traffic |
 | wh_itlb | small | 22,833 | +513.5 ps | +6.7 ps | 184 to 202 ps | pass, with traffic |
@@ -181,7 +189,7 @@ check, and each is a listed miss:
 | wh_decoder | large | 30,712 | +208.4 ps | +0.9 ps | 174 to 193 ps | pass, with traffic |
 | wh_decoder | small | 14,065 | +217.6 ps | +6.1 ps | 179 to 198 ps | pass, with traffic |
 | wh_uop_cache | large | 321,876 | +25.3 ps | +1.1 ps | 391 to 467 ps | pass, with traffic (release RTL; not laid out again) |
-| wh_uop_cache | small | 179,669 | +62.6 ps | +1.7 ps | 339 to 384 ps | pass, with traffic |
+| wh_uop_cache | small | 195,845 | +74.3 ps | +12.8 ps | 331 to 381 ps | pass, with traffic |
 | wh_uop_queue | large | 81,678 | +103.9 ps | +14.9 ps | 216 to 241 ps | pass, with traffic |
 | wh_uop_queue | small | 32,407 | +126.0 ps | +15.3 ps | 169 to 191 ps | pass, with traffic |
 | wh_recovery | large | 2,065 | +39.5 ps | +10.1 ps | 186 to 197 ps | pass |
@@ -325,6 +333,12 @@ Targets missed:
 - Probe refresh often finds no free cycle: on the large acceptance run 7,142
   of about 24,000 refreshes were dropped after their 4-cycle window, because
   demand touches the replacement state almost every cycle.
+- Three layouts of this version miss the release check (`make pnr` steps,
+  section Layout and gate level): the large wh_bpu by 37.0 ps of setup after
+  two layouts, the large wh_icache by 41.6 ps of setup after one, and the
+  large wh_cgp, whose routed netlist's equivalence with the RTL was left
+  undecided twice. The large wh_uop_cache was not laid out again after the
+  early redirect changed its RTL.
 - wh_ras misses 2,500 ps by 11 ps in the large build's synthesis estimate
   with wires (`make synth-unit UNIT=wh_ras`), from a restored checkpoint's
   depth through the compare with the 32 held shadow entries to `ras_ckpt`
@@ -366,8 +380,8 @@ Targets missed:
   at 80002ffe took 11 cycles against 10 on an earlier merge of this change,
   because a P3 override of the next block, which the crossing instruction
   needs, came while that block was in F2, and F2 presented it a cycle late.
-  Both runs of the test now meet their limits, but only because the timing
-  changed, and the run keeps its known line on `redirect-latency-ic`.
+  Both runs of the test now meet their limits in both simulators, but only
+  because the timing changed.
 - An early redirect from a probe costs about 2 cycles on its target block,
   because the handover refetch drops the I-cache path's copy of the
   redirecting block. A fused AUIPC and JALR that the return-stack hints make a
