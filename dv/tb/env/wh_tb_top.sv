@@ -147,7 +147,6 @@ module wh_tb_top;
   longint unsigned release_at;
   longint unsigned flips;
   bit flipped_rams[int unsigned];  // RAMs that took a flip, with +flip_all_rams
-  int unsigned next_ram = 0;  // RAM of the next flip, with +flip_all_rams
   bit finishing;
 
   initial begin
@@ -186,7 +185,7 @@ module wh_tb_top;
     if ((env.options.flip_pm != 0 || env.options.data_flip_period != 0) && RAM_COUNT == 0)
       env.fail("no RAM instances to flip");
     resets_left = env.options.resets;
-    release_at  = 64'(env.random.between(3, 12));
+    release_at = 64'(env.random.between(3, 12));
     // A random start state may leave the reset synchronizer's output low, so
     // the reset edge below would reach no flop behind it and they would hold
     // random values until the first clock. Real flops follow the reset level
@@ -224,7 +223,7 @@ module wh_tb_top;
       events.fence_i = redirect_valid && redirect.cause == RD_FENCE_I;
       events.uops = 0;
       if (deliver_valid[0] && deliver_ready && !redirect_valid) events.uops = $countones(valid);
-      events.position  = env.backend.commit_position;
+      events.position = env.backend.commit_position;
       events.positions = env.backend.stream.size();
       env.apb.step(cycle, rst_n, port_cycle, apb_rsp, events);
       env.check.observe_apb(rst_n, apb_req, apb_rsp);
@@ -235,15 +234,10 @@ module wh_tb_top;
               env.options.flip_pm
           )) begin
         if (env.options.flip_all_rams) begin
-          // The RAMs take their flips in turn from a random first one, so
-          // that every RAM is reached within RAM_COUNT flips. A random pick
-          // each time left one of 55 RAMs without a flip after 275 flips.
           // A declaration's initial value here would be static and taken at
           // time zero, so the RAM is chosen by a statement.
           int unsigned which;
-          if (flips == 0) next_ram = env.random.below(RAM_COUNT);
-          which = next_ram;
-          next_ram = (next_ram + 1) % RAM_COUNT;
+          which = env.random.below(RAM_COUNT);
           ram_flip(which, env.random.next(), env.random.next());
           if (ram_chosen(which)) flipped_rams[which] = 1'b1;
         end else begin
@@ -258,7 +252,7 @@ module wh_tb_top;
         // Each flip takes the next 32-bit parity group in turn, so a line
         // left unread across several flips never holds two flipped bits in
         // one group, which a single parity bit cannot see.
-        data_flip_bit   = data_flip_group * 32 + env.random.below(32);
+        data_flip_bit = data_flip_group * 32 + env.random.below(32);
         data_flip_group = (data_flip_group + 1) % (LINE_BYTES * 4 / 32);
         ->data_flip;
         env.apb.check.note_flip(4'b0100, cycle);
@@ -415,8 +409,9 @@ module wh_tb_top;
                   ));
       errors = env.errors();
     end else if (!env.backend.done) begin
-      $display("note: the run stopped on its errors in cycle %0d, at stream position %0d of %0d",
-               cycle, env.backend.commit_position, env.backend.stream.size());
+      $display(
+          "note: the run stopped on its errors in cycle %0d, at stream position %0d of %0d",
+          cycle, env.backend.commit_position, env.backend.stream.size());
     end
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);
@@ -472,7 +467,7 @@ module wh_tb_top;
 
 `ifndef WH_GATE_LEVEL
   wh_tb_cgp_monitor u_cgp_monitor (
-      .clk  (clk),
+      .clk(clk),
       .rst_n(rst_n)
   );
 `endif
