@@ -333,6 +333,17 @@ Targets missed:
 - Probe refresh often finds no free cycle: on the large acceptance run 7,142
   of about 24,000 refreshes were dropped after their 4-cycle window, because
   demand touches the replacement state almost every cycle.
+- A bit-flip order tried in the flip-every-RAM runs (RAMs taken in turn
+  rather than at random) made loops_parity_all_large under Verilator hit the
+  micro-op cache's assertion that at most one way matches a lookup
+  (`a_one_way_hit`, at 37,625,000 ps). Two flips in one tag row keep its
+  parity good and can make it equal to another way's tag. The I-cache treats
+  such a lookup as an upset (no hit, every matching way invalidated), but the
+  micro-op cache has no such guard, so under a double upset it could select
+  between two ways' micro-ops. Parity cannot see such an upset in either
+  cache. The flip order was not kept, and calls_parity_all_small, whose
+  random picks had left one of its 55 RAMs without a flip, now flips at
+  twice the rate (`+flip_pm=100`).
 - Three layouts of this version miss the release check (`make pnr` steps,
   section Layout and gate level): the large wh_bpu by 37.0 ps of setup after
   two layouts, the large wh_icache by 41.6 ps of setup after one, and the
