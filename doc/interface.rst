@@ -104,7 +104,7 @@ compare whole structs.
 Field       Content
 =========== ================================================================
 pc          address of the first parcel of the (first) instruction, low 48 bits
-ftq_ptr     FTQ block that holds the first parcel, with its wrap bit
+ftq_ptr     FTQ block that holds the first parcel, ``{wrap, index}`` (see below)
 ftq_off     byte offset of ``pc`` in that block
 len         2 or 4, or the sum of a fused pair
 rvc         the first instruction is compressed
@@ -120,13 +120,16 @@ target      encoded target of a direct transfer
 pred_taken  the front end predicted this transfer taken
 pred_npc    predicted address of the next instruction
 exc_valid   the micro-op carries an exception
-exc_cause   1 (access fault), 2 (illegal instruction) or 12 (page fault)
+exc_cause   1 (access fault), 2 (illegal instruction) or 12 (page fault);
+            0 when ``exc_valid`` is clear
 tval        trap value
 instr       raw bits of the first instruction, compressed ones zero-extended
 =========== ================================================================
 
 An instruction belongs to the block that holds its first parcel, even when its
-second parcel was fetched with the next block.
+second parcel was fetched with the next block. ``ftq_ptr`` has 7 bits in both
+builds, the wrap bit above the index. The index counts from 0 to the FTQ size
+minus 1 and then returns to 0 with the wrap bit inverted.
 
 Registers. A source is valid when the instruction reads that operand by its
 format, a read of ``x0`` included (valid with index 0). ``rd`` is valid when
@@ -151,9 +154,10 @@ FCLASS, FMV.X.W, FMV.X.D, FCVT.{W,WU,L,LU}.{S,D}             rd integer, rs1 fp
 FMV.W.X, FMV.D.X, FCVT.{S,D}.{W,WU,L,LU}                     rd fp, rs1 integer
 ============================================================ ============================
 
-Immediates. ``imm`` is the sign-extended immediate of the format: I for loads,
-OP-IMM, JALR and ADDIW; S for stores; the byte offset for branches and JAL; the
-value ``imm[31:12] << 12``, sign-extended, for LUI and AUIPC. Shifts by an
+Immediates. ``imm`` is the sign-extended immediate of the format: I for loads
+(FLW and FLD included), OP-IMM, JALR and ADDIW; S for stores (FSW and FSD
+included); the byte offset for branches and JAL; the value
+``imm[31:12] << 12``, sign-extended, for LUI and AUIPC. Shifts by an
 immediate carry the shift amount, zero-extended. CSR instructions carry the
 CSR address in ``imm[11:0]`` and the 5-bit immediate of the immediate forms in
 ``imm[16:12]`` (zero for the register forms). FENCE carries ``instr[31:20]``
@@ -176,9 +180,12 @@ JAL, C.J otherwise                               CFI_JUMP
 JALR with ``link(rd)``, ``link(rs1)``, rd != rs1 CFI_CORET
 JALR with ``link(rd)`` otherwise                 CFI_ICALL
 JALR with ``link(rs1)`` and not ``link(rd)``     CFI_RET
-other JALR (C.JR, C.JALR included)               CFI_IND
+other JALR                                       CFI_IND
 anything else                                    CFI_NONE
 ================================================ =============
+
+A compressed instruction is classified by its expansion (C.JR rs1 is
+``JALR x0, 0(rs1)``, C.JALR rs1 is ``JALR x1, 0(rs1)``).
 
 ``target`` is ``pc + offset`` (low 48 bits) for branches and JAL and zero
 otherwise. ``pred_taken`` is set when the front end predicted this
@@ -211,7 +218,9 @@ the parcel that faulted: ``pc``, or ``pc + 2`` for the second parcel. The
 48-bit address is sign-extended from bit 47 under Sv39 or Sv48 and
 zero-extended in bare translation (M-mode, or ``satp`` in bare mode). The one
 exception is a redirect target that does not fit 48 bits (see below), whose
-fault carries the full 64-bit target.
+fault carries the full 64-bit target. Nothing more of the block is delivered
+after a micro-op with a fetch fault, and the next micro-op starts a later
+block.
 
 Fusion
 ~~~~~~
@@ -264,7 +273,8 @@ followed by a redirect.
 Cause                 Raised                     ftq_ptr, ftq_off
 ===================== ========================== =============================================
 RD_MISPREDICT         at execute                 the mispredicted transfer
-RD_TRAP               at commit                  the trapping instruction
+RD_TRAP               at commit                  the trapping instruction, or the instruction
+                                                 at which an interrupt is taken
 RD_XRET               at commit                  the instruction after the xRET
 RD_FENCE_I            at commit                  the instruction after the FENCE.I
 RD_SFENCE_VMA         at commit                  the instruction after the SFENCE.VMA
@@ -274,8 +284,10 @@ RD_REFETCH            at commit                  the first instruction to fetch 
 "The instruction after" X is named by X's ``ftq_ptr`` and ``ftq_off + len``,
 which may equal the length of the block. A mispredict gives ``taken`` (actual
 direction), ``cfi`` (actual kind) and ``len`` of the transfer, and ``target``
-is the correct next address. A commit-time redirect gives ``cfi = CFI_NONE``.
-A mispredict is sent only for a transfer whose ``pred_npc`` was wrong.
+is the correct next address. A mispredict of a fused AUIPC_JALR names the
+fused micro-op, with its ``ftq_off`` and ``len``. A commit-time redirect gives
+``cfi = CFI_NONE``. A mispredict is sent only for a transfer whose
+``pred_npc`` was wrong.
 
 For a commit-time redirect everything before the named instruction has
 committed, and everything from it on is discarded. With a nonzero offset, the
@@ -302,7 +314,9 @@ micro-op cache hit and 10 on an I-cache hit, both with an ITLB hit. We count
 from the cycle in which ``redirect_valid`` is high to the first later cycle
 with ``deliver_valid[0]`` high, so the cycles given under Micro-op delivery
 meet them. The testbench applies both limits to every redirect of every
-top-level test that it can classify.
+top-level test that it can classify. Both limits assume an FTQ entry is free
+for the target's block. While every entry holds an older block, the target
+waits for one to retire and train.
 
 The ports do not show which path delivered a micro-op, and this specification
 leaves the victim choice of every cache and of the ITLB open. A redirect is
@@ -391,10 +405,11 @@ not allowed.
 Page walker
 -----------
 
-At most one walk is outstanding. A request transfers when ``walk_req_valid``
-and ``walk_req_ready`` are both high, and the walker returns exactly one
-response for it, any number of cycles later, as a one-cycle
-``walk_rsp_valid`` pulse. The request carries the VPN, the ASID, the
+At most one walk is outstanding. ``walk_req_valid`` stays low while a walk
+is outstanding, so the walker may hold ``walk_req_ready`` high. A request
+transfers when ``walk_req_valid`` and ``walk_req_ready`` are both high, and
+the walker returns exactly one response for it, any number of cycles later,
+as a one-cycle ``walk_rsp_valid`` pulse. The request carries the VPN, the ASID, the
 translation mode and the root page number from ``satp``.
 
 The response gives the leaf PTE fields, its ``level`` (0 for 4 KB, 1 for 2 MB,
@@ -642,9 +657,9 @@ WATCHDOG            7     the watchdog restarted fetch                 0
 =================== ===== ============================================ =====================
 
 Line addresses are 64-byte aligned. A fill logs once, even when both of its
-beats carry an error. An event reaches the log at most 12 cycles after the R
-beat or lookup that caused it, and a read whose setup phase comes later sees
-it. Events that arrive together are taken one at a time, and each has one
+beats carry an error. An event reaches the log at most 12 cycles after the
+lookup that caused it, or after the last R beat of the fill, and a read whose
+setup phase comes later sees it. Events that arrive together are taken one at a time, and each has one
 outcome:
 
 - It merges into the newest record when kind and address are equal, and
