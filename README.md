@@ -117,9 +117,9 @@ another target. Accuracy is measured after the first quarter of the program.
 | Returns predicted, recursion to depth 400, large | at least 99% | 99.57% | `make test`, recurse_returns_large |
 | Returns predicted, recursion through five call sites chosen by data, to depth 400, large | at least 99% | 99.92% | `make test`, recurse_sites_large |
 | Returns predicted inside the shadow stack's window, recursion to depth 600 | at least 99% | 100.0% large, 99.92% small | `make test`, deep_large, deep_small |
-| Mispredicted branches, branches correlated with earlier ones | at most 5% | 0.43% large, 0.41% small (23.4% and 22.9% with TAGE off) | `make test`, correlate_large, correlate_small |
+| Mispredicted branches, branches whose outcomes repeat every eight iterations (correlate) | at most 5% | 0.43% large, 0.41% small (23.4% and 22.9% with TAGE off) | `make test`, correlate_large, correlate_small |
 | Mispredicted branches, loops with trip counts up to 32 | at most 5% | 3.61% large, 1.74% small (10.9% and 12.1% with TAGE off) | `make test`, trips_large, trips_small |
-| Mispredicted dispatch jumps, bytecode interpreter | at most 10% | 0.33% large, 0.0% small (94.7% and 95.0% with ITTAGE off) | `make test`, interp_large, interp_small |
+| Mispredicted dispatch jumps, bytecode interpreter in its own handler layout | at most 10% | 0.33% large, 0.0% small (94.7% and 95.0% with ITTAGE off). ITTAGE's path history keeps bits 4:1 of each taken transfer's address, so handlers whose jumps share those bits are not told apart | `make test`, interp_large, interp_small |
 | Demand misses removed by the call-graph prefetcher, acceptance program, 2,000 functions in a random recursive tree, large | at least 60% | 28.7% (3,843 with it, 5,391 without) | `make test`, callgraph_deep2000_miss_reduction_large (known) |
 | Same, 500 functions, small | at least 60% | 62.8% (1,805 and 4,848) | `make test`, callgraph_deep500_miss_reduction_small |
 | Same, first 2,000-function program over four I-caches | at least 60% | 18.1% large (5,496 and 6,712); 7.4% small (17,617 and 19,026) | `make test`, callgraph256_miss_reduction_large, callgraph128_miss_reduction_small (known) |
