@@ -409,8 +409,8 @@ At most one walk is outstanding. ``walk_req_valid`` stays low while a walk
 is outstanding, so the walker may hold ``walk_req_ready`` high. A request
 transfers when ``walk_req_valid`` and ``walk_req_ready`` are both high, and
 the walker returns exactly one response for it, any number of cycles later,
-as a one-cycle ``walk_rsp_valid`` pulse. The request carries the VPN, the ASID, the
-translation mode and the root page number from ``satp``.
+as a one-cycle ``walk_rsp_valid`` pulse. The request carries the VPN, the
+ASID, the translation mode and the root page number from ``satp``.
 
 The response gives the leaf PTE fields, its ``level`` (0 for 4 KB, 1 for 2 MB,
 2 for 1 GB, 3 for 512 GB pages), ``page_fault`` for an invalid or malformed
@@ -659,8 +659,8 @@ WATCHDOG            7     the watchdog restarted fetch                 0
 Line addresses are 64-byte aligned. A fill logs once, even when both of its
 beats carry an error. An event reaches the log at most 12 cycles after the
 lookup that caused it, or after the last R beat of the fill, and a read whose
-setup phase comes later sees it. Events that arrive together are taken one at a time, and each has one
-outcome:
+setup phase comes later sees it. Events that arrive together are taken one at
+a time, and each has one outcome:
 
 - It merges into the newest record when kind and address are equal, and
   REPEATS of that record goes up by one.
