@@ -215,7 +215,7 @@ module wh_ifu
   // Call-graph prefetch requests
   logic cgp_valid;
   logic cgp_ready;
-  wh_line_pair_req_t cgp_req;
+  wh_cgp_req_t cgp_req;
   logic [4:0] cgp_pf_cap;
 
   // Aligner to decoder
@@ -529,7 +529,7 @@ module wh_ifu
   // ---------------------------------------------------------------------------
   wh_cgp #(
       .CFG(CFG),
-      .line_req_t(wh_line_pair_req_t)
+      .line_req_t(wh_cgp_req_t)
   ) u_cgp (
       .clk(clk),
       .rst_n(rst_sync_n),

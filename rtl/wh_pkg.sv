@@ -666,6 +666,14 @@ package wh_pkg;
     logic [1:0] lines;
   } wh_line_pair_req_t;
 
+  // What the I-cache's call-graph port takes in a cycle: up to two pairs in
+  // one 4 KB page. When both hold lines their VA[7] differ, so that each line
+  // meets its own probe bank (VA[7:6]).
+  typedef struct packed {
+    wh_line_pair_req_t second;  // lines 0 when unused
+    wh_line_pair_req_t first;
+  } wh_cgp_req_t;
+
   // Prefetch-class events of the I-cache, for the throttle.
   typedef struct packed {
     logic issued;               // call-graph fill sent on AR

@@ -4,7 +4,7 @@ module wh_cgp
   import wh_cgp_pkg::*;
 #(
     parameter wh_cfg_t CFG = WH_CFG_LARGE,
-    parameter type line_req_t = wh_line_pair_req_t,
+    parameter type line_req_t = wh_cgp_req_t,
     parameter int unsigned PH_LIMIT = 2,  // calls a placeholder absorbs before a restart
     parameter int unsigned FQ_DEPTH = 8,
     localparam int unsigned CAP_W = 5
@@ -383,8 +383,9 @@ module wh_cgp
 
   always_ff @(posedge clk) begin
     if (take_line) begin
-      out_req_q.pair  <= pick_line[VLINE_W-1:1];
-      out_req_q.lines <= pick_line[0] ? 2'b10 : {pick_pair, 1'b1};
+      out_req_q.first.pair  <= pick_line[VLINE_W-1:1];
+      out_req_q.first.lines <= pick_line[0] ? 2'b10 : {pick_pair, 1'b1};
+      out_req_q.second      <= '0;
     end
   end
 
@@ -458,7 +459,7 @@ module wh_cgp
       cgp_req
   )));
   a_req_lines :
-  assert property (@(posedge clk) disable iff (in_reset) cgp_valid |-> cgp_req.lines != '0);
+  assert property (@(posedge clk) disable iff (in_reset) cgp_valid |-> cgp_req.first.lines != '0);
   a_head_has_lines :
   assert property (@(posedge clk) disable iff (in_reset) fq_cnt_q != '0 |-> fq_q[0].fp != '0);
   a_one_access :

@@ -43,7 +43,7 @@ module wh_icache
     input wh_line_req_t ra_req,
     input logic cgp_valid,
     output logic cgp_ready,
-    input wh_line_pair_req_t cgp_req,
+    input wh_cgp_req_t cgp_req,
 
     // ITLB prefetch port
     output logic itlb_pf_req_valid,

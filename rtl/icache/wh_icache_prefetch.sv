@@ -34,7 +34,7 @@ module wh_icache_prefetch
     input wh_line_req_t ra_req,
     input logic cgp_valid,
     output logic cgp_ready,
-    input wh_line_pair_req_t cgp_req,
+    input wh_cgp_req_t cgp_req,
 
     // ITLB prefetch port
     output logic itlb_pf_req_valid,
@@ -248,9 +248,9 @@ module wh_icache_prefetch
   assign ra_left = ra_lines & ~seen_lines(
       ra_pair, flt_valid_q, flt_pair_q, flt_lines_q
   ) & ~((ra_pair == sel_pair) ? go_lines : '0);
-  assign cgp_left = cgp_req.lines & ~seen_lines(
-      cgp_req.pair, flt_valid_q, flt_pair_q, flt_lines_q
-  ) & ~((cgp_req.pair == sel_pair) ? go_lines : '0);
+  assign cgp_left = cgp_req.first.lines & ~seen_lines(
+      cgp_req.first.pair, flt_valid_q, flt_pair_q, flt_lines_q
+  ) & ~((cgp_req.first.pair == sel_pair) ? go_lines : '0);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -330,7 +330,7 @@ module wh_icache_prefetch
       ra_h_lines_q <= ra_h_keep;
     end
     if (cgp_in) begin
-      cgp_h_pair_q  <= cgp_req.pair;
+      cgp_h_pair_q  <= cgp_req.first.pair;
       cgp_h_lines_q <= cgp_left;
     end else begin
       cgp_h_lines_q <= cgp_h_keep;
@@ -527,7 +527,7 @@ module wh_icache_prefetch
   assign drop_in = (ra_in ? count2(
       ra_lines & ~ra_left
   ) : '0) + (cgp_in ? count2(
-      cgp_req.lines & ~cgp_left
+      cgp_req.first.lines & ~cgp_left
   ) : '0);
   assign drop_keep = ((ra_h_valid_q && !pick_ra) ? count2(
       ra_h_lines_q & ~ra_h_keep
@@ -569,6 +569,9 @@ module wh_icache_prefetch
   assert property (@(posedge clk) disable iff (in_reset) |rf_valid |-> !demand_touch);
   a_no_take_in_flush :
   assert property (@(posedge clk) disable iff (in_reset) flushing |-> !ra_ready && !cgp_ready);
+
+  // Only the first pair is taken so far
+  assert property (@(posedge clk) disable iff (in_reset) cgp_valid |-> cgp_req.second.lines == '0);
   a_drop_bound :
   assert property (@(posedge clk) disable iff (in_reset)
     32'(drop_in) + 32'(drop_keep) + 32'(drop_slot) + 32'(drop_p1) + 32'(h_drop) <= 6);

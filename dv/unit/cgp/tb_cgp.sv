@@ -48,6 +48,8 @@ module tb_cgp;
   logic cgp_valid;
   logic cgp_ready;
   wh_line_pair_req_t cgp_req;
+  wh_cgp_req_t cgp_req_port;
+  assign cgp_req = cgp_req_port.first;
   wh_cgp_events_t cgp_ev;
   logic [15:0] throttle_window;
   logic [15:0] throttle_hi;
@@ -77,7 +79,7 @@ module tb_cgp;
       .train(train),
       .cgp_valid(cgp_valid),
       .cgp_ready(cgp_ready),
-      .cgp_req(cgp_req),
+      .cgp_req(cgp_req_port),
       .cgp_ev(cgp_ev),
       .throttle_window(throttle_window),
       .throttle_hi(throttle_hi),

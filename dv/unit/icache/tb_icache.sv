@@ -37,6 +37,8 @@ module tb_icache;
   logic cgp_valid;
   logic cgp_ready;
   wh_line_pair_req_t cgp_req;
+  wh_cgp_req_t cgp_req_port;
+  assign cgp_req_port = '{second: '0, first: cgp_req};
   logic itlb_pf_req_valid;
   logic [VA_W-1:0] itlb_pf_req_va;
   wh_xlate_t itlb_pf_rsp;
@@ -87,7 +89,7 @@ module tb_icache;
       .ra_req(ra_req),
       .cgp_valid(cgp_valid),
       .cgp_ready(cgp_ready),
-      .cgp_req(cgp_req),
+      .cgp_req(cgp_req_port),
       .itlb_pf_req_valid(itlb_pf_req_valid),
       .itlb_pf_req_va(itlb_pf_req_va),
       .itlb_pf_rsp(itlb_pf_rsp),
