@@ -295,9 +295,9 @@ module wh_tb_cgp_monitor
   function automatic logic waiting(longint unsigned line);
     longint unsigned pair;
     if (!wh_tb_top.u_dut.u_cgp.out_valid_q) return 1'b0;
-    pair = longint'(wh_tb_top.u_dut.u_cgp.out_req_q.pair);
+    pair = longint'(wh_tb_top.u_dut.u_cgp.out_req_q.first.pair);
     for (int b = 0; b < 2; b++) begin
-      if (wh_tb_top.u_dut.u_cgp.out_req_q.lines[b] && pair * 2 + b == line) return 1'b1;
+      if (wh_tb_top.u_dut.u_cgp.out_req_q.first.lines[b] && pair * 2 + b == line) return 1'b1;
     end
     return 1'b0;
   endfunction
@@ -348,11 +348,11 @@ module wh_tb_cgp_monitor
 
       // Pairs taken at the port, and lines the filter drops
       if (wh_tb_top.u_dut.u_icache.u_prefetch.cgp_in) begin
-        pair = longint'(wh_tb_top.u_dut.u_icache.u_prefetch.cgp_req.pair);
+        pair = longint'(wh_tb_top.u_dut.u_icache.u_prefetch.cgp_req.first.pair);
         left = wh_tb_top.u_dut.u_icache.u_prefetch.cgp_left;
         pair_requests++;
         for (int b = 0; b < 2; b++) begin
-          if (wh_tb_top.u_dut.u_icache.u_prefetch.cgp_req.lines[b]) begin
+          if (wh_tb_top.u_dut.u_icache.u_prefetch.cgp_req.first.lines[b]) begin
             line = pair * 2 + b;
             requests++;
             seen[line] = 1'b1;
