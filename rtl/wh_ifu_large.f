@@ -8,7 +8,6 @@ common/wh_ram_tiles.sv
 common/wh_ram_1rw.sv
 common/wh_ram_1r1w.sv
 common/wh_reset_sync.sv
-common/wh_clock_gate.sv
 bpu/wh_bpu_block_form.sv
 bpu/wh_bpu_ubtb.sv
 bpu/wh_bpu_region.sv
