@@ -12,8 +12,7 @@ SIM_PLUSARG = +$(1)
 
 # ELABORATION CHECK
 # Refuses latches, combinational loops, undriven and multiply driven nets.
-# The clock gate's latch is intended and stays a box.
-ELAB_CHECK = gatesyn lint --top $(1) --rules chip --no-latches --blackbox wh_clock_gate
+ELAB_CHECK = gatesyn lint --top $(1) --rules chip --no-latches
 
 # SYNTHESIS, LAYOUT, EQUIVALENCE
 SYNTH := gatesyn
