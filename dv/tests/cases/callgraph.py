@@ -46,6 +46,7 @@ PROGRAMS = {
     "callgraph128": ("graph", 2000, 128 * 1024, ROUNDS, False, 0),
     "callgraph_s500": ("graph", 500, 128 * 1024, ROUNDS, False, 0),
     "callgraph_deep2000": ("tree", 2000, 256 * 1024, ROUNDS, False, 6),
+    "callgraph_deep2000_128": ("tree", 2000, 128 * 1024, ROUNDS, False, 6),
     "callgraph_deep500": ("tree", 500, 128 * 1024, ROUNDS, False, 5),
     "callgraph_deep500_short": ("tree", 500, 128 * 1024, 3, False, 5),
     "callgraph_deep500_short_fence": ("tree", 500, 128 * 1024, 3, True, 5),
