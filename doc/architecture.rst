@@ -450,6 +450,11 @@ between fetch and BPU.
   by a refetch or watchdog rewind to a restart point inside it, and then as
   cut, ending at the redirecting transfer with its resolved direction and
   target. The uncut copy could end inside that instruction or run past it.
+* A cut never passes the block's room, which is the page end or the window
+  plus 2 bytes from its start. When the redirecting instruction is split
+  across that end, the stored length stops at the room and the instruction is
+  completed from the next block, as in the first fetch. Training still gets
+  the instruction's real end.
 * An override of k rewrites it and rolls the BPU pointer back to k+1. If fetch
   has read k, the copy of k in the I-cache stages takes the new block in
   place, fetch goes on at k+1, and recovery flushes only younger blocks. The

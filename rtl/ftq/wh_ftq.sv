@@ -131,6 +131,7 @@ module wh_ftq
   // Entry contents
   wh_block_t blk_q[ENTRIES];
   logic [BLOCK_OFF_W-1:0] len_q[ENTRIES];  // after any cut
+  logic past_room_q[ENTRIES];  // the cut transfer ends 2 bytes past len_q
   outcome_t outcome_q[ENTRIES];
   logic [ENTRIES-1:0] mis_q;
   logic [ENTRIES-1:0] pd_have_q;
@@ -160,7 +161,27 @@ module wh_ftq
   assign rst_next = rst_keep_k ? ptr_inc(rst_k) : rst_k;
   assign rst_mis = rst_valid && !restart.commit_time;
   assign rst_commit_cut = rst_valid && restart.commit_time && rst_keep_k;
-  assign rst_cut_len = restart.commit_time ? restart.off : restart.off + BLOCK_OFF_W'(restart.len);
+
+  // A cut block stays within its room, the page end or the window plus 2
+  // bytes. A transfer split across that end is then completed from the next
+  // block, as in the first fetch, and is never read with this page's
+  // translation. Training still gets the transfer's real end.
+  localparam int unsigned ROOM_W = PAGE_OFF_W + 1;
+  localparam int unsigned MAX_LEN = CFG.fetch_bytes + 2;
+
+  logic [ROOM_W-1:0] rst_page_room;
+  logic [BLOCK_OFF_W:0] rst_room;
+  logic [BLOCK_OFF_W:0] rst_end;
+  logic rst_past_room;
+
+  assign rst_page_room = ROOM_W'(1 << PAGE_OFF_W) -
+      ROOM_W'(blk_q[ptr_idx(rst_k)].start[PAGE_OFF_W-1:0]);
+  assign rst_room = (rst_page_room < ROOM_W'(MAX_LEN)) ? (BLOCK_OFF_W + 1)'(rst_page_room) :
+      (BLOCK_OFF_W + 1)'(MAX_LEN);
+  assign rst_end = restart.commit_time ? {1'b0, restart.off} :
+      {1'b0, restart.off} + (BLOCK_OFF_W + 1)'(restart.len);
+  assign rst_past_room = rst_end > rst_room;
+  assign rst_cut_len = rst_past_room ? rst_room[BLOCK_OFF_W-1:0] : rst_end[BLOCK_OFF_W-1:0];
 
   assign ovr_take = ovr_valid && !rst_valid;
   assign ovr_next = ptr_inc(ovr_ptr);
@@ -319,7 +340,7 @@ module wh_ftq
   always_ff @(posedge clk) begin
     if (t0_want) begin
       t1_blk_q <= blk_q[head_idx];
-      t1_len_q <= len_q[head_idx];
+      t1_len_q <= past_room_q[head_idx] ? len_q[head_idx] + BLOCK_OFF_W'(2) : len_q[head_idx];
       t1_mis_q <= mis_q[head_idx];
       t1_outcome_q <= outcome_q[head_idx];
       t1_pd_have_q <= pd_have_q[head_idx];
@@ -679,13 +700,16 @@ module wh_ftq
     if (wr_take) begin
       blk_q[wr_idx] <= wr_block;
       len_q[wr_idx] <= wr_block.len;
+      past_room_q[wr_idx] <= 1'b0;
     end
     if (ovr_take) begin
       blk_q[ovr_idx] <= ovr_block;
       len_q[ovr_idx] <= ovr_block.len;
+      past_room_q[ovr_idx] <= 1'b0;
     end
     if (rst_mis || rst_commit_cut) begin
       len_q[rst_idx] <= rst_cut_len;
+      past_room_q[rst_idx] <= rst_past_room;
     end
     if (rst_mis) begin
       outcome_q[rst_idx] <= rst_outcome;
@@ -847,6 +871,10 @@ module wh_ftq
   a_block_len_legal :
   assert property (@(posedge clk) disable iff (!rst_n)
     wr_take |-> wr_block.len != '0 && 32'(wr_block.len) <= MAX_BLOCK_BYTES);
+  a_fetch_in_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    fetch_valid |-> 32'(fetch_block.len) <= MAX_LEN &&
+                    32'(fetch_block.start[PAGE_OFF_W-1:0]) + 32'(fetch_block.len) <= 1 << PAGE_OFF_W);
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

@@ -104,6 +104,7 @@ module tb_ftq;
 
   wh_block_t m_blk[N];
   int m_len[N];
+  int m_train_len[N];  // the cut transfer's real end
   bit m_mis[N];
   logic [BLOCK_OFF_W-1:0] m_mis_off[N];
   bit m_mis_taken[N];
@@ -177,6 +178,8 @@ module tb_ftq;
   int n_mispredicts = 0;
   int n_predecode = 0;
   int n_commit_cut = 0;
+  int n_cut_room = 0;
+  int n_fetch_room = 0;
   int n_commit_drop = 0;
   int n_rewinds = 0;
   int n_rewind_held = 0;
@@ -228,10 +231,11 @@ module tb_ftq;
     int len;
     int room;
     logic [VA_W-1:0] start;
-    len = 2 * (1 + $urandom() % 17);
+    len = 2 * (1 + $urandom() % (CFG.fetch_bytes / 2 + 1));
     case ($urandom() % 10)
       0, 1: start = {rand32(), rand32()};
       2: start = {next_start[VA_W-1:PAGE_OFF_W], 12'($urandom())};
+      3: start = {next_start[VA_W-1:PAGE_OFF_W], 12'(4096 - len)};
       default: start = next_start;
     endcase
     start[0] = 1'b0;
@@ -387,7 +391,7 @@ module tb_ftq;
     s = slot(seq);
     t = '0;
     t.start = m_blk[s].start;
-    t.len = 6'(m_len[s]);
+    t.len = 6'(m_train_len[s]);
     t.pred = m_blk[s];
     t.pd = m_pd_have[s] ? m_pd[s] : '0;
     t.pd_valid = m_pd_have[s];
@@ -400,6 +404,14 @@ module tb_ftq;
     end
     t.meta = m_meta_have[s] ? m_meta[s] : '0;
     return t;
+  endfunction
+
+  // A cut keeps the block in its page and window.
+  function automatic int block_room(int s);
+    int room;
+    room = 4096 - int'(m_blk[s].start[11:0]);
+    if (room > int'(CFG.fetch_bytes) + 2) room = int'(CFG.fetch_bytes) + 2;
+    return room;
   endfunction
 
   // Every block up to and including seq has its metadata.
@@ -507,7 +519,7 @@ module tb_ftq;
       // A fence that ends the youngest retired block names its end.
       ev_restart = EV_COMMIT_TIME;
       ev_k = m_ret - 1;
-      ev_off = m_len[slot(ev_k)];
+      ev_off = m_train_len[slot(ev_k)];
       return;
     end
     if (m_fch <= lo) return;
@@ -520,6 +532,8 @@ module tb_ftq;
       0: begin
         ev_restart = EV_MISPREDICT;
         ev_off = 2 * ($urandom() % (m_len[slot(ev_k)] / 2));
+        // Often the last parcel, where a 32-bit transfer runs past the end
+        if (($urandom() % 4) == 0) ev_off = m_len[slot(ev_k)] - 2;
       end
       1: begin
         ev_restart = EV_COMMIT_TIME;
@@ -528,6 +542,7 @@ module tb_ftq;
       default: begin
         ev_restart = EV_PREDECODE;
         ev_off = 2 * ($urandom() % (m_len[slot(ev_k)] / 2));
+        if (($urandom() % 4) == 0) ev_off = m_len[slot(ev_k)] - 2;
       end
     endcase
   endtask
@@ -550,6 +565,12 @@ module tb_ftq;
     if (m_fch < lo) return;
     ev_rewind = 1;
     ev_rew_p  = lo + $urandom() % (m_fch - lo + 1);
+    // Half the time to a cut block, so that cut lengths are fetched again
+    if ($urandom() % 2) begin
+      for (int q = lo; q < m_fch; q++) begin
+        if (m_mis[slot(q)]) ev_rew_p = q;
+      end
+    end
   endtask
 
   task automatic pick_commit();
@@ -784,6 +805,7 @@ module tb_ftq;
         int s;
         s = slot(m_fch);
         exp_blk.len = 6'(m_len[s]);
+        if (m_train_len[s] != m_len[s] && fetch_ready) n_fetch_room++;
         exp_blk.taken = m_mis_taken[s];
         exp_blk.cfi_off = m_mis_off[s];
         exp_blk.cfi_kind = m_mis_cfi[s];
@@ -888,6 +910,13 @@ module tb_ftq;
         end
         EV_MISPREDICT, EV_PREDECODE: begin
           m_len[s] = ev_off + int'(restart.len);
+          m_train_len[s] = m_len[s];
+          // The fetch length stays in the page and window, and training
+          // gets the real end.
+          if (m_len[s] > block_room(s)) begin
+            m_len[s] = block_room(s);
+            n_cut_room++;
+          end
           m_mis[s] = 1;
           m_mis_off[s] = 6'(ev_off);
           m_mis_taken[s] = restart.taken;
@@ -900,6 +929,8 @@ module tb_ftq;
         default: begin
           if (ev_off > 0) begin
             m_len[s] = ev_off;
+            m_train_len[s] = ev_off;
+            if (m_len[s] > block_room(s)) m_len[s] = block_room(s);
             next = k + 1;
             n_commit_cut++;
           end else begin
@@ -920,6 +951,7 @@ module tb_ftq;
         s = slot(ev_ovr_k);
         m_blk[s] = ovr_block;
         m_len[s] = int'(ovr_block.len);
+        m_train_len[s] = m_len[s];
         m_mis[s] = 0;
         m_pd_have[s] = 0;
         forget_summary(s);
@@ -939,6 +971,7 @@ module tb_ftq;
         s = slot(m_bpu);
         m_blk[s] = wr_block;
         m_len[s] = int'(wr_block.len);
+        m_train_len[s] = m_len[s];
         m_mis[s] = 0;
         m_pd_have[s] = 0;
         m_meta_have[s] = 0;
@@ -1038,8 +1071,9 @@ module tb_ftq;
     $display(
         "ftq: %0d writes (%0d bypassed), %0d full cycles, %0d overrides (%0d of fetched entries)",
         n_writes, n_bypass, n_full, n_overrides, n_ovr_fetched);
-    $display("ftq: %0d mispredicts, %0d predecode, %0d commit-time cut, %0d commit-time drop",
-             n_mispredicts, n_predecode, n_commit_cut, n_commit_drop);
+    $display(
+        "ftq: %0d mispredicts, %0d predecode (%0d cut at the room, %0d fetched again), %0d commit-time cut, %0d commit-time drop",
+        n_mispredicts, n_predecode, n_cut_room, n_fetch_room, n_commit_cut, n_commit_drop);
     $display(
         "ftq: %0d rewinds (%0d to the held entry), %0d commits, %0d trained, %0d run-ahead, %0d checkpoints, %0d summaries (%0d merged, %0d reloaded)",
         n_rewinds, n_rewind_held, n_commits, n_trained, n_ra, n_ckpt, n_pd, n_pd_merged,
@@ -1048,7 +1082,7 @@ module tb_ftq;
         "ftq: %0d run-ahead completeness checks, %0d buffered metadata writes, %0d forwarded checkpoints",
         n_stall_checks, n_buffered, n_forwarded);
     if (n_bypass == 0 || n_full == 0 || n_overrides == 0 || n_ovr_fetched == 0 || n_mispredicts == 0 ||
-        n_predecode == 0 || n_commit_cut == 0 || n_commit_drop == 0 || n_rewinds == 0 ||
+        n_predecode == 0 || n_cut_room == 0 || n_fetch_room == 0 || n_commit_cut == 0 || n_commit_drop == 0 || n_rewinds == 0 ||
         n_rewind_held == 0 || n_trained == 0 || n_ra == 0 || n_ckpt == 0 || n_pd == 0 ||
         n_pd_merged == 0 || n_pd_reloaded == 0 || n_stall_checks == 0) begin
       fail("a stimulus class was never reached");
