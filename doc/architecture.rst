@@ -655,6 +655,16 @@ RV64C has no C.JAL, whose encoding is C.ADDIW), when a predicted direct target
 differs from the encoded one, and when a predicted-taken slot does not sit on
 a transfer of the predicted kind.
 
+A restart point can lie 2 bytes past the end of its block, after an
+instruction split across that end. The aligner then drops the whole block and
+the first parcel of the next one, but only when the block falls through,
+because only then is the next block sequential. The dropped parcel is the
+second half of an instruction that was delivered with the block before. A
+predicted-taken slot on it is stale, so predecode judges it even though
+nothing is emitted there. It redirects early with a fall-through at that
+parcel, which cuts the block after it and fetches again from the first owed
+instruction.
+
 Decoder and micro-op queue
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 

@@ -83,8 +83,12 @@ module wh_aligner
   // RESTART OFFSET
   // ---------------------------------------------------------------------------
   // After a watchdog or refetch flush the bytes before the restart point are
-  // dropped, which may take the whole block and part of the next.
+  // dropped, which may take the whole block and the second parcel of an
+  // instruction split across its end. The rest is carried into the next block
+  // only when the block falls through, because only then is that block
+  // sequential.
   logic skip_valid;
+  logic skip_carried;  // the skip is the second parcel of the block before
   wh_ftq_ptr_t skip_ptr;
   logic [BLOCK_OFF_W:0] skip_off;
   logic skip_hit;
@@ -96,16 +100,19 @@ module wh_aligner
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       skip_valid <= 1'b0;
-      skip_ptr   <= '0;
-      skip_off   <= '0;
+      skip_carried <= 1'b0;
+      skip_ptr <= '0;
+      skip_off <= '0;
     end else if (flush.valid && flush.all) begin
       skip_valid <= 1'b0;
     end else if (flush.valid && ((flush.src == FL_WATCHDOG) || (flush.src == FL_REFETCH))) begin
       skip_valid <= flush.off != '0;
-      skip_ptr   <= flush.ptr;
-      skip_off   <= flush.off;
+      skip_carried <= 1'b0;
+      skip_ptr <= flush.ptr;
+      skip_off <= flush.off;
     end else if (take_ok && skip_hit) begin
-      if (skip_off > {1'b0, pkt.block.len}) begin
+      if ((skip_off > {1'b0, pkt.block.len}) && !pkt.block.taken) begin
+        skip_carried <= 1'b1;
         skip_ptr <= ptr_inc(pkt.ptr, CFG.ftq_entries);
         skip_off <= skip_off - {1'b0, pkt.block.len};
       end else begin
@@ -139,6 +146,7 @@ module wh_aligner
       .pkt_valid(take),
       .pkt(pkt),
       .skip_pos(pkt_skip),
+      .skip_split(skip_hit && skip_carried),
       .tail_pending(tail_pending),
       .tail_first(tail_first),
       .entry(entry),

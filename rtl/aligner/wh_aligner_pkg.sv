@@ -34,6 +34,7 @@ package wh_aligner_pkg;
     // first early redirect
     logic rd_valid;
     logic rd_split;  // raised on the waiting first parcel, which stays
+    logic rd_skip;  // raised on a skipped parcel, which is not emitted
     logic rd_check;  // raised only if rd_target differs from target
     logic [POS_W-1:0] rd_pos;
     logic [VA_W-1:0] rd_target;

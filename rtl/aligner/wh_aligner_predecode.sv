@@ -10,6 +10,7 @@ module wh_aligner_predecode
     input logic pkt_valid,
     input wh_fetch_pkt_t pkt,
     input logic [POS_W:0] skip_pos,  // parcels of the block already delivered
+    input logic skip_split,  // parcel 0 is skipped as the end of the block before
     input logic tail_pending,  // the previous block waits for parcel 0
     input logic [PARCEL_W-1:0] tail_first,
     output wh_al_entry_t entry,
@@ -138,6 +139,7 @@ module wh_aligner_predecode
 
   logic rd_valid;
   logic rd_split;
+  logic rd_skip;
   logic rd_check;
   logic [POS_W-1:0] rd_pos;
   logic rd_taken;
@@ -153,6 +155,7 @@ module wh_aligner_predecode
     found = 1'b0;
     rd_valid = 1'b0;
     rd_split = 1'b0;
+    rd_skip = 1'b0;
     rd_check = 1'b0;
     rd_pos = '0;
     rd_taken = 1'b0;
@@ -178,7 +181,18 @@ module wh_aligner_predecode
     end
 
     // predicted-taken slot
-    if (!found && pkt.block.taken && !exc_valid) begin
+    if (!found && skip_split && pkt.block.taken && (slot == '0)) begin
+      // The slot lies on the second parcel of an instruction that was
+      // delivered with the block before, which falls through. Nothing is
+      // emitted, and the block is cut after that parcel.
+      rd_valid = 1'b1;
+      rd_skip  = 1'b1;
+      rd_pos   = '0;
+      rd_taken = 1'b0;
+      rd_cfi   = CFI_NONE;
+      rd_len   = 4'd2;
+      rd_sel   = TGT_FALL_THROUGH;
+    end else if (!found && pkt.block.taken && !exc_valid) begin
       if (dangling && ((POS_W + 1)'(dangling_pos) == slot)) begin
         // The transfer runs into the next block, which the prediction does
         // not fetch. Fall through so that the next block completes it. The
@@ -275,6 +289,7 @@ module wh_aligner_predecode
     entry.exc_cause = pkt.fault_cause;
     entry.rd_valid = rd_valid;
     entry.rd_split = rd_split;
+    entry.rd_skip = rd_skip;
     entry.rd_check = rd_check;
     entry.rd_pos = rd_pos;
     entry.rd_target = rd_target;
@@ -286,7 +301,7 @@ module wh_aligner_predecode
     entry.tail_cause = EXC_NONE;
   end
 
-  assign entry_live = (|live) || dangling;
+  assign entry_live = (|live) || dangling || rd_skip;
 
   // ---------------------------------------------------------------------------
   // SPLIT COMPLETION

@@ -101,6 +101,7 @@ module tb_aligner;
   int n_steady_cycles;
   int n_drop_skip;
   int n_carry;
+  bit stale_split;  // a refetch past a block end meets a stale slot
   int idle_cycles;
   int n_hold_checks[2];
 
@@ -421,11 +422,15 @@ module tb_aligner;
           model.wrong_path = 0;
           model.lenient_pd.delete();
           model.skip_valid = rp_off != 0;
+          model.skip_carried = 0;
           model.skip_seq = rp_seq;
           model.skip_off = rp_off;
           send_seq = rp_seq;
           n_drop_skip++;
-          if (blocks.exists(rp_seq) && rp_off > blocks[rp_seq].len) n_carry++;
+          if (blocks.exists(rp_seq) && rp_off > blocks[rp_seq].len) begin
+            n_carry++;
+            if (stale_split && blocks.exists(rp_seq + 1) && rng.chance(60)) stale_slot(rp_seq + 1);
+          end
         end
         FL_OVERRIDE: begin
           for (int s = override_seq; s < gen_seq; s++) blocks.delete(s);
@@ -438,6 +443,22 @@ module tb_aligner;
       endcase
     end
   endtask
+
+  // The block after a split instruction keeps a stale taken slot on that
+  // instruction's second parcel, as if it had been predicted for other code.
+  function automatic void stale_slot(int k);
+    tb_block_t b;
+    b = blocks[k];
+    b.taken = 1;
+    b.cfi_off = 0;
+    b.kind = wh_cfi_e'(1 + rng.below(7));
+    b.target = former.near(b.start);
+    if (b.len > 2) b.len = rng.chance(50) ? 4 : 2;
+    blocks[k] = b;
+    for (int s = k + 1; s < gen_seq; s++) blocks.delete(s);
+    gen_seq = k + 1;
+    former.restart(b.target);
+  endfunction
 
   function automatic wh_ftq_ptr_t ptr_inc_tb(wh_ftq_ptr_t p);
     if (int'(p[FTQ_IDX_W-1:0]) == ENTRIES - 1) return {~p[FTQ_IDX_W], {FTQ_IDX_W{1'b0}}};
@@ -532,6 +553,18 @@ module tb_aligner;
         p = 64'h0000_0040_0e00;
         quiet(p);
         refetch_percent = 40;
+        former.policy = POLICY_PAIRS;
+        mem.mix = MIX_ALU32;
+        mem.put16(p, 16'h0001);
+        lay32(p + 2, p + 65536);
+      end
+      "split_slot": begin
+        // restart points after a split instruction meet a stale taken slot
+        // on its second parcel
+        p = 64'h0000_0040_0e00;
+        quiet(p);
+        refetch_percent = 40;
+        stale_split = 1;
         former.policy = POLICY_PAIRS;
         mem.mix = MIX_ALU32;
         mem.put16(p, 16'h0001);
@@ -700,6 +733,12 @@ module tb_aligner;
       "split_restart": begin
         if (n_carry < 1) fail("no restart point past the end of a block");
       end
+      "split_slot": begin
+        if (model.skip_slot_redirects < 3) begin
+          fail($sformatf("%0d stale slots after a restart past a block end redirected, 3 expected",
+                         model.skip_slot_redirects));
+        end
+      end
       "split_fault": begin
         if (n_second_tval < 1) fail("no fault on a second parcel");
       end
@@ -838,6 +877,7 @@ module tb_aligner;
     hold_input = 0;
     force_backend = 0;
     force_pc = 0;
+    stale_split = 0;
     n_hold_checks = '{0, 0};
     setup();
     if (test_name == "throughput") n_cycles = 400;

@@ -473,17 +473,20 @@ package wh_aligner_tb_pkg;
     bit [15:0] tail_first;
 
     bit skip_valid;
+    bit skip_carried;  // the skip is the second parcel of the block before
     int skip_seq;
     int skip_off;
     bit wrong_path;
 
     int redirects;
+    int skip_slot_redirects;
 
     function new(tb_mem m, int ftq_entries);
       mem = m;
       entries = ftq_entries;
       reset();
       redirects = 0;
+      skip_slot_redirects = 0;
     endfunction
 
     function void reset();
@@ -541,6 +544,7 @@ package wh_aligner_tb_pkg;
       int slot_idx;
       tb_exp_pd_t epd;
       int ncfi;
+      bit split_skip;
 
       if (wrong_path) begin
         lenient_pd[b.seq] = 1;
@@ -548,12 +552,16 @@ package wh_aligner_tb_pkg;
       end
 
       s = 0;
+      split_skip = 0;
       if (skip_valid) begin
         if (skip_seq == b.seq) begin
           s = skip_off;
-          if (skip_off > b.len) begin
+          split_skip = skip_carried;
+          // only a block that falls through passes the rest on
+          if (skip_off > b.len && !b.taken) begin
             skip_seq = b.seq + 1;
             skip_off = skip_off - b.len;
+            skip_carried = 1;
           end else begin
             skip_valid = 0;
           end
@@ -676,6 +684,14 @@ package wh_aligner_tb_pkg;
 
       // a redirect from the completed parcel leaves this block on the wrong path
       if (wrong_path) return;
+
+      // A slot on the skipped second parcel of the block before is stale and
+      // falls through to the first owed instruction.
+      if (split_skip && b.taken && b.cfi_off == 0) begin
+        add_redirect(b, 0, 2, b.start + 2, 0, CFI_NONE);
+        skip_slot_redirects++;
+        return;
+      end
 
       // early redirect
       rd_idx = -1;
