@@ -450,6 +450,11 @@ between fetch and BPU.
   by a refetch or watchdog rewind to a restart point inside it, and then as
   cut, ending at the redirecting transfer with its resolved direction and
   target. The uncut copy could end inside that instruction or run past it.
+* A cut never passes the block's room, which is the page end or the window
+  plus 2 bytes from its start. When the redirecting instruction is split
+  across that end, the stored length stops at the room and the instruction is
+  completed from the next block, as in the first fetch. Training still gets
+  the instruction's real end.
 * An override of k rewrites it and rolls the BPU pointer back to k+1. If fetch
   has read k, the copy of k in the I-cache stages takes the new block in
   place, fetch goes on at k+1, and recovery flushes only younger blocks. The
@@ -649,6 +654,16 @@ when a block predicted to fall through holds a direct jump or call (JAL, C.J;
 RV64C has no C.JAL, whose encoding is C.ADDIW), when a predicted direct target
 differs from the encoded one, and when a predicted-taken slot does not sit on
 a transfer of the predicted kind.
+
+A restart point can lie 2 bytes past the end of its block, after an
+instruction split across that end. The aligner then drops the whole block and
+the first parcel of the next one, but only when the block falls through,
+because only then is the next block sequential. The dropped parcel is the
+second half of an instruction that was delivered with the block before. A
+predicted-taken slot on it is stale, so predecode judges it even though
+nothing is emitted there. It redirects early with a fall-through at that
+parcel, which cuts the block after it and fetches again from the first owed
+instruction.
 
 Decoder and micro-op queue
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
