@@ -253,6 +253,7 @@ module wh_uop_cache_lookup
   // ---------------------------------------------------------------------------
   logic u1_xl_ok;
   logic [WAYS-1:0] u1_match;
+  logic u1_multi;  // two or more ways match
   logic [WAYS-1:0] u1_tperr_way;
   logic [TAG_W-1:0] u1_key;
 
@@ -274,8 +275,12 @@ module wh_uop_cache_lookup
     end
   end
 
-  assign u1_hit = u1_xl_ok && (u1_match != '0) && (u1_tperr_way == '0);
-  assign u1_tperr = u1_tperr_way != '0;
+  // Installs never place a line in two ways, so two matches mean an even
+  // number of flips in one tag, which parity cannot see. Neither way is
+  // trusted: the lookup misses and both are dropped as a tag parity error.
+  assign u1_multi = u1_xl_ok && (u1_match & (u1_match - WAYS'(1))) != '0;
+  assign u1_hit = u1_xl_ok && (u1_match != '0) && !u1_multi && (u1_tperr_way == '0);
+  assign u1_tperr = (u1_tperr_way != '0) || u1_multi;
 
   assign u1_valid = u1_valid_q;
   assign u1_ptr = u1_ptr_q;
@@ -314,10 +319,11 @@ module wh_uop_cache_lookup
   assign data_set = u1_data_set_q;
   assign data_way = u1_way;
 
-  // A tag parity error drops every way that shows it.
+  // A tag parity error drops every way that shows it, and a double match
+  // every matching way.
   assign tperr_clr_valid = u1_valid_q && u1_tperr;
   assign tperr_clr_set = u1_va_q[LINE_OFF_W+:SET_W];
-  assign tperr_clr_ways = u1_tperr_way;
+  assign tperr_clr_ways = u1_tperr_way | (u1_multi ? u1_match : '0);
 
   // Block translations for the build, from lookups of blocks that the
   // I-cache path takes. The probe after a redirect is one of them, or a
@@ -470,7 +476,10 @@ module wh_uop_cache_lookup
   a_uc_mode_no_ic_fetch :
   assert property (@(posedge clk) disable iff (!rst_n) mode == MODE_UC |-> !ic_fetch_valid);
   a_one_way_hit :
-  assert property (@(posedge clk) disable iff (!rst_n) u1_valid_q |-> $onehot0(u1_match));
+  assert property (@(posedge clk) disable iff (!rst_n) u1_valid_q && u1_hit |-> $onehot(u1_match));
+  a_multi_dropped :
+  assert property (@(posedge clk) disable iff (!rst_n) u1_valid_q && u1_multi |->
+    !u1_hit && !data_re && u1_tperr && tperr_clr_valid && (tperr_clr_ways & u1_match) == u1_match);
   a_hit_way_read :
   assert property (@(posedge clk) disable iff (!rst_n) data_re |-> data_way_re[u1_way]);
   a_hold_in_block :

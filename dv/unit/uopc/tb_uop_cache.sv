@@ -828,7 +828,7 @@ module tb_uop_cache;
   int ic_before;
 
   // Every scenario in turn, from reset, so that one run exercises the whole unit
-  localparam string SCENARIOS[18] = '{
+  localparam string SCENARIOS[19] = '{
       "loop",
       "restart_offset",
       "fused_cut",
@@ -837,6 +837,7 @@ module tb_uop_cache;
       "inclusion",
       "fence_build",
       "parity",
+      "double_match",
       "reset",
       "page_cross",
       "victim",
@@ -1081,7 +1082,7 @@ module tb_uop_cache;
               fail("no line to flip");
               break;
             end
-            flip(way, kind, s[LINE_OFF_W+:SET_W], w * 7 + kind);
+            flip(way, kind, s[LINE_OFF_W+:SET_W], kind ? w * 7 + 1 : (w * 7) % 8);
             errs = n_err;
             refetch_before = n_refetch_ic;
             loop_blocks(s, 8, 2);
@@ -1092,6 +1093,64 @@ module tb_uop_cache;
               fail($sformatf("parity record kind %0d address %h", last_err.kind, last_err.addr));
             end
             if (n_refetch_ic == refetch_before) fail("parity error did not hand over");
+          end
+        end
+      end
+
+      // Two lines of one set whose tags differ in two bits. Two flips make
+      // the second tag equal to the first with good parity, and the next
+      // lookup must trust neither way.
+      "double_match": begin
+        logic [VA_W-1:0] s;
+        logic [VA_W-1:0] twin;
+        logic [SET_W-1:0] set;
+        logic [WAYS-1:0] first_ways;
+        int way_s;
+        int way_twin;
+        int errs;
+        s = BASE + 48'ha00;
+        twin = s ^ (VA_W'(3) << (LINE_OFF_W + SET_W));
+        set = s[LINE_OFF_W+:SET_W];
+        put_loop(s, 8);
+        put_loop(twin, 8);
+        warm(s, 8);
+        way_s = -1;
+        way_twin = -1;
+        for (int v = 0; v < WAYS; v++) begin
+          if (dut.u_array.valid_q[set][v]) way_s = v;
+        end
+        first_ways = dut.u_array.valid_q[set];
+        warm(twin, 8);
+        for (int v = 0; v < WAYS; v++) begin
+          if (dut.u_array.valid_q[set][v] && !first_ways[v]) way_twin = v;
+        end
+        if ($countones(first_ways) != 1 || way_s < 0 || way_twin < 0) begin
+          fail($sformatf("set %0d holds ways %b, not one line a loop", set, first_ways));
+        end else begin
+          flip(way_twin, 0, set, LINE_OFF_W - 1);
+          flip(way_twin, 0, set, LINE_OFF_W);
+          errs = n_err;
+          uc_before = n_uc_uops;
+          ic_before = n_ic_uops;
+          loop_blocks(s, 8, 1);
+          for (int c = 0; c < 100 && n_err == errs; c++) @(negedge clk);
+          if (n_err == errs) begin
+            fail("a double match was not logged");
+          end else if (dut.u_array.valid_q[set][way_s] || dut.u_array.valid_q[set][way_twin]) begin
+            fail($sformatf("ways %0d and %0d still valid after a double match", way_s, way_twin));
+          end
+          run_until_idle(400);
+          if (n_err - errs != 1) fail($sformatf("%0d records for one double match", n_err - errs));
+          if (last_err.kind != ERR_UC_PARITY ||
+              last_err.addr != {s[VA_W-1:PAGE_OFF_W] ^ PA_FLIP, s[PAGE_OFF_W-1:0]}) begin
+            fail($sformatf("record kind %0d address %h", last_err.kind, last_err.addr));
+          end
+          if (n_uc_uops != uc_before || n_ic_uops - ic_before != 8) begin
+            fail($sformatf(
+                 "%0d micro-ops from the micro-op path, %0d of 8 from the I-cache path",
+                 n_uc_uops - uc_before,
+                 n_ic_uops - ic_before
+                 ));
           end
         end
       end
@@ -1598,32 +1657,32 @@ module tb_uop_cache;
   task automatic flip(int way, int kind, int row, int bit_index);
     case (way)
       0:
-      if (kind == 0) dut.u_array.g_way[0].u_tag.flip(row, bit_index % 8);
+      if (kind == 0) dut.u_array.g_way[0].u_tag.flip(row, bit_index);
       else dut.u_array.g_way[0].u_data.flip(row, bit_index);
       1:
-      if (kind == 0) dut.u_array.g_way[1].u_tag.flip(row, bit_index % 8);
+      if (kind == 0) dut.u_array.g_way[1].u_tag.flip(row, bit_index);
       else dut.u_array.g_way[1].u_data.flip(row, bit_index);
       2:
-      if (kind == 0) dut.u_array.g_way[2].u_tag.flip(row, bit_index % 8);
+      if (kind == 0) dut.u_array.g_way[2].u_tag.flip(row, bit_index);
       else dut.u_array.g_way[2].u_data.flip(row, bit_index);
       3:
-      if (kind == 0) dut.u_array.g_way[3].u_tag.flip(row, bit_index % 8);
+      if (kind == 0) dut.u_array.g_way[3].u_tag.flip(row, bit_index);
       else dut.u_array.g_way[3].u_data.flip(row, bit_index);
       default: ;
     endcase
     if (WAYS > 4) begin
       case (way)
         4:
-        if (kind == 0) dut.u_array.g_way[4%WAYS].u_tag.flip(row, bit_index % 8);
+        if (kind == 0) dut.u_array.g_way[4%WAYS].u_tag.flip(row, bit_index);
         else dut.u_array.g_way[4%WAYS].u_data.flip(row, bit_index);
         5:
-        if (kind == 0) dut.u_array.g_way[5%WAYS].u_tag.flip(row, bit_index % 8);
+        if (kind == 0) dut.u_array.g_way[5%WAYS].u_tag.flip(row, bit_index);
         else dut.u_array.g_way[5%WAYS].u_data.flip(row, bit_index);
         6:
-        if (kind == 0) dut.u_array.g_way[6%WAYS].u_tag.flip(row, bit_index % 8);
+        if (kind == 0) dut.u_array.g_way[6%WAYS].u_tag.flip(row, bit_index);
         else dut.u_array.g_way[6%WAYS].u_data.flip(row, bit_index);
         7:
-        if (kind == 0) dut.u_array.g_way[7%WAYS].u_tag.flip(row, bit_index % 8);
+        if (kind == 0) dut.u_array.g_way[7%WAYS].u_tag.flip(row, bit_index);
         else dut.u_array.g_way[7%WAYS].u_data.flip(row, bit_index);
         default: ;
       endcase
