@@ -1151,7 +1151,7 @@ table entries                              2,048            512
 table bits                                 335,872          83,968
 learning frames (16), flops                4,128            4,128
 learning record queue (4), flops           800              800
-walker lookahead stack, trail, footprint   1,728, 472,      864, 236,
+walker lookahead stack, trail, footprint   1,728, 944,      864, 472,
 queue, flops                               416              416
 other walker and call registers, flops     about 750        about 750
 return-stack frame targets (slots, held    27,072           8,272
@@ -1359,7 +1359,7 @@ Distance
 ^^^^^^^^
 
 The lookahead distance ``D`` is the smaller of the CGP_LOOKAHEAD register
-and the build's maximum, 8 large and 4 small. The walker starts a step to a
+and the build's maximum, 16 large and 8 small. The walker starts a step to a
 slot other than the restart's, and a climb, only while the trail holds fewer
 than ``D`` entries, and a placeholder also waits for room on the trail. It
 waits while the trail is full and goes on as the BPU's predicted calls retire

@@ -601,9 +601,9 @@ PF_CAP          7:0     PF_CAP_MAX  CAP
 THR_WINDOW      15:0    256         WINDOW, throttle window
 THR_LEVEL       15:0    64          LO, low throttle threshold
 THR_LEVEL       31:16   192         HI, high throttle threshold
-CGP_LOOKAHEAD   3:0     8           DIST, call sites the walker may run ahead
+CGP_LOOKAHEAD   4:0     16          DIST, call sites the walker may run ahead
                                     of the BPU; values above the build's
-                                    maximum (8 large, 4 small) act as the
+                                    maximum (16 large, 8 small) act as the
                                     maximum
 ERR_STATUS      2:0     0           HELD, records in the log (0 to 4)
 ERR_STATUS      8       0           OVERFLOW, an event was dropped
@@ -779,7 +779,7 @@ fence_i            in      logic               FENCE.I, empties the walker
 flush              in      wh_flush_t          a flush with ``valid``, ``all`` and
                                                ``src`` FL_BACKEND set empties the
                                                walker, any other is ignored
-lookahead          in      [3:0]               CGP_LOOKAHEAD.DIST
+lookahead          in      [4:0]               CGP_LOOKAHEAD.DIST
 call_pred_valid    in      logic               a call predicted at P3
 call_pred          in      wh_call_pred_t      its return address, callee, and the
                                                caller frame's link, return address,
@@ -815,9 +815,9 @@ Figure                              Large            Small
 table rows x ways                   512 x 4          128 x 4
 parts of a function, slots a part   4, 3             4, 3
 set bits of ``key_of``              9                7
-climb limit above the start call    8                4
+climb limit above the start call    16               8
 walk number                         2 bits           2 bits
-lookahead distance maximum, trail   8                4
+lookahead distance maximum, trail   16               8
 lookahead stack                     8                4
 footprint queue                     8                8
 learning frames                     16               16

@@ -558,7 +558,7 @@ package wh_pkg;
     logic [15:0] throttle_window;
     logic [15:0] throttle_hi;
     logic [15:0] throttle_lo;
-    logic [3:0] cgp_lookahead;  // walker distance in call sites
+    logic [4:0] cgp_lookahead;  // walker distance in call sites
   } wh_settings_t;
 
   // ---------------------------------------------------------------------------

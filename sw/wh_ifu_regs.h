@@ -47,8 +47,8 @@
 #define WH_IFU_THR_LEVEL_LO_RESET     64u
 #define WH_IFU_THR_LEVEL_HI_RESET     192u
 #define WH_IFU_CGP_LOOKAHEAD          0x028u
-#define WH_IFU_CGP_LOOKAHEAD_MASK     0x0000000fu
-#define WH_IFU_CGP_LOOKAHEAD_RESET    8u
+#define WH_IFU_CGP_LOOKAHEAD_MASK     0x0000001fu
+#define WH_IFU_CGP_LOOKAHEAD_RESET    16u
 
 /* Error log */
 #define WH_IFU_ERR_RECORDS            4u

@@ -8,7 +8,7 @@ module wh_cgp_formal
     input logic enable,
     input logic fence_i,
     input wh_flush_t flush,
-    input logic [3:0] lookahead,
+    input logic [4:0] lookahead,
     input logic call_pred_valid,
     input wh_call_pred_t call_pred,
     input logic ras_rsp_valid,
@@ -138,7 +138,7 @@ module wh_cgp_formal
       ap_fq_count : assert (u_dut.fq_cnt_q == shadow_cnt_q);
       ap_fq_order : assert (!u_dut.fq_done || u_dut.fq_q[0].base == shadow_q[0]);
       ap_trail_bound : assert (32'(u_dut.u_walk.trail_cnt) <= lookahead_max(CFG));
-      ap_stack_bound : assert (32'(u_dut.u_walk.sp_q) <= lookahead_max(CFG));
+      ap_stack_bound : assert (32'(u_dut.u_walk.sp_q) <= lookahead_stack(CFG));
       ap_climb_bound : assert (32'(u_dut.u_walk.climbs_q) <= lookahead_max(CFG));
       ap_pair_lines : assert (!cgp_valid || cgp_req.lines != '0);
     end

@@ -17,7 +17,7 @@ module wh_cgp
     /* verilator lint_off UNUSEDSIGNAL */
     input wh_flush_t flush,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic [3:0] lookahead,
+    input logic [4:0] lookahead,
 
     // Predicted calls from the BPU at P3
     input logic call_pred_valid,
@@ -59,6 +59,7 @@ module wh_cgp
   localparam int unsigned ENTRY_W = $bits(cgp_entry_t);
   localparam int unsigned ROW_W = WAYS * ENTRY_W;
   localparam int unsigned WALK_DEPTH = lookahead_max(CFG);
+  localparam int unsigned WALK_STACK = lookahead_stack(CFG);
   localparam int unsigned FQ_W = $clog2(FQ_DEPTH + 1);
   localparam int unsigned ALLOC_W = $clog2(CFG.ras_entries) + 3;
 
@@ -303,6 +304,7 @@ module wh_cgp
       .WAYS(WAYS),
       .SET_W(SET_W),
       .DEPTH(WALK_DEPTH),
+      .STACK(WALK_STACK),
       .ALLOC_W(ALLOC_W),
       .FQ_CNT_W(FQ_W),
       .PH_LIMIT(PH_LIMIT)

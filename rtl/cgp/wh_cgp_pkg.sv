@@ -128,9 +128,14 @@ package wh_cgp_pkg;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Largest lookahead distance, trail and lookahead stack of a build
+  // Largest lookahead distance and trail of a build
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic int unsigned lookahead_max(wh_cfg_t cfg);
+    return (cfg.cgp_entries >= 2048) ? 16 : 8;
+  endfunction
+
+  // Lookahead stack of a build
+  function automatic int unsigned lookahead_stack(wh_cfg_t cfg);
     return (cfg.cgp_entries >= 2048) ? 8 : 4;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */

@@ -5,17 +5,19 @@ module wh_cgp_walk
 #(
     parameter int unsigned WAYS = 4,
     parameter int unsigned SET_W = 9,
-    parameter int unsigned DEPTH = 8,  // trail, lookahead stack, largest distance and climb limit
+    parameter int unsigned DEPTH = 16,  // trail, largest distance and climb limit
+    parameter int unsigned STACK = 8,  // lookahead stack
     parameter int unsigned ALLOC_W = 8,  // return-stack allocation number
     parameter int unsigned FQ_CNT_W = 4,
     parameter int unsigned PH_LIMIT = 2,
-    localparam int unsigned CNT_W = $clog2(DEPTH + 1)
+    localparam int unsigned CNT_W = $clog2(DEPTH + 1),
+    localparam int unsigned SP_W = $clog2(STACK + 1)
 ) (
     input logic clk,
     input logic rst_n,
     input logic clear,  // backend redirect, FENCE.I or disable
     input logic active,  // table swept and ready
-    input logic [3:0] lookahead,
+    input logic [4:0] lookahead,
 
     // Predicted calls from the BPU at P3
     input logic call_pred_valid,
@@ -172,8 +174,8 @@ module wh_cgp_walk
   logic consume_q;  // next slot was matched by a prediction and stays off the trail
   logic ph_pend_q;  // restart's caller missed, a placeholder goes on before the climb
   depth_t ph_depth_q;
-  level_t [DEPTH-1:0] stack_q;
-  logic [CNT_W-1:0] sp_q;
+  level_t [STACK-1:0] stack_q;
+  logic [SP_W-1:0] sp_q;
   logic [CNT_W-1:0] climbs_q;
   logic climb_valid_q;
   wh_ras_frame_t climb_frame_q;  // caller frame of the function being left
@@ -645,9 +647,9 @@ module wh_cgp_walk
 
       // A push onto a full stack drops the bottom entry.
       if (stack_push) begin
-        sp_q <= (32'(sp_q) < DEPTH) ? sp_q + CNT_W'(1) : sp_q;
+        sp_q <= (32'(sp_q) < STACK) ? sp_q + SP_W'(1) : sp_q;
       end else if (pop_go) begin
-        sp_q <= sp_q - CNT_W'(1);
+        sp_q <= sp_q - SP_W'(1);
       end
     end
   end
@@ -711,7 +713,7 @@ module wh_cgp_walk
 
   always_ff @(posedge clk) begin
     if (stack_push && !restart && !clear) begin
-      for (int i = DEPTH - 1; i > 0; i--) begin
+      for (int i = STACK - 1; i > 0; i--) begin
         stack_q[i] <= stack_q[i-1];
       end
       stack_q[0].func <= func_q;
@@ -721,7 +723,7 @@ module wh_cgp_walk
       stack_q[0].left <= rest;
       stack_q[0].at <= cur_at;
     end else if (pop_go && !restart && !clear) begin
-      for (int i = 0; i < DEPTH - 1; i++) begin
+      for (int i = 0; i < STACK - 1; i++) begin
         stack_q[i] <= stack_q[i+1];
       end
     end
@@ -737,12 +739,12 @@ module wh_cgp_walk
   assign in_reset = !rst_n;
 
   initial begin
-    assert (DEPTH == (1 << (CNT_W - 1)) && ALLOC_W <= RAS_FRAME_ALLOC_W)
-    else $error("walker depth must be a power of two");
+    assert (DEPTH == (1 << (CNT_W - 1)) && STACK == (1 << (SP_W - 1)) && ALLOC_W <= RAS_FRAME_ALLOC_W)
+    else $error("walker trail and stack depths must be powers of two");
   end
 
   a_stack_bound :
-  assert property (@(posedge clk) disable iff (in_reset) 32'(sp_q) <= DEPTH);
+  assert property (@(posedge clk) disable iff (in_reset) 32'(sp_q) <= STACK);
   a_climb_bound :
   assert property (@(posedge clk) disable iff (in_reset) 32'(climbs_q) <= DEPTH);
   a_read_granted_when_asked :

@@ -100,7 +100,7 @@ module wh_regs
   localparam ctrl_t CTRL_RESET = '1;
   localparam logic [15:0] WD_LIMIT_RESET = 16'd1024;
   localparam logic [3:0] UC_ENTER_RESET = 4'd4;
-  localparam logic [3:0] LOOKAHEAD_RESET = 4'd8;
+  localparam logic [4:0] LOOKAHEAD_RESET = 5'd16;
   localparam logic [15:0] THR_WINDOW_RESET = 16'd256;
   localparam logic [15:0] THR_HI_RESET = 16'd192;
   localparam logic [15:0] THR_LO_RESET = 16'd64;
@@ -127,7 +127,7 @@ module wh_regs
   logic [15:0] thr_window_q;
   logic [15:0] thr_hi_q;
   logic [15:0] thr_lo_q;
-  logic [3:0] lookahead_q;
+  logic [4:0] lookahead_q;
   logic err_irq_q;
 
   // APB transfer state
@@ -337,7 +337,7 @@ module wh_regs
   logic [15:0] thr_window_d;
   logic [15:0] thr_hi_d;
   logic [15:0] thr_lo_d;
-  logic [3:0] lookahead_d;
+  logic [4:0] lookahead_d;
 
   always_comb begin
     logic [31:0] merged;
@@ -385,7 +385,7 @@ module wh_regs
       end
       SEL_CGP_LOOKAHEAD: begin
         merged = merge_bytes(32'(lookahead_q), wdata, wstrb);
-        lookahead_d = merged[3:0];
+        lookahead_d = merged[4:0];
       end
       default: ;
     endcase

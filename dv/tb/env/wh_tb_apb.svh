@@ -602,7 +602,8 @@ class wh_tb_apb;
           REG_CTRL: data[8:0] = held[8:0];
           REG_PF_CAP: data[7:0] = held[7:0];
           REG_WD_LIMIT, REG_THR_WINDOW: data[15:0] = held[15:0];
-          REG_UC_ENTER, REG_CGP_LOOKAHEAD: data[3:0] = held[3:0];
+          REG_UC_ENTER: data[3:0] = held[3:0];
+          REG_CGP_LOOKAHEAD: data[4:0] = held[4:0];
           default: data = held;
         endcase
       end
@@ -621,7 +622,7 @@ class wh_tb_apb;
       7: begin
         // distances up to past the large build's maximum
         offset = REG_CGP_LOOKAHEAD;
-        data[3:0] = 4'(random.below(11));
+        data[4:0] = 5'(random.below(19));
       end
       default: offset = random.percent(50) ? REG_THR_WINDOW : REG_THR_LEVEL;
     endcase

@@ -57,7 +57,7 @@ class wh_tb_regs;
   bit [ 7:0] pf_cap;
   bit [15:0] thr_window;
   bit [31:0] thr_level;
-  bit [ 3:0] cgp_lookahead;
+  bit [ 4:0] cgp_lookahead;
 
   function new(wh_cfg_t cfg);
     build_value = {
@@ -74,7 +74,7 @@ class wh_tb_regs;
     pf_cap = pf_cap_max;
     thr_window = 16'd256;
     thr_level = {16'd192, 16'd64};
-    cgp_lookahead = 4'd8;
+    cgp_lookahead = 5'd16;
   endfunction
 
   static function bit [11:0] word(bit [11:0] offset);
@@ -187,7 +187,7 @@ class wh_tb_regs;
       REG_PF_CAP: if (strb[0]) pf_cap = data[7:0] < pf_cap_max ? data[7:0] : pf_cap_max;
       REG_THR_WINDOW: thr_window = value[15:0];
       REG_THR_LEVEL: thr_level = value;
-      REG_CGP_LOOKAHEAD: cgp_lookahead = value[3:0];
+      REG_CGP_LOOKAHEAD: cgp_lookahead = value[4:0];
       default: ;
     endcase
   endfunction

@@ -10,7 +10,8 @@ module tb_cgp;
   localparam int unsigned SETS = CFG.cgp_entries / CFG.cgp_ways;
   localparam int unsigned WAYS = CFG.cgp_ways;
   localparam int unsigned SET_W = $clog2(SETS);
-  localparam int unsigned DIST_MAX = (CFG.cgp_entries >= 2048) ? 8 : 4;  // trail and lookahead stack
+  localparam int unsigned DIST_MAX = (CFG.cgp_entries >= 2048) ? 16 : 8;  // distance and trail
+  localparam int unsigned STACK_MAX = (CFG.cgp_entries >= 2048) ? 8 : 4;  // lookahead stack
   localparam int unsigned FRAMES = 16;  // learning frames
   localparam int unsigned SLOTS = 3;  // calls in one part
   localparam int unsigned PARTS = 4;  // parts of one function
@@ -33,7 +34,7 @@ module tb_cgp;
   logic enable;
   logic fence_i;
   wh_flush_t flush;
-  logic [3:0] lookahead;
+  logic [4:0] lookahead;
   logic call_pred_valid;
   wh_call_pred_t call_pred;
   logic ras_rd_valid;
@@ -761,7 +762,7 @@ module tb_cgp;
     s.ret_optional = optional;
     s.place = p;
     walk_stack.push_front(s);
-    if (walk_stack.size() > DIST_MAX) begin
+    if (walk_stack.size() > STACK_MAX) begin
       void'(walk_stack.pop_back());
       stack_drops++;
     end
@@ -1132,7 +1133,7 @@ module tb_cgp;
   endtask
 
   task automatic set_lookahead(input int value);
-    lookahead = 4'(value);
+    lookahead = 5'(value);
     walker_run();
   endtask
 
@@ -2297,7 +2298,7 @@ module tb_cgp;
     end
     seen.delete();
     flush_all();
-    lookahead = 4'(saved);
+    lookahead = 5'(saved);
   endtask
 
   // After aging may have replaced an entry, finds which candidates of a set

@@ -149,7 +149,7 @@ module tb_regs;
     m_thr_window = 256;
     m_thr_lo = 64;
     m_thr_hi = 192;
-    m_cgp_lookahead = 8;
+    m_cgp_lookahead = 16;
     m_log.delete();
     m_overflow = 1'b0;
     m_dropped  = 0;
@@ -233,7 +233,7 @@ module tb_regs;
     s.throttle_window = 16'(m_thr_window);
     s.throttle_hi = 16'(m_thr_hi);
     s.throttle_lo = 16'(m_thr_lo);
-    s.cgp_lookahead = 4'(m_cgp_lookahead);
+    s.cgp_lookahead = 5'(m_cgp_lookahead);
     return s;
   endfunction
 
@@ -355,7 +355,7 @@ module tb_regs;
     end
     if (addr == A_CTRL && $urandom_range(99) < 50) d = d | 'h80;
     // Distances around the build's maximum, where the walker clamps
-    if (addr == A_CGP_LOOKAHEAD && $urandom_range(99) < 60) d = (d & ~'hf) | $urandom_range(10);
+    if (addr == A_CGP_LOOKAHEAD && $urandom_range(99) < 60) d = (d & ~'h1f) | $urandom_range(18);
     return d;
   endfunction
 
@@ -640,7 +640,7 @@ module tb_regs;
             m_thr_hi = eff >> 16;
           end
           A_CGP_LOOKAHEAD:
-          m_cgp_lookahead = merge_lanes(m_cgp_lookahead, apb_req.pwdata, apb_req.pstrb) & 'hf;
+          m_cgp_lookahead = merge_lanes(m_cgp_lookahead, apb_req.pwdata, apb_req.pstrb) & 'h1f;
           A_ERR_CMD: begin
             pop   = eff[0];
             clear = eff[1];
