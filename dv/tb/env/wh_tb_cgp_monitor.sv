@@ -67,9 +67,11 @@ module wh_tb_cgp_monitor
 
   // Walker states and read kinds, as numbered in the walker
   localparam int W_IDLE = 0;
+  localparam int W_READ = 1;
   localparam int W_WAIT = 2;
   localparam int W_SLOT = 3;
   localparam int W_POP = 4;
+  localparam int W_MISS = 5;
   localparam int W_CLIMB = 6;
   localparam int W_ANSWER = 8;
   localparam int K_START = 0;
@@ -83,6 +85,36 @@ module wh_tb_cgp_monitor
     reason_e state;
     longint unsigned cycle;
   } status_t;
+
+  // Walker counts inside the measurement window
+  typedef struct {
+    longint unsigned cycles;
+    longint unsigned idle;
+    longint unsigned held;
+    longint unsigned queue_stalls;
+    longint unsigned port_stalls;
+    longint unsigned icache_waits;
+    longint unsigned icache_takes;
+    longint unsigned states[9];
+    int unsigned calls;
+    int unsigned restarts;
+    int unsigned behind;
+    int unsigned ended;
+    int unsigned placeholder;
+    int unsigned left_walk;
+    int unsigned retires;
+    int unsigned absorbed;
+    int unsigned emptied;
+    int unsigned reads;
+    int unsigned climbs;
+    int unsigned slots;
+    int unsigned leaves;
+    int unsigned pops;
+  } window_t;
+
+  // Lead of a requested line: request and fill to its first fetch lookup
+  localparam int LEAD_BINS = 8;
+  localparam int LEAD_EDGE[LEAD_BINS] = '{0, 4, 16, 32, 64, 128, 256, 512};
 
   // Bare mode only: the VA line stands for the PA line.
   status_t status[longint unsigned];
@@ -130,6 +162,16 @@ module wh_tb_cgp_monitor
   int unsigned learn_refused;
   int unsigned fp_pushed;
   longint unsigned state_cycles[9];  // by walker state
+  window_t win;
+  longint unsigned asked_at[longint unsigned];  // requested lines not yet fetched
+  longint unsigned filled_at[longint unsigned];
+  int unsigned lead_count[LEAD_BINS];
+  int unsigned fill_lead_count[LEAD_BINS];
+  longint unsigned lead_sum;
+  longint unsigned fill_lead_sum;
+  int unsigned leads;
+  int unsigned fill_leads;
+  int unsigned fetched_unfilled;  // fetch lookup before the fill's first beat
 
   initial begin
     window_start_pm = 0;
@@ -159,6 +201,62 @@ module wh_tb_cgp_monitor
     return !wh_tb_top.u_dut.u_cgp.u_walk.trail_room
         && (st == W_SLOT || st == W_POP || st == W_CLIMB);
   endfunction
+
+  function automatic int lead_bin(longint unsigned lead);
+    for (int b = LEAD_BINS - 1; b > 0; b--) begin
+      if (lead >= longint'(LEAD_EDGE[b])) return b;
+    end
+    return 0;
+  endfunction
+
+  function automatic logic walker_queue_stall();
+    int st = int'(wh_tb_top.u_dut.u_cgp.u_walk.st_q);
+    if (st == W_SLOT) begin
+      return wh_tb_top.u_dut.u_cgp.u_walk.have_slot && !wh_tb_top.u_dut.u_cgp.u_walk.fq_room2;
+    end
+    if (st == W_POP) begin
+      return wh_tb_top.u_dut.u_cgp.u_walk.sp_q != 0 && !wh_tb_top.u_dut.u_cgp.u_walk.fq_room;
+    end
+    return st == W_MISS && !wh_tb_top.u_dut.u_cgp.u_walk.fq_room;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // WINDOW COUNTS
+  // ---------------------------------------------------------------------------
+  always @(posedge clk) begin
+    int st;
+    if (rst_n && in_window()) begin
+      st = int'(wh_tb_top.u_dut.u_cgp.u_walk.st_q);
+      win.cycles++;
+      if (st < 9) win.states[st]++;
+      if (st == W_IDLE) win.idle++;
+      if (walker_held()) win.held++;
+      if (walker_queue_stall()) win.queue_stalls++;
+      if (st == W_READ && !wh_tb_top.u_dut.u_cgp.walk_grant) win.port_stalls++;
+      if (wh_tb_top.u_dut.u_cgp.cgp_valid) begin
+        if (wh_tb_top.u_dut.u_cgp.cgp_ready) win.icache_takes++;
+        else win.icache_waits++;
+      end
+      if (wh_tb_top.u_dut.u_cgp.walk_grant) win.reads++;
+      if (wh_tb_top.u_dut.u_cgp.u_walk.climb_go) win.climbs++;
+      if (wh_tb_top.u_dut.u_cgp.u_walk.slot_go) begin
+        win.slots++;
+        if (!wh_tb_top.u_dut.u_cgp.u_walk.cur_calls) win.leaves++;
+      end
+      if (wh_tb_top.u_dut.u_cgp.u_walk.pop_go) win.pops++;
+      if (wh_tb_top.u_dut.u_cgp.u_walk.cp_valid_q) win.calls++;
+      if (wh_tb_top.u_dut.u_cgp.u_walk.retire) win.retires++;
+      if (wh_tb_top.u_dut.u_cgp.u_walk.absorb) win.absorbed++;
+      if (wh_tb_top.u_dut.u_cgp.clear && st != W_IDLE) win.emptied++;
+      if (wh_tb_top.u_dut.u_cgp.u_walk.restart) begin
+        win.restarts++;
+        if (st == W_IDLE) win.ended++;
+        else if (wh_tb_top.u_dut.u_cgp.u_walk.trail_cnt == 0) win.behind++;
+        else if (wh_tb_top.u_dut.u_cgp.u_walk.u_trail.trail_q[0].placeholder) win.placeholder++;
+        else win.left_walk++;
+      end
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // LEARNING AND WALKER
@@ -356,6 +454,7 @@ module wh_tb_cgp_monitor
             line = pair * 2 + b;
             requests++;
             seen[line] = 1'b1;
+            if (!asked_at.exists(line)) asked_at[line] = cycle;
             if (!left[b]) mark(line, R_FILTER);
           end
         end
@@ -387,6 +486,34 @@ module wh_tb_cgp_monitor
         end
       end
 
+      // First beat of a call-graph fill
+      if (wh_tb_top.u_dut.u_icache.fill_wr && wh_tb_top.u_dut.u_icache.fill_cgp) begin
+        line = longint'(wh_tb_top.u_dut.u_icache.fill_line);
+        if (asked_at.exists(line) && !filled_at.exists(line)) filled_at[line] = cycle;
+      end
+
+      // First fetch lookup of a requested line
+      for (int l = 0; l < 2; l++) begin
+        line = longint'(wh_tb_top.u_dut.u_icache.f2_line[l]);
+        if (wh_tb_top.u_dut.u_icache.u_f2.eval && wh_tb_top.u_dut.u_icache.u_f2.f2_need[l]
+            && asked_at.exists(line)) begin
+          if (in_window() && cycle - asked_at[line] <= STALE_CYCLES) begin
+            leads++;
+            lead_sum += cycle - asked_at[line];
+            lead_count[lead_bin(cycle - asked_at[line])]++;
+            if (filled_at.exists(line)) begin
+              fill_leads++;
+              fill_lead_sum += cycle - filled_at[line];
+              fill_lead_count[lead_bin(cycle - filled_at[line])]++;
+            end else begin
+              fetched_unfilled++;
+            end
+          end
+          asked_at.delete(line);
+          if (filled_at.exists(line)) filled_at.delete(line);
+        end
+      end
+
       // Demand misses, both lines of a block
       for (int l = 0; l < 2; l++) begin
         if (wh_tb_top.u_dut.u_icache.u_f2.dm_event[l]) begin
@@ -407,6 +534,50 @@ module wh_tb_cgp_monitor
   // ---------------------------------------------------------------------------
   // REPORT
   // ---------------------------------------------------------------------------
+  function automatic void report_window();
+    string lead_text;
+    string fill_text;
+    $display("  in the measurement window, %0d cycles:", win.cycles);
+    $display(
+        "    walker: %0d idle, %0d held at the distance, %0d queue stalls, %0d table port stalls (cycles)",
+        win.idle, win.held, win.queue_stalls, win.port_stalls);
+    $display("    requests: %0d taken at the I-cache port, %0d cycles refused there", win.icache_takes,
+             win.icache_waits);
+    $display(
+        "    cycles by state: %0d read, %0d read answer, %0d slot, %0d pop, %0d unknown caller, %0d climb, %0d frame read, %0d frame answer",
+        win.states[1], win.states[2], win.states[3], win.states[4], win.states[5], win.states[6],
+        win.states[7], win.states[8]);
+    $display(
+        "    steps: %0d table reads, %0d climbs, %0d slots (%0d leaves), %0d pops; %0d calls, %0d retires, %0d absorbed",
+        win.reads, win.climbs, win.slots, win.leaves, win.pops, win.calls, win.retires,
+        win.absorbed);
+    $display(
+        "    restarts: %0d, %0d behind with the trail empty, %0d walk ended, %0d placeholder, %0d left the walk; %0d emptied while walking",
+        win.restarts, win.behind, win.ended, win.placeholder, win.left_walk, win.emptied);
+    lead_text = "";
+    fill_text = "";
+    for (int b = 0; b < LEAD_BINS; b++) begin
+      lead_text = {lead_text, $sformatf(" %0d+:%0d", LEAD_EDGE[b], lead_count[b])};
+      fill_text = {fill_text, $sformatf(" %0d+:%0d", LEAD_EDGE[b], fill_lead_count[b])};
+    end
+    $display("    lead, request to fetch: %0d lines, mean %0.1f cycles,%s", leads,
+             leads == 0 ? 0.0 : real'(lead_sum) / real'(leads), lead_text);
+    $display("    lead, fill to fetch: %0d lines, mean %0.1f cycles,%s; %0d fetched before their fill",
+             fill_leads, fill_leads == 0 ? 0.0 : real'(fill_lead_sum) / real'(fill_leads),
+             fill_text, fetched_unfilled);
+    $display("measure: cgp_win_idle %0d", win.idle);
+    $display("measure: cgp_win_held %0d", win.held);
+    $display("measure: cgp_win_queue_stalls %0d", win.queue_stalls);
+    $display("measure: cgp_win_port_stalls %0d", win.port_stalls);
+    $display("measure: cgp_win_icache_waits %0d", win.icache_waits);
+    $display("measure: cgp_win_restart_behind %0d", win.behind);
+    $display("measure: cgp_win_restart_ended %0d", win.ended);
+    $display("measure: cgp_win_lead_mean %0.1f", leads == 0 ? 0.0 : real'(lead_sum) / real'(leads));
+    $display("measure: cgp_win_fill_lead_mean %0.1f",
+             fill_leads == 0 ? 0.0 : real'(fill_lead_sum) / real'(fill_leads));
+    $display("measure: cgp_win_fetched_unfilled %0d", fetched_unfilled);
+  endfunction
+
   function automatic void report();
     string kinds[KINDS] = '{"restart", "climb", "callee", "restart callee", "next part"};
     if (!wh_tb_top.u_dut.settings.cgp_en) return;
@@ -438,6 +609,7 @@ module wh_tb_cgp_monitor
         restart_empty, restart_ended, restart_placeholder, restart_other);
     $display("  learning: %0d parts, %0d table writes, %0d refused in full sets", learn_parts,
              learn_writes, learn_refused);
+    report_window();
     $display("  %-28s %8s %7s", "reason", "misses", "share");
     for (int r = 0; r < R_COUNT; r++) begin
       $display("  %-28s %8d %6.1f%%", NAMES[r], counts[r],
