@@ -732,7 +732,7 @@ module wh_ifu
 
   always_comb begin
     perf = '0;
-    perf.block = ftq_wr_valid && ftq_wr_ready;
+    perf.block = ftq_wr_valid && ftq_wr_ready && !ftq_ovr_valid && !restart.valid;
     perf.uops_ic = (uc_wr_valid == '0) ? uq_wr_written : 4'd0;
     perf.uops_uc = (uc_wr_valid == '0) ? 4'd0 : uq_wr_written;
     perf.demand_miss = ic_ev_demand_miss;

@@ -288,7 +288,7 @@ module wh_ftq_formal
   logic drop_valid;
   wh_ftq_ptr_t drop_first;
 
-  assign wr_take = wr_valid && wr_ready && !restart.valid;
+  assign wr_take = wr_valid && wr_ready && !restart.valid && !ovr_valid;
   assign ovr_take = ovr_valid && !restart.valid;
   assign drop_valid = restart.valid || ovr_take;
   assign drop_first = restart.valid ? rst_first : inc(ovr_ptr);
@@ -436,11 +436,20 @@ module wh_ftq_formal
     end
   end
 
+  // A write offered with an override is dropped, and the predictor pointer
+  // moves to the block after the overridden one.
+  always_ff @(posedge clk) begin
+    if (rst_n && $past(rst_n) && $past(ovr_take)) begin
+      ap_override_drops_write : assert (bpu == inc($past(ovr_ptr)));
+    end
+  end
+
   // Reachability of the interesting cases
   always_ff @(posedge clk) begin
     if (rst_n) begin
       cp_full_write : cover (full && wr_valid && dispatch);
       cp_override_drop : cover (ovr_take && drop_now != '0 && (|retired));
+      cp_write_with_override : cover (ovr_take && wr_valid && wr_ready && !full);
       cp_rewind :
       cover (flush.src == FL_WATCHDOG && !restart.valid && flush.valid && flush.ptr != fch && owed);
       cp_commit_time_drop :

@@ -79,7 +79,7 @@ module wh_ftq_sva
   assign wr_idx = wr_ptr[IDX_W-1:0];
   assign head_idx = head_q[IDX_W-1:0];
   assign fetch_idx = fetch_ptr[IDX_W-1:0];
-  assign wr_take = wr_valid && wr_ready && !restart.valid;
+  assign wr_take = wr_valid && wr_ready && !restart.valid && !ovr_valid;
   assign ovr_take = ovr_valid && !restart.valid;
   assign drop_valid = restart.valid || ovr_take;
   assign rst_first = (restart.commit_time && restart.off == '0) ? restart.ptr : inc(restart.ptr);

@@ -72,6 +72,7 @@ module wh_bpu
   localparam int unsigned WQ_DEPTH = 8;
   localparam int unsigned WQ_CNT_W = $clog2(WQ_DEPTH + 1);
   localparam int unsigned PQ_DEPTH = 2;
+  localparam int unsigned BTB_CANDS = CFG.btb_ways + 1;
 
   typedef struct packed {
     wh_ftq_ptr_t ptr;
@@ -249,10 +250,11 @@ module wh_bpu
   // the queue has a row for it, and the predictor queue drops the record.
   assign btb_yield = (btb_queue_full || pred_queue_full) && btb_sweep_done && !hist_replay;
   assign p1_push = p1_block.taken && (ras_op_of(p1_block.cfi_kind) == RAS_PUSH);
-  assign ras_full_stall = p1_active && !btb_yield && !restart.valid && !ovr_fire && p1_push &&
-      ras_full;
-  assign p1_try = p1_active && !btb_yield && !restart.valid && !ovr_fire && !ras_full_stall;
-  assign p1_fire = p1_try && ftq_wr_ready;
+  // The write is offered without the override, whose compare settles late
+  // in the cycle, and the FTQ drops it when an override comes with it.
+  assign ras_full_stall = p1_active && !btb_yield && !restart.valid && p1_push && ras_full;
+  assign p1_try = p1_active && !btb_yield && !restart.valid && !ras_full_stall;
+  assign p1_fire = p1_try && ftq_wr_ready && !ovr_fire;
   assign btb_read = p1_active && btb_sweep_done && !btb_yield && ftq_wr_ready && !restart.valid;
   assign pred_read = btb_read && pred_ready;
 
@@ -336,6 +338,8 @@ module wh_bpu
   logic btb_hit_known;
   logic btb_dup;
   logic [WAY_W-1:0] btb_dup_way;
+  wh_bpu_entry_t btb_cand_entry[BTB_CANDS];
+  logic [BTB_CANDS-1:0] btb_cand_sel;
   logic [WQ_CNT_W-1:0] btb_queue_count;
   logic btb_push;
   logic [VA_W-1:0] btb_push_start;
@@ -362,6 +366,8 @@ module wh_bpu
       .hit_known(btb_hit_known),
       .dup(btb_dup),
       .dup_way(btb_dup_way),
+      .cand_entry(btb_cand_entry),
+      .cand_sel(btb_cand_sel),
       .push_valid(btb_push),
       .push_start(btb_push_start),
       .push_way(btb_push_way),
@@ -374,48 +380,103 @@ module wh_bpu
       .sweep_done(btb_sweep_done)
   );
 
-  // The uBTB direction bit of a conditional slot it shares with the BTB
-  // entry wins, so that the two agree on a steady loop.
-  wh_bpu_entry_t p2_entry;
+  // Every way's word, and the forwarded write, is formed into a block and
+  // compared with the P1 block beside the tag match, which then only
+  // selects among finished results. The override and the blocks that leave
+  // P2 would otherwise wait for the tag match and the block former in a row.
+  localparam int unsigned BLOCK_W = $bits(wh_block_t);
+  localparam int unsigned ENTRY_W = $bits(wh_bpu_entry_t);
+  localparam int unsigned HUPD_W = $bits(wh_bpu_hupd_t);
+  localparam int unsigned CONDS_W = $bits(wh_bpu_conds_t);
 
-  always_comb begin
-    p2_entry = btb_entry;
-    for (int s = 0; s < 2; s++) begin
-      if (p2.ubtb_hit && p2.ubtb_entry.slot[s].valid && btb_entry.slot[s].valid &&
-          (p2.ubtb_entry.slot[s].kind == CFI_BRANCH) && (btb_entry.slot[s].kind == CFI_BRANCH) &&
-          (p2.ubtb_entry.slot[s].off == btb_entry.slot[s].off)) begin
-        p2_entry.slot[s].dir = p2.ubtb_entry.slot[s].dir;
+  logic [TGT_UP_W-1:0] region_rows[REGION_N];
+
+  wh_bpu_entry_t cand_entry[BTB_CANDS];
+  logic [TGT_UP_W-1:0] cand_upper[BTB_CANDS];
+  wh_block_t cand_block[BTB_CANDS];
+  logic [VA_W-1:0] cand_next_pc[BTB_CANDS];
+  wh_bpu_hupd_t cand_hupd[BTB_CANDS];
+  wh_bpu_conds_t cand_conds[BTB_CANDS];
+  logic [BTB_CANDS-1:0] cand_differs;
+
+  for (genvar c = 0; c < BTB_CANDS; c++) begin : g_p2_cand
+    // The uBTB direction bit of a conditional slot it shares with the BTB
+    // entry wins, so that the two agree on a steady loop.
+    always_comb begin
+      cand_entry[c] = btb_cand_entry[c];
+      for (int s = 0; s < 2; s++) begin
+        if (p2.ubtb_hit && p2.ubtb_entry.slot[s].valid && btb_cand_entry[c].slot[s].valid &&
+            (p2.ubtb_entry.slot[s].kind == CFI_BRANCH) &&
+            (btb_cand_entry[c].slot[s].kind == CFI_BRANCH) &&
+            (p2.ubtb_entry.slot[s].off == btb_cand_entry[c].slot[s].off)) begin
+          cand_entry[c].slot[s].dir = p2.ubtb_entry.slot[s].dir;
+        end
       end
     end
+
+    assign cand_upper[c] = region_rows[cand_entry[c].slot[1].region];
+
+    wh_bpu_block_form #(
+        .CFG(CFG)
+    ) u_form (
+        .start(p2.start),
+        .hit(1'b1),
+        .entry(cand_entry[c]),
+        .far_upper(cand_upper[c]),
+        .hi_fault(p2.block.hi_fault),
+        .tgt_valid(p2.ras.top_valid && is_ret(cand_entry[c].slot[1].kind)),
+        .tgt(p2.ras.top_addr),
+        .block(cand_block[c]),
+        .next_pc(cand_next_pc[c]),
+        .hupd(cand_hupd[c]),
+        .conds(cand_conds[c])
+    );
+
+    assign cand_differs[c] = cand_block[c] != p2.block;
   end
 
+  wh_bpu_entry_t p2_entry;
   logic [TGT_UP_W-1:0] p2_far_upper;
   wh_block_t p2_btb_block;
   logic [VA_W-1:0] p2_btb_next_pc;
   wh_bpu_hupd_t p2_btb_hupd;
   wh_bpu_conds_t p2_btb_conds;
 
-  wh_bpu_block_form #(
-      .CFG(CFG)
-  ) u_p2_form (
-      .start(p2.start),
-      .hit(btb_hit),
-      .entry(p2_entry),
-      .far_upper(p2_far_upper),
-      .hi_fault(p2.block.hi_fault),
-      .tgt_valid(p2.ras.top_valid && is_ret(p2_entry.slot[1].kind)),
-      .tgt(p2.ras.top_addr),
-      .block(p2_btb_block),
-      .next_pc(p2_btb_next_pc),
-      .hupd(p2_btb_hupd),
-      .conds(p2_btb_conds)
-  );
+  // One-hot selects
+  always_comb begin
+    logic [ENTRY_W-1:0] entry_bits;
+    logic [TGT_UP_W-1:0] upper_bits;
+    logic [BLOCK_W-1:0] block_bits;
+    logic [VA_W-1:0] next_bits;
+    logic [HUPD_W-1:0] hupd_bits;
+    logic [CONDS_W-1:0] conds_bits;
+    entry_bits = '0;
+    upper_bits = '0;
+    block_bits = '0;
+    next_bits = '0;
+    hupd_bits = '0;
+    conds_bits = '0;
+    for (int c = 0; c < BTB_CANDS; c++) begin
+      entry_bits |= cand_entry[c] & {ENTRY_W{btb_cand_sel[c]}};
+      upper_bits |= cand_upper[c] & {TGT_UP_W{btb_cand_sel[c]}};
+      block_bits |= cand_block[c] & {BLOCK_W{btb_cand_sel[c]}};
+      next_bits |= cand_next_pc[c] & {VA_W{btb_cand_sel[c]}};
+      hupd_bits |= cand_hupd[c] & {HUPD_W{btb_cand_sel[c]}};
+      conds_bits |= cand_conds[c] & {CONDS_W{btb_cand_sel[c]}};
+    end
+    p2_entry = wh_bpu_entry_t'(entry_bits);
+    p2_far_upper = upper_bits;
+    p2_btb_block = wh_block_t'(block_bits);
+    p2_btb_next_pc = next_bits;
+    p2_btb_hupd = wh_bpu_hupd_t'(hupd_bits);
+    p2_btb_conds = wh_bpu_conds_t'(conds_bits);
+  end
 
   logic p2_ovr;
   wh_block_t p2_block;
   wh_bpu_conds_t p2_conds;
 
-  assign p2_ovr   = p2_valid && btb_hit && (p2_btb_block != p2.block);
+  assign p2_ovr   = p2_valid && ((btb_cand_sel & cand_differs) != '0);
   assign p2_block = btb_hit ? p2_btb_block : p2.block;
   assign p2_conds = btb_hit ? p2_btb_conds : p2.conds;
 
@@ -884,8 +945,7 @@ module wh_bpu
       .rst_n(rst_n),
       .p1_idx(ubtb_entry.slot[1].region),
       .p1_upper(p1_far_upper),
-      .p2_idx(btb_entry.slot[1].region),
-      .p2_upper(p2_far_upper),
+      .rows(region_rows),
       .search_upper(region_upper),
       .search_idx(region_idx),
       .alloc_valid(region_alloc)
@@ -991,8 +1051,8 @@ module wh_bpu
   a_ovr_start :
   assert property (@(posedge clk) disable iff (!rst_n)
     ftq_ovr_valid |-> ftq_ovr_block.start == (p3_ovr ? p3.block.start : p2.start));
-  a_no_write_on_override :
-  assert property (@(posedge clk) disable iff (!rst_n) ftq_ovr_valid |-> !ftq_wr_valid);
+  a_no_fire_on_override :
+  assert property (@(posedge clk) disable iff (!rst_n) ftq_ovr_valid |-> !p1_fire);
   a_no_write_on_restart :
   assert property (@(posedge clk) disable iff (!rst_n)
     restart.valid |-> !ftq_wr_valid && !ftq_ovr_valid);

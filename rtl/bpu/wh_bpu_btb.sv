@@ -5,7 +5,8 @@ module wh_bpu_btb
 #(
     parameter wh_cfg_t CFG = WH_CFG_LARGE,
     parameter int unsigned WQ_DEPTH = 4,
-    localparam int unsigned WQ_CNT_W = $clog2(WQ_DEPTH + 1)
+    localparam int unsigned WQ_CNT_W = $clog2(WQ_DEPTH + 1),
+    localparam int unsigned CANDS = CFG.btb_ways + 1
 ) (
     input logic clk,
     input logic rst_n,
@@ -24,6 +25,8 @@ module wh_bpu_btb
     output logic hit_known,  // hit_way is where the block will be written
     output logic dup,
     output logic [WAY_W-1:0] dup_way,
+    output wh_bpu_entry_t cand_entry[CANDS],  // every way's word, then the forwarded write
+    output logic [CANDS-1:0] cand_sel,  // one-hot, the candidate in hit_entry
 
     // Training writes
     input logic push_valid,
@@ -321,22 +324,46 @@ module wh_bpu_btb
   logic free_found;
   logic [WAY_W-1:0] rotate;
 
-  assign match_tag = set_tag(match_start);
+  assign match_idx = set_index(match_start);
 
   // A queued write for the block is newer than the RAM word, so it is
   // forwarded. Without it the uBTB, written at once, and the BTB would
   // disagree until the write drains, and P2 would override with old data.
+  // The tag and the queue search are worked out in the read cycle against
+  // the queue as that cycle's pop and push leave it, so that P2 starts from
+  // registers. A P2 match always follows the read one cycle later.
+  logic [BTB_TAG_W-1:0] read_tag;
+  logic [WQ_DEPTH-1:0] fwd_next;
+  logic [WQ_DEPTH-1:0] fwd_q;
   logic [WQ_DEPTH-1:0] fwd_match;
   logic fwd_hit;
   logic [WQ_PTR_W-1:0] fwd_slot;
 
-  assign match_idx = set_index(match_start);
+  assign read_tag = set_tag(read_start);
+
+  always_comb begin
+    for (int i = 0; i < WQ_DEPTH; i++) begin
+      fwd_next[i] = (q_valid[i] && !(pop && (WQ_PTR_W'(i) == q_head)) && (q_idx[i] == read_idx) &&
+                     (q_word[i].tag == read_tag)) ||
+          (push_take && !merge && (WQ_PTR_W'(i) == q_tail) && (push_idx == read_idx) &&
+           (push_word.tag == read_tag));
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fwd_q <= '0;
+      match_tag <= '0;
+    end else begin
+      fwd_q <= fwd_next;
+      match_tag <= read_tag;
+    end
+  end
 
   always_comb begin
     fwd_slot = '0;
     for (int i = 0; i < WQ_DEPTH; i++) begin
-      fwd_match[i] = match_read && q_valid[i] && (q_idx[i] == match_idx) &&
-                     (q_word[i].tag == match_tag);
+      fwd_match[i] = match_read && fwd_q[i];
       if (fwd_match[i]) begin
         fwd_slot = WQ_PTR_W'(i);
       end
@@ -377,6 +404,19 @@ module wh_bpu_btb
       dup = 1'b0;
     end
     alloc_way = free_found ? free_way : rotate;
+  end
+
+  // The same choice as one-hot bits over the raw words, so that a user can
+  // work on every candidate beside the tag compare and select late.
+  always_comb begin
+    cand_sel = '0;
+    for (int w = 0; w < WAYS; w++) begin
+      cand_entry[w] = rdata[w].entry;
+      cand_sel[w] = !fwd_hit && way_match[w] &&
+          ((way_match & ((WAYS'(1) << w) - WAYS'(1))) == '0);
+    end
+    cand_entry[WAYS] = q_word[fwd_slot].entry;
+    cand_sel[WAYS] = fwd_hit;
   end
 
   always_comb begin
@@ -456,12 +496,25 @@ module wh_bpu_btb
   assert property (@(posedge clk) disable iff (!rst_n) 32'(queue_count) <= WQ_DEPTH);
   a_fwd_onehot :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(fwd_match));
+  a_fwd_lookahead :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    match_read |-> match_tag == set_tag(match_start) &&
+        fwd_match == (q_valid & fwd_search(match_start)));
+  a_cand_sel :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    $onehot0(cand_sel) && (hit == (cand_sel != '0)));
   a_hit_needs_read :
   assert property (@(posedge clk) disable iff (!rst_n) hit |-> match_read);
 
   // Benches that flip RAM bits can make two ways match, so the checks for no
   // duplicate at all run only without them. The prediction checks after them
   // hold in every run.
+  function automatic logic [WQ_DEPTH-1:0] fwd_search(input logic [VA_W-1:0] start);
+    for (int i = 0; i < WQ_DEPTH; i++) begin
+      fwd_search[i] = (q_idx[i] == set_index(start)) && (q_word[i].tag == set_tag(start));
+    end
+  endfunction
+
   bit upsets;
   initial upsets = $test$plusargs("flip_pm") || $test$plusargs("plant_dup");
 

@@ -6,11 +6,10 @@ module wh_bpu_region
     input logic clk,
     input logic rst_n,
 
-    // Reads for P1 and P2
+    // Read for P1, and every row for P2
     input  logic [REGION_W-1:0] p1_idx,
     output logic [TGT_UP_W-1:0] p1_upper,
-    input  logic [REGION_W-1:0] p2_idx,
-    output logic [TGT_UP_W-1:0] p2_upper,
+    output logic [TGT_UP_W-1:0] rows[REGION_N],
 
     // Training search, allocation on a miss
     input logic [TGT_UP_W-1:0] search_upper,
@@ -28,7 +27,7 @@ module wh_bpu_region
   logic [REGION_W-1:0] replace_ptr;
 
   assign p1_upper = upper[p1_idx];
-  assign p2_upper = upper[p2_idx];
+  assign rows = upper;
 
   // ---------------------------------------------------------------------------
   // SEARCH

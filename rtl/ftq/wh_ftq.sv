@@ -179,10 +179,13 @@ module wh_ftq
   // ---------------------------------------------------------------------------
   logic wr_take;
 
+  // The predictor offers its write before it knows of an override, so a
+  // write that comes with one is dropped. Its block follows the overridden
+  // one and is predicted again from the new next start.
   assign full = ptr_dist(bpu_q, head_q) == cnt_t'(ENTRIES);
   assign wr_ready = !full;
-  assign wr_ptr = ovr_valid ? ovr_next : bpu_q;
-  assign wr_take = wr_valid && wr_ready && !rst_valid;
+  assign wr_ptr = bpu_q;
+  assign wr_take = wr_valid && wr_ready && !rst_valid && !ovr_valid;
 
   // ---------------------------------------------------------------------------
   // FETCH
@@ -500,13 +503,11 @@ module wh_ftq
   // handshake only selects between finished results.
   wh_ftq_ptr_t fch_inc;
   wh_ftq_ptr_t bpu_inc;
-  wh_ftq_ptr_t ovr_next_inc;
   wh_ftq_ptr_t pf_inc;
   logic pf_trail;  // prefetch sits on the fetch block and stays there
 
   assign fch_inc = ptr_inc(fch_q);
   assign bpu_inc = ptr_inc(bpu_q);
-  assign ovr_next_inc = ptr_inc(ovr_next);
   assign pf_inc = ptr_inc(pf_q);
   assign pf_trail = (pf_q == fch_q) && !pf_done_block;
 
@@ -575,7 +576,7 @@ module wh_ftq
     if (rst_valid) begin
       bpu_n = rst_next;
     end else if (ovr_take) begin
-      bpu_n = wr_take ? ovr_next_inc : ovr_next;
+      bpu_n = ovr_next;
     end else begin
       bpu_n = wr_take ? bpu_inc : bpu_q;
     end

@@ -205,7 +205,11 @@ module tb;
   bit ftq_meta_written[1 << FTQ_IDX_W];
   bit booted;
 
-  assign ftq_wr_ptr = ftq_ovr_valid ? ptr_inc(ftq_ovr_ptr) : ptr_q;
+  // A write offered with an override is dropped, as the FTQ does.
+  logic ftq_wr_take;
+
+  assign ftq_wr_take = ftq_wr_valid && ftq_wr_ready && !ftq_ovr_valid;
+  assign ftq_wr_ptr = ptr_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -215,10 +219,10 @@ module tb;
     end else begin
       if (restart.valid) begin
         ptr_q <= booted ? ptr_inc(restart.ptr) : '0;
-      end else if (ftq_wr_valid && ftq_wr_ready) begin
-        ptr_q <= ptr_inc(ftq_wr_ptr);
-      end else begin
-        ptr_q <= ftq_wr_ptr;
+      end else if (ftq_ovr_valid) begin
+        ptr_q <= ptr_inc(ftq_ovr_ptr);
+      end else if (ftq_wr_take) begin
+        ptr_q <= ptr_inc(ptr_q);
       end
       ckpt_rd_valid <= restart.valid && booted;
       if (restart.valid) begin
@@ -231,7 +235,7 @@ module tb;
     if (restart.valid) begin
       ckpt_rd_data <= ftq_ckpt_mem[restart.ptr[FTQ_IDX_W-1:0]];
     end
-    if (ftq_wr_valid && ftq_wr_ready) begin
+    if (ftq_wr_take) begin
       ftq_block[ftq_wr_ptr[FTQ_IDX_W-1:0]] <= ftq_wr_block;
       ftq_meta_written[ftq_wr_ptr[FTQ_IDX_W-1:0]] <= 1'b0;
     end
@@ -304,7 +308,7 @@ module tb;
 
       was_clean = last_fire_clean;
       last_fire_clean = 0;
-      fired = ftq_wr_valid && ftq_wr_ready;
+      fired = ftq_wr_take;
 
       if (restart.valid) begin
         if (ftq_wr_valid || ftq_ovr_valid) fail("write or override in a restart cycle");
@@ -332,7 +336,7 @@ module tb;
                    ));
             end
           end
-          if (ftq_wr_valid) fail("block written in the override cycle");
+          if (ftq_wr_valid && ftq_wr_ready && dut.p1_fire) fail("P1 moved on in the override cycle");
           expect_start = ovr_due_next;
           ovr_due = 0;
         end else if (ftq_ovr_valid) begin
@@ -1435,7 +1439,7 @@ module tb;
         last_restart_cycle = cycle;
       end else if (ftq_ovr_valid) begin
         chain = m_apply_block(pre_state[ftq_ovr_ptr[FTQ_IDX_W-1:0]], ftq_ovr_block);
-      end else if (ftq_wr_valid && ftq_wr_ready) begin
+      end else if (ftq_wr_take) begin
         pre_state[ftq_wr_ptr[FTQ_IDX_W-1:0]] = chain;
         pre_tagged[ftq_wr_ptr[FTQ_IDX_W-1:0]] = (cycle != last_restart_cycle + 1);
         quiet_p3[ftq_wr_ptr[FTQ_IDX_W-1:0]] = 0;
@@ -1880,7 +1884,7 @@ module tb;
       for (int c = 0; c < 100; c++) begin
         ftq_wr_ready = 1'b1;
         resolve_one();
-        if (ftq_wr_valid && ftq_wr_ready) fires0++;
+        if (ftq_wr_take) fires0++;
         if (ftq_ovr_valid) ovr0++;
         step();
       end
@@ -2095,12 +2099,12 @@ module tb;
           fail("stall for a block that does not push");
         end
       end
-      if (ras_full && ftq_wr_valid && ftq_wr_ready && ftq_wr_block.taken &&
+      if (ras_full && ftq_wr_take && ftq_wr_block.taken &&
           ftq_wr_block.cfi_kind == CFI_CALL) begin
         fail($sformatf("call block at %h written while the stack was full", ftq_wr_block.start));
         hold = 0;
       end
-      if (ftq_wr_valid && ftq_wr_ready) begin
+      if (ftq_wr_take) begin
         if (ftq_wr_block.start != expect_seq[seen]) begin
           fail($sformatf("block %0d at %h, expected %h", seen, ftq_wr_block.start, expect_seq[seen]
                ));
@@ -2147,7 +2151,7 @@ module tb;
         seen = 0;
         for (int c = 0; c < 30 && seen < expect_seq.size(); c++) begin
           @(posedge clk);
-          if (ftq_wr_valid && ftq_wr_ready) begin
+          if (ftq_wr_take) begin
             if (ftq_wr_block.start != expect_seq[seen]) begin
               fail($sformatf(
                    "after the restart block %0d at %h, expected %h",

@@ -174,6 +174,7 @@ module tb_ftq;
   int n_full = 0;
   int n_overrides = 0;
   int n_ovr_fetched = 0;
+  int n_wr_dropped = 0;
   int n_mispredicts = 0;
   int n_predecode = 0;
   int n_commit_cut = 0;
@@ -761,7 +762,7 @@ module tb_ftq;
 
     // Predictor side. Entries are freed once dispatched for training, so the
     // occupancy counts the record on the training port as gone.
-    exp_wr = ev_override ? ev_ovr_k + 1 : m_bpu;
+    exp_wr = m_bpu;
     if (wr_ptr !== ptr_of(exp_wr))
       fail($sformatf("wr_ptr %0h, expected block %0d", wr_ptr, exp_wr));
     design_count = m_bpu - m_trained - (train_valid ? 1 : 0);
@@ -867,7 +868,7 @@ module tb_ftq;
     next_load = rl_read && m_pd_have[slot(rl_read_seq)];
     next_load_pd = m_pd[slot(rl_read_seq)];
     ld_valid = rl_load && ev_restart == EV_NONE &&
-        !(wr_valid && wr_ready && slot(ev_override ? ev_ovr_k + 1 : m_bpu) == slot(rl_load_seq)) &&
+        !(wr_valid && wr_ready && !ev_override && slot(m_bpu) == slot(rl_load_seq)) &&
         !(ev_override && slot(ev_ovr_k) == slot(rl_load_seq));
     drop = 0;
     drop_from = 0;
@@ -933,7 +934,9 @@ module tb_ftq;
         drop_from = ev_ovr_k + 1;
         n_overrides++;
       end
-      if (wr_valid && wr_ready) begin
+      // A write offered with an override is dropped.
+      if (wr_valid && wr_ready && ev_override) n_wr_dropped++;
+      if (wr_valid && wr_ready && !ev_override) begin
         int s;
         meta_job_t j;
         s = slot(m_bpu);
@@ -1036,8 +1039,8 @@ module tb_ftq;
     end
 
     $display(
-        "ftq: %0d writes (%0d bypassed), %0d full cycles, %0d overrides (%0d of fetched entries)",
-        n_writes, n_bypass, n_full, n_overrides, n_ovr_fetched);
+        "ftq: %0d writes (%0d bypassed), %0d full cycles, %0d overrides (%0d of fetched entries, %0d with a write dropped)",
+        n_writes, n_bypass, n_full, n_overrides, n_ovr_fetched, n_wr_dropped);
     $display("ftq: %0d mispredicts, %0d predecode, %0d commit-time cut, %0d commit-time drop",
              n_mispredicts, n_predecode, n_commit_cut, n_commit_drop);
     $display(
@@ -1047,7 +1050,8 @@ module tb_ftq;
     $display(
         "ftq: %0d run-ahead completeness checks, %0d buffered metadata writes, %0d forwarded checkpoints",
         n_stall_checks, n_buffered, n_forwarded);
-    if (n_bypass == 0 || n_full == 0 || n_overrides == 0 || n_ovr_fetched == 0 || n_mispredicts == 0 ||
+    if (n_bypass == 0 || n_full == 0 || n_overrides == 0 || n_ovr_fetched == 0 || n_wr_dropped == 0 ||
+        n_mispredicts == 0 ||
         n_predecode == 0 || n_commit_cut == 0 || n_commit_drop == 0 || n_rewinds == 0 ||
         n_rewind_held == 0 || n_trained == 0 || n_ra == 0 || n_ckpt == 0 || n_pd == 0 ||
         n_pd_merged == 0 || n_pd_reloaded == 0 || n_stall_checks == 0) begin
