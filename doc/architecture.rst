@@ -1466,7 +1466,8 @@ micro-op queue has room, and nothing legitimate is pending: no
 fetch waiting on a fill, an MSHR or a walk. An FTQ-full or RAS-full stall
 counts as legitimate only while every FTQ block has been fetched. Otherwise a
 delivery hang would fill the FTQ and stop the count for good. At the limit it
-logs, flushes and restarts at the restart point.
+logs, flushes and restarts at the restart point. Limits below the parameter
+``WD_FLOOR`` of ``wh_recovery`` act as that floor.
 
 Errors
 ------

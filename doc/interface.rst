@@ -501,17 +501,27 @@ Watchdog
 --------
 
 The watchdog restarts fetch when delivery has stopped for no reason. It counts
-cycles in which the front end owes micro-ops (it holds predicted blocks not yet
-fetched, or the first half of an instruction), the micro-op queue has room,
-nothing enters or leaves the queue, and fetch waits on no fill and no walk. A
-full FTQ pauses the count only while every block in it has been fetched. The
-count starts again from zero whenever one of these conditions fails. When
-WD_EN is set and the count reaches WD_LIMIT (a limit of 0 acts as 1), the
-watchdog logs a WATCHDOG record, counts it, and restarts fetch at the next
-instruction owed to the micro-op queue.
+cycles in which the front end owes micro-ops (it holds predicted blocks not
+yet fetched, or the first half of an instruction), the micro-op queue has
+room, and nothing enters or leaves the queue. When WD_EN is set and the count
+reaches the limit, the watchdog logs a WATCHDOG record, counts it, and
+restarts fetch at the next instruction owed to the micro-op queue.
 
-A restart never changes the delivered stream, so a small limit costs
-bandwidth, not correctness. The limit is 1,024 cycles after reset.
+In each cycle the count does one of three things:
+
+- It starts again from zero when nothing is owed, the queue is full, a
+  micro-op enters or leaves the queue, or WD_EN is clear, and in the cycle of
+  a redirect, of a watchdog restart and of an early redirect that fetch takes
+  from its own predecode or micro-op cache.
+- It pauses, keeping its value, while fetch waits on a fill or a walk, and
+  while the FTQ or the return stack is full and every block in the FTQ has
+  been fetched.
+- Otherwise it goes up by one.
+
+The limit is WD_LIMIT, raised to a floor given in the register fields. A
+restart reaches the micro-op queue in fewer counted cycles than the floor, so
+fetch makes progress at every limit. A restart never changes the delivered
+stream, and a small limit costs bandwidth, not correctness.
 
 Registers
 ---------
@@ -592,7 +602,8 @@ CTRL            5       1           PARITY_EN, parity checking
 CTRL            6       1           WD_EN, watchdog
 CTRL            7       1           IRQ_EN, error interrupt
 CTRL            8       1           RAS_EN, return stack
-WD_LIMIT        15:0    1024        LIMIT
+WD_LIMIT        15:0    1024        LIMIT, in cycles; values below 64 act
+                                    as 64
 UC_ENTER        3:0     4           HITS, consecutive lookup hits on the I-cache
                                     path before micro-op mode; 0 acts as 1.
                                     Not counted on the return after a miss

@@ -31,6 +31,7 @@ module wh_recovery_formal
   localparam wh_cfg_t CFG = WH_CFG_SMALL;
   localparam int unsigned ENTRIES = CFG.ftq_entries;
   localparam int unsigned RUN_W = 16;
+  localparam int unsigned WD_FLOOR = 3;  // small, so that the bound is reachable
 
   function automatic wh_ftq_ptr_t inc(wh_ftq_ptr_t p);
     if (32'(p[FTQ_IDX_W-1:0]) == ENTRIES - 1) return {~p[FTQ_IDX_W], {FTQ_IDX_W{1'b0}}};
@@ -51,7 +52,8 @@ module wh_recovery_formal
   logic uc_redirect_taken;
 
   wh_recovery #(
-      .CFG(CFG)
+      .CFG(CFG),
+      .WD_FLOOR(WD_FLOOR)
   ) u_dut (
       .clk(clk),
       .rst_n(rst_n),
@@ -148,7 +150,7 @@ module wh_recovery_formal
   logic wd_pause;
   logic [RUN_W-1:0] limit;
 
-  assign limit = (wd_limit == '0) ? RUN_W'(1) : wd_limit;
+  assign limit = (wd_limit < RUN_W'(WD_FLOOR)) ? RUN_W'(WD_FLOOR) : wd_limit;
   assign wd_holds = wd_en && (ftq_owed || aligner_holds_parcel) && uq_room && !uq_wr_fire &&
       !uq_deliver_fire;
   assign wd_pause = ic_demand_wait || itlb_walk_busy || ((ftq_full || ras_full_stall) && !ftq_owed);
@@ -265,7 +267,8 @@ module wh_recovery_formal
       cover (!boot_q && !redirect_valid && pd_redirect_valid && uc_redirect_valid && !uc_wins);
       cp_uc_early : cover (uc_redirect_taken && bpu_ovr_valid);
       cp_count : cover (run_q == RUN_W'(4) && wd_pause);
-      cp_fire : cover (wd_err.valid && wd_limit == 16'd3);
+      cp_fire : cover (wd_err.valid && wd_limit == 16'd4);
+      cp_fire_floor : cover (wd_err.valid && wd_limit == 16'd1);
     end
   end
 

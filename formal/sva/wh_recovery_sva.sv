@@ -3,7 +3,8 @@ module wh_recovery_sva
   import wh_pkg::*;
 #(
     parameter wh_cfg_t CFG = WH_CFG_LARGE,
-    parameter type redirect_t = wh_redirect_t
+    parameter type redirect_t = wh_redirect_t,
+    parameter int unsigned WD_FLOOR = 64
 ) (
     input logic clk,
     input logic rst_n,
@@ -74,19 +75,19 @@ module wh_recovery_sva
   assign backend_first = (commit_time && redirect.ftq_off == '0) ? redirect.ftq_ptr : inc(
       redirect.ftq_ptr
   );
-  // A full FTQ or RAS with every block fetched pauses the count; any other
-  // failing condition, a redirect or a disabled watchdog restarts it.
+  // A wait on a fill or walk, or a full FTQ or RAS with every block
+  // fetched, pauses the count. Any other failing condition, a disabled
+  // watchdog, a backend redirect, a watchdog restart or a taken early
+  // redirect restarts it. A refetch does neither.
   logic wd_pause;
   logic [RUN_W-1:0] limit;
 
-  assign limit = (wd_limit == '0) ? RUN_W'(1) : wd_limit;
+  assign limit = (wd_limit < RUN_W'(WD_FLOOR)) ? RUN_W'(WD_FLOOR) : wd_limit;
   assign wd_holds = wd_en && (ftq_owed || aligner_holds_parcel || uc_busy) && uq_room && !uq_wr_fire &&
       !uq_deliver_fire;
   assign wd_pause = ic_demand_wait || itlb_walk_busy || ((ftq_full || ras_full_stall) && !ftq_owed);
   assign wd_counts = wd_holds && !wd_pause;
   assign wd_expect = wd_en && !boot_q && !redirect_valid && run_q >= limit;
-  assign any_redirect = boot_q || redirect_valid || wd_err.valid || pd_redirect_valid ||
-      uc_redirect_valid;
   assign take_backend = !boot_q && redirect_valid;
   assign take_refetch = !boot_q && !redirect_valid && !wd_err.valid && uc_refetch_valid;
   // The early redirects of both paths share a level, the older block first
@@ -100,6 +101,7 @@ module wh_recovery_sva
       early_valid;
   assign take_override = !boot_q && !redirect_valid && !wd_err.valid && !uc_refetch_valid &&
       !early_valid && bpu_ovr_valid;
+  assign any_redirect = boot_q || redirect_valid || wd_err.valid || take_predecode;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -217,5 +219,6 @@ endmodule
 
 bind wh_recovery wh_recovery_sva #(
     .CFG(CFG),
-    .redirect_t(redirect_t)
+    .redirect_t(redirect_t),
+    .WD_FLOOR(WD_FLOOR)
 ) u_recovery_sva (.*);

@@ -3,7 +3,8 @@ module wh_recovery
   import wh_pkg::*;
 #(
     parameter wh_cfg_t CFG = WH_CFG_LARGE,
-    parameter type redirect_t = wh_redirect_t
+    parameter type redirect_t = wh_redirect_t,
+    parameter int unsigned WD_FLOOR = 64  // smallest limit in effect
 ) (
     input logic clk,
     input logic rst_n,
@@ -119,10 +120,11 @@ module wh_recovery
       wh_ftq_ptr_t'(redirect.ftq_ptr)
   );
 
-  // A limit of zero is taken as one, so the watchdog never fires in a cycle
-  // that did not count.
+  // Limits below the floor act as the floor. A restart needs several
+  // counted cycles to reach the queue even on a hit, so a smaller limit
+  // would restart fetch again before it delivers.
   logic [WD_W-1:0] wd_limit_eff;
-  assign wd_limit_eff = (wd_limit == '0) ? WD_W'(1) : wd_limit;
+  assign wd_limit_eff = (wd_limit < WD_W'(WD_FLOOR)) ? WD_W'(WD_FLOOR) : wd_limit;
   assign wd_fire = wd_en && wd_count_q >= wd_limit_eff;
 
   // Priority: reset, backend, watchdog, refetch, early redirect, override. A

@@ -5,6 +5,7 @@ module tb_recovery;
   localparam wh_cfg_t CFG = WH_CFG_BUILD;
   localparam int N = int'(CFG.ftq_entries);
   localparam int WD_LIMIT = 1024;
+  localparam int WD_FLOOR = 64;  // interface, register fields
 
   logic clk = 1'b0;
   logic rst_n = 1'b1;
@@ -47,6 +48,7 @@ module tb_recovery;
   wh_satp_t satp;
   logic [XLEN-1:0] hi_tval;
   wh_err_t wd_err;
+  logic [15:0] wd_limit = 16'(WD_LIMIT);
 
   wh_recovery #(
       .CFG(CFG),
@@ -80,7 +82,7 @@ module tb_recovery;
       .ras_full_stall(ras_full_stall),
       .uc_busy(uc_busy),
       .wd_en(1'b1),
-      .wd_limit(16'd1024),
+      .wd_limit(wd_limit),
       .flush(flush),
       .restart(restart),
       .sfence(sfence),
@@ -126,6 +128,15 @@ module tb_recovery;
     return (int'(p[FTQ_IDX_W-1:0]) == N - 1) ? {~p[FTQ_IDX_W], 6'd0} : p + 7'd1;
   endfunction
 
+  // The restart point as the design holds it, for a refetch that must name it
+  function automatic wh_ftq_ptr_t point_ptr();
+    return dut.point_ptr_q;
+  endfunction
+
+  function automatic logic [BLOCK_OFF_W:0] point_off();
+    return dut.point_off_q;
+  endfunction
+
   wh_ftq_ptr_t fired_ptr;
   logic [BLOCK_OFF_W:0] fired_off;
 
@@ -154,6 +165,7 @@ module tb_recovery;
   initial begin
     int waited;
     wh_ftq_ptr_t k;
+    logic [15:0] small_limits[5] = '{16'd0, 16'd1, 16'd3, 16'd8, 16'(WD_FLOOR - 1)};
 
     boot_pc = 64'h0000_0000_8000_0040;
     idle_inputs();
@@ -448,6 +460,44 @@ module tb_recovery;
     check(!uc_redirect_taken, "micro-op early redirect taken under a backend redirect");
     @(negedge clk);
     idle_inputs();
+
+    // SMALL LIMITS
+    // A limit below the floor acts as the floor.
+    aligner_holds_parcel = 1'b0;
+    @(negedge clk);
+    foreach (small_limits[i]) begin
+      wd_limit = small_limits[i];
+      ftq_owed = 1'b1;
+      run_until_watchdog(2 * WD_FLOOR, waited);
+      check(waited == WD_FLOOR + 1, $sformatf("limit %0d: watchdog after %0d cycles",
+                                              small_limits[i], waited));
+      ftq_owed = 1'b0;
+      @(negedge clk);
+    end
+    wd_limit = 16'(WD_FLOOR + 36);
+    ftq_owed = 1'b1;
+    run_until_watchdog(4 * WD_FLOOR, waited);
+    check(waited == WD_FLOOR + 37, $sformatf("limit %0d: watchdog after %0d cycles", wd_limit,
+                                             waited));
+
+    // A refetch that wins over an early redirect restarts neither the count
+    // nor the bound of the bench's assertions.
+    run_until_watchdog(20, waited);
+    check(waited < 0, "watchdog fired early before a refetch");
+    uc_refetch_valid = 1'b1;
+    uc_refetch_ptr = point_ptr();
+    uc_refetch_off = point_off();
+    pd_redirect_valid = 1'b1;
+    pd_redirect.ptr = inc(point_ptr());
+    @(posedge clk);
+    check(flush.src == FL_REFETCH, "refetch beats predecode");
+    @(negedge clk);
+    idle_inputs();
+    run_until_watchdog(4 * WD_FLOOR, waited);
+    check(waited == WD_FLOOR + 36 - 20, $sformatf("watchdog %0d cycles after a refetch", waited));
+    ftq_owed = 1'b0;
+    wd_limit = 16'(WD_LIMIT);
+    @(negedge clk);
 
     if (errors == 0) begin
       $display("TEST PASSED");
