@@ -77,6 +77,19 @@ module wh_ifu
 
   assign port_en = rst_n & rst_sync_n & ports_open_q;
 
+  // Inputs that start work are taken through the same gate. The FTQ and the
+  // rest leave reset in cycle 2, which the boot restart takes, so a commit,
+  // walk response or read beat presented then would otherwise be taken.
+  logic redirect_in_valid;
+  logic commit_in_valid;
+  logic walk_rsp_in_valid;
+  logic axi_rvalid;
+
+  assign redirect_in_valid = redirect_valid & port_en;
+  assign commit_in_valid = commit_valid & port_en;
+  assign walk_rsp_in_valid = walk_rsp_valid & port_en;
+  assign axi_rvalid = m_axi_rvalid & port_en;
+
   // An APB access phase that already stands when the ports open reaches the
   // register block as a setup phase first, so it completes one cycle later.
   logic apb_open_q;
@@ -277,7 +290,7 @@ module wh_ifu
       .clk(clk),
       .rst_n(rst_sync_n),
       .boot_pc(boot_pc),
-      .redirect_valid(redirect_valid),
+      .redirect_valid(redirect_in_valid),
       .redirect(redirect),
       .pd_redirect_valid(pd_redirect_valid),
       .pd_redirect(pd_redirect),
@@ -402,7 +415,7 @@ module wh_ifu
       .rst_n(rst_sync_n),
       .flush(flush),
       .restart(restart),
-      .commit_valid(commit_valid),
+      .commit_valid(commit_in_valid),
       .commit(commit),
       .wr_valid(ftq_wr_valid),
       .wr_ready(ftq_wr_ready),
@@ -458,7 +471,7 @@ module wh_ifu
       .walk_req_valid(itlb_walk_req_valid),
       .walk_req_ready(walk_req_ready && port_en),
       .walk_req(walk_req),
-      .walk_rsp_valid(walk_rsp_valid),
+      .walk_rsp_valid(walk_rsp_in_valid),
       .walk_rsp(walk_rsp),
       .walk_busy(itlb_walk_busy)
   );
@@ -601,7 +614,7 @@ module wh_ifu
       .m_axi_arvalid(axi_arvalid),
       .m_axi_arready(m_axi_arready && port_en),
       .m_axi_ar(m_axi_ar),
-      .m_axi_rvalid(m_axi_rvalid),
+      .m_axi_rvalid(axi_rvalid),
       .m_axi_rready(axi_rready),
       .m_axi_r(m_axi_r),
       .demand_wait(ic_demand_wait),
@@ -739,7 +752,7 @@ module wh_ifu
     perf.pf_issued = ic_ev_pf_issued;
     perf.pf_used = ic_ev_pf_used;
     perf.pf_dropped = 3'(ic_ev_pf_dropped);
-    perf.mispredict = redirect_valid && port_en && redirect.cause == RD_MISPREDICT;
+    perf.mispredict = redirect_in_valid && redirect.cause == RD_MISPREDICT;
     perf.shadow_mismatch = ras_ev_mismatch;
     perf.watchdog = wd_err.valid;
     perf.cgp_issued = ic_cgp_ev.issued;
