@@ -217,8 +217,8 @@ only the second parcel of a 32-bit instruction did. ``tval`` is the address of
 the parcel that faulted: ``pc``, or ``pc + 2`` for the second parcel. The
 48-bit address is sign-extended from bit 47 under Sv39 or Sv48 and
 zero-extended in bare translation (M-mode, or ``satp`` in bare mode). The one
-exception is a redirect target that does not fit 48 bits (see below), whose
-fault carries the full 64-bit target. Nothing more of the block is delivered
+exception is a fetch address that does not fit 48 bits (see Redirects), whose
+fault carries the full 64-bit address. Nothing more of the block is delivered
 after a micro-op with a fetch fault, and the next micro-op starts a later
 block.
 
@@ -298,6 +298,12 @@ named block retires through the redirect.
 Sv39 or Sv48) is fetched as a fault: an access fault in bare translation and a
 page fault otherwise, with ``tval`` equal to the 64-bit target. Under Sv39 an
 address whose bits 47:38 are not all equal is a page fault.
+
+The rule holds for every fetch address, the fall-through of straight code
+included. Code that runs off the last bare page faults at ``pc`` 0 with
+``tval`` ``0x1_0000_0000_0000``, and code that runs off the top of the lower
+half under Sv48 faults at ``pc`` ``0x8000_0000_0000`` with ``tval``
+``0x0000_8000_0000_0000``.
 
 RD_FENCE_I makes fetch see every store made before it. Nothing delivered
 after the redirect comes from code cached before it. RD_SFENCE_VMA carries the

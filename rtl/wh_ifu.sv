@@ -135,6 +135,7 @@ module wh_ifu
   logic cgp_train_ready;
   wh_train_t train;
   logic ras_full_stall;
+  logic bpu_wrap;
 
   // BPU and return stack
   wh_ras_ckpt_t ras_ckpt;
@@ -299,6 +300,7 @@ module wh_ifu
       .uc_redirect_taken(uc_redirect_taken),
       .bpu_ovr_valid(ftq_ovr_valid),
       .bpu_ovr_ptr(ftq_ovr_ptr),
+      .bpu_wrap(bpu_wrap),
       .uc_refetch_valid(uc_refetch_valid),
       .uc_refetch_ptr(uc_refetch_ptr),
       .uc_refetch_off(uc_refetch_off),
@@ -353,6 +355,8 @@ module wh_ifu
       .train_ready(bpu_train_ready),
       .train(train),
       .ras_full_stall(ras_full_stall),
+      .xlate(xlate_on),
+      .wrap(bpu_wrap),
       .tage_en(settings.tage_en),
       .ittage_en(settings.ittage_en),
       .ras_ckpt(ras_ckpt),

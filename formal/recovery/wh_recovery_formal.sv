@@ -67,6 +67,7 @@ module wh_recovery_formal
       .uc_redirect_taken(uc_redirect_taken),
       .bpu_ovr_valid(bpu_ovr_valid),
       .bpu_ovr_ptr(bpu_ovr_ptr),
+      .bpu_wrap(1'b0),
       .uc_refetch_valid(1'b0),
       .uc_refetch_ptr('0),
       .uc_refetch_off('0),

@@ -43,6 +43,11 @@ module wh_bpu
 
     output logic ras_full_stall,
 
+    // Translation mode for the end of the address space, and a P1 start
+    // that straight code reached past it
+    input  logic xlate,
+    output logic wrap,
+
     // Settings
     input logic tage_en,
     input logic ittage_en,
@@ -138,13 +143,16 @@ module wh_bpu
   logic p1_active;
   logic [VA_W-1:0] p1_pc;
   logic p1_hi_fault;
+  logic p1_wrap_q;  // p1_hi_fault comes from straight code past the end
   logic p1_try;
   logic p1_fire;
 
   logic ovr_fire;
   logic [VA_W-1:0] ovr_next_pc;
+  logic ovr_next_hi_fault;
 
   logic [VA_W-1:0] p1_next_pc;
+  logic p1_next_hi_fault;
   wh_block_t p1_block;
   wh_bpu_hupd_t p1_hupd;
   wh_bpu_conds_t p1_conds;
@@ -154,17 +162,25 @@ module wh_bpu
       p1_active <= 1'b0;
       p1_pc <= '0;
       p1_hi_fault <= 1'b0;
+      p1_wrap_q <= 1'b0;
     end else if (restart.valid) begin
       p1_active <= 1'b1;
       p1_pc <= restart.pc;
       p1_hi_fault <= restart.hi_fault;
+      p1_wrap_q <= 1'b0;
     end else if (ovr_fire) begin
       p1_pc <= ovr_next_pc;
+      p1_hi_fault <= ovr_next_hi_fault;
+      p1_wrap_q <= ovr_next_hi_fault && !ftq_ovr_block.hi_fault;
     end else if (p1_fire) begin
       p1_pc <= p1_next_pc;
-      p1_hi_fault <= 1'b0;
+      p1_hi_fault <= p1_next_hi_fault;
+      p1_wrap_q <= p1_next_hi_fault && !p1_hi_fault;
     end
   end
+
+  // A fault that follows a faulting block keeps that block's trap value.
+  assign wrap = p1_active && p1_wrap_q;
 
   // ---------------------------------------------------------------------------
   // P1 LOOKUP
@@ -220,10 +236,12 @@ module wh_bpu
       .entry(ubtb_entry),
       .far_upper(p1_far_upper),
       .hi_fault(p1_hi_fault),
+      .xlate(xlate),
       .tgt_valid(ras_ckpt.top_valid && is_ret(ubtb_entry.slot[1].kind)),
       .tgt(ras_ckpt.top_addr),
       .block(p1_block),
       .next_pc(p1_next_pc),
+      .next_hi_fault(p1_next_hi_fault),
       .hupd(p1_hupd),
       .conds(p1_conds)
   );
@@ -270,6 +288,7 @@ module wh_bpu
   /* verilator lint_off UNUSEDSIGNAL */
   wh_block_t p1_own_block;
   logic [VA_W-1:0] p1_own_next_pc;
+  logic p1_own_next_hi_fault;
   wh_bpu_hupd_t p1_own_hupd;
   wh_bpu_conds_t p1_own_conds;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -282,10 +301,12 @@ module wh_bpu
       .entry(ubtb_entry),
       .far_upper(p1_far_upper),
       .hi_fault(p1_hi_fault),
+      .xlate(xlate),
       .tgt_valid(1'b0),
       .tgt('0),
       .block(p1_own_block),
       .next_pc(p1_own_next_pc),
+      .next_hi_fault(p1_own_next_hi_fault),
       .hupd(p1_own_hupd),
       .conds(p1_own_conds)
   );
@@ -395,6 +416,7 @@ module wh_bpu
   logic [TGT_UP_W-1:0] cand_upper[BTB_CANDS];
   wh_block_t cand_block[BTB_CANDS];
   logic [VA_W-1:0] cand_next_pc[BTB_CANDS];
+  logic [BTB_CANDS-1:0] cand_next_hi_fault;
   wh_bpu_hupd_t cand_hupd[BTB_CANDS];
   wh_bpu_conds_t cand_conds[BTB_CANDS];
   logic [BTB_CANDS-1:0] cand_differs;
@@ -424,10 +446,12 @@ module wh_bpu
         .entry(cand_entry[c]),
         .far_upper(cand_upper[c]),
         .hi_fault(p2.block.hi_fault),
+        .xlate(xlate),
         .tgt_valid(p2.ras.top_valid && is_ret(cand_entry[c].slot[1].kind)),
         .tgt(p2.ras.top_addr),
         .block(cand_block[c]),
         .next_pc(cand_next_pc[c]),
+        .next_hi_fault(cand_next_hi_fault[c]),
         .hupd(cand_hupd[c]),
         .conds(cand_conds[c])
     );
@@ -609,6 +633,7 @@ module wh_bpu
   logic p3_ovr;
   logic p3_take;
   logic [VA_W-1:0] p3_next_pc;
+  logic p3_next_hi_fault;
   // Call prediction reads the transfer fields only.
   /* verilator lint_off UNUSEDSIGNAL */
   wh_block_t p3_final;
@@ -639,10 +664,12 @@ module wh_bpu
       .entry(p3_entry),
       .far_upper(p3.far_upper),
       .hi_fault(p3.block.hi_fault),
+      .xlate(xlate),
       .tgt_valid(p3_tgt_valid),
       .tgt(p3_tgt),
       .block(p3_block),
       .next_pc(p3_next_pc),
+      .next_hi_fault(p3_next_hi_fault),
       .hupd(p3_hupd),
       .conds(p3_conds)
   );
@@ -670,6 +697,7 @@ module wh_bpu
       ftq_ovr_ptr = p3.ptr;
       ftq_ovr_block = p3_block;
       ovr_next_pc = p3_next_pc;
+      ovr_next_hi_fault = p3_next_hi_fault;
       ovr_gh_ptr = p3.gh_ptr;
       ovr_path = p3.path;
       ovr_folds = p3.folds;
@@ -680,6 +708,7 @@ module wh_bpu
       ftq_ovr_ptr = p2.ptr;
       ftq_ovr_block = p2_btb_block;
       ovr_next_pc = p2_btb_next_pc;
+      ovr_next_hi_fault = (btb_cand_sel & cand_next_hi_fault) != '0;
       ovr_gh_ptr = p2.gh_ptr;
       ovr_path = p2.path;
       ovr_folds = p2.folds;

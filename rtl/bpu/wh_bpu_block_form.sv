@@ -10,10 +10,12 @@ module wh_bpu_block_form
     input wh_bpu_entry_t entry,
     input logic [TGT_UP_W-1:0] far_upper,  // region table row named by slot 1
     input logic hi_fault,
+    input logic xlate,  // Sv39 or Sv48 translation, else bare
     input logic tgt_valid,  // slot 1 target from the return stack or ITTAGE
     input logic [VA_W-1:0] tgt,
     output wh_block_t block,
     output logic [VA_W-1:0] next_pc,
+    output logic next_hi_fault,  // the fall-through leaves the address space
     output wh_bpu_hupd_t hupd,
     output wh_bpu_conds_t conds
 );
@@ -108,6 +110,15 @@ module wh_bpu_block_form
   end
 
   assign next_pc = taken ? target : fall_pc;
+
+  // Straight code that runs off the last bare page passes 48 bits, and code
+  // that runs off the top of the lower half under translation is no longer
+  // canonical. The 48-bit fall-through wraps in both cases and must fault.
+  logic last_page;
+
+  assign last_page = xlate ? (start[VA_W-1:PAGE_OFF_W] == {1'b0, {(PAGE_BASE_W - 1) {1'b1}}}) :
+      (start[VA_W-1:PAGE_OFF_W] == '1);
+  assign next_hi_fault = !taken && end_parcel[ROOM_W-1] && last_page;
 
   // ---------------------------------------------------------------------------
   // BLOCK

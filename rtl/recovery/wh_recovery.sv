@@ -20,6 +20,7 @@ module wh_recovery
     output logic uc_redirect_taken,
     input logic bpu_ovr_valid,
     input wh_ftq_ptr_t bpu_ovr_ptr,
+    input logic bpu_wrap,  // straight code ran past the end of the address space
     input logic uc_refetch_valid,  // hand delivery over at the restart point
     input wh_ftq_ptr_t uc_refetch_ptr,
     input logic [BLOCK_OFF_W:0] uc_refetch_off,
@@ -255,6 +256,14 @@ module wh_recovery
   // ---------------------------------------------------------------------------
   // PRIVILEGE, SATP, TVAL
   // ---------------------------------------------------------------------------
+  // The first address past the end: 2^48 in bare translation, and the
+  // first non-canonical address above the lower half under translation.
+  logic bare_q;
+  logic [XLEN-1:0] wrap_tval;
+
+  assign bare_q = (priv_q == PRIV_M) || (satp_q.mode == 4'(SATP_BARE));
+  assign wrap_tval = bare_q ? (XLEN'(1) << VA_W) : (XLEN'(1) << (VA_W - 1));
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       boot_q <= 1'b1;
@@ -269,6 +278,8 @@ module wh_recovery
         priv_q <= redirect.priv;
         satp_q <= redirect.satp;
         hi_tval_q <= redirect.target;
+      end else if (bpu_wrap) begin
+        hi_tval_q <= wrap_tval;
       end
     end
   end

@@ -144,6 +144,8 @@ module tb;
   wh_ras_ckpt_t ras_ckpt_rd;
   logic call_pred_valid;
   wh_call_pred_t call_pred;
+  logic xlate;
+  logic wrap;
 
   wh_bpu #(
       .CFG(CFG)
@@ -169,6 +171,8 @@ module tb;
       .train_ready(train_ready),
       .train(train),
       .ras_full_stall(ras_full_stall),
+      .xlate(xlate),
+      .wrap(wrap),
       .tage_en(tage_en),
       .ittage_en(ittage_en),
       .ras_ckpt(ras_ckpt),
@@ -2443,6 +2447,43 @@ module tb;
     if (plant_repairs != 2) fail($sformatf("%0d repairs, expected 2", plant_repairs));
   endtask
 
+  // Straight code from the last page before the end of the address space:
+  // the block after it starts at the wrapped address and faults exactly
+  // when the 64-bit address does not fit (interface, Redirects).
+  task automatic wrap_case(logic [VA_W-1:0] start, logic [VA_W-1:0] after, bit fault);
+    bit seen;
+    do_restart(start);
+    seen = 0;
+    for (int c = 0; c < 20 && !seen; c++) begin
+      if (ftq_wr_take) begin
+        if (ftq_wr_block.start == after) begin
+          seen = 1;
+          if (ftq_wr_block.hi_fault != fault || wrap != fault) begin
+            fail($sformatf("block at %h after %h: hi_fault %0b, wrap %0b, expected %0b", after,
+                           start, ftq_wr_block.hi_fault, wrap, fault));
+          end
+        end else if (ftq_wr_block.hi_fault || wrap) begin
+          fail($sformatf("block at %h before the end faults", ftq_wr_block.start));
+        end
+      end
+      step();
+    end
+    if (!seen) fail($sformatf("no block at %h after %h", after, start));
+  endtask
+
+  task automatic run_wrap();
+    check_on = 0;
+    ftq_wr_ready = 1'b1;
+    xlate = 1'b0;
+    wrap_case(48'hffff_ffff_ffe0, 48'h0, 1'b1);
+    wrap_case(48'h7fff_ffff_ffe0, 48'h8000_0000_0000, 1'b0);
+    xlate = 1'b1;
+    wrap_case(48'h7fff_ffff_ffe0, 48'h8000_0000_0000, 1'b1);
+    wrap_case(48'hffff_ffff_ffe0, 48'h0, 1'b0);
+    wrap_case(48'h0000_0000_1fe0, 48'h0000_0000_2000, 1'b0);
+    xlate = 1'b0;
+  endtask
+
   initial begin
     errors = 0;
     cycle = 0;
@@ -2465,6 +2506,7 @@ module tb;
     ittage_en = 1'b1;
     ras_ckpt = '0;
     ras_full = 1'b0;
+    xlate = 1'b0;
     pred_mon = 0;
     ras_on = 0;
     steady = 0;
@@ -2499,6 +2541,7 @@ module tb;
       "ras":    run_ras();
       "dup":    run_dup();
       "plant":  run_plant();
+      "wrap":   run_wrap();
       default:  fail($sformatf("unknown test %s", test_name));
     endcase
 

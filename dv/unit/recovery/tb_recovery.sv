@@ -24,6 +24,7 @@ module tb_recovery;
   wh_pd_redirect_t uc_redirect;
   logic uc_redirect_taken;
   logic bpu_ovr_valid;
+  logic bpu_wrap;
   wh_ftq_ptr_t bpu_ovr_ptr;
   logic uq_wr_fire;
   wh_ftq_ptr_t uq_wr_last_ptr;
@@ -66,6 +67,7 @@ module tb_recovery;
       .uc_redirect_taken(uc_redirect_taken),
       .bpu_ovr_valid(bpu_ovr_valid),
       .bpu_ovr_ptr(bpu_ovr_ptr),
+      .bpu_wrap(bpu_wrap),
       .uc_refetch_valid(uc_refetch_valid),
       .uc_refetch_ptr(uc_refetch_ptr),
       .uc_refetch_off(uc_refetch_off),
@@ -114,6 +116,7 @@ module tb_recovery;
     uc_redirect = '0;
     bpu_ovr_valid = 1'b0;
     bpu_ovr_ptr = '0;
+    bpu_wrap = 1'b0;
     uc_refetch_valid = 1'b0;
     uc_refetch_ptr = '0;
     uc_refetch_off = '0;
@@ -460,6 +463,28 @@ module tb_recovery;
     check(!uc_redirect_taken, "micro-op early redirect taken under a backend redirect");
     @(negedge clk);
     idle_inputs();
+
+    // TRAP VALUE OF STRAIGHT CODE PAST THE END
+    // 2^48 in bare translation, the first non-canonical address under Sv48
+    bpu_wrap = 1'b1;
+    @(negedge clk);
+    bpu_wrap = 1'b0;
+    check(hi_tval == 64'h0001_0000_0000_0000, $sformatf("bare wrap tval %h", hi_tval));
+    redirect_valid = 1'b1;
+    redirect.cause = RD_XRET;
+    redirect.ftq_ptr = 7'h02;
+    redirect.ftq_off = 6'd4;
+    redirect.priv = PRIV_S;
+    redirect.satp.mode = 4'(SATP_SV48);
+    redirect.target = 64'h0000_7fff_ffff_ff00;
+    bpu_wrap = 1'b1;
+    @(negedge clk);
+    idle_inputs();
+    check(hi_tval == 64'h0000_7fff_ffff_ff00, "backend redirect beats the wrap");
+    bpu_wrap = 1'b1;
+    @(negedge clk);
+    bpu_wrap = 1'b0;
+    check(hi_tval == 64'h0000_8000_0000_0000, $sformatf("Sv48 wrap tval %h", hi_tval));
 
     // SMALL LIMITS
     // A limit below the floor acts as the floor.
