@@ -217,8 +217,8 @@ only the second parcel of a 32-bit instruction did. ``tval`` is the address of
 the parcel that faulted: ``pc``, or ``pc + 2`` for the second parcel. The
 48-bit address is sign-extended from bit 47 under Sv39 or Sv48 and
 zero-extended in bare translation (M-mode, or ``satp`` in bare mode). The one
-exception is a redirect target that does not fit 48 bits (see below), whose
-fault carries the full 64-bit target. Nothing more of the block is delivered
+exception is a fetch address that does not fit 48 bits (see Redirects), whose
+fault carries the full 64-bit address. Nothing more of the block is delivered
 after a micro-op with a fetch fault, and the next micro-op starts a later
 block.
 
@@ -298,6 +298,12 @@ named block retires through the redirect.
 Sv39 or Sv48) is fetched as a fault: an access fault in bare translation and a
 page fault otherwise, with ``tval`` equal to the 64-bit target. Under Sv39 an
 address whose bits 47:38 are not all equal is a page fault.
+
+The rule holds for every fetch address, the fall-through of straight code
+included. Code that runs off the last bare page faults at ``pc`` 0 with
+``tval`` ``0x1_0000_0000_0000``, and code that runs off the top of the lower
+half under Sv48 faults at ``pc`` ``0x8000_0000_0000`` with ``tval``
+``0x0000_8000_0000_0000``.
 
 RD_FENCE_I makes fetch see every store made before it. Nothing delivered
 after the redirect comes from code cached before it. RD_SFENCE_VMA carries the
@@ -501,17 +507,27 @@ Watchdog
 --------
 
 The watchdog restarts fetch when delivery has stopped for no reason. It counts
-cycles in which the front end owes micro-ops (it holds predicted blocks not yet
-fetched, or the first half of an instruction), the micro-op queue has room,
-nothing enters or leaves the queue, and fetch waits on no fill and no walk. A
-full FTQ pauses the count only while every block in it has been fetched. The
-count starts again from zero whenever one of these conditions fails. When
-WD_EN is set and the count reaches WD_LIMIT (a limit of 0 acts as 1), the
-watchdog logs a WATCHDOG record, counts it, and restarts fetch at the next
-instruction owed to the micro-op queue.
+cycles in which the front end owes micro-ops (it holds predicted blocks not
+yet fetched, or the first half of an instruction), the micro-op queue has
+room, and nothing enters or leaves the queue. When WD_EN is set and the count
+reaches the limit, the watchdog logs a WATCHDOG record, counts it, and
+restarts fetch at the next instruction owed to the micro-op queue.
 
-A restart never changes the delivered stream, so a small limit costs
-bandwidth, not correctness. The limit is 1,024 cycles after reset.
+In each cycle the count does one of three things:
+
+- It starts again from zero when nothing is owed, the queue is full, a
+  micro-op enters or leaves the queue, or WD_EN is clear, and in the cycle of
+  a redirect, of a watchdog restart and of an early redirect that fetch takes
+  from its own predecode or micro-op cache.
+- It pauses, keeping its value, while fetch waits on a fill or a walk, and
+  while the FTQ or the return stack is full and every block in the FTQ has
+  been fetched.
+- Otherwise it goes up by one.
+
+The limit is WD_LIMIT, raised to a floor given in the register fields. A
+restart reaches the micro-op queue in fewer counted cycles than the floor, so
+fetch makes progress at every limit. A restart never changes the delivered
+stream, and a small limit costs bandwidth, not correctness.
 
 Registers
 ---------
@@ -592,7 +608,8 @@ CTRL            5       1           PARITY_EN, parity checking
 CTRL            6       1           WD_EN, watchdog
 CTRL            7       1           IRQ_EN, error interrupt
 CTRL            8       1           RAS_EN, return stack
-WD_LIMIT        15:0    1024        LIMIT
+WD_LIMIT        15:0    1024        LIMIT, in cycles; values below 64 act
+                                    as 64
 UC_ENTER        3:0     4           HITS, consecutive lookup hits on the I-cache
                                     path before micro-op mode; 0 acts as 1.
                                     Not counted on the return after a miss
