@@ -100,7 +100,12 @@ retire.
 
 Delivery keeps a restart point: the FTQ block and byte offset of the next
 instruction owed to the micro-op queue. Watchdog restarts resume exactly
-there, and the aligner drops the bytes before it.
+there, and the aligner drops the bytes before it. The point is named by the
+block of the last instruction written and that instruction's end. It therefore
+lies at the end of its block when the next block starts with a new
+instruction, and 2 bytes past the end when the last instruction was split
+across it. Every user of the restart point accepts both forms, so no unit has
+to know the next block's pointer.
 
 Pipeline
 --------
@@ -895,7 +900,11 @@ half, and micro-op mode returns with the block after, without UC_ENTER hits.
 Otherwise every pass through such code waits for the hit count, and by then
 the I-cache path has taken the blocks that the hits were for. If the miss was
 cold code after all, the first lookup in micro-op mode misses and leaves
-again, so the rule costs at most one refetch.
+again, so the rule costs at most one refetch. When the restart point lies at
+the end of the block before the lookup, the refetch starts with that block,
+which owes nothing, and the I-cache path takes it as well. Otherwise it would
+hold the first parcel of the crossing instruction when micro-op mode returns,
+and fetch would wait for the watchdog on every pass.
 
 Every backend redirect enters the probe mode, so the first block after it is
 delivered from the micro-op cache in cycle 5 when it hits. The refetch that
@@ -948,7 +957,8 @@ end of the last one, or for at most 63 cycles without a queue write. When it
 stops inside that block with nothing at the decoder for 4 cycles, it holds the
 first part of an instruction that runs into a block it will never take in
 micro-op mode. The wait ends there and the micro-op path refetches at the
-restart point.
+restart point. A restart point 2 bytes past the end of the block before the
+last one counts as offset 2 of the last one in both checks.
 
 Inclusion and fences
 ^^^^^^^^^^^^^^^^^^^^

@@ -596,20 +596,29 @@ module wh_uop_cache
   // which holds the instruction's second half, and micro-op mode resumes
   // with the block after without waiting for UC_ENTER hits. If the miss was
   // cold code after all, the next lookup misses and leaves the mode again.
+  // A restart point at the end of its block names the block before the
+  // lookup, and the refetch starts there, so the I-cache path takes one block
+  // more. Otherwise it would stop on the first parcel.
   localparam logic [1:0] CROSS_BLOCKS = 2'd2;
   logic [1:0] cross_left_q;  // blocks the I-cache path takes before the return
   logic cross_miss;
+  logic cross_owed;
   logic cross_back;
 
   assign cross_miss = mode_q == MODE_UC && req_valid && !req_to_uc && u3_valid && u3_uc &&
       u3_page_end && !u3_hit;
+  assign cross_owed = u3_ptr != exp_ptr_q;
   assign cross_back = mode_q == MODE_IC && cross_left_q == 2'd1 && ic_take;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cross_left_q <= '0;
     end else if (flush.valid) begin
-      cross_left_q <= (flush.src == FL_REFETCH && cross_miss && uc_en) ? CROSS_BLOCKS : '0;
+      if (flush.src == FL_REFETCH && cross_miss && uc_en) begin
+        cross_left_q <= cross_owed ? CROSS_BLOCKS + 2'd1 : CROSS_BLOCKS;
+      end else begin
+        cross_left_q <= '0;
+      end
     end else if (ic_take && cross_left_q != '0) begin
       cross_left_q <= cross_left_q - 2'd1;
     end
@@ -687,15 +696,29 @@ module wh_uop_cache
 
   // The I-cache path owes blocks from its last take until the restart point
   // passes the end of that block, or a flush. A bounded wait covers a block
-  // that owes no micro-op of its own.
+  // that owes no micro-op of its own. After an instruction split across a
+  // block end the restart point names the block before, 2 bytes past its end,
+  // so its offset in the last block is counted from there.
   wh_ftq_ptr_t ic_last_q;
   logic [BLOCK_OFF_W-1:0] ic_last_len_q;
   logic ic_done;
+  logic exp_in_last;
+  uc_off_t exp_last_off;  // restart point as an offset in the last block
 
   assign ic_take = ic_fetch_valid && ic_fetch_ready && !uc_killed(flush, fetch_ptr);
-  assign ic_done = ftq_older(
-      ic_last_q, exp_ptr_q
-  ) || (ic_last_q == exp_ptr_q && exp_end_q >= {1'b0, ic_last_len_q});
+
+  always_comb begin
+    exp_in_last  = ic_last_q == exp_ptr_q;
+    exp_last_off = exp_end_q;
+    if (exp_len_ok_q && exp_end_q > {1'b0, exp_len_q} &&
+        ic_last_q == uc_ptr_inc(exp_ptr_q, CFG.ftq_entries)) begin
+      exp_in_last  = 1'b1;
+      exp_last_off = exp_end_q - {1'b0, exp_len_q};
+    end
+  end
+
+  assign ic_done = ftq_older(ic_last_q, exp_ptr_q) ||
+      (exp_in_last && exp_last_off >= {1'b0, ic_last_len_q});
 
   // The I-cache path stops inside its last block with nothing at the decoder
   // only on an instruction that runs into the next block, which it never
@@ -705,8 +728,8 @@ module wh_uop_cache
   logic [2:0] strand_q;
   logic ic_strand;
 
-  assign ic_strand = mode_q == MODE_UC && ic_busy_q && ic_last_q == exp_ptr_q &&
-      exp_end_q != '0 && exp_end_q < {1'b0, ic_last_len_q} && ic_uop_valid == '0;
+  assign ic_strand = mode_q == MODE_UC && ic_busy_q && exp_in_last &&
+      exp_last_off != '0 && exp_last_off < {1'b0, ic_last_len_q} && ic_uop_valid == '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -408,6 +408,12 @@ module tb_uop_cache;
       for (int j = 0; j < IN_W; j++) begin
         logic [VA_W-1:0] pc;
         pc = blk[p].start + VA_W'(off);
+        // An instruction that runs past its block waits for the next block.
+        if (off < int'(blk[p].len) && prog.exists(pc) &&
+            off + prog[pc].len > int'(blk[p].len) &&
+            !(ic_taken.exists(inc(p)) && ic_taken[inc(p)] <= cycle)) begin
+          break;
+        end
         if (off < int'(blk[p].len) && prog.exists(pc)) begin
           ic_uop[j] = expected_uop(p, off);
           ic_uop_valid[j] = 1'b1;
@@ -427,6 +433,7 @@ module tb_uop_cache;
   int n_ic_uops;
   int n_refetch_uc;
   int n_refetch_ic;
+  int n_wait_bound;  // waits for the I-cache path that ran to their bound
   int n_err;
   wh_err_t last_err;
   logic [VA_W-1:0] forbid_pc;  // never delivered from the micro-op cache
@@ -576,6 +583,7 @@ module tb_uop_cache;
       if (from_uc && ic_uop_valid != '0 && ic_wr_en) begin
         fail("both paths write in one cycle");
       end
+      if (dut.wait_q == '1) n_wait_bound++;
       if (err.valid) begin
         n_err++;
         last_err <= err;
@@ -828,7 +836,7 @@ module tb_uop_cache;
   int ic_before;
 
   // Every scenario in turn, from reset, so that one run exercises the whole unit
-  localparam string SCENARIOS[18] = '{
+  localparam string SCENARIOS[19] = '{
       "loop",
       "restart_offset",
       "fused_cut",
@@ -839,6 +847,7 @@ module tb_uop_cache;
       "parity",
       "reset",
       "page_cross",
+      "page_cross_end",
       "victim",
       "inval_build",
       "summary",
@@ -1134,6 +1143,61 @@ module tb_uop_cache;
         end
         run_until_idle(800);
         if (n_uc_uops == 0) fail("nothing of the page's code came from the micro-op cache");
+      end
+
+      // A 32-bit instruction across the page end sits alone in a 2-byte block
+      // after a block that ends on an instruction boundary, so the restart
+      // point before it names the end of the block before. The I-cache path
+      // must take the next page's block too, in ordinary time.
+      "page_cross_end": begin
+        logic [VA_W-1:0] s;
+        int w;
+        w = int'(CFG.fetch_bytes);
+        s = BASE + 48'hfde;
+        put_run(s, 8);
+        put_alu(s + 32, 1'b0);
+        put_cfi(s + 36, 1'b1, CFI_JUMP, s);
+        n_wait_bound = 0;
+        for (int i = 0; i < 30; i++) begin
+          while (outstanding() > int'(CFG.ftq_entries) / 2) @(negedge clk);
+          for (int o = 0; o < 32; o += w) push_block(make_block(s + VA_W'(o), w, 1'b0, 0, CFI_NONE, '0));
+          push_block(make_block(s + 32, 2, 1'b0, 0, CFI_NONE, '0));
+          push_block(make_block(s + 34, 4, 1'b1, 2, CFI_JUMP, s));
+          repeat (8) @(negedge clk);
+        end
+        run_until_idle(800);
+        if (n_uc_uops == 0) fail("nothing of the page's code came from the micro-op cache");
+        if (n_wait_bound != 0) begin
+          fail($sformatf("the micro-op path waited %0d times for the I-cache path to its bound",
+                         n_wait_bound));
+        end
+      end
+
+      // A block ends on the first parcel of an instruction whose second parcel
+      // is a 2-byte block at the page end, so the restart point after it lies
+      // 2 bytes past the end of its block.
+      "half_block_end": begin
+        logic [VA_W-1:0] s;
+        int w;
+        w = int'(CFG.fetch_bytes);
+        s = BASE + 48'hffe - VA_W'(w);
+        put_alu(s, 1'b1);
+        put_run(s + 2, w / 4);
+        put_cfi(BASE + 48'h1000, 1'b1, CFI_JUMP, s);
+        n_wait_bound = 0;
+        for (int i = 0; i < 30; i++) begin
+          while (outstanding() > int'(CFG.ftq_entries) / 2) @(negedge clk);
+          push_block(make_block(s, w, 1'b0, 0, CFI_NONE, '0));
+          push_block(make_block(BASE + 48'hffe, 2, 1'b0, 0, CFI_NONE, '0));
+          push_block(make_block(BASE + 48'h1000, 2, 1'b1, 0, CFI_JUMP, s));
+          repeat (8) @(negedge clk);
+        end
+        run_until_idle(800);
+        if (n_uc_uops == 0) fail("nothing of the page's code came from the micro-op cache");
+        if (n_wait_bound != 0) begin
+          fail($sformatf("the micro-op path waited %0d times for the I-cache path to its bound",
+                         n_wait_bound));
+        end
       end
 
       // Lines of one set fill its ways one by one before any is replaced
