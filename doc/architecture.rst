@@ -713,7 +713,11 @@ as recovery tracks it. We keep these rules:
   inside the previous block's last instruction is looked up 2 bytes in.
 * A hit is cut at the current block's end. An end that falls inside a fused
   micro-op is a miss, because delivering the pair would run its second
-  instruction twice and cutting it would lose the first.
+  instruction twice and cutting it would lose the first. This includes an
+  end inside the pair's first instruction, whose second instruction then
+  belongs to the next block, and a pair that would redirect early. The
+  I-cache path then delivers the two instructions unfused, each with its own
+  block.
 * The offset of the next block is computed at every hit from the kept
   micro-ops (end of the last kept instruction minus the block's end), never
   from a flag fixed when the line was built, because one line serves blocks

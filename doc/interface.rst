@@ -229,7 +229,9 @@ Two instructions fuse into one micro-op when they sit in adjacent lanes of
 one decode group and in the same FTQ block, neither carries an exception, and
 together they match one of the idioms below, on their expanded forms. Pairs
 are formed from lane 0 upwards, and the second instruction of a pair does not
-start another. Whether an adjacent pair lands in one decode group depends on
+start another. An instruction split across the end of its block and the
+instruction after it never fuse, since the second one belongs to the next
+block. Whether an adjacent pair lands in one decode group depends on
 timing, so an unfused pair that could have fused is correct too.
 
 In the table ``rd1`` is the first instruction's destination, which must not be

@@ -157,6 +157,7 @@ module wh_uop_cache_check
       uc_off_t cpos;
       logic hidden_jump;
       logic wrong_target;
+      logic across;
       u = slot[i].uop;
       u2_uop[i] = u;
       any_perr = any_perr || ^slot[i];
@@ -181,14 +182,19 @@ module wh_uop_cache_check
           (!u2_block_q.taken || cpos < {1'b0, u2_block_q.cfi_off});
       wrong_target = on_slot[i] && kind_ok(u, u2_block_q.cfi_kind) && is_direct(u.cfi) &&
           (u.delta != exp_delta || u2_start[i] + uc_off_t'(u.len) != {1'b0, u2_block_q.len});
-      u2_redirect[i] = kept[i] && !redirect_any && u.tgt_rel && (hidden_jump || wrong_target);
+      // A fused pair whose first instruction reaches the block end has its
+      // second one in the next block. It neither redirects nor hits, because
+      // the pair must not form across blocks.
+      across = u.fused && u2_start[i] + (u.rvc ? uc_off_t'(2) : uc_off_t'(4)) >=
+          {1'b0, u2_block_q.len};
+      u2_redirect[i] = kept[i] && !redirect_any && u.tgt_rel && (hidden_jump || wrong_target) &&
+          !across;
 
       if (kept[i] && !redirect_any) begin
         u2_nkeep  = CNT_W'(i + 1);
         last_pred = u2_pred[i];
         last_end  = u2_start[i] + uc_off_t'(u.len);
-        if (u.fused && u2_start[i] + (u.rvc ? uc_off_t'(2) : uc_off_t'(4)) >=
-            {1'b0, u2_block_q.len}) begin
+        if (across) begin
           straddle = 1'b1;
         end
         if ((u.cfi == CFI_JUMP || u.cfi == CFI_CALL) && !on_slot[i]) begin

@@ -248,6 +248,7 @@ module wh_uop_cache_deliver
     logic kept;
     logic on_slot;
     logic flaw;
+    logic across;
     logic hidden_jump;
     logic wrong_target;
     logic stop;
@@ -270,12 +271,12 @@ module wh_uop_cache_deliver
           (!u3_taken_q || cpos < {1'b0, u3_cfi_off_q});
       wrong_target = on_slot && kind_ok(u, u3_cfi_kind_q) && is_direct(u.cfi) &&
           (u3_target_of_q[i] != u3_target_q || uop_end != {1'b0, u3_len_q});
+      across = u.fused && u3_start_q[i] + (u.rvc ? uc_off_t'(2) : uc_off_t'(4)) >=
+          {1'b0, u3_len_q};
       flaw = ((u.cfi == CFI_JUMP || u.cfi == CFI_CALL) && !on_slot) ||
           (u3_taken_q && uop_end > {1'b0, u3_cfi_off_q} &&
-           !(re_pred[i] && uop_end == {1'b0, u3_len_q})) ||
-          (u.fused && u3_start_q[i] + (u.rvc ? uc_off_t'(2) : uc_off_t'(4)) >=
-           {1'b0, u3_len_q});
-      re_redirect[i] = kept && !stop && u.tgt_rel && (hidden_jump || wrong_target);
+           !(re_pred[i] && uop_end == {1'b0, u3_len_q})) || across;
+      re_redirect[i] = kept && !stop && u.tgt_rel && (hidden_jump || wrong_target) && !across;
       if (kept && !stop) begin
         if (re_redirect[i]) begin
           re_nkeep = CNT_W'(i + 1);

@@ -143,6 +143,10 @@ module tb_uop_cache;
     prog[pc] = '{8, 1'b0, 1'b1, OP_LUI, OP_ADDI, CFI_NONE, '0};
   endfunction
 
+  function automatic void put_fused_call(logic [VA_W-1:0] pc, logic [VA_W-1:0] target);
+    prog[pc] = '{8, 1'b0, 1'b1, OP_AUIPC, OP_JALR, CFI_CALL, target};
+  endfunction
+
   function automatic void put_cfi(logic [VA_W-1:0] pc, bit rvc, wh_cfi_e kind,
                                   logic [VA_W-1:0] target);
     prog[pc] = '{
@@ -326,7 +330,7 @@ module tb_uop_cache;
     u.len = 4'(in.len);
     u.rvc = in.rvc;
     u.fused = in.fused;
-    u.fuse = in.fused ? FUSE_LUI_ADDI : FUSE_NONE;
+    u.fuse = !in.fused ? FUSE_NONE : (in.op == OP_AUIPC) ? FUSE_AUIPC_JALR : FUSE_LUI_ADDI;
     u.op = in.op;
     u.op2 = in.op2;
     u.rd = '{1'b1, 1'b0, 5'(pc[6:2])};
@@ -335,8 +339,10 @@ module tb_uop_cache;
     u.cfi = in.cfi;
     u.target = in.target;
     u.instr = 32'(pc) ^ 32'hdead_0000;
-    cpos = off;
-    u.pred_taken = blk[p].taken && int'(blk[p].cfi_off) == cpos;
+    // A fused transfer sits at its second instruction, and a slot learned at
+    // its first counts as on it.
+    cpos = off + ((in.fused && in.cfi != CFI_NONE) ? (in.rvc ? 2 : 4) : 0);
+    u.pred_taken = blk[p].taken && (int'(blk[p].cfi_off) == cpos || int'(blk[p].cfi_off) == off);
     u.pred_npc = u.pred_taken ? blk[p].target : pc + VA_W'(in.len);
     return u;
   endfunction
@@ -562,6 +568,12 @@ module tb_uop_cache;
                    e.target
                    ));
             end
+            // Fusion, interface: both instructions lie in one FTQ block.
+            if (from_uc && q_uop[j].fused && blk.exists(exp_ptr) &&
+                int'(q_uop[j].ftq_off) + (q_uop[j].rvc ? 2 : 4) >= int'(blk[exp_ptr].len)) begin
+              fail($sformatf("fused micro-op at %h across the end of block %0d", q_uop[j].pc,
+                             exp_ptr));
+            end
             if (from_uc && q_uop[j].pc == forbid_pc) begin
               fail($sformatf("micro-op at %h delivered from the micro-op cache", forbid_pc));
             end
@@ -662,13 +674,18 @@ module tb_uop_cache;
               pd_acc_valid = 1'b1;
             end
             if (u.cfi != CFI_NONE) begin
+              int pos;
+              wh_cfi_e kind;
+              // Predecode sees the JALR of a fused call alone.
+              pos  = (u.fuse == FUSE_AUIPC_JALR) ? (u.rvc ? 2 : 4) : 0;
+              kind = (u.fuse != FUSE_AUIPC_JALR) ? u.cfi : (u.cfi == CFI_CALL) ? CFI_ICALL : CFI_IND;
               if (u.cfi == CFI_BRANCH) pd_acc.br_mask[u.ftq_off[BLOCK_OFF_W-1:1]] = 1'b1;
               for (int k = 0; k < 2; k++) begin
                 if (!pd_acc.cfi_valid[k]) begin
                   pd_acc.cfi_valid[k] = 1'b1;
-                  pd_acc.cfi_off[k] = u.ftq_off;
-                  pd_acc.cfi_kind[k] = u.cfi;
-                  pd_acc.cfi_len[k] = u.len;
+                  pd_acc.cfi_off[k] = u.ftq_off + BLOCK_OFF_W'(pos);
+                  pd_acc.cfi_kind[k] = kind;
+                  pd_acc.cfi_len[k] = u.len - 4'(pos);
                   pd_acc.cfi_target[k] = u.target;
                   break;
                 end
@@ -977,6 +994,39 @@ module tb_uop_cache;
         push_block(make_block(s + 24, 8, 1'b0, 0, CFI_NONE, '0));
         run_until_idle(400);
         if (n_refetch_ic == refetch_before) fail("a cut inside a fused pair did not miss");
+      end
+
+      // A fused call whose first instruction is split across the block end is
+      // neither delivered nor redirected from the micro-op cache, because its
+      // second instruction belongs to the next block.
+      "fused_call_cut": begin
+        logic [VA_W-1:0] s;
+        logic [VA_W-1:0] t;
+        s = BASE + 48'hb000;
+        t = s + 48'h100;
+        put_run(s, 6);
+        put_fused_call(s + 24, t);
+        put_run(s + 32, 2);
+        put_cfi(s + 40, 1'b0, CFI_JUMP, s);
+        put_run(t, 3);
+        put_cfi(t + 12, 1'b0, CFI_JUMP, s);
+        for (int i = 0; i < 12; i++) begin
+          push_block(make_block(s, 32, 1'b1, 28, CFI_ICALL, t));
+          push_block(make_block(t, 16, 1'b1, 12, CFI_JUMP, s));
+          repeat (6) @(negedge clk);
+        end
+        run_until_idle(400);
+        if (n_uc_uops == 0) fail("the call never reached the micro-op path");
+        refetch_before = n_refetch_ic;
+        for (int i = 0; i < 4; i++) begin
+          while (outstanding() > int'(CFG.ftq_entries) / 2) @(negedge clk);
+          push_block(make_block(s, 26, 1'b0, 0, CFI_NONE, '0));
+          push_block(make_block(s + 26, 6, 1'b0, 0, CFI_NONE, '0));
+          push_block(make_block(s + 32, 12, 1'b1, 8, CFI_JUMP, s));
+          repeat (6) @(negedge clk);
+        end
+        run_until_idle(400);
+        if (n_refetch_ic == refetch_before) fail("a fused call across the block end did not miss");
       end
 
       // A predicted-taken slot on an ordinary instruction misses; a wrong
