@@ -983,6 +983,14 @@ record with the physical address of the lookup, and the lookup misses.
 Parity is checked while PARITY_EN is set. UOPS_UC counts the micro-ops written
 from the micro-op path.
 
+The build never installs a line twice, so a lookup that matches two ways has
+met an even number of flips in one tag, which parity cannot see. We treat it
+as the I-cache does. The lookup misses, every matching way is invalidated, one
+UC_PARITY record is logged and the block comes from the I-cache path. This
+holds whether or not PARITY_EN is set, because the match itself is wrong. A
+flip that turns a tag into that of a line held nowhere else in the set still
+gives a wrong hit.
+
 Loop kernel rate, small build
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
@@ -1480,6 +1488,9 @@ I-cache line in two ways       both ways invalidated, access is a miss,     yes
 I-cache data parity            line invalidated, block fetched again        yes
 micro-op cache parity          way or line invalidated, delivery goes on    yes
                                from the I-cache at the restart point
+micro-op cache line in two     both ways invalidated, delivery goes on      yes
+ways                           from the I-cache at the restart point,
+                               logged as UC_PARITY
 demand fill bus error          access fault on the instruction that needed  yes
                                the line
 run-ahead or call-graph        nothing else                                 yes

@@ -490,6 +490,9 @@ I-cache tag parity error                       That way counts as a miss.
 I-cache line found in two ways                 Both ways are dropped and the line is fetched
                                                again, with an IC_TAG_PARITY record. The
                                                delivered stream does not change.
+Micro-op cache line found in two ways          Both ways are dropped and the block is
+                                               delivered from the I-cache, with a UC_PARITY
+                                               record. The delivered stream does not change.
 Redirect and commit in one cycle               Both take effect.
 Demand miss while run-ahead fills hold every   The demand takes the first fill buffer that
 fill buffer                                    frees; run-ahead requests wait behind it.
@@ -643,8 +646,8 @@ Kind                Value Event                                        Address
 IC_TAG_PARITY       1     tag parity error in a fetch lookup, or a     physical line address
                           line found in two ways
 IC_DATA_PARITY      2     data parity error in a fetch lookup          physical line address
-UC_PARITY           3     parity error in a micro-op cache lookup      physical address of
-                                                                       the line's first
+UC_PARITY           3     parity error in a micro-op cache lookup, or  physical address of
+                          a line found in two ways                     the line's first
                                                                        instruction
 DEMAND_BUS          4     SLVERR or DECERR on a fill that a fetch      physical line address
                           waited on, right path or wrong
