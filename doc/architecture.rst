@@ -898,7 +898,8 @@ writes only at the restart point, so delivery stays in program order. A group
 from the decoder that lies before the restart point is a copy that the micro-op
 path has already written and is dropped. In micro-op mode, once the I-cache
 path owes nothing, whatever it still holds is dropped. A group that starts
-before the restart point and ends after it is dropped with a refetch.
+before the restart point and ends after it is held at the decoder, and a
+refetch at the restart point drops it in the next cycle.
 
 An override of a block in U0 or U1 rewrites it in place, as in the I-cache
 stages. This includes a block held for its next line. An override that ends
@@ -1056,6 +1057,9 @@ keep tables and wide adders off the paths behind them:
   that path owes blocks, which stops lookups anyway. With the check of
   ``ic_uop`` against the restart point on the way to ``itlb_req_valid``,
   the unit missed the period by 93 ps.
+* The refetch of a mixed group leaves from a register a cycle after the
+  check, which held the large build 12 ps short on the way from ``ic_uop``
+  to ``refetch_valid``. The group waits at the decoder for that cycle.
 * Address sums use a parallel-prefix adder, because synthesis builds a ripple
   chain from the plus operator. The target and next address of every slot
   are formed in U2, so the queue write is a multiplexer.
@@ -1073,8 +1077,9 @@ keep tables and wide adders off the paths behind them:
   result arrives late in U1.
 
 The lookup latency is unchanged: U0 lookup, U1 tag compare, U2 data and
-parity, U3 queue write. The tightest paths left run from ``ic_uop`` to
-``ic_drop`` and ``refetch_valid``, which the interface makes combinational.
+parity, U3 queue write. The tightest paths left run through the line
+assembly in the build (``buf_data_q`` to the closed-line queue ``out_q``), and
+from ``ic_uop`` to ``ic_drop``, which the interface makes combinational.
 
 Call-graph prefetcher
 ~~~~~~~~~~~~~~~~~~~~~

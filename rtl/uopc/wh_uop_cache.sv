@@ -658,11 +658,26 @@ module wh_uop_cache
     end
   end
 
+  // The refetch of a mixed group leaves a cycle later, from a register,
+  // because the check of the decoder's micro-ops against the restart point
+  // arrives too late for the refetch port. The group is neither written nor
+  // dropped meanwhile, so it waits at the decoder, and the refetch goes to
+  // the restart point of its own cycle.
+  logic mixed_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mixed_q <= 1'b0;
+    end else begin
+      mixed_q <= ic_mixed && !flush.valid;
+    end
+  end
+
   always_comb begin
     if (mode_q == MODE_HANDOVER) begin
       req_valid = 1'b1;
       req_to_uc = uc_en && !handover_ic_q;
-    end else if (ic_mixed) begin
+    end else if (mixed_q) begin
       req_valid = 1'b1;
       req_to_uc = mode_q == MODE_UC;
     end else begin
