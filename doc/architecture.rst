@@ -999,26 +999,26 @@ We derive the rate of kernel8_rate_small from the stage tables: one block per
 cycle, a 16-byte window, four micro-ops written per cycle, eight per line and
 four ways. The program runs two loops.
 
-* The first loop is 132 instructions from its back edge round to the back
-  edge. Its other branches go to the instruction after them and its
-  alignment padding is executed, so it runs as straight code. It forms 33
-  blocks, of which 31 hold four micro-ops, one five and one three.
-  The five-micro-op line takes two writes, so a pass takes 34 cycles, which is
-  3.88 micro-ops per cycle. Its 33 lines fill no set past four ways.
+* The first loop takes a branch every eight instructions. Each of its eight
+  blocks is eight 4-byte instructions at the start of a 64-byte line, and
+  the 16-byte window splits it into two fetch blocks of four micro-ops, the
+  second ending in the taken branch. A pass is 16 blocks in 16 cycles, which
+  is 4.0 micro-ops per cycle, and its 16 lines take two ways in each of eight
+  sets.
 * The second loop has 40 instructions of mixed length in nine blocks. Five of
   its lines fall in one set, so at least one lookup misses in every pass and
   the pass goes back to the I-cache path, which decodes at most three a
   cycle. From the micro-op cache alone it would take 15 cycles, 2.67 per
   cycle, and we take the lower figure.
 
-The bench measures from 10% to 90% of the trace, which holds 233,610
-instructions of the first loop and 9,602 of the second. That gives
-243,212 micro-ops in 63,774 cycles, so the test asserts 3.81 micro-ops per
-cycle. From the same start to the end of the run the first loop alone is
-85% of the micro-ops, and the test asserts that share from the micro-op
-cache. Neither figure counts the FTQ, which must hold every block from its
-prediction until its training, so the rate also needs the backend to commit a
-block within about 20 cycles of its delivery.
+The bench measures from 10% to 90% of the trace, which holds 111,210
+instructions of the first loop and 23,202 of the second. That gives 134,412
+micro-ops in 36,503 cycles, 3.68 micro-ops per cycle. From the same start to
+the end of the run the first loop alone is 73.5% of the micro-ops. The test
+asserts 3.81 micro-ops per cycle and 85% from the micro-op cache, which lie
+above both figures. Neither figure counts the FTQ, which must hold every block
+from its prediction until its training, so the rate also needs the backend to
+commit a block within about 20 cycles of its delivery.
 
 Synthesis
 ^^^^^^^^^

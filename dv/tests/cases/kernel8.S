@@ -9,9 +9,11 @@
   sltu \r3, \r2, \r1
   .endm
 
-  # Seven operations and a taken conditional branch to \next.
-  .macro aligned_block next
+  # Seven operations and a taken conditional branch to \next, at the start
+  # of a line. The label follows the padding, so the padding never runs.
+  .macro aligned_block here, next
   .balign 64
+\here:
   alu_six a1, a2, a3
   addi a4, a4, 1
   bne s11, zero, \next
@@ -42,22 +44,15 @@ main:
 
   .option push
   .option norvc
-aligned_top:
-  aligned_block aligned_1
-aligned_1:
-  aligned_block aligned_2
-aligned_2:
-  aligned_block aligned_3
-aligned_3:
-  aligned_block aligned_4
-aligned_4:
-  aligned_block aligned_5
-aligned_5:
-  aligned_block aligned_6
-aligned_6:
-  aligned_block aligned_7
-aligned_7:
+  aligned_block aligned_top, aligned_1
+  aligned_block aligned_1, aligned_2
+  aligned_block aligned_2, aligned_3
+  aligned_block aligned_3, aligned_4
+  aligned_block aligned_4, aligned_5
+  aligned_block aligned_5, aligned_6
+  aligned_block aligned_6, aligned_7
   .balign 64
+aligned_7:
   alu_six a1, a2, a3
   addi s10, s10, -1
   bne s10, zero, aligned_top
