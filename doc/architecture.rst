@@ -767,12 +767,10 @@ by a block that the I-cache path takes, kept for 16 blocks. The probe after a
 redirect is such a lookup, so a target that is only ever reached by redirects
 is built too. A lookup that meets an ITLB miss records no translation, so the
 block is not built in that pass, and a later pass with a translation builds
-it. The line build closes at most two lines a cycle, so when one decode group
-closes three (a full line, a short line after it and the next block's line),
-the third is not built. A line starts at the first micro-op
-of a block or right after a full line, so it begins where a lookup will ask
-for it. It ends at the block end, when full, after any transfer other than a
-conditional branch, and before a page-crossing instruction. No path from the
+it. A line starts at the first micro-op of a block or right after a full
+line, so it begins where a lookup will ask for it. It ends at the block end,
+when full, after any transfer other than a conditional branch, and before a
+page-crossing instruction. No path from the
 line's start runs past a jump, call, return or indirect jump, so the tail of a
 block predicted through one would only take a way. A block with a fault
 micro-op is not built from that micro-op on.
@@ -803,8 +801,16 @@ markers, and a rewind into the block past its start keeps it.
 
 A line whose tag matches a valid way (compared on an 8-bit fold held in flops)
 is not installed again. Up to two lines close in a cycle and install one per
-cycle. A new line takes the first invalid way, else the first way not marked
-as used, else a rotating one. A tag hit and an install mark their way, and a
+cycle. When one decode group closes three (a full line, a short line after it
+and the next block's line), the third is not built, and a pass whose groups
+fall otherwise builds it. We do not close a third line, because that needs a
+third output of the line assembly, which is the unit's slowest path in
+synthesis and meets 2,500 ps by only a few picoseconds in both builds, and a
+third entry in the queue of closed lines. The dropped line costs a lookup
+miss on a later pass, not a wrong micro-op.
+
+A new line takes the first invalid way, else the first way not marked as
+used, else a rotating one. A tag hit and an install mark their way, and a
 mark that would fill the set clears the set's other marks. Lines keyed at many
 block starts in one 64-byte region share a set, and a round-robin victim
 evicted a target reached only by redirects while lines built once on a path

@@ -433,8 +433,8 @@ module wh_uop_cache_build
   // ---------------------------------------------------------------------------
   // A line starts only at the first micro-op of a block or right after a full
   // line, so that it begins where a lookup at the restart point can find it.
-  // One line is installed per cycle; a second one closed in the same cycle is
-  // dropped.
+  // Two closed lines a cycle are kept, and a third is dropped, because a third
+  // output would lengthen the slowest path of the unit.
   logic buf_open_q;
   line_buf_t buf_data_q;
   line_buf_t buf_n;
