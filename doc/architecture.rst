@@ -791,12 +791,10 @@ by a block that the I-cache path takes, kept for 16 blocks. The probe after a
 redirect is such a lookup, so a target that is only ever reached by redirects
 is built too. A lookup that meets an ITLB miss records no translation, so the
 block is not built in that pass, and a later pass with a translation builds
-it. The line build closes at most two lines a cycle, so when one decode group
-closes three (a full line, a short line after it and the next block's line),
-the third is not built. A line starts at the first micro-op
-of a block or right after a full line, so it begins where a lookup will ask
-for it. It ends at the block end, when full, after any transfer other than a
-conditional branch, and before a page-crossing instruction. No path from the
+it. A line starts at the first micro-op of a block or right after a full
+line, so it begins where a lookup will ask for it. It ends at the block end,
+when full, after any transfer other than a conditional branch, and before a
+page-crossing instruction. No path from the
 line's start runs past a jump, call, return or indirect jump, so the tail of a
 block predicted through one would only take a way. A block with a fault
 micro-op is not built from that micro-op on.
@@ -827,8 +825,16 @@ markers, and a rewind into the block past its start keeps it.
 
 A line whose tag matches a valid way (compared on an 8-bit fold held in flops)
 is not installed again. Up to two lines close in a cycle and install one per
-cycle. A new line takes the first invalid way, else the first way not marked
-as used, else a rotating one. A tag hit and an install mark their way, and a
+cycle. When one decode group closes three (a full line, a short line after it
+and the next block's line), the third is not built, and a pass whose groups
+fall otherwise builds it. We do not close a third line, because that needs a
+third output of the line assembly, which is the unit's slowest path in
+synthesis and meets 2,500 ps by only a few picoseconds in both builds, and a
+third entry in the queue of closed lines. The dropped line costs a lookup
+miss on a later pass, not a wrong micro-op.
+
+A new line takes the first invalid way, else the first way not marked as
+used, else a rotating one. A tag hit and an install mark their way, and a
 mark that would fill the set clears the set's other marks. Lines keyed at many
 block starts in one 64-byte region share a set, and a round-robin victim
 evicted a target reached only by redirects while lines built once on a path
@@ -926,7 +932,8 @@ writes only at the restart point, so delivery stays in program order. A group
 from the decoder that lies before the restart point is a copy that the micro-op
 path has already written and is dropped. In micro-op mode, once the I-cache
 path owes nothing, whatever it still holds is dropped. A group that starts
-before the restart point and ends after it is dropped with a refetch.
+before the restart point and ends after it is held at the decoder, and a
+refetch at the restart point drops it in the next cycle.
 
 An override of a block in U0 or U1 rewrites it in place, as in the I-cache
 stages. This includes a block held for its next line. An override that ends
@@ -1012,6 +1019,14 @@ record with the physical address of the lookup, and the lookup misses.
 Parity is checked while PARITY_EN is set. UOPS_UC counts the micro-ops written
 from the micro-op path.
 
+The build never installs a line twice, so a lookup that matches two ways has
+met an even number of flips in one tag, which parity cannot see. We treat it
+as the I-cache does. The lookup misses, every matching way is invalidated, one
+UC_PARITY record is logged and the block comes from the I-cache path. This
+holds whether or not PARITY_EN is set, because the match itself is wrong. A
+flip that turns a tag into that of a line held nowhere else in the set still
+gives a wrong hit.
+
 Loop kernel rate, small build
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
@@ -1019,26 +1034,26 @@ We derive the rate of kernel8_rate_small from the stage tables: one block per
 cycle, a 16-byte window, four micro-ops written per cycle, eight per line and
 four ways. The program runs two loops.
 
-* The first loop is 132 instructions from its back edge round to the back
-  edge. Its other branches go to the instruction after them and its
-  alignment padding is executed, so it runs as straight code. It forms 33
-  blocks, of which 31 hold four micro-ops, one five and one three.
-  The five-micro-op line takes two writes, so a pass takes 34 cycles, which is
-  3.88 micro-ops per cycle. Its 33 lines fill no set past four ways.
+* The first loop takes a branch every eight instructions. Each of its eight
+  blocks is eight 4-byte instructions at the start of a 64-byte line, and
+  the 16-byte window splits it into two fetch blocks of four micro-ops, the
+  second ending in the taken branch. A pass is 16 blocks in 16 cycles, which
+  is 4.0 micro-ops per cycle, and its 16 lines take two ways in each of eight
+  sets.
 * The second loop has 40 instructions of mixed length in nine blocks. Five of
   its lines fall in one set, so at least one lookup misses in every pass and
   the pass goes back to the I-cache path, which decodes at most three a
   cycle. From the micro-op cache alone it would take 15 cycles, 2.67 per
   cycle, and we take the lower figure.
 
-The bench measures from 10% to 90% of the trace, which holds 233,610
-instructions of the first loop and 9,602 of the second. That gives
-243,212 micro-ops in 63,774 cycles, so the test asserts 3.81 micro-ops per
-cycle. From the same start to the end of the run the first loop alone is
-85% of the micro-ops, and the test asserts that share from the micro-op
-cache. Neither figure counts the FTQ, which must hold every block from its
-prediction until its training, so the rate also needs the backend to commit a
-block within about 20 cycles of its delivery.
+The bench measures from 10% to 90% of the trace, which holds 111,210
+instructions of the first loop and 23,202 of the second. That gives 134,412
+micro-ops in 36,503 cycles, 3.68 micro-ops per cycle. From the same start to
+the end of the run the first loop alone is 73.5% of the micro-ops. The test
+asserts 3.81 micro-ops per cycle and 85% from the micro-op cache, which lie
+above both figures. Neither figure counts the FTQ, which must hold every block
+from its prediction until its training, so the rate also needs the backend to
+commit a block within about 20 cycles of its delivery.
 
 Synthesis
 ^^^^^^^^^
@@ -1077,6 +1092,9 @@ keep tables and wide adders off the paths behind them:
   that path owes blocks, which stops lookups anyway. With the check of
   ``ic_uop`` against the restart point on the way to ``itlb_req_valid``,
   the unit missed the period by 93 ps.
+* The refetch of a mixed group leaves from a register a cycle after the
+  check, which held the large build 12 ps short on the way from ``ic_uop``
+  to ``refetch_valid``. The group waits at the decoder for that cycle.
 * Address sums use a parallel-prefix adder, because synthesis builds a ripple
   chain from the plus operator. The target and next address of every slot
   are formed in U2, so the queue write is a multiplexer.
@@ -1094,8 +1112,9 @@ keep tables and wide adders off the paths behind them:
   result arrives late in U1.
 
 The lookup latency is unchanged: U0 lookup, U1 tag compare, U2 data and
-parity, U3 queue write. The tightest paths left run from ``ic_uop`` to
-``ic_drop`` and ``refetch_valid``, which the interface makes combinational.
+parity, U3 queue write. The tightest paths left run through the line
+assembly in the build (``buf_data_q`` to the closed-line queue ``out_q``), and
+from ``ic_uop`` to ``ic_drop``, which the interface makes combinational.
 
 Call-graph prefetcher
 ~~~~~~~~~~~~~~~~~~~~~
@@ -1510,6 +1529,9 @@ I-cache line in two ways       both ways invalidated, access is a miss,     yes
 I-cache data parity            line invalidated, block fetched again        yes
 micro-op cache parity          way or line invalidated, delivery goes on    yes
                                from the I-cache at the restart point
+micro-op cache line in two     both ways invalidated, delivery goes on      yes
+ways                           from the I-cache at the restart point,
+                               logged as UC_PARITY
 demand fill bus error          access fault on the instruction that needed  yes
                                the line
 run-ahead or call-graph        nothing else                                 yes
