@@ -172,3 +172,65 @@ report_checks -path_count 20 > $opt(out)/setup_paths.txt
 report_checks -path_count 200 -format end > $opt(out)/setup_ends.txt
 report_check_types > $opt(out)/design_rules.txt
 report_self_check > $opt(out)/self_check.txt
+
+# ---------------------------------------------------------------------------
+# PORT PATHS
+# ---------------------------------------------------------------------------
+# Worst setup slack of each port bus, for the port budgets of the SDC: inputs
+# to the clocked cells, clocked cells to outputs, and each input to every
+# output it reaches. The reset is timed apart.
+proc port_bus {port} {
+  regsub {\[[0-9]+\]$} [get_full_name $port] {} name
+  return $name
+}
+
+proc end_lines {path} {
+  set channel [open $path r]
+  set lines [split [string trim [read $channel]] "\n"]
+  close $channel
+  file delete $path
+  return $lines
+}
+
+set buses {}
+foreach port [concat [all_inputs -no_clocks] [all_outputs]] {
+  set name [port_bus $port]
+  if {$name ne "rst_n" && [lsearch -exact $buses $name] < 0} {
+    lappend buses $name
+  }
+}
+
+set scratch $opt(out)/port_scratch.txt
+set ports_out [open $opt(out)/ports.txt w]
+foreach name $buses {
+  set bits [get_ports $name]
+  if {[get_property [lindex $bits 0] direction] eq "input"} {
+    report_checks -from $bits -to [get_clocks clk] -path_count 1 -format end > $scratch
+    foreach line [end_lines $scratch] {
+      if {[regexp {slack ([-0-9.e]+)} $line -> slack]} {
+        puts $ports_out "in $name $slack"
+      }
+    }
+    report_checks -from $bits -to [all_outputs] -path_count 100000 -format end > $scratch
+    set through {}
+    foreach line [end_lines $scratch] {
+      if {[regexp {^Endpoint (\S+), slack ([-0-9.e]+)} $line -> end slack]} {
+        set end [port_bus [get_ports $end]]
+        if {![dict exists $through $end] || $slack < [dict get $through $end]} {
+          dict set through $end $slack
+        }
+      }
+    }
+    dict for {end slack} $through {
+      puts $ports_out "through $name $end $slack"
+    }
+  } else {
+    report_checks -from [get_clocks clk] -to $bits -path_count 1 -format end > $scratch
+    foreach line [end_lines $scratch] {
+      if {[regexp {slack ([-0-9.e]+)} $line -> slack]} {
+        puts $ports_out "out $name $slack"
+      }
+    }
+  }
+}
+close $ports_out
