@@ -853,7 +853,7 @@ module tb_uop_cache;
   int ic_before;
 
   // Every scenario in turn, from reset, so that one run exercises the whole unit
-  localparam string SCENARIOS[19] = '{
+  localparam string SCENARIOS[20] = '{
       "loop",
       "restart_offset",
       "fused_cut",
