@@ -29,6 +29,14 @@ class wh_tb_backend;
   bit path_ok;
   bit done;
 
+  // refetch of a mispredicted transfer at its commit
+  int refetched_position;
+
+  // block of the last micro-op delivered since the last redirect
+  bit block_seen;
+  wh_ftq_ptr_t block_ptr;
+  bit [VA_W-1:0] block_start;
+
   // retire-through state
   bit retired_valid;
   wh_ftq_ptr_t retired;
@@ -172,6 +180,8 @@ class wh_tb_backend;
     path_ok = 1;
     done = 0;
     retired_valid = 0;
+    refetched_position = -1;
+    block_seen = 0;
     deliver_ready = 0;
     redirect_valid = 0;
     redirect = '0;
@@ -329,6 +339,7 @@ class wh_tb_backend;
     redirect.satp = options.satp();
     redirect_valid = 1;
     redirects++;
+    block_seen = 0;
     if (options.verbose != 0) begin
       $display("backend: cycle %0d: redirect %s ptr %h off %0d target %h", cycle + 1, cause.name(),
                redirect.ftq_ptr, redirect.ftq_off, target);
@@ -358,11 +369,59 @@ class wh_tb_backend;
     return position < stream.size() ? stream[position].pc : 64'h0;
   endfunction
 
+  // BLOCK BOUNDS
+  // Every instruction starts inside the window of the block that holds it,
+  // in the page where the block starts, and so does the second instruction
+  // of a fused pair. The micro-ops of one block agree on its start.
+  function void check_block(wh_uop_t uop);
+    bit [VA_W-1:0] start = uop.pc - VA_W'(uop.ftq_off);
+    int unsigned window = WH_CFG_BUILD.fetch_bytes;
+    if (int'(uop.ftq_off) >= window || start[VA_W-1:PAGE_OFF_W] != uop.pc[VA_W-1:PAGE_OFF_W]) begin
+      fail_as("port", $sformatf(
+              "micro-op at offset %0d of block %h, which starts at %h: %s",
+              uop.ftq_off,
+              uop.ftq_ptr,
+              start,
+              wh_tb_check::describe(
+                  uop
+              )
+              ));
+    end else if (uop.fused) begin
+      int unsigned second = int'(uop.ftq_off) + (uop.rvc ? 2 : 4);
+      bit [VA_W-1:0] second_pc = uop.pc + VA_W'(uop.rvc ? 2 : 4);
+      if (second >= window || second_pc[VA_W-1:PAGE_OFF_W] != start[VA_W-1:PAGE_OFF_W]) begin
+        fail_as("port", $sformatf(
+                "fused pair whose second instruction lies at offset %0d of block %h, outside it: %s",
+                second,
+                uop.ftq_ptr,
+                wh_tb_check::describe(
+                    uop
+                )
+                ));
+      end
+    end
+    if (block_seen && uop.ftq_ptr == block_ptr && start != block_start) begin
+      fail_as("port", $sformatf(
+              "block %h starts at %h for one micro-op and at %h for the next: %s",
+              uop.ftq_ptr,
+              block_start,
+              start,
+              wh_tb_check::describe(
+                  uop
+              )
+              ));
+    end
+    block_seen  = 1;
+    block_ptr   = uop.ftq_ptr;
+    block_start = start;
+  endfunction
+
   // DELIVERY
   function void take(wh_uop_t uop);
     inflight_t item;
     wh_tb_entry_t entry;
     int count;
+    if (options.block_check) check_block(uop);
     item = '{uop: '0, default: 0};
     item.uop = uop;
     item.complete_cycle = cycle + random.between(options.complete_min, options.complete_max);
@@ -464,6 +523,18 @@ class wh_tb_backend;
       end
       if (item.complete_cycle > cycle || (item.mispredict && !item.resolved)) break;
       void'(window.pop_front());
+
+      // the mispredicted transfer is fetched again once before it commits
+      if (options.refetch_at_transfer && item.mispredict && item.position != refetched_position)
+      begin
+        refetched_position = item.position;
+        refetches++;
+        send_redirect(RD_REFETCH, item.uop, 0, pc_at(item.position), priv_at(item.position));
+        window.delete();
+        fetch_position = item.position;
+        path_ok = 1;
+        break;
+      end
 
       // an interrupt taken in front of the instruction, which then runs again
       if (!item.uop.exc_valid && stream[item.position].kind == ENTRY_TRACE && random.per_mille(

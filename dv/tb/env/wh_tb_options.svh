@@ -54,6 +54,10 @@ class wh_tb_options;
   int unsigned fence_line_in_flight_min = 0;  // FENCE.I with a fill of a line it patches
   int unsigned refill_redirect_min = 0;  // such refetches as a line filled before lands again
   bit trap_direct = 0;  // traps return at once instead of through the stub
+  bit refetch_at_transfer = 0;  // a mispredicted transfer is refetched once at its commit
+  bit block_check = 0;  // every micro-op lies in the window and page of its block's start
+  int unsigned early_commit_cycle = 0;  // nonzero: a commit in this cycle after reset
+  int unsigned early_commit_ptr = 0;
 
   // reset in traffic
   int unsigned resets = 0;
@@ -78,6 +82,7 @@ class wh_tb_options;
   // limits and measurements
   int unsigned watchdog_cycles = 20000;
   longint unsigned max_cycles = 5_000_000;
+  int watchdog_max = -1;  // at least 0: the most WATCHDOG restarts the counter may show
   int unsigned redirect_limit = 0;  // nonzero: fail on a slower redirect on a cache hit
   int unsigned min_rate_milli = 0;  // nonzero: fail below this many micro-ops per 1000 cycles
   int unsigned error_limit = 0;  // errors tolerated before the test stops; it fails anyway
@@ -146,6 +151,10 @@ class wh_tb_options;
     void'($value$plusargs("fence_line_in_flight_min=%d", fence_line_in_flight_min));
     void'($value$plusargs("refill_redirect_min=%d", refill_redirect_min));
     trap_direct = $test$plusargs("trap_direct");
+    refetch_at_transfer = $test$plusargs("refetch_at_transfer");
+    block_check = $test$plusargs("block_check");
+    void'($value$plusargs("early_commit_cycle=%d", early_commit_cycle));
+    void'($value$plusargs("early_commit_ptr=%d", early_commit_ptr));
 
     void'($value$plusargs("resets=%d", resets));
     void'($value$plusargs("reset_after_min=%d", reset_after_min));
@@ -167,6 +176,7 @@ class wh_tb_options;
 
     void'($value$plusargs("watchdog_cycles=%d", watchdog_cycles));
     void'($value$plusargs("max_cycles=%d", max_cycles));
+    void'($value$plusargs("watchdog_max=%d", watchdog_max));
     void'($value$plusargs("redirect_limit=%d", redirect_limit));
     void'($value$plusargs("min_rate_milli=%d", min_rate_milli));
     void'($value$plusargs("error_limit=%d", error_limit));

@@ -615,6 +615,7 @@ class wh_tb_reg_check;
         end
       end
     end
+    if (options.watchdog_max >= 0) check_watchdog();
     if (min_uc_pct != 0) begin
       have = closing_counter(CNT_UOPS_IC, from_ic) && closing_counter(CNT_UOPS_UC, from_uc);
       if (!have) begin
@@ -631,6 +632,25 @@ class wh_tb_reg_check;
                       min_uc_pct
                       ));
         end
+      end
+    end
+  endfunction
+
+  // WATCHDOG RESTARTS
+  // The counter must be read at the end and never cleared, so that it holds
+  // every restart of the run.
+  function void check_watchdog();
+    longint unsigned restarts;
+    if (!closing_counter(CNT_WATCHDOG, restarts)) begin
+      fail_target("registers", "WATCHDOG was not read at the end");
+    end else if (!since_reset[CNT_WATCHDOG]) begin
+      fail_target("registers", "WATCHDOG was cleared during the run, so it cannot be compared");
+    end else begin
+      $display("measure: watchdog_restarts %0d", restarts);
+      if (restarts > 64'(options.watchdog_max)) begin
+        fail_target("registers", $sformatf(
+                    "WATCHDOG read %0d restarts, at most %0d allowed", restarts,
+                    options.watchdog_max));
       end
     end
   endfunction
@@ -685,6 +705,9 @@ class wh_tb_reg_check;
     // fail as not measured rather than pass unseen.
     if (!targets_checked && min_cgp_used_pct != 0) begin
       fail_target("prefetch-use", "not measured, because the closing register reads did not run");
+    end
+    if (!targets_checked && options.watchdog_max >= 0) begin
+      fail_target("registers", "WATCHDOG not read, because the closing register reads did not run");
     end
     if (!targets_checked && min_uc_pct != 0) begin
       fail_target("uc-share", "not measured, because the closing register reads did not run");

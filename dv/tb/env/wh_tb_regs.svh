@@ -25,6 +25,7 @@ localparam int unsigned CNT_UOPS_UC = 2;
 localparam int unsigned CNT_DEMAND_MISSES = 3;
 localparam int unsigned CNT_PF_DROPPED = 6;
 localparam int unsigned CNT_MISPREDICTS = 7;
+localparam int unsigned CNT_WATCHDOG = 9;
 localparam int unsigned CNT_CGP_ISSUED = 10;
 localparam int unsigned CNT_CGP_USED = 11;
 

@@ -148,6 +148,7 @@ module wh_tb_top;
   longint unsigned flips;
   bit flipped_rams[int unsigned];  // RAMs that took a flip, with +flip_all_rams
   bit finishing;
+  bit early_commit_sent;  // the commit of +early_commit_cycle, once after the first reset
 
   initial begin
     clk = 1'b0;
@@ -178,6 +179,7 @@ module wh_tb_top;
     port_cycle = 0;
     closing = 1'b0;
     finishing = 1'b0;
+    early_commit_sent = 1'b0;
     env = new();
     if (!env.build(CFG)) finish_test();
     boot_pc = env.backend.boot_pc();
@@ -302,6 +304,13 @@ module wh_tb_top;
       redirect = env.backend.redirect;
       commit_valid = env.backend.commit_valid;
       commit = env.backend.commit;
+      if (env.options.early_commit_cycle != 0 && !early_commit_sent && rst_n
+          && port_cycle == 64'(env.options.early_commit_cycle)) begin
+        early_commit_sent = 1'b1;
+        commit_valid = 1'b1;
+        commit = '0;
+        commit.ftq_ptr = wh_ftq_ptr_t'(env.options.early_commit_ptr);
+      end
       if (rst_next != rst_n) begin
         if (!rst_next) #(env.random.between(0, 2));
         rst_n = rst_next;
