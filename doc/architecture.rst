@@ -313,8 +313,10 @@ that branch lies before the return, and it is skipped when the entry already
 holds the return or when the target needs a region row.
 
 Writes wait in a queue of two records and drain in cycles when P1 does not
-read the tables. A full queue makes P1 skip one cycle. The cycle after a
-restart never skips, so a record that finds the queue full then is dropped.
+read the tables. A full queue makes P1 skip one cycle. The two cycles after
+a restart never skip, so that the target's block and the next one are
+predicted back to back, and a record that finds the queue full then is
+dropped.
 Lookups do not see queued writes.
 
 Checkpoints and restarts

@@ -262,11 +262,24 @@ module wh_bpu
   // cycle. The port is given without the override, which comes from this
   // cycle's BTB compare and is too late to steer the RAM address, so an
   // override cycle wastes its read. A restart cycle still leaves the port to
-  // the training queue, because the queue drains mostly there. The cycle
-  // after a restart never yields, to keep the redirect latency. The BTB
-  // queue cannot overflow then, because training takes a record only when
-  // the queue has a row for it, and the predictor queue drops the record.
-  assign btb_yield = (btb_queue_full || pred_queue_full) && btb_sweep_done && !hist_replay;
+  // the training queue, because the queue drains mostly there. The two
+  // cycles after a restart never yield, to keep the redirect latency: an
+  // instruction across the end of the target's block needs the next block
+  // as early. The BTB queue cannot overflow then, because training takes a
+  // record only when the queue has a row for it, and the predictor queue
+  // drops the record.
+  logic replay_next_q;  // second cycle after a restart
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      replay_next_q <= 1'b0;
+    end else begin
+      replay_next_q <= hist_replay;
+    end
+  end
+
+  assign btb_yield = (btb_queue_full || pred_queue_full) && btb_sweep_done && !hist_replay &&
+      !replay_next_q;
   assign p1_push = p1_block.taken && (ras_op_of(p1_block.cfi_kind) == RAS_PUSH);
   // The write is offered without the override, whose compare settles late
   // in the cycle, and the FTQ drops it when an override comes with it.

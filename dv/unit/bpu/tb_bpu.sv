@@ -2484,6 +2484,29 @@ module tb;
     xlate = 1'b0;
   endtask
 
+  // With the training queue full, P1 gives the table ports to training, but
+  // not in the two cycles after a restart: the target's block and the next
+  // one are written back to back, as a redirect to an instruction across
+  // the target block's end needs.
+  task automatic run_yield();
+    check_on = 0;
+    ftq_wr_ready = 1'b1;
+    while (!dut.btb_sweep_done) step();
+    force dut.pred_queue_full = 1'b1;
+    for (int r = 0; r < 4; r++) begin
+      do_restart(48'h0000_4000_0100 + VA_W'(r * 'h1000));
+      for (int c = 1; c <= 2; c++) begin
+        #1;
+        if (!ftq_wr_take) fail($sformatf("no block written %0d cycles after a restart", c));
+        step();
+      end
+      #1;
+      if (ftq_wr_valid) fail("no yield to a full training queue");
+      step(3);
+    end
+    release dut.pred_queue_full;
+  endtask
+
   initial begin
     errors = 0;
     cycle = 0;
@@ -2542,6 +2565,7 @@ module tb;
       "dup":    run_dup();
       "plant":  run_plant();
       "wrap":   run_wrap();
+      "yield":  run_yield();
       default:  fail($sformatf("unknown test %s", test_name));
     endcase
 
