@@ -710,14 +710,17 @@ restart point is the block and byte offset after the last micro-op written,
 as recovery tracks it. We keep these rules:
 
 * Lookups use the restart point, never the block start. A block that starts
-  inside the previous block's last instruction is looked up 2 bytes in.
+  inside the previous block's last instruction is looked up 2 bytes in. A
+  block after a taken one is always looked up from its start.
 * A hit is cut at the current block's end. An end that falls inside a fused
   micro-op is a miss, because delivering the pair would run its second
   instruction twice and cutting it would lose the first. This includes an
   end inside the pair's first instruction, whose second instruction then
-  belongs to the next block, and a pair that would redirect early. The
+  belongs to the next block, even when the pair would redirect early. The
   I-cache path then delivers the two instructions unfused, each with its own
-  block.
+  block. The one exception is a pair on the predicted slot whose second
+  instruction starts within the window plus 2 bytes, because its redirect
+  moves the block's end past the pair.
 * The offset of the next block is computed at every hit from the kept
   micro-ops (end of the last kept instruction minus the block's end), never
   from a flag fixed when the line was built, because one line serves blocks

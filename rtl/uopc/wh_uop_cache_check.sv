@@ -9,7 +9,8 @@ module wh_uop_cache_check
     localparam int unsigned SET_W = $clog2(CFG.uc_sets),
     localparam int unsigned WAY_W = (WAYS > 1) ? $clog2(WAYS) : 1,
     localparam int unsigned DATA_W = $bits(uc_head_t) + SLOTS * $bits(uc_slot_t),
-    localparam int unsigned CNT_W = $clog2(SLOTS + 1)
+    localparam int unsigned CNT_W = $clog2(SLOTS + 1),
+    localparam int unsigned MAX_LEN = CFG.fetch_bytes + 2
 ) (
     input logic clk,
     input logic rst_n,
@@ -157,6 +158,7 @@ module wh_uop_cache_check
       uc_off_t cpos;
       logic hidden_jump;
       logic wrong_target;
+      logic straddles;
       logic across;
       u = slot[i].uop;
       u2_uop[i] = u;
@@ -183,10 +185,14 @@ module wh_uop_cache_check
       wrong_target = on_slot[i] && kind_ok(u, u2_block_q.cfi_kind) && is_direct(u.cfi) &&
           (u.delta != exp_delta || u2_start[i] + uc_off_t'(u.len) != {1'b0, u2_block_q.len});
       // A fused pair whose first instruction reaches the block end has its
-      // second one in the next block. It neither redirects nor hits, because
-      // the pair must not form across blocks.
-      across = u.fused && u2_start[i] + (u.rvc ? uc_off_t'(2) : uc_off_t'(4)) >=
+      // second one in the next block, and the pair must not form. Only a
+      // pair on the predicted slot may still redirect, because the redirect
+      // moves the end past it, unless its second instruction starts beyond
+      // the window plus 2 bytes, where no cut can reach.
+      straddles = u.fused && u2_start[i] + (u.rvc ? uc_off_t'(2) : uc_off_t'(4)) >=
           {1'b0, u2_block_q.len};
+      across = straddles && (!on_slot[i] ||
+          u2_start[i] + (u.rvc ? uc_off_t'(2) : uc_off_t'(4)) >= uc_off_t'(MAX_LEN));
       u2_redirect[i] = kept[i] && !redirect_any && u.tgt_rel && (hidden_jump || wrong_target) &&
           !across;
 
@@ -194,7 +200,7 @@ module wh_uop_cache_check
         u2_nkeep  = CNT_W'(i + 1);
         last_pred = u2_pred[i];
         last_end  = u2_start[i] + uc_off_t'(u.len);
-        if (across) begin
+        if (straddles) begin
           straddle = 1'b1;
         end
         if ((u.cfi == CFI_JUMP || u.cfi == CFI_CALL) && !on_slot[i]) begin

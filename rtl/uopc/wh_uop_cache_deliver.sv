@@ -7,7 +7,8 @@ module wh_uop_cache_deliver
     parameter type uop_t = wh_uop_t,
     localparam int unsigned SLOTS = CFG.uc_line_uops,
     localparam int unsigned DELIVER_W = CFG.deliver_w,
-    localparam int unsigned CNT_W = $clog2(SLOTS + 1)
+    localparam int unsigned CNT_W = $clog2(SLOTS + 1),
+    localparam int unsigned MAX_LEN = CFG.fetch_bytes + 2
 ) (
     input logic clk,
     input logic rst_n,
@@ -248,6 +249,7 @@ module wh_uop_cache_deliver
     logic kept;
     logic on_slot;
     logic flaw;
+    logic straddles;
     logic across;
     logic hidden_jump;
     logic wrong_target;
@@ -271,11 +273,13 @@ module wh_uop_cache_deliver
           (!u3_taken_q || cpos < {1'b0, u3_cfi_off_q});
       wrong_target = on_slot && kind_ok(u, u3_cfi_kind_q) && is_direct(u.cfi) &&
           (u3_target_of_q[i] != u3_target_q || uop_end != {1'b0, u3_len_q});
-      across = u.fused && u3_start_q[i] + (u.rvc ? uc_off_t'(2) : uc_off_t'(4)) >=
+      straddles = u.fused && u3_start_q[i] + (u.rvc ? uc_off_t'(2) : uc_off_t'(4)) >=
           {1'b0, u3_len_q};
+      across = straddles && (!on_slot ||
+          u3_start_q[i] + (u.rvc ? uc_off_t'(2) : uc_off_t'(4)) >= uc_off_t'(MAX_LEN));
       flaw = ((u.cfi == CFI_JUMP || u.cfi == CFI_CALL) && !on_slot) ||
           (u3_taken_q && uop_end > {1'b0, u3_cfi_off_q} &&
-           !(re_pred[i] && uop_end == {1'b0, u3_len_q})) || across;
+           !(re_pred[i] && uop_end == {1'b0, u3_len_q})) || straddles;
       re_redirect[i] = kept && !stop && u.tgt_rel && (hidden_jump || wrong_target) && !across;
       if (kept && !stop) begin
         if (re_redirect[i]) begin

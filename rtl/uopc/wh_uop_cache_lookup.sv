@@ -416,9 +416,12 @@ module wh_uop_cache_lookup
       resync_q <= 1'b0;
       hold_q <= 1'b0;
     end else begin
+      // A restart point past the end of a skipped block carries into the next
+      // block only when the skipped one falls through. After a taken block the
+      // next one starts at its target.
       if (u0_take && u0_skip) begin
         off_ptr_q <= uc_ptr_inc(u0_ptr, CFG.ftq_entries);
-        off_q <= u0_off - uc_off_t'(u0_block.len);
+        off_q <= u0_block.taken ? '0 : u0_off - uc_off_t'(u0_block.len);
       end else if (next_fwd) begin
         off_ptr_q <= next_fwd_ptr;
         off_q <= next_fwd_off;
