@@ -222,14 +222,18 @@ module wh_icache
   // another port or the F2 compare in the same cycle.
   logic parity_en_q;
   logic [2:0] pf_dropped_q;
+  logic [1:0] demand_miss;
+  logic [1:0] demand_miss_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      parity_en_q  <= 1'b1;
-      pf_dropped_q <= '0;
+      parity_en_q   <= 1'b1;
+      pf_dropped_q  <= '0;
+      demand_miss_q <= '0;
     end else begin
-      parity_en_q  <= parity_en;
-      pf_dropped_q <= pf_dropped;
+      parity_en_q   <= parity_en;
+      pf_dropped_q  <= pf_dropped;
+      demand_miss_q <= demand_miss;
     end
   end
 
@@ -268,11 +272,13 @@ module wh_icache
   logic f2_replay_q;
   logic [NLINE-1:0] f2_fault_q;
   logic f2_starved_q;  // a demand miss found no MSHR or way and waits for one
+  logic f2_open;
   logic f2_free;
   logic f2_dm_retry;
   logic dm_f2_q;
   geom_t ovr_geom;
   logic ovr_f2;
+  logic n_load;
   logic n_enter;
   wh_ftq_ptr_t n_ptr;
   wh_block_t n_block;
@@ -314,6 +320,7 @@ module wh_icache
       .f2_ready_q(f2_ready_q),
       .f2_replay_q(f2_replay_q),
       .f2_fault_q(f2_fault_q),
+      .f2_open(f2_open),
       .f2_free(f2_free),
       .rp_issue(rp_issue),
       .rp_replay(rp_replay),
@@ -322,6 +329,7 @@ module wh_icache
       .rp_set_b(rp_set_b),
       .rp_skip_a(rp_skip_a),
       .rp_skip_b(rp_skip_b),
+      .n_load(n_load),
       .n_enter(n_enter),
       .n_ptr(n_ptr),
       .n_block(n_block),
@@ -436,6 +444,7 @@ module wh_icache
       .perr_lo(perr_lo),
       .data_hi(data_hi),
       .perr_hi(perr_hi),
+      .n_load(n_load),
       .n_enter(n_enter),
       .n_ptr(n_ptr),
       .n_block(n_block),
@@ -479,6 +488,7 @@ module wh_icache
       .f2_replay_q(f2_replay_q),
       .f2_fault_q(f2_fault_q),
       .f2_starved_q(f2_starved_q),
+      .f2_open(f2_open),
       .f2_free(f2_free),
       .f2_set(f2_set),
       .inv_mask(inv_mask),
@@ -494,7 +504,7 @@ module wh_icache
       .fpkt_ready(fpkt_ready),
       .fpkt(fpkt),
       .demand_wait(demand_wait),
-      .ev_demand_miss(ev_demand_miss)
+      .ev_demand_miss(demand_miss)
   );
 
   // Victim port 0 serves the demand line being allocated.
@@ -560,7 +570,8 @@ module wh_icache
       .inv_set(inv_set),
       .inv_mask(inv_mask),
       .use_set(use_set),
-      .use_mask(use_mask),
+      .use_hit(use_hit),
+      .use_live(use_live),
       .clr_lost(clr_lost),
       .clr_lost_set(clr_lost_set),
       .inv_lost(inv_lost),
@@ -678,7 +689,8 @@ module wh_icache
       .dropped(pf_dropped)
   );
 
-  assign ev_pf_dropped = pf_dropped_q;
+  assign ev_pf_dropped  = pf_dropped_q;
+  assign ev_demand_miss = demand_miss_q;
 
   // ---------------------------------------------------------------------------
   // MSHRS AND FILL PORT

@@ -41,6 +41,7 @@ module wh_icache_f2
     input logic [WAYS-1:0] perr_hi,
 
     // Block entering F2
+    input logic n_load,
     input logic n_enter,
     input wh_ftq_ptr_t n_ptr,
     input wh_block_t n_block,
@@ -92,6 +93,7 @@ module wh_icache_f2
     output logic f2_replay_q,
     output logic [NLINE-1:0] f2_fault_q,
     output logic f2_starved_q,
+    output logic f2_open,
     output logic f2_free,
 
     // Parity invalidation, use and replacement touch
@@ -134,6 +136,7 @@ module wh_icache_f2
   logic [NLINE-1:0] f2_counted_q;  // demand miss already counted for the line
   logic [NLINE-1:0] f2_hold_q;  // the MSHR that filled the line keeps its way
   logic [NLINE-1:0][ID_W-1:0] f2_hold_id_q;
+  logic [NLINE-1:0] hold_id_load;
   logic [MAX_PARCELS-1:0][15:0] f2_parcels_q;
   look_t f2_stat_q;
   logic f2_fire;
@@ -351,6 +354,7 @@ module wh_icache_f2
   // crossing block may wait on its other line meanwhile. The hold ends when
   // the block leaves F2 or a lookup no longer finds the line intact.
   assign hold_fill = fill_ins && (|nx_wake) && !f2_kill;
+  assign hold_id_load = fill_ins ? nx_wake : '0;
 
   always_comb begin
     for (int l = 0; l < NLINE; l++) begin
@@ -377,7 +381,7 @@ module wh_icache_f2
 
   always_ff @(posedge clk) begin
     for (int l = 0; l < NLINE; l++) begin
-      if (hold_fill && nx_wake[l]) begin
+      if (hold_id_load[l]) begin
         f2_hold_id_q[l] <= done_id;
       end
     end
@@ -396,7 +400,8 @@ module wh_icache_f2
                    && (xl_fault || (xl_ok && ((f2_look_q && eval_ok) || f2_ready_q)));
   assign f2_fire = fpkt_valid && fpkt_ready;
   assign f2_kill = flushed(flush_hit_all, flush.valid, flush.ptr, f2_ptr_q);
-  assign f2_free = !f2_valid_q || f2_fire || f2_kill;
+  assign f2_open = !f2_valid_q || f2_fire;
+  assign f2_free = f2_open || f2_kill;
 
   always_comb begin
     fpkt = '0;
@@ -503,8 +508,10 @@ module wh_icache_f2
     end
   end
 
+  // The flush reaches the valid and state bits above but none of the payload
+  // below. A payload loaded for a flushed block is never used.
   always_ff @(posedge clk) begin
-    if (n_enter) begin
+    if (n_load) begin
       f2_ptr_q <= n_ptr;
       f2_block_q <= n_block;
       f2_geom_q <= n_geom;
@@ -520,8 +527,10 @@ module wh_icache_f2
         f2_xl_cause_q <= itlb_dm_rsp.cause;
       end
     end
-    if (n_enter || !f2_free) begin
-      f2_wait_id_q <= n_enter ? '0 : nx_wait_id;
+    if (n_load) begin
+      f2_wait_id_q <= '0;
+    end else if (!f2_open) begin
+      f2_wait_id_q <= nx_wait_id;
     end
     if (rp_issue) begin
       f2_vsnap_a_q <= re_a;

@@ -48,6 +48,7 @@ module wh_icache_front
     input logic f2_ready_q,
     input logic f2_replay_q,
     input logic [NLINE-1:0] f2_fault_q,
+    input logic f2_open,
     input logic f2_free,
 
     // Lookup of this cycle
@@ -60,6 +61,7 @@ module wh_icache_front
     output logic rp_skip_b,
 
     // Block entering F2
+    output logic n_load,
     output logic n_enter,
     output wh_ftq_ptr_t n_ptr,
     output wh_block_t n_block,
@@ -96,6 +98,7 @@ module wh_icache_front
   logic [TAG_W-1:0] h_pa_tag_q;
   wh_exc_e h_xl_cause_q;
   logic h_load;
+  logic h_load_data;
   logic h_kill;
   // ---------------------------------------------------------------------------
   // OVERRIDE MATCH
@@ -198,8 +201,10 @@ module wh_icache_front
     end
   end
 
+  // Payload registers load without the flush, which reaches only the valid
+  // bits. A flushed block's payload is loaded and never used.
   always_ff @(posedge clk) begin
-    if (f0_take) begin
+    if (f0_fire) begin
       f1_ptr_q <= fetch_ptr;
       if (ovr_f0) begin
         f1_block_q <= ovr_block;
@@ -231,12 +236,16 @@ module wh_icache_front
   // F2 ENTRY
   // ---------------------------------------------------------------------------
   // The block that read this cycle enters F2 when F2 empties, else a block
-  // from F1 waits in the holding slot.
+  // from F1 waits in the holding slot. F2 holds the oldest block, so a flush
+  // that takes it also takes the block behind it, and the payload registers
+  // can load on f2_open alone.
   logic n_kill;
 
   assign n_kill = h_valid_q ? h_kill : f1_kill;
+  assign n_load = rp_spec && f2_open;
   assign n_enter = rp_spec && f2_free && !n_kill;
   assign h_load = f1_move && !f1_kill && !f2_free;
+  assign h_load_data = f1_move && !f2_open;
   assign n_ptr = h_valid_q ? h_ptr_q : f1_ptr_q;
   assign n_block = h_valid_q ? h_block_eff : f1_block_eff;
   assign n_geom = h_valid_q ? h_geom_eff : f1_geom_eff;
@@ -257,7 +266,7 @@ module wh_icache_front
   end
 
   always_ff @(posedge clk) begin
-    if (h_load) begin
+    if (h_load_data) begin
       h_ptr_q <= f1_ptr_q;
       h_block_q <= f1_block_eff;
       h_geom_q <= f1_geom_eff;
@@ -310,6 +319,15 @@ module wh_icache_front
   assert property (@(posedge clk) disable iff (in_reset) h_valid_q && f1_valid_q |-> ftq_older(
       h_ptr_q, f1_ptr_q
   ));
+  // The payload enables rely on a flush of the F2 block taking every block
+  // behind it.
+  logic f2_kill;
+  assign f2_kill = f2_valid_q && flushed(flush_hit_all, flush.valid, flush.ptr, f2_ptr_q);
+
+  a_flush_takes_hold :
+  assert property (@(posedge clk) disable iff (in_reset) f2_kill && h_valid_q |-> h_kill);
+  a_flush_takes_f1 :
+  assert property (@(posedge clk) disable iff (in_reset) f2_kill && f1_valid_q |-> f1_kill);
   a_ovr_in_page :
   assert property (@(posedge clk) disable iff (in_reset)
     ovr_valid |-> (13'(ovr_block.start[PAGE_OFF_W-1:0]) + 13'(ovr_block.len)) <= 13'(4096));
