@@ -66,6 +66,7 @@ class wh_tb_options;
   // parity flips and APB traffic
   int unsigned flip_pm = 0;  // per mille of cycles with a RAM bit flip
   bit flip_all_rams = 0;  // every RAM the flips may reach must take one
+  bit flip_in_turn = 0;  // with flip_all_rams, the RAMs take their flips in turn
   int unsigned apb_pm = 5;
   int unsigned apb_irq_pct = 25;  // per cycle of err_irq, chance to start draining the log
   int unsigned apb_close_wait = 200;  // cycles from the end of the program to the closing reads
@@ -156,6 +157,7 @@ class wh_tb_options;
 
     void'($value$plusargs("flip_pm=%d", flip_pm));
     flip_all_rams = $test$plusargs("flip_all_rams");
+    flip_in_turn = $test$plusargs("flip_in_turn");
     void'($value$plusargs("apb_pm=%d", apb_pm));
     void'($value$plusargs("apb_irq_pct=%d", apb_irq_pct));
     void'($value$plusargs("apb_close_wait=%d", apb_close_wait));

@@ -147,6 +147,7 @@ module wh_tb_top;
   longint unsigned release_at;
   longint unsigned flips;
   bit flipped_rams[int unsigned];  // RAMs that took a flip, with +flip_all_rams
+  int unsigned next_ram;  // RAM of the next flip, with +flip_in_turn
   bit finishing;
 
   initial begin
@@ -237,7 +238,16 @@ module wh_tb_top;
           // A declaration's initial value here would be static and taken at
           // time zero, so the RAM is chosen by a statement.
           int unsigned which;
-          which = env.random.below(RAM_COUNT);
+          if (!env.options.flip_in_turn) begin
+            which = env.random.below(RAM_COUNT);
+          end else begin
+            // From a random first RAM on, every RAM takes a flip in each
+            // RAM_COUNT flips. Two flips can then meet in one tag row and keep
+            // its parity good.
+            if (flips == 0) next_ram = env.random.below(RAM_COUNT);
+            which = next_ram;
+            next_ram = (next_ram + 1) % RAM_COUNT;
+          end
           ram_flip(which, env.random.next(), env.random.next());
           if (ram_chosen(which)) flipped_rams[which] = 1'b1;
         end else begin
