@@ -285,6 +285,8 @@ module wh_tb_port_checker
   bit block_open;
   wh_ftq_ptr_t block_ptr;
   int unsigned block_uops;
+  int unsigned block_line_uops;  // in the block's open line
+  bit block_line_open;  // a line is still being built in the block
   bit block_fault;
   logic [VA_W-1:0] block_keys[$];
   itlb_entry_t pass_walks[$];  // pages walked since the last redirect or reset
@@ -564,6 +566,8 @@ module wh_tb_port_checker
     bit open = block_open;
     wh_ftq_ptr_t ptr = block_ptr;
     int unsigned uops = block_uops;
+    int unsigned line_uops = block_line_uops;
+    bit line_open = block_line_open;
     bit fault = block_fault;
     logic [VA_W-1:0] keys[$] = block_keys;
     wh_uop_t uop;
@@ -594,6 +598,8 @@ module wh_tb_port_checker
         open  = 1;
         ptr   = uop.ftq_ptr;
         uops  = 0;
+        line_uops = 0;
+        line_open = 1;
         fault = 0;
         keys.delete();
         key = 1;
@@ -601,9 +607,22 @@ module wh_tb_port_checker
         key = uops % CFG.uc_line_uops == 0;
       end
       if (uop.exc_valid) fault = 1;
+
+      // The build starts a line after a full one, and after a transfer other
+      // than a conditional branch, a fault or a page-crossing instruction it
+      // starts none in the block.
+      if (uops != 0 && line_open && line_uops == CFG.uc_line_uops) begin
+        full_line_keys[uop.pc] = 1;
+        line_uops = 0;
+      end
+      if (uop.exc_valid || (uop.cfi != CFI_NONE && uop.cfi != CFI_BRANCH) ||
+          32'(uop.pc[PAGE_OFF_W-1:0]) + 32'(uop.len) > 32'(1 << PAGE_OFF_W)) begin
+        line_open = 0;
+      end
+      line_uops++;
+
       if (key) begin
         note_key(uop.pc);
-        if (uops != 0) full_line_keys[uop.pc] = 1;
         // a line holds no page-crossing instruction
         if (uops == 0 && 32'(uop.pc[PAGE_OFF_W-1:0]) + 32'(uop.len) <= 32'(1 << PAGE_OFF_W)) begin
           if (!walked_in_pass(uop.pc)) keys.push_back(uop.pc);
@@ -616,6 +635,8 @@ module wh_tb_port_checker
       block_open  = open;
       block_ptr   = ptr;
       block_uops  = uops;
+      block_line_uops = line_uops;
+      block_line_open = line_open;
       block_fault = fault;
       block_keys  = keys;
     end
