@@ -23,6 +23,14 @@ module wh_cgp
     input logic call_pred_valid,
     input wh_call_pred_t call_pred,
 
+    // Backend restart and the return-stack checkpoint it restores
+    input wh_restart_t restart,
+    input logic ras_ckpt_valid,
+    // Only the checkpoint's block start and top frame are used.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input wh_ras_ckpt_t ras_ckpt,
+    /* verilator lint_on UNUSEDSIGNAL */
+
     // Return-stack walker port
     output logic ras_rd_valid,
     output wh_ras_frame_t ras_rd_frame,
@@ -298,7 +306,10 @@ module wh_cgp
   walk_t walk;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  wh_restart_t walk_restart;
+
   assign fq_free = FQ_W'(FQ_DEPTH) - fq_cnt_q;
+  assign walk_restart = (enable && !fence_i) ? restart : '0;
 
   wh_cgp_walk #(
       .WAYS(WAYS),
@@ -316,6 +327,10 @@ module wh_cgp
       .lookahead(lookahead),
       .call_pred_valid(call_pred_valid),
       .call_pred(call_pred),
+      .redirect(walk_restart),
+      .ckpt_valid(ras_ckpt_valid),
+      .ckpt_top(ras_top_frame(CFG, ras_ckpt.state)),
+      .ckpt_start(ras_ckpt.start),
       .ras_rd_valid(ras_rd_valid),
       .ras_rd_frame(ras_rd_frame),
       .ras_rsp_valid(ras_rsp_valid),

@@ -26,6 +26,14 @@ module wh_cgp_walk
     input wh_call_pred_t call_pred,
     /* verilator lint_on UNUSEDSIGNAL */
 
+    // Backend restart and the return-stack checkpoint it restores a cycle later
+    /* verilator lint_off UNUSEDSIGNAL */
+    input wh_restart_t redirect,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic ckpt_valid,
+    input wh_ras_frame_t ckpt_top,  // frame on top of the restored stack
+    input logic [VA_W-1:0] ckpt_start,  // start of the redirecting block
+
     // Return-stack walker port
     output logic ras_rd_valid,
     output wh_ras_frame_t ras_rd_frame,
@@ -88,6 +96,7 @@ module wh_cgp_walk
     calls_t calls;
     logic [CGP_SLOTS-1:0] left;  // slots still to visit
     logic [SLOT_W-1:0] at;  // the entered call, whose return site is queued at the pop
+    logic site;  // the entered call is a slot; clear for a restart call not learned
   } level_t;
 
   localparam footprint_t ENTRY_PAIR = footprint_t'(2'b11);
@@ -107,12 +116,9 @@ module wh_cgp_walk
     return line_of({f, 1'b0});
   endfunction
 
-  // ---------------------------------------------------------------------------
-  // PREDICTED CALL
-  // ---------------------------------------------------------------------------
-  // The call is registered before the trail compare, because its address
-  // arrives late from the BPU's last override.
+  // Predicted call
   logic cp_valid_q;
+  logic cp_call_q;  // a call; clear for a redirect that is not one
   func_t cp_ret_q;
   logic [VA_W-1:0] cp_callee_q;
   depth_t cp_depth_q;
@@ -123,16 +129,106 @@ module wh_cgp_walk
   func_t cp_caller_ret_q;
   wh_ras_frame_t cp_below_q;
 
+  // ---------------------------------------------------------------------------
+  // BACKEND RESTART
+  // ---------------------------------------------------------------------------
+  // A backend redirect restarts the walk at its target. The restored stack's
+  // top frame f is read on the walker port for its return address, its call
+  // target P (the function the target lies in) and the frame below, and the
+  // answer enters as a predicted call would. A redirecting call is a restart
+  // at that call. Any other redirect resumes at P's first call past the
+  // target. A call the BPU predicts meanwhile supersedes it.
+  typedef enum logic [1:0] {
+    R_NONE,
+    R_CKPT,   // waiting for the checkpoint
+    R_READ,   // reading f
+    R_ANSWER  // f's answer
+  } redir_e;
+
+  redir_e rd_st_q;
+  logic rd_call_q;
+  logic [BLOCK_OFF_W:0] rd_end_q;  // redirecting instruction's end in its block
+  logic [VA_W-1:0] rd_target_q;
+  func_t rd_ret_q;
+  wh_ras_frame_t rd_frame_q;
+  logic redir_go;  // the answer is in, enter it as a call
+  logic redir_take;
+  logic redir_read;
+
+  assign redir_take = redirect.valid && (redirect.src == FL_BACKEND) && !redirect.commit_time
+      && active;
+  assign redir_read = rd_st_q == R_READ;
+  assign redir_go = (rd_st_q == R_ANSWER) && !call_pred_valid && active && !clear;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      cp_valid_q <= 1'b0;
+      rd_st_q <= R_NONE;
+    end else if (redir_take) begin
+      rd_st_q <= R_CKPT;
+    end else if (call_pred_valid || clear) begin
+      rd_st_q <= R_NONE;
     end else begin
-      cp_valid_q <= call_pred_valid && active && !clear;
+      case (rd_st_q)
+        R_CKPT: begin
+          if (ckpt_valid) begin
+            if (ckpt_top.valid) begin
+              rd_st_q <= R_READ;
+            end else begin
+              rd_st_q <= rd_call_q ? R_ANSWER : R_NONE;
+            end
+          end
+        end
+        R_READ: rd_st_q <= R_ANSWER;
+        default: rd_st_q <= R_NONE;
+      endcase
     end
   end
 
   always_ff @(posedge clk) begin
-    if (call_pred_valid) begin
+    if (redir_take) begin
+      rd_call_q <= redirect.taken && (redirect.cfi == CFI_CALL || redirect.cfi == CFI_ICALL);
+      rd_end_q <= (BLOCK_OFF_W + 1)'(redirect.off) + (BLOCK_OFF_W + 1)'(redirect.len);
+      rd_target_q <= redirect.pc;
+    end
+    if (rd_st_q == R_CKPT && ckpt_valid) begin
+      rd_frame_q <= ckpt_top;
+      rd_ret_q <= func_of(ckpt_start + VA_W'(rd_end_q));
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // PREDICTED CALL
+  // ---------------------------------------------------------------------------
+  // The call is registered before the trail compare, because its address
+  // arrives late from the BPU's last override.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cp_valid_q <= 1'b0;
+    end else begin
+      cp_valid_q <= (call_pred_valid || redir_go) && active && !clear;
+    end
+  end
+
+  // The answer to f's read names its call target, return address and the
+  // frame below. Without f (an empty stack) only a call restarts the walk.
+  logic rd_found;
+
+  assign rd_found = rd_frame_q.valid && ras_rsp_valid && ras_rsp.found;
+
+  always_ff @(posedge clk) begin
+    if (redir_go) begin
+      cp_call_q <= rd_call_q;
+      cp_ret_q <= rd_call_q ? rd_ret_q : func_of(rd_target_q);
+      cp_callee_q <= rd_target_q;
+      cp_depth_q <= rd_frame_q.valid ? rd_frame_q.depth + depth_t'(1) : depth_t'(1);
+      cp_func_q <= func_of(ras_rsp.target);
+      cp_found_q <= rd_found;
+      cp_climb_q <= rd_found;
+      cp_caller_q <= rd_frame_q;
+      cp_caller_ret_q <= func_of(ras_rsp.ret_addr);
+      cp_below_q <= rd_found ? ras_rsp.below : '0;
+    end else if (call_pred_valid) begin
+      cp_call_q <= 1'b1;
       cp_ret_q <= func_of(call_pred.ret_addr);
       cp_callee_q <= call_pred.callee;
       cp_depth_q <= call_pred.caller.valid ? call_pred.caller.depth + depth_t'(1) : depth_t'(1);
@@ -172,6 +268,8 @@ module wh_cgp_walk
   logic no_trail_q;  // next slot is the restart call itself
   logic ret_only_q;  // next slot is a climbed call, only its return site is queued
   logic consume_q;  // next slot was matched by a prediction and stays off the trail
+  logic past_q;  // restart at a redirect target, the first call past it is sought
+  logic resume_q;  // restart call not learned, its caller resumes after the callee
   logic ph_pend_q;  // restart's caller missed, a placeholder goes on before the climb
   depth_t ph_depth_q;
   level_t [STACK-1:0] stack_q;
@@ -212,6 +310,8 @@ module wh_cgp_walk
   logic [CGP_SLOTS-1:0] rd_valid;
   logic [CGP_SLOTS-1:0] seek_hit;
   logic [CGP_SLOTS-1:0] seek_from;  // the sought slot and the slots after it
+  logic [CGP_SLOTS-1:0] seek_past;  // first slot past the restart call's return offset, and after
+  logic seek_resume;  // the restart call is not in its caller's parts
   logic seek_found;
   logic more_parts;
 
@@ -257,7 +357,9 @@ module wh_cgp_walk
     rd_hit = |way_hit;
     for (int k = 0; k < CGP_SLOTS; k++) begin
       rd_valid[k] = sel.slot[k].valid;
-      seek_hit[k] = rd_hit && sel.slot[k].valid && sel.slot[k].ret_off == seek_q;
+      seek_hit[k] = rd_hit && sel.slot[k].valid
+          && ((past_q && kind_q == K_START) ? sel.slot[k].ret_off > seek_q
+                                            : sel.slot[k].ret_off == seek_q);
     end
     seek_found = |seek_hit;
     seek_from  = '0;
@@ -265,6 +367,20 @@ module wh_cgp_walk
       seek_from[k] = (k > 0 && seek_from[k-1]) || seek_hit[k];
     end
     seek_from = seek_from & rd_valid;
+    seek_past = '0;
+    for (int k = 0; k < CGP_SLOTS; k++) begin
+      seek_past[k] = (k > 0 && seek_past[k-1])
+          || (rd_hit && sel.slot[k].valid && sel.slot[k].ret_off > seek_q);
+    end
+    seek_past = seek_past & rd_valid;
+  end
+
+  // A restart call missing from a part that already holds later calls, or
+  // from the last part, is taken as not learned. Its callee is walked and
+  // the walk resumes at the caller's first call past it.
+  always_comb begin
+    seek_resume = (kind_q == K_START) && !past_q && rd_hit && !seek_found
+        && ((|seek_past) || !(sel.cont && more_parts));
   end
 
   assign more_parts = part_q != part_t'(CGP_PARTS - 1);
@@ -361,8 +477,8 @@ module wh_cgp_walk
   assign answer_func = func_of(ras_rsp.target);
   assign answer_off = climb_ret_q - answer_func;
 
-  assign ras_rd_valid = frame_rd_q;
-  assign ras_rd_frame = climb_below_q;
+  assign ras_rd_valid = frame_rd_q || redir_read;
+  assign ras_rd_frame = redir_read ? rd_frame_q : climb_below_q;
 
   // ---------------------------------------------------------------------------
   // TRAIL
@@ -432,7 +548,7 @@ module wh_cgp_walk
       W_POP: begin
         fq_data[0].base = line_at(top.func + func_t'(top_slot.ret_off));
         fq_data[0].fp = top_slot.ret_fp;
-        fq_push[0] = pop_go && (top_slot.ret_fp != '0);
+        fq_push[0] = pop_go && top.site && (top_slot.ret_fp != '0);
       end
       W_MISS: begin
         fq_data[0].base = line_of(start_callee_q);
@@ -460,10 +576,12 @@ module wh_cgp_walk
         if (kind_q == K_START || kind_q == K_CLIMB) begin
           if (seek_found) begin
             st_next = W_SLOT;
-          end else if (rd_hit && sel.cont && more_parts) begin
+          end else if (rd_hit && sel.cont && more_parts && !seek_resume) begin
             st_next = W_READ;
+          end else if (kind_q == K_START) begin
+            st_next = past_q ? W_POP : W_MISS;
           end else begin
-            st_next = (kind_q == K_START) ? W_MISS : W_CLIMB;
+            st_next = W_CLIMB;
           end
         end else begin
           st_next = W_SLOT;
@@ -520,7 +638,7 @@ module wh_cgp_walk
   // ---------------------------------------------------------------------------
   logic stack_push;
 
-  assign stack_push = slot_go && cur_calls;
+  assign stack_push = (slot_go && cur_calls) || (miss_go && resume_q);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -532,6 +650,8 @@ module wh_cgp_walk
       no_trail_q <= 1'b0;
       ret_only_q <= 1'b0;
       consume_q <= 1'b0;
+      past_q <= 1'b0;
+      resume_q <= 1'b0;
       ph_pend_q <= 1'b0;
       sp_q <= '0;
       climbs_q <= '0;
@@ -547,6 +667,8 @@ module wh_cgp_walk
       no_trail_q <= 1'b0;
       ret_only_q <= 1'b0;
       consume_q <= 1'b0;
+      past_q <= 1'b0;
+      resume_q <= 1'b0;
       ph_pend_q <= 1'b0;
       sp_q <= '0;
       climbs_q <= '0;
@@ -555,7 +677,7 @@ module wh_cgp_walk
       frame_rd_q <= 1'b0;
     end else if (restart) begin
       if (!cp_seek_ok) begin
-        st_q <= W_MISS;
+        st_q <= cp_call_q ? W_MISS : W_POP;
       end else begin
         st_q <= rd_grant ? W_WAIT : W_READ;
       end
@@ -566,7 +688,9 @@ module wh_cgp_walk
       no_trail_q <= 1'b0;
       ret_only_q <= 1'b0;
       consume_q <= 1'b0;
-      ph_pend_q <= 1'b0;
+      past_q <= !cp_call_q;
+      resume_q <= 1'b0;
+      ph_pend_q <= !cp_call_q && !cp_seek_ok && cp_found_q;
       sp_q <= '0;
       climbs_q <= '0;
       climb_valid_q <= cp_climb_q && !squashed(cp_caller_q, ras_restore_valid, ras_restore_alloc);
@@ -593,10 +717,17 @@ module wh_cgp_walk
           if (kind_q == K_START || kind_q == K_CLIMB) begin
             hit_q <= seek_found;
             left_q <= seek_from;
-            no_trail_q <= seek_found && (kind_q == K_START);
+            no_trail_q <= seek_found && (kind_q == K_START) && !past_q;
             ret_only_q <= seek_found && (kind_q == K_CLIMB);
-            if (!seek_found && rd_hit && sel.cont && more_parts) begin
+            if (kind_q == K_START && past_q && !seek_found && !(rd_hit && sel.cont && more_parts)) begin
+              ph_pend_q <= !rd_hit;
+            end
+            if (!seek_found && rd_hit && sel.cont && more_parts && !seek_resume) begin
               part_q <= part_q + part_t'(1);
+            end
+            resume_q <= seek_resume;
+            if (seek_resume) begin
+              left_q <= seek_past;
             end
           end else begin
             hit_q  <= rd_hit;
@@ -633,7 +764,7 @@ module wh_cgp_walk
           if (miss_go) begin
             kind_q <= K_TOP;
             part_q <= '0;
-            ph_pend_q <= 1'b1;
+            ph_pend_q <= !resume_q;
           end
         end
         W_ANSWER: begin
@@ -665,6 +796,7 @@ module wh_cgp_walk
       start_callee_q <= cp_callee_q;
       start_ret_q <= cp_ret_q;
       start_depth_q <= cp_depth_q;
+      ph_depth_q <= cp_depth_q - depth_t'(1);
       climb_frame_q <= cp_caller_q;
       climb_ret_q <= cp_caller_ret_q;
       climb_depth_q <= cp_caller_q.depth;
@@ -720,8 +852,9 @@ module wh_cgp_walk
       stack_q[0].part <= part_q;
       stack_q[0].depth <= depth_q;
       stack_q[0].calls <= ent_q;
-      stack_q[0].left <= rest;
+      stack_q[0].left <= (st_q == W_MISS) ? left_q : rest;
       stack_q[0].at <= cur_at;
+      stack_q[0].site <= st_q != W_MISS;
     end else if (pop_go && !restart && !clear) begin
       for (int i = 0; i < STACK - 1; i++) begin
         stack_q[i] <= stack_q[i+1];
@@ -757,9 +890,11 @@ module wh_cgp_walk
     (fq_push[0] -> fq_data[0].fp != '0) && (fq_push[1] -> fq_data[1].fp != '0));
   a_cleared_quiet :
   assert property (@(posedge clk) disable iff (in_reset) clear |=> !rd_req && !ras_rd_valid);
+  a_one_frame_read :
+  assert property (@(posedge clk) disable iff (in_reset) !(frame_rd_q && redir_read));
   a_frame_read_answered :
   assert property (@(posedge clk) disable iff (in_reset)
-    ras_rd_valid && !clear && !restart |=> st_q == W_ANSWER);
+    frame_rd_q && !clear && !restart |=> st_q == W_ANSWER);
   a_trail_within_distance :
   assert property (@(posedge clk) disable iff (in_reset)
     trail_push && !restart && !clear |-> trail_room);

@@ -37,6 +37,9 @@ module tb_cgp;
   logic [4:0] lookahead;
   logic call_pred_valid;
   wh_call_pred_t call_pred;
+  wh_restart_t restart;
+  logic ras_ckpt_valid;
+  wh_ras_ckpt_t ras_ckpt;
   logic ras_rd_valid;
   wh_ras_frame_t ras_rd_frame;
   logic ras_rsp_valid;
@@ -69,6 +72,9 @@ module tb_cgp;
       .lookahead(lookahead),
       .call_pred_valid(call_pred_valid),
       .call_pred(call_pred),
+      .restart(restart),
+      .ras_ckpt_valid(ras_ckpt_valid),
+      .ras_ckpt(ras_ckpt),
       .ras_rd_valid(ras_rd_valid),
       .ras_rd_frame(ras_rd_frame),
       .ras_rsp_valid(ras_rsp_valid),
@@ -754,6 +760,36 @@ module tb_cgp;
     return 1'b0;
   endfunction
 
+  // A call missing from its caller's parts resumes the caller at its first
+  // slot past the call's return offset. The search stops at a missing part,
+  // and at the first part holding a later slot. Without a later slot the
+  // caller resumes after its last part's last slot.
+  function automatic bit find_resume(input longint unsigned func, input longint unsigned ret_addr,
+                                     output place_t p);
+    entry_t e;
+    longint unsigned off;
+    p = '{default: '0};
+    if (ret_addr < func || ret_addr - func >= OFF_LIMIT) return 1'b0;
+    off = (ret_addr - func) / 2;
+    for (int k = 0; k < PARTS; k++) begin
+      if (!read_part(func, k, e)) return 1'b0;
+      p.func = func;
+      p.part = k;
+      p.e = e;
+      for (int s = 0; s < SLOTS; s++) begin
+        if (e.slot[s].valid && longint'(e.slot[s].ret_off) > off) begin
+          p.slot = s - 1;
+          return 1'b1;
+        end
+      end
+      if (!e.cont || k == PARTS - 1) begin
+        p.slot = SLOTS - 1;
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
   function automatic void push_stack(input longint unsigned ret_addr, input bit [7:0] ret_fp,
                                      input bit optional, input place_t p);
     stack_t s;
@@ -919,8 +955,13 @@ module tb_cgp;
       // Unknown callee footprint, so its entry line and the next
       missing_restarts++;
       queue_lines(line(callee), 8'h03);
-      pending_ph = 1'b1;
-      pending_ph_depth = d - 1;
+      if (c.caller_found && find_resume(64'(c.caller_target), ret_addr, p)) begin
+        p.depth = d;
+        push_stack(ret_addr, 8'h00, 1'b0, p);
+      end else begin
+        pending_ph = 1'b1;
+        pending_ph_depth = d - 1;
+      end
       start_read(callee, 0, d + 1, READ_RESTART_MISS);
     end else begin
       p.depth = d;
@@ -2838,9 +2879,12 @@ module tb_cgp;
     enable = 1'b1;
     fence_i = 1'b0;
     flush = '0;
-    lookahead = 4'd8;
+    lookahead = 5'd8;
     call_pred_valid = 1'b0;
     call_pred = '0;
+    restart = '0;
+    ras_ckpt_valid = 1'b0;
+    ras_ckpt = '0;
     ras_restore_alloc = '0;
     train_valid = 1'b0;
     train = '0;
