@@ -43,12 +43,12 @@ module wh_cgp_formal
   logic ras_rd_valid;
   wh_ras_frame_t ras_rd_frame;
   logic cgp_valid;
-  wh_line_pair_req_t cgp_req;
+  wh_cgp_req_t cgp_req;
   logic [4:0] pf_cap;
 
   wh_cgp #(
       .CFG(CFG),
-      .line_req_t(wh_line_pair_req_t)
+      .line_req_t(wh_cgp_req_t)
   ) u_dut (
       .clk(clk),
       .rst_n(rst_n),
@@ -146,7 +146,7 @@ module wh_cgp_formal
       ap_trail_bound : assert (32'(u_dut.u_walk.trail_cnt) <= lookahead_max(CFG));
       ap_stack_bound : assert (32'(u_dut.u_walk.sp_q) <= lookahead_stack(CFG));
       ap_climb_bound : assert (32'(u_dut.u_walk.climbs_q) <= lookahead_max(CFG));
-      ap_pair_lines : assert (!cgp_valid || cgp_req.lines != '0);
+      ap_pair_lines : assert (!cgp_valid || cgp_req.first.lines != '0);
     end
   end
 
@@ -166,7 +166,7 @@ module wh_cgp_formal
   always @(posedge clk) begin
     if (rst_n && !init) begin
       cp_issue : cover (cgp_valid && cgp_ready);
-      cp_pair : cover (cgp_valid && cgp_ready && cgp_req.lines == 2'b11);
+      cp_pair : cover (cgp_valid && cgp_ready && cgp_req.first.lines == 2'b11);
       cp_issue_with_trail : cover (cgp_valid && u_dut.u_walk.trail_cnt != '0);
       cp_walk_after_restart : cover (cgp_valid && restart_q && !emptied_q);
       cp_climb : cover (ras_rd_valid && ras_rsp_valid && u_dut.u_walk.trail_cnt != '0);
