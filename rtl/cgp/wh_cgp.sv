@@ -7,6 +7,7 @@ module wh_cgp
     parameter type line_req_t = wh_cgp_req_t,
     parameter int unsigned PH_LIMIT = 2,  // calls a placeholder absorbs before a restart
     parameter int unsigned FQ_DEPTH = 8,
+    parameter int unsigned PAIRS = 1,  // line pairs a request may carry
     localparam int unsigned CAP_W = 5
 ) (
     input logic clk,
@@ -362,6 +363,11 @@ module wh_cgp
   logic [FP_OFF_W-1:0] pick;
   vline_t pick_line;
   logic pick_pair;  // the next line, in the same pair, is wanted too
+  footprint_t first_left;
+  logic [FP_OFF_W-1:0] next_pick;
+  vline_t next_line;
+  logic next_pair;
+  logic second_ok;
   footprint_t head_left;
   logic take_line;
   logic out_valid_q;
@@ -376,10 +382,34 @@ module wh_cgp
     end
     pick_line = fq_q[0].base + vline_t'(pick);
     pick_pair = !pick_line[0] && (pick != FP_OFF_W'(FP_LINES - 1)) && fq_q[0].fp[pick+FP_OFF_W'(1)];
-    head_left = fq_q[0].fp;
-    head_left[pick] = 1'b0;
+    first_left = fq_q[0].fp;
+    first_left[pick] = 1'b0;
     if (pick_pair) begin
-      head_left[pick+FP_OFF_W'(1)] = 1'b0;
+      first_left[pick+FP_OFF_W'(1)] = 1'b0;
+    end
+  end
+
+  // Second pair: the head's next line when it lies in the following pair
+  // of the same page, so that the two pairs meet different probe banks
+  always_comb begin
+    next_pick = '0;
+    for (int b = FP_LINES - 1; b >= 0; b--) begin
+      if (first_left[b]) begin
+        next_pick = FP_OFF_W'(b);
+      end
+    end
+    next_line = fq_q[0].base + vline_t'(next_pick);
+    next_pair = !next_line[0] && (next_pick != FP_OFF_W'(FP_LINES - 1))
+        && first_left[next_pick+FP_OFF_W'(1)];
+    second_ok = (PAIRS > 1) && (first_left != '0)
+        && (next_line[VLINE_W-1:1] == pick_line[VLINE_W-1:1] + (VLINE_W - 1)'(1))
+        && (next_line[VLINE_W-1:6] == pick_line[VLINE_W-1:6]);
+    head_left = first_left;
+    if (second_ok) begin
+      head_left[next_pick] = 1'b0;
+      if (next_pair) begin
+        head_left[next_pick+FP_OFF_W'(1)] = 1'b0;
+      end
     end
   end
 
@@ -402,7 +432,8 @@ module wh_cgp
     if (take_line) begin
       out_req_q.first.pair  <= pick_line[VLINE_W-1:1];
       out_req_q.first.lines <= pick_line[0] ? 2'b10 : {pick_pair, 1'b1};
-      out_req_q.second      <= '0;
+      out_req_q.second.pair <= next_line[VLINE_W-1:1];
+      out_req_q.second.lines <= !second_ok ? 2'b00 : next_line[0] ? 2'b10 : {next_pair, 1'b1};
     end
   end
 
