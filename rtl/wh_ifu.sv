@@ -546,7 +546,8 @@ module wh_ifu
   // ---------------------------------------------------------------------------
   wh_cgp #(
       .CFG(CFG),
-      .line_req_t(wh_cgp_req_t)
+      .line_req_t(wh_cgp_req_t),
+      .PAIRS(1)
   ) u_cgp (
       .clk(clk),
       .rst_n(rst_sync_n),
@@ -556,6 +557,9 @@ module wh_ifu
       .lookahead(settings.cgp_lookahead),
       .call_pred_valid(call_pred_valid),
       .call_pred(call_pred),
+      .restart(restart),
+      .ras_ckpt_valid(ras_ckpt_rd_valid),
+      .ras_ckpt(ras_ckpt_rd),
       .ras_rd_valid(ras_walk_rd_valid),
       .ras_rd_frame(ras_walk_rd_frame),
       .ras_rsp_valid(ras_walk_rsp_valid),
