@@ -35,6 +35,14 @@ else
   if [ -z "$hold" ] || awk -v s="$hold" 'BEGIN { exit !(s < 0) }'; then
     reasons+=("hold slack ${hold:-?} ps at the fast corner")
   fi
+  recovery=$(field recovery_ws_slow_ps)
+  removal=$(field removal_ws_fast_ps)
+  if [ -z "$recovery" ] || [ "$recovery" = none ] || awk -v s="$recovery" 'BEGIN { exit !(s < 0) }'; then
+    reasons+=("recovery slack ${recovery:-?} ps at the slow corner")
+  fi
+  if [ -z "$removal" ] || [ "$removal" = none ] || awk -v s="$removal" 'BEGIN { exit !(s < 0) }'; then
+    reasons+=("removal slack ${removal:-?} ps at the fast corner")
+  fi
 
   status=0
   "$(dirname "$0")/pnr_eqcheck.sh" "$unit" "$build" "$size" > /dev/null 2>&1 || status=$?

@@ -66,6 +66,25 @@ report_checks -path_delay max -corner WC -group_path_count 5 -fields $fields \
 report_checks -path_delay min -corner BC -group_path_count 5 -fields $fields \
   -digits 1 > $reports/wh_hold_fast.txt
 
+# RESET RELEASE
+# Recovery at the slow corner and removal at the fast one, at the
+# asynchronous pins of the registers. They are part of the setup and hold
+# figures above and are given apart here.
+proc reset_slack {delay corner pins} {
+  set ends [find_timing_paths -path_delay $delay -corner $corner -to $pins -group_path_count 1]
+  if {[llength $ends] == 0} {
+    return none
+  }
+  return [expr {[[lindex $ends 0] slack] * 1e12}]
+}
+set async_pins [all_registers -async_pins]
+set recovery_slow [reset_slack max WC $async_pins]
+set removal_fast [reset_slack min BC $async_pins]
+report_checks -path_delay max -corner WC -to $async_pins -fields $fields -digits 1 \
+  > $reports/wh_recovery_slow.txt
+report_checks -path_delay min -corner BC -to $async_pins -fields $fields -digits 1 \
+  > $reports/wh_removal_fast.txt
+
 # CLOCK INSERTION
 # The routed tree at the register and macro clock pins of each corner, to set
 # beside the source latency of the port clock.
@@ -137,6 +156,12 @@ puts $out "hold_ws_fast_ps [ps $hold_fast]"
 puts $out "hold_tns_fast_ps [ps $tns_hold]"
 puts $out "setup_ws_fast_ps [ps $setup_fast]"
 puts $out "hold_ws_slow_ps [ps $hold_slow]"
+foreach {key value} [list recovery_ws_slow_ps $recovery_slow removal_ws_fast_ps $removal_fast] {
+  if {$value ne "none"} {
+    set value [ps $value]
+  }
+  puts $out "$key $value"
+}
 puts $out "clock_insertion_slow_ps $insertion(WC)"
 puts $out "clock_insertion_fast_ps $insertion(BC)"
 foreach name [lrange $unrouted 0 19] {
