@@ -7,6 +7,7 @@ class wh_tb_backend;
     int              position;        // stream index of the first instruction
     int              next_position;
     bit              serial;          // acts at commit
+    bit              switch_space;    // fetched in the other address space
     bit              mispredict;
     bit              resolved;
     longint unsigned resolve_cycle;
@@ -31,6 +32,9 @@ class wh_tb_backend;
 
   // refetch of a mispredicted transfer at its commit
   int refetched_position;
+
+  // address space of the last redirect
+  int unsigned fetch_asid;
 
   // block of the last micro-op delivered since the last redirect
   bit block_seen;
@@ -181,6 +185,7 @@ class wh_tb_backend;
     done = 0;
     retired_valid = 0;
     refetched_position = -1;
+    fetch_asid = options.asid;
     block_seen = 0;
     deliver_ready = 0;
     redirect_valid = 0;
@@ -328,7 +333,7 @@ class wh_tb_backend;
 
   // REDIRECTS
   function void send_redirect(wh_redirect_cause_e cause, wh_uop_t uop, bit after, bit [63:0] target,
-                              wh_priv_e priv);
+                              wh_priv_e priv, int unsigned asid = fetch_asid);
     redirect = '0;
     redirect.cause = cause;
     redirect.ftq_ptr = uop.ftq_ptr;
@@ -336,7 +341,9 @@ class wh_tb_backend;
     redirect.target = target;
     redirect.cfi = CFI_NONE;
     redirect.priv = priv;
-    redirect.satp = options.satp();
+    redirect.satp = options.satp(asid);
+    fetch_asid = asid;
+    walker.asid = asid;
     redirect_valid = 1;
     redirects++;
     block_seen = 0;
@@ -367,6 +374,10 @@ class wh_tb_backend;
 
   function bit [63:0] pc_at(int position);
     return position < stream.size() ? stream[position].pc : 64'h0;
+  endfunction
+
+  function int unsigned asid_at(int position);
+    return position < stream.size() ? stream[position].asid : fetch_asid;
   endfunction
 
   // BLOCK BOUNDS
@@ -431,6 +442,17 @@ class wh_tb_backend;
       return;
     end
     entry = stream[fetch_position];
+
+    // The next instruction lies in the other address space, which only a
+    // redirect can switch to, so an interrupt is taken in front of it.
+    if (entry.kind == ENTRY_TRACE && entry.asid != fetch_asid && uop.pc == entry.pc[VA_W-1:0]) begin
+      item.on_path = 1;
+      item.switch_space = 1;
+      item.position = fetch_position;
+      path_ok = 0;
+      window.push_back(item);
+      return;
+    end
     if (uop.pc != entry.pc[VA_W-1:0]) begin
       fail($sformatf("delivered %s where pc %h was expected", wh_tb_check::describe(uop), entry.pc
            ));
@@ -495,7 +517,8 @@ class wh_tb_backend;
         bit [63:0] target;
         if (item.resolve_cycle > cycle) return;
         target = pc_at(item.next_position);
-        send_redirect(RD_MISPREDICT, item.uop, 0, target, priv_at(item.next_position));
+        send_redirect(RD_MISPREDICT, item.uop, 0, target, priv_at(item.next_position),
+                      asid_at(item.next_position));
         redirect.taken = (item.uop.cfi != CFI_NONE && item.uop.cfi != CFI_BRANCH)
                          || target[VA_W-1:0] != item.uop.pc + VA_W'(item.uop.len);
         redirect.cfi = item.uop.cfi;
@@ -524,12 +547,24 @@ class wh_tb_backend;
       if (item.complete_cycle > cycle || (item.mispredict && !item.resolved)) break;
       void'(window.pop_front());
 
+      if (item.switch_space) begin
+        interrupts++;
+        send_redirect(RD_TRAP, item.uop, 0, pc_at(item.position), priv_at(item.position),
+                      asid_at(item.position));
+        window.delete();
+        fetch_position = item.position;
+        commit_position = item.position;
+        path_ok = 1;
+        break;
+      end
+
       // the mispredicted transfer is fetched again once before it commits
       if (options.refetch_at_transfer && item.mispredict && item.position != refetched_position)
       begin
         refetched_position = item.position;
         refetches++;
-        send_redirect(RD_REFETCH, item.uop, 0, pc_at(item.position), priv_at(item.position));
+        send_redirect(RD_REFETCH, item.uop, 0, pc_at(item.position), priv_at(item.position),
+                      asid_at(item.position));
         window.delete();
         fetch_position = item.position;
         path_ok = 1;
@@ -857,7 +892,8 @@ class wh_tb_backend;
       commit_at(RD_REFETCH, item);
       return;
     end
-    send_redirect(RD_REFETCH, next.uop, 0, pc_at(next.position), priv_at(next.position));
+    send_redirect(RD_REFETCH, next.uop, 0, pc_at(next.position), priv_at(next.position),
+                  asid_at(next.position));
     window.delete();
     fetch_position = next.position;
     path_ok = 1;
@@ -865,7 +901,8 @@ class wh_tb_backend;
 
   // Commit-time redirect to the instruction after the committed one.
   function void commit_at(wh_redirect_cause_e cause, inflight_t item);
-    send_redirect(cause, item.uop, 1, pc_at(item.next_position), priv_at(item.next_position));
+    send_redirect(cause, item.uop, 1, pc_at(item.next_position), priv_at(item.next_position),
+                  asid_at(item.next_position));
     window.delete();
     fetch_position = item.next_position;
     path_ok = 1;
@@ -881,7 +918,8 @@ class wh_tb_backend;
       return;
     end
     if (options.trap_direct) begin
-      send_redirect(RD_TRAP, item.uop, 0, stream[resume_position].pc, stream[resume_position].priv);
+      send_redirect(RD_TRAP, item.uop, 0, stream[resume_position].pc, stream[resume_position].priv,
+                    stream[resume_position].asid);
       fetch_position = resume_position;
     end else begin
       stream.insert(resume_position, stream_source.stub_entry(

@@ -49,6 +49,10 @@ class wh_tb_env;
       fail($sformatf("cannot read trace %s", options.trace_path));
       return 0;
     end
+    foreach (check.trace.pc[i]) check.trace.pc[i] = VA_W'(options.fetch_va(64'(check.trace.pc[i])));
+    if (options.alt_pages != 0 && !options.translated()) begin
+      fail("a second address space needs a translated mode");
+    end
     if (options.translated()) build_page_tables();
     stream.write_stubs();
     stream.check_image();
@@ -106,6 +110,21 @@ class wh_tb_env;
         if (pick >= options.page_4k_weight) level = 1;
         if (pick >= options.page_4k_weight + options.page_2m_weight) level = 2;
         walker.map(VA_W'(page << PAGE_OFF_W), level);
+      end
+    end
+
+    // The second address space maps every page as the first does, but for
+    // the pages at alt_va, which hold the image from alt_base.
+    if (options.alt_pages != 0) begin
+      for (int unsigned n = 0; n < options.alt_pages; n++) begin
+        bit [63:0] offset = 64'(n) << PAGE_OFF_W;
+        walker.map_in(options.alt_asid, VA_W'(options.alt_va + offset), 0,
+                      options.alt_base + offset + options.phys_offset());
+      end
+      foreach (memory.lines[index]) begin
+        bit [63:0] page_va = ((64'(index) << LINE_OFF_W) - options.phys_offset()) & ~64'hfff;
+        if (options.in_alt_va(page_va)) continue;
+        walker.map_in(options.alt_asid, VA_W'(page_va), 0, page_va + options.phys_offset());
       end
     end
   endfunction

@@ -16,6 +16,13 @@ class wh_tb_options;
   int unsigned page_2m_weight = 3;
   int unsigned page_1g_weight = 1;
   bit [63:0] boot_stub_pc = 64'h7fff_f000;
+
+  // second address space: alt_pages pages of the image from alt_base appear
+  // at alt_va under ASID alt_asid, which maps every other page as asid does
+  bit [63:0] alt_base = 0;
+  int unsigned alt_pages = 0;
+  bit [63:0] alt_va = 0;
+  int unsigned alt_asid = 9;
   bit [63:0] trap_stub_pc = 64'h7fff_f100;
 
   // AXI memory
@@ -117,6 +124,10 @@ class wh_tb_options;
     void'($value$plusargs("page_1g_weight=%d", page_1g_weight));
     void'($value$plusargs("boot_stub_pc=%h", boot_stub_pc));
     void'($value$plusargs("trap_stub_pc=%h", trap_stub_pc));
+    void'($value$plusargs("alt_base=%h", alt_base));
+    void'($value$plusargs("alt_pages=%d", alt_pages));
+    void'($value$plusargs("alt_va=%h", alt_va));
+    void'($value$plusargs("alt_asid=%d", alt_asid));
 
     void'($value$plusargs("axi_lat_min=%d", axi_lat_min));
     void'($value$plusargs("axi_lat_mode=%d", axi_lat_mode));
@@ -195,10 +206,23 @@ class wh_tb_options;
     return translated() ? 64'(phys_offset_gb) << 30 : 64'h0;
   endfunction
 
-  function wh_satp_t satp();
+  function bit in_alt_image(bit [63:0] pc);
+    return alt_pages != 0 && pc >= alt_base && pc < alt_base + (64'(alt_pages) << PAGE_OFF_W);
+  endfunction
+
+  function bit in_alt_va(bit [63:0] va);
+    return alt_pages != 0 && va >= alt_va && va < alt_va + (64'(alt_pages) << PAGE_OFF_W);
+  endfunction
+
+  // Address at which the front end fetches the traced instruction at pc.
+  function bit [63:0] fetch_va(bit [63:0] pc);
+    return in_alt_image(pc) ? pc - alt_base + alt_va : pc;
+  endfunction
+
+  function wh_satp_t satp(int unsigned space = asid);
     wh_satp_t value;
     value.mode = satp_mode;
-    value.asid = ASID_W'(asid);
+    value.asid = ASID_W'(space);
     value.ppn  = SATP_PPN_W'(64'h0_0001_0000);
     return value;
   endfunction

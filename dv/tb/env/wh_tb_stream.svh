@@ -18,9 +18,11 @@ typedef enum int {
 
 typedef struct {
   bit [63:0] pc;
+  bit [63:0] image_pc;  // where the program image holds it
   bit [31:0] bits;
   int unsigned len;
   wh_priv_e priv;
+  int unsigned asid;
   wh_tb_entry_kind_e kind;
   int trace_index;
 } wh_tb_entry_t;
@@ -76,6 +78,7 @@ class wh_tb_stream;
     bit [63:0] pc;
     bit [63:0] bits;
     wh_tb_entry_t entry;
+    int unsigned space = options.asid;
     fd = $fopen(path, "r");
     if (fd == 0) return 0;
     while ($fscanf(
@@ -88,7 +91,12 @@ class wh_tb_stream;
           fence_writes[trace.size()-1].push_back('{pc: pc + 2, parcel: bits[31:16]});
         continue;
       end
-      entry.pc   = pc;
+      // code shared by both address spaces runs in the one in force
+      if (options.in_alt_image(pc)) space = options.alt_asid;
+      else if (options.in_alt_va(pc)) space = options.asid;
+      entry.pc = options.fetch_va(pc);
+      entry.image_pc = pc;
+      entry.asid = space;
       entry.bits = bits[31:0];
       entry.len  = bits[1:0] == 2'b11 ? 4 : 2;
       if (entry.len == 2) entry.bits[31:16] = '0;
@@ -107,7 +115,7 @@ class wh_tb_stream;
     bit [15:0] overlay[bit [63:0]];
     foreach (trace[i]) begin
       for (int unsigned half = 0; half < trace[i].len / 2; half++) begin
-        bit [63:0] address = trace[i].pc + 2 * half;
+        bit [63:0] address = trace[i].image_pc + 2 * half;
         bit [15:0] want = trace[i].bits[16*half+:16];
         bit [15:0] have;
         have = overlay.exists(address) ? overlay[address] : memory.read_parcel(program_pa(address));
@@ -135,9 +143,11 @@ class wh_tb_stream;
   function wh_tb_entry_t stub_entry(bit [63:0] pc, bit [31:0] bits, wh_tb_entry_kind_e kind);
     wh_tb_entry_t entry;
     entry.pc = pc;
+    entry.image_pc = pc;
     entry.bits = bits;
     entry.len = 4;
     entry.priv = PRIV_M;
+    entry.asid = options.asid;
     entry.kind = kind;
     entry.trace_index = -1;
     return entry;

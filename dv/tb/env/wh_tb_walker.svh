@@ -31,6 +31,7 @@ class wh_tb_walker;
 
   // key: {asid, level, VPN >> 9*level}
   leaf_t leaves[bit [63:0]];
+  int unsigned asid;  // address space of the last redirect
 
   // next-cycle outputs
   bit req_ready;
@@ -50,6 +51,7 @@ class wh_tb_walker;
   endfunction
 
   function void reset();
+    asid = options.asid;
     busy = 0;
     req_ready = 0;
     rsp_valid = 0;
@@ -66,21 +68,28 @@ class wh_tb_walker;
 
   // Maps the page of va with a leaf of the given level, unless it is mapped.
   function void map(bit [VA_W-1:0] va, int unsigned level);
+    map_in(options.asid, va, level, 64'(va) + options.phys_offset());
+  endfunction
+
+  // With a second address space nothing is global, and the pages at alt_va
+  // hold other code in it.
+  function void map_in(int unsigned space, bit [VA_W-1:0] va, int unsigned level,
+                       bit [63:0] physical);
     leaf_t leaf;
     bit [VPN_W-1:0] vpn = va[VA_W-1:PAGE_OFF_W];
     bit [63:0] pa;
-    if (find_leaf(options.asid, vpn, leaf)) return;
+    if (find_leaf(space, vpn, leaf)) return;
     // a superpage may not cover a page already mapped by a smaller leaf
     for (int unsigned l = level; l > 0; l--) begin
-      if (covers_smaller(options.asid, vpn, l)) level = l - 1;
+      if (covers_smaller(space, vpn, l)) level = l - 1;
     end
-    pa = (64'(va) + options.phys_offset()) >> PAGE_OFF_W;
+    pa = physical >> PAGE_OFF_W;
     leaf.ppn = PPN_W'((pa >> (9 * level)) << (9 * level));
     leaf.level = level;
-    leaf.g = random.percent(20);
+    leaf.g = options.alt_pages == 0 && random.percent(20);
     leaf.u = options.priv == PRIV_U;
     leaf.fault = FAULT_NONE;
-    leaves[key(options.asid, level, vpn)] = leaf;
+    leaves[key(space, level, vpn)] = leaf;
   endfunction
 
   function bit covers_smaller(int unsigned asid, bit [VPN_W-1:0] vpn, int unsigned level);
@@ -136,7 +145,7 @@ class wh_tb_walker;
       result.pa = PA_W'(va);
       return result;
     end
-    if (!find_leaf(options.asid, va[VA_W-1:PAGE_OFF_W], leaf) || leaf.fault == FAULT_INVALID) begin
+    if (!find_leaf(asid, va[VA_W-1:PAGE_OFF_W], leaf) || leaf.fault == FAULT_INVALID) begin
       result.page_fault = 1;
       return result;
     end
@@ -154,7 +163,7 @@ class wh_tb_walker;
     wh_walk_rsp_t response;
     leaf_t leaf;
     response = '0;
-    if (request.mode != options.satp_mode || request.asid != ASID_W'(options.asid)
+    if (request.mode != options.satp_mode || request.asid != ASID_W'(asid)
         || request.root_ppn != options.satp().ppn) begin
       $error("walker: request mode %0d asid %0d root %h does not match satp", request.mode,
              request.asid, request.root_ppn);

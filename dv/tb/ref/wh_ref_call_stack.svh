@@ -5,8 +5,8 @@ class wh_ref_call_stack;
     RETURN_NONE,        // the micro-op was not a return
     RETURN_MATCHED,     // went to the top shadow entry
     RETURN_MISMATCH,    // logged a SHADOW_MISMATCH record
-    RETURN_RESYNC,      // found again while unsynchronized, no record
-    RETURN_LOST,        // still unsynchronized, no record
+    RETURN_RESYNC,      // found again at the unknown depth, no record
+    RETURN_LOST,        // not found at the unknown depth, no record
     RETURN_UNCHECKED    // below the surviving window, or an empty stack
   } return_class_e;
 
@@ -24,7 +24,7 @@ class wh_ref_call_stack;
   int unsigned            shadow_entries;  // zero: not modelled
   int unsigned            shadow_scan;
   logic        [VA_W-1:0] shadow                                                             [$];
-  bit                     synchronized;
+  int unsigned            unknown;  // entries from the bottom whose values are unknown
   logic        [VA_W-1:0] mismatch_pc                                                        [$];
   int unsigned            overwrites;
   int unsigned            resyncs;
@@ -43,7 +43,7 @@ class wh_ref_call_stack;
     strays = 0;
     max_depth = 0;
     shadow.delete();
-    synchronized = 1;
+    unknown = 0;
     mismatch_pc.delete();
     overwrites = 0;
     resyncs = 0;
@@ -86,30 +86,42 @@ class wh_ref_call_stack;
     return -1;
   endfunction
 
+  function bit known();
+    return unknown == 0;
+  endfunction
+
   // SHADOW STACK RULES
+  // A return that pops at the unknown depth searches every entry left. A
+  // mismatch, or a search, that leaves no entry leaves the stack empty and
+  // known, and entries pushed after a resynchronization are known.
   function return_class_e shadow_return(logic [VA_W-1:0] pc, logic [VA_W-1:0] target);
     int found;
+    logic [VA_W-1:0] top_entry;
     if (shadow.size() == 0) return RETURN_UNCHECKED;
-    if (!synchronized) begin
+    if (shadow.size() <= unknown) begin
       found = shadow_find(target, shadow.size());
-      if (found < 0) return RETURN_LOST;
+      if (found < 0) begin
+        void'(shadow.pop_back());
+        unknown = shadow.size();
+        return RETURN_LOST;
+      end
       while (shadow.size() > found) void'(shadow.pop_back());
-      synchronized = 1;
+      unknown = 0;
       resyncs++;
       return RETURN_RESYNC;
     end
-    if (shadow[$] == target) begin
-      void'(shadow.pop_back());
-      return RETURN_MATCHED;
-    end
+    top_entry = shadow.pop_back();
+    if (top_entry == target) return RETURN_MATCHED;
 
-    // one record per unwind, then drop the skipped frames or lose sync
+    // one record per unwind, then an unwind over the scanned entries or an
+    // unknown stack from here down
     mismatch_pc.push_back(pc);
-    found = shadow_find(target, shadow_scan);
+    found = shadow_find(target, shadow_scan - 1);
     if (found >= 0) begin
       while (shadow.size() > found) void'(shadow.pop_back());
+      if (unknown > shadow.size()) unknown = shadow.size();
     end else begin
-      synchronized = 0;
+      unknown = shadow.size();
     end
     return RETURN_MISMATCH;
   endfunction
@@ -118,6 +130,7 @@ class wh_ref_call_stack;
     if (shadow_entries == 0) return;
     if (shadow.size() == shadow_entries) begin
       void'(shadow.pop_front());
+      if (unknown != 0) unknown--;
       overwrites++;
     end
     shadow.push_back(link);

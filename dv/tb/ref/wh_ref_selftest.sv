@@ -502,18 +502,18 @@ module wh_ref_selftest;
   endfunction
 
   task automatic expect_shadow(wh_ref_call_stack stack, string step, int unsigned events,
-                               int unsigned depth, bit synchronized);
-    if (stack.mismatches() != events || stack.shadow.size() != depth
-        || stack.synchronized != synchronized) begin
+                               int unsigned depth, int unsigned unknown);
+    if (stack.mismatches() != events || stack.shadow.size() != depth || stack.unknown != unknown)
+    begin
       fail($sformatf(
-           "shadow stack after %s: %0d events, %0d entries, synchronized %0d; expected %0d, %0d, %0d",
+           "shadow stack after %s: %0d events, %0d entries, %0d unknown; expected %0d, %0d, %0d",
            step,
            stack.mismatches(),
            stack.shadow.size(),
-           stack.synchronized,
+           stack.unknown,
            events,
            depth,
-           synchronized
+           unknown
            ));
     end else begin
       passes++;
@@ -528,40 +528,67 @@ module wh_ref_selftest;
     // matched returns, then a return to the entry below the top
     for (int i = 0; i < 3; i++) stack.commit(transfer(CFI_CALL, link[i] - 4), 48'h8000_2000);
     stack.commit(transfer(CFI_RET, 48'h8000_3000), link[2]);
-    expect_shadow(stack, "a matched return", 0, 2, 1);
+    expect_shadow(stack, "a matched return", 0, 2, 0);
     stack.commit(transfer(CFI_RET, 48'h8000_3004), link[0]);
-    expect_shadow(stack, "a return that skips one frame", 1, 0, 1);
+    expect_shadow(stack, "a return that skips one frame", 1, 0, 0);
     if (stack.mismatch_pc[0] != 48'h8000_3004) fail("mismatch logged at the wrong address");
 
     // a target beyond the scan, then the next return finds its own
     for (int i = 0; i < 6; i++) stack.commit(transfer(CFI_CALL, link[i] - 4), 48'h8000_2000);
     stack.commit(transfer(CFI_RET, 48'h8000_3008), link[0]);
-    expect_shadow(stack, "a return past the scanned entries", 2, 6, 0);
+    expect_shadow(stack, "a return past the scanned entries", 2, 5, 5);
     stack.commit(transfer(CFI_RET, 48'h8000_300c), link[3]);
-    expect_shadow(stack, "the return that resynchronizes", 2, 3, 1);
+    expect_shadow(stack, "the return that resynchronizes", 2, 3, 0);
     stack.commit(transfer(CFI_RET, 48'h8000_3010), link[2]);
-    expect_shadow(stack, "a return after the resync", 2, 2, 1);
+    expect_shadow(stack, "a return after the resync", 2, 2, 0);
 
-    // a target that was popped: unsynchronized until a target is found
+    // a target that was popped: the search loses a level until a target is found
     stack.reset();
     for (int i = 0; i < 3; i++) stack.commit(transfer(CFI_CALL, link[i] - 4), 48'h8000_2000);
     stack.commit(transfer(CFI_RET, 48'h8000_3014), link[9]);
     stack.commit(transfer(CFI_RET, 48'h8000_3018), link[8]);
-    expect_shadow(stack, "a longjmp and a lost return", 1, 3, 0);
+    expect_shadow(stack, "a longjmp and a lost return", 1, 1, 1);
     stack.commit(transfer(CFI_RET, 48'h8000_301c), link[0]);
-    expect_shadow(stack, "a deep resync", 1, 0, 1);
+    expect_shadow(stack, "a deep resync", 1, 0, 0);
+
+    // calls and returns above the unknown depth are compared as usual
+    for (int i = 0; i < 4; i++) stack.commit(transfer(CFI_CALL, link[i] - 4), 48'h8000_2000);
+    stack.commit(transfer(CFI_RET, 48'h8000_3030), link[9]);
+    stack.commit(transfer(CFI_CALL, link[5] - 4), 48'h8000_2000);
+    stack.commit(transfer(CFI_CALL, link[6] - 4), 48'h8000_2000);
+    stack.commit(transfer(CFI_RET, 48'h8000_3034), link[6]);
+    expect_shadow(stack, "a matched return above the unknown depth", 2, 4, 3);
+    stack.commit(transfer(CFI_RET, 48'h8000_3038), link[8]);
+    expect_shadow(stack, "a mismatch above the unknown depth", 3, 3, 3);
+
+    // a 3-entry unwind that cuts below the unknown depth
+    stack.commit(transfer(CFI_CALL, link[7] - 4), 48'h8000_2000);
+    stack.commit(transfer(CFI_RET, 48'h8000_303c), link[1]);
+    expect_shadow(stack, "an unwind below the unknown depth", 4, 1, 1);
+
+    // a mismatch that leaves no entry, then calls pushed on the empty stack
+    stack.reset();
+    stack.commit(transfer(CFI_CALL, link[0] - 4), 48'h8000_2000);
+    stack.commit(transfer(CFI_RET, 48'h8000_3040), link[9]);
+    stack.commit(transfer(CFI_RET, 48'h8000_3044), link[9]);
+    expect_shadow(stack, "a mismatch that empties the stack", 1, 0, 0);
+    stack.commit(transfer(CFI_CALL, link[1] - 4), 48'h8000_2000);
+    stack.commit(transfer(CFI_CALL, link[2] - 4), 48'h8000_2000);
+    stack.commit(transfer(CFI_RET, 48'h8000_3048), link[2]);
+    stack.commit(transfer(CFI_RET, 48'h8000_304c), link[9]);
+    expect_shadow(stack, "a mismatch of an entry pushed on the emptied stack", 2, 0, 0);
 
     // deeper than the stack: the oldest entries are lost and not checked
     stack.reset();
     for (int i = 0; i < 10; i++) stack.commit(transfer(CFI_CALL, link[i] - 4), 48'h8000_2000);
     for (int i = 9; i >= 0; i--) stack.commit(transfer(CFI_RET, 48'h8000_3020), link[i]);
-    expect_shadow(stack, "recursion deeper than the stack", 0, 0, 1);
+    expect_shadow(stack, "recursion deeper than the stack", 0, 0, 0);
     if (stack.unchecked != 2 || stack.overwrites != 2) fail("overwritten entries miscounted");
 
     // a return that pops and pushes
     stack.commit(transfer(CFI_CALL, link[0] - 4), 48'h8000_2000);
     stack.commit(transfer(CFI_CORET, 48'h8000_3024), link[0]);
-    expect_shadow(stack, "a coroutine swap", 0, 1, 1);
+    expect_shadow(stack, "a coroutine swap", 0, 1, 0);
     if (stack.shadow[0] != 48'h8000_3028) fail("coroutine swap pushed the wrong link");
   endtask
 
