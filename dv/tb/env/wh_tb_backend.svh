@@ -443,6 +443,17 @@ class wh_tb_backend;
     end
     entry = stream[fetch_position];
 
+    // the fault that ends a program run past the top of the address space
+    if (entry.kind == ENTRY_TOP_FAULT && uop.pc == entry.pc[VA_W-1:0]) begin
+      item.on_path = 1;
+      item.serial = 1;
+      item.position = fetch_position;
+      item.next_position = fetch_position;
+      path_ok = 0;
+      window.push_back(item);
+      return;
+    end
+
     // The next instruction lies in the other address space, which only a
     // redirect can switch to, so an interrupt is taken in front of it.
     if (entry.kind == ENTRY_TRACE && entry.asid != fetch_asid && uop.pc == entry.pc[VA_W-1:0]) begin
@@ -588,6 +599,11 @@ class wh_tb_backend;
     wh_tb_entry_t  entry = stream[item.position];
     wh_tb_serial_e kind;
     last_progress = cycle;
+    if (entry.kind == ENTRY_TOP_FAULT) begin
+      check.check_top_fault(item.uop, entry.pc);
+      done = 1;
+      return;
+    end
     check.check_committed(item.uop, entry, cycle);
 
     // exceptions: an illegal instruction is skipped, a fetch fault is fixed

@@ -199,6 +199,26 @@ class wh_tb_check;
     end
   endfunction
 
+  // The fetch after straight code reaches the top of the address space
+  // faults with the full address as tval, as a redirect there would.
+  function void check_top_fault(wh_uop_t uop, bit [63:0] address);
+    wh_uop_t expected = wh_ref_faults::target_fault(address, options.translated());
+    string fields = wh_ref_checker::differences(expected, uop);
+    if (fields != "") begin
+      fail($sformatf(
+           "fetch past the top of the address space at %h (fields:%s)\n  expected %s\n  seen     %s",
+           address,
+           fields,
+           describe(
+               expected
+           ),
+           describe(
+               uop
+           )
+           ));
+    end
+  endfunction
+
   function int unsigned total_errors();
     return errors + reference.mismatches;
   endfunction

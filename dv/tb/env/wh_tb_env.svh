@@ -40,7 +40,7 @@ class wh_tb_env;
   function bit build(wh_cfg_t cfg);
     apb.configure(cfg);
     if (!memory.load_hex(
-            options.hex_path, wh_tb_memory::image_base(options.info_path) + options.phys_offset()
+            options.hex_path, 64'(stream.program_pa(wh_tb_memory::image_base(options.info_path)))
         )) begin
       fail($sformatf("cannot read image %s", options.hex_path));
       return 0;
@@ -50,6 +50,10 @@ class wh_tb_env;
       return 0;
     end
     foreach (check.trace.pc[i]) check.trace.pc[i] = VA_W'(options.fetch_va(64'(check.trace.pc[i])));
+    while (check.trace.pc.size() > stream.traced()) begin
+      void'(check.trace.pc.pop_back());
+      void'(check.trace.bits.pop_back());
+    end
     if (options.alt_pages != 0 && !options.translated()) begin
       fail("a second address space needs a translated mode");
     end
@@ -109,7 +113,11 @@ class wh_tb_env;
         int unsigned level = 0;
         if (pick >= options.page_4k_weight) level = 1;
         if (pick >= options.page_4k_weight + options.page_2m_weight) level = 2;
-        walker.map(VA_W'(page << PAGE_OFF_W), level);
+        // shifted code keeps to 4 KB pages, since its offset need not be
+        // aligned to a superpage
+        if (options.va_offset != 0) level = 0;
+        walker.map_in(options.asid, VA_W'((page << PAGE_OFF_W) + options.va_offset), level,
+                      (page << PAGE_OFF_W) + options.phys_offset());
       end
     end
 
@@ -137,7 +145,7 @@ class wh_tb_env;
     bit seen_line[bit [63:0]];
     foreach (stream.trace[i]) begin
       bit [63:0] page = stream.trace[i].pc >> PAGE_OFF_W;
-      bit [63:0] line = 64'(stream.program_pa(stream.trace[i].pc)) >> LINE_OFF_W;
+      bit [63:0] line = 64'(stream.program_pa(stream.trace[i].image_pc)) >> LINE_OFF_W;
       if (!seen_page.exists(page)) begin
         seen_page[page] = 1;
         code_pages.push_back(page);
@@ -196,7 +204,7 @@ class wh_tb_env;
       int unsigned planted = 0;
       foreach (stream.trace[i]) begin
         if (stream.trace[i].len == 4 && stream.trace[i].pc[LINE_OFF_W-1:0] == 6'h3e) begin
-          axi.mark_error(stream.program_pa(stream.trace[i].pc + 2));
+          axi.mark_error(stream.program_pa(stream.trace[i].image_pc + 2));
           planted++;
         end
       end

@@ -19,6 +19,7 @@ class wh_tb_options;
 
   // second address space: alt_pages pages of the image from alt_base appear
   // at alt_va under ASID alt_asid, which maps every other page as asid does
+  bit [63:0] va_offset = 0;  // added to every traced address, modulo 2^64
   bit [63:0] alt_base = 0;
   int unsigned alt_pages = 0;
   bit [63:0] alt_va = 0;
@@ -124,6 +125,7 @@ class wh_tb_options;
     void'($value$plusargs("page_1g_weight=%d", page_1g_weight));
     void'($value$plusargs("boot_stub_pc=%h", boot_stub_pc));
     void'($value$plusargs("trap_stub_pc=%h", trap_stub_pc));
+    void'($value$plusargs("va_offset=%h", va_offset));
     void'($value$plusargs("alt_base=%h", alt_base));
     void'($value$plusargs("alt_pages=%d", alt_pages));
     void'($value$plusargs("alt_va=%h", alt_va));
@@ -216,7 +218,15 @@ class wh_tb_options;
 
   // Address at which the front end fetches the traced instruction at pc.
   function bit [63:0] fetch_va(bit [63:0] pc);
-    return in_alt_image(pc) ? pc - alt_base + alt_va : pc;
+    return in_alt_image(pc) ? pc - alt_base + alt_va : pc + va_offset;
+  endfunction
+
+  // An address that fetch can reach: bits 63:48 zero in bare translation,
+  // copies of bit 47 under Sv48 and of bit 38 under Sv39.
+  function bit fits(bit [63:0] va);
+    if (!translated()) return va[63:VA_W] == '0;
+    if (satp_mode == SATP_SV39) return va[63:38] == '0 || va[63:38] == '1;
+    return va[63:VA_W-1] == '0 || va[63:VA_W-1] == '1;
   endfunction
 
   function wh_satp_t satp(int unsigned space = asid);

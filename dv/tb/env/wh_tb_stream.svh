@@ -3,7 +3,8 @@
 typedef enum int {
   ENTRY_TRACE,
   ENTRY_BOOT,
-  ENTRY_STUB
+  ENTRY_STUB,
+  ENTRY_TOP_FAULT  // the fall-through past the top of the address space
 } wh_tb_entry_kind_e;
 
 typedef enum int {
@@ -66,8 +67,9 @@ class wh_tb_stream;
     this.memory  = memory;
   endfunction
 
-  function bit [PA_W-1:0] program_pa(bit [63:0] va);
-    return PA_W'(va + options.phys_offset());
+  // Physical address of an image address.
+  function bit [PA_W-1:0] program_pa(bit [63:0] image_pc);
+    return PA_W'(image_pc + (options.translated() ? options.phys_offset() : options.va_offset));
   endfunction
 
   // Lines "I pc bits" are committed instructions. Lines "W address bits"
@@ -103,10 +105,24 @@ class wh_tb_stream;
       entry.priv = options.priv;
       entry.kind = ENTRY_TRACE;
       entry.trace_index = trace.size();
+
+      // Straight code that runs past the top of the address space ends the
+      // program with a fault there.
+      if (!options.fits(entry.pc)) begin
+        entry.kind = ENTRY_TOP_FAULT;
+        entry.trace_index = -1;
+        trace.push_back(entry);
+        break;
+      end
       trace.push_back(entry);
     end
     $fclose(fd);
     return trace.size() != 0;
+  endfunction
+
+  // Instructions of the trace, without a closing fault.
+  function int traced();
+    return (trace.size() != 0 && trace[$].kind == ENTRY_TOP_FAULT) ? trace.size() - 1 : trace.size();
   endfunction
 
   // The image, with the stores of each FENCE.I applied when it commits, must
@@ -114,6 +130,7 @@ class wh_tb_stream;
   function void check_image();
     bit [15:0] overlay[bit [63:0]];
     foreach (trace[i]) begin
+      if (trace[i].kind != ENTRY_TRACE) continue;
       for (int unsigned half = 0; half < trace[i].len / 2; half++) begin
         bit [63:0] address = trace[i].image_pc + 2 * half;
         bit [15:0] want = trace[i].bits[16*half+:16];
