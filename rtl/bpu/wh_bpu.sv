@@ -82,6 +82,7 @@ module wh_bpu
   typedef struct packed {
     wh_ftq_ptr_t ptr;
     logic [VA_W-1:0] start;
+    wh_bpu_limits_t limits;
     wh_block_t block;
     wh_bpu_conds_t conds;
     logic [GH_PTR_W-1:0] gh_ptr;
@@ -97,6 +98,7 @@ module wh_bpu
   typedef struct packed {
     wh_ftq_ptr_t ptr;
     wh_block_t block;
+    wh_bpu_limits_t limits;
     wh_bpu_conds_t conds;
     logic [GH_PTR_W-1:0] gh_ptr;
     logic [PATH_W-1:0] path;
@@ -156,6 +158,11 @@ module wh_bpu
   wh_block_t p1_block;
   wh_bpu_hupd_t p1_hupd;
   wh_bpu_conds_t p1_conds;
+  wh_bpu_limits_t p1_limits;
+
+  // The block limits travel with the block, so that P2 and P3 start from
+  // registers.
+  assign p1_limits = limits_of(p1_pc, CFG.fetch_bytes / 2);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -228,10 +235,9 @@ module wh_bpu
       .write_entry(ubtb_wr_entry)
   );
 
-  wh_bpu_block_form #(
-      .CFG(CFG)
-  ) u_p1_form (
+  wh_bpu_block_form u_p1_form (
       .start(p1_pc),
+      .limits(p1_limits),
       .hit(ubtb_hit),
       .entry(ubtb_entry),
       .far_upper(p1_far_upper),
@@ -306,10 +312,9 @@ module wh_bpu
   wh_bpu_conds_t p1_own_conds;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  wh_bpu_block_form #(
-      .CFG(CFG)
-  ) u_p1_push_form (
+  wh_bpu_block_form u_p1_push_form (
       .start(p1_pc),
+      .limits(p1_limits),
       .hit(ubtb_hit),
       .entry(ubtb_entry),
       .far_upper(p1_far_upper),
@@ -348,6 +353,7 @@ module wh_bpu
     if (p1_fire) begin
       p2.ptr <= ftq_wr_ptr;
       p2.start <= p1_pc;
+      p2.limits <= p1_limits;
       p2.block <= p1_block;
       p2.conds <= p1_conds;
       p2.gh_ptr <= hist_gh_ptr;
@@ -451,10 +457,9 @@ module wh_bpu
 
     assign cand_upper[c] = region_rows[cand_entry[c].slot[1].region];
 
-    wh_bpu_block_form #(
-        .CFG(CFG)
-    ) u_form (
+    wh_bpu_block_form u_form (
         .start(p2.start),
+        .limits(p2.limits),
         .hit(1'b1),
         .entry(cand_entry[c]),
         .far_upper(cand_upper[c]),
@@ -539,6 +544,7 @@ module wh_bpu
     if (p2_valid) begin
       p3.ptr <= p2.ptr;
       p3.block <= p2_block;
+      p3.limits <= p2.limits;
       p3.conds <= p2_conds;
       p3.gh_ptr <= p2.gh_ptr;
       p3.path <= p2.path;
@@ -669,10 +675,9 @@ module wh_bpu
     end
   end
 
-  wh_bpu_block_form #(
-      .CFG(CFG)
-  ) u_p3_form (
+  wh_bpu_block_form u_p3_form (
       .start(p3.block.start),
+      .limits(p3.limits),
       .hit(p3.hit),
       .entry(p3_entry),
       .far_upper(p3.far_upper),

@@ -2,10 +2,9 @@
 module wh_bpu_block_form
   import wh_pkg::*;
   import wh_bpu_pkg::*;
-#(
-    parameter wh_cfg_t CFG = WH_CFG_LARGE
-) (
+(
     input logic [VA_W-1:0] start,
+    input wh_bpu_limits_t limits,  // limits_of(start)
     input logic hit,
     input wh_bpu_entry_t entry,
     input logic [TGT_UP_W-1:0] far_upper,  // region table row named by slot 1
@@ -20,8 +19,7 @@ module wh_bpu_block_form
     output wh_bpu_conds_t conds
 );
 
-  localparam int unsigned WIN_PARCELS = CFG.fetch_bytes / 2;
-  localparam int unsigned ROOM_W = 12;
+  localparam int unsigned ROOM_W = LIMIT_W;
   localparam int unsigned PAGE_BASE_W = VA_W - PAGE_OFF_W;
 
   // ---------------------------------------------------------------------------
@@ -31,8 +29,8 @@ module wh_bpu_block_form
   logic [ROOM_W-1:0] window;
   logic [ROOM_W-1:0] fall;
 
-  assign room   = ROOM_W'(PAGE_PARCELS) - ROOM_W'(start[PAGE_OFF_W-1:1]);
-  assign window = (room < ROOM_W'(WIN_PARCELS)) ? room : ROOM_W'(WIN_PARCELS);
+  assign room   = limits.room;
+  assign window = limits.window;
 
   // A zero or oversized fall-through length can only come from an upset entry.
   always_comb begin

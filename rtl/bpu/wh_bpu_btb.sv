@@ -412,11 +412,10 @@ module wh_bpu_btb
     cand_sel = '0;
     for (int w = 0; w < WAYS; w++) begin
       cand_entry[w] = rdata[w].entry;
-      cand_sel[w] = !fwd_hit && way_match[w] &&
-          ((way_match & ((WAYS'(1) << w) - WAYS'(1))) == '0);
+      cand_sel[w] = !fwd_hit && way_match[w] && ((way_match & ((WAYS'(1) << w) - WAYS'(1))) == '0);
     end
     cand_entry[WAYS] = q_word[fwd_slot].entry;
-    cand_sel[WAYS] = fwd_hit;
+    cand_sel[WAYS]   = fwd_hit;
   end
 
   always_comb begin
@@ -497,12 +496,15 @@ module wh_bpu_btb
   a_fwd_onehot :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(fwd_match));
   a_fwd_lookahead :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    match_read |-> match_tag == set_tag(match_start) &&
-        fwd_match == (q_valid & fwd_search(match_start)));
+  assert property (@(posedge clk) disable iff (!rst_n) match_read |-> match_tag == set_tag(
+      match_start
+  ) && fwd_match == (q_valid & fwd_search(
+      match_start
+  )));
   a_cand_sel :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    $onehot0(cand_sel) && (hit == (cand_sel != '0)));
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      cand_sel
+  ) && (hit == (cand_sel != '0)));
   a_hit_needs_read :
   assert property (@(posedge clk) disable iff (!rst_n) hit |-> match_read);
 

@@ -20,6 +20,7 @@ package wh_bpu_pkg;
   localparam int unsigned GH_PTR_W = 9;  // history buffer of 512 bits
   localparam int unsigned MAX_HIST_BITS = 5;  // reapplied and predicted bits in one cycle
   localparam int unsigned PAGE_PARCELS = 2048;
+  localparam int unsigned LIMIT_W = 12;  // parcel counts up to a whole page
 
   // ---------------------------------------------------------------------------
   // ENTRIES
@@ -212,6 +213,24 @@ package wh_bpu_pkg;
   function automatic logic [PATH_W-1:0] path_next(input logic [PATH_W-1:0] path,
                                                   input logic [PATH_SRC_W-1:0] src);
     return {path[PATH_W-3:0], 2'b00} ^ PATH_W'(src);
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Limits of a block from its start, worked out a stage ahead of the block
+  // formers that use them
+  typedef struct packed {
+    logic [LIMIT_W-1:0] room;    // parcels left in the page, 1 to 2048
+    logic [LIMIT_W-1:0] window;  // the smaller of room and the fetch window
+  } wh_bpu_limits_t;
+
+  // Only the page offset of the start counts.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic wh_bpu_limits_t limits_of(input logic [VA_W-1:0] start,
+                                               input int unsigned window_parcels);
+    wh_bpu_limits_t l;
+    l.room   = LIMIT_W'(PAGE_PARCELS) - LIMIT_W'(start[PAGE_OFF_W-1:1]);
+    l.window = (l.room < LIMIT_W'(window_parcels)) ? l.room : LIMIT_W'(window_parcels);
+    return l;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 

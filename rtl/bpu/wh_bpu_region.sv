@@ -7,7 +7,7 @@ module wh_bpu_region
     input logic rst_n,
 
     // Read for P1, and every row for P2
-    input  logic [REGION_W-1:0] p1_idx,
+    input logic [REGION_W-1:0] p1_idx,
     output logic [TGT_UP_W-1:0] p1_upper,
     output logic [TGT_UP_W-1:0] rows[REGION_N],
 

@@ -506,9 +506,9 @@ module wh_ftq
   wh_ftq_ptr_t pf_inc;
   logic pf_trail;  // prefetch sits on the fetch block and stays there
 
-  assign fch_inc = ptr_inc(fch_q);
-  assign bpu_inc = ptr_inc(bpu_q);
-  assign pf_inc = ptr_inc(pf_q);
+  assign fch_inc  = ptr_inc(fch_q);
+  assign bpu_inc  = ptr_inc(bpu_q);
+  assign pf_inc   = ptr_inc(pf_q);
   assign pf_trail = (pf_q == fch_q) && !pf_done_block;
 
   // Fetch: an override of a fetched entry updates the copy in flight, so
