@@ -109,8 +109,10 @@ Pipeline
 Stage     Work
 ========= =====================================================================
 P1        uBTB lookup of the block start and the next start in one cycle; block
-          written to the FTQ; BTB and predictor indices sent to their RAMs
-P2        BTB tag match; an override where it disagrees with the uBTB;
+          offered to the FTQ; BTB and predictor indices sent to their RAMs;
+          write-queue search and page and window limits registered for P2
+P2        BTB tag match beside a block formed from every way and from the
+          forwarded write; an override where it disagrees with the uBTB;
           predictor tags compared
 P3        TAGE and ITTAGE selection; an override where the block changes;
           metadata and checkpoint written to the FTQ once
@@ -452,7 +454,10 @@ between fetch and BPU.
   by a refetch or watchdog rewind to a restart point inside it, and then as
   cut, ending at the redirecting transfer with its resolved direction and
   target. The uncut copy could end inside that instruction or run past it.
-* An override of k rewrites it and rolls the BPU pointer back to k+1. If fetch
+* An override of k rewrites it and rolls the BPU pointer back to k+1. The
+  BPU offers its P1 block before it knows of the override, and the FTQ drops
+  a write that comes in the override cycle. P1 predicts that block again
+  from the override's next start a cycle later. If fetch
   has read k, the copy of k in the I-cache stages takes the new block in
   place, fetch goes on at k+1, and recovery flushes only younger blocks. The
   override comes one or two cycles after k was written, so k is then in F0 to
