@@ -82,7 +82,15 @@ module wh_recovery_sva
   logic wd_pause;
   logic [RUN_W-1:0] limit;
 
-  assign limit = (wd_limit < RUN_W'(WD_FLOOR)) ? RUN_W'(WD_FLOOR) : wd_limit;
+  // The limit applies a cycle after the setting.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      limit <= '1;
+    end else begin
+      limit <= (wd_limit < RUN_W'(WD_FLOOR)) ? RUN_W'(WD_FLOOR) : wd_limit;
+    end
+  end
+
   assign wd_holds = wd_en && (ftq_owed || aligner_holds_parcel || uc_busy) && uq_room && !uq_wr_fire &&
       !uq_deliver_fire;
   assign wd_pause = ic_demand_wait || itlb_walk_busy || ((ftq_full || ras_full_stall) && !ftq_owed);

@@ -123,12 +123,22 @@ module wh_recovery
 
   // Limits below the floor act as the floor. A restart needs several
   // counted cycles to reach the queue even on a hit, so a smaller limit
-  // would restart fetch again before it delivers.
-  // The fire compares the count with both bounds apart, so that the limit
-  // input does not pass the floor's select on its way to the flush.
+  // would restart fetch again before it delivers. The limit is registered,
+  // and a new one applies a cycle after the register block shows it, so
+  // that the setting does not reach the flush through the compare.
+  logic [WD_W-1:0] wd_limit_q;
   logic [WD_W-1:0] wd_limit_eff;
-  assign wd_limit_eff = (wd_limit < WD_W'(WD_FLOOR)) ? WD_W'(WD_FLOOR) : wd_limit;
-  assign wd_fire = wd_en && (wd_count_q >= wd_limit) && (wd_count_q >= WD_W'(WD_FLOOR));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wd_limit_q <= '1;
+    end else begin
+      wd_limit_q <= (wd_limit < WD_W'(WD_FLOOR)) ? WD_W'(WD_FLOOR) : wd_limit;
+    end
+  end
+
+  assign wd_limit_eff = wd_limit_q;
+  assign wd_fire = wd_en && wd_count_q >= wd_limit_eff;
 
   // Priority: reset, backend, watchdog, refetch, early redirect, override. A
   // predecode redirect lost to a refetch is raised again when its block is
