@@ -524,43 +524,46 @@ replay each of their counterexamples.
 
 Run-ahead and call-graph requests pass, in order, a recent-request filter,
 the ITLB prefetch port, the probe tags and the MSHR match before they
-allocate. A call-graph request names up to two lines of one aligned 128-byte
-pair (``wh_line_pair_req_t``), and both are checked in one cycle: the pair
-is translated once, each line has its own filter lookup, and the probe tags
-are banked by VA[6], the low bit of the set, so the two lines read different
-banks. A leaf call of the acceptance program needs about four lines while the
-BPU passes it in five or six blocks, so one check a cycle shared with
-run-ahead would only keep pace with the BPU. Fills are still allocated at
-most one a cycle, because most checked lines are dropped as present or
-already requested.
+allocate. A call-graph request (``wh_cgp_req_t``) names up to two aligned
+128-byte pairs of one 4 KB page, each with a mask of its lines
+(``wh_line_pair_req_t``). When both pairs hold lines they differ in VA[7],
+and the prefetcher may take them from two footprints. The four lines are
+checked in one cycle. The page is translated once, each pair has its own
+filter lookup, and the probe tags are banked by VA[7:6], the low two bits of
+the set, so every line reads its own bank at its own row. A leaf call of the
+acceptance program needs about four lines while the BPU passes it in five or
+six blocks, so one check a cycle shared with run-ahead would only keep pace
+with the BPU. Fills are still allocated at most one a cycle, because most
+checked lines are dropped as present or already requested.
 
 The path has these stages:
 
 * Each port has a one-entry holding slot, and a request is looked up in the
   recent-request filter as it enters its slot. The filter holds the last 8
   pairs taken, each with its line mask, and a line it knows is dropped.
-  Run-ahead requests are a pair with one line, so they pass the filter
-  before they take their turn, and a pair taken in a cycle also clears its
-  lines from the other slot and from the requests entering, so a line that
-  both ports ask for is checked once.
-* P0 takes one slot a cycle, by the turn rule below, sends the pair's
-  address to the ITLB prefetch port and reads both probe banks. The probe
-  tags are two banks of flops by VA[6] (64 x 37 bits a way and bank in the
+  Run-ahead requests are a single line, so they pass the filter before they
+  take their turn. The pairs taken in a cycle also clear their lines from
+  the other slot and from the requests entering, so a line that both ports
+  ask for is checked once.
+* P0 takes one slot a cycle, by the turn rule below, sends the page to the
+  ITLB prefetch port and reads the probe bank of every line. The probe tags
+  are four banks of flops by VA[7:6] (32 x 37 bits a way and bank in the
   large build), under the size at which arrays become macros.
-* P1 compares both lines with the translation and the probe tags. A way
+* P1 compares every line with the translation and the probe tags. A way
   counts only if it was valid at the read and still is, so a victim reserved
   since the read is absent. An install into the set since the read drops the
-  line rather than risk a second copy. Lines that pass enter a 6-entry
-  in-order queue.
+  line rather than risk a second copy. Lines that pass enter an 8-entry
+  in-order queue, up to four a cycle.
 * The queue head is matched against the MSHRs and allocates when an MSHR and
   a way are free and no demand miss waits. A match, an install into its set
   since the probe, a flush, or a call-graph line whose class has reached the
   cap since it was taken drops the head.
 
-A pair is taken only when the queue has room for both its lines and every
+A request is taken only when the queue has room for its lines and every
 line still in P1, so P1 never stalls. Call-graph lines in P1 and in the
 queue count against the cap as if each one will allocate. Every dropped line
-is counted, up to six in one cycle (PF_DROPPED, ``pf_dropped`` 3 bits).
+is counted, up to ten in one cycle. PF_DROPPED takes at most seven a cycle
+(``pf_dropped`` 3 bits), so the rest is carried into the following cycles.
 
 A call-graph line that the probe finds present is dropped, and it marks its
 way most recently used in the set's tree PLRU (probe refresh). Without that,

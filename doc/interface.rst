@@ -738,7 +738,8 @@ n   Counter                     Counts
                                 filter, the ITLB, the probe tags, the
                                 fill-buffer match or a lack of fill buffers.
                                 Drops in several stages of one cycle each
-                                count.
+                                count, and past seven a cycle they are
+                                counted in the cycles after.
 7   MISPREDICTS                 RD_MISPREDICT redirects
 8   SHADOW_MISMATCHES           SHADOW_MISMATCH events, one for each
 9   WATCHDOG                    watchdog restarts, one for each WATCHDOG event

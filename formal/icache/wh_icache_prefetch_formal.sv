@@ -3,14 +3,14 @@ module wh_icache_prefetch_formal
   import wh_pkg::*;
 #(
     parameter int unsigned WAYS = 2,
-    parameter int unsigned SETS = 4,
+    parameter int unsigned SETS = 8,
     parameter int unsigned MSHRS = 4,
     parameter int unsigned PF_CAP = 2,
     parameter int unsigned FILTER_ENTRIES = 2,
     parameter int unsigned QUEUE_DEPTH = 6,
-    localparam int unsigned NBANK = 2,
+    localparam int unsigned NBANK = 4,
     localparam int unsigned SET_W = $clog2(SETS),
-    localparam int unsigned ROW_W = SET_W - 1,
+    localparam int unsigned ROW_W = SET_W - 2,
     localparam int unsigned WAY_W = $clog2(WAYS),
     localparam int unsigned TAG_W = PA_W - PAGE_OFF_W,
     localparam int unsigned LINE_W = PA_W - LINE_OFF_W,
@@ -25,7 +25,7 @@ module wh_icache_prefetch_formal
     input logic ra_valid,
     input wh_line_req_t ra_req,
     input logic cgp_valid,
-    input wh_line_pair_req_t cgp_req,
+    input wh_cgp_req_t cgp_req,
     input wh_xlate_t itlb_pf_rsp,
     input logic [NBANK-1:0][WAYS-1:0][TAG_W-1:0] pr_tag,
     input logic [NBANK-1:0][WAYS-1:0] pr_perr,
@@ -48,9 +48,9 @@ module wh_icache_prefetch_formal
   logic cgp_ready;
   logic itlb_pf_req_valid;
   logic [VA_W-1:0] itlb_pf_req_va;
-  logic [ROW_W-1:0] pr_row;
+  logic [NBANK-1:0][ROW_W-1:0] pr_row;
   logic [NBANK-1:0][WAYS-1:0] pr_re;
-  logic [1:0][ROW_W-1:0] vr_row;
+  logic [1:0][NBANK-1:0][ROW_W-1:0] vr_row;
   logic [LINE_W-1:0] m_line;
   logic [SET_W-1:0] vic_set;
   logic alloc_req;
@@ -59,7 +59,7 @@ module wh_icache_prefetch_formal
   logic [NBANK-1:0] rf_valid;
   logic [NBANK-1:0][SET_W-1:0] rf_set;
   logic [NBANK-1:0][WAY_W-1:0] rf_way;
-  logic [2:0] dropped;
+  logic [3:0] dropped;
 
   wh_icache_prefetch #(
       .WAYS(WAYS),
@@ -117,11 +117,16 @@ module wh_icache_prefetch_formal
   always_comb if (init) assume (!rst_n);
 
   // The MSHRs grant only what is asked and never hold more call-graph fills
-  // than the configured cap.
+  // than the configured cap. The second pair of a call-graph request lies in
+  // the first one's page and in the other half.
   always_comb begin
     if (rst_n) begin
       if (alloc_grant) assume (alloc_req);
       assume (32'(pf_cnt) <= PF_CAP);
+      if (cgp_valid && cgp_req.second.lines != '0) begin
+        assume (cgp_req.second.pair[VA_W-1:PAGE_OFF_W] == cgp_req.first.pair[VA_W-1:PAGE_OFF_W]);
+        assume (cgp_req.second.pair[LINE_OFF_W+1] != cgp_req.first.pair[LINE_OFF_W+1]);
+      end
     end
   end
 
@@ -130,8 +135,8 @@ module wh_icache_prefetch_formal
   // ---------------------------------------------------------------------------
   // Every line taken on either port is dropped and counted, or allocated, or
   // still waits in a slot, the compare stage or the queue.
-  function automatic int unsigned count2(logic [1:0] lines);
-    return 32'(lines[0]) + 32'(lines[1]);
+  function automatic int unsigned count(logic [NBANK-1:0] lines);
+    return 32'(lines[0]) + 32'(lines[1]) + 32'(lines[2]) + 32'(lines[3]);
   endfunction
 
   int unsigned taken;
@@ -141,11 +146,11 @@ module wh_icache_prefetch_formal
   always_comb begin
     taken = 0;
     if (ra_valid && ra_ready) taken = taken + 1;
-    if (cgp_valid && cgp_ready) taken = taken + count2(cgp_req.lines);
+    if (cgp_valid && cgp_ready) taken = taken + count(u_dut.cgp_in_g.lines);
     waiting = 32'(u_dut.q_cnt_q);
-    if (u_dut.ra_h_valid_q) waiting = waiting + count2(u_dut.ra_h_lines_q);
-    if (u_dut.cgp_h_valid_q) waiting = waiting + count2(u_dut.cgp_h_lines_q);
-    if (u_dut.p1_valid_q) waiting = waiting + count2(u_dut.p1_lines_q);
+    if (u_dut.ra_h_valid_q) waiting = waiting + count(u_dut.ra_h_q.lines);
+    if (u_dut.cgp_h_valid_q) waiting = waiting + count(u_dut.cgp_h_q.lines);
+    if (u_dut.p1_valid_q) waiting = waiting + count(u_dut.p1_lines_q);
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -165,10 +170,11 @@ module wh_icache_prefetch_formal
       ap_queue_bound : assert (32'(u_dut.q_cnt_q) <= QUEUE_DEPTH);
       ap_drop_bound :
       assert (32'(u_dut.drop_in) + 32'(u_dut.drop_keep) + 32'(u_dut.drop_slot)
-              + 32'(u_dut.drop_p1) + 32'(u_dut.h_drop) <= 6);
+              + 32'(u_dut.drop_p1) + 32'(u_dut.h_drop) <= 10);
       ap_slots :
-      assert ((!u_dut.ra_h_valid_q || ^u_dut.ra_h_lines_q)
-              && (!u_dut.cgp_h_valid_q || u_dut.cgp_h_lines_q != '0)
+      assert ((!u_dut.ra_h_valid_q
+               || (u_dut.ra_h_q.lines != '0 && (u_dut.ra_h_q.lines & (u_dut.ra_h_q.lines - 1)) == '0))
+              && (!u_dut.cgp_h_valid_q || u_dut.cgp_h_q.lines != '0)
               && (!u_dut.p1_valid_q || u_dut.p1_lines_q != '0));
       ap_refresh_idle : assert (rf_valid == '0 || !demand_touch);
       ap_flush_refuses : assert (!(fence_i || kill) || (!ra_ready && !cgp_ready));
@@ -176,16 +182,17 @@ module wh_icache_prefetch_formal
       ap_flush_no_alloc : assert (!(fence_i || kill) || !alloc_req);
       ap_demand_first : assert (!dm_starved || !alloc_req);
       ap_cap : assert (!(alloc_req && alloc_pf) || pf_cnt < u_dut.cap_q);
+
     end
   end
 
   // Reachability
   always_ff @(posedge clk) begin
     if (rst_n) begin
-      cp_pair_queued : cover (u_dut.pass == 2'b11);
+      cp_four_queued : cover (u_dut.pass == 4'b1111);
       cp_queue_full : cover (32'(u_dut.q_cnt_q) == QUEUE_DEPTH);
-      cp_two_refresh : cover (rf_valid == 2'b11);
-      cp_six_drops : cover (dropped == 3'd6);
+      cp_four_refresh : cover (rf_valid == 4'b1111);
+      cp_ten_drops : cover (dropped == 4'd10);
     end
   end
 

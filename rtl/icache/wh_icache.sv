@@ -99,8 +99,8 @@ module wh_icache
   localparam int unsigned VR_F2_A = 4;
   localparam int unsigned VR_F2_B = 5;
   localparam int unsigned NVR = 6;
-  localparam int unsigned NBANK = 2;
-  localparam int unsigned ROW_W = SET_W - 1;
+  localparam int unsigned NBANK = 4;
+  localparam int unsigned ROW_W = SET_W - 2;
 
   // Replacement touches
   localparam int unsigned TOUCH_FILL = 0;
@@ -202,17 +202,17 @@ module wh_icache
   logic [NTOUCH-1:0][WAY_W-1:0] touch_way;
 
   // Run-ahead and prefetch path
-  logic [ROW_W-1:0] pr_row;
+  logic [NBANK-1:0][ROW_W-1:0] pr_row;
   logic [NBANK-1:0][WAYS-1:0] pr_re;
   logic [NBANK-1:0][WAYS-1:0][TAG_W-1:0] pr_tag;
   logic [NBANK-1:0][WAYS-1:0] pr_perr;
-  logic [1:0][ROW_W-1:0] pv_row;
+  logic [1:0][NBANK-1:0][ROW_W-1:0] pv_row;
   logic [1:0][NBANK-1:0][WAYS-1:0] pv_valid;
   logic pf_alloc_req;
   logic [LINE_W-1:0] pf_alloc_line;
   logic pf_alloc_pf;
   logic pf_alloc_grant;
-  logic [2:0] pf_dropped;
+  logic [3:0] pf_dropped;
   logic [SET_W-1:0] pf_vic_set;
   logic [NBANK-1:0] rf_valid;
   logic [NBANK-1:0][SET_W-1:0] rf_set;
@@ -225,14 +225,27 @@ module wh_icache
   logic [1:0] demand_miss;
   logic [1:0] demand_miss_q;
 
+  // Up to ten prefetch lines drop in one cycle and the counter takes seven,
+  // so the rest is carried into the next cycles. Lines enter at five a
+  // cycle at most, so the carry stays small.
+  localparam int unsigned CARRY_W = 5;
+  logic [CARRY_W:0] drop_sum;
+  logic [2:0] drop_out;
+  logic [CARRY_W-1:0] drop_carry_q;
+
+  assign drop_sum = (CARRY_W + 1)'(drop_carry_q) + (CARRY_W + 1)'(pf_dropped);
+  assign drop_out = (drop_sum > (CARRY_W + 1)'(7)) ? 3'd7 : drop_sum[2:0];
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       parity_en_q   <= 1'b1;
       pf_dropped_q  <= '0;
+      drop_carry_q  <= '0;
       demand_miss_q <= '0;
     end else begin
       parity_en_q   <= parity_en;
-      pf_dropped_q  <= pf_dropped;
+      pf_dropped_q  <= drop_out;
+      drop_carry_q  <= CARRY_W'(drop_sum - (CARRY_W + 1)'(drop_out));
       demand_miss_q <= demand_miss;
     end
   end
@@ -548,8 +561,9 @@ module wh_icache
       .WAYS (WAYS),
       .SETS (SETS),
       .NRD  (NVR),
-      .NINV (NLINE),
-      .NPAIR(2)
+      .NINV  (NLINE),
+      .NPROBE(2),
+      .NBANK (NBANK)
   ) u_valid (
       .clk(clk),
       .rst_n(rst_n),
@@ -557,8 +571,8 @@ module wh_icache
       .rd_set(vr_set),
       .rd_valid(vr_valid),
       .rd_pref(vr_pref),
-      .pair_row(pv_row),
-      .pair_valid(pv_valid),
+      .probe_row(pv_row),
+      .probe_valid(pv_valid),
       .clr_valid(alloc_valid),
       .clr_set(alloc_set),
       .clr_way(alloc_way),
@@ -898,6 +912,9 @@ module wh_icache
   assert property (@(posedge clk) disable iff (in_reset) inv_pend_q |-> inv_lost == '0);
   a_cgp_issue_is_prefetch :
   assert property (@(posedge clk) disable iff (in_reset) cgp_ev.issued |-> ev_pf_issued);
+  a_drop_carry :
+  assert property (@(posedge clk) disable iff (in_reset)
+    32'(drop_sum) - 32'(drop_out) < 2 ** CARRY_W);
   a_err_overflow :
   assert property (@(posedge clk) disable iff (in_reset) !overflow);
 

@@ -1,4 +1,4 @@
-// I-cache run-ahead and call-graph prefetch path, two lines of a pair checked a cycle.
+// I-cache run-ahead and call-graph prefetch path, up to four lines of one page checked a cycle.
 module wh_icache_prefetch
   import wh_pkg::*;
 #(
@@ -7,19 +7,22 @@ module wh_icache_prefetch
     parameter int unsigned MSHRS = 16,
     parameter int unsigned PF_CAP = 8,
     parameter int unsigned FILTER_ENTRIES = 8,
-    parameter int unsigned QUEUE_DEPTH = 6,
-    localparam int unsigned NBANK = 2,
+    parameter int unsigned QUEUE_DEPTH = 8,
+    localparam int unsigned NBANK = 4,
+    localparam int unsigned NHALF = 2,
     localparam int unsigned SET_W = $clog2(SETS),
-    localparam int unsigned ROW_W = SET_W - 1,
+    localparam int unsigned ROW_W = SET_W - 2,
     localparam int unsigned WAY_W = (WAYS > 1) ? $clog2(WAYS) : 1,
     localparam int unsigned TAG_W = PA_W - PAGE_OFF_W,
     localparam int unsigned LINE_W = PA_W - LINE_OFF_W,
     localparam int unsigned PAIR_W = VA_W - LINE_OFF_W - 1,
+    localparam int unsigned PAGE_W = VA_W - PAGE_OFF_W,
+    localparam int unsigned HI_W = PAGE_OFF_W - LINE_OFF_W - 2,
     localparam int unsigned CNT_W = $clog2(MSHRS + 1),
     localparam int unsigned QCNT_W = $clog2(QUEUE_DEPTH + 1),
-    localparam int unsigned FPTR_W = (FILTER_ENTRIES > 1) ? $clog2(FILTER_ENTRIES) : 1,
+    localparam int unsigned FPTR_W = $clog2(FILTER_ENTRIES),
     localparam int unsigned CAP_W = 5,
-    localparam int unsigned DROP_W = 3,
+    localparam int unsigned DROP_W = 4,
     localparam int unsigned REFRESH_WINDOW = 4
 ) (
     input logic clk,
@@ -44,14 +47,14 @@ module wh_icache_prefetch
     input wh_xlate_t itlb_pf_rsp,
     /* verilator lint_on UNUSEDSIGNAL */
 
-    // Probe tags, one bank per set parity
-    output logic [ROW_W-1:0] pr_row,
+    // Probe tags, one bank per VA[7:6], each with its own row
+    output logic [NBANK-1:0][ROW_W-1:0] pr_row,
     output logic [NBANK-1:0][WAYS-1:0] pr_re,
     input logic [NBANK-1:0][WAYS-1:0][TAG_W-1:0] pr_tag,
     input logic [NBANK-1:0][WAYS-1:0] pr_perr,
 
-    // Valid rows of a set pair, at the probe read and at the compare
-    output logic [1:0][ROW_W-1:0] vr_row,
+    // Valid rows of the probed sets, at the probe read and at the compare
+    output logic [1:0][NBANK-1:0][ROW_W-1:0] vr_row,
     input logic [1:0][NBANK-1:0][WAYS-1:0] vr_valid,
 
     // Installs seen while a probe result is in flight or a line waits
@@ -85,6 +88,86 @@ module wh_icache_prefetch
     output logic [DROP_W-1:0] dropped
 );
 
+  // Up to two pairs of one page. Pair h has VA[7] = h, and line b of the
+  // group (bank b) has VA[7:6] = b.
+  typedef struct packed {
+    logic [PAGE_W-1:0] page;           // VA[47:12]
+    logic [NHALF-1:0][HI_W-1:0] hi;    // VA[11:8] of each pair
+    logic [NBANK-1:0] lines;
+  } group_t;
+
+  function automatic logic [PAIR_W-1:0] pair_of(logic [PAGE_W-1:0] page, logic [HI_W-1:0] hi,
+                                              logic h);
+    return {page, hi, h};
+  endfunction
+
+  function automatic logic [1:0] half_lines(logic [NBANK-1:0] lines, int unsigned h);
+    return lines[2*h+:2];
+  endfunction
+
+  // The row is VA[SET_W+5:8], of which VA[12] of the large build lies in the
+  // page number.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic [ROW_W-1:0] row_of(logic [PAGE_W-1:0] page, logic [HI_W-1:0] hi);
+    logic [PAGE_W+HI_W-1:0] upper;
+    upper = {page, hi};
+    return upper[ROW_W-1:0];
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  function automatic logic [DROP_W-1:0] count(logic [NBANK-1:0] lines);
+    logic [DROP_W-1:0] n;
+    n = '0;
+    for (int b = 0; b < NBANK; b++) begin
+      n = n + DROP_W'(lines[b]);
+    end
+    return n;
+  endfunction
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic group_t ra_group(logic [VA_W-1:0] va);
+    group_t g;
+    g.page  = va[VA_W-1:PAGE_OFF_W];
+    g.hi    = {NHALF{va[PAGE_OFF_W-1:LINE_OFF_W+2]}};
+    g.lines = NBANK'(1) << va[LINE_OFF_W+1:LINE_OFF_W];
+    return g;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // The second pair is in the first one's page and in the other half.
+  function automatic group_t cgp_group(wh_cgp_req_t r);
+    group_t g;
+    logic first_half;
+    logic second_half;
+    first_half = r.first.pair[LINE_OFF_W+1];
+    second_half = r.second.pair[LINE_OFF_W+1];
+    g.page = r.first.pair[VA_W-1:PAGE_OFF_W];
+    g.hi = {NHALF{r.first.pair[PAGE_OFF_W-1:LINE_OFF_W+2]}};
+    g.lines = '0;
+    g.lines[2*first_half+:2] = r.first.lines;
+    if (r.second.lines != '0) begin
+      g.hi[second_half] = r.second.pair[PAGE_OFF_W-1:LINE_OFF_W+2];
+      g.lines[2*second_half+:2] = r.second.lines;
+    end
+    return g;
+  endfunction
+
+  // Lines of a group that the taken group t holds in the same pairs
+  function automatic logic [NBANK-1:0] taken_of(logic [PAGE_W-1:0] page,
+                                                logic [NHALF-1:0][HI_W-1:0] hi,
+                                                logic [PAGE_W-1:0] t_page,
+                                                logic [NHALF-1:0][HI_W-1:0] t_hi,
+                                                logic [NBANK-1:0] t_lines);
+    logic [NBANK-1:0] m;
+    m = '0;
+    for (int h = 0; h < NHALF; h++) begin
+      if (page == t_page && hi[h] == t_hi[h]) begin
+        m[2*h+:2] = half_lines(t_lines, h);
+      end
+    end
+    return m;
+  endfunction
+
   // Settings above the configured cap saturate. The cap passes through a
   // flop, because it steers the probe read address.
   logic [CNT_W-1:0] cap_q;
@@ -97,33 +180,24 @@ module wh_icache_prefetch
     end
   end
 
-  function automatic logic [1:0] line_bit(logic b);
-    return b ? 2'b10 : 2'b01;
-  endfunction
-
-  function automatic logic [DROP_W-1:0] count2(logic [1:0] lines);
-    return DROP_W'(lines[0]) + DROP_W'(lines[1]);
-  endfunction
-
   // ---------------------------------------------------------------------------
   // STAGE REGISTERS
   // ---------------------------------------------------------------------------
   // Holding slots, one a port, filled after the filter lookup
   logic ra_h_valid_q;
   logic ra_h_pf_q;
-  logic [PAIR_W-1:0] ra_h_pair_q;
-  logic [1:0] ra_h_lines_q;
+  group_t ra_h_q;
   logic cgp_h_valid_q;
-  logic [PAIR_W-1:0] cgp_h_pair_q;
-  logic [1:0] cgp_h_lines_q;
+  group_t cgp_h_q;
 
   // Compare stage
   logic p1_valid_q;
   logic p1_pf_q;
-  logic [1:0] p1_lines_q;
-  logic [ROW_W-1:0] p1_row_q;
+  logic [NBANK-1:0] p1_lines_q;
+  logic [NBANK-1:0][ROW_W-1:0] p1_row_q;
+  logic [NHALF-1:0][HI_W-1:0] p1_hi_q;
   logic [NBANK-1:0][WAYS-1:0] p1_vsnap_q;
-  logic [1:0] p1_stale_q;
+  logic [NBANK-1:0] p1_stale_q;
 
   // Allocation queue, head in entry 0
   logic [QCNT_W-1:0] q_cnt_q;
@@ -136,18 +210,24 @@ module wh_icache_prefetch
   // ---------------------------------------------------------------------------
   // CREDITS
   // ---------------------------------------------------------------------------
-  // A pair is taken only when the queue has room for both its lines and for
+  // A request is taken only when the queue has room for its lines and for
   // every line still in the compare stage, so the compare never stalls.
   logic [QCNT_W:0] p1_cnt;
   logic [QCNT_W:0] queued;
-  logic room;
+  logic [QCNT_W:0] ra_need;
+  logic [QCNT_W:0] cgp_need;
+  logic ra_room;
+  logic cgp_room;
   logic [CNT_W:0] p1_pf_cnt;
   logic [CNT_W:0] q_pf_cnt;
   logic pf_room;
 
-  assign p1_cnt = p1_valid_q ? (QCNT_W + 1)'(p1_lines_q[0]) + (QCNT_W + 1)'(p1_lines_q[1]) : '0;
+  assign p1_cnt = p1_valid_q ? (QCNT_W + 1)'(count(p1_lines_q)) : '0;
   assign queued = (QCNT_W + 1)'(q_cnt_q) + p1_cnt;
-  assign room   = 32'(queued) + 2 <= QUEUE_DEPTH;
+  assign ra_need = queued + (QCNT_W + 1)'(count(ra_h_q.lines));
+  assign cgp_need = queued + (QCNT_W + 1)'(count(cgp_h_q.lines));
+  assign ra_room = 32'(ra_need) <= QUEUE_DEPTH;
+  assign cgp_room = 32'(cgp_need) <= QUEUE_DEPTH;
 
   always_comb begin
     q_pf_cnt = '0;
@@ -165,8 +245,8 @@ module wh_icache_prefetch
   // P0: TURN, TRANSLATION AND PROBE READ
   // ---------------------------------------------------------------------------
   // Both ports wait in their holding slots, already filtered. Run-ahead and
-  // the call-graph port take turns when both can go. A call-graph pair that
-  // the cap holds back leaves the turn with run-ahead.
+  // the call-graph port take turns when both can go. A call-graph request
+  // that the cap holds back leaves the turn with run-ahead.
   logic ra_h_ok;
   logic cgp_h_ok;
   logic pick_cgp;
@@ -174,20 +254,20 @@ module wh_icache_prefetch
   logic take;
   logic go;
   logic cgp_turn_q;
-  logic [PAIR_W-1:0] sel_pair;
-  logic [1:0] sel_lines;
+  group_t sel;
   logic sel_pf;
+  logic [NBANK-1:0] go_lines;
 
-  assign ra_h_ok = ra_h_valid_q && room && (!ra_h_pf_q || pf_room);
-  assign cgp_h_ok = cgp_h_valid_q && room && pf_room;
+  assign ra_h_ok = ra_h_valid_q && ra_room && (!ra_h_pf_q || pf_room);
+  assign cgp_h_ok = cgp_h_valid_q && cgp_room && pf_room;
   assign pick_cgp = cgp_h_ok && (!ra_h_ok || cgp_turn_q);
   assign pick_ra = ra_h_ok && !pick_cgp;
   assign take = pick_cgp || pick_ra;
   assign go = take && !fence_i && !kill;
 
-  assign sel_pair = pick_cgp ? cgp_h_pair_q : ra_h_pair_q;
-  assign sel_lines = pick_cgp ? cgp_h_lines_q : ra_h_lines_q;
+  assign sel = pick_cgp ? cgp_h_q : ra_h_q;
   assign sel_pf = pick_cgp || ra_h_pf_q;
+  assign go_lines = go ? sel.lines : '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -199,15 +279,15 @@ module wh_icache_prefetch
     end
   end
 
-  // Both lines of a pair lie in one page and in sets 2r and 2r+1.
+  // Every line of a request lies in one page, and each in its own bank.
   assign itlb_pf_req_valid = go;
-  assign itlb_pf_req_va = {sel_pair, {(LINE_OFF_W + 1) {1'b0}}};
-  assign pr_row = sel_pair[ROW_W-1:0];
-  assign vr_row[0] = pr_row;
+  assign itlb_pf_req_va = {sel.page, {PAGE_OFF_W{1'b0}}};
 
   always_comb begin
     for (int b = 0; b < NBANK; b++) begin
-      pr_re[b] = (go && sel_lines[b]) ? vr_valid[0][b] : '0;
+      pr_row[b] = row_of(sel.page, sel.hi[b/2]);
+      vr_row[0][b] = pr_row[b];
+      pr_re[b] = go_lines[b] ? vr_valid[0][b] : '0;
     end
   end
 
@@ -215,42 +295,57 @@ module wh_icache_prefetch
   // RECENT-REQUEST FILTER
   // ---------------------------------------------------------------------------
   // One entry a pair taken, with the lines it asked for. Each port is looked
-  // up as it enters its holding slot. A pair taken in this cycle also clears
-  // its lines from the other slot and from the requests entering, so a line
-  // both ports ask for is checked once.
+  // up as it enters its holding slot. The pairs taken in this cycle also
+  // clear their lines from the other slot and from the requests entering, so
+  // a line both ports ask for is checked once.
   logic [FILTER_ENTRIES-1:0] flt_valid_q;
   logic [FILTER_ENTRIES-1:0][PAIR_W-1:0] flt_pair_q;
   logic [FILTER_ENTRIES-1:0][1:0] flt_lines_q;
   logic [FPTR_W-1:0] flt_ptr_q;
 
-  function automatic logic [1:0] seen_lines(
-      logic [PAIR_W-1:0] pair, logic [FILTER_ENTRIES-1:0] valid,
+  function automatic logic [NBANK-1:0] seen_lines(
+      logic [PAGE_W-1:0] page, logic [NHALF-1:0][HI_W-1:0] hi, logic [FILTER_ENTRIES-1:0] valid,
       logic [FILTER_ENTRIES-1:0][PAIR_W-1:0] pairs, logic [FILTER_ENTRIES-1:0][1:0] lines);
-    logic [1:0] seen;
+    logic [NBANK-1:0] seen;
     seen = '0;
-    for (int i = 0; i < FILTER_ENTRIES; i++) begin
-      if (valid[i] && pairs[i] == pair) begin
-        seen = seen | lines[i];
+    for (int h = 0; h < NHALF; h++) begin
+      for (int i = 0; i < FILTER_ENTRIES; i++) begin
+        if (valid[i] && pairs[i] == pair_of(page, hi[h], 1'(h))) begin
+          seen[2*h+:2] = seen[2*h+:2] | lines[i];
+        end
       end
     end
     return seen;
   endfunction
 
-  logic [PAIR_W-1:0] ra_pair;
-  logic [1:0] ra_lines;
-  logic [1:0] ra_left;
-  logic [1:0] cgp_left;
-  logic [1:0] go_lines;
+  group_t ra_in_g;
+  group_t cgp_in_g;
+  logic [NBANK-1:0] ra_left;
+  logic [NBANK-1:0] cgp_left;
+  logic [NHALF-1:0] flt_wr;
+  logic [NHALF-1:0][FPTR_W-1:0] flt_idx;
 
-  assign go_lines = go ? sel_lines : '0;
-  assign ra_pair = ra_req.va[VA_W-1:LINE_OFF_W+1];
-  assign ra_lines = line_bit(ra_req.va[LINE_OFF_W]);
-  assign ra_left = ra_lines & ~seen_lines(
-      ra_pair, flt_valid_q, flt_pair_q, flt_lines_q
-  ) & ~((ra_pair == sel_pair) ? go_lines : '0);
-  assign cgp_left = cgp_req.first.lines & ~seen_lines(
-      cgp_req.first.pair, flt_valid_q, flt_pair_q, flt_lines_q
-  ) & ~((cgp_req.first.pair == sel_pair) ? go_lines : '0);
+  assign ra_in_g = ra_group(ra_req.va);
+  assign cgp_in_g = cgp_group(cgp_req);
+  assign ra_left = ra_in_g.lines & ~seen_lines(
+      ra_in_g.page, ra_in_g.hi, flt_valid_q, flt_pair_q, flt_lines_q
+  ) & ~taken_of(
+      ra_in_g.page, ra_in_g.hi, sel.page, sel.hi, go_lines
+  );
+  assign cgp_left = cgp_in_g.lines & ~seen_lines(
+      cgp_in_g.page, cgp_in_g.hi, flt_valid_q, flt_pair_q, flt_lines_q
+  ) & ~taken_of(
+      cgp_in_g.page, cgp_in_g.hi, sel.page, sel.hi, go_lines
+  );
+
+  // The pairs of a group take consecutive entries.
+  always_comb begin
+    for (int h = 0; h < NHALF; h++) begin
+      flt_wr[h] = half_lines(go_lines, h) != '0;
+    end
+    flt_idx[0] = flt_ptr_q;
+    flt_idx[1] = flt_ptr_q + FPTR_W'(flt_wr[0]);
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -259,16 +354,22 @@ module wh_icache_prefetch
     end else if (fence_i) begin
       flt_valid_q <= '0;
       flt_ptr_q   <= '0;
-    end else if (go) begin
-      flt_valid_q[flt_ptr_q] <= 1'b1;
-      flt_ptr_q <= (32'(flt_ptr_q) == FILTER_ENTRIES - 1) ? '0 : flt_ptr_q + FPTR_W'(1);
+    end else begin
+      for (int h = 0; h < NHALF; h++) begin
+        if (flt_wr[h]) begin
+          flt_valid_q[flt_idx[h]] <= 1'b1;
+        end
+      end
+      flt_ptr_q <= flt_ptr_q + FPTR_W'(flt_wr[0]) + FPTR_W'(flt_wr[1]);
     end
   end
 
   always_ff @(posedge clk) begin
-    if (go) begin
-      flt_pair_q[flt_ptr_q]  <= sel_pair;
-      flt_lines_q[flt_ptr_q] <= sel_lines;
+    for (int h = 0; h < NHALF; h++) begin
+      if (flt_wr[h]) begin
+        flt_pair_q[flt_idx[h]]  <= pair_of(sel.page, sel.hi[h], 1'(h));
+        flt_lines_q[flt_idx[h]] <= half_lines(sel.lines, h);
+      end
     end
   end
 
@@ -281,8 +382,8 @@ module wh_icache_prefetch
   logic flushing;
   logic ra_in;
   logic cgp_in;
-  logic [1:0] ra_h_keep;
-  logic [1:0] cgp_h_keep;
+  logic [NBANK-1:0] ra_h_keep;
+  logic [NBANK-1:0] cgp_h_keep;
 
   assign flushing = fence_i || kill;
   assign ra_ready = (!ra_h_valid_q || pick_ra) && !flushing;
@@ -291,8 +392,8 @@ module wh_icache_prefetch
   assign cgp_in = cgp_valid && cgp_ready;
 
   // A slot that stays loses the lines the other port takes now.
-  assign ra_h_keep = ra_h_lines_q & ~((ra_h_pair_q == sel_pair) ? go_lines : '0);
-  assign cgp_h_keep = cgp_h_lines_q & ~((cgp_h_pair_q == sel_pair) ? go_lines : '0);
+  assign ra_h_keep = ra_h_q.lines & ~taken_of(ra_h_q.page, ra_h_q.hi, sel.page, sel.hi, go_lines);
+  assign cgp_h_keep = cgp_h_q.lines & ~taken_of(cgp_h_q.page, cgp_h_q.hi, sel.page, sel.hi, go_lines);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -323,17 +424,17 @@ module wh_icache_prefetch
 
   always_ff @(posedge clk) begin
     if (ra_in) begin
-      ra_h_pair_q  <= ra_pair;
-      ra_h_lines_q <= ra_left;
+      ra_h_q       <= ra_in_g;
+      ra_h_q.lines <= ra_left;
       ra_h_pf_q    <= ra_req.prefetch;
     end else begin
-      ra_h_lines_q <= ra_h_keep;
+      ra_h_q.lines <= ra_h_keep;
     end
     if (cgp_in) begin
-      cgp_h_pair_q  <= cgp_req.first.pair;
-      cgp_h_lines_q <= cgp_left;
+      cgp_h_q       <= cgp_in_g;
+      cgp_h_q.lines <= cgp_left;
     end else begin
-      cgp_h_lines_q <= cgp_h_keep;
+      cgp_h_q.lines <= cgp_h_keep;
     end
   end
 
@@ -356,14 +457,14 @@ module wh_icache_prefetch
   logic [NBANK-1:0][LINE_W-1:0] p1_line;
   logic [NBANK-1:0] p1_stale;
 
-  assign xl_ok = itlb_pf_rsp.hit && !itlb_pf_rsp.miss && !itlb_pf_rsp.fault;
+  assign xl_ok  = itlb_pf_rsp.hit && !itlb_pf_rsp.miss && !itlb_pf_rsp.fault;
   assign pa_tag = itlb_pf_rsp.pa[PA_W-1:PAGE_OFF_W];
-  assign vr_row[1] = p1_row_q;
 
   always_comb begin
     for (int b = 0; b < NBANK; b++) begin
-      p1_set[b] = {p1_row_q, 1'(b)};
-      p1_line[b] = {itlb_pf_rsp.pa[PA_W-1:LINE_OFF_W+1], 1'(b)};
+      vr_row[1][b] = p1_row_q[b];
+      p1_set[b] = {p1_row_q[b], 2'(b)};
+      p1_line[b] = {pa_tag, p1_hi_q[b/2], 2'(b)};
       p1_stale[b] = p1_stale_q[b] || (ins_valid && ins_set == p1_set[b]);
       live[b] = p1_vsnap_q[b] & vr_valid[1][b];
       for (int w = 0; w < WAYS; w++) begin
@@ -390,11 +491,12 @@ module wh_icache_prefetch
   always_ff @(posedge clk) begin
     if (go) begin
       p1_pf_q <= sel_pf;
-      p1_lines_q <= sel_lines;
+      p1_lines_q <= sel.lines;
       p1_row_q <= pr_row;
+      p1_hi_q <= sel.hi;
       p1_vsnap_q <= vr_valid[0];
       for (int b = 0; b < NBANK; b++) begin
-        p1_stale_q[b] <= ins_valid && ins_set == {pr_row, 1'(b)};
+        p1_stale_q[b] <= ins_valid && ins_set == {pr_row[b], 2'(b)};
       end
     end
   end
@@ -412,6 +514,7 @@ module wh_icache_prefetch
   logic h_drop;
   logic pop;
   logic [QCNT_W-1:0] q_kept;
+  logic [NBANK-1:0][QCNT_W-1:0] q_at;
 
   assign h_valid = q_cnt_q != '0;
   assign m_line = q_line_q[0];
@@ -424,16 +527,24 @@ module wh_icache_prefetch
   assign pop = h_drop || alloc_grant;
   assign q_kept = q_cnt_q - QCNT_W'(pop);
 
+  // New lines go in behind the kept ones, bank order.
+  always_comb begin
+    logic [QCNT_W-1:0] at;
+    at = q_kept;
+    for (int b = 0; b < NBANK; b++) begin
+      q_at[b] = at;
+      at = at + QCNT_W'(pass[b]);
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       q_cnt_q <= '0;
     end else begin
-      q_cnt_q <= q_kept + QCNT_W'(pass[0]) + QCNT_W'(pass[1]);
+      q_cnt_q <= q_kept + QCNT_W'(count(pass));
     end
   end
 
-  // Entries move up by one on a pop and new lines go in behind the kept ones,
-  // line 0 of a pair first.
   always_ff @(posedge clk) begin
     for (int i = 0; i < QUEUE_DEPTH; i++) begin
       if (pop && i + 1 < QUEUE_DEPTH) begin
@@ -447,7 +558,7 @@ module wh_icache_prefetch
         q_dead_q[i]  <= q_dead_q[i] || flushing;
       end
       for (int b = 0; b < NBANK; b++) begin
-        if (pass[b] && i == 32'(q_kept) + ((b == 1) ? 32'(pass[0]) : 0)) begin
+        if (pass[b] && i == 32'(q_at[b])) begin
           q_pf_q[i] <= p1_pf_q;
           q_line_q[i] <= p1_line[b];
           q_set_q[i] <= p1_set[b];
@@ -518,28 +629,28 @@ module wh_icache_prefetch
   // Filter hits as requests enter, lines a slot loses to the other port,
   // slots emptied by a flush, lines that fail translation or the probe, and
   // the queue head. A slot that waits refuses new requests, and a flush
-  // refuses all, so at most six lines drop in one cycle.
+  // refuses all, so at most ten lines drop in one cycle.
   logic [DROP_W-1:0] drop_in;
   logic [DROP_W-1:0] drop_keep;
   logic [DROP_W-1:0] drop_slot;
   logic [DROP_W-1:0] drop_p1;
 
-  assign drop_in = (ra_in ? count2(
-      ra_lines & ~ra_left
-  ) : '0) + (cgp_in ? count2(
-      cgp_req.first.lines & ~cgp_left
+  assign drop_in = (ra_in ? count(
+      ra_in_g.lines & ~ra_left
+  ) : '0) + (cgp_in ? count(
+      cgp_in_g.lines & ~cgp_left
   ) : '0);
-  assign drop_keep = ((ra_h_valid_q && !pick_ra) ? count2(
-      ra_h_lines_q & ~ra_h_keep
-  ) : '0) + ((cgp_h_valid_q && !pick_cgp) ? count2(
-      cgp_h_lines_q & ~cgp_h_keep
+  assign drop_keep = ((ra_h_valid_q && !pick_ra) ? count(
+      ra_h_q.lines & ~ra_h_keep
+  ) : '0) + ((cgp_h_valid_q && !pick_cgp) ? count(
+      cgp_h_q.lines & ~cgp_h_keep
   ) : '0);
-  assign drop_slot = flushing ? (ra_h_valid_q ? count2(
-      ra_h_lines_q
-  ) : '0) + (cgp_h_valid_q ? count2(
-      cgp_h_lines_q
+  assign drop_slot = flushing ? (ra_h_valid_q ? count(
+      ra_h_q.lines
+  ) : '0) + (cgp_h_valid_q ? count(
+      cgp_h_q.lines
   ) : '0) : '0;
-  assign drop_p1 = p1_valid_q ? count2(p1_lines_q & ~pass) : '0;
+  assign drop_p1 = p1_valid_q ? count(p1_lines_q & ~pass) : '0;
   assign dropped = drop_in + drop_keep + drop_slot + drop_p1 + DROP_W'(h_drop);
 
   // ---------------------------------------------------------------------------
@@ -550,6 +661,13 @@ module wh_icache_prefetch
   logic in_reset;
   assign in_reset = !rst_n;
 
+  initial begin
+    assert (FILTER_ENTRIES >= 2 && (FILTER_ENTRIES & (FILTER_ENTRIES - 1)) == 0)
+    else $error("the filter pointer wraps by its width");
+    assert (QUEUE_DEPTH >= NBANK)
+    else $error("a request needs room for its lines");
+  end
+
   a_grant_requested :
   assert property (@(posedge clk) disable iff (in_reset) alloc_grant |-> alloc_req);
   a_pf_cap :
@@ -558,23 +676,25 @@ module wh_icache_prefetch
   assert property (@(posedge clk) disable iff (in_reset) 32'(q_cnt_q) <= QUEUE_DEPTH);
   a_queue_room :
   assert property (@(posedge clk) disable iff (in_reset)
-    32'(q_kept) + 32'(pass[0]) + 32'(pass[1]) <= QUEUE_DEPTH);
+    32'(q_kept) + 32'(count(pass)) <= QUEUE_DEPTH);
   a_ra_slot_lines :
-  assert property (@(posedge clk) disable iff (in_reset) ra_h_valid_q |-> $onehot(ra_h_lines_q));
+  assert property (@(posedge clk) disable iff (in_reset) ra_h_valid_q |-> $onehot(ra_h_q.lines));
   a_cgp_slot_lines :
-  assert property (@(posedge clk) disable iff (in_reset) cgp_h_valid_q |-> cgp_h_lines_q != '0);
+  assert property (@(posedge clk) disable iff (in_reset) cgp_h_valid_q |-> cgp_h_q.lines != '0);
   a_one_pick :
   assert property (@(posedge clk) disable iff (in_reset) !(pick_ra && pick_cgp));
   a_refresh_idle :
   assert property (@(posedge clk) disable iff (in_reset) |rf_valid |-> !demand_touch);
   a_no_take_in_flush :
   assert property (@(posedge clk) disable iff (in_reset) flushing |-> !ra_ready && !cgp_ready);
-
-  // Only the first pair is taken so far
-  assert property (@(posedge clk) disable iff (in_reset) cgp_valid |-> cgp_req.second.lines == '0);
+  a_cgp_one_page :
+  assert property (@(posedge clk) disable iff (in_reset)
+    cgp_valid && cgp_req.second.lines != '0 |->
+      cgp_req.second.pair[VA_W-1:PAGE_OFF_W] == cgp_req.first.pair[VA_W-1:PAGE_OFF_W]
+      && cgp_req.second.pair[LINE_OFF_W+1] != cgp_req.first.pair[LINE_OFF_W+1]);
   a_drop_bound :
   assert property (@(posedge clk) disable iff (in_reset)
-    32'(drop_in) + 32'(drop_keep) + 32'(drop_slot) + 32'(drop_p1) + 32'(h_drop) <= 6);
+    32'(drop_in) + 32'(drop_keep) + 32'(drop_slot) + 32'(drop_p1) + 32'(h_drop) <= 10);
 `endif
 
 endmodule

@@ -1,4 +1,4 @@
-// I-cache tag arrays: lookup banks and probe copy banks, each split by set parity.
+// I-cache tag arrays: lookup banks split by set parity, and probe copy banks split by VA[7:6].
 module wh_icache_tags #(
     parameter int unsigned WAYS = 8,
     parameter int unsigned SETS = 128,
@@ -7,7 +7,8 @@ module wh_icache_tags #(
     localparam int unsigned ROW_W = SET_W - 1,
     localparam int unsigned ENTRY_W = TAG_W + 1,
     localparam int unsigned WAY_W = (WAYS > 1) ? $clog2(WAYS) : 1,
-    localparam int unsigned NBANK = 2
+    localparam int unsigned NPROBE = 4,
+    localparam int unsigned PROW_W = SET_W - 2
 ) (
     input logic clk,
 
@@ -20,11 +21,11 @@ module wh_icache_tags #(
     output logic [WAYS-1:0][TAG_W-1:0] rd_tag_b,
     output logic [WAYS-1:0] rd_perr_b,
 
-    // Probe copy: sets 2r and 2r+1 of one pair row
-    input logic [ROW_W-1:0] pr_row,
-    input logic [NBANK-1:0][WAYS-1:0] pr_re,
-    output logic [NBANK-1:0][WAYS-1:0][TAG_W-1:0] pr_tag,
-    output logic [NBANK-1:0][WAYS-1:0] pr_perr,
+    // Probe copy: bank b holds the sets 4r + b, each bank read at its own row
+    input logic [NPROBE-1:0][PROW_W-1:0] pr_row,
+    input logic [NPROBE-1:0][WAYS-1:0] pr_re,
+    output logic [NPROBE-1:0][WAYS-1:0][TAG_W-1:0] pr_tag,
+    output logic [NPROBE-1:0][WAYS-1:0] pr_perr,
 
     // Install, written to both copies
     input logic wr_valid,
@@ -66,8 +67,7 @@ module wh_icache_tags #(
   // ---------------------------------------------------------------------------
   logic [WAYS-1:0][ENTRY_W-1:0] even_q;
   logic [WAYS-1:0][ENTRY_W-1:0] odd_q;
-  logic [WAYS-1:0][ENTRY_W-1:0] probe_even_q;
-  logic [WAYS-1:0][ENTRY_W-1:0] probe_odd_q;
+  logic [NPROBE-1:0][WAYS-1:0][ENTRY_W-1:0] probe_q;
 
   for (genvar w = 0; w < WAYS; w++) begin : g_way
     logic we_way;
@@ -99,41 +99,29 @@ module wh_icache_tags #(
         .wdata(wr_entry)
     );
 
-    wh_ram_1r1w #(
-        .DEPTH(SETS / 2),
-        .WIDTH(ENTRY_W)
-    ) u_probe_even (
-        .clk(clk),
-        .re(pr_re[0][w]),
-        .raddr(pr_row),
-        .rdata(probe_even_q[w]),
-        .we(we_way && !wr_set[0]),
-        .waddr(wr_set[SET_W-1:1]),
-        .wdata(wr_entry)
-    );
+    for (genvar b = 0; b < NPROBE; b++) begin : g_probe
+      wh_ram_1r1w #(
+          .DEPTH(SETS / NPROBE),
+          .WIDTH(ENTRY_W)
+      ) u_probe (
+          .clk(clk),
+          .re(pr_re[b][w]),
+          .raddr(pr_row[b]),
+          .rdata(probe_q[b][w]),
+          .we(we_way && wr_set[1:0] == 2'(b)),
+          .waddr(wr_set[SET_W-1:2]),
+          .wdata(wr_entry)
+      );
 
-    wh_ram_1r1w #(
-        .DEPTH(SETS / 2),
-        .WIDTH(ENTRY_W)
-    ) u_probe_odd (
-        .clk(clk),
-        .re(pr_re[1][w]),
-        .raddr(pr_row),
-        .rdata(probe_odd_q[w]),
-        .we(we_way && wr_set[0]),
-        .waddr(wr_set[SET_W-1:1]),
-        .wdata(wr_entry)
-    );
+      assign pr_tag[b][w]  = probe_q[b][w][TAG_W-1:0];
+      assign pr_perr[b][w] = ^probe_q[b][w];
+    end
 
     // Parity check
     assign rd_tag_a[w]   = a_odd_q ? odd_q[w][TAG_W-1:0] : even_q[w][TAG_W-1:0];
     assign rd_tag_b[w]   = a_odd_q ? even_q[w][TAG_W-1:0] : odd_q[w][TAG_W-1:0];
     assign rd_perr_a[w]  = a_odd_q ? ^odd_q[w] : ^even_q[w];
     assign rd_perr_b[w]  = a_odd_q ? ^even_q[w] : ^odd_q[w];
-    assign pr_tag[0][w]  = probe_even_q[w][TAG_W-1:0];
-    assign pr_tag[1][w]  = probe_odd_q[w][TAG_W-1:0];
-    assign pr_perr[0][w] = ^probe_even_q[w];
-    assign pr_perr[1][w] = ^probe_odd_q[w];
   end
 
   // ---------------------------------------------------------------------------
@@ -141,7 +129,7 @@ module wh_icache_tags #(
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
   initial begin
-    assert (SETS >= 4 && (SETS & (SETS - 1)) == 0)
+    assert (SETS >= 8 && (SETS & (SETS - 1)) == 0)
     else $error("tag banks need a power-of-two set count");
   end
   a_wr_way_range :

@@ -4,9 +4,11 @@ module wh_icache_valid #(
     parameter  int unsigned SETS  = 128,
     parameter  int unsigned NRD   = 5,
     parameter  int unsigned NINV  = 2,
-    parameter  int unsigned NPAIR = 2,
+    parameter  int unsigned NPROBE = 2,
+    parameter  int unsigned NBANK = 4,
     localparam int unsigned SET_W = $clog2(SETS),
-    localparam int unsigned ROW_W = SET_W - 1,
+    localparam int unsigned BANK_W = $clog2(NBANK),
+    localparam int unsigned ROW_W = SET_W - BANK_W,
     localparam int unsigned WAY_W = (WAYS > 1) ? $clog2(WAYS) : 1
 ) (
     input logic clk,
@@ -18,9 +20,9 @@ module wh_icache_valid #(
     output logic [NRD-1:0][ WAYS-1:0] rd_valid,
     output logic [NRD-1:0][ WAYS-1:0] rd_pref,
 
-    // Rows of a set pair, sets 2r and 2r+1
-    input  logic [NPAIR-1:0][ROW_W-1:0]           pair_row,
-    output logic [NPAIR-1:0][      1:0][WAYS-1:0] pair_valid,
+    // Probe reads, set NBANK * r + b of each bank b
+    input  logic [NPROBE-1:0][NBANK-1:0][ROW_W-1:0] probe_row,
+    output logic [NPROBE-1:0][NBANK-1:0][ WAYS-1:0] probe_valid,
 
     // Fill: the reservation clears the victim, install sets the line
     input logic clr_valid,
@@ -167,9 +169,10 @@ module wh_icache_valid #(
       rd_valid[p] = valid_q[rd_set[p]];
       rd_pref[p]  = pref_q[rd_set[p]];
     end
-    for (int p = 0; p < NPAIR; p++) begin
-      pair_valid[p][0] = valid_q[{pair_row[p], 1'b0}];
-      pair_valid[p][1] = valid_q[{pair_row[p], 1'b1}];
+    for (int p = 0; p < NPROBE; p++) begin
+      for (int b = 0; b < NBANK; b++) begin
+        probe_valid[p][b] = valid_q[{probe_row[p][b], BANK_W'(b)}];
+      end
     end
   end
 

@@ -328,7 +328,7 @@ module wh_tb_cgp_monitor
   always @(posedge clk) begin
     longint unsigned line;
     longint unsigned pair;
-    logic [1:0] left;
+    logic [3:0] left;
     reason_e why;
     if (!rst_n) begin
       cycle <= 0;
@@ -346,14 +346,15 @@ module wh_tb_cgp_monitor
         end
       end
 
-      // Pairs taken at the port, and lines the filter drops
+      // Requests taken at the port, and lines the filter drops
       if (wh_tb_top.u_dut.u_icache.u_prefetch.cgp_in) begin
-        pair = longint'(wh_tb_top.u_dut.u_icache.u_prefetch.cgp_req.first.pair);
         left = wh_tb_top.u_dut.u_icache.u_prefetch.cgp_left;
         pair_requests++;
-        for (int b = 0; b < 2; b++) begin
-          if (wh_tb_top.u_dut.u_icache.u_prefetch.cgp_req.first.lines[b]) begin
-            line = pair * 2 + b;
+        for (int b = 0; b < 4; b++) begin
+          if (wh_tb_top.u_dut.u_icache.u_prefetch.cgp_in_g.lines[b]) begin
+            pair = {longint'(wh_tb_top.u_dut.u_icache.u_prefetch.cgp_in_g.page),
+                    4'(wh_tb_top.u_dut.u_icache.u_prefetch.cgp_in_g.hi[b/2]), 1'(b / 2)};
+            line = pair * 2 + b % 2;
             requests++;
             seen[line] = 1'b1;
             if (!left[b]) mark(line, R_FILTER);
@@ -363,7 +364,7 @@ module wh_tb_cgp_monitor
 
       // Translation and probe
       if (wh_tb_top.u_dut.u_icache.u_prefetch.p1_valid_q && wh_tb_top.u_dut.u_icache.u_prefetch.p1_pf_q) begin
-        for (int b = 0; b < 2; b++) begin
+        for (int b = 0; b < 4; b++) begin
           if (wh_tb_top.u_dut.u_icache.u_prefetch.p1_lines_q[b]) begin
             line = longint'(wh_tb_top.u_dut.u_icache.u_prefetch.p1_line[b]);
             if (!wh_tb_top.u_dut.u_icache.u_prefetch.xl_ok) mark(line, R_ITLB);

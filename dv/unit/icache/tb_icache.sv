@@ -37,8 +37,9 @@ module tb_icache;
   logic cgp_valid;
   logic cgp_ready;
   wh_line_pair_req_t cgp_req;
+  wh_line_pair_req_t cgp_req_second;
   wh_cgp_req_t cgp_req_port;
-  assign cgp_req_port = '{second: '0, first: cgp_req};
+  assign cgp_req_port = '{second: cgp_req_second, first: cgp_req};
   logic itlb_pf_req_valid;
   logic [VA_W-1:0] itlb_pf_req_va;
   wh_xlate_t itlb_pf_rsp;
@@ -151,6 +152,7 @@ module tb_icache;
   longint unsigned ra_script[$];
   longint unsigned cgp_script[$];  // one line a request
   wh_line_pair_req_t cgp_pairs[$];  // taken before cgp_script
+  wh_line_pair_req_t cgp_seconds[$];  // second pair of each of cgp_pairs, lines 0 when unused
   logic cgp_paired;  // the request on the port came from cgp_pairs
   logic ra_scripted;  // the request on the port came from ra_script
   bit req_flush_all;
@@ -496,6 +498,7 @@ module tb_icache;
       if (cgp_valid && cgp_ready && !random_ra) begin
         if (cgp_paired && cgp_pairs.size() > 0) begin
           void'(cgp_pairs.pop_front());
+          void'(cgp_seconds.pop_front());
         end else if (!cgp_paired && cgp_script.size() > 0) begin
           void'(cgp_script.pop_front());
         end
@@ -645,8 +648,15 @@ module tb_icache;
       end
       if (!(cgp_valid && !cgp_ready)) begin
         wh_line_pair_req_t r;
-        r = pair_of(ftq.region_base + 64'($urandom_range(ftq.region_bytes - 1, 0)));
+        wh_line_pair_req_t r2;
+        longint unsigned va;
+        va = ftq.region_base + 64'($urandom_range(ftq.region_bytes - 1, 0));
+        r = pair_of(va);
         r.lines = 2'($urandom_range(3, 1));
+        // Half of the random requests add a pair of the other VA[7] in the page
+        va = (va & ~64'hF80) | (64'($urandom_range(15, 0)) << 8) | (~va & 64'h80);
+        r2 = pair_of(va);
+        r2.lines = ($urandom_range(1, 0) == 1) ? 2'($urandom_range(3, 1)) : 2'b00;
         cgp_paired <= 1'b0;
         if (random_ra) begin
           cgp_valid <= $urandom_range(99, 0) < p_cgp;
@@ -654,13 +664,16 @@ module tb_icache;
           cgp_valid  <= 1'b1;
           cgp_paired <= 1'b1;
           r = cgp_pairs[0];
+          r2 = cgp_seconds[0];
         end else begin
           cgp_valid <= cgp_script.size() > 0;
+          r2 = '0;
           if (cgp_script.size() > 0) begin
             r = pair_of(cgp_script[0]);
           end
         end
         cgp_req <= r;
+        cgp_req_second <= r2;
       end
 
       // AXI subordinate
@@ -727,11 +740,13 @@ module tb_icache;
             end
           end
           default: begin
-            if (flip_set % 2 == 1) begin
-              dut.u_tags.g_way[w].u_probe_odd.flip(flip_set / 2, flip_bit % (TAG_W + 1));
-            end else begin
-              dut.u_tags.g_way[w].u_probe_even.flip(flip_set / 2, flip_bit % (TAG_W + 1));
-            end
+            case (flip_set % 4)
+              0: dut.u_tags.g_way[w].g_probe[0].u_probe.flip(flip_set / 4, flip_bit % (TAG_W + 1));
+              1: dut.u_tags.g_way[w].g_probe[1].u_probe.flip(flip_set / 4, flip_bit % (TAG_W + 1));
+              2: dut.u_tags.g_way[w].g_probe[2].u_probe.flip(flip_set / 4, flip_bit % (TAG_W + 1));
+              default:
+              dut.u_tags.g_way[w].g_probe[3].u_probe.flip(flip_set / 4, flip_bit % (TAG_W + 1));
+            endcase
           end
         endcase
       end
@@ -1088,6 +1103,11 @@ module tb_icache;
   // ---------------------------------------------------------------------------
   // LINE PAIRS, PROBE REFRESH AND VICTIM RESERVATION
   // ---------------------------------------------------------------------------
+  function automatic void push_pair(wh_line_pair_req_t first, wh_line_pair_req_t second);
+    cgp_pairs.push_back(first);
+    cgp_seconds.push_back(second);
+  endfunction
+
   function automatic wh_line_pair_req_t pair_req(longint unsigned va, logic [1:0] lines);
     wh_line_pair_req_t r;
     r = pair_of(va);
@@ -1133,7 +1153,7 @@ module tb_icache;
     xlates = pf_xlates;
     drops = ev_dropped;
     first_ar = axi.ar_log.size();
-    cgp_pairs.push_back(pair_req(base, 2'b11));
+    push_pair(pair_req(base, 2'b11), '0);
     wait_ar(base >> 6, 1, 200, "cgp_pair both absent, line 0");
     wait_ar((base + 64) >> 6, 1, 200, "cgp_pair both absent, line 1");
     wait_idle_axi(400);
@@ -1156,7 +1176,7 @@ module tb_icache;
     drops = ev_dropped;
     drop_cycles = ev_drop_pairs;
     fills = axi.ar_count;
-    cgp_pairs.push_back(pair_req(base + 64'h100, 2'b11));
+    push_pair(pair_req(base + 64'h100, 2'b11), '0);
     cycles(20);
     if (axi.ar_count != fills) begin
       fail($sformatf("cgp_pair: %0d fills for two present lines", axi.ar_count - fills));
@@ -1179,7 +1199,7 @@ module tb_icache;
     xlates = pf_xlates;
     drops  = ev_dropped;
     fills  = axi.ar_count;
-    cgp_pairs.push_back(pair_req(base + 64'h200, 2'b11));
+    push_pair(pair_req(base + 64'h200, 2'b11), '0);
     wait_ar((base + 64'h240) >> 6, 1, 200, "cgp_pair absent half");
     wait_idle_axi(400);
     if (axi.ar_count != fills + 1 || ars((base + 64'h200) >> 6) != 1) begin
@@ -1202,13 +1222,91 @@ module tb_icache;
 
     // ONE LINE OF A PAIR, THE UPPER ONE
     fills = axi.ar_count;
-    cgp_pairs.push_back(pair_req(base + 64'h300, 2'b10));
+    push_pair(pair_req(base + 64'h300, 2'b10), '0);
     wait_ar((base + 64'h340) >> 6, 1, 200, "cgp_pair upper line");
     wait_idle_axi(400);
     if (axi.ar_count != fills + 1 || ars((base + 64'h300) >> 6) != 0) begin
       fail("cgp_pair: a pair asking for its upper line fetched the lower one");
     end
     expect_cgp("cgp_pair upper", 4, 0, 0);
+  endtask
+
+  // Two pairs of one page in one request: four lines under one translation,
+  // each line in its own probe bank and the two pairs at different rows.
+  task automatic test_cgp_quad();
+    longint unsigned base;
+    longint unsigned lines[4];
+    int unsigned xlates;
+    int unsigned drops;
+    int unsigned issued;
+    longint unsigned fills;
+    directed_setup();
+    fence();
+    base = 64'h8029_0000;
+
+    // FOUR ABSENT LINES
+    xlates = pf_xlates;
+    drops = ev_dropped;
+    issued = ev_cgp_issued;
+    fills = axi.ar_count;
+    lines = '{base + 64'h400, base + 64'h440, base + 64'h980, base + 64'h9C0};
+    push_pair(pair_req(base + 64'h400, 2'b11), pair_req(base + 64'h980, 2'b11));
+    foreach (lines[k]) begin
+      wait_ar(lines[k] >> 6, 1, 200, "cgp_quad absent");
+    end
+    wait_idle_axi(400);
+    if (axi.ar_count != fills + 4 || ev_dropped != drops || ev_cgp_issued != issued + 4) begin
+      fail($sformatf("cgp_quad: %0d fills, %0d drops and %0d issued for four absent lines",
+                     axi.ar_count - fills, ev_dropped - drops, ev_cgp_issued - issued));
+    end
+    if (pf_xlates != xlates + 1) begin
+      fail($sformatf("cgp_quad: %0d translations for two pairs of one page", pf_xlates - xlates));
+    end
+
+    // TWO PRESENT, TWO ABSENT, SECOND PAIR BELOW THE FIRST
+    demand_line(base + 64'h1C80, "cgp_quad present 0");
+    demand_line(base + 64'h1440, "cgp_quad present 1");
+    wait_idle_axi(400);
+    xlates = pf_xlates;
+    drops  = ev_dropped;
+    fills  = axi.ar_count;
+    push_pair(pair_req(base + 64'h1C80, 2'b11), pair_req(base + 64'h1400, 2'b11));
+    wait_ar((base + 64'h1CC0) >> 6, 1, 200, "cgp_quad mixed, first pair");
+    wait_ar((base + 64'h1400) >> 6, 1, 200, "cgp_quad mixed, second pair");
+    wait_idle_axi(400);
+    if (axi.ar_count != fills + 2 || ev_dropped != drops + 2 || pf_xlates != xlates + 1) begin
+      fail($sformatf(
+           "cgp_quad: %0d fills, %0d drops, %0d translations for two present and two absent lines",
+           axi.ar_count - fills,
+           ev_dropped - drops,
+           pf_xlates - xlates
+           ));
+    end
+
+    // THE SAME REQUEST AGAIN, EVERY LINE IN THE FILTER
+    xlates = pf_xlates;
+    drops  = ev_dropped;
+    fills  = axi.ar_count;
+    push_pair(pair_req(base + 64'h1C80, 2'b11), pair_req(base + 64'h1400, 2'b11));
+    cycles(20);
+    if (axi.ar_count != fills || ev_dropped != drops + 4 || pf_xlates != xlates) begin
+      fail($sformatf(
+           "cgp_quad: a repeated request gave %0d fills, %0d drops and %0d translations",
+           axi.ar_count - fills,
+           ev_dropped - drops,
+           pf_xlates - xlates
+           ));
+    end
+
+    // ONE LINE IN EACH PAIR
+    fills = axi.ar_count;
+    push_pair(pair_req(base + 64'h2000, 2'b10), pair_req(base + 64'h2F80, 2'b01));
+    wait_ar((base + 64'h2040) >> 6, 1, 200, "cgp_quad one line a pair, first");
+    wait_ar((base + 64'h2F80) >> 6, 1, 200, "cgp_quad one line a pair, second");
+    wait_idle_axi(400);
+    if (axi.ar_count != fills + 2) begin
+      fail($sformatf("cgp_quad: %0d fills for one line in each pair", axi.ar_count - fills));
+    end
   endtask
 
   // Run-ahead and a pair ask for the same line in one cycle, then run-ahead
@@ -1227,7 +1325,7 @@ module tb_icache;
     fills  = axi.ar_count;
     @(negedge clk);
     ra_script.push_back(base);
-    cgp_pairs.push_back(pair_req(base, 2'b01));
+    push_pair(pair_req(base, 2'b01), '0);
     wait_ar(base >> 6, 1, 200, "cgp_ra_pair same cycle");
     wait_idle_axi(400);
     if (axi.ar_count != fills + 1) begin
@@ -1249,7 +1347,7 @@ module tb_icache;
     @(negedge clk);
     ra_script.push_back(base + 64'h100);
     @(negedge clk);
-    cgp_pairs.push_back(pair_req(base + 64'h100, 2'b11));
+    push_pair(pair_req(base + 64'h100, 2'b11), '0);
     wait_ar((base + 64'h140) >> 6, 1, 200, "cgp_ra_pair other line");
     wait_idle_axi(400);
     if (axi.ar_count != fills + 2 || ars((base + 64'h100) >> 6) != 1) begin
@@ -2945,6 +3043,7 @@ module tb_icache;
     cgp_valid = 1'b0;
     cgp_paired = 1'b0;
     cgp_req = '0;
+    cgp_req_second = '0;
     fpkt_ready = 1'b0;
     m_axi_arready = 1'b0;
     m_axi_rvalid = 1'b0;
@@ -2988,6 +3087,7 @@ module tb_icache;
       "cgp_paths": test_cgp_paths();
       "cgp_pair": test_cgp_pair();
       "cgp_ra_pair": test_cgp_ra_pair();
+      "cgp_quad": test_cgp_quad();
       "probe_refresh": test_probe_refresh();
       "victim_reserve": test_victim_reserve();
       "dup_tag": test_dup_tag();
