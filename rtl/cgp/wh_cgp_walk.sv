@@ -324,6 +324,13 @@ module wh_cgp_walk
   cgp_key_t callee_key;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // The last step of a part asks for the next part in its own cycle too.
+  logic cont_rd;
+  // Its tag is compared in the next cycle, from the part's own key.
+  /* verilator lint_off UNUSEDSIGNAL */
+  cgp_key_t cont_key;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // A restart asks for its caller's first part in the cycle of the compare
   // for the same reason.
   logic start_rd;
@@ -334,13 +341,15 @@ module wh_cgp_walk
 
   assign start_key = key_of(cp_func_q, '0, SET_W);
   assign start_rd = restart && cp_seek_ok;
-  assign rd_req = (st_q == W_READ) || early_rd || start_rd;
+  assign rd_req = (st_q == W_READ) || early_rd || cont_rd || start_rd;
 
   always_comb begin
     if (start_rd) begin
       rd_set = start_key.set[SET_W-1:0];
     end else if (st_q == W_READ) begin
       rd_set = key.set[SET_W-1:0];
+    end else if (cont_rd) begin
+      rd_set = cont_key.set[SET_W-1:0];
     end else begin
       rd_set = callee_key.set[SET_W-1:0];
     end
@@ -443,6 +452,8 @@ module wh_cgp_walk
       && ((no_trail_q || ret_only_q || consume_q) || trail_room);
   assign slot_miss = (st_q == W_SLOT) && !hit_q && ((kind_q == K_TOP) || trail_room);
   assign part_done = (st_q == W_SLOT) && hit_q && (left_q == '0);
+  assign cont_key = key_of(func_q, part_q + part_t'(1), SET_W);
+  assign cont_rd = ((slot_go && !cur_calls && (rest == '0)) || part_done) && ent_q.cont && more_parts;
 
   // ---------------------------------------------------------------------------
   // POP AND CLIMB
@@ -592,12 +603,12 @@ module wh_cgp_walk
           if (cur_calls) begin
             st_next = rd_grant ? W_WAIT : W_READ;
           end else if (rest == '0) begin
-            st_next = (ent_q.cont && more_parts) ? W_READ : W_POP;
+            st_next = !(ent_q.cont && more_parts) ? W_POP : rd_grant ? W_WAIT : W_READ;
           end
         end else if (slot_miss) begin
           st_next = W_POP;
         end else if (part_done) begin
-          st_next = (ent_q.cont && more_parts) ? W_READ : W_POP;
+          st_next = !(ent_q.cont && more_parts) ? W_POP : rd_grant ? W_WAIT : W_READ;
         end
       end
       W_POP: begin
