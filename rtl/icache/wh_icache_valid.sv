@@ -4,9 +4,11 @@ module wh_icache_valid #(
     parameter  int unsigned SETS  = 128,
     parameter  int unsigned NRD   = 5,
     parameter  int unsigned NINV  = 2,
-    parameter  int unsigned NPAIR = 2,
+    parameter  int unsigned NPROBE = 2,
+    parameter  int unsigned NBANK = 4,
     localparam int unsigned SET_W = $clog2(SETS),
-    localparam int unsigned ROW_W = SET_W - 1,
+    localparam int unsigned BANK_W = $clog2(NBANK),
+    localparam int unsigned ROW_W = SET_W - BANK_W,
     localparam int unsigned WAY_W = (WAYS > 1) ? $clog2(WAYS) : 1
 ) (
     input logic clk,
@@ -18,9 +20,9 @@ module wh_icache_valid #(
     output logic [NRD-1:0][ WAYS-1:0] rd_valid,
     output logic [NRD-1:0][ WAYS-1:0] rd_pref,
 
-    // Rows of a set pair, sets 2r and 2r+1
-    input  logic [NPAIR-1:0][ROW_W-1:0]           pair_row,
-    output logic [NPAIR-1:0][      1:0][WAYS-1:0] pair_valid,
+    // Probe reads, set NBANK * r + b of each bank b
+    input  logic [NPROBE-1:0][NBANK-1:0][ROW_W-1:0] probe_row,
+    output logic [NPROBE-1:0][NBANK-1:0][ WAYS-1:0] probe_valid,
 
     // Fill: the reservation clears the victim, install sets the line
     input logic clr_valid,
@@ -36,7 +38,8 @@ module wh_icache_valid #(
     input logic [NINV-1:0][SET_W-1:0] inv_set,
     input logic [NINV-1:0][ WAYS-1:0] inv_mask,
     input logic [NINV-1:0][SET_W-1:0] use_set,
-    input logic [NINV-1:0][ WAYS-1:0] use_mask,
+    input logic [NINV-1:0][ WAYS-1:0] use_hit,  // before the flush
+    input logic use_live,  // no flush takes the block
 
     // Lines that lose their valid bit, FENCE.I aside. A reserved victim is
     // reported in the next cycle.
@@ -58,6 +61,9 @@ module wh_icache_valid #(
   logic [SETS-1:0][WAYS-1:0] pref_d;
   logic [SETS-1:0][WAYS-1:0] cgp_q;  // filled by a call-graph prefetch, no demand hit yet
   logic [SETS-1:0][WAYS-1:0] cgp_d;
+  logic [NINV-1:0][WAYS-1:0] use_mask;
+
+  assign use_mask = use_live ? use_hit : '0;
 
   // Clears win over an install of the same way in the same cycle.
   always_comb begin
@@ -147,11 +153,12 @@ module wh_icache_valid #(
     for (int p = 0; p < NINV; p++) begin
       inv_lost[p] = |(inv_mask[p] & valid_q[inv_set[p]]);
       inv_cgp[p]  = |(inv_mask[p] & valid_q[inv_set[p]] & cgp_q[inv_set[p]]);
-      use_cgp[p]  = |(use_mask[p] & cgp_q[use_set[p]]);
+      use_cgp[p]  = |(use_hit[p] & cgp_q[use_set[p]]);
     end
   end
 
-  assign cgp_used   = |use_cgp;
+  // The flush comes late in the cycle, so it is applied last.
+  assign cgp_used   = (|use_cgp) && use_live;
   assign cgp_unused = clr_cgp_q || (|inv_cgp);
 
   // ---------------------------------------------------------------------------
@@ -162,9 +169,10 @@ module wh_icache_valid #(
       rd_valid[p] = valid_q[rd_set[p]];
       rd_pref[p]  = pref_q[rd_set[p]];
     end
-    for (int p = 0; p < NPAIR; p++) begin
-      pair_valid[p][0] = valid_q[{pair_row[p], 1'b0}];
-      pair_valid[p][1] = valid_q[{pair_row[p], 1'b1}];
+    for (int p = 0; p < NPROBE; p++) begin
+      for (int b = 0; b < NBANK; b++) begin
+        probe_valid[p][b] = valid_q[{probe_row[p][b], BANK_W'(b)}];
+      end
     end
   end
 
