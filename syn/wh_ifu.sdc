@@ -45,5 +45,19 @@ set_input_delay -min $input_min -clock clk_port $data_inputs
 set_output_delay -max $output_max -clock clk_port [all_outputs]
 set_output_delay -min $output_min -clock clk_port [all_outputs]
 
-# The reset is synchronized inside; its release is timed from the synchronizer.
-set_false_path -from [get_ports rst_n]
+# RESET
+# In a unit, rst_n is the synchronizer's output. It is timed like a data
+# input, with 40% of the period for the synchronizer and the reset tree of
+# the top level, so that recovery and removal are checked at every register
+# and each unit leaves reset at the same edge. At the top, rst_n is the
+# asynchronous reset into the synchronizer and is not timed.
+set design [current_design]
+if {![catch {get_name $design} name]} {
+  set design $name
+}
+if {$design ne "wh_ifu"} {
+  set_input_delay -max $input_max -clock clk_port [get_ports rst_n]
+  set_input_delay -min $input_min -clock clk_port [get_ports rst_n]
+} else {
+  set_false_path -from [get_ports rst_n]
+}

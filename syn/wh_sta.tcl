@@ -93,4 +93,19 @@ puts $classes [path_line reg2reg $registers_in $registers_out]
 puts $classes [path_line in2reg $inputs $registers_out]
 puts $classes [path_line reg2out $registers_in [all_outputs]]
 puts $classes [path_line in2out $inputs [all_outputs]]
+
+# Reset release: recovery at the slow corner, removal at the fast one.
+proc reset_line {class delay} {
+  set ends [find_timing_paths -path_delay $delay -to [all_registers -async_pins] \
+    -group_path_count 1]
+  if {[llength $ends] == 0} {
+    return [format "%-8s %10s" $class none]
+  }
+  set end [lindex $ends 0]
+  set pins [[$end path] pins]
+  return [format "%-8s %10.1f  %s -> %s" $class [expr {[$end slack] * 1e12}] \
+    [get_full_name [lindex $pins end]] [get_full_name [lindex $pins 0]]]
+}
+puts $classes [reset_line recovery max]
+puts $classes [reset_line removal min]
 close $classes
