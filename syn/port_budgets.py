@@ -1,0 +1,259 @@
+#!/usr/bin/env python3
+"""Sets the crossing times of the unit ports in syn/wh_ifu.sdc.
+
+Reads the connections of rtl/wh_ifu.sv and the port paths that synthesis
+wrote for every unit in both builds (SYNTH_DIR/UNIT/ports.txt and
+SYNTH_DIR/UNIT-small/ports.txt, from `make synth-unit`), and gives every net
+between units one crossing time. A boundary is split so that both sides keep
+the same share of what is left over their measured needs. Where the needs
+along a path through several units add up to more than the period, the path
+is printed, and one unit on it takes the shortfall, a unit that already takes
+one where possible, so that as many units as possible meet the clock.
+
+Usage: port_budgets.py SYNTH_DIR [--write]
+"""
+
+import json
+import pathlib
+import re
+import sys
+
+ROOT = pathlib.Path(__file__).resolve().parents[1]
+SDC = ROOT / "syn" / "wh_ifu.sdc"
+PERIOD = 2500.0
+UNCERTAINTY = 50.0
+MEASURED_MAX = 1000.0  # input and output budgets of the measured runs
+OUTSIDE = 1000.0  # far side's share at the front end's own ports
+WIRE = 60.0  # the layout estimate's wires and port buffers on a port path
+LOW, HIGH = 0.15 * PERIOD, 0.85 * PERIOD
+
+# Top-level logic between units: each net and the nets it is made of
+GLUE = {
+    "ftq_pd_valid": ["uc_pd_valid", "pd_valid"],
+    "ftq_pd_ptr": ["uc_pd_valid", "uc_pd_ptr", "pd_ptr"],
+    "ftq_pd": ["uc_pd_valid", "uc_pd", "pd"],
+    "itlb_dm_req_valid": ["uc_itlb_own", "uc_itlb_req_valid", "ic_itlb_req_valid"],
+    "itlb_dm_req_va": ["uc_itlb_own", "uc_itlb_req_va", "ic_itlb_req_va"],
+    "itlb_dm_req_hi_fault": ["uc_itlb_own", "uc_itlb_req_hi_fault", "ic_itlb_req_hi_fault"],
+    "uq_wr_valid": ["uc_wr_valid", "dec_valid", "uc_ic_wr_en"],
+    "uq_wr_uop": ["uc_wr_valid", "uc_wr_uop", "dec_uop"],
+    "dec_ready": ["uc_ic_wr_en", "uq_wr_ready", "uc_ic_drop"],
+    "ra_ready": ["settings", "ic_ra_ready"],
+    "train_ready": ["bpu_train_ready", "ras_train_ready", "cgp_train_ready"],
+    "perf": ["ftq_wr_valid", "ftq_wr_ready", "uc_wr_valid", "uq_wr_written",
+             "ic_ev_demand_miss", "ic_ev_pf_issued", "ic_ev_pf_used", "ic_ev_pf_dropped",
+             "redirect_valid", "port_en", "redirect", "ras_ev_mismatch", "wd_err",
+             "ic_cgp_ev"],
+    "reg_err": ["ic_err", "wd_err", "uc_err", "ras_err"],
+    "regs_apb_req": ["apb_req", "port_en", "apb_open_q"],
+    "xlate_on": ["priv", "satp"],
+}
+# Ports of the front end and its own top-level flops
+OUTSIDE_IN = {"boot_pc", "redirect_valid", "redirect", "commit_valid", "commit",
+              "walk_req_ready", "walk_rsp_valid", "walk_rsp", "m_axi_arready",
+              "m_axi_rvalid", "m_axi_r", "deliver_ready", "apb_req", "port_en", "apb_open_q"}
+OUTSIDE_OUT = {"m_axi_ar", "deliver_uop", "walk_req", "axi_arvalid", "axi_rready",
+               "uq_deliver_valid", "itlb_walk_req_valid", "regs_apb_rsp", "regs_err_irq"}
+
+
+def connections():
+    """Edges (driver unit, driver port, reader unit, reader port)."""
+    text = re.sub(r"//.*", "", (ROOT / "rtl" / "wh_ifu.sv").read_text())
+    instance = re.compile(
+        r"\b(wh_\w+)\s*(?:#\s*\((?:[^()]|\([^()]*\))*\))?\s*u_\w+\s*\((.*?)\n\s*\);", re.S)
+    connection = re.compile(r"\.(\w+)\s*\(((?:[^()]|\([^()]*\))*)\)")
+    units, directions = {}, {}
+    for match in instance.finditer(text):
+        module, body = match.groups()
+        if module == "wh_reset_sync":
+            continue
+        units[module] = {
+            port: re.findall(r"\b([a-z_]\w*)\b", re.sub(r"\.\w+", "", expr))
+            for port, expr in connection.findall(body)}
+        source = next(ROOT.glob(f"rtl/*/{module}.sv"))
+        header = re.sub(r"//.*", "", source.read_text())
+        header = header[:header.index(");")]
+        directions[module] = {
+            name: kind for kind, name in re.findall(
+                r"\b(input|output)\b[^,;]*?\b(\w+)\s*(?:\[[^\]]*\])?\s*(?:,|\n|$)", header)}
+
+    def sources(net):
+        if net in GLUE:
+            return set().union(*(sources(part) for part in GLUE[net]))
+        return {net}
+
+    drivers = {}
+    for module, ports in units.items():
+        for port, nets in ports.items():
+            if directions[module].get(port) == "output":
+                drivers[nets[0]] = (module, port)
+    edges = []
+    for module, ports in units.items():
+        for port, nets in ports.items():
+            if directions[module].get(port) != "input" or port in ("clk", "rst_n"):
+                continue
+            for net in nets:
+                for source in sources(net):
+                    if source in drivers:
+                        edges.append((*drivers[source], module, port))
+                    elif source in OUTSIDE_IN:
+                        edges.append(("outside", source, module, port))
+    read = {net for ports in units.values() for nets in ports.values() for net in nets}
+    read |= {net for parts in GLUE.values() for net in parts}
+    for net, (module, port) in drivers.items():
+        if net in OUTSIDE_OUT or net not in read:
+            edges.append((module, port, "outside", net))
+    return edges
+
+
+def needs(synth_dir, units):
+    """Worst need of every port and through path over both builds, in ps."""
+    need_in, need_out, through = {}, {}, {}
+
+    def keep(table, key, value):
+        table[key] = max(table.get(key, value), value)
+
+    budget = PERIOD - UNCERTAINTY - MEASURED_MAX
+    for unit in units:
+        for folder in (synth_dir / unit, synth_dir / f"{unit}-small"):
+            summary = (folder / "summary.txt").read_text()
+            verdict, figure = re.search(
+                r"estimate\s+(met with|missed by) (-?[\d.]+) ps", summary).groups()
+            spare = float(figure) if verdict == "met with" else -float(figure)
+            # No path needs more than the estimate left unused.
+            most = budget - spare
+            for line in (folder / "ports.txt").read_text().splitlines():
+                kind, *fields = line.split()
+                if kind == "in":
+                    keep(need_in, (unit, fields[0]),
+                         min(most, budget - float(fields[1]) + WIRE))
+                elif kind == "out":
+                    keep(need_out, (unit, fields[0]),
+                         min(most, budget - float(fields[1]) + WIRE))
+                else:
+                    keep(through, (unit, fields[0], fields[1]),
+                         min(most - MEASURED_MAX, budget - MEASURED_MAX - float(fields[2]) + WIRE))
+    return need_in, need_out, through
+
+
+def constraints(edges, need_in, need_out, through):
+    """Rows (unit, a, b, c, label) meaning time[a] - time[b] >= c; "z" is the edge."""
+    readers, reaching = {}, {}
+    for driver, port, reader, reader_port in edges:
+        readers.setdefault((driver, port), []).append((reader, reader_port))
+        if reader != "outside":
+            reaching.setdefault((reader, reader_port), []).append((driver, port))
+    rows = []
+    for net, net_readers in readers.items():
+        if net[0] == "outside":
+            rows += [(None, net, "z", OUTSIDE, f"{net[1]} from outside at {OUTSIDE:.0f}"),
+                     (None, "z", net, -OUTSIDE, "")]
+            continue
+        if net in need_out:
+            rows.append((net[0], net, "z", need_out[net] + UNCERTAINTY,
+                         f"{net[0]}.{net[1]} out {need_out[net]:.0f}"))
+        for reader in net_readers:
+            if reader[0] == "outside":
+                rows.append((None, "z", net, -(PERIOD - OUTSIDE), f"outside at {OUTSIDE:.0f}"))
+            elif reader in need_in:
+                rows.append((reader[0], "z", net, need_in[reader] + UNCERTAINTY - PERIOD,
+                             f"{reader[0]}.{reader[1]} in {need_in[reader]:.0f}"))
+    for (unit, port_in, port_out), delay in through.items():
+        if (unit, port_out) in readers:
+            for net in reaching.get((unit, port_in), []):
+                rows.append((unit, (unit, port_out), net, delay + UNCERTAINTY,
+                             f"{unit}.{port_in} to {port_out} {delay:.0f}"))
+    return rows, readers
+
+
+def shortest(rows, dropped, flip=False):
+    """Bellman-Ford on the difference rows: times, or a cycle of row numbers."""
+    nodes = {"z"} | {row[1] for row in rows} | {row[2] for row in rows}
+    time = dict.fromkeys(nodes, 0.0)
+    before = {}
+    arcs = []
+    for number, (_, a, b, need, _) in enumerate(rows):
+        if number not in dropped:
+            arcs.append((b, a, -need, number) if flip else (a, b, -need, number))
+    for _ in range(len(nodes) + 1):
+        last = None
+        for start, end, weight, number in arcs:
+            if time[start] + weight < time[end] - 1e-6:
+                time[end] = time[start] + weight
+                before[end] = (start, number)
+                last = end
+        if last is None:
+            sign = -1 if flip else 1
+            return {node: sign * (value - time["z"]) for node, value in time.items()}, None
+    for _ in range(len(nodes)):
+        last = before[last][0]
+    cycle, node = [], last
+    while True:
+        node, number = before[node]
+        cycle.append(number)
+        if node == last:
+            return None, cycle
+
+
+def main():
+    if len(sys.argv) not in (2, 3):
+        sys.exit(__doc__)
+    synth_dir = pathlib.Path(sys.argv[1])
+    edges = connections()
+    units = sorted({edge[0] for edge in edges} - {"outside"})
+    rows, readers = constraints(edges, *needs(synth_dir, units))
+
+    dropped, takers = set(), set()
+    while True:
+        late, cycle = shortest(rows, dropped)
+        if cycle is None:
+            break
+        over = sum(rows[number][3] for number in cycle)
+        movable = [number for number in cycle if rows[number][0]]
+        again = [number for number in movable if rows[number][0] in takers]
+        taker = max(again or movable, key=lambda number: rows[number][3] % PERIOD)
+        takers.add(rows[taker][0])
+        dropped.add(taker)
+        path = ", ".join(rows[number][4] for number in reversed(cycle) if rows[number][4])
+        print(f"over by {over:.0f} ps, taken by {rows[taker][0]}: {path}")
+    early, _ = shortest(rows, dropped, flip=True)
+
+    table = {}
+    for net, net_readers in readers.items():
+        if net[0] == "outside":
+            time = OUTSIDE
+        else:
+            time = min(max((late[net] + early[net]) / 2, LOW), HIGH)
+            if any(reader[0] == "outside" for reader in net_readers):
+                time = min(time, PERIOD - OUTSIDE)
+            table.setdefault(net[0], {})[net[1]] = time
+        for reader, port in net_readers:
+            if reader != "outside":
+                ports = table.setdefault(reader, {})
+                ports[port] = max(ports.get(port, 0.0), time)
+
+    lines = ["set crossing {"]
+    for unit in sorted(table):
+        lines.append(f"  {unit} {{")
+        line = "   "
+        for port, time in sorted(table[unit].items()):
+            item = f" {port} {round(time / 10) * 10:.0f}"
+            if len(line) + len(item) > 78:
+                lines.append(line)
+                line = "   "
+            line += item
+        lines += [line, "  }"]
+    lines.append("}")
+    block = "\n".join(lines) + "\n"
+    if sys.argv[2:] == ["--write"]:
+        text = SDC.read_text()
+        start = text.index("set crossing {")
+        end = text.index("\n}\n", start) + 3
+        SDC.write_text(text[:start] + block + text[end:])
+    else:
+        print(block, end="")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
