@@ -137,12 +137,36 @@ Every unit is laid out on its own, in both builds, from one configuration
 (`syn/config.mk`) and one constraint file (`syn/wh_ifu.sdc`), by the steps of
 `make pnr`: `synth-unit`, `pnr-unit` and the release check (the small build
 with `SYNTH_BUILD=small`). The check asks for every net routed, no router DRC
-violation, no negative setup slack at the slow corner (WC) or hold slack at
-the fast corner (BC) with the extracted wires of the final route, and the
-routed netlist proved equal to the RTL. Unit ports are timed against a
-virtual clock with 200 ps of source latency. The clock tree column gives the
-earliest and latest arrival of the unit's own routed tree at WC, and the last
-column the reset of the routed netlist from X (`make pnr-gate`).
+violation, no negative setup or recovery slack at the slow corner (WC) and
+no negative hold or removal slack at the fast corner (BC) with the extracted
+wires of the final route, and the routed netlist proved equal to the RTL.
+The clock tree column gives the earliest and latest arrival of the unit's
+own routed tree at WC, and the last column the reset of the routed netlist
+from X (`make pnr-gate`).
+
+The unit constraints time every port against a virtual clock with 200 ps of
+source latency, which stands for the neighbouring units' tree. We give each
+net between two units one crossing time after the clock edge: the driver
+must deliver by then and every reader takes its input from then, so the
+output and input delays of a boundary add up to the period. Each side keeps
+its own 50 ps of setup uncertainty, which leaves that much for the wire
+between the units. The crossing times in `syn/wh_ifu.sdc` are set by
+`syn/port_budgets.py`, which splits each boundary by the port paths that
+synthesis measured on both sides in both builds (`ports.txt` of `make
+synth-unit`). Ports that the interface makes combinational through a unit,
+such as the flush and restart broadcast through recovery, the FTQ's write
+bypass and the I-cache's demand translation, get the time left between the
+crossings on their two sides. Where the needs along such a path add up to
+more than the period, one unit on it takes the shortfall, and the path is a
+known issue. The front end's own ports leave 40% of the period to the far
+side.
+
+For hold, a driver keeps its outputs 50 ps past the edge (output minimum
+-50 ps) and a reader counts on exactly that (input minimum +50 ps). In each
+unit, `rst_n` is the synchronizer's output and is timed as an input at 40% of
+the period, so every layout checks recovery and removal at its registers and
+every unit leaves reset at the same edge. Only the whole design's reset into
+the synchronizer is a false path.
 
 The rows of wh_bpu, wh_ras, wh_cgp, wh_icache, wh_recovery and the small
 wh_uop_cache are of this version's RTL, laid out again after its changes.
