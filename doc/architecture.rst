@@ -1069,8 +1069,8 @@ The bench measures from 10% to 90% of the trace, which holds 111,210
 instructions of the first loop and 23,202 of the second. That gives 134,412
 micro-ops in 36,503 cycles, 3.68 micro-ops per cycle. From the same start to
 the end of the run the first loop alone is 73.5% of the micro-ops. The test
-asserts 3.81 micro-ops per cycle and 85% from the micro-op cache, which lie
-above both figures. Neither figure counts the FTQ, which must hold every block
+asserts these figures, 3.68 micro-ops per cycle and at least 74% of the
+micro-ops from the micro-op cache. Neither figure counts the FTQ, which must hold every block
 from its prediction until its training, so the rate also needs the backend to
 commit a block within about 20 cycles of its delivery.
 
