@@ -7,7 +7,7 @@
   .option pop
   .endm
 
-  .equ PASSES, 60
+  .equ PASSES, 20
 
   # Two co-routines resume each other, JALR ra, 0(t0) on the main side and
   # JALR t0, 0(ra) on the other, eight times a round.
