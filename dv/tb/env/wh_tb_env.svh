@@ -146,6 +146,7 @@ class wh_tb_env;
     foreach (stream.trace[i]) begin
       bit [63:0] page = stream.trace[i].pc >> PAGE_OFF_W;
       bit [63:0] line = 64'(stream.program_pa(stream.trace[i].image_pc)) >> LINE_OFF_W;
+      if (stream.trace[i].kind != ENTRY_TRACE) continue;
       if (!seen_page.exists(page)) begin
         seen_page[page] = 1;
         code_pages.push_back(page);

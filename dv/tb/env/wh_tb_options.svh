@@ -16,15 +16,15 @@ class wh_tb_options;
   int unsigned page_2m_weight = 3;
   int unsigned page_1g_weight = 1;
   bit [63:0] boot_stub_pc = 64'h7fff_f000;
+  bit [63:0] trap_stub_pc = 64'h7fff_f100;
+  bit [63:0] va_offset = 0;  // added to every traced address, modulo 2^64
 
   // second address space: alt_pages pages of the image from alt_base appear
   // at alt_va under ASID alt_asid, which maps every other page as asid does
-  bit [63:0] va_offset = 0;  // added to every traced address, modulo 2^64
   bit [63:0] alt_base = 0;
   int unsigned alt_pages = 0;
   bit [63:0] alt_va = 0;
   int unsigned alt_asid = 9;
-  bit [63:0] trap_stub_pc = 64'h7fff_f100;
 
   // AXI memory
   int unsigned axi_lat_min = 4;
