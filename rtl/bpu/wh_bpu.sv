@@ -248,7 +248,8 @@ module wh_bpu
   // queue cannot overflow then, because training takes a record only when
   // the queue has a row for it, and the predictor queue drops the record.
   assign btb_yield = (btb_queue_full || pred_queue_full) && btb_sweep_done && !hist_replay;
-  assign p1_push = p1_block.taken && (ras_op_of(p1_block.cfi_kind) == RAS_PUSH);
+  assign p1_push = p1_block.taken &&
+      (ras_op_of(p1_block.cfi_kind) == RAS_PUSH || ras_op_of(p1_block.cfi_kind) == RAS_POP_PUSH);
   assign ras_full_stall = p1_active && !btb_yield && !restart.valid && !ovr_fire && p1_push &&
       ras_full;
   assign p1_try = p1_active && !btb_yield && !restart.valid && !ovr_fire && !ras_full_stall;

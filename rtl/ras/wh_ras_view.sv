@@ -126,10 +126,14 @@ module wh_ras_view
   assign top_link = top_live ? {top_alloc, top_depth} : {commit_alloc - ALLOC_W'(1), top_depth};
 
   // The link below a kept top lies one level under it, so only its call
-  // number is read from the slot.
+  // number is read from the slot. A committed call below is named as the
+  // call just behind the commit point, like a committed top. A co-routine
+  // return pops to the same call below at every step, and its raw number
+  // would otherwise be copied into new slots until it wraps into the window
+  // of calls in flight.
   always_comb begin
     below_link = {commit_alloc - ALLOC_W'(1), top_depth - DEPTH_W'(1)};
-    if (top_kept) begin
+    if (top_kept && below_live[slot]) begin
       below_link[LINK_W-1:DEPTH_W] = slot_link[slot][LINK_W-1:DEPTH_W];
     end
   end

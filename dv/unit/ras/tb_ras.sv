@@ -1740,6 +1740,45 @@ module tb_ras;
     drain();
   endtask
 
+  // Two co-routines resume each other for several laps of the call numbers,
+  // first without a pause and then with commits held back now and then, so
+  // that the stack fills. Every co-routine return pops to the same committed
+  // call below, and a return now and then makes that call the top.
+  task automatic test_coroutine();
+    int logged;
+    $display("ras: co-routines resuming each other");
+    for (int enabled = 1; enabled >= 0; enabled--) begin
+      reset_all();
+      ras_en = 1'(enabled);
+      logged = n_errs_logged;
+      call();
+      call();
+      drain();
+      must_predict = enabled == 1;
+      must_not_predict = enabled == 0;
+      for (int i = 0; i < 48 * SLOTS; i++) begin
+        hold_retire = i >= 24 * SLOTS && (i % 200) >= 150;
+        while (full) begin
+          hold_retire = 0;
+          idle(1);
+        end
+        block(RAS_POP_PUSH, RAS_POP_PUSH);
+        if (i % 150 == 149) begin
+          ret();
+          call();
+        end
+      end
+      must_predict = 0;
+      must_not_predict = 0;
+      hold_retire = 0;
+      drain();
+      ret();
+      ret();
+      drain();
+      if (n_errs_logged != logged) fail("mismatch logged by co-routine returns");
+    end
+  endtask
+
   // ---------------------------------------------------------------------------
   // MAIN
   // ---------------------------------------------------------------------------
@@ -1763,6 +1802,7 @@ module tb_ras;
     if (name == "word0" || name == "all") test_word0();
     if (name == "walk_port" || name == "all") test_walk_port();
     if (name == "targets" || name == "all") test_targets();
+    if (name == "coroutine" || name == "all") test_coroutine();
     $display("ras: %0d blocks, %0d of %0d returns predicted, %0d mispredicts, %0d overrides", n_p1,
              n_pops_predicted, n_pops, n_mis, n_ovr);
     $display(
