@@ -482,6 +482,7 @@ package wh_pkg;
     logic [BLOCK_OFF_W-1:0] mis_off;
     logic mis_taken;
     wh_cfi_e mis_cfi;
+    logic [3:0] mis_len;               // length of the redirecting instruction
     logic [VA_W-1:0] mis_target;
     logic [BPU_META_W-1:0] meta;
   } wh_train_t;

@@ -126,11 +126,12 @@ module wh_bpu_train
     end
     pd_cfi[1].valid = pd_cfi[1].valid && pd_cfi[0].valid && (pd_cfi[1].off > pd_cfi[0].off);
 
-    // The block was cut right after the redirecting instruction.
+    // A commit-time cut can leave the block shorter than the redirecting
+    // instruction's end, so its size comes from the outcome's own length.
     mis.valid = rec.mispredict && usable;
     mis.off = PARCEL_W'(rec.mis_off >> 1);
     mis.kind = rec.mis_cfi;
-    mis.rvc = (rec.len - rec.mis_off) == BLOCK_OFF_W'(2);
+    mis.rvc = rec.mis_len == 4'd2;
     mis.taken = rec.mis_taken || (rec.mis_cfi != CFI_BRANCH);
     mis.target = rec.mis_target;
   end

@@ -66,6 +66,7 @@ module wh_ftq
     logic [BLOCK_OFF_W-1:0] off;
     logic taken;
     wh_cfi_e cfi;
+    logic [3:0] len;
     logic [VA_W-1:0] target;
   } outcome_t;
 
@@ -362,6 +363,7 @@ module wh_ftq
       train.mis_off = t1_outcome_q.off;
       train.mis_taken = t1_outcome_q.taken;
       train.mis_cfi = t1_outcome_q.cfi;
+      train.mis_len = t1_outcome_q.len;
       train.mis_target = t1_outcome_q.target;
     end
     train.meta = t1_meta;
@@ -645,6 +647,7 @@ module wh_ftq
           off: restart.off,
           taken: restart.taken,
           cfi: restart.cfi,
+          len: restart.len,
           target: restart.pc
       };
 
