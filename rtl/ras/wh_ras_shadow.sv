@@ -65,39 +65,108 @@ module wh_ras_shadow
   // ---------------------------------------------------------------------------
   // COMMIT DECODE
   // ---------------------------------------------------------------------------
-  // A block holds at most one call or return, its last instruction, so the
-  // return address of a call is the end of the retired block.
+  // A block ends with at most one taken call or return, from the mispredict
+  // outcome or the predicted taken slot. Transfers before it that the
+  // predecode summary lists went to their fall-through, since anything else
+  // would have redirected and cut the block there, so they are applied
+  // first with the fall-through as their target. Up to three updates of one
+  // block are queued, one applied at a time.
+  localparam int unsigned UPDATES = 3;
+
+  typedef struct packed {
+    wh_ras_op_e op;
+    logic [VA_W-1:0] push_addr;
+    logic [VA_W-1:0] target;
+    logic [VA_W-1:0] inst_pc;
+  } update_t;
+
   logic c1_valid_q;
   wh_ras_op_e c1_op_q;
   logic [VA_W-1:0] c1_push_addr_q;
   logic [VA_W-1:0] c1_target_q;
   logic [VA_W-1:0] c1_inst_pc_q;
+  logic [UPDATES-2:0] queue_valid_q;
+  update_t queue_q[UPDATES-1];
 
-  wh_ras_op_e dec_op;
-  logic [VA_W-1:0] dec_target;
-  logic [VA_W-1:0] dec_inst_pc;
+  logic last_valid;
+  logic [BLOCK_OFF_W-1:0] last_off;
+  logic last_update_valid;
+  update_t last_update;
+  logic [1:0] fall_valid;
+  update_t fall[2];
+  logic [UPDATES-1:0] dec_valid;
+  update_t dec[UPDATES];
+  update_t dec_list[UPDATES];
+  logic [1:0] dec_count;
 
+  // Final transfer of the block
   always_comb begin
-    dec_op = RAS_NONE;
-    dec_target = train.pred.target;
-    dec_inst_pc = train.start + VA_W'(train.pred.cfi_off);
-    if (train.mispredict) begin
-      dec_target  = train.mis_target;
-      dec_inst_pc = train.start + VA_W'(train.mis_off);
-      if (train.mis_off < train.len) begin
-        dec_op = ras_op_of(train.mis_cfi);
+    logic [3:0] inst_len;
+    wh_cfi_e kind;
+    kind = train.pred.cfi_kind;
+    inst_len = 4'(train.pred.len - train.pred.cfi_off);
+    last_off = train.pred.cfi_off;
+    last_valid = train.pred.taken && train.pred.cfi_off < train.len;
+    last_update.target = train.pred.target;
+    // The slot's size and kind may be those of other code at the same
+    // address, so the predecoded instruction at the slot wins.
+    for (int i = 0; i < 2; i++) begin
+      if (train.pd_valid && train.pd.cfi_valid[i] && train.pd.cfi_off[i] == train.pred.cfi_off) begin
+        kind = train.pd.cfi_kind[i];
+        inst_len = train.pd.cfi_len[i];
       end
-    end else if (train.pred.taken && train.pred.cfi_off < train.len) begin
-      dec_op = ras_op_of(train.pred.cfi_kind);
+    end
+    if (train.mispredict) begin
+      kind = train.mis_cfi;
+      inst_len = train.mis_len;
+      last_off = train.mis_off;
+      last_valid = train.mis_off < train.len;
+      last_update.target = train.mis_target;
+    end
+    last_update_valid = last_valid && ras_op_of(kind) != RAS_NONE;
+    last_update.op = ras_op_of(kind);
+    last_update.inst_pc = train.start + VA_W'(last_off);
+    last_update.push_addr = last_update.inst_pc + VA_W'(inst_len);
+  end
+
+  // Transfers to the fall-through ahead of it
+  always_comb begin
+    for (int i = 0; i < 2; i++) begin
+      fall_valid[i] = train.pd_valid && train.pd.cfi_valid[i] &&
+          train.pd.cfi_off[i] < (last_valid ? last_off : train.len) &&
+          ras_op_of(train.pd.cfi_kind[i]) != RAS_NONE;
+      fall[i].op = ras_op_of(train.pd.cfi_kind[i]);
+      fall[i].inst_pc = train.start + VA_W'(train.pd.cfi_off[i]);
+      fall[i].push_addr = fall[i].inst_pc + VA_W'(train.pd.cfi_len[i]);
+      fall[i].target = fall[i].push_addr;
+    end
+  end
+
+  assign dec_valid = {last_update_valid, fall_valid};
+  assign dec = '{fall[0], fall[1], last_update};
+
+  // In program order, empty places dropped
+  always_comb begin
+    dec_count = '0;
+    for (int j = 0; j < UPDATES; j++) begin
+      dec_list[j] = last_update;
+    end
+    for (int i = 0; i < UPDATES; i++) begin
+      if (dec_valid[i]) begin
+        dec_list[dec_count] = dec[i];
+        dec_count = dec_count + 2'd1;
+      end
     end
   end
 
   logic c1_go;
   logic c1_done;
+  logic c1_next;  // a queued update of the same block follows
   logic train_fire;
 
-  assign train_ready = !c1_valid_q || c1_done;
-  assign train_fire  = train_valid && train_ready;
+  assign c1_next = queue_valid_q[0];
+  assign train_ready = (!c1_valid_q || c1_done) && !c1_next;
+  assign train_fire = train_valid && train_ready;
 
   // ---------------------------------------------------------------------------
   // STATE
@@ -347,6 +416,15 @@ module wh_ras_shadow
       end
     end
 
+    // An unwind past the unknown depth leaves everything under its cut
+    // unknown, and a stack with no entry left has nothing unknown.
+    if (mismatch && scan_found && unsynced_q && depth_q - next_depth > depth_q - floor_q) begin
+      next_floor = next_depth;
+    end
+    if (next_count == '0) begin
+      next_unsynced = 1'b0;
+    end
+
     // A co-routine return pushes after its pop; after a search the push is
     // applied as a plain push in a later cycle.
     if (c1_go && push_op && !search_start) begin
@@ -593,6 +671,7 @@ module wh_ras_shadow
     if (!rst_n) begin
       c1_valid_q <= 1'b0;
       c1_op_q <= RAS_NONE;
+      queue_valid_q <= '0;
       depth_q <= '0;
       count_q <= '0;
       unsynced_q <= 1'b0;
@@ -600,8 +679,14 @@ module wh_ras_shadow
       offset_q <= '0;
     end else begin
       if (train_fire) begin
-        c1_valid_q <= dec_op != RAS_NONE;
-        c1_op_q <= dec_op;
+        c1_valid_q <= dec_count != '0;
+        c1_op_q <= dec_list[0].op;
+        for (int i = 0; i < UPDATES - 1; i++) begin
+          queue_valid_q[i] <= 32'(dec_count) > i + 1;
+        end
+      end else if (c1_done && c1_next) begin
+        c1_op_q <= queue_q[0].op;
+        queue_valid_q <= queue_valid_q >> 1;
       end else if (c1_done) begin
         c1_valid_q <= 1'b0;
       end else if (search_end) begin
@@ -617,9 +702,19 @@ module wh_ras_shadow
 
   always_ff @(posedge clk) begin
     if (train_fire) begin
-      c1_push_addr_q <= train.start + VA_W'(train.len);
-      c1_target_q <= dec_target;
-      c1_inst_pc_q <= dec_inst_pc;
+      c1_push_addr_q <= dec_list[0].push_addr;
+      c1_target_q <= dec_list[0].target;
+      c1_inst_pc_q <= dec_list[0].inst_pc;
+      for (int i = 0; i < UPDATES - 1; i++) begin
+        queue_q[i] <= dec_list[i+1];
+      end
+    end else if (c1_done && c1_next) begin
+      c1_push_addr_q <= queue_q[0].push_addr;
+      c1_target_q <= queue_q[0].target;
+      c1_inst_pc_q <= queue_q[0].inst_pc;
+      for (int i = 0; i < UPDATES - 2; i++) begin
+        queue_q[i] <= queue_q[i+1];
+      end
     end
   end
 
@@ -643,12 +738,16 @@ module wh_ras_shadow
   // ---------------------------------------------------------------------------
   depth_t queued_step;
 
+  function automatic depth_t step_of(logic valid, wh_ras_op_e op);
+    if (valid && op == RAS_PUSH) return depth_t'(1);
+    if (valid && op == RAS_POP) return '1;
+    return '0;
+  endfunction
+
   always_comb begin
-    queued_step = '0;
-    if (c1_valid_q && c1_op_q == RAS_PUSH) begin
-      queued_step = depth_t'(1);
-    end else if (c1_valid_q && c1_op_q == RAS_POP) begin
-      queued_step = '1;
+    queued_step = step_of(c1_valid_q, c1_op_q);
+    for (int i = 0; i < UPDATES - 1; i++) begin
+      queued_step = queued_step + step_of(queue_valid_q[i], queue_q[i].op);
     end
   end
 
@@ -671,6 +770,10 @@ module wh_ras_shadow
     assert (SCAN >= 1 && SCAN <= WORD_ENTRIES + 1);
     assert (ENTRIES == (1 << ENTRY_IDX_W) && ENTRIES >= 2 * WORD_ENTRIES);
   end
+
+  a_queue_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (!queue_valid_q[0] || c1_valid_q) && (!queue_valid_q[UPDATES-2] || queue_valid_q[0]));
 
   a_count_bound :
   assert property (@(posedge clk) disable iff (!rst_n) 32'(count_q) <= ENTRIES);

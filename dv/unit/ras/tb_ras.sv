@@ -212,6 +212,7 @@ module tb_ras;
       t.mispredict = 1'b1;
       t.mis_off = BLOCK_OFF_W'(INST_OFF);
       t.mis_cfi = kind_of(b.op);
+      t.mis_len = 4'(BLOCK_LEN - INST_OFF);
       t.mis_taken = b.op != RAS_NONE;
       t.mis_target = b.target;
       t.pred.taken = $urandom_range(1, 0);
@@ -1780,6 +1781,227 @@ module tb_ras;
   endtask
 
   // ---------------------------------------------------------------------------
+  // COMMITTED STREAMS
+  // ---------------------------------------------------------------------------
+  // Retired blocks sent straight to the shadow stack, with no prediction on
+  // the speculative side. Expected records come from the rules of the
+  // interface, Shadow call stack.
+  addr_t shadow_calls[$];  // return addresses of the calls sent, in order
+
+  function automatic wh_train_t taken_record(addr_t start, int off, int slot_len, wh_cfi_e kind,
+                                             addr_t target);
+    wh_train_t t;
+    t = '0;
+    t.start = start;
+    t.len = BLOCK_OFF_W'(off + slot_len);
+    t.pred.start = start;
+    t.pred.len = t.len;
+    t.pred.taken = 1'b1;
+    t.pred.cfi_off = BLOCK_OFF_W'(off);
+    t.pred.cfi_kind = kind;
+    t.pred.target = target;
+    return t;
+  endfunction
+
+  // The predecode summary's transfer n
+  function automatic void add_pd(ref wh_train_t t, input int n, input int off, input int len,
+                                 input wh_cfi_e kind, input addr_t target);
+    t.pd_valid = 1'b1;
+    t.pd.cfi_valid[n] = 1'b1;
+    t.pd.cfi_off[n] = BLOCK_OFF_W'(off);
+    t.pd.cfi_len[n] = 4'(len);
+    t.pd.cfi_kind[n] = kind;
+    t.pd.cfi_target[n] = target;
+  endfunction
+
+  task automatic send_record(wh_train_t t);
+    block_c b;
+    b = new();
+    b.op = RAS_NONE;
+    train_q.push_back(t);
+    train_blocks.push_back(b);
+    while (train_q.size() > 0 || dut.u_shadow.c1_valid_q) idle(1);
+    idle(2);
+  endtask
+
+  function automatic addr_t shadow_top();
+    logic [DEPTH_W-1:0] d;
+    logic [4*VA_W-1:0] word;
+    d = dut.sh_depth;
+    word = dut.u_shadow.u_ram.g_store.mem[(int'(d)%SHADOW)/4];
+    return word[(int'(d)%4)*VA_W+:VA_W];
+  endfunction
+
+  // A call of length 4 at offset 4 of a fresh block
+  task automatic shadow_call();
+    addr_t start;
+    start = fresh_addr();
+    send_record(taken_record(start, INST_OFF, 4, CFI_CALL, fresh_addr()));
+    shadow_calls.push_back(start + addr_t'(INST_OFF + 4));
+  endtask
+
+  task automatic shadow_ret(addr_t target);
+    send_record(taken_record(fresh_addr(), INST_OFF, 4, CFI_RET, target));
+  endtask
+
+  // A return to the latest call still on the list
+  task automatic shadow_match();
+    shadow_ret(shadow_calls.pop_back());
+  endtask
+
+  // A return to an address that no call pushed
+  task automatic shadow_stray();
+    shadow_ret(fresh_addr() + addr_t'(2));
+  endtask
+
+  task automatic shadow_verdict(int logged, int expected, string what);
+    if (n_errs_logged - logged != expected) begin
+      fail($sformatf("%s: %0d mismatches logged, %0d expected", what, n_errs_logged - logged,
+                     expected));
+    end
+  endtask
+
+  task automatic shadow_reset();
+    reset_all();
+    check_committed = 0;
+    check_top = 0;
+    allow_restart = 0;
+    shadow_calls.delete();
+  endtask
+
+  // A call's return address is the address after the call, from its own
+  // length: a predicted compressed call whose slot says 4 bytes, and a
+  // mispredicted one.
+  task automatic test_call_length();
+    addr_t start;
+    wh_train_t t;
+    int logged;
+    $display("ras: return address from the call's length");
+    shadow_reset();
+    logged = n_errs_logged;
+    start = fresh_addr();
+    t = taken_record(start, 6, 4, CFI_ICALL, fresh_addr());
+    add_pd(t, 0, 6, 2, CFI_ICALL, '0);
+    send_record(t);
+    if (shadow_top() !== start + addr_t'(8)) begin
+      fail($sformatf("predicted compressed call pushed %h, %h expected", shadow_top(),
+                     start + addr_t'(8)));
+    end
+    shadow_ret(start + addr_t'(8));
+    start = fresh_addr();
+    t = '0;
+    t.start = start;
+    t.len = BLOCK_OFF_W'(8);
+    t.pred.start = start;
+    t.pred.len = BLOCK_OFF_W'(16);
+    t.mispredict = 1'b1;
+    t.mis_off = BLOCK_OFF_W'(6);
+    t.mis_cfi = CFI_ICALL;
+    t.mis_taken = 1'b1;
+    t.mis_len = 4'd2;
+    t.mis_target = fresh_addr();
+    send_record(t);
+    if (shadow_top() !== start + addr_t'(8)) begin
+      fail($sformatf("mispredicted compressed call pushed %h, %h expected", shadow_top(),
+                     start + addr_t'(8)));
+    end
+    shadow_ret(start + addr_t'(8));
+    shadow_verdict(logged, 0, "returns after compressed calls");
+  endtask
+
+  task automatic test_shadow_rules();
+    int logged;
+    addr_t start;
+    wh_train_t t;
+    $display("ras: shadow stack records after an empty stack and at fall-through transfers");
+
+    // A mismatch that leaves no entry leaves the stack empty and known.
+    shadow_reset();
+    logged = n_errs_logged;
+    shadow_call();
+    shadow_calls.delete();
+    shadow_stray();
+    shadow_stray();
+    shadow_call();
+    shadow_call();
+    shadow_match();
+    shadow_stray();
+    shadow_verdict(logged, 2, "C X X C C M X");
+
+    // So does a search that leaves no entry.
+    shadow_reset();
+    logged = n_errs_logged;
+    shadow_call();
+    shadow_call();
+    shadow_calls.delete();
+    for (int i = 0; i < 3; i++) shadow_stray();
+    shadow_call();
+    shadow_call();
+    shadow_match();
+    shadow_stray();
+    shadow_verdict(logged, 2, "C C X X X C C M X");
+    shadow_reset();
+    logged = n_errs_logged;
+    shadow_call();
+    shadow_call();
+    shadow_calls.delete();
+    for (int i = 0; i < 4; i++) shadow_stray();
+    shadow_call();
+    shadow_match();
+    shadow_call();
+    shadow_call();
+    shadow_stray();
+    shadow_verdict(logged, 2, "C C X X X X C M C C X");
+
+    // An unwind that cuts below the unknown depth moves that depth down,
+    // so the entries pushed after it are compared.
+    shadow_reset();
+    logged = n_errs_logged;
+    for (int i = 0; i < 3; i++) shadow_call();
+    shadow_stray();
+    for (int i = 0; i < 3; i++) shadow_call();
+    shadow_ret(shadow_calls[1]);
+    shadow_call();
+    shadow_call();
+    shadow_match();
+    shadow_stray();
+    shadow_verdict(logged, 3, "unwind below the unknown depth");
+
+    // A return to its own fall-through, predicted not taken, pops the call.
+    shadow_reset();
+    logged = n_errs_logged;
+    shadow_call();
+    start = fresh_addr();
+    t = '0;
+    t.start = start;
+    t.len = BLOCK_OFF_W'(8);
+    t.pred.start = start;
+    t.pred.len = BLOCK_OFF_W'(8);
+    add_pd(t, 0, 4, 4, CFI_RET, '0);
+    send_record(t);
+    shadow_verdict(logged, 1, "return to the fall-through");
+    shadow_call();
+    shadow_match();
+    shadow_verdict(logged, 1, "return to the fall-through and a matched return");
+
+    // Two calls to the fall-through and a return in one block, then returns
+    // to both earlier frames.
+    shadow_reset();
+    logged = n_errs_logged;
+    shadow_call();
+    start = fresh_addr();
+    t = taken_record(start, 8, 2, CFI_RET, start + addr_t'(8));
+    add_pd(t, 0, 0, 4, CFI_CALL, start + addr_t'(4));
+    add_pd(t, 1, 4, 4, CFI_ICALL, '0);
+    send_record(t);
+    if (dut.sh_depth != DEPTH_W'(2)) fail($sformatf("depth %0d after three updates, 2 expected",
+                                                    dut.sh_depth));
+    shadow_ret(start + addr_t'(4));
+    shadow_match();
+    shadow_verdict(logged, 0, "calls to the fall-through");
+  endtask
+
+  // ---------------------------------------------------------------------------
   // MAIN
   // ---------------------------------------------------------------------------
   initial begin
@@ -1803,6 +2025,8 @@ module tb_ras;
     if (name == "walk_port" || name == "all") test_walk_port();
     if (name == "targets" || name == "all") test_targets();
     if (name == "coroutine" || name == "all") test_coroutine();
+    if (name == "call_length" || name == "all") test_call_length();
+    if (name == "shadow_rules" || name == "all") test_shadow_rules();
     $display("ras: %0d blocks, %0d of %0d returns predicted, %0d mispredicts, %0d overrides", n_p1,
              n_pops_predicted, n_pops, n_mis, n_ovr);
     $display(
