@@ -128,6 +128,7 @@ module wh_bpu_train
 
     // A commit-time cut can leave the block shorter than the redirecting
     // instruction's end, so its size comes from the outcome's own length.
+    // A transfer that the predecode summary lists keeps the summary's size.
     mis.valid = rec.mispredict && usable;
     mis.off = PARCEL_W'(rec.mis_off >> 1);
     mis.kind = rec.mis_cfi;
@@ -145,13 +146,11 @@ module wh_bpu_train
     if (mis.valid) begin
       if (cfi[0].valid && (cfi[0].off == mis.off)) begin
         cfi[0].kind = mis.kind;
-        cfi[0].rvc  = mis.rvc;
         if (mis.taken) begin
           cfi[0].target = mis.target;
         end
       end else if (cfi[1].valid && (cfi[1].off == mis.off)) begin
         cfi[1].kind = mis.kind;
-        cfi[1].rvc  = mis.rvc;
         if (mis.taken) begin
           cfi[1].target = mis.target;
         end
