@@ -63,6 +63,9 @@ module wh_ras
   localparam int unsigned WORD_ENTRIES = 4;
   localparam int unsigned WORD_IDX_W = SHADOW_IDX_W - 2;
   localparam int unsigned HELD = 8;
+  localparam int unsigned WALK_FRAMES = SLOTS / 2;  // committed frames under each top for the walker
+  localparam int unsigned FAR = 2 * (WALK_FRAMES / WORD_ENTRIES - 2);
+  localparam int unsigned WALK_WORDS = HELD + FAR;
   localparam int unsigned TARGET_W = VA_W - 1;  // call targets drop their zero bit
 
   typedef logic [ALLOC_W-1:0] alloc_t;
@@ -92,7 +95,10 @@ module wh_ras
   logic [HELD-1:0] held_valid;
   logic [WORD_IDX_W-1:0] held_tag[HELD];
   logic [WORD_ENTRIES-1:0][VA_W-1:0] held_data[HELD];
-  logic [WORD_ENTRIES-1:0][TARGET_W-1:0] held_target[HELD];
+  logic [WALK_WORDS-1:0] walk_valid;
+  logic [WORD_IDX_W-1:0] walk_tag[WALK_WORDS];
+  logic [WORD_ENTRIES-1:0][VA_W-1:0] walk_data[WALK_WORDS];
+  logic [WORD_ENTRIES-1:0][TARGET_W-1:0] walk_target[WALK_WORDS];
   depth_t sh_depth;
   logic [SHADOW_IDX_W:0] sh_count;
   logic sh_unsynced;
@@ -104,7 +110,8 @@ module wh_ras
 
   wh_ras_shadow #(
       .CFG(CFG),
-      .train_t(train_t)
+      .train_t(train_t),
+      .FAR(FAR)
   ) u_shadow (
       .clk(clk),
       .rst_n(rst_n),
@@ -115,7 +122,6 @@ module wh_ras
       .held_valid(held_valid),
       .held_tag(held_tag),
       .held_data(held_data),
-      .held_target(held_target),
       .depth(sh_depth),
       .count(sh_count),
       .unsynced(sh_unsynced),
@@ -123,6 +129,10 @@ module wh_ras
       .offset(sh_offset),
       .clamp_depth(sh_clamp_depth),
       .call_commit(call_commit),
+      .walk_valid(walk_valid),
+      .walk_tag(walk_tag),
+      .walk_data(walk_data),
+      .walk_target(walk_target),
       .err(err),
       .ev_mismatch(ev_mismatch)
   );
@@ -593,7 +603,8 @@ module wh_ras
   // reach them. The restored pointer is taken from the checkpoint as stored,
   // ahead of the clamp to the commit point, to keep it off the restore path.
   wh_ras_walk #(
-      .CFG(CFG)
+      .CFG (CFG),
+      .HELD(WALK_WORDS)
   ) u_walk (
       .clk(clk),
       .rst_n(rst_n),
@@ -609,10 +620,10 @@ module wh_ras
       .depth(sh_depth),
       .count(sh_count),
       .offset(sh_offset),
-      .held_valid(held_valid),
-      .held_tag(held_tag),
-      .held_data(held_data),
-      .held_target(held_target),
+      .held_valid(walk_valid),
+      .held_tag(walk_tag),
+      .held_data(walk_data),
+      .held_target(walk_target),
       .rsp_valid(walk_rsp_valid),
       .rsp(walk_rsp)
   );
@@ -632,7 +643,8 @@ module wh_ras
   /* verilator lint_on UNUSEDSIGNAL */
 
   wh_ras_walk #(
-      .CFG(CFG)
+      .CFG (CFG),
+      .HELD(WALK_WORDS)
   ) u_call (
       .clk(clk),
       .rst_n(rst_n),
@@ -648,10 +660,10 @@ module wh_ras
       .depth(sh_depth),
       .count(sh_count),
       .offset(sh_offset),
-      .held_valid(held_valid),
-      .held_tag(held_tag),
-      .held_data(held_data),
-      .held_target(held_target),
+      .held_valid(walk_valid),
+      .held_tag(walk_tag),
+      .held_data(walk_data),
+      .held_target(walk_target),
       .rsp_valid(call_rsp_valid),
       .rsp(call_rsp)
   );
@@ -766,6 +778,7 @@ module wh_ras
   initial begin
     assert (STATE_USED <= RAS_STATE_W);
     assert (SLOTS == (1 << SLOT_W));
+    assert (WALK_FRAMES >= 2 * WORD_ENTRIES);
   end
 
   logic   base_top_kept;

@@ -11,7 +11,9 @@ module wh_ras_shadow
     localparam int unsigned WORDS = ENTRIES / WORD_ENTRIES,
     localparam int unsigned TARGET_W = VA_W - 1,  // call target without its zero bit
     localparam int unsigned WORD_IDX_W = ENTRY_IDX_W - 2,
-    localparam int unsigned HELD = 8
+    localparam int unsigned HELD = 8,
+    parameter int unsigned FAR = 0,  // words held for the walker alone
+    localparam int unsigned WALK_WORDS = HELD + FAR
 ) (
     input logic clk,
     input logic rst_n,
@@ -28,7 +30,6 @@ module wh_ras_shadow
     output logic [HELD-1:0] held_valid,
     output logic [WORD_IDX_W-1:0] held_tag[HELD],
     output logic [WORD_ENTRIES-1:0][VA_W-1:0] held_data[HELD],
-    output logic [WORD_ENTRIES-1:0][TARGET_W-1:0] held_target[HELD],
     output logic [DEPTH_W-1:0] depth,  // committed depth, own numbering
     output logic [ENTRY_IDX_W:0] count,  // entries that survive below and at depth
     output logic unsynced,
@@ -36,6 +37,12 @@ module wh_ras_shadow
     output logic [DEPTH_W-1:0] offset,  // speculative depth minus own depth
     output logic [DEPTH_W-1:0] clamp_depth,  // speculative numbering, queued update included
     output logic call_commit,
+
+    // Every held word, as the walker port reads them
+    output logic [WALK_WORDS-1:0] walk_valid,
+    output logic [WORD_IDX_W-1:0] walk_tag[WALK_WORDS],
+    output logic [WORD_ENTRIES-1:0][VA_W-1:0] walk_data[WALK_WORDS],
+    output logic [WORD_ENTRIES-1:0][TARGET_W-1:0] walk_target[WALK_WORDS],
 
     output wh_err_t err,
     output logic ev_mismatch
@@ -497,8 +504,11 @@ module wh_ras_shadow
   logic search_read;
 
   // Searches take the port, then the commit cursor's words, then the
-  // speculative cursor's, nearest first. A word already on its way is not
-  // read twice.
+  // speculative cursor's, nearest first, then the words held for the walker
+  // alone. A word already on its way is not read twice.
+  logic far_read;
+  word_idx_t far_read_word;
+
   always_comb begin
     ram_re = 1'b0;
     ram_raddr = '0;
@@ -508,6 +518,10 @@ module wh_ras_shadow
       ram_re = search_read;
       ram_raddr = word_of(search_rd_hi_q);
     end else begin
+      if (far_read) begin
+        ram_re = 1'b1;
+        ram_raddr = far_read_word;
+      end
       for (int i = NEED - 1; i >= 0; i--) begin
         if (spec_need[i] && !spec_have[i] && !(rd_valid_q && rd_word_q == spec_word[i])) begin
           ram_re = 1'b1;
@@ -585,6 +599,152 @@ module wh_ras_shadow
       held_data_q[held_write_idx]   <= write_word;
       held_target_q[held_write_idx] <= write_target;
     end
+  end
+
+  // ---------------------------------------------------------------------------
+  // WALKER WORDS
+  // ---------------------------------------------------------------------------
+  // The walker climbs further below each cursor than the held words reach.
+  // The next words down are kept in words of their own, which the restored
+  // checkpoint's view never compares. They are filled by reads that take the
+  // port only when no cursor needs it, and every push writes through them.
+  for (genvar h = 0; h < HELD; h++) begin : g_walk_near
+    assign walk_valid[h]  = held_valid_q[h];
+    assign walk_tag[h]    = held_tag_q[h];
+    assign walk_data[h]   = held_data_q[h];
+    assign walk_target[h] = held_target_q[h];
+  end
+
+  if (FAR > 0) begin : g_far
+    localparam int unsigned ROLES = FAR / 2;  // words on each side
+
+    typedef logic [$clog2(FAR)-1:0] far_idx_t;
+
+    logic [FAR-1:0] far_valid_q;
+    word_idx_t far_tag_q[FAR];
+    word_t far_data_q[FAR];
+    target_word_t far_target_q[FAR];
+    logic rd_written_q;  // the word read was written in its read cycle
+
+    // Commit side, then speculative side
+    word_idx_t role_word[FAR];
+    logic [FAR-1:0] role_need;
+    logic [FAR-1:0] role_have;
+
+    always_comb begin
+      for (int r = 0; r < ROLES; r++) begin
+        depth_t commit_below;
+        depth_t spec_below;
+        commit_below = {depth_q[DEPTH_W-1:2], 2'b00} - depth_t'(WORD_ENTRIES * (NEED + r - 1) + 1);
+        spec_below = {spec_top[DEPTH_W-1:2], 2'b00} - depth_t'(WORD_ENTRIES * (NEED + r - 1) + 1);
+        role_word[r] = word_of(commit_below);
+        role_need[r] = in_window(commit_below, depth_q, count_q);
+        role_word[ROLES+r] = word_of(spec_below);
+        role_need[ROLES+r] = in_window(spec_below, depth_q, count_q) &&
+            !(unsynced_q && !in_window(spec_below, depth_q, count_t'(depth_q - floor_q)));
+      end
+      for (int r = 0; r < FAR; r++) begin
+        role_have[r] = 1'b0;
+        for (int h = 0; h < HELD; h++) begin
+          role_have[r] |= held_valid_q[h] && held_tag_q[h] == role_word[r];
+        end
+        for (int f = 0; f < FAR; f++) begin
+          role_have[r] |= far_valid_q[f] && far_tag_q[f] == role_word[r];
+        end
+      end
+    end
+
+    // Nearest word first
+    always_comb begin
+      far_read = 1'b0;
+      far_read_word = '0;
+      for (int r = FAR - 1; r >= 0; r--) begin
+        if (role_need[r] && !role_have[r] && !(rd_valid_q && rd_word_q == role_word[r])) begin
+          far_read = 1'b1;
+          far_read_word = role_word[r];
+        end
+      end
+    end
+
+    // A read is taken when its word has a role and is held nowhere. A word
+    // written while its read was on its way is read again, because the
+    // RAM's read-during-write data is not relied on.
+    logic [FAR-1:0] far_free;
+    logic far_free_valid;
+    far_idx_t far_free_idx;
+    logic rd_role;
+    logic rd_held;
+    logic far_capture;
+
+    always_comb begin
+      rd_role = 1'b0;
+      rd_held = 1'b0;
+      for (int r = 0; r < FAR; r++) begin
+        rd_role |= role_need[r] && role_word[r] == rd_word_q;
+      end
+      for (int h = 0; h < HELD; h++) begin
+        rd_held |= held_valid_q[h] && held_tag_q[h] == rd_word_q;
+      end
+      far_free_valid = 1'b0;
+      far_free_idx = '0;
+      for (int f = FAR - 1; f >= 0; f--) begin
+        far_free[f] = 1'b1;
+        for (int r = 0; r < FAR; r++) begin
+          if (far_valid_q[f] && role_need[r] && far_tag_q[f] == role_word[r]) begin
+            far_free[f] = 1'b0;
+          end
+        end
+        if (far_valid_q[f] && far_tag_q[f] == rd_word_q) begin
+          rd_held = 1'b1;
+        end
+        if (far_free[f]) begin
+          far_free_valid = 1'b1;
+          far_free_idx = far_idx_t'(f);
+        end
+      end
+    end
+
+    assign far_capture = rd_valid_q && !rd_search_q && rd_role && !rd_held && far_free_valid &&
+        !rd_written_q && !(entry_write && word_of(next_depth) == rd_word_q);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        far_valid_q  <= '0;
+        rd_written_q <= 1'b0;
+        for (int f = 0; f < FAR; f++) begin
+          far_tag_q[f] <= '0;
+        end
+      end else begin
+        rd_written_q <= entry_write && word_of(next_depth) == ram_raddr;
+        if (far_capture) begin
+          far_valid_q[far_free_idx] <= 1'b1;
+          far_tag_q[far_free_idx]   <= rd_word_q;
+        end
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      for (int f = 0; f < FAR; f++) begin
+        if (entry_write && far_valid_q[f] && far_tag_q[f] == word_of(next_depth)) begin
+          far_data_q[f]   <= write_word;
+          far_target_q[f] <= write_target;
+        end
+      end
+      if (far_capture) begin
+        far_data_q[far_free_idx]   <= ram_rdata;
+        far_target_q[far_free_idx] <= ram_rtarget;
+      end
+    end
+
+    for (genvar f = 0; f < FAR; f++) begin : g_walk_far
+      assign walk_valid[HELD+f]  = far_valid_q[f];
+      assign walk_tag[HELD+f]    = far_tag_q[f];
+      assign walk_data[HELD+f]   = far_data_q[f];
+      assign walk_target[HELD+f] = far_target_q[f];
+    end
+  end else begin : g_no_far
+    assign far_read = 1'b0;
+    assign far_read_word = '0;
   end
 
   // ---------------------------------------------------------------------------
@@ -754,7 +914,6 @@ module wh_ras_shadow
   assign held_valid = held_valid_q;
   assign held_tag = held_tag_q;
   assign held_data = held_data_q;
-  assign held_target = held_target_q;
   assign depth = depth_q;
   assign count = count_q;
   assign unsynced = unsynced_q;

@@ -11,7 +11,7 @@ module wh_ras_walk
     localparam int unsigned SHADOW_IDX_W = $clog2(CFG.shadow_entries),
     localparam int unsigned WORD_IDX_W = SHADOW_IDX_W - 2,
     localparam int unsigned WORD_ENTRIES = 4,
-    localparam int unsigned HELD = 8,
+    parameter int unsigned HELD = 8,  // held words, those of the views and the walker's own
     localparam int unsigned TARGET_W = VA_W - 1
 ) (
     input logic clk,

@@ -16,6 +16,7 @@ module tb_ras;
   localparam int WALK_LIMIT = 48;
   localparam bit LARGE = CFG.ras_entries == WH_CFG_LARGE.ras_entries;
   localparam int UNWIND_MISS_MAX = 2;  // test plan, returns after an unwind
+  localparam int WALK_FRAMES = LARGE ? 16 : 8;  // committed frames found under each top
 
   typedef logic [VA_W-1:0] addr_t;
   typedef addr_t stack_t[$];
@@ -991,10 +992,10 @@ module tb_ras;
 
   // Climbs the whole stack from its top frame, with nothing else happening,
   // and compares each answer with the model. The top `live` entries are
-  // calls in flight and must be found. Of the committed entries the top
-  // nine must be found while the stack is synchronized and none while it is
-  // not; deeper ones may be found, and then must be right. Past the model's
-  // bottom nothing is found.
+  // calls in flight and must be found. Of the committed entries the first
+  // and the WALK_FRAMES under it must be found while the stack is
+  // synchronized and none while it is not; deeper ones may be found, and
+  // then must be right. Past the model's bottom nothing is found.
   task automatic climb_check(string what, int live, bit unsynced);
     wh_ras_frame_t frame;
     wh_ras_frame_rsp_t answer;
@@ -1011,7 +1012,7 @@ module tb_ras;
         end
         break;
       end
-      must_find = committed_index < 0 || (!unsynced && committed_index <= 8);
+      must_find = committed_index < 0 || (!unsynced && committed_index <= WALK_FRAMES);
       if (committed_index >= 0 && unsynced && answer.found) begin
         fail($sformatf("%s: committed entry %0d found while unsynchronized", what, committed_index
              ));
