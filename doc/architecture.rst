@@ -340,7 +340,8 @@ Port                    Meaning
 ======================= ========================================================================
 ``ras_act``             effect of the block written by P1 (``ras_op_of`` of its taken transfer,
                         RAS_NONE when it falls through), return address start + len
-``ras_full``            a P1 block that pushes (RAS_PUSH) waits, with ``ras_full_stall`` high
+``ras_full``            a P1 block that pushes (RAS_PUSH or RAS_POP_PUSH) waits, with
+                        ``ras_full_stall`` high
 ``ras_ovr_*``           in every override cycle, the checkpoint carried with the block and its
                         new effect
 ``ras_ckpt_rd``         with ``ckpt_rd_valid``, the return-stack checkpoint stored with block k
@@ -1154,7 +1155,7 @@ learning record queue (4), flops           800              800
 walker lookahead stack, trail, footprint   1,728, 472,      864, 236,
 queue, flops                               416              416
 other walker and call registers, flops     about 750        about 750
-return-stack frame targets (slots, held    27,072           8,272
+return-stack frame targets (slots, held    27,824           8,272
 entries, shadow RAM), bits
 ========================================== ================ ================
 
@@ -1513,6 +1514,7 @@ speculative slots          32               16
 shadow entries             512              128
 shadow RAM                 128 x 380 bits   32 x 380 bits
 held shadow words          8                8
+walker words               4                0
 resynchronization scan     4                4
 checkpoint state           27 bits          23 bits
 ========================== ================ ================
@@ -1543,7 +1545,11 @@ call a live checkpoint can name (the slots plus one call for each FTQ block).
 A state whose top names a committed call carries it as the call just behind
 the commit point, as a pop below the commit point already does. Call numbers
 wrap after eight times the slots, and a committed number kept that long would
-otherwise read as a call in flight again. Every top is then either in flight or less than the calls a
+otherwise read as a call in flight again. The link below a kept top is named
+the same way when its call has committed, because a pop makes it the top and
+a push copies it into the new slot. A run of co-routine returns pops to the
+same call below at every step and would otherwise carry its number forward
+until it wraps. Every top is then either in flight or less than the calls a
 live checkpoint can span behind the commit point, so the sign of its age tells
 which.
 
@@ -1554,7 +1560,9 @@ every slot that links to the pushed call number, because a restore can hand
 the same number out again.
 
 ``ras_full`` is set when every slot holds a call that has not committed, and
-the BPU then holds a predicted call. The own call of a restart or override is
+the BPU then holds a predicted call or co-routine return. The pop of a
+co-routine return frees no slot, because slots are freed only as calls
+commit. The own call of a restart or override is
 pushed regardless. It takes the slot of the oldest call in flight, which is
 the next to commit. Each slot keeps its allocation number, so a link to the
 displaced call predicts nothing instead of a wrong address.
@@ -1595,14 +1603,25 @@ RAS_EN clear ``top_valid`` stays low and both stacks keep running.
 Shadow stack
 ^^^^^^^^^^^^
 
-A retired block holds at most one call or return, its last instruction. Its
-committed effect comes from the mispredict outcome when a redirect named the
-block, and otherwise from the predicted taken transfer. Either counts only
-when it lies inside the retired length. The return address of a call is the
-end of the block, and the target of a return is the mispredict target, or the
-predicted target when the return was not mispredicted. A committed call
-pushes, and a committed return pops and compares its target with the popped
-entry. The update of a retired block waits one cycle in a decode register.
+A retired block ends with at most one taken call or return. Its effect comes
+from the mispredict outcome when a redirect named the block, and otherwise
+from the predicted taken transfer. Either counts only when it lies inside the
+retired length. The target of a return is the mispredict target, or the
+predicted target when the return was not mispredicted. The return address of
+a call is its address plus its own length, which is the outcome's length for a
+mispredict. For a predicted transfer the block's predecode summary gives the
+length and kind when it lists the transfer, because the BTB slot may describe
+other code at the same address, and the slot's size is used otherwise.
+
+Transfers that the predecode summary lists ahead of that one went to their
+fall-through, since any other target would have redirected and cut the block
+there. They are applied first, each with its fall-through as its target and
+return address. A committed call pushes, and a committed return pops and
+compares its target with the popped entry.
+
+The updates of a retired block, up to three, wait in a decode register and a
+queue of two behind it, and are applied one at a time. The training stream is
+held while the queue is in use.
 
 The RAM holds four entries per word in a one-read, one-write wrapper. Every
 write goes through a copy of its word in one of eight held words and on to the
@@ -1640,6 +1659,12 @@ it are checked as usual. The next committed return that reaches the floor
 stops the training stream and searches the whole window, one RAM word a cycle
 from the top down. A hit at depth j leaves depth j - 1 and moves the offset as
 above. A miss pops one level and lowers the floor. Neither logs.
+
+Any step that leaves the window empty also leaves the stack synchronized, so
+calls pushed after it are compared when they return. A scan hit while the
+stack is unsynchronized may land under the floor, and the floor then moves
+down to the depth the cut leaves. Entries above the floor are always ones
+pushed since the mismatch that set it.
 
 The shadow stack is circular. Past 512 levels (128 in the small build) the
 oldest entries are overwritten, and a return below the surviving window is
@@ -1693,7 +1718,7 @@ Field                             Large    Small
 allocation number bits (W)        8        7
 depth bits                        11       9
 speculative slots                 32       16
-committed entries held for reads  9        9
+committed entries held for reads  17       9
 ================================= ======== ========
 
 A request (``walk_rd_valid`` with ``walk_rd_frame``) is answered in the next
@@ -1741,13 +1766,17 @@ real bottom at a nonzero depth is answered with ``found`` clear. Either way
 a climb ends early and no wrong address is given.
 
 The commit side of the shadow stack keeps held the word of the committed top
-and the two words below it, so the committed top and at least the eight
-committed entries under it are held in flops, more than the climb limit in
-both builds (8 large, 4 small). After a committed return crosses down into a
-new word, the word two below is read from the RAM like any other refill, and
-its entries are answered with ``found`` clear until the read returns, two
-cycles later when the read port is free. Entries that the speculative side
-holds may be found as well. A committed depth below the surviving window
+and the two words below it, and the speculative side the three words at and
+below its own top. In the large build the two words under each side's three
+are kept as well, in four walker words that only the two read ports compare.
+The top and at least 16 committed entries under each side's top are then held
+in flops in the large build, and 8 in the small one, which covers a climb of
+16 frames (8 small). The walker words are filled by reads that take the RAM
+port only when neither side needs it, and every push writes through them.
+After a committed return crosses down into a new word, the word below is read
+from the RAM like any other refill, and its entries are answered with
+``found`` clear until the read returns, two cycles later when the read port
+is free. A committed depth below the surviving window
 (more than 512 levels under the committed top, 128 in the small build) is
 never found.
 

@@ -686,7 +686,9 @@ committed call (``CFI_CALL``, ``CFI_ICALL``) pushes its return address, the
 address after the call. A committed return (``CFI_RET``) pops an entry and
 compares it with the return's actual target. A co-routine return
 (``CFI_CORET``) pops and compares, and then pushes its own return address.
-Calls and returns on discarded paths have no effect, and neither does RAS_EN.
+This holds whether or not the transfer was predicted, including a call or
+return whose target is the address after it. Calls and returns on discarded
+paths have no effect, and neither does RAS_EN.
 
 A return whose target differs from the popped entry logs one SHADOW_MISMATCH
 record with the virtual address of the return, and SHADOW_MISMATCHES goes up
@@ -702,6 +704,11 @@ by one. The stack then resynchronizes without further records:
   for in all the remaining entries, nearest first. On a match the stack is cut
   below the matching entry and is known again. Without one it loses one more
   level and stays unknown.
+
+A mismatch or a search that leaves no entry leaves the stack empty and known.
+Entries pushed after a resynchronization are known. When an unwind to one of
+the three entries below the popped one cuts the stack under the unknown depth,
+the unknown depth moves down to the cut.
 
 The stack holds the specification's 512 levels in the large build and 128 in
 the small one. Deeper calls overwrite the oldest entries, and a return that
