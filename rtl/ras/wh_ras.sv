@@ -213,6 +213,37 @@ module wh_ras
 
   assign sh_offset_up = sh_offset + depth_t'(1);
 
+  // The walker's entries, the held words' first, take the same depths. Their
+  // window is the whole surviving stack, since the walker port answers no
+  // committed frame while the stack is unsynchronized.
+  localparam int unsigned WALK_ENTRIES = WALK_WORDS * WORD_ENTRIES;
+
+  depth_t walk_spec[WALK_ENTRIES];
+  logic [WALK_ENTRIES-1:0] walk_in_window;
+  logic [VA_W-1:0] walk_value[WALK_ENTRIES];
+  logic [TARGET_W-1:0] walk_call[WALK_ENTRIES];
+
+  always_comb begin
+    for (int h = 0; h < WALK_WORDS; h++) begin
+      for (int k = 0; k < WORD_ENTRIES; k++) begin
+        ring_t  place;
+        ring_t  below_top;
+        logic   earlier_lap;
+        depth_t spec;
+        place = {walk_tag[h], 2'(k)};
+        below_top = ring_t'(sh_depth) - place;
+        earlier_lap = place > ring_t'(sh_depth);
+        spec = {sh_depth[DEPTH_W-1:SHADOW_IDX_W], place} + sh_offset;
+        spec[DEPTH_W-1:SHADOW_IDX_W] = spec[DEPTH_W-1:SHADOW_IDX_W] - 2'(earlier_lap);
+        walk_spec[h*WORD_ENTRIES+k] = spec;
+        walk_in_window[h*WORD_ENTRIES+k] = walk_valid[h] &&
+            {1'b0, below_top} < sh_count;
+        walk_value[h*WORD_ENTRIES+k] = walk_data[h][k];
+        walk_call[h*WORD_ENTRIES+k] = walk_target[h][k];
+      end
+    end
+  end
+
   always_comb begin
     for (int h = 0; h < HELD; h++) begin
       for (int k = 0; k < WORD_ENTRIES; k++) begin
@@ -604,7 +635,7 @@ module wh_ras
   // ahead of the clamp to the commit point, to keep it off the restore path.
   wh_ras_walk #(
       .CFG (CFG),
-      .HELD(WALK_WORDS)
+      .HELD_ENTRIES(WALK_ENTRIES)
   ) u_walk (
       .clk(clk),
       .rst_n(rst_n),
@@ -617,13 +648,10 @@ module wh_ras
       .slot_link(slot_link_q),
       .slot_alloc(slot_alloc_q),
       .unsynced(sh_unsynced),
-      .depth(sh_depth),
-      .count(sh_count),
-      .offset(sh_offset),
-      .held_valid(walk_valid),
-      .held_tag(walk_tag),
-      .held_data(walk_data),
-      .held_target(walk_target),
+      .held_spec(walk_spec),
+      .held_in_window(walk_in_window),
+      .held_value(walk_value),
+      .held_target(walk_call),
       .rsp_valid(walk_rsp_valid),
       .rsp(walk_rsp)
   );
@@ -644,7 +672,7 @@ module wh_ras
 
   wh_ras_walk #(
       .CFG (CFG),
-      .HELD(WALK_WORDS)
+      .HELD_ENTRIES(WALK_ENTRIES)
   ) u_call (
       .clk(clk),
       .rst_n(rst_n),
@@ -657,13 +685,10 @@ module wh_ras
       .slot_link(slot_link_q),
       .slot_alloc(slot_alloc_q),
       .unsynced(sh_unsynced),
-      .depth(sh_depth),
-      .count(sh_count),
-      .offset(sh_offset),
-      .held_valid(walk_valid),
-      .held_tag(walk_tag),
-      .held_data(walk_data),
-      .held_target(walk_target),
+      .held_spec(walk_spec),
+      .held_in_window(walk_in_window),
+      .held_value(walk_value),
+      .held_target(walk_call),
       .rsp_valid(call_rsp_valid),
       .rsp(call_rsp)
   );

@@ -92,10 +92,20 @@ module wh_ras_view
   assign from_slot  = top_live && |(pick & take);
   assign slot_valid = |(pick & slot_ok);
 
+  // The low index bits pick within groups of four slots while the high bits
+  // are decoded, so that the late index meets a shallower select than one
+  // wide one-hot choice.
+  localparam int unsigned GROUPS = SLOTS / 4;
+
+  logic [VA_W-1:0] group_value[GROUPS];
+
   always_comb begin
+    for (int g = 0; g < GROUPS; g++) begin
+      group_value[g] = slot_value[4*g+int'(slot[1:0])];
+    end
     slot_addr_picked = '0;
-    for (int i = 0; i < SLOTS; i++) begin
-      slot_addr_picked = slot_addr_picked | (pick[i] ? slot_value[i] : '0);
+    for (int g = 0; g < GROUPS; g++) begin
+      slot_addr_picked = slot_addr_picked | ((slot[SLOT_W-1:2] == (SLOT_W - 2)'(g)) ? group_value[g] : '0);
     end
   end
 
@@ -110,7 +120,8 @@ module wh_ras_view
     committed_valid = 1'b0;
     committed_addr  = '0;
     for (int i = 0; i < HELD_ENTRIES; i++) begin
-      if (held_usable[i] && top_depth == (pop ? held_above[i] : held_spec[i])) begin
+      // An entry that is not usable is given a depth that no state has.
+      if ({1'b1, top_depth} == {held_usable[i], pop ? held_above[i] : held_spec[i]}) begin
         committed_valid = 1'b1;
         committed_addr  = committed_addr | held_value[i];
       end

@@ -8,10 +8,7 @@ module wh_ras_walk
     localparam int unsigned ALLOC_W = SLOT_W + 3,
     localparam int unsigned DEPTH_W = $clog2(CFG.shadow_entries) + 2,
     localparam int unsigned LINK_W = ALLOC_W + DEPTH_W,
-    localparam int unsigned SHADOW_IDX_W = $clog2(CFG.shadow_entries),
-    localparam int unsigned WORD_IDX_W = SHADOW_IDX_W - 2,
-    localparam int unsigned WORD_ENTRIES = 4,
-    parameter int unsigned HELD = 8,  // held words, those of the views and the walker's own
+    parameter int unsigned HELD_ENTRIES = 32,  // held shadow entries, the walker's own included
     localparam int unsigned TARGET_W = VA_W - 1
 ) (
     input logic clk,
@@ -32,15 +29,12 @@ module wh_ras_walk
     input logic [LINK_W-1:0] slot_link[SLOTS],
     input logic [ALLOC_W-1:0] slot_alloc[SLOTS],
 
-    // Committed stack
+    // Committed stack, held entries by speculative depth
     input logic unsynced,
-    input logic [DEPTH_W-1:0] depth,  // committed top, own numbering
-    input logic [SHADOW_IDX_W:0] count,  // entries in the window at and below the top
-    input logic [DEPTH_W-1:0] offset,  // speculative depth minus own depth
-    input logic [HELD-1:0] held_valid,
-    input logic [WORD_IDX_W-1:0] held_tag[HELD],
-    input logic [WORD_ENTRIES-1:0][VA_W-1:0] held_data[HELD],
-    input logic [WORD_ENTRIES-1:0][TARGET_W-1:0] held_target[HELD],
+    input logic [DEPTH_W-1:0] held_spec[HELD_ENTRIES],
+    input logic [HELD_ENTRIES-1:0] held_in_window,
+    input logic [VA_W-1:0] held_value[HELD_ENTRIES],
+    input logic [TARGET_W-1:0] held_target[HELD_ENTRIES],
 
     // Answer
     output logic rsp_valid,
@@ -95,35 +89,26 @@ module wh_ras_walk
   // ---------------------------------------------------------------------------
   // COMMITTED FRAME
   // ---------------------------------------------------------------------------
-  // The request depth is taken to the shadow stack's own numbering, so that
-  // one window check and a word tag compare find the entry. Depths inside the
-  // window map to distinct places in the ring, and held words carry distinct
-  // tags, so at most one word matches.
-  depth_t own;
-  depth_t below_top;
-  logic in_window;
-  logic [HELD-1:0] word_hit;
+  // Every held entry carries its speculative depth and its window check,
+  // formed from registers, so the request depth meets only equality compares.
+  // Entries inside the window have distinct depths, and a word held twice
+  // holds the same values in both copies.
+  logic [HELD_ENTRIES-1:0] entry_hit;
   logic held_found;
   logic [VA_W-1:0] held_addr;
   logic [TARGET_W-1:0] held_call;
 
-  assign own = req_depth - offset;
-  assign below_top = depth - own;
-  assign in_window = {1'b0, below_top} < {{(DEPTH_W - SHADOW_IDX_W) {1'b0}}, count};
-
-  // The entry is picked in every word before the word, to keep the wide
-  // select down to one entry.
   always_comb begin
     held_addr = '0;
     held_call = '0;
-    for (int h = 0; h < HELD; h++) begin
-      word_hit[h] = held_valid[h] && held_tag[h] == own[SHADOW_IDX_W-1:2];
-      held_addr   = held_addr | (word_hit[h] ? held_data[h][own[1:0]] : '0);
-      held_call   = held_call | (word_hit[h] ? held_target[h][own[1:0]] : '0);
+    for (int e = 0; e < HELD_ENTRIES; e++) begin
+      entry_hit[e] = held_in_window[e] && held_spec[e] == req_depth;
+      held_addr = held_addr | (entry_hit[e] ? held_value[e] : '0);
+      held_call = held_call | (entry_hit[e] ? held_target[e] : '0);
     end
   end
 
-  assign held_found = in_window && |word_hit;
+  assign held_found = |entry_hit;
 
   // ---------------------------------------------------------------------------
   // ANSWER
