@@ -7,6 +7,7 @@ class wh_tb_backend;
     int              position;        // stream index of the first instruction
     int              next_position;
     bit              serial;          // acts at commit
+    bit              switch_space;    // fetched in the other address space
     bit              mispredict;
     bit              resolved;
     longint unsigned resolve_cycle;
@@ -28,6 +29,17 @@ class wh_tb_backend;
   int commit_position;
   bit path_ok;
   bit done;
+
+  // refetch of a mispredicted transfer at its commit
+  int refetched_position;
+
+  // address space of the last redirect
+  int unsigned fetch_asid;
+
+  // block of the last micro-op delivered since the last redirect
+  bit block_seen;
+  wh_ftq_ptr_t block_ptr;
+  bit [VA_W-1:0] block_start;
 
   // retire-through state
   bit retired_valid;
@@ -172,6 +184,9 @@ class wh_tb_backend;
     path_ok = 1;
     done = 0;
     retired_valid = 0;
+    refetched_position = -1;
+    fetch_asid = options.asid;
+    block_seen = 0;
     deliver_ready = 0;
     redirect_valid = 0;
     redirect = '0;
@@ -318,7 +333,7 @@ class wh_tb_backend;
 
   // REDIRECTS
   function void send_redirect(wh_redirect_cause_e cause, wh_uop_t uop, bit after, bit [63:0] target,
-                              wh_priv_e priv);
+                              wh_priv_e priv, int unsigned asid = fetch_asid);
     redirect = '0;
     redirect.cause = cause;
     redirect.ftq_ptr = uop.ftq_ptr;
@@ -326,9 +341,12 @@ class wh_tb_backend;
     redirect.target = target;
     redirect.cfi = CFI_NONE;
     redirect.priv = priv;
-    redirect.satp = options.satp();
+    redirect.satp = options.satp(asid);
+    fetch_asid = asid;
+    walker.asid = asid;
     redirect_valid = 1;
     redirects++;
+    block_seen = 0;
     if (options.verbose != 0) begin
       $display("backend: cycle %0d: redirect %s ptr %h off %0d target %h", cycle + 1, cause.name(),
                redirect.ftq_ptr, redirect.ftq_off, target);
@@ -358,11 +376,63 @@ class wh_tb_backend;
     return position < stream.size() ? stream[position].pc : 64'h0;
   endfunction
 
+  function int unsigned asid_at(int position);
+    return position < stream.size() ? stream[position].asid : fetch_asid;
+  endfunction
+
+  // BLOCK BOUNDS
+  // Every instruction starts inside the window of the block that holds it,
+  // in the page where the block starts, and so does the second instruction
+  // of a fused pair. The micro-ops of one block agree on its start.
+  function void check_block(wh_uop_t uop);
+    bit [VA_W-1:0] start = uop.pc - VA_W'(uop.ftq_off);
+    int unsigned window = WH_CFG_BUILD.fetch_bytes;
+    if (int'(uop.ftq_off) >= window || start[VA_W-1:PAGE_OFF_W] != uop.pc[VA_W-1:PAGE_OFF_W]) begin
+      fail_as("port", $sformatf(
+              "micro-op at offset %0d of block %h, which starts at %h: %s",
+              uop.ftq_off,
+              uop.ftq_ptr,
+              start,
+              wh_tb_check::describe(
+                  uop
+              )
+              ));
+    end else if (uop.fused) begin
+      int unsigned second = int'(uop.ftq_off) + (uop.rvc ? 2 : 4);
+      bit [VA_W-1:0] second_pc = uop.pc + VA_W'(uop.rvc ? 2 : 4);
+      if (second >= window || second_pc[VA_W-1:PAGE_OFF_W] != start[VA_W-1:PAGE_OFF_W]) begin
+        fail_as("port", $sformatf(
+                "fused pair whose second instruction lies at offset %0d of block %h, outside it: %s",
+                second,
+                uop.ftq_ptr,
+                wh_tb_check::describe(
+                    uop
+                )
+                ));
+      end
+    end
+    if (block_seen && uop.ftq_ptr == block_ptr && start != block_start) begin
+      fail_as("port", $sformatf(
+              "block %h starts at %h for one micro-op and at %h for the next: %s",
+              uop.ftq_ptr,
+              block_start,
+              start,
+              wh_tb_check::describe(
+                  uop
+              )
+              ));
+    end
+    block_seen  = 1;
+    block_ptr   = uop.ftq_ptr;
+    block_start = start;
+  endfunction
+
   // DELIVERY
   function void take(wh_uop_t uop);
     inflight_t item;
     wh_tb_entry_t entry;
     int count;
+    if (options.block_check) check_block(uop);
     item = '{uop: '0, default: 0};
     item.uop = uop;
     item.complete_cycle = cycle + random.between(options.complete_min, options.complete_max);
@@ -372,6 +442,28 @@ class wh_tb_backend;
       return;
     end
     entry = stream[fetch_position];
+
+    // the fault that ends a program run past the top of the address space
+    if (entry.kind == ENTRY_TOP_FAULT && uop.pc == entry.pc[VA_W-1:0]) begin
+      item.on_path = 1;
+      item.serial = 1;
+      item.position = fetch_position;
+      item.next_position = fetch_position;
+      path_ok = 0;
+      window.push_back(item);
+      return;
+    end
+
+    // The next instruction lies in the other address space, which only a
+    // redirect can switch to, so an interrupt is taken in front of it.
+    if (entry.kind == ENTRY_TRACE && entry.asid != fetch_asid && uop.pc == entry.pc[VA_W-1:0]) begin
+      item.on_path = 1;
+      item.switch_space = 1;
+      item.position = fetch_position;
+      path_ok = 0;
+      window.push_back(item);
+      return;
+    end
     if (uop.pc != entry.pc[VA_W-1:0]) begin
       fail($sformatf("delivered %s where pc %h was expected", wh_tb_check::describe(uop), entry.pc
            ));
@@ -436,7 +528,8 @@ class wh_tb_backend;
         bit [63:0] target;
         if (item.resolve_cycle > cycle) return;
         target = pc_at(item.next_position);
-        send_redirect(RD_MISPREDICT, item.uop, 0, target, priv_at(item.next_position));
+        send_redirect(RD_MISPREDICT, item.uop, 0, target, priv_at(item.next_position),
+                      asid_at(item.next_position));
         redirect.taken = (item.uop.cfi != CFI_NONE && item.uop.cfi != CFI_BRANCH)
                          || target[VA_W-1:0] != item.uop.pc + VA_W'(item.uop.len);
         redirect.cfi = item.uop.cfi;
@@ -465,6 +558,30 @@ class wh_tb_backend;
       if (item.complete_cycle > cycle || (item.mispredict && !item.resolved)) break;
       void'(window.pop_front());
 
+      if (item.switch_space) begin
+        interrupts++;
+        send_redirect(RD_TRAP, item.uop, 0, pc_at(item.position), priv_at(item.position),
+                      asid_at(item.position));
+        window.delete();
+        fetch_position = item.position;
+        commit_position = item.position;
+        path_ok = 1;
+        break;
+      end
+
+      // the mispredicted transfer is fetched again once before it commits
+      if (options.refetch_at_transfer && item.mispredict && item.position != refetched_position)
+      begin
+        refetched_position = item.position;
+        refetches++;
+        send_redirect(RD_REFETCH, item.uop, 0, pc_at(item.position), priv_at(item.position),
+                      asid_at(item.position));
+        window.delete();
+        fetch_position = item.position;
+        path_ok = 1;
+        break;
+      end
+
       // an interrupt taken in front of the instruction, which then runs again
       if (!item.uop.exc_valid && stream[item.position].kind == ENTRY_TRACE && random.per_mille(
               options.interrupt_pm
@@ -482,6 +599,11 @@ class wh_tb_backend;
     wh_tb_entry_t  entry = stream[item.position];
     wh_tb_serial_e kind;
     last_progress = cycle;
+    if (entry.kind == ENTRY_TOP_FAULT) begin
+      check.check_top_fault(item.uop, entry.pc);
+      done = 1;
+      return;
+    end
     check.check_committed(item.uop, entry, cycle);
 
     // exceptions: an illegal instruction is skipped, a fetch fault is fixed
@@ -786,7 +908,8 @@ class wh_tb_backend;
       commit_at(RD_REFETCH, item);
       return;
     end
-    send_redirect(RD_REFETCH, next.uop, 0, pc_at(next.position), priv_at(next.position));
+    send_redirect(RD_REFETCH, next.uop, 0, pc_at(next.position), priv_at(next.position),
+                  asid_at(next.position));
     window.delete();
     fetch_position = next.position;
     path_ok = 1;
@@ -794,7 +917,8 @@ class wh_tb_backend;
 
   // Commit-time redirect to the instruction after the committed one.
   function void commit_at(wh_redirect_cause_e cause, inflight_t item);
-    send_redirect(cause, item.uop, 1, pc_at(item.next_position), priv_at(item.next_position));
+    send_redirect(cause, item.uop, 1, pc_at(item.next_position), priv_at(item.next_position),
+                  asid_at(item.next_position));
     window.delete();
     fetch_position = item.next_position;
     path_ok = 1;
@@ -810,7 +934,8 @@ class wh_tb_backend;
       return;
     end
     if (options.trap_direct) begin
-      send_redirect(RD_TRAP, item.uop, 0, stream[resume_position].pc, stream[resume_position].priv);
+      send_redirect(RD_TRAP, item.uop, 0, stream[resume_position].pc, stream[resume_position].priv,
+                    stream[resume_position].asid);
       fetch_position = resume_position;
     end else begin
       stream.insert(resume_position, stream_source.stub_entry(

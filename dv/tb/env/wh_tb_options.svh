@@ -17,6 +17,14 @@ class wh_tb_options;
   int unsigned page_1g_weight = 1;
   bit [63:0] boot_stub_pc = 64'h7fff_f000;
   bit [63:0] trap_stub_pc = 64'h7fff_f100;
+  bit [63:0] va_offset = 0;  // added to every traced address, modulo 2^64
+
+  // second address space: alt_pages pages of the image from alt_base appear
+  // at alt_va under ASID alt_asid, which maps every other page as asid does
+  bit [63:0] alt_base = 0;
+  int unsigned alt_pages = 0;
+  bit [63:0] alt_va = 0;
+  int unsigned alt_asid = 9;
 
   // AXI memory
   int unsigned axi_lat_min = 4;
@@ -54,6 +62,10 @@ class wh_tb_options;
   int unsigned fence_line_in_flight_min = 0;  // FENCE.I with a fill of a line it patches
   int unsigned refill_redirect_min = 0;  // such refetches as a line filled before lands again
   bit trap_direct = 0;  // traps return at once instead of through the stub
+  bit refetch_at_transfer = 0;  // a mispredicted transfer is refetched once at its commit
+  bit block_check = 0;  // every micro-op lies in the window and page of its block's start
+  int unsigned early_commit_cycle = 0;  // nonzero: a commit in this cycle after reset
+  int unsigned early_commit_ptr = 0;
 
   // reset in traffic
   int unsigned resets = 0;
@@ -78,6 +90,7 @@ class wh_tb_options;
   // limits and measurements
   int unsigned watchdog_cycles = 20000;
   longint unsigned max_cycles = 5_000_000;
+  int watchdog_max = -1;  // at least 0: the most WATCHDOG restarts the counter may show
   int unsigned redirect_limit = 0;  // nonzero: fail on a slower redirect on a cache hit
   int unsigned min_rate_milli = 0;  // nonzero: fail below this many micro-ops per 1000 cycles
   int unsigned error_limit = 0;  // errors tolerated before the test stops; it fails anyway
@@ -112,6 +125,11 @@ class wh_tb_options;
     void'($value$plusargs("page_1g_weight=%d", page_1g_weight));
     void'($value$plusargs("boot_stub_pc=%h", boot_stub_pc));
     void'($value$plusargs("trap_stub_pc=%h", trap_stub_pc));
+    void'($value$plusargs("va_offset=%h", va_offset));
+    void'($value$plusargs("alt_base=%h", alt_base));
+    void'($value$plusargs("alt_pages=%d", alt_pages));
+    void'($value$plusargs("alt_va=%h", alt_va));
+    void'($value$plusargs("alt_asid=%d", alt_asid));
 
     void'($value$plusargs("axi_lat_min=%d", axi_lat_min));
     void'($value$plusargs("axi_lat_mode=%d", axi_lat_mode));
@@ -146,6 +164,10 @@ class wh_tb_options;
     void'($value$plusargs("fence_line_in_flight_min=%d", fence_line_in_flight_min));
     void'($value$plusargs("refill_redirect_min=%d", refill_redirect_min));
     trap_direct = $test$plusargs("trap_direct");
+    refetch_at_transfer = $test$plusargs("refetch_at_transfer");
+    block_check = $test$plusargs("block_check");
+    void'($value$plusargs("early_commit_cycle=%d", early_commit_cycle));
+    void'($value$plusargs("early_commit_ptr=%d", early_commit_ptr));
 
     void'($value$plusargs("resets=%d", resets));
     void'($value$plusargs("reset_after_min=%d", reset_after_min));
@@ -167,6 +189,7 @@ class wh_tb_options;
 
     void'($value$plusargs("watchdog_cycles=%d", watchdog_cycles));
     void'($value$plusargs("max_cycles=%d", max_cycles));
+    void'($value$plusargs("watchdog_max=%d", watchdog_max));
     void'($value$plusargs("redirect_limit=%d", redirect_limit));
     void'($value$plusargs("min_rate_milli=%d", min_rate_milli));
     void'($value$plusargs("error_limit=%d", error_limit));
@@ -185,10 +208,31 @@ class wh_tb_options;
     return translated() ? 64'(phys_offset_gb) << 30 : 64'h0;
   endfunction
 
-  function wh_satp_t satp();
+  function bit in_alt_image(bit [63:0] pc);
+    return alt_pages != 0 && pc >= alt_base && pc < alt_base + (64'(alt_pages) << PAGE_OFF_W);
+  endfunction
+
+  function bit in_alt_va(bit [63:0] va);
+    return alt_pages != 0 && va >= alt_va && va < alt_va + (64'(alt_pages) << PAGE_OFF_W);
+  endfunction
+
+  // Address at which the front end fetches the traced instruction at pc.
+  function bit [63:0] fetch_va(bit [63:0] pc);
+    return in_alt_image(pc) ? pc - alt_base + alt_va : pc + va_offset;
+  endfunction
+
+  // An address that fetch can reach: bits 63:48 zero in bare translation,
+  // copies of bit 47 under Sv48 and of bit 38 under Sv39.
+  function bit fits(bit [63:0] va);
+    if (!translated()) return va[63:VA_W] == '0;
+    if (satp_mode == SATP_SV39) return va[63:38] == '0 || va[63:38] == '1;
+    return va[63:VA_W-1] == '0 || va[63:VA_W-1] == '1;
+  endfunction
+
+  function wh_satp_t satp(int unsigned space = asid);
     wh_satp_t value;
     value.mode = satp_mode;
-    value.asid = ASID_W'(asid);
+    value.asid = ASID_W'(space);
     value.ppn  = SATP_PPN_W'(64'h0_0001_0000);
     return value;
   endfunction
