@@ -286,7 +286,8 @@ module wh_bpu
 
   assign btb_yield = (btb_queue_full || pred_queue_full) && btb_sweep_done && !hist_replay &&
       !replay_next_q;
-  assign p1_push = p1_block.taken && (ras_op_of(p1_block.cfi_kind) == RAS_PUSH);
+  assign p1_push = p1_block.taken &&
+      (ras_op_of(p1_block.cfi_kind) == RAS_PUSH || ras_op_of(p1_block.cfi_kind) == RAS_POP_PUSH);
   // The write is offered without the override, whose compare settles late
   // in the cycle, and the FTQ drops it when an override comes with it.
   assign ras_full_stall = p1_active && !btb_yield && !restart.valid && p1_push && ras_full;

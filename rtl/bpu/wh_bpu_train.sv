@@ -126,11 +126,13 @@ module wh_bpu_train
     end
     pd_cfi[1].valid = pd_cfi[1].valid && pd_cfi[0].valid && (pd_cfi[1].off > pd_cfi[0].off);
 
-    // The block was cut right after the redirecting instruction.
+    // A commit-time cut can leave the block shorter than the redirecting
+    // instruction's end, so its size comes from the outcome's own length.
+    // A transfer that the predecode summary lists keeps the summary's size.
     mis.valid = rec.mispredict && usable;
     mis.off = PARCEL_W'(rec.mis_off >> 1);
     mis.kind = rec.mis_cfi;
-    mis.rvc = (rec.len - rec.mis_off) == BLOCK_OFF_W'(2);
+    mis.rvc = rec.mis_len == 4'd2;
     mis.taken = rec.mis_taken || (rec.mis_cfi != CFI_BRANCH);
     mis.target = rec.mis_target;
   end
@@ -144,13 +146,11 @@ module wh_bpu_train
     if (mis.valid) begin
       if (cfi[0].valid && (cfi[0].off == mis.off)) begin
         cfi[0].kind = mis.kind;
-        cfi[0].rvc  = mis.rvc;
         if (mis.taken) begin
           cfi[0].target = mis.target;
         end
       end else if (cfi[1].valid && (cfi[1].off == mis.off)) begin
         cfi[1].kind = mis.kind;
-        cfi[1].rvc  = mis.rvc;
         if (mis.taken) begin
           cfi[1].target = mis.target;
         end

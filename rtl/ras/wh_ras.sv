@@ -63,6 +63,9 @@ module wh_ras
   localparam int unsigned WORD_ENTRIES = 4;
   localparam int unsigned WORD_IDX_W = SHADOW_IDX_W - 2;
   localparam int unsigned HELD = 8;
+  localparam int unsigned WALK_FRAMES = SLOTS / 2;  // committed frames under each top for the walker
+  localparam int unsigned FAR = 2 * (WALK_FRAMES / WORD_ENTRIES - 2);
+  localparam int unsigned WALK_WORDS = HELD + FAR;
   localparam int unsigned TARGET_W = VA_W - 1;  // call targets drop their zero bit
 
   typedef logic [ALLOC_W-1:0] alloc_t;
@@ -92,7 +95,10 @@ module wh_ras
   logic [HELD-1:0] held_valid;
   logic [WORD_IDX_W-1:0] held_tag[HELD];
   logic [WORD_ENTRIES-1:0][VA_W-1:0] held_data[HELD];
-  logic [WORD_ENTRIES-1:0][TARGET_W-1:0] held_target[HELD];
+  logic [WALK_WORDS-1:0] walk_valid;
+  logic [WORD_IDX_W-1:0] walk_tag[WALK_WORDS];
+  logic [WORD_ENTRIES-1:0][VA_W-1:0] walk_data[WALK_WORDS];
+  logic [WORD_ENTRIES-1:0][TARGET_W-1:0] walk_target[WALK_WORDS];
   depth_t sh_depth;
   logic [SHADOW_IDX_W:0] sh_count;
   logic sh_unsynced;
@@ -104,7 +110,8 @@ module wh_ras
 
   wh_ras_shadow #(
       .CFG(CFG),
-      .train_t(train_t)
+      .train_t(train_t),
+      .FAR(FAR)
   ) u_shadow (
       .clk(clk),
       .rst_n(rst_n),
@@ -115,7 +122,6 @@ module wh_ras
       .held_valid(held_valid),
       .held_tag(held_tag),
       .held_data(held_data),
-      .held_target(held_target),
       .depth(sh_depth),
       .count(sh_count),
       .unsynced(sh_unsynced),
@@ -123,6 +129,10 @@ module wh_ras
       .offset(sh_offset),
       .clamp_depth(sh_clamp_depth),
       .call_commit(call_commit),
+      .walk_valid(walk_valid),
+      .walk_tag(walk_tag),
+      .walk_data(walk_data),
+      .walk_target(walk_target),
       .err(err),
       .ev_mismatch(ev_mismatch)
   );
@@ -202,6 +212,37 @@ module wh_ras
   depth_t sh_offset_up;
 
   assign sh_offset_up = sh_offset + depth_t'(1);
+
+  // The walker's entries, the held words' first, take the same depths. Their
+  // window is the whole surviving stack, since the walker port answers no
+  // committed frame while the stack is unsynchronized.
+  localparam int unsigned WALK_ENTRIES = WALK_WORDS * WORD_ENTRIES;
+
+  depth_t walk_spec[WALK_ENTRIES];
+  logic [WALK_ENTRIES-1:0] walk_in_window;
+  logic [VA_W-1:0] walk_value[WALK_ENTRIES];
+  logic [TARGET_W-1:0] walk_call[WALK_ENTRIES];
+
+  always_comb begin
+    for (int h = 0; h < WALK_WORDS; h++) begin
+      for (int k = 0; k < WORD_ENTRIES; k++) begin
+        ring_t  place;
+        ring_t  below_top;
+        logic   earlier_lap;
+        depth_t spec;
+        place = {walk_tag[h], 2'(k)};
+        below_top = ring_t'(sh_depth) - place;
+        earlier_lap = place > ring_t'(sh_depth);
+        spec = {sh_depth[DEPTH_W-1:SHADOW_IDX_W], place} + sh_offset;
+        spec[DEPTH_W-1:SHADOW_IDX_W] = spec[DEPTH_W-1:SHADOW_IDX_W] - 2'(earlier_lap);
+        walk_spec[h*WORD_ENTRIES+k] = spec;
+        walk_in_window[h*WORD_ENTRIES+k] = walk_valid[h] &&
+            {1'b0, below_top} < sh_count;
+        walk_value[h*WORD_ENTRIES+k] = walk_data[h][k];
+        walk_call[h*WORD_ENTRIES+k] = walk_target[h][k];
+      end
+    end
+  end
 
   always_comb begin
     for (int h = 0; h < HELD; h++) begin
@@ -593,7 +634,8 @@ module wh_ras
   // reach them. The restored pointer is taken from the checkpoint as stored,
   // ahead of the clamp to the commit point, to keep it off the restore path.
   wh_ras_walk #(
-      .CFG(CFG)
+      .CFG (CFG),
+      .HELD_ENTRIES(WALK_ENTRIES)
   ) u_walk (
       .clk(clk),
       .rst_n(rst_n),
@@ -606,13 +648,10 @@ module wh_ras
       .slot_link(slot_link_q),
       .slot_alloc(slot_alloc_q),
       .unsynced(sh_unsynced),
-      .depth(sh_depth),
-      .count(sh_count),
-      .offset(sh_offset),
-      .held_valid(held_valid),
-      .held_tag(held_tag),
-      .held_data(held_data),
-      .held_target(held_target),
+      .held_spec(walk_spec),
+      .held_in_window(walk_in_window),
+      .held_value(walk_value),
+      .held_target(walk_call),
       .rsp_valid(walk_rsp_valid),
       .rsp(walk_rsp)
   );
@@ -632,7 +671,8 @@ module wh_ras
   /* verilator lint_on UNUSEDSIGNAL */
 
   wh_ras_walk #(
-      .CFG(CFG)
+      .CFG (CFG),
+      .HELD_ENTRIES(WALK_ENTRIES)
   ) u_call (
       .clk(clk),
       .rst_n(rst_n),
@@ -645,13 +685,10 @@ module wh_ras
       .slot_link(slot_link_q),
       .slot_alloc(slot_alloc_q),
       .unsynced(sh_unsynced),
-      .depth(sh_depth),
-      .count(sh_count),
-      .offset(sh_offset),
-      .held_valid(held_valid),
-      .held_tag(held_tag),
-      .held_data(held_data),
-      .held_target(held_target),
+      .held_spec(walk_spec),
+      .held_in_window(walk_in_window),
+      .held_value(walk_value),
+      .held_target(walk_call),
       .rsp_valid(call_rsp_valid),
       .rsp(call_rsp)
   );
@@ -766,6 +803,7 @@ module wh_ras
   initial begin
     assert (STATE_USED <= RAS_STATE_W);
     assert (SLOTS == (1 << SLOT_W));
+    assert (WALK_FRAMES >= 2 * WORD_ENTRIES);
   end
 
   logic   base_top_kept;

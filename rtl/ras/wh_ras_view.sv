@@ -92,10 +92,20 @@ module wh_ras_view
   assign from_slot  = top_live && |(pick & take);
   assign slot_valid = |(pick & slot_ok);
 
+  // The low index bits pick within groups of four slots while the high bits
+  // are decoded, so that the late index meets a shallower select than one
+  // wide one-hot choice.
+  localparam int unsigned GROUPS = SLOTS / 4;
+
+  logic [VA_W-1:0] group_value[GROUPS];
+
   always_comb begin
+    for (int g = 0; g < GROUPS; g++) begin
+      group_value[g] = slot_value[4*g+int'(slot[1:0])];
+    end
     slot_addr_picked = '0;
-    for (int i = 0; i < SLOTS; i++) begin
-      slot_addr_picked = slot_addr_picked | (pick[i] ? slot_value[i] : '0);
+    for (int g = 0; g < GROUPS; g++) begin
+      slot_addr_picked = slot_addr_picked | ((slot[SLOT_W-1:2] == (SLOT_W - 2)'(g)) ? group_value[g] : '0);
     end
   end
 
@@ -110,7 +120,8 @@ module wh_ras_view
     committed_valid = 1'b0;
     committed_addr  = '0;
     for (int i = 0; i < HELD_ENTRIES; i++) begin
-      if (held_usable[i] && top_depth == (pop ? held_above[i] : held_spec[i])) begin
+      // An entry that is not usable is given a depth that no state has.
+      if ({1'b1, top_depth} == {held_usable[i], pop ? held_above[i] : held_spec[i]}) begin
         committed_valid = 1'b1;
         committed_addr  = committed_addr | held_value[i];
       end
@@ -126,10 +137,14 @@ module wh_ras_view
   assign top_link = top_live ? {top_alloc, top_depth} : {commit_alloc - ALLOC_W'(1), top_depth};
 
   // The link below a kept top lies one level under it, so only its call
-  // number is read from the slot.
+  // number is read from the slot. A committed call below is named as the
+  // call just behind the commit point, like a committed top. A co-routine
+  // return pops to the same call below at every step, and its raw number
+  // would otherwise be copied into new slots until it wraps into the window
+  // of calls in flight.
   always_comb begin
     below_link = {commit_alloc - ALLOC_W'(1), top_depth - DEPTH_W'(1)};
-    if (top_kept) begin
+    if (top_kept && below_live[slot]) begin
       below_link[LINK_W-1:DEPTH_W] = slot_link[slot][LINK_W-1:DEPTH_W];
     end
   end
