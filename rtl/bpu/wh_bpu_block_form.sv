@@ -43,15 +43,9 @@ module wh_bpu_block_form
   // ---------------------------------------------------------------------------
   // SLOT SELECTION
   // ---------------------------------------------------------------------------
-  // Each slot is checked against the window, the entry's own length and the
-  // page in parallel, and the taken slot only selects among the results.
-  // Compares against the chosen length and the chosen slot's end would put
-  // a select and an adder ahead of every compare.
   logic [1:0] in_block;
   logic [1:0] wants_taken;
   logic [1:0] is_cond;
-  logic [1:0] fits;  // the transfer ends in the page
-  logic [1:0][ROOM_W-1:0] slot_end;
   logic sel;  // slot of the taken transfer
   logic any_taken;
   logic [ROOM_W-1:0] taken_end;
@@ -60,26 +54,21 @@ module wh_bpu_block_form
 
   always_comb begin
     for (int s = 0; s < 2; s++) begin
-      logic [ROOM_W-1:0] off;
-      off = ROOM_W'(entry.slot[s].off);
-      in_block[s] = hit && entry.slot[s].valid && (off < window) &&
-          ((entry.fall == '0) || (off < ROOM_W'(entry.fall)));
+      in_block[s] = hit && entry.slot[s].valid && (ROOM_W'(entry.slot[s].off) < fall);
       is_cond[s] = entry.slot[s].kind == CFI_BRANCH;
       wants_taken[s] = in_block[s] && (!is_cond[s] || entry.slot[s].dir);
-      fits[s] = entry.slot[s].rvc ? (off < room) : (off < limits.room_less);
-      slot_end[s] = off + (entry.slot[s].rvc ? ROOM_W'(1) : ROOM_W'(2));
     end
     // Slot 1 follows slot 0 in the block, so slot 0 wins.
     in_block[1] = in_block[1] && !(in_block[0] && (entry.slot[1].off <= entry.slot[0].off));
     wants_taken[1] = wants_taken[1] && in_block[1];
     sel = !wants_taken[0];
     any_taken = wants_taken[0] || wants_taken[1];
-    taken_end = slot_end[sel];
+    taken_end = ROOM_W'(entry.slot[sel].off) + (entry.slot[sel].rvc ? ROOM_W'(1) : ROOM_W'(2));
   end
 
   // A 32-bit transfer in the page's last parcel is not predicted. The block
   // then ends at the page and the instruction is completed from the next one.
-  assign taken = any_taken && fits[sel];
+  assign taken = any_taken && (taken_end <= room);
   assign len   = taken ? taken_end : fall;
 
   // ---------------------------------------------------------------------------

@@ -219,9 +219,8 @@ package wh_bpu_pkg;
   // Limits of a block from its start, worked out a stage ahead of the block
   // formers that use them
   typedef struct packed {
-    logic [LIMIT_W-1:0] room;  // parcels left in the page, 1 to 2048
+    logic [LIMIT_W-1:0] room;    // parcels left in the page, 1 to 2048
     logic [LIMIT_W-1:0] window;  // the smaller of room and the fetch window
-    logic [LIMIT_W-1:0] room_less;  // room - 1, the bound on a 32-bit transfer's start
   } wh_bpu_limits_t;
 
   // Only the page offset of the start counts.
@@ -229,9 +228,8 @@ package wh_bpu_pkg;
   function automatic wh_bpu_limits_t limits_of(input logic [VA_W-1:0] start,
                                                input int unsigned window_parcels);
     wh_bpu_limits_t l;
-    l.room = LIMIT_W'(PAGE_PARCELS) - LIMIT_W'(start[PAGE_OFF_W-1:1]);
+    l.room   = LIMIT_W'(PAGE_PARCELS) - LIMIT_W'(start[PAGE_OFF_W-1:1]);
     l.window = (l.room < LIMIT_W'(window_parcels)) ? l.room : LIMIT_W'(window_parcels);
-    l.room_less = l.room - LIMIT_W'(1);
     return l;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
