@@ -3,7 +3,8 @@
 typedef enum int {
   ENTRY_TRACE,
   ENTRY_BOOT,
-  ENTRY_STUB
+  ENTRY_STUB,
+  ENTRY_TOP_FAULT  // the fall-through past the top of the address space
 } wh_tb_entry_kind_e;
 
 typedef enum int {
@@ -18,9 +19,11 @@ typedef enum int {
 
 typedef struct {
   bit [63:0] pc;
+  bit [63:0] image_pc;  // where the program image holds it
   bit [31:0] bits;
   int unsigned len;
   wh_priv_e priv;
+  int unsigned asid;
   wh_tb_entry_kind_e kind;
   int trace_index;
 } wh_tb_entry_t;
@@ -64,8 +67,9 @@ class wh_tb_stream;
     this.memory  = memory;
   endfunction
 
-  function bit [PA_W-1:0] program_pa(bit [63:0] va);
-    return PA_W'(va + options.phys_offset());
+  // Physical address of an image address.
+  function bit [PA_W-1:0] program_pa(bit [63:0] image_pc);
+    return PA_W'(image_pc + (options.translated() ? options.phys_offset() : options.va_offset));
   endfunction
 
   // Lines "I pc bits" are committed instructions. Lines "W address bits"
@@ -76,6 +80,7 @@ class wh_tb_stream;
     bit [63:0] pc;
     bit [63:0] bits;
     wh_tb_entry_t entry;
+    int unsigned space = options.asid;
     fd = $fopen(path, "r");
     if (fd == 0) return 0;
     while ($fscanf(
@@ -88,17 +93,36 @@ class wh_tb_stream;
           fence_writes[trace.size()-1].push_back('{pc: pc + 2, parcel: bits[31:16]});
         continue;
       end
-      entry.pc   = pc;
+      // code shared by both address spaces runs in the one in force
+      if (options.in_alt_image(pc)) space = options.alt_asid;
+      else if (options.in_alt_va(pc)) space = options.asid;
+      entry.pc = options.fetch_va(pc);
+      entry.image_pc = pc;
+      entry.asid = space;
       entry.bits = bits[31:0];
       entry.len  = bits[1:0] == 2'b11 ? 4 : 2;
       if (entry.len == 2) entry.bits[31:16] = '0;
       entry.priv = options.priv;
       entry.kind = ENTRY_TRACE;
       entry.trace_index = trace.size();
+
+      // Straight code that runs past the top of the address space ends the
+      // program with a fault there.
+      if (!options.fits(entry.pc)) begin
+        entry.kind = ENTRY_TOP_FAULT;
+        entry.trace_index = -1;
+        trace.push_back(entry);
+        break;
+      end
       trace.push_back(entry);
     end
     $fclose(fd);
     return trace.size() != 0;
+  endfunction
+
+  // Instructions of the trace, without a closing fault.
+  function int traced();
+    return (trace.size() != 0 && trace[$].kind == ENTRY_TOP_FAULT) ? trace.size() - 1 : trace.size();
   endfunction
 
   // The image, with the stores of each FENCE.I applied when it commits, must
@@ -106,8 +130,9 @@ class wh_tb_stream;
   function void check_image();
     bit [15:0] overlay[bit [63:0]];
     foreach (trace[i]) begin
+      if (trace[i].kind != ENTRY_TRACE) continue;
       for (int unsigned half = 0; half < trace[i].len / 2; half++) begin
-        bit [63:0] address = trace[i].pc + 2 * half;
+        bit [63:0] address = trace[i].image_pc + 2 * half;
         bit [15:0] want = trace[i].bits[16*half+:16];
         bit [15:0] have;
         have = overlay.exists(address) ? overlay[address] : memory.read_parcel(program_pa(address));
@@ -135,9 +160,11 @@ class wh_tb_stream;
   function wh_tb_entry_t stub_entry(bit [63:0] pc, bit [31:0] bits, wh_tb_entry_kind_e kind);
     wh_tb_entry_t entry;
     entry.pc = pc;
+    entry.image_pc = pc;
     entry.bits = bits;
     entry.len = 4;
     entry.priv = PRIV_M;
+    entry.asid = options.asid;
     entry.kind = kind;
     entry.trace_index = -1;
     return entry;
