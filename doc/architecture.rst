@@ -967,11 +967,11 @@ micro-op mode. The wait ends there and the micro-op path refetches at the
 restart point. A restart point 2 bytes past the end of the block before the
 last one counts as offset 2 of the last one in both checks.
 
-An early redirect from the I-cache path in micro-op mode comes from a block
-that path still owes, such as the block after a page-end miss that completes
-a jump. Its flush ends the debt while the redirecting instruction is still in
-decode, so the mode returns to I-cache, and the I-cache path writes that
-instruction and fetches the target.
+An early redirect from the I-cache path in micro-op mode while that path
+still owes a block comes from that block, such as the block after a page-end
+miss that completes a jump. Its flush ends the debt while the redirecting
+instruction is still in decode, so the mode returns to I-cache, and the
+I-cache path writes that instruction and fetches the target.
 
 Inclusion and fences
 ^^^^^^^^^^^^^^^^^^^^

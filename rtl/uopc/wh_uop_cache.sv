@@ -778,11 +778,12 @@ module wh_uop_cache
         probe_first_q <= 1'b0;
         hits_q <= '0;
         need_rewind_q <= 1'b0;
-      end else if (flush_redirect && !redirect_taken && mode_q == MODE_UC) begin
-        // An early redirect of the I-cache path in micro-op mode comes from a
-        // block it still owes, such as the one after a page-end miss. The
-        // redirecting instruction is still in decode and the flush ends the
-        // debt, so the mode goes back to the I-cache path, which writes it.
+      end else if (flush_redirect && !redirect_taken && mode_q == MODE_UC && ic_busy_q) begin
+        // An early redirect of the I-cache path while it still owes a block in
+        // micro-op mode, such as the one after a page-end miss, comes from
+        // that block. The redirecting instruction is still in decode and the
+        // flush ends the debt, so the mode goes back to the I-cache path,
+        // which writes it.
         mode_q <= MODE_IC;
         hits_q <= '0;
         need_rewind_q <= 1'b0;
