@@ -101,6 +101,7 @@ module tb_aligner;
   int n_steady_cycles;
   int n_drop_skip;
   int n_carry;
+  int n_carry_taken;
   bit stale_split;  // a refetch past a block end meets a stale slot
   int idle_cycles;
   int n_hold_checks[2];
@@ -404,6 +405,12 @@ module tb_aligner;
             blocks[k].kind = pd_redirect.cfi;
             blocks[k].target = longint'(pd_redirect.target);
             blocks[k].len = int'(pd_redirect.off) + int'(pd_redirect.len);
+            // The FTQ keeps a cut block within its page and the window plus 2
+            // bytes.
+            if (blocks[k].len > int'(PAGE - blocks[k].start % PAGE)) begin
+              blocks[k].len = int'(PAGE - blocks[k].start % PAGE);
+            end
+            if (blocks[k].len > CFG.fetch_bytes + 2) blocks[k].len = CFG.fetch_bytes + 2;
             for (int s = k + 1; s < gen_seq; s++) blocks.delete(s);
             gen_seq = k + 1;
             if (send_seq > k + 1) send_seq = k + 1;
@@ -429,6 +436,7 @@ module tb_aligner;
           n_drop_skip++;
           if (blocks.exists(rp_seq) && rp_off > blocks[rp_seq].len) begin
             n_carry++;
+            if (blocks[rp_seq].taken) n_carry_taken++;
             if (stale_split && blocks.exists(rp_seq + 1) && rng.chance(60)) stale_slot(rp_seq + 1);
           end
         end
@@ -569,6 +577,19 @@ module tb_aligner;
         mem.mix = MIX_ALU32;
         mem.put16(p, 16'h0001);
         lay32(p + 2, p + 65536);
+      end
+      "split_jump": begin
+        // A loop ends in a JAL whose second parcel is in the next page. The
+        // block cut at the JAL stops at the page end, so a restart point after
+        // the JAL lies 2 bytes past that taken block.
+        p = 64'h0000_0040_1000 - fb;
+        quiet(p);
+        refetch_percent = 40;
+        mem.mix = MIX_ALU32;
+        mem.put16(p, 16'h0001);
+        lay32(p + 2, p + fb - 2);
+        lay32(p + fb + 2, p + fb + 256);
+        mem.put32(p + fb - 2, enc_jal(-(fb - 2), 5'd0));
       end
       "split_fault": begin
         // the second parcel's page faults
@@ -739,6 +760,12 @@ module tb_aligner;
                          model.skip_slot_redirects));
         end
       end
+      "split_jump": begin
+        if (n_carry_taken < 3) begin
+          fail($sformatf("%0d restart points past the end of a taken block, 3 expected",
+                         n_carry_taken));
+        end
+      end
       "split_fault": begin
         if (n_second_tval < 1) fail("no fault on a second parcel");
       end
@@ -878,6 +905,7 @@ module tb_aligner;
     force_backend = 0;
     force_pc = 0;
     stale_split = 0;
+    n_carry_taken = 0;
     n_hold_checks = '{0, 0};
     setup();
     if (test_name == "throughput") n_cycles = 400;
