@@ -556,12 +556,11 @@ The path has these stages:
   in-order queue, up to four a cycle.
 * The queue head is matched against the MSHRs and allocates when an MSHR and
   a way are free and no demand miss waits. A match, an install into its set
-  since the probe, a flush, or a call-graph line whose class has reached the
-  cap since it was taken drops the head.
+  since the probe or a flush drops the head.
 
 A request is taken only when the queue has room for its lines and every
-line still in P1, so P1 never stalls. Call-graph lines in P1 and in the
-queue count against the cap as if each one will allocate. Every dropped line
+line still in P1, so P1 never stalls. A call-graph request also leaves one
+place of the queue free, which keeps room for run-ahead. Every dropped line
 is counted, up to ten in one cycle. PF_DROPPED takes at most seven a cycle
 (``pf_dropped`` 3 bits), so the rest is carried into the following cycles.
 
@@ -582,6 +581,21 @@ port both have a request that can be taken, they take turns: a turn bit
 passes to the other port each time one of them is taken while the other
 waited. A call-graph request that the cap holds back does not take its turn,
 and run-ahead goes on.
+
+Only MSHRs count against the cap. Most checked lines are dropped as present,
+so lines in P1 or in the queue would hold back the walker for fills that
+never start. The rule is:
+
+* P0 takes a call-graph request while the class holds fewer than ``pf_cap``
+  MSHRs, whatever waits in P1 and the queue.
+* A call-graph line at the queue head whose class holds ``pf_cap`` MSHRs
+  waits there and is not dropped. When other lines wait behind it, it moves
+  to the back of the queue, so run-ahead never waits for the class.
+* With ``pf_cap`` at zero the class is off, and a call-graph line at the
+  head is dropped.
+
+A line taken past the cap therefore waits in the queue until a fill of its
+class ends.
 
 A demand miss to a line that a prefetch-class MSHR holds merges into it, and
 the MSHR becomes a demand fill and leaves the prefetch class. A run-ahead

@@ -182,7 +182,12 @@ module wh_icache_prefetch_formal
       ap_flush_no_alloc : assert (!(fence_i || kill) || !alloc_req);
       ap_demand_first : assert (!dm_starved || !alloc_req);
       ap_cap : assert (!(alloc_req && alloc_pf) || pf_cnt < u_dut.cap_q);
-
+      ap_cap_holds :
+      assert (!(u_dut.h_drop && u_dut.q_pf_q[0] && !u_dut.class_ok)
+              || u_dut.q_dead_q[0] || u_dut.q_stale_q[0] || m_hit || fence_i || kill
+              || u_dut.cap_q == '0);
+      ap_run_ahead_room :
+      assert (!(u_dut.take && u_dut.pick_cgp) || 32'(u_dut.cgp_need) < QUEUE_DEPTH);
     end
   end
 
@@ -192,6 +197,7 @@ module wh_icache_prefetch_formal
       cp_four_queued : cover (u_dut.pass == 4'b1111);
       cp_queue_full : cover (32'(u_dut.q_cnt_q) == QUEUE_DEPTH);
       cp_four_refresh : cover (rf_valid == 4'b1111);
+      cp_rotate : cover (u_dut.rotate);
       cp_ten_drops : cover (dropped == 4'd10);
     end
   end

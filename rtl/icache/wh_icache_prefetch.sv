@@ -211,15 +211,15 @@ module wh_icache_prefetch
   // CREDITS
   // ---------------------------------------------------------------------------
   // A request is taken only when the queue has room for its lines and for
-  // every line still in the compare stage, so the compare never stalls.
+  // every line still in the compare stage, so the compare never stalls. A
+  // call-graph request also leaves one place for run-ahead. Only MSHRs that
+  // the class holds count against its cap.
   logic [QCNT_W:0] p1_cnt;
   logic [QCNT_W:0] queued;
   logic [QCNT_W:0] ra_need;
   logic [QCNT_W:0] cgp_need;
   logic ra_room;
   logic cgp_room;
-  logic [CNT_W:0] p1_pf_cnt;
-  logic [CNT_W:0] q_pf_cnt;
   logic pf_room;
 
   assign p1_cnt = p1_valid_q ? (QCNT_W + 1)'(count(p1_lines_q)) : '0;
@@ -227,19 +227,8 @@ module wh_icache_prefetch
   assign ra_need = queued + (QCNT_W + 1)'(count(ra_h_q.lines));
   assign cgp_need = queued + (QCNT_W + 1)'(count(cgp_h_q.lines));
   assign ra_room = 32'(ra_need) <= QUEUE_DEPTH;
-  assign cgp_room = 32'(cgp_need) <= QUEUE_DEPTH;
-
-  always_comb begin
-    q_pf_cnt = '0;
-    for (int i = 0; i < QUEUE_DEPTH; i++) begin
-      q_pf_cnt = q_pf_cnt + (CNT_W + 1)'(q_pf_q[i] && !q_dead_q[i] && 32'(q_cnt_q) > i);
-    end
-  end
-
-  // Call-graph lines in flight count against the cap as if each one will
-  // allocate. Most are dropped as present, so one free place is enough to go.
-  assign p1_pf_cnt = (p1_valid_q && p1_pf_q) ? (CNT_W + 1)'(p1_cnt) : '0;
-  assign pf_room   = {1'b0, pf_cnt} + p1_pf_cnt + q_pf_cnt < {1'b0, cap_q};
+  assign cgp_room = 32'(cgp_need) < QUEUE_DEPTH;
+  assign pf_room = pf_cnt < cap_q;
 
   // ---------------------------------------------------------------------------
   // P0: TURN, TRANSLATION AND PROBE READ
@@ -507,11 +496,14 @@ module wh_icache_prefetch
   // Lines that pass the probe wait here in order for the one allocation a
   // cycle. The head is matched against the MSHRs and allocates when an MSHR
   // and a way are free and no demand miss waits. A match, an install into
-  // its set since the probe, a cap lowered since it was taken, or a flush
-  // drops it.
+  // its set since the probe, or a flush drops it. A call-graph line whose
+  // class is at its cap waits, and goes to the back of the queue when other
+  // lines wait behind it, so that run-ahead never waits for the class. With
+  // a cap of zero the class is off and the line is dropped.
   logic h_valid;
   logic class_ok;
   logic h_drop;
+  logic rotate;
   logic pop;
   logic [QCNT_W-1:0] q_kept;
   logic [NBANK-1:0][QCNT_W-1:0] q_at;
@@ -519,11 +511,13 @@ module wh_icache_prefetch
   assign h_valid = q_cnt_q != '0;
   assign m_line = q_line_q[0];
   assign vic_set = q_set_q[0];
-  assign class_ok = !q_pf_q[0] || (pf_cnt < cap_q);
-  assign h_drop = h_valid && (q_dead_q[0] || q_stale_q[0] || m_hit || !class_ok || flushing);
-  assign alloc_req = h_valid && !h_drop && free_any && vic_found && !dm_starved;
+  assign class_ok = !q_pf_q[0] || pf_room;
+  assign h_drop = h_valid
+               && (q_dead_q[0] || q_stale_q[0] || m_hit || flushing || (q_pf_q[0] && cap_q == '0));
+  assign alloc_req = h_valid && !h_drop && class_ok && free_any && vic_found && !dm_starved;
   assign alloc_line = q_line_q[0];
   assign alloc_pf = q_pf_q[0];
+  assign rotate = h_valid && !h_drop && !class_ok && q_cnt_q > QCNT_W'(1);
   assign pop = h_drop || alloc_grant;
   assign q_kept = q_cnt_q - QCNT_W'(pop);
 
@@ -547,7 +541,7 @@ module wh_icache_prefetch
 
   always_ff @(posedge clk) begin
     for (int i = 0; i < QUEUE_DEPTH; i++) begin
-      if (pop && i + 1 < QUEUE_DEPTH) begin
+      if ((pop || rotate) && i + 1 < QUEUE_DEPTH) begin
         q_pf_q[i] <= q_pf_q[i+1];
         q_line_q[i] <= q_line_q[i+1];
         q_set_q[i] <= q_set_q[i+1];
@@ -556,6 +550,13 @@ module wh_icache_prefetch
       end else begin
         q_stale_q[i] <= q_stale_q[i] || (ins_valid && ins_set == q_set_q[i]);
         q_dead_q[i]  <= q_dead_q[i] || flushing;
+      end
+      if (rotate && i == 32'(q_cnt_q) - 1) begin
+        q_pf_q[i] <= q_pf_q[0];
+        q_line_q[i] <= q_line_q[0];
+        q_set_q[i] <= q_set_q[0];
+        q_stale_q[i] <= q_stale_q[0] || (ins_valid && ins_set == q_set_q[0]);
+        q_dead_q[i] <= q_dead_q[0] || flushing;
       end
       for (int b = 0; b < NBANK; b++) begin
         if (pass[b] && i == 32'(q_at[b])) begin
@@ -664,8 +665,8 @@ module wh_icache_prefetch
   initial begin
     assert (FILTER_ENTRIES >= 2 && (FILTER_ENTRIES & (FILTER_ENTRIES - 1)) == 0)
     else $error("the filter pointer wraps by its width");
-    assert (QUEUE_DEPTH >= NBANK)
-    else $error("a request needs room for its lines");
+    assert (QUEUE_DEPTH > NBANK)
+    else $error("a call-graph request needs room for its lines and one more");
   end
 
   a_grant_requested :
@@ -692,6 +693,8 @@ module wh_icache_prefetch
     cgp_valid && cgp_req.second.lines != '0 |->
       cgp_req.second.pair[VA_W-1:PAGE_OFF_W] == cgp_req.first.pair[VA_W-1:PAGE_OFF_W]
       && cgp_req.second.pair[LINE_OFF_W+1] != cgp_req.first.pair[LINE_OFF_W+1]);
+  a_cap_waits :
+  assert property (@(posedge clk) disable iff (in_reset) alloc_req && alloc_pf |-> pf_cnt < cap_q);
   a_drop_bound :
   assert property (@(posedge clk) disable iff (in_reset)
     32'(drop_in) + 32'(drop_keep) + 32'(drop_slot) + 32'(drop_p1) + 32'(h_drop) <= 10);

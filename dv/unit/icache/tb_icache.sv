@@ -2264,6 +2264,49 @@ module tb_icache;
     pf_cap = 5'(CFG.pf_mshr_cap);
   endtask
 
+  // Call-graph lines that find their class at the cap wait in the queue
+  // instead of being dropped, a run-ahead line behind them still goes, and
+  // the waiting lines go once the class has room.
+  task automatic test_cap_hold();
+    longint unsigned base;
+    longint unsigned lines[4];
+    int unsigned drops;
+    longint unsigned fills;
+    directed_setup();
+    fence();
+    base = 64'h802A_0000;
+    axi.hold_all = 1;
+    pf_cap = 5'd1;
+    cycles(4);
+    drops = ev_dropped;
+    fills = axi.ar_count;
+    lines = '{base, base + 64'h40, base + 64'h180, base + 64'h1C0};
+    push_pair(pair_req(base, 2'b11), pair_req(base + 64'h180, 2'b11));
+    cycles(30);
+    if (axi.ar_count != fills + 1) begin
+      fail($sformatf("cap_hold: %0d call-graph fills with a cap of one", axi.ar_count - fills));
+    end
+
+    // RUN-AHEAD GOES ON
+    ra_script.push_back(base + 64'h800);
+    wait_ar((base + 64'h800) >> 6, 1, 100, "cap_hold run-ahead behind waiting lines");
+    if (ev_dropped != drops) begin
+      fail($sformatf("cap_hold: %0d lines dropped at the cap", ev_dropped - drops));
+    end
+
+    // THE WAITING LINES GO ONE BY ONE
+    axi.hold_all = 0;
+    foreach (lines[k]) begin
+      wait_ar(lines[k] >> 6, 1, 400, "cap_hold waiting line");
+    end
+    wait_idle_axi(400);
+    if (axi.ar_count != fills + 5 || ev_dropped != drops) begin
+      fail($sformatf("cap_hold: %0d fills and %0d drops, expected 5 and 0", axi.ar_count - fills,
+                     ev_dropped - drops));
+    end
+    pf_cap = 5'(CFG.pf_mshr_cap);
+  endtask
+
   // Cached blocks back to back: one packet per cycle with the aligner always
   // ready, and no cycle lost when it is ready only now and then.
   task automatic test_throughput();
@@ -3075,6 +3118,7 @@ module tb_icache;
       "walk": test_walk();
       "events": test_events();
       "pf_cap": test_pf_cap();
+      "cap_hold": test_cap_hold();
       "throughput": test_throughput();
       "demand_first": test_demand_first();
       "hold_replay": test_hold_replay();
