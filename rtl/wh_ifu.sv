@@ -529,8 +529,7 @@ module wh_ifu
   // ---------------------------------------------------------------------------
   wh_cgp #(
       .CFG(CFG),
-      .line_req_t(wh_cgp_req_t),
-      .PAIRS(1)
+      .line_req_t(wh_cgp_req_t)
   ) u_cgp (
       .clk(clk),
       .rst_n(rst_sync_n),

@@ -52,8 +52,10 @@ module tb_cgp;
   logic cgp_valid;
   logic cgp_ready;
   wh_line_pair_req_t cgp_req;
+  wh_line_pair_req_t cgp_req_second;
   wh_cgp_req_t cgp_req_port;
   assign cgp_req = cgp_req_port.first;
+  assign cgp_req_second = cgp_req_port.second;
   wh_cgp_events_t cgp_ev;
   logic [15:0] throttle_window;
   logic [15:0] throttle_hi;
@@ -125,6 +127,13 @@ module tb_cgp;
       seen.push_back({22'd0, cgp_req.pair, cgp_req.lines});
       if (cgp_req.lines == 2'b00) begin
         fail("call-graph request with no line");
+      end
+      if (cgp_req_second.lines != 2'b00) begin
+        seen.push_back({22'd0, cgp_req_second.pair, cgp_req_second.lines});
+        if (cgp_req_second.pair != cgp_req.pair + 1'b1
+            || cgp_req_second.pair[VA_W-1:PAGE_OFF_W] != cgp_req.pair[VA_W-1:PAGE_OFF_W]) begin
+          fail("second pair of a request is not the next pair of the page");
+        end
       end
     end
     idle_cycles <= (rst_n && cgp_valid) ? 0 : idle_cycles + 1;
@@ -2670,13 +2679,15 @@ module tb_cgp;
 
   always @(posedge clk) begin
     if (loop_running && rst_n && cgp_valid && cgp_ready) begin
-      for (int b = 0; b < 2; b++) begin
-        if (cgp_req.lines[b]) begin
-          if (64'({cgp_req.pair, 1'(b)}) == wide_line) begin
+      for (int b = 0; b < 4; b++) begin
+        wh_line_pair_req_t r;
+        r = (b < 2) ? cgp_req : cgp_req_second;
+        if (r.lines[b%2]) begin
+          if (64'({r.pair, 1'(b % 2)}) == wide_line) begin
             if (wide_seen_at < 0) wide_seen_at <= cycle_count;
-          end else if (!((64'({cgp_req.pair, 1'(b)}) - allowed_lo[0] < 8)
-                         || (64'({cgp_req.pair, 1'(b)}) - allowed_lo[1] < 8)
-                         || (64'({cgp_req.pair, 1'(b)}) - allowed_lo[2] < 8))) begin
+          end else if (!((64'({r.pair, 1'(b % 2)}) - allowed_lo[0] < 8)
+                         || (64'({r.pair, 1'(b % 2)}) - allowed_lo[1] < 8)
+                         || (64'({r.pair, 1'(b % 2)}) - allowed_lo[2] < 8))) begin
             stray_line <= 1'b1;
           end
         end
