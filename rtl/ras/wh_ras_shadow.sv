@@ -11,7 +11,9 @@ module wh_ras_shadow
     localparam int unsigned WORDS = ENTRIES / WORD_ENTRIES,
     localparam int unsigned TARGET_W = VA_W - 1,  // call target without its zero bit
     localparam int unsigned WORD_IDX_W = ENTRY_IDX_W - 2,
-    localparam int unsigned HELD = 8
+    localparam int unsigned HELD = 8,
+    parameter int unsigned FAR = 0,  // words held for the walker alone
+    localparam int unsigned WALK_WORDS = HELD + FAR
 ) (
     input logic clk,
     input logic rst_n,
@@ -28,7 +30,6 @@ module wh_ras_shadow
     output logic [HELD-1:0] held_valid,
     output logic [WORD_IDX_W-1:0] held_tag[HELD],
     output logic [WORD_ENTRIES-1:0][VA_W-1:0] held_data[HELD],
-    output logic [WORD_ENTRIES-1:0][TARGET_W-1:0] held_target[HELD],
     output logic [DEPTH_W-1:0] depth,  // committed depth, own numbering
     output logic [ENTRY_IDX_W:0] count,  // entries that survive below and at depth
     output logic unsynced,
@@ -36,6 +37,12 @@ module wh_ras_shadow
     output logic [DEPTH_W-1:0] offset,  // speculative depth minus own depth
     output logic [DEPTH_W-1:0] clamp_depth,  // speculative numbering, queued update included
     output logic call_commit,
+
+    // Every held word, as the walker port reads them
+    output logic [WALK_WORDS-1:0] walk_valid,
+    output logic [WORD_IDX_W-1:0] walk_tag[WALK_WORDS],
+    output logic [WORD_ENTRIES-1:0][VA_W-1:0] walk_data[WALK_WORDS],
+    output logic [WORD_ENTRIES-1:0][TARGET_W-1:0] walk_target[WALK_WORDS],
 
     output wh_err_t err,
     output logic ev_mismatch
@@ -65,39 +72,108 @@ module wh_ras_shadow
   // ---------------------------------------------------------------------------
   // COMMIT DECODE
   // ---------------------------------------------------------------------------
-  // A block holds at most one call or return, its last instruction, so the
-  // return address of a call is the end of the retired block.
+  // A block ends with at most one taken call or return, from the mispredict
+  // outcome or the predicted taken slot. Transfers before it that the
+  // predecode summary lists went to their fall-through, since anything else
+  // would have redirected and cut the block there, so they are applied
+  // first with the fall-through as their target. Up to three updates of one
+  // block are queued, one applied at a time.
+  localparam int unsigned UPDATES = 3;
+
+  typedef struct packed {
+    wh_ras_op_e op;
+    logic [VA_W-1:0] push_addr;
+    logic [VA_W-1:0] target;
+    logic [VA_W-1:0] inst_pc;
+  } update_t;
+
   logic c1_valid_q;
   wh_ras_op_e c1_op_q;
   logic [VA_W-1:0] c1_push_addr_q;
   logic [VA_W-1:0] c1_target_q;
   logic [VA_W-1:0] c1_inst_pc_q;
+  logic [UPDATES-2:0] queue_valid_q;
+  update_t queue_q[UPDATES-1];
 
-  wh_ras_op_e dec_op;
-  logic [VA_W-1:0] dec_target;
-  logic [VA_W-1:0] dec_inst_pc;
+  logic last_valid;
+  logic [BLOCK_OFF_W-1:0] last_off;
+  logic last_update_valid;
+  update_t last_update;
+  logic [1:0] fall_valid;
+  update_t fall[2];
+  logic [UPDATES-1:0] dec_valid;
+  update_t dec[UPDATES];
+  update_t dec_list[UPDATES];
+  logic [1:0] dec_count;
 
+  // Final transfer of the block
   always_comb begin
-    dec_op = RAS_NONE;
-    dec_target = train.pred.target;
-    dec_inst_pc = train.start + VA_W'(train.pred.cfi_off);
-    if (train.mispredict) begin
-      dec_target  = train.mis_target;
-      dec_inst_pc = train.start + VA_W'(train.mis_off);
-      if (train.mis_off < train.len) begin
-        dec_op = ras_op_of(train.mis_cfi);
+    logic [3:0] inst_len;
+    wh_cfi_e kind;
+    kind = train.pred.cfi_kind;
+    inst_len = 4'(train.pred.len - train.pred.cfi_off);
+    last_off = train.pred.cfi_off;
+    last_valid = train.pred.taken && train.pred.cfi_off < train.len;
+    last_update.target = train.pred.target;
+    // The slot's size and kind may be those of other code at the same
+    // address, so the predecoded instruction at the slot wins.
+    for (int i = 0; i < 2; i++) begin
+      if (train.pd_valid && train.pd.cfi_valid[i] && train.pd.cfi_off[i] == train.pred.cfi_off) begin
+        kind = train.pd.cfi_kind[i];
+        inst_len = train.pd.cfi_len[i];
       end
-    end else if (train.pred.taken && train.pred.cfi_off < train.len) begin
-      dec_op = ras_op_of(train.pred.cfi_kind);
+    end
+    if (train.mispredict) begin
+      kind = train.mis_cfi;
+      inst_len = train.mis_len;
+      last_off = train.mis_off;
+      last_valid = train.mis_off < train.len;
+      last_update.target = train.mis_target;
+    end
+    last_update_valid = last_valid && ras_op_of(kind) != RAS_NONE;
+    last_update.op = ras_op_of(kind);
+    last_update.inst_pc = train.start + VA_W'(last_off);
+    last_update.push_addr = last_update.inst_pc + VA_W'(inst_len);
+  end
+
+  // Transfers to the fall-through ahead of it
+  always_comb begin
+    for (int i = 0; i < 2; i++) begin
+      fall_valid[i] = train.pd_valid && train.pd.cfi_valid[i] &&
+          train.pd.cfi_off[i] < (last_valid ? last_off : train.len) &&
+          ras_op_of(train.pd.cfi_kind[i]) != RAS_NONE;
+      fall[i].op = ras_op_of(train.pd.cfi_kind[i]);
+      fall[i].inst_pc = train.start + VA_W'(train.pd.cfi_off[i]);
+      fall[i].push_addr = fall[i].inst_pc + VA_W'(train.pd.cfi_len[i]);
+      fall[i].target = fall[i].push_addr;
+    end
+  end
+
+  assign dec_valid = {last_update_valid, fall_valid};
+  assign dec = '{fall[0], fall[1], last_update};
+
+  // In program order, empty places dropped
+  always_comb begin
+    dec_count = '0;
+    for (int j = 0; j < UPDATES; j++) begin
+      dec_list[j] = last_update;
+    end
+    for (int i = 0; i < UPDATES; i++) begin
+      if (dec_valid[i]) begin
+        dec_list[dec_count] = dec[i];
+        dec_count = dec_count + 2'd1;
+      end
     end
   end
 
   logic c1_go;
   logic c1_done;
+  logic c1_next;  // a queued update of the same block follows
   logic train_fire;
 
-  assign train_ready = !c1_valid_q || c1_done;
-  assign train_fire  = train_valid && train_ready;
+  assign c1_next = queue_valid_q[0];
+  assign train_ready = (!c1_valid_q || c1_done) && !c1_next;
+  assign train_fire = train_valid && train_ready;
 
   // ---------------------------------------------------------------------------
   // STATE
@@ -347,6 +423,15 @@ module wh_ras_shadow
       end
     end
 
+    // An unwind past the unknown depth leaves everything under its cut
+    // unknown, and a stack with no entry left has nothing unknown.
+    if (mismatch && scan_found && unsynced_q && depth_q - next_depth > depth_q - floor_q) begin
+      next_floor = next_depth;
+    end
+    if (next_count == '0) begin
+      next_unsynced = 1'b0;
+    end
+
     // A co-routine return pushes after its pop; after a search the push is
     // applied as a plain push in a later cycle.
     if (c1_go && push_op && !search_start) begin
@@ -419,8 +504,11 @@ module wh_ras_shadow
   logic search_read;
 
   // Searches take the port, then the commit cursor's words, then the
-  // speculative cursor's, nearest first. A word already on its way is not
-  // read twice.
+  // speculative cursor's, nearest first, then the words held for the walker
+  // alone. A word already on its way is not read twice.
+  logic far_read;
+  word_idx_t far_read_word;
+
   always_comb begin
     ram_re = 1'b0;
     ram_raddr = '0;
@@ -430,6 +518,10 @@ module wh_ras_shadow
       ram_re = search_read;
       ram_raddr = word_of(search_rd_hi_q);
     end else begin
+      if (far_read) begin
+        ram_re = 1'b1;
+        ram_raddr = far_read_word;
+      end
       for (int i = NEED - 1; i >= 0; i--) begin
         if (spec_need[i] && !spec_have[i] && !(rd_valid_q && rd_word_q == spec_word[i])) begin
           ram_re = 1'b1;
@@ -507,6 +599,152 @@ module wh_ras_shadow
       held_data_q[held_write_idx]   <= write_word;
       held_target_q[held_write_idx] <= write_target;
     end
+  end
+
+  // ---------------------------------------------------------------------------
+  // WALKER WORDS
+  // ---------------------------------------------------------------------------
+  // The walker climbs further below each cursor than the held words reach.
+  // The next words down are kept in words of their own, which the restored
+  // checkpoint's view never compares. They are filled by reads that take the
+  // port only when no cursor needs it, and every push writes through them.
+  for (genvar h = 0; h < HELD; h++) begin : g_walk_near
+    assign walk_valid[h]  = held_valid_q[h];
+    assign walk_tag[h]    = held_tag_q[h];
+    assign walk_data[h]   = held_data_q[h];
+    assign walk_target[h] = held_target_q[h];
+  end
+
+  if (FAR > 0) begin : g_far
+    localparam int unsigned ROLES = FAR / 2;  // words on each side
+
+    typedef logic [$clog2(FAR)-1:0] far_idx_t;
+
+    logic [FAR-1:0] far_valid_q;
+    word_idx_t far_tag_q[FAR];
+    word_t far_data_q[FAR];
+    target_word_t far_target_q[FAR];
+    logic rd_written_q;  // the word read was written in its read cycle
+
+    // Commit side, then speculative side
+    word_idx_t role_word[FAR];
+    logic [FAR-1:0] role_need;
+    logic [FAR-1:0] role_have;
+
+    always_comb begin
+      for (int r = 0; r < ROLES; r++) begin
+        depth_t commit_below;
+        depth_t spec_below;
+        commit_below = {depth_q[DEPTH_W-1:2], 2'b00} - depth_t'(WORD_ENTRIES * (NEED + r - 1) + 1);
+        spec_below = {spec_top[DEPTH_W-1:2], 2'b00} - depth_t'(WORD_ENTRIES * (NEED + r - 1) + 1);
+        role_word[r] = word_of(commit_below);
+        role_need[r] = in_window(commit_below, depth_q, count_q);
+        role_word[ROLES+r] = word_of(spec_below);
+        role_need[ROLES+r] = in_window(spec_below, depth_q, count_q) &&
+            !(unsynced_q && !in_window(spec_below, depth_q, count_t'(depth_q - floor_q)));
+      end
+      for (int r = 0; r < FAR; r++) begin
+        role_have[r] = 1'b0;
+        for (int h = 0; h < HELD; h++) begin
+          role_have[r] |= held_valid_q[h] && held_tag_q[h] == role_word[r];
+        end
+        for (int f = 0; f < FAR; f++) begin
+          role_have[r] |= far_valid_q[f] && far_tag_q[f] == role_word[r];
+        end
+      end
+    end
+
+    // Nearest word first
+    always_comb begin
+      far_read = 1'b0;
+      far_read_word = '0;
+      for (int r = FAR - 1; r >= 0; r--) begin
+        if (role_need[r] && !role_have[r] && !(rd_valid_q && rd_word_q == role_word[r])) begin
+          far_read = 1'b1;
+          far_read_word = role_word[r];
+        end
+      end
+    end
+
+    // A read is taken when its word has a role and is held nowhere. A word
+    // written while its read was on its way is read again, because the
+    // RAM's read-during-write data is not relied on.
+    logic [FAR-1:0] far_free;
+    logic far_free_valid;
+    far_idx_t far_free_idx;
+    logic rd_role;
+    logic rd_held;
+    logic far_capture;
+
+    always_comb begin
+      rd_role = 1'b0;
+      rd_held = 1'b0;
+      for (int r = 0; r < FAR; r++) begin
+        rd_role |= role_need[r] && role_word[r] == rd_word_q;
+      end
+      for (int h = 0; h < HELD; h++) begin
+        rd_held |= held_valid_q[h] && held_tag_q[h] == rd_word_q;
+      end
+      far_free_valid = 1'b0;
+      far_free_idx = '0;
+      for (int f = FAR - 1; f >= 0; f--) begin
+        far_free[f] = 1'b1;
+        for (int r = 0; r < FAR; r++) begin
+          if (far_valid_q[f] && role_need[r] && far_tag_q[f] == role_word[r]) begin
+            far_free[f] = 1'b0;
+          end
+        end
+        if (far_valid_q[f] && far_tag_q[f] == rd_word_q) begin
+          rd_held = 1'b1;
+        end
+        if (far_free[f]) begin
+          far_free_valid = 1'b1;
+          far_free_idx = far_idx_t'(f);
+        end
+      end
+    end
+
+    assign far_capture = rd_valid_q && !rd_search_q && rd_role && !rd_held && far_free_valid &&
+        !rd_written_q && !(entry_write && word_of(next_depth) == rd_word_q);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        far_valid_q  <= '0;
+        rd_written_q <= 1'b0;
+        for (int f = 0; f < FAR; f++) begin
+          far_tag_q[f] <= '0;
+        end
+      end else begin
+        rd_written_q <= entry_write && word_of(next_depth) == ram_raddr;
+        if (far_capture) begin
+          far_valid_q[far_free_idx] <= 1'b1;
+          far_tag_q[far_free_idx]   <= rd_word_q;
+        end
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      for (int f = 0; f < FAR; f++) begin
+        if (entry_write && far_valid_q[f] && far_tag_q[f] == word_of(next_depth)) begin
+          far_data_q[f]   <= write_word;
+          far_target_q[f] <= write_target;
+        end
+      end
+      if (far_capture) begin
+        far_data_q[far_free_idx]   <= ram_rdata;
+        far_target_q[far_free_idx] <= ram_rtarget;
+      end
+    end
+
+    for (genvar f = 0; f < FAR; f++) begin : g_walk_far
+      assign walk_valid[HELD+f]  = far_valid_q[f];
+      assign walk_tag[HELD+f]    = far_tag_q[f];
+      assign walk_data[HELD+f]   = far_data_q[f];
+      assign walk_target[HELD+f] = far_target_q[f];
+    end
+  end else begin : g_no_far
+    assign far_read = 1'b0;
+    assign far_read_word = '0;
   end
 
   // ---------------------------------------------------------------------------
@@ -593,6 +831,7 @@ module wh_ras_shadow
     if (!rst_n) begin
       c1_valid_q <= 1'b0;
       c1_op_q <= RAS_NONE;
+      queue_valid_q <= '0;
       depth_q <= '0;
       count_q <= '0;
       unsynced_q <= 1'b0;
@@ -600,8 +839,14 @@ module wh_ras_shadow
       offset_q <= '0;
     end else begin
       if (train_fire) begin
-        c1_valid_q <= dec_op != RAS_NONE;
-        c1_op_q <= dec_op;
+        c1_valid_q <= dec_count != '0;
+        c1_op_q <= dec_list[0].op;
+        for (int i = 0; i < UPDATES - 1; i++) begin
+          queue_valid_q[i] <= 32'(dec_count) > i + 1;
+        end
+      end else if (c1_done && c1_next) begin
+        c1_op_q <= queue_q[0].op;
+        queue_valid_q <= queue_valid_q >> 1;
       end else if (c1_done) begin
         c1_valid_q <= 1'b0;
       end else if (search_end) begin
@@ -617,9 +862,19 @@ module wh_ras_shadow
 
   always_ff @(posedge clk) begin
     if (train_fire) begin
-      c1_push_addr_q <= train.start + VA_W'(train.len);
-      c1_target_q <= dec_target;
-      c1_inst_pc_q <= dec_inst_pc;
+      c1_push_addr_q <= dec_list[0].push_addr;
+      c1_target_q <= dec_list[0].target;
+      c1_inst_pc_q <= dec_list[0].inst_pc;
+      for (int i = 0; i < UPDATES - 1; i++) begin
+        queue_q[i] <= dec_list[i+1];
+      end
+    end else if (c1_done && c1_next) begin
+      c1_push_addr_q <= queue_q[0].push_addr;
+      c1_target_q <= queue_q[0].target;
+      c1_inst_pc_q <= queue_q[0].inst_pc;
+      for (int i = 0; i < UPDATES - 2; i++) begin
+        queue_q[i] <= queue_q[i+1];
+      end
     end
   end
 
@@ -643,19 +898,22 @@ module wh_ras_shadow
   // ---------------------------------------------------------------------------
   depth_t queued_step;
 
+  function automatic depth_t step_of(logic valid, wh_ras_op_e op);
+    if (valid && op == RAS_PUSH) return depth_t'(1);
+    if (valid && op == RAS_POP) return '1;
+    return '0;
+  endfunction
+
   always_comb begin
-    queued_step = '0;
-    if (c1_valid_q && c1_op_q == RAS_PUSH) begin
-      queued_step = depth_t'(1);
-    end else if (c1_valid_q && c1_op_q == RAS_POP) begin
-      queued_step = '1;
+    queued_step = step_of(c1_valid_q, c1_op_q);
+    for (int i = 0; i < UPDATES - 1; i++) begin
+      queued_step = queued_step + step_of(queue_valid_q[i], queue_q[i].op);
     end
   end
 
   assign held_valid = held_valid_q;
   assign held_tag = held_tag_q;
   assign held_data = held_data_q;
-  assign held_target = held_target_q;
   assign depth = depth_q;
   assign count = count_q;
   assign unsynced = unsynced_q;
@@ -671,6 +929,10 @@ module wh_ras_shadow
     assert (SCAN >= 1 && SCAN <= WORD_ENTRIES + 1);
     assert (ENTRIES == (1 << ENTRY_IDX_W) && ENTRIES >= 2 * WORD_ENTRIES);
   end
+
+  a_queue_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (!queue_valid_q[0] || c1_valid_q) && (!queue_valid_q[UPDATES-2] || queue_valid_q[0]));
 
   a_count_bound :
   assert property (@(posedge clk) disable iff (!rst_n) 32'(count_q) <= ENTRIES);
