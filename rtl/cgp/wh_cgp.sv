@@ -7,7 +7,7 @@ module wh_cgp
     parameter type line_req_t = wh_cgp_req_t,
     parameter int unsigned PH_LIMIT = 2,  // calls a placeholder absorbs before a restart
     parameter int unsigned FQ_DEPTH = 8,
-    parameter int unsigned PAIRS = request_pairs(CFG),
+    parameter int unsigned PAIRS = 2,  // line pairs a request may carry
     localparam int unsigned CAP_W = 5
 ) (
     input logic clk,

@@ -138,12 +138,6 @@ package wh_cgp_pkg;
   function automatic int unsigned lookahead_stack(wh_cfg_t cfg);
     return (cfg.cgp_entries >= 2048) ? 8 : 4;
   endfunction
-
-  // Line pairs a request carries. The small build sends one, because its
-  // four prefetch MSHRs drop more lines at the cap under two.
-  function automatic int unsigned request_pairs(wh_cfg_t cfg);
-    return (cfg.cgp_entries >= 2048) ? 2 : 1;
-  endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
 endpackage
