@@ -1296,11 +1296,19 @@ it.
   calling callee, and on a miss it puts a placeholder of depth d on the
   trail. It then queues the slot's return-site footprint and goes on at P's
   next slot, as after any calling callee.
-* When P's entry misses, the slot is not found in P's parts, or
-  ``caller_found`` is clear, the walker queues G's entry line and the next
-  line, reads G's part 0 and walks G's calls on a hit, then puts a
-  placeholder of depth d - 1 (f's depth) on the trail and climbs. P's later
-  calls are deeper than the placeholder and are absorbed by it.
+* When P's entry misses (part 0, or a later part read in the search),
+  ``caller_found`` is clear, or C's return address lies outside P's reach,
+  the walker queues G's entry line and the next line, reads G's part 0 and
+  walks G's calls on a hit, then puts a placeholder of depth d - 1 (f's
+  depth) on the trail and climbs. P's later calls are deeper than the
+  placeholder and are absorbed by it.
+* When P's parts are present but C is not among them (a call that was not
+  learned), G is walked in the same way, and the walk then resumes at P's
+  first slot past C's return offset. The search stops at the first part
+  that holds a slot past the offset, and after P's last part, where P's
+  calls are done. P stays on the lookahead stack while G is walked, with no
+  return-site footprint to queue at its pop. Only a missing caller leaves a
+  placeholder.
 
 At a slot S, a call from F to G at depth d, the walker queues G's callee
 footprint and puts S on the trail with its return address and depth. When S
@@ -1309,9 +1317,10 @@ footprint and the place of F's next slot, and the walker reads G's part 0.
 Otherwise it queues S's return-site footprint in the same cycle and moves to
 F's next slot without a table read. Most callees of the acceptance programs
 are leaves, so most steps take one cycle and read no row. A calling slot
-asks for its callee's part 0 in its own cycle, and a restart asks for P's
-part 0 in the cycle the call arrives, so neither waits a cycle for the
-read. The lookahead stack keeps the rest of F's part, so a pop reads no row.
+asks for its callee's part 0 in its own cycle, the last step of a part
+asks for the function's next part in its own cycle, and a restart asks for
+P's part 0 in the cycle the call arrives, so none of them waits a cycle for
+the read. The lookahead stack keeps the rest of F's part, so a pop reads no row.
 
 F's next slot is the next valid slot of the part. After the part's last
 slot the walker reads F's next part when ``cont`` is set, and otherwise F's
@@ -1369,8 +1378,9 @@ number of the walk that made it, and its answer is dropped when the number
 has moved on since. A restart empties the footprint queue. The request
 that the output register holds, and the one it loads in the cycle the call
 arrives, still belong to the older walk, so up to two requests of it can be
-sent after the call that restarts the walker. After a backend redirect, FENCE.I or CGP_EN clear the walker idles
-until the next predicted call.
+sent after the call that restarts the walker. After FENCE.I or CGP_EN clear
+the walker idles until the next predicted call. A backend redirect restarts
+it (see Lead).
 
 Distance
 ^^^^^^^^
@@ -1431,17 +1441,21 @@ Issue
 
 The footprint queue holds 8 footprints (base line and bitmap) and takes two
 a cycle. Its head sends requests on the I-cache's call-graph port through a
-request register, as ``wh_line_pair_req_t``: the aligned 128-byte pair of the
-head's lowest remaining line, with both of the pair's lines when both are in
-the footprint. A footprint leaves when its last line is taken. Requests that
-the throttle or the cap hold back wait in the register.
+request register, as ``wh_cgp_req_t``. The first pair is the aligned
+128-byte pair of the head's lowest remaining line, with both of the pair's
+lines when both are in the footprint. The request also carries the head's
+next pair as its second pair, when the head's next remaining line lies in
+the pair that follows the first one in the same page. A footprint leaves
+when its last line is taken. Requests that the throttle or the cap
+hold back wait in the register.
 
 ================================ ===============================================
 Event                            Effect on the prefetcher
 ================================ ===============================================
 FENCE.I                          trail, stack, climb point, footprint queue,
                                  request emptied, walk number advanced
-backend redirect                 the same, so no fill carries the old privilege
+backend redirect                 the same, so no fill carries the old
+                                 privilege, then a restart at the redirect
 BPU override, predecode redirect nothing, but a climb point pushed on the
                                  squashed path is dropped
 any other flush                  nothing
@@ -1449,6 +1463,69 @@ CGP_EN clear                     the same as FENCE.I, nothing issued, while
                                  learning goes on
 reset                            everything emptied, table swept
 ================================ ===============================================
+
+Lead
+^^^^
+
+A line is useful only when its fill completes before fetch asks for it, so
+the walker must stay ahead of the BPU by more than a fill's latency. We keep
+three rules for that lead:
+
+* A backend redirect restarts the walker at once. The restart carries the
+  redirecting instruction's offset and length, and a cycle later the BPU's
+  restored return-stack checkpoint gives the block start and the top frame
+  f. The walker reads f on the walker port in the next cycle, and the answer
+  (f's return address, its call target P and the frame below) enters the
+  trail compare as a predicted call would, four cycles after the redirect.
+  A redirecting call (a taken CALL or ICALL) is a restart at that call with
+  f as its caller. Any other redirect reads P's parts for the first slot
+  past the target's offset and goes on from there, with that slot and those
+  after it put on the trail, and climbs when P has no later call. A missing
+  P leaves a placeholder of f's depth before the climb. A commit-time
+  restart (trap, xret, fences) does not restart the walker, an empty stack
+  restarts it only for a call, and a call that the BPU predicts first
+  supersedes the redirect.
+* The walker is faster than the BPU. A leaf slot takes one cycle. A calling
+  slot and the last step of a part ask for their next row in their own
+  cycle, so a descent or a continuation adds only the cycle of the read's
+  answer when the table port and the footprint queue are free. A pop takes
+  a cycle, and a climb four (frame read, answer, table read, answer).
+* The lookahead distance reaches 16 trail entries in the large build and 8
+  in the small one, and CGP_LOOKAHEAD resets to 16. On the large program a
+  distance of 8 gave 3,873 demand misses, 12 gave 3,768 and 16 gave 3,640.
+
+The testbench's prefetcher monitor counts, inside the measurement window,
+the walker's idle, held and stalled cycles, its reads, climbs and restart
+causes, and each requested line's lead from its request and from its fill's
+first beat to its first fetch lookup. On the large program most of the
+remaining misses are lines fetched before their fill (14,429 of the 31,449
+requested lines that were fetched in the window). The footprint queue is
+full in a quarter of the window's cycles, because the I-cache's call-graph
+port refuses a request in 38% of them, and the walker then falls behind the
+BPU and restarts with an empty trail (2,066 times in the window).
+
+The changes were measured one at a time on callgraph_deep2000_cgp_on_large
+and callgraph_deep500_cgp_on_small against their runs without the
+prefetcher (5,391 and 4,848 demand misses, 5,347 large from the I-cache
+that takes two pairs a cycle on):
+
+======================================================= ============= ============
+Change                                                  Large         Small
+======================================================= ============= ============
+distance 8 and 4                                        3,843 (28.7%) 1,805 (62.8%)
+distance 16 and 8                                       3,773 (30.0%) 1,667 (65.6%)
+backend restart, resume past a call not learned         3,773 (30.0%) 1,577 (67.5%)
+next part read in the last step's cycle                 3,640 (32.5%) 1,608 (66.8%)
+I-cache taking two pairs a cycle, one pair sent         3,811 (28.7%) 1,628 (66.4%)
+two pairs sent                                          3,603 (32.6%) 2,091 (56.9%)
+I-cache cap counting held call-graph MSHRs only,        3,559 (33.4%) 1,342 (72.3%)
+committed return-stack frames, two pairs large, one
+small
+the same, two pairs in both builds                      3,559 (33.4%) 1,271 (73.8%)
+======================================================= ============= ============
+
+A frame read issued from the climb state itself, one cycle earlier, gave
+3,802 and 1,688 against 3,773 and 1,577 and was not kept.
 
 Throttle
 ^^^^^^^^
