@@ -1168,9 +1168,9 @@ table entries                              2,048            512
 table bits                                 335,872          83,968
 learning frames (16), flops                4,128            4,128
 learning record queue (4), flops           800              800
-walker lookahead stack, trail, footprint   1,728, 944,      864, 472,
+walker lookahead stack, trail, footprint   1,736, 944,      868, 472,
 queue, flops                               416              416
-other walker and call registers, flops     about 750        about 750
+other walker and call registers, flops     about 900        about 900
 return-stack frame targets (slots, held    27,072           8,272
 entries, shadow RAM), bits
 ========================================== ================ ================

@@ -765,8 +765,8 @@ Call-graph prefetcher unit
 
 The unit bench drives ``wh_cgp`` alone. Its parameters are ``CFG``
 (``WH_CFG_LARGE`` by default), the type ``line_req_t``
-(``wh_line_pair_req_t``) and ``FQ_DEPTH``, the depth of the footprint queue
-(8). Every port is synchronous to ``clk``, and the behaviour behind them is
+(``wh_cgp_req_t``), ``FQ_DEPTH``, the depth of the footprint queue (8), and
+``PAIRS``, the line pairs a request may carry (2). Every port is synchronous to ``clk``, and the behaviour behind them is
 given in the microarchitecture notes, section Call-graph prefetcher.
 
 ================== ======= =================== ===========================================
@@ -785,6 +785,12 @@ call_pred_valid    in      logic               a call predicted at P3
 call_pred          in      wh_call_pred_t      its return address, callee, and the
                                                caller frame's link, return address,
                                                call target and link below
+restart            in      wh_restart_t        a restart of prediction; a backend one
+                                               that is not at commit time restarts
+                                               the walker
+ras_ckpt_valid     in      logic               the return-stack checkpoint that a
+                                               restart restores, a cycle after it
+ras_ckpt           in      wh_ras_ckpt_t       its block start and top frame
 ras_rd_valid       out     logic               a frame read on the return stack's
                                                walker port, at most one a cycle
 ras_rd_frame       out     wh_ras_frame_t      the frame read
@@ -796,10 +802,11 @@ ras_restore_alloc  in      [7:0]               its restored allocation pointer
 train_valid        in      logic               a retired block
 train_ready        out     logic               always high
 train              in      wh_train_t          the retired block
-cgp_valid          out     logic               a request for one or two lines
+cgp_valid          out     logic               a request for one to four lines
 cgp_ready          in      logic               the I-cache takes it whole
-cgp_req            out     line_req_t          the 128-byte pair (VA[47:7]) and a mask
-                                               of its lines, bit b for VA[6] = b
+cgp_req            out     line_req_t          up to two 128-byte pairs (VA[47:7]) of
+                                               one page, each with a mask of its
+                                               lines, bit b for VA[6] = b
 cgp_ev             in      wh_cgp_events_t     issued, used and unused events
 throttle_window    in      [15:0]              THR_WINDOW.WINDOW
 throttle_hi        in      [15:0]              THR_LEVEL.HI
@@ -829,5 +836,6 @@ reset sweep                         512 cycles       128 cycles
 =================================== ================ ================
 
 A request stays on ``cgp_req`` until taken, unless the walker is emptied.
-Lines of one footprint are sent lowest first, a pair at a time, and
-footprints in walk order. A mask never names a line outside its footprint.
+Lines of one footprint are sent lowest first, up to two pairs at a time
+(a second pair only when it is the first one's next pair in the same page),
+and footprints in walk order. A mask never names a line outside its footprint.
