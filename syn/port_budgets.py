@@ -3,14 +3,16 @@
 
 Reads the connections of rtl/wh_ifu.sv and the port paths that synthesis
 wrote for every unit in both builds (SYNTH_DIR/UNIT/ports.txt and
-SYNTH_DIR/UNIT-small/ports.txt, from `make synth-unit`), and gives every net
-between units one crossing time. A boundary is split so that both sides keep
-the same share of what is left over their measured needs. Where the needs
+SYNTH_DIR/UNIT-small/ports.txt, from `make synth-unit`) under the crossing
+times of SDC (syn/wh_ifu.sdc unless given), and gives every net between
+units one crossing time. Several runs at different budgets can be given, and
+each path keeps the least delay that one of them reached. A boundary is split
+so that both sides keep the same share of what is left over their needs. Where the needs
 along a path through several units add up to more than the period, the path
 is printed, and one unit on it takes the shortfall, a unit that already takes
 one where possible, so that as many units as possible meet the clock.
 
-Usage: port_budgets.py SYNTH_DIR [--write]
+Usage: port_budgets.py [--write] SYNTH_DIR[=SDC]...
 """
 
 import json
@@ -22,7 +24,6 @@ ROOT = pathlib.Path(__file__).resolve().parents[1]
 SDC = ROOT / "syn" / "wh_ifu.sdc"
 PERIOD = 2500.0
 UNCERTAINTY = 50.0
-MEASURED_MAX = 1000.0  # input and output budgets of the measured runs
 OUTSIDE = 1000.0  # far side's share at the front end's own ports
 WIRE = 60.0  # the layout estimate's wires and port buffers on a port path
 LOW, HIGH = 0.15 * PERIOD, 0.85 * PERIOD
@@ -106,33 +107,63 @@ def connections():
     return edges
 
 
-def needs(synth_dir, units):
-    """Worst need of every port and through path over both builds, in ps."""
+def crossing_times(sdc):
+    """Crossing time of every unit port in an SDC file, by unit and port.
+
+    A file without a crossing table gives every port 40% of the period on
+    the far side.
+    """
+    text = sdc.read_text()
+    if "set crossing {" not in text:
+        return lambda unit, port, kind: OUTSIDE if kind == "in" else PERIOD - OUTSIDE
+    start = text.index("set crossing {")
+    block = text[start:text.index("\n}\n", start)]
+    table = {unit: dict(zip(body.split()[::2], map(float, body.split()[1::2])))
+             for unit, body in re.findall(r"(\w+) \{([^}]*)\}", block)}
+    return lambda unit, port, kind: table.get(unit, {}).get(port, PERIOD / 2)
+
+
+def needs(runs, units):
+    """Least delay that any run achieved on every port and through path, in ps.
+
+    Synthesis works a path only as hard as its budget asks, so the delay of
+    a run with room to spare is an upper bound, and the least over runs at
+    different budgets is kept.
+    """
+    least = {}  # (build, kind, key): least delay over the runs
+
+    def keep(key, value):
+        least[key] = min(least.get(key, value), value)
+
+    for synth_dir, sdc in runs:
+        crossing = crossing_times(sdc)
+        for unit in units:
+            for build, folder in (("large", synth_dir / unit),
+                                  ("small", synth_dir / f"{unit}-small")):
+                summary = (folder / "summary.txt").read_text()
+                verdict, figure = re.search(
+                    r"estimate\s+(met with|missed by) (-?[\d.]+) ps", summary).groups()
+                spare = float(figure) if verdict == "met with" else -float(figure)
+                for line in (folder / "ports.txt").read_text().splitlines():
+                    kind, *fields = line.split()
+                    if kind == "in":
+                        room = PERIOD - UNCERTAINTY - crossing(unit, fields[0], "in")
+                        key = (unit, fields[0])
+                    elif kind == "out":
+                        room = crossing(unit, fields[0], "out") - UNCERTAINTY
+                        key = (unit, fields[0])
+                    else:
+                        room = (crossing(unit, fields[1], "out")
+                                - crossing(unit, fields[0], "in") - UNCERTAINTY)
+                        key = (unit, fields[0], fields[1])
+                    keep((build, kind, key), min(room - spare, room - float(fields[-1]) + WIRE))
+
+    # both builds must meet
     need_in, need_out, through = {}, {}, {}
-
-    def keep(table, key, value):
+    tables = {"in": need_in, "out": need_out, "through": through}
+    for (_, kind, key), value in least.items():
+        table = tables[kind]
         table[key] = max(table.get(key, value), value)
-
-    budget = PERIOD - UNCERTAINTY - MEASURED_MAX
-    for unit in units:
-        for folder in (synth_dir / unit, synth_dir / f"{unit}-small"):
-            summary = (folder / "summary.txt").read_text()
-            verdict, figure = re.search(
-                r"estimate\s+(met with|missed by) (-?[\d.]+) ps", summary).groups()
-            spare = float(figure) if verdict == "met with" else -float(figure)
-            # No path needs more than the estimate left unused.
-            most = budget - spare
-            for line in (folder / "ports.txt").read_text().splitlines():
-                kind, *fields = line.split()
-                if kind == "in":
-                    keep(need_in, (unit, fields[0]),
-                         min(most, budget - float(fields[1]) + WIRE))
-                elif kind == "out":
-                    keep(need_out, (unit, fields[0]),
-                         min(most, budget - float(fields[1]) + WIRE))
-                else:
-                    keep(through, (unit, fields[0], fields[1]),
-                         min(most - MEASURED_MAX, budget - MEASURED_MAX - float(fields[2]) + WIRE))
     return need_in, need_out, through
 
 
@@ -166,15 +197,15 @@ def constraints(edges, need_in, need_out, through):
     return rows, readers
 
 
-def shortest(rows, dropped, flip=False):
+def shortest(rows, relief, flip=False):
     """Bellman-Ford on the difference rows: times, or a cycle of row numbers."""
     nodes = {"z"} | {row[1] for row in rows} | {row[2] for row in rows}
     time = dict.fromkeys(nodes, 0.0)
     before = {}
     arcs = []
     for number, (_, a, b, need, _) in enumerate(rows):
-        if number not in dropped:
-            arcs.append((b, a, -need, number) if flip else (a, b, -need, number))
+        need -= relief.get(number, 0.0)
+        arcs.append((b, a, -need, number) if flip else (a, b, -need, number))
     for _ in range(len(nodes) + 1):
         last = None
         for start, end, weight, number in arcs:
@@ -196,27 +227,31 @@ def shortest(rows, dropped, flip=False):
 
 
 def main():
-    if len(sys.argv) not in (2, 3):
+    arguments = [word for word in sys.argv[1:] if word != "--write"]
+    if not arguments:
         sys.exit(__doc__)
-    synth_dir = pathlib.Path(sys.argv[1])
+    runs = []
+    for word in arguments:
+        folder, _, sdc = word.partition("=")
+        runs.append((pathlib.Path(folder), pathlib.Path(sdc) if sdc else SDC))
     edges = connections()
     units = sorted({edge[0] for edge in edges} - {"outside"})
-    rows, readers = constraints(edges, *needs(synth_dir, units))
+    rows, readers = constraints(edges, *needs(runs, units))
 
-    dropped, takers = set(), set()
+    relief, takers = {}, set()
     while True:
-        late, cycle = shortest(rows, dropped)
+        late, cycle = shortest(rows, relief)
         if cycle is None:
             break
-        over = sum(rows[number][3] for number in cycle)
+        over = sum(rows[number][3] - relief.get(number, 0.0) for number in cycle)
         movable = [number for number in cycle if rows[number][0]]
         again = [number for number in movable if rows[number][0] in takers]
         taker = max(again or movable, key=lambda number: rows[number][3] % PERIOD)
         takers.add(rows[taker][0])
-        dropped.add(taker)
+        relief[taker] = relief.get(taker, 0.0) + over + 0.5
         path = ", ".join(rows[number][4] for number in reversed(cycle) if rows[number][4])
         print(f"over by {over:.0f} ps, taken by {rows[taker][0]}: {path}")
-    early, _ = shortest(rows, dropped, flip=True)
+    early, _ = shortest(rows, relief, flip=True)
 
     table = {}
     for net, net_readers in readers.items():
@@ -245,7 +280,7 @@ def main():
         lines += [line, "  }"]
     lines.append("}")
     block = "\n".join(lines) + "\n"
-    if sys.argv[2:] == ["--write"]:
+    if "--write" in sys.argv[1:]:
         text = SDC.read_text()
         start = text.index("set crossing {")
         end = text.index("\n}\n", start) + 3
