@@ -1773,6 +1773,9 @@ The top and at least 16 committed entries under each side's top are then held
 in flops in the large build, and 8 in the small one, which covers a climb of
 16 frames (8 small). The walker words are filled by reads that take the RAM
 port only when neither side needs it, and every push writes through them.
+Each held entry, the walker words' included, carries its depth in
+speculative numbering and its window check, formed from registers, so a
+frame read meets only equality compares.
 After a committed return crosses down into a new word, the word below is read
 from the RAM like any other refill, and its entries are answered with
 ``found`` clear until the read returns, two cycles later when the read port
