@@ -1,4 +1,4 @@
-// I-cache tag arrays: lookup banks split by set parity, and probe copy banks split by VA[7:6].
+// I-cache tag arrays: lookup banks by set parity, and probe banks by VA[7:6], all written alike.
 module wh_icache_tags #(
     parameter int unsigned WAYS = 8,
     parameter int unsigned SETS = 128,
@@ -21,7 +21,7 @@ module wh_icache_tags #(
     output logic [WAYS-1:0][TAG_W-1:0] rd_tag_b,
     output logic [WAYS-1:0] rd_perr_b,
 
-    // Probe copy: bank b holds the sets 4r + b, each bank read at its own row
+    // Probe copy: bank b serves the sets 4r + b, each bank read at its own row
     input logic [NPROBE-1:0][PROW_W-1:0] pr_row,
     input logic [NPROBE-1:0][WAYS-1:0] pr_re,
     output logic [NPROBE-1:0][WAYS-1:0][TAG_W-1:0] pr_tag,
@@ -99,17 +99,20 @@ module wh_icache_tags #(
         .wdata(wr_entry)
     );
 
+    // Each probe bank is a whole copy of the lookup bank of its set parity,
+    // written alike, so synthesis keeps one set of flops with three read
+    // ports rather than separate arrays.
     for (genvar b = 0; b < NPROBE; b++) begin : g_probe
       wh_ram_1r1w #(
-          .DEPTH(SETS / NPROBE),
+          .DEPTH(SETS / 2),
           .WIDTH(ENTRY_W)
       ) u_probe (
           .clk(clk),
           .re(pr_re[b][w]),
-          .raddr(pr_row[b]),
+          .raddr({pr_row[b], 1'(b / 2)}),
           .rdata(probe_q[b][w]),
-          .we(we_way && wr_set[1:0] == 2'(b)),
-          .waddr(wr_set[SET_W-1:2]),
+          .we(we_way && wr_set[0] == 1'(b % 2)),
+          .waddr(wr_set[SET_W-1:1]),
           .wdata(wr_entry)
       );
 

@@ -739,13 +739,14 @@ module tb_icache;
               dut.u_tags.g_way[w].u_even.flip(flip_set / 2, flip_bit % (TAG_W + 1));
             end
           end
+          // The probe bank that the set's lines read
           default: begin
             case (flip_set % 4)
-              0: dut.u_tags.g_way[w].g_probe[0].u_probe.flip(flip_set / 4, flip_bit % (TAG_W + 1));
-              1: dut.u_tags.g_way[w].g_probe[1].u_probe.flip(flip_set / 4, flip_bit % (TAG_W + 1));
-              2: dut.u_tags.g_way[w].g_probe[2].u_probe.flip(flip_set / 4, flip_bit % (TAG_W + 1));
+              0: dut.u_tags.g_way[w].g_probe[0].u_probe.flip(flip_set / 2, flip_bit % (TAG_W + 1));
+              1: dut.u_tags.g_way[w].g_probe[1].u_probe.flip(flip_set / 2, flip_bit % (TAG_W + 1));
+              2: dut.u_tags.g_way[w].g_probe[2].u_probe.flip(flip_set / 2, flip_bit % (TAG_W + 1));
               default:
-              dut.u_tags.g_way[w].g_probe[3].u_probe.flip(flip_set / 4, flip_bit % (TAG_W + 1));
+              dut.u_tags.g_way[w].g_probe[3].u_probe.flip(flip_set / 2, flip_bit % (TAG_W + 1));
             endcase
           end
         endcase
