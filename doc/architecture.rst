@@ -547,8 +547,10 @@ The path has these stages:
   ask for is checked once.
 * P0 takes one slot a cycle, by the turn rule below, sends the page to the
   ITLB prefetch port and reads the probe bank of every line. The probe tags
-  are four banks of flops by VA[7:6] (32 x 37 bits a way and bank in the
-  large build), under the size at which arrays become macros.
+  are four banks of flops by VA[7:6], under the size at which arrays become
+  macros. Each bank is a whole copy of the lookup tag bank of its set parity
+  (64 x 37 bits a way in the large build), read at the row and VA[7], and
+  written alike, so synthesis keeps one set of flops with three read ports.
 * P1 compares every line with the translation and the probe tags. A way
   counts only if it was valid at the read and still is, so a victim reserved
   since the read is absent. An install into the set since the read drops the
