@@ -521,6 +521,13 @@ The banks are one-read, one-write RAMs, so fill writes and lookups go ahead in
 the same cycle. A lookup of a row being written sees the old word, and the
 block then waits on the fill, whose wake-up replays it.
 
+An override of the block in F2 is judged against the lookup already made.
+When every line that the new block needs is present, the packet leaves with
+the new block in the override's own cycle. Otherwise the block reads again
+and goes through miss handling with its new length. A P3 override of the
+block after a redirect target, which a crossing instruction needs, therefore
+costs no cycle at F2.
+
 Each MSHR reserves its set and way when it allocates. Victim choice skips every
 reserved way, stale ones included, and a miss waits when every way of its set
 is reserved. Beats are written straight into the reserved way. The victim's
@@ -565,8 +572,10 @@ The path has these stages:
   ask for is checked once.
 * P0 takes one slot a cycle, by the turn rule below, sends the page to the
   ITLB prefetch port and reads the probe bank of every line. The probe tags
-  are four banks of flops by VA[7:6] (32 x 37 bits a way and bank in the
-  large build), under the size at which arrays become macros.
+  are four banks of flops by VA[7:6], under the size at which arrays become
+  macros. Each bank is a whole copy of the lookup tag bank of its set parity
+  (64 x 37 bits a way in the large build), read at the row and VA[7], and
+  written alike, so synthesis keeps one set of flops with three read ports.
 * P1 compares every line with the translation and the probe tags. A way
   counts only if it was valid at the read and still is, so a victim reserved
   since the read is absent. An install into the set since the read drops the
