@@ -997,6 +997,34 @@ module tb_cgp;
     end
   endfunction
 
+  // A backend redirect to `pc`, not a call, with frame f on top of the
+  // restored stack: the walk resumes at the first slot of f's function past
+  // the target, or leaves a placeholder of f's depth when that function is
+  // missing.
+  function automatic void walker_redirect(input longint unsigned pc, input wh_ras_frame_t f);
+    wh_ras_frame_rsp_t r = frame_answer(f);
+    place_t p;
+    int d = int'(f.depth) + 1;
+    restarts++;
+    drop_older_walk();
+    walker_empty();
+    if (!r.found) return;
+    climb_point.valid = 1'b1;
+    climb_point.frame = f;
+    climb_point.ret_addr = 64'(r.ret_addr);
+    climb_point.below = r.below;
+    if (find_resume(64'(r.target), pc, p)) begin
+      p.depth = d;
+      cur = p;
+      walk_state = W_NEXT;
+    end else begin
+      pending_ph = 1'b1;
+      pending_ph_depth = d - 1;
+      walk_state = W_DONE;
+    end
+    walker_run();
+  endfunction
+
   // A call predicted at P3, compared with the trail. The oldest matching
   // slot retires itself and everything ahead of it, and a placeholder at
   // the head absorbs a deeper call and retires for one no deeper.
@@ -1180,6 +1208,44 @@ module tb_cgp;
     flush = '0;
     walker_empty();
     want.delete();
+  endtask
+
+  // A backend redirect with its restart, and a cycle later the restored
+  // checkpoint with frame f on top. A call redirect ends at `ret_addr`.
+  task automatic redirect_to(input bit call, input longint unsigned pc,
+                             input longint unsigned ret_addr, input wh_ras_frame_t f);
+    int unsigned alloc_w = $clog2(CFG.ras_entries) + 3;
+    int unsigned depth_w = $clog2(CFG.shadow_entries) + 2;
+    flush = '0;
+    flush.valid = 1'b1;
+    flush.all = 1'b1;
+    flush.src = FL_BACKEND;
+    restart = '0;
+    restart.valid = 1'b1;
+    restart.src = FL_BACKEND;
+    restart.pc = VA_W'(pc);
+    restart.taken = 1'b1;
+    restart.cfi = call ? CFI_CALL : CFI_JUMP;
+    restart.len = 4'd4;
+    @(negedge clk);
+    flush = '0;
+    restart = '0;
+    ras_ckpt = '0;
+    ras_ckpt_valid = 1'b1;
+    ras_ckpt.start = VA_W'(ret_addr - 4);
+    for (int i = 0; i < int'(depth_w); i++) ras_ckpt.state[alloc_w+i] = f.depth[i];
+    for (int i = 0; i < int'(alloc_w); i++) ras_ckpt.state[alloc_w+depth_w+i] = f.alloc[i];
+    @(negedge clk);
+    ras_ckpt_valid = 1'b0;
+    // The BPU predicts its first call no sooner than the frame's answer.
+    cycles(3);
+    want.delete();
+    if (call) begin
+      walker_restart(call_of(ret_addr, pc, f));
+      walker_run();
+    end else begin
+      walker_redirect(pc, f);
+    end
   endtask
 
   task automatic set_lookahead(input int value);
@@ -1708,6 +1774,39 @@ module tb_cgp;
   // answered as frames refilled from the shadow stack are), the climb limit
   // at every distance, committed frames answered none while unsynchronized,
   // frames whose return address has no slot, and slots in second parts
+  // A backend redirect restarts the walk: at a redirecting call, and past
+  // the target of any other redirect, in the function on top of the
+  // restored stack.
+  task automatic test_redirect();
+    wh_ras_frame_t into;
+    clear_program();
+    fn_calls[0] = '{1, 2, 3, 5};
+    fn_calls[2] = '{4, 6};
+    learn(0);
+    for (int j = 0; j < 4; j++) begin
+      for (int call = 0; call < 2; call++) begin
+        into = frame_of(next_alloc, 1);
+        next_alloc++;
+        set_frame(into, DRIVER + 16, fn_entry[0], frame_of(next_alloc, 0));
+        calls_passed = 0;
+        calls_to_skip = (j == 0) ? 0 : j + ((j > 1) ? 2 : 0);
+        calls_to_predict = 1000;
+        flush_all();
+        cycles(2);
+        seen.delete();
+        if (call == 1) begin
+          redirect_to(1'b1, fn_entry[fn_calls[0][j]], ret_of(0, j), into);
+          calls_to_skip = calls_to_skip + 1;
+        end else begin
+          redirect_to(1'b0, ret_of(0, j) - 8, ret_of(0, j) - 8, into);
+        end
+        compare($sformatf("redirect %s call %0d", call ? "at" : "before", j));
+        bpu_fn($sformatf("redirect %s call %0d", call ? "at" : "before", j), 0, into);
+        compare($sformatf("after the redirect %s call %0d", call ? "at" : "before", j));
+      end
+    end
+  endtask
+
   task automatic test_climb();
     int first;
     make_chain();
@@ -2859,6 +2958,7 @@ module tb_cgp;
       "missing_restart": test_missing_restart();
       "ph_limit": test_ph_limit();
       "climb": test_climb();
+      "redirect": test_redirect();
       "no_target": test_no_target();
       "indirect": test_indirect();
       "recursion": test_recursion();
