@@ -1499,33 +1499,34 @@ the walker's idle, held and stalled cycles, its reads, climbs and restart
 causes, and each requested line's lead from its request and from its fill's
 first beat to its first fetch lookup. On the large program most of the
 remaining misses are lines fetched before their fill (14,429 of the 31,449
-requested lines that were fetched in the window). The footprint queue is
-full in a quarter of the window's cycles, because the I-cache's call-graph
-port refuses a request in 38% of them, and the walker then falls behind the
-BPU and restarts with an empty trail (2,066 times in the window).
+requested lines that were fetched in the window). The walker waits for
+room in the footprint queue in a quarter of the window's cycles, because
+the I-cache's call-graph port refuses a request in 38% of them, and it then
+falls behind the BPU and restarts with an empty trail (2,066 times in the
+window).
 
 The changes were measured one at a time on callgraph_deep2000_cgp_on_large
 and callgraph_deep500_cgp_on_small against their runs without the
 prefetcher (5,391 and 4,848 demand misses, 5,347 large from the I-cache
 that takes two pairs a cycle on):
 
-======================================================= ============= ============
-Change                                                  Large         Small
-======================================================= ============= ============
-distance 8 and 4                                        3,843 (28.7%) 1,805 (62.8%)
-distance 16 and 8                                       3,773 (30.0%) 1,667 (65.6%)
-backend restart, resume past a call not learned         3,773 (30.0%) 1,577 (67.5%)
-next part read in the last step's cycle                 3,640 (32.5%) 1,608 (66.8%)
-I-cache taking two pairs a cycle, one pair sent         3,811 (28.7%) 1,628 (66.4%)
-two pairs sent                                          3,603 (32.6%) 2,091 (56.9%)
-I-cache cap counting held call-graph MSHRs only,        3,559 (33.4%) 1,342 (72.3%)
-committed return-stack frames, two pairs large, one
-small
-the same, two pairs in both builds                      3,559 (33.4%) 1,271 (73.8%)
-======================================================= ============= ============
+================================================================ ============= =============
+Change                                                           Large         Small
+================================================================ ============= =============
+distance 8 and 4                                                 3,843 (28.7%) 1,805 (62.8%)
+distance 16 and 8                                                3,773 (30.0%) 1,667 (65.6%)
+backend restart, resume past a call not learned                  3,773 (30.0%) 1,577 (67.5%)
+next part read in the last step's cycle                          3,640 (32.5%) 1,608 (66.8%)
+I-cache taking two pairs a cycle, one pair sent                  3,811 (28.7%) 1,628 (66.4%)
+two pairs sent                                                   3,603 (32.6%) 2,091 (56.9%)
+cap on held MSHRs, committed frames, one pair small, two large   3,559 (33.4%) 1,342 (72.3%)
+cap on held MSHRs, committed frames, two pairs                   3,559 (33.4%) 1,271 (73.8%)
+================================================================ ============= =============
 
-A frame read issued from the climb state itself, one cycle earlier, gave
-3,802 and 1,688 against 3,773 and 1,577 and was not kept.
+The last two rows take the I-cache's cap, which counts only the MSHRs that
+call-graph fills hold, and the return stack's committed frames on the
+walker port. A frame read issued from the climb state itself, one cycle
+earlier, gave 3,802 and 1,688 against 3,773 and 1,577 and was not kept.
 
 Throttle
 ^^^^^^^^
