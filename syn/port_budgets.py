@@ -116,7 +116,7 @@ def crossing_times(sdc):
     text = sdc.read_text()
     if "set crossing {" not in text:
         return lambda unit, port, kind: OUTSIDE if kind == "in" else PERIOD - OUTSIDE
-    start = text.index("set crossing {")
+    start = text.index("set crossing {") + len("set crossing {")
     block = text[start:text.index("\n}\n", start)]
     table = {unit: dict(zip(body.split()[::2], map(float, body.split()[1::2])))
              for unit, body in re.findall(r"(\w+) \{([^}]*)\}", block)}
