@@ -1527,6 +1527,8 @@ The last two rows take the I-cache's cap, which counts only the MSHRs that
 call-graph fills hold, and the return stack's committed frames on the
 walker port. A frame read issued from the climb state itself, one cycle
 earlier, gave 3,802 and 1,688 against 3,773 and 1,577 and was not kept.
+On the last row's design a footprint queue of 16 gave 3,516 and 1,282, a
+gain too small for its 416 flops, and a distance of 12 gave 3,608 large.
 
 Throttle
 ^^^^^^^^
