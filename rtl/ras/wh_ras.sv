@@ -64,7 +64,8 @@ module wh_ras
   localparam int unsigned WORD_IDX_W = SHADOW_IDX_W - 2;
   localparam int unsigned HELD = 8;
   localparam int unsigned WALK_FRAMES = SLOTS / 2;  // committed frames under each top for the walker
-  localparam int unsigned FAR = 2 * (WALK_FRAMES / WORD_ENTRIES - 2);
+  localparam int unsigned FAR = (WALK_FRAMES > 2 * WORD_ENTRIES) ?
+      2 * (WALK_FRAMES / WORD_ENTRIES - 2) : 0;
   localparam int unsigned WALK_WORDS = HELD + FAR;
   localparam int unsigned TARGET_W = VA_W - 1;  // call targets drop their zero bit
 
@@ -803,7 +804,6 @@ module wh_ras
   initial begin
     assert (STATE_USED <= RAS_STATE_W);
     assert (SLOTS == (1 << SLOT_W));
-    assert (WALK_FRAMES >= 2 * WORD_ENTRIES);
   end
 
   logic   base_top_kept;

@@ -105,7 +105,7 @@ module wh_ras_view
     end
     slot_addr_picked = '0;
     for (int g = 0; g < GROUPS; g++) begin
-      slot_addr_picked = slot_addr_picked | ((slot[SLOT_W-1:2] == (SLOT_W - 2)'(g)) ? group_value[g] : '0);
+      slot_addr_picked = slot_addr_picked | (((32'(slot) >> 2) == g) ? group_value[g] : '0);
     end
   end
 
