@@ -93,30 +93,27 @@ module wh_aligner_compact
   // ---------------------------------------------------------------------------
   // Position q < NP is parcel q of the oldest entry, the rest belong to the
   // next one. A waiting parcel or a skipped parcel with a redirect on it is a
-  // stop: it takes a lane number but is not emitted. The waiting parcel stays
-  // after its redirect.
+  // stop: it takes a lane number but is not emitted, and its entry stays
+  // after the redirect. A skipped parcel is always parcel 0, and its entry
+  // then retires empty.
   logic [NC-1:0] cand;
   logic [NC-1:0] stop;
-  logic [NC-1:0] stop_split;
   logic older_barrier;
 
   always_comb begin
     older_barrier = older_valid && older.tail_pending;
     cand = '0;
     stop = '0;
-    stop_split = '0;
     for (int p = 0; p < NP; p++) begin
       cand[p] = older_valid && older.starts[p];
       cand[NP+p] = newer_valid && !older_barrier && newer.starts[p];
-      stop_split[p] = older_valid && older.tail_pending && older.rd_valid && older.rd_split
-                    && (older.last_pos == POS_W'(p));
-      stop_split[NP+p] = newer_valid && !older_barrier && newer.tail_pending && newer.rd_valid
-                       && newer.rd_split && (newer.last_pos == POS_W'(p));
-      stop[p] = stop_split[p] || (older_valid && older.rd_valid && older.rd_skip
-                                  && (older.rd_pos == POS_W'(p)));
-      stop[NP+p] = stop_split[NP+p] || (newer_valid && !older_barrier && newer.rd_valid
-                                        && newer.rd_skip && (newer.rd_pos == POS_W'(p)));
+      stop[p] = older_valid && older.tail_pending && older.rd_valid && older.rd_split
+              && (older.last_pos == POS_W'(p));
+      stop[NP+p] = newer_valid && !older_barrier && newer.tail_pending && newer.rd_valid
+                 && newer.rd_split && (newer.last_pos == POS_W'(p));
     end
+    stop[0] = stop[0] || (older_valid && older.rd_skip);
+    stop[NP] = stop[NP] || (newer_valid && !older_barrier && newer.rd_skip);
   end
 
   // Saturating prefix count over the positions, log depth
@@ -152,7 +149,6 @@ module wh_aligner_compact
   logic [W-1:0][POS_W-1:0] lane_pos;
   logic [W-1:0] lane_newer;
   logic [W-1:0] lane_stop;
-  logic [W-1:0] lane_split;
 
   always_comb begin
     for (int j = 0; j < W; j++) begin
@@ -161,7 +157,6 @@ module wh_aligner_compact
       lane_pos[j]   = '0;
       lane_newer[j] = 1'b0;
       lane_stop[j]  = 1'b0;
-      lane_split[j] = 1'b0;
       for (int q = 0; q < NC; q++) begin
         if (taken_pos[q] && (ahead[q] == SUM_W'(j))) begin
           lane_any[j] = 1'b1;
@@ -169,7 +164,6 @@ module wh_aligner_compact
           lane_pos[j] = lane_pos[j] | POS_W'((q >= NP) ? q - NP : q);
           lane_newer[j] = lane_newer[j] | (q >= NP);
           lane_stop[j] = lane_stop[j] | stop[q];
-          lane_split[j] = lane_split[j] | stop_split[q];
         end
       end
     end
@@ -289,7 +283,7 @@ module wh_aligner_compact
         seen = 1'b1;
         fire = 1'b1;
         fire_newer = lane_newer[j];
-        fire_split = lane_split[j];
+        fire_split = lane_stop[j];
         fire_info.ptr = lane_inst[j].ptr;
         fire_info.off = lane_inst[j].off;
         fire_info.len = lane_newer[j] ? newer.rd_len : older.rd_len;
@@ -398,6 +392,7 @@ module wh_aligner_compact
         head_next = fire_newer ? second_idx : head;
         kept = keep_split;
         buffer_next[head_next].rd_valid = 1'b0;
+        buffer_next[head_next].rd_skip = 1'b0;
         buffer_next[head_next].slot_taken = 1'b0;
         buffer_next[head_next].starts = fire_newer ? left_newer : left_older;
       end else begin
