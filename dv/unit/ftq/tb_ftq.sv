@@ -109,6 +109,7 @@ module tb_ftq;
   logic [BLOCK_OFF_W-1:0] m_mis_off[N];
   bit m_mis_taken[N];
   wh_cfi_e m_mis_cfi[N];
+  logic [3:0] m_mis_len[N];  // redirecting instruction's length
   logic [VA_W-1:0] m_mis_target[N];
   bit m_pd_have[N];
   wh_pd_info_t m_pd[N];
@@ -401,6 +402,7 @@ module tb_ftq;
       t.mis_off = m_mis_off[s];
       t.mis_taken = m_mis_taken[s];
       t.mis_cfi = m_mis_cfi[s];
+      t.mis_len = m_mis_len[s];
       t.mis_target = m_mis_target[s];
     end
     t.meta = m_meta_have[s] ? m_meta[s] : '0;
@@ -922,6 +924,7 @@ module tb_ftq;
           m_mis_off[s] = 6'(ev_off);
           m_mis_taken[s] = restart.taken;
           m_mis_cfi[s] = restart.cfi;
+          m_mis_len[s] = 4'(restart.len);
           m_mis_target[s] = restart.pc;
           next = k + 1;
           if (ev_restart == EV_MISPREDICT) n_mispredicts++;
