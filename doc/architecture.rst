@@ -1278,8 +1278,9 @@ Learning takes the FTQ's retired blocks. ``train_ready`` is always high, so it
 never stalls the BPU's training. For each block we take its final transfer
 (the mispredicted one when a redirect named the block). A block is an event
 when that transfer is a taken call or indirect call (a call), a return, or a
-co-routine return. The return address of a call is the end of its block and
-its callee is the transfer's target, as the shadow stack takes them.
+co-routine return. The return address of a call is the end of its block,
+which is the call's own end once the BTB has learned the call's length, and
+its callee is the transfer's target.
 
 A commit-side stack of 16 frames holds the open functions. A frame holds the
 function's entry address, the return address of the call that entered it,
@@ -1869,7 +1870,7 @@ late for the slots' write. A co-routine return pushed at P1 therefore keeps
 the uBTB's stored target rather than the popped address. A call pushed by an
 override takes the final block's target, the call that a restart pushes from
 its actual kind takes the restart address, and a committed call takes its
-block's final transfer target, as the shadow stack takes the return address.
+block's final transfer target.
 The 47 target bits of each entry widen a shadow RAM word of four entries from
 192 to 380 bits.
 
