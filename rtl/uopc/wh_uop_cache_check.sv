@@ -86,6 +86,7 @@ module wh_uop_cache_check
   logic [SLOTS-1:0][VA_W-1:0] u2_pc;
   logic [SLOTS-1:0][VA_W-1:0] u2_target_of;
   logic [SLOTS-1:0][VA_W-1:0] u2_npc;
+  logic [SLOTS-1:0][VA_W-1:0] u2_cfi_pc;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -166,6 +167,8 @@ module wh_uop_cache_check
       u2_start[i] = {1'b0, u2_off_q} + uc_off_t'(u.rel);
       u2_pc[i] = uc_add(u2_va_q, VA_W'(u.rel), 1'b0);
       u2_npc[i] = uc_add(u2_va_q, VA_W'({1'b0, u.rel} + 7'(u.len)), 1'b0);
+      u2_cfi_pc[i] =
+          uc_add(u2_va_q, VA_W'({1'b0, u.rel} + 7'(cfi_pos(u.fused, u.rvc, u.cfi))), 1'b0);
       u2_target_of[i] = u.tgt_rel ?
           uc_add3(u2_va_q, VA_W'({1'b0, u.rel} + 7'(cfi_pos(u.fused, u.rvc, u.cfi))), u.delta) : '0;
       cpos = u2_start[i] + uc_off_t'(cfi_pos(u.fused, u.rvc, u.cfi));
@@ -253,6 +256,7 @@ module wh_uop_cache_check
       u2.slot[i].pc = u2_pc[i];
       u2.slot[i].target = u2_target_of[i];
       u2.slot[i].npc = u2_npc[i];
+      u2.slot[i].cfi_pc = u2_cfi_pc[i];
     end
   end
 

@@ -99,6 +99,19 @@ module wh_uop_cache_deliver
   logic [SLOTS-1:0] u3_pred_q;
   logic [SLOTS-1:0] u3_redirect_q;
 
+  // Fields of the early redirect taken from its transfer
+  typedef struct packed {
+    logic [BLOCK_OFF_W-1:0] off;
+    logic [3:0] len;
+    logic [VA_W-1:0] inst_pc;
+    logic [VA_W-1:0] target;
+    wh_cfi_e cfi;
+  } rd_fields_t;
+
+  rd_fields_t u3_rd_q;
+  rd_fields_t load_rd;
+  rd_fields_t recheck_rd;
+
   logic u3_hold;
   logic u3_load;
   logic u2_recheck;
@@ -226,11 +239,13 @@ module wh_uop_cache_deliver
         u3_target_of_q[i] <= u2.slot[i].target;
         u3_npc_q[i] <= u2.slot[i].npc;
       end
+      u3_rd_q <= load_rd;
     end else if (u3_recheck_q) begin
       u3_hit_q <= re_hit;
       u3_nkeep_q <= re_nkeep;
       u3_pred_q <= re_pred;
       u3_redirect_q <= re_redirect;
+      u3_rd_q <= recheck_rd;
     end
   end
 
@@ -351,24 +366,57 @@ module wh_uop_cache_deliver
   // EARLY REDIRECT
   // ---------------------------------------------------------------------------
   // The redirecting transfer is the last kept micro-op, so the write that
-  // finishes the entry carries it. Its fields come from the U3 registers.
+  // finishes the entry carries it. The port leaves from registers, because
+  // its crossing comes early in the cycle. Its fields are chosen when U3
+  // loads, by the redirect bits of the U2 slots, and again after the recheck.
+  // An overridden entry keeps its fields but raises no redirect.
+  always_comb begin
+    load_rd = '0;
+    for (int i = 0; i < SLOTS; i++) begin
+      /* verilator lint_off UNUSEDSIGNAL */  // the length and transfer fields alone
+      uc_uop_t u;
+      /* verilator lint_on UNUSEDSIGNAL */
+      logic [3:0] pos;
+      rd_fields_t fields;
+      u = u2.slot[i].uop;
+      pos = cfi_pos(u.fused, u.rvc, u.cfi);
+      fields.off = u2.slot[i].start[BLOCK_OFF_W-1:0] + BLOCK_OFF_W'(pos);
+      fields.len = u.len - pos;
+      fields.inst_pc = u2.slot[i].cfi_pc;
+      fields.target = u2.slot[i].target;
+      fields.cfi = uc_pd_kind(u.fused, u.fuse, u.cfi);
+      load_rd = rd_fields_t'(load_rd | (u2.slot[i].redirect ? fields : '0));
+    end
+  end
+
   always_comb begin
     logic [3:0] pos;
-    redirect = '0;
-    redirect.ptr = u3_ptr_q;
-    redirect.taken = 1'b1;
+    logic [VA_W-1:0] pc;
+    recheck_rd = '0;
     pos = '0;
+    pc = '0;
     for (int i = 0; i < SLOTS; i++) begin
-      if (u3_redirect_q[i]) begin
+      if (re_redirect[i]) begin
         pos = cfi_pos(u3_uop_q[i].fused, u3_uop_q[i].rvc, u3_uop_q[i].cfi);
-        redirect.off = u3_start_q[i][BLOCK_OFF_W-1:0] + BLOCK_OFF_W'(pos);
-        redirect.len = u3_uop_q[i].len - pos;
-        redirect.inst_pc = u3_pc_q[i];
-        redirect.target = u3_target_of_q[i];
-        redirect.cfi = uc_pd_kind(u3_uop_q[i].fused, u3_uop_q[i].fuse, u3_uop_q[i].cfi);
+        recheck_rd.off = u3_start_q[i][BLOCK_OFF_W-1:0] + BLOCK_OFF_W'(pos);
+        recheck_rd.len = u3_uop_q[i].len - pos;
+        recheck_rd.target = u3_target_of_q[i];
+        recheck_rd.cfi = uc_pd_kind(u3_uop_q[i].fused, u3_uop_q[i].fuse, u3_uop_q[i].cfi);
+        pc = u3_pc_q[i];
       end
     end
-    redirect.inst_pc = uc_add(redirect.inst_pc, VA_W'(pos), 1'b0);
+    recheck_rd.inst_pc = uc_add(pc, VA_W'(pos), 1'b0);
+  end
+
+  always_comb begin
+    redirect = '0;
+    redirect.ptr = u3_ptr_q;
+    redirect.off = u3_rd_q.off;
+    redirect.len = u3_rd_q.len;
+    redirect.inst_pc = u3_rd_q.inst_pc;
+    redirect.target = u3_rd_q.target;
+    redirect.taken = 1'b1;
+    redirect.cfi = u3_rd_q.cfi;
   end
 
   assign redirect_valid = u3_may_write && uq_ready && u3_count == u3_left && u3_redirect_q != '0;

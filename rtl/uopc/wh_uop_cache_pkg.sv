@@ -65,6 +65,7 @@ package wh_uop_cache_pkg;
     logic [VA_W-1:0] pc;
     logic [VA_W-1:0] target;  // of its transfer
     logic [VA_W-1:0] npc;  // address after it
+    logic [VA_W-1:0] cfi_pc;  // of its transfer instruction
   } uc_u2_slot_t;
 
   // U2 result, from the data check to the queue write
