@@ -1117,6 +1117,11 @@ keep tables and wide adders off the paths behind them:
 * Address sums use a parallel-prefix adder, because synthesis builds a ripple
   chain from the plus operator. The target and next address of every slot
   are formed in U2, so the queue write is a multiplexer.
+* The early redirect leaves from registers, because its crossing to recovery
+  comes early in the cycle. Its fields are chosen from the U2 slots when U3
+  loads, with the address of each slot's transfer formed in U2, and chosen
+  again after a recheck. With the slot multiplexer and the address sum behind
+  the U3 registers, the large layout missed setup at that port by 440.8 ps.
 * Each way's data RAMs (27 macros a way in the large build) take their read
   and write addresses from registers of their own. A read address copy loads
   only when its way is valid in the lookup's snapshot, and a write address
