@@ -26,6 +26,7 @@ PERIOD = 2500.0
 UNCERTAINTY = 50.0
 OUTSIDE = 1000.0  # far side's share at the front end's own ports
 WIRE = 60.0  # the layout estimate's wires and port buffers on a port path
+MARGIN = 20.0  # kept on every port path, because synthesis does not repeat its delays
 LOW, HIGH = 0.15 * PERIOD, 0.85 * PERIOD
 
 # Top-level logic between units: each net and the nets it is made of
@@ -181,18 +182,18 @@ def constraints(edges, need_in, need_out, through):
                      (None, "z", net, -OUTSIDE, "")]
             continue
         if net in need_out:
-            rows.append((net[0], net, "z", need_out[net] + UNCERTAINTY,
+            rows.append((net[0], net, "z", need_out[net] + UNCERTAINTY + MARGIN,
                          f"{net[0]}.{net[1]} out {need_out[net]:.0f}"))
         for reader in net_readers:
             if reader[0] == "outside":
                 rows.append((None, "z", net, -(PERIOD - OUTSIDE), f"outside at {OUTSIDE:.0f}"))
             elif reader in need_in:
-                rows.append((reader[0], "z", net, need_in[reader] + UNCERTAINTY - PERIOD,
+                rows.append((reader[0], "z", net, need_in[reader] + UNCERTAINTY + MARGIN - PERIOD,
                              f"{reader[0]}.{reader[1]} in {need_in[reader]:.0f}"))
     for (unit, port_in, port_out), delay in through.items():
         if (unit, port_out) in readers:
             for net in reaching.get((unit, port_in), []):
-                rows.append((unit, (unit, port_out), net, delay + UNCERTAINTY,
+                rows.append((unit, (unit, port_out), net, delay + UNCERTAINTY + MARGIN,
                              f"{unit}.{port_in} to {port_out} {delay:.0f}"))
     return rows, readers
 
