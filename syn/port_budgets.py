@@ -251,7 +251,9 @@ def main():
         takers.add(rows[taker][0])
         relief[taker] = relief.get(taker, 0.0) + over + 0.5
         path = ", ".join(rows[number][4] for number in reversed(cycle) if rows[number][4])
-        print(f"over by {over:.0f} ps, taken by {rows[taker][0]}: {path}")
+        plain = over - MARGIN * len(movable)
+        print(f"over by {plain:.0f} ps ({over:.0f} ps with the margins), "
+              f"taken by {rows[taker][0]}: {path}")
     early, _ = shortest(rows, relief, flip=True)
 
     table = {}
