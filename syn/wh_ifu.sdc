@@ -59,98 +59,97 @@ set output_min -50
 
 set crossing {
   wh_aligner {
-    flush 1300 fpkt 1580 fpkt_ready 1010 fpkt_valid 1550 hi_tval 1000
-    holds_parcel 1350 inst 620 inst_ready 1630 inst_valid 910 pd 800
-    pd_ptr 600 pd_redirect 450 pd_redirect_valid 480 pd_valid 890 xlate_on 760
+    flush 1130 fpkt 1620 fpkt_ready 990 fpkt_valid 1590 hi_tval 1040
+    holds_parcel 1260 inst 620 inst_ready 1490 inst_valid 900 pd 800
+    pd_ptr 600 pd_redirect 410 pd_redirect_valid 440 pd_valid 890 xlate_on 760
   }
   wh_bpu {
-    call_pred 1010 call_pred_valid 1000 ckpt_rd_data 500 ckpt_rd_valid 380
-    flush 1300 ftq_ckpt 1010 ftq_meta 1000 ftq_meta_ptr 600 ftq_meta_valid 600
-    ftq_ovr_block 1250 ftq_ovr_ptr 890 ftq_ovr_valid 1010 ftq_wr_block 980
-    ftq_wr_ptr 1560 ftq_wr_ready 1160 ftq_wr_valid 1330 ittage_en 380
-    ras_act 1470 ras_act_valid 1510 ras_caller_rd_frame 710
-    ras_caller_rd_valid 1040 ras_caller_rsp 1000 ras_ckpt 1510 ras_ckpt_rd 630
-    ras_ckpt_rd_valid 510 ras_full 1100 ras_full_stall 1620 ras_ovr_act 1630
-    ras_ovr_ckpt 1540 ras_ovr_valid 1630 restart 1140 tage_en 380 train 820
-    train_ready 760 train_valid 1180
+    call_pred 1050 call_pred_valid 890 ckpt_rd_data 380 ckpt_rd_valid 430
+    flush 1130 ftq_ckpt 1050 ftq_meta 1040 ftq_meta_ptr 600 ftq_meta_valid 600
+    ftq_ovr_block 620 ftq_ovr_ptr 420 ftq_ovr_valid 440 ftq_wr_block 1860
+    ftq_wr_ptr 1130 ftq_wr_ready 1100 ftq_wr_valid 1210 ittage_en 380
+    ras_act 680 ras_act_valid 1320 ras_caller_rd_frame 710
+    ras_caller_rd_valid 1060 ras_caller_rsp 1040 ras_ckpt 1510 ras_ckpt_rd 470
+    ras_ckpt_rd_valid 570 ras_full 1170 ras_full_stall 1600 ras_ovr_act 1670
+    ras_ovr_ckpt 1650 ras_ovr_valid 1670 restart 1020 tage_en 380 train 870
+    train_ready 760 train_valid 1440
   }
   wh_cgp {
-    call_pred 1010 call_pred_valid 1000 cgp_ev 1570 cgp_ready 1690 cgp_req 800
-    cgp_valid 1040 enable 380 fence_i 1450 flush 1300 lookahead 380
-    pf_cap 1170 pf_cap_setting 380 ras_rd_frame 650 ras_rd_valid 960
-    ras_restore_alloc 1100 ras_restore_valid 1040 ras_rsp 630
+    call_pred 1050 call_pred_valid 890 cgp_ev 1670 cgp_ready 1750 cgp_req 760
+    cgp_valid 1020 enable 380 fence_i 1420 flush 1130 lookahead 380
+    pf_cap 1230 pf_cap_setting 380 ras_rd_frame 650 ras_rd_valid 960
+    ras_restore_alloc 1140 ras_restore_valid 1040 ras_rsp 630
     ras_rsp_valid 980 throttle_hi 380 throttle_lo 380 throttle_window 380
-    train 820 train_ready 500 train_valid 1180
+    train 870 train_ready 500 train_valid 1440
   }
   wh_decoder {
-    flush 1300 inst 620 inst_ready 1630 inst_valid 910 uop 470 uop_ready 1380
+    flush 1130 inst 620 inst_ready 1490 inst_valid 900 uop 630 uop_ready 1220
     uop_valid 380
   }
   wh_ftq {
-    ckpt 1010 ckpt_rd_data 500 ckpt_rd_valid 380 commit 1000 commit_valid 1000
-    fetch_block 1090 fetch_ptr 700 fetch_ready 1780 fetch_valid 1490
-    flush 1300 full 1390 meta 1000 meta_ptr 600 meta_valid 600 ovr_block 1250
-    ovr_ptr 890 ovr_valid 1010 owed 1180 pd 800 pd_ptr 620 pd_valid 890
-    ra_ready 1670 ra_req 1140 ra_valid 1490 restart 1140 train 820
-    train_ready 1180 train_valid 1010 wr_block 980 wr_ptr 1560 wr_ready 1160
-    wr_valid 1330
+    ckpt 1050 ckpt_rd_data 380 ckpt_rd_valid 430 commit 1000 commit_valid 1000
+    fetch_block 520 fetch_ptr 700 fetch_ready 1670 fetch_valid 1390 flush 1130
+    full 1410 meta 1040 meta_ptr 600 meta_valid 600 ovr_block 620 ovr_ptr 420
+    ovr_valid 440 owed 1100 pd 800 pd_ptr 620 pd_valid 890 ra_ready 1740
+    ra_req 690 ra_valid 1390 restart 1020 train 870 train_ready 1440
+    train_valid 850 wr_block 1860 wr_ptr 1130 wr_ready 1100 wr_valid 1210
   }
   wh_icache {
-    cgp_ev 1570 cgp_ready 1690 cgp_req 800 cgp_valid 1040 demand_wait 1050
-    err 1000 ev_demand_miss 1640 ev_pf_dropped 1000 ev_pf_issued 1460
-    ev_pf_used 1700 fence_i 1450 fetch_block 1090 fetch_ptr 700
-    fetch_ready 1090 fetch_valid 1640 flush 1300 fpkt 1580 fpkt_ready 1010
-    fpkt_valid 1550 itlb_dm_req_hi_fault 1510 itlb_dm_req_va 1240
-    itlb_dm_req_valid 1770 itlb_dm_rsp 940 itlb_pf_req_va 1330
-    itlb_pf_req_valid 1730 itlb_pf_rsp 810 itlb_walk_busy 630 m_axi_ar 960
+    cgp_ev 1670 cgp_ready 1750 cgp_req 760 cgp_valid 1020 demand_wait 1050
+    err 1040 ev_demand_miss 1680 ev_pf_dropped 1040 ev_pf_issued 1500
+    ev_pf_used 1670 fence_i 1420 fetch_block 520 fetch_ptr 700
+    fetch_ready 1050 fetch_valid 1530 flush 1130 fpkt 1620 fpkt_ready 990
+    fpkt_valid 1590 itlb_dm_req_hi_fault 1170 itlb_dm_req_va 970
+    itlb_dm_req_valid 1660 itlb_dm_rsp 940 itlb_pf_req_va 1230
+    itlb_pf_req_valid 1770 itlb_pf_rsp 810 itlb_walk_busy 610 m_axi_ar 960
     m_axi_arready 1000 m_axi_arvalid 870 m_axi_r 1000 m_axi_rready 860
-    m_axi_rvalid 1000 ovr_block 1250 ovr_ptr 890 ovr_valid 1010 parity_en 380
-    pf_cap 1170 priv 760 ra_ready 1670 ra_req 1140 ra_valid 1490 uc_inval 1380
+    m_axi_rvalid 1000 ovr_block 620 ovr_ptr 420 ovr_valid 440 parity_en 380
+    pf_cap 1230 priv 760 ra_ready 1740 ra_req 690 ra_valid 1390 uc_inval 1680
   }
   wh_itlb {
-    dm_req_hi_fault 1520 dm_req_va 1240 dm_req_valid 1790 dm_rsp 940
-    flush_all 1300 pf_req_va 1330 pf_req_valid 1730 pf_rsp 810 priv 760
-    satp 710 sfence 1310 walk_busy 630 walk_req 1000 walk_req_ready 1000
+    dm_req_hi_fault 1530 dm_req_va 970 dm_req_valid 1660 dm_rsp 940
+    flush_all 1130 pf_req_va 1230 pf_req_valid 1770 pf_rsp 810 priv 760
+    satp 710 sfence 1230 walk_busy 610 walk_req 1010 walk_req_ready 1000
     walk_req_valid 900 walk_rsp 1000 walk_rsp_valid 1000
   }
   wh_ras {
-    act 1470 act_valid 1510 call_rd_frame 710 call_rd_valid 1040 call_rsp 1000
-    ckpt 1510 ckpt_rd 630 ckpt_rd_valid 510 err 1010 ev_mismatch 1010
-    full 1100 ovr_act 1630 ovr_ckpt 1540 ovr_valid 1630 ras_en 380
-    restart 1140 train 820 train_ready 1180 train_valid 1010 walk_rd_frame 650
-    walk_rd_valid 960 walk_restore_alloc 1100 walk_restore_valid 1040
+    act 680 act_valid 1320 call_rd_frame 710 call_rd_valid 1060 call_rsp 1040
+    ckpt 1510 ckpt_rd 470 ckpt_rd_valid 570 err 1050 ev_mismatch 1050
+    full 1170 ovr_act 1670 ovr_ckpt 1650 ovr_valid 1670 ras_en 380
+    restart 1020 train 870 train_ready 1440 train_valid 850 walk_rd_frame 650
+    walk_rd_valid 960 walk_restore_alloc 1140 walk_restore_valid 1040
     walk_rsp 630 walk_rsp_valid 980
   }
   wh_recovery {
-    aligner_holds_parcel 1350 boot_pc 1000 bpu_ovr_ptr 890 bpu_ovr_valid 1010
-    fence_i 1450 flush 1300 ftq_full 1390 ftq_owed 1180 hi_tval 1000
-    ic_demand_wait 1050 itlb_walk_busy 630 pd_redirect 450
-    pd_redirect_valid 480 priv 760 ras_full_stall 1620 redirect 1000
-    redirect_valid 1000 restart 1140 satp 710 sfence 1310 uc_busy 1100
-    uc_redirect 680 uc_redirect_taken 1370 uc_redirect_valid 640
-    uc_refetch_off 790 uc_refetch_ptr 730 uc_refetch_valid 720
-    uq_deliver_fire 1660 uq_room 1060 uq_wr_fire 1690 uq_wr_last_end 1780
-    uq_wr_last_ptr 1780 wd_en 380 wd_err 1480 wd_limit 380
+    aligner_holds_parcel 1260 boot_pc 1000 bpu_ovr_ptr 420 bpu_ovr_valid 440
+    fence_i 1420 flush 1130 ftq_full 1410 ftq_owed 1100 hi_tval 1040
+    ic_demand_wait 1050 itlb_walk_busy 610 pd_redirect 410
+    pd_redirect_valid 440 priv 760 ras_full_stall 1600 redirect 1000
+    redirect_valid 1000 restart 1020 satp 710 sfence 1230 uc_busy 1020
+    uc_redirect 380 uc_redirect_taken 1590 uc_redirect_valid 610
+    uc_refetch_off 760 uc_refetch_ptr 730 uc_refetch_valid 580
+    uq_deliver_fire 1580 uq_room 990 uq_wr_fire 1700 uq_wr_last_end 1750
+    uq_wr_last_ptr 1750 wd_en 380 wd_err 1530 wd_limit 380
   }
   wh_regs {
-    apb_req 1000 apb_rsp 1360 err_in 1480 err_irq 850 perf 1780 settings 380
+    apb_req 1000 apb_rsp 1360 err_in 1530 err_irq 850 perf 1750 settings 380
   }
   wh_uop_cache {
-    busy 1100 err 1020 fence_i 1450 fetch_block 1090 fetch_ptr 700
-    fetch_ready 1780 fetch_valid 1490 flush 1300 ic_drop 1140
-    ic_fetch_ready 1090 ic_fetch_valid 1640 ic_inval 1380 ic_uop 470
-    ic_uop_valid 380 ic_wr_en 1380 itlb_own 800 itlb_req_hi_fault 1520
-    itlb_req_va 1240 itlb_req_valid 1790 itlb_rsp 940 ovr_block 1250
-    ovr_ptr 890 ovr_valid 1010 parity_en 380 pd 800 pd_ptr 620 pd_valid 610
-    redirect 680 redirect_taken 1370 redirect_valid 640 refetch_off 790
-    refetch_ptr 730 refetch_valid 720 restart 1140 uc_en 380 uc_enter 380
-    uq_ready 460 uq_wr_fire 1690 uq_wr_last_end 1780 uq_wr_last_ptr 1780
-    wr_uop 1280 wr_valid 1360
+    busy 1020 err 1060 fence_i 1420 fetch_block 520 fetch_ptr 700
+    fetch_ready 1670 fetch_valid 1390 flush 1130 ic_drop 1070
+    ic_fetch_ready 1050 ic_fetch_valid 1530 ic_inval 1680 ic_uop 630
+    ic_uop_valid 380 ic_wr_en 1220 itlb_own 820 itlb_req_hi_fault 1530
+    itlb_req_va 720 itlb_req_valid 1510 itlb_rsp 940 ovr_block 620 ovr_ptr 420
+    ovr_valid 440 parity_en 380 pd 800 pd_ptr 620 pd_valid 610 redirect 380
+    redirect_taken 1590 redirect_valid 610 refetch_off 760 refetch_ptr 730
+    refetch_valid 580 restart 1020 uc_en 380 uc_enter 380 uq_ready 430
+    uq_wr_fire 1700 uq_wr_last_end 1750 uq_wr_last_ptr 1750 wr_uop 1280
+    wr_valid 1260
   }
   wh_uop_queue {
-    deliver_fire 1660 deliver_ready 1000 deliver_uop 1150 deliver_valid 960
-    flush 1300 room 1060 wr_fire 1690 wr_last_end 1780 wr_last_ptr 1780
-    wr_ready 460 wr_uop 1360 wr_valid 1380 wr_written 1780
+    deliver_fire 1580 deliver_ready 1000 deliver_uop 1200 deliver_valid 960
+    flush 1130 room 990 wr_fire 1700 wr_last_end 1750 wr_last_ptr 1750
+    wr_ready 430 wr_uop 1280 wr_valid 1260 wr_written 1750
   }
 }
 
