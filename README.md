@@ -38,21 +38,20 @@ over 128, 512). Both target 400 MHz in ASAP7. The interface is specified in
 ## Release 1.0
 
 Release 1.0 holds every unit and feature of the requirements in both builds.
-Its sign-off was run on the RTL of the release, and this version changes
-four parts of it: the call-graph prefetcher's table now holds one entry per
-calling function, every return-stack frame carries its call's target, the
-I-cache's prefetch path checks two lines a cycle, and the micro-op path
-redirects early as predecode does. The units that these changes touch were
-laid out again, and the layout table says which rows are of the new RTL. The
-tables below give each target beside its measured figure and the make target
-that measured it. The known issues list the targets that are missed and the
-limits of the checks. None of them is a wrong micro-op, a data corruption or
-a hang. The misses are the call-graph prefetcher's 60% in the large build
-(28.7% on its acceptance program, while the small build's removes 62.8%),
-the synthesis estimates of the large return stack and micro-op cache (11 ps
-and 12 ps short), and the layouts listed under Layout and gate level. Every
-redirect to a micro-op cache hit that the bench classifies now meets 6
-cycles, and every I-cache hit 10.
+Its sign-off was run on the RTL of the release. This version changes the
+call-graph prefetcher's table (one entry per calling function) and its
+walker (a restart at every backend redirect, a lookahead of up to 16 trail
+entries, two line pairs a request), gives every return-stack frame its
+call's target and holds 16 committed frames in flops for the walker, widens
+the I-cache's prefetch path to four lines a cycle, lets the micro-op path
+redirect early as predecode does, and mends a set of front-end defects at
+page and block ends, in fusion, in the shadow stack, the watchdog and the
+reset ports. The unit constraints now split every boundary's period between
+its two sides and time the reset release. The layout table says which rows
+are of which RTL. The tables below give each target beside its measured
+figure and the make target that measured it. The known issues list the
+targets that are missed and the limits of the checks. None of them is a
+wrong micro-op, a data corruption or a hang.
 
 ### Features
 
@@ -68,7 +67,8 @@ cycles, and every I-cache hit 10.
   refills underflow, checks every committed return, logs a mismatch and
   resynchronizes after an unwind or a longjmp. Every frame keeps its call's
   target, and two read ports give the prefetcher's walker and the BPU's call
-  report a frame's return address, target and the frame below.
+  report a frame's return address, target and the frame below. The walker
+  finds 16 committed frames (8 small) in flops below each side's top.
 - 48-block FTQ with BPU, prefetch, fetch and commit pointers, retire-through
   commit, checkpoints in two one-port banks, and FTQ run-ahead line requests.
 - 48-entry fully associative ITLB, Sv39 and Sv48 with every page size, M/S/U
@@ -77,16 +77,19 @@ cycles, and every I-cache hit 10.
 - 64 KB 8-way I-cache, VIPT, one access per block across a line boundary, tag
   and data parity, tree PLRU, 16 MSHRs with way reservation (the victim
   cleared at the reservation), merging, stale fills after FENCE.I, and AXI4
-  fills in two 256-bit beats. Its prefetch path checks two lines a cycle
-  (one translation a pair, a filter lookup a line, probe tags banked by
-  VA[6]) and refreshes the replacement state of a line found present.
+  fills in two 256-bit beats. Its prefetch path checks up to four lines of
+  one page a cycle (one translation a request, a filter lookup a pair, probe
+  tags banked by VA[7:6]) and refreshes the replacement state of a line found
+  present.
 - Call-graph prefetcher: a 2,048-entry table of calling functions, each
   entry a part of one function's call list with the callee and return-site
   footprints of up to three calls, learned at commit from the retired
   blocks; a walker that runs ahead of the BPU through those lists with a
   lookahead stack, steps over leaf calls a cycle each, climbs to the callers
   by the call targets of the return stack's frames, and keeps a trail of
-  calls and placeholders by depth checked against the predicted calls;
+  calls and placeholders by depth checked against the predicted calls, up
+  to 16 entries ahead (8 small), and restarts at every backend redirect from
+  the restored return stack's top frame; requests of two line pairs;
   useful-bit replacement, and an accuracy throttle that never closes below
   one MSHR.
 - Micro-op cache of 4,096 micro-ops (8-way, 8 per line, physically tagged,
@@ -98,7 +101,8 @@ cycles, and every I-cache hit 10.
   pages, the restart point, compaction from two blocks, and early redirects.
 - 6-wide RV64GC decode (RV64IMAFDC, Zicsr, Zifencei) into the micro-op
   format, with six fusion idioms.
-- Recovery of every redirect source, FENCE.I, SFENCE.VMA, and a watchdog.
+- Recovery of every redirect source, FENCE.I, SFENCE.VMA, and a watchdog
+  whose limit has a floor of 64 cycles.
 - APB4 register block with enables, watchdog limit, error log and counters.
 
 ### Results
