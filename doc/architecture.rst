@@ -521,13 +521,6 @@ The banks are one-read, one-write RAMs, so fill writes and lookups go ahead in
 the same cycle. A lookup of a row being written sees the old word, and the
 block then waits on the fill, whose wake-up replays it.
 
-An override of the block in F2 is judged against the lookup already made.
-When every line that the new block needs is present, the packet leaves with
-the new block in the override's own cycle. Otherwise the block reads again
-and goes through miss handling with its new length. A P3 override of the
-block after a redirect target, which a crossing instruction needs, therefore
-costs no cycle at F2.
-
 Each MSHR reserves its set and way when it allocates. Victim choice skips every
 reserved way, stale ones included, and a miss waits when every way of its set
 is reserved. Beats are written straight into the reserved way. The victim's

@@ -392,23 +392,12 @@ module wh_icache_f2
   // ---------------------------------------------------------------------------
   // Offset of line B's first byte in the block (64 minus the start offset)
   logic [BLOCK_OFF_W-1:0] b_off;
-  logic ovr_judge;
-  logic ovr_ok;
-  logic pkt_use_b;
 
-  // An override of the F2 block judges the new length against the lookup
-  // result. The packet leaves with the new block in the override's own
-  // cycle when every line the new block needs is there, else the block
-  // reads again and goes through miss handling with its new length.
-  assign ovr_judge = ovr_f2 && xl_ok && (f2_look_q || f2_ready_q);
-  assign ovr_ok = block_ok(ovr_geom, f2_fault_q, look_cur);
-
+  // An override of the F2 block holds its packet for a cycle, so that it
+  // leaves with the new block.
   assign b_off = BLOCK_OFF_W'(0) - BLOCK_OFF_W'(f2_block_q.start[LINE_OFF_W-1:0]);
-  assign pkt_use_b = ovr_f2 ? ovr_geom.use_b : f2_geom_q.use_b;
-  assign fpkt_valid = f2_valid_q
-                   && (xl_fault
-                       || (ovr_f2 ? (ovr_judge && ovr_ok)
-                                  : (xl_ok && ((f2_look_q && eval_ok) || f2_ready_q))));
+  assign fpkt_valid = f2_valid_q && !ovr_f2
+                   && (xl_fault || (xl_ok && ((f2_look_q && eval_ok) || f2_ready_q)));
   assign f2_fire = fpkt_valid && fpkt_ready;
   assign f2_kill = flushed(flush_hit_all, flush.valid, flush.ptr, f2_ptr_q);
   assign f2_open = !f2_valid_q || f2_fire;
@@ -417,7 +406,7 @@ module wh_icache_f2
   always_comb begin
     fpkt = '0;
     fpkt.ptr = f2_ptr_q;
-    fpkt.block = ovr_f2 ? ovr_block : f2_block_q;
+    fpkt.block = f2_block_q;
     fpkt.parcels = f2_look_q ? parcels : f2_parcels_q;
     if (xl_fault) begin
       fpkt.fault_valid = 1'b1;
@@ -427,7 +416,7 @@ module wh_icache_f2
       fpkt.fault_valid = 1'b1;
       fpkt.fault_cause = EXC_INSTR_ACCESS;
       fpkt.fault_off   = '0;
-    end else if (f2_fault_q[LB] && pkt_use_b) begin
+    end else if (f2_fault_q[LB] && f2_geom_q.use_b) begin
       fpkt.fault_valid = 1'b1;
       fpkt.fault_cause = EXC_INSTR_ACCESS;
       fpkt.fault_off   = b_off;
@@ -440,6 +429,16 @@ module wh_icache_f2
   // ---------------------------------------------------------------------------
   // F2: STATE
   // ---------------------------------------------------------------------------
+  // An override that finds the packet complete or nearly so judges the new
+  // length against the lookup result: the packet leaves in the next cycle
+  // when every line the new block needs hit, else the block reads again and
+  // goes through miss handling with its new length.
+  logic ovr_judge;
+  logic ovr_ok;
+
+  assign ovr_judge = ovr_f2 && xl_ok && (f2_look_q || f2_ready_q);
+  assign ovr_ok = block_ok(ovr_geom, f2_fault_q, look_cur);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       f2_valid_q <= 1'b0;
@@ -613,15 +612,14 @@ module wh_icache_f2
   for (genvar l = 0; l < NLINE; l++) begin : g_multi_check
     a_multi_no_hit :
     assert property (@(posedge clk) disable iff (in_reset)
-      eval && act[l] && multi[l] |-> !eval_ok && use_mask[l] == '0
-                                     && (!fpkt_valid || (ovr_f2 && l == LB && !ovr_geom.use_b)));
+      eval && act[l] && multi[l] |-> !eval_ok && !fpkt_valid && use_mask[l] == '0);
     a_multi_invalidated :
     assert property (@(posedge clk) disable iff (in_reset)
       eval && act[l] && multi[l] |-> tag_err[l] && (inv_mask[l] & match[l]) == match[l]);
   end
 
-  a_ovr_packet_whole :
-  assert property (@(posedge clk) disable iff (in_reset) ovr_f2 && fpkt_valid |-> xl_fault || ovr_ok);
+  a_ovr_no_packet :
+  assert property (@(posedge clk) disable iff (in_reset) ovr_f2 |-> !fpkt_valid);
   a_hold_one_line :
   assert property (@(posedge clk) disable iff (in_reset) $onehot0(nx_wake & {NLINE{done_valid}}));
   a_hold_distinct :

@@ -375,6 +375,12 @@ module tb_icache;
         last_fetch_line = 64'(fetch_block.start) >> 6;
         ftq.fetch_ptr   = ftq.inc(ftq.fetch_ptr);
       end
+      if (fpkt_valid && fpkt_ready && !is_flushed(flush, fpkt.ptr)) begin
+        if (ovr_valid && fpkt.ptr == ovr_ptr) begin
+          fail($sformatf("packet of block %0h left in the cycle of its override", ovr_ptr));
+        end
+        check_packet(fpkt);
+      end
       // The override's own flush drops only younger blocks.
       if (ovr_valid) begin
         blk_t nb;
@@ -399,10 +405,6 @@ module tb_icache;
         end else begin
           ovr_at[5]++;
         end
-      end
-      // A packet may leave in its override's cycle, with the new block.
-      if (fpkt_valid && fpkt_ready && !is_flushed(flush, fpkt.ptr)) begin
-        check_packet(fpkt);
       end
       if (flush.valid && !(ovr_valid && !flush.all && flush.ptr == ftq.inc(ovr_ptr))) begin
         if (flush.all) begin
@@ -2009,8 +2011,8 @@ module tb_icache;
   endtask
 
   // Shorter and longer overrides at F0, F1 and F2, on cached lines (the
-  // packet keeps its timing, and an override at F2 sends it in its own
-  // cycle), with the new line cold or failing, and while F2 waits on a fill.
+  // packet keeps its timing, or leaves one cycle late when F2 held it), with
+  // the new line cold or failing, and while F2 waits on a fill.
   task automatic test_override();
     longint unsigned base;
     longint unsigned start;
@@ -2036,7 +2038,7 @@ module tb_icache;
         wait_idle_axi(400);
         override_case(start, longer ? 12 : CFG.fetch_bytes, longer ? long_len : short_len, where,
                       what, delay);
-        want = (where == AT_F0) ? 2 : ((where == AT_F1) ? 1 : 0);
+        want = (where == AT_F0) ? 2 : 1;
         if (where != AT_F2_HELD && delay != want) begin
           fail($sformatf(
                "override %s: packet %0d cycles after the override, expected %0d", what, delay, want
@@ -2083,37 +2085,6 @@ module tb_icache;
     axi.lat_max = 40;
     if (overrides != 13) begin
       fail($sformatf("override: %0d overrides applied, expected 13", overrides));
-    end
-  endtask
-
-  // A 32-bit instruction across a page: the block that ends the first page
-  // holds its first parcel, and the block at the start of the next page is
-  // overridden while it is in F2 with both its lines present. Its packet
-  // leaves in the override's cycle, shorter or longer.
-  task automatic test_override_page_cross();
-    longint unsigned page;
-    longint unsigned delay;
-    directed_setup();
-    page = 64'h8009_1000;
-    for (int unsigned longer = 0; longer < 2; longer++) begin
-      string what;
-      what = longer ? "page cross longer" : "page cross shorter";
-      send_block(page - 2, 2);
-      send_block(page, CFG.fetch_bytes);
-      send_block(page + 64'(CFG.fetch_bytes), CFG.fetch_bytes);
-      wait_delivered(400, "override page cross warm");
-      wait_idle_axi(400);
-      send_block(page - 2, 2);
-      while (ftq.script.size() > 0) begin
-        @(negedge clk);
-      end
-      override_case(page, longer ? 8 : CFG.fetch_bytes, longer ? CFG.fetch_bytes : 4, AT_F2, what,
-                    delay);
-      if (delay != 0) begin
-        fail($sformatf("override %s: packet %0d cycles after the override, expected 0", what,
-                       delay));
-      end
-      page = page + 64'h1000;
     end
   endtask
 
@@ -3145,7 +3116,6 @@ module tb_icache;
       "stream_interleaved": test_stream(1);
       "latency": test_latency();
       "override": test_override();
-      "override_page_cross": test_override_page_cross();
       "walk": test_walk();
       "events": test_events();
       "pf_cap": test_pf_cap();
