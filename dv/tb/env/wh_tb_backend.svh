@@ -233,10 +233,12 @@ class wh_tb_backend;
     if (!retired_valid) begin
       retired = pointer;
       retired_valid = 1;
+      check.reference.call_stack.retire(pointer);
       return;
     end
     if (!ftq_older(retired, pointer)) return;
     retired = pointer;
+    check.reference.call_stack.retire(pointer);
     if (send) begin
       commit_valid   = 1;
       commit.ftq_ptr = pointer;

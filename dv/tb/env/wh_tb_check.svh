@@ -279,20 +279,23 @@ class wh_tb_check;
 
   // END OF TEST
   // The SHADOW_MISMATCH records and counter of the last run of the program
-  // against the mismatches the reference's shadow stack predicts.
+  // against the mismatches the reference's shadow stack predicts. A mismatch
+  // in a block that no younger block followed into retirement is not logged
+  // yet, so it is left out.
   function void finish(wh_tb_reg_check registers);
     wh_ref_call_stack stack = reference.call_stack;
-    int unsigned expected = stack.mismatches();
+    int unsigned expected = stack.trained;
     int unsigned recorded = 0;
     bit expected_at[bit [47:0]];
     bit seen_at[bit [47:0]];
 
     finish_watch();
     $display("measure: shadow_mismatches_expected %0d", expected);
+    $display("measure: shadow_mismatches_untrained %0d", stack.mismatches() - expected);
     $display("measure: shadow_records %0d", shadow_records.size());
     if (!shadow_check) return;
     take_record();
-    foreach (stack.mismatch_pc[i]) expected_at[48'(stack.mismatch_pc[i])] = 1;
+    for (int i = 0; i < expected; i++) expected_at[48'(stack.mismatch_pc[i])] = 1;
 
     // counter
     if (registers == null || !registers.final_valid[CNT_SHADOW_MISMATCHES]) begin

@@ -26,6 +26,8 @@ class wh_ref_call_stack;
   logic        [VA_W-1:0] shadow                                                             [$];
   int unsigned            unknown;  // entries from the bottom whose values are unknown
   logic        [VA_W-1:0] mismatch_pc                                                        [$];
+  wh_ftq_ptr_t            mismatch_block                                                     [$];
+  int unsigned            trained;  // mismatches whose block has gone on to training
   int unsigned            overwrites;
   int unsigned            resyncs;
   int unsigned            unchecked;
@@ -45,6 +47,8 @@ class wh_ref_call_stack;
     shadow.delete();
     unknown = 0;
     mismatch_pc.delete();
+    mismatch_block.delete();
+    trained = 0;
     overwrites = 0;
     resyncs = 0;
     unchecked = 0;
@@ -86,6 +90,15 @@ class wh_ref_call_stack;
     return -1;
   endfunction
 
+  // A retired block goes on to training, and logs its mismatch, only once a
+  // younger block retires, so a mismatch in the last block retired stays
+  // unlogged at the end of a run.
+  function void retire(wh_ftq_ptr_t block);
+    while (trained < mismatch_block.size() && ftq_older(mismatch_block[trained], block)) begin
+      trained++;
+    end
+  endfunction
+
   function bit known();
     return unknown == 0;
   endfunction
@@ -94,7 +107,8 @@ class wh_ref_call_stack;
   // A return that pops at the unknown depth searches every entry left. A
   // mismatch, or a search, that leaves no entry leaves the stack empty and
   // known, and entries pushed after a resynchronization are known.
-  function return_class_e shadow_return(logic [VA_W-1:0] pc, logic [VA_W-1:0] target);
+  function return_class_e shadow_return(logic [VA_W-1:0] pc, logic [VA_W-1:0] target,
+                                        wh_ftq_ptr_t block = '0);
     int found;
     logic [VA_W-1:0] top_entry;
     if (shadow.size() == 0) return RETURN_UNCHECKED;
@@ -116,6 +130,7 @@ class wh_ref_call_stack;
     // one record per unwind, then an unwind over the scanned entries or an
     // unknown stack from here down
     mismatch_pc.push_back(pc);
+    mismatch_block.push_back(block);
     found = shadow_find(target, shadow_scan - 1);
     if (found >= 0) begin
       while (shadow.size() > found) void'(shadow.pop_back());
@@ -163,7 +178,7 @@ class wh_ref_call_stack;
         while (frames.size() > found) void'(frames.pop_back());
       end
       if (shadow_entries != 0) begin
-        last_class = shadow_return(uop.pc, next_pc);
+        last_class = shadow_return(uop.pc, next_pc, uop.ftq_ptr);
         if (last_class == RETURN_UNCHECKED) begin
           unchecked++;
         end else begin

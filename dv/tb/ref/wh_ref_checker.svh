@@ -244,6 +244,7 @@ class wh_ref_checker;
     committed = expected;
     committed.pred_taken = seen.pred_taken;
     committed.pred_npc = seen.pred_npc;
+    committed.ftq_ptr = seen.ftq_ptr;
     index += step;
     next_pc = (index < trace.size()) ? trace.pc[index] : '0;
     call_stack.commit(committed, next_pc);
