@@ -17,6 +17,20 @@
 main:
   addi sp, sp, -16
   sd ra, 8(sp)
+  wide jal ra, swaps
+
+  # The return out of swaps unwinds past the last co-routine entry. Main's
+  # own return follows it into retirement, which lets its record be logged.
+  addi s3, s3, 1
+  ld ra, 8(sp)
+  addi sp, sp, 16
+  li a0, 0
+  ret
+
+  .balign 64
+swaps:
+  addi sp, sp, -16
+  sd ra, 8(sp)
   li s0, PASSES
   wide jal ra, resumer
 main_side:
@@ -28,7 +42,6 @@ main_side:
   wide bnez s0, main_side
   ld ra, 8(sp)
   addi sp, sp, 16
-  li a0, 0
   ret
 
   .balign 64
