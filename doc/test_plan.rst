@@ -67,9 +67,13 @@ for a test in each build.
        every port in the first cycle after ``rst_n`` rises
    * - parity flips
      - ``straight_parity_large``, ``calls_parity_small``,
-       ``loops_parity_all_large``, ``calls_parity_all_small``
+       ``loops_parity_all_large``, ``calls_parity_all_small``,
+       ``loops_parity_all_turn_large``
      - flips in the RAMs leave the stream unchanged, and the ``_all`` runs
-       require a flip in every RAM of the build (``+flip_all_rams``)
+       require a flip in every RAM of the build (``+flip_all_rams``). The
+       ``_turn`` run flips the RAMs in turn (``+flip_in_turn``), so two
+       flips can meet in one tag row, keep its parity good and make two ways
+       match one lookup
    * - corner cases
      - ``rvc_split_page_fault_split_*``, ``straight_fence_i_in_flight_large``,
        ``rvc_split_sfence_crossing_large``, ``rvc_split_sfence_unmap_large``,
@@ -135,6 +139,9 @@ for a test in each build.
        a fill of the patched line on the bus, parity flips in the micro-op
        cache, a redirect in the cycle a fill lands, SFENCE.VMA during a
        page-crossing fetch
+   * - directed front-end cases
+     - the last block of ``dv/tests/list`` (seeds 1401 to 1465)
+     - see Directed front-end cases below
    * - micro-op cache: directed cases
      - ``uc_*``
      - a line hit by blocks with other ends, a BTB entry that predicts a
@@ -570,6 +577,125 @@ width that two aliasing regions need. ``uc_btb_stale`` reaches the same
 state, a taken BTB entry on an ordinary instruction of a cached line, with
 code written at one address instead.
 
+Directed front-end cases
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each case is a small program in ``dv/tests/cases`` that places code at a
+page, window or block end, or a bench option that sends the backend input at
+the point of interest. Every run must match the reference one for one, and
+the runs with ``+shadow_check`` also compare the SHADOW_MISMATCH records and
+counter (see Return stack and predictor tests).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Tests
+     - Case
+   * - ``page_end_call_*``, ``page_end_jump_small``
+     - a call, and a jump back, whose second parcel lies in the next page
+   * - ``window_end_call_large``, ``space_window_call_large``
+     - a JAL at the window's last parcel, which extends its block by 2 bytes,
+       and an AUIPC at offset 28 with its JALR at offset 32 of one block.
+       The ``space_`` run puts the two at one virtual address in two
+       address spaces
+   * - ``fuse_block_end_large``, ``fuse_block_end_small``
+     - an AUIPC and JALR pair entered once at the AUIPC and twice through
+       the code before it, which puts the AUIPC at the last parcel of the
+       window (offset 30, and 14 in the small build's ``fuse_block_end16``).
+       The pair fuses only when it lies in one block
+   * - ``space_stale_jump_*``, ``space_stale_cjump_large``,
+       ``space_stale_jump_ic_only_large``
+     - a taken JAL or C.J that starts a block in one address space, and an
+       ADDI across the same address in the other, so the BTB predicts a
+       transfer on the ADDI's second parcel
+   * - ``stale_jump_smc_*``
+     - the same with one address space, a FENCE.I rewriting the JAL into the
+       ADDI
+   * - ``stale_branch_align_*``
+     - a taken BEQ learned at one alignment, entered a window earlier where
+       its first parcel is the second parcel of a split ADDI
+   * - ``page_cross_jalr_*``, ``page_cross_icall_*``, ``page_cross_return_small``,
+       ``page_cross_csr_small``
+     - a JALR, an indirect call, a return target and a CSRRWI across a page
+       end with the micro-op cache on. The runs require no watchdog restart
+       (``+watchdog_max=0``)
+   * - ``page_cross_jalr_no_wd_large``, ``page_cross_icall_no_wd_small``
+     - the same with WD_EN clear, so a hang is caught by the bench's own
+       watchdog of 5,000 cycles
+   * - ``call_rvc_refetch_*``
+     - a compressed call at offset 6 of its block, refetched once at its
+       commit after a mispredict (``+refetch_at_transfer``), so the BTB
+       learns it at the wrong length
+   * - ``space_call_len_*``, ``call_len_smc_*``
+     - a 4-byte and a compressed call at one address, in two address spaces
+       or rewritten by FENCE.I. The shadow stack must push each call's own
+       return address
+   * - ``shadow_empty_x_*``, ``shadow_empty_search_*``,
+       ``shadow_empty_below_*``, ``shadow_fall_through_*``
+     - scripts of calls and returns from ``shadow_script.py`` that empty the
+       shadow stack by a mismatch, by a search and by returns below it, and
+       a return to its own fall-through. The entries pushed afterwards are
+       known and must be compared
+   * - ``coroutine_*``
+     - two co-routines that resume each other with JALR ra, 0(t0) and
+       JALR t0, 0(ra), eight times a round. ``coroutine_no_ras_*`` run with
+       RAS_EN clear. In ``coroutine_shadow_large`` the swaps run in a
+       function whose return unwinds past the last co-routine entry, one
+       SHADOW_MISMATCH, and main's epilogue retires after it
+   * - ``wd_limit0_*`` to ``wd_limit12_small``
+     - WD_LIMIT at 0, 1, 3, 8, 10 and 12, all below its floor of 64, on
+       ``calls``, ``indirect`` and ``uc_early`` under the bench's watchdog of
+       3,000 cycles
+   * - ``commit_cycle2_*``, ``commit_cycle1_*``
+     - a commit presented in cycle 1 or 2 after reset
+       (``+early_commit_cycle``), which the block must ignore
+   * - ``top_of_space_*``
+     - straight code whose page ends at the top of the address space, under
+       Sv48 (``0x8000_0000_0000``) and bare (``0x1_0000_0000_0000``). The
+       fetch after it must fault with the full address as ``tval``
+   * - ``page_cross_exit_*``
+     - a loop exit that falls through to a LUI across the page end, so the
+       mispredict redirect names an instruction across a page. The runs
+       require an I-cache hit sample (``+ic_redirect_limit=10``)
+
+These are known now: ``call_rvc_refetch_*``, ``space_call_len_*`` and
+``call_len_smc_*`` (the shadow stack pushes the predicted block end as the
+return address), the four ``shadow_empty_*``/``shadow_fall_through_*`` pairs,
+``coroutine_large``, ``coroutine_small`` and ``coroutine_no_ras_*`` (an
+assertion on a co-routine push with no free return-stack slot), and the
+``space_stale_*`` and ``stale_*`` runs (the instructions after the ADDI are
+skipped). The reasons are in the known lines.
+
+The bench options of these cases are:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Option
+     - Effect
+   * - ``+early_commit_cycle=N``, ``+early_commit_ptr=P``
+     - a commit through FTQ pointer P in cycle N after the first reset,
+       before the block takes commits. These runs add ``+no_reset_poke``,
+       which drops the bench's traffic of the first cycle after reset, so
+       that the commit is the only input
+   * - ``+refetch_at_transfer``
+     - a mispredicted transfer is refetched once when it commits
+   * - ``+block_check``
+     - every micro-op must lie in the window and page of its block's start
+   * - ``+watchdog_max=N``
+     - the closing read of CNT_WATCHDOG may show at most N restarts
+   * - ``+alt_base``, ``+alt_pages``, ``+alt_va``, ``+alt_asid``
+     - a second address space: ``alt_pages`` pages of the image from
+       ``alt_base`` appear at ``alt_va`` under ASID ``alt_asid``, which maps
+       every other page as the test's ASID does. It needs a translated mode
+   * - ``+va_offset=X``
+     - X is added to every traced address, modulo 2\ :sup:`64`
+   * - ``+flip_in_turn``
+     - with ``+flip_all_rams``, the RAMs take their flips in turn from a
+       random first one
+
 Cover points
 ~~~~~~~~~~~~
 
@@ -895,6 +1021,10 @@ Unit tests
        instructions never cached, victims, invalidation during a build, the
        predecode summary, overrides (one held), UC_EN clear, an ITLB miss and the
        delivery rate. ``uopc_all_*`` runs every scenario from reset in turn.
+       Two lines of one set whose tags differ in two bits, flipped so that
+       both ways match with good parity: the lookup must trust neither, log
+       UC_PARITY and clear both ways (``uopc_double_match``,
+       ``uopc_double_match_small``).
        The early redirect: a hit that holds an unpredicted JAL, C.J and call,
        and a JAL ending 2 bytes past the block (``uopc_early_jump``), a wrong
        direct target of a jump and of a branch (``uopc_early_target``), a
@@ -1012,13 +1142,16 @@ random           random trees with random distances, mispredicted calls and I-ca
                  back-pressure
 pairs            entries on even and odd lines, footprints that use one or both
                  lines of a pair, with back-pressure
-lookahead        CGP_LOOKAHEAD from 0 to 15, and a larger distance set while the
-                 walker waits
+lookahead        CGP_LOOKAHEAD from 0 to 15, above 8 the small build's maximum, and
+                 the build's maximum set while the walker waits
 overflow         a chain of calling functions deeper than the lookahead stack: the
                  bottom entry is dropped and the walk climbs early
 trail            a skipped trail entry, a call the trail does not hold, and the head
                  predicted after an override, a predecode redirect and while
                  requests wait
+redirect         a backend redirect restarts the walk from the restored top frame,
+                 at a redirecting call and past the target of another redirect, in
+                 the first, second, third and fourth call of a function
 drop             FENCE.I, a backend redirect and a disable empty the walker during a
                  held walk; the other events empty nothing
 stall            a walk held back for a long time: the full footprint queue stalls
@@ -1041,7 +1174,9 @@ throttle         the allowance against the window rule, the floor of one, the ca
                  and PF_CAP
 ================ ===================================================================
 
-Each test runs in both builds. Tests of the earlier bench for the table of
+Each test runs in both builds. The top-level bench's random register
+writes also set CGP_LOOKAHEAD from 0 to 18, past the large build's maximum.
+Tests of the earlier bench for the table of
 call sites are gone with that table: ``frames``, ``links`` and
 ``learn_first`` checked call-site records and their child and sibling
 links, ``graph`` and ``climb_tree`` are covered by ``random`` and ``climb``,
@@ -1101,6 +1236,10 @@ read over APB, and with the SHADOW_MISMATCH records popped from the log.
 Every record must name a return the reference flagged, the records may not
 hold more events than the reference, and unless events were dropped every
 flagged return must have a record.
+A retired block goes on to training, and logs its mismatch, only once a
+younger block retires. The reference therefore leaves out a mismatch whose
+block is still the last one retired at the end of the run, and reports it as
+``shadow_mismatches_untrained``.
 
 A return is predicted again after an unwind when at most 2 of the returns
 that commit after the unwind, and before the next one, are mispredicted
