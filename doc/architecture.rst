@@ -1141,6 +1141,11 @@ keep tables and wide adders off the paths behind them:
 * Address sums use a parallel-prefix adder, because synthesis builds a ripple
   chain from the plus operator. The target and next address of every slot
   are formed in U2, so the queue write is a multiplexer.
+* The early redirect leaves from registers, because its crossing to recovery
+  comes early in the cycle. Its fields are chosen from the U2 slots when U3
+  loads, with the address of each slot's transfer formed in U2, and chosen
+  again after a recheck. With the slot multiplexer and the address sum behind
+  the U3 registers, the large layout missed setup at that port by 440.8 ps.
 * Each way's data RAMs (27 macros a way in the large build) take their read
   and write addresses from registers of their own. A read address copy loads
   only when its way is valid in the lookup's snapshot, and a write address
@@ -1278,8 +1283,9 @@ Learning takes the FTQ's retired blocks. ``train_ready`` is always high, so it
 never stalls the BPU's training. For each block we take its final transfer
 (the mispredicted one when a redirect named the block). A block is an event
 when that transfer is a taken call or indirect call (a call), a return, or a
-co-routine return. The return address of a call is the end of its block and
-its callee is the transfer's target, as the shadow stack takes them.
+co-routine return. The return address of a call is the end of its block,
+which is the call's own end once the BTB has learned the call's length, and
+its callee is the transfer's target.
 
 A commit-side stack of 16 frames holds the open functions. A frame holds the
 function's entry address, the return address of the call that entered it,
@@ -1869,7 +1875,7 @@ late for the slots' write. A co-routine return pushed at P1 therefore keeps
 the uBTB's stored target rather than the popped address. A call pushed by an
 override takes the final block's target, the call that a restart pushes from
 its actual kind takes the restart address, and a committed call takes its
-block's final transfer target, as the shadow stack takes the return address.
+block's final transfer target.
 The 47 target bits of each entry widen a shadow RAM word of four entries from
 192 to 380 bits.
 
