@@ -659,13 +659,10 @@ counter (see Return stack and predictor tests).
        mispredict redirect names an instruction across a page. The runs
        require an I-cache hit sample (``+ic_redirect_limit=10``)
 
-These are known now: ``call_rvc_refetch_*``, ``space_call_len_*`` and
-``call_len_smc_*`` (the shadow stack pushes the predicted block end as the
-return address), the four ``shadow_empty_*``/``shadow_fall_through_*`` pairs,
-``coroutine_large``, ``coroutine_small`` and ``coroutine_no_ras_*`` (an
-assertion on a co-routine push with no free return-stack slot), and the
-``space_stale_*`` and ``stale_*`` runs (the instructions after the ADDI are
-skipped). The reasons are in the known lines.
+Every run of these cases passes in both simulators except
+``coroutine_small`` under the simulator. Its mispredict redirect to
+``main_side`` at cycle 355 takes 13 cycles on what the checker classifies as
+an I-cache hit, and it is listed as known on ``redirect-latency-ic``.
 
 The bench options of these cases are:
 
@@ -892,8 +889,8 @@ passes ``stream``, ``protocol`` and ``assertion``.
    * - redirect within 6 cycles on a micro-op cache hit and 10 on an I-cache
        hit
      - every test, ``cfi_redirect_latency_*``, ``calls_redirect_latency_*``
-     - ``redirect-latency-uc`` (known in 10 runs), ``redirect-latency-ic``
-       (known in one)
+     - ``redirect-latency-uc`` (known in one run), ``redirect-latency-ic``
+       (known in ``coroutine_small``)
    * - every FTQ entry commits or flushes exactly once
      - the ``ftq`` proof, and its properties bound into ``wh_ftq`` in every
        top-level test and the FTQ bench
