@@ -529,3 +529,44 @@ reviewer read the requirements and the whole plan for each change.
      - m
      - A differing direct target is an early redirect. Only a predicted-taken slot on an instruction that is not a transfer of its kind stays a miss at the restart point.
      - uopc/uopc_early_target, uopc/uopc_early_taken_alu and their _small runs; uc_early_stale_large, uc_early_stale_small
+
+The walker's lead
+-----------------
+
+The changes for the walker's lead (microarchitecture notes, section Lead)
+were measured one at a time on the acceptance programs and had no review of
+their own, so they have no rows above. We list the tests that cover them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Change
+     - Covered by
+   * - A backend redirect restarts the walker from the restored
+       checkpoint's top frame, below the push of a redirecting call, at that
+       call or at the first slot past the target
+     - cgp/redirect, cgp/redirect_small (a redirect at and before each of
+       four calls of one function); ras/ras_walk_large, ras/ras_walk_small
+       (the restored pointer at every restore)
+   * - A restart at a call missing from the caller's parts resumes the
+       caller at its first slot past the call
+     - cgp/many_calls, cgp/many_calls_small (restarts at the two calls
+       that no part holds); cgp/redirect (the slot past a redirect's target)
+   * - The walker port finds the committed top and the 16 committed frames
+       under it in the large build, 8 in the small one
+     - ras/ras_walk_large, ras/ras_walk_small, ras/ras_targets,
+       ras/ras_targets_small; cgp/climb, cgp/climb_small
+   * - Two line pairs of one page a request, with the probe tags banked by
+       VA[7:6], and the footprint queue
+     - icache/cgp_quad, icache/cgp_quad_small (four lines under one
+       translation, each in its own probe bank), icache/cgp_pair,
+       icache/cgp_ra_pair; cgp/pairs, cgp/pairs_small; cgp/stall,
+       cgp/stall_small (a full footprint queue stalls the walker and drops
+       nothing); callgraph_deep2000_cgp_on_large,
+       callgraph_deep500_cgp_on_small
+
+The lead itself, the cycles from a redirect to the walker's first trail
+compare and the lines fetched before their fill, is measured by the
+prefetcher monitor and not checked. No test fails when the walker falls
+behind the BPU.

@@ -1046,8 +1046,9 @@ Unit tests
        committed frames answered none after a longjmp until the stack
        resynchronizes (``ras_walk_large``, ``ras_walk_small``, Design review,
        rows 29 and 30). The bench climbs from the top frame with the stack
-       idle and compares every answer with its model stack. Calls in flight
-       and the nine committed entries at the top must be found; deeper
+       idle and compares every answer with its model stack. Calls in flight,
+       the committed top and the 16 committed entries under it (8 in the
+       small build) must be found; deeper
        committed entries may be answered none, and a found one must be right.
        In the random runs the top frame is read in 30% of the cycles that restore
        nothing, and a found answer must give the model's top at the start of
