@@ -530,41 +530,61 @@ reviewer read the requirements and the whole plan for each change.
      - A differing direct target is an early redirect. Only a predicted-taken slot on an instruction that is not a transfer of its kind stays a miss at the restart point.
      - uopc/uopc_early_target, uopc/uopc_early_taken_alu and their _small runs; uc_early_stale_large, uc_early_stale_small
 
-The walker's lead
------------------
+Review of the walker's lead and of BTB prefill
+----------------------------------------------
 
-The changes for the walker's lead (microarchitecture notes, section Lead)
-were measured one at a time on the acceptance programs and had no review of
-their own, so they have no rows above. We list the tests that cover them.
+With the table of calling functions the walker removed 28.7% of the large
+acceptance program's demand misses, and most of the misses left were lines
+requested too late. The plan now restarts the walker at a backend redirect,
+asks for a walker faster than the BPU, allows a lookahead of 16 trail
+entries and widens the prefetch path. It also adds BTB prefill from
+predecoded lines. One reviewer read the requirements and the whole plan for
+each change. Prefill is not built yet, so its rows have no covering test.
 
 .. list-table::
    :header-rows: 1
-   :widths: 40 60
+   :widths: 5 36 4 30 25
 
-   * - Change
+   * - #
+     - Failing case
+     - Sev
+     - Fix
      - Covered by
-   * - A backend redirect restarts the walker from the restored
-       checkpoint's top frame, below the push of a redirecting call, at that
-       call or at the first slot past the target
-     - cgp/redirect, cgp/redirect_small (a redirect at and before each of
-       four calls of one function); ras/ras_walk_large, ras/ras_walk_small
-       (the restored pointer at every restore)
-   * - A restart at a call missing from the caller's parts resumes the
-       caller at its first slot past the call
-     - cgp/many_calls, cgp/many_calls_small (restarts at the two calls
-       that no part holds); cgp/redirect (the slot past a redirect's target)
-   * - The walker port finds the committed top and the 16 committed frames
-       under it in the large build, 8 in the small one
-     - ras/ras_walk_large, ras/ras_walk_small, ras/ras_targets,
-       ras/ras_targets_small; cgp/climb, cgp/climb_small
-   * - Two line pairs of one page a request, with the probe tags banked by
-       VA[7:6], and the footprint queue
-     - icache/cgp_quad, icache/cgp_quad_small (four lines under one
-       translation, each in its own probe bank), icache/cgp_pair,
-       icache/cgp_ra_pair; cgp/pairs, cgp/pairs_small; cgp/stall,
-       cgp/stall_small (a full footprint queue stalls the walker and drops
-       nothing); callgraph_deep2000_cgp_on_large,
-       callgraph_deep500_cgp_on_small
+   * - 39
+     - An indirect call in P is predicted to G' and the backend redirects to G. In the restore cycle the return stack pushes the call with target G, but a frame read in that cycle answers from the registers before the restore, where the slot still holds the squashed push with target G'. The walker walks G' or idles, and loses its lead at every indirect-call mispredict.
+     - M
+     - A redirect whose instruction is a call is taken as a restart at that call, with the redirect target as its callee and the restored top below the push as its caller frame.
+     - cgp/redirect, cgp/redirect_small (a redirect at and before each of four calls of one function); ras/ras_walk_large, ras/ras_walk_small (the restored pointer at every restore)
+   * - 40
+     - P calls A, then B only when x is set, then C, and its part was learned on a run that skipped B. The branch on x is mispredicted, the walker restarts in P and goes on at C, and the BPU's call to B then finds no slot in P. Taking P as missing leaves a placeholder and climbs, so C and its subtree are absorbed and their queued lines emptied.
+     - M
+     - When P's entry is found but holds no slot for the call, the walker queues the callee's entry lines, walks the callee and goes on at P's first slot past the call's return offset. Only a missing P leaves a placeholder.
+     - cgp/many_calls, cgp/many_calls_small (restarts at the two calls that no part holds); cgp/redirect (the slot past a redirect's target)
+   * - 41
+     - The BPU is in a leaf at depth 40 with two speculative frames above it, and each of the next twelve callers has made its last call. With about eight committed frames in flops for the walker port, a climb ends after about eleven frames, short of the limit of 16, and the walker idles until the BPU unwinds.
+     - M
+     - The return stack holds at least 16 committed frames (8 small) in flops below each side's top for the walker port, outside the restored checkpoint's view.
+     - ras/ras_walk_large, ras/ras_walk_small, ras/ras_targets, ras/ras_targets_small; cgp/climb, cgp/climb_small
+   * - 42
+     - A leaf slot queues a callee footprint of three lines and a return-site footprint of one. With one aligned pair a cycle from one footprint, a leaf costs three request cycles, the queue fills in about six cycles, and with run-ahead taking turns after a redirect the walker gets a leaf every four to six cycles, the BPU's own rate.
+     - M
+     - The prefetch path checks up to four lines of one page a cycle (probe tags banked by VA[7:6], a filter lookup per pair, one translation a request), the walker sends two pairs a request, and the footprint queue takes three writes a cycle. Fills are still allocated one a cycle.
+     - icache/cgp_quad, icache/cgp_quad_small, icache/cgp_pair, icache/cgp_ra_pair, icache/cap_hold; cgp/pairs, cgp/pairs_small, cgp/stall, cgp/stall_small; callgraph_deep2000_cgp_on_large, callgraph_deep500_cgp_on_small
+   * - 43
+     - Line M begins with the second half of an ADDI whose upper parcel reads as C.J. A fill made for a block at M+0 takes the parcel-0 chain and writes a C.J at offset 0. Every later BTB miss at M forms a block ending at that C.J and predecode redirects each time while M stays cached, because nothing repairs the row.
+     - M
+     - A row is invalidated when predecode, the micro-op path's check or the backend corrects a block it formed. Transfers before the meeting point of the two boundary chains are kept only from a known instruction start.
+     - not covered: prefill is not built
+   * - 44
+     - A redirect enters a cold function in line L. The BPU predicts sequential windows through L, L+1 and L+2 a block a cycle, and L's demand fill lands about 18 cycles later, when the BPU is far past L, so predecode redirects exactly as it would without prefill.
+     - M
+     - Prefill's benefit is placed on lines that reach the I-cache before the BPU (call-graph fills ahead of it, cached lines whose blocks the BTB has lost) and measured on a program whose blocks outnumber the BTB while its call graph fits the call-graph table.
+     - not covered: prefill is not built
+   * - 45
+     - L2 returns the first beats of eight MSHRs in eight cycles and their second beats in the next eight, so eight lines complete in consecutive cycles, not one every two cycles, and each line's first half is already in its way.
+     - M
+     - The fill-path predecoder works beat by beat, 32 bytes a cycle, with about 130 bits of state per MSHR between the beats, and rows wait in a small queue that drops a row when full.
+     - not covered: prefill is not built
 
 The lead itself, the cycles from a redirect to the walker's first trail
 compare and the lines fetched before their fill, is measured by the
