@@ -114,8 +114,8 @@ another target. Accuracy is measured after the first quarter of the program.
 |---|---|---|---|
 | Redirect to first micro-op, I-cache hit | at most 10 cycles | every classified I-cache hit of every front-end run within 10 cycles | `make test`, the port checker in every front-end test |
 | Redirect to first micro-op, micro-op cache hit | at most 6 cycles | every classified hit of every front-end run within 6 cycles (5 for the control-flow program, 17 of 17, and for the early-redirect programs, 24 to 40 hits a run); calls_redirect_latency_uc_large has no classified hit | `make test`, cfi_redirect_latency_uc_large, uc_early_*, and the port checker in every front-end test (calls_redirect_latency_uc_large known) |
-| Loop with a taken branch every 8 instructions, large | at least 5.0 micro-ops per cycle from the micro-op cache | 7.21 from the micro-op cache at offset 0 of a line (kernel8_at0_uc_large, six placements asserted); 7.28 over the whole run with the switch from the I-cache path | `make test`, kernel8_at*_uc_large, kernel8_rate_large |
-| Same loop, small build | none in the requirements; 3.81 micro-ops per cycle and 85% from the micro-op cache by the stage tables | 3.15, 86% from the micro-op cache | `make test`, kernel8_rate_small (known) |
+| Loop with a taken branch every 8 instructions, large | at least 5.0 micro-ops per cycle from the micro-op cache | 7.45 over the whole run with the switch from the I-cache path (7.44 under Verilator); 7.21 to 7.22 from the micro-op cache at six placements in a line, 99.9% of the micro-ops from it | `make test`, kernel8_rate_large, kernel8_at*_uc_large |
+| Same loop, small build | none in the requirements; 3.68 micro-ops per cycle and 74% from the micro-op cache by the stage tables for this program | 2.66, 74.8% from the micro-op cache | `make test`, kernel8_rate_small (known) |
 | Straight-line code, large | none | 5.34 | `make test`, straight_large |
 | Straight-line code, small | none | 1.59 (72 demand misses in 1,784 cycles) | `make test`, straight_small |
 | Returns predicted, recursion to depth 400, large | at least 99% | 99.57% | `make test`, recurse_returns_large |
@@ -124,11 +124,12 @@ another target. Accuracy is measured after the first quarter of the program.
 | Mispredicted branches, branches whose outcomes repeat every eight iterations (correlate) | at most 5% | 0.43% large, 0.41% small (23.4% and 22.9% with TAGE off) | `make test`, correlate_large, correlate_small |
 | Mispredicted branches, loops with trip counts up to 32 | at most 5% | 3.61% large, 1.74% small (10.9% and 12.1% with TAGE off) | `make test`, trips_large, trips_small |
 | Mispredicted dispatch jumps, bytecode interpreter in its own handler layout | at most 10% | 0.33% large, 0.0% small (94.7% and 95.0% with ITTAGE off). ITTAGE's path history keeps bits 4:1 of each taken transfer's address, so handlers whose jumps share those bits are not told apart | `make test`, interp_large, interp_small |
-| Demand misses removed by the call-graph prefetcher, acceptance program, 2,000 functions in a random recursive tree, large | at least 60% | 28.7% (3,843 with it, 5,391 without) | `make test`, callgraph_deep2000_miss_reduction_large (known) |
-| Same, 500 functions, small | at least 60% | 62.8% (1,805 and 4,848) | `make test`, callgraph_deep500_miss_reduction_small |
-| Same, first 2,000-function program over four I-caches | at least 60% | 18.1% large (5,496 and 6,712); 7.4% small (17,617 and 19,026) | `make test`, callgraph256_miss_reduction_large, callgraph128_miss_reduction_small (known) |
-| Same, small build, first 500-function program over four of its I-caches | at least 60% | 48.0% (2,744 and 5,272) | `make test`, callgraph_s500_miss_reduction_small (known) |
-| Call-graph prefetches used | at least 50% | 86.7% large and 95.6% small on the acceptance programs; 87.0% and 66.6% on the first 2,000-function program; 96.6% on the first 500-function program | `make test`, callgraph_deep2000_cgp_on_large, callgraph_deep500_cgp_on_small, callgraph256_cgp_on_large, callgraph128_cgp_on_small, callgraph_s500_cgp_on_small |
+| Demand misses removed by the call-graph prefetcher, acceptance program, 2,000 functions in a random recursive tree, large | at least 60% | 34.5% (3,569 with it, 5,449 without) | `make test`, callgraph_deep2000_miss_reduction_large (known) |
+| Same, 500 functions, small | at least 60% | 73.8% (1,271 and 4,848) | `make test`, callgraph_deep500_miss_reduction_small |
+| Same, small build, 2,000 functions over four of its I-caches (the requirements' shape) | at least 60% | 9.0% (16,138 and 17,743) | `make test`, callgraph_deep2000_128_miss_reduction_small (known) |
+| Same, first 2,000-function program over four I-caches | at least 60% | 15.7% large (5,534 and 6,564); 8.3% small (17,430 and 19,009) | `make test`, callgraph256_miss_reduction_large, callgraph128_miss_reduction_small (known) |
+| Same, small build, first 500-function program over four of its I-caches | at least 60% | 54.2% (2,417 and 5,273) | `make test`, callgraph_s500_miss_reduction_small (known) |
+| Call-graph prefetches used | at least 50% | 87.2% large and 95.1% small on the acceptance programs; 67.9% small on the 2,000-function program over four small I-caches; 87.0% and 65.8% on the first 2,000-function program; 97.2% on the first 500-function program | `make test`, callgraph_deep2000_cgp_on_large, callgraph_deep500_cgp_on_small, callgraph_deep2000_128_cgp_on_small, callgraph256_cgp_on_large, callgraph128_cgp_on_small, callgraph_s500_cgp_on_small |
 | Clock, unit synthesis estimate with wires | 2,500 ps | every unit meets it in both builds but two large ones: wh_ras misses by 11 ps (its layout meets by 23.7 ps) and wh_uop_cache by 12 ps; thinnest: wh_recovery +0.6 ps (+4.2 ps small), wh_icache +4.6 ps (+21.5 ps small), wh_itlb +1 ps, wh_ftq +1 ps (+6 ps small), wh_decoder +2 ps, wh_regs +3 ps, wh_cgp +17.7 ps (+55.7 ps small), wh_bpu +44 ps (+31 ps small), wh_uop_cache +8 ps small, wh_ras +10 ps small | `make synth-unit UNIT=...` |
 | Clock, whole large design, synthesis estimate with wires | 2,500 ps | on the release's RTL, not run again on this version: met with 54 ps to spare (+54.5 ps, the BPU's P2 register to recovery's `point_off_q`); 809,153 cells, 263,999 µm² | `make synth` |
 | Clock, whole small design, synthesis estimate with wires | 2,500 ps | on the release's RTL, not run again on this version: met with 2 ps to spare (+2.0 ps, BTB RAM to the micro-op cache's U1 register `u1_next_adv_q`); 501,402 cells, 117,158 µm² | `make synth SYNTH_BUILD=small` |
