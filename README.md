@@ -305,51 +305,32 @@ test fails on a latency or a figure, none on a wrong micro-op or a hang.
 
 Targets missed:
 
-- The call-graph prefetcher misses the 60% target in the large build. The
-  table now holds one entry per calling function with its calls in order,
-  and the walker climbs by the call targets of the return stack's frames. On
-  the large build's acceptance program (2,000 functions in a random
-  recursive tree, 2,399 call sites) it removes 28.7% of the demand misses
-  (3,843 with it, 5,391 without), against 1.8% with the table of call sites.
-  On the small build's (500 functions, 599 call sites) it removes 62.8%
-  (1,805 and 4,848), which meets the target. On the earlier programs it
-  removes 18.1% large (5,496 and 6,712) and 7.4% small (17,617 and 19,026) of
-  the first 2,000-function program, and 48.0% (2,744 and 5,272) of the
-  500-function program sized to the small table. 86.7% of its prefetches are
-  used large and 95.6% small on the acceptance programs
+- The call-graph prefetcher misses the 60% target on the large build's
+  acceptance program and on the small build's program of the requirements'
+  shape. On the large acceptance program (2,000 functions in a random
+  recursive tree, 2,399 call sites) it removes 34.5% of the demand misses
+  (3,569 with it, 5,449 without). On the small build's acceptance program
+  (500 functions, sized to its 512-entry table) it removes 73.8% (1,271 and
+  4,848), which meets the target, but on a 2,000-function program over four
+  small I-caches only 9.0% (16,138 and 17,743), because the small table
+  holds about a quarter of that program's calling functions. On the earlier
+  programs it removes 15.7% large (5,534 and 6,564) and 8.3% small (17,430
+  and 19,009) of the first 2,000-function program, and 54.2% (2,417 and
+  5,273) of the 500-function program sized to the small table. 87.2% of its
+  prefetches are used large and 95.1% small on the acceptance programs
   (callgraph*_miss_reduction_*, callgraph*_cgp_on_*, simulator runs of
-  `make test`). Of the large run's remaining misses, the bench's breakdown
-  gives 30.0% to fills still in flight when fetch came, 26.0% to requests
-  dropped by the recent-request filter (a request for the line was already
-  recent, most often one still in flight), 8.1% to lines the probe found
-  present and that were evicted later, 8.1% to call-graph lines dropped at
-  the cap, 2.2% to a match with an MSHR, 3.2% to footprints of an older walk,
-  3.7% to requests queued in the prefetcher or waiting at the I-cache port,
-  2.7% to lines filled and evicted before use, and 15.8% to lines never
-  requested (3.5% outside the learned footprint, 2.8% with the walker behind
-  the BPU at a restart, 2.6% under a placeholder, 2.2% held at the lookahead
-  distance, 1.8% with a function entry absent (never learned, replaced or in
-  an over-full set), 1.0% with the slot not found, 0.9% after the walk
-  ended, 0.6% after a walk the BPU left, 0.5% first touches). These classes
-  are a heuristic of the bench: a line is charged to the last request for it
-  and to the walker's state at the miss. So most of the remaining misses are
-  lines that were requested, but too late. The walker was idle in 108,095 of
-  its cycles, mostly after the 1,125 backend redirects that emptied a walk
-  and after walks that ended, and it restarted 6,039 times for 12,977
-  predicted calls, 2,828 of them behind the BPU with the trail empty. Of its
-  9,339 climbed functions 4,428 had no entry, 3,655 of them never learned:
-  a function's part is written when it is full or at the function's return,
-  so the functions near the root, which return last, are learned last.
-  Learning itself loses nothing on these programs (7,352 parts, none
-  dropped). Two tuning attempts were made on the new design. A placeholder
-  limit of two calls instead of eight gave 3,903 misses large and 1,838
-  small (3,857 and 1,984 before), and reading the callee's or caller's part
-  in the cycle of its slot or restart 3,906 and 1,805, both kept. Deferring
-  a restart when the trail is empty (4,017 large) and holding a call-graph
-  line at the cap instead of dropping it (4,142 large, 1,846 small) made it
-  worse and were not kept. The large build's reduction is bound by the
-  walker's lead over the BPU, which the plan's lookahead distance of 8 trail
-  entries and its rule of writing a part at its function's return limit.
+  `make test`). The restart at a backend redirect, the lookahead of 16
+  trail entries, the next part read in the cycle of a part's last step and
+  requests of two line pairs each gained a little, and the microarchitecture
+  notes (section Lead) give each change with its figure. Inside the large
+  run's measurement window, 14,429 of the 31,449 requested lines were
+  fetched before their fill arrived. The I-cache's call-graph port turned a
+  request away in 38% of the window's cycles, so the walker waited on a full
+  footprint queue about a quarter of the time, fell behind the BPU and
+  restarted with an empty trail (2,066 times in the window). The walker
+  takes a leaf slot a cycle and a descent or continuation part in one more,
+  but a pop still takes a cycle and a climb four, so the plan's rule of a
+  walker faster than the BPU is met for leaf calls only.
 - The walker restarts at a predicted call that finds the trail empty. When
   the BPU predicts the same call every third cycle from an empty trail (a
   tight loop around one call), every call restarts the walker and nothing is
@@ -362,17 +343,6 @@ Targets missed:
 - Probe refresh often finds no free cycle: on the large acceptance run 7,142
   of about 24,000 refreshes were dropped after their 4-cycle window, because
   demand touches the replacement state almost every cycle.
-- A bit-flip order tried in the flip-every-RAM runs (RAMs taken in turn
-  rather than at random) made loops_parity_all_large under Verilator hit the
-  micro-op cache's assertion that at most one way matches a lookup
-  (`a_one_way_hit`, at 37,625,000 ps). Two flips in one tag row keep its
-  parity good and can make it equal to another way's tag. The I-cache treats
-  such a lookup as an upset (no hit, every matching way invalidated), but the
-  micro-op cache has no such guard, so under a double upset it could select
-  between two ways' micro-ops. Parity cannot see such an upset in either
-  cache. The flip order was not kept, and calls_parity_all_small, whose
-  random picks had left one of its 55 RAMs without a flip, now flips at
-  twice the rate (`+flip_pm=100`).
 - Three layouts of this version miss the release check (`make pnr` steps,
   section Layout and gate level): the large wh_bpu by 37.0 ps of setup after
   two layouts, the large wh_icache by 41.6 ps of setup after one, and the
@@ -407,54 +377,35 @@ Targets missed:
   sample, because three of its sets see more line starts than ways and the
   specification leaves the victim choice open. A block whose lookup met an
   ITLB miss is not built in that pass, and the checker follows that now.
-- Redirects to a line keyed after a full line of a block are classified as
-  I-cache hits when their lines are filled, because the specification claims
-  a micro-op cache line only where a block starts, and they meet 10 cycles.
-  The line build starts a line there so that a lookup will find it, but we
-  have not found why many of these lookups miss. They cost the latency only.
-- Two slow cases in uc_switch_large were traced. A RD_REFETCH at cycle 483
-  misses a line that was never installed, because one decode group closed
-  three lines (a full line, a one-micro-op line after it and the next
-  block's line) and the line build closes at most two a cycle, so the third
-  is dropped. A RD_REFETCH at cycle 14,574 to the page-crossing instruction
-  at 80002ffe took 11 cycles against 10 on an earlier merge of this change,
-  because a P3 override of the next block, which the crossing instruction
-  needs, came while that block was in F2, and F2 presented it a cycle late.
-  Both runs of the test now meet their limits in both simulators, but only
-  because the timing changed.
+- The micro-op cache's line build closes at most two lines a cycle, so a
+  third line closed in one decode group (a full line, a one-micro-op line
+  after it and the next block's line) is dropped (microarchitecture, section
+  Micro-op cache). A later lookup of that line misses and the block takes
+  the I-cache path.
 - An early redirect from a probe costs about 2 cycles on its target block,
   because the handover refetch drops the I-cache path's copy of the
   redirecting block. A fused AUIPC and JALR that the return-stack hints make a
   return still misses the micro-op cache.
-- The small build's loop kernel runs at 3.15 micro-ops per cycle
-  (kernel8_rate_small, 3.14 under Verilator), below the 3.81 that the stage
-  tables give (microarchitecture, section Loop kernel rate, small build), so
-  the run is known on its rate check (`delivery-rate`). 86% of its micro-ops
-  come from the micro-op cache, above the 85% asserted. An earlier run,
-  before the last merges of this release's micro-op cache changes, gave 3.20
-  with 89%. The cause of the drop was not traced. It ran at 1.02
-  because the small build's micro-op path looked up one block every four
-  cycles, and the FTQ's metadata writes held training to half rate whenever
-  the queue was full. Both are fixed. What is left is the FTQ's 24 entries,
-  which hold every block from its prediction to its training. Between cycles
-  20,000 and 70,000 of the run (the first loop) the queue is full in 17% of
-  cycles, and on average 19.8 blocks wait between fetch and commit and 3.2
-  for training, because the backend model completes each instruction 2 to 20
-  cycles after delivery and commits in order. The same run with completion in
-  2 to 4 cycles (`+complete_max=4`, a probe that is not in the list) runs the
-  first loop at 3.88, as the tables give.
-- The second loop of the same program runs at about 1.7 micro-ops per cycle,
-  below the I-cache path alone. Five of its lines fall in one set of four
-  ways, so micro-op mode misses in every pass, and UC_ENTER hits bring it
-  back before the next miss. Each switch costs a refetch and a wait for the
-  I-cache path to drain.
-- The first loop of `dv/tests/cases/kernel8.S` does not take a branch every
-  eight instructions. Its labels stand before the alignment padding, so the
-  padding runs and every inner branch goes to the next instruction. Only the
-  back edge redirects, and each pass is 132 instructions of straight code.
-  kernel8_rate_large and kernel8_rate_small measure that program. The
-  placement runs kernel8_at*_uc_large use programs that take a branch every
-  eight instructions.
+- The small build's loop kernel runs at 2.66 micro-ops per cycle
+  (kernel8_rate_small, in both simulators), below the 3.68 that the stage
+  tables give for the program (microarchitecture, section Loop kernel rate,
+  small build), so the run is known on its rate check (`delivery-rate`).
+  74.8% of its micro-ops come from the micro-op cache, above the 74%
+  asserted. The first loop runs at 3.35 instead of 4.0, because the 24-entry
+  FTQ holds 23 or 24 blocks in every cycle of it (full in 16.3% of cycles),
+  20.0 of them between fetch and commit and 3.2 waiting for training: the
+  backend model completes each instruction 2 to 20 cycles after delivery and
+  commits in order. With completion in 2 to 4 cycles (`+complete_max=4`, a
+  probe that is not in the list) it runs at 4.00. The second loop runs at
+  1.35 instead of 2.67. Five of its lines fall in one set of four ways, and
+  after the UC_ENTER hits the I-cache path still owes about 9 blocks, so
+  micro-op mode starts near the line the set has just lost and misses within
+  two lookups. Three passes take 89 cycles, 47 of them idle at four path
+  switches. With UC_ENTER at 15 the second loop runs at 2.95 (probe).
+- coroutine_small takes 13 cycles under the simulator from a mispredict
+  redirect at cycle 355 to its first micro-op at `main_side` (0x8000008a),
+  whose line is filled, against the 10 of an I-cache hit (9 under
+  Verilator). The cause was not traced.
 - The micro-op cache's line build does not build a block that saw more than
   eight I-cache line drops while its micro-ops were in flight, or whose own
   miss evicted a line of its set. That costs a pass on the I-cache path, not
