@@ -322,8 +322,9 @@ Targets missed:
   `make test`). The restart at a backend redirect, the lookahead of 16
   trail entries, the next part read in the cycle of a part's last step and
   requests of two line pairs each gained a little, and the microarchitecture
-  notes (section Lead) give each change with its figure. Inside the large
-  run's measurement window, 14,429 of the 31,449 requested lines were
+  notes (section Lead) give each change with its figure. In the measurement
+  window of the last tuning run (33.4%, 3,559 and 5,347), 14,429 of the
+  31,449 requested lines were
   fetched before their fill arrived. The I-cache's call-graph port turned a
   request away in 38% of the window's cycles, so the walker waited on a full
   footprint queue about a quarter of the time, fell behind the BPU and
