@@ -81,6 +81,17 @@ export PRE_IO_PLACEMENT_TCL = $(WH_ROOT)/syn/wh_bpu_pins.tcl
 endif
 endif
 
+# BPU HOLD
+# With the common 5 ps margin, both builds' layouts on the split crossing
+# times lost hold between repair and the extracted wires of the final route,
+# on register-to-port paths at BC (p4_ckpt to ftq_ckpt, p4_meta to
+# ftq_meta), and ended 7.1 ps (large) and 8.5 ps (small) short. Repair aims
+# 25 ps past zero, as the small call-graph prefetcher's does, which left
+# 2.2 ps and 1.5 ps short on a few of the same paths.
+ifeq ($(DESIGN_NAME),wh_bpu)
+export HOLD_SLACK_MARGIN = 25
+endif
+
 # RETURN-STACK FLOORPLAN
 # The shadow stack's register files go in a row by syn/wh_ras_macros.tcl, so
 # that no pin edge faces another macro.
