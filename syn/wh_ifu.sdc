@@ -52,10 +52,14 @@ if {![catch {get_name $design} name]} {
 set outside_share [expr {0.4 * $clock_period}]
 set default_crossing [expr {0.5 * $clock_period}]
 
-# A driver holds its outputs 50 ps past the edge, and a receiver counts on
-# exactly that, so the hold margin of a boundary is counted once.
-set input_min 50
-set output_min -50
+# The reader covers hold. A driver's outputs may change from 50 ps before
+# the port clock (output minimum +50 ps) and a reader takes its inputs as
+# changing from then (input minimum -50 ps), so the margin of a boundary is
+# counted once. Holding at the driver instead would need every output to
+# stay past the 200 ps of port clock latency, while a unit's own tree
+# reaches its flops about 100 ps after the edge at the fast corner.
+set input_min -50
+set output_min 50
 
 set crossing {
   wh_aligner {
