@@ -49,8 +49,8 @@ Arrays over 4,096 bits map to the ASAP7 fakeram macros in synthesis, and
 smaller ones to flops. Both wrappers place their macros through one module,
 ``wh_ram_tiles``, which picks the macro shape and splits the address into
 rows and the word into columns. RAM contents are never reset and never read before
-they are written or swept. The reset synchronizer is ``wh_reset_sync`` and the
-clock gate ``wh_clock_gate``.
+they are written or swept. The reset synchronizer is ``wh_reset_sync``. The
+design has no clock gate, and a register that holds its value uses an enable.
 
 Configuration
 -------------
