@@ -6,19 +6,29 @@ wrote for every unit in both builds (SYNTH_DIR/UNIT/ports.txt and
 SYNTH_DIR/UNIT-small/ports.txt, from `make synth-unit`) under the crossing
 times of SDC (syn/wh_ifu.sdc unless given), and gives every net between
 units one crossing time. Several runs at different budgets can be given, and
-each path keeps the least delay that one of them reached. A boundary is split
-so that both sides keep the same share of what is left over their needs. Where the needs
-along a path through several units add up to more than the period, the path
-is printed, and one unit on it takes the shortfall, a unit that already takes
-one where possible, so that as many units as possible meet the clock.
+each path keeps the least delay that one of them reached.
+
+A boundary is split so that both sides keep the same share of what is left
+over their needs, and no crossing comes before 15% or after 85% of the
+period. Where the needs along a path through several units add up to more
+than the period, the path is printed with its shortfall, and the shortfall
+is given to one unit on it. The units that may take one are the fewest that
+can take every shortfall without the budget of any path going below zero,
+found by leaving out the units with the least logic on their ports first.
+On each path the taker is a unit that already takes one where it can, else
+the one with the most budget to give. A unit that misses therefore misses by
+the shortfall of its worst path through other units, and no window between
+an input and an output is negative. Where no single unit on a path can take
+all of its shortfall, it is shared out, the largest budget first. The needs
+are printed last, with every unit that misses and its worst path.
 
 Usage: port_budgets.py [--write] SYNTH_DIR[=SDC]...
 """
 
-import json
 import pathlib
 import re
 import sys
+import textwrap
 
 ROOT = pathlib.Path(__file__).resolve().parents[1]
 SDC = ROOT / "syn" / "wh_ifu.sdc"
@@ -42,13 +52,17 @@ GLUE = {
     "dec_ready": ["uc_ic_wr_en", "uq_wr_ready", "uc_ic_drop"],
     "ra_ready": ["settings", "ic_ra_ready"],
     "train_ready": ["bpu_train_ready", "ras_train_ready", "cgp_train_ready"],
-    "perf": ["ftq_wr_valid", "ftq_wr_ready", "uc_wr_valid", "uq_wr_written",
-             "ic_ev_demand_miss", "ic_ev_pf_issued", "ic_ev_pf_used", "ic_ev_pf_dropped",
-             "redirect_valid", "port_en", "redirect", "ras_ev_mismatch", "wd_err",
-             "ic_cgp_ev"],
+    "perf": ["ftq_wr_valid", "ftq_wr_ready", "ftq_ovr_valid", "restart", "uc_wr_valid",
+             "uq_wr_written", "ic_ev_demand_miss", "ic_ev_pf_issued", "ic_ev_pf_used",
+             "ic_ev_pf_dropped", "redirect_in_valid", "redirect", "ras_ev_mismatch",
+             "wd_err", "ic_cgp_ev"],
     "reg_err": ["ic_err", "wd_err", "uc_err", "ras_err"],
     "regs_apb_req": ["apb_req", "port_en", "apb_open_q"],
     "xlate_on": ["priv", "satp"],
+    "redirect_in_valid": ["redirect_valid", "port_en"],
+    "commit_in_valid": ["commit_valid", "port_en"],
+    "walk_rsp_in_valid": ["walk_rsp_valid", "port_en"],
+    "axi_rvalid": ["m_axi_rvalid", "port_en"],
 }
 # Ports of the front end and its own top-level flops
 OUTSIDE_IN = {"boot_pc", "redirect_valid", "redirect", "commit_valid", "commit",
@@ -114,14 +128,19 @@ def crossing_times(sdc):
     A file without a crossing table gives every port 40% of the period on
     the far side.
     """
-    text = sdc.read_text()
-    if "set crossing {" not in text:
+    table = crossing_table(sdc.read_text())
+    if not table:
         return lambda unit, port, kind: OUTSIDE if kind == "in" else PERIOD - OUTSIDE
-    start = text.index("set crossing {") + len("set crossing {")
-    block = text[start:text.index("\n}\n", start)]
-    table = {unit: dict(zip(body.split()[::2], map(float, body.split()[1::2])))
-             for unit, body in re.findall(r"(\w+) \{([^}]*)\}", block)}
     return lambda unit, port, kind: table.get(unit, {}).get(port, PERIOD / 2)
+
+
+def crossing_table(text):
+    """The crossing table of an SDC text by unit and port, empty if it has none."""
+    match = re.search(r"^set crossing \{(\s*\}|.*?^\})$", text, re.S | re.M)
+    if not match:
+        return {}
+    return {unit: dict(zip(body.split()[::2], map(float, body.split()[1::2])))
+            for unit, body in re.findall(r"(\w+) \{([^}]*)\}", match.group(1))}
 
 
 def needs(runs, units):
@@ -181,6 +200,7 @@ def constraints(edges, need_in, need_out, through):
             rows += [(None, net, "z", OUTSIDE, f"{net[1]} from outside at {OUTSIDE:.0f}"),
                      (None, "z", net, -OUTSIDE, "")]
             continue
+        rows += [(None, net, "z", LOW, ""), (None, "z", net, -HIGH, "")]
         if net in need_out:
             rows.append((net[0], net, "z", need_out[net] + UNCERTAINTY + MARGIN,
                          f"{net[0]}.{net[1]} out {need_out[net]:.0f}"))
@@ -196,6 +216,58 @@ def constraints(edges, need_in, need_out, through):
                 rows.append((unit, (unit, port_out), net, delay + UNCERTAINTY + MARGIN,
                              f"{unit}.{port_in} to {port_out} {delay:.0f}"))
     return rows, readers
+
+
+def budget(row):
+    """Budget of a row's own path before any shortfall is taken from it."""
+    return row[3] % PERIOD - UNCERTAINTY
+
+
+def describe(runs):
+    """The budgets that the runs were made under, for the table's header."""
+    even = sum(1 for _, sdc in runs if not crossing_table(sdc.read_text()))
+    parts = []
+    if even:
+        parts.append(f"{even} set{'s' * (even > 1)} of runs with an empty table")
+    if len(runs) > even:
+        parts.append(f"{len(runs) - even} under an earlier table")
+    return " and ".join(parts)
+
+
+def split(rows, allowed):
+    """Relief of every row, taken only by the allowed units, and the printed
+    paths; None if those units cannot take every shortfall."""
+    rooms = {number: budget(row) for number, row in enumerate(rows) if row[0] in allowed}
+    if shortest(rows, rooms)[1] is not None:
+        return None
+    relief, takers, log = {}, set(), []
+    while True:
+        _, cycle = shortest(rows, relief)
+        if cycle is None:
+            return relief, log
+        over = sum(rows[number][3] - relief.get(number, 0.0) for number in cycle) + 0.5
+        movable = [number for number in cycle if rows[number][0] in allowed]
+        room = {number: rooms[number] - relief.get(number, 0.0) for number in movable}
+        whole = [number for number in movable if room[number] >= over]
+        if whole:
+            taker = max(whole, key=lambda number: (rows[number][0] in takers, room[number]))
+            shares = {taker: over}
+        else:
+            shares, left = {}, over
+            for number in sorted(movable, key=lambda number: -room[number]):
+                shares[number] = min(room[number], left)
+                left -= shares[number]
+        for number, share in shares.items():
+            if share > 0:
+                relief[number] = relief.get(number, 0.0) + share
+                takers.add(rows[number][0])
+        path = ", ".join(rows[number][4] for number in reversed(cycle) if rows[number][4])
+        plain = (sum(rows[number][3] for number in cycle)
+                 - MARGIN * len([number for number in cycle if rows[number][0]]))
+        names = " and ".join(sorted({rows[number][0] for number, share in shares.items()
+                                     if share > 0}))
+        log.append(f"# over by {plain:.0f} ps, {over - 0.5:.0f} ps left with the margins, "
+                   f"taken by {names}: {path}\n")
 
 
 def shortest(rows, relief, flip=False):
@@ -239,21 +311,14 @@ def main():
     units = sorted({edge[0] for edge in edges} - {"outside"})
     rows, readers = constraints(edges, *needs(runs, units))
 
-    relief, takers = {}, set()
-    while True:
-        late, cycle = shortest(rows, relief)
-        if cycle is None:
-            break
-        over = sum(rows[number][3] - relief.get(number, 0.0) for number in cycle)
-        movable = [number for number in cycle if rows[number][0]]
-        again = [number for number in movable if rows[number][0] in takers]
-        taker = max(again or movable, key=lambda number: rows[number][3] % PERIOD)
-        takers.add(rows[taker][0])
-        relief[taker] = relief.get(taker, 0.0) + over + 0.5
-        path = ", ".join(rows[number][4] for number in reversed(cycle) if rows[number][4])
-        plain = over - MARGIN * len(movable)
-        print(f"over by {plain:.0f} ps ({over:.0f} ps with the margins), "
-              f"taken by {rows[taker][0]}: {path}")
+    # fewest units that can take every shortfall, dropping the small ones first
+    allowed = set(units)
+    for unit in sorted(units, key=lambda unit: sum(budget(row) for row in rows if row[0] == unit)):
+        if split(rows, allowed - {unit}) is not None:
+            allowed.discard(unit)
+    relief, log = split(rows, allowed)
+    print("".join(log), end="")
+    late, _ = shortest(rows, relief)
     early, _ = shortest(rows, relief, flip=True)
 
     table = {}
@@ -261,21 +326,48 @@ def main():
         if net[0] == "outside":
             time = OUTSIDE
         else:
-            time = min(max((late[net] + early[net]) / 2, LOW), HIGH)
-            if any(reader[0] == "outside" for reader in net_readers):
-                time = min(time, PERIOD - OUTSIDE)
+            time = (late[net] + early[net]) / 2
             table.setdefault(net[0], {})[net[1]] = time
         for reader, port in net_readers:
             if reader != "outside":
                 ports = table.setdefault(reader, {})
                 ports[port] = max(ports.get(port, 0.0), time)
+    for unit in table:
+        for port in table[unit]:
+            table[unit][port] = round(table[unit][port] / 10) * 10
 
-    lines = ["set crossing {"]
+    # expected shortfalls and negative windows
+    def time_of(node):
+        if node == "z":
+            return 0.0
+        return OUTSIDE if node[0] == "outside" else table[node[0]][node[1]]
+
+    worst = {}
+    for unit, a, b, need, label in rows:
+        if unit:
+            spare = time_of(a) - time_of(b) - need + MARGIN
+            if spare < worst.get(unit, (0.0, ""))[0]:
+                worst[unit] = (spare, label)
+            if a != "z" and b != "z" and time_of(a) - time_of(b) - UNCERTAINTY < 0:
+                print(f"# negative window {time_of(a) - time_of(b) - UNCERTAINTY:.0f} ps: {label}")
+    for unit, (spare, label) in sorted(worst.items()):
+        print(f"# {unit} short by {-spare:.0f} ps: {label}")
+
+    header = textwrap.wrap(
+        "with each run's folder and the SDC it was synthesized under. An empty table "
+        "(set crossing {}) times every port at 40% of the period. This table comes from "
+        f"{describe(runs)}.", 75)
+    lines = [
+        "# Generated by syn/port_budgets.py, do not edit. To set the crossing times",
+        "# again, synthesize every unit in both builds (make synth-unit) and run",
+        "#   syn/port_budgets.py --write SYNTH_DIR=SDC...",
+        *(f"# {line}" for line in header),
+        "set crossing {"]
     for unit in sorted(table):
         lines.append(f"  {unit} {{")
         line = "   "
         for port, time in sorted(table[unit].items()):
-            item = f" {port} {round(time / 10) * 10:.0f}"
+            item = f" {port} {time}"
             if len(line) + len(item) > 78:
                 lines.append(line)
                 line = "   "
@@ -285,8 +377,10 @@ def main():
     block = "\n".join(lines) + "\n"
     if "--write" in sys.argv[1:]:
         text = SDC.read_text()
-        start = text.index("set crossing {")
-        end = text.index("\n}\n", start) + 3
+        marker = "# Generated by syn/port_budgets.py"
+        start = text.index(marker if marker in text else "set crossing {")
+        table = re.compile(r"^set crossing \{(\s*\}|.*?^\})\n", re.S | re.M)
+        end = table.search(text, start).end()
         SDC.write_text(text[:start] + block + text[end:])
     else:
         print(block, end="")
