@@ -130,7 +130,7 @@ another target. Accuracy is measured after the first quarter of the program.
 | Same, first 2,000-function program over four I-caches | at least 60% | 15.7% large (5,534 and 6,564); 8.3% small (17,430 and 19,009) | `make test`, callgraph256_miss_reduction_large, callgraph128_miss_reduction_small (known) |
 | Same, small build, first 500-function program over four of its I-caches | at least 60% | 54.2% (2,417 and 5,273) | `make test`, callgraph_s500_miss_reduction_small (known) |
 | Call-graph prefetches used | at least 50% | 87.2% large and 95.1% small on the acceptance programs; 67.9% small on the 2,000-function program over four small I-caches; 87.0% and 65.8% on the first 2,000-function program; 97.2% on the first 500-function program | `make test`, callgraph_deep2000_cgp_on_large, callgraph_deep500_cgp_on_small, callgraph_deep2000_128_cgp_on_small, callgraph256_cgp_on_large, callgraph128_cgp_on_small, callgraph_s500_cgp_on_small |
-| Clock, unit synthesis estimate with wires | 2,500 ps | every unit meets it in both builds but two large ones: wh_ras misses by 11 ps (its layout meets by 23.7 ps) and wh_uop_cache by 12 ps; thinnest: wh_recovery +0.6 ps (+4.2 ps small), wh_icache +4.6 ps (+21.5 ps small), wh_itlb +1 ps, wh_ftq +1 ps (+6 ps small), wh_decoder +2 ps, wh_regs +3 ps, wh_cgp +17.7 ps (+55.7 ps small), wh_bpu +44 ps (+31 ps small), wh_uop_cache +8 ps small, wh_ras +10 ps small | `make synth-unit UNIT=...` |
+| Clock, unit synthesis estimate with wires | 2,500 ps | under the port budgets of `syn/wh_ifu.sdc`, met by wh_regs (+4 ps large, +10 ps small), wh_itlb (+2, +8), wh_decoder (+3, +2), wh_aligner (+30, +6), wh_uop_queue (+5, +2), wh_cgp (+14, +59) and the small wh_ftq (+1); missed by wh_recovery (-191, -174), wh_ras (-388, -358), wh_bpu (-207, -167), wh_uop_cache (-228, -173), wh_icache (-67, -31) and the large wh_ftq (-23), each on a port path (known issues, Sign-off) | `make synth-unit UNIT=...` |
 | Clock, whole large design, synthesis estimate with wires | 2,500 ps | on the release's RTL, not run again on this version: met with 54 ps to spare (+54.5 ps, the BPU's P2 register to recovery's `point_off_q`); 809,153 cells, 263,999 µm² | `make synth` |
 | Clock, whole small design, synthesis estimate with wires | 2,500 ps | on the release's RTL, not run again on this version: met with 2 ps to spare (+2.0 ps, BTB RAM to the micro-op cache's U1 register `u1_next_adv_q`); 501,402 cells, 117,158 µm² | `make synth SYNTH_BUILD=small` |
 | Line and branch coverage of the RTL, both builds | 90% each | 99.4% of 6,362 lines, 99.0% of 1,924 branches, 46 of 46 cover points, in a run whose predictor bench did not build under Verilator (fixed since, its 22 tests then passing there) | `make coverage` |
@@ -353,28 +353,20 @@ Targets missed:
 - Probe refresh often finds no free cycle: on the large acceptance run 7,142
   of about 24,000 refreshes were dropped after their 4-cycle window, because
   demand touches the replacement state almost every cycle.
-- Three layouts of this version miss the release check (`make pnr` steps,
-  section Layout and gate level): the large wh_bpu by 37.0 ps of setup after
-  two layouts, the large wh_icache by 41.6 ps of setup after one, and the
-  large wh_cgp, whose routed netlist's equivalence with the RTL was left
-  undecided twice. The large wh_uop_cache was not laid out again after the
-  early redirect changed its RTL.
-- wh_ras misses 2,500 ps by 11 ps in the large build's synthesis estimate
-  with wires (`make synth-unit UNIT=wh_ras`), from a restored checkpoint's
-  depth through the compare with the 32 held shadow entries to `ras_ckpt`
-  (12 ps on the RTL before the frames carried their targets, in a run on the
-  same machine). The small build meets by 10 ps, and the routed large unit
-  meets setup by 23.7 ps. The path went from -403.5 ps to -55 ps in the
-  estimate over earlier attempts (a registered override, a copy of the entry
-  below in each slot, a view of its own for the restored checkpoint) and to
-  -15 ps once the restored lookup passed one choice on its way to the
-  output.
-- wh_uop_cache misses 2,500 ps by 12 ps in the large build's synthesis
-  estimate (`make synth-unit UNIT=wh_uop_cache`), from the decoder's
-  micro-ops (`ic_uop`, an input that the unit constraints put at 40% of the
-  cycle) to `refetch_valid`. The early redirect does not touch that path,
-  and the same path met by 13 ps on RTL that differed only in how the early
-  redirect's cut record is cleared. The small build meets by 8 ps.
+- The release check (`make pnr` steps, section Layout and gate level) was
+  run on this version for three units only, and each misses setup under the
+  new port budgets: the large wh_bpu by 709.0 ps and the small one by
+  700.9 ps, the large wh_uop_cache by 167.7 ps, and the large wh_recovery by
+  163.3 ps, every one on a path to or from a port. The other units were not
+  laid out again, and the large wh_cgp's equivalence check was left
+  undecided twice on the release's RTL. The layout table gives the rest.
+- Six units miss 2,500 ps in their synthesis estimates under the new port
+  budgets (`make synth-unit`), each on a port path that is part of a
+  cross-unit path over the period (see Sign-off). On their own logic the
+  large wh_ras also misses by 13 ps (4 ps small) under the earlier budgets,
+  from the restored top's allocation number through the slot select to
+  `ras_ckpt`, after two attempts this version (-22 ps and -13 ps, against
+  -30 ps once the walker's 16 committed frames were added).
 - A redirect to a micro-op cache hit must reach the queue within 6 cycles.
   The port checker classifies every redirect of every front-end test from the
   ports and the bench's own records (interface specification, section
@@ -437,17 +429,9 @@ Sign-off:
   hold in both builds from the predictor training queue into the TAGE and
   ITTAGE RAM pins, both before repair. `make synth` took 18 minutes small
   and 28 minutes large.
-- Thin margins in the unit synthesis estimates: wh_recovery meets 2,500 ps
-  by 0.6 ps (4.2 ps small, `wd_limit` to the flush pointer, about 10 ps of
-  which the early redirect's age compare costs), wh_icache by 4.6 ps (21.5 ps
-  small, an F2 tag register to `ev_demand_miss`, against 27 ps before the
-  two-line prefetch path; nearly identical RTL gave +23, +7 and +5 ps),
-  wh_uop_cache small by 8 ps, wh_ras small by 10 ps, wh_cgp by 17.7 ps (a
-  frame answer to the walker's state), wh_ftq by 1 ps (6 ps small), wh_itlb
-  by 1 ps and wh_decoder by 2 ps. The FTQ's timing analysis before repair
-  shows -1,150.7 ps (-946.1 ps small) from `restart` to the metadata RAM's
-  pins, and the I-cache's -2,107 ps on the fill write into the PLRU tree
-  (wires estimated by fan-out, before repair). Layout repairs them.
+- Thin margins in the unit synthesis estimates under the new budgets:
+  wh_itlb meets 2,500 ps by 2 ps, wh_decoder by 3 ps (2 ps small), wh_regs
+  by 4 ps, wh_uop_queue by 5 ps (2 ps small) and the small wh_ftq by 1 ps.
 - Some paths through several units need more than the 2,500 ps period on
   their two sides together, and the RTL must be changed for them. The port
   budgets give each shortfall to one unit, which then misses by it. The
@@ -479,18 +463,19 @@ Sign-off:
 - Hold after routing is thin on the large decoder (+0.9 ps), the small
   return stack (+0.7 ps), the aligner (+1.7 ps large, +2.9 ps small) and the
   large register block (+3.8 ps), although repair aims 5 ps past zero.
-- The large wh_bpu's routed clock tree arrives at 214 to 414 ps against the
-  200 ps that the port budgets take for it, and its layout of this version
-  misses setup by 37.0 ps on a register-to-port path from P2 (see Layout and
-  gate level). The logic of that path takes about 1,285 ps, which would meet
-  on a tree that arrived at 200 ps. The caller-frame read that this version
-  adds in P2, and the second block former that gives the P1 push its target,
-  load the P2 registers and the P1 block. The fix belongs in the RTL of the
-  P2 override and the FTQ write, or in the clock tree's start, and was not
-  made.
-- The large I-cache's layout misses setup by 41.6 ps from the `flush` input
-  into F2's tag register, on a path that its synthesis estimate met by
-  4.6 ps. Only one layout was made of this version.
+- The wh_bpu layouts of this version miss setup by 709.0 ps large and
+  700.9 ps small, from `ras_ckpt` to `ftq_wr_block`, a path through the
+  unit whose crossing times, under a split of the port budgets that was
+  changed afterwards, left it less than no time. The unit's own
+  register paths meet by 11.7 ps. Their hold misses by 2.2 ps large and
+  1.5 ps small at the fast corner, from the P4 registers to the `ftq_meta`
+  port, with repair aimed 25 ps past zero. The routed large netlist passes
+  its gate bench with traffic in both simulators.
+- The large wh_uop_cache's layout of this version misses setup by 167.7 ps,
+  from `flush` to `ic_wr_en`, under a split of the port budgets that was
+  changed afterwards, and was not laid out again under the final one. Its
+  early redirect now leaves from registers, which took its first layout's
+  -440.8 ps on the `redirect` port off the worst path.
 - `make model`'s second model (the fetch pipeline) took 763 s on a loaded
   machine with its verifier held to two cores, past the five minutes that a
   model is meant to take. It was not timed on an idle machine.
