@@ -182,36 +182,24 @@ layout checks recovery and removal at its registers and every unit leaves
 reset at the same edge. Only the whole design's reset into the synchronizer
 is a false path.
 
-The rows of wh_bpu, wh_ras, wh_cgp, wh_icache, wh_recovery and the small
-wh_uop_cache are of this version's RTL, laid out again after its changes.
-The rows of wh_ftq, wh_itlb, wh_aligner, wh_decoder, wh_uop_queue and wh_regs
-are of the release's layouts, and those units' RTL is unchanged since. The
-large wh_uop_cache, whose RTL changed for the early redirect, was not laid out
-again, and its row is the release's. Three rows of this version miss the
-check, and each is a listed miss:
-
-- the large wh_bpu misses setup by 37.0 ps, from the P2 register to the
-  `ftq_wr_valid` port, on a clock tree that reaches the start register at
-  403 ps against the 200 ps that the port budgets take for it. A second
-  layout at 62% utilization instead of 55% came out at -68.1 ps (a BTB macro
-  to `ras_ovr_valid`, tree 201 to 489 ps) and was not kept;
-- the large wh_icache misses setup by 41.6 ps, from the `flush` input to the
-  F2 tag register `f2_pa_tag_q`, after one layout. Its synthesis estimate met
-  by only 4.6 ps;
-- the large wh_cgp meets setup and hold and routes cleanly, but the
-  equivalence check of its routed netlist with the RTL ended undecided
-  (exit 2, no relation found between the registers of the two) with a
-  1,800 s budget and again with 3,600 s, so the check fails. The small
-  wh_cgp's routed netlist is proved equal.
-
-The small wh_uop_cache's first layout of this version ended 0.1 ps short of
-hold at the fast corner with the common 5 ps repair margin, and its second,
-with repair aimed 25 ps past zero, passes.
+This version changed the RTL of every unit but wh_itlb, wh_decoder,
+wh_uop_queue and wh_regs, and the constraints of all of them. Four rows of
+the table are of this version's RTL: wh_bpu in both builds and the large
+wh_uop_cache, laid out under an earlier split of the port budgets, and the
+large wh_recovery under the final one. All four miss setup on port paths
+(known issues, Sign-off). The other rows are of the previous version's
+layouts under its port budgets of 40% of the period at every port, which
+the new budgets replace, and stand until the units are laid out again. Of
+those, the large wh_bpu missed setup by 37.0 ps from the P2 register to
+`ftq_wr_valid` (the FTQ write no longer waits on P2's compare), the large
+wh_icache by 41.6 ps from `flush` into F2's tag register (a flush no
+longer reaches F2's data registers), and the large wh_cgp's equivalence
+check ended undecided with budgets of 1,800 s and 3,600 s.
 
 | Unit | Build | Routed cells | Setup, WC | Hold, BC | Clock tree, WC | Routed netlist from X |
 |---|---|---|---|---|---|---|
-| wh_bpu | large | 118,587 | **-37.0 ps** | +13.7 ps | 214 to 414 ps | pass, with traffic (of the failing layout) |
-| wh_bpu | small | 105,210 | +90.8 ps | +10.9 ps | 208 to 344 ps | pass, with traffic |
+| wh_bpu | large | 124,520 logic (338,033 in all) | **-709.0 ps** | **-2.2 ps** | 294 to 339 ps | pass, with traffic |
+| wh_bpu | small | 119,536 logic (294,337 in all) | **-700.9 ps** | **-1.5 ps** | 233 to 269 ps | not run |
 | wh_ras | large | 76,000 | +23.7 ps | +5.7 ps | 220 to 259 ps | pass, with traffic |
 | wh_ras | small | 54,214 | +37.9 ps | +0.7 ps | 190 to 218 ps | pass, with traffic |
 | wh_ftq | large | 62,148 | +208.9 ps | +18.2 ps | 166 to 301 ps | pass, with traffic |
@@ -226,11 +214,11 @@ with repair aimed 25 ps past zero, passes.
 | wh_aligner | small | 22,916 | +310.1 ps | +2.9 ps | 173 to 192 ps | pass |
 | wh_decoder | large | 30,712 | +208.4 ps | +0.9 ps | 174 to 193 ps | pass, with traffic |
 | wh_decoder | small | 14,065 | +217.6 ps | +6.1 ps | 179 to 198 ps | pass, with traffic |
-| wh_uop_cache | large | 321,876 | +25.3 ps | +1.1 ps | 391 to 467 ps | pass, with traffic (release RTL; not laid out again) |
+| wh_uop_cache | large | 325,073 | **-167.7 ps** | +7.1 ps | 361 to 406 ps | not run |
 | wh_uop_cache | small | 195,845 | +74.3 ps | +12.8 ps | 331 to 381 ps | pass, with traffic |
 | wh_uop_queue | large | 81,678 | +103.9 ps | +14.9 ps | 216 to 241 ps | pass, with traffic |
 | wh_uop_queue | small | 32,407 | +126.0 ps | +15.3 ps | 169 to 191 ps | pass, with traffic |
-| wh_recovery | large | 2,065 | +39.5 ps | +10.1 ps | 186 to 197 ps | pass |
+| wh_recovery | large | not recorded | **-163.3 ps** | +5.4 ps | not recorded | not run |
 | wh_recovery | small | 2,088 | +42.1 ps | +10.5 ps | 184 to 195 ps | pass |
 | wh_regs | large | 7,821 | +298.4 ps | +3.8 ps | 181 to 195 ps | pass, with traffic |
 | wh_regs | small | 7,907 | +308.6 ps | +6.3 ps | 177 to 196 ps | pass, with traffic |
