@@ -230,7 +230,9 @@ Settings beyond the common ones, each for a unit whose first layout failed:
   had met. The small wh_cgp aims 25 ps past zero: its fast-corner tree
   arrived 13.5 ps earlier after the final route than in repair, and left a
   register-to-port path (`out_va_q[29]` to `cgp_req[30]`) 0.5 ps short with
-  5 and 10 ps margins.
+  5 and 10 ps margins. wh_bpu aims 25 ps past zero too, after its first
+  layouts of this version missed hold by 7.1 ps large and 8.5 ps small on
+  the final route's wires.
 - The register files of wh_icache, wh_ras and wh_uop_cache carry their pins
   on one edge. Scripts in `syn/` place them in rows or columns with every
   pin edge facing standard cells, at an offset from the M5 tracks that
