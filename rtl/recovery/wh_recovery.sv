@@ -270,11 +270,11 @@ module wh_recovery
   // ---------------------------------------------------------------------------
   // The first address past the end: 2^48 in bare translation, and the
   // first non-canonical address above the lower half under translation.
-  logic bare_q;
+  logic xlate_bare;
   logic [XLEN-1:0] wrap_tval;
 
-  assign bare_q = (priv_q == PRIV_M) || (satp_q.mode == 4'(SATP_BARE));
-  assign wrap_tval = bare_q ? (XLEN'(1) << VA_W) : (XLEN'(1) << (VA_W - 1));
+  assign xlate_bare = (priv_q == PRIV_M) || (satp_q.mode == 4'(SATP_BARE));
+  assign wrap_tval = xlate_bare ? (XLEN'(1) << VA_W) : (XLEN'(1) << (VA_W - 1));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
