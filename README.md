@@ -394,6 +394,11 @@ Targets missed:
   micro-op mode starts near the line the set has just lost and misses within
   two lookups. Three passes take 89 cycles, 47 of them idle at four path
   switches. With UC_ENTER at 15 the second loop runs at 2.95 (probe).
+- uc_btb_stale_small takes 15 cycles under Verilator from a mispredict
+  redirect at cycle 4179 to its first micro-op at 0x800000c0, a micro-op
+  cache hit, against the limit of 6. Under the simulator the same run meets
+  the limit. The test met it in both simulators on the previous version, so
+  this is a regression of this version whose cause was not traced.
 - coroutine_small takes 13 cycles under the simulator from a mispredict
   redirect at cycle 355 to its first micro-op at `main_side` (0x8000008a),
   whose line is filled, against the 10 of an I-cache hit (9 under
