@@ -1817,11 +1817,21 @@ module tb_ras;
 
   task automatic send_record(wh_train_t t);
     block_c b;
+    int guard;
     b = new();
     b.op = RAS_NONE;
     train_q.push_back(t);
     train_blocks.push_back(b);
-    while (train_q.size() > 0 || dut.u_shadow.c1_valid_q) idle(1);
+    guard = 0;
+    while ((train_q.size() > 0 || dut.u_shadow.c1_valid_q) && guard < 1000) begin
+      idle(1);
+      guard++;
+    end
+    if (guard == 1000) begin
+      fail("a training record was not taken within 1,000 cycles");
+      $display("TEST FAILED: %0d errors", errors);
+      $finish;
+    end
     idle(2);
   endtask
 
