@@ -133,8 +133,8 @@ another target. Accuracy is measured after the first quarter of the program.
 | Clock, unit synthesis estimate with wires | 2,500 ps | under the port budgets of `syn/wh_ifu.sdc`, met by wh_regs (+4 ps large, +10 ps small), wh_itlb (+2, +8), wh_decoder (+3, +2), wh_aligner (+30, +6), wh_uop_queue (+5, +2), wh_cgp (+14, +59) and the small wh_ftq (+1); missed by wh_recovery (-191, -174), wh_ras (-388, -358), wh_bpu (-207, -167), wh_uop_cache (-228, -173), wh_icache (-67, -31) and the large wh_ftq (-23), each on a port path (known issues, Sign-off) | `make synth-unit UNIT=...` |
 | Clock, whole large design, synthesis estimate with wires | 2,500 ps | on the release's RTL, not run again on this version: met with 54 ps to spare (+54.5 ps, the BPU's P2 register to recovery's `point_off_q`); 809,153 cells, 263,999 µm² | `make synth` |
 | Clock, whole small design, synthesis estimate with wires | 2,500 ps | on the release's RTL, not run again on this version: met with 2 ps to spare (+2.0 ps, BTB RAM to the micro-op cache's U1 register `u1_next_adv_q`); 501,402 cells, 117,158 µm² | `make synth SYNTH_BUILD=small` |
-| Line and branch coverage of the RTL, both builds | 90% each | 99.4% of 6,362 lines, 99.0% of 1,924 branches, 46 of 46 cover points, in a run whose predictor bench did not build under Verilator (fixed since, its 22 tests then passing there) | `make coverage` |
-| `.ci/run` on 8 cores | about 30 minutes | 62 minutes (3,717 s wall, 16,280 s of processor time) for `make ci` on a clean clone of this version, beside four layouts and their equivalence checks on the same 8 cores. The release's run alone on the machine took 30 minutes with 13,713 s of processor time | `make ci`, `.ci/run` |
+| Line and branch coverage of the RTL, both builds | 90% each | 99.6% of 6,780 lines, 99.2% of 2,012 branches, 46 of 46 cover points | `make coverage` |
+| `.ci/run` on 8 cores | about 30 minutes | 22 minutes (1,319 s wall, 7,973 s of processor time) for `make ci` on a clean clone of this version; a second run took 31 minutes, 900 s of it one mutant that ran to the unit time limit (the return-stack bench now stops on a training record not taken in 1,000 cycles) | `make ci`, `.ci/run` |
 
 ### Layout and gate level
 
@@ -558,14 +558,10 @@ Limits of the checks:
   arrives at 242 to 540 ps, so its input paths are credited up to 340 ps and
   its outputs charged as much, compared with a neighbour on a tree of its
   own delay.
-- The last `.ci/run` (806 passed, 0 failed) used 15,970 s of processor
-  time, of which 9,162 s are the Verilator runs with coverage of every test
-  and 5,576 s the simulator's front-end runs. It shared the machine with two
-  layouts, which inflates processor time somewhat, and ten front-end tests
-  were added in this release. On a 2-core machine that is about 133 minutes,
-  past the 120-minute limit of a CI run, so CI needs a machine of more than
-  2 cores. The run before it, alone on 8 cores, used 13,713 s (about
-  115 minutes on 2 cores) and took 30 minutes.
+- The last full `.ci/run` on a clean clone of this version took 1,319 s
+  wall and 7,973 s of processor time on 8 cores, of which 4,340 s were the
+  Verilator runs with coverage of every test and 3,121 s the simulator's
+  front-end runs. On a 2-core machine that is about 67 minutes.
 
 ## Folders
 
