@@ -324,7 +324,13 @@ with ``deliver_valid[0]`` high, so the cycles given under Micro-op delivery
 meet them. The testbench applies both limits to every redirect of every
 top-level test that it can classify. Both limits assume an FTQ entry is free
 for the target's block. While every entry holds an older block, the target
-waits for one to retire and train.
+waits for one to retire and train. A redirect that may meet a full FTQ is
+left out of both classes, because the ports do not show when training frees
+an entry. We take a block to hold its entry until a younger block is named at
+the commit port and the older retired blocks have freed theirs at one a cycle,
+and the FTQ to be full when those blocks and the block where fetch resumes
+(the named block after a commit-time redirect at offset zero, the next one
+otherwise) outnumber its entries.
 
 The ports do not show which path delivered a micro-op, and this specification
 leaves the victim choice of every cache and of the ITLB open. A redirect is
@@ -388,9 +394,10 @@ micro-op, because a lookup that meets a fill into its row waits for the fill.
 Every other redirect is not classified. These are redirects whose target line
 was never filled, was filled before a FENCE.I, may have been evicted or saw a
 RAM bit flip, whose page may not be in the ITLB, whose target does not fit
-48 bits, RD_FENCE_I itself, and redirects in reset. Backpressure at the delivery port does not matter,
-because the redirect empties the micro-op queue and ``deliver_valid[0]`` does
-not wait for ``deliver_ready``. Exception redirects (RD_TRAP) and the other
+48 bits, that may meet a full FTQ, RD_FENCE_I itself, and redirects in reset.
+Backpressure at the delivery port does not matter, because the redirect
+empties the micro-op queue and ``deliver_valid[0]`` does not wait for
+``deliver_ready``. Exception redirects (RD_TRAP) and the other
 causes are classified like mispredicts.
 
 Micro-ops that are written into the queue and flushed before they reach the

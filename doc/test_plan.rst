@@ -244,7 +244,8 @@ give few samples. Every run reports:
    * - ``redirect_unclassified_REASON``
      - redirects left out, by the first rule that failed: ``fence_i``,
        ``target_range``, ``itlb_miss``, ``line_not_filled``, ``ram_flip``,
-       ``set_full``, ``fetch_fault``, ``fill_into_set``, ``superseded``
+       ``set_full``, ``ftq_full``, ``fetch_fault``, ``fill_into_set``,
+       ``superseded``
 
 The micro-op cache class and the I-cache class are separate checks, so a
 known line for one does not excuse the other. With the micro-op path's early

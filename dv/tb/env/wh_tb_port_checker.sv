@@ -20,6 +20,7 @@ module wh_tb_port_checker
     input logic redirect_valid,
     input wh_redirect_t redirect,
     input logic commit_valid,
+    input wh_commit_t commit,
     input logic walk_req_valid,
     input logic walk_req_ready,
     input wh_walk_req_t walk_req,
@@ -228,6 +229,7 @@ module wh_tb_port_checker
     SKIP_SET_FULL,
     SKIP_FETCH_FAULT,
     SKIP_FILL_INTO_SET,
+    SKIP_FTQ_FULL,
     SKIP_SUPERSEDED,
     SKIP_COUNT
   } skip_e;
@@ -301,6 +303,12 @@ module wh_tb_port_checker
   wh_priv_e cur_priv;
   wh_satp_t cur_satp;
   bit cur_translated;
+
+  // FTQ blocks that may hold an entry
+  bit ftq_known;  // a block was presented or committed since reset
+  bit ftq_commit_seen;
+  wh_ftq_ptr_t ftq_oldest;
+  wh_ftq_ptr_t ftq_committed;
 
   // the redirect being measured
   bit latency_armed;
@@ -381,6 +389,7 @@ module wh_tb_port_checker
       SKIP_SET_FULL: return "set_full";
       SKIP_FETCH_FAULT: return "fetch_fault";
       SKIP_FILL_INTO_SET: return "fill_into_set";
+      SKIP_FTQ_FULL: return "ftq_full";
       default: return "superseded";
     endcase
   endfunction
@@ -423,6 +432,10 @@ module wh_tb_port_checker
     itlb_overflow = 0;
     walk_pending  = 0;
     walk_discard  = 0;
+    ftq_known = 0;
+    ftq_commit_seen = 0;
+    ftq_oldest = '0;
+    ftq_committed = '0;
   endfunction
 
   function automatic int unsigned ic_set(logic [LINE_W-1:0] line);
@@ -813,6 +826,48 @@ module wh_tb_port_checker
     return a[FTQ_IDX_W-1:0] > b[FTQ_IDX_W-1:0];
   endfunction
 
+  function automatic wh_ftq_ptr_t ftq_next(wh_ftq_ptr_t ptr);
+    if (32'(ptr[FTQ_IDX_W-1:0]) == CFG.ftq_entries - 1) return {~ptr[FTQ_IDX_W], FTQ_IDX_W'(0)};
+    return ptr + wh_ftq_ptr_t'(1);
+  endfunction
+
+  // Blocks from a through b, where a is not younger than b.
+  function automatic int unsigned ftq_span(wh_ftq_ptr_t a, wh_ftq_ptr_t b);
+    int unsigned span = 32'(b[FTQ_IDX_W-1:0]) + 1 - 32'(a[FTQ_IDX_W-1:0]);
+    if (a[FTQ_IDX_W] != b[FTQ_IDX_W]) span += CFG.ftq_entries;
+    return span;
+  endfunction
+
+  // Training frees entries out of sight of the ports. A block holds its entry
+  // until a younger block is committed and the older retired blocks have
+  // freed theirs at one a cycle.
+  function automatic bit ftq_may_be_full(wh_redirect_t r);
+    wh_ftq_ptr_t first = r.ftq_ptr;
+    if (r.cause == RD_MISPREDICT || r.ftq_off != '0) first = ftq_next(r.ftq_ptr);
+    if (!ftq_known || ftq_older(first, ftq_oldest)) return 0;
+    return ftq_span(ftq_oldest, first) > CFG.ftq_entries;
+  endfunction
+
+  function automatic void observe_commits();
+    if (ftq_commit_seen && ftq_older(ftq_oldest, ftq_committed)) begin
+      ftq_oldest = ftq_next(ftq_oldest);
+    end
+    if (!ftq_known && deliver_valid[0]) begin
+      ftq_known  = 1;
+      ftq_oldest = deliver_uop[0].ftq_ptr;
+    end
+    if (commit_valid) begin
+      if (!ftq_known) begin
+        ftq_known  = 1;
+        ftq_oldest = commit.ftq_ptr;
+      end
+      if (!ftq_commit_seen || ftq_older(ftq_committed, commit.ftq_ptr)) begin
+        ftq_committed = commit.ftq_ptr;
+      end
+      ftq_commit_seen = 1;
+    end
+  endfunction
+
   function automatic void drop_recent_lines(wh_redirect_t r);
     logic [VA_W-1:0] kept[$];
     foreach (recent_keys[index]) begin
@@ -870,6 +925,10 @@ module wh_tb_port_checker
     end
 
     classify(redirect);
+    if (latency_class != CLASS_NONE && ftq_may_be_full(redirect)) begin
+      latency_class = CLASS_NONE;
+      latency_skip  = SKIP_FTQ_FULL;
+    end
     hot_redirect = latency_class == CLASS_UC;
     latency_armed = 1;
     latency_start = latency_cycle;
@@ -962,6 +1021,7 @@ module wh_tb_port_checker
         latency_armed = 0;
         redirect_sample(latency_cycle - latency_start, deliver_uop[0]);
       end
+      observe_commits();
     end
   end
 

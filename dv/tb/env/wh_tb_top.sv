@@ -476,6 +476,7 @@ module wh_tb_top;
       .redirect_valid(redirect_valid),
       .redirect(redirect),
       .commit_valid(commit_valid),
+      .commit(commit),
       .walk_req_valid(walk_req_valid),
       .walk_req_ready(walk_req_ready),
       .walk_req(walk_req),

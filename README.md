@@ -394,16 +394,6 @@ Targets missed:
   micro-op mode starts near the line the set has just lost and misses within
   two lookups. Three passes take 89 cycles, 47 of them idle at four path
   switches. With UC_ENTER at 15 the second loop runs at 2.95 (probe).
-- uc_btb_stale_small takes 15 cycles under Verilator from a mispredict
-  redirect at cycle 4179 to its first micro-op at 0x800000c0, a micro-op
-  cache hit, against the limit of 6. The redirected block is the youngest of
-  a full FTQ, because the run's backend completes instructions 40 to 60
-  cycles after delivery, so P1 waits 10 cycles for the oldest block to
-  commit and the hit itself takes 4. The redirect limits assume a free FTQ
-  entry (interface, Redirect latency), which the port checker cannot see, so
-  it counts the case. The two simulators' runs differ in timing from the
-  first redirect on (cycle 52 against 80), which was not traced, and only
-  the Verilator run meets a full FTQ there.
 - coroutine_small takes 13 cycles under the simulator from a mispredict
   redirect at cycle 355 to its first micro-op at `main_side` (0x8000008a),
   whose line is filled, against the 10 of an I-cache hit (9 under
