@@ -1,18 +1,17 @@
 # Output bits that each input bit of a unit reaches without a register.
 
 # INPUTS
-# STA_TOP, STA_NETLIST, STA_VT and PORT_BITS_DIR (the unit's synthesis
-# folder, holding ports.txt) come from the environment.
+# STA_TOP, STA_NETLIST and PORT_BITS_DIR (the unit's synthesis folder,
+# holding ports.txt) come from the environment.
 set lib_dir $::env(FLOW_HOME)/platforms/asap7/lib/NLDM
 set top $::env(STA_TOP)
 set dir $::env(PORT_BITS_DIR)
 
 # LIBRARIES
-# Connectivity is the same at every corner, so the slow libraries do.
-foreach vt $::env(STA_VT) {
-  foreach lib [lsort [glob $lib_dir/asap7sc7p5t_*_${vt}_SS_nldm_2*.lib*]] {
-    read_liberty $lib
-  }
+# Connectivity is the same at every corner, so the slow libraries of every
+# threshold do.
+foreach lib [lsort [glob $lib_dir/asap7sc7p5t_*_{RVT,LVT,SLVT}_SS_nldm_2*.lib*]] {
+  read_liberty $lib
 }
 foreach lib [lsort [glob $lib_dir/fakeram*.lib $lib_dir/fakeregfile*.lib]] {
   read_liberty $lib
@@ -45,7 +44,7 @@ proc bit_index {name} {
   return 0
 }
 
-# Consecutive bit numbers as lo:hi ranges, 0:3,7:7
+# Bit numbers as ranges from the top, 7:7,3:0
 proc ranges {indices} {
   set parts {}
   set start -1
@@ -53,14 +52,14 @@ proc ranges {indices} {
   foreach index [lsort -integer -unique $indices] {
     if {$index != $last + 1} {
       if {$start >= 0} {
-        lappend parts $start:$last
+        set parts [linsert $parts 0 $last:$start]
       }
       set start $index
     }
     set last $index
   }
   if {$start >= 0} {
-    lappend parts $start:$last
+    set parts [linsert $parts 0 $last:$start]
   }
   return [join $parts ,]
 }

@@ -5,8 +5,20 @@ Reads the connections of rtl/wh_ifu.sv and the port paths that synthesis
 wrote for every unit in both builds (SYNTH_DIR/UNIT/ports.txt and
 SYNTH_DIR/UNIT-small/ports.txt, from `make synth-unit`) under the crossing
 times of SDC (syn/wh_ifu.sdc unless given), and gives every net between
-units one crossing time. Several runs at different budgets can be given, and
-each path keeps the least delay that one of them reached.
+units one crossing time, or one for each group of its bits. Several runs at
+different budgets can be given, and each path keeps the least delay that one
+of them reached.
+
+Paths through several units are joined bit by bit. Beside ports.txt,
+syn/port_bits.tcl lists which output bits each input bit of a through path
+reaches (port_bits.txt, written when missing). Nets between units connect bit
+for bit, and a reader of another width, such as a select or a valid, takes
+every bit. A path into a net and a path out of it join only where some bit
+of the net is reached by the first and reaches the second in either build.
+The bits of a net that the same paths reach and leave by form one group,
+written as bit ranges, and a bus whose width differs between the builds is
+not split. Every group keeps the delays of its bus, because synthesis gives
+them per bus.
 
 A boundary is split so that both sides keep the same share of what is left
 over their needs, and no crossing comes before 15% or after 85% of the
@@ -15,18 +27,22 @@ than the period, the path is printed with its shortfall, and the shortfall
 is given to one unit on it. The units that may take one are the fewest that
 can take every shortfall without the budget of any path going below zero,
 found by leaving out the units with the least logic on their ports first.
-On each path the taker is a unit that already takes one where it can, else
-the one with the most budget to give. A unit that misses therefore misses by
-the shortfall of its worst path through other units, and no window between
-an input and an output is negative. Where no single unit on a path can take
-all of its shortfall, it is shared out, the largest budget first. The needs
-are printed last, with every unit that misses and its worst path.
+On each path the taker is a unit that already takes one where it can, then
+the one whose largest share grows least, then the one with the most budget
+to give. The copies of a path on the groups of one net share its relief. A
+unit that misses therefore misses by the shortfall of its worst path through
+other units, and no window between an input and an output is negative.
+Where no single unit on a path can take all of its shortfall, it is shared
+out, the largest budget first. The needs are printed last, with every unit
+that misses and its worst path.
 
 Usage: port_budgets.py [--write] SYNTH_DIR[=SDC]...
 """
 
+import os
 import pathlib
 import re
+import subprocess
 import sys
 import textwrap
 
@@ -131,7 +147,17 @@ def crossing_times(sdc):
     table = crossing_table(sdc.read_text())
     if not table:
         return lambda unit, port, kind: OUTSIDE if kind == "in" else PERIOD - OUTSIDE
-    return lambda unit, port, kind: table.get(unit, {}).get(port, PERIOD / 2)
+
+    def crossing(unit, port, kind):
+        # A bus split into bit ranges is taken at its earliest input and its
+        # latest output crossing, so that its delays stay upper bounds.
+        times = [time for key, time in table.get(unit, {}).items()
+                 if key.split("[")[0] == port]
+        if not times:
+            return PERIOD / 2
+        return min(times) if kind == "in" else max(times)
+
+    return crossing
 
 
 def crossing_table(text):
@@ -141,6 +167,52 @@ def crossing_table(text):
         return {}
     return {unit: dict(zip(body.split()[::2], map(float, body.split()[1::2])))
             for unit, body in re.findall(r"(\w+) \{([^}]*)\}", match.group(1))}
+
+
+def port_bits(runs, units):
+    """Width of every unit port, None where the builds differ, and the bit
+    pairs (input bit, output bit) of every through path, by unit, input and
+    output, over both builds of every run.
+
+    A folder without port_bits.txt gets one from syn/port_bits.tcl.
+    """
+    widths, pairs = {}, {}
+    for synth_dir, _ in runs:
+        for unit in units:
+            for folder in (synth_dir / unit, synth_dir / f"{unit}-small"):
+                netlist = folder / f"{unit}.v"
+                if not (folder / "port_bits.txt").exists():
+                    environment = dict(os.environ, STA_TOP=unit, STA_NETLIST=str(netlist),
+                                       PORT_BITS_DIR=str(folder))
+                    subprocess.run(["sta", "-no_init", "-exit", str(ROOT / "syn" / "port_bits.tcl")],
+                                   env=environment, check=True, stdout=subprocess.DEVNULL)
+                with netlist.open() as lines:
+                    top, declared = False, False
+                    for line in lines:
+                        top = top or line.startswith(f"module {unit}(")
+                        match = re.match(r"\s*(input|output)\s+(?:\[(\d+):0\]\s+)?(\w+);", line)
+                        if top and match:
+                            declared = True
+                            key = (unit, match.group(3))
+                            width = int(match.group(2) or 0) + 1
+                            widths[key] = width if widths.get(key, width) == width else None
+                        elif declared:
+                            break
+                for line in (folder / "port_bits.txt").read_text().splitlines():
+                    output, output_bits, port, input_bits = line.split()
+                    pairs.setdefault((unit, port, output), set()).update(
+                        (bit_in, bit_out) for bit_out in bit_range(output_bits)
+                        for bit_in in bit_range(input_bits))
+    return widths, pairs
+
+
+def bit_range(text):
+    """Bit numbers of ranges such as 7:7,3:0."""
+    bits = []
+    for part in text.split(","):
+        low, high = sorted(map(int, part.split(":")))
+        bits += range(low, high + 1)
+    return bits
 
 
 def needs(runs, units):
@@ -187,35 +259,124 @@ def needs(runs, units):
     return need_in, need_out, through
 
 
-def constraints(edges, need_in, need_out, through):
-    """Rows (unit, a, b, c, label) meaning time[a] - time[b] >= c; "z" is the edge."""
+class Bits:
+    """Bit sets of the unit ports, None standing for every bit of a port."""
+
+    def __init__(self, widths, pairs):
+        self.widths, self.pairs = widths, pairs
+
+    def reach(self, unit, port_in, port_out, bits):
+        """Bits of port_out that the given bits of port_in reach in unit."""
+        key = (unit, port_in, port_out)
+        if key not in self.pairs or None in (self.widths.get(key[:2]),
+                                             self.widths.get((unit, port_out))):
+            return None
+        return {bit_out for bit_in, bit_out in self.pairs[key] if bits is None or bit_in in bits}
+
+    def used(self, unit, port_in, port_out):
+        """Bits of port_in that reach port_out in unit."""
+        key = (unit, port_in, port_out)
+        if key not in self.pairs or self.widths.get(key[:2]) is None:
+            return None
+        return {bit_in for bit_in, _ in self.pairs[key]}
+
+    def carry(self, net, reader, bits):
+        """Bits of a reader port that the given bits of a net reach. Nets
+        between units connect bit for bit, and a reader of another width
+        (a select, a valid or an expression) takes every bit."""
+        width = self.widths.get(net)
+        if bits is None or width is None or self.widths.get(reader) != width:
+            return None
+        return bits
+
+
+def meet(first, second):
+    """Whether two bit sets share a bit."""
+    if first is None and second is None:
+        return True
+    if first is None or second is None:
+        return bool(first or second)
+    return bool(first & second)
+
+
+def constraints(edges, need_in, need_out, through, bits):
+    """Rows (unit, a, b, c, label) meaning time[a] - time[b] >= c; "z" is the
+    edge. A net whose bits are reached by different through paths, or lead
+    into different ones, is split into nodes of the bits that share both."""
     readers, reaching = {}, {}
     for driver, port, reader, reader_port in edges:
         readers.setdefault((driver, port), []).append((reader, reader_port))
         if reader != "outside":
             reaching.setdefault((reader, reader_port), []).append((driver, port))
+    paths_out = {}
+    for unit, port_in, port_out in through:
+        paths_out.setdefault((unit, port_out), []).append(port_in)
+    paths_in = {}
+    for unit, port_in, port_out in through:
+        paths_in.setdefault((unit, port_in), []).append(port_out)
+
+    nodes = {}
+    for net, net_readers in readers.items():
+        width = bits.widths.get(net)
+        if net[0] == "outside" or width is None:
+            nodes[net] = [(net, None)]
+            continue
+        groups = {}
+        for bit in range(width):
+            sources = frozenset(
+                port_in for port_in in paths_out.get(net, [])
+                if meet(bits.reach(net[0], port_in, net[1], None), {bit}))
+            sinks = frozenset(
+                (reader, port_out) for reader in net_readers if reader[0] != "outside"
+                for port_out in paths_in.get(reader, [])
+                if meet(bits.carry(net, reader, {bit}), bits.used(*reader, port_out)))
+            groups.setdefault((sources, sinks), set()).add(bit)
+        if len(groups) == 1:
+            nodes[net] = [(net, None)]
+        else:
+            nodes[net] = [((*net, ranges(group)), group) for group in groups.values()]
+
     rows = []
     for net, net_readers in readers.items():
         if net[0] == "outside":
             rows += [(None, net, "z", OUTSIDE, f"{net[1]} from outside at {OUTSIDE:.0f}"),
                      (None, "z", net, -OUTSIDE, "")]
             continue
-        rows += [(None, net, "z", LOW, ""), (None, "z", net, -HIGH, "")]
-        if net in need_out:
-            rows.append((net[0], net, "z", need_out[net] + UNCERTAINTY + MARGIN,
-                         f"{net[0]}.{net[1]} out {need_out[net]:.0f}"))
-        for reader in net_readers:
-            if reader[0] == "outside":
-                rows.append((None, "z", net, -(PERIOD - OUTSIDE), f"outside at {OUTSIDE:.0f}"))
-            elif reader in need_in:
-                rows.append((reader[0], "z", net, need_in[reader] + UNCERTAINTY + MARGIN - PERIOD,
-                             f"{reader[0]}.{reader[1]} in {need_in[reader]:.0f}"))
+        for node, _ in nodes[net]:
+            rows += [(None, node, "z", LOW, ""), (None, "z", node, -HIGH, "")]
+            if net in need_out:
+                rows.append((net[0], node, "z", need_out[net] + UNCERTAINTY + MARGIN,
+                             f"{net[0]}.{net[1]} out {need_out[net]:.0f}"))
+            for reader in net_readers:
+                if reader[0] == "outside":
+                    rows.append((None, "z", node, -(PERIOD - OUTSIDE), f"outside at {OUTSIDE:.0f}"))
+                elif reader in need_in:
+                    rows.append((reader[0], "z", node,
+                                 need_in[reader] + UNCERTAINTY + MARGIN - PERIOD,
+                                 f"{reader[0]}.{reader[1]} in {need_in[reader]:.0f}"))
     for (unit, port_in, port_out), delay in through.items():
-        if (unit, port_out) in readers:
-            for net in reaching.get((unit, port_in), []):
-                rows.append((unit, (unit, port_out), net, delay + UNCERTAINTY + MARGIN,
-                             f"{unit}.{port_in} to {port_out} {delay:.0f}"))
-    return rows, readers
+        if (unit, port_out) not in readers:
+            continue
+        for net in reaching.get((unit, port_in), []):
+            for source, source_bits in nodes[net]:
+                reached = bits.reach(unit, port_in, port_out,
+                                     bits.carry(net, (unit, port_in), source_bits))
+                for target, target_bits in nodes[(unit, port_out)]:
+                    if meet(reached, target_bits):
+                        rows.append((unit, target, source, delay + UNCERTAINTY + MARGIN,
+                                     f"{unit}.{port_in} to {port_out} {delay:.0f}"))
+    return rows, readers, nodes
+
+
+def ranges(bits):
+    """Bit numbers as Verilog ranges from the top, such as 18:18,13:7."""
+    parts, bits = [], sorted(bits, reverse=True)
+    for bit in bits:
+        if parts and parts[-1][1] == bit + 1:
+            parts[-1][1] = bit
+        else:
+            parts.append([bit, bit])
+    return ",".join(f"{high}:{low}" for high, low in parts)
 
 
 def budget(row):
@@ -240,6 +401,11 @@ def split(rows, allowed):
     rooms = {number: budget(row) for number, row in enumerate(rows) if row[0] in allowed}
     if shortest(rows, rooms)[1] is not None:
         return None
+    # the copies of one port path on the bit groups of a split net share its relief
+    copies = {}
+    for number, row in enumerate(rows):
+        if row[0]:
+            copies.setdefault((row[0], row[4]), []).append(number)
     relief, takers, log = {}, set(), []
     while True:
         _, cycle = shortest(rows, relief)
@@ -250,7 +416,13 @@ def split(rows, allowed):
         room = {number: rooms[number] - relief.get(number, 0.0) for number in movable}
         whole = [number for number in movable if room[number] >= over]
         if whole:
-            taker = max(whole, key=lambda number: (rows[number][0] in takers, room[number]))
+            def growth(number):
+                unit = rows[number][0]
+                worst = max([relief.get(other, 0.0) for other, row in enumerate(rows)
+                             if row[0] == unit] + [relief.get(number, 0.0) + over])
+                return (unit in takers, -worst, room[number])
+
+            taker = max(whole, key=growth)
             shares = {taker: over}
         else:
             shares, left = {}, over
@@ -259,7 +431,8 @@ def split(rows, allowed):
                 left -= shares[number]
         for number, share in shares.items():
             if share > 0:
-                relief[number] = relief.get(number, 0.0) + share
+                for copy in copies[rows[number][0], rows[number][4]]:
+                    relief[copy] = relief.get(copy, 0.0) + share
                 takers.add(rows[number][0])
         path = ", ".join(rows[number][4] for number in reversed(cycle) if rows[number][4])
         plain = (sum(rows[number][3] for number in cycle)
@@ -309,7 +482,8 @@ def main():
         runs.append((pathlib.Path(folder), pathlib.Path(sdc) if sdc else SDC))
     edges = connections()
     units = sorted({edge[0] for edge in edges} - {"outside"})
-    rows, readers = constraints(edges, *needs(runs, units))
+    bits = Bits(*port_bits(runs, units))
+    rows, readers, nodes = constraints(edges, *needs(runs, units), bits)
 
     # fewest units that can take every shortfall, dropping the small ones first
     allowed = set(units)
@@ -321,26 +495,41 @@ def main():
     late, _ = shortest(rows, relief)
     early, _ = shortest(rows, relief, flip=True)
 
-    table = {}
+    # crossing time of every port bit, None for the whole port
+    times, node_time = {}, {}
+
+    def keep(unit, port, bit_set, time):
+        port_times = times.setdefault((unit, port), {})
+        for bit in [None] if bit_set is None else bit_set:
+            port_times[bit] = max(port_times.get(bit, 0.0), time)
+
     for net, net_readers in readers.items():
-        if net[0] == "outside":
-            time = OUTSIDE
-        else:
-            time = (late[net] + early[net]) / 2
-            table.setdefault(net[0], {})[net[1]] = time
-        for reader, port in net_readers:
-            if reader != "outside":
-                ports = table.setdefault(reader, {})
-                ports[port] = max(ports.get(port, 0.0), time)
-    for unit in table:
-        for port in table[unit]:
-            table[unit][port] = round(table[unit][port] / 10) * 10
+        for node, node_bits in nodes[net]:
+            if net[0] == "outside":
+                time = OUTSIDE
+            else:
+                time = (late[node] + early[node]) / 2
+                node_time[node] = round(time / 10) * 10
+                keep(*net, node_bits, time)
+            for reader in net_readers:
+                if reader[0] != "outside":
+                    keep(*reader, bits.carry(net, reader, node_bits), time)
+    table = {}
+    for (unit, port), port_times in times.items():
+        whole = port_times.pop(None, 0.0)
+        by_bit = {bit: round(max(time, whole) / 10) * 10 for bit, time in port_times.items()}
+        ports = table.setdefault(unit, {})
+        if len(set(by_bit.values())) < 2:
+            ports[port] = round(max([whole, *port_times.values()]) / 10) * 10
+            continue
+        for time in sorted(set(by_bit.values())):
+            ports[f"{port}[{ranges(bit for bit in by_bit if by_bit[bit] == time)}]"] = time
 
     # expected shortfalls and negative windows
     def time_of(node):
         if node == "z":
             return 0.0
-        return OUTSIDE if node[0] == "outside" else table[node[0]][node[1]]
+        return OUTSIDE if node[0] == "outside" else node_time[node]
 
     worst = {}
     for unit, a, b, need, label in rows:

@@ -39,7 +39,8 @@ if {![catch {get_name $design} name]} {
 # units of a boundary use the same crossing time, so their budgets add up to
 # one period. Each side keeps its own setup uncertainty, which leaves 50 ps
 # for the wire between them. A net with several readers crosses at one time
-# for all of them.
+# for all of them. A bus whose bits lead into different paths through units
+# is listed as bit ranges (restart[122:122]), each with its own time.
 #
 # The crossing times below split each boundary by the needs of its two sides,
 # measured from the port paths of every unit's synthesis in both builds. A
@@ -176,7 +177,18 @@ if {[dict exists $crossing $design]} {
   set_output_delay -max [expr {$clock_period - $default_crossing}] -clock clk_port \
     [all_outputs]
   dict for {port time} $unit_crossing {
-    set bits [get_ports -quiet $port]
+    if {[regexp {^(\w+)\[([\d:,]+)\]$} $port -> bus ranges]} {
+      set names {}
+      foreach range [split $ranges ,] {
+        lassign [split $range :] high low
+        for {set bit $low} {$bit <= $high} {incr bit} {
+          lappend names "$bus\[$bit\]"
+        }
+      }
+      set bits [get_ports -quiet $names]
+    } else {
+      set bits [get_ports -quiet $port]
+    }
     if {[llength $bits] == 0} {
       continue
     }
