@@ -69,102 +69,124 @@ set output_min 50
 #   syn/port_budgets.py --write SYNTH_DIR=SDC...
 # with each run's folder and the SDC it was synthesized under. An empty table
 # (set crossing {}) times every port at 40% of the period. This table comes
-# from 1 set of runs with an empty table and 1 under an earlier table.
+# from 1 under an earlier table.
 set crossing {
   wh_aligner {
-    flush 1210 fpkt 1820 fpkt_ready 1110 fpkt_valid 1870 hi_tval 1170
-    holds_parcel 1230 inst 680 inst_ready 1610 inst_valid 980 pd 910
-    pd_ptr 690 pd_redirect 470 pd_redirect_valid 510 pd_valid 970 xlate_on 830
+    flush 1150 fpkt 1760 fpkt_ready 1040 fpkt_valid 1630 hi_tval 1140
+    holds_parcel 1250 inst 520 inst_ready 1610 inst_valid 920 pd 860
+    pd_ptr 510 pd_redirect[109:0] 450 pd_redirect[116:110] 380
+    pd_redirect_valid 420 pd_valid 830 xlate_on 770
   }
   wh_bpu {
-    call_pred 1150 call_pred_valid 960 ckpt_rd_data 380 ckpt_rd_valid 380
-    flush 1210 ftq_ckpt 1170 ftq_meta 1170 ftq_meta_ptr 680 ftq_meta_valid 680
-    ftq_ovr_block 1340 ftq_ovr_ptr 740 ftq_ovr_valid 1100 ftq_wr_block 960
-    ftq_wr_ptr 1190 ftq_wr_ready 1200 ftq_wr_valid 1370 ittage_en 380
-    ras_act 1440 ras_act_valid 1440 ras_caller_rd_frame 750
-    ras_caller_rd_valid 1060 ras_caller_rsp 1170 ras_ckpt 620 ras_ckpt_rd 530
-    ras_ckpt_rd_valid 530 ras_full 1090 ras_full_stall 1530 ras_ovr_act 1750
-    ras_ovr_ckpt 1670 ras_ovr_valid 1750 restart 1050 tage_en 380 train 850
-    train_ready 770 train_valid 1170 wrap 1170 xlate 830
+    call_pred 1140 call_pred_valid 880 ckpt_rd_data[517:357] 380
+    ckpt_rd_data[543:518,356:0] 590 ckpt_rd_valid 380 flush 1150 ftq_ckpt 1140
+    ftq_meta 1140 ftq_meta_ptr 510 ftq_meta_valid 510 ftq_ovr_block 1280
+    ftq_ovr_ptr 660 ftq_ovr_valid 1100 ftq_wr_block[119:56,7:0] 920
+    ftq_wr_block[55:8] 1190 ftq_wr_ptr 1150 ftq_wr_ready 1070
+    ftq_wr_valid 1400 ittage_en 380 ras_act 1380 ras_act_valid 1380
+    ras_caller_rd_frame 600 ras_caller_rd_valid 980 ras_caller_rsp 1140
+    ras_ckpt[111:0] 1460 ras_ckpt[160:112] 1030 ras_ckpt_rd 450
+    ras_ckpt_rd_valid 520 ras_full 1040 ras_full_stall 1540 ras_ovr_act 1900
+    ras_ovr_ckpt 1610 ras_ovr_valid 1740 restart[118:49,0:0] 1260
+    restart[120:120] 1160 restart[121:121,119:119] 1060 restart[122:122] 1050
+    restart[48:1] 1230 tage_en 380 train 670 train_ready 900 train_valid 1260
+    wrap 1140 xlate 770
   }
   wh_cgp {
-    call_pred 1150 call_pred_valid 960 cgp_ev 1590 cgp_ready 1620 cgp_req 700
-    cgp_valid 1000 enable 380 fence_i 1340 flush 1210 lookahead 380
-    pf_cap 1340 pf_cap_setting 380 ras_ckpt 530 ras_ckpt_valid 530
-    ras_rd_frame 840 ras_rd_valid 980 ras_restore_alloc 1130
-    ras_restore_valid 1030 ras_rsp 710 ras_rsp_valid 1050 restart 1050
-    throttle_hi 380 throttle_lo 380 throttle_window 380 train 850
-    train_ready 690 train_valid 1170
+    call_pred 1140 call_pred_valid 880 cgp_ev[1:1] 1540 cgp_ev[2:2,0:0] 1530
+    cgp_ready 1650 cgp_req 680 cgp_valid 960 enable 380 fence_i 1310
+    flush 1150 lookahead 380 pf_cap[3:0] 1320 pf_cap[4:4] 1190
+    pf_cap_setting 380 ras_ckpt 450 ras_ckpt_valid 520 ras_rd_frame 760
+    ras_rd_valid 950 ras_restore_alloc 1070 ras_restore_valid 940 ras_rsp 540
+    ras_rsp_valid 970 restart[118:49,0:0] 1260 restart[120:120] 1160
+    restart[121:121,119:119] 1060 restart[122:122] 1050 restart[48:1] 1230
+    throttle_hi 380 throttle_lo 380 throttle_window 380 train 670
+    train_ready 820 train_valid 1260
   }
   wh_decoder {
-    flush 1210 inst 680 inst_ready 1610 inst_valid 980 uop 700 uop_ready 1400
-    uop_valid 760
+    flush 1150 inst 520 inst_ready 1610 inst_valid 920 uop 630 uop_ready 1390
+    uop_valid 740
   }
   wh_ftq {
-    ckpt 1170 ckpt_rd_data 380 ckpt_rd_valid 380 commit 1000 commit_valid 1000
-    fetch_block 1130 fetch_ptr 720 fetch_ready 1810 fetch_valid 1550
-    flush 1210 full 1490 meta 1170 meta_ptr 680 meta_valid 680 ovr_block 1340
-    ovr_ptr 740 ovr_valid 1100 owed 1050 pd 910 pd_ptr 690 pd_valid 970
-    ra_ready 1550 ra_req 1220 ra_valid 1390 restart 1050 train 850
-    train_ready 1170 train_valid 940 wr_block 960 wr_ptr 1190 wr_ready 1200
-    wr_valid 1370
+    ckpt 1140 ckpt_rd_data[517:357] 380 ckpt_rd_data[543:518,356:0] 590
+    ckpt_rd_valid 380 commit 1000 commit_valid 1000 fetch_block[0:0] 1230
+    fetch_block[119:72] 1090 fetch_block[71:1] 1360 fetch_ptr 630
+    fetch_ready 1860 fetch_valid 1510 flush 1150 full 1420 meta 1140
+    meta_ptr 510 meta_valid 510 ovr_block 1280 ovr_ptr 660 ovr_valid 1100
+    owed 1110 pd 860 pd_ptr 510 pd_valid 830 ra_ready 1490 ra_req 1220
+    ra_valid 1360 restart[118:49,0:0] 1260 restart[120:120] 1160
+    restart[121:121,119:119] 1060 restart[122:122] 1050 restart[48:1] 1230
+    train 670 train_ready 1260 train_valid 870 wr_block[119:56,7:0] 920
+    wr_block[55:8] 1190 wr_ptr 1150 wr_ready 1070 wr_valid 1400
   }
   wh_icache {
-    cgp_ev 1590 cgp_ready 1620 cgp_req 700 cgp_valid 1000 demand_wait 1050
-    err 1170 ev_demand_miss 1170 ev_pf_dropped 1170 ev_pf_issued 1570
-    ev_pf_used 1780 fence_i 1340 fetch_block 1130 fetch_ptr 720
-    fetch_ready 1190 fetch_valid 1740 flush 1210 fpkt 1820 fpkt_ready 1110
-    fpkt_valid 1870 itlb_dm_req_hi_fault 1590 itlb_dm_req_va 1280
-    itlb_dm_req_valid 1900 itlb_dm_rsp 860 itlb_pf_req_va 1240
-    itlb_pf_req_valid 1790 itlb_pf_rsp 750 itlb_walk_busy 640 m_axi_ar 960
-    m_axi_arready 1000 m_axi_arvalid 940 m_axi_r 1000 m_axi_rready 940
-    m_axi_rvalid 1000 ovr_block 1340 ovr_ptr 740 ovr_valid 1100 parity_en 380
-    pf_cap 1340 priv 830 ra_ready 1550 ra_req 1220 ra_valid 1390 uc_inval 1400
+    cgp_ev[1:1] 1540 cgp_ev[2:2,0:0] 1530 cgp_ready 1650 cgp_req 680
+    cgp_valid 960 demand_wait 1040 err 1140 ev_demand_miss 1140
+    ev_pf_dropped 1140 ev_pf_issued 1530 ev_pf_used 1710 fence_i 1310
+    fetch_block[0:0] 1230 fetch_block[119:72] 1090 fetch_block[71:1] 1360
+    fetch_ptr 630 fetch_ready 1190 fetch_valid 1710 flush 1150 fpkt 1760
+    fpkt_ready 1040 fpkt_valid 1630 itlb_dm_req_hi_fault 1550
+    itlb_dm_req_va 1270 itlb_dm_req_valid 1860 itlb_dm_rsp 810
+    itlb_pf_req_va 1250 itlb_pf_req_valid 1750 itlb_pf_rsp 760
+    itlb_walk_busy 600 m_axi_ar 970 m_axi_arready 1000 m_axi_arvalid 940
+    m_axi_r 1000 m_axi_rready 940 m_axi_rvalid 1000 ovr_block 1280 ovr_ptr 660
+    ovr_valid 1100 parity_en 380 pf_cap[3:0] 1320 pf_cap[4:4] 1190 priv 770
+    ra_ready 1490 ra_req 1220 ra_valid 1360 uc_inval 1300
   }
   wh_itlb {
-    dm_req_hi_fault 1610 dm_req_va 1280 dm_req_valid 1900 dm_rsp 860
-    flush_all 1210 pf_req_va 1240 pf_req_valid 1790 pf_rsp 750 priv 830
-    satp 780 sfence 1350 walk_busy 640 walk_req 1020 walk_req_ready 1000
-    walk_req_valid 940 walk_rsp 1000 walk_rsp_valid 1000
+    dm_req_hi_fault 1570 dm_req_va 1290 dm_req_valid 1860 dm_rsp 810
+    flush_all 1150 pf_req_va 1250 pf_req_valid 1750 pf_rsp 760 priv 770
+    satp 770 sfence[65:0] 1310 sfence[66:66] 1350 walk_busy 600 walk_req 1020
+    walk_req_ready 1000 walk_req_valid 940 walk_rsp 1000 walk_rsp_valid 1000
   }
   wh_ras {
-    act 1440 act_valid 1440 call_rd_frame 750 call_rd_valid 1060 call_rsp 1170
-    ckpt 620 ckpt_rd 530 ckpt_rd_valid 530 err 1170 ev_mismatch 1170 full 1090
-    ovr_act 1750 ovr_ckpt 1670 ovr_valid 1750 ras_en 380 restart 1050
-    train 850 train_ready 1170 train_valid 940 walk_rd_frame 840
-    walk_rd_valid 980 walk_restore_alloc 1130 walk_restore_valid 1030
-    walk_rsp 710 walk_rsp_valid 1050
+    act 1380 act_valid 1380 call_rd_frame 600 call_rd_valid 980 call_rsp 1140
+    ckpt[111:0] 1460 ckpt[160:112] 1030 ckpt_rd 450 ckpt_rd_valid 520 err 1140
+    ev_mismatch 1140 full 1040 ovr_act 1900 ovr_ckpt 1610 ovr_valid 1740
+    ras_en 380 restart[118:49,0:0] 1260 restart[120:120] 1160
+    restart[121:121,119:119] 1060 restart[122:122] 1050 restart[48:1] 1230
+    train 670 train_ready 1260 train_valid 900 walk_rd_frame 760
+    walk_rd_valid 950 walk_restore_alloc 1070 walk_restore_valid 940
+    walk_rsp 540 walk_rsp_valid 970
   }
   wh_recovery {
-    aligner_holds_parcel 1230 boot_pc 1000 bpu_ovr_ptr 740 bpu_ovr_valid 1100
-    bpu_wrap 1170 fence_i 1340 flush 1210 ftq_full 1490 ftq_owed 1050
-    hi_tval 1170 ic_demand_wait 1050 itlb_walk_busy 640 pd_redirect 470
-    pd_redirect_valid 510 priv 830 ras_full_stall 1530 redirect 1000
-    redirect_valid 1000 restart 1050 satp 780 sfence 1350 uc_busy 1030
-    uc_redirect 490 uc_redirect_taken 1310 uc_redirect_valid 620
-    uc_refetch_off 700 uc_refetch_ptr 650 uc_refetch_valid 630
-    uq_deliver_fire 1590 uq_room 1020 uq_wr_fire 1890 uq_wr_last_end 1970
-    uq_wr_last_ptr 1970 wd_en 380 wd_err 1610 wd_limit 380
+    aligner_holds_parcel 1250 boot_pc 1000 bpu_ovr_ptr 660 bpu_ovr_valid 1100
+    bpu_wrap 1140 fence_i 1310 flush 1150 ftq_full 1420 ftq_owed 1110
+    hi_tval 1140 ic_demand_wait 1040 itlb_walk_busy 600 pd_redirect[109:0] 450
+    pd_redirect[116:110] 380 pd_redirect_valid 420 priv 770
+    ras_full_stall 1540 redirect 1000 redirect_valid 1000
+    restart[118:49,0:0] 1260 restart[120:120] 1160
+    restart[121:121,119:119] 1060 restart[122:122] 1050 restart[48:1] 1230
+    satp 770 sfence[65:0] 1310 sfence[66:66] 1350 uc_busy 1090
+    uc_redirect[109:0] 470 uc_redirect[116:110] 440 uc_redirect_taken 1290
+    uc_redirect_valid 610 uc_refetch_off 670 uc_refetch_ptr 620
+    uc_refetch_valid 780 uq_deliver_fire 1580 uq_room 1030 uq_wr_fire 1840
+    uq_wr_last_end 1890 uq_wr_last_ptr 1890 wd_en 380 wd_err[51:0] 1370
+    wd_err[52:52] 1550 wd_limit 380
   }
   wh_regs {
-    apb_req 1000 apb_rsp 1370 err_in 1610 err_irq 940 perf 1950 settings 380
+    apb_req 1000 apb_rsp[32:1] 940 apb_rsp[33:33,0:0] 1370 err_in 1550
+    err_irq 940 perf 1870 settings 380
   }
   wh_uop_cache {
-    busy 1030 err 1170 fence_i 1340 fetch_block 1130 fetch_ptr 720
-    fetch_ready 1810 fetch_valid 1550 flush 1210 ic_drop 1160
-    ic_fetch_ready 1190 ic_fetch_valid 1740 ic_inval 1400 ic_uop 700
-    ic_uop_valid 760 ic_wr_en 1400 itlb_own 830 itlb_req_hi_fault 1610
-    itlb_req_va 1280 itlb_req_valid 1860 itlb_rsp 860 ovr_block 1340
-    ovr_ptr 740 ovr_valid 1100 parity_en 380 pd 910 pd_ptr 690 pd_valid 690
-    redirect 490 redirect_taken 1310 redirect_valid 620 refetch_off 700
-    refetch_ptr 650 refetch_valid 630 restart 1050 uc_en 380 uc_enter 380
-    uq_ready 430 uq_wr_fire 1890 uq_wr_last_end 1970 uq_wr_last_ptr 1970
-    wr_uop 1430 wr_valid 1550
+    busy 1090 err 1140 fence_i 1310 fetch_block[0:0] 1230
+    fetch_block[119:72] 1090 fetch_block[71:1] 1360 fetch_ptr 630
+    fetch_ready 1860 fetch_valid 1510 flush 1150 ic_drop 1190
+    ic_fetch_ready 1190 ic_fetch_valid 1710 ic_inval 1300 ic_uop 630
+    ic_uop_valid 740 ic_wr_en 1390 itlb_own 840 itlb_req_hi_fault 1570
+    itlb_req_va 1290 itlb_req_valid 1860 itlb_rsp 810 ovr_block 1280
+    ovr_ptr 660 ovr_valid 1100 parity_en 380 pd 860 pd_ptr 510 pd_valid 510
+    redirect[109:0] 470 redirect[116:110] 440 redirect_taken 1290
+    redirect_valid 610 refetch_off 670 refetch_ptr 620 refetch_valid 780
+    restart[118:49,0:0] 1260 restart[120:120] 1160
+    restart[121:121,119:119] 1060 restart[122:122] 1050 restart[48:1] 1230
+    uc_en 380 uc_enter 380 uq_ready 400 uq_wr_fire 1840 uq_wr_last_end 1890
+    uq_wr_last_ptr 1890 wr_uop 1330 wr_valid 1480
   }
   wh_uop_queue {
-    deliver_fire 1590 deliver_ready 1000 deliver_uop 1170 deliver_valid 970
-    flush 1210 room 1020 wr_fire 1890 wr_last_end 1970 wr_last_ptr 1970
-    wr_ready 430 wr_uop 1550 wr_valid 1550 wr_written 1950
+    deliver_fire 1580 deliver_ready 1000 deliver_uop 1160 deliver_valid 990
+    flush 1150 room 1030 wr_fire 1840 wr_last_end 1890 wr_last_ptr 1890
+    wr_ready 400 wr_uop 1480 wr_valid 1480 wr_written 1870
   }
 }
 
