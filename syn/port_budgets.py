@@ -391,7 +391,9 @@ def describe(runs):
     if even:
         parts.append(f"{even} set{'s' * (even > 1)} of runs with an empty table")
     if len(runs) > even:
-        parts.append(f"{len(runs) - even} under an earlier table")
+        later = len(runs) - even
+        parts.append(f"{later} under an earlier table" if even
+                     else f"{later} set{'s' * (later > 1)} of runs under an earlier table")
     return " and ".join(parts)
 
 
@@ -418,9 +420,10 @@ def split(rows, allowed):
         if whole:
             def growth(number):
                 unit = rows[number][0]
-                worst = max([relief.get(other, 0.0) for other, row in enumerate(rows)
-                             if row[0] == unit] + [relief.get(number, 0.0) + over])
-                return (unit in takers, -worst, room[number])
+                worst = max([0.0] + [relief.get(other, 0.0) for other, row in enumerate(rows)
+                                     if row[0] == unit])
+                grown = max(worst, relief.get(number, 0.0) + over)
+                return (unit in takers, worst - grown, -grown, room[number])
 
             taker = max(whole, key=growth)
             shares = {taker: over}

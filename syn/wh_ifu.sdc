@@ -69,7 +69,7 @@ set output_min 50
 #   syn/port_budgets.py --write SYNTH_DIR=SDC...
 # with each run's folder and the SDC it was synthesized under. An empty table
 # (set crossing {}) times every port at 40% of the period. This table comes
-# from 1 under an earlier table.
+# from 1 set of runs under an earlier table.
 set crossing {
   wh_aligner {
     flush 1150 fpkt 1760 fpkt_ready 1040 fpkt_valid 1630 hi_tval 1140
@@ -81,11 +81,11 @@ set crossing {
     call_pred 1140 call_pred_valid 880 ckpt_rd_data[517:357] 380
     ckpt_rd_data[543:518,356:0] 590 ckpt_rd_valid 380 flush 1150 ftq_ckpt 1140
     ftq_meta 1140 ftq_meta_ptr 510 ftq_meta_valid 510 ftq_ovr_block 1280
-    ftq_ovr_ptr 660 ftq_ovr_valid 1100 ftq_wr_block[119:56,7:0] 920
-    ftq_wr_block[55:8] 1190 ftq_wr_ptr 1150 ftq_wr_ready 1070
+    ftq_ovr_ptr 700 ftq_ovr_valid 1100 ftq_wr_block[119:56,7:0] 920
+    ftq_wr_block[55:8] 1170 ftq_wr_ptr 1150 ftq_wr_ready 1070
     ftq_wr_valid 1400 ittage_en 380 ras_act 1380 ras_act_valid 1380
     ras_caller_rd_frame 600 ras_caller_rd_valid 980 ras_caller_rsp 1140
-    ras_ckpt[111:0] 1460 ras_ckpt[160:112] 1030 ras_ckpt_rd 450
+    ras_ckpt[111:0] 1460 ras_ckpt[160:112] 1050 ras_ckpt_rd 450
     ras_ckpt_rd_valid 520 ras_full 1040 ras_full_stall 1540 ras_ovr_act 1900
     ras_ovr_ckpt 1610 ras_ovr_valid 1740 restart[118:49,0:0] 1260
     restart[120:120] 1160 restart[121:121,119:119] 1060 restart[122:122] 1050
@@ -110,26 +110,26 @@ set crossing {
   wh_ftq {
     ckpt 1140 ckpt_rd_data[517:357] 380 ckpt_rd_data[543:518,356:0] 590
     ckpt_rd_valid 380 commit 1000 commit_valid 1000 fetch_block[0:0] 1230
-    fetch_block[119:72] 1090 fetch_block[71:1] 1360 fetch_ptr 630
+    fetch_block[119:72] 1090 fetch_block[71:1] 1340 fetch_ptr 630
     fetch_ready 1860 fetch_valid 1510 flush 1150 full 1420 meta 1140
-    meta_ptr 510 meta_valid 510 ovr_block 1280 ovr_ptr 660 ovr_valid 1100
+    meta_ptr 510 meta_valid 510 ovr_block 1280 ovr_ptr 700 ovr_valid 1100
     owed 1110 pd 860 pd_ptr 510 pd_valid 830 ra_ready 1490 ra_req 1220
     ra_valid 1360 restart[118:49,0:0] 1260 restart[120:120] 1160
     restart[121:121,119:119] 1060 restart[122:122] 1050 restart[48:1] 1230
     train 670 train_ready 1260 train_valid 870 wr_block[119:56,7:0] 920
-    wr_block[55:8] 1190 wr_ptr 1150 wr_ready 1070 wr_valid 1400
+    wr_block[55:8] 1170 wr_ptr 1150 wr_ready 1070 wr_valid 1400
   }
   wh_icache {
     cgp_ev[1:1] 1540 cgp_ev[2:2,0:0] 1530 cgp_ready 1650 cgp_req 680
     cgp_valid 960 demand_wait 1040 err 1140 ev_demand_miss 1140
     ev_pf_dropped 1140 ev_pf_issued 1530 ev_pf_used 1710 fence_i 1310
-    fetch_block[0:0] 1230 fetch_block[119:72] 1090 fetch_block[71:1] 1360
+    fetch_block[0:0] 1230 fetch_block[119:72] 1090 fetch_block[71:1] 1340
     fetch_ptr 630 fetch_ready 1190 fetch_valid 1710 flush 1150 fpkt 1760
     fpkt_ready 1040 fpkt_valid 1630 itlb_dm_req_hi_fault 1550
     itlb_dm_req_va 1270 itlb_dm_req_valid 1860 itlb_dm_rsp 810
     itlb_pf_req_va 1250 itlb_pf_req_valid 1750 itlb_pf_rsp 760
     itlb_walk_busy 600 m_axi_ar 970 m_axi_arready 1000 m_axi_arvalid 940
-    m_axi_r 1000 m_axi_rready 940 m_axi_rvalid 1000 ovr_block 1280 ovr_ptr 660
+    m_axi_r 1000 m_axi_rready 940 m_axi_rvalid 1000 ovr_block 1280 ovr_ptr 700
     ovr_valid 1100 parity_en 380 pf_cap[3:0] 1320 pf_cap[4:4] 1190 priv 770
     ra_ready 1490 ra_req 1220 ra_valid 1360 uc_inval 1300
   }
@@ -141,7 +141,7 @@ set crossing {
   }
   wh_ras {
     act 1380 act_valid 1380 call_rd_frame 600 call_rd_valid 980 call_rsp 1140
-    ckpt[111:0] 1460 ckpt[160:112] 1030 ckpt_rd 450 ckpt_rd_valid 520 err 1140
+    ckpt[111:0] 1460 ckpt[160:112] 1050 ckpt_rd 450 ckpt_rd_valid 520 err 1140
     ev_mismatch 1140 full 1040 ovr_act 1900 ovr_ckpt 1610 ovr_valid 1740
     ras_en 380 restart[118:49,0:0] 1260 restart[120:120] 1160
     restart[121:121,119:119] 1060 restart[122:122] 1050 restart[48:1] 1230
@@ -150,7 +150,7 @@ set crossing {
     walk_rsp 540 walk_rsp_valid 970
   }
   wh_recovery {
-    aligner_holds_parcel 1250 boot_pc 1000 bpu_ovr_ptr 660 bpu_ovr_valid 1100
+    aligner_holds_parcel 1250 boot_pc 1000 bpu_ovr_ptr 700 bpu_ovr_valid 1100
     bpu_wrap 1140 fence_i 1310 flush 1150 ftq_full 1420 ftq_owed 1110
     hi_tval 1140 ic_demand_wait 1040 itlb_walk_busy 600 pd_redirect[109:0] 450
     pd_redirect[116:110] 380 pd_redirect_valid 420 priv 770
@@ -170,12 +170,12 @@ set crossing {
   }
   wh_uop_cache {
     busy 1090 err 1140 fence_i 1310 fetch_block[0:0] 1230
-    fetch_block[119:72] 1090 fetch_block[71:1] 1360 fetch_ptr 630
+    fetch_block[119:72] 1090 fetch_block[71:1] 1340 fetch_ptr 630
     fetch_ready 1860 fetch_valid 1510 flush 1150 ic_drop 1190
     ic_fetch_ready 1190 ic_fetch_valid 1710 ic_inval 1300 ic_uop 630
     ic_uop_valid 740 ic_wr_en 1390 itlb_own 840 itlb_req_hi_fault 1570
     itlb_req_va 1290 itlb_req_valid 1860 itlb_rsp 810 ovr_block 1280
-    ovr_ptr 660 ovr_valid 1100 parity_en 380 pd 860 pd_ptr 510 pd_valid 510
+    ovr_ptr 700 ovr_valid 1100 parity_en 380 pd 860 pd_ptr 510 pd_valid 510
     redirect[109:0] 470 redirect[116:110] 440 redirect_taken 1290
     redirect_valid 610 refetch_off 670 refetch_ptr 620 refetch_valid 780
     restart[118:49,0:0] 1260 restart[120:120] 1160
