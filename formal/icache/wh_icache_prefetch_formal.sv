@@ -133,8 +133,9 @@ module wh_icache_prefetch_formal
   // ---------------------------------------------------------------------------
   // LINE ACCOUNT
   // ---------------------------------------------------------------------------
-  // Every line taken on either port is dropped and counted, or allocated, or
-  // still waits in a slot, the compare stage or the queue.
+  // Every line taken on either port outside a flush cycle is dropped and
+  // counted, or allocated, or still waits in a slot, the compare stage or the
+  // queue. Lines taken in a flush cycle are dropped uncounted, as if refused.
   function automatic int unsigned count(logic [NBANK-1:0] lines);
     return 32'(lines[0]) + 32'(lines[1]) + 32'(lines[2]) + 32'(lines[3]);
   endfunction
@@ -142,11 +143,23 @@ module wh_icache_prefetch_formal
   int unsigned taken;
   int unsigned waiting;
   logic [7:0] balance_q;
+  logic flushing;
+  logic flush_q;
+  logic queue_dead;
+
+  assign flushing = fence_i || kill;
+
+  always_comb begin
+    queue_dead = 1'b1;
+    for (int i = 0; i < QUEUE_DEPTH; i++) begin
+      if (i < 32'(u_dut.q_cnt_q) && !u_dut.q_dead_q[i]) queue_dead = 1'b0;
+    end
+  end
 
   always_comb begin
     taken = 0;
-    if (ra_valid && ra_ready) taken = taken + 1;
-    if (cgp_valid && cgp_ready) taken = taken + count(u_dut.cgp_in_g.lines);
+    if (ra_valid && ra_ready && !flushing) taken = taken + 1;
+    if (cgp_valid && cgp_ready && !flushing) taken = taken + count(u_dut.cgp_in_g.lines);
     waiting = 32'(u_dut.q_cnt_q);
     if (u_dut.ra_h_valid_q) waiting = waiting + count(u_dut.ra_h_q.lines);
     if (u_dut.cgp_h_valid_q) waiting = waiting + count(u_dut.cgp_h_q.lines);
@@ -156,8 +169,10 @@ module wh_icache_prefetch_formal
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       balance_q <= '0;
+      flush_q   <= 1'b0;
     end else begin
       balance_q <= balance_q + 8'(taken) - 8'(dropped) - 8'(alloc_grant);
+      flush_q   <= flushing;
     end
   end
 
@@ -168,24 +183,22 @@ module wh_icache_prefetch_formal
     if (rst_n) begin
       ap_account : assert (32'(balance_q) == waiting);
       ap_queue_bound : assert (32'(u_dut.q_cnt_q) <= QUEUE_DEPTH);
-      ap_drop_bound :
-      assert (32'(u_dut.drop_in) + 32'(u_dut.drop_keep) + 32'(u_dut.drop_slot)
-              + 32'(u_dut.drop_p1) + 32'(u_dut.h_drop) <= 10);
+      ap_drop_bound : assert (32'(u_dut.drop_run) + 32'(u_dut.drop_p1) + 32'(u_dut.h_drop) <= 10);
       ap_slots :
       assert ((!u_dut.ra_h_valid_q
                || (u_dut.ra_h_q.lines != '0 && (u_dut.ra_h_q.lines & (u_dut.ra_h_q.lines - 1)) == '0))
               && (!u_dut.cgp_h_valid_q || u_dut.cgp_h_q.lines != '0)
               && (!u_dut.p1_valid_q || u_dut.p1_lines_q != '0));
       ap_refresh_idle : assert (rf_valid == '0 || !demand_touch);
-      ap_flush_refuses : assert (!(fence_i || kill) || (!ra_ready && !cgp_ready));
-      ap_flush_no_check : assert (!(fence_i || kill) || !itlb_pf_req_valid);
-      ap_flush_no_alloc : assert (!(fence_i || kill) || !alloc_req);
+      ap_flush_empties :
+      assert (!flush_q || (!u_dut.ra_h_valid_q && !u_dut.cgp_h_valid_q && !u_dut.p1_valid_q));
+      ap_flush_kills_queue : assert (!flush_q || queue_dead);
+      ap_flush_no_alloc : assert (!flush_q || !alloc_req);
       ap_demand_first : assert (!dm_starved || !alloc_req);
       ap_cap : assert (!(alloc_req && alloc_pf) || pf_cnt < u_dut.cap_q);
       ap_cap_holds :
       assert (!(u_dut.h_drop && u_dut.q_pf_q[0] && !u_dut.class_ok)
-              || u_dut.q_dead_q[0] || u_dut.q_stale_q[0] || m_hit || fence_i || kill
-              || u_dut.cap_q == '0);
+              || u_dut.q_dead_q[0] || u_dut.q_stale_q[0] || m_hit || u_dut.cap_q == '0);
       ap_run_ahead_room :
       assert (!(u_dut.take && u_dut.pick_cgp) || 32'(u_dut.cgp_need) < QUEUE_DEPTH);
     end

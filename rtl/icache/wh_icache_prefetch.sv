@@ -235,13 +235,15 @@ module wh_icache_prefetch
   // ---------------------------------------------------------------------------
   // Both ports wait in their holding slots, already filtered. Run-ahead and
   // the call-graph port take turns when both can go. A call-graph request
-  // that the cap holds back leaves the turn with run-ahead.
+  // that the cap holds back leaves the turn with run-ahead. A group taken in
+  // the cycle of a flush or FENCE.I still reads the probe tags and the ITLB,
+  // and only its P1 valid bit is cleared, so that neither reaches the RAM
+  // enables or the ITLB port.
   logic ra_h_ok;
   logic cgp_h_ok;
   logic pick_cgp;
   logic pick_ra;
   logic take;
-  logic go;
   logic cgp_turn_q;
   group_t sel;
   logic sel_pf;
@@ -252,11 +254,10 @@ module wh_icache_prefetch
   assign pick_cgp = cgp_h_ok && (!ra_h_ok || cgp_turn_q);
   assign pick_ra = ra_h_ok && !pick_cgp;
   assign take = pick_cgp || pick_ra;
-  assign go = take && !fence_i && !kill;
 
   assign sel = pick_cgp ? cgp_h_q : ra_h_q;
   assign sel_pf = pick_cgp || ra_h_pf_q;
-  assign go_lines = go ? sel.lines : '0;
+  assign go_lines = take ? sel.lines : '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -269,7 +270,7 @@ module wh_icache_prefetch
   end
 
   // Every line of a request lies in one page, and each in its own bank.
-  assign itlb_pf_req_valid = go;
+  assign itlb_pf_req_valid = take;
   assign itlb_pf_req_va = {sel.page, {PAGE_OFF_W{1'b0}}};
 
   always_comb begin
@@ -336,6 +337,8 @@ module wh_icache_prefetch
     flt_idx[1] = flt_ptr_q + FPTR_W'(flt_wr[0]);
   end
 
+  // A pair taken in a flush cycle takes its entry invalid, because its lines
+  // are dropped before the probe.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       flt_valid_q <= '0;
@@ -346,7 +349,7 @@ module wh_icache_prefetch
     end else begin
       for (int h = 0; h < NHALF; h++) begin
         if (flt_wr[h]) begin
-          flt_valid_q[flt_idx[h]] <= 1'b1;
+          flt_valid_q[flt_idx[h]] <= !kill;
         end
       end
       flt_ptr_q <= flt_ptr_q + FPTR_W'(flt_wr[0]) + FPTR_W'(flt_wr[1]);
@@ -365,8 +368,9 @@ module wh_icache_prefetch
   // ---------------------------------------------------------------------------
   // HOLDING SLOTS
   // ---------------------------------------------------------------------------
-  // A backend flush or FENCE.I empties both slots and refuses new requests in
-  // that cycle. A request whose lines the filter all knows is taken and
+  // A backend flush or FENCE.I empties both slots. Requests are still taken
+  // in that cycle and dropped with the slots, so that the ready signals come
+  // from flops alone. A request whose lines the filter all knows is taken and
   // dropped.
   logic flushing;
   logic ra_in;
@@ -375,8 +379,8 @@ module wh_icache_prefetch
   logic [NBANK-1:0] cgp_h_keep;
 
   assign flushing = fence_i || kill;
-  assign ra_ready = (!ra_h_valid_q || pick_ra) && !flushing;
-  assign cgp_ready = (!cgp_h_valid_q || pick_cgp) && !flushing;
+  assign ra_ready = !ra_h_valid_q || pick_ra;
+  assign cgp_ready = !cgp_h_valid_q || pick_cgp;
   assign ra_in = ra_valid && ra_ready;
   assign cgp_in = cgp_valid && cgp_ready;
 
@@ -462,8 +466,7 @@ module wh_icache_prefetch
       // A way with bad probe parity might hold the line, so it is dropped.
       present[b] = |found[b];
       bad[b] = |(live[b] & pr_perr[b]);
-      pass[b] = p1_valid_q && p1_lines_q[b] && xl_ok && !present[b] && !bad[b] && !p1_stale[b]
-             && !flushing;
+      pass[b] = p1_valid_q && p1_lines_q[b] && xl_ok && !present[b] && !bad[b] && !p1_stale[b];
       refresh[b] = p1_valid_q && p1_lines_q[b] && p1_pf_q && xl_ok && present[b] && !bad[b]
                 && !fence_i;
     end
@@ -473,12 +476,12 @@ module wh_icache_prefetch
     if (!rst_n) begin
       p1_valid_q <= 1'b0;
     end else begin
-      p1_valid_q <= go;
+      p1_valid_q <= take && !flushing;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (go) begin
+    if (take) begin
       p1_pf_q <= sel_pf;
       p1_lines_q <= sel.lines;
       p1_row_q <= pr_row;
@@ -495,11 +498,13 @@ module wh_icache_prefetch
   // ---------------------------------------------------------------------------
   // Lines that pass the probe wait here in order for the one allocation a
   // cycle. The head is matched against the MSHRs and allocates when an MSHR
-  // and a way are free and no demand miss waits. A match, an install into
-  // its set since the probe, or a flush drops it. A call-graph line whose
-  // class is at its cap waits, and goes to the back of the queue when other
-  // lines wait behind it, so that run-ahead never waits for the class. With
-  // a cap of zero the class is off and the line is dropped.
+  // and a way are free and no demand miss waits. A match or an install into
+  // its set since the probe drops it. A flush marks every line in the queue
+  // or entering it dead, and the head drops dead lines from the next cycle
+  // on, so that the flush reaches no enable of the queue. A call-graph line
+  // whose class is at its cap waits, and goes to the back of the queue when
+  // other lines wait behind it, so that run-ahead never waits for the class.
+  // With a cap of zero the class is off and the line is dropped.
   logic h_valid;
   logic class_ok;
   logic h_drop;
@@ -512,8 +517,7 @@ module wh_icache_prefetch
   assign m_line = q_line_q[0];
   assign vic_set = q_set_q[0];
   assign class_ok = !q_pf_q[0] || pf_room;
-  assign h_drop = h_valid
-               && (q_dead_q[0] || q_stale_q[0] || m_hit || flushing || (q_pf_q[0] && cap_q == '0));
+  assign h_drop = h_valid && (q_dead_q[0] || q_stale_q[0] || m_hit || (q_pf_q[0] && cap_q == '0));
   assign alloc_req = h_valid && !h_drop && class_ok && free_any && vic_found && !dm_starved;
   assign alloc_line = q_line_q[0];
   assign alloc_pf = q_pf_q[0];
@@ -564,7 +568,7 @@ module wh_icache_prefetch
           q_line_q[i] <= p1_line[b];
           q_set_q[i] <= p1_set[b];
           q_stale_q[i] <= 1'b0;
-          q_dead_q[i] <= 1'b0;
+          q_dead_q[i] <= flushing;
         end
       end
     end
@@ -629,11 +633,14 @@ module wh_icache_prefetch
   // ---------------------------------------------------------------------------
   // Filter hits as requests enter, lines a slot loses to the other port,
   // slots emptied by a flush, lines that fail translation or the probe, and
-  // the queue head. A slot that waits refuses new requests, and a flush
-  // refuses all, so at most ten lines drop in one cycle.
+  // the queue head. Requests taken in a flush cycle are not counted, as if
+  // they had been refused. The flush only selects between sums formed
+  // without it. A slot that waits refuses new requests, so at most ten lines
+  // drop in one cycle.
   logic [DROP_W-1:0] drop_in;
   logic [DROP_W-1:0] drop_keep;
   logic [DROP_W-1:0] drop_slot;
+  logic [DROP_W-1:0] drop_run;
   logic [DROP_W-1:0] drop_p1;
 
   assign drop_in = (ra_in ? count(
@@ -646,13 +653,14 @@ module wh_icache_prefetch
   ) : '0) + ((cgp_h_valid_q && !pick_cgp) ? count(
       cgp_h_q.lines & ~cgp_h_keep
   ) : '0);
-  assign drop_slot = flushing ? (ra_h_valid_q ? count(
+  assign drop_slot = (ra_h_valid_q ? count(
       ra_h_q.lines
   ) : '0) + (cgp_h_valid_q ? count(
       cgp_h_q.lines
-  ) : '0) : '0;
+  ) : '0);
+  assign drop_run = flushing ? drop_slot : drop_in + drop_keep;
   assign drop_p1 = p1_valid_q ? count(p1_lines_q & ~pass) : '0;
-  assign dropped = drop_in + drop_keep + drop_slot + drop_p1 + DROP_W'(h_drop);
+  assign dropped = drop_run + drop_p1 + DROP_W'(h_drop);
 
   // ---------------------------------------------------------------------------
   // ASSERTIONS
@@ -686,8 +694,9 @@ module wh_icache_prefetch
   assert property (@(posedge clk) disable iff (in_reset) !(pick_ra && pick_cgp));
   a_refresh_idle :
   assert property (@(posedge clk) disable iff (in_reset) |rf_valid |-> !demand_touch);
-  a_no_take_in_flush :
-  assert property (@(posedge clk) disable iff (in_reset) flushing |-> !ra_ready && !cgp_ready);
+  a_flush_empties_slots :
+  assert property (@(posedge clk) disable iff (in_reset)
+    flushing |=> !ra_h_valid_q && !cgp_h_valid_q && !p1_valid_q);
   a_cgp_one_page :
   assert property (@(posedge clk) disable iff (in_reset)
     cgp_valid && cgp_req.second.lines != '0 |->
@@ -697,7 +706,7 @@ module wh_icache_prefetch
   assert property (@(posedge clk) disable iff (in_reset) alloc_req && alloc_pf |-> pf_cnt < cap_q);
   a_drop_bound :
   assert property (@(posedge clk) disable iff (in_reset)
-    32'(drop_in) + 32'(drop_keep) + 32'(drop_slot) + 32'(drop_p1) + 32'(h_drop) <= 10);
+    32'(drop_run) + 32'(drop_p1) + 32'(h_drop) <= 10);
 `endif
 
 endmodule
