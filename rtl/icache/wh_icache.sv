@@ -128,8 +128,6 @@ module wh_icache
   logic [NLINE-1:0][WAYS-1:0] inv_mask;
   logic [NLINE-1:0][SET_W-1:0] use_set;
   logic [NLINE-1:0][WAYS-1:0] use_mask;
-  logic [NLINE-1:0][WAYS-1:0] use_hit;
-  logic use_live;
   logic clr_lost;
   logic [SET_W-1:0] clr_lost_set;
   logic [NLINE-1:0] inv_lost;
@@ -506,8 +504,6 @@ module wh_icache
       .f2_set(f2_set),
       .inv_mask(inv_mask),
       .use_mask(use_mask),
-      .use_hit(use_hit),
-      .use_live(use_live),
       .hit_way(hit_way),
       .f2_line(f2_line),
       .tag_err(tag_err),
@@ -536,9 +532,7 @@ module wh_icache
   assign vr_set[VR_F2_A] = f2_set[LA];
   assign vr_set[VR_F2_B] = f2_set[LB];
   // A prefetched line taking its first demand hit counts as a used prefetch.
-  // The flush arrives late in the cycle, so it is applied last.
-  assign ev_pf_used = (|(use_hit[LA] & vr_pref[VR_F2_A]) || |(use_hit[LB] & vr_pref[VR_F2_B]))
-                   && use_live;
+  assign ev_pf_used = |(use_mask[LA] & vr_pref[VR_F2_A]) || |(use_mask[LB] & vr_pref[VR_F2_B]);
 
   assign touch_valid[TOUCH_FILL] = fill_ins;
   assign touch_set[TOUCH_FILL] = fill_set;
@@ -584,8 +578,7 @@ module wh_icache
       .inv_set(inv_set),
       .inv_mask(inv_mask),
       .use_set(use_set),
-      .use_hit(use_hit),
-      .use_live(use_live),
+      .use_mask(use_mask),
       .clr_lost(clr_lost),
       .clr_lost_set(clr_lost_set),
       .inv_lost(inv_lost),

@@ -100,8 +100,6 @@ module wh_icache_f2
     output logic [NLINE-1:0][SET_W-1:0] f2_set,
     output logic [NLINE-1:0][WAYS-1:0] inv_mask,
     output logic [NLINE-1:0][WAYS-1:0] use_mask,
-    output logic [NLINE-1:0][WAYS-1:0] use_hit,  // use_mask before the flush
-    output logic use_live,  // no flush takes the block in this cycle
     output logic [NLINE-1:0][WAY_W-1:0] hit_way,
 
     // Error events
@@ -550,9 +548,9 @@ module wh_icache_f2
   // ---------------------------------------------------------------------------
   // A line counts as used when a lookup finds the whole block there, whether
   // or not the packet leaves at once, because later cycles no longer see the
-  // hit ways.
-  assign use_live = !f2_kill;
-
+  // hit ways. A flush of the block in the same cycle does not undo the use,
+  // so that the flush reaches neither the replacement state nor the event
+  // counts.
   always_comb begin
     for (int l = 0; l < NLINE; l++) begin
       hit_way[l] = '0;
@@ -565,8 +563,7 @@ module wh_icache_f2
       if (eval && act[l]) begin
         inv_mask[l] = tperr[l] | (multi[l] ? match[l] : '0) | (dpar[l] ? hit[l] : '0);
       end
-      use_hit[l]  = (eval && eval_ok && act[l]) ? hit[l] : '0;
-      use_mask[l] = use_live ? use_hit[l] : '0;
+      use_mask[l] = (eval && eval_ok && act[l]) ? hit[l] : '0;
     end
   end
 

@@ -38,8 +38,7 @@ module wh_icache_valid #(
     input logic [NINV-1:0][SET_W-1:0] inv_set,
     input logic [NINV-1:0][ WAYS-1:0] inv_mask,
     input logic [NINV-1:0][SET_W-1:0] use_set,
-    input logic [NINV-1:0][ WAYS-1:0] use_hit,  // before the flush
-    input logic use_live,  // no flush takes the block
+    input logic [NINV-1:0][ WAYS-1:0] use_mask,
 
     // Lines that lose their valid bit, FENCE.I aside. A reserved victim is
     // reported in the next cycle.
@@ -61,10 +60,6 @@ module wh_icache_valid #(
   logic [SETS-1:0][WAYS-1:0] pref_d;
   logic [SETS-1:0][WAYS-1:0] cgp_q;  // filled by a call-graph prefetch, no demand hit yet
   logic [SETS-1:0][WAYS-1:0] cgp_d;
-  logic [NINV-1:0][WAYS-1:0] use_mask;
-
-  assign use_mask = use_live ? use_hit : '0;
-
   // Clears win over an install of the same way in the same cycle.
   always_comb begin
     valid_d = valid_q;
@@ -153,12 +148,11 @@ module wh_icache_valid #(
     for (int p = 0; p < NINV; p++) begin
       inv_lost[p] = |(inv_mask[p] & valid_q[inv_set[p]]);
       inv_cgp[p]  = |(inv_mask[p] & valid_q[inv_set[p]] & cgp_q[inv_set[p]]);
-      use_cgp[p]  = |(use_hit[p] & cgp_q[use_set[p]]);
+      use_cgp[p]  = |(use_mask[p] & cgp_q[use_set[p]]);
     end
   end
 
-  // The flush comes late in the cycle, so it is applied last.
-  assign cgp_used   = (|use_cgp) && use_live;
+  assign cgp_used   = |use_cgp;
   assign cgp_unused = clr_cgp_q || (|inv_cgp);
 
   // ---------------------------------------------------------------------------
