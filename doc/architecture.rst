@@ -575,8 +575,8 @@ The path has these stages:
   line rather than risk a second copy. Lines that pass enter an 8-entry
   in-order queue, up to four a cycle.
 * The queue head is matched against the MSHRs and allocates when an MSHR and
-  a way are free and no demand miss waits. A match, an install into its set
-  since the probe or a flush drops the head.
+  a way are free and no demand miss waits. A match or an install into its set
+  since the probe drops the head, and so does a flush in an earlier cycle.
 
 A request is taken only when the queue has room for its lines and every
 line still in P1, so P1 never stalls. A call-graph request also leaves one
@@ -590,9 +590,15 @@ a line found present when the walker asked for it could be evicted before
 fetch reached it. The update takes a cycle in which demand does not touch
 the replacement state. Each bank keeps up to 4 waiting updates, oldest
 first, and an update still waiting 4 cycles after its probe is dropped. A miss or a fault in the ITLB drops the request silently. A backend
-redirect drops the requests in that pipeline, because their fills would go
-out with the privilege of the new path. Every drop is counted, so a cycle with
-drops in two stages adds two to PF_DROPPED.
+redirect or FENCE.I drops the requests in that pipeline, because their fills
+would go out with the privilege of the new path. Both slots and P1 are
+emptied, and every line in the queue or entering it is marked dead and
+dropped when it reaches the head. The queue head may still allocate in the
+flush cycle itself, and the ports still take requests in that cycle, which
+are dropped uncounted. We keep the flush out of the ready signals, the probe
+enables, the ITLB prefetch request and the queue enables, because it
+arrives late in the cycle. Every other drop is counted, so a cycle with drops
+in two stages adds two to PF_DROPPED.
 
 Run-ahead requests are the demand class and may use every MSHR. Call-graph
 requests are the prefetch class and hold at most ``pf_cap`` MSHRs. A demand
@@ -626,8 +632,9 @@ line, whatever their class (an assertion and the MSHR proof check this).
 
 Each line carries two bits beside its valid bit. The prefetched bit is set by
 any fill that no demand waited on, and the call-graph bit only by such a fill
-of the prefetch class. A demand hit clears both. The call-graph bit drives
-the ``cgp_ev`` events the throttle counts:
+of the prefetch class. A demand hit clears both, even when a flush takes the
+block in the cycle of its lookup. The call-graph bit drives the ``cgp_ev``
+events the throttle counts:
 
 * issued, when a prefetch-class fill is sent on AR,
 * used, on the first demand hit on a call-graph line, and when a demand miss

@@ -832,7 +832,9 @@ train_valid        in      logic               a retired block
 train_ready        out     logic               always high
 train              in      wh_train_t          the retired block
 cgp_valid          out     logic               a request for one to four lines
-cgp_ready          in      logic               the I-cache takes it whole
+cgp_ready          in      logic               the I-cache takes it whole; a request
+                                               taken in a FENCE.I or backend flush
+                                               cycle is dropped
 cgp_req            out     line_req_t          up to two 128-byte pairs (VA[47:7]) of
                                                one page, each with a mask of its
                                                lines, bit b for VA[6] = b
