@@ -697,6 +697,8 @@ module wh_icache_prefetch
   a_flush_empties_slots :
   assert property (@(posedge clk) disable iff (in_reset)
     flushing |=> !ra_h_valid_q && !cgp_h_valid_q && !p1_valid_q);
+  a_flush_no_alloc_after :
+  assert property (@(posedge clk) disable iff (in_reset) flushing |=> !alloc_req);
   a_cgp_one_page :
   assert property (@(posedge clk) disable iff (in_reset)
     cgp_valid && cgp_req.second.lines != '0 |->
