@@ -135,7 +135,8 @@ module wh_icache_prefetch_formal
   // ---------------------------------------------------------------------------
   // Every line taken on either port outside a flush cycle is dropped and
   // counted, or allocated, or still waits in a slot, the compare stage or the
-  // queue. Lines taken in a flush cycle are dropped uncounted, as if refused.
+  // queue. Drops at the ports are counted a cycle late. Lines taken in a
+  // flush cycle are dropped uncounted, as if refused.
   function automatic int unsigned count(logic [NBANK-1:0] lines);
     return 32'(lines[0]) + 32'(lines[1]) + 32'(lines[2]) + 32'(lines[3]);
   endfunction
@@ -181,7 +182,7 @@ module wh_icache_prefetch_formal
   // ---------------------------------------------------------------------------
   always_ff @(posedge clk) begin
     if (rst_n) begin
-      ap_account : assert (32'(balance_q) == waiting);
+      ap_account : assert (32'(balance_q) == waiting + 32'(u_dut.drop_run));
       ap_queue_bound : assert (32'(u_dut.q_cnt_q) <= QUEUE_DEPTH);
       ap_drop_bound : assert (32'(u_dut.drop_run) + 32'(u_dut.drop_p1) + 32'(u_dut.h_drop) <= 10);
       ap_slots :

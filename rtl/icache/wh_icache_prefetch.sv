@@ -634,14 +634,17 @@ module wh_icache_prefetch
   // Filter hits as requests enter, lines a slot loses to the other port,
   // slots emptied by a flush, lines that fail translation or the probe, and
   // the queue head. Requests taken in a flush cycle are not counted, as if
-  // they had been refused. The flush only selects between sums formed
-  // without it. A slot that waits refuses new requests, so at most ten lines
-  // drop in one cycle.
+  // they had been refused. The drops at the ports are counted a cycle late,
+  // so that the flush only selects between two registered sums. A slot that
+  // waits refuses new requests, so at most ten lines drop in one cycle.
   logic [DROP_W-1:0] drop_in;
   logic [DROP_W-1:0] drop_keep;
   logic [DROP_W-1:0] drop_slot;
   logic [DROP_W-1:0] drop_run;
   logic [DROP_W-1:0] drop_p1;
+  logic drop_flush_q;
+  logic [DROP_W-1:0] drop_slot_q;
+  logic [DROP_W-1:0] drop_entry_q;
 
   assign drop_in = (ra_in ? count(
       ra_in_g.lines & ~ra_left
@@ -658,7 +661,20 @@ module wh_icache_prefetch
   ) : '0) + (cgp_h_valid_q ? count(
       cgp_h_q.lines
   ) : '0);
-  assign drop_run = flushing ? drop_slot : drop_in + drop_keep;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      drop_flush_q <= 1'b0;
+      drop_slot_q  <= '0;
+      drop_entry_q <= '0;
+    end else begin
+      drop_flush_q <= flushing;
+      drop_slot_q  <= drop_slot;
+      drop_entry_q <= drop_in + drop_keep;
+    end
+  end
+
+  assign drop_run = drop_flush_q ? drop_slot_q : drop_entry_q;
   assign drop_p1 = p1_valid_q ? count(p1_lines_q & ~pass) : '0;
   assign dropped = drop_run + drop_p1 + DROP_W'(h_drop);
 
