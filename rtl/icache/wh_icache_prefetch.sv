@@ -675,8 +675,8 @@ module wh_icache_prefetch
   end
 
   assign drop_run = drop_flush_q ? drop_slot_q : drop_entry_q;
-  assign drop_p1 = p1_valid_q ? count(p1_lines_q & ~pass) : '0;
-  assign dropped = drop_run + drop_p1 + DROP_W'(h_drop);
+  assign drop_p1  = p1_valid_q ? count(p1_lines_q & ~pass) : '0;
+  assign dropped  = drop_run + drop_p1 + DROP_W'(h_drop);
 
   // ---------------------------------------------------------------------------
   // ASSERTIONS
