@@ -407,7 +407,17 @@ Targets missed:
 - coroutine_small takes 13 cycles under the simulator from a mispredict
   redirect at cycle 355 to its first micro-op at `main_side` (0x8000008a),
   whose line is filled, against the 10 of an I-cache hit (9 under
-  Verilator). The cause was not traced.
+  Verilator). The target block starts with a co-routine return, which
+  pushes, and all 16 slots of the small build's return stack hold calls
+  that the stack has not yet seen commit, so P1 holds the block in cycles
+  356 to 359. The stack learns of commits only from the training stream.
+  The oldest of those calls, in block 0x15, committed at cycle 338, but the
+  FTQ keeps its youngest retired block off the training stream until a
+  younger one retires. That happened with the commit in the redirect's own
+  cycle, and the record freed a slot for cycle 360. From P1 on, the path
+  takes the 8 cycles of the stage tables. The latency limits assume a free
+  FTQ entry (interface, Redirect latency) and do not mention the return
+  stack, so the checker counts the case correctly.
 - The micro-op cache's line build does not build a block that saw more than
   eight I-cache line drops while its micro-ops were in flight, or whose own
   miss evicted a line of its set. That costs a pass on the I-cache path, not
