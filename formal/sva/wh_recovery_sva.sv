@@ -128,7 +128,7 @@ module wh_recovery_sva
       end else if (take_refetch) begin
         point_ptr_q <= uc_refetch_ptr;
         point_off_q <= uc_refetch_off;
-      end else if (uq_wr_fire) begin
+      end else if (uq_wr_fire && !wd_err.valid) begin
         point_ptr_q <= uq_wr_last_ptr;
         point_off_q <= uq_wr_last_end;
       end

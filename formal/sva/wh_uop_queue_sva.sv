@@ -112,7 +112,7 @@ module wh_uop_queue_sva
   assert property (@(posedge clk) disable iff (!rst_n)
     wr_ready == (cnt_t'(DEPTH) - count_q >= cnt_t'(WR_W)) && room == wr_ready);
   sva_uopq_write_fire :
-  assert property (@(posedge clk) disable iff (!rst_n) wr_fire == (keep[0] && wr_ready));
+  assert property (@(posedge clk) disable iff (!rst_n) wr_fire == (wr_valid[0] && wr_ready));
   sva_uopq_deliver_fire :
   assert property (@(posedge clk) disable iff (!rst_n) deliver_fire == take);
   sva_uopq_no_transfer_in_flush :

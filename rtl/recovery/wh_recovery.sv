@@ -26,7 +26,7 @@ module wh_recovery
     input logic [BLOCK_OFF_W:0] uc_refetch_off,
 
     // Micro-op queue progress
-    input logic uq_wr_fire,
+    input logic uq_wr_fire,  // group offered before the flush
     input wh_ftq_ptr_t uq_wr_last_ptr,
     input logic [BLOCK_OFF_W:0] uq_wr_last_end,
     input logic uq_room,
@@ -303,6 +303,8 @@ module wh_recovery
   // ---------------------------------------------------------------------------
   // RESTART POINT
   // ---------------------------------------------------------------------------
+  // The queue reports its write before the flush. A watchdog flush drops the
+  // whole group, since the group lies past the point, so the point holds.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       point_ptr_q <= '0;
@@ -316,7 +318,7 @@ module wh_recovery
     end else if (take_refetch) begin
       point_ptr_q <= uc_refetch_ptr;
       point_off_q <= uc_refetch_off;
-    end else if (uq_wr_fire) begin
+    end else if (uq_wr_fire && !take_watchdog) begin
       point_ptr_q <= uq_wr_last_ptr;
       point_off_q <= uq_wr_last_end;
     end

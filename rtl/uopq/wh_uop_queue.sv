@@ -16,7 +16,7 @@ module wh_uop_queue
     input logic [WR_W-1:0] wr_valid,
     input uop_t wr_uop[WR_W],
     output logic wr_ready,
-    output logic wr_fire,
+    output logic wr_fire,  // offered group taken, before the flush
     output logic [3:0] wr_written,  // micro-ops taken in this cycle
     output wh_ftq_ptr_t wr_last_ptr,
     output logic [BLOCK_OFF_W:0] wr_last_end,
@@ -88,24 +88,35 @@ module wh_uop_queue
   // WRITE SIDE
   // ---------------------------------------------------------------------------
   logic [WR_CNT_W-1:0] wr_count;
+  logic [WR_CNT_W-1:0] wr_offered;
   logic [WR_CNT_W-1:0] wr_last;
+  logic wr_take;
 
   always_comb begin
-    wr_count = '0;
+    wr_count   = '0;
+    wr_offered = '0;
     for (int j = 0; j < WR_W; j++) begin
       if (wr_keep[j]) begin
         wr_count = WR_CNT_W'(j + 1);
+      end
+      if (wr_valid[j]) begin
+        wr_offered = WR_CNT_W'(j + 1);
       end
     end
   end
 
   assign wr_ready = cnt_t'(DEPTH) - count_q >= cnt_t'(WR_W);
   assign room = wr_ready;
-  assign wr_fire = wr_keep[0] && wr_ready;
+  assign wr_take = wr_keep[0] && wr_ready;
+  assign wr_written = (wr_take && !flush_all) ? 4'(wr_count) : 4'd0;
 
-  // Restart point reported to recovery
-  assign wr_last = wr_count - WR_CNT_W'(1);
-  assign wr_written = (wr_fire && !flush_all) ? 4'(wr_count) : 4'd0;
+  // Restart point reported to recovery. It describes the group as offered,
+  // because the flush would otherwise run through both writers and this
+  // report back into recovery in one cycle. Recovery and the micro-op cache
+  // give their own flush priority over the report.
+  assign wr_fire = wr_valid[0] && wr_ready;
+  assign wr_last = wr_offered - WR_CNT_W'(1);
+
   always_comb begin
     wr_last_ptr = '0;
     wr_last_end = '0;
@@ -126,7 +137,7 @@ module wh_uop_queue
     for (int b = 0; b < BANKS; b++) begin
       logic [BANK_W-1:0] slot;
       slot = BANK_W'(b) - tail_q[BANK_W-1:0];
-      bank_we[b] = wr_fire && !flush_all && (WR_CNT_W'(slot) < wr_count);
+      bank_we[b] = wr_take && !flush_all && (WR_CNT_W'(slot) < wr_count);
       bank_wrow[b] = tail_q[POS_W-1:BANK_W] + ROW_W'(BANK_W'(b) < tail_q[BANK_W-1:0]);
       bank_wdata[b] = wr_uop[0];
       for (int j = 1; j < WR_W; j++) begin
@@ -210,7 +221,7 @@ module wh_uop_queue
   always_comb begin
     cnt_t added;
     cnt_t removed;
-    added   = wr_fire ? cnt_t'(wr_count) : '0;
+    added   = wr_take ? cnt_t'(wr_count) : '0;
     removed = deliver_fire ? cnt_t'(del_count) : '0;
     head_n  = head_q + pos_t'(removed);
     tail_n  = tail_q + pos_t'(added);
@@ -255,14 +266,17 @@ module wh_uop_queue
   assert property (@(posedge clk) disable iff (!rst_n) pos_t'(tail_q - head_q) == pos_t'(count_q));
   a_no_overflow :
   assert property (@(posedge clk) disable iff (!rst_n)
-    wr_fire |-> (CNT_W + 1)'(count_q) + (CNT_W + 1)'(wr_count) <= (CNT_W + 1)'(DEPTH));
+    wr_take |-> (CNT_W + 1)'(count_q) + (CNT_W + 1)'(wr_count) <= (CNT_W + 1)'(DEPTH));
   a_no_delivery_in_flush :
   assert property (@(posedge clk) disable iff (!rst_n) flush_all |-> !deliver_fire);
   a_flush_empties :
   assert property (@(posedge clk) disable iff (!rst_n) flush_all |=> count_q == '0);
   a_visible_next_cycle :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (wr_fire && !flush_all && count_q == '0) |=> deliver_valid[0]);
+    (wr_take && !flush_all && count_q == '0) |=> deliver_valid[0]);
+  a_report_is_offer :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !flush.valid |-> wr_fire == wr_take && wr_offered == wr_count);
   a_select_matches_head :
   assert property (@(posedge clk) disable iff (!rst_n) row_sel_q == row_select(
       head_q

@@ -152,6 +152,8 @@ module tb_uop_queue;
     if (rst_n) begin
       int   size;
       int   n_wr;
+      int   n_offer;
+      logic take;
       int   n_del;
       logic flush_all;
       size = model.size();
@@ -162,15 +164,19 @@ module tb_uop_queue;
       if (room !== wr_ready) fail("room differs from wr_ready");
       // A partial flush drops incoming micro-ops from the first one whose
       // block is not older than the flush pointer.
+      // The write is reported to recovery as offered, before the flush.
       n_wr = 0;
+      n_offer = 0;
       for (int j = 0; j < WR_W; j++) begin
         if (wr_valid[j] && n_wr == j && !(flush.valid && !flush.all && !ftq_older(
                 wr_uop[j].ftq_ptr, flush.ptr
             )))
           n_wr = j + 1;
+        if (wr_valid[j] && n_offer == j) n_offer = j + 1;
       end
-      if (wr_fire !== (n_wr > 0 && wr_ready)) fail("wr_fire");
-      if (wr_written !== ((wr_fire && !flush_all) ? 4'(n_wr) : 4'd0)) fail("wr_written");
+      take = n_wr > 0 && wr_ready;
+      if (wr_fire !== (n_offer > 0 && wr_ready)) fail("wr_fire");
+      if (wr_written !== ((take && !flush_all) ? 4'(n_wr) : 4'd0)) fail("wr_written");
       if (deliver_fire !== (deliver_valid[0] && deliver_ready && !flush_all)) fail("deliver_fire");
       for (int s = 0; s < DW; s++) begin
         if (deliver_valid[s] !== (s < size))
@@ -181,9 +187,9 @@ module tb_uop_queue;
         end
       end
 
-      if (n_wr > 0) begin
+      if (n_offer > 0) begin
         wh_uop_t last;
-        last = wr_uop[n_wr-1];
+        last = wr_uop[n_offer-1];
         if (wr_last_ptr !== last.ftq_ptr) fail("wr_last_ptr");
         if (wr_last_end !== 7'(last.ftq_off) + 7'(last.len)) fail("wr_last_end");
       end
@@ -201,7 +207,7 @@ module tb_uop_queue;
         if (deliver_fire) n_del = (size < DW) ? size : DW;
         for (int i = 0; i < n_del; i++) void'(model.pop_front());
         n_delivered += n_del;
-        if (wr_fire) begin
+        if (take) begin
           for (int j = 0; j < n_wr; j++) model.push_back(wr_uop[j]);
           n_written += n_wr;
         end
