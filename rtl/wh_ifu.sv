@@ -200,7 +200,6 @@ module wh_ifu
   logic uc_busy;
   wh_err_t uc_err;
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [3:0] uc_uops_written;  // the queue's own count is used
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Translation
@@ -537,8 +536,7 @@ module wh_ifu
       .pd_valid(uc_pd_valid),
       .pd_ptr(uc_pd_ptr),
       .pd(uc_pd),
-      .err(uc_err),
-      .uops_written(uc_uops_written)
+      .err(uc_err)
   );
 
   // ---------------------------------------------------------------------------
@@ -781,5 +779,32 @@ module wh_ifu
       .err_in(reg_err),
       .err_irq(regs_err_irq)
   );
+
+  // ---------------------------------------------------------------------------
+  // ASSERTIONS
+  // ---------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  // The queue reports its write as offered, before the flush. Recovery and
+  // the micro-op cache correct the report for every flush but an early
+  // redirect or an override, which never drop a micro-op offered with them.
+  logic uq_offer_flushed;
+
+  always_comb begin
+    uq_offer_flushed = 1'b0;
+    for (int j = 0; j < CFG.deliver_w; j++) begin
+      if (uq_wr_valid[j] && !ftq_older(wh_ftq_ptr_t'(uq_wr_uop[j].ftq_ptr), flush.ptr)) begin
+        uq_offer_flushed = 1'b1;
+      end
+    end
+  end
+
+  // The reset in disable iff is not a synchronous reset of any flop.
+  /* verilator lint_off SYNCASYNCNET */
+  a_uq_report_exact :
+  assert property (@(posedge clk) disable iff (!rst_sync_n)
+    flush.valid && !flush.all && flush.src inside {FL_PREDECODE, FL_OVERRIDE} && uq_wr_fire
+        |-> !uq_offer_flushed);
+  /* verilator lint_on SYNCASYNCNET */
+`endif
 
 endmodule

@@ -48,7 +48,7 @@ module wh_uop_cache
     // Micro-ops offered by the I-cache path
     input logic [IN_W-1:0] ic_uop_valid,
     input uop_t ic_uop[IN_W],
-    output logic ic_wr_en,  // the I-cache path may write the queue
+    output logic ic_wr_en,  // the I-cache path may write the queue, before the flush
     output logic ic_drop,  // the I-cache path's output is discarded
 
     // Micro-op queue
@@ -76,8 +76,7 @@ module wh_uop_cache
     output wh_ftq_ptr_t pd_ptr,
     output wh_pd_info_t pd,
 
-    output wh_err_t err,
-    output logic [3:0] uops_written
+    output wh_err_t err
 );
 
   // ---------------------------------------------------------------------------
@@ -415,7 +414,7 @@ module wh_uop_cache
   logic u3_started;
   logic u3_cont;
   logic u3_kill;
-  logic u3_write;
+  logic u3_offer;
   logic u3_finish;
   logic u3_free;
   logic u3_blocked;
@@ -452,7 +451,7 @@ module wh_uop_cache
       .u3_started(u3_started),
       .u3_cont(u3_cont),
       .u3_kill(u3_kill),
-      .u3_write(u3_write),
+      .u3_offer(u3_offer),
       .u3_fire(u3_fire),
       .u3_finish(u3_finish),
       .u3_free(u3_free),
@@ -464,7 +463,6 @@ module wh_uop_cache
       .uq_ready(uq_ready),
       .wr_valid(wr_valid),
       .wr_uop(wr_uop),
-      .uops_written(uops_written),
       .pd_valid(pd_valid),
       .pd_ptr(pd_ptr),
       .pd(pd)
@@ -699,7 +697,10 @@ module wh_uop_cache
   assign refetch_ptr = exp_ptr_q;
   assign refetch_off = exp_end_q;
 
-  assign ic_wr_en = ic_owes && !ic_stale[0] && !req_valid && !u3_write;
+  // The I-cache path yields to an entry that a flush drops in the same
+  // cycle, so that the decoder's ready and the queue's write stay off the
+  // flush. The decoder drops its own flushed micro-ops.
+  assign ic_wr_en = ic_owes && !ic_stale[0] && !req_valid && !u3_offer;
   assign ic_drop = !ic_owes || (ic_stale[0] && !ic_mixed);
 
   assign busy = u1_valid || u2.valid || u3_valid || need_rewind_q || ic_busy_q ||
@@ -907,11 +908,11 @@ module wh_uop_cache
       exp_ptr_q <= uq_wr_last_ptr;
       exp_end_q <= uq_wr_last_end;
       exp_fresh_q <= 1'b0;
-      exp_len_ok_q <= u3_fire || ic_last_len_ok || wr_cut;
+      exp_len_ok_q <= u3_offer || ic_last_len_ok || wr_cut;
       if (wr_cut) begin
         exp_len_q <= wr_cut_len;
       end else begin
-        exp_len_q <= u3_fire ? u3_len : ic_last_len;
+        exp_len_q <= u3_offer ? u3_len : ic_last_len;
       end
     end
   end

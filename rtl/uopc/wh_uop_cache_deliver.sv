@@ -44,7 +44,7 @@ module wh_uop_cache_deliver
     output logic u3_started,
     output logic u3_cont,
     output logic u3_kill,
-    output logic u3_write,
+    output logic u3_offer,  // writes unless a flush drops the entry
     output logic u3_fire,
     output logic u3_finish,
     output logic u3_free,
@@ -60,7 +60,6 @@ module wh_uop_cache_deliver
     input logic uq_ready,
     output logic [DELIVER_W-1:0] wr_valid,
     output uop_t wr_uop[DELIVER_W],
-    output logic [3:0] uops_written,
 
     // Predecode summary
     output logic pd_valid,
@@ -123,7 +122,9 @@ module wh_uop_cache_deliver
   logic [CNT_W-1:0] u3_left;
   logic [CNT_W-1:0] u3_count;
 
-  assign u3_kill = uc_killed(flush, u3_ptr_q) || (ovr_valid && ovr_ptr == u3_ptr_q);
+  logic u3_ovr;
+  assign u3_ovr  = ovr_valid && ovr_ptr == u3_ptr_q;
+  assign u3_kill = uc_killed(flush, u3_ptr_q) || u3_ovr;
 
   // The entry continues the restart point directly, follows the last written
   // block into the next one, or is the first lookup after a refetch, which
@@ -144,6 +145,7 @@ module wh_uop_cache_deliver
   // Recovery drops the redirect whenever a flush of higher priority removes
   // the entry.
   logic u3_may_write;
+  logic u3_write;
 
   always_comb begin
     u3_may_write = 1'b0;
@@ -158,6 +160,7 @@ module wh_uop_cache_deliver
 
   assign u3_write = u3_may_write && !u3_kill;
   assign u3_fire = u3_write && uq_ready;
+  assign u3_offer = u3_may_write && !u3_ovr;
 
   // An entry of the micro-op path that waits for the I-cache path to catch up
   assign u3_hold = mode == MODE_UC && u3_uc_q && u3_hit_q && !u3_cont && waits && !u3_kill;
@@ -315,6 +318,8 @@ module wh_uop_cache_deliver
   // ---------------------------------------------------------------------------
   // QUEUE WRITE
   // ---------------------------------------------------------------------------
+  // The write leaves the flush to the queue, which drops the same micro-ops,
+  // so that the flush does not reach the queue's report through here.
   always_comb begin
     for (int s = 0; s < DELIVER_W; s++) begin
       int unsigned idx;
@@ -326,7 +331,7 @@ module wh_uop_cache_deliver
         idx = SLOTS - 1;
       end
       u = u3_uop_q[idx];
-      wr_valid[s] = u3_fire && CNT_W'(s) < u3_count;
+      wr_valid[s] = u3_offer && uq_ready && CNT_W'(s) < u3_count;
       wr_uop[s] = '0;
       wr_uop[s].pc = u3_pc_q[idx];
       wr_uop[s].ftq_ptr = u3_ptr_q;
@@ -359,8 +364,6 @@ module wh_uop_cache_deliver
       wr_uop[s].instr = u.instr;
     end
   end
-
-  assign uops_written = u3_fire ? 4'(u3_count) : 4'd0;
 
   // ---------------------------------------------------------------------------
   // EARLY REDIRECT

@@ -63,7 +63,6 @@ module tb_uop_cache_gate;
   wh_ftq_ptr_t pd_ptr;
   wh_pd_info_t pd;
   wh_err_t err;
-  logic [3:0] uops_written;
 
   always_comb begin
     for (int lane = 0; lane < IN_W; lane++) ic_uop[(IN_W-1-lane)*UOP_W+:UOP_W] = ic_lane[lane];
@@ -117,8 +116,7 @@ module tb_uop_cache_gate;
       .pd_valid(pd_valid),
       .pd_ptr(pd_ptr),
       .pd(pd),
-      .err(err),
-      .uops_written(uops_written)
+      .err(err)
   );
 
   // ---------------------------------------------------------------------------
@@ -405,7 +403,6 @@ module tb_uop_cache_gate;
       check_known("busy", $isunknown(busy));
       check_known("pd_valid", $isunknown(pd_valid));
       check_known("err.valid", $isunknown(err.valid));
-      check_known("uops_written", $isunknown(uops_written));
       if (itlb_req_valid === 1'b1) begin
         check_known("itlb_req", $isunknown({itlb_req_va, itlb_req_hi_fault}));
       end

@@ -54,7 +54,6 @@ module tb_uop_cache;
   logic [BLOCK_OFF_W:0] refetch_off;
   logic busy;
   wh_err_t err;
-  logic [3:0] uops_written;
   logic pd_valid;
   wh_ftq_ptr_t pd_ptr;
   wh_pd_info_t pd;
@@ -107,8 +106,7 @@ module tb_uop_cache;
       .pd_valid(pd_valid),
       .pd_ptr(pd_ptr),
       .pd(pd),
-      .err(err),
-      .uops_written(uops_written)
+      .err(err)
   );
 
   // ---------------------------------------------------------------------------
