@@ -140,7 +140,16 @@ module wh_uop_cache_array #(
   assign wr_done_way = ins_way_q;
 
   assign tag_set_valid = valid_q[tag_set];
-  assign chk_valid = valid_q[chk_set];
+
+  // Set clears of this cycle are left out of the data check
+  always_comb begin
+    chk_valid = valid_q[chk_set];
+    for (int i = 0; i < 4; i++) begin
+      if (clr_set_valid[i] && clr_set[i] == chk_set) begin
+        chk_valid = '0;
+      end
+    end
+  end
 
   // VALID AND USE BITS
   // Each set compares the request addresses itself, so every address fans
@@ -286,6 +295,9 @@ module wh_uop_cache_array #(
   a_no_second_copy :
   assert property (@(posedge clk) disable iff (!rst_n) ins_valid_q |->
     !(valid_q[ins_set_q][ins_way_q] && hash_q[ins_set_q][ins_way_q] == ins_hash_q));
+  a_cleared_set_not_checked :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    clr_set_valid[0] && clr_set[0] == chk_set |-> chk_valid == '0);
   a_clear_all_empties :
   assert property (@(posedge clk) disable iff (!rst_n) clr_all |=> valid_q == '0);
   a_install_sets_valid :

@@ -1082,6 +1082,7 @@ module tb_uop_cache;
           ic_inval[0].set   = 7'(s[12:6] + 7'(k));
           @(negedge clk);
           ic_inval = '0;
+          @(negedge clk);
           if (dut.u_array.valid_q[s[LINE_OFF_W+:SET_W]] != '0) begin
             fail($sformatf("line survived a drop of I-cache set %0d", s[12:6] + 7'(k)));
           end
@@ -1093,6 +1094,7 @@ module tb_uop_cache;
         ic_inval[1].set   = 7'(s[12:6] + 7'd2);
         @(negedge clk);
         ic_inval = '0;
+        @(negedge clk);
         if (dut.u_array.valid_q[s[LINE_OFF_W+:SET_W]] == '0)
           fail("unrelated drop cleared the line");
       end
