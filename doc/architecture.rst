@@ -433,6 +433,20 @@ redirect (``uc_redirect_taken``). On a watchdog flush the FTQ moves its fetch po
 back to the restart block and keeps every entry. The aligner then drops the
 bytes before the restart offset, which may lie past the end of that block.
 
+The micro-op queue applies the flush to its own write. Both writers offer
+their micro-ops before the flush, so neither the decoder's ready nor the
+queue's write report to recovery and the micro-op cache (``uq_wr_fire``,
+``uq_wr_last_ptr``, ``uq_wr_last_end``) depends on it. The I-cache path yields
+the port to a micro-op cache entry even when a flush drops that entry, and
+writes in the next cycle. Recovery and the micro-op cache give their own flush
+priority over the report:
+
+* A reset, backend or refetch flush sets the restart point.
+* A watchdog flush keeps it, because every micro-op offered with it lies at or
+  past the point and is dropped.
+* An early redirect or an override never drops a micro-op offered in its
+  cycle, so the report is exact for them.
+
 The restart names block k, whose checkpoint the FTQ reads in the same cycle
 and returns to the BPU one cycle later. It also describes the redirecting
 instruction (offset, length, actual direction and kind), so that the BPU can
@@ -1015,6 +1029,13 @@ the micro-op cache sets of that line and of the line before it, which may hold
 an instruction that ends in this one. FENCE.I clears every valid bit, also
 against an install in the same cycle, and drops everything in the line build,
 so nothing delivered after a FENCE.I comes from code cached before it.
+
+The I-cache raises ``uc_inval`` late in its cycle, so the micro-op cache
+registers it and applies it one cycle later, to the arrays and the line build
+alike. The U2 data check leaves out a set that is cleared in its own cycle, and
+the clear wins over an install in that cycle. A lookup therefore still misses
+on every drop reported before its U2 cycle, and a line installed in the cycle
+after a drop of its set is cleared at once.
 
 Clearing the sets is not enough for the micro-ops still on their way. A block
 leaves F2 and reaches the line build 5 cycles later at the earliest, and the
