@@ -19,12 +19,10 @@ module wh_uop_cache_sva
     input logic u3_valid,
     input logic line_valid,
     input logic line_written,
-    input logic [SET_W-1:0] line_written_set,
-    input logic [3:0] clr_set_valid,
-    input logic [3:0][SET_W-1:0] clr_set
+    input logic [SET_W-1:0] line_written_set
 );
 
-  localparam int unsigned HIST = 5;  // cycles from a drop to the last install it must stop
+  localparam int unsigned HIST = 4;  // cycles from a drop to the last install it must stop
 
   // FENCE.I comes with a backend flush.
   logic fence_q;
@@ -61,31 +59,9 @@ module wh_uop_cache_sva
   end
 
   // A drop clears its own set and the one before.
-  // The micro-op cache takes a drop a cycle late, so an install in the
-  // cycle after the drop is stopped by the clear of that cycle instead.
-  logic late_drop_missed;
-
-  always_comb begin
-    late_drop_missed = 1'b0;
-    for (int i = 0; i < 2; i++) begin
-      logic own_set;
-      logic set_before;
-      own_set = 1'b0;
-      set_before = 1'b0;
-      for (int c = 0; c < 4; c++) begin
-        own_set = own_set || (clr_set_valid[c] && clr_set[c] == drop_set_q[0][i]);
-        set_before = set_before ||
-            (clr_set_valid[c] && clr_set[c] == SET_W'(drop_set_q[0][i] - SET_W'(1)));
-      end
-      if (drop_valid_q[0][i] && !(own_set && set_before)) begin
-        late_drop_missed = 1'b1;
-      end
-    end
-  end
-
   always_comb begin
     install_dropped = 1'b0;
-    for (int k = 1; k < HIST; k++) begin
+    for (int k = 0; k < HIST; k++) begin
       for (int i = 0; i < 2; i++) begin
         if (drop_valid_q[k][i] && (line_written_set == drop_set_q[k][i] ||
                                    line_written_set == SET_W'(drop_set_q[k][i] - SET_W'(1)))) begin
@@ -106,8 +82,6 @@ module wh_uop_cache_sva
   // A line built or waiting while its I-cache line was dropped never installs.
   sva_drop_stops_install :
   assert property (@(posedge clk) disable iff (!rst_n) line_written |-> !install_dropped);
-  sva_drop_clears_next_cycle :
-  assert property (@(posedge clk) disable iff (!rst_n) !late_drop_missed);
 
 endmodule
 
@@ -124,26 +98,27 @@ module wh_uop_cache_array_sva #(
     input logic [3:0][SET_W-1:0] clr_set
 );
 
-  logic [3:0] clr_valid_q;
-  logic [3:0][SET_W-1:0] clr_set_q;
+  // The array applies a clear a cycle after its request.
+  logic [1:0][3:0] clr_valid_q;
+  logic [1:0][3:0][SET_W-1:0] clr_set_q;
   logic cleared_left;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       clr_valid_q <= '0;
     end else begin
-      clr_valid_q <= clr_set_valid;
+      clr_valid_q <= {clr_valid_q[0], clr_set_valid};
     end
   end
 
   always_ff @(posedge clk) begin
-    clr_set_q <= clr_set;
+    clr_set_q <= {clr_set_q[0], clr_set};
   end
 
   always_comb begin
     cleared_left = 1'b0;
     for (int i = 0; i < 4; i++) begin
-      if (clr_valid_q[i] && valid_q[clr_set_q[i]] != '0) begin
+      if (clr_valid_q[1][i] && valid_q[clr_set_q[1][i]] != '0) begin
         cleared_left = 1'b1;
       end
     end

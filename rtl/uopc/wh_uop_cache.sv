@@ -170,27 +170,13 @@ module wh_uop_cache
   logic [NEXT_IDX_W+NEXT_TAG_W:1] first_idx;
   logic first_in;
 
-  // I-cache line drops are taken a cycle late, from a register, because the
-  // I-cache raises them late in its cycle. The data check in U2 leaves out a
-  // set cleared in its own cycle, so a lookup still misses on every drop
-  // reported before its U2 cycle, and a clear still wins over an install.
-  wh_ic_inval_t [1:0] ic_inval_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ic_inval_q <= '0;
-    end else begin
-      ic_inval_q <= ic_inval;
-    end
-  end
-
   // An I-cache line drop clears its own set and the one before
   always_comb begin
     for (int i = 0; i < 2; i++) begin
-      clr_set_valid[2*i] = ic_inval_q[i].valid;
-      clr_set_valid[2*i+1] = ic_inval_q[i].valid;
-      clr_set[2*i] = ic_inval_q[i].set[SET_W-1:0];
-      clr_set[2*i+1] = ic_inval_q[i].set[SET_W-1:0] - SET_W'(1);
+      clr_set_valid[2*i] = ic_inval[i].valid;
+      clr_set_valid[2*i+1] = ic_inval[i].valid;
+      clr_set[2*i] = ic_inval[i].set[SET_W-1:0];
+      clr_set[2*i+1] = ic_inval[i].set[SET_W-1:0] - SET_W'(1);
     end
   end
 
@@ -252,7 +238,7 @@ module wh_uop_cache
       .en(uc_en),
       .flush(flush),
       .fence_i(fence_i),
-      .ic_inval(ic_inval_q),
+      .ic_inval(ic_inval),
       .info_valid(info_valid),
       .info_ptr(info_ptr),
       .info_ppn(info_ppn),

@@ -84,20 +84,51 @@ module wh_uop_cache_array #(
     return h;
   endfunction
 
+  // Set clears are applied to the valid bits a cycle late, from a register,
+  // because the I-cache raises its drops late in its cycle. An install is
+  // still cancelled by the clear of its own cycle, and both the tag
+  // lookup and the data check leave out a set whose clear is pending, so no
+  // lookup sees the difference.
+  logic [3:0] clr_valid_q;
+  logic [3:0][SET_W-1:0] clr_set_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      clr_valid_q <= '0;
+    end else begin
+      clr_valid_q <= clr_set_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    clr_set_q <= clr_set;
+  end
+
   // The I-cache path builds a block again whenever it delivers it. A folded
   // copy of each tag in flops finds the copy already installed, so the ways of
   // a set are not filled with duplicates. A false match only skips a build.
   assign wr_hash = fold(wr_tag);
   assign wr_same_set = ins_valid_q && ins_set_q == wr_set;
 
+  logic [WAYS-1:0] wr_set_valid;  // without a pending clear
+
   always_comb begin
-    wr_view = valid_q[wr_set];
+    wr_set_valid = valid_q[wr_set];
+    for (int i = 0; i < 4; i++) begin
+      if (clr_valid_q[i] && clr_set_q[i] == wr_set) begin
+        wr_set_valid = '0;
+      end
+    end
+  end
+
+  always_comb begin
+    wr_view = wr_set_valid;
     if (wr_same_set) begin
       wr_view[ins_way_q] = 1'b1;
     end
     wr_dup = wr_same_set && ins_hash_q == wr_hash;
     for (int w = 0; w < WAYS; w++) begin
-      if (valid_q[wr_set][w] && hash_q[wr_set][w] == wr_hash) begin
+      if (wr_set_valid[w] && hash_q[wr_set][w] == wr_hash) begin
         wr_dup = 1'b1;
       end
     end
@@ -139,13 +170,14 @@ module wh_uop_cache_array #(
   assign wr_done_set = ins_set_q;
   assign wr_done_way = ins_way_q;
 
-  assign tag_set_valid = valid_q[tag_set];
-
-  // Set clears of this cycle are left out of the data check
   always_comb begin
+    tag_set_valid = valid_q[tag_set];
     chk_valid = valid_q[chk_set];
     for (int i = 0; i < 4; i++) begin
-      if (clr_set_valid[i] && clr_set[i] == chk_set) begin
+      if (clr_valid_q[i] && clr_set_q[i] == tag_set) begin
+        tag_set_valid = '0;
+      end
+      if (clr_valid_q[i] && clr_set_q[i] == chk_set) begin
         chk_valid = '0;
       end
     end
@@ -170,7 +202,7 @@ module wh_uop_cache_array #(
       ins_here = ins_valid_q && ins_set_q == SET_W'(s);
       clear = {WAYS{clr_all}};
       for (int i = 0; i < 4; i++) begin
-        if (clr_set_valid[i] && clr_set[i] == SET_W'(s)) begin
+        if (clr_valid_q[i] && clr_set_q[i] == SET_W'(s)) begin
           clear = '1;
         end
       end
@@ -295,14 +327,17 @@ module wh_uop_cache_array #(
   a_no_second_copy :
   assert property (@(posedge clk) disable iff (!rst_n) ins_valid_q |->
     !(valid_q[ins_set_q][ins_way_q] && hash_q[ins_set_q][ins_way_q] == ins_hash_q));
-  a_cleared_set_not_checked :
+  a_pending_clear_not_checked :
   assert property (@(posedge clk) disable iff (!rst_n)
-    clr_set_valid[0] && clr_set[0] == chk_set |-> chk_valid == '0);
+    clr_valid_q[0] && clr_set_q[0] == chk_set |-> chk_valid == '0);
+  a_pending_clear_not_looked_up :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    clr_valid_q[0] && clr_set_q[0] == tag_set |-> tag_set_valid == '0);
   a_clear_all_empties :
   assert property (@(posedge clk) disable iff (!rst_n) clr_all |=> valid_q == '0);
   a_install_sets_valid :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (ins_valid_q && !clr_all && clr_set_valid == '0 && clr_ways_valid == '0)
+    (ins_valid_q && !clr_all && clr_valid_q == '0 && clr_ways_valid == '0)
     |=> valid_q[$past(
       ins_set_q
   )][$past(
