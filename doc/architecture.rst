@@ -1030,12 +1030,12 @@ an instruction that ends in this one. FENCE.I clears every valid bit, also
 against an install in the same cycle, and drops everything in the line build,
 so nothing delivered after a FENCE.I comes from code cached before it.
 
-The I-cache raises ``uc_inval`` late in its cycle, so the micro-op cache
-registers it and applies it one cycle later, to the arrays and the line build
-alike. The U2 data check leaves out a set that is cleared in its own cycle, and
-the clear wins over an install in that cycle. A lookup therefore still misses
-on every drop reported before its U2 cycle, and a line installed in the cycle
-after a drop of its set is cleared at once.
+The I-cache raises ``uc_inval`` late in its cycle, so the clear of the valid
+bits is taken from a register and lands a cycle after the report. The line
+build and the cancelling of an install still use the report in its own cycle.
+While a set's clear is pending, the tag lookup, the U2 data check and the
+choice of a victim and of a copy see that set as empty, so the micro-op cache
+behaves as if the clear had landed with the report.
 
 Clearing the sets is not enough for the micro-ops still on their way. A block
 leaves F2 and reaches the line build 5 cycles later at the earliest, and the
