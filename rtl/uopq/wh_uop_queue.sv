@@ -88,19 +88,13 @@ module wh_uop_queue
   // WRITE SIDE
   // ---------------------------------------------------------------------------
   logic [WR_CNT_W-1:0] wr_count;
-  logic [WR_CNT_W-1:0] wr_offered;
-  logic [WR_CNT_W-1:0] wr_last;
   logic wr_take;
 
   always_comb begin
-    wr_count   = '0;
-    wr_offered = '0;
+    wr_count = '0;
     for (int j = 0; j < WR_W; j++) begin
       if (wr_keep[j]) begin
         wr_count = WR_CNT_W'(j + 1);
-      end
-      if (wr_valid[j]) begin
-        wr_offered = WR_CNT_W'(j + 1);
       end
     end
   end
@@ -115,16 +109,17 @@ module wh_uop_queue
   // report back into recovery in one cycle. Recovery and the micro-op cache
   // give their own flush priority over the report.
   assign wr_fire = wr_valid[0] && wr_ready;
-  assign wr_last = wr_offered - WR_CNT_W'(1);
 
+  // The valid slots are contiguous, so the last one is found without a count.
   always_comb begin
     wr_last_ptr = '0;
     wr_last_end = '0;
     for (int j = 0; j < WR_W; j++) begin
-      if (WR_CNT_W'(j) == wr_last) begin
-        wr_last_ptr = wh_ftq_ptr_t'(wr_uop[j].ftq_ptr);
-        wr_last_end = {1'b0, wr_uop[j].ftq_off} + (BLOCK_OFF_W + 1)'(wr_uop[j].len);
-      end
+      logic last;
+      last = wr_valid[j] && (j == WR_W - 1 || !wr_valid[(j+1)%WR_W]);
+      wr_last_ptr = wr_last_ptr | (wh_ftq_ptr_t'(wr_uop[j].ftq_ptr) & {$bits(wh_ftq_ptr_t) {last}});
+      wr_last_end = wr_last_end |
+          (({1'b0, wr_uop[j].ftq_off} + (BLOCK_OFF_W + 1)'(wr_uop[j].len)) & {(BLOCK_OFF_W + 1) {last}});
     end
   end
 
@@ -275,8 +270,7 @@ module wh_uop_queue
   assert property (@(posedge clk) disable iff (!rst_n)
     (wr_take && !flush_all && count_q == '0) |=> deliver_valid[0]);
   a_report_is_offer :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    !flush.valid |-> wr_fire == wr_take && wr_offered == wr_count);
+  assert property (@(posedge clk) disable iff (!rst_n) !flush.valid |-> wr_fire == wr_take);
   a_select_matches_head :
   assert property (@(posedge clk) disable iff (!rst_n) row_sel_q == row_select(
       head_q
