@@ -652,8 +652,14 @@ module wh_uop_cache_build
   logic [1:0] out_valid_n;
   out_line_t out_n[2];
   logic keep_second;
+  logic second_dropped;
+  logic out_dropped_q;  // the first entry lost its I-cache line while it waited
 
-  assign keep_second = out_valid_q[1] && en && !fence_i && !inval_hits(ic_inval, out_q[1].set);
+  // A waiting second line moves up even when a drop hits it, and is marked
+  // so that it does not install. The drop arrives late, and steering the
+  // line data by it would take the whole cycle.
+  assign keep_second = out_valid_q[1] && en && !fence_i;
+  assign second_dropped = inval_hits(ic_inval, out_q[1].set);
 
   always_comb begin
     out_valid_n = '0;
@@ -674,15 +680,17 @@ module wh_uop_cache_build
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      buf_open_q   <= 1'b0;
+      buf_open_q <= 1'b0;
       seen_valid_q <= 1'b0;
-      out_valid_q  <= '0;
-      first_valid  <= 1'b0;
+      out_valid_q <= '0;
+      out_dropped_q <= 1'b0;
+      first_valid <= 1'b0;
     end else begin
-      first_valid  <= first_n;
-      buf_open_q   <= buf_n.open;
+      out_dropped_q <= keep_second && second_dropped;
+      first_valid <= first_n;
+      buf_open_q <= buf_n.open;
       seen_valid_q <= seen_valid_n;
-      out_valid_q  <= out_valid_n;
+      out_valid_q <= out_valid_n;
     end
   end
 
@@ -695,7 +703,7 @@ module wh_uop_cache_build
     out_q[1]   <= out_n[1];
   end
 
-  assign line_valid = out_valid_q[0];
+  assign line_valid = out_valid_q[0] && !out_dropped_q;
   assign line_set   = out_q[0].set;
   assign line_tag   = out_q[0].tag;
   assign line_data  = out_q[0].data;
