@@ -1035,7 +1035,9 @@ bits is taken from a register and lands a cycle after the report. The line
 build and the cancelling of an install still use the report in its own cycle.
 While a set's clear is pending, the tag lookup, the U2 data check and the
 choice of a victim and of a copy see that set as empty, so the micro-op cache
-behaves as if the clear had landed with the report.
+behaves as if the clear had landed with the report. A drop that hits the
+second of two closed lines waiting to install marks that line, which moves
+up and does not install, so the drop does not steer the line data.
 
 Clearing the sets is not enough for the micro-ops still on their way. A block
 leaves F2 and reaches the line build 5 cycles later at the earliest, and the
