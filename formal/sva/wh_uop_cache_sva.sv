@@ -98,26 +98,27 @@ module wh_uop_cache_array_sva #(
     input logic [3:0][SET_W-1:0] clr_set
 );
 
-  logic [3:0] clr_valid_q;
-  logic [3:0][SET_W-1:0] clr_set_q;
+  // The array applies a clear a cycle after its request.
+  logic [1:0][3:0] clr_valid_q;
+  logic [1:0][3:0][SET_W-1:0] clr_set_q;
   logic cleared_left;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       clr_valid_q <= '0;
     end else begin
-      clr_valid_q <= clr_set_valid;
+      clr_valid_q <= {clr_valid_q[0], clr_set_valid};
     end
   end
 
   always_ff @(posedge clk) begin
-    clr_set_q <= clr_set;
+    clr_set_q <= {clr_set_q[0], clr_set};
   end
 
   always_comb begin
     cleared_left = 1'b0;
     for (int i = 0; i < 4; i++) begin
-      if (clr_valid_q[i] && valid_q[clr_set_q[i]] != '0) begin
+      if (clr_valid_q[1][i] && valid_q[clr_set_q[1][i]] != '0) begin
         cleared_left = 1'b1;
       end
     end

@@ -54,7 +54,6 @@ module tb_uop_cache;
   logic [BLOCK_OFF_W:0] refetch_off;
   logic busy;
   wh_err_t err;
-  logic [3:0] uops_written;
   logic pd_valid;
   wh_ftq_ptr_t pd_ptr;
   wh_pd_info_t pd;
@@ -107,8 +106,7 @@ module tb_uop_cache;
       .pd_valid(pd_valid),
       .pd_ptr(pd_ptr),
       .pd(pd),
-      .err(err),
-      .uops_written(uops_written)
+      .err(err)
   );
 
   // ---------------------------------------------------------------------------
@@ -1084,6 +1082,7 @@ module tb_uop_cache;
           ic_inval[0].set   = 7'(s[12:6] + 7'(k));
           @(negedge clk);
           ic_inval = '0;
+          @(negedge clk);
           if (dut.u_array.valid_q[s[LINE_OFF_W+:SET_W]] != '0) begin
             fail($sformatf("line survived a drop of I-cache set %0d", s[12:6] + 7'(k)));
           end
@@ -1095,6 +1094,7 @@ module tb_uop_cache;
         ic_inval[1].set   = 7'(s[12:6] + 7'd2);
         @(negedge clk);
         ic_inval = '0;
+        @(negedge clk);
         if (dut.u_array.valid_q[s[LINE_OFF_W+:SET_W]] == '0)
           fail("unrelated drop cleared the line");
       end
