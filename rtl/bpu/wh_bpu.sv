@@ -644,7 +644,6 @@ module wh_bpu
   // ---------------------------------------------------------------------------
   // The block is formed again from its entry, with the directions of the
   // direction predictor and the target of ITTAGE or the carried return stack.
-  wh_bpu_entry_t p3_entry;
   logic p3_tgt_valid;
   logic [VA_W-1:0] p3_tgt;
   wh_block_t p3_block;
@@ -659,13 +658,21 @@ module wh_bpu
   wh_block_t p3_final;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // The block is formed for each pair of directions ahead of the direction
+  // predictor's answer, which arrives late and then only picks one. The
+  // override decision is a compare per pair made from registers, so the
+  // late directions meet a single choice on the way to ftq_ovr_ptr.
+  localparam int unsigned DIR_PAIRS = 4;
+
+  wh_block_t p3_cand_block[DIR_PAIRS];
+  logic [VA_W-1:0] p3_cand_next_pc[DIR_PAIRS];
+  logic [DIR_PAIRS-1:0] p3_cand_next_hi_fault;
+  wh_bpu_hupd_t p3_cand_hupd[DIR_PAIRS];
+  wh_bpu_conds_t p3_cand_conds[DIR_PAIRS];
+  logic [DIR_PAIRS-1:0] p3_cand_differs;
+  logic [1:0] p3_pair;
+
   always_comb begin
-    p3_entry = p3.entry;
-    for (int s = 0; s < 2; s++) begin
-      if (tage_p3_read && (p3.entry.slot[s].kind == CFI_BRANCH)) begin
-        p3_entry.slot[s].dir = tage_p3_dir[s];
-      end
-    end
     p3_tgt_valid = 1'b0;
     p3_tgt = p3.ras.top_addr;
     if (is_ret(p3.entry.slot[1].kind)) begin
@@ -676,25 +683,50 @@ module wh_bpu
     end
   end
 
-  wh_bpu_block_form u_p3_form (
-      .start(p3.block.start),
-      .limits(p3.limits),
-      .hit(p3.hit),
-      .entry(p3_entry),
-      .far_upper(p3.far_upper),
-      .hi_fault(p3.block.hi_fault),
-      .xlate(xlate),
-      .tgt_valid(p3_tgt_valid),
-      .tgt(p3_tgt),
-      .block(p3_block),
-      .next_pc(p3_next_pc),
-      .next_hi_fault(p3_next_hi_fault),
-      .hupd(p3_hupd),
-      .conds(p3_conds)
-  );
+  for (genvar c = 0; c < DIR_PAIRS; c++) begin : g_p3_form
+    wh_bpu_entry_t pair_entry;
 
-  assign p3_ovr   = p3_valid && !p3_quiet && (p3_block != p3.block);
-  assign p3_take  = p3_ovr && !restart.valid;
+    always_comb begin
+      pair_entry = p3.entry;
+      for (int s = 0; s < 2; s++) begin
+        if (tage_p3_read && (p3.entry.slot[s].kind == CFI_BRANCH)) begin
+          pair_entry.slot[s].dir = c[s];
+        end
+      end
+    end
+
+    wh_bpu_block_form u_p3_form (
+        .start(p3.block.start),
+        .limits(p3.limits),
+        .hit(p3.hit),
+        .entry(pair_entry),
+        .far_upper(p3.far_upper),
+        .hi_fault(p3.block.hi_fault),
+        .xlate(xlate),
+        .tgt_valid(p3_tgt_valid),
+        .tgt(p3_tgt),
+        .block(p3_cand_block[c]),
+        .next_pc(p3_cand_next_pc[c]),
+        .next_hi_fault(p3_cand_next_hi_fault[c]),
+        .hupd(p3_cand_hupd[c]),
+        .conds(p3_cand_conds[c])
+    );
+
+    assign p3_cand_differs[c] = p3_cand_block[c] != p3.block;
+  end
+
+  // Slots that are not conditional, or not read from the direction
+  // predictor, form the same block for either value of their bit.
+  assign p3_pair = tage_p3_dir;
+
+  assign p3_block = p3_cand_block[p3_pair];
+  assign p3_next_pc = p3_cand_next_pc[p3_pair];
+  assign p3_next_hi_fault = p3_cand_next_hi_fault[p3_pair];
+  assign p3_hupd = p3_cand_hupd[p3_pair];
+  assign p3_conds = p3_cand_conds[p3_pair];
+
+  assign p3_ovr = p3_valid && !p3_quiet && p3_cand_differs[p3_pair];
+  assign p3_take = p3_ovr && !restart.valid;
   assign p3_final = p3_take ? p3_block : p3.block;
 
   // ---------------------------------------------------------------------------
@@ -1099,6 +1131,9 @@ module wh_bpu
   a_ovr_start :
   assert property (@(posedge clk) disable iff (!rst_n)
     ftq_ovr_valid |-> ftq_ovr_block.start == (p3_ovr ? p3.block.start : p2.start));
+  a_p3_ovr_differs :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    p3_valid && !p3_quiet |-> p3_ovr == (p3_block != p3.block));
   a_no_fire_on_override :
   assert property (@(posedge clk) disable iff (!rst_n) ftq_ovr_valid |-> !p1_fire);
   a_no_write_on_restart :
