@@ -1798,11 +1798,12 @@ return address. A committed call pushes, and a committed return pops and
 compares its target with the popped entry.
 
 The updates of a retired block, up to three, wait in a decode register and a
-queue of two behind it, and are applied one at a time. A block that arrives
-while they are in use waits in an input register, and the return stack's
-``train_ready`` is that register's empty flag, so it comes from a flop and
-never depends on a ``train_valid``. The training stream is held while the
-input register is full.
+queue of two behind it, and are applied one at a time. A block with updates
+that arrives while they are in use waits, decoded, in an input register, and
+a block without any is taken and dropped. The return stack's ``train_ready``
+is the input register's empty flag, so it comes from a flop and does not
+depend on any ``train_valid``. The training stream is held while the input
+register is full.
 
 The RAM holds four entries per word in a one-read, one-write wrapper. Every
 write goes through a copy of its word in one of eight held words and on to the

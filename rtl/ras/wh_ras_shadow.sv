@@ -106,81 +106,45 @@ module wh_ras_shadow
   update_t dec_list[UPDATES];
   logic [1:0] dec_count;
 
-  // ---------------------------------------------------------------------------
-  // INPUT SKID
-  // ---------------------------------------------------------------------------
-  // A record the update stage cannot take waits in one register, so that
-  // train_ready comes from a flop and never from the stage's progress. A
-  // waiting record is treated like one still held by the FTQ.
-  logic skid_valid_q;
-  logic rec_valid;
-  /* verilator lint_off UNUSEDSIGNAL */
-  train_t skid_q;
-  train_t rec;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic rec_ready;
-  logic train_fire;
-
-  assign train_ready = !skid_valid_q;
-  assign rec_valid = skid_valid_q || train_valid;
-  assign rec = skid_valid_q ? skid_q : train;
-  assign train_fire = rec_valid && rec_ready;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      skid_valid_q <= 1'b0;
-    end else if (skid_valid_q) begin
-      skid_valid_q <= !rec_ready;
-    end else begin
-      skid_valid_q <= train_valid && !rec_ready;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!skid_valid_q && train_valid) begin
-      skid_q <= train;
-    end
-  end
-
   // Final transfer of the block
   always_comb begin
     logic [3:0] inst_len;
     wh_cfi_e kind;
-    kind = rec.pred.cfi_kind;
-    inst_len = 4'(rec.pred.len - rec.pred.cfi_off);
-    last_off = rec.pred.cfi_off;
-    last_valid = rec.pred.taken && rec.pred.cfi_off < rec.len;
-    last_update.target = rec.pred.target;
+    kind = train.pred.cfi_kind;
+    inst_len = 4'(train.pred.len - train.pred.cfi_off);
+    last_off = train.pred.cfi_off;
+    last_valid = train.pred.taken && train.pred.cfi_off < train.len;
+    last_update.target = train.pred.target;
     // The slot's size and kind may be those of other code at the same
     // address, so the predecoded instruction at the slot wins.
     for (int i = 0; i < 2; i++) begin
-      if (rec.pd_valid && rec.pd.cfi_valid[i] && rec.pd.cfi_off[i] == rec.pred.cfi_off) begin
-        kind = rec.pd.cfi_kind[i];
-        inst_len = rec.pd.cfi_len[i];
+      if (train.pd_valid && train.pd.cfi_valid[i] && train.pd.cfi_off[i] == train.pred.cfi_off) begin
+        kind = train.pd.cfi_kind[i];
+        inst_len = train.pd.cfi_len[i];
       end
     end
-    if (rec.mispredict) begin
-      kind = rec.mis_cfi;
-      inst_len = rec.mis_len;
-      last_off = rec.mis_off;
-      last_valid = rec.mis_off < rec.len;
-      last_update.target = rec.mis_target;
+    if (train.mispredict) begin
+      kind = train.mis_cfi;
+      inst_len = train.mis_len;
+      last_off = train.mis_off;
+      last_valid = train.mis_off < train.len;
+      last_update.target = train.mis_target;
     end
     last_update_valid = last_valid && ras_op_of(kind) != RAS_NONE;
     last_update.op = ras_op_of(kind);
-    last_update.inst_pc = rec.start + VA_W'(last_off);
+    last_update.inst_pc = train.start + VA_W'(last_off);
     last_update.push_addr = last_update.inst_pc + VA_W'(inst_len);
   end
 
   // Transfers to the fall-through ahead of it
   always_comb begin
     for (int i = 0; i < 2; i++) begin
-      fall_valid[i] = rec.pd_valid && rec.pd.cfi_valid[i] &&
-          rec.pd.cfi_off[i] < (last_valid ? last_off : rec.len) &&
-          ras_op_of(rec.pd.cfi_kind[i]) != RAS_NONE;
-      fall[i].op = ras_op_of(rec.pd.cfi_kind[i]);
-      fall[i].inst_pc = rec.start + VA_W'(rec.pd.cfi_off[i]);
-      fall[i].push_addr = fall[i].inst_pc + VA_W'(rec.pd.cfi_len[i]);
+      fall_valid[i] = train.pd_valid && train.pd.cfi_valid[i] &&
+          train.pd.cfi_off[i] < (last_valid ? last_off : train.len) &&
+          ras_op_of(train.pd.cfi_kind[i]) != RAS_NONE;
+      fall[i].op = ras_op_of(train.pd.cfi_kind[i]);
+      fall[i].inst_pc = train.start + VA_W'(train.pd.cfi_off[i]);
+      fall[i].push_addr = fall[i].inst_pc + VA_W'(train.pd.cfi_len[i]);
       fall[i].target = fall[i].push_addr;
     end
   end
@@ -202,12 +166,51 @@ module wh_ras_shadow
     end
   end
 
+  // ---------------------------------------------------------------------------
+  // INPUT SKID
+  // ---------------------------------------------------------------------------
+  // A block the update stage cannot take waits, decoded, in one register, so
+  // that train_ready comes from a flop and never from the stage's progress.
+  // A waiting block counts as one still held by the FTQ. A block without
+  // calls or returns is taken and dropped even while the stage is busy.
+  logic skid_valid_q;
+  logic [1:0] skid_count_q;
+  update_t skid_list_q[UPDATES];
+  logic take_valid;
+  logic take_ready;
+  logic [1:0] take_count;
+  update_t take_list[UPDATES];
+  logic train_fire;
+
+  assign train_ready = !skid_valid_q;
+  assign take_valid  = skid_valid_q || train_valid;
+  assign take_count  = skid_valid_q ? skid_count_q : dec_count;
+  assign take_list   = skid_valid_q ? skid_list_q : dec_list;
+  assign train_fire  = take_valid && take_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      skid_valid_q <= 1'b0;
+    end else if (skid_valid_q) begin
+      skid_valid_q <= !take_ready;
+    end else begin
+      skid_valid_q <= train_valid && !take_ready && dec_count != '0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!skid_valid_q && train_valid) begin
+      skid_count_q <= dec_count;
+      skid_list_q  <= dec_list;
+    end
+  end
+
   logic c1_go;
   logic c1_done;
   logic c1_next;  // a queued update of the same block follows
 
-  assign c1_next   = queue_valid_q[0];
-  assign rec_ready = (!c1_valid_q || c1_done) && !c1_next;
+  assign c1_next    = queue_valid_q[0];
+  assign take_ready = (!c1_valid_q || c1_done) && !c1_next;
 
   // ---------------------------------------------------------------------------
   // STATE
@@ -873,10 +876,10 @@ module wh_ras_shadow
       offset_q <= '0;
     end else begin
       if (train_fire) begin
-        c1_valid_q <= dec_count != '0;
-        c1_op_q <= dec_list[0].op;
+        c1_valid_q <= take_count != '0;
+        c1_op_q <= take_list[0].op;
         for (int i = 0; i < UPDATES - 1; i++) begin
-          queue_valid_q[i] <= 32'(dec_count) > i + 1;
+          queue_valid_q[i] <= 32'(take_count) > i + 1;
         end
       end else if (c1_done && c1_next) begin
         c1_op_q <= queue_q[0].op;
@@ -896,11 +899,11 @@ module wh_ras_shadow
 
   always_ff @(posedge clk) begin
     if (train_fire) begin
-      c1_push_addr_q <= dec_list[0].push_addr;
-      c1_target_q <= dec_list[0].target;
-      c1_inst_pc_q <= dec_list[0].inst_pc;
+      c1_push_addr_q <= take_list[0].push_addr;
+      c1_target_q <= take_list[0].target;
+      c1_inst_pc_q <= take_list[0].inst_pc;
       for (int i = 0; i < UPDATES - 1; i++) begin
-        queue_q[i] <= dec_list[i+1];
+        queue_q[i] <= take_list[i+1];
       end
     end else if (c1_done && c1_next) begin
       c1_push_addr_q <= queue_q[0].push_addr;
@@ -987,8 +990,8 @@ module wh_ras_shadow
 
   a_skid_holds :
   assert property (@(posedge clk) disable iff (!rst_n)
-    skid_valid_q && !rec_ready |=> skid_valid_q && $stable(
-      skid_q
+    skid_valid_q && !take_ready |=> skid_valid_q && $stable(
+      skid_count_q
   ));
 
   a_train_stable :
