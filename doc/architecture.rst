@@ -258,9 +258,9 @@ the P2 block is dropped. Blocks that reach P3 in the cycle after a restart
 never override.
 
 The directions come late in the P3 cycle, so P3 forms the block and compares
-it with the P2 block for all four pairs of slot directions from registers, and
-the directions then pick one block and one compare result. Only that choice
-lies between the direction predictor and ``ftq_ovr_ptr``.
+it with the P2 block for all four pairs of slot directions without waiting for
+them, and the directions then pick one block and one compare result. Only that
+choice lies between the direction predictor and ``ftq_ovr_ptr``.
 
 Training
 ~~~~~~~~

@@ -660,8 +660,8 @@ module wh_bpu
 
   // The block is formed for each pair of directions ahead of the direction
   // predictor's answer, which arrives late and then only picks one. The
-  // override decision is a compare per pair made from registers, so the
-  // late directions meet a single choice on the way to ftq_ovr_ptr.
+  // override decision is a compare per pair that does not wait for the
+  // directions, so they meet a single choice on the way to ftq_ovr_ptr.
   localparam int unsigned DIR_PAIRS = 4;
 
   wh_block_t p3_cand_block[DIR_PAIRS];
