@@ -257,6 +257,11 @@ through ``ftq_ovr_*`` in the third cycle, exactly like the P2 override, and
 the P2 block is dropped. Blocks that reach P3 in the cycle after a restart
 never override.
 
+The directions come late in the P3 cycle, so P3 forms the block and compares
+it with the P2 block for all four pairs of slot directions without waiting for
+them, and the directions then pick one block and one compare result. Only that
+choice lies between the direction predictor and ``ftq_ovr_ptr``.
+
 Training
 ~~~~~~~~
 
@@ -1823,8 +1828,12 @@ return address. A committed call pushes, and a committed return pops and
 compares its target with the popped entry.
 
 The updates of a retired block, up to three, wait in a decode register and a
-queue of two behind it, and are applied one at a time. The training stream is
-held while the queue is in use.
+queue of two behind it, and are applied one at a time. A block with updates
+that arrives while they are in use waits, decoded, in an input register, and
+a block without any is taken and dropped. The return stack's ``train_ready``
+is the input register's empty flag, so it comes from a flop and does not
+depend on any ``train_valid``. The training stream is held while the input
+register is full.
 
 The RAM holds four entries per word in a one-read, one-write wrapper. Every
 write goes through a copy of its word in one of eight held words and on to the

@@ -166,14 +166,51 @@ module wh_ras_shadow
     end
   end
 
+  // ---------------------------------------------------------------------------
+  // INPUT SKID
+  // ---------------------------------------------------------------------------
+  // A block the update stage cannot take waits, decoded, in one register, so
+  // that train_ready comes from a flop and never from the stage's progress.
+  // A waiting block counts as one still held by the FTQ. A block without
+  // calls or returns is taken and dropped even while the stage is busy.
+  logic skid_valid_q;
+  logic [1:0] skid_count_q;
+  update_t skid_list_q[UPDATES];
+  logic take_valid;
+  logic take_ready;
+  logic [1:0] take_count;
+  update_t take_list[UPDATES];
+  logic train_fire;
+
+  assign train_ready = !skid_valid_q;
+  assign take_valid  = skid_valid_q || train_valid;
+  assign take_count  = skid_valid_q ? skid_count_q : dec_count;
+  assign take_list   = skid_valid_q ? skid_list_q : dec_list;
+  assign train_fire  = take_valid && take_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      skid_valid_q <= 1'b0;
+    end else if (skid_valid_q) begin
+      skid_valid_q <= !take_ready;
+    end else begin
+      skid_valid_q <= train_valid && !take_ready && dec_count != '0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!skid_valid_q && train_valid) begin
+      skid_count_q <= dec_count;
+      skid_list_q  <= dec_list;
+    end
+  end
+
   logic c1_go;
   logic c1_done;
   logic c1_next;  // a queued update of the same block follows
-  logic train_fire;
 
-  assign c1_next = queue_valid_q[0];
-  assign train_ready = (!c1_valid_q || c1_done) && !c1_next;
-  assign train_fire = train_valid && train_ready;
+  assign c1_next    = queue_valid_q[0];
+  assign take_ready = (!c1_valid_q || c1_done) && !c1_next;
 
   // ---------------------------------------------------------------------------
   // STATE
@@ -839,10 +876,10 @@ module wh_ras_shadow
       offset_q <= '0;
     end else begin
       if (train_fire) begin
-        c1_valid_q <= dec_count != '0;
-        c1_op_q <= dec_list[0].op;
+        c1_valid_q <= take_count != '0;
+        c1_op_q <= take_list[0].op;
         for (int i = 0; i < UPDATES - 1; i++) begin
-          queue_valid_q[i] <= 32'(dec_count) > i + 1;
+          queue_valid_q[i] <= 32'(take_count) > i + 1;
         end
       end else if (c1_done && c1_next) begin
         c1_op_q <= queue_q[0].op;
@@ -862,11 +899,11 @@ module wh_ras_shadow
 
   always_ff @(posedge clk) begin
     if (train_fire) begin
-      c1_push_addr_q <= dec_list[0].push_addr;
-      c1_target_q <= dec_list[0].target;
-      c1_inst_pc_q <= dec_list[0].inst_pc;
+      c1_push_addr_q <= take_list[0].push_addr;
+      c1_target_q <= take_list[0].target;
+      c1_inst_pc_q <= take_list[0].inst_pc;
       for (int i = 0; i < UPDATES - 1; i++) begin
-        queue_q[i] <= dec_list[i+1];
+        queue_q[i] <= take_list[i+1];
       end
     end else if (c1_done && c1_next) begin
       c1_push_addr_q <= queue_q[0].push_addr;
@@ -950,6 +987,12 @@ module wh_ras_shadow
 
   a_search_holds_stream :
   assert property (@(posedge clk) disable iff (!rst_n) searching |-> c1_valid_q && !c1_go);
+
+  a_skid_holds :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    skid_valid_q && !take_ready |=> skid_valid_q && $stable(
+      skid_count_q
+  ));
 
   a_train_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
