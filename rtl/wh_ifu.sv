@@ -199,8 +199,6 @@ module wh_ifu
   logic uc_redirect_taken;
   logic uc_busy;
   wh_err_t uc_err;
-  /* verilator lint_off UNUSEDSIGNAL */
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // Translation
   logic itlb_dm_req_valid;
