@@ -160,9 +160,15 @@ module tb_ras;
 
   bit trace;
 
+  // Stop at the hundredth error, because a check that fails every cycle
+  // would otherwise run the test to the time limit.
   function automatic void fail(string msg);
     errors++;
     $display("ERROR: cycle %0d: %s", cycle_count, msg);
+    if (errors >= 100) begin
+      $display("TEST FAILED: %0d errors", errors);
+      $finish;
+    end
   endfunction
 
   function automatic addr_t fresh_addr();
