@@ -13,6 +13,8 @@ module wh_uop_queue_sva
     input uop_t wr_uop[WR_W],
     input logic wr_ready,
     input logic wr_fire,
+    input wh_ftq_ptr_t wr_last_ptr,
+    input logic [BLOCK_OFF_W:0] wr_last_end,
     input logic [CFG.deliver_w-1:0] deliver_valid,
     input uop_t deliver_uop[CFG.deliver_w],
     input logic deliver_ready,
@@ -52,6 +54,21 @@ module wh_uop_queue_sva
           !(flush.valid && !flush.all && !ftq_older(wh_ftq_ptr_t'(wr_uop[j].ftq_ptr), flush.ptr));
       keep[j] = run;
       if (run) keep_count = cnt_t'(j + 1);
+    end
+  end
+
+  // The write report names the last micro-op offered, before the flush.
+  wh_ftq_ptr_t last_ptr;
+  logic [BLOCK_OFF_W:0] last_end;
+
+  always_comb begin
+    last_ptr = '0;
+    last_end = '0;
+    for (int j = 0; j < WR_W; j++) begin
+      if (wr_valid[j]) begin
+        last_ptr = wh_ftq_ptr_t'(wr_uop[j].ftq_ptr);
+        last_end = {1'b0, wr_uop[j].ftq_off} + (BLOCK_OFF_W + 1)'(wr_uop[j].len);
+      end
     end
   end
 
@@ -113,6 +130,9 @@ module wh_uop_queue_sva
     wr_ready == (cnt_t'(DEPTH) - count_q >= cnt_t'(WR_W)) && room == wr_ready);
   sva_uopq_write_fire :
   assert property (@(posedge clk) disable iff (!rst_n) wr_fire == (wr_valid[0] && wr_ready));
+  sva_uopq_write_report :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    wr_fire |-> wr_last_ptr == last_ptr && wr_last_end == last_end);
   sva_uopq_deliver_fire :
   assert property (@(posedge clk) disable iff (!rst_n) deliver_fire == take);
   sva_uopq_no_transfer_in_flush :

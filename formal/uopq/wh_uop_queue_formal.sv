@@ -145,6 +145,7 @@ module wh_uop_queue_formal
   cnt_t count_q;
   cnt_t group;
   logic take;
+  logic [DECODE_W-1:0] offer_last;
 
   always_comb begin
     logic run;
@@ -155,6 +156,23 @@ module wh_uop_queue_formal
           !(flush_valid && !flush_all && !ftq_older(wh_ftq_ptr_t'(wr_ftq_ptr[j]), flush_ptr));
       keep[j] = run;
       if (run) keep_count = cnt_t'(j + 1);
+      offer_last[j] = wr_valid[j] && (j == DECODE_W - 1 || !wr_valid[(j+1)%DECODE_W]);
+    end
+  end
+
+  // The write report names the last micro-op offered, whether or not a flush
+  // drops it.
+  wh_ftq_ptr_t last_ptr;
+  logic [BLOCK_OFF_W:0] last_end;
+
+  always_comb begin
+    last_ptr = '0;
+    last_end = '0;
+    for (int j = 0; j < DECODE_W; j++) begin
+      if (offer_last[j]) begin
+        last_ptr = wh_ftq_ptr_t'(wr_ftq_ptr[j]);
+        last_end = {1'b0, wr_ftq_off[j]} + (BLOCK_OFF_W + 1)'(4);
+      end
     end
   end
 
@@ -274,7 +292,8 @@ module wh_uop_queue_formal
       ap_ready_room :
       assert (wr_ready == (cnt_t'(DEPTH) - count_q >= cnt_t'(DECODE_W)) &&
                               room == wr_ready && count_q <= cnt_t'(DEPTH));
-      ap_write_fire : assert (wr_fire == (keep[0] && wr_ready));
+      ap_write_fire : assert (wr_fire == (wr_valid[0] && wr_ready));
+      ap_write_report : assert (!wr_fire || (wr_last_ptr == last_ptr && wr_last_end == last_end));
       ap_deliver_fire : assert (deliver_fire == take);
       ap_no_transfer_in_flush : assert (!(flush_valid && flush_all && deliver_fire));
 
@@ -303,6 +322,7 @@ module wh_uop_queue_formal
       cover ((|a_seen) && deliver_fire && u_dut.head_q != '0 && count_q == cnt_t'(DEPTH));
       cp_partial_drop :
       cover (flush_valid && !flush_all && wr_valid[0] && !keep[0] && a_q == MK_QUEUED);
+      cp_partial_keep : cover (flush_valid && !flush_all && keep[0] && !keep[1] && wr_valid[1] && wr_fire);
     end
   end
 
