@@ -168,6 +168,8 @@ module wh_recovery_formal
   assign any_redirect = boot_q || redirect_valid || wd_err.valid || pd_redirect_valid ||
       uc_redirect_valid;
 
+  // The queue reports its write as offered. A watchdog flush in the same
+  // cycle drops that write, so the point holds.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       boot_q <= 1'b1;
@@ -182,7 +184,7 @@ module wh_recovery_formal
       end else if (redirect_valid) begin
         point_ptr_q <= backend_first;
         point_off_q <= '0;
-      end else if (uq_wr_fire) begin
+      end else if (uq_wr_fire && !wd_expect) begin
         point_ptr_q <= uq_wr_last_ptr;
         point_off_q <= uq_wr_last_end;
       end
@@ -278,6 +280,7 @@ module wh_recovery_formal
       cp_count : cover (run_q == RUN_W'(4) && wd_pause);
       cp_fire : cover (wd_err.valid && wd_limit == 16'd4);
       cp_fire_floor : cover (wd_err.valid && wd_limit == 16'd1);
+      cp_fire_over_write : cover (wd_err.valid && uq_wr_fire);
     end
   end
 
