@@ -94,6 +94,13 @@ module wh_uop_cache_array_sva #(
     input logic clk,
     input logic rst_n,
     input logic [SETS-1:0][WAYS-1:0] valid_q,
+    input logic [SET_W-1:0] tag_set,
+    input logic [WAYS-1:0] tag_set_valid,
+    input logic [SET_W-1:0] chk_set,
+    input logic [WAYS-1:0] chk_valid,
+    input logic [SET_W-1:0] wr_set,
+    input logic [WAYS-1:0] wr_view,
+    input logic wr_dup,
     input logic [3:0] clr_set_valid,
     input logic [3:0][SET_W-1:0] clr_set
 );
@@ -101,6 +108,7 @@ module wh_uop_cache_array_sva #(
   // The array applies a clear a cycle after its request.
   logic [1:0][3:0] clr_valid_q;
   logic [1:0][3:0][SET_W-1:0] clr_set_q;
+  logic pending_seen;
   logic cleared_left;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -116,16 +124,25 @@ module wh_uop_cache_array_sva #(
   end
 
   always_comb begin
+    pending_seen = 1'b0;
     cleared_left = 1'b0;
     for (int i = 0; i < 4; i++) begin
+      if (clr_valid_q[0][i] && ((tag_set == clr_set_q[0][i] && tag_set_valid != '0) ||
+                                (chk_set == clr_set_q[0][i] && chk_valid != '0) ||
+                                (wr_set == clr_set_q[0][i] && (wr_view != '0 || wr_dup)))) begin
+        pending_seen = 1'b1;
+      end
       if (clr_valid_q[1][i] && valid_q[clr_set_q[1][i]] != '0) begin
         cleared_left = 1'b1;
       end
     end
   end
 
-  // A set cleared for an I-cache line drop holds no line in the next cycle,
-  // even with an install into it in the cycle of the clear.
+  // A set cleared for an I-cache line drop is empty to the tag lookup, the
+  // data check and the copy and victim choice in the next cycle, and holds no
+  // line in the cycle after, even with an install into it meanwhile.
+  sva_drop_pending_empty :
+  assert property (@(posedge clk) disable iff (!rst_n) !pending_seen);
   sva_drop_clears_set :
   assert property (@(posedge clk) disable iff (!rst_n) !cleared_left);
 

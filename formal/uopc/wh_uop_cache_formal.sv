@@ -166,10 +166,12 @@ module wh_uop_cache_formal
   // PROPERTIES
   // ---------------------------------------------------------------------------
   logic install_dropped;
+  logic pending_seen;
   logic cleared_left;
 
   always_comb begin
     install_dropped = 1'b0;
+    pending_seen = 1'b0;
     cleared_left = 1'b0;
     for (int i = 0; i < 2; i++) begin
       for (int k = 0; k < HIST; k++) begin
@@ -178,9 +180,31 @@ module wh_uop_cache_formal
           install_dropped = 1'b1;
         end
       end
-      if (drop_valid_q[0][i] &&
-          (u_dut.u_array.valid_q[drop_set_q[0][i]] != '0 ||
-           u_dut.u_array.valid_q[SET_W'(drop_set_q[0][i] - SET_W'(1))] != '0)) begin
+
+      // Clear pending in the cycle after the drop
+      if (drop_valid_q[0][i]) begin
+        logic [SET_W-1:0] own;
+        logic [SET_W-1:0] previous;
+        own = drop_set_q[0][i];
+        previous = own - SET_W'(1);
+        if ((u_dut.u_array.tag_set == own || u_dut.u_array.tag_set == previous) &&
+            u_dut.u_array.tag_set_valid != '0) begin
+          pending_seen = 1'b1;
+        end
+        if ((u_dut.u_array.chk_set == own || u_dut.u_array.chk_set == previous) &&
+            u_dut.u_array.chk_valid != '0) begin
+          pending_seen = 1'b1;
+        end
+        if ((u_dut.u_array.wr_set == own || u_dut.u_array.wr_set == previous) &&
+            (u_dut.u_array.wr_view != '0 || u_dut.u_array.wr_dup)) begin
+          pending_seen = 1'b1;
+        end
+      end
+
+      // Clear landed a cycle later
+      if (drop_valid_q[1][i] &&
+          (u_dut.u_array.valid_q[drop_set_q[1][i]] != '0 ||
+           u_dut.u_array.valid_q[SET_W'(drop_set_q[1][i] - SET_W'(1))] != '0)) begin
         cleared_left = 1'b1;
       end
     end
@@ -197,8 +221,10 @@ module wh_uop_cache_formal
         assert (!u_dut.u_build.buf_open_q && u_dut.u_build.out_valid_q == '0);
       end
 
-      // An I-cache line drop clears its micro-op cache sets at once, and no
+      // An I-cache line drop empties its micro-op cache sets for every
+      // lookup, copy check and victim choice from the next cycle on, and no
       // line built or waiting at the drop installs into them afterwards.
+      assert (!pending_seen);
       assert (!cleared_left);
       assert (!(u_dut.u_array.ins_valid_q && install_dropped));
     end
