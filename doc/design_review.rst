@@ -590,3 +590,44 @@ The lead itself, the cycles from a redirect to the walker's first trail
 compare and the lines fetched before their fill, is measured by the
 prefetcher monitor and not checked. No test fails when the walker falls
 behind the BPU.
+
+Cases of the timing changes
+---------------------------
+
+To shorten paths through several units, the micro-op cache and the
+micro-op queue now report a queue write before the flush, the micro-op
+cache clears a set's valid bits a cycle after an I-cache line drop, the
+I-cache takes prefetch requests in a flush cycle and drops them, and the
+shadow call stack takes training records through a one-record input
+register. The cases below were worked through for these changes when they
+were made. No separate review was held for them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 36 4 30 25
+
+   * - #
+     - Failing case
+     - Sev
+     - Fix
+     - Covered by
+   * - 46
+     - A watchdog flush comes in the cycle the queue writes a group. The write report now names the group as offered, before the flush drops it, so recovery would move its restart point past micro-ops that were never delivered and the restart would skip them.
+     - H
+     - Recovery keeps its restart point on a watchdog flush. Reset, backend and refetch flushes set the point themselves, and an early redirect or an override never drops a micro-op offered with it (top-level assertion).
+     - formal-recovery (cover cp_fire_over_write), formal-uopq (ap_write_report); loops_watchdog_large, wd_limit*
+   * - 47
+     - An I-cache line drop in cycle t clears the micro-op cache set's valid bits only at t+1. A lookup, the U2 data check or a victim choice in t+1 would still see the lines built from the dropped line and could deliver them after a FENCE.I.
+     - H
+     - While the clear is pending, the tag lookup, the data check and the victim choice see the dropped sets as empty. Drops stay unregistered in the line build and for cancelling an install.
+     - formal-uopc (sets seen empty the cycle after a drop; induction at 2 sets, so other sets are not shown untouched), sva_drop_pending_empty; uc_drop_evict_*, uc_drop_parity_*, smc_uc_*
+   * - 48
+     - A waiting second line of the line build is hit by a drop. Removing it steered the line data by a late signal; keeping it unmarked would install micro-ops of a dropped line.
+     - H
+     - The line moves up as before and is marked, and a marked line never installs.
+     - formal-uopc-build; uc_drop_evict_*, uopc/uopc_inclusion_large
+   * - 49
+     - A run-ahead or call-graph request is taken in the cycle of a flush or FENCE.I, now that the ports no longer look at the flush. It could allocate a fill for a line the FENCE.I has just made stale, or count as dropped twice.
+     - M
+     - Requests taken in that cycle are dropped with the holding slots and not counted, as when they were refused. An MSHR allocated in the flush cycle is marked stale by the FENCE.I as any other.
+     - formal-icache-prefetch; icache unit bench; straight_fence_i_in_flight_*, callgraph_deep500_short_fence_in_flight_*
