@@ -192,13 +192,16 @@ module wh_tb_top;
     // A random start state may leave the reset synchronizer's output low, so
     // the reset edge below would reach no flop behind it and they would hold
     // random values until the first clock. Real flops follow the reset level
-    // at once; starting the synchronizer released gives the same effect.
+    // at once; starting the synchronizer released gives the same effect. It
+    // is set after time zero, where the random start state is written.
     // A netlist starts from X instead, which the reset edge clears.
-`ifndef WH_GATE_LEVEL
-    u_dut.u_reset_sync.stage = 2'b11;
-`endif
     reset_at = 0;
+`ifndef WH_GATE_LEVEL
+    #0.5 u_dut.u_reset_sync.stage = 2'b11;
+    #0.5 rst_n = 1'b0;
+`else
     #1 rst_n = 1'b0;
+`endif
   end
 
   // Every model samples the ports in the middle of the cycle, when they have
