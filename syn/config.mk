@@ -110,8 +110,10 @@ endif
 # MICRO-OP CACHE HOLD
 # The small unit's first layout after the early redirect ended 0.1 ps short
 # of hold at BC with the common 5 ps margin, so its repair aims 25 ps past
-# zero as the small call-graph prefetcher's does.
-ifeq ($(DESIGN_NAME)-$(WH_BUILD),wh_uop_cache-small)
+# zero as the small call-graph prefetcher's does. The large one does the
+# same, because its register-to-RAM write data paths (ins_data_q to the data
+# macros' wdata_in) ended 13.7 ps short at BC with 5 ps.
+ifeq ($(DESIGN_NAME),wh_uop_cache)
 export HOLD_SLACK_MARGIN = 25
 endif
 
