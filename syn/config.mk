@@ -117,6 +117,14 @@ ifeq ($(DESIGN_NAME),wh_uop_cache)
 export HOLD_SLACK_MARGIN = 25
 endif
 
+# MICRO-OP QUEUE HOLD
+# The small unit's layout left a register-to-port path (count_q[1] to
+# deliver_valid[1]) 0.2 ps short of hold at BC with the common 5 ps margin,
+# so its repair aims 25 ps past zero.
+ifeq ($(DESIGN_NAME)-$(WH_BUILD),wh_uop_queue-small)
+export HOLD_SLACK_MARGIN = 25
+endif
+
 # MICRO-OP CACHE FLOORPLAN
 # The data register files go in columns by syn/wh_uop_cache_macros.tcl, one
 # tile of every way a column, which needs a fixed core: two tiers of columns
