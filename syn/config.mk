@@ -112,7 +112,9 @@ endif
 # of hold at BC with the common 5 ps margin, so its repair aims 25 ps past
 # zero as the small call-graph prefetcher's does. The large one does the
 # same, because its register-to-RAM write data paths (ins_data_q to the data
-# macros' wdata_in) ended 13.7 ps short at BC with 5 ps.
+# macros' wdata_in) ended 13.7 ps short at BC with 5 ps. With 25 ps the rows
+# beside those RAMs had no room for all of the padding, and two of the paths
+# still end 10.3 and 4.4 ps short.
 ifeq ($(DESIGN_NAME),wh_uop_cache)
 export HOLD_SLACK_MARGIN = 25
 endif
