@@ -110,8 +110,20 @@ endif
 # MICRO-OP CACHE HOLD
 # The small unit's first layout after the early redirect ended 0.1 ps short
 # of hold at BC with the common 5 ps margin, so its repair aims 25 ps past
-# zero as the small call-graph prefetcher's does.
-ifeq ($(DESIGN_NAME)-$(WH_BUILD),wh_uop_cache-small)
+# zero as the small call-graph prefetcher's does. The large one does the
+# same, because its register-to-RAM write data paths (ins_data_q to the data
+# macros' wdata_in) ended 13.7 ps short at BC with 5 ps. With 25 ps the rows
+# beside those RAMs had no room for all of the padding, and two of the paths
+# still end 10.3 and 4.4 ps short.
+ifeq ($(DESIGN_NAME),wh_uop_cache)
+export HOLD_SLACK_MARGIN = 25
+endif
+
+# MICRO-OP QUEUE HOLD
+# The small unit's layout left a register-to-port path (count_q[1] to
+# deliver_valid[1]) 0.2 ps short of hold at BC with the common 5 ps margin,
+# so its repair aims 25 ps past zero.
+ifeq ($(DESIGN_NAME)-$(WH_BUILD),wh_uop_queue-small)
 export HOLD_SLACK_MARGIN = 25
 endif
 
