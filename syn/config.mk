@@ -127,6 +127,14 @@ ifeq ($(DESIGN_NAME)-$(WH_BUILD),wh_uop_queue-small)
 export HOLD_SLACK_MARGIN = 25
 endif
 
+# DECODER HOLD
+# The large unit's layout left its register-to-port paths (f6_uop to uop)
+# 3.2 ps short of hold at BC with the common 5 ps margin, so its repair aims
+# 25 ps past zero.
+ifeq ($(DESIGN_NAME)-$(WH_BUILD),wh_decoder-large)
+export HOLD_SLACK_MARGIN = 25
+endif
+
 # MICRO-OP CACHE FLOORPLAN
 # The data register files go in columns by syn/wh_uop_cache_macros.tcl, one
 # tile of every way a column, which needs a fixed core: two tiers of columns
