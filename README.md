@@ -112,12 +112,12 @@ another target. Accuracy is measured after the first quarter of the program.
 
 | Figure | Target | Measured | Make target, test |
 |---|---|---|---|
-| Redirect to first micro-op, I-cache hit | at most 10 cycles | every classified I-cache hit of every front-end run within 10 cycles | `make test`, the port checker in every front-end test |
-| Redirect to first micro-op, micro-op cache hit | at most 6 cycles | every classified hit of every front-end run within 6 cycles (5 for the control-flow program, 17 of 17, and for the early-redirect programs, 24 to 40 hits a run); calls_redirect_latency_uc_large has no classified hit | `make test`, cfi_redirect_latency_uc_large, uc_early_*, and the port checker in every front-end test (calls_redirect_latency_uc_large known) |
+| Redirect to first micro-op, I-cache hit | at most 10 cycles | every classified I-cache hit of every front-end run within 10 cycles, but for two runs in which every return-stack slot holds an uncommitted call: coroutine_small (13 cycles under the simulator) and shadow_call_before_commit_small (20 under the simulator, 13 under Verilator) | `make test`, the port checker in every front-end test (coroutine_small and shadow_call_before_commit_small known) |
+| Redirect to first micro-op, micro-op cache hit | at most 6 cycles | every classified hit of every front-end run within 6 cycles but two, 9 cycles in stale_jump_smc_after_fence_small under the simulator and in cfi_settings_large under Verilator, where a register write clears UC_EN after the redirect and the port checker keeps the class it gave at the redirect (5 for the control-flow program, 19 of 19 under the simulator and 20 of 20 under Verilator, and for the early-redirect programs, 24 to 40 hits a run); calls_redirect_latency_uc_large has no classified hit | `make test`, cfi_redirect_latency_uc_large, uc_early_*, and the port checker in every front-end test (calls_redirect_latency_uc_large, stale_jump_smc_after_fence_small and cfi_settings_large known) |
 | Loop with a taken branch every 8 instructions, large | at least 5.0 micro-ops per cycle from the micro-op cache | 7.45 over the whole run with the switch from the I-cache path (7.44 under Verilator); 7.21 to 7.22 from the micro-op cache at six placements in a line, 99.9% of the micro-ops from it | `make test`, kernel8_rate_large, kernel8_at*_uc_large |
 | Same loop, small build | none in the requirements; 3.68 micro-ops per cycle and 74% from the micro-op cache by the stage tables for this program | 2.66, 74.8% from the micro-op cache | `make test`, kernel8_rate_small (known) |
-| Straight-line code, large | none | 5.34 | `make test`, straight_large |
-| Straight-line code, small | none | 1.59 (72 demand misses in 1,784 cycles) | `make test`, straight_small |
+| Straight-line code, large | none | 5.28 | `make test`, straight_large |
+| Straight-line code, small | none | 1.61 (82 demand misses in 1,749 cycles) | `make test`, straight_small |
 | Returns predicted, recursion to depth 400, large | at least 99% | 99.57% | `make test`, recurse_returns_large |
 | Returns predicted, recursion through five call sites chosen by data, to depth 400, large | at least 99% | 99.92% | `make test`, recurse_sites_large |
 | Returns predicted inside the shadow stack's window, recursion to depth 600 | at least 99% | 100.0% large, 99.92% small | `make test`, deep_large, deep_small |
@@ -130,11 +130,11 @@ another target. Accuracy is measured after the first quarter of the program.
 | Same, first 2,000-function program over four I-caches | at least 60% | 15.7% large (5,534 and 6,564); 8.3% small (17,430 and 19,009) | `make test`, callgraph256_miss_reduction_large, callgraph128_miss_reduction_small (known) |
 | Same, small build, first 500-function program over four of its I-caches | at least 60% | 54.2% (2,417 and 5,273) | `make test`, callgraph_s500_miss_reduction_small (known) |
 | Call-graph prefetches used | at least 50% | 87.2% large and 95.1% small on the acceptance programs; 67.9% small on the 2,000-function program over four small I-caches; 87.0% and 65.8% on the first 2,000-function program; 97.2% on the first 500-function program | `make test`, callgraph_deep2000_cgp_on_large, callgraph_deep500_cgp_on_small, callgraph_deep2000_128_cgp_on_small, callgraph256_cgp_on_large, callgraph128_cgp_on_small, callgraph_s500_cgp_on_small |
-| Clock, unit synthesis estimate with wires | 2,500 ps | under the port budgets of `syn/wh_ifu.sdc`, met by wh_regs (+4 ps large, +10 ps small), wh_itlb (+2, +8), wh_decoder (+3, +2), wh_aligner (+30, +6), wh_uop_queue (+5, +2), wh_cgp (+14, +59) and the small wh_ftq (+1); missed by wh_recovery (-191, -174), wh_ras (-388, -358), wh_bpu (-207, -167), wh_uop_cache (-228, -173), wh_icache (-67, -31) and the large wh_ftq (-23), each on a port path (known issues, Sign-off) | `make synth-unit UNIT=...` |
-| Clock, whole large design, synthesis estimate with wires | 2,500 ps | on the release's RTL, not run again on this version: met with 54 ps to spare (+54.5 ps, the BPU's P2 register to recovery's `point_off_q`); 809,153 cells, 263,999 µm² | `make synth` |
-| Clock, whole small design, synthesis estimate with wires | 2,500 ps | on the release's RTL, not run again on this version: met with 2 ps to spare (+2.0 ps, BTB RAM to the micro-op cache's U1 register `u1_next_adv_q`); 501,402 cells, 117,158 µm² | `make synth SYNTH_BUILD=small` |
-| Line and branch coverage of the RTL, both builds | 90% each | 99.6% of 6,780 lines, 99.2% of 2,012 branches, 46 of 46 cover points | `make coverage` |
-| `.ci/run` on 8 cores | about 30 minutes | 22 minutes (1,319 s wall, 7,973 s of processor time) for `make ci` on a clean clone of this version; a second run took 31 minutes, 900 s of it one mutant that ran to the unit time limit (the return-stack bench now stops on a training record not taken in 1,000 cycles) | `make ci`, `.ci/run` |
+| Clock, unit synthesis estimate with wires | 2,500 ps | under the port budgets of `syn/wh_ifu.sdc`, met by wh_ras (+30 ps large, +39 ps small), wh_cgp (+26, +40), wh_regs (+4, +10), wh_decoder (+5, +12), wh_uop_queue (+5, +2), wh_aligner (+2, +3), wh_itlb (+1, +4) and the small wh_uop_cache (+1); missed by wh_bpu (-247, -185), wh_recovery (-159, -160), wh_ftq (-47, -43), the large wh_uop_cache (-17) and wh_icache (-8, -12), each on a port path (known issues, Sign-off) | `make synth-unit UNIT=...` |
+| Clock, whole large design, synthesis estimate with wires | 2,500 ps | missed by 522 ps (-522.1 ps, the aligner's `pkt` register to its compaction buffer `u_compact.buffer`). Synthesis found the clock out of reach and relaxed it for the whole design, so paths that meet in their own unit miss here too. The next paths are the micro-op cache's `data_way_q` to its U3 register `u3_rd_q` (-512.2 ps), the BPU's P2 register to the return stack's `ovr_addr_q` (-511.7 ps) and `redirect_valid` to the I-cache's `drop_carry_q` (-478.2 ps); 895,943 cells, 274,517 µm² | `make synth` |
+| Clock, whole small design, synthesis estimate with wires | 2,500 ps | met with 78 ps to spare (+77.5 ps, the micro-op cache's `data_way_q` to its U3 register `u3_rd_q`); 561,948 cells, 124,674 µm² | `make synth SYNTH_BUILD=small` |
+| Line and branch coverage of the RTL, both builds | 90% each | 99.6% of 6,821 lines, 99.2% of 2,020 branches, 46 of 46 cover points | `make coverage` |
+| `.ci/run` on 8 cores | about 30 minutes | 10,381 s of processor time for `make ci` on a clean clone of this version's RTL; its 51 minutes of wall time were taken beside unit layouts and a whole-design synthesis, so the time on 8 idle cores was not measured for this version (22 minutes for 7,973 s of processor time on the previous one) | `make ci`, `.ci/run` |
 
 ### Layout and gate level
 
@@ -186,46 +186,41 @@ layout checks recovery and removal at its registers and every unit leaves
 reset at the same edge. Only the whole design's reset into the synchronizer
 is a false path.
 
-This version changed the RTL of every unit but wh_itlb, wh_decoder,
-wh_uop_queue and wh_regs, and the constraints of all of them. Four rows of
-the table are of this version's RTL: wh_bpu in both builds and the large
-wh_uop_cache, laid out under an earlier split of the port budgets, and the
-large wh_recovery under the final one. All four miss setup on port paths
-(known issues, Sign-off). The other rows are of the previous version's
-layouts under its port budgets of 40% of the period at every port, which
-the new budgets replace, and stand until the units are laid out again. Of
-those, the large wh_bpu missed setup by 37.0 ps from the P2 register to
-`ftq_wr_valid` (the FTQ write no longer waits on P2's compare), the large
-wh_icache by 41.6 ps from `flush` into F2's tag register (a flush no
-longer reaches F2's data registers), and the large wh_cgp's equivalence
-check ended undecided with budgets of 1,800 s and 3,600 s.
+Every row below is of this version's RTL under the crossing table of
+`syn/wh_ifu.sdc`. Eight of the 24 layouts miss the release check: the large
+and small wh_bpu, wh_ftq and wh_recovery and the large wh_icache miss setup,
+each on paths to or from ports (known issues, Sign-off), and the large wh_uop_cache misses setup and hold.
+The wh_cgp rows were still in their equivalence check when this table was
+made, which in the previous version ended undecided. Every other row passes,
+and every routed netlist that finished its equivalence check was proved
+equal to the RTL.
 
 | Unit | Build | Routed cells | Setup, WC | Hold, BC | Clock tree, WC | Routed netlist from X |
 |---|---|---|---|---|---|---|
-| wh_bpu | large | 124,520 logic (338,033 in all) | **-709.0 ps** | **-2.2 ps** | 294 to 339 ps | pass, with traffic |
-| wh_bpu | small | 119,536 logic (294,337 in all) | **-700.9 ps** | **-1.5 ps** | 233 to 269 ps | not run |
-| wh_ras | large | 76,000 | +23.7 ps | +5.7 ps | 220 to 259 ps | pass, with traffic |
-| wh_ras | small | 54,214 | +37.9 ps | +0.7 ps | 190 to 218 ps | pass, with traffic |
-| wh_ftq | large | 62,148 | +208.9 ps | +18.2 ps | 166 to 301 ps | pass, with traffic |
-| wh_ftq | small | 55,546 | +196.9 ps | +13.5 ps | 196 to 286 ps | pass, with traffic |
-| wh_cgp | large | 44,649 | +199.3 ps | +6.4 ps | 215 to 254 ps | pass, with traffic (equivalence not proved) |
-| wh_cgp | small | 39,869 | +250.2 ps | +9.8 ps | 138 to 207 ps | pass, with traffic |
-| wh_itlb | large | 34,141 | +338.0 ps | +5.4 ps | 176 to 200 ps | pass, with traffic |
-| wh_itlb | small | 22,833 | +513.5 ps | +6.7 ps | 184 to 202 ps | pass, with traffic |
-| wh_icache | large | 270,576 | **-41.6 ps** | +10.4 ps | 425 to 496 ps | not run |
-| wh_icache | small | 137,767 | +88.4 ps | +11.6 ps | 277 to 328 ps | pass |
-| wh_aligner | large | 36,972 | +213.6 ps | +1.7 ps | 178 to 195 ps | pass |
-| wh_aligner | small | 22,916 | +310.1 ps | +2.9 ps | 173 to 192 ps | pass |
-| wh_decoder | large | 30,712 | +208.4 ps | +0.9 ps | 174 to 193 ps | pass, with traffic |
-| wh_decoder | small | 14,065 | +217.6 ps | +6.1 ps | 179 to 198 ps | pass, with traffic |
-| wh_uop_cache | large | 325,073 | **-167.7 ps** | +7.1 ps | 361 to 406 ps | not run |
-| wh_uop_cache | small | 195,845 | +74.3 ps | +12.8 ps | 331 to 381 ps | pass, with traffic |
-| wh_uop_queue | large | 81,678 | +103.9 ps | +14.9 ps | 216 to 241 ps | pass, with traffic |
-| wh_uop_queue | small | 32,407 | +126.0 ps | +15.3 ps | 169 to 191 ps | pass, with traffic |
-| wh_recovery | large | not recorded | **-163.3 ps** | +5.4 ps | not recorded | not run |
-| wh_recovery | small | 2,088 | +42.1 ps | +10.5 ps | 184 to 195 ps | pass |
-| wh_regs | large | 7,821 | +298.4 ps | +3.8 ps | 181 to 195 ps | pass, with traffic |
-| wh_regs | small | 7,907 | +308.6 ps | +6.3 ps | 177 to 196 ps | pass, with traffic |
+| wh_bpu | large | 135,957 logic (346,539 in all) | **-329.8 ps** | +0.6 ps | 207 to 408 ps | pass, with traffic (control outputs known, 200 blocks, 16 overrides, 184 metadata writes, 16 calls) |
+| wh_bpu | small | 113,978 logic (293,095 in all) | **-148.6 ps** | +0.9 ps | 185 to 224 ps | pass, with traffic (control outputs known, 200 blocks, 16 overrides, 184 metadata writes, 16 calls) |
+| wh_ras | large | 95,132 logic (222,033 in all) | +52.0 ps | +9.8 ps | 214 to 254 ps | pass, with traffic (calls, a restore, an override and two frame reads) |
+| wh_ras | small | 60,552 logic (140,273 in all) | +42.4 ps | +7.0 ps | 204 to 234 ps | pass, with traffic (calls, a restore, an override and two frame reads) |
+| wh_ftq | large | 82,848 logic (165,529 in all) | **-91.7 ps** | +8.2 ps | 171 to 393 ps | pass, with traffic (control outputs known, 8 blocks fetched) |
+| wh_ftq | small | 71,840 logic (140,997 in all) | **-38.4 ps** | +6.0 ps | 142 to 328 ps | pass, with traffic (control outputs known, 8 blocks fetched) |
+| wh_cgp | large | 52,243 logic (194,435 in all) | +123.4 ps | +10.9 ps | 186 to 237 ps | not run (equivalence check unfinished) |
+| wh_cgp | small | 46,625 logic (118,081 in all) | +121.8 ps | +12.1 ps | 155 to 224 ps | not run (equivalence check unfinished) |
+| wh_itlb | large | 34,016 logic (79,553 in all) | +200.7 ps | +4.8 ps | 180 to 204 ps | pass, with traffic (control outputs known, 15 hits) |
+| wh_itlb | small | 22,726 logic (52,621 in all) | +241.0 ps | +5.0 ps | 181 to 200 ps | pass, with traffic (control outputs known, 15 hits) |
+| wh_icache | large | 310,262 logic (903,785 in all) | **-120.1 ps** | +9.5 ps | 303 to 561 ps | pass, with traffic (control outputs known, 10 packets, 8 bursts) |
+| wh_icache | small | 150,084 logic (550,511 in all) | +40.2 ps | +7.1 ps | 262 to 451 ps | pass, with traffic (control outputs known, 10 packets, 6 bursts) |
+| wh_aligner | large | 39,061 logic (83,066 in all) | +120.8 ps | +2.1 ps | 177 to 196 ps | pass |
+| wh_aligner | small | 23,960 logic (50,597 in all) | +167.6 ps | +2.8 ps | 176 to 193 ps | pass |
+| wh_decoder | large | 37,605 logic (65,145 in all) | +60.0 ps | +10.2 ps | 163 to 184 ps | pass, with traffic (control outputs known, 96 micro-ops) |
+| wh_decoder | small | 15,788 logic (29,563 in all) | +58.9 ps | +2.4 ps | 177 to 195 ps | pass, with traffic (control outputs known, 48 micro-ops) |
+| wh_uop_cache | large | 363,721 logic (944,235 in all) | **-218.2 ps** | **-10.3 ps** | 413 to 569 ps | pass, with traffic (control outputs known, 32 micro-ops from the I-cache path and 16 from the cache, 0 refetches) |
+| wh_uop_cache | small | 200,102 logic (441,181 in all) | +29.6 ps | +13.0 ps | 340 to 390 ps | pass, with traffic (control outputs known, 32 micro-ops from the I-cache path and 16 from the cache, 0 refetches) |
+| wh_uop_queue | large | 90,968 logic (200,812 in all) | +33.5 ps | +14.9 ps | 197 to 224 ps | pass, with traffic (control outputs known, 144 micro-ops delivered) |
+| wh_uop_queue | small | 36,938 logic (81,358 in all) | +28.2 ps | +14.8 ps | 168 to 188 ps | pass, with traffic (control outputs known, 72 micro-ops delivered) |
+| wh_recovery | large | 2,442 logic (4,003 in all) | **-114.1 ps** | +5.6 ps | 186 to 196 ps | pass, with traffic (control outputs known, 4 restart cycles) |
+| wh_recovery | small | 2,521 logic (4,052 in all) | **-89.6 ps** | +5.5 ps | 187 to 198 ps | pass, with traffic (control outputs known, 4 restart cycles) |
+| wh_regs | large | 8,734 logic (19,013 in all) | +114.7 ps | +3.3 ps | 179 to 193 ps | pass, with traffic (control outputs known, 9 transfers) |
+| wh_regs | small | 8,799 logic (19,481 in all) | +142.4 ps | +5.3 ps | 180 to 196 ps | pass, with traffic (control outputs known, 9 transfers) |
 
 Settings beyond the common ones, each for a unit whose first layout failed:
 
@@ -236,7 +231,14 @@ Settings beyond the common ones, each for a unit whose first layout failed:
   register-to-port path (`out_va_q[29]` to `cgp_req[30]`) 0.5 ps short with
   5 and 10 ps margins. wh_bpu aims 25 ps past zero too, after its first
   layouts of this version missed hold by 7.1 ps large and 8.5 ps small on
-  the final route's wires.
+  the final route's wires, and so do the small wh_uop_queue (0.2 ps short
+  from `count_q` to `deliver_valid` with 5 ps) and the large wh_decoder
+  (3.2 ps short from its last stage to `uop`). The micro-op caches aim
+  25 ps past zero as well. The large one's write data paths into its data
+  RAMs ended 13.7 ps short with 5 ps, and with 25 ps the rows beside those
+  RAMs had no room for all of the padding, so two paths still end 10.3 ps
+  and 4.4 ps short (its row in the table). Its first layout, with 5 ps,
+  missed setup by 192.3 ps and recovery by 21.4 ps as well.
 - The register files of wh_icache, wh_ras and wh_uop_cache carry their pins
   on one edge. Scripts in `syn/` place them in rows or columns with every
   pin edge facing standard cells, at an offset from the M5 tracks that
@@ -257,10 +259,9 @@ Settings beyond the common ones, each for a unit whose first layout failed:
   lookup in the held shadow entries now passes one choice on its way to
   `ras_ckpt`, instead of three in a row.
 
-The routed small I-cache's netlist passes its gate bench. The large
-I-cache's failing layout was not run through it. The I-cache's RTL lost one
-unused signal after these layouts, which changes no logic, and the
-equivalence of its routed netlists was proved against the RTL before that.
+The layouts ran on a machine loaded 15 to 60 times over, and the flow's
+stages took from under a minute (wh_decoder, wh_regs) to 21 minutes (the
+large wh_icache) without synthesis or equivalence.
 
 `make pnr-gate UNIT=wh_NAME` runs a unit's routed netlist from unknown
 register values in the simulator, with the bench `syn/gate/tb_NAME_gate.sv`,
@@ -275,11 +276,11 @@ design:
 | Netlist of synthesis | Result | Make target |
 |---|---|---|
 | every unit, both builds | pass | `make pnr-gate UNIT=wh_NAME GATE_NETLIST=synth GATE_VERILATOR=no` |
-| wh_ifu, large | pass: 67 cycles checked, 24 fills, 268 micro-ops delivered | `make pnr-gate UNIT=wh_ifu GATE_NETLIST=synth GATE_VERILATOR=no` |
+| wh_ifu, large | pass: 67 cycles checked, 24 fills, 262 micro-ops delivered | `make pnr-gate UNIT=wh_ifu GATE_NETLIST=synth GATE_VERILATOR=no` |
 | wh_ifu, small | pass: 67 cycles checked, 6 fills, 96 micro-ops delivered | the same with `SYNTH_BUILD=small` |
 
 These gate-level runs of the whole design, and `make gate-top` below, were
-made on the release's RTL and were not run again on this version. The whole
+made on this version's RTL. The whole
 design's bench answers every fill with a line of NOPs and checks the
 delivered micro-ops too. `make gate-top` runs one front-end test of
 `dv/tests/list` on the whole design's netlist from `make synth`, from X, in
@@ -290,9 +291,9 @@ with the same cycle count as the RTL run:
 
 | Netlist and test | Result | Make target |
 |---|---|---|
-| large, straight_large | pass, 850 cycles, 2,189 of 2,189 trace entries matched (50 s, 1.8 GB peak) | `make gate-top` |
-| large, loops_reset_large | pass, 25,840 cycles with three resets in traffic (313 s, 2.3 GB peak) | `make gate-top GATE_TEST=loops_reset_large` |
-| small, straight_small | pass, 1,784 cycles (38 s, 1.1 GB peak) | `make gate-top SYNTH_BUILD=small` |
+| large, straight_large | pass, 862 cycles, 2,189 of 2,189 trace entries matched (21 s, 1.7 GB peak) | `make gate-top` |
+| large, loops_reset_large | pass, 23,299 cycles with three resets in traffic, 17,226 of 17,226 trace entries matched (168 s, 2.6 GB peak) | `make gate-top GATE_TEST=loops_reset_large` |
+| small, straight_small | pass, 1,749 cycles, 2,189 of 2,189 trace entries matched (20 s, 1.2 GB peak) | `make gate-top SYNTH_BUILD=small` |
 
 The gate-level runs above leave out the Verilator build of their benches,
 which takes over an hour on a netlist of 80,000 cells. It was run on
@@ -347,20 +348,26 @@ Targets missed:
 - Probe refresh often finds no free cycle: on the large acceptance run 7,142
   of about 24,000 refreshes were dropped after their 4-cycle window, because
   demand touches the replacement state almost every cycle.
-- The release check (`make pnr` steps, section Layout and gate level) was
-  run on this version for three units only, and each misses setup under the
-  new port budgets: the large wh_bpu by 709.0 ps and the small one by
-  700.9 ps, the large wh_uop_cache by 167.7 ps, and the large wh_recovery by
-  163.3 ps, every one on a path to or from a port. The other units were not
-  laid out again, and the large wh_cgp's equivalence check was left
-  undecided twice on the release's RTL. The layout table gives the rest.
-- Six units miss 2,500 ps in their synthesis estimates under the new port
-  budgets (`make synth-unit`), each on a port path that is part of a
-  cross-unit path over the period (see Sign-off). On their own logic the
-  large wh_ras also misses by 13 ps (4 ps small) under the earlier budgets,
-  from the restored top's allocation number through the slot select to
-  `ras_ckpt`, after two attempts this version (-22 ps and -13 ps, against
-  -30 ps once the walker's 16 committed frames were added).
+- The release check (`make pnr` steps, section Layout and gate level) fails
+  for eight of the 24 unit layouts of this version: wh_bpu, wh_ftq and
+  wh_recovery in both builds and the large wh_icache miss setup on paths
+  to or from ports, and the large wh_uop_cache misses setup and hold. The
+  wh_cgp layouts were not signed off. Sign-off below gives each worst path.
+  The whole large design misses 2,500 ps in its synthesis estimate by
+  522 ps, and the small one meets it.
+- Five units miss 2,500 ps in their synthesis estimates under the port
+  budgets of `syn/wh_ifu.sdc` (`make synth-unit`), each on a port path that
+  is part of a path through several units (see Sign-off): wh_bpu by 247 ps
+  large and 185 ps small, wh_recovery by 159 ps and 160 ps, wh_ftq by 47 ps
+  and 43 ps, the large wh_uop_cache by 17 ps and wh_icache by 8 ps and
+  12 ps. These are the best figures after two attempts. The first gave the
+  budgets one crossing time per net. The second took the flush out of the
+  micro-op cache's queue write, the decoder's ready and the queue's write
+  report, took the flush and FENCE.I off the I-cache's ports, registered the
+  micro-op cache's set clear after an I-cache line drop and the return
+  stack's `train_ready`, formed the BPU's P3 compare ahead of the
+  directions, and joined the port paths bit by bit. wh_ras now meets
+  (+30 ps large, +39 ps small).
 - A redirect to a micro-op cache hit must reach the queue within 6 cycles.
   The port checker classifies every redirect of every front-end test from the
   ports and the bench's own records (interface specification, section
@@ -412,6 +419,36 @@ Targets missed:
   takes the 8 cycles of the stage tables. The latency limits assume a free
   FTQ entry (interface, Redirect latency) and do not mention the return
   stack, so the checker counts the case correctly.
+- shadow_call_before_commit_small takes 20 cycles under the simulator from a
+  mispredict redirect at cycle 2609 to an I-cache hit at 0x800000fe, and 13
+  under Verilator at cycle 360, against 10. It is the return-stack wait of
+  coroutine_small: every target block holds a call, and with commits 40 to
+  60 cycles after delivery the blocks in flight hold 16 or more calls, as
+  many as the small build's return stack has slots.
+- stale_jump_smc_after_fence_small takes 9 cycles under the simulator from a
+  mispredict redirect at cycle 2858 to a micro-op cache hit at 0x80000074
+  (the loop's JALR), against 6, after a FENCE.I at cycle 2766 and three
+  passes of its block from the I-cache path. It passes under Verilator, and
+  the cause was not traced. A soak of 72 seeds of stale_jump_smc_small
+  failed the same way on 3.
+- cfi_settings_large takes 9 cycles under Verilator from a mispredict
+  redirect at cycle 1136 to 0x8000008a, which the port checker classifies
+  as a micro-op cache hit, against 6. A CTRL write clears UC_EN in the next
+  cycle, before the micro-op cache writes the probe, so the block comes
+  from the I-cache path at cycle 1145, as UC_EN off requires. The checker
+  keeps a redirect's class when UC_EN is cleared before its first
+  micro-op. The run passes under the simulator.
+- smc_uc_init_small, started from a random state, has `err_irq` high in the
+  first cycle of reset and low from the next. The testbench now starts the
+  reset synchronizer released after the random state is written, which
+  cleared the same failure on the other seeds that showed it, and the cause
+  on this seed was not traced.
+- Two checks of the testbench are thin on some seeds, as a soak of 1,005
+  runs showed: the parity runs that flip every RAM pick the RAMs at random,
+  so about 5% of seeds of calls_parity_all_small leave one of its 63 RAMs
+  unflipped and fail their case check, and uc_drop_parity_small's floor of
+  10 micro-ops reaching the line build after a drop is met by 5 to 60
+  across seeds.
 - The micro-op cache's line build does not build a block that saw more than
   eight I-cache line drops while its micro-ops were in flight, or whose own
   miss evicted a line of its set. That costs a pass on the I-cache path, not
@@ -425,61 +462,90 @@ Sign-off:
   netlist the front-end bench checks the ports and the micro-op stream only,
   without the invariants of `formal/sva`. The Verilator half of the
   gate-level runs was left out for every unit but wh_regs and wh_recovery.
-- The whole small design meets 2,500 ps in its synthesis estimate by 2 ps,
-  from a BTB RAM output through the micro-op cache's lookup to its U1
-  register (`make synth SYNTH_BUILD=small`). Its timing analysis after
-  synthesis, with ideal clocks and no wires, shows -261.3 ps (-176.9 ps
-  large) from `redirect_valid` into the FTQ's metadata RAM, and -20.4 ps of
-  hold in both builds from the predictor training queue into the TAGE and
-  ITTAGE RAM pins, both before repair. `make synth` took 18 minutes small
-  and 28 minutes large.
-- Thin margins in the unit synthesis estimates under the new budgets:
-  wh_itlb meets 2,500 ps by 2 ps, wh_decoder by 3 ps (2 ps small), wh_regs
-  by 4 ps, wh_uop_queue by 5 ps (2 ps small) and the small wh_ftq by 1 ps.
+- The whole large design misses 2,500 ps in its synthesis estimate by 522 ps
+  and the small one meets it by 78 ps (`make synth`). The timing analysis
+  after synthesis, with ideal clocks and no wires, shows -295.9 ps small
+  from `redirect_valid` into the FTQ's metadata RAM (-703.4 ps large on the
+  same path). The large build's worst data path is -1,738.0 ps, from the
+  I-cache's `u_axi.beat_id` to `drop_carry_q`, of which 2,102 ps is one
+  unbuffered INVx1 with 101 loads. Hold is -68.4 ps in both builds, from
+  the `redirect` input into recovery's `priv_q` and `satp_q` through one
+  cell. All of these are before repair. `make synth` took 13 minutes large
+  (6.4 GB peak) and 8 minutes small (4.0 GB peak) with four threads.
+  Synthesis found the large clock out of reach and relaxed it for the
+  whole design, so the path it names need not be the one out of reach.
+  The release's RTL met with 54 ps to spare, and which path of this
+  version puts the clock out of reach was not found.
+- Thin margins in the unit synthesis estimates: wh_itlb meets 2,500 ps by
+  1 ps (4 ps small), wh_aligner by 2 ps (3 ps small), wh_regs by 4 ps,
+  wh_decoder by 5 ps, wh_uop_queue by 5 ps (2 ps small) and the small
+  wh_uop_cache by 1 ps.
 - Some paths through several units need more than the 2,500 ps period on
-  their two sides together, and the RTL must be changed for them. The port
-  budgets give each shortfall to one unit, which then misses by it. The
-  figures are the needs that synthesis measured in both builds, with each
-  side's setup uncertainty:
-  - the FTQ's write bypass into the demand fetch, from the return stack's
-    checkpoint through the BPU and the FTQ into the micro-op cache, 567 ps
-    over (337 ps from the BPU's `ftq_wr_block`), and on through the
-    micro-op cache's demand translation into the ITLB, 423 ps over (436 ps
-    from the FTQ's checkpoint read);
-  - the BPU's override into recovery's flush broadcast, from `ftq_ovr_valid`
-    through the micro-op cache's `ic_wr_en` to the decoder's `uop_ready`,
-    508 ps over;
-  - the restart loop, from `redirect` through recovery's restart, the BPU's
-    override and the flush, the micro-op cache's write and the micro-op
-    queue back into recovery, 531 ps over (340 ps from the micro-op cache's
-    refetch), and from `redirect` through the flush into the I-cache,
-    380 ps over;
-  - the I-cache's `uc_inval` into the micro-op cache, 236 ps over, and the
-    return stack's `train_ready` into the FTQ, 120 ps over.
+  their sides together. The port budgets give each shortfall to one unit,
+  which then misses by it. The worst paths of the missing units are:
+  - wh_bpu: the TAGE base table and the P3 registers through the override
+    compare to `ftq_ovr_ptr`, which the FTQ and the micro-op cache take
+    into their pointer logic in the same cycle;
+  - wh_recovery: `redirect_valid` to `flush`, the backend redirect arriving
+    at 40% of the period and broadcast as a flush in the same cycle;
+  - wh_ftq: `wr_valid` to `fetch_valid`, the write bypass of the block that
+    P1 writes;
+  - wh_uop_cache: its expected-length register to `redirect_valid`, the
+    early redirect into recovery's restart;
+  - wh_icache: `fetch_valid` to `itlb_dm_req_valid`, the demand translation.
 
-  Under these budgets the unit estimates miss by 191 ps in wh_recovery
-  (174 ps small, `redirect_valid` to `flush`), 388 ps in wh_ras (358 ps
-  small, `ckpt_rd` to `ckpt`), 207 ps in wh_bpu (167 ps small, to
-  `ftq_ovr_ptr`), 228 ps in wh_uop_cache (173 ps small, `flush` to
-  `uops_written`), 67 ps in wh_icache (31 ps small, `fence_i` to `ra_ready`,
-  and `fetch_block` to `itlb_dm_req_va` small) and 23 ps in the large
-  wh_ftq (`wr_block` to `fetch_block`).
-- Hold after routing is thin on the large decoder (+0.9 ps), the small
-  return stack (+0.7 ps), the aligner (+1.7 ps large, +2.9 ps small) and the
-  large register block (+3.8 ps), although repair aims 5 ps past zero.
-- The wh_bpu layouts of this version miss setup by 709.0 ps large and
-  700.9 ps small, from `ras_ckpt` to `ftq_wr_block`, a path through the
-  unit whose crossing times, under a split of the port budgets that was
-  changed afterwards, left it less than no time. The unit's own
-  register paths meet by 11.7 ps. Their hold misses by 2.2 ps large and
-  1.5 ps small at the fast corner, from the P4 registers to the `ftq_meta`
-  port, with repair aimed 25 ps past zero. The routed large netlist passes
-  its gate bench with traffic in both simulators.
-- The large wh_uop_cache's layout of this version misses setup by 167.7 ps,
-  from `flush` to `ic_wr_en`, under a split of the port budgets that was
-  changed afterwards, and was not laid out again under the final one. Its
-  early redirect now leaves from registers, which took its first layout's
-  -440.8 ps on the `redirect` port off the worst path.
+  The budget script lists 36 paths through several units over the period
+  at bit level, among them the override and restart valid bits through
+  recovery's flush into the micro-op cache, the aligner and the FTQ, and
+  the FTQ's checkpoint read through the return stack and the BPU's return
+  target into the FTQ's write bypass. The needs are taken per bus from
+  `ports.txt`, so a bit that only ends at a register is charged the worst
+  path of its bus, and a need measured under a loose budget is longer than
+  synthesis could make it. The list therefore overstates. Regenerated from
+  the runs of this version's RTL under the current table, the shortfalls
+  grow (wh_uop_cache 1,029 ps, wh_bpu 687 ps), so the table in the SDC is
+  the one generated from the previous RTL's runs, under which the unit
+  estimates above were measured. Closing these paths needs a register on
+  the flush and restart broadcast or per-bit needs from synthesis, and
+  neither was done.
+- Hold after routing is thin on the aligner (+2.1 ps large, +2.8 ps small),
+  the small decoder (+2.4 ps) and the large register block (+3.3 ps),
+  although repair aims 5 ps past zero.
+- Eight layouts of this version miss the release check (make pnr steps,
+  section Layout and gate level). The wh_bpu, large wh_recovery and large
+  wh_uop_cache layouts are second or third attempts on this version, the
+  large wh_icache's is the second after the previous version's, and the
+  wh_ftq and small wh_recovery misses are on port paths that no layout
+  setting changes, so they were laid out once. Their worst paths:
+  - wh_bpu, large -329.8 ps from `p1_pc` to `ftq_wr_block` (the launching
+    register's clock arrives at 393 ps against the 200 ps of the port
+    clock), then the P3 registers to `ftq_ovr_ptr` (-328.5 ps); small
+    -148.6 ps from P3 to `ftq_ovr_ptr`. The first layouts of this version,
+    under an earlier split of the budgets, missed by 709.0 ps and 700.9 ps.
+    Trials of the clock tree builder on the placed large unit found no
+    earlier latest arrival.
+  - wh_ftq, large -91.7 ps and small -38.4 ps, from the checkpoint read's
+    forwarding register to `ckpt_rd_data`, whose crossing comes at 380 ps,
+    on trees that reach their registers at up to 393 ps and 328 ps.
+  - wh_recovery, large -114.1 ps and small -89.6 ps, from `bpu_ovr_valid`
+    to `flush` and from `redirect_valid` to `restart`, the override and
+    restart paths through several units.
+  - wh_icache, large -120.1 ps, from `ra_req` into the prefetch drop
+    register through 924 ps of hold buffers. Every failing end of this
+    layout is an input path whose hold buffers leave 72 to 267 ps of hold
+    slack at BC, because hold was repaired on the global route's wires, on
+    which the tree arrives 60 to 90 ps later at BC than after extraction.
+    The previous version's layout missed by 41.6 ps from `flush` into F2.
+  - wh_uop_cache, large -218.2 ps setup from `ic_inval` into the line
+    build's output queue through hold buffers, and -10.3 ps hold into its
+    data RAMs (first attempt -192.3 ps setup from its expected-length
+    register to `redirect_valid`, -13.7 ps hold and -21.4 ps recovery).
+  The large units' trees reach their registers at 360 to 620 ps at WC,
+  against the 200 ps of port clock latency that the budgets assume, which
+  costs their register-to-port paths up to about 400 ps.
+- The wh_cgp layouts meet setup and hold in both builds, but their
+  equivalence checks had not ended when the table was made, and the large
+  one's ended undecided in the previous version, so neither is signed off.
 - `make model`'s second model (the fetch pipeline) took 763 s on a loaded
   machine with its verifier held to two cores, past the five minutes that a
   model is meant to take. It was not timed on an idle machine.
@@ -546,7 +612,7 @@ Limits of the checks:
 - Verilator counts coverage on procedural code only, so continuous
   assignments without a condition and package functions carry no points.
 - OpenSTA on the unplaced whole-design netlist shows the reset network, which
-  is unbuffered before placement, at -61.1 ns (-41.7 ns small).
+  is unbuffered before placement, at -61.7 ns (-42.4 ns small).
 - Three flop arrays exceed 4,096 bits because the microarchitecture keeps them
   in flops for their many ports: the micro-op queue (12,320 bits, 8 read and
   8 write ports), the uBTB (4,928 bits, searched in one cycle) and the FTQ
@@ -562,10 +628,13 @@ Limits of the checks:
   arrives at 242 to 540 ps, so its input paths are credited up to 340 ps and
   its outputs charged as much, compared with a neighbour on a tree of its
   own delay.
-- The last full `.ci/run` on a clean clone of this version took 1,319 s
-  wall and 7,973 s of processor time on 8 cores, of which 4,340 s were the
-  Verilator runs with coverage of every test and 3,121 s the simulator's
-  front-end runs. On a 2-core machine that is about 67 minutes.
+- The last full `.ci/run` on a clean clone of this version's RTL took
+  10,381 s of processor time, of which 5,789 s were the Verilator runs with
+  coverage of every test and 3,795 s the simulator's front-end runs. It ran
+  beside unit layouts on a loaded machine, so its wall time (3,038 s) is not
+  a measure; the previous version's run took 1,319 s wall for 7,973 s of
+  processor time on 8 idle cores. On a 2-core machine this version's run is
+  about 90 minutes.
 
 ## Folders
 
