@@ -47,7 +47,9 @@ for a test in each build.
      - ``calls_pressure_large``, ``fuse_pressure_small``, ``cfi_refetch_large``
      - backpressure on every port, deep wrong paths and random refetches
    * - random initial state
-     - ``rvc_split_init_*``, ``calls_init_large``, ``recurse_sites_init_large``
+     - ``rvc_split_init_*``, ``calls_init_large``, ``recurse_sites_init_large``,
+       ``uc_drop_evict_init_large``, ``smc_uc_init_small`` (known: ``err_irq``
+       high in the first cycle of reset)
      - nothing relies on initial values
    * - translation
      - ``calls_sv39_user_large``, ``recurse_sv48_super_small``,
@@ -250,9 +252,14 @@ give few samples. Every run reports:
 The micro-op cache class and the I-cache class are separate checks, so a
 known line for one does not excuse the other. With the micro-op path's early
 redirect, every classified micro-op cache hit of every front-end run takes at
-most 6 cycles, and one run is listed as known on ``redirect-latency-uc``:
+most 6 cycles but in three runs listed as known on ``redirect-latency-uc``.
 ``calls_redirect_latency_uc_large`` measures no micro-op cache hit at all,
-because three of its sets see more line starts than ways. The nine runs that
+because three of its sets see more line starts than ways.
+``stale_jump_smc_after_fence_small`` takes 9 cycles under the simulator on a
+hit after a FENCE.I, for a cause not traced. ``cfi_settings_large`` takes 9
+under Verilator on a redirect after which a CTRL write clears UC_EN, which the
+design answers from the I-cache path while the checker keeps the class it
+gave at the redirect. The nine runs that
 had hits at 9 cycles (``fuse_large``, ``fuse_gap_bus_error_large``,
 ``uc_evict_large``, ``uc_beq_end_share_large``, ``uc_beq_end_small``,
 ``shadow_call_before_commit_large``, ``uc_switch_large``,
@@ -664,6 +671,9 @@ Every run of these cases passes in both simulators except
 ``coroutine_small`` under the simulator. Its mispredict redirect to
 ``main_side`` at cycle 355 takes 13 cycles on what the checker classifies as
 an I-cache hit, and it is listed as known on ``redirect-latency-ic``.
+``shadow_call_before_commit_small`` fails the same check in both simulators
+for the same reason: every return-stack slot holds a call whose commit the
+stack has not yet seen.
 
 The bench options of these cases are:
 
