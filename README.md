@@ -190,8 +190,8 @@ Every row below is of this version's RTL under the crossing table of
 `syn/wh_ifu.sdc`. Eight of the 24 layouts miss the release check: the large
 and small wh_bpu, wh_ftq and wh_recovery and the large wh_icache miss setup,
 each on paths to or from ports (known issues, Sign-off), and the large wh_uop_cache misses setup and hold.
-The wh_cgp rows were still in their equivalence check when this table was
-made, which in the previous version ended undecided. Every other row passes,
+The equivalence checks of both wh_cgp layouts ended undecided, as the large
+one's did in the previous version. Every other row passes,
 and every routed netlist that finished its equivalence check was proved
 equal to the RTL.
 
@@ -203,8 +203,8 @@ equal to the RTL.
 | wh_ras | small | 60,552 logic (140,273 in all) | +42.4 ps | +7.0 ps | 204 to 234 ps | pass, with traffic (calls, a restore, an override and two frame reads) |
 | wh_ftq | large | 82,848 logic (165,529 in all) | **-91.7 ps** | +8.2 ps | 171 to 393 ps | pass, with traffic (control outputs known, 8 blocks fetched) |
 | wh_ftq | small | 71,840 logic (140,997 in all) | **-38.4 ps** | +6.0 ps | 142 to 328 ps | pass, with traffic (control outputs known, 8 blocks fetched) |
-| wh_cgp | large | 52,243 logic (194,435 in all) | +123.4 ps | +10.9 ps | 186 to 237 ps | not run (equivalence check unfinished) |
-| wh_cgp | small | 46,625 logic (118,081 in all) | +121.8 ps | +12.1 ps | 155 to 224 ps | not run (equivalence check unfinished) |
+| wh_cgp | large | 52,243 logic (194,435 in all) | +123.4 ps | +10.9 ps | 186 to 237 ps | not run (equivalence undecided) |
+| wh_cgp | small | 46,625 logic (118,081 in all) | +121.8 ps | +12.1 ps | 155 to 224 ps | not run (equivalence undecided) |
 | wh_itlb | large | 34,016 logic (79,553 in all) | +200.7 ps | +4.8 ps | 180 to 204 ps | pass, with traffic (control outputs known, 15 hits) |
 | wh_itlb | small | 22,726 logic (52,621 in all) | +241.0 ps | +5.0 ps | 181 to 200 ps | pass, with traffic (control outputs known, 15 hits) |
 | wh_icache | large | 310,262 logic (903,785 in all) | **-120.1 ps** | +9.5 ps | 303 to 561 ps | pass, with traffic (control outputs known, 10 packets, 8 bursts) |
@@ -544,8 +544,9 @@ Sign-off:
   against the 200 ps of port clock latency that the budgets assume, which
   costs their register-to-port paths up to about 400 ps.
 - The wh_cgp layouts meet setup and hold in both builds, but their
-  equivalence checks had not ended when the table was made, and the large
-  one's ended undecided in the previous version, so neither is signed off.
+  equivalence checks ended undecided (exit 2) after 1,200 s each, as the
+  large one's did in the previous version with 1,800 s and 3,600 s, so
+  neither is signed off and their gate benches were not run.
 - `make model`'s second model (the fetch pipeline) took 763 s on a loaded
   machine with its verifier held to two cores, past the five minutes that a
   model is meant to take. It was not timed on an idle machine.
