@@ -134,12 +134,10 @@ module wh_ifu
   logic ras_train_ready;
   logic cgp_train_ready;
   wh_train_t train;
-  logic ras_full_stall;
   logic bpu_wrap;
 
   // BPU and return stack
   wh_ras_ckpt_t ras_ckpt;
-  logic ras_full;
   logic ras_act_valid;
   wh_ras_act_t ras_act;
   logic ras_ovr_valid;
@@ -311,7 +309,7 @@ module wh_ifu
       .aligner_holds_parcel(aligner_holds_parcel),
       .ic_demand_wait(ic_demand_wait),
       .itlb_walk_busy(itlb_walk_busy),
-      .ras_full_stall(ras_full_stall),
+      .ras_full_stall(1'b0),
       .uc_busy(uc_busy),
       .wd_en(settings.wd_en),
       .wd_limit(settings.wd_limit),
@@ -351,13 +349,11 @@ module wh_ifu
       .train_valid(train_valid && ras_train_ready && cgp_train_ready),
       .train_ready(bpu_train_ready),
       .train(train),
-      .ras_full_stall(ras_full_stall),
       .xlate(xlate_on),
       .wrap(bpu_wrap),
       .tage_en(settings.tage_en),
       .ittage_en(settings.ittage_en),
       .ras_ckpt(ras_ckpt),
-      .ras_full(ras_full),
       .ras_act_valid(ras_act_valid),
       .ras_act(ras_act),
       .ras_ovr_valid(ras_ovr_valid),
@@ -387,7 +383,6 @@ module wh_ifu
       .ckpt_rd_valid(ras_ckpt_rd_valid),
       .ckpt_rd(ras_ckpt_rd),
       .ckpt(ras_ckpt),
-      .full(ras_full),
       .train_valid(train_valid && bpu_train_ready && cgp_train_ready),
       .train_ready(ras_train_ready),
       .train(train),

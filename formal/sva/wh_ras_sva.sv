@@ -1,4 +1,4 @@
-// Concurrent checks that no push overwrites a slot a live checkpoint can reach and that frame reads give the pushed frame, bound into wh_ras.
+// Concurrent checks that a push takes a free slot or the oldest call's, and that frame reads give the pushed frame, bound into wh_ras.
 module wh_ras_sva
   import wh_pkg::*;
 #(
@@ -57,17 +57,18 @@ module wh_ras_sva
   assign base_old = slot_alloc_q[base_next[SLOT_W-1:0]];
   assign out_old = slot_alloc_q[out_next[SLOT_W-1:0]];
 
-  // A slot is taken only from a call that has committed, or from a path the
-  // state has dropped (numbers from its next allocation on).
-  sva_p1_push_free :
+  // A slot is taken from a call that has committed, from a path the state
+  // has dropped (numbers from its next allocation on), or from the call
+  // exactly one lap older, which is the oldest in flight that holds a slot.
+  sva_p1_push_slot :
   assert property (@(posedge clk) disable iff (!rst_n)
-    act_push |-> (alloc_t'(out_old - commit_alloc_q) >= out_in_flight));
+    act_push |-> alloc_t'(out_old - commit_alloc_q) >= out_in_flight ||
+        out_old == out_next - alloc_t'(SLOTS));
 
-  // A restart's own call past a full stack takes the oldest call's slot by
-  // design; below that every restore push takes a free slot.
-  sva_restore_push_free :
+  sva_restore_push_slot :
   assert property (@(posedge clk) disable iff (!rst_n)
-    eff_push && 32'(base_in_flight) < SLOTS |-> (alloc_t'(base_old - commit_alloc_q) >= base_in_flight));
+    eff_push |-> alloc_t'(base_old - commit_alloc_q) >= base_in_flight ||
+        base_old == base_next - alloc_t'(SLOTS));
 
   // The last return address and call target pushed under each call number.
   // A live frame that either read port finds must give exactly those.
@@ -180,9 +181,9 @@ module wh_ras_sva
   sva_ports_agree :
   assert property (@(posedge clk) disable iff (!rst_n) same_frame_q |-> call_rsp == walk_rsp);
 
+  // Calls in flight sit in blocks of the FTQ or of the training path.
   sva_out_in_flight :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    32'(out_in_flight) <= SLOTS + CFG.ftq_entries);
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(out_in_flight) <= CFG.ftq_entries + 3);
 
 endmodule
 

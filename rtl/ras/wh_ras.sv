@@ -31,7 +31,6 @@ module wh_ras
     input  ckpt_t ckpt_rd,
     /* verilator lint_on UNUSEDSIGNAL */
     output ckpt_t ckpt,
-    output logic  full,
 
     // Retired blocks
     input  logic   train_valid,
@@ -68,6 +67,14 @@ module wh_ras
       2 * (WALK_FRAMES / WORD_ENTRIES - 2) : 0;
   localparam int unsigned WALK_WORDS = HELD + FAR;
   localparam int unsigned TARGET_W = VA_W - 1;  // call targets drop their zero bit
+
+  // Every call in flight sits in a block that the FTQ holds, or in the
+  // training path (the FTQ's training register, the shadow stack's skid and
+  // its update stage). Allocation numbers must tell ages apart over twice
+  // that span, since a checkpoint's top may lie as far behind the commit
+  // point as the calls in flight ahead of it.
+  localparam int unsigned TRAIN_BLOCKS = 3;
+  localparam int unsigned FLIGHT_MAX = CFG.ftq_entries + TRAIN_BLOCKS;
 
   typedef logic [ALLOC_W-1:0] alloc_t;
   typedef logic [DEPTH_W-1:0] depth_t;
@@ -163,6 +170,10 @@ module wh_ras
 
   // Allocation numbers run three bits past the slot index so that age
   // compares stay exact over every reference a live checkpoint can hold.
+  // A push takes the slot of its number whether or not the call there has
+  // committed, so calls in flight may outnumber the slots. The oldest then
+  // lose their slots, and a slot's lap bits tell such a call from the one
+  // that took its slot.
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic [SLOT_W-1:0] slot_of(alloc_t a);
     return a[SLOT_W-1:0];
@@ -542,17 +553,6 @@ module wh_ras
     ckpt.state = RAS_STATE_W'(ckpt_state);
   end
 
-  // The BPU holds a predicted call while every slot is taken. A restart's or
-  // override's own call is pushed regardless and takes the slot of the
-  // oldest call in flight, which is the next to commit.
-  // The restored checkpoint's count is chosen last.
-  logic reg_full;
-  logic rd_full;
-
-  assign reg_full = 32'(reg_flight) + 32'(eff_push) >= SLOTS;
-  assign rd_full = 32'(rd_flight) + 32'(eff_push) >= SLOTS;
-  assign full = use_rd ? rd_full : reg_full;
-
   // ---------------------------------------------------------------------------
   // P1 BLOCK
   // ---------------------------------------------------------------------------
@@ -812,8 +812,27 @@ module wh_ras
   assign base_top_kept   = use_rd ? rd_view.top_kept : reg_view.top_kept;
   assign base_link_depth = slot_link_q[slot_of(base.top.alloc)].depth;
 
-  a_act_push_room :
-  assert property (@(posedge clk) disable iff (!rst_n) act_push |-> !full);
+  initial begin
+    assert (2 * FLIGHT_MAX + 1 < (1 << (ALLOC_W - 1)));
+  end
+
+  // A push takes a slot whose call is not in flight, or the slot of the
+  // call exactly one lap older, which is the oldest still holding a slot.
+  alloc_t act_old;
+  alloc_t eff_old;
+
+  assign act_old = slot_alloc_q[slot_of(out.next_alloc)];
+  assign eff_old = slot_alloc_q[slot_of(base.next_alloc)];
+
+  a_act_push_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    act_push |-> alloc_t'(act_old - commit_alloc_q) >= alloc_t'(out.next_alloc - commit_alloc_q) ||
+        act_old == out.next_alloc - alloc_t'(SLOTS));
+
+  a_restore_push_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    eff_push |-> alloc_t'(eff_old - commit_alloc_q) >= alloc_t'(base.next_alloc - commit_alloc_q) ||
+        eff_old == base.next_alloc - alloc_t'(SLOTS));
 
   // The BPU writes no P1 block in an override cycle, and neither a restart
   // nor the cycle after one overrides.
@@ -855,10 +874,9 @@ module wh_ras
         ckpt_frame.depth == RAS_FRAME_DEPTH_W'(out.top.depth) &&
         ckpt_frame.valid == (out.top.depth != '0));
 
-  // Calls in flight stay well inside half the number space, so that ages
-  // compare exactly.
+  // Calls in flight stay within the blocks that can hold them.
   a_in_flight_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) 32'(cur_in_flight) <= SLOTS + CFG.ftq_entries);
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(cur_in_flight) <= FLIGHT_MAX);
 `endif
 
 endmodule

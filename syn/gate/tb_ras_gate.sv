@@ -25,7 +25,6 @@ module tb_ras_gate;
   logic ckpt_rd_valid;
   wh_ras_ckpt_t ckpt_rd;
   wh_ras_ckpt_t ckpt;
-  logic full;
   logic train_valid;
   logic train_ready;
   wh_train_t train;
@@ -54,7 +53,6 @@ module tb_ras_gate;
       .ckpt_rd_valid(ckpt_rd_valid),
       .ckpt_rd(ckpt_rd),
       .ckpt(ckpt),
-      .full(full),
       .train_valid(train_valid),
       .train_ready(train_ready),
       .train(train),
@@ -108,7 +106,6 @@ module tb_ras_gate;
 
   always @(negedge clk) begin
     if (checking) begin
-      check_known("full", $isunknown(full));
       check_known("train_ready", $isunknown(train_ready));
       check_known("ckpt.top_valid", $isunknown(ckpt.top_valid));
       check_known("walk_rsp_valid", $isunknown(walk_rsp_valid));
@@ -150,7 +147,6 @@ module tb_ras_gate;
       ret_addr[call] = RET_BASE + VA_W'(call * 64);
       callee[call]   = CALLEE_BASE + VA_W'(call * 256);
       @(negedge clk);
-      check_true("room for a call", full === 1'b0);
       ahead[call] = ckpt;
       if (call > 0) expect_top("after a call", ret_addr[call-1]);
       act_valid = 1'b1;
