@@ -130,11 +130,9 @@ module tb;
   logic train_valid;
   logic train_ready;
   wh_train_t train;
-  logic ras_full_stall;
   logic tage_en;
   logic ittage_en;
   wh_ras_ckpt_t ras_ckpt;
-  logic ras_full;
   logic ras_act_valid;
   wh_ras_act_t ras_act;
   logic ras_ovr_valid;
@@ -170,13 +168,11 @@ module tb;
       .train_valid(train_valid),
       .train_ready(train_ready),
       .train(train),
-      .ras_full_stall(ras_full_stall),
       .xlate(xlate),
       .wrap(wrap),
       .tage_en(tage_en),
       .ittage_en(ittage_en),
       .ras_ckpt(ras_ckpt),
-      .ras_full(ras_full),
       .ras_act_valid(ras_act_valid),
       .ras_act(ras_act),
       .ras_ovr_valid(ras_ovr_valid),
@@ -2028,10 +2024,8 @@ module tb;
     logic [VA_W-1:0] expect_seq[$];
     int call_off;
     int seen;
-    int stall_cycles;
-    int hold;  // stall cycles still owed to the held call block
-    int held_call;
-    int forced_stalls;
+    int bubbles;
+    bit ovr_last;
 
     check_on = 0;
     ftq_wr_ready = 1'b0;
@@ -2076,38 +2070,16 @@ module tb;
         expect_seq.push_back(after[i]);
       end
     end
-    // Stall on a full stack whenever a call block is at P1. Every third call
-    // block is held for one to three stall cycles, and the stack is full at
-    // random in other cycles. A random draw alone can miss the one P1 cycle of
-    // every call block, as the Verilator run of seed 1 did.
+    // A call block goes ahead as soon as it reaches P1, so the loop streams
+    // a block in every cycle, apart from an override's own cycle and the
+    // one after it.
     seen = 0;
-    stall_cycles = 0;
-    hold = 0;
-    held_call = -1;
-    forced_stalls = 0;
+    bubbles = 0;
+    ovr_last = 0;
     while (seen < expect_seq.size() - 4) begin
-      if (seen % 3 == 0 && seen != held_call) begin
-        held_call = seen;
-        if (seen % 9 == 0) begin
-          hold = $urandom_range(1, 3);
-          forced_stalls += hold;
-        end
-      end
-      ras_full = (hold != 0) || ($urandom_range(0, 3) == 0);
       @(posedge clk);
-      if (ras_full_stall) begin
-        stall_cycles++;
-        if (hold != 0) hold--;
-        if (ftq_wr_valid) fail("a call block was offered while the stack was full");
-        if (!(ftq_wr_block.taken && ftq_wr_block.cfi_kind == CFI_CALL)) begin
-          fail("stall for a block that does not push");
-        end
-      end
-      if (ras_full && ftq_wr_take && ftq_wr_block.taken &&
-          ftq_wr_block.cfi_kind == CFI_CALL) begin
-        fail($sformatf("call block at %h written while the stack was full", ftq_wr_block.start));
-        hold = 0;
-      end
+      if (seen > 0 && !ftq_wr_take && !ftq_ovr_valid && !ovr_last) bubbles++;
+      ovr_last = ftq_ovr_valid;
       if (ftq_wr_take) begin
         if (ftq_wr_block.start != expect_seq[seen]) begin
           fail($sformatf("block %0d at %h, expected %h", seen, ftq_wr_block.start, expect_seq[seen]
@@ -2118,7 +2090,7 @@ module tb;
       @(negedge clk);
       if (cycle > 100000) break;
     end
-    ras_full = 1'b0;
+    if (bubbles != 0) fail($sformatf("%0d cycles without a block in the call loop", bubbles));
 
     // A restart inside a call block restores the stack from its checkpoint
     // and pushes the call's own return address.
@@ -2173,12 +2145,8 @@ module tb;
     end
     ftq_wr_ready = 1'b0;
     step(8);
-    $display("ras: %0d actions, %0d overrides, %0d calls, %0d stall cycles (%0d on held calls)",
-             ras_acts, ras_ovrs, calls_seen, stall_cycles, forced_stalls);
-    if (hold != 0) fail($sformatf("%0d stall cycles of a held call block never came", hold));
-    if (ras_acts < 60 || calls_seen < 20 || stall_cycles < forced_stalls || stall_cycles == 0) begin
-      fail("too few return-stack events");
-    end
+    $display("ras: %0d actions, %0d overrides, %0d calls", ras_acts, ras_ovrs, calls_seen);
+    if (ras_acts < 60 || calls_seen < 20) fail("too few return-stack events");
   endtask
 
   // ---------------------------------------------------------------------------
@@ -2528,7 +2496,6 @@ module tb;
     tage_en = 1'b1;
     ittage_en = 1'b1;
     ras_ckpt = '0;
-    ras_full = 1'b0;
     xlate = 1'b0;
     pred_mon = 0;
     ras_on = 0;

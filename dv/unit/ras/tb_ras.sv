@@ -38,7 +38,6 @@ module tb_ras;
   logic ckpt_rd_valid;
   wh_ras_ckpt_t ckpt_rd;
   wh_ras_ckpt_t ckpt;
-  logic full;
   logic train_valid;
   logic train_ready;
   wh_train_t train;
@@ -69,7 +68,6 @@ module tb_ras;
       .ckpt_rd_valid(ckpt_rd_valid),
       .ckpt_rd(ckpt_rd),
       .ckpt(ckpt),
-      .full(full),
       .train_valid(train_valid),
       .train_ready(train_ready),
       .train(train),
@@ -153,7 +151,7 @@ module tb_ras;
   int n_walk_lost;
   int n_errs_logged;
   int n_train_stall;
-  int n_full;
+  int n_full;  // pushes with every slot holding a call in flight
   int n_target_mis;
   bit count_misses;
   int n_return_misses;  // right-path returns whose predicted top is not the model's
@@ -206,6 +204,35 @@ module tb_ras;
     return target_of.exists(ret_addr) ? target_of[ret_addr] : '0;
   endfunction
 
+  // Call number of every push, by its return address, as the stack takes it
+  typedef logic [ALLOC_W-1:0] alloc_t;
+  alloc_t alloc_of[addr_t];
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (dut.eff_push) alloc_of[dut.eff_addr] = dut.base.next_alloc;
+      if (dut.act_push) alloc_of[act.ret_addr] = dut.out.next_alloc;
+    end
+  end
+
+  function automatic int calls_in_flight();
+    return int'(alloc_t'(dut.out.next_alloc - dut.commit_alloc_q));
+  endfunction
+
+  // A call in flight whose slot a younger push took is lost. The stack then
+  // predicts nothing or a wrong address for it, and for the calls below it
+  // until it commits, so the model's top is not compared while the stack
+  // does not name it by its own slot.
+  function automatic bit top_lost();
+    alloc_t a;
+    if (spec.size() == 0 || !alloc_of.exists(spec[$])) return 0;
+    a = alloc_of[spec[$]];
+    if (alloc_t'(a - dut.commit_alloc_q) >= alloc_t'(dut.out.next_alloc - dut.commit_alloc_q)) begin
+      return 0;
+    end
+    return dut.slot_alloc_q[a%SLOTS] != a || dut.out.top.alloc != a;
+  endfunction
+
   // Training record of a retired block, formed as the FTQ forms it
   function automatic wh_train_t record_of(block_c b);
     wh_train_t t;
@@ -249,6 +276,7 @@ module tb_ras;
     logic [4*VA_W-1:0] word;
     addr_t got;
     int n;
+    bit below_live;
     {alloc, depth, next_alloc} = c.state[2*ALLOC_W+DEPTH_W-1:0];
     commit_alloc = dut.commit_alloc_q;
     n_walks++;
@@ -263,6 +291,14 @@ module tb_ras;
         link = dut.slot_link_q[alloc%SLOTS];
         {alloc, depth} = link;
       end else begin
+        n = model.size() - 1 - i;
+        below_live = alloc_of.exists(model[n]) &&
+            ALLOC_W'(alloc_of[model[n]] - commit_alloc) < ALLOC_W'(next_alloc - commit_alloc);
+        if (below_live) begin
+          // The call below a lost one is taken for a committed call.
+          n_walk_lost++;
+          break;
+        end
         own = depth - dut.sh_offset;
         below_top = dut.sh_depth - own;
         if (32'(below_top) >= 32'(dut.sh_count)) break;
@@ -423,6 +459,7 @@ module tb_ras;
     bit ovr_now;
     bit ovr_last;
     bit bypass;
+    bit top_was_lost;
     p1_done = 0;
 
     // Inputs of this cycle
@@ -552,7 +589,7 @@ module tb_ras;
 
     // Stack ahead of the P1 block. The return stack takes an override in
     // the next cycle, and the BPU writes no P1 block in between.
-    if (check_top && ckpt.top_valid && !restart_now && !ovr_now) begin
+    if (check_top && ckpt.top_valid && !restart_now && !ovr_now && !top_lost()) begin
       if (spec.size() == 0) begin
         fail($sformatf("top %h predicted from an empty model stack", ckpt.top_addr));
       end else if (ckpt.top_addr !== spec[$]) begin
@@ -565,7 +602,9 @@ module tb_ras;
     walk_model = spec;
 
     // P1, while the FTQ has room
-    if (!restart_now && !ovr_now && req_p1 && blocks.size() < int'(CFG.ftq_entries)) begin
+    // The FTQ keeps retired blocks until their records are taken.
+    if (!restart_now && !ovr_now && req_p1 &&
+        blocks.size() + train_q.size() < int'(CFG.ftq_entries)) begin
       b = new();
       b.seq = seq_count;
       b.pre = spec;
@@ -601,46 +640,44 @@ module tb_ras;
       b.start = fresh_addr() - addr_t'(BLOCK_LEN);
       // The BPU keeps the block start in the checkpoint it stores.
       b.ckpt.start = b.start;
-      if ((b.pred_op == RAS_PUSH || b.pred_op == RAS_POP_PUSH) && full) begin
-        n_full++;
-      end else begin
-        act_valid = 1'b1;
-        act.op = b.pred_op;
-        act.ret_addr = push_addr_of(b);
-        act.target = b.pred_target;
-        if (b.op == RAS_POP && b.right) begin
-          n_pops++;
-          if (count_misses && (!ckpt.top_valid || ckpt.top_addr !== b.target)) n_return_misses++;
-          if (ckpt.top_valid) n_pops_predicted++;
-          else if (must_predict) fail("return not predicted");
-          if (ckpt.top_valid && must_not_predict) fail("return predicted");
-        end
-        apply_op(spec, b.pred_op, push_addr_of(b));
-        if (check_top && b.pred_op == RAS_PUSH && top_frame().valid && b.pre.size() > 0) begin
-          caller_next.valid = 1;
-          caller_next.frame = top_frame();
-          caller_next.ret_addr = b.pre[$];
-          caller_next.target = expected_target(b.pre[$]);
-          caller_next.must_find = caller_must_find;
-          caller_next.must_not_find = caller_must_not_find;
-          caller_next.disturbed = 0;
-        end
-        if (pushes(b.pred_op)) target_of[push_addr_of(b)] = b.pred_target;
-        if (b.pred_target != b.target) n_target_mis++;
-        if (b.mispredicted) on_wrong = 1;
-        blocks.push_back(b);
-        seq_count++;
-        n_p1++;
-        p1_done = 1;
+      top_was_lost = top_lost();
+      if (pushes(b.pred_op) && calls_in_flight() >= SLOTS) n_full++;
+      act_valid = 1'b1;
+      act.op = b.pred_op;
+      act.ret_addr = push_addr_of(b);
+      act.target = b.pred_target;
+      if (b.op == RAS_POP && b.right) begin
+        n_pops++;
+        if (count_misses && (!ckpt.top_valid || ckpt.top_addr !== b.target)) n_return_misses++;
+        if (ckpt.top_valid) n_pops_predicted++;
+        else if (must_predict && !top_was_lost) fail("return not predicted");
+        if (ckpt.top_valid && must_not_predict) fail("return predicted");
       end
+      apply_op(spec, b.pred_op, push_addr_of(b));
+      if (check_top && b.pred_op == RAS_PUSH && top_frame().valid && b.pre.size() > 0) begin
+        caller_next.valid = 1;
+        caller_next.frame = top_frame();
+        caller_next.ret_addr = b.pre[$];
+        caller_next.target = expected_target(b.pre[$]);
+        caller_next.must_find = caller_must_find;
+        caller_next.must_not_find = caller_must_not_find;
+        caller_next.disturbed = top_was_lost;
+      end
+      if (pushes(b.pred_op)) target_of[push_addr_of(b)] = b.pred_target;
+      if (b.pred_target != b.target) n_target_mis++;
+      if (b.mispredicted) on_wrong = 1;
+      blocks.push_back(b);
+      seq_count++;
+      n_p1++;
+      p1_done = 1;
     end
 
     if (trace) begin
       $display(
-          "%0d: rs %0d/%0d ovr %0d act %0d op %0d ret %h top %0d %h model %0d %h st %h full %0d tv %0d tr %0d",
+          "%0d: rs %0d/%0d ovr %0d act %0d op %0d ret %h top %0d %h model %0d %h st %h flight %0d tv %0d tr %0d",
           cycle_count, restart.valid, restart.commit_time, ovr_valid, act_valid, act.op,
           act.ret_addr, ckpt.top_valid, ckpt.top_addr, spec.size(), spec.size() > 0 ? spec[$] : '0,
-          ckpt.state[31:0], full, train_valid, train_ready);
+          ckpt.state[31:0], calls_in_flight(), train_valid, train_ready);
     end
     @(posedge clk);
     #1;
@@ -974,7 +1011,7 @@ module tb_ras;
     walk_rd_valid = 1'b1;
     walk_rd_frame = req_rd_frame;
     n_top_reads++;
-    top_expect = ckpt.top_valid && spec_start.size() > 0;
+    top_expect = ckpt.top_valid && spec_start.size() > 0 && !top_lost();
     if (top_expect) begin
       top_expect_addr   = spec_start[$];
       top_expect_target = spec_start_target;
@@ -1453,8 +1490,8 @@ module tb_ras;
     // Let the two calls retire and commit, then reuse their slots
     while (blocks.size() > 1 || train_q.size() > 0) idle(1);
     idle(4);
-    for (int i = 0; i < 2 * SLOTS && !full; i++) wrong_block(RAS_PUSH);
-    if (!full) fail("wrong path did not fill the slots");
+    for (int i = 0; i < 2 * SLOTS && calls_in_flight() < SLOTS; i++) wrong_block(RAS_PUSH);
+    if (calls_in_flight() < SLOTS) fail("wrong path did not fill the slots");
     mis_restart(br);
     must_predict = 1;
     ret();
@@ -1766,10 +1803,6 @@ module tb_ras;
       must_not_predict = enabled == 0;
       for (int i = 0; i < 48 * SLOTS; i++) begin
         hold_retire = i >= 24 * SLOTS && (i % 200) >= 150;
-        while (full) begin
-          hold_retire = 0;
-          idle(1);
-        end
         block(RAS_POP_PUSH, RAS_POP_PUSH);
         if (i % 150 == 149) begin
           ret();
@@ -1785,6 +1818,93 @@ module tb_ras;
       drain();
       if (n_errs_logged != logged) fail("mismatch logged by co-routine returns");
     end
+  endtask
+
+  // Calls past a full stack: every push goes ahead in its own cycle and takes
+  // the slot of the oldest call in flight. Frames still held, and committed
+  // ones, are predicted. A lost frame is predicted from the committed stack
+  // once its call commits, and not at all before.
+  task automatic push_check(int i);
+    clear_requests();
+    req_p1 = 1;
+    req_op = RAS_PUSH;
+    req_pred_op = RAS_PUSH;
+    req_target = fresh_addr();
+    tick();
+    if (!p1_done || !dut.act_push) begin
+      fail($sformatf("call %0d with %0d calls in flight did not push", i, calls_in_flight()));
+    end
+    expect_top(spec[$], $sformatf("call %0d, %0d in flight after it", i, calls_in_flight()));
+  endtask
+
+  function automatic int lost_calls(stack_t s, int n);
+    int lost;
+    addr_t ret_addr;
+    lost = 0;
+    for (int i = 0; i < n; i++) begin
+      ret_addr = s[s.size()-1-i];
+      if (dut.slot_alloc_q[alloc_of[ret_addr]%SLOTS] != alloc_of[ret_addr]) lost++;
+    end
+    return lost;
+  endfunction
+
+  task automatic test_full_push();
+    int logged;
+    int held_pops;
+    int br;
+    $display("ras: calls past a full stack");
+    logged = n_errs_logged;
+
+    // Three calls past a full stack, popped after they commit
+    reset_all();
+    for (int i = 0; i < 4; i++) call();
+    drain();
+    hold_retire = 1;
+    for (int i = 0; i < SLOTS + 3; i++) push_check(i);
+    if (calls_in_flight() != SLOTS + 3) begin
+      fail($sformatf("%0d calls in flight, %0d pushed", calls_in_flight(), SLOTS + 3));
+    end
+    if (lost_calls(spec, SLOTS + 3) != 3) begin
+      fail($sformatf("%0d calls lost their slots, 3 expected", lost_calls(spec, SLOTS + 3)));
+    end
+    held_pops = int'(CFG.ftq_entries) - SLOTS - 4;
+    must_predict = 1;
+    for (int i = 0; i < held_pops; i++) ret();
+    hold_retire = 0;
+    drain();
+    for (int i = 0; i < SLOTS + 7 - held_pops; i++) ret();
+    must_predict = 0;
+    drain();
+
+    // A wrong path of calls takes the slots of two calls in flight, and the
+    // restart restores them as the top.
+    reset_all();
+    for (int i = 0; i < 4; i++) call();
+    drain();
+    hold_retire = 1;
+    call();
+    call();
+    block(RAS_NONE, RAS_NONE);
+    br = blocks[$].seq;
+    blocks[$].mispredicted = 1;
+    on_wrong = 1;
+    for (int i = 0; i < SLOTS; i++) wrong_block(RAS_PUSH);
+    if (calls_in_flight() != SLOTS + 2) begin
+      fail($sformatf("%0d calls in flight, %0d pushed", calls_in_flight(), SLOTS + 2));
+    end
+    mis_restart(br);
+    idle(1);
+    if (lost_calls(spec, 2) != 2) fail("the wrong path left a call its slot");
+    must_not_predict = 1;
+    for (int i = 0; i < 2; i++) ret();
+    must_not_predict = 0;
+    must_predict = 1;
+    for (int i = 0; i < 4; i++) ret();
+    must_predict = 0;
+
+    hold_retire  = 0;
+    drain();
+    if (n_errs_logged != logged) fail("mismatch logged after pushes past a full stack");
   endtask
 
   // ---------------------------------------------------------------------------
@@ -2042,12 +2162,13 @@ module tb_ras;
     if (name == "walk_port" || name == "all") test_walk_port();
     if (name == "targets" || name == "all") test_targets();
     if (name == "coroutine" || name == "all") test_coroutine();
+    if (name == "full_push" || name == "all") test_full_push();
     if (name == "call_length" || name == "all") test_call_length();
     if (name == "shadow_rules" || name == "all") test_shadow_rules();
     $display("ras: %0d blocks, %0d of %0d returns predicted, %0d mispredicts, %0d overrides", n_p1,
              n_pops_predicted, n_pops, n_mis, n_ovr);
     $display(
-        "ras: %0d commit-time restarts, %0d restores walked (%0d entries, %0d lost slots), %0d full stalls",
+        "ras: %0d commit-time restarts, %0d restores walked (%0d entries, %0d lost slots), %0d pushes past a full stack",
         n_commit_restart, n_walks, n_walk_entries, n_walk_lost, n_full);
     $display("ras: %0d walker port reads, %0d restores checked, %0d of %0d top reads found",
              n_frame_reads, n_restores_checked, n_top_found, n_top_reads);
