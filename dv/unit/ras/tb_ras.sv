@@ -1803,6 +1803,11 @@ module tb_ras;
       must_not_predict = enabled == 0;
       for (int i = 0; i < 48 * SLOTS; i++) begin
         hold_retire = i >= 24 * SLOTS && (i % 200) >= 150;
+        // Retirement resumes when the FTQ fills, with every slot in flight.
+        while (blocks.size() + train_q.size() >= int'(CFG.ftq_entries) - 2) begin
+          hold_retire = 0;
+          idle(1);
+        end
         block(RAS_POP_PUSH, RAS_POP_PUSH);
         if (i % 150 == 149) begin
           ret();
