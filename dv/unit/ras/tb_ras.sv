@@ -152,6 +152,7 @@ module tb_ras;
   int n_errs_logged;
   int n_train_stall;
   int n_full;  // pushes with every slot holding a call in flight
+  int n_lost_tops;  // cycles whose top is not compared, its call having lost its slot
   int n_target_mis;
   bit count_misses;
   int n_return_misses;  // right-path returns whose predicted top is not the model's
@@ -589,6 +590,7 @@ module tb_ras;
 
     // Stack ahead of the P1 block. The return stack takes an override in
     // the next cycle, and the BPU writes no P1 block in between.
+    if (check_top && ckpt.top_valid && !restart_now && !ovr_now && top_lost()) n_lost_tops++;
     if (check_top && ckpt.top_valid && !restart_now && !ovr_now && !top_lost()) begin
       if (spec.size() == 0) begin
         fail($sformatf("top %h predicted from an empty model stack", ckpt.top_addr));
@@ -2173,8 +2175,8 @@ module tb_ras;
     $display("ras: %0d blocks, %0d of %0d returns predicted, %0d mispredicts, %0d overrides", n_p1,
              n_pops_predicted, n_pops, n_mis, n_ovr);
     $display(
-        "ras: %0d commit-time restarts, %0d restores walked (%0d entries, %0d lost slots), %0d pushes past a full stack",
-        n_commit_restart, n_walks, n_walk_entries, n_walk_lost, n_full);
+        "ras: %0d commit-time restarts, %0d restores walked (%0d entries, %0d lost slots), %0d pushes past a full stack, %0d lost tops",
+        n_commit_restart, n_walks, n_walk_entries, n_walk_lost, n_full, n_lost_tops);
     $display("ras: %0d walker port reads, %0d restores checked, %0d of %0d top reads found",
              n_frame_reads, n_restores_checked, n_top_found, n_top_reads);
     $display(
