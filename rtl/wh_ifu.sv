@@ -309,7 +309,6 @@ module wh_ifu
       .aligner_holds_parcel(aligner_holds_parcel),
       .ic_demand_wait(ic_demand_wait),
       .itlb_walk_busy(itlb_walk_busy),
-      .ras_full_stall(1'b0),
       .uc_busy(uc_busy),
       .wd_en(settings.wd_en),
       .wd_limit(settings.wd_limit),

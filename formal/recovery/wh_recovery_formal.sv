@@ -23,7 +23,6 @@ module wh_recovery_formal
     input logic aligner_holds_parcel,
     input logic ic_demand_wait,
     input logic itlb_walk_busy,
-    input logic ras_full_stall,
     input logic wd_en,
     input logic [15:0] wd_limit
 );
@@ -81,7 +80,6 @@ module wh_recovery_formal
       .aligner_holds_parcel(aligner_holds_parcel),
       .ic_demand_wait(ic_demand_wait),
       .itlb_walk_busy(itlb_walk_busy),
-      .ras_full_stall(ras_full_stall),
       .uc_busy(1'b0),
       .wd_en(wd_en),
       .wd_limit(wd_limit),
@@ -162,7 +160,7 @@ module wh_recovery_formal
 
   assign wd_holds = wd_en && (ftq_owed || aligner_holds_parcel) && uq_room && !uq_wr_fire &&
       !uq_deliver_fire;
-  assign wd_pause = ic_demand_wait || itlb_walk_busy || ((ftq_full || ras_full_stall) && !ftq_owed);
+  assign wd_pause = ic_demand_wait || itlb_walk_busy || (ftq_full && !ftq_owed);
   assign wd_counts = wd_holds && !wd_pause;
   assign wd_expect = wd_en && !boot_q && !redirect_valid && run_q >= limit;
   assign any_redirect = boot_q || redirect_valid || wd_err.valid || pd_redirect_valid ||

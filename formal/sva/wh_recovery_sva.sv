@@ -31,7 +31,6 @@ module wh_recovery_sva
     input logic aligner_holds_parcel,
     input logic ic_demand_wait,
     input logic itlb_walk_busy,
-    input logic ras_full_stall,
     input logic uc_busy,
     input wh_flush_t flush,
     input wh_restart_t restart,
@@ -93,7 +92,7 @@ module wh_recovery_sva
 
   assign wd_holds = wd_en && (ftq_owed || aligner_holds_parcel || uc_busy) && uq_room && !uq_wr_fire &&
       !uq_deliver_fire;
-  assign wd_pause = ic_demand_wait || itlb_walk_busy || ((ftq_full || ras_full_stall) && !ftq_owed);
+  assign wd_pause = ic_demand_wait || itlb_walk_busy || (ftq_full && !ftq_owed);
   assign wd_counts = wd_holds && !wd_pause;
   assign wd_expect = wd_en && !boot_q && !redirect_valid && run_q >= limit;
   assign take_backend = !boot_q && redirect_valid;

@@ -38,7 +38,6 @@ module wh_recovery
     input logic aligner_holds_parcel,
     input logic ic_demand_wait,
     input logic itlb_walk_busy,
-    input logic ras_full_stall,
     input logic uc_busy,
 
     // Watchdog settings from the register block
@@ -327,8 +326,7 @@ module wh_recovery
   // ---------------------------------------------------------------------------
   // WATCHDOG
   // ---------------------------------------------------------------------------
-  // An FTQ-full or RAS-full stall is legitimate only once every block has been
-  // fetched. While blocks are still owed, a full FTQ is the symptom of a
+  // An FTQ-full stall is legitimate only once every block has been fetched. While blocks are still owed, a full FTQ is the symptom of a
   // delivery hang rather than a cause, so it must not stop the count.
   logic wd_owed;
   logic wd_pending;
@@ -336,7 +334,7 @@ module wh_recovery
   logic wd_clear;
 
   assign wd_owed = ftq_owed || aligner_holds_parcel || uc_busy;
-  assign wd_pending = ic_demand_wait || itlb_walk_busy || ((ftq_full || ras_full_stall) && !ftq_owed);
+  assign wd_pending = ic_demand_wait || itlb_walk_busy || (ftq_full && !ftq_owed);
   assign wd_progress = uq_wr_fire || uq_deliver_fire;
   assign wd_clear = take_boot || take_backend || take_watchdog || take_predecode || wd_progress ||
       !wd_owed || !uq_room || !wd_en;

@@ -33,7 +33,6 @@ module tb_recovery_gate;
   logic aligner_holds_parcel;
   logic ic_demand_wait;
   logic itlb_walk_busy;
-  logic ras_full_stall;
   logic uc_busy;
   logic wd_en;
   logic [15:0] wd_limit;
@@ -72,7 +71,6 @@ module tb_recovery_gate;
       .aligner_holds_parcel(aligner_holds_parcel),
       .ic_demand_wait(ic_demand_wait),
       .itlb_walk_busy(itlb_walk_busy),
-      .ras_full_stall(ras_full_stall),
       .uc_busy(uc_busy),
       .wd_en(wd_en),
       .wd_limit(wd_limit),
@@ -112,7 +110,6 @@ module tb_recovery_gate;
     aligner_holds_parcel = 1'b0;
     ic_demand_wait = 1'b0;
     itlb_walk_busy = 1'b0;
-    ras_full_stall = 1'b0;
     uc_busy = 1'b0;
     wd_en = 1'b1;
     wd_limit = 16'd1024;

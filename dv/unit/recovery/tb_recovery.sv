@@ -36,7 +36,6 @@ module tb_recovery;
   logic aligner_holds_parcel;
   logic ic_demand_wait;
   logic itlb_walk_busy;
-  logic ras_full_stall;
   logic uc_refetch_valid;
   wh_ftq_ptr_t uc_refetch_ptr;
   logic [BLOCK_OFF_W:0] uc_refetch_off;
@@ -81,7 +80,6 @@ module tb_recovery;
       .aligner_holds_parcel(aligner_holds_parcel),
       .ic_demand_wait(ic_demand_wait),
       .itlb_walk_busy(itlb_walk_busy),
-      .ras_full_stall(ras_full_stall),
       .uc_busy(uc_busy),
       .wd_en(1'b1),
       .wd_limit(wd_limit),
@@ -178,7 +176,6 @@ module tb_recovery;
     aligner_holds_parcel = 1'b0;
     ic_demand_wait = 1'b0;
     itlb_walk_busy = 1'b0;
-    ras_full_stall = 1'b0;
     uc_busy = 1'b0;
     repeat (3) @(posedge clk);
     @(negedge clk);
@@ -294,7 +291,6 @@ module tb_recovery;
     // FTQ must not stop the count.
     ftq_owed = 1'b1;
     ftq_full = 1'b1;
-    ras_full_stall = 1'b1;
     run_until_watchdog(3 * WD_LIMIT, waited);
     check(waited == WD_LIMIT + 1, $sformatf(
           "hang with a full FTQ: watchdog after %0d cycles", waited));
@@ -309,7 +305,6 @@ module tb_recovery;
 
     // A demand fill pauses the count, progress clears it.
     ftq_full = 1'b0;
-    ras_full_stall = 1'b0;
     ftq_owed = 1'b1;
     ic_demand_wait = 1'b1;
     run_until_watchdog(2 * WD_LIMIT, waited);
