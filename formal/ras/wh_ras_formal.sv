@@ -1,4 +1,4 @@
-// Formal harness of the return stack: the live top slot of a watched checkpoint is kept, and restoring the checkpoint gives its top back.
+// Formal harness of the return stack: the live top slot of a watched checkpoint is kept until a push takes it, and restoring the checkpoint gives its top back or none.
 module wh_ras_formal
   import wh_pkg::*;
 (
@@ -38,6 +38,7 @@ module wh_ras_formal
   localparam int unsigned ALLOC_W = SLOT_W + 3;
   localparam int unsigned DEPTH_W = $clog2(CFG.shadow_entries) + 2;
   localparam int unsigned LINK_W = ALLOC_W + DEPTH_W;
+  localparam int unsigned FLIGHT_MAX = CFG.ftq_entries + 3;  // FTQ and training path
 
   typedef logic [ALLOC_W-1:0] alloc_t;
 
@@ -47,7 +48,6 @@ module wh_ras_formal
   wh_ras_ckpt_t ovr_ckpt;
   wh_ras_ckpt_t ckpt_rd;
   wh_ras_ckpt_t ckpt;
-  logic full;
   logic train_ready;
   wh_err_t err;
   logic ev_mismatch;
@@ -83,7 +83,6 @@ module wh_ras_formal
       .ckpt_rd_valid(ckpt_rd_valid),
       .ckpt_rd(ckpt_rd),
       .ckpt(ckpt),
-      .full(full),
       .train_valid(train_valid),
       .train_ready(train_ready),
       .train(train),
@@ -110,6 +109,7 @@ module wh_ras_formal
   alloc_t watch_next;
   logic watch_live;  // its top named a call in a slot at capture
   logic watch_committed;  // that call has committed since
+  logic watch_lost;  // a younger push has taken its slot
   logic [VA_W-1:0] watch_link_addr;
   logic [LINK_W-1:0] watch_link;
   alloc_t commit_alloc;
@@ -149,13 +149,28 @@ module wh_ras_formal
   // shows the stack before the override.
   assign capture = watch_now && !watching && rst_n && !restart.valid && !ovr_valid;
 
+  // A push takes the slot of the watched top under another number.
+  logic   take_watched;
+  alloc_t watched_top;
+
+  assign watched_top = watching ? watch_top : top_of(ckpt);
+  assign take_watched = (watching || capture) &&
+      ((u_dut.act_push && u_dut.out.next_alloc[SLOT_W-1:0] == watched_top[SLOT_W-1:0] &&
+        u_dut.out.next_alloc != watched_top) ||
+       (u_dut.eff_push && u_dut.base.next_alloc[SLOT_W-1:0] == watched_top[SLOT_W-1:0] &&
+        u_dut.base.next_alloc != watched_top));
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       watching <= 1'b0;
       watch_settled <= 1'b0;
       watch_committed <= 1'b0;
       watch_live <= 1'b0;
+      watch_lost <= 1'b0;
     end else begin
+      if (take_watched) begin
+        watch_lost <= 1'b1;
+      end
       if (capture) begin
         watching <= 1'b1;
         watch <= ckpt;
@@ -187,7 +202,9 @@ module wh_ras_formal
   alloc_t rd_in_flight;
   alloc_t watch_in_flight;
   alloc_t cur_in_flight;
+  alloc_t out_in_flight;
 
+  assign out_in_flight = u_dut.out.next_alloc - commit_alloc;
   assign ovr_in_flight = next_of(ovr_ckpt) - commit_alloc;
   assign rd_in_flight = next_of(ckpt_rd) - commit_alloc;
   assign watch_in_flight = watch_next - commit_alloc;
@@ -216,18 +233,18 @@ module wh_ras_formal
   // cycle after a restart.
   always_comb assume (!ovr_valid || (!act_valid && !restart.valid && !u_dut.rs_valid_q));
 
-  // The BPU holds a predicted call while the stack is full.
-  always_comb assume (!(act_valid && pushes(act.op)) || !full);
+  // Calls in flight are held by blocks of the FTQ and the training path.
+  always_comb assume (!(act_valid && pushes(act.op)) || 32'(out_in_flight) < FLIGHT_MAX);
 
   // Restored checkpoints are legal, and while the watch lasts none is older
   // than the watched one, whose block would then be flushed.
   always_comb
-    assume (!ovr_valid || 32'(ovr_in_flight) + 32'(pushes(ovr_act.op)) <= SLOTS);
+    assume (!ovr_valid || 32'(ovr_in_flight) + 32'(pushes(ovr_act.op)) <= FLIGHT_MAX);
   always_comb assume (!ovr_valid || top_legal(ovr_ckpt));
   always_comb assume (!ckpt_rd_valid || top_legal(ckpt_rd));
   always_comb assume (!(ovr_valid && watching) || ovr_in_flight >= watch_in_flight);
   always_comb assume (!ovr_watched || watching);
-  always_comb assume (!ckpt_rd_valid || 32'(rd_in_flight) < SLOTS);
+  always_comb assume (!ckpt_rd_valid || 32'(rd_in_flight) < FLIGHT_MAX);
   always_comb assume (!(ckpt_rd_valid && watching) || rd_in_flight >= watch_in_flight);
   always_comb assume (!rd_watched || watching);
   always_comb assume (!(u_dut.rs_valid_q && watching) || ckpt_rd_valid);
@@ -347,7 +364,8 @@ module wh_ras_formal
       (u_dut.rs_valid_q && ckpt_rd_valid && rd_watched && u_dut.rs_commit_q);
 
   always_comb begin
-    if (rst_n && !init && watching && watch_settled && watch_live && !watch_committed) begin
+    if (rst_n && !init && watching && watch_settled && watch_live && !watch_committed &&
+        !watch_lost) begin
       ap_slot_kept :
       assert (u_dut.slot_addr_q[watch_top[SLOT_W-1:0]] == watch_link_addr &&
               u_dut.slot_link_q[watch_top[SLOT_W-1:0]] == watch_link &&
@@ -359,6 +377,11 @@ module wh_ras_formal
         assert (ckpt.top_valid && ckpt.top_addr == watch.top_addr);
       end
     end
+    if (rst_n && !init && watching && watch_live && !watch_committed && watch_lost &&
+        restore_watch) begin
+      ap_restore_lost :
+      assert (!ckpt.top_valid);
+    end
   end
 
   always_comb begin
@@ -366,8 +389,10 @@ module wh_ras_formal
       cp_restore_live :
       cover (watching && watch_settled && watch_live && !watch_committed && restore_watch &&
              in_flight(cur_next) > in_flight(watch_next));
-      cp_full :
-      cover (full && watching && watch_live);
+      cp_push_past_full :
+      cover (u_dut.act_push && 32'(out_in_flight) >= SLOTS && watching && watch_live);
+      cp_restore_lost :
+      cover (watching && watch_live && !watch_committed && watch_lost && restore_watch);
     end
   end
 
