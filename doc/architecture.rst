@@ -354,8 +354,6 @@ Port                    Meaning
 ======================= ========================================================================
 ``ras_act``             effect of the block written by P1 (``ras_op_of`` of its taken transfer,
                         RAS_NONE when it falls through), return address start + len
-``ras_full``            a P1 block that pushes (RAS_PUSH or RAS_POP_PUSH) waits, with
-                        ``ras_full_stall`` high
 ``ras_ovr_*``           in every override cycle, the checkpoint carried with the block and its
                         new effect
 ``ras_ckpt_rd``         with ``ckpt_rd_valid``, the return-stack checkpoint stored with block k
@@ -1668,8 +1666,8 @@ The watchdog counts cycles in which nothing is delivered while something is
 owed (the fetch pointer is behind the BPU pointer, the aligner holds a
 parcel, or the micro-op path holds a lookup or a pending refetch), the
 micro-op queue has room, and nothing legitimate is pending: no
-fetch waiting on a fill, an MSHR or a walk. An FTQ-full or RAS-full stall
-counts as legitimate only while every FTQ block has been fetched. Otherwise a
+fetch waiting on a fill, an MSHR or a walk. An FTQ-full stall counts as
+legitimate only while every FTQ block has been fetched. Otherwise a
 delivery hang would fill the FTQ and stop the count for good. At the limit it
 logs, flushes and restarts at the restart point. Limits below the parameter
 ``WD_FLOOR`` of ``wh_recovery`` act as that floor.
@@ -1741,14 +1739,38 @@ A link is live while its allocation number lies between the oldest call that
 has not committed and the next allocation number of the state that holds it.
 A live link reads its slot. Every other link names a committed call, and reads
 the shadow stack at its depth, and below a committed call lies the committed
-stack. Slots are freed in allocation order, one for each committed call, so a
-slot is reused only after its call has committed. No slot that a live
-checkpoint can reach is ever overwritten, and restoring a checkpoint gives back
-the stack as it was before the block. This covers the case where two calls
-commit and a wrong path then reuses their slots: an older checkpoint that links
-to them finds them committed and reads the shadow stack. Allocation numbers
-are three bits wider than the slot index, so ages compare exactly over every
-call a live checkpoint can name (the slots plus one call for each FTQ block).
+stack. A push always takes the slot of its allocation number. While fewer calls
+are in flight than there are slots, that slot holds a committed call or one of
+a dropped path, and restoring a checkpoint gives back the stack as it was
+before the block. This covers the case where two calls commit and a wrong path
+then reuses their slots: an older checkpoint that links to them finds them
+committed and reads the shadow stack.
+
+When more calls are in flight than there are slots, a push takes the slot of
+the call exactly one lap older, which is the oldest call that still holds one.
+Nothing waits for a commit, so neither P1 nor a restart or override is held by
+a deep chain of calls. Each slot keeps the allocation number of its call, and a
+live link whose slot holds another number is lost. A lost top predicts nothing.
+A pop of a lost top reads the shadow stack one level down and names the call
+below as committed, which is right when that call has committed and may
+otherwise predict a wrong return. Either costs a mispredict of the return,
+and once the lost calls commit, the same links read the shadow stack
+correctly. The shadow stack follows the training stream alone, so its return
+checks and error log never see a lost slot. A frame read on the walker or
+caller port for a lost call finds nothing.
+
+A call is in flight from its push until its commit reaches the stack, and in
+that time its block is held by the FTQ or sits in the training path (the FTQ's
+training register, and the shadow stack's skid register and update stage).
+Calls in flight therefore number at most the FTQ entries plus three (51 in the
+large build, 27 in the small one). Allocation numbers are three bits wider than
+the slot index. An age must compare exactly over the calls in flight ahead of
+the commit point and as many behind it, since a checkpoint's top may fall that
+far behind while its block waits, so twice the bound plus one must stay below
+half the number space (103 against 128 large, 55 against 64 small). The bound
+also keeps the lap bits exact, because no number pushed while a call is in
+flight lies eight laps past it. The RTL checks the inequality at elaboration
+and the bound by assertion.
 
 A state whose top names a committed call carries it as the call just behind
 the commit point, as a pop below the commit point already does. Call numbers
@@ -1766,14 +1788,6 @@ that a pop reads one slot instead of following a link into a second one. The
 copy is exact while the call below holds its slot, and a push refreshes it in
 every slot that links to the pushed call number, because a restore can hand
 the same number out again.
-
-``ras_full`` is set when every slot holds a call that has not committed, and
-the BPU then holds a predicted call or co-routine return. The pop of a
-co-routine return frees no slot, because slots are freed only as calls
-commit. The own call of a restart or override is
-pushed regardless. It takes the slot of the oldest call in flight, which is
-the next to commit. Each slot keeps its allocation number, so a link to the
-displaced call predicts nothing instead of a wrong address.
 
 The stack is updated at these edges:
 

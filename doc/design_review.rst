@@ -110,13 +110,13 @@ M major (a budget or a recovery fails), m minor.
    * - R2-3
      - A delivery hang fills the FTQ; the FTQ-full stall then stops the watchdog for good.
      - M
-     - An FTQ-full or RAS-full stall pauses the count only while every block has been fetched.
+     - An FTQ-full stall pauses the count only while every block has been fetched.
      - recovery/recovery_large_1 (a directed hang with a full FTQ); proof recovery
    * - R2-4
      - RAS slots are freed when their calls commit while older checkpoints still link to them; a wrong path then overwrites them.
      - C
      - Links and checkpoints carry an allocation number and absolute depth, and a link to a committed call reads the shadow stack.
-     - ras/ras_large_1 (freed-slot case), random restore walks; proof ras (ap_slot_kept, bounded at depth 14)
+     - ras/ras_large_1 (freed-slot case), random restore walks; proof ras (ap_slot_kept until a push past a full stack takes the slot, ap_restore_lost after that)
    * - R2-5
      - Fill writes take priority over lookups, so sixteen fills in flight push the redirect latency to 41 cycles and halve the streaming rate.
      - M
@@ -631,3 +631,8 @@ were made. No separate review was held for them.
      - M
      - Requests taken in that cycle are dropped with the holding slots and not counted, as when they were refused. An MSHR allocated in the flush cycle is marked stale by the FENCE.I as any other.
      - formal-icache-prefetch; icache unit bench; straight_fence_i_in_flight_*, callgraph_deep500_short_fence_in_flight_*
+   * - 50
+     - Every return-stack slot holds a call that has not committed, and a redirect's target block holds a call or a co-routine return. P1 held the block until a commit reached the stack, so the redirect took 12 to 14 cycles against the 10 of an I-cache hit.
+     - M
+     - A push never waits. It takes the slot of the call one lap older, the oldest in flight, and a lost call then predicts nothing or a wrong return until it commits. Calls in flight stay within the FTQ entries plus three, which the allocation numbers' lap bits cover in both builds (elaboration check and assertion).
+     - ras/ras_full_push_large, ras/ras_full_push_small (pushes past a full stack in one cycle each, held and committed frames predicted, lost ones not); bpu/bpu_ras_large, bpu/bpu_ras_small (no bubble in a call loop); proof ras (ap_restore_lost, cover cp_push_past_full); coroutine_small, shadow_call_before_commit_small
