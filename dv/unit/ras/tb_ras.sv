@@ -205,19 +205,45 @@ module tb_ras;
     return target_of.exists(ret_addr) ? target_of[ret_addr] : '0;
   endfunction
 
-  // Call number of every push, by its return address, as the stack takes it
+  // Call number of every call in flight, by its return address, as the
+  // stack takes it. Pushes are recorded ahead of the edge that writes the
+  // slot, and a call leaves the list when the stack sees its commit, because
+  // numbers wrap.
   typedef logic [ALLOC_W-1:0] alloc_t;
   alloc_t alloc_of[addr_t];
+  addr_t addr_of[alloc_t];
+  alloc_t commit_before;
 
-  always @(posedge clk) begin
-    if (rst_n) begin
-      if (dut.eff_push) alloc_of[dut.eff_addr] = dut.base.next_alloc;
-      if (dut.act_push) alloc_of[act.ret_addr] = dut.out.next_alloc;
+  function automatic void record_pushes();
+    if (dut.eff_push) begin
+      alloc_of[dut.eff_addr] = dut.base.next_alloc;
+      addr_of[dut.base.next_alloc] = dut.eff_addr;
     end
-  end
+    if (dut.act_push) begin
+      alloc_of[act.ret_addr] = dut.out.next_alloc;
+      addr_of[dut.out.next_alloc] = act.ret_addr;
+    end
+    commit_before = dut.commit_alloc_q;
+  endfunction
+
+  function automatic void record_commit();
+    if (dut.commit_alloc_q != commit_before && addr_of.exists(commit_before)) begin
+      alloc_of.delete(addr_of[commit_before]);
+      addr_of.delete(commit_before);
+    end
+  endfunction
 
   function automatic int calls_in_flight();
     return int'(alloc_t'(dut.out.next_alloc - dut.commit_alloc_q));
+  endfunction
+
+  // Some call in flight below next_alloc has lost its slot.
+  function automatic bit any_lost(alloc_t next_alloc);
+    if (alloc_t'(next_alloc - dut.commit_alloc_q) >= alloc_t'(1 << (ALLOC_W - 1))) return 0;
+    for (alloc_t a = dut.commit_alloc_q; a != next_alloc; a++) begin
+      if (dut.slot_alloc_q[a%SLOTS] != a) return 1;
+    end
+    return 0;
   endfunction
 
   // A call in flight whose slot a younger push took is lost. The stack then
@@ -231,7 +257,8 @@ module tb_ras;
     if (alloc_t'(a - dut.commit_alloc_q) >= alloc_t'(dut.out.next_alloc - dut.commit_alloc_q)) begin
       return 0;
     end
-    return dut.slot_alloc_q[a%SLOTS] != a || dut.out.top.alloc != a;
+    if (dut.slot_alloc_q[a%SLOTS] == a && dut.out.top.alloc == a) return 0;
+    return any_lost(dut.out.next_alloc);
   endfunction
 
   // Training record of a retired block, formed as the FTQ forms it
@@ -297,6 +324,7 @@ module tb_ras;
             ALLOC_W'(alloc_of[model[n]] - commit_alloc) < ALLOC_W'(next_alloc - commit_alloc);
         if (below_live) begin
           // The call below a lost one is taken for a committed call.
+          if (!any_lost(next_alloc)) fail($sformatf("%s: call in flight read as committed", what));
           n_walk_lost++;
           break;
         end
@@ -681,8 +709,11 @@ module tb_ras;
           act.ret_addr, ckpt.top_valid, ckpt.top_addr, spec.size(), spec.size() > 0 ? spec[$] : '0,
           ckpt.state[31:0], calls_in_flight(), train_valid, train_ready);
     end
+    #1;
+    record_pushes();
     @(posedge clk);
     #1;
+    record_commit();
     if (walk_pending) begin
       walk_check(walk_ckpt, walk_model, bypass ? "restart" : "override");
     end
@@ -1406,6 +1437,8 @@ module tb_ras;
     train_q.delete();
     train_blocks.delete();
     committed.delete();
+    alloc_of.delete();
+    addr_of.delete();
     committed_floor = 0;
     check_committed = 1;
     spec.delete();
