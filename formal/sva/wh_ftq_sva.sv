@@ -7,6 +7,7 @@ module wh_ftq_sva
     input logic clk,
     input logic rst_n,
     input wh_restart_t restart,
+    input logic rst_tail,
     input logic commit_valid,
     input wh_commit_t commit,
     input logic wr_valid,
@@ -117,6 +118,11 @@ module wh_ftq_sva
         if (wr_take && 32'(wr_idx) == i) begin
           st_q[i]   <= ST_LIVE;
           wrap_q[i] <= wr_ptr[FTQ_IDX_W];
+        end
+        // A tail block is written by the restart itself.
+        if (rst_tail && 32'(rst_first[IDX_W-1:0]) == i) begin
+          st_q[i]   <= ST_LIVE;
+          wrap_q[i] <= rst_first[FTQ_IDX_W];
         end
       end
     end

@@ -133,6 +133,7 @@ module wh_ftq
   wh_block_t blk_q[ENTRIES];
   logic [BLOCK_OFF_W-1:0] len_q[ENTRIES];  // after any cut
   logic past_room_q[ENTRIES];  // the cut transfer ends 2 bytes past len_q
+  logic [ENTRIES-1:0] tail_q;  // holds only the second parcel of the block before
   outcome_t outcome_q[ENTRIES];
   logic [ENTRIES-1:0] mis_q;
   logic [ENTRIES-1:0] pd_have_q;
@@ -184,6 +185,28 @@ module wh_ftq
   assign rst_past_room = rst_end > rst_room;
   assign rst_cut_len = rst_past_room ? rst_room[BLOCK_OFF_W-1:0] : rst_end[BLOCK_OFF_W-1:0];
 
+  // The second parcel of a transfer past the room is kept in a tail block at
+  // k+1 that starts at the room's end and falls through, so a rewind through
+  // k completes the instruction with the right parcel. The forward pointers
+  // then resume after the tail. With k the youngest entry of a full queue
+  // there is no entry for the tail, and the next block is predicted from the
+  // target as before.
+  logic rst_tail;
+  idx_t tail_idx;
+  wh_ftq_ptr_t rst_resume;
+  wh_block_t rst_tail_block;
+
+  assign rst_tail   = rst_mis && rst_past_room && !(full && bpu_q == rst_next);
+  assign tail_idx   = ptr_idx(rst_next);
+  assign rst_resume = rst_tail ? ptr_inc(rst_next) : rst_next;
+
+  always_comb begin
+    rst_tail_block = '0;
+    rst_tail_block.start = blk_q[ptr_idx(rst_k)].start + VA_W'(rst_room);
+    rst_tail_block.len = BLOCK_OFF_W'(2);
+    rst_tail_block.target = rst_tail_block.start + VA_W'(2);
+  end
+
   assign ovr_take = ovr_valid && !rst_valid;
   assign ovr_next = ptr_inc(ovr_ptr);
   assign rew_take = flush.valid && !rst_valid &&
@@ -225,14 +248,16 @@ module wh_ftq
   assign fetch_ptr = fch_q;
   // A block that a restart cut is fetched again only by a rewind to a restart
   // point inside it. It must then be fetched as cut, because the uncut copy
-  // can end inside the redirecting instruction or run past it.
+  // can end inside the redirecting instruction or run past it. A block cut
+  // at its room is fetched as falling through, so that the aligner completes
+  // the split transfer from the tail block and redirects from there.
   always_comb begin
     idx_t fch_idx;
     fch_idx = ptr_idx(fch_q);
     fetch_block = fetch_empty ? wr_block : blk_q[fch_idx];
     if (!fetch_empty && mis_q[fch_idx]) begin
       fetch_block.len = len_q[fch_idx];
-      fetch_block.taken = outcome_q[fch_idx].taken;
+      fetch_block.taken = outcome_q[fch_idx].taken && !past_room_q[fch_idx];
       fetch_block.cfi_off = outcome_q[fch_idx].off;
       fetch_block.cfi_kind = outcome_q[fch_idx].cfi;
       fetch_block.target = outcome_q[fch_idx].target;
@@ -306,7 +331,9 @@ module wh_ftq
   // TRAINING DISPATCH
   // ---------------------------------------------------------------------------
   // The youngest retired entry stays until a younger one retires, because a
-  // watchdog or refetch restart point may still name it.
+  // watchdog or refetch restart point may still name it. A tail block is
+  // freed without training, because no instruction starts in it and its
+  // start can be that of a real block with its own entry in the predictor.
   logic t1_valid_q;
   wh_block_t t1_blk_q;
   logic [BLOCK_OFF_W-1:0] t1_len_q;
@@ -332,7 +359,7 @@ module wh_ftq
     if (!rst_n) begin
       t1_valid_q <= 1'b0;
     end else if (t0_issue) begin
-      t1_valid_q <= 1'b1;
+      t1_valid_q <= !tail_q[head_idx];
     end else if (train_ready) begin
       t1_valid_q <= 1'b0;
     end
@@ -500,8 +527,8 @@ module wh_ftq
       .ld_pd(wh_pd_info_t'(t1_pd_raw)),
       .clr_a_valid(wr_take),
       .clr_a_idx(FTQ_IDX_W'(wr_idx)),
-      .clr_b_valid(ovr_take),
-      .clr_b_idx(FTQ_IDX_W'(ovr_idx)),
+      .clr_b_valid(ovr_take || rst_tail),
+      .clr_b_idx(FTQ_IDX_W'(rst_tail ? tail_idx : ovr_idx)),
       .out_pd(pd_merged)
   );
 
@@ -592,12 +619,12 @@ module wh_ftq
 
     fch_n = fetch_fire ? fch_step : fch_hold;
     if (rst_valid) begin
-      fch_n = rst_next;
+      fch_n = rst_resume;
     end
 
     // Predictor write pointer
     if (rst_valid) begin
-      bpu_n = rst_next;
+      bpu_n = rst_resume;
     end else if (ovr_take) begin
       bpu_n = ovr_next;
     end else begin
@@ -618,7 +645,7 @@ module wh_ftq
     // Prefetch stays between fetch and the predictor. It can only fall
     // behind when it waits on the block F0 takes now.
     if (rst_valid) begin
-      pf_n = rst_next;
+      pf_n = rst_resume;
       pf_second_n = 1'b0;
     end else if (fetch_fire && pf_trail && !rew_take) begin
       pf_n = pf_step;
@@ -676,11 +703,13 @@ module wh_ftq
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       mis_q <= '0;
+      tail_q <= '0;
       pd_have_q <= '0;
       meta_have_q <= '0;
     end else begin
       if (wr_take) begin
         mis_q[wr_idx] <= 1'b0;
+        tail_q[wr_idx] <= 1'b0;
         pd_have_q[wr_idx] <= 1'b0;
         meta_have_q[wr_idx] <= 1'b0;
       end
@@ -692,10 +721,19 @@ module wh_ftq
       end
       if (ovr_take) begin
         mis_q[ovr_idx] <= 1'b0;
+        tail_q[ovr_idx] <= 1'b0;
         pd_have_q[ovr_idx] <= 1'b0;
       end
       if (rst_mis) begin
         mis_q[rst_idx] <= 1'b1;
+      end
+
+      // Tail block
+      if (rst_tail) begin
+        mis_q[tail_idx] <= 1'b0;
+        tail_q[tail_idx] <= 1'b1;
+        pd_have_q[tail_idx] <= 1'b0;
+        meta_have_q[tail_idx] <= 1'b0;
       end
     end
   end
@@ -717,6 +755,11 @@ module wh_ftq
     end
     if (rst_mis) begin
       outcome_q[rst_idx] <= rst_outcome;
+    end
+    if (rst_tail) begin
+      blk_q[tail_idx] <= rst_tail_block;
+      len_q[tail_idx] <= rst_tail_block.len;
+      past_room_q[tail_idx] <= 1'b0;
     end
   end
 
@@ -757,7 +800,26 @@ module wh_ftq
       if (wr_take) begin
         next[wr_idx] = 1'b1;
       end
+      if (rst_tail) begin
+        next[tail_idx] = 1'b1;
+      end
       alloc_q <= next;
+    end
+  end
+
+  // Cuts at the room that found no entry free for their tail
+  logic [ENTRIES-1:0] no_tail_q;
+  idx_t fch_idx_now;
+  idx_t fch_idx_next;
+
+  assign fch_idx_now  = ptr_idx(fch_q);
+  assign fch_idx_next = ptr_idx(fch_inc);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      no_tail_q <= '0;
+    end else if (rst_mis || rst_commit_cut) begin
+      no_tail_q[rst_idx] <= rst_past_room && !rst_tail;
     end
   end
 
@@ -875,6 +937,17 @@ module wh_ftq
   a_block_len_legal :
   assert property (@(posedge clk) disable iff (!rst_n)
     wr_take |-> wr_block.len != '0 && 32'(wr_block.len) <= MAX_BLOCK_BYTES);
+  // The block after one cut at its room starts at that room's end. Only a
+  // cut that met a full queue goes without its tail.
+  a_tail_follows_cut :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    fetch_valid && !fetch_empty && mis_q[fch_idx_now] && past_room_q[fch_idx_now] &&
+    !no_tail_q[fch_idx_now] && fch_inc != bpu_q |-> tail_q[fch_idx_next] &&
+    blk_q[fch_idx_next].start == fetch_block.start + VA_W'(fetch_block.len));
+  a_tail_alone :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    fetch_valid && !fetch_empty && tail_q[fch_idx_now] |->
+    fetch_block.len == BLOCK_OFF_W'(2) && !fetch_block.taken);
   a_fetch_in_room :
   assert property (@(posedge clk) disable iff (!rst_n)
     fetch_valid |-> 32'(fetch_block.len) <= MAX_LEN &&

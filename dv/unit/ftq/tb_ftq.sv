@@ -101,11 +101,16 @@ module tb_ftq;
   int m_fch = 0;
   int m_ret = 0;  // first block not retired
   int m_trained = 0;  // records taken from the training port
+  int m_tails_freed = 0;  // tail blocks freed without a record
+  bit m_full_now = 0;  // the queue is full in this cycle
 
   wh_block_t m_blk[N];
   int m_len[N];
   int m_train_len[N];  // the cut transfer's real end
   bit m_mis[N];
+  bit m_past[N];  // cut at its room, inside the redirecting instruction
+  bit m_tail[N];  // tail block after a cut at the room
+  bit m_no_tail[N];  // cut at the room with no tail after it
   logic [BLOCK_OFF_W-1:0] m_mis_off[N];
   bit m_mis_taken[N];
   wh_cfi_e m_mis_cfi[N];
@@ -151,6 +156,14 @@ module tb_ftq;
   meta_job_t meta_jobs[$];
 
   wh_train_t train_expect[$];
+  bit train_expect_tail[$];  // the entry is a tail, freed without a record
+
+  // Fetch order check: the block fetched after one cut at its room starts
+  // at that room's end.
+  bit last_fetch_valid = 0;
+  bit last_fetch_past = 0;
+  int last_fetch_seq;
+  logic [VA_W-1:0] last_fetch_end;
 
   // Checkpoint expected in this cycle
   bit ck_expect_valid = 0;
@@ -182,6 +195,9 @@ module tb_ftq;
   int n_commit_cut = 0;
   int n_cut_room = 0;
   int n_fetch_room = 0;
+  int n_tails = 0;
+  int n_tail_fetched = 0;
+  int n_no_tail = 0;
   int n_commit_drop = 0;
   int n_rewinds = 0;
   int n_rewind_held = 0;
@@ -417,10 +433,11 @@ module tb_ftq;
     return room;
   endfunction
 
-  // Every block up to and including seq has its metadata.
+  // Every block up to and including seq has its metadata. A tail block
+  // never gets any.
   function automatic bit meta_through(int seq);
     for (int s = m_ret; s <= seq; s++) begin
-      if (!m_meta_have[slot(s)]) return 0;
+      if (!m_meta_have[slot(s)] && !m_tail[slot(s)]) return 0;
     end
     return 1;
   endfunction
@@ -527,6 +544,8 @@ module tb_ftq;
     end
     if (m_fch <= lo) return;
     ev_k = lo + $urandom() % (m_fch - lo);
+    // No instruction starts in a tail block, so no redirect names it.
+    if (m_tail[slot(ev_k)]) return;
     // Now and then the checkpoint is still on its way, which exercises the
     // forwarding from the write buffer.
     // A commit-time redirect follows commits, so its checkpoint is written.
@@ -788,7 +807,8 @@ module tb_ftq;
     exp_wr = m_bpu;
     if (wr_ptr !== ptr_of(exp_wr))
       fail($sformatf("wr_ptr %0h, expected block %0d", wr_ptr, exp_wr));
-    design_count = m_bpu - m_trained - (train_valid ? 1 : 0);
+    design_count = m_bpu - m_trained - m_tails_freed - (train_valid ? 1 : 0);
+    m_full_now   = design_count == N;
     if (wr_ready !== (design_count < N)) begin
       fail($sformatf("wr_ready %0b with %0d entries held", wr_ready, design_count));
     end
@@ -809,7 +829,8 @@ module tb_ftq;
         s = slot(m_fch);
         exp_blk.len = 6'(m_len[s]);
         if (m_train_len[s] != m_len[s] && fetch_ready) n_fetch_room++;
-        exp_blk.taken = m_mis_taken[s];
+        // Cut at its room, it falls through into its tail block.
+        exp_blk.taken = m_mis_taken[s] && !m_past[s];
         exp_blk.cfi_off = m_mis_off[s];
         exp_blk.cfi_kind = m_mis_cfi[s];
         exp_blk.target = m_mis_target[s];
@@ -820,6 +841,23 @@ module tb_ftq;
         fail($sformatf("fetch_ptr %0h, expected block %0d", fetch_ptr, m_fch));
       if (fetch_block !== exp_blk) fail($sformatf("fetch_block of block %0d", m_fch));
       if (exp_bypass && fetch_ready) n_bypass++;
+      if (fetch_ready) begin
+        if (last_fetch_valid && last_fetch_past && m_fch == last_fetch_seq + 1) begin
+          if (fetch_block.start !== last_fetch_end)
+            fail($sformatf(
+                 "block %0d starts at %0h, not at the end %0h of the cut block before",
+                 m_fch,
+                 fetch_block.start,
+                 last_fetch_end
+                 ));
+          n_tail_fetched++;
+        end
+        last_fetch_valid = 1;
+        last_fetch_seq = m_fch;
+        last_fetch_past = !exp_bypass && m_mis[slot(m_fch)] && m_past[slot(m_fch)] &&
+            !m_no_tail[slot(m_fch)];
+        last_fetch_end = fetch_block.start + VA_W'(fetch_block.len);
+      end
     end
 
     // Run-ahead requests name owed lines and never repeat the previous one.
@@ -852,6 +890,7 @@ module tb_ftq;
       end else begin
         wh_train_t exp;
         exp = train_expect.pop_front();
+        if (train_expect_tail.pop_front()) fail("training record for a tail block");
         if (train !== exp) begin
           fail($sformatf(
                "training record %0d: start %0h len %0d mis %0b pd %0b, expected start %0h len %0d mis %0b pd %0b",
@@ -875,6 +914,17 @@ module tb_ftq;
       end
       m_trained++;
       n_trained++;
+    end
+
+    // A tail block leaves the queue without a record.
+    if (dut.t0_issue && dut.tail_q[dut.head_idx]) begin
+      if (train_expect.size() == 0) begin
+        fail("tail block freed with nothing retired");
+      end else begin
+        void'(train_expect.pop_front());
+        if (!train_expect_tail.pop_front()) fail("a block freed without its training record");
+      end
+      m_tails_freed++;
     end
   endtask
 
@@ -921,12 +971,40 @@ module tb_ftq;
             n_cut_room++;
           end
           m_mis[s] = 1;
+          m_past[s] = m_train_len[s] > m_len[s];
           m_mis_off[s] = 6'(ev_off);
           m_mis_taken[s] = restart.taken;
           m_mis_cfi[s] = restart.cfi;
           m_mis_len[s] = 4'(restart.len);
           m_mis_target[s] = restart.pc;
           next = k + 1;
+          // A transfer split across the page end leaves its second parcel
+          // in a tail block at k+1, unless k is the youngest entry of a full
+          // queue.
+          if (m_past[s] && !(m_full_now && m_bpu == k + 1)) begin
+            int t;
+            t = slot(k + 1);
+            m_blk[t] = '0;
+            m_blk[t].start = m_blk[s].start + VA_W'(block_room(s));
+            m_blk[t].len = 6'd2;
+            m_blk[t].target = m_blk[t].start + VA_W'(2);
+            m_len[t] = 2;
+            m_train_len[t] = 2;
+            m_mis[t] = 0;
+            m_past[t] = 0;
+            m_tail[t] = 1;
+            m_pd_have[t] = 0;
+            m_meta_have[t] = 0;
+            forget_summary(t);
+            m_gen[t] = ++gen_count;
+            m_wcycle[t] = -100;
+            next = k + 2;
+            m_no_tail[s] = 0;
+            n_tails++;
+          end else if (m_past[s]) begin
+            m_no_tail[s] = 1;
+            n_no_tail++;
+          end
           if (ev_restart == EV_MISPREDICT) n_mispredicts++;
           else n_predecode++;
         end
@@ -935,6 +1013,8 @@ module tb_ftq;
             m_len[s] = ev_off;
             m_train_len[s] = ev_off;
             if (m_len[s] > block_room(s)) m_len[s] = block_room(s);
+            m_past[s] = m_train_len[s] > m_len[s];
+            m_no_tail[s] = m_past[s];
             next = k + 1;
             n_commit_cut++;
           end else begin
@@ -945,7 +1025,8 @@ module tb_ftq;
         end
       endcase
       drop = 1;
-      drop_from = next;
+      drop_from = (next == k + 2) ? k + 1 : next;
+      last_fetch_valid = 0;
       m_bpu = next;
       m_fch = next;
     end else begin
@@ -957,6 +1038,8 @@ module tb_ftq;
         m_len[s] = int'(ovr_block.len);
         m_train_len[s] = m_len[s];
         m_mis[s] = 0;
+        m_past[s] = 0;
+        m_tail[s] = 0;
         m_pd_have[s] = 0;
         forget_summary(s);
         m_bpu = ev_ovr_k + 1;
@@ -967,6 +1050,7 @@ module tb_ftq;
         end
         drop = 1;
         drop_from = ev_ovr_k + 1;
+        last_fetch_valid = 0;
         n_overrides++;
       end
       // A write offered with an override is dropped.
@@ -979,6 +1063,8 @@ module tb_ftq;
         m_len[s] = int'(wr_block.len);
         m_train_len[s] = m_len[s];
         m_mis[s] = 0;
+        m_past[s] = 0;
+        m_tail[s] = 0;
         m_pd_have[s] = 0;
         m_meta_have[s] = 0;
         forget_summary(s);
@@ -1033,6 +1119,7 @@ module tb_ftq;
     end
     for (int s = old_ret; s < m_ret; s++) begin
       train_expect.push_back(expected_record(s));
+      train_expect_tail.push_back(m_tail[slot(s)]);
     end
   endtask
 
@@ -1081,6 +1168,9 @@ module tb_ftq;
         "ftq: %0d mispredicts, %0d predecode (%0d cut at the room, %0d fetched again), %0d commit-time cut, %0d commit-time drop",
         n_mispredicts, n_predecode, n_cut_room, n_fetch_room, n_commit_cut, n_commit_drop);
     $display(
+        "ftq: %0d tail blocks (%0d fetched after their cut block), %0d cuts without room for one",
+        n_tails, n_tail_fetched, n_no_tail);
+    $display(
         "ftq: %0d rewinds (%0d to the held entry), %0d commits, %0d trained, %0d run-ahead, %0d checkpoints, %0d summaries (%0d merged, %0d reloaded)",
         n_rewinds, n_rewind_held, n_commits, n_trained, n_ra, n_ckpt, n_pd, n_pd_merged,
         n_pd_reloaded);
@@ -1089,7 +1179,8 @@ module tb_ftq;
         n_stall_checks, n_buffered, n_forwarded);
     if (n_bypass == 0 || n_full == 0 || n_overrides == 0 || n_ovr_fetched == 0 || n_wr_dropped == 0 ||
         n_mispredicts == 0 ||
-        n_predecode == 0 || n_cut_room == 0 || n_fetch_room == 0 || n_commit_cut == 0 || n_commit_drop == 0 || n_rewinds == 0 ||
+        n_predecode == 0 || n_cut_room == 0 || n_fetch_room == 0 || n_tails == 0 ||
+        n_tail_fetched == 0 || n_commit_cut == 0 || n_commit_drop == 0 || n_rewinds == 0 ||
         n_rewind_held == 0 || n_trained == 0 || n_ra == 0 || n_ckpt == 0 || n_pd == 0 ||
         n_pd_merged == 0 || n_pd_reloaded == 0 || n_stall_checks == 0) begin
       fail("a stimulus class was never reached");
