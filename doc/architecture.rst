@@ -94,7 +94,9 @@ transfer can be predicted in the block that holds its first parcel.
 Every instruction belongs to the block that holds its first parcel. When a
 block ends on the first parcel of a 32-bit instruction, the aligner keeps the
 parcel and completes the instruction with the first parcel of the next block,
-which is sequential by construction. A block may therefore hold no
+which is sequential by construction. This holds for a block that a redirect
+cut inside such an instruction too, because the FTQ then keeps the second
+parcel in a tail block of its own. A block may therefore hold no
 instruction start, and the retire-through commit port lets such a block
 retire.
 
@@ -467,7 +469,7 @@ between fetch and BPU.
 
 * A mispredict at (k, off) cuts block k after the branch and keeps the
   resolved outcome for training. Younger blocks are dropped, and the three
-  forward pointers restart at k+1.
+  forward pointers restart at k+1, or at k+2 after a tail block (below).
 * A commit-time redirect at (k, off) drops k when the offset is zero. With a
   nonzero offset, k is cut there and retires through the redirect. The
   pointers restart at the first dropped block.
@@ -481,9 +483,21 @@ between fetch and BPU.
   target. The uncut copy could end inside that instruction or run past it.
 * A cut never passes the block's room, which is the page end or the window
   plus 2 bytes from its start. When the redirecting instruction is split
-  across that end, the stored length stops at the room and the instruction is
-  completed from the next block, as in the first fetch. Training still gets
-  the instruction's real end.
+  across that end, the stored length stops at the room and training still
+  gets the instruction's real end. The restart then also writes a tail block
+  at k+1, which starts at the end of the room, is 2 bytes long and falls
+  through, and the forward pointers restart at k+2. A rewind through k
+  fetches k as falling through, so the aligner completes the instruction
+  from the tail, as in the first fetch, and a transfer redirects again from
+  there. No instruction starts in the tail. It retires through the commit of
+  a younger block and leaves the queue without a training record, so it
+  never changes the predictor entry of a real block with the same start.
+* When k is the youngest entry of a full queue, no entry is free for the
+  tail, and the next block is predicted from the target at k+1. A later
+  rewind through k would then complete the instruction with the target's
+  first parcel. A split instruction delivered from the decoder path always
+  has its second block in the queue, so only one that the micro-op path
+  delivered whole, before that block was written, can meet this case.
 * An override of k rewrites it and rolls the BPU pointer back to k+1. The
   BPU offers its P1 block before it knows of the override, and the FTQ drops
   a write that comes in the override cycle. P1 predicts that block again
@@ -721,7 +735,8 @@ second half of an instruction that was delivered with the block before. A
 predicted-taken slot on it is stale, so predecode judges it even though
 nothing is emitted there. It redirects early with a fall-through at that
 parcel, which cuts the block after it and fetches again from the first owed
-instruction.
+instruction. A block cut inside a transfer at its room is fetched as falling
+through, and the block after it is its tail, so the rule covers it too.
 
 Decoder and micro-op queue
 ~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -631,3 +631,24 @@ were made. No separate review was held for them.
      - M
      - Requests taken in that cycle are dropped with the holding slots and not counted, as when they were refused. An MSHR allocated in the flush cycle is marked stale by the FENCE.I as any other.
      - formal-icache-prefetch; icache unit bench; straight_fence_i_in_flight_*, callgraph_deep500_short_fence_in_flight_*
+
+Cases found in the laid-out RTL
+-------------------------------
+
+The front-end tests of the laid-out RTL found the case below. Its fix is in
+the RTL now.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 36 4 30 25
+
+   * - #
+     - Failing case
+     - Sev
+     - Fix
+     - Covered by
+   * - 50
+     - A redirect at a 32-bit instruction split across a page end cuts block k at the page end, and the next block is predicted from the redirect target. A refetch or watchdog rewind through k then completes the instruction with the target block's first parcel, and a restart point 2 bytes past the end of k drops that parcel.
+     - C
+     - The restart keeps the second parcel in a 2-byte tail block at k+1 that falls through, and the pointers resume at k+2. A block cut inside a transfer at its room is fetched as falling through, so the aligner completes the transfer from the tail. The tail is never trained. A full queue with k as its youngest entry leaves no entry for the tail, so the case remains there (microarchitecture, FTQ).
+     - ftq/ftq_large_1, ftq/ftq_large_2, ftq/ftq_small_1, ftq/ftq_small_2 (the block after a cut at the room starts at the room's end); proof ftq (ap_tail_decided, ap_tail_resume, ap_tail_untrained); page_end_tail_irq_large, page_end_tail_irq_small, page_end_tail_refetch_large, page_end_tail_watchdog_large, page_end_tail_uc_small; page_end_call_irq_large, page_end_call_refetch_small, page_end_jump_irq_small, page_end_jump_watchdog_large
