@@ -185,19 +185,21 @@ module wh_ftq
   assign rst_past_room = rst_end > rst_room;
   assign rst_cut_len = rst_past_room ? rst_room[BLOCK_OFF_W-1:0] : rst_end[BLOCK_OFF_W-1:0];
 
-  // The second parcel of a transfer past the room is kept in a tail block at
-  // k+1 that starts at the room's end and falls through, so a rewind through
-  // k completes the instruction with the right parcel. The forward pointers
-  // then resume after the tail. With k the youngest entry of a full queue
-  // there is no entry for the tail, and the next block is predicted from the
-  // target as before.
+  // After an early redirect, the second parcel of a transfer past the room
+  // is kept in a tail block at k+1 that starts at the room's end and falls
+  // through, so a rewind through k completes the instruction with the right
+  // parcel. The forward pointers then resume after the tail. A backend
+  // restart needs no tail, because its flush leaves nothing of k owed. With
+  // k the youngest entry of a full queue there is no entry for the tail, and
+  // the next block is predicted from the target as before.
   logic rst_tail;
   idx_t tail_idx;
   wh_ftq_ptr_t rst_resume;
   wh_block_t rst_tail_block;
 
-  assign rst_tail   = rst_mis && rst_past_room && !(full && bpu_q == rst_next);
-  assign tail_idx   = ptr_idx(rst_next);
+  assign rst_tail   = rst_mis && restart.src == FL_PREDECODE && rst_past_room &&
+      !(full && bpu_q == rst_next);
+  assign tail_idx = ptr_idx(rst_next);
   assign rst_resume = rst_tail ? ptr_inc(rst_next) : rst_next;
 
   always_comb begin
@@ -944,6 +946,9 @@ module wh_ftq
     fetch_valid && !fetch_empty && mis_q[fch_idx_now] && past_room_q[fch_idx_now] &&
     !no_tail_q[fch_idx_now] && fch_inc != bpu_q |-> tail_q[fch_idx_next] &&
     blk_q[fch_idx_next].start == fetch_block.start + VA_W'(fetch_block.len));
+  // No restart point names a tail block.
+  a_rewind_not_tail :
+  assert property (@(posedge clk) disable iff (!rst_n) rew_take |-> !tail_q[ptr_idx(flush.ptr)]);
   a_tail_alone :
   assert property (@(posedge clk) disable iff (!rst_n)
     fetch_valid && !fetch_empty && tail_q[fch_idx_now] |->

@@ -593,6 +593,8 @@ module tb_ftq;
         if (m_mis[slot(q)]) ev_rew_p = q;
       end
     end
+    // No restart point names a tail block.
+    if (m_tail[slot(ev_rew_p)] && ev_rew_p < m_bpu) ev_rewind = 0;
   endtask
 
   task automatic pick_commit();
@@ -978,10 +980,10 @@ module tb_ftq;
           m_mis_len[s] = 4'(restart.len);
           m_mis_target[s] = restart.pc;
           next = k + 1;
-          // A transfer split across the page end leaves its second parcel
-          // in a tail block at k+1, unless k is the youngest entry of a full
-          // queue.
-          if (m_past[s] && !(m_full_now && m_bpu == k + 1)) begin
+          // An early redirect at a transfer split across the room leaves
+          // its second parcel in a tail block at k+1, unless k is the
+          // youngest entry of a full queue.
+          if (ev_restart == EV_PREDECODE && m_past[s] && !(m_full_now && m_bpu == k + 1)) begin
             int t;
             t = slot(k + 1);
             m_blk[t] = '0;
@@ -1168,7 +1170,7 @@ module tb_ftq;
         "ftq: %0d mispredicts, %0d predecode (%0d cut at the room, %0d fetched again), %0d commit-time cut, %0d commit-time drop",
         n_mispredicts, n_predecode, n_cut_room, n_fetch_room, n_commit_cut, n_commit_drop);
     $display(
-        "ftq: %0d tail blocks (%0d fetched after their cut block), %0d cuts without room for one",
+        "ftq: %0d tail blocks (%0d fetched after their cut block), %0d cuts at the room without one",
         n_tails, n_tail_fetched, n_no_tail);
     $display(
         "ftq: %0d rewinds (%0d to the held entry), %0d commits, %0d trained, %0d run-ahead, %0d checkpoints, %0d summaries (%0d merged, %0d reloaded)",
