@@ -469,14 +469,14 @@ between fetch and BPU.
 
 * A mispredict at (k, off) cuts block k after the branch and keeps the
   resolved outcome for training. Younger blocks are dropped, and the three
-  forward pointers restart at k+1, or at k+2 after a tail block (below).
+  forward pointers restart at k+1.
 * A commit-time redirect at (k, off) drops k when the offset is zero. With a
   nonzero offset, k is cut there and retires through the redirect. The
   pointers restart at the first dropped block.
 * An early redirect from predecode or the micro-op path cuts k like a
   mispredict, after the redirecting transfer, which may end 2 bytes past the
   predicted end. The fetch pointer restarts at k+1, because k is already
-  fetched.
+  fetched, or at k+2 after a tail block (below).
 * A block that a mispredict or predecode redirect cut is fetched again only
   by a refetch or watchdog rewind to a restart point inside it, and then as
   cut, ending at the redirecting transfer with its resolved direction and
@@ -484,20 +484,24 @@ between fetch and BPU.
 * A cut never passes the block's room, which is the page end or the window
   plus 2 bytes from its start. When the redirecting instruction is split
   across that end, the stored length stops at the room and training still
-  gets the instruction's real end. The restart then also writes a tail block
-  at k+1, which starts at the end of the room, is 2 bytes long and falls
-  through, and the forward pointers restart at k+2. A rewind through k
-  fetches k as falling through, so the aligner completes the instruction
-  from the tail, as in the first fetch, and a transfer redirects again from
-  there. No instruction starts in the tail. It retires through the commit of
-  a younger block and leaves the queue without a training record, so it
-  never changes the predictor entry of a real block with the same start.
+  gets the instruction's real end. An early redirect then also writes a tail
+  block at k+1, which starts at the end of the room, is 2 bytes long and
+  falls through, and the forward pointers restart at k+2. A refetch or
+  watchdog rewind through k fetches k as falling through, so the aligner
+  completes the instruction from the tail, as in the first fetch, and a
+  transfer redirects again from there. No instruction starts in the tail,
+  and no restart point names it. It retires through the commit of a younger
+  block and leaves the queue without a training record, so it never changes
+  the predictor entry of a real block with the same start.
+* A backend restart writes no tail. Its flush empties the micro-op queue
+  and moves the restart point to the target's block, so no rewind passes
+  through k again, and the target's block stays at k+1.
 * When k is the youngest entry of a full queue, no entry is free for the
-  tail, and the next block is predicted from the target at k+1. A later
-  rewind through k would then complete the instruction with the target's
-  first parcel. A split instruction delivered from the decoder path always
-  has its second block in the queue, so only one that the micro-op path
-  delivered whole, before that block was written, can meet this case.
+  tail, and the next block is predicted from the target at k+1. This does
+  not arise at a page end. The early redirect of an instruction split across
+  it comes from predecode, which completed the instruction with the next
+  block's parcel, so that block is in the queue, and a micro-op line never
+  holds such an instruction.
 * An override of k rewrites it and rolls the BPU pointer back to k+1. The
   BPU offers its P1 block before it knows of the override, and the FTQ drops
   a write that comes in the override cycle. P1 predicts that block again

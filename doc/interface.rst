@@ -127,12 +127,12 @@ instr       raw bits of the first instruction, compressed ones zero-extended
 =========== ================================================================
 
 An instruction belongs to the block that holds its first parcel, even when its
-second parcel was fetched with the next block. After a redirect at an
-instruction split across a page end, the block that holds its second parcel
-stays in the FTQ, so the micro-ops of the redirect target carry the pointer
-after that block. ``ftq_ptr`` has 7 bits in both
-builds, the wrap bit above the index. The index counts from 0 to the FTQ size
-minus 1 and then returns to 0 with the wrap bit inverted.
+second parcel was fetched with the next block. After an early redirect of the
+front end at an instruction split across a page end, the block that holds
+its second parcel stays in the FTQ, so the micro-ops of the redirect target
+carry the pointer after that block. ``ftq_ptr`` has 7 bits in both builds,
+the wrap bit above the index. The index counts from 0 to the FTQ size minus 1
+and then returns to 0 with the wrap bit inverted.
 
 Registers. A source is valid when the instruction reads that operand by its
 format, a read of ``x0`` included (valid with index 0). ``rd`` is valid when
