@@ -180,6 +180,7 @@ module wh_ftq_formal
   st_e st_q[ENTRIES];
   logic [ENTRIES-1:0] wrap_q;
   logic [ENTRIES-1:0] fetched_q;  // delivered to fetch since written
+  logic [ENTRIES-1:0] tail_q;  // tail block written by a restart
 
   function automatic wh_ftq_ptr_t entry_ptr(int i, logic [ENTRIES-1:0] wraps);
     wh_ftq_ptr_t p;
@@ -243,6 +244,16 @@ module wh_ftq_formal
   wh_ftq_ptr_t rst_first;
   assign rst_first = (restart.commit_time && src_off == '0) ? src_ptr : inc(src_ptr);
 
+  // An early redirect at an instruction that ends past its block's room
+  // leaves a tail block at k+1, unless k is the youngest entry of a full
+  // queue. The room compare is taken from the design, to keep block starts
+  // out of the proof.
+  logic tail_expect;
+  wh_ftq_ptr_t src_next;
+  assign src_next = inc(src_ptr);
+  assign tail_expect = src_sel == SEL_PREDECODE && u_dut.rst_past_room &&
+      !(full && bpu == src_next);
+
   // Legal sources: the named block was fetched and has not retired, except
   // that a commit-time redirect may name the end of a retired block.
   always_comb begin
@@ -250,6 +261,10 @@ module wh_ftq_formal
       assume (src_sel <= SEL_REFETCH);
       assume (in_range(src_ptr));
       assume (src_len == 4'd2 || src_len == 4'd4);
+      // No instruction starts in a tail block, so no redirect names it.
+      if (src_sel == SEL_MISPREDICT || src_sel == SEL_PREDECODE || src_sel == SEL_COMMIT_TIME) begin
+        assume (!(tail_q[src_ptr[IDX_W-1:0]] && st_q[src_ptr[IDX_W-1:0]] != ST_FREE));
+      end
       if (src_sel == SEL_MISPREDICT || src_sel == SEL_PREDECODE) begin
         assume (src_fetched && age(src_ptr, head) < age(bpu, head));
         assume (age(ret, head) <= age(src_ptr, head));
@@ -363,6 +378,7 @@ module wh_ftq_formal
       for (int i = 0; i < ENTRIES; i++) st_q[i] <= ST_FREE;
       wrap_q <= '0;
       fetched_q <= '0;
+      tail_q <= '0;
     end else begin
       for (int i = 0; i < ENTRIES; i++) begin
         if (drop_now[i]) st_q[i] <= ST_FREE;
@@ -372,6 +388,13 @@ module wh_ftq_formal
           st_q[i] <= ST_LIVE;
           wrap_q[i] <= wr_ptr[FTQ_IDX_W];
           fetched_q[i] <= 1'b0;
+          tail_q[i] <= 1'b0;
+        end
+        if (tail_expect && 32'(rst_first[IDX_W-1:0]) == i) begin
+          st_q[i] <= ST_LIVE;
+          wrap_q[i] <= rst_first[FTQ_IDX_W];
+          fetched_q[i] <= 1'b0;
+          tail_q[i] <= 1'b1;
         end
         if (fetch_valid && fetch_ready && 32'(fetch_ptr[IDX_W-1:0]) == i) fetched_q[i] <= 1'b1;
       end
@@ -444,6 +467,28 @@ module wh_ftq_formal
     end
   end
 
+  // A restart resumes after its tail block, which leaves without training.
+  logic [ENTRIES-1:0] tail_ok;
+
+  always_comb begin
+    for (int i = 0; i < ENTRIES; i++) begin
+      tail_ok[i] = st_q[i] == ST_FREE || u_dut.tail_q[i] == tail_q[i];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst_n) begin
+      ap_tail_decided : assert (u_dut.rst_tail == tail_expect);
+      ap_tail_shadow : assert (&tail_ok);
+    end
+    if (rst_n && $past(rst_n) && $past(tail_expect)) begin
+      ap_tail_resume : assert (bpu == inc(inc($past(src_ptr))) && fch == bpu && pf == bpu);
+    end
+    if (rst_n && $past(rst_n) && $past(dispatch && tail_q[dispatch_idx])) begin
+      ap_tail_untrained : assert (!train_valid);
+    end
+  end
+
   // Reachability of the interesting cases
   always_ff @(posedge clk) begin
     if (rst_n) begin
@@ -456,6 +501,9 @@ module wh_ftq_formal
       cover (restart.valid && restart.commit_time && drop_now != '0 && retire_now != '0);
       cp_bypass : cover (fetch_valid && fetch_ready && !owed);
       cp_wrap : cover (bpu[FTQ_IDX_W] && head[FTQ_IDX_W] && dispatch);
+      cp_tail : cover (tail_expect && bpu == inc(src_ptr));
+      cp_tail_fetched : cover (fetch_valid && fetch_ready && owed && tail_q[fetch_ptr[IDX_W-1:0]]);
+      cp_tail_freed : cover (dispatch && tail_q[dispatch_idx]);
     end
   end
 
