@@ -94,9 +94,9 @@ transfer can be predicted in the block that holds its first parcel.
 Every instruction belongs to the block that holds its first parcel. When a
 block ends on the first parcel of a 32-bit instruction, the aligner keeps the
 parcel and completes the instruction with the first parcel of the next block,
-which is sequential by construction. This holds for a block that a redirect
-cut inside such an instruction too, because the FTQ then keeps the second
-parcel in a tail block of its own. A block may therefore hold no
+which is sequential by construction. This holds too when an early redirect
+has cut such a block and a rewind fetches it again, because the FTQ keeps the
+second parcel in a tail block of its own. A block may therefore hold no
 instruction start, and the retire-through commit port lets such a block
 retire.
 
