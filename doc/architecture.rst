@@ -94,7 +94,9 @@ transfer can be predicted in the block that holds its first parcel.
 Every instruction belongs to the block that holds its first parcel. When a
 block ends on the first parcel of a 32-bit instruction, the aligner keeps the
 parcel and completes the instruction with the first parcel of the next block,
-which is sequential by construction. A block may therefore hold no
+which is sequential by construction. This holds too when an early redirect
+has cut such a block and a rewind fetches it again, because the FTQ keeps the
+second parcel in a tail block of its own. A block may therefore hold no
 instruction start, and the retire-through commit port lets such a block
 retire.
 
@@ -472,16 +474,32 @@ between fetch and BPU.
 * An early redirect from predecode or the micro-op path cuts k like a
   mispredict, after the redirecting transfer, which may end 2 bytes past the
   predicted end. The fetch pointer restarts at k+1, because k is already
-  fetched.
+  fetched, or at k+2 after a tail block (below).
 * A block that a mispredict or predecode redirect cut is fetched again only
   by a refetch or watchdog rewind to a restart point inside it, and then as
   cut, ending at the redirecting transfer with its resolved direction and
   target. The uncut copy could end inside that instruction or run past it.
 * A cut never passes the block's room, which is the page end or the window
   plus 2 bytes from its start. When the redirecting instruction is split
-  across that end, the stored length stops at the room and the instruction is
-  completed from the next block, as in the first fetch. Training still gets
-  the instruction's real end.
+  across that end, the stored length stops at the room and training still
+  gets the instruction's real end. An early redirect then also writes a tail
+  block at k+1, which starts at the end of the room, is 2 bytes long and
+  falls through, and the forward pointers restart at k+2. A refetch or
+  watchdog rewind through k fetches k as falling through, so the aligner
+  completes the instruction from the tail, as in the first fetch, and a
+  transfer redirects again from there. No instruction starts in the tail,
+  and no restart point names it. It retires through the commit of a younger
+  block and leaves the queue without a training record, so it never changes
+  the predictor entry of a real block with the same start.
+* A backend restart writes no tail. Its flush empties the micro-op queue
+  and moves the restart point to the target's block, so no rewind passes
+  through k again, and the target's block stays at k+1.
+* When k is the youngest entry of a full queue, no entry is free for the
+  tail, and the next block is predicted from the target at k+1. This does
+  not arise at a page end. The early redirect of an instruction split across
+  it comes from predecode, which completed the instruction with the next
+  block's parcel, so that block is in the queue, and a micro-op line never
+  holds such an instruction.
 * An override of k rewrites it and rolls the BPU pointer back to k+1. The
   BPU offers its P1 block before it knows of the override, and the FTQ drops
   a write that comes in the override cycle. P1 predicts that block again
@@ -719,7 +737,8 @@ second half of an instruction that was delivered with the block before. A
 predicted-taken slot on it is stale, so predecode judges it even though
 nothing is emitted there. It redirects early with a fall-through at that
 parcel, which cuts the block after it and fetches again from the first owed
-instruction.
+instruction. A block cut inside a transfer at its room is fetched as falling
+through, and the block after it is its tail, so the rule covers it too.
 
 Decoder and micro-op queue
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
