@@ -3,28 +3,32 @@
 ending in a branch taken at random whose both targets push.
 
 The deepest function branches on a bit of a xorshift generator to a call
-placed 0x300 bytes further on, in a line of its own, or falls through to a
-call. In the _coret programs the far target starts with a co-routine return
-(JALR ra, 0(t0)) instead, which resumes a stub entered with JAL t0, so that
-every return stays predictable.
+in a line of its own, or falls through to a call. In the _coret programs the
+far target starts with a co-routine return (JALR ra, 0(t0)) instead, which
+resumes a stub entered with JAL t0, so that every return stays predictable.
 
 Usage: ras_push_full.py --list | ras_push_full.py NAME OUTPUT.S
 """
 
 import sys
 
-PASSES = 60
+PASSES = 120
 SLOTS = (32, 16)
 # calls below the slots that the branch's target needs committed
 SPARE = 4
 # The code starts 8 KB aligned, so these offsets fix the I-cache sets.
 LEAF_AT = 0x800
 CHAIN_AT = 0x1000
-# past the deepest function, in a micro-op cache set of its own in both builds
-FAR_AT = 0x300
+# Past the deepest function, in the last 16 bytes of a line that shares its
+# micro-op cache set with no other code. The windows fetched past it on its
+# first, unpredicted visit then fall in the next line's set.
+FAR_AT = 0x330
 GATES_AT = 0x4000
 GATE_STRIDE = 0x2000
 GATE_SET_OFFSET = 0xC00
+# Four times the ways of the large I-cache, so a gate has been evicted when
+# its turn comes again
+GATES = 32
 
 
 def names():
@@ -61,10 +65,12 @@ def program(slots, coret):
         "main:",
         *prologue(),
         "  li s2, 0x2545f4914f6cdd1d",
-        "  la s5, gate0",
-        f"  li s4, {GATE_STRIDE}",
+        "  la s3, gate0",
         f"  li s0, {PASSES}",
         "1:",
+        f"  andi s5, s0, {GATES - 1}",
+        f"  slli s5, s5, {GATE_STRIDE.bit_length() - 1}",
+        "  add s5, s5, s3",
         "  slli t1, s2, 13",
         "  xor s2, s2, t1",
         "  srli t1, s2, 7",
@@ -72,7 +78,6 @@ def program(slots, coret):
         "  slli t1, s2, 17",
         "  xor s2, s2, t1",
         *wide("jal ra, f1"),
-        "  add s5, s5, s4",
         "  addi s0, s0, -1",
         "  bnez s0, 1b",
         "  li a0, 0",
@@ -131,9 +136,9 @@ def program(slots, coret):
         ]
 
     # GATES
-    # One per pass, all in one I-cache set, so that their misses and the
-    # sequential lines fetched after them evict none of the code above.
-    for index in range(PASSES):
+    # All in one I-cache set, so that their misses and the sequential lines
+    # fetched after them evict none of the code above.
+    for index in range(GATES):
         lines += [
             f"  .org main + {GATES_AT + index * GATE_STRIDE + GATE_SET_OFFSET:#x}",
             f"gate{index}:",
