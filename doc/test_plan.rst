@@ -651,6 +651,20 @@ counter (see Return stack and predictor tests).
        RAS_EN clear. In ``coroutine_shadow_large`` the swaps run in a
        function whose return unwinds past the last co-routine entry, one
        SHADOW_MISMATCH, and main's epilogue retires after it
+   * - ``ras_push_full_*``
+     - a chain of calls four deeper than the return-stack slots (36 large,
+       20 small), then a branch taken at random whose targets both push: a
+       call in a line of its own and the call after the branch, and in the
+       ``_coret`` runs a co-routine return at the far target. The fifth
+       function reaches its call through a jump to one of 32 lines in one
+       I-cache set, so the jump mispredicts and the line misses. The first
+       four calls commit during the fill, and the rest of the chain fills
+       every slot with calls in flight when the branch resolves. Branches
+       resolve 2 to 4 cycles and instructions complete 40 to 60 cycles after
+       delivery, with 40 to 60 cycles of memory latency. The runs take the
+       micro-op cache on and off (``_no_uc``), require a sample of the
+       class they target, no shadow-stack mismatch and 99% of returns
+       predicted (``+window_hit_min_pm=990``)
    * - ``wd_limit0_*`` to ``wd_limit12_small``
      - WD_LIMIT at 0, 1, 3, 8, 10 and 12, all below its floor of 64, on
        ``calls``, ``indirect`` and ``uc_early`` under the bench's watchdog of
@@ -673,7 +687,9 @@ Every run of these cases passes in both simulators except
 an I-cache hit, and it is listed as known on ``redirect-latency-ic``.
 ``shadow_call_before_commit_small`` fails the same check in both simulators
 for the same reason: every return-stack slot holds a call whose commit the
-stack has not yet seen.
+stack has not yet seen. The eight ``ras_push_full_*`` runs fail the
+redirect-latency checks in both simulators for that reason too, with
+redirects of 11 to 48 cycles to a block that pushes.
 
 The bench options of these cases are:
 
