@@ -94,11 +94,11 @@ def program(slots, coret):
     for level in range(1, depth):
         lines += ["  .balign 64", f"f{level}:", *prologue()]
         if level == gated:
-            # A call's slot is freed when the block after its callee's first
-            # block retires, so the stall goes between the call into this
-            # function and the next. The jump to a line never fetched before
-            # mispredicts and waits for the fill, and the calls before it
-            # commit while the rest of the chain is in flight.
+            # The jump to a gate mispredicts and waits for a fill, and the
+            # calls into f1 to f4 commit and free their slots meanwhile. A
+            # slot is freed only once the block after its callee's first
+            # block retires, so the call into this function keeps its slot
+            # until the gate commits, and the chain then fills every slot.
             lines += ["  jr s5", f"f{level}_return:"]
         else:
             lines += wide(f"jal ra, f{level + 1}")
