@@ -666,6 +666,15 @@ counter (see Return stack and predictor tests).
      - a loop exit that falls through to a LUI across the page end, so the
        mispredict redirect names an instruction across a page. The runs
        require an I-cache hit sample (``+ic_redirect_limit=10``)
+   * - ``page_split_rewind_*``
+     - a loop of short ADDIs that runs into an ADDI at 0x80002FFE whose
+       upper half is a C.J at 0x80003000. Each of 40 rounds enters through
+       the C.J, so the predictors learn a taken block at the page start, and
+       then takes a trap into the loop (an ECALL with ``+trap_direct``),
+       whose first pass predicts the C.J again. The loop starts at
+       0x80002F00 (large) and at 0x80002FA6 (small, ``page_split_rewind16``
+       with UC_ENTER 3). The backend resolves and completes 2 to 4 cycles
+       after delivery
 
 Every run of these cases passes in both simulators except
 ``coroutine_small`` under the simulator. Its mispredict redirect to
@@ -673,7 +682,10 @@ Every run of these cases passes in both simulators except
 an I-cache hit, and it is listed as known on ``redirect-latency-ic``.
 ``shadow_call_before_commit_small`` fails the same check in both simulators
 for the same reason: every return-stack slot holds a call whose commit the
-stack has not yet seen.
+stack has not yet seen. ``page_split_rewind_*`` fail in both simulators and
+are listed as known on ``stream`` and ``progress``: the ADDI at 0x80002FFE
+is completed with the parcel at 0x80003002 after the rewind that follows
+its block's predecode redirect.
 
 The bench options of these cases are:
 
