@@ -674,7 +674,24 @@ counter (see Return stack and predictor tests).
        whose first pass predicts the C.J again. The loop starts at
        0x80002F00 (large) and at 0x80002FA6 (small, ``page_split_rewind16``
        with UC_ENTER 3). The backend resolves and completes 2 to 4 cycles
-       after delivery
+       after delivery. ``page_split_rewind_ic_*`` run the same with UC_EN
+       clear
+   * - ``page_split_jal_*``, ``page_split_branch_*``
+     - the same loop up to a JAL or a BNE at 0x80002FFE, from
+       ``page_split.py``. The JAL's round enters the loop 2 bytes further in
+       each time, so the block that holds it starts at a new address and
+       predecode redirects its first pass. The BNE is taken on about half of
+       the passes. ``_refetch`` runs refetch after every mispredicted BNE at
+       its commit, which names the point 2 bytes past the page end, and
+       ``_at_transfer`` runs refetch at the BNE. ``page_split_jal_refetch_*``
+       refetch after one commit in five (``+refetch_pm=200``), so some
+       refetches name the point 2 bytes past the page end after the taken
+       JAL. ``_ic`` runs clear UC_EN.
+       The runs require no watchdog restart (``+watchdog_max=0``). We found
+       no legal input that makes the watchdog restart at that point, because
+       a slow backend fills the queue, which clears the count (with
+       ``+deliver_ready_pct=5`` and WD_LIMIT 8 the count read 0), so it is
+       reached by refetches only
 
 Every run of these cases passes in both simulators except
 ``coroutine_small`` under the simulator. Its mispredict redirect to
