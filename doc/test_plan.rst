@@ -689,16 +689,34 @@ counter (see Return stack and predictor tests).
      - a loop exit that falls through to a LUI across the page end, so the
        mispredict redirect names an instruction across a page. The runs
        require an I-cache hit sample (``+ic_redirect_limit=10``)
+   * - ``page_split_rewind_*``
+     - a loop of short ADDIs that runs into an ADDI at 0x80002FFE whose
+       upper half is a C.J at 0x80003000. Each of 40 rounds enters through
+       the C.J, so the predictors learn a taken block at the page start, and
+       then takes a trap into the loop (an ECALL with ``+trap_direct``),
+       whose first pass predicts the C.J again. The loop starts at
+       0x80002F00 (large) and at 0x80002FA6 (small, ``page_split_rewind16``
+       with UC_ENTER 3). The backend resolves and completes 2 to 4 cycles
+       after delivery. ``page_split_rewind_ic_*`` run the same with UC_EN
+       clear
+   * - ``page_split_jal_*``, ``page_split_branch_*``
+     - the same loop up to a JAL or a BNE at 0x80002FFE, from
+       ``page_split.py``. The JAL's round enters the loop 2 bytes further in
+       each time, so the block that holds it starts at a new address and
+       predecode redirects its first pass. The BNE is taken on about half of
+       the passes. ``_refetch`` runs refetch after every mispredicted BNE at
+       its commit, which names the point 2 bytes past the page end, and
+       ``_at_transfer`` runs refetch at the BNE. ``page_split_jal_refetch_*``
+       refetch after one commit in five (``+refetch_pm=200``), so some
+       refetches name the point 2 bytes past the page end after the taken
+       JAL. ``_ic`` runs clear UC_EN.
+       The runs require no watchdog restart (``+watchdog_max=0``). We found
+       no legal input that makes the watchdog restart at that point, because
+       a slow backend fills the queue, which clears the count (with
+       ``+deliver_ready_pct=5`` and WD_LIMIT 8 the count read 0), so it is
+       reached by refetches only
 
-Every run of these cases passes in both simulators except
-``coroutine_small`` under the simulator. Its mispredict redirect to
-``main_side`` at cycle 355 takes 13 cycles on what the checker classifies as
-an I-cache hit, and it is listed as known on ``redirect-latency-ic``.
-``shadow_call_before_commit_small`` fails the same check in both simulators
-for the same reason: every return-stack slot holds a call whose commit the
-stack has not yet seen. The eight ``ras_push_full_*`` runs fail the
-redirect-latency checks in both simulators for that reason too, with
-redirects of 11 to 48 cycles to a block that pushes.
+Every run of these cases passes in both simulators.
 
 The bench options of these cases are:
 
