@@ -233,7 +233,8 @@ def generated_sources(workdir, wanted):
     """Programs written by the generators in the cases folder.
 
     A generator NAME.py prints the programs it writes with --list and writes
-    one with "NAME.py PROGRAM OUTPUT.S". Its random seed is fixed inside it.
+    one with "NAME.py PROGRAM OUTPUT.S". Its random seed is fixed inside it,
+    or given by the program's name.
     """
     sources = []
     for generator in sorted(CASES.glob("*.py")):
