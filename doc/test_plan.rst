@@ -144,6 +144,9 @@ for a test in each build.
    * - directed front-end cases
      - the last block of ``dv/tests/list`` (seeds 1401 to 1465)
      - see Directed front-end cases below
+   * - random programs around page ends
+     - ``page_ends_*``
+     - see Random programs around page ends below
    * - micro-op cache: directed cases
      - ``uc_*``
      - a line hit by blocks with other ends, a BTB entry that predicts a
@@ -703,6 +706,54 @@ The bench options of these cases are:
    * - ``+flip_in_turn``
      - with ``+flip_all_rams``, the RAMs take their flips in turn from a
        random first one
+
+Random programs around page ends
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``page_ends.py`` writes random programs whose code crosses twelve 4 KB page
+ends. The number in a program's name seeds it (``page_ends_1471``), and the
+test that runs it has the same seed. Each page end holds a loop, or a
+function that a loop in its page calls, made of random 16-bit and 32-bit ALU
+instructions from up to 0x3C0 bytes before the end to a short tail after it.
+At the end sits one element:
+
+- a 32-bit instruction at offset 0xFFE whose second parcel is a 16-bit
+  instruction of its own (C.J, C.BEQZ or C.BNEZ, C.JR, C.JALR or an ALU
+  instruction), which other entries run as the first instruction of a block;
+- a 32-bit JAL, conditional branch, JALR, ALU instruction, loop-closing
+  branch or return across the end;
+- a C.J at the page start, a call whose return address is the page start, a
+  return at the page start, or a LUI or AUIPC at 0xFFC with its ADDI in the
+  next page.
+
+A dispatcher picks one of the entry stubs 100 times with a shift register.
+A stub enters a site at its loop head, at its element or at the page start,
+with a trip count of 1 to 16, so the predictors learn blocks that start at a
+page start and then meet the same bytes as the second parcel of a split
+instruction. The runs add the rewinds that fetch a block again from a
+restart point:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Tests
+     - Settings
+   * - ``page_ends_large``, ``page_ends_small``
+     - UC_ENTER at its reset value and at 3, refetches and interrupts at 5
+       per mille of commits
+   * - ``page_ends_uc1_large``
+     - UC_ENTER 1, interrupts at 10 per mille taken without the stub
+       (``+trap_direct``), delivery ready 80% of cycles
+   * - ``page_ends_watchdog_small``
+     - UC_ENTER 1, WD_LIMIT 0 (its floor), refetches, branches resolved up
+       to 30 cycles after delivery
+   * - ``page_ends_ic_only_large``, ``page_ends_ic_only_small``
+     - UC_EN clear, refetches at 10 and interrupts at 5 per mille, WD_LIMIT 0
+       in the small build
+
+The bench checks the micro-ops that commit, so a wrong instruction that only
+a wrong path delivers is not seen.
 
 Cover points
 ~~~~~~~~~~~~
