@@ -429,6 +429,34 @@ class wh_tb_backend;
     block_start = start;
   endfunction
 
+  // WRONG PATH
+  // Only bare translation without moved images is checked, where pc is the
+  // physical address. Fused pairs and fetch faults are left out.
+  function void check_wrong_path(wh_uop_t uop);
+    bit [PA_W-1:0] address = PA_W'(uop.pc);
+    bit [31:0] bits;
+    wh_uop_t expected;
+    string fields;
+    if (options.translated() || options.va_offset != 0 || options.alt_pages != 0) return;
+    if (uop.fused || (uop.exc_valid && uop.exc_cause != EXC_ILLEGAL)) return;
+    bits = 32'(memory.read_parcel(address));
+    if (bits[1:0] == 2'b11) bits[31:16] = memory.read_parcel(address + 2);
+    expected = check.reference.decoder.decode(bits, uop.pc);
+    fields = wh_ref_checker::differences(expected, uop);
+    if (fields != "") begin
+      fail($sformatf(
+           "wrong-path micro-op differs from the code in memory (fields:%s)\n  expected %s\n  seen     %s",
+           fields,
+           wh_tb_check::describe(
+               expected
+           ),
+           wh_tb_check::describe(
+               uop
+           )
+           ));
+    end
+  endfunction
+
   // DELIVERY
   function void take(wh_uop_t uop);
     inflight_t item;
@@ -440,6 +468,7 @@ class wh_tb_backend;
     item.complete_cycle = cycle + random.between(options.complete_min, options.complete_max);
     if (!path_ok || fetch_position >= stream.size()) begin
       wrong_path_uops++;
+      if (options.wrong_path_check) check_wrong_path(uop);
       window.push_back(item);
       return;
     end

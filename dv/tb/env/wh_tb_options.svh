@@ -64,6 +64,7 @@ class wh_tb_options;
   bit trap_direct = 0;  // traps return at once instead of through the stub
   bit refetch_at_transfer = 0;  // a mispredicted transfer is refetched once at its commit
   bit block_check = 0;  // every micro-op lies in the window and page of its block's start
+  bit wrong_path_check = 0;  // wrong-path micro-ops decode the code in memory at their pc
   int unsigned early_commit_cycle = 0;  // nonzero: a commit in this cycle after reset
   int unsigned early_commit_ptr = 0;
 
@@ -167,6 +168,7 @@ class wh_tb_options;
     trap_direct = $test$plusargs("trap_direct");
     refetch_at_transfer = $test$plusargs("refetch_at_transfer");
     block_check = $test$plusargs("block_check");
+    wrong_path_check = $test$plusargs("wrong_path_check");
     void'($value$plusargs("early_commit_cycle=%d", early_commit_cycle));
     void'($value$plusargs("early_commit_ptr=%d", early_commit_ptr));
 
