@@ -695,6 +695,11 @@ The bench options of these cases are:
      - a mispredicted transfer is refetched once when it commits
    * - ``+block_check``
      - every micro-op must lie in the window and page of its block's start
+   * - ``+wrong_path_check``
+     - every micro-op delivered off the path, except fused pairs and fetch
+       faults, must decode the code in memory at its ``pc``. Only bare
+       translation without ``+va_offset`` or a second address space is
+       checked, because there ``pc`` is the physical address
    * - ``+watchdog_max=N``
      - the closing read of CNT_WATCHDOG may show at most N restarts
    * - ``+alt_base``, ``+alt_pages``, ``+alt_va``, ``+alt_asid``
@@ -752,8 +757,8 @@ restart point:
      - UC_EN clear, refetches at 10 and interrupts at 5 per mille, WD_LIMIT 0
        in the small build
 
-The bench checks the micro-ops that commit, so a wrong instruction that only
-a wrong path delivers is not seen.
+Every run also checks the wrong-path micro-ops against the code in memory
+(``+wrong_path_check``).
 
 Cover points
 ~~~~~~~~~~~~
