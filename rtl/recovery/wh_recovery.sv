@@ -326,8 +326,9 @@ module wh_recovery
   // ---------------------------------------------------------------------------
   // WATCHDOG
   // ---------------------------------------------------------------------------
-  // An FTQ-full stall is legitimate only once every block has been fetched. While blocks are still owed, a full FTQ is the symptom of a
-  // delivery hang rather than a cause, so it must not stop the count.
+  // An FTQ-full stall is legitimate only once every block has been fetched.
+  // While blocks are still owed, a full FTQ is the symptom of a delivery hang
+  // rather than a cause, so it must not stop the count.
   logic wd_owed;
   logic wd_pending;
   logic wd_progress;
