@@ -189,17 +189,17 @@ module wh_ftq
   // is kept in a tail block at k+1 that starts at the room's end and falls
   // through, so a rewind through k completes the instruction with the right
   // parcel. The forward pointers then resume after the tail. A backend
-  // restart needs no tail, because its flush leaves nothing of k owed. With
-  // k the youngest entry of a full queue there is no entry for the tail, and
-  // the next block is predicted from the target as before.
+  // restart needs no tail, because its flush leaves nothing of k owed. The
+  // tail always replaces an entry, because predecode completed the
+  // instruction with the parcel of k+1, and no micro-op line holds an
+  // instruction split across a page end.
   logic rst_tail;
   idx_t tail_idx;
   wh_ftq_ptr_t rst_resume;
   wh_block_t rst_tail_block;
 
-  assign rst_tail   = rst_mis && restart.src == FL_PREDECODE && rst_past_room &&
-      !(full && bpu_q == rst_next);
-  assign tail_idx = ptr_idx(rst_next);
+  assign rst_tail   = rst_mis && restart.src == FL_PREDECODE && rst_past_room;
+  assign tail_idx   = ptr_idx(rst_next);
   assign rst_resume = rst_tail ? ptr_inc(rst_next) : rst_next;
 
   always_comb begin
@@ -809,8 +809,8 @@ module wh_ftq
     end
   end
 
-  // Cuts at the room that found no entry free for their tail
-  logic [ENTRIES-1:0] no_tail_q;
+  // Cuts at the room by a backend restart, which no rewind passes
+  logic [ENTRIES-1:0] backend_cut_q;
   idx_t fch_idx_now;
   idx_t fch_idx_next;
 
@@ -819,9 +819,9 @@ module wh_ftq
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      no_tail_q <= '0;
+      backend_cut_q <= '0;
     end else if (rst_mis || rst_commit_cut) begin
-      no_tail_q[rst_idx] <= rst_past_room && !rst_tail;
+      backend_cut_q[rst_idx] <= rst_past_room && !rst_tail;
     end
   end
 
@@ -939,13 +939,17 @@ module wh_ftq
   a_block_len_legal :
   assert property (@(posedge clk) disable iff (!rst_n)
     wr_take |-> wr_block.len != '0 && 32'(wr_block.len) <= MAX_BLOCK_BYTES);
-  // The block after one cut at its room starts at that room's end. Only a
-  // cut that met a full queue goes without its tail.
+  // The block after one cut at its room by an early redirect is its tail,
+  // which starts at that room's end and replaces an allocated entry.
   a_tail_follows_cut :
   assert property (@(posedge clk) disable iff (!rst_n)
     fetch_valid && !fetch_empty && mis_q[fch_idx_now] && past_room_q[fch_idx_now] &&
-    !no_tail_q[fch_idx_now] && fch_inc != bpu_q |-> tail_q[fch_idx_next] &&
+    !backend_cut_q[fch_idx_now] && fch_inc != bpu_q |-> tail_q[fch_idx_next] &&
     blk_q[fch_idx_next].start == fetch_block.start + VA_W'(fetch_block.len));
+  a_tail_replaces_entry :
+  assert property (@(posedge clk) disable iff (!rst_n) rst_tail |-> allocated(
+      rst_next, head_q, bpu_q
+  ));
   // No restart point names a tail block.
   a_rewind_not_tail :
   assert property (@(posedge clk) disable iff (!rst_n) rew_take |-> !tail_q[ptr_idx(flush.ptr)]);

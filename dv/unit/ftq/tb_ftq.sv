@@ -102,7 +102,6 @@ module tb_ftq;
   int m_ret = 0;  // first block not retired
   int m_trained = 0;  // records taken from the training port
   int m_tails_freed = 0;  // tail blocks freed without a record
-  bit m_full_now = 0;  // the queue is full in this cycle
 
   wh_block_t m_blk[N];
   int m_len[N];
@@ -110,7 +109,7 @@ module tb_ftq;
   bit m_mis[N];
   bit m_past[N];  // cut at its room, inside the redirecting instruction
   bit m_tail[N];  // tail block after a cut at the room
-  bit m_no_tail[N];  // cut at the room with no tail after it
+  bit m_no_tail[N];  // cut at the room by a backend restart, no tail after it
   logic [BLOCK_OFF_W-1:0] m_mis_off[N];
   bit m_mis_taken[N];
   wh_cfi_e m_mis_cfi[N];
@@ -565,6 +564,9 @@ module tb_ftq;
         ev_restart = EV_PREDECODE;
         ev_off = 2 * ($urandom() % (m_len[slot(ev_k)] / 2));
         if (($urandom() % 4) == 0) ev_off = m_len[slot(ev_k)] - 2;
+        // Predecode completes an instruction past the room with the parcel
+        // of k+1, so that block is in the queue.
+        if (ev_k + 1 >= m_bpu && ev_off + 4 > block_room(slot(ev_k))) ev_restart = EV_NONE;
       end
     endcase
   endtask
@@ -810,7 +812,6 @@ module tb_ftq;
     if (wr_ptr !== ptr_of(exp_wr))
       fail($sformatf("wr_ptr %0h, expected block %0d", wr_ptr, exp_wr));
     design_count = m_bpu - m_trained - m_tails_freed - (train_valid ? 1 : 0);
-    m_full_now   = design_count == N;
     if (wr_ready !== (design_count < N)) begin
       fail($sformatf("wr_ready %0b with %0d entries held", wr_ready, design_count));
     end
@@ -981,9 +982,8 @@ module tb_ftq;
           m_mis_target[s] = restart.pc;
           next = k + 1;
           // An early redirect at a transfer split across the room leaves
-          // its second parcel in a tail block at k+1, unless k is the
-          // youngest entry of a full queue.
-          if (ev_restart == EV_PREDECODE && m_past[s] && !(m_full_now && m_bpu == k + 1)) begin
+          // its second parcel in a tail block at k+1.
+          if (ev_restart == EV_PREDECODE && m_past[s]) begin
             int t;
             t = slot(k + 1);
             m_blk[t] = '0;
@@ -1170,7 +1170,7 @@ module tb_ftq;
         "ftq: %0d mispredicts, %0d predecode (%0d cut at the room, %0d fetched again), %0d commit-time cut, %0d commit-time drop",
         n_mispredicts, n_predecode, n_cut_room, n_fetch_room, n_commit_cut, n_commit_drop);
     $display(
-        "ftq: %0d tail blocks (%0d fetched after their cut block), %0d cuts at the room without one",
+        "ftq: %0d tail blocks (%0d fetched after their cut block), %0d backend cuts at the room",
         n_tails, n_tail_fetched, n_no_tail);
     $display(
         "ftq: %0d rewinds (%0d to the held entry), %0d commits, %0d trained, %0d run-ahead, %0d checkpoints, %0d summaries (%0d merged, %0d reloaded)",
