@@ -496,12 +496,10 @@ between fetch and BPU.
 * A backend restart writes no tail. Its flush empties the micro-op queue
   and moves the restart point to the target's block, so no rewind passes
   through k again, and the target's block stays at k+1.
-* When k is the youngest entry of a full queue, no entry is free for the
-  tail, and the next block is predicted from the target at k+1. This does
-  not arise at a page end. The early redirect of an instruction split across
-  it comes from predecode, which completed the instruction with the next
-  block's parcel, so that block is in the queue, and a micro-op line never
-  holds such an instruction.
+* The tail always replaces an entry that is in the queue. The early
+  redirect of an instruction split across a page end comes from predecode,
+  which completed the instruction with the parcel of k+1, and a micro-op
+  line never holds such an instruction.
 * An override of k rewrites it and rolls the BPU pointer back to k+1. The
   BPU offers its P1 block before it knows of the override, and the FTQ drops
   a write that comes in the override cycle. P1 predicts that block again
