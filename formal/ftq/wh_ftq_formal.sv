@@ -245,14 +245,12 @@ module wh_ftq_formal
   assign rst_first = (restart.commit_time && src_off == '0) ? src_ptr : inc(src_ptr);
 
   // An early redirect at an instruction that ends past its block's room
-  // leaves a tail block at k+1, unless k is the youngest entry of a full
-  // queue. The room compare is taken from the design, to keep block starts
-  // out of the proof.
+  // leaves a tail block at k+1. The room compare is taken from the design,
+  // to keep block starts out of the proof.
   logic tail_expect;
   wh_ftq_ptr_t src_next;
   assign src_next = inc(src_ptr);
-  assign tail_expect = src_sel == SEL_PREDECODE && u_dut.rst_past_room &&
-      !(full && bpu == src_next);
+  assign tail_expect = src_sel == SEL_PREDECODE && u_dut.rst_past_room;
 
   // Legal sources: the named block was fetched and has not retired, except
   // that a commit-time redirect may name the end of a retired block.
@@ -272,6 +270,8 @@ module wh_ftq_formal
       end
       if (src_sel == SEL_PREDECODE) begin
         assume (age(src_ptr, head) < age(fch, head));
+        // Predecode completed a split instruction with the parcel of k+1.
+        if (u_dut.rst_past_room) assume (age(src_next, head) < age(bpu, head));
       end
       if (src_sel == SEL_COMMIT_TIME) begin
         if (src_off == '0) begin
@@ -501,7 +501,7 @@ module wh_ftq_formal
       cover (restart.valid && restart.commit_time && drop_now != '0 && retire_now != '0);
       cp_bypass : cover (fetch_valid && fetch_ready && !owed);
       cp_wrap : cover (bpu[FTQ_IDX_W] && head[FTQ_IDX_W] && dispatch);
-      cp_tail : cover (tail_expect && bpu == inc(src_ptr));
+      cp_tail : cover (tail_expect);
       cp_tail_fetched : cover (fetch_valid && fetch_ready && owed && tail_q[fetch_ptr[IDX_W-1:0]]);
       cp_tail_freed : cover (dispatch && tail_q[dispatch_idx]);
     end
