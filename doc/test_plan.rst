@@ -665,6 +665,11 @@ counter (see Return stack and predictor tests).
        micro-op cache on and off (``_no_uc``), require a sample of the
        class they target, no shadow-stack mismatch and 99% of returns
        predicted (``+window_hit_min_pm=990``)
+   * - ``ras_push_deep_*``
+     - the same chain sixteen calls deeper than the slots and without the
+       gate, so that calls are pushed past a full stack in the chain itself
+       and the returns follow at once. At least 99% of returns must be
+       predicted, with no shadow-stack mismatch
    * - ``wd_limit0_*`` to ``wd_limit12_small``
      - WD_LIMIT at 0, 1, 3, 8, 10 and 12, all below its floor of 64, on
        ``calls``, ``indirect`` and ``uc_early`` under the bench's watchdog of
@@ -687,9 +692,10 @@ Every run of these cases passes in both simulators except
 an I-cache hit, and it is listed as known on ``redirect-latency-ic``.
 ``shadow_call_before_commit_small`` fails the same check in both simulators
 for the same reason: every return-stack slot holds a call whose commit the
-stack has not yet seen. The eight ``ras_push_full_*`` runs fail the
-redirect-latency checks in both simulators for that reason too, with
-redirects of 11 to 48 cycles to a block that pushes.
+stack has not yet seen. The eight ``ras_push_full_*`` runs and
+``ras_push_deep_small`` fail the redirect-latency checks in both simulators
+for that reason too, with redirects of 9 to 48 cycles to a block that
+pushes.
 
 The bench options of these cases are:
 

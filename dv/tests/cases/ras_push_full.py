@@ -7,6 +7,10 @@ in a line of its own, or falls through to a call. In the _coret programs the
 far target starts with a co-routine return (JALR ra, 0(t0)) instead, which
 resumes a stub entered with JAL t0, so that every return stays predictable.
 
+The ras_push_deep programs nest sixteen calls deeper than the slots, with no
+gate, so that pushes pass a full stack in the chain itself and the returns
+follow at once.
+
 Usage: ras_push_full.py --list | ras_push_full.py NAME OUTPUT.S
 """
 
@@ -16,6 +20,7 @@ PASSES = 120
 SLOTS = (32, 16)
 # calls below the slots that the branch's target needs committed
 SPARE = 4
+DEEP_SPARE = 16
 # The code starts 8 KB aligned, so these offsets fix the I-cache sets.
 LEAF_AT = 0x800
 CHAIN_AT = 0x1000
@@ -34,8 +39,9 @@ GATES = 32
 def names():
     programs = {}
     for slots in SLOTS:
-        programs[f"ras_push_full{slots}"] = (slots, False)
-        programs[f"ras_push_full{slots}_coret"] = (slots, True)
+        programs[f"ras_push_full{slots}"] = (slots, SPARE, False)
+        programs[f"ras_push_full{slots}_coret"] = (slots, SPARE, True)
+        programs[f"ras_push_deep{slots}"] = (slots, DEEP_SPARE, False)
     return programs
 
 
@@ -51,12 +57,13 @@ def epilogue():
     return ["  ld ra, 8(sp)", "  addi sp, sp, 16", "  ret"]
 
 
-def program(slots, coret):
-    depth = slots + SPARE
-    gated = SPARE + 1
+def program(slots, spare, coret):
+    depth = slots + spare
+    gated = SPARE + 1 if spare == SPARE else None
     lines = [
         f"  # {depth} nested functions over {slots} return-stack slots, "
-        f"{'co-routine return' if coret else 'call'} at the far target",
+        f"{'co-routine return' if coret else 'call'} at the far target"
+        f"{', a gate before the call into f' + str(gated + 1) if gated else ''}",
         "  .option norelax",
         "  .option rvc",
         "  .text",
@@ -65,7 +72,7 @@ def program(slots, coret):
         "main:",
         *prologue(),
         "  li s2, 0x2545f4914f6cdd1d",
-        "  la s3, gate0",
+        "  la s3, gate0" if gated else "  li s3, 0",
         f"  li s0, {PASSES}",
         "1:",
         f"  andi s5, s0, {GATES - 1}",
@@ -138,7 +145,7 @@ def program(slots, coret):
     # GATES
     # All in one I-cache set, so that their misses and the sequential lines
     # fetched after them evict none of the code above.
-    for index in range(GATES):
+    for index in range(GATES if gated else 0):
         lines += [
             f"  .org main + {GATES_AT + index * GATE_STRIDE + GATE_SET_OFFSET:#x}",
             f"gate{index}:",
@@ -154,9 +161,8 @@ def main():
         return 0
     if len(sys.argv) != 3 or sys.argv[1] not in names():
         sys.exit(__doc__)
-    slots, coret = names()[sys.argv[1]]
     with open(sys.argv[2], "w") as out:
-        out.write(program(slots, coret))
+        out.write(program(*names()[sys.argv[1]]))
     return 0
 
 
