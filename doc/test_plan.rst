@@ -605,15 +605,18 @@ counter (see Return stack and predictor tests).
      - Case
    * - ``page_end_call_*``, ``page_end_jump_*``
      - a call, and a jump back, whose second parcel lies in the next page.
-       The ``_irq``, ``_refetch`` and ``_watchdog`` runs add interrupts,
-       backend refetches or a watchdog limit of 8 cycles, so that rewinds
-       pass through the block cut at the page end
+       The ``_irq`` and ``_refetch`` runs add interrupts or backend
+       refetches, so that rewinds pass through the block cut at the page
+       end. The ``_watchdog`` runs set WD_LIMIT to 8 (the 64-cycle floor)
+       with the backend ready in half of the cycles, but the watchdog
+       restarted in none of them (CNT_WATCHDOG reads 0), so they show only
+       that the short limit leaves the stream unchanged
    * - ``page_end_tail_*``
      - an ADDI across a page end whose second parcel is a C.J that the
        predictor learns as a taken block at the page start, entered in turn
        at the C.J and through the ADDI. The predecode redirect cuts the block
-       before the page end inside the ADDI, and interrupts, refetches, the
-       watchdog or the micro-op path rewind through it
+       before the page end inside the ADDI, and interrupts, refetches or the
+       micro-op path rewind through it
    * - ``window_end_call_large``, ``space_window_call_large``
      - a JAL at the window's last parcel, which extends its block by 2 bytes,
        and an AUIPC at offset 28 with its JALR at offset 32 of one block.
