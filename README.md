@@ -46,7 +46,11 @@ call's target and holds 16 committed frames in flops for the walker, widens
 the I-cache's prefetch path to four lines a cycle, lets the micro-op path
 redirect early as predecode does, and mends a set of front-end defects at
 page and block ends, in fusion, in the shadow stack, the watchdog and the
-reset ports. The unit constraints now split every boundary's period between
+reset ports. After an early redirect at an instruction split across a page
+end, the FTQ keeps the instruction's second parcel in a block of its own, so
+a later rewind completes it with the right parcel, and a call predicted while
+every return-stack slot holds an uncommitted call no longer waits for a
+commit. The unit constraints now split every boundary's period between
 its two sides and time the reset release. The layout table says which rows
 are of which RTL. The tables below give each target beside its measured
 figure and the make target that measured it. The known issues list the
@@ -63,8 +67,9 @@ wrong micro-op, a data corruption or a hang.
   predictor (four tagged tables), overriding in the third cycle, with global,
   path and folded histories restored from per-block checkpoints.
 - Return stack: 32 speculative slots linked in allocation order, checkpointed
-  per block, over a 512-entry shadow call stack of committed state that
-  refills underflow, checks every committed return, logs a mismatch and
+  per block, in which a push with every slot taken reuses the slot of the
+  oldest call in flight, over a 512-entry shadow call stack of committed state
+  that refills underflow, checks every committed return, logs a mismatch and
   resynchronizes after an unwind or a longjmp. Every frame keeps its call's
   target, and two read ports give the prefetcher's walker and the BPU's call
   report a frame's return address, target and the frame below. The walker
@@ -405,26 +410,12 @@ Targets missed:
   micro-op mode starts near the line the set has just lost and misses within
   two lookups. Three passes take 89 cycles, 47 of them idle at four path
   switches. With UC_ENTER at 15 the second loop runs at 2.95 (probe).
-- coroutine_small takes 13 cycles under the simulator from a mispredict
-  redirect at cycle 355 to its first micro-op at `main_side` (0x8000008a),
-  whose line is filled, against the 10 of an I-cache hit (9 under
-  Verilator). The target block starts with a co-routine return, which
-  pushes, and all 16 slots of the small build's return stack hold calls
-  that the stack has not yet seen commit, so P1 holds the block in cycles
-  356 to 359. The stack learns of commits only from the training stream.
-  The oldest of those calls, in block 0x15, committed at cycle 338, but the
-  FTQ keeps its youngest retired block off the training stream until a
-  younger one retires. That happened with the commit in the redirect's own
-  cycle, and the record freed a slot for cycle 360. From P1 on, the path
-  takes the 8 cycles of the stage tables. The latency limits assume a free
-  FTQ entry (interface, Redirect latency) and do not mention the return
-  stack, so the checker counts the case correctly.
-- shadow_call_before_commit_small takes 20 cycles under the simulator from a
-  mispredict redirect at cycle 2609 to an I-cache hit at 0x800000fe, and 13
-  under Verilator at cycle 360, against 10. It is the return-stack wait of
-  coroutine_small: every target block holds a call, and with commits 40 to
-  60 cycles after delivery the blocks in flight hold 16 or more calls, as
-  many as the small build's return stack has slots.
+- A push into a full return stack takes the slot of the oldest call in
+  flight. Until that call commits, a pop that reaches it predicts nothing
+  (or the return of the call below it, which then mispredicts), and the
+  walker and call-report ports find no frame for it, which costs the
+  call-graph prefetcher those frames. The overflow runs (ras_push_full_*,
+  ras_push_deep_*) still predict 99.95% of their returns.
 - stale_jump_smc_after_fence_small takes 9 cycles under the simulator from a
   mispredict redirect at cycle 2858 to a micro-op cache hit at 0x80000074
   (the loop's JALR), against 6, after a FENCE.I at cycle 2766 and three
