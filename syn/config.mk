@@ -154,6 +154,15 @@ export MACRO_PLACEMENT_TCL = $(WH_ROOT)/syn/wh_uop_cache_macros.tcl
 export PLACE_DENSITY = 0.40
 endif
 
+# FTQ PLACEMENT
+# At the common density the large unit's hold repair found no room beside the
+# checkpoint buffer without slowing the checkpoint read, and paths from ckpt
+# and meta into it and the metadata RAMs ended 31.9 ps short at BC. Placement
+# aims at half density to leave room for the padding.
+ifeq ($(DESIGN_NAME)-$(WH_BUILD),wh_ftq-large)
+export PLACE_DENSITY = 0.50
+endif
+
 # PINS
 # Several units have more port bits than every second track of the die edge
 # holds, so pins may take every track.
