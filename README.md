@@ -135,7 +135,7 @@ another target. Accuracy is measured after the first quarter of the program.
 | Same, first 2,000-function program over four I-caches | at least 60% | 15.7% large (5,534 and 6,564); 8.3% small (17,430 and 19,009) | `make test`, callgraph256_miss_reduction_large, callgraph128_miss_reduction_small (known) |
 | Same, small build, first 500-function program over four of its I-caches | at least 60% | 54.2% (2,417 and 5,273) | `make test`, callgraph_s500_miss_reduction_small (known) |
 | Call-graph prefetches used | at least 50% | 87.2% large and 95.1% small on the acceptance programs; 67.9% small on the 2,000-function program over four small I-caches; 87.0% and 65.8% on the first 2,000-function program; 97.2% on the first 500-function program | `make test`, callgraph_deep2000_cgp_on_large, callgraph_deep500_cgp_on_small, callgraph_deep2000_128_cgp_on_small, callgraph256_cgp_on_large, callgraph128_cgp_on_small, callgraph_s500_cgp_on_small |
-| Clock, unit synthesis estimate with wires | 2,500 ps | under the port budgets of `syn/wh_ifu.sdc`, met by wh_ras (+30 ps large, +39 ps small), wh_cgp (+26, +40), wh_regs (+4, +10), wh_decoder (+5, +12), wh_uop_queue (+5, +2), wh_aligner (+2, +3), wh_itlb (+1, +4) and the small wh_uop_cache (+1); missed by wh_bpu (-247, -185), wh_recovery (-159, -160), wh_ftq (-47, -43), the large wh_uop_cache (-17) and wh_icache (-8, -12), each on a port path (known issues, Sign-off) | `make synth-unit UNIT=...` |
+| Clock, unit synthesis estimate with wires | 2,500 ps | under the port budgets of `syn/wh_ifu.sdc`, met by wh_ras (+15 ps large, +25 ps small), wh_cgp (+26, +40), wh_regs (+4, +10), wh_decoder (+5, +12), wh_uop_queue (+5, +2), wh_aligner (+2, +3), wh_itlb (+1, +4) and the small wh_uop_cache (+1); missed by wh_bpu (-199, -199), wh_recovery (-154, -166), wh_ftq (-49, -42), the large wh_uop_cache (-17) and wh_icache (-8, -12), each on a port path (known issues, Sign-off) | `make synth-unit UNIT=...` |
 | Clock, whole large design, synthesis estimate with wires | 2,500 ps | missed by 522 ps (-522.1 ps, the aligner's `pkt` register to its compaction buffer `u_compact.buffer`). Synthesis found the clock out of reach and relaxed it for the whole design, so paths that meet in their own unit miss here too. The next paths are the micro-op cache's `data_way_q` to its U3 register `u3_rd_q` (-512.2 ps), the BPU's P2 register to the return stack's `ovr_addr_q` (-511.7 ps) and `redirect_valid` to the I-cache's `drop_carry_q` (-478.2 ps); 895,943 cells, 274,517 µm² | `make synth` |
 | Clock, whole small design, synthesis estimate with wires | 2,500 ps | met with 78 ps to spare (+77.5 ps, the micro-op cache's `data_way_q` to its U3 register `u3_rd_q`); 561,948 cells, 124,674 µm² | `make synth SYNTH_BUILD=small` |
 | Line and branch coverage of the RTL, both builds | 90% each | 99.6% of 6,821 lines, 99.2% of 2,020 branches, 46 of 46 cover points | `make coverage` |
@@ -202,12 +202,12 @@ equal to the RTL.
 
 | Unit | Build | Routed cells | Setup, WC | Hold, BC | Clock tree, WC | Routed netlist from X |
 |---|---|---|---|---|---|---|
-| wh_bpu | large | 135,957 logic (346,539 in all) | **-329.8 ps** | +0.6 ps | 207 to 408 ps | pass, with traffic (control outputs known, 200 blocks, 16 overrides, 184 metadata writes, 16 calls) |
-| wh_bpu | small | 113,978 logic (293,095 in all) | **-148.6 ps** | +0.9 ps | 185 to 224 ps | pass, with traffic (control outputs known, 200 blocks, 16 overrides, 184 metadata writes, 16 calls) |
-| wh_ras | large | 95,132 logic (222,033 in all) | +52.0 ps | +9.8 ps | 214 to 254 ps | pass, with traffic (calls, a restore, an override and two frame reads) |
-| wh_ras | small | 60,552 logic (140,273 in all) | +42.4 ps | +7.0 ps | 204 to 234 ps | pass, with traffic (calls, a restore, an override and two frame reads) |
-| wh_ftq | large | 82,848 logic (165,529 in all) | **-91.7 ps** | +8.2 ps | 171 to 393 ps | pass, with traffic (control outputs known, 8 blocks fetched) |
-| wh_ftq | small | 71,840 logic (140,997 in all) | **-38.4 ps** | +6.0 ps | 142 to 328 ps | pass, with traffic (control outputs known, 8 blocks fetched) |
+| wh_bpu | large | 133,955 logic (339,066 in all) | **-300.0 ps** | +0.7 ps | 216 to 367 ps | pass, with traffic (control outputs known, 200 blocks, 16 overrides, 184 metadata writes, 16 calls) |
+| wh_bpu | small | 115,221 logic (296,914 in all) | **-160.8 ps** | +0.2 ps | 137 to 229 ps | pass, with traffic (control outputs known, 200 blocks, 16 overrides, 184 metadata writes, 16 calls) |
+| wh_ras | large | 95,261 logic (221,797 in all) | +57.8 ps | +7.9 ps | 213 to 263 ps | pass, with traffic (calls, a restore, an override and two frame reads) |
+| wh_ras | small | 60,281 logic (141,241 in all) | +38.2 ps | +6.2 ps | 196 to 223 ps | pass, with traffic (calls, a restore, an override and two frame reads) |
+| wh_ftq | large | 85,810 logic (178,884 in all) | **-145.8 ps** | +8.4 ps | 148 to 391 ps | pass, with traffic (control outputs known, 8 blocks fetched) |
+| wh_ftq | small | 69,617 logic (140,375 in all) | **-34.1 ps** | +7.7 ps | 136 to 312 ps | pass, with traffic (control outputs known, 8 blocks fetched) |
 | wh_cgp | large | 52,243 logic (194,435 in all) | +123.4 ps | +10.9 ps | 186 to 237 ps | not run (equivalence undecided) |
 | wh_cgp | small | 46,625 logic (118,081 in all) | +121.8 ps | +12.1 ps | 155 to 224 ps | not run (equivalence undecided) |
 | wh_itlb | large | 34,016 logic (79,553 in all) | +200.7 ps | +4.8 ps | 180 to 204 ps | pass, with traffic (control outputs known, 15 hits) |
@@ -222,8 +222,8 @@ equal to the RTL.
 | wh_uop_cache | small | 200,102 logic (441,181 in all) | +29.6 ps | +13.0 ps | 340 to 390 ps | pass, with traffic (control outputs known, 32 micro-ops from the I-cache path and 16 from the cache, 0 refetches) |
 | wh_uop_queue | large | 90,968 logic (200,812 in all) | +33.5 ps | +14.9 ps | 197 to 224 ps | pass, with traffic (control outputs known, 144 micro-ops delivered) |
 | wh_uop_queue | small | 36,938 logic (81,358 in all) | +28.2 ps | +14.8 ps | 168 to 188 ps | pass, with traffic (control outputs known, 72 micro-ops delivered) |
-| wh_recovery | large | 2,442 logic (4,003 in all) | **-114.1 ps** | +5.6 ps | 186 to 196 ps | pass, with traffic (control outputs known, 4 restart cycles) |
-| wh_recovery | small | 2,521 logic (4,052 in all) | **-89.6 ps** | +5.5 ps | 187 to 198 ps | pass, with traffic (control outputs known, 4 restart cycles) |
+| wh_recovery | large | 2,541 logic (4,059 in all) | **-106.4 ps** | +5.4 ps | 188 to 198 ps | pass, with traffic (control outputs known, 4 restart cycles) |
+| wh_recovery | small | 2,523 logic (4,108 in all) | **-94.8 ps** | +5.5 ps | 189 to 198 ps | pass, with traffic (control outputs known, 4 restart cycles) |
 | wh_regs | large | 8,734 logic (19,013 in all) | +114.7 ps | +3.3 ps | 179 to 193 ps | pass, with traffic (control outputs known, 9 transfers) |
 | wh_regs | small | 8,799 logic (19,481 in all) | +142.4 ps | +5.3 ps | 180 to 196 ps | pass, with traffic (control outputs known, 9 transfers) |
 
@@ -260,6 +260,11 @@ Settings beyond the common ones, each for a unit whose first layout failed:
   arrived 496 ps late at the worst register. That layout missed setup by
   159.4 ps from the P2 block start to `ras_ovr_valid`, although the same
   logic meets with about 137 ps to spare on a tree that arrives at 200 ps.
+- The large wh_ftq is placed at a density of 0.50. At 0.60 its first layout
+  of this version missed hold by 31.9 ps from the `meta` and `ckpt` inputs
+  into the metadata RAMs and the checkpoint buffer, where repair found no
+  room for padding, and missed setup by 133.4 ps. At 0.50 hold is met, and
+  setup misses by 145.8 ps on a tree that arrives 28 ps later.
 - The large wh_ras met setup after one RTL change: the restored checkpoint's
   lookup in the held shadow entries now passes one choice on its way to
   `ras_ckpt`, instead of three in a row.
@@ -362,17 +367,20 @@ Targets missed:
   522 ps, and the small one meets it.
 - Five units miss 2,500 ps in their synthesis estimates under the port
   budgets of `syn/wh_ifu.sdc` (`make synth-unit`), each on a port path that
-  is part of a path through several units (see Sign-off): wh_bpu by 247 ps
-  large and 185 ps small, wh_recovery by 159 ps and 160 ps, wh_ftq by 47 ps
-  and 43 ps, the large wh_uop_cache by 17 ps and wh_icache by 8 ps and
+  is part of a path through several units (see Sign-off): wh_bpu by 199 ps
+  large and small, wh_recovery by 154 ps and 166 ps, wh_ftq by 49 ps
+  and 42 ps, the large wh_uop_cache by 17 ps and wh_icache by 8 ps and
   12 ps. These are the best figures after two attempts. The first gave the
   budgets one crossing time per net. The second took the flush out of the
   micro-op cache's queue write, the decoder's ready and the queue's write
   report, took the flush and FENCE.I off the I-cache's ports, registered the
   micro-op cache's set clear after an I-cache line drop and the return
   stack's `train_ready`, formed the BPU's P3 compare ahead of the
-  directions, and joined the port paths bit by bit. wh_ras now meets
-  (+30 ps large, +39 ps small).
+  directions, and joined the port paths bit by bit. wh_ras meets (+15 ps
+  large, +25 ps small). The figures of wh_bpu, wh_ras, wh_ftq and
+  wh_recovery are of this RTL, from the synthesis step of their layouts
+  with three threads. With the return stack's wait gone from P1, the
+  large wh_bpu moved from -247 ps to -199 ps.
 - A redirect to a micro-op cache hit must reach the queue within 6 cycles.
   The port checker classifies every redirect of every front-end test from the
   ports and the bench's own records (interface specification, section
@@ -498,29 +506,45 @@ Sign-off:
   the one generated from the previous RTL's runs, under which the unit
   estimates above were measured. Closing these paths needs a register on
   the flush and restart broadcast or per-bit needs from synthesis, and
-  neither was done.
+  neither was done. The table still names the return stack's `ras_full`
+  and `ras_full_stall`, which this RTL removed, so those two entries match
+  no port.
 - Hold after routing is thin on the aligner (+2.1 ps large, +2.8 ps small),
   the small decoder (+2.4 ps) and the large register block (+3.3 ps),
-  although repair aims 5 ps past zero.
+  although repair aims 5 ps past zero, and on wh_bpu (+0.7 ps large,
+  +0.2 ps small, from `ckpt_rd_data` to `ras_ckpt_rd`), which aims 25 ps
+  past zero.
 - Eight layouts of this version miss the release check (make pnr steps,
-  section Layout and gate level). The wh_bpu, large wh_recovery and large
-  wh_uop_cache layouts are second or third attempts on this version, the
-  large wh_icache's is the second after the previous version's, and the
-  wh_ftq and small wh_recovery misses are on port paths that no layout
-  setting changes, so they were laid out once. Their worst paths:
-  - wh_bpu, large -329.8 ps from `p1_pc` to `ftq_wr_block` (the launching
-    register's clock arrives at 393 ps against the 200 ps of the port
-    clock), then the P3 registers to `ftq_ovr_ptr` (-328.5 ps); small
-    -148.6 ps from P3 to `ftq_ovr_ptr`. The first layouts of this version,
-    under an earlier split of the budgets, missed by 709.0 ps and 700.9 ps.
-    Trials of the clock tree builder on the placed large unit found no
-    earlier latest arrival.
-  - wh_ftq, large -91.7 ps and small -38.4 ps, from the checkpoint read's
+  section Layout and gate level). The wh_bpu, wh_ras, wh_ftq and wh_recovery
+  rows are new layouts of this RTL, once each but the large wh_ftq (twice,
+  for hold). The large wh_uop_cache layout is the third attempt on the
+  previous changes, and the large wh_icache's the second after the previous
+  version's. The wh_bpu, wh_ftq and wh_recovery misses are on port paths that
+  no layout setting changes. Their worst paths:
+  - wh_bpu, large -300.0 ps from `p1_pc` to `ftq_wr_block` (the launching
+    register's clock arrives at 360 ps against the 200 ps of the port
+    clock), then the P3 registers to `ftq_ovr_ptr` (-296.2 ps) and the
+    BTB's forwarding register to `ftq_ovr_valid` (-292.6 ps); small
+    -160.8 ps from P3 to `ftq_ovr_ptr`, then `p1_pc` to `ftq_wr_block`
+    (-119.3 ps). The previous layouts of this unit missed by 329.8 ps and
+    148.6 ps with the return stack's wait in P1, and the large one's gain
+    comes from an earlier clock, not from shorter logic. The first layouts
+    of the previous RTL, under an earlier split of the budgets, missed by
+    709.0 ps and 700.9 ps. Trials of the clock tree builder on the placed
+    large unit found no earlier latest arrival. In the large layout, hold
+    repair put 500 to 970 ps of buffers on `train_valid` and `restart`
+    input paths, which miss setup by up to 69.6 ps.
+  - wh_ftq, large -145.8 ps and small -34.1 ps, from the checkpoint read's
     forwarding register to `ckpt_rd_data`, whose crossing comes at 380 ps,
-    on trees that reach their registers at up to 393 ps and 328 ps.
-  - wh_recovery, large -114.1 ps and small -89.6 ps, from `bpu_ovr_valid`
-    to `flush` and from `redirect_valid` to `restart`, the override and
-    restart paths through several units.
+    on trees that reach their registers at up to 391 ps and 312 ps. In the
+    large layout the write bypass (`wr_block` to `fetch_block`, -27.5 ps)
+    and the restart into the tail block's start register (-42.7 ps,
+    through about 350 ps of hold buffers) miss as well. The previous
+    layouts, without the tail block, missed by 91.7 ps and 38.4 ps.
+  - wh_recovery, large -106.4 ps from `redirect` (its commit-time cause
+    bit) to `flush`, and small -94.8 ps from `bpu_ovr_valid` to `flush`, the
+    override and redirect paths through several units, which the budgets
+    give no time in this unit.
   - wh_icache, large -120.1 ps, from `ra_req` into the prefetch drop
     register through 924 ps of hold buffers. Every failing end of this
     layout is an input path whose hold buffers leave 72 to 267 ps of hold
