@@ -1,5 +1,7 @@
 // Seeded generator shared by the models. It does not depend on the
-// simulator's own seeding, so a seed gives the same run in both simulators.
+// simulator's own seeding. A seed still gives different runs in the two
+// simulators, because only the first takes the clock's change from X to 0
+// at time zero as a falling edge, on which the models draw.
 class wh_tb_random;
   bit [63:0] state;
 
