@@ -255,11 +255,12 @@ give few samples. Every run reports:
 The micro-op cache class and the I-cache class are separate checks, so a
 known line for one does not excuse the other. With the micro-op path's early
 redirect, every classified micro-op cache hit of every front-end run takes at
-most 6 cycles but in three runs listed as known on ``redirect-latency-uc``.
+most 6 cycles but in five runs listed as known on ``redirect-latency-uc``.
 ``calls_redirect_latency_uc_large`` measures no micro-op cache hit at all,
 because three of its sets see more line starts than ways.
-``stale_jump_smc_after_fence_small`` takes 9 cycles under the simulator on a
-hit after a FENCE.I, for a cause not traced. ``cfi_settings_large`` takes 9
+``stale_jump_smc_after_fence_small``, ``page_ends_large`` and
+``page_ends_uc1_large`` take 9 cycles under the simulator on hits whose line
+the line build never installed, so the probe misses. ``cfi_settings_large`` takes 9
 under Verilator on a redirect after which a CTRL write clears UC_EN, which the
 design answers from the I-cache path while the checker keeps the class it
 gave at the redirect. The nine runs that
@@ -1007,8 +1008,7 @@ passes ``stream``, ``protocol`` and ``assertion``.
    * - redirect within 6 cycles on a micro-op cache hit and 10 on an I-cache
        hit
      - every test, ``cfi_redirect_latency_*``, ``calls_redirect_latency_*``
-     - ``redirect-latency-uc`` (known in one run), ``redirect-latency-ic``
-       (known in ``coroutine_small``)
+     - ``redirect-latency-uc`` (known in five runs), ``redirect-latency-ic``
    * - every FTQ entry commits or flushes exactly once
      - the ``ftq`` proof, and its properties bound into ``wh_ftq`` in every
        top-level test and the FTQ bench
