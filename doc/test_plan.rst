@@ -760,6 +760,15 @@ restart point:
 Every run also checks the wrong-path micro-ops against the code in memory
 (``+wrong_path_check``).
 
+Under the simulator (``make top``) ``page_ends_small``,
+``page_ends_watchdog_small`` and both ``_ic_only`` runs pass.
+``page_ends_large`` and ``page_ends_uc1_large`` are listed as known on the
+redirect latency. In both, a mispredict redirect to the instruction after a
+call into a function at a page end, which the checker classifies as a
+micro-op cache hit, takes 9 cycles. In ``page_ends_uc1_large`` an interrupt
+taken at a loop's closing branch split across a page end also takes 11
+cycles on an I-cache hit. The causes were not traced.
+
 Cover points
 ~~~~~~~~~~~~
 
