@@ -767,7 +767,8 @@ redirect latency. In both, a mispredict redirect to the instruction after a
 call into a function at a page end, which the checker classifies as a
 micro-op cache hit, takes 9 cycles. In ``page_ends_uc1_large`` an interrupt
 taken at a loop's closing branch split across a page end also takes 11
-cycles on an I-cache hit. The causes were not traced.
+cycles on an I-cache hit. The causes were not traced. All six runs pass
+under Verilator.
 
 Cover points
 ~~~~~~~~~~~~
