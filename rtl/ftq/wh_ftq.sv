@@ -950,9 +950,10 @@ module wh_ftq
   assert property (@(posedge clk) disable iff (!rst_n) rst_tail |-> allocated(
       rst_next, head_q, bpu_q
   ));
-  // No restart point names a tail block.
+  // No restart point names a tail block. A free entry may keep a stale bit.
   a_rewind_not_tail :
-  assert property (@(posedge clk) disable iff (!rst_n) rew_take |-> !tail_q[ptr_idx(flush.ptr)]);
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rew_take && allocated(flush.ptr, head_q, bpu_q) |-> !tail_q[ptr_idx(flush.ptr)]);
   a_tail_alone :
   assert property (@(posedge clk) disable iff (!rst_n)
     fetch_valid && !fetch_empty && tail_q[fch_idx_now] |->

@@ -218,6 +218,7 @@ module tb_ftq;
   int p_restart = 2;
   int p_override = 4;
   int p_rewind = 1;
+  bit tail_rewind_due = 0;  // a tail block was written and no rewind has followed
   bit draining = 0;
 
   task automatic fail(input string what);
@@ -518,7 +519,10 @@ module tb_ftq;
 
       if (ev_restart == EV_NONE && !draining) begin
         if (($urandom() % 100) < p_override) pick_override();
-        if (($urandom() % 100) < p_rewind) pick_rewind();
+        // A rewind soon after a tail block is written fetches it again.
+        if (($urandom() % 100) < p_rewind || (tail_rewind_due && ($urandom() % 100) < 20)) begin
+          pick_rewind();
+        end
       end
 
       if (draining || ($urandom() % 100) < p_commit) pick_commit();
@@ -589,10 +593,15 @@ module tb_ftq;
     if (m_fch < lo) return;
     ev_rewind = 1;
     ev_rew_p  = lo + $urandom() % (m_fch - lo + 1);
-    // Half the time to a cut block, so that cut lengths are fetched again
+    // Half the time to a cut block, so that cut lengths are fetched again,
+    // and then to one cut inside a split instruction when there is one, so
+    // that its tail block is fetched again
     if ($urandom() % 2) begin
       for (int q = lo; q < m_fch; q++) begin
         if (m_mis[slot(q)]) ev_rew_p = q;
+      end
+      for (int q = lo; q < m_fch; q++) begin
+        if (m_past[slot(q)] && !m_no_tail[slot(q)]) ev_rew_p = q;
       end
     end
     // No restart point names a tail block.
@@ -995,6 +1004,7 @@ module tb_ftq;
             m_mis[t] = 0;
             m_past[t] = 0;
             m_tail[t] = 1;
+            tail_rewind_due = 1;
             m_pd_have[t] = 0;
             m_meta_have[t] = 0;
             forget_summary(t);
@@ -1084,6 +1094,7 @@ module tb_ftq;
         n_writes++;
       end
       if (ev_rewind) begin
+        tail_rewind_due = 0;
         if (ev_rew_p < m_fch) m_fch = ev_rew_p;
         if (ev_rew_p == m_ret - 1) n_rewind_held++;
         n_rewinds++;
