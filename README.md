@@ -136,8 +136,8 @@ another target. Accuracy is measured after the first quarter of the program.
 | Same, small build, first 500-function program over four of its I-caches | at least 60% | 54.2% (2,417 and 5,273) | `make test`, callgraph_s500_miss_reduction_small (known) |
 | Call-graph prefetches used | at least 50% | 87.2% large and 95.1% small on the acceptance programs; 67.9% small on the 2,000-function program over four small I-caches; 87.0% and 65.8% on the first 2,000-function program; 97.2% on the first 500-function program | `make test`, callgraph_deep2000_cgp_on_large, callgraph_deep500_cgp_on_small, callgraph_deep2000_128_cgp_on_small, callgraph256_cgp_on_large, callgraph128_cgp_on_small, callgraph_s500_cgp_on_small |
 | Clock, unit synthesis estimate with wires | 2,500 ps | under the port budgets of `syn/wh_ifu.sdc`, met by wh_ras (+15 ps large, +25 ps small), wh_cgp (+26, +40), wh_regs (+4, +10), wh_decoder (+5, +12), wh_uop_queue (+5, +2), wh_aligner (+2, +3), wh_itlb (+1, +4) and the small wh_uop_cache (+1); missed by wh_bpu (-199, -199), wh_recovery (-154, -166), wh_ftq (-49, -42), the large wh_uop_cache (-17) and wh_icache (-8, -12), each on a port path (known issues, Sign-off) | `make synth-unit UNIT=...` |
-| Clock, whole large design, synthesis estimate with wires | 2,500 ps | missed by 522 ps (-522.1 ps, the aligner's `pkt` register to its compaction buffer `u_compact.buffer`). Synthesis found the clock out of reach and relaxed it for the whole design, so paths that meet in their own unit miss here too. The next paths are the micro-op cache's `data_way_q` to its U3 register `u3_rd_q` (-512.2 ps), the BPU's P2 register to the return stack's `ovr_addr_q` (-511.7 ps) and `redirect_valid` to the I-cache's `drop_carry_q` (-478.2 ps); 895,943 cells, 274,517 µm² | `make synth` |
-| Clock, whole small design, synthesis estimate with wires | 2,500 ps | met with 78 ps to spare (+77.5 ps, the micro-op cache's `data_way_q` to its U3 register `u3_rd_q`); 561,948 cells, 124,674 µm² | `make synth SYNTH_BUILD=small` |
+| Clock, whole large design, synthesis estimate with wires | 2,500 ps | met with 2 ps to spare (+2 ps, the call-graph prefetcher's learning register `r_len_q` to `t_learnable_q`), without relaxing the clock; 906,299 cells, 275,463 µm² | `make synth` |
+| Clock, whole small design, synthesis estimate with wires | 2,500 ps | met with 53 ps to spare (+53 ps, the same learning path from `r_start_q`); 558,182 cells, 124,390 µm² | `make synth SYNTH_BUILD=small` |
 | Line and branch coverage of the RTL, both builds | 90% each | 99.6% of 6,821 lines, 99.2% of 2,020 branches, 46 of 46 cover points | `make coverage` |
 | `.ci/run` on 8 cores | about 30 minutes | 10,381 s of processor time for `make ci` on a clean clone of this version's RTL; its 51 minutes of wall time were taken beside unit layouts and a whole-design synthesis, so the time on 8 idle cores was not measured for this version (22 minutes for 7,973 s of processor time on the previous one) | `make ci`, `.ci/run` |
 
@@ -301,9 +301,9 @@ with the same cycle count as the RTL run:
 
 | Netlist and test | Result | Make target |
 |---|---|---|
-| large, straight_large | pass, 862 cycles, 2,189 of 2,189 trace entries matched (21 s, 1.7 GB peak) | `make gate-top` |
-| large, loops_reset_large | pass, 23,299 cycles with three resets in traffic, 17,226 of 17,226 trace entries matched (168 s, 2.6 GB peak) | `make gate-top GATE_TEST=loops_reset_large` |
-| small, straight_small | pass, 1,749 cycles, 2,189 of 2,189 trace entries matched (20 s, 1.2 GB peak) | `make gate-top SYNTH_BUILD=small` |
+| large, straight_large | pass, 862 cycles, 2,189 of 2,189 trace entries matched (18 s, 2.1 GB peak) | `make gate-top` |
+| large, loops_reset_large | pass, 23,299 cycles with three resets in traffic, 17,226 of 17,226 trace entries matched (179 s, 2.8 GB peak) | `make gate-top GATE_TEST=loops_reset_large` |
+| small, straight_small | pass, 1,749 cycles, 2,189 of 2,189 trace entries matched (22 s) | `make gate-top SYNTH_BUILD=small` |
 
 The gate-level runs above leave out the Verilator build of their benches,
 which takes over an hour on a netlist of 80,000 cells. It was run on
@@ -363,8 +363,8 @@ Targets missed:
   wh_recovery in both builds and the large wh_icache miss setup on paths
   to or from ports, and the large wh_uop_cache misses setup and hold. The
   wh_cgp layouts were not signed off. Sign-off below gives each worst path.
-  The whole large design misses 2,500 ps in its synthesis estimate by
-  522 ps, and the small one meets it.
+  The whole design meets 2,500 ps in its synthesis estimate in both builds,
+  by 2 ps large and 53 ps small.
 - Five units miss 2,500 ps in their synthesis estimates under the port
   budgets of `syn/wh_ifu.sdc` (`make synth-unit`), each on a port path that
   is part of a path through several units (see Sign-off): wh_bpu by 199 ps
@@ -495,20 +495,21 @@ Sign-off:
   netlist the front-end bench checks the ports and the micro-op stream only,
   without the invariants of `formal/sva`. The Verilator half of the
   gate-level runs was left out for every unit but wh_regs and wh_recovery.
-- The whole large design misses 2,500 ps in its synthesis estimate by 522 ps
-  and the small one meets it by 78 ps (`make synth`). The timing analysis
-  after synthesis, with ideal clocks and no wires, shows -295.9 ps small
-  from `redirect_valid` into the FTQ's metadata RAM (-703.4 ps large on the
-  same path). The large build's worst data path is -1,738.0 ps, from the
-  I-cache's `u_axi.beat_id` to `drop_carry_q`, of which 2,102 ps is one
-  unbuffered INVx1 with 101 loads. Hold is -68.4 ps in both builds, from
-  the `redirect` input into recovery's `priv_q` and `satp_q` through one
-  cell. All of these are before repair. `make synth` took 13 minutes large
-  (6.4 GB peak) and 8 minutes small (4.0 GB peak) with four threads.
-  Synthesis found the large clock out of reach and relaxed it for the
-  whole design, so the path it names need not be the one out of reach.
-  The release's RTL met with 54 ps to spare, and which path of this
-  version puts the clock out of reach was not found.
+- The whole design meets 2,500 ps in its synthesis estimate by 2 ps large
+  and 53 ps small (`make synth`), both on the call-graph prefetcher's
+  learning path from its request registers to `t_learnable_q`. The
+  previous RTL missed by 522 ps large, where synthesis relaxed the clock,
+  and the release's RTL met by 54 ps. The timing analysis after synthesis,
+  with ideal clocks and no wires, shows -302.0 ps large and -405.7 ps small
+  from `redirect_valid` into the FTQ's metadata RAM. The reset
+  synchronizer's output reaches the asynchronous pins of every register
+  through one unbuffered inverter (10,566 loads on its first net), which
+  that analysis counts as -62.0 ns large and -42.9 ns small of recovery.
+  Hold is -75.2 ps large and -68.4 ps small, from the `redirect` input into
+  recovery's registers through one cell. All of these are before repair,
+  which the unit layouts do. `make synth` took 51 minutes large (6.1 GB
+  peak) and 47 minutes small (3.7 GB peak) with three threads each, beside
+  the unit layouts and `make ci` on a machine loaded up to 46 times over.
 - Thin margins in the unit synthesis estimates: wh_itlb meets 2,500 ps by
   1 ps (4 ps small), wh_aligner by 2 ps (3 ps small), wh_regs by 4 ps,
   wh_decoder by 5 ps, wh_uop_queue by 5 ps (2 ps small) and the small
