@@ -818,21 +818,18 @@ module wh_ras
 
   // A push takes a slot whose call is not in flight, or the slot of the
   // call exactly one lap older, which is the oldest still holding a slot.
-  alloc_t act_old;
-  alloc_t eff_old;
-
-  assign act_old = slot_alloc_q[slot_of(out.next_alloc)];
-  assign eff_old = slot_alloc_q[slot_of(base.next_alloc)];
+  function automatic logic push_slot_ok(alloc_t next_alloc);
+    alloc_t old;
+    old = slot_alloc_q[slot_of(next_alloc)];
+    return alloc_t'(old - commit_alloc_q) >= alloc_t'(next_alloc - commit_alloc_q) ||
+        old == next_alloc - alloc_t'(SLOTS);
+  endfunction
 
   a_act_push_slot :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    act_push |-> alloc_t'(act_old - commit_alloc_q) >= alloc_t'(out.next_alloc - commit_alloc_q) ||
-        act_old == out.next_alloc - alloc_t'(SLOTS));
+  assert property (@(posedge clk) disable iff (!rst_n) act_push |-> push_slot_ok(out.next_alloc));
 
   a_restore_push_slot :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    eff_push |-> alloc_t'(eff_old - commit_alloc_q) >= alloc_t'(base.next_alloc - commit_alloc_q) ||
-        eff_old == base.next_alloc - alloc_t'(SLOTS));
+  assert property (@(posedge clk) disable iff (!rst_n) eff_push |-> push_slot_ok(base.next_alloc));
 
   // The BPU writes no P1 block in an override cycle, and neither a restart
   // nor the cycle after one overrides.
