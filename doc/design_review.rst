@@ -651,7 +651,7 @@ are in the RTL now.
      - A redirect at a 32-bit instruction split across a page end cuts block k at the page end, and the next block is predicted from the redirect target. A refetch or watchdog rewind through k then completes the instruction with the target block's first parcel, and a restart point 2 bytes past the end of k drops that parcel.
      - C
      - An early redirect keeps the second parcel in a 2-byte tail block at k+1 that falls through, and the pointers resume at k+2. A block cut inside a transfer at its room is fetched as falling through, so the aligner completes the transfer from the tail. The tail is never trained. A backend restart needs no tail, because no rewind passes through k after its flush, and keeps the target's block at k+1 for the micro-op cache's probe.
-     - ftq/ftq_large_1, ftq/ftq_large_2, ftq/ftq_small_1, ftq/ftq_small_2 (the block after a cut at the room starts at the room's end); proof ftq (ap_tail_decided, ap_tail_resume, ap_tail_untrained); page_end_tail_irq_large, page_end_tail_irq_small, page_end_tail_refetch_large, page_end_tail_watchdog_large, page_end_tail_uc_small; page_end_call_irq_large, page_end_call_refetch_small, page_end_jump_irq_small, page_end_jump_watchdog_large
+     - ftq/ftq_large_1, ftq/ftq_large_2, ftq/ftq_small_1, ftq/ftq_small_2 (the block after a cut at the room starts at the room's end); proof ftq (ap_tail_decided, ap_tail_resume, ap_tail_untrained); page_end_tail_irq_large, page_end_tail_irq_small, page_end_tail_refetch_large, page_end_tail_uc_small; page_end_call_irq_large, page_end_call_refetch_small, page_end_jump_irq_small; page_split_rewind_large, page_split_rewind_small; page_ends_* (random programs around page ends)
    * - 51
      - Every return-stack slot holds a call that has not committed, and a redirect's target block holds a call or a co-routine return. P1 held the block until a commit reached the stack, so the redirect took 12 to 14 cycles against the 10 of an I-cache hit.
      - M
