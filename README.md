@@ -138,8 +138,8 @@ another target. Accuracy is measured after the first quarter of the program.
 | Clock, unit synthesis estimate with wires | 2,500 ps | under the port budgets of `syn/wh_ifu.sdc`, met by wh_ras (+15 ps large, +25 ps small), wh_cgp (+26, +40), wh_regs (+4, +10), wh_decoder (+5, +12), wh_uop_queue (+5, +2), wh_aligner (+2, +3), wh_itlb (+1, +4) and the small wh_uop_cache (+1); missed by wh_bpu (-199, -199), wh_recovery (-154, -166), wh_ftq (-49, -42), the large wh_uop_cache (-17) and wh_icache (-8, -12), each on a port path (known issues, Sign-off) | `make synth-unit UNIT=...` |
 | Clock, whole large design, synthesis estimate with wires | 2,500 ps | met with 2 ps to spare (+2 ps, the call-graph prefetcher's learning register `r_len_q` to `t_learnable_q`), without relaxing the clock; 906,299 cells, 275,463 µm² | `make synth` |
 | Clock, whole small design, synthesis estimate with wires | 2,500 ps | met with 53 ps to spare (+53 ps, the same learning path from `r_start_q`); 558,182 cells, 124,390 µm² | `make synth SYNTH_BUILD=small` |
-| Line and branch coverage of the RTL, both builds | 90% each | 99.6% of 6,821 lines, 99.2% of 2,020 branches, 46 of 46 cover points | `make coverage` |
-| `.ci/run` on 8 cores | about 30 minutes | 10,381 s of processor time for `make ci` on a clean clone of this version's RTL; its 51 minutes of wall time were taken beside unit layouts and a whole-design synthesis, so the time on 8 idle cores was not measured for this version (22 minutes for 7,973 s of processor time on the previous one) | `make ci`, `.ci/run` |
+| Line and branch coverage of the RTL, both builds | 90% each | 99.6% of 6,838 lines, 99.2% of 2,024 branches, 46 of 46 cover points | `make coverage` |
+| `.ci/run` on 8 cores | about 30 minutes | **40 minutes** (2,390 s wall, 18,202 s of processor time for `make ci` on a clean clone of this version's RTL on 8 otherwise idle cores, 1,189 checks passed); the page-end and return-stack runs added in this version take about 1,000 s of that under the simulator | `make ci`, `.ci/run` |
 
 ### Layout and gate level
 
@@ -318,6 +318,9 @@ failing. Any other failing check of such a run fails it. Every known failing
 test fails on a latency or a figure, none on a wrong micro-op or a hang.
 
 Targets missed:
+
+- `.ci/run` takes 40 minutes on 8 idle cores against about 30 (2,390 s
+  wall, 18,202 s of processor time, section Limits of the checks).
 
 - The call-graph prefetcher misses the 60% target on the large build's
   acceptance program and on the small build's program of the requirements'
@@ -680,12 +683,12 @@ Limits of the checks:
   its outputs charged as much, compared with a neighbour on a tree of its
   own delay.
 - The last full `.ci/run` on a clean clone of this version's RTL took
-  10,381 s of processor time, of which 5,789 s were the Verilator runs with
-  coverage of every test and 3,795 s the simulator's front-end runs. It ran
-  beside unit layouts on a loaded machine, so its wall time (3,038 s) is not
-  a measure; the previous version's run took 1,319 s wall for 7,973 s of
-  processor time on 8 idle cores. On a 2-core machine this version's run is
-  about 90 minutes.
+  2,390 s of wall time and 18,202 s of processor time on 8 otherwise idle
+  cores, over the 30 minutes aimed at. The Verilator runs with coverage of
+  every test took 9,389 s and the simulator's front-end runs 7,521 s. The
+  previous version's run took 1,319 s wall for 7,973 s of processor time on
+  8 idle cores. On a 2-core machine this version's run is about two and a
+  half hours.
 
 ## Folders
 
