@@ -374,8 +374,10 @@ be held:
 - Since then UC_EN stayed set and there was no FENCE.I, no reset and no RAM
   bit flip, and no SFENCE.VMA if the block was fetched under translation.
 - The target's micro-op cache set has seen at most ``uc_ways`` line starts
-  since the last FENCE.I or reset. Every first micro-op of a block and every
-  micro-op after a full line counts, whichever path delivered it.
+  since the last FENCE.I or reset. The target's micro-op cache set is
+  VA[11:6] in the large build and VA[10:6] in the small one. Every first
+  micro-op of a block and every micro-op after a full line counts, whichever
+  path delivered it.
 - No I-cache set whose lines clear that micro-op cache set on eviction (the
   same index and the next, modulo ``uc_sets``) has held more than ``ic_ways``
   lines since the last FENCE.I or reset.
