@@ -115,8 +115,10 @@ module wh_recovery
 
   // First block of the new path: a mispredict keeps its own block, and a
   // commit-time redirect keeps its block only if part of it committed.
-  assign backend_next_ptr = (commit_time && redirect.ftq_off == '0) ?
-      wh_ftq_ptr_t'(redirect.ftq_ptr) : ptr_inc(
+  logic backend_keeps;
+
+  assign backend_keeps = commit_time && redirect.ftq_off == '0;
+  assign backend_next_ptr = backend_keeps ? wh_ftq_ptr_t'(redirect.ftq_ptr) : ptr_inc(
       wh_ftq_ptr_t'(redirect.ftq_ptr)
   );
 
@@ -172,82 +174,104 @@ module wh_recovery
   // ---------------------------------------------------------------------------
   // FLUSH AND RESTART
   // ---------------------------------------------------------------------------
-  // The watchdog's compare settles last, so the pointer of the sources below
-  // the backend is chosen without it and the watchdog picks last.
-  wh_ftq_ptr_t low_ptr;
-  wh_ftq_ptr_t rewind_or_low_ptr;
+  // The backend redirect and the override arrive late, so the flush and the
+  // restart of the other sources are formed without them, and the two late
+  // valids only enable one-hot selects of finished results.
+  logic mid_valid;  // watchdog, refetch or early redirect
+  logic sel_backend;
+  logic sel_backend_keep;  // the redirect's own block is the first dropped
+  logic sel_backend_next;
+  logic sel_mid;
+  logic sel_override;
+  logic pd_quiet;  // an early redirect that only the backend can outrank
+  wh_flush_t mid_flush;
+  wh_flush_t override_flush;
+  wh_restart_t boot_restart;
+  wh_restart_t backend_restart;
+  wh_restart_t pd_restart;
 
+  assign mid_valid = wd_fire || uc_refetch_valid || early_valid;
+  assign pd_quiet = !take_boot && !wd_fire && !uc_refetch_valid && early_valid;
+  assign sel_backend = take_backend;
+  assign sel_backend_keep = take_backend && backend_keeps;
+  assign sel_backend_next = take_backend && !backend_keeps;
+  assign sel_mid = !take_boot && !backend && mid_valid;
+  assign sel_override = take_override;
+
+  // The boot and backend flushes drop every block and name FL_BACKEND, which
+  // is zero, so only the pointer below is theirs.
   always_comb begin
-    if (uc_refetch_valid) begin
-      low_ptr = uc_refetch_ptr;
-    end else if (early_valid) begin
-      low_ptr = early_next;
+    mid_flush = '0;
+    if (wd_fire) begin
+      mid_flush.src = FL_WATCHDOG;
+      mid_flush.ptr = point_ptr_q;
+      mid_flush.off = point_off_q;
+    end else if (uc_refetch_valid) begin
+      mid_flush.src = FL_REFETCH;
+      mid_flush.ptr = uc_refetch_ptr;
+      mid_flush.off = uc_refetch_off;
     end else begin
-      low_ptr = ptr_inc(bpu_ovr_ptr);
+      mid_flush.src = FL_PREDECODE;
+      mid_flush.ptr = early_next;
     end
-  end
 
-  assign rewind_or_low_ptr = wd_fire ? point_ptr_q : low_ptr;
+    override_flush = '0;
+    override_flush.src = FL_OVERRIDE;
+    override_flush.ptr = ptr_inc(bpu_ovr_ptr);
+  end
 
   // Boot is a commit-time restart of an empty queue at entry 0, so every unit
   // resynchronizes without a checkpoint. A backend restart leaves inst_pc at
   // zero: the predictor reapplies the redirecting instruction from ptr and off.
   always_comb begin
-    flush = '0;
-    restart = '0;
-    restart.cfi = CFI_NONE;
-    if (take_boot) begin
-      flush.valid = 1'b1;
-      flush.src = FL_BACKEND;
-      flush.all = 1'b1;
-      restart.valid = 1'b1;
-      restart.src = FL_BACKEND;
-      restart.pc = boot_pc[VA_W-1:0];
-      restart.hi_fault = boot_pc[XLEN-1:VA_W] != '0;
-      restart.commit_time = 1'b1;
-    end else if (take_backend) begin
-      flush.valid = 1'b1;
-      flush.src = FL_BACKEND;
-      flush.all = 1'b1;
-      flush.ptr = backend_next_ptr;
-      restart.valid = 1'b1;
-      restart.src = FL_BACKEND;
-      restart.ptr = wh_ftq_ptr_t'(redirect.ftq_ptr);
-      restart.off = redirect.ftq_off;
-      restart.pc = redirect.target[VA_W-1:0];
-      restart.hi_fault = target_hi_fault(redirect.target, redirect.priv, redirect.satp.mode);
-      restart.taken = redirect.taken;
-      restart.cfi = redirect.cfi;
-      restart.len = redirect.len;
-      restart.commit_time = commit_time;
-    end else if (take_watchdog) begin
-      flush.valid = 1'b1;
-      flush.src   = FL_WATCHDOG;
-      flush.ptr   = rewind_or_low_ptr;
-      flush.off   = point_off_q;
-    end else if (take_refetch) begin
-      flush.valid = 1'b1;
-      flush.src   = FL_REFETCH;
-      flush.ptr   = rewind_or_low_ptr;
-      flush.off   = uc_refetch_off;
-    end else if (take_predecode) begin
-      flush.valid = 1'b1;
-      flush.src = FL_PREDECODE;
-      flush.ptr = rewind_or_low_ptr;
-      restart.valid = 1'b1;
-      restart.src = FL_PREDECODE;
-      restart.ptr = early.ptr;
-      restart.off = early.off;
-      restart.pc = early.target;
-      restart.taken = early.taken;
-      restart.cfi = early.cfi;
-      restart.len = early.len;
-      restart.inst_pc = early.inst_pc;
-    end else if (take_override) begin
-      flush.valid = 1'b1;
-      flush.src   = FL_OVERRIDE;
-      flush.ptr   = rewind_or_low_ptr;
-    end
+    boot_restart = '0;
+    boot_restart.src = FL_BACKEND;
+    boot_restart.cfi = CFI_NONE;
+    boot_restart.pc = boot_pc[VA_W-1:0];
+    boot_restart.hi_fault = boot_pc[XLEN-1:VA_W] != '0;
+    boot_restart.commit_time = 1'b1;
+
+    backend_restart = '0;
+    backend_restart.src = FL_BACKEND;
+    backend_restart.ptr = wh_ftq_ptr_t'(redirect.ftq_ptr);
+    backend_restart.off = redirect.ftq_off;
+    backend_restart.pc = redirect.target[VA_W-1:0];
+    backend_restart.hi_fault = target_hi_fault(redirect.target, redirect.priv, redirect.satp.mode);
+    backend_restart.taken = redirect.taken;
+    backend_restart.cfi = redirect.cfi;
+    backend_restart.len = redirect.len;
+    backend_restart.commit_time = commit_time;
+
+    pd_restart = '0;
+    pd_restart.src = FL_PREDECODE;
+    pd_restart.ptr = early.ptr;
+    pd_restart.off = early.off;
+    pd_restart.pc = early.target;
+    pd_restart.taken = early.taken;
+    pd_restart.cfi = early.cfi;
+    pd_restart.len = early.len;
+    pd_restart.inst_pc = early.inst_pc;
+  end
+
+  // One-hot selects, so that no source's result waits for a lower one. An
+  // idle cycle gives all zeros (CFI_NONE is zero).
+  localparam int unsigned FLUSH_W = $bits(wh_flush_t);
+  localparam int unsigned RESTART_W = $bits(wh_restart_t);
+  localparam int unsigned PTR_W = $bits(wh_ftq_ptr_t);
+
+  always_comb begin
+    flush = wh_flush_t'(({FLUSH_W{sel_mid}} & mid_flush) |
+                        ({FLUSH_W{sel_override}} & override_flush));
+    flush.valid = take_boot || mid_valid || backend || bpu_ovr_valid;
+    flush.all = take_boot || backend;
+    flush.ptr = ({PTR_W{sel_backend_keep}} & wh_ftq_ptr_t'(redirect.ftq_ptr)) |
+        ({PTR_W{sel_backend_next}} & ptr_inc(wh_ftq_ptr_t'(redirect.ftq_ptr))) |
+        ({PTR_W{sel_mid}} & mid_flush.ptr) | ({PTR_W{sel_override}} & override_flush.ptr);
+
+    restart = wh_restart_t'(({RESTART_W{take_boot}} & boot_restart) |
+                            ({RESTART_W{sel_backend}} & backend_restart) |
+                            ({RESTART_W{take_predecode}} & pd_restart));
+    restart.valid = take_boot || pd_quiet || backend;
   end
 
   // ---------------------------------------------------------------------------
