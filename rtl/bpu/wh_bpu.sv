@@ -95,18 +95,27 @@ module wh_bpu
   typedef struct packed {
     wh_ftq_ptr_t ptr;
     wh_block_t block;
-    wh_bpu_limits_t limits;
     wh_bpu_conds_t conds;
     logic [GH_PTR_W-1:0] gh_ptr;
     logic [PATH_W-1:0] path;
     wh_bpu_folds_t folds;
     wh_bpu_outs_t outs;
     wh_ras_ckpt_t ras;
-    logic hit;  // entry below came from the uBTB or the BTB
     wh_bpu_entry_t entry;
-    logic [TGT_UP_W-1:0] far_upper;
     wh_bpu_meta_t meta;
   } p3_t;
+
+  // The block of one pair of directions, formed at P2 for P3
+  typedef struct packed {
+    wh_block_t block;
+    logic [VA_W-1:0] next_pc;
+    logic page_end;
+    logic tgt_taken;
+    wh_bpu_hupd_t hupd;
+    wh_bpu_conds_t conds;
+    logic differs;  // from the P2 block outside the target
+    logic tgt_differs;
+  } pair_t;
 
   // Blocks older than the redirect, and the redirecting block itself unless
   // it is dropped whole, stay in the FTQ and still need their metadata.
@@ -232,6 +241,17 @@ module wh_bpu
       .write_entry(ubtb_wr_entry)
   );
 
+  // The block is formed without the return stack's top, which arrives late
+  // in the cycle and then passes one select into a return's target.
+  wh_block_t p1_own_block;
+  logic [VA_W-1:0] p1_own_next_pc;
+  logic p1_tgt_taken;
+  logic p1_top_taken;  // a taken return whose target is the top's
+  // P1 takes the next start's fault from the former as it is.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic p1_page_end;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   wh_bpu_block_form u_p1_form (
       .start(p1_pc),
       .limits(p1_limits),
@@ -240,14 +260,33 @@ module wh_bpu
       .far_upper(p1_far_upper),
       .hi_fault(p1_hi_fault),
       .xlate(xlate),
-      .tgt_valid(ras_ckpt.top_valid && is_ret(ubtb_entry.slot[1].kind)),
-      .tgt(ras_ckpt.top_addr),
-      .block(p1_block),
-      .next_pc(p1_next_pc),
+      .tgt_valid(1'b0),
+      .tgt('0),
+      .block(p1_own_block),
+      .next_pc(p1_own_next_pc),
       .next_hi_fault(p1_next_hi_fault),
+      .tgt_taken(p1_tgt_taken),
+      .page_end(p1_page_end),
       .hupd(p1_hupd),
       .conds(p1_conds)
   );
+
+  // The top's valid bit is the last select, after the block's own choice.
+  logic [VA_W-1:0] p1_top_target;
+  logic [VA_W-1:0] p1_top_next_pc;
+
+  assign p1_top_taken   = p1_tgt_taken && is_ret(ubtb_entry.slot[1].kind);
+  assign p1_top_target  = p1_top_taken ? ras_ckpt.top_addr : p1_own_block.target;
+  assign p1_top_next_pc = p1_top_taken ? ras_ckpt.top_addr : p1_own_next_pc;
+
+  always_comb begin
+    p1_block   = p1_own_block;
+    p1_next_pc = p1_own_next_pc;
+    if (ras_ckpt.top_valid) begin
+      p1_block.target = p1_top_target;
+      p1_next_pc = p1_top_next_pc;
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // P1 WRITE
@@ -294,39 +333,11 @@ module wh_bpu
 
   assign ras_act_valid = p1_fire;
 
-  // The P1 push takes its call target from a block formed without the
+  // The P1 push takes its call target from the block formed without the
   // return stack's top, so that the restored checkpoint, which arrives late,
   // does not reach the return stack's slots through this unit. Only a
   // co-routine return's target differs, and it is then the uBTB's.
-  /* verilator lint_off UNUSEDSIGNAL */
-  wh_block_t p1_own_block;
-  logic [VA_W-1:0] p1_own_next_pc;
-  logic p1_own_next_hi_fault;
-  wh_bpu_hupd_t p1_own_hupd;
-  wh_bpu_conds_t p1_own_conds;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  wh_bpu_block_form u_p1_push_form (
-      .start(p1_pc),
-      .limits(p1_limits),
-      .hit(ubtb_hit),
-      .entry(ubtb_entry),
-      .far_upper(p1_far_upper),
-      .hi_fault(p1_hi_fault),
-      .xlate(xlate),
-      .tgt_valid(1'b0),
-      .tgt('0),
-      .block(p1_own_block),
-      .next_pc(p1_own_next_pc),
-      .next_hi_fault(p1_own_next_hi_fault),
-      .hupd(p1_own_hupd),
-      .conds(p1_own_conds)
-  );
-
-  always_comb begin
-    ras_act = ras_act_of(p1_block);
-    ras_act.target = p1_own_block.target;
-  end
+  assign ras_act = ras_act_of(p1_own_block);
 
   // ---------------------------------------------------------------------------
   // P2 STAGE
@@ -433,6 +444,11 @@ module wh_bpu
   wh_bpu_hupd_t cand_hupd[BTB_CANDS];
   wh_bpu_conds_t cand_conds[BTB_CANDS];
   logic [BTB_CANDS-1:0] cand_differs;
+  // A BTB override's target is the entry's or the carried top's.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [BTB_CANDS-1:0] cand_tgt_taken;
+  logic [BTB_CANDS-1:0] cand_page_end;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   for (genvar c = 0; c < BTB_CANDS; c++) begin : g_p2_cand
     // The uBTB direction bit of a conditional slot it shares with the BTB
@@ -464,6 +480,8 @@ module wh_bpu
         .block(cand_block[c]),
         .next_pc(cand_next_pc[c]),
         .next_hi_fault(cand_next_hi_fault[c]),
+        .tgt_taken(cand_tgt_taken[c]),
+        .page_end(cand_page_end[c]),
         .hupd(cand_hupd[c]),
         .conds(cand_conds[c])
     );
@@ -489,8 +507,8 @@ module wh_bpu
     entry_bits = '0;
     upper_bits = '0;
     block_bits = '0;
-    next_bits = '0;
-    hupd_bits = '0;
+    next_bits  = '0;
+    hupd_bits  = '0;
     conds_bits = '0;
     for (int c = 0; c < BTB_CANDS; c++) begin
       entry_bits |= cand_entry[c] & {ENTRY_W{btb_cand_sel[c]}};
@@ -517,12 +535,84 @@ module wh_bpu
   assign p2_conds = btb_hit ? p2_btb_conds : p2.conds;
 
   // ---------------------------------------------------------------------------
+  // P3 BLOCKS AHEAD
+  // ---------------------------------------------------------------------------
+  // The block that P3 may form is formed here for each pair of directions,
+  // with the carried top as a return's target, and compared with the block
+  // that goes on to P3. P3 then only puts in an ITTAGE target and picks a
+  // pair, so the late directions meet one choice of registers on the way to
+  // the override. Slots that are not conditional, or not read from the
+  // direction predictor, form the same block for either value of their bit.
+  localparam int unsigned DIR_PAIRS = 4;
+
+  logic tage_p2_read;
+  wh_bpu_entry_t p2_sel_entry;
+  logic p2_sel_hit;
+  logic [TGT_UP_W-1:0] p2_sel_upper;
+  pair_t p2_pair[DIR_PAIRS];
+
+  assign p2_sel_entry = btb_hit ? p2_entry : p2.ubtb_entry;
+  assign p2_sel_hit   = btb_hit || p2.ubtb_hit;
+  assign p2_sel_upper = btb_hit ? p2_far_upper : p2.far_upper;
+
+  for (genvar c = 0; c < DIR_PAIRS; c++) begin : g_p2_pair
+    wh_bpu_entry_t pair_entry;
+    wh_block_t pair_block;
+    wh_block_t pair_rest;
+    wh_block_t p2_rest;
+    // The fault of the next start is worked out at P3 from page_end.
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic pair_next_hi_fault;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    always_comb begin
+      pair_entry = p2_sel_entry;
+      for (int s = 0; s < 2; s++) begin
+        if (tage_p2_read && (p2_sel_entry.slot[s].kind == CFI_BRANCH)) begin
+          pair_entry.slot[s].dir = c[s];
+        end
+      end
+    end
+
+    wh_bpu_block_form u_form (
+        .start(p2.start),
+        .limits(p2.limits),
+        .hit(p2_sel_hit),
+        .entry(pair_entry),
+        .far_upper(p2_sel_upper),
+        .hi_fault(p2.block.hi_fault),
+        .xlate(xlate),
+        .tgt_valid(p2.ras.top_valid && is_ret(p2_sel_entry.slot[1].kind)),
+        .tgt(p2.ras.top_addr),
+        .block(pair_block),
+        .next_pc(p2_pair[c].next_pc),
+        .next_hi_fault(pair_next_hi_fault),
+        .tgt_taken(p2_pair[c].tgt_taken),
+        .page_end(p2_pair[c].page_end),
+        .hupd(p2_pair[c].hupd),
+        .conds(p2_pair[c].conds)
+    );
+
+    always_comb begin
+      pair_rest = pair_block;
+      pair_rest.target = '0;
+      p2_rest = p2_block;
+      p2_rest.target = '0;
+    end
+
+    assign p2_pair[c].block = pair_block;
+    assign p2_pair[c].differs = pair_rest != p2_rest;
+    assign p2_pair[c].tgt_differs = pair_block.target != p2_block.target;
+  end
+
+  // ---------------------------------------------------------------------------
   // P3 STAGE
   // ---------------------------------------------------------------------------
   logic p3_valid;
   logic p3_quiet;  // kept through a restart for its metadata, never overrides
-  p3_t  p3;
+  p3_t p3;
   logic p3_kill;
+  pair_t p3_pair[DIR_PAIRS];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -538,16 +628,13 @@ module wh_bpu
     if (p2_valid) begin
       p3.ptr <= p2.ptr;
       p3.block <= p2_block;
-      p3.limits <= p2.limits;
       p3.conds <= p2_conds;
       p3.gh_ptr <= p2.gh_ptr;
       p3.path <= p2.path;
       p3.folds <= p2.folds;
       p3.outs <= p2_outs;
       p3.ras <= p2.ras;
-      p3.hit <= btb_hit || p2.ubtb_hit;
-      p3.entry <= btb_hit ? p2_entry : p2.ubtb_entry;
-      p3.far_upper <= btb_hit ? p2_far_upper : p2.far_upper;
+      p3.entry <= p2_sel_entry;
       p3.meta.tage <= '0;
       p3.meta.ittage <= '0;
       p3.meta.btb_read <= p2.btb_read;
@@ -557,6 +644,7 @@ module wh_bpu
       p3.meta.btb_dup <= btb_dup;
       p3.meta.btb_dup_way <= btb_dup_way;
       p3.meta.btb_entry <= btb_entry;
+      p3_pair <= p2_pair;
     end
   end
 
@@ -569,7 +657,6 @@ module wh_bpu
   logic [USE_ALT_W-1:0] use_alt;
   logic pred_wr_valid;
   wh_pred_wr_t pred_wr;
-  logic tage_p3_read;
   logic [1:0] tage_p3_dir;
   wh_tage_meta_t tage_p3_meta;
   logic ittage_p3_hit;
@@ -605,7 +692,7 @@ module wh_bpu
       .epoch(epoch),
       .tage_en(tage_en_q),
       .use_alt(use_alt),
-      .p3_read(tage_p3_read),
+      .p2_read(tage_p2_read),
       .p3_dir(tage_p3_dir),
       .p3_meta(tage_p3_meta),
       .wr_valid(pred_wr_valid),
@@ -635,10 +722,8 @@ module wh_bpu
   // ---------------------------------------------------------------------------
   // P3 SELECT
   // ---------------------------------------------------------------------------
-  // The block is formed again from its entry, with the directions of the
-  // direction predictor and the target of ITTAGE or the carried return stack.
-  logic p3_tgt_valid;
-  logic [VA_W-1:0] p3_tgt;
+  // The block of each pair takes the ITTAGE target in place of the entry's
+  // when slot 1 is a taken indirect transfer that ITTAGE predicts.
   wh_block_t p3_block;
   wh_bpu_hupd_t p3_hupd;
   wh_bpu_conds_t p3_conds;
@@ -651,74 +736,57 @@ module wh_bpu
   wh_block_t p3_final;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // The block is formed for each pair of directions ahead of the direction
-  // predictor's answer, which arrives late and then only picks one. The
-  // override decision is a compare per pair that does not wait for the
-  // directions, so they meet a single choice on the way to ftq_ovr_ptr.
-  localparam int unsigned DIR_PAIRS = 4;
-
   wh_block_t p3_cand_block[DIR_PAIRS];
   logic [VA_W-1:0] p3_cand_next_pc[DIR_PAIRS];
   logic [DIR_PAIRS-1:0] p3_cand_next_hi_fault;
   wh_bpu_hupd_t p3_cand_hupd[DIR_PAIRS];
   wh_bpu_conds_t p3_cand_conds[DIR_PAIRS];
   logic [DIR_PAIRS-1:0] p3_cand_differs;
-  logic [1:0] p3_pair;
+  logic [DIR_PAIRS-1:0] p3_cand_ovr;
+  wh_ftq_ptr_t p3_cand_ovr_ptr[DIR_PAIRS];
+  logic [1:0] p3_pair_sel;
+  logic p3_itt;
+  logic p3_itt_differs;
+  logic p3_last_page;
 
-  always_comb begin
-    p3_tgt_valid = 1'b0;
-    p3_tgt = p3.ras.top_addr;
-    if (is_ret(p3.entry.slot[1].kind)) begin
-      p3_tgt_valid = p3.ras.top_valid;
-    end else if (is_ind(p3.entry.slot[1].kind) && ittage_en_q && ittage_p3_hit) begin
-      p3_tgt_valid = 1'b1;
-      p3_tgt = ittage_p3_target;
-    end
-  end
+  assign p3_itt = is_ind(p3.entry.slot[1].kind) && ittage_en_q && ittage_p3_hit;
+  assign p3_itt_differs = ittage_p3_target != p3.block.target;
+  assign p3_last_page = last_page_of(p3.block.start, xlate);
 
-  for (genvar c = 0; c < DIR_PAIRS; c++) begin : g_p3_form
-    wh_bpu_entry_t pair_entry;
+  for (genvar c = 0; c < DIR_PAIRS; c++) begin : g_p3_pair
+    logic itt_target;
+
+    assign itt_target = p3_itt && p3_pair[c].tgt_taken;
 
     always_comb begin
-      pair_entry = p3.entry;
-      for (int s = 0; s < 2; s++) begin
-        if (tage_p3_read && (p3.entry.slot[s].kind == CFI_BRANCH)) begin
-          pair_entry.slot[s].dir = c[s];
-        end
+      p3_cand_block[c]   = p3_pair[c].block;
+      p3_cand_next_pc[c] = p3_pair[c].next_pc;
+      if (itt_target) begin
+        p3_cand_block[c].target = ittage_p3_target;
+        p3_cand_next_pc[c] = ittage_p3_target;
       end
     end
 
-    wh_bpu_block_form u_p3_form (
-        .start(p3.block.start),
-        .limits(p3.limits),
-        .hit(p3.hit),
-        .entry(pair_entry),
-        .far_upper(p3.far_upper),
-        .hi_fault(p3.block.hi_fault),
-        .xlate(xlate),
-        .tgt_valid(p3_tgt_valid),
-        .tgt(p3_tgt),
-        .block(p3_cand_block[c]),
-        .next_pc(p3_cand_next_pc[c]),
-        .next_hi_fault(p3_cand_next_hi_fault[c]),
-        .hupd(p3_cand_hupd[c]),
-        .conds(p3_cand_conds[c])
-    );
+    assign p3_cand_next_hi_fault[c] = p3_pair[c].page_end && p3_last_page;
+    assign p3_cand_hupd[c] = p3_pair[c].hupd;
+    assign p3_cand_conds[c] = p3_pair[c].conds;
+    assign p3_cand_differs[c] = p3_pair[c].differs ||
+        (itt_target ? p3_itt_differs : p3_pair[c].tgt_differs);
 
-    assign p3_cand_differs[c] = p3_cand_block[c] != p3.block;
+    // Each pair's override and pointer are ready before the directions.
+    assign p3_cand_ovr[c] = p3_valid && !p3_quiet && p3_cand_differs[c];
+    assign p3_cand_ovr_ptr[c] = p3_cand_ovr[c] ? p3.ptr : p2.ptr;
   end
 
-  // Slots that are not conditional, or not read from the direction
-  // predictor, form the same block for either value of their bit.
-  assign p3_pair = tage_p3_dir;
+  assign p3_pair_sel = tage_p3_dir;
 
-  assign p3_block = p3_cand_block[p3_pair];
-  assign p3_next_pc = p3_cand_next_pc[p3_pair];
-  assign p3_next_hi_fault = p3_cand_next_hi_fault[p3_pair];
-  assign p3_hupd = p3_cand_hupd[p3_pair];
-  assign p3_conds = p3_cand_conds[p3_pair];
+  assign p3_block = p3_cand_block[p3_pair_sel];
+  assign p3_next_pc = p3_cand_next_pc[p3_pair_sel];
+  assign p3_next_hi_fault = p3_cand_next_hi_fault[p3_pair_sel];
+  assign p3_hupd = p3_cand_hupd[p3_pair_sel];
+  assign p3_conds = p3_cand_conds[p3_pair_sel];
 
-  assign p3_ovr = p3_valid && !p3_quiet && p3_cand_differs[p3_pair];
+  assign p3_ovr = p3_cand_ovr[p3_pair_sel];
   assign p3_take = p3_ovr && !restart.valid;
   assign p3_final = p3_take ? p3_block : p3.block;
 
@@ -736,9 +804,10 @@ module wh_bpu
   wh_bpu_folds_t ovr_folds;
   wh_bpu_outs_t  ovr_outs;
 
+  assign ftq_ovr_ptr = p3_cand_ovr_ptr[p3_pair_sel];
+
   always_comb begin
     if (p3_ovr) begin
-      ftq_ovr_ptr = p3.ptr;
       ftq_ovr_block = p3_block;
       ovr_next_pc = p3_next_pc;
       ovr_next_hi_fault = p3_next_hi_fault;
@@ -749,7 +818,6 @@ module wh_bpu
       ovr_hupd = p3_hupd;
       ras_ovr_ckpt = p3.ras;
     end else begin
-      ftq_ovr_ptr = p2.ptr;
       ftq_ovr_block = p2_btb_block;
       ovr_next_pc = p2_btb_next_pc;
       ovr_next_hi_fault = (btb_cand_sel & cand_next_hi_fault) != '0;
@@ -916,8 +984,9 @@ module wh_bpu
   logic [PARCEL_W-1:0] learn_fall_default;
   wh_bpu_entry_t learn_entry;
 
-  assign learn_capture = restart.valid && !restart.commit_time && restart.taken &&
-      is_ret(restart.cfi);
+  assign learn_capture = restart.valid && !restart.commit_time && restart.taken && is_ret(
+      restart.cfi
+  );
   assign learn_take = learn_q && !train_rec_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -972,7 +1041,9 @@ module wh_bpu
   // An entry that already holds the return, as after a stack misprediction,
   // is left alone.
   assign learn_known = ubtb_train_hit && ubtb_train_entry.slot[1].valid &&
-      (ubtb_train_entry.slot[1].off == learn_off_q) && is_ret(ubtb_train_entry.slot[1].kind);
+      (ubtb_train_entry.slot[1].off == learn_off_q) && is_ret(
+      ubtb_train_entry.slot[1].kind
+  );
 
   always_comb begin
     learn_entry = ubtb_train_hit ? ubtb_train_entry : '0;

@@ -15,108 +15,129 @@ module wh_bpu_block_form
     output wh_block_t block,
     output logic [VA_W-1:0] next_pc,
     output logic next_hi_fault,  // the fall-through leaves the address space
+    output logic tgt_taken,  // slot 1 is the taken transfer, so a given tgt is the target
+    output logic page_end,  // the block falls through to the next page
     output wh_bpu_hupd_t hupd,
     output wh_bpu_conds_t conds
 );
 
   localparam int unsigned ROOM_W = LIMIT_W;
-  localparam int unsigned PAGE_BASE_W = VA_W - PAGE_OFF_W;
 
   // ---------------------------------------------------------------------------
   // WINDOW AND PAGE LIMITS
   // ---------------------------------------------------------------------------
   logic [ROOM_W-1:0] room;  // parcels left in the page, 1 to 2048
   logic [ROOM_W-1:0] window;
+  logic own_fall;  // the entry's fall-through length is shorter than the window
   logic [ROOM_W-1:0] fall;
 
-  assign room   = limits.room;
+  assign room = limits.room;
   assign window = limits.window;
 
   // A zero or oversized fall-through length can only come from an upset entry.
-  always_comb begin
-    fall = window;
-    if (hit && (entry.fall != '0) && (ROOM_W'(entry.fall) < window)) begin
-      fall = ROOM_W'(entry.fall);
-    end
-  end
+  assign own_fall = hit && (entry.fall != '0) && (ROOM_W'(entry.fall) < window);
+  assign fall = own_fall ? ROOM_W'(entry.fall) : window;
 
   // ---------------------------------------------------------------------------
   // SLOT SELECTION
   // ---------------------------------------------------------------------------
+  // Every compare and sum of a slot is made beside the fall-through choice
+  // and the other slot, so that the taken slot only picks finished results.
   logic [1:0] in_block;
   logic [1:0] wants_taken;
   logic [1:0] is_cond;
+  logic [ROOM_W-1:0] slot_end[2];
+  logic [1:0] slot_fits;  // the transfer ends inside the page
   logic sel;  // slot of the taken transfer
-  logic any_taken;
-  logic [ROOM_W-1:0] taken_end;
   logic taken;
   logic [ROOM_W-1:0] len;
 
   always_comb begin
     for (int s = 0; s < 2; s++) begin
-      in_block[s] = hit && entry.slot[s].valid && (ROOM_W'(entry.slot[s].off) < fall);
+      logic before_own;
+      logic before_window;
+      before_own = ROOM_W'(entry.slot[s].off) < ROOM_W'(entry.fall);
+      before_window = ROOM_W'(entry.slot[s].off) < window;
+      in_block[s] = hit && entry.slot[s].valid && (own_fall ? before_own : before_window);
       is_cond[s] = entry.slot[s].kind == CFI_BRANCH;
       wants_taken[s] = in_block[s] && (!is_cond[s] || entry.slot[s].dir);
+      slot_end[s] = ROOM_W'(entry.slot[s].off) + (entry.slot[s].rvc ? ROOM_W'(1) : ROOM_W'(2));
+      slot_fits[s] = slot_end[s] <= room;
     end
     // Slot 1 follows slot 0 in the block, so slot 0 wins.
     in_block[1] = in_block[1] && !(in_block[0] && (entry.slot[1].off <= entry.slot[0].off));
     wants_taken[1] = wants_taken[1] && in_block[1];
     sel = !wants_taken[0];
-    any_taken = wants_taken[0] || wants_taken[1];
-    taken_end = ROOM_W'(entry.slot[sel].off) + (entry.slot[sel].rvc ? ROOM_W'(1) : ROOM_W'(2));
   end
 
   // A 32-bit transfer in the page's last parcel is not predicted. The block
   // then ends at the page and the instruction is completed from the next one.
-  assign taken = any_taken && (taken_end <= room);
-  assign len   = taken ? taken_end : fall;
+  assign taken = wants_taken[0] ? slot_fits[0] : (wants_taken[1] && slot_fits[1]);
+  assign len = taken ? slot_end[sel] : fall;
+  assign tgt_taken = taken && sel;
 
   // ---------------------------------------------------------------------------
   // TARGET
   // ---------------------------------------------------------------------------
   logic [TGT_UP_W-1:0] upper;
-  logic [TGT_UP_W-1:0] target_upper;
-  logic [VA_W-1:0] target;
+  logic [TGT_UP_W-1:0] upper_plus;
+  logic [TGT_UP_W-1:0] upper_minus;
+  logic [VA_W-1:0] slot_target[2];
 
   assign upper = start[VA_W-1:TGT_UP_LSB];
+  assign upper_plus = limits.upper_plus;
+  assign upper_minus = limits.upper_minus;
 
   always_comb begin
-    unique case (entry.slot[sel].code)
-      TC_SAME:  target_upper = upper;
-      TC_PLUS:  target_upper = upper + TGT_UP_W'(1);
-      TC_MINUS: target_upper = upper - TGT_UP_W'(1);
-      default:  target_upper = far_upper;
-    endcase
+    for (int s = 0; s < 2; s++) begin
+      logic [TGT_UP_W-1:0] target_upper;
+      unique case (entry.slot[s].code)
+        TC_SAME:  target_upper = upper;
+        TC_PLUS:  target_upper = upper_plus;
+        TC_MINUS: target_upper = upper_minus;
+        default:  target_upper = far_upper;
+      endcase
+      slot_target[s] = {target_upper, entry.slot[s].lo, 1'b0};
+    end
   end
 
-  assign target = (sel && tgt_valid) ? tgt : {target_upper, entry.slot[sel].lo, 1'b0};
+  // The given target comes late, so it passes one select only.
+  logic use_tgt;
+  logic [VA_W-1:0] own_target;
+
+  assign own_target = sel ? slot_target[1] : slot_target[0];
+  assign use_tgt = tgt_valid && tgt_taken;
 
   // ---------------------------------------------------------------------------
   // FALL-THROUGH ADDRESS
   // ---------------------------------------------------------------------------
+  // The fall-through address only counts for a block that is not taken,
+  // whose length is the fall-through length, so the sum does not wait for
+  // the taken decision.
   logic [ROOM_W-1:0] end_parcel;
+  logic [ROOM_W-1:0] end_own;
+  logic [ROOM_W-1:0] end_window;
   logic [  VA_W-1:0] fall_pc;
 
-  assign end_parcel = ROOM_W'(start[PAGE_OFF_W-1:1]) + len;
+  assign end_own = ROOM_W'(start[PAGE_OFF_W-1:1]) + ROOM_W'(entry.fall);
+  assign end_window = ROOM_W'(start[PAGE_OFF_W-1:1]) + window;
+  assign end_parcel = own_fall ? end_own : end_window;
 
   always_comb begin
     if (end_parcel[ROOM_W-1]) begin
-      fall_pc = {start[VA_W-1:PAGE_OFF_W] + PAGE_BASE_W'(1), PAGE_OFF_W'(0)};
+      fall_pc = {limits.next_page, PAGE_OFF_W'(0)};
     end else begin
       fall_pc = {start[VA_W-1:PAGE_OFF_W], end_parcel[ROOM_W-2:0], 1'b0};
     end
   end
 
-  assign next_pc = taken ? target : fall_pc;
+  assign next_pc = use_tgt ? tgt : (taken ? own_target : fall_pc);
 
   // Straight code that runs off the last bare page passes 48 bits, and code
   // that runs off the top of the lower half under translation is no longer
   // canonical. The 48-bit fall-through wraps in both cases and must fault.
-  logic last_page;
-
-  assign last_page = xlate ? (start[VA_W-1:PAGE_OFF_W] == {1'b0, {(PAGE_BASE_W - 1) {1'b1}}}) :
-      (start[VA_W-1:PAGE_OFF_W] == '1);
-  assign next_hi_fault = !taken && end_parcel[ROOM_W-1] && last_page;
+  assign page_end = !taken && end_parcel[ROOM_W-1];
+  assign next_hi_fault = page_end && last_page_of(start, xlate);
 
   // ---------------------------------------------------------------------------
   // BLOCK
@@ -130,7 +151,10 @@ module wh_bpu_block_form
     if (taken) begin
       block.cfi_off  = BLOCK_OFF_W'({entry.slot[sel].off, 1'b0});
       block.cfi_kind = entry.slot[sel].kind;
-      block.target   = target;
+      block.target   = own_target;
+    end
+    if (use_tgt) begin
+      block.target = tgt;
     end
     if (in_block[0] && is_cond[0] && !(taken && !sel)) begin
       block.br_valid = 1'b1;
@@ -143,6 +167,10 @@ module wh_bpu_block_form
   // ---------------------------------------------------------------------------
   logic [1:0] cond_in;
   logic [1:0] cond_taken;
+  logic [PATH_SRC_W-1:0] slot_cfi_lo[2];
+
+  assign slot_cfi_lo[0] = start[PATH_SRC_W:1] + PATH_SRC_W'(entry.slot[0].off);
+  assign slot_cfi_lo[1] = start[PATH_SRC_W:1] + PATH_SRC_W'(entry.slot[1].off);
 
   always_comb begin
     cond_in[0] = in_block[0] && is_cond[0];
@@ -173,7 +201,7 @@ module wh_bpu_block_form
       end
     endcase
     hupd.taken  = taken;
-    hupd.cfi_lo = start[PATH_SRC_W:1] + PATH_SRC_W'(entry.slot[sel].off);
+    hupd.cfi_lo = sel ? slot_cfi_lo[1] : slot_cfi_lo[0];
   end
 
 endmodule

@@ -360,6 +360,30 @@ module wh_bpu_btb
     end
   end
 
+  // The forwarded word is copied in the read cycle as this cycle's push
+  // leaves its slot, so that the P2 block former starts from a register
+  // instead of the slot select.
+  logic [WQ_PTR_W-1:0] fwd_next_slot;
+  wh_bpu_entry_t fwd_entry_next;
+  wh_bpu_entry_t fwd_entry_q;
+
+  always_comb begin
+    fwd_next_slot = '0;
+    for (int i = 0; i < WQ_DEPTH; i++) begin
+      if (fwd_next[i]) begin
+        fwd_next_slot = WQ_PTR_W'(i);
+      end
+    end
+    fwd_entry_next = q_word[fwd_next_slot].entry;
+    if (push_take && (merge ? (merge_slot == fwd_next_slot) : (q_tail == fwd_next_slot))) begin
+      fwd_entry_next = push_entry;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    fwd_entry_q <= fwd_entry_next;
+  end
+
   always_comb begin
     fwd_slot = '0;
     for (int i = 0; i < WQ_DEPTH; i++) begin
@@ -414,7 +438,7 @@ module wh_bpu_btb
       cand_entry[w] = rdata[w].entry;
       cand_sel[w] = !fwd_hit && way_match[w] && ((way_match & ((WAYS'(1) << w) - WAYS'(1))) == '0);
     end
-    cand_entry[WAYS] = q_word[fwd_slot].entry;
+    cand_entry[WAYS] = fwd_entry_q;
     cand_sel[WAYS]   = fwd_hit;
   end
 
@@ -501,6 +525,8 @@ module wh_bpu_btb
   ) && fwd_match == (q_valid & fwd_search(
       match_start
   )));
+  a_fwd_copy :
+  assert property (@(posedge clk) disable iff (!rst_n) fwd_hit |-> fwd_entry_q == q_word[fwd_slot].entry);
   a_cand_sel :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
       cand_sel

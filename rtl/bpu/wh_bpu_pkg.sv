@@ -216,21 +216,39 @@ package wh_bpu_pkg;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Limits of a block from its start, worked out a stage ahead of the block
-  // formers that use them
+  // Limits of a block and the carries on its start, worked out a stage ahead
+  // of the block formers that use them
   typedef struct packed {
-    logic [LIMIT_W-1:0] room;    // parcels left in the page, 1 to 2048
+    logic [LIMIT_W-1:0] room;  // parcels left in the page, 1 to 2048
     logic [LIMIT_W-1:0] window;  // the smaller of room and the fetch window
+    logic [TGT_UP_W-1:0] upper_plus;  // upper start bits of a near target, one up
+    logic [TGT_UP_W-1:0] upper_minus;
+    logic [VA_W-PAGE_OFF_W-1:0] next_page;  // page number of a fall-through past the page
   } wh_bpu_limits_t;
 
-  // Only the page offset of the start counts.
+  // Bit 0 of the start is never read.
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic wh_bpu_limits_t limits_of(input logic [VA_W-1:0] start,
                                                input int unsigned window_parcels);
     wh_bpu_limits_t l;
-    l.room   = LIMIT_W'(PAGE_PARCELS) - LIMIT_W'(start[PAGE_OFF_W-1:1]);
+    l.room = LIMIT_W'(PAGE_PARCELS) - LIMIT_W'(start[PAGE_OFF_W-1:1]);
     l.window = (l.room < LIMIT_W'(window_parcels)) ? l.room : LIMIT_W'(window_parcels);
+    l.upper_plus = start[VA_W-1:TGT_UP_LSB] + TGT_UP_W'(1);
+    l.upper_minus = start[VA_W-1:TGT_UP_LSB] - TGT_UP_W'(1);
+    l.next_page = start[VA_W-1:PAGE_OFF_W] + (VA_W - PAGE_OFF_W)'(1);
     return l;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // The last page below the end of the address space: the top bare page, or
+  // the top page of the lower half under Sv39 and Sv48. Only the page
+  // number of the start counts.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic last_page_of(input logic [VA_W-1:0] start, input logic xlate);
+    if (xlate) begin
+      return start[VA_W-1:PAGE_OFF_W] == {1'b0, {(VA_W - PAGE_OFF_W - 1) {1'b1}}};
+    end
+    return start[VA_W-1:PAGE_OFF_W] == '1;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 

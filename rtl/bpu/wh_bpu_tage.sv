@@ -24,7 +24,7 @@ module wh_bpu_tage
     // P3 selection
     input logic tage_en,
     input logic [USE_ALT_W-1:0] use_alt,
-    output logic p3_read,
+    output logic p2_read,  // the block at P2 was read, so P3 predicts its directions
     output logic [1:0] p3_dir,
     output wh_tage_meta_t p3_meta,
 
@@ -187,9 +187,18 @@ module wh_bpu_tage
   // ---------------------------------------------------------------------------
   // P2 MATCH
   // ---------------------------------------------------------------------------
+  // The provider, the alternate and both of their directions are found at
+  // P2, so that P3 only applies the enable and the alternate policy, which
+  // may change in between, and the direction reaches the override late in
+  // the P3 cycle from a choice of registers.
   logic [1:0][TABLES-1:0] p2_hit;
   logic [1:0][TABLES-1:0] p2_useful;
   wh_bim_row_t p2_bim;
+  wh_tage_meta_t p2_meta;
+  logic [1:0] p2_bim_dir;
+  logic [1:0] p2_prov_dir;
+  logic [1:0] p2_alt_dir;
+  logic [1:0] p2_newish;
 
   always_comb begin
     for (int s = 0; s < 2; s++) begin
@@ -201,18 +210,71 @@ module wh_bpu_tage
     p2_bim = rd_bim ? bim_rdata[rd_bim_idx[BANK_W-1:0]] : BIM_INIT;
   end
 
+  always_comb begin
+    p2_meta = '0;
+    // Fields of tables that were not read stay zero, so the metadata
+    // carries no stale or unknown bits.
+    p2_meta.bim_read = rd_bim;
+    p2_meta.bim_idx = rd_bim ? MAX_BIM_IDX_W'(rd_bim_idx) : '0;
+    p2_meta.tage_read = rd_tagged;
+    for (int t = 0; t < TABLES; t++) begin
+      p2_meta.idx[t] = rd_tagged ? FOLD_IDX_W'(rd_idx[t]) : '0;
+      p2_meta.tag[t] = rd_tagged ? rd_tag[t] : '0;
+    end
+
+    for (int s = 0; s < 2; s++) begin
+      logic [PROV_W-1:0] prov;
+      logic [PROV_W-1:0] alt;
+      logic weak_ctr;
+      logic [TAGE_CTR_W-1:0] prov_ctr;
+
+      prov = '0;
+      alt  = '0;
+      for (int t = 0; t < TABLES; t++) begin
+        if (p2_hit[s][t]) begin
+          alt  = prov;
+          prov = PROV_W'(t + 1);
+        end
+      end
+
+      p2_bim_dir[s] = p2_bim[s][BIM_CTR_W-1];
+      prov_ctr = '0;
+      p2_prov_dir[s] = p2_bim_dir[s];
+      p2_alt_dir[s] = p2_bim_dir[s];
+      p2_newish[s] = 1'b0;
+      weak_ctr = 1'b0;
+      if (alt != '0) begin
+        p2_alt_dir[s] = rdata[alt-1][s].ctr[TAGE_CTR_W-1];
+      end
+      if (prov != '0) begin
+        prov_ctr = rdata[prov-1][s].ctr;
+        p2_prov_dir[s] = prov_ctr[TAGE_CTR_W-1];
+        weak_ctr = (prov_ctr == TAGE_CTR_W'(3)) || (prov_ctr == TAGE_CTR_W'(4));
+        p2_newish[s] = weak_ctr && !p2_useful[s][prov-1];
+        p2_meta.slot[s].prov_u = rdata[prov-1][s].u;
+        p2_meta.slot[s].prov_epoch = rdata[prov-1][s].epoch;
+      end
+
+      p2_meta.slot[s].prov = prov;
+      p2_meta.slot[s].prov_ctr = prov_ctr;
+      p2_meta.slot[s].alt_dir = p2_alt_dir[s];
+      p2_meta.slot[s].useful = MAX_TAGE_TABLES'(p2_useful[s]);
+      p2_meta.slot[s].bim_ctr = p2_bim[s];
+    end
+  end
+
+  assign p2_read = rd_bim;
+
   // ---------------------------------------------------------------------------
   // P3 STAGE
   // ---------------------------------------------------------------------------
   logic q_bim;
   logic q_tagged;
-  logic [BIM_IDX_W-1:0] q_bim_idx;
-  logic [IDX_W-1:0] q_idx[TABLES];
-  logic [PRED_TAG_W-1:0] q_tag[TABLES];
-  logic [1:0][TABLES-1:0] q_hit;
-  logic [1:0][TABLES-1:0] q_useful;
-  wh_tage_row_t q_row[TABLES][2];
-  wh_bim_row_t q_bim_row;
+  wh_tage_meta_t q_meta;
+  logic [1:0] q_bim_dir;
+  logic [1:0] q_prov_dir;
+  logic [1:0] q_alt_dir;
+  logic [1:0] q_newish;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -226,17 +288,11 @@ module wh_bpu_tage
 
   always_ff @(posedge clk) begin
     if (p2_advance) begin
-      q_bim_idx <= rd_bim_idx;
-      q_hit <= p2_hit;
-      q_useful <= p2_useful;
-      q_bim_row <= p2_bim;
-      for (int t = 0; t < TABLES; t++) begin
-        q_idx[t] <= rd_idx[t];
-        q_tag[t] <= rd_tag[t];
-        for (int s = 0; s < 2; s++) begin
-          q_row[t][s] <= rd_tagged ? rdata[t][s] : '0;
-        end
-      end
+      q_meta <= p2_meta;
+      q_bim_dir <= p2_bim_dir;
+      q_prov_dir <= p2_prov_dir;
+      q_alt_dir <= p2_alt_dir;
+      q_newish <= p2_newish;
     end
   end
 
@@ -244,72 +300,18 @@ module wh_bpu_tage
   // P3 SELECT
   // ---------------------------------------------------------------------------
   always_comb begin
-    p3_meta = '0;
-    p3_dir = '0;
-    // Fields of tables that were not read stay zero, so the metadata
-    // carries no stale or unknown bits.
-    p3_meta.bim_read = q_bim;
-    p3_meta.bim_idx = q_bim ? MAX_BIM_IDX_W'(q_bim_idx) : '0;
-    p3_meta.tage_read = q_tagged;
-    for (int t = 0; t < TABLES; t++) begin
-      p3_meta.idx[t] = q_tagged ? FOLD_IDX_W'(q_idx[t]) : '0;
-      p3_meta.tag[t] = q_tagged ? q_tag[t] : '0;
-    end
-
+    p3_meta = q_meta;
     for (int s = 0; s < 2; s++) begin
-      logic [PROV_W-1:0] prov;
-      logic [PROV_W-1:0] alt;
-      logic bim_dir;
-      logic prov_dir;
-      logic alt_dir;
-      logic weak_ctr;
-      logic newish;
-      logic [TAGE_CTR_W-1:0] prov_ctr;
-
-      prov = '0;
-      alt  = '0;
-      for (int t = 0; t < TABLES; t++) begin
-        if (q_hit[s][t]) begin
-          alt  = prov;
-          prov = PROV_W'(t + 1);
-        end
-      end
-
-      bim_dir  = q_bim_row[s][BIM_CTR_W-1];
-      prov_ctr = '0;
-      prov_dir = bim_dir;
-      alt_dir  = bim_dir;
-      newish   = 1'b0;
-      weak_ctr = 1'b0;
-      if (alt != '0) begin
-        alt_dir = q_row[alt-1][s].ctr[TAGE_CTR_W-1];
-      end
-      if (prov != '0) begin
-        prov_ctr = q_row[prov-1][s].ctr;
-        prov_dir = prov_ctr[TAGE_CTR_W-1];
-        weak_ctr = (prov_ctr == TAGE_CTR_W'(3)) || (prov_ctr == TAGE_CTR_W'(4));
-        newish = weak_ctr && !q_useful[s][prov-1];
-        p3_meta.slot[s].prov_u = q_row[prov-1][s].u;
-        p3_meta.slot[s].prov_epoch = q_row[prov-1][s].epoch;
-      end
-
-      p3_meta.slot[s].prov = prov;
-      p3_meta.slot[s].prov_ctr = prov_ctr;
-      p3_meta.slot[s].alt_dir = alt_dir;
-      p3_meta.slot[s].useful = MAX_TAGE_TABLES'(q_useful[s]);
-      p3_meta.slot[s].bim_ctr = q_bim_row[s];
       if (!tage_en) begin
-        p3_dir[s] = bim_dir;
-      end else if (newish && use_alt[USE_ALT_W-1]) begin
-        p3_dir[s] = alt_dir;
+        p3_dir[s] = q_bim_dir[s];
+      end else if (q_newish[s] && use_alt[USE_ALT_W-1]) begin
+        p3_dir[s] = q_alt_dir[s];
       end else begin
-        p3_dir[s] = prov_dir;
+        p3_dir[s] = q_prov_dir[s];
       end
       p3_meta.slot[s].dir = p3_dir[s];
     end
   end
-
-  assign p3_read = q_bim;
 
   // ---------------------------------------------------------------------------
   // ASSERTIONS
