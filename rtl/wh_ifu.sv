@@ -135,9 +135,11 @@ module wh_ifu
   logic cgp_train_ready;
   wh_train_t train;
   logic bpu_wrap;
+  logic ras_full_stall;
 
   // BPU and return stack
   wh_ras_ckpt_t ras_ckpt;
+  logic ras_full;
   logic ras_act_valid;
   wh_ras_act_t ras_act;
   logic ras_ovr_valid;
@@ -304,7 +306,8 @@ module wh_ifu
       .uq_wr_last_end(uq_wr_last_end),
       .uq_room(uq_room),
       .uq_deliver_fire(uq_deliver_fire),
-      .ftq_full(ftq_full),
+      // A P1 wait for a return-stack slot waits on commits, like a full FTQ.
+      .ftq_full(ftq_full || ras_full_stall),
       .ftq_owed(ftq_owed),
       .aligner_holds_parcel(aligner_holds_parcel),
       .ic_demand_wait(ic_demand_wait),
@@ -348,11 +351,13 @@ module wh_ifu
       .train_valid(train_valid && ras_train_ready && cgp_train_ready),
       .train_ready(bpu_train_ready),
       .train(train),
+      .ras_full_stall(ras_full_stall),
       .xlate(xlate_on),
       .wrap(bpu_wrap),
       .tage_en(settings.tage_en),
       .ittage_en(settings.ittage_en),
       .ras_ckpt(ras_ckpt),
+      .ras_full(ras_full),
       .ras_act_valid(ras_act_valid),
       .ras_act(ras_act),
       .ras_ovr_valid(ras_ovr_valid),
@@ -382,6 +387,7 @@ module wh_ifu
       .ckpt_rd_valid(ras_ckpt_rd_valid),
       .ckpt_rd(ras_ckpt_rd),
       .ckpt(ras_ckpt),
+      .full(ras_full),
       .train_valid(train_valid && bpu_train_ready && cgp_train_ready),
       .train_ready(ras_train_ready),
       .train(train),

@@ -48,6 +48,7 @@ module wh_ras_formal
   wh_ras_ckpt_t ovr_ckpt;
   wh_ras_ckpt_t ckpt_rd;
   wh_ras_ckpt_t ckpt;
+  logic full;
   logic train_ready;
   wh_err_t err;
   logic ev_mismatch;
@@ -83,6 +84,7 @@ module wh_ras_formal
       .ckpt_rd_valid(ckpt_rd_valid),
       .ckpt_rd(ckpt_rd),
       .ckpt(ckpt),
+      .full(full),
       .train_valid(train_valid),
       .train_ready(train_ready),
       .train(train),

@@ -41,6 +41,9 @@ module wh_bpu
     output logic train_ready,
     input wh_train_t train,
 
+    // P1 waits for a return-stack slot
+    output logic ras_full_stall,
+
     // Translation mode for the end of the address space, and a P1 start
     // that straight code reached past it
     input  logic xlate,
@@ -52,6 +55,7 @@ module wh_bpu
 
     // Return stack: state ahead of the P1 block, and each block's effect on it
     input wh_ras_ckpt_t ras_ckpt,
+    input logic ras_full,
     output logic ras_act_valid,
     output wh_ras_act_t ras_act,
     output logic ras_ovr_valid,
@@ -259,6 +263,9 @@ module wh_bpu
   logic pred_queue_full;
   logic pred_ready;
   logic pred_read;
+  logic p1_target_q;  // the P1 block is the target of a restart or override
+  wh_ras_op_e p1_op;
+  logic p1_push;
 
   // A full training queue takes this cycle's table ports, so P1 waits a
   // cycle. The port is given without the override, which comes from this
@@ -282,9 +289,29 @@ module wh_bpu
 
   assign btb_yield = (btb_queue_full || pred_queue_full) && btb_sweep_done && !hist_replay &&
       !replay_next_q;
+
+  // A block that pushes waits while every return-stack slot holds a call in
+  // flight, so that a dropped path cannot take the slot of a call that an
+  // older checkpoint links to. A redirect's target block goes ahead at once
+  // and takes the oldest call's slot instead, to keep the redirect latency.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      p1_target_q <= 1'b0;
+    end else if (restart.valid || ovr_fire) begin
+      p1_target_q <= 1'b1;
+    end else if (p1_fire) begin
+      p1_target_q <= 1'b0;
+    end
+  end
+
+  assign p1_op = ras_op_of(p1_block.cfi_kind);
+  assign p1_push = p1_block.taken && (p1_op == RAS_PUSH || p1_op == RAS_POP_PUSH);
+  assign ras_full_stall = p1_active && !btb_yield && !restart.valid && ras_full && !p1_target_q &&
+      p1_push;
+
   // The write is offered without the override, whose compare settles late
   // in the cycle, and the FTQ drops it when an override comes with it.
-  assign p1_try = p1_active && !btb_yield && !restart.valid;
+  assign p1_try = p1_active && !btb_yield && !restart.valid && !ras_full_stall;
   assign p1_fire = p1_try && ftq_wr_ready && !ovr_fire;
   assign btb_read = p1_active && btb_sweep_done && !btb_yield && ftq_wr_ready && !restart.valid;
   assign pred_read = btb_read && pred_ready;
@@ -1143,6 +1170,8 @@ module wh_bpu
     ftq_ovr_valid && !p3_ovr |-> p2.btb_read && $past(
       p1_fire
   ));
+  a_ras_wait :
+  assert property (@(posedge clk) disable iff (!rst_n) ras_full_stall |-> !p1_fire);
   a_ras_ovr_every_override :
   assert property (@(posedge clk) disable iff (!rst_n) ras_ovr_valid == ftq_ovr_valid);
   a_call_on_p3 :

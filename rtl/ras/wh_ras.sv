@@ -31,6 +31,7 @@ module wh_ras
     input  ckpt_t ckpt_rd,
     /* verilator lint_on UNUSEDSIGNAL */
     output ckpt_t ckpt,
+    output logic  full,
 
     // Retired blocks
     input  logic   train_valid,
@@ -554,6 +555,19 @@ module wh_ras
   end
 
   // ---------------------------------------------------------------------------
+  // FULL STACK
+  // ---------------------------------------------------------------------------
+  // The BPU holds a pushing P1 block while every slot holds a call in
+  // flight, so that no push takes a slot that a live checkpoint still links
+  // to. A redirect's target block and the restart's or override's own call
+  // are never held. Every other P1 block comes in a cycle whose base is the
+  // registered state, so the count is taken from registers alone.
+  alloc_t cur_flight;
+
+  assign cur_flight = in_flight(cur_q.next_alloc);
+  assign full = 32'(cur_flight) >= SLOTS;
+
+  // ---------------------------------------------------------------------------
   // P1 BLOCK
   // ---------------------------------------------------------------------------
   logic act_take;
@@ -797,10 +811,6 @@ module wh_ras
 `ifndef SYNTHESIS
   // Assertions sample nets, not functions of module variables, which would
   // read the values after the edge.
-  alloc_t cur_in_flight;
-
-  assign cur_in_flight = cur_q.next_alloc - commit_alloc_q;
-
   initial begin
     assert (STATE_USED <= RAS_STATE_W);
     assert (SLOTS == (1 << SLOT_W));
@@ -873,7 +883,7 @@ module wh_ras
 
   // Calls in flight stay within the blocks that can hold them.
   a_in_flight_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) 32'(cur_in_flight) <= FLIGHT_MAX);
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(cur_flight) <= FLIGHT_MAX);
 `endif
 
 endmodule

@@ -52,9 +52,11 @@ module tb_bpu_gate;
   logic train_valid;
   logic train_ready;
   wh_train_t train;
+  logic ras_full_stall;
   logic tage_en;
   logic ittage_en;
   wh_ras_ckpt_t ras_ckpt;
+  logic ras_full;
   logic ras_act_valid;
   wh_ras_act_t ras_act;
   logic ras_ovr_valid;
@@ -89,9 +91,11 @@ module tb_bpu_gate;
       .train_valid(train_valid),
       .train_ready(train_ready),
       .train(train),
+      .ras_full_stall(ras_full_stall),
       .tage_en(tage_en),
       .ittage_en(ittage_en),
       .ras_ckpt(ras_ckpt),
+      .ras_full(ras_full),
       .ras_act_valid(ras_act_valid),
       .ras_act(ras_act),
       .ras_ovr_valid(ras_ovr_valid),
@@ -117,6 +121,7 @@ module tb_bpu_gate;
     train = '0;
     tage_en = 1'b1;
     ittage_en = 1'b1;
+    ras_full = 1'b0;
     ras_ckpt = '0;
     ras_ckpt.top_valid = 1'b1;
     ras_ckpt.top_addr = TOP_ADDR;
@@ -217,6 +222,7 @@ module tb_bpu_gate;
       check_known("ftq_ovr_valid", $isunknown(ftq_ovr_valid));
       check_known("ftq_meta_valid", $isunknown(ftq_meta_valid));
       check_known("train_ready", $isunknown(train_ready));
+      check_known("ras_full_stall", $isunknown(ras_full_stall));
       check_known("ras_act_valid", $isunknown(ras_act_valid));
       check_known("ras_ovr_valid", $isunknown(ras_ovr_valid));
       check_known("ras_ckpt_rd_valid", $isunknown(ras_ckpt_rd_valid));

@@ -25,6 +25,7 @@ module tb_ras_gate;
   logic ckpt_rd_valid;
   wh_ras_ckpt_t ckpt_rd;
   wh_ras_ckpt_t ckpt;
+  logic full;
   logic train_valid;
   logic train_ready;
   wh_train_t train;
@@ -53,6 +54,7 @@ module tb_ras_gate;
       .ckpt_rd_valid(ckpt_rd_valid),
       .ckpt_rd(ckpt_rd),
       .ckpt(ckpt),
+      .full(full),
       .train_valid(train_valid),
       .train_ready(train_ready),
       .train(train),
@@ -108,6 +110,7 @@ module tb_ras_gate;
     if (checking) begin
       check_known("train_ready", $isunknown(train_ready));
       check_known("ckpt.top_valid", $isunknown(ckpt.top_valid));
+      check_known("full", $isunknown(full));
       check_known("walk_rsp_valid", $isunknown(walk_rsp_valid));
       check_known("walk_restore_valid", $isunknown(walk_restore_valid));
       check_known("err.valid", $isunknown(err.valid));

@@ -130,9 +130,11 @@ module tb;
   logic train_valid;
   logic train_ready;
   wh_train_t train;
+  logic ras_full_stall;
   logic tage_en;
   logic ittage_en;
   wh_ras_ckpt_t ras_ckpt;
+  logic ras_full;
   logic ras_act_valid;
   wh_ras_act_t ras_act;
   logic ras_ovr_valid;
@@ -168,11 +170,13 @@ module tb;
       .train_valid(train_valid),
       .train_ready(train_ready),
       .train(train),
+      .ras_full_stall(ras_full_stall),
       .xlate(xlate),
       .wrap(wrap),
       .tage_en(tage_en),
       .ittage_en(ittage_en),
       .ras_ckpt(ras_ckpt),
+      .ras_full(ras_full),
       .ras_act_valid(ras_act_valid),
       .ras_act(ras_act),
       .ras_ovr_valid(ras_ovr_valid),
@@ -2496,6 +2500,7 @@ module tb;
     tage_en = 1'b1;
     ittage_en = 1'b1;
     ras_ckpt = '0;
+    ras_full = 1'b0;
     xlate = 1'b0;
     pred_mon = 0;
     ras_on = 0;

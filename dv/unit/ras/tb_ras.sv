@@ -38,6 +38,7 @@ module tb_ras;
   logic ckpt_rd_valid;
   wh_ras_ckpt_t ckpt_rd;
   wh_ras_ckpt_t ckpt;
+  logic full;
   logic train_valid;
   logic train_ready;
   wh_train_t train;
@@ -68,6 +69,7 @@ module tb_ras;
       .ckpt_rd_valid(ckpt_rd_valid),
       .ckpt_rd(ckpt_rd),
       .ckpt(ckpt),
+      .full(full),
       .train_valid(train_valid),
       .train_ready(train_ready),
       .train(train),
