@@ -433,6 +433,7 @@ module wh_bpu
   wh_bpu_hupd_t cand_hupd[BTB_CANDS];
   wh_bpu_conds_t cand_conds[BTB_CANDS];
   logic [BTB_CANDS-1:0] cand_differs;
+  logic [BTB_CANDS-1:0] cand_br_only;
 
   for (genvar c = 0; c < BTB_CANDS; c++) begin : g_p2_cand
     // The uBTB direction bit of a conditional slot it shares with the BTB
@@ -468,7 +469,19 @@ module wh_bpu
         .conds(cand_conds[c])
     );
 
-    assign cand_differs[c] = cand_block[c] != p2.block;
+    // A not-taken conditional in slot 0 that only the main BTB holds changes
+    // no field that fetch reads, so it does not drop the P1 write. The
+    // history keeps the P1 block's bits, as for such a branch in slot 1.
+    wh_block_t cand_moved;
+
+    always_comb begin
+      cand_moved = cand_block[c];
+      cand_moved.br_valid = p2.block.br_valid;
+      cand_moved.br_off = p2.block.br_off;
+    end
+
+    assign cand_differs[c] = cand_moved != p2.block;
+    assign cand_br_only[c] = !cand_differs[c] && (cand_block[c] != p2.block);
   end
 
   wh_bpu_entry_t p2_entry;
@@ -512,9 +525,14 @@ module wh_bpu
   wh_block_t p2_block;
   wh_bpu_conds_t p2_conds;
 
-  assign p2_ovr   = p2_valid && ((btb_cand_sel & cand_differs) != '0);
+  logic p2_br_only;
+
+  // Without the override the checkpoint keeps the conditionals of the block
+  // as written, so that a replay rebuilds the history it built.
+  assign p2_ovr = p2_valid && ((btb_cand_sel & cand_differs) != '0);
+  assign p2_br_only = (btb_cand_sel & cand_br_only) != '0;
   assign p2_block = btb_hit ? p2_btb_block : p2.block;
-  assign p2_conds = btb_hit ? p2_btb_conds : p2.conds;
+  assign p2_conds = (btb_hit && !p2_br_only) ? p2_btb_conds : p2.conds;
 
   // ---------------------------------------------------------------------------
   // P3 STAGE
