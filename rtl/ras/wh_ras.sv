@@ -872,8 +872,10 @@ module wh_ras
   a_ckpt_step_copy :
   assert property (@(posedge clk) disable iff (!rst_n) ckpt_state == out);
 
+  // An entry that is not valid may carry another address on the split path.
   a_ckpt_entry_split :
-  assert property (@(posedge clk) disable iff (!rst_n) ckpt_entry == out_entry);
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ckpt_entry.valid == out_entry.valid && (!out_entry.valid || ckpt_entry.addr == out_entry.addr));
 
   a_frame_layout :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -60,6 +60,8 @@ module wh_ras_view
   // steers the data, so that the late compares meet a single choice.
   logic [SLOT_W-1:0] slot;
   logic top_live;
+  logic top_lost;
+  logic pop_blind;
   logic [SLOTS-1:0] pick;
   logic [SLOTS-1:0] lap_match;
   logic [SLOTS-1:0] take;  // the entry comes from this slot when picked
@@ -83,14 +85,23 @@ module wh_ras_view
       pick[i] = slot == SLOT_W'(i);
       lap_match[i] = slot_lap[i] == top_alloc[ALLOC_W-1:SLOT_W];
       take[i] = !pop || (lap_match[i] && below_live[i]);
-      slot_ok[i] = pop ? !below_lost[i] : lap_match[i];
+      slot_ok[i] = lap_match[i] && !(pop && below_lost[i]);
       slot_value[i] = pop ? slot_below[i] : slot_addr[i];
     end
   end
 
   assign top_kept   = top_live && |(pick & lap_match);
+  assign top_lost   = top_live && !(|(pick & lap_match));
   assign from_slot  = top_live && |(pick & take);
   assign slot_valid = |(pick & slot_ok);
+
+  // Every call in flight older than a lost call has lost its slot too, so
+  // the call below a lost top has either committed or lost its slot. Its
+  // number is not known, but it is at most the lost call's number less one.
+  // A pop of a lost top names that number at the depth below, so the link
+  // reads the shadow stack once that call has committed, and predicts
+  // nothing before.
+  assign pop_blind  = pop && top_lost && top_age != '0;
 
   // The low index bits pick within groups of four slots while the high bits
   // are decoded, so that the late index meets a shallower select than one
@@ -146,10 +157,12 @@ module wh_ras_view
     below_link = {commit_alloc - ALLOC_W'(1), top_depth - DEPTH_W'(1)};
     if (top_kept && below_live[slot]) begin
       below_link[LINK_W-1:DEPTH_W] = slot_link[slot][LINK_W-1:DEPTH_W];
+    end else if (top_lost) begin
+      below_link[LINK_W-1:DEPTH_W] = top_alloc - ALLOC_W'(1);
     end
   end
 
-  assign entry_valid = from_slot ? slot_valid : committed_valid;
+  assign entry_valid = from_slot ? slot_valid : committed_valid && !pop_blind;
   assign entry_addr  = from_slot ? slot_addr_picked : committed_addr;
 
   // The pushed address is summed here, so that its many register loads
@@ -162,7 +175,7 @@ module wh_ras_view
 
   // The committed lookup ends in the deepest compare and the widest select,
   // so a caller that is short of time can take it through a single choice.
-  assign lookup_pick = !push && !from_slot;
+  assign lookup_pick = !push && !from_slot && !pop_blind;
   assign lookup_valid = committed_valid;
   assign lookup_addr = committed_addr;
   assign early_valid = push || slot_valid;
