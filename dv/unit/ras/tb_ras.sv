@@ -154,6 +154,8 @@ module tb_ras;
   int n_errs_logged;
   int n_train_stall;
   int n_full;  // pushes with every slot holding a call in flight
+  int n_held;  // P1 cycles of a pushing block held for a full stack
+  bit p1_target;  // the next P1 block is a redirect's target
   int n_lost_tops;  // cycles whose top is not compared, its call having lost its slot
   int n_target_mis;
   bit count_misses;
@@ -422,6 +424,8 @@ module tb_ras;
   bit req_early;  // the restart is an early redirect of either delivery path
   int req_commit_restart;  // block number, or -1
   bit must_predict;  // a return issued in this cycle must be predicted
+  bit must_predict_all;  // even one whose call lost its slot
+  bit must_have_top;  // the stack ahead of P1 must predict its top
   bit must_not_predict;
   bit check_top;  // off while the model runs ahead of a resynchronization
   wh_ras_op_e req_wrong_op;
@@ -483,6 +487,16 @@ module tb_ras;
     return -1;
   endfunction
 
+  // Kind the BPU predicts for the right-path block requested in this cycle
+  function automatic wh_ras_op_e right_pred_op();
+    wh_ras_op_e op;
+    op = req_op;
+    if (req_target_top && (req_op == RAS_POP || req_op == RAS_POP_PUSH) && spec.size() == 0) begin
+      op = RAS_NONE;
+    end
+    return req_pred_op == req_op ? op : req_pred_op;
+  endfunction
+
   task automatic tick_body();
     int k;
     block_c b;
@@ -491,6 +505,10 @@ module tb_ras;
     bit ovr_last;
     bit bypass;
     bit top_was_lost;
+    bit p1_room;
+    bit p1_held;
+    wh_ras_op_e wrong_op;
+    wh_ras_op_e p1_op;
     p1_done = 0;
 
     // Inputs of this cycle
@@ -620,8 +638,13 @@ module tb_ras;
 
     // Stack ahead of the P1 block. The return stack takes an override in
     // the next cycle, and the BPU writes no P1 block in between.
+    // A top whose call lost its slot predicts nothing, and never a wrong
+    // address.
     if (check_top && ckpt.top_valid && !restart_now && !ovr_now && top_lost()) n_lost_tops++;
-    if (check_top && ckpt.top_valid && !restart_now && !ovr_now && !top_lost()) begin
+    if (check_top && must_have_top && !ckpt.top_valid && !restart_now && !ovr_now) begin
+      fail("the stack ahead of P1 predicts nothing");
+    end
+    if (check_top && ckpt.top_valid && !restart_now && !ovr_now) begin
       if (spec.size() == 0) begin
         fail($sformatf("top %h predicted from an empty model stack", ckpt.top_addr));
       end else if (ckpt.top_addr !== spec[$]) begin
@@ -634,9 +657,15 @@ module tb_ras;
     walk_model = spec;
 
     // P1, while the FTQ has room
-    // The FTQ keeps retired blocks until their records are taken.
-    if (!restart_now && !ovr_now && req_p1 &&
-        blocks.size() + train_q.size() < int'(CFG.ftq_entries)) begin
+    // The FTQ keeps retired blocks until their records are taken. A block
+    // that pushes waits while every slot holds a call in flight, unless it
+    // is the first block after a restart or override.
+    p1_room = blocks.size() + train_q.size() < int'(CFG.ftq_entries);
+    wrong_op = req_wrong_op_set ? req_wrong_op : wh_ras_op_e'($urandom_range(3, 0));
+    p1_op = (!on_wrong && !req_wrong) ? right_pred_op() : wrong_op;
+    p1_held = pushes(p1_op) && full && !p1_target;
+    if (!restart_now && !ovr_now && req_p1 && p1_room && p1_held) n_held++;
+    if (!restart_now && !ovr_now && req_p1 && p1_room && !p1_held) begin
       b = new();
       b.seq = seq_count;
       b.pre = spec;
@@ -663,7 +692,7 @@ module tb_ras;
         b.mispredicted = (b.pred_op != b.op || b.pred_target != b.target) && !req_ovr_planned;
         b.ovr_planned  = req_ovr_planned && (b.pred_op != b.op || b.pred_target != b.target);
       end else begin
-        b.op = req_wrong_op_set ? req_wrong_op : wh_ras_op_e'($urandom_range(3, 0));
+        b.op = wrong_op;
         b.pred_op = b.op;
         b.target = fresh_addr();
         b.pred_target = b.target;
@@ -673,7 +702,12 @@ module tb_ras;
       // The BPU keeps the block start in the checkpoint it stores.
       b.ckpt.start = b.start;
       top_was_lost = top_lost();
+      if (b.pred_op != p1_op) fail("P1 block kind differs from the one its hold was decided on");
       if (pushes(b.pred_op) && calls_in_flight() >= SLOTS) n_full++;
+      if (pushes(b.pred_op) && !p1_target && alloc_t'(dut.slot_alloc_q[dut.out.next_alloc%SLOTS] -
+          dut.commit_alloc_q) < alloc_t'(calls_in_flight())) begin
+        fail("a block that is no redirect's target took the slot of a call in flight");
+      end
       act_valid = 1'b1;
       act.op = b.pred_op;
       act.ret_addr = push_addr_of(b);
@@ -682,7 +716,9 @@ module tb_ras;
         n_pops++;
         if (count_misses && (!ckpt.top_valid || ckpt.top_addr !== b.target)) n_return_misses++;
         if (ckpt.top_valid) n_pops_predicted++;
-        else if (must_predict && !top_was_lost) fail("return not predicted");
+        else if (must_predict_all || (must_predict && !top_was_lost)) begin
+          fail("return not predicted");
+        end
         if (ckpt.top_valid && must_not_predict) fail("return predicted");
       end
       apply_op(spec, b.pred_op, push_addr_of(b));
@@ -702,7 +738,9 @@ module tb_ras;
       seq_count++;
       n_p1++;
       p1_done = 1;
+      p1_target = 0;
     end
+    if (restart_now || ovr_now) p1_target = 1;
 
     if (trace) begin
       $display(
@@ -855,10 +893,24 @@ module tb_ras;
   // ---------------------------------------------------------------------------
   // DIRECTED STEPS
   // ---------------------------------------------------------------------------
-  // One right-path block, retried while the stack is full
+  // A block that waits this long is held for good.
+  task automatic retry_check(ref int tries);
+    tries++;
+    if (tries > 2000) begin
+      fail($sformatf("a block was held for 2,000 cycles, %0d calls in flight", calls_in_flight()));
+      $display("TEST FAILED: %0d errors", errors);
+      $finish;
+    end
+  endtask
+
+  // One right-path block, retried while the stack is full or the FTQ has no
+  // room
   task automatic block(wh_ras_op_e op, wh_ras_op_e pred_op, addr_t target = '0,
                        bit target_wrong = 0, bit ovr_planned = 0);
+    int tries;
+    tries = 0;
     do begin
+      retry_check(tries);
       clear_requests();
       req_p1 = 1;
       req_op = op;
@@ -881,7 +933,10 @@ module tb_ras;
   endtask
 
   task automatic wrong_block(wh_ras_op_e op);
+    int tries;
+    tries = 0;
     do begin
+      retry_check(tries);
       clear_requests();
       req_p1 = 1;
       req_wrong = 1;
@@ -1451,8 +1506,11 @@ module tb_ras;
     hold_train = 0;
     allow_restart = 1;
     must_predict = 0;
+    must_predict_all = 0;
+    must_have_top = 0;
     must_not_predict = 0;
     check_top = 1;
+    p1_target = 1;
     count_misses = 0;
     retire_lat = 6;
     p_train_gap = 0;
@@ -1824,7 +1882,7 @@ module tb_ras;
 
   // Two co-routines resume each other for several laps of the call numbers,
   // first without a pause and then with commits held back now and then, so
-  // that the stack fills. Every co-routine return pops to the same committed
+  // that the stack fills and its pushes wait. Every co-routine return pops to the same committed
   // call below, and a return now and then makes that call the top.
   task automatic test_coroutine();
     int logged;
@@ -1840,8 +1898,9 @@ module tb_ras;
       must_not_predict = enabled == 0;
       for (int i = 0; i < 48 * SLOTS; i++) begin
         hold_retire = i >= 24 * SLOTS && (i % 200) >= 150;
-        // Retirement resumes when the FTQ fills, with every slot in flight.
-        while (blocks.size() + train_q.size() >= int'(CFG.ftq_entries) - 2) begin
+        // Retirement resumes when the FTQ fills or every slot holds a call in
+        // flight.
+        while (blocks.size() + train_q.size() >= int'(CFG.ftq_entries) - 2 || full) begin
           hold_retire = 0;
           idle(1);
         end
@@ -1862,89 +1921,137 @@ module tb_ras;
     end
   endtask
 
-  // Calls past a full stack: every push goes ahead in its own cycle and takes
-  // the slot of the oldest call in flight. Frames still held, and committed
-  // ones, are predicted. A lost frame is predicted from the committed stack
-  // once its call commits, and not at all before.
-  task automatic push_check(int i);
-    clear_requests();
-    req_p1 = 1;
-    req_op = RAS_PUSH;
-    req_pred_op = RAS_PUSH;
-    req_target = fresh_addr();
-    tick();
-    if (!p1_done || !dut.act_push) begin
-      fail($sformatf("call %0d with %0d calls in flight did not push", i, calls_in_flight()));
-    end
-    expect_top(spec[$], $sformatf("call %0d, %0d in flight after it", i, calls_in_flight()));
-  endtask
-
+  // A pushing block is held while every slot holds a call in flight, and a
+  // redirect's target block and its own call are not. A restore gives back
+  // the stack before its block whatever a dropped path pushed. The calls
+  // whose slots a target block took predict nothing until they commit, and
+  // nothing below them predicts a wrong address.
   function automatic int lost_calls(stack_t s, int n);
     int lost;
     addr_t ret_addr;
     lost = 0;
     for (int i = 0; i < n; i++) begin
       ret_addr = s[s.size()-1-i];
+      if (!alloc_of.exists(ret_addr)) continue;
       if (dut.slot_alloc_q[alloc_of[ret_addr]%SLOTS] != alloc_of[ret_addr]) lost++;
     end
     return lost;
   endfunction
 
+  // Requests a block for a number of cycles and counts the ones written
+  task automatic offer(wh_ras_op_e op, bit wrong, int cycles, output int written);
+    written = 0;
+    for (int i = 0; i < cycles; i++) begin
+      clear_requests();
+      req_p1 = 1;
+      req_op = op;
+      req_pred_op = op;
+      req_target = fresh_addr();
+      req_wrong = wrong;
+      req_wrong_op_set = wrong;
+      req_wrong_op = op;
+      tick();
+      if (p1_done) written++;
+    end
+  endtask
+
+  // The stack ahead of the P1 block, checked before a return issues
+  task automatic ret_expect(bit predicted, string what);
+    must_predict_all = predicted;
+    must_not_predict = !predicted;
+    ret();
+    must_predict_all = 0;
+    must_not_predict = 0;
+  endtask
+
   task automatic test_full_push();
     int logged;
-    int held_pops;
+    int live;
     int br;
+    int written;
     $display("ras: calls past a full stack");
     logged = n_errs_logged;
+    live = LARGE ? 12 : 6;
 
-    // Three calls past a full stack, popped after they commit
+    // A call waits while every slot holds a call in flight and goes ahead
+    // once one commits.
     reset_all();
     for (int i = 0; i < 4; i++) call();
     drain();
     hold_retire = 1;
-    for (int i = 0; i < SLOTS + 3; i++) push_check(i);
-    if (calls_in_flight() != SLOTS + 3) begin
-      fail($sformatf("%0d calls in flight, %0d pushed", calls_in_flight(), SLOTS + 3));
-    end
-    if (lost_calls(spec, SLOTS + 3) != 3) begin
-      fail($sformatf("%0d calls lost their slots, 3 expected", lost_calls(spec, SLOTS + 3)));
-    end
-    held_pops = int'(CFG.ftq_entries) - SLOTS - 4;
-    must_predict = 1;
-    for (int i = 0; i < held_pops; i++) ret();
+    for (int i = 0; i < SLOTS; i++) call();
+    if (!full) fail($sformatf("full clear with %0d calls in flight", calls_in_flight()));
+    offer(RAS_PUSH, 0, 20, written);
+    if (written != 0) fail($sformatf("%0d calls written past a full stack", written));
+    offer(RAS_NONE, 0, 2, written);
+    if (written != 2) fail("a block that does not push was held");
     hold_retire = 0;
-    drain();
-    for (int i = 0; i < SLOTS + 7 - held_pops; i++) ret();
-    must_predict = 0;
+    call();
+    if (lost_calls(spec, SLOTS + 1) != 0) fail("a held call took a slot");
+    for (int i = 0; i < SLOTS + 5; i++) ret_expect(1, "held frames");
     drain();
 
-    // A wrong path of calls takes the slots of two calls in flight, and the
-    // restart restores them as the top.
+    // A wrong path of calls past the real top fills the stack and waits.
+    // The restart of the branch gives back its top and every frame below.
     reset_all();
     for (int i = 0; i < 4; i++) call();
     drain();
     hold_retire = 1;
-    call();
-    call();
+    for (int i = 0; i < live; i++) call();
     block(RAS_NONE, RAS_NONE);
     br = blocks[$].seq;
     blocks[$].mispredicted = 1;
     on_wrong = 1;
-    for (int i = 0; i < SLOTS; i++) wrong_block(RAS_PUSH);
-    if (calls_in_flight() != SLOTS + 2) begin
-      fail($sformatf("%0d calls in flight, %0d pushed", calls_in_flight(), SLOTS + 2));
+    offer(RAS_PUSH, 1, 2 * SLOTS, written);
+    if (written != SLOTS - live) begin
+      fail($sformatf("wrong path pushed %0d calls past %0d in flight, %0d slots", written, live,
+                     SLOTS));
     end
     mis_restart(br);
-    idle(1);
-    if (lost_calls(spec, 2) != 2) fail("the wrong path left a call its slot");
-    must_not_predict = 1;
-    for (int i = 0; i < 2; i++) ret();
-    must_not_predict = 0;
-    must_predict = 1;
-    for (int i = 0; i < 4; i++) ret();
-    must_predict = 0;
+    if (lost_calls(spec, live) != 0) fail("the wrong path took a slot of the restored stack");
+    for (int i = 0; i < live + 4; i++) ret_expect(1, "restored frames");
+    hold_retire = 0;
+    drain();
 
-    hold_retire  = 0;
+    // Two calls in flight under a full stack of co-routine frames, pushed
+    // after a return from the committed stack, which still holds that frame
+    // at the depth of the first call. A redirect's own call and its target
+    // block's call each take the oldest slot at once, and the next call
+    // waits. Both lost frames predict nothing, the stale committed frame
+    // under them included, and the committed frame below them is predicted.
+    reset_all();
+    for (int i = 0; i < 6; i++) call();
+    drain();
+    hold_retire = 1;
+    ret_expect(1, "committed frame");
+    call();
+    call();
+    call();
+    for (int i = 0; i < SLOTS - 3; i++) block(RAS_POP_PUSH, RAS_POP_PUSH);
+    ret();
+    if (calls_in_flight() != SLOTS) fail($sformatf("%0d calls in flight", calls_in_flight()));
+    block(RAS_PUSH, RAS_NONE, fresh_addr());
+    br = blocks[$].seq;
+    offer(RAS_PUSH, 1, 4, written);
+    if (written != 0) fail("a wrong path pushed past a full stack");
+    mis_restart(br);
+    call();
+    if (calls_in_flight() != SLOTS + 2) begin
+      fail($sformatf("%0d calls in flight, %0d expected", calls_in_flight(), SLOTS + 2));
+    end
+    if (lost_calls(spec, 4) != 2) fail($sformatf("%0d of the frames lost", lost_calls(spec, 4)));
+    offer(RAS_PUSH, 0, 6, written);
+    if (written != 0) fail("a call after the target block did not wait");
+    ret_expect(1, "target block's frame");
+    ret_expect(1, "restart's frame");
+    ret_expect(0, "lost frame");
+    ret_expect(0, "lost frame over a stale committed one");
+    must_have_top = 1;
+    idle(1);
+    must_have_top = 0;
+    hold_retire = 0;
+    drain();
+    for (int i = 0; i < 5; i++) ret_expect(1, "committed frames");
     drain();
     if (n_errs_logged != logged) fail("mismatch logged after pushes past a full stack");
   endtask
@@ -2210,8 +2317,8 @@ module tb_ras;
     $display("ras: %0d blocks, %0d of %0d returns predicted, %0d mispredicts, %0d overrides", n_p1,
              n_pops_predicted, n_pops, n_mis, n_ovr);
     $display(
-        "ras: %0d commit-time restarts, %0d restores walked (%0d entries, %0d lost slots), %0d pushes past a full stack, %0d lost tops",
-        n_commit_restart, n_walks, n_walk_entries, n_walk_lost, n_full, n_lost_tops);
+        "ras: %0d commit-time restarts, %0d restores walked (%0d entries, %0d lost slots), %0d pushes past a full stack, %0d held, %0d lost tops",
+        n_commit_restart, n_walks, n_walk_entries, n_walk_lost, n_full, n_held, n_lost_tops);
     $display("ras: %0d walker port reads, %0d restores checked, %0d of %0d top reads found",
              n_frame_reads, n_restores_checked, n_top_found, n_top_reads);
     $display(
