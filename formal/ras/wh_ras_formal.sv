@@ -1,4 +1,4 @@
-// Formal harness of the return stack: the live top slot of a watched checkpoint is kept until a push takes it, and restoring the checkpoint gives its top back or none.
+// Formal harness of the return stack: the live top slot of a watched checkpoint is kept until a redirect's push past a full stack takes it, and restoring the checkpoint gives its top back or none.
 module wh_ras_formal
   import wh_pkg::*;
 (
@@ -152,15 +152,17 @@ module wh_ras_formal
   assign capture = watch_now && !watching && rst_n && !restart.valid && !ovr_valid;
 
   // A push takes the slot of the watched top under another number.
+  logic   act_takes;
+  logic   eff_takes;
   logic   take_watched;
   alloc_t watched_top;
 
   assign watched_top = watching ? watch_top : top_of(ckpt);
-  assign take_watched = (watching || capture) &&
-      ((u_dut.act_push && u_dut.out.next_alloc[SLOT_W-1:0] == watched_top[SLOT_W-1:0] &&
-        u_dut.out.next_alloc != watched_top) ||
-       (u_dut.eff_push && u_dut.base.next_alloc[SLOT_W-1:0] == watched_top[SLOT_W-1:0] &&
-        u_dut.base.next_alloc != watched_top));
+  assign act_takes = u_dut.act_push && u_dut.out.next_alloc[SLOT_W-1:0] == watched_top[SLOT_W-1:0] &&
+      u_dut.out.next_alloc != watched_top;
+  assign eff_takes = u_dut.eff_push && u_dut.base.next_alloc[SLOT_W-1:0] == watched_top[SLOT_W-1:0] &&
+      u_dut.base.next_alloc != watched_top;
+  assign take_watched = (watching || capture) && (act_takes || eff_takes);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -205,8 +207,10 @@ module wh_ras_formal
   alloc_t watch_in_flight;
   alloc_t cur_in_flight;
   alloc_t out_in_flight;
+  alloc_t base_in_flight;
 
   assign out_in_flight = u_dut.out.next_alloc - commit_alloc;
+  assign base_in_flight = u_dut.base.next_alloc - commit_alloc;
   assign ovr_in_flight = next_of(ovr_ckpt) - commit_alloc;
   assign rd_in_flight = next_of(ckpt_rd) - commit_alloc;
   assign watch_in_flight = watch_next - commit_alloc;
@@ -237,6 +241,57 @@ module wh_ras_formal
 
   // Calls in flight are held by blocks of the FTQ and the training path.
   always_comb assume (!(act_valid && pushes(act.op)) || 32'(out_in_flight) < FLIGHT_MAX);
+
+  // The BPU holds a pushing P1 block while the stack is full, unless it is
+  // the first block after a restart or override.
+  logic target_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      target_q <= 1'b1;
+    end else if (restart.valid || ovr_valid) begin
+      target_q <= 1'b1;
+    end else if (act_valid) begin
+      target_q <= 1'b0;
+    end
+  end
+
+  always_comb assume (!(act_valid && pushes(act.op) && full) || target_q);
+
+  // A state the stack made pushed every number below its next one in
+  // order, so a live call a lap behind that number has lost its slot, and so
+  // has every live call older than a lost one.
+  function automatic logic chain_legal(alloc_t top, alloc_t next);
+    alloc_t top_age;
+    alloc_t next_age;
+    logic ok;
+    top_age = top - commit_alloc;
+    next_age = in_flight(next);
+    ok = 1'b1;
+    for (int i = 0; i < FLIGHT_MAX; i++) begin
+      alloc_t a;
+      logic lost;
+      a = commit_alloc + alloc_t'(i);
+      lost = u_dut.slot_alloc_q[a[SLOT_W-1:0]] != a;
+      if (alloc_t'(i) < next_age && 32'(i) + SLOTS < 32'(next_age) && !lost) ok = 1'b0;
+      if (top_age < next_age && u_dut.slot_alloc_q[top[SLOT_W-1:0]] != top &&
+          alloc_t'(i) < top_age && !lost) begin
+        ok = 1'b0;
+      end
+    end
+    return ok;
+  endfunction
+
+  // An override is applied in the cycle after it, and a restore at once.
+  logic ovr_watched_q;
+
+  always_ff @(posedge clk) ovr_watched_q <= ovr_watched;
+
+  always_comb
+    assume (!(u_dut.ovr_valid_q && !ovr_watched_q) ||
+            chain_legal(u_dut.ovr_state_q.top.alloc, u_dut.ovr_state_q.next_alloc));
+  always_comb
+    assume (!(ckpt_rd_valid && !rd_watched) || chain_legal(top_of(rd_free), next_of(rd_free)));
 
   // Restored checkpoints are legal, and while the watch lasts none is older
   // than the watched one, whose block would then be flushed.
@@ -386,6 +441,22 @@ module wh_ras_formal
     end
   end
 
+  // Only a redirect's own call or its target block takes the slot of a live
+  // watched top, and only while every slot holds a call in flight.
+  always_comb begin
+    if (rst_n && !init && (watching || capture) && (watching ? watch_live && !watch_committed :
+        ckpt.top_valid && (top_of(ckpt) - commit_alloc) < in_flight(next_of(ckpt)))) begin
+      if (act_takes) begin
+        ap_take_by_target :
+        assert (target_q && 32'(out_in_flight) >= SLOTS);
+      end
+      if (eff_takes) begin
+        ap_take_by_redirect :
+        assert (32'(base_in_flight) >= SLOTS);
+      end
+    end
+  end
+
   always_comb begin
     if (rst_n && !init) begin
       cp_restore_live :
@@ -395,6 +466,9 @@ module wh_ras_formal
       cover (u_dut.act_push && 32'(out_in_flight) >= SLOTS && watching && watch_live);
       cp_restore_lost :
       cover (watching && watch_live && !watch_committed && watch_lost && restore_watch);
+      cp_restore_after_full :
+      cover (watching && watch_settled && watch_live && !watch_committed && !watch_lost &&
+             restore_watch && 32'(in_flight(cur_next)) >= SLOTS);
     end
   end
 
