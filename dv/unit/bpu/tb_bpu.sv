@@ -2030,6 +2030,8 @@ module tb;
     int seen;
     int bubbles;
     bit ovr_last;
+    int held;
+    bit redirect_block;
 
     check_on = 0;
     ftq_wr_ready = 1'b0;
@@ -2147,6 +2149,53 @@ module tb;
         if (seen < expect_seq.size()) fail("the path after the restart stopped");
       end
     end
+    // While every return-stack slot holds a call in flight, a call block
+    // waits, unless it is the first block after a restart or override. The
+    // restart's target block (a call) goes ahead, then the return and the
+    // jump after it, and the next caller's call block waits until a slot is
+    // free.
+    ftq_wr_ready = 1'b0;
+    step(6);
+    ftq_wr_ready = 1'b1;
+    ras_full = 1'b1;
+    do_restart(caller[0], '0);
+    expect_seq.delete();
+    expect_seq.push_back(caller[0]);
+    expect_seq.push_back(callee);
+    expect_seq.push_back(after[0]);
+    expect_seq.push_back(caller[1]);
+    seen = 0;
+    held = 0;
+    redirect_block = 1;
+    for (int c = 0; c < 40 && seen < expect_seq.size(); c++) begin
+      if (c == 30) ras_full = 1'b0;
+      @(posedge clk);
+      if (ras_full_stall) begin
+        held++;
+        if (ftq_wr_valid) fail("a block was offered while P1 waits for a return-stack slot");
+        if (!(ftq_wr_block.taken && (ftq_wr_block.cfi_kind == CFI_CALL ||
+            ftq_wr_block.cfi_kind == CFI_ICALL || ftq_wr_block.cfi_kind == CFI_CORET))) begin
+          fail($sformatf("block %s waits for a return-stack slot", block_str(ftq_wr_block)));
+        end
+      end
+      if (ftq_wr_take) begin
+        if (ftq_wr_block.start != expect_seq[seen]) begin
+          fail($sformatf("with a full stack block %0d at %h, expected %h", seen,
+                         ftq_wr_block.start, expect_seq[seen]));
+        end
+        if (ras_full && !redirect_block && (ras_act.op == RAS_PUSH || ras_act.op == RAS_POP_PUSH)) begin
+          fail($sformatf("call block at %h written past a full stack", ftq_wr_block.start));
+        end
+        seen++;
+        redirect_block = 0;
+      end
+      if (ftq_ovr_valid) redirect_block = 1;
+      @(negedge clk);
+    end
+    ras_full = 1'b0;
+    if (seen < expect_seq.size()) fail("the path past the full stack stopped");
+    if (held < 20) fail($sformatf("the call block waited %0d cycles, 20 expected", held));
+
     ftq_wr_ready = 1'b0;
     step(8);
     $display("ras: %0d actions, %0d overrides, %0d calls", ras_acts, ras_ovrs, calls_seen);
