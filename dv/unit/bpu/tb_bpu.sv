@@ -2475,6 +2475,43 @@ module tb;
     release dut.pred_queue_full;
   endtask
 
+  // A redirect to a block that holds only the first parcel of a branch split
+  // across a page end. The next block holds the second parcel, so it must be
+  // written in the cycle after the target's block, also when the uBTB misses
+  // and only the main BTB holds the branch, as not taken.
+  task automatic run_page_end();
+    logic [VA_W-1:0] start;
+    entry_t e;
+    check_on = 0;
+    ftq_wr_ready = 1'b0;
+    while (!dut.btb_sweep_done) step();
+    for (int r = 0; r < 4; r++) begin
+      start = 48'h0000_8000_4ffe + VA_W'(r * 'h2000);
+      e = make_entry(3, start, start - VA_W'('h1e));
+      e.cond_off = 0;
+      e.cond_taken = 0;
+      send_train(redirect_record(start, e, 0));
+      btb_drain();
+      ftq_wr_ready = 1'b1;
+      force dut.ubtb_hit = 1'b0;
+      do_restart(start, wh_ftq_ptr_t'(r));
+      #1;
+      if (!ftq_wr_take || ftq_wr_block.start != start || ftq_wr_block.len != BLOCK_OFF_W'(2)) begin
+        fail($sformatf("target block %s, expected %h for 2 bytes", block_str(ftq_wr_block), start));
+      end
+      step();
+      #1;
+      if (!(dut.p2_valid && dut.btb_hit)) fail($sformatf("no main BTB hit for %h", start));
+      if (!ftq_wr_take || ftq_wr_block.start != start + VA_W'(2)) begin
+        fail($sformatf("block at %h not written in the cycle after the target's block",
+                       start + VA_W'(2)));
+      end
+      release dut.ubtb_hit;
+      step(4);
+      ftq_wr_ready = 1'b0;
+    end
+  endtask
+
   initial begin
     errors = 0;
     cycle = 0;
@@ -2533,6 +2570,7 @@ module tb;
       "plant":  run_plant();
       "wrap":   run_wrap();
       "yield":  run_yield();
+      "page_end": run_page_end();
       default:  fail($sformatf("unknown test %s", test_name));
     endcase
 
