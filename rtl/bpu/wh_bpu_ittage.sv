@@ -135,10 +135,15 @@ module wh_bpu_ittage
   );
 
   // ---------------------------------------------------------------------------
-  // P2 MATCH AND P3 STAGE
+  // P2 MATCH
   // ---------------------------------------------------------------------------
+  // The provider and its target are found at P2, so that P3 reads the
+  // target from a register on its way to the override compare.
   logic [TABLES-1:0] p2_hit;
   logic [TABLES-1:0] p2_useful;
+  wh_ittage_meta_t p2_meta;
+  logic p2_prov_hit;
+  logic [VA_W-1:0] p2_target;
 
   always_comb begin
     for (int t = 0; t < TABLES; t++) begin
@@ -147,63 +152,55 @@ module wh_bpu_ittage
     end
   end
 
-  logic q_valid;
-  logic [IDX_W-1:0] q_idx[TABLES];
-  logic [PRED_TAG_W-1:0] q_tag[TABLES];
-  logic [TABLES-1:0] q_hit;
-  logic [TABLES-1:0] q_useful;
-  wh_ittage_row_t q_row[TABLES];
+  always_comb begin
+    logic [PROV_W-1:0] prov;
+    prov = '0;
+    for (int t = 0; t < TABLES; t++) begin
+      if (p2_hit[t]) begin
+        prov = PROV_W'(t + 1);
+      end
+    end
+
+    p2_meta = '0;
+    p2_meta.read = rd_valid;
+    p2_meta.prov = prov;
+    p2_meta.useful = MAX_ITTAGE_TABLES'(p2_useful);
+    for (int t = 0; t < TABLES; t++) begin
+      p2_meta.idx[t] = rd_valid ? FOLD_IDX_W'(rd_idx[t]) : '0;
+      p2_meta.tag[t] = rd_valid ? rd_tag[t] : '0;
+    end
+    p2_prov_hit = prov != '0;
+    p2_target   = '0;
+    if (p2_prov_hit) begin
+      p2_meta.prov_conf = rdata[prov-1].conf;
+      p2_meta.prov_u = rdata[prov-1].u;
+      p2_meta.prov_epoch = rdata[prov-1].epoch;
+      p2_meta.prov_target = rdata[prov-1].target;
+      p2_target = {rdata[prov-1].target, 1'b0};
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // P3 STAGE
+  // ---------------------------------------------------------------------------
+  logic q_hit;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      q_valid <= 1'b0;
+      q_hit <= 1'b0;
     end else if (p2_advance) begin
-      q_valid <= rd_valid;
+      q_hit <= p2_prov_hit;
     end
   end
 
   always_ff @(posedge clk) begin
     if (p2_advance) begin
-      q_hit <= p2_hit;
-      q_useful <= p2_useful;
-      for (int t = 0; t < TABLES; t++) begin
-        q_idx[t] <= rd_idx[t];
-        q_tag[t] <= rd_tag[t];
-        q_row[t] <= rd_valid ? rdata[t] : '0;
-      end
+      p3_meta   <= p2_meta;
+      p3_target <= p2_target;
     end
   end
 
-  // ---------------------------------------------------------------------------
-  // P3 SELECT
-  // ---------------------------------------------------------------------------
-  always_comb begin
-    logic [PROV_W-1:0] prov;
-    prov = '0;
-    for (int t = 0; t < TABLES; t++) begin
-      if (q_hit[t]) begin
-        prov = PROV_W'(t + 1);
-      end
-    end
-
-    p3_meta = '0;
-    p3_meta.read = q_valid;
-    p3_meta.prov = prov;
-    p3_meta.useful = MAX_ITTAGE_TABLES'(q_useful);
-    for (int t = 0; t < TABLES; t++) begin
-      p3_meta.idx[t] = q_valid ? FOLD_IDX_W'(q_idx[t]) : '0;
-      p3_meta.tag[t] = q_valid ? q_tag[t] : '0;
-    end
-    p3_hit = prov != '0;
-    p3_target = '0;
-    if (p3_hit) begin
-      p3_meta.prov_conf = q_row[prov-1].conf;
-      p3_meta.prov_u = q_row[prov-1].u;
-      p3_meta.prov_epoch = q_row[prov-1].epoch;
-      p3_meta.prov_target = q_row[prov-1].target;
-      p3_target = {q_row[prov-1].target, 1'b0};
-    end
-  end
+  assign p3_hit = q_hit;
 
   // ---------------------------------------------------------------------------
   // ASSERTIONS
