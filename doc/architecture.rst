@@ -117,12 +117,14 @@ Stage     Work
 ========= =====================================================================
 P1        uBTB lookup of the block start and the next start in one cycle; block
           offered to the FTQ; BTB and predictor indices sent to their RAMs;
-          write-queue search and page and window limits registered for P2
+          write-queue search, page and window limits and the carries of the
+          block start registered for P2
 P2        BTB tag match beside a block formed from every way and from the
           forwarded write; an override where it disagrees with the uBTB;
-          predictor tags compared
-P3        TAGE and ITTAGE selection; an override where the block changes;
-          metadata and checkpoint written to the FTQ once
+          predictor tags compared and providers found; the P3 block formed
+          for each pair of slot directions
+P3        TAGE directions and ITTAGE target applied; an override where the
+          block changes; metadata and checkpoint written to the FTQ once
 F0        FTQ fetch pointer (bypassed from P1 when the FTQ is empty); ITLB CAM
           lookup; tag and data RAM addresses
 F1        tag and data RAMs of every way read; PA registered
@@ -230,7 +232,8 @@ Lookup
 
 P1 forms every index from the block start and the fold registers, so the
 history update and the hash never share a cycle with the RAM address. P2
-compares the tags, and P3 selects. The first block after a restart reads the
+compares the tags and finds the providers, and P3 applies the enables and the
+use-alternate counter. The first block after a restart reads the
 bimodal table only, because its folds are being restored in that cycle.
 
 For each slot, the provider is the longest table whose row is valid and
@@ -259,9 +262,11 @@ through ``ftq_ovr_*`` in the third cycle, exactly like the P2 override, and
 the P2 block is dropped. Blocks that reach P3 in the cycle after a restart
 never override.
 
-The directions come late in the P3 cycle, so P3 forms the block and compares
-it with the P2 block for all four pairs of slot directions without waiting for
-them, and the directions then pick one block and one compare result. Only that
+The directions come late in the P3 cycle, so the block of each of the four
+pairs of slot directions is formed at P2, with the carried top as a return's
+target, compared there with the block that goes on to P3, and registered. P3
+puts in the ITTAGE target where slot 1 takes one and compares that target
+alone, and the directions then pick one pair's block and override. Only that
 choice lies between the direction predictor and ``ftq_ovr_ptr``.
 
 Training
@@ -1932,10 +1937,11 @@ the frame below the one read, so the walker can go on climbing.
 Every frame holds its call's target beside its return address: the
 speculative slots, the committed entries held in flops and the shadow stack
 RAM, so that a frame refilled from the RAM keeps its target. A call pushed at
-P1 takes the target of its block as a second block former gives it without
-the return-stack top, because the top of a restored checkpoint arrives too
-late for the slots' write. A co-routine return pushed at P1 therefore keeps
-the uBTB's stored target rather than the popped address. A call pushed by an
+P1 takes the target of its block as the block former gives it, before P1
+puts the return-stack top into a return's target, because the top of a
+restored checkpoint arrives too late for the slots' write. A co-routine return
+pushed at P1 therefore keeps the uBTB's stored target rather than the popped
+address. A call pushed by an
 override takes the final block's target, the call that a restart pushes from
 its actual kind takes the restart address, and a committed call takes its
 block's final transfer target.
