@@ -276,23 +276,29 @@ module wh_bpu_tage
   logic [1:0] q_alt_dir;
   logic [1:0] q_newish;
 
+  // The directions steer the override select from the first cycle, so they
+  // are reset.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       q_bim <= 1'b0;
       q_tagged <= 1'b0;
+      q_bim_dir <= '0;
+      q_prov_dir <= '0;
+      q_alt_dir <= '0;
+      q_newish <= '0;
     end else if (p2_advance) begin
       q_bim <= rd_bim;
       q_tagged <= rd_tagged;
+      q_bim_dir <= p2_bim_dir;
+      q_prov_dir <= p2_prov_dir;
+      q_alt_dir <= p2_alt_dir;
+      q_newish <= p2_newish;
     end
   end
 
   always_ff @(posedge clk) begin
     if (p2_advance) begin
       q_meta <= p2_meta;
-      q_bim_dir <= p2_bim_dir;
-      q_prov_dir <= p2_prov_dir;
-      q_alt_dir <= p2_alt_dir;
-      q_newish <= p2_newish;
     end
   end
 
