@@ -251,7 +251,7 @@ module wh_bpu
   logic [VA_W-1:0] p1_own_next_pc;
   logic p1_tgt_taken;
   logic p1_top_taken;  // a taken return whose target is the top's
-  // P1 takes the next start's fault from the former as it is.
+  // The page end of a fall-through serves the P3 pairs only.
   /* verilator lint_off UNUSEDSIGNAL */
   logic p1_page_end;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -547,8 +547,8 @@ module wh_bpu
     entry_bits = '0;
     upper_bits = '0;
     block_bits = '0;
-    next_bits  = '0;
-    hupd_bits  = '0;
+    next_bits = '0;
+    hupd_bits = '0;
     conds_bits = '0;
     for (int c = 0; c < BTB_CANDS; c++) begin
       entry_bits |= cand_entry[c] & {ENTRY_W{btb_cand_sel[c]}};
@@ -1029,9 +1029,8 @@ module wh_bpu
   logic [PARCEL_W-1:0] learn_fall_default;
   wh_bpu_entry_t learn_entry;
 
-  assign learn_capture = restart.valid && !restart.commit_time && restart.taken && is_ret(
-      restart.cfi
-  );
+  assign learn_capture = restart.valid && !restart.commit_time && restart.taken &&
+      is_ret(restart.cfi);
   assign learn_take = learn_q && !train_rec_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -1086,9 +1085,7 @@ module wh_bpu
   // An entry that already holds the return, as after a stack misprediction,
   // is left alone.
   assign learn_known = ubtb_train_hit && ubtb_train_entry.slot[1].valid &&
-      (ubtb_train_entry.slot[1].off == learn_off_q) && is_ret(
-      ubtb_train_entry.slot[1].kind
-  );
+      (ubtb_train_entry.slot[1].off == learn_off_q) && is_ret(ubtb_train_entry.slot[1].kind);
 
   always_comb begin
     learn_entry = ubtb_train_hit ? ubtb_train_entry : '0;
