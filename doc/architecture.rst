@@ -1683,8 +1683,9 @@ The watchdog counts cycles in which nothing is delivered while something is
 owed (the fetch pointer is behind the BPU pointer, the aligner holds a
 parcel, or the micro-op path holds a lookup or a pending refetch), the
 micro-op queue has room, and nothing legitimate is pending: no
-fetch waiting on a fill, an MSHR or a walk. An FTQ-full stall counts as
-legitimate only while every FTQ block has been fetched. Otherwise a
+fetch waiting on a fill, an MSHR or a walk. An FTQ-full stall, or a P1
+block waiting for a return-stack slot, counts as legitimate only while every
+FTQ block has been fetched. Otherwise a
 delivery hang would fill the FTQ and stop the count for good. At the limit it
 logs, flushes and restarts at the restart point. Limits below the parameter
 ``WD_FLOOR`` of ``wh_recovery`` act as that floor.
@@ -1763,18 +1764,31 @@ before the block. This covers the case where two calls commit and a wrong path
 then reuses their slots: an older checkpoint that links to them finds them
 committed and reads the shadow stack.
 
-When more calls are in flight than there are slots, a push takes the slot of
-the call exactly one lap older, which is the oldest call that still holds one.
-Nothing waits for a commit, so neither P1 nor a restart or override is held by
-a deep chain of calls. Each slot keeps the allocation number of its call, and a
-live link whose slot holds another number is lost. A lost top predicts nothing.
-A pop of a lost top reads the shadow stack one level down and names the call
-below as committed, which is right when that call has committed and may
-otherwise predict a wrong return. Either costs a mispredict of the return,
-and once the lost calls commit, the same links read the shadow stack
-correctly. The shadow stack follows the training stream alone, so its return
-checks and error log never see a lost slot. A frame read on the walker or
-caller port for a lost call finds nothing.
+While every slot holds a call in flight, the stack raises ``full`` and the BPU
+holds a P1 block that pushes until a commit reaches the stack. ``full`` is
+formed from the registered state and the commit count alone, and the BPU
+gates it with the block's own push (``ras_full_stall``). Two pushes go ahead
+regardless, because the return stack never delays a redirect: the
+redirecting call of a restart or override, and the push of the redirect's
+target block, which is the first P1 block after the restart or override.
+Each of them takes the slot of the call exactly one lap older, which is the
+oldest call that still holds one. No other push takes the slot of a call in
+flight, so a dropped path never takes a slot that an older checkpoint links
+to.
+
+Each slot keeps the allocation number of its call, and a live link whose slot
+holds another number is lost. Slots are lost in allocation order, so every
+call in flight older than a lost call is lost too, and the call below a lost
+top has either committed or lost its slot. A lost top predicts nothing
+(``top_valid`` low), and the return then takes the BTB's target. A pop of a
+lost top names the allocation number one below the lost call, at the depth
+below. That link is lost while its call is in flight and predicts nothing,
+and once that call commits, the call below has committed too and the link
+reads the shadow stack at its depth. When the lost call is the oldest in
+flight, the pop reads the shadow stack at once. The shadow stack follows the
+training stream alone, so its return checks and error log never see a lost
+slot. A frame read on the walker or caller port for a lost call finds
+nothing.
 
 A call is in flight from its push until its commit reaches the stack, and in
 that time its block is held by the FTQ or sits in the training path (the FTQ's

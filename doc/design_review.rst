@@ -655,5 +655,10 @@ are in the RTL now.
    * - 51
      - Every return-stack slot holds a call that has not committed, and a redirect's target block holds a call or a co-routine return. P1 held the block until a commit reached the stack, so the redirect took 12 to 14 cycles against the 10 of an I-cache hit.
      - M
-     - A push never waits. It takes the slot of the call one lap older, the oldest in flight, and a lost call then predicts nothing or a wrong return until it commits. Calls in flight stay within the FTQ entries plus three, which the allocation numbers' lap bits cover in both builds (elaboration check and assertion).
-     - ras/ras_full_push_large, ras/ras_full_push_small (pushes past a full stack in one cycle each, held and committed frames predicted, lost ones not); bpu/bpu_ras_large, bpu/bpu_ras_small (no bubble in a call loop); proof ras (ap_restore_lost, cover cp_push_past_full); coroutine_small, shadow_call_before_commit_small
+     - The redirecting call and the target block's push never wait. Each takes the slot of the call one lap older, the oldest in flight, and a lost call then predicts nothing until it commits (52). Calls in flight stay within the FTQ entries plus three, which the allocation numbers' lap bits cover in both builds (elaboration check and assertion).
+     - ras/ras_full_push_large, ras/ras_full_push_small (a redirect's call and its target block's call push past a full stack at once); bpu/bpu_ras_large, bpu/bpu_ras_small (no bubble in a call loop, the restart's target call written past a full stack); proof ras (ap_restore_lost, cover cp_push_past_full); coroutine_small, shadow_call_before_commit_small
+   * - 52
+     - A wrong path predicts calls past the real top of a recursion until every return-stack slot holds a call in flight, and its pushes go on taking the slots of the oldest calls, among them the top of the checkpoint that the branch's redirect restores. The restored top is lost, so the stack predicted nothing for its return, which took the BTB's target (main's return address) instead of the restored frame. A pop of a lost top named the call below as committed, and read a stale committed frame when the committed stack was deeper than that call.
+     - C
+     - P1 holds a block that pushes while every slot holds a call in flight (``full``, from registers), unless it is the first block after a restart or override, so only a redirect's call and its target block take a slot of a call in flight. A pop of a lost top names the call number one below it at the depth below, which predicts nothing until that call commits. The watchdog pauses while P1 waits for a slot and every FTQ block has been fetched.
+     - ras/ras_full_push_large, ras/ras_full_push_small (a dropped path that fills the stack waits, and the restore predicts its top and every frame under it; lost frames over a stale committed one predict nothing); bpu/bpu_ras_large, bpu/bpu_ras_small (a call block waits on a full stack, a redirect's target does not); proof ras (ap_take_by_target, ap_take_by_redirect, cover cp_restore_after_full); ras_push_full_*, ras_push_deep_* (redirect limits). A top-level test of the recursion program does not exist yet.

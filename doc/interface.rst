@@ -335,8 +335,9 @@ and the FTQ to be full when those blocks and the block where fetch resumes
 (the named block after a commit-time redirect at offset zero, the next one
 otherwise) outnumber its entries.
 
-The return stack never delays a redirect. A call or co-routine return in the
-target's block pushes at once, however many calls in flight the stack holds.
+The return stack never delays a redirect. The redirecting call and a call or
+co-routine return in the target's block push at once, however many calls in
+flight the stack holds.
 
 The ports do not show which path delivered a micro-op, and this specification
 leaves the victim choice of every cache and of the ITLB open. A redirect is
@@ -538,7 +539,8 @@ In each cycle the count does one of three things:
   a redirect, of a watchdog restart and of an early redirect that fetch takes
   from its own predecode or micro-op cache.
 - It pauses, keeping its value, while fetch waits on a fill or a walk, and
-  while the FTQ is full and every block in the FTQ has been fetched.
+  while the FTQ is full or the BPU holds a call for a free return-stack slot,
+  and every block in the FTQ has been fetched.
 - Otherwise it goes up by one.
 
 The limit is WD_LIMIT, raised to a floor given in the register fields. A
