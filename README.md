@@ -424,12 +424,15 @@ Targets missed:
   micro-op mode starts near the line the set has just lost and misses within
   two lookups. Three passes take 89 cycles, 47 of them idle at four path
   switches. With UC_ENTER at 15 the second loop runs at 2.95 (probe).
-- A push into a full return stack takes the slot of the oldest call in
-  flight. Until that call commits, a pop that reaches it predicts nothing
-  (or the return of the call below it, which then mispredicts), and the
+- While every return-stack slot holds a call in flight, a redirect's own
+  call and the call of its target block still push at once and take the
+  slot of the oldest call in flight, and every other block that pushes waits
+  for a commit. Until a lost call commits, a pop that reaches it predicts
+  nothing from the stack, so the return takes the BTB's target, and the
   walker and call-report ports find no frame for it, which costs the
   call-graph prefetcher those frames. The overflow runs (ras_push_full_*,
-  ras_push_deep_*) still predict 99.95% of their returns.
+  ras_push_deep_*) predict 99.95% to 99.98% of their returns in both
+  simulators.
 - page_ends_large and page_ends_uc1_large take 9 cycles under the simulator
   from mispredict redirects at cycles 17046 and 38407 to micro-op cache hits
   at 0x80001294 and 0x8000130c, against 6. Both targets are the return point
