@@ -683,8 +683,8 @@ counter (see Return stack and predictor tests).
        predicted (``+window_hit_min_pm=990``)
    * - ``ras_push_deep_*``
      - the same chain sixteen calls deeper than the slots and without the
-       gate, so that calls are pushed past a full stack in the chain itself
-       and the returns follow at once. At least 99% of returns must be
+       gate, so that the chain's own calls fill every slot and wait for
+       commits, and the returns follow at once. At least 99% of returns must be
        predicted, with no shadow-stack mismatch
    * - ``wd_limit0_*`` to ``wd_limit12_small``
      - WD_LIMIT at 0, 1, 3, 8, 10 and 12, all below its floor of 64, on
