@@ -117,12 +117,14 @@ Stage     Work
 ========= =====================================================================
 P1        uBTB lookup of the block start and the next start in one cycle; block
           offered to the FTQ; BTB and predictor indices sent to their RAMs;
-          write-queue search and page and window limits registered for P2
+          write-queue search, page and window limits and the carries of the
+          block start registered for P2
 P2        BTB tag match beside a block formed from every way and from the
           forwarded write; an override where it disagrees with the uBTB;
-          predictor tags compared
-P3        TAGE and ITTAGE selection; an override where the block changes;
-          metadata and checkpoint written to the FTQ once
+          predictor tags compared and providers found; the P3 block formed
+          for each pair of slot directions
+P3        TAGE directions and ITTAGE target applied; an override where the
+          block changes; metadata and checkpoint written to the FTQ once
 F0        FTQ fetch pointer (bypassed from P1 when the FTQ is empty); ITLB CAM
           lookup; tag and data RAM addresses
 F1        tag and data RAMs of every way read; PA registered
@@ -230,7 +232,8 @@ Lookup
 
 P1 forms every index from the block start and the fold registers, so the
 history update and the hash never share a cycle with the RAM address. P2
-compares the tags, and P3 selects. The first block after a restart reads the
+compares the tags and finds the providers, and P3 applies the enables and the
+use-alternate counter. The first block after a restart reads the
 bimodal table only, because its folds are being restored in that cycle.
 
 For each slot, the provider is the longest table whose row is valid and
@@ -259,9 +262,11 @@ through ``ftq_ovr_*`` in the third cycle, exactly like the P2 override, and
 the P2 block is dropped. Blocks that reach P3 in the cycle after a restart
 never override.
 
-The directions come late in the P3 cycle, so P3 forms the block and compares
-it with the P2 block for all four pairs of slot directions without waiting for
-them, and the directions then pick one block and one compare result. Only that
+The directions come late in the P3 cycle, so the block of each of the four
+pairs of slot directions is formed at P2, with the carried top as a return's
+target, compared there with the block that goes on to P3, and registered. P3
+puts in the ITTAGE target where slot 1 takes one and compares that target
+alone, and the directions then pick one pair's block and override. Only that
 choice lies between the direction predictor and ``ftq_ovr_ptr``.
 
 Training
@@ -1683,8 +1688,9 @@ The watchdog counts cycles in which nothing is delivered while something is
 owed (the fetch pointer is behind the BPU pointer, the aligner holds a
 parcel, or the micro-op path holds a lookup or a pending refetch), the
 micro-op queue has room, and nothing legitimate is pending: no
-fetch waiting on a fill, an MSHR or a walk. An FTQ-full stall counts as
-legitimate only while every FTQ block has been fetched. Otherwise a
+fetch waiting on a fill, an MSHR or a walk. An FTQ-full stall, or a P1
+block waiting for a return-stack slot, counts as legitimate only while every
+FTQ block has been fetched. Otherwise a
 delivery hang would fill the FTQ and stop the count for good. At the limit it
 logs, flushes and restarts at the restart point. Limits below the parameter
 ``WD_FLOOR`` of ``wh_recovery`` act as that floor.
@@ -1763,18 +1769,31 @@ before the block. This covers the case where two calls commit and a wrong path
 then reuses their slots: an older checkpoint that links to them finds them
 committed and reads the shadow stack.
 
-When more calls are in flight than there are slots, a push takes the slot of
-the call exactly one lap older, which is the oldest call that still holds one.
-Nothing waits for a commit, so neither P1 nor a restart or override is held by
-a deep chain of calls. Each slot keeps the allocation number of its call, and a
-live link whose slot holds another number is lost. A lost top predicts nothing.
-A pop of a lost top reads the shadow stack one level down and names the call
-below as committed, which is right when that call has committed and may
-otherwise predict a wrong return. Either costs a mispredict of the return,
-and once the lost calls commit, the same links read the shadow stack
-correctly. The shadow stack follows the training stream alone, so its return
-checks and error log never see a lost slot. A frame read on the walker or
-caller port for a lost call finds nothing.
+While every slot holds a call in flight, the stack raises ``full`` and the BPU
+holds a P1 block that pushes until a commit reaches the stack. ``full`` is
+formed from the registered state and the commit count alone, and the BPU
+gates it with the block's own push (``ras_full_stall``). Two pushes go ahead
+regardless, because the return stack never delays a redirect: the
+redirecting call of a restart or override, and the push of the redirect's
+target block, which is the first P1 block after the restart or override.
+Each of them takes the slot of the call exactly one lap older, which is the
+oldest call that still holds one. No other push takes the slot of a call in
+flight, so a dropped path never takes a slot that an older checkpoint links
+to.
+
+Each slot keeps the allocation number of its call, and a live link whose slot
+holds another number is lost. Slots are lost in allocation order, so every
+call in flight older than a lost call is lost too, and the call below a lost
+top has either committed or lost its slot. A lost top predicts nothing
+(``top_valid`` low), and the return then takes the BTB's target. A pop of a
+lost top names the allocation number one below the lost call, at the depth
+below. That link is lost while its call is in flight and predicts nothing,
+and once that call commits, the call below has committed too and the link
+reads the shadow stack at its depth. When the lost call is the oldest in
+flight, the pop reads the shadow stack at once. The shadow stack follows the
+training stream alone, so its return checks and error log never see a lost
+slot. A frame read on the walker or caller port for a lost call finds
+nothing.
 
 A call is in flight from its push until its commit reaches the stack, and in
 that time its block is held by the FTQ or sits in the training path (the FTQ's
@@ -1932,10 +1951,11 @@ the frame below the one read, so the walker can go on climbing.
 Every frame holds its call's target beside its return address: the
 speculative slots, the committed entries held in flops and the shadow stack
 RAM, so that a frame refilled from the RAM keeps its target. A call pushed at
-P1 takes the target of its block as a second block former gives it without
-the return-stack top, because the top of a restored checkpoint arrives too
-late for the slots' write. A co-routine return pushed at P1 therefore keeps
-the uBTB's stored target rather than the popped address. A call pushed by an
+P1 takes the target of its block as the block former gives it, before P1
+puts the return-stack top into a return's target, because the top of a
+restored checkpoint arrives too late for the slots' write. A co-routine return
+pushed at P1 therefore keeps the uBTB's stored target rather than the popped
+address. A call pushed by an
 override takes the final block's target, the call that a restart pushes from
 its actual kind takes the restart address, and a committed call takes its
 block's final transfer target.

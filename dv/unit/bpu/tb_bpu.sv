@@ -130,9 +130,11 @@ module tb;
   logic train_valid;
   logic train_ready;
   wh_train_t train;
+  logic ras_full_stall;
   logic tage_en;
   logic ittage_en;
   wh_ras_ckpt_t ras_ckpt;
+  logic ras_full;
   logic ras_act_valid;
   wh_ras_act_t ras_act;
   logic ras_ovr_valid;
@@ -168,11 +170,13 @@ module tb;
       .train_valid(train_valid),
       .train_ready(train_ready),
       .train(train),
+      .ras_full_stall(ras_full_stall),
       .xlate(xlate),
       .wrap(wrap),
       .tage_en(tage_en),
       .ittage_en(ittage_en),
       .ras_ckpt(ras_ckpt),
+      .ras_full(ras_full),
       .ras_act_valid(ras_act_valid),
       .ras_act(ras_act),
       .ras_ovr_valid(ras_ovr_valid),
@@ -2026,6 +2030,8 @@ module tb;
     int seen;
     int bubbles;
     bit ovr_last;
+    int held;
+    bit redirect_block;
 
     check_on = 0;
     ftq_wr_ready = 1'b0;
@@ -2143,6 +2149,53 @@ module tb;
         if (seen < expect_seq.size()) fail("the path after the restart stopped");
       end
     end
+    // While every return-stack slot holds a call in flight, a call block
+    // waits, unless it is the first block after a restart or override. The
+    // restart's target block (a call) goes ahead, then the return and the
+    // jump after it, and the next caller's call block waits until a slot is
+    // free.
+    ftq_wr_ready = 1'b0;
+    step(6);
+    ftq_wr_ready = 1'b1;
+    ras_full = 1'b1;
+    do_restart(caller[0], '0);
+    expect_seq.delete();
+    expect_seq.push_back(caller[0]);
+    expect_seq.push_back(callee);
+    expect_seq.push_back(after[0]);
+    expect_seq.push_back(caller[1]);
+    seen = 0;
+    held = 0;
+    redirect_block = 1;
+    for (int c = 0; c < 40 && seen < expect_seq.size(); c++) begin
+      if (c == 30) ras_full = 1'b0;
+      @(posedge clk);
+      if (ras_full_stall) begin
+        held++;
+        if (ftq_wr_valid) fail("a block was offered while P1 waits for a return-stack slot");
+        if (!(ftq_wr_block.taken && (ftq_wr_block.cfi_kind == CFI_CALL ||
+            ftq_wr_block.cfi_kind == CFI_ICALL || ftq_wr_block.cfi_kind == CFI_CORET))) begin
+          fail($sformatf("block %s waits for a return-stack slot", block_str(ftq_wr_block)));
+        end
+      end
+      if (ftq_wr_take) begin
+        if (ftq_wr_block.start != expect_seq[seen]) begin
+          fail($sformatf("with a full stack block %0d at %h, expected %h", seen,
+                         ftq_wr_block.start, expect_seq[seen]));
+        end
+        if (ras_full && !redirect_block && (ras_act.op == RAS_PUSH || ras_act.op == RAS_POP_PUSH)) begin
+          fail($sformatf("call block at %h written past a full stack", ftq_wr_block.start));
+        end
+        seen++;
+        redirect_block = 0;
+      end
+      if (ftq_ovr_valid) redirect_block = 1;
+      @(negedge clk);
+    end
+    ras_full = 1'b0;
+    if (seen < expect_seq.size()) fail("the path past the full stack stopped");
+    if (held < 20) fail($sformatf("the call block waited %0d cycles, 20 expected", held));
+
     ftq_wr_ready = 1'b0;
     step(8);
     $display("ras: %0d actions, %0d overrides, %0d calls", ras_acts, ras_ovrs, calls_seen);
@@ -2475,6 +2528,43 @@ module tb;
     release dut.pred_queue_full;
   endtask
 
+  // A redirect to a block that holds only the first parcel of a branch split
+  // across a page end. The next block holds the second parcel, so it must be
+  // written in the cycle after the target's block, also when the uBTB misses
+  // and only the main BTB holds the branch, as not taken.
+  task automatic run_page_end();
+    logic [VA_W-1:0] start;
+    entry_t e;
+    check_on = 0;
+    ftq_wr_ready = 1'b0;
+    while (!dut.btb_sweep_done) step();
+    for (int r = 0; r < 4; r++) begin
+      start = 48'h0000_8000_4ffe + VA_W'(r * 'h2000);
+      e = make_entry(3, start, start - VA_W'('h1e));
+      e.cond_off = 0;
+      e.cond_taken = 0;
+      send_train(redirect_record(start, e, 0));
+      btb_drain();
+      ftq_wr_ready = 1'b1;
+      force dut.ubtb_hit = 1'b0;
+      do_restart(start, wh_ftq_ptr_t'(r));
+      #1;
+      if (!ftq_wr_take || ftq_wr_block.start != start || ftq_wr_block.len != BLOCK_OFF_W'(2)) begin
+        fail($sformatf("target block %s, expected %h for 2 bytes", block_str(ftq_wr_block), start));
+      end
+      step();
+      #1;
+      if (!(dut.p2_valid && dut.btb_hit)) fail($sformatf("no main BTB hit for %h", start));
+      if (!ftq_wr_take || ftq_wr_block.start != start + VA_W'(2)) begin
+        fail($sformatf("block at %h not written in the cycle after the target's block",
+                       start + VA_W'(2)));
+      end
+      release dut.ubtb_hit;
+      step(4);
+      ftq_wr_ready = 1'b0;
+    end
+  endtask
+
   initial begin
     errors = 0;
     cycle = 0;
@@ -2496,6 +2586,7 @@ module tb;
     tage_en = 1'b1;
     ittage_en = 1'b1;
     ras_ckpt = '0;
+    ras_full = 1'b0;
     xlate = 1'b0;
     pred_mon = 0;
     ras_on = 0;
@@ -2533,6 +2624,7 @@ module tb;
       "plant":  run_plant();
       "wrap":   run_wrap();
       "yield":  run_yield();
+      "page_end": run_page_end();
       default:  fail($sformatf("unknown test %s", test_name));
     endcase
 
