@@ -135,7 +135,7 @@ another target. Accuracy is measured after the first quarter of the program.
 | Same, first 2,000-function program over four I-caches | at least 60% | 15.7% large (5,534 and 6,564); 8.3% small (17,430 and 19,009) | `make test`, callgraph256_miss_reduction_large, callgraph128_miss_reduction_small (known) |
 | Same, small build, first 500-function program over four of its I-caches | at least 60% | 54.2% (2,417 and 5,273) | `make test`, callgraph_s500_miss_reduction_small (known) |
 | Call-graph prefetches used | at least 50% | 87.2% large and 95.1% small on the acceptance programs; 67.9% small on the 2,000-function program over four small I-caches; 87.0% and 65.8% on the first 2,000-function program; 97.2% on the first 500-function program | `make test`, callgraph_deep2000_cgp_on_large, callgraph_deep500_cgp_on_small, callgraph_deep2000_128_cgp_on_small, callgraph256_cgp_on_large, callgraph128_cgp_on_small, callgraph_s500_cgp_on_small |
-| Clock, unit synthesis estimate with wires | 2,500 ps | under the port budgets of `syn/wh_ifu.sdc`, met by wh_ras (+15 ps large, +25 ps small), wh_cgp (+26, +40), wh_regs (+4, +10), wh_decoder (+5, +12), wh_uop_queue (+5, +2), wh_aligner (+2, +3), wh_itlb (+1, +4) and the small wh_uop_cache (+1); missed by wh_bpu (-199, -199), wh_recovery (-154, -166), wh_ftq (-49, -42), the large wh_uop_cache (-17) and wh_icache (-8, -12), each on a port path (known issues, Sign-off) | `make synth-unit UNIT=...` |
+| Clock, unit synthesis estimate with wires | 2,500 ps | under the port budgets of `syn/wh_ifu.sdc`, met by wh_ras (+30 ps large, +30 ps small), wh_cgp (+26, +40), wh_regs (+4, +10), wh_decoder (+5, +12), wh_uop_queue (+5, +2), wh_aligner (+2, +3), wh_itlb (+1, +4) and the small wh_uop_cache (+1); missed by wh_bpu (-199, -199), wh_recovery (-154, -166), wh_ftq (-49, -42), the large wh_uop_cache (-17) and wh_icache (-8, -12), each on a port path (known issues, Sign-off) | `make synth-unit UNIT=...` |
 | Clock, whole large design, synthesis estimate with wires | 2,500 ps | met with 2 ps to spare (+2 ps, the call-graph prefetcher's learning register `r_len_q` to `t_learnable_q`), without relaxing the clock; 906,299 cells, 275,463 µm² | `make synth` |
 | Clock, whole small design, synthesis estimate with wires | 2,500 ps | met with 53 ps to spare (+53 ps, the same learning path from `r_start_q`); 558,182 cells, 124,390 µm² | `make synth SYNTH_BUILD=small` |
 | Line and branch coverage of the RTL, both builds | 90% each | 99.6% of 6,838 lines, 99.2% of 2,024 branches, 46 of 46 cover points | `make coverage` |
@@ -204,8 +204,8 @@ equal to the RTL.
 |---|---|---|---|---|---|---|
 | wh_bpu | large | 133,955 logic (339,066 in all) | **-300.0 ps** | +0.7 ps | 216 to 367 ps | pass, with traffic (control outputs known, 200 blocks, 16 overrides, 184 metadata writes, 16 calls) |
 | wh_bpu | small | 115,221 logic (296,914 in all) | **-160.8 ps** | +0.2 ps | 137 to 229 ps | pass, with traffic (control outputs known, 200 blocks, 16 overrides, 184 metadata writes, 16 calls) |
-| wh_ras | large | 95,261 logic (221,797 in all) | +57.8 ps | +7.9 ps | 213 to 263 ps | pass, with traffic (calls, a restore, an override and two frame reads) |
-| wh_ras | small | 60,281 logic (141,241 in all) | +38.2 ps | +6.2 ps | 196 to 223 ps | pass, with traffic (calls, a restore, an override and two frame reads) |
+| wh_ras | large | 96,134 logic (223,342 in all) | +61.6 ps | +11.8 ps | 218 to 262 ps | pass, with traffic (calls, a restore, an override and two frame reads) |
+| wh_ras | small | 60,948 logic (142,368 in all) | +59.6 ps | +8.3 ps | 205 to 230 ps | pass, with traffic (calls, a restore, an override and two frame reads) |
 | wh_ftq | large | 85,810 logic (178,884 in all) | **-145.8 ps** | +8.4 ps | 148 to 391 ps | pass, with traffic (control outputs known, 8 blocks fetched) |
 | wh_ftq | small | 69,617 logic (140,375 in all) | **-34.1 ps** | +7.7 ps | 136 to 312 ps | pass, with traffic (control outputs known, 8 blocks fetched) |
 | wh_cgp | large | 52,243 logic (194,435 in all) | +123.4 ps | +10.9 ps | 186 to 237 ps | not run (equivalence undecided) |
@@ -379,8 +379,8 @@ Targets missed:
   report, took the flush and FENCE.I off the I-cache's ports, registered the
   micro-op cache's set clear after an I-cache line drop and the return
   stack's `train_ready`, formed the BPU's P3 compare ahead of the
-  directions, and joined the port paths bit by bit. wh_ras meets (+15 ps
-  large, +25 ps small). The figures of wh_bpu, wh_ras, wh_ftq and
+  directions, and joined the port paths bit by bit. wh_ras meets (+30 ps
+  large, +30 ps small). The figures of wh_bpu, wh_ras, wh_ftq and
   wh_recovery are of this RTL, from the synthesis step of their layouts
   with three threads. With the return stack's wait gone from P1, the
   large wh_bpu moved from -247 ps to -199 ps.
