@@ -196,17 +196,42 @@ module wh_ftq
   logic rst_tail;
   idx_t tail_idx;
   wh_ftq_ptr_t rst_resume;
-  wh_block_t rst_tail_block;
 
   assign rst_tail   = rst_mis && restart.src == FL_PREDECODE && rst_past_room;
   assign tail_idx   = ptr_idx(rst_next);
   assign rst_resume = rst_tail ? ptr_inc(rst_next) : rst_next;
 
+  // The tail's block is written in the next cycle from registers, which
+  // keeps the restart inputs and their hold padding off the adder and the
+  // entry writes. Nothing reads the entry in that cycle, because every
+  // pointer resumes after it and no restart point names a tail.
+  logic tail_wr_q;
+  idx_t tail_wr_idx_q;
+  idx_t tail_base_idx_q;
+  logic [BLOCK_OFF_W:0] tail_room_q;
+  wh_block_t tail_block;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tail_wr_q <= 1'b0;
+    end else begin
+      tail_wr_q <= rst_tail;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst_tail) begin
+      tail_wr_idx_q <= tail_idx;
+      tail_base_idx_q <= ptr_idx(rst_k);
+      tail_room_q <= rst_room;
+    end
+  end
+
   always_comb begin
-    rst_tail_block = '0;
-    rst_tail_block.start = blk_q[ptr_idx(rst_k)].start + VA_W'(rst_room);
-    rst_tail_block.len = BLOCK_OFF_W'(2);
-    rst_tail_block.target = rst_tail_block.start + VA_W'(2);
+    tail_block = '0;
+    tail_block.start = blk_q[tail_base_idx_q].start + VA_W'(tail_room_q);
+    tail_block.len = BLOCK_OFF_W'(2);
+    tail_block.target = tail_block.start + VA_W'(2);
   end
 
   assign ovr_take = ovr_valid && !rst_valid;
@@ -253,21 +278,27 @@ module wh_ftq
   // can end inside the redirecting instruction or run past it. A block cut
   // at its room is fetched as falling through, so that the aligner completes
   // the split transfer from the tail block and redirects from there.
+  // The queued block is finished first, so that the predictor's block meets
+  // a single choice on its way to the port.
+  wh_block_t fch_stored;
+
   always_comb begin
     idx_t fch_idx;
     fch_idx = ptr_idx(fch_q);
-    fetch_block = fetch_empty ? wr_block : blk_q[fch_idx];
-    if (!fetch_empty && mis_q[fch_idx]) begin
-      fetch_block.len = len_q[fch_idx];
-      fetch_block.taken = outcome_q[fch_idx].taken && !past_room_q[fch_idx];
-      fetch_block.cfi_off = outcome_q[fch_idx].off;
-      fetch_block.cfi_kind = outcome_q[fch_idx].cfi;
-      fetch_block.target = outcome_q[fch_idx].target;
-      fetch_block.br_valid = blk_q[fch_idx].br_valid &&
+    fch_stored = blk_q[fch_idx];
+    if (mis_q[fch_idx]) begin
+      fch_stored.len = len_q[fch_idx];
+      fch_stored.taken = outcome_q[fch_idx].taken && !past_room_q[fch_idx];
+      fch_stored.cfi_off = outcome_q[fch_idx].off;
+      fch_stored.cfi_kind = outcome_q[fch_idx].cfi;
+      fch_stored.target = outcome_q[fch_idx].target;
+      fch_stored.br_valid = blk_q[fch_idx].br_valid &&
           (blk_q[fch_idx].br_off < outcome_q[fch_idx].off ||
            (blk_q[fch_idx].br_off == outcome_q[fch_idx].off && !outcome_q[fch_idx].taken));
     end
   end
+
+  assign fetch_block = fetch_empty ? wr_block : fch_stored;
   assign fetch_fire = fetch_valid && fetch_ready;
   assign owed = !fetch_empty;
 
@@ -741,6 +772,11 @@ module wh_ftq
   end
 
   always_ff @(posedge clk) begin
+    if (tail_wr_q) begin
+      blk_q[tail_wr_idx_q] <= tail_block;
+      len_q[tail_wr_idx_q] <= tail_block.len;
+      past_room_q[tail_wr_idx_q] <= 1'b0;
+    end
     if (wr_take) begin
       blk_q[wr_idx] <= wr_block;
       len_q[wr_idx] <= wr_block.len;
@@ -757,11 +793,6 @@ module wh_ftq
     end
     if (rst_mis) begin
       outcome_q[rst_idx] <= rst_outcome;
-    end
-    if (rst_tail) begin
-      blk_q[tail_idx] <= rst_tail_block;
-      len_q[tail_idx] <= rst_tail_block.len;
-      past_room_q[tail_idx] <= 1'b0;
     end
   end
 

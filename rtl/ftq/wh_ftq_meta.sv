@@ -67,9 +67,8 @@ module wh_ftq_meta
   word_t buf_word_q;
 
   logic ck_valid_q;
-  logic ck_fwd_q;
-  logic ck_bank_q;
-  logic [BPU_CKPT_W-1:0] ck_fwd_data_q;
+  logic [1:0] ck_bank_sel_q;
+  logic [BPU_CKPT_W-1:0] ck_fwd_data_q;  // zero unless forwarded
 
   logic tr_have_q;
   logic tr_fresh_q;
@@ -205,15 +204,13 @@ module wh_ftq_meta
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ck_valid_q <= 1'b0;
-      ck_fwd_q   <= 1'b0;
-      ck_bank_q  <= 1'b0;
+      ck_bank_sel_q <= '0;
       tr_have_q  <= 1'b0;
       tr_fresh_q <= 1'b0;
       tr_bank_q  <= 1'b0;
     end else begin
       ck_valid_q <= ck_ram || ck_fwd_wr || ck_fwd_buf;
-      ck_fwd_q   <= ck_fwd_wr || ck_fwd_buf;
-      ck_bank_q  <= ck_ptr[0];
+      ck_bank_sel_q <= bank_ck;
       tr_fresh_q <= tr_read;
       if (tr_grant) begin
         tr_have_q <= tr_have;
@@ -222,12 +219,22 @@ module wh_ftq_meta
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (ck_fwd_wr) begin
+  // The forwarding register loads in every cycle, zero when nothing is
+  // forwarded, so that it meets the RAM words in one OR on its way to the
+  // port, which comes early in the cycle.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ck_fwd_data_q <= '0;
+    end else if (ck_fwd_wr) begin
       ck_fwd_data_q <= wr_ckpt;
     end else if (ck_fwd_buf) begin
       ck_fwd_data_q <= buf_word_q[BPU_CKPT_W-1:0];
+    end else begin
+      ck_fwd_data_q <= '0;
     end
+  end
+
+  always_ff @(posedge clk) begin
     if (tr_fresh_q) begin
       tr_hold_q <= bank_rdata[tr_bank_q][WORD_W-1:BPU_CKPT_W];
     end
@@ -235,12 +242,9 @@ module wh_ftq_meta
 
   assign ck_valid = ck_valid_q;
 
-  always_comb begin
-    ck_data = '0;
-    if (ck_valid_q) begin
-      ck_data = ck_fwd_q ? ck_fwd_data_q : bank_rdata[ck_bank_q][BPU_CKPT_W-1:0];
-    end
-  end
+  assign ck_data = ck_fwd_data_q |
+      (bank_rdata[0][BPU_CKPT_W-1:0] & {BPU_CKPT_W{ck_bank_sel_q[0]}}) |
+      (bank_rdata[1][BPU_CKPT_W-1:0] & {BPU_CKPT_W{ck_bank_sel_q[1]}});
 
   // A restart read may reuse the bank while training waits, so the word is
   // kept from the first cycle on.
@@ -275,6 +279,11 @@ module wh_ftq_meta
   assert property (@(posedge clk) disable iff (!rst_n) tr_req |-> 32'(tr_idx) < ENTRIES);
   a_ck_valid_after_req :
   assert property (@(posedge clk) disable iff (!rst_n) ck_valid |-> $past(ck_req));
+  a_ck_one_source :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    $onehot0(ck_bank_sel_q) && (ck_fwd_data_q == '0 || ck_bank_sel_q == '0));
+  a_ck_zero_when_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) !ck_valid |-> ck_data == '0);
   /* verilator lint_on SYNCASYNCNET */
 `endif
 
