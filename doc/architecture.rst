@@ -119,8 +119,8 @@ P1        uBTB lookup of the block start and the next start in one cycle; block
           offered to the FTQ; BTB and predictor indices sent to their RAMs;
           write-queue search and page and window limits registered for P2
 P2        BTB tag match beside a block formed from every way and from the
-          forwarded write; an override where it disagrees with the uBTB;
-          predictor tags compared
+          forwarded write; an override where it disagrees with the uBTB in
+          more than a not-taken slot-0 conditional; predictor tags compared
 P3        TAGE and ITTAGE selection; an override where the block changes;
           metadata and checkpoint written to the FTQ once
 F0        FTQ fetch pointer (bypassed from P1 when the FTQ is empty); ITLB CAM
@@ -192,7 +192,14 @@ Histories and hashes
 ~~~~~~~~~~~~~~~~~~~~
 
 The global history gets one bit per predicted conditional branch (1 when
-taken), in program order. We write h[i] for the bit i places back, so h[0] is
+taken), in program order. A not-taken conditional that only the main BTB
+holds, in a block that the uBTB predicted without it, gets no bit. P2 does not
+override for it, because no field that fetch reads changes, and an override
+would drop the next block's write. That block may hold the second parcel of
+the branch itself, when the target's block ends at a page end on its first
+parcel, and a cycle lost there misses the redirect limit. The block's
+checkpoint then keeps the conditionals of the block as written, so that a
+restart replays the history that was built. We write h[i] for the bit i places back, so h[0] is
 the newest. The path history is 16 bits, and every taken transfer at address
 a turns it into ``{path[13:0], 2'b00} ^ a[4:1]``. A transfer has left the
 path eight taken transfers later, so a program that repeats also repeats its
@@ -484,7 +491,9 @@ between fetch and BPU.
   across that end, the stored length stops at the room and training still
   gets the instruction's real end. An early redirect then also writes a tail
   block at k+1, which starts at the end of the room, is 2 bytes long and
-  falls through, and the forward pointers restart at k+2. A refetch or
+  falls through, and the forward pointers restart at k+2. The tail's start
+  is added and written in the cycle after the redirect, from registers, when
+  no pointer names the entry. A refetch or
   watchdog rewind through k fetches k as falling through, so the aligner
   completes the instruction from the tail, as in the first fetch, and a
   transfer redirects again from there. No instruction starts in the tail,

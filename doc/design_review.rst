@@ -657,3 +657,8 @@ are in the RTL now.
      - M
      - A push never waits. It takes the slot of the call one lap older, the oldest in flight, and a lost call then predicts nothing or a wrong return until it commits. Calls in flight stay within the FTQ entries plus three, which the allocation numbers' lap bits cover in both builds (elaboration check and assertion).
      - ras/ras_full_push_large, ras/ras_full_push_small (pushes past a full stack in one cycle each, held and committed frames predicted, lost ones not); bpu/bpu_ras_large, bpu/bpu_ras_small (no bubble in a call loop); proof ras (ap_restore_lost, cover cp_push_past_full); coroutine_small, shadow_call_before_commit_small
+   * - 52
+     - A redirect goes to a block that holds only the first parcel of a branch split across a page end. The uBTB misses it, and the main BTB holds the branch as not taken, so P2 overrides the target's block with the same fall-through block plus the slot-0 conditional. The FTQ drops the next block's write of that cycle, the block holding the second parcel comes a cycle later, and the branch reaches the delivery port 11 cycles after the redirect against the 10 of an I-cache hit.
+     - M
+     - P2 compares its block with the P1 block without the slot-0 conditional fields, which no fetch stage reads, so it no longer overrides for such a branch. The block as written keeps its history bits, as it already did for a not-taken conditional in slot 1 that only the main BTB holds, and the checkpoint takes the P1 block's conditionals in that case, so that a replay rebuilds the same history.
+     - bpu/bpu_page_end_large, bpu/bpu_page_end_small (the next block is written in the cycle after the target's block); bpu/bpu_pred_large, bpu/bpu_pred_small (histories and checkpoints against the model); page_ends_uc1_large
