@@ -266,12 +266,13 @@ module wh_ftq
   // goes straight to F0. An override in the same cycle moves the fetch
   // pointer back, so the bypass waits.
   logic fetch_empty;
-  logic bypass;
+  logic bypass_ok;
   logic fetch_fire;
 
+  // The write's valid comes last in the cycle, so it meets one gate.
   assign fetch_empty = fch_q == bpu_q;
-  assign bypass = fetch_empty && wr_valid && wr_ready && !ovr_valid;
-  assign fetch_valid = !fetch_empty || bypass;
+  assign bypass_ok = fetch_empty && wr_ready && !ovr_valid;
+  assign fetch_valid = !fetch_empty || (wr_valid && bypass_ok);
   assign fetch_ptr = fch_q;
   // A block that a restart cut is fetched again only by a rewind to a restart
   // point inside it. It must then be fetched as cut, because the uncut copy

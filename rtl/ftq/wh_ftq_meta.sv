@@ -39,6 +39,8 @@ module wh_ftq_meta
   localparam int unsigned WORD_W = BPU_META_W + BPU_CKPT_W;
   localparam int unsigned ROWS = ENTRIES / 2;
   localparam int unsigned ROW_W = $clog2(ROWS);
+  localparam int unsigned SEL_GROUP = 8;  // checkpoint bits per copy of the bank selects
+  localparam int unsigned SEL_COPIES = BPU_CKPT_W / SEL_GROUP;
 
   localparam int unsigned CNT_W = FTQ_IDX_W + 1;
 
@@ -59,6 +61,10 @@ module wh_ftq_meta
     $error("wh_ftq_meta: entry count must be even");
   end
 
+  if (BPU_CKPT_W % SEL_GROUP != 0) begin : gen_group_check
+    $error("wh_ftq_meta: checkpoint width must be a multiple of the select group");
+  end
+
   // ---------------------------------------------------------------------------
   // STATE
   // ---------------------------------------------------------------------------
@@ -67,8 +73,10 @@ module wh_ftq_meta
   word_t buf_word_q;
 
   logic ck_valid_q;
-  logic [1:0] ck_bank_sel_q;
   logic [BPU_CKPT_W-1:0] ck_fwd_data_q;  // zero unless forwarded
+  // Every group of checkpoint bits has its own copy of the bank selects,
+  // which synthesis must not join, so that no select drives the whole bus.
+  (* keep *) logic [SEL_COPIES-1:0][1:0] ck_bank_sel_q;
 
   logic tr_have_q;
   logic tr_fresh_q;
@@ -204,13 +212,11 @@ module wh_ftq_meta
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ck_valid_q <= 1'b0;
-      ck_bank_sel_q <= '0;
       tr_have_q  <= 1'b0;
       tr_fresh_q <= 1'b0;
       tr_bank_q  <= 1'b0;
     end else begin
       ck_valid_q <= ck_ram || ck_fwd_wr || ck_fwd_buf;
-      ck_bank_sel_q <= bank_ck;
       tr_fresh_q <= tr_read;
       if (tr_grant) begin
         tr_have_q <= tr_have;
@@ -221,16 +227,23 @@ module wh_ftq_meta
 
   // The forwarding register loads in every cycle, zero when nothing is
   // forwarded, so that it meets the RAM words in one OR on its way to the
-  // port, which comes early in the cycle.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ck_fwd_data_q <= '0;
-    end else if (ck_fwd_wr) begin
+  // port, which comes early in the cycle. It needs no reset, because the
+  // cycles of reset load it with zero.
+  always_ff @(posedge clk) begin
+    if (ck_fwd_wr) begin
       ck_fwd_data_q <= wr_ckpt;
     end else if (ck_fwd_buf) begin
       ck_fwd_data_q <= buf_word_q[BPU_CKPT_W-1:0];
     end else begin
       ck_fwd_data_q <= '0;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ck_bank_sel_q <= '0;
+    end else begin
+      ck_bank_sel_q <= {SEL_COPIES{bank_ck}};
     end
   end
 
@@ -242,9 +255,13 @@ module wh_ftq_meta
 
   assign ck_valid = ck_valid_q;
 
-  assign ck_data = ck_fwd_data_q |
-      (bank_rdata[0][BPU_CKPT_W-1:0] & {BPU_CKPT_W{ck_bank_sel_q[0]}}) |
-      (bank_rdata[1][BPU_CKPT_W-1:0] & {BPU_CKPT_W{ck_bank_sel_q[1]}});
+  for (genvar g = 0; g < SEL_COPIES; g++) begin : gen_ck_group
+    localparam int unsigned LO = g * SEL_GROUP;
+
+    assign ck_data[LO+:SEL_GROUP] = ck_fwd_data_q[LO+:SEL_GROUP] |
+        (bank_rdata[0][LO+:SEL_GROUP] & {SEL_GROUP{ck_bank_sel_q[g][0]}}) |
+        (bank_rdata[1][LO+:SEL_GROUP] & {SEL_GROUP{ck_bank_sel_q[g][1]}});
+  end
 
   // A restart read may reuse the bank while training waits, so the word is
   // kept from the first cycle on.
@@ -281,7 +298,11 @@ module wh_ftq_meta
   assert property (@(posedge clk) disable iff (!rst_n) ck_valid |-> $past(ck_req));
   a_ck_one_source :
   assert property (@(posedge clk) disable iff (!rst_n)
-    $onehot0(ck_bank_sel_q) && (ck_fwd_data_q == '0 || ck_bank_sel_q == '0));
+    $onehot0(ck_bank_sel_q[0]) && (ck_fwd_data_q == '0 || ck_bank_sel_q[0] == '0));
+  a_ck_sel_copies :
+  assert property (@(posedge clk) disable iff (!rst_n) ck_bank_sel_q == {SEL_COPIES{
+    ck_bank_sel_q[0]
+  }});
   a_ck_zero_when_idle :
   assert property (@(posedge clk) disable iff (!rst_n) !ck_valid |-> ck_data == '0);
   /* verilator lint_on SYNCASYNCNET */
