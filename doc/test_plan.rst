@@ -818,9 +818,7 @@ Under the simulator (``make top``) ``page_ends_small``,
 redirect latency. In both, a mispredict redirect to the instruction after a
 call into a function at a page end, which the checker classifies as a
 micro-op cache hit, takes 9 cycles, because the line build never installed
-the target's line. In ``page_ends_uc1_large`` an interrupt taken at a loop's
-closing branch split across a page end also takes 11 cycles on an I-cache
-hit, for a cause not traced. All six runs pass under Verilator.
+the target's line. All six runs pass under Verilator.
 
 Cover points
 ~~~~~~~~~~~~

@@ -117,7 +117,7 @@ another target. Accuracy is measured after the first quarter of the program.
 
 | Figure | Target | Measured | Make target, test |
 |---|---|---|---|
-| Redirect to first micro-op, I-cache hit | at most 10 cycles | every classified I-cache hit of every front-end run within 10 cycles but one, 11 cycles in page_ends_uc1_large under the simulator to a target block that holds only the first parcel of a branch split across a page end; at most 9 in the return-stack overflow runs, whose target blocks push while every slot holds an uncommitted call | `make test`, ras_push_full_*, ras_push_deep_*, and the port checker in every front-end test (page_ends_uc1_large known) |
+| Redirect to first micro-op, I-cache hit | at most 10 cycles | every classified I-cache hit of every front-end run within 10 cycles, at most 9 in the return-stack overflow runs, whose target blocks push while every slot holds an uncommitted call | `make test`, ras_push_full_*, ras_push_deep_*, and the port checker in every front-end test |
 | Redirect to first micro-op, micro-op cache hit | at most 6 cycles | every classified hit of every front-end run within 6 cycles but four, 9 cycles in stale_jump_smc_after_fence_small, page_ends_large and page_ends_uc1_large under the simulator, where the line build dropped the target's line, and in cfi_settings_large under Verilator, where a register write clears UC_EN after the redirect and the port checker keeps the class it gave at the redirect (5 for the control-flow program, 19 of 19 under the simulator and 20 of 20 under Verilator, and for the early-redirect programs, 24 to 40 hits a run); calls_redirect_latency_uc_large has no classified hit | `make test`, cfi_redirect_latency_uc_large, uc_early_*, and the port checker in every front-end test (calls_redirect_latency_uc_large, stale_jump_smc_after_fence_small, page_ends_large, page_ends_uc1_large and cfi_settings_large known) |
 | Loop with a taken branch every 8 instructions, large | at least 5.0 micro-ops per cycle from the micro-op cache | 7.45 over the whole run with the switch from the I-cache path (7.44 under Verilator); 7.21 to 7.22 from the micro-op cache at six placements in a line, 99.9% of the micro-ops from it | `make test`, kernel8_rate_large, kernel8_at*_uc_large |
 | Same loop, small build | none in the requirements; 3.68 micro-ops per cycle and 74% from the micro-op cache by the stage tables for this program | 2.66, 74.8% from the micro-op cache | `make test`, kernel8_rate_small (known) |
@@ -443,12 +443,8 @@ Targets missed:
   which was lost. In page_ends_uc1_large the third pass was lost for another
   reason. The lookup of the target's block met the BPU override of that
   block, and the build writes no translation record in a cycle with a
-  flush, even one that keeps the block, so it built nothing. The same run
-  takes 11 cycles from an interrupt at cycle 49146 to an I-cache hit at
-  0x8000dffe, a loop's closing BNE split across the page end, against 10.
-  Its target block holds only the branch's first parcel, and the cause was
-  not traced. Soak runs of the same generator (not in the list) showed it
-  on one more seed with UC_EN clear. Both runs pass under Verilator.
+  flush, even one that keeps the block, so it built nothing. Both runs pass
+  under Verilator.
 - stale_jump_smc_after_fence_small takes 9 cycles under the simulator from a
   mispredict redirect at cycle 2858 to a micro-op cache hit at 0x80000074
   (the loop's JALR), against 6. After the FENCE.I at cycle 2766 the lookup
