@@ -158,7 +158,7 @@ module wh_uop_cache_build_sva #(
     input logic [IN_W-1:0] stage_valid_q,
     input logic [IN_W-1:0] prep_valid_q,
     input logic buf_open_q,
-    input logic [1:0] out_valid_q
+    input logic [3:0] out_used_q
 );
 
   logic fence_q;
@@ -173,7 +173,7 @@ module wh_uop_cache_build_sva #(
 
   sva_fence_empties_build :
   assert property (@(posedge clk) disable iff (!rst_n)
-    fence_q |-> (stage_valid_q == '0 && prep_valid_q == '0 && !buf_open_q && out_valid_q == '0));
+    fence_q |-> (stage_valid_q == '0 && prep_valid_q == '0 && !buf_open_q && out_used_q == '0));
 
 endmodule
 
@@ -217,7 +217,7 @@ module wh_uop_cache_build_incl_sva
       for (int s = 0; s < 2 ** IC_SET_W; s++) drop_seen[s] <= 1'b0;
     end else begin
       cycle <= cycle + 1;
-      if (info_valid && !flush.valid) begin
+      if (info_valid && !(flush.valid && flush.all)) begin
         lookup_seen[info_ptr] <= 1'b1;
         lookup_cycle[info_ptr] <= cycle;
       end

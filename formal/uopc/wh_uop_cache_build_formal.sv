@@ -118,6 +118,9 @@ module wh_uop_cache_build_formal
   // Recovery sends FENCE.I with a backend flush.
   always_comb assume (!fence_i || (flush.valid && flush.all && flush.src == FL_BACKEND));
 
+  // The lookup gives no record of a block that the flush of its cycle drops.
+  always_comb assume (!info_valid || !flush.valid || (!flush.all && ftq_older(info_ptr, flush.ptr)));
+
   // One watched block and one watched I-cache line, chosen freely at the
   // start and held. The I-cache reads a block after its lookup (F2 follows
   // U1), and its micro-ops reach the build any time later, so every drop of
@@ -150,7 +153,7 @@ module wh_uop_cache_build_formal
   logic w_kill;
   logic w_drop_now;
 
-  assign w_lookup = info_valid && !flush.valid && info_ptr == w_ptr_q;
+  assign w_lookup = info_valid && info_ptr == w_ptr_q;
   assign w_kill = flush.valid && (fence_i || !ftq_older(w_ptr_q, flush.ptr));
 
   always_comb begin
@@ -217,7 +220,7 @@ module wh_uop_cache_build_formal
       // Nothing read before a FENCE.I is left in the build after it.
       if (fence_q) begin
         assert (u_build.stage_valid_q == '0 && u_build.prep_valid_q == '0);
-        assert (!u_build.buf_open_q && u_build.out_valid_q == '0);
+        assert (!u_build.buf_open_q && u_build.out_used_q == '0);
       end
     end
   end

@@ -218,7 +218,7 @@ module wh_uop_cache_formal
         assert (!u_dut.u_array.ins_valid_q);
         assert (!u_dut.u1_valid && !u_dut.u2.valid && !u_dut.u3_valid);
         assert (u_dut.u_build.stage_valid_q == '0 && u_dut.u_build.prep_valid_q == '0);
-        assert (!u_dut.u_build.buf_open_q && u_dut.u_build.out_valid_q == '0);
+        assert (!u_dut.u_build.buf_open_q && u_dut.u_build.out_used_q == '0);
       end
 
       // An I-cache line drop empties its micro-op cache sets for every

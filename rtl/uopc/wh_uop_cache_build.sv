@@ -151,7 +151,12 @@ module wh_uop_cache_build
             info_q[i].valid <= 1'b0;
           end
         end
-      end else if (info_valid) begin
+      end
+
+      // The lookup leaves out every block that the flush removes, so a record
+      // of a flush cycle is of a kept block. An override flushes from the
+      // block after the one it replaces, which is often a redirect's target.
+      if (info_valid && !fence_i) begin
         logic found;
         found = 1'b0;
         for (int i = 0; i < INFO_N; i++) begin
@@ -446,7 +451,9 @@ module wh_uop_cache_build
   /* verilator lint_off UNUSEDSIGNAL */  // the assembly state of a closed line
   line_buf_t emit_buf[2];
   /* verilator lint_on UNUSEDSIGNAL */
+  logic [1:0] emit_ok;  // the closed line may install, after this cycle's drop and flush
   logic first_n;
+  wh_ftq_ptr_t first_ptr_n;
   logic [14:1] first_idx_n;
   logic first_in_n;
 
@@ -488,7 +495,9 @@ module wh_uop_cache_build
     emit = '0;
     emit_buf[0] = '0;
     emit_buf[1] = '0;
+    emit_ok = '0;
     first_n = 1'b0;
+    first_ptr_n = '0;
     first_idx_n = '0;
     first_in_n = 1'b0;
 
@@ -506,6 +515,7 @@ module wh_uop_cache_build
         end
         if (new_blk && !first_n) begin
           first_n = 1'b1;
+          first_ptr_n = pr.ptr;
           first_idx_n = pr.first_idx;
           first_in_n = pr.first_in;
         end
@@ -576,20 +586,26 @@ module wh_uop_cache_build
     end
 
     // Lines of an I-cache line dropped since their micro-ops reached the
-    // queue are not installed.
+    // queue are not installed. A drop or flush of this cycle arrives late, so
+    // it only marks the closed line, which still takes its queue entry.
     if (b.open && inval_recent(b.base[LINE_OFF_W+:SET_W])) begin
       b.open = 1'b0;
     end
     for (int e = 0; e < 2; e++) begin
-      if (emit[e] && inval_recent(emit_buf[e].base[LINE_OFF_W+:SET_W])) begin
+      if (emit[e] && (inval_hits(inval_stage_q, emit_buf[e].base[LINE_OFF_W+:SET_W]) ||
+                      inval_hits(inval_prep_q, emit_buf[e].base[LINE_OFF_W+:SET_W]))) begin
         emit[e] = 1'b0;
       end
     end
 
-    // The output queue fills from its first entry.
+    // The output queue fills in order.
     if (emit == 2'b10) begin
       emit = 2'b01;
       emit_buf[0] = emit_buf[1];
+    end
+    for (int e = 0; e < 2; e++) begin
+      emit_ok[e] = !inval_hits(ic_inval, emit_buf[e].base[LINE_OFF_W+:SET_W]) &&
+          !(flush.valid && !ftq_older(emit_buf[e].ptr, flush.ptr));
     end
 
     if (uc_prep_q) begin
@@ -608,26 +624,24 @@ module wh_uop_cache_build
       if (!ftq_older(b.ptr, flush.ptr)) begin
         b.open = 1'b0;
       end
-      for (int e = 0; e < 2; e++) begin
-        if (!ftq_older(emit_buf[e].ptr, flush.ptr)) begin
-          emit[e] = 1'b0;
-        end
-      end
-      if (emit == 2'b10) begin
-        emit = 2'b01;
-        emit_buf[0] = emit_buf[1];
-      end
       if (!ftq_older(seen_ptr_n, flush.ptr) && !rewind_keeps(flush, seen_ptr_n)) begin
         seen_valid_n = 1'b0;
       end
-      first_n = 1'b0;
+      if (!ftq_older(first_ptr_n, flush.ptr)) begin
+        first_n = 1'b0;
+      end
     end
 
     buf_n = b;
   end
 
-  // Up to two lines close in a cycle, the second when a block ends right
-  // after a full line. They wait here and install one per cycle.
+  // Up to two lines close in a cycle. They wait here and install one per
+  // cycle, the first entry in every cycle, so every waiting line moves up by
+  // one. A decode group can close two lines while earlier ones still wait,
+  // so the queue holds OUT_N lines, and a second line that finds every entry
+  // taken is dropped.
+  localparam int unsigned OUT_N = 4;
+
   typedef struct packed {
     logic [SET_W-1:0]  set;
     logic [TAG_W-1:0]  tag;
@@ -647,34 +661,56 @@ module wh_uop_cache_build
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  logic [1:0] out_valid_q;
-  out_line_t out_q[2];
-  logic [1:0] out_valid_n;
-  out_line_t out_n[2];
-  logic keep_second;
-  logic second_dropped;
-  logic out_dropped_q;  // the first entry lost its I-cache line while it waited
+  logic [OUT_N-1:0] out_used_q;  // entries in use, from the first
+  logic [OUT_N-1:0] out_ok_q;  // the entry's line may install
+  out_line_t out_q[OUT_N];
+  logic [OUT_N-1:0] out_used_n;
+  logic [OUT_N-1:0] out_ok_n;
+  out_line_t out_n[OUT_N];
+  out_line_t emit_line[2];
 
-  // A waiting second line moves up even when a drop hits it, and is marked
-  // so that it does not install. The drop arrives late, and steering the
-  // line data by it would take the whole cycle.
-  assign keep_second = out_valid_q[1] && en && !fence_i;
-  assign second_dropped = inval_hits(ic_inval, out_q[1].set);
+  assign emit_line[0] = out_of(emit_buf[0]);
+  assign emit_line[1] = out_of(emit_buf[1]);
+
+  // The entries a line takes follow from the registered use bits alone, so
+  // neither the drops nor the flush steer the line data. A waiting line that
+  // a drop hits moves up as usual and is only marked.
+  out_line_t out_up[OUT_N];  // the line of the entry above
+  logic [OUT_N-1:0] out_up_ok;
 
   always_comb begin
-    out_valid_n = '0;
-    out_n[0] = out_q[1];
-    out_n[1] = out_q[1];
-    if (keep_second) begin
-      out_valid_n[0] = 1'b1;
-      if (emit[0]) begin
-        out_valid_n[1] = 1'b1;
-        out_n[1] = out_of(emit_buf[0]);
+    out_up[OUT_N-1] = '0;
+    out_up_ok = '0;
+    for (int i = 0; i + 1 < OUT_N; i++) begin
+      out_up[i] = out_q[i+1];
+      out_up_ok[i] = out_ok_q[i+1] && !inval_hits(ic_inval, out_q[i+1].set);
+    end
+  end
+
+  always_comb begin
+    logic [OUT_N+1:0] held;  // held[i+2]: entry i takes the line of the entry above
+    held = {1'b0, out_used_q[OUT_N-1:1], 2'b11};
+    for (int i = 0; i < OUT_N; i++) begin
+      logic to_first;
+      logic to_second;
+      to_first  = !held[i+2] && held[i+1];
+      to_second = !held[i+2] && !held[i+1] && held[i];
+      if (held[i+2]) begin
+        out_n[i] = out_up[i];
+        out_used_n[i] = 1'b1;
+        out_ok_n[i] = out_up_ok[i];
+      end else if (to_first) begin
+        out_n[i] = emit_line[0];
+        out_used_n[i] = emit[0];
+        out_ok_n[i] = emit_ok[0];
+      end else begin
+        out_n[i] = emit_line[1];
+        out_used_n[i] = to_second && emit[1];
+        out_ok_n[i] = emit_ok[1];
       end
-    end else begin
-      out_valid_n = emit;
-      out_n[0] = out_of(emit_buf[0]);
-      out_n[1] = out_of(emit_buf[1]);
+    end
+    if (!en || fence_i) begin
+      out_used_n = '0;
     end
   end
 
@@ -682,15 +718,15 @@ module wh_uop_cache_build
     if (!rst_n) begin
       buf_open_q <= 1'b0;
       seen_valid_q <= 1'b0;
-      out_valid_q <= '0;
-      out_dropped_q <= 1'b0;
+      out_used_q <= '0;
+      out_ok_q <= '0;
       first_valid <= 1'b0;
     end else begin
-      out_dropped_q <= keep_second && second_dropped;
       first_valid <= first_n;
       buf_open_q <= buf_n.open;
       seen_valid_q <= seen_valid_n;
-      out_valid_q <= out_valid_n;
+      out_used_q <= out_used_n;
+      out_ok_q <= out_ok_n;
     end
   end
 
@@ -699,11 +735,12 @@ module wh_uop_cache_build
     seen_ptr_q <= seen_ptr_n;
     first_idx  <= first_idx_n;
     first_in   <= first_in_n;
-    out_q[0]   <= out_n[0];
-    out_q[1]   <= out_n[1];
+    for (int i = 0; i < OUT_N; i++) begin
+      out_q[i] <= out_n[i];
+    end
   end
 
-  assign line_valid = out_valid_q[0] && !out_dropped_q;
+  assign line_valid = out_used_q[0] && out_ok_q[0];
   assign line_set   = out_q[0].set;
   assign line_tag   = out_q[0].tag;
   assign line_data  = out_q[0].data;
@@ -727,7 +764,11 @@ module wh_uop_cache_build
   a_second_after_first :
   assert property (@(posedge clk) disable iff (!rst_n) emit[1] |-> emit[0]);
   a_queue_in_order :
-  assert property (@(posedge clk) disable iff (!rst_n) out_valid_q[1] |-> out_valid_q[0]);
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (out_used_q & (out_used_q + 1'b1)) == '0);
+  a_record_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    info_valid && flush.valid |-> !flush.all && ftq_older(info_ptr, flush.ptr));
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

@@ -363,9 +363,16 @@ module wh_uop_cache_lookup
   assign u1_reach = u1_next_hit ? u1_off_q + u1_next_adv_q : {1'b0, u1_block_q.len};
   assign u1_stay = u1_may_stay_q && mode == MODE_UC && u1_reach < {1'b0, u1_block_q.len};
 
-  assign next_fwd = u1_valid_q && u1_next_hit && !u1_stay;
+  // The block after a taken one starts at its target, at offset 0. A hit of
+  // a fall-through block ends at most 2 bytes past the block, so a reach
+  // beyond that was learned for a longer block and is not passed on.
+  logic u1_reach_stale;
+  assign u1_reach_stale = !u1_block_q.taken &&
+      u1_reach > uc_off_t'(u1_block_q.len) + uc_off_t'(2);
+
+  assign next_fwd = u1_valid_q && u1_next_hit && !u1_stay && !u1_reach_stale;
   assign next_fwd_ptr = uc_ptr_inc(u1_ptr_q, CFG.ftq_entries);
-  assign next_fwd_off = (u1_reach < {1'b0, u1_block_q.len}) ? '0 :
+  assign next_fwd_off = (u1_block_q.taken || u1_reach < {1'b0, u1_block_q.len}) ? '0 :
       u1_reach - uc_off_t'(u1_block_q.len);
 
   // A held block that a flush removes is not looked up (see u0_take), and the
