@@ -219,6 +219,8 @@ module tb_uop_cache;
   // ---------------------------------------------------------------------------
   logic backend_valid;
   wh_ftq_ptr_t backend_ptr;
+  logic ovr_flush_valid;  // override flush of the blocks from ovr_flush_ptr on
+  wh_ftq_ptr_t ovr_flush_ptr;
   logic rd_valid;  // early redirect of the micro-op path
   wh_pd_redirect_t rd;
   int n_rd;
@@ -242,6 +244,10 @@ module tb_uop_cache;
       flush.valid = 1'b1;
       flush.src   = FL_PREDECODE;
       flush.ptr   = inc(rd.ptr);
+    end else if (ovr_flush_valid) begin
+      flush.valid = 1'b1;
+      flush.src   = FL_OVERRIDE;
+      flush.ptr   = ovr_flush_ptr;
     end
   end
 
@@ -391,6 +397,7 @@ module tb_uop_cache;
   int ic_off;
   longint cycle = 0;
   int ic_group_n;
+  bit ic_span;  // a decode group runs on into the next block once it is read
 
   always_comb begin
     wh_ftq_ptr_t p;
@@ -411,6 +418,11 @@ module tb_uop_cache;
     if (rst_n && ic_taken.exists(p) && ic_taken[p] <= cycle) begin
       for (int j = 0; j < IN_W; j++) begin
         logic [VA_W-1:0] pc;
+        if (ic_span && off >= int'(blk[p].len) && inc(p) != bpu_ptr && blk.exists(inc(p)) &&
+            ic_taken.exists(inc(p)) && ic_taken[inc(p)] <= cycle) begin
+          off -= int'(blk[p].len);
+          p = inc(p);
+        end
         pc = blk[p].start + VA_W'(off);
         // An instruction that runs past its block waits for the next block.
         if (off < int'(blk[p].len) && prog.exists(pc) &&
@@ -615,6 +627,17 @@ module tb_uop_cache;
         ic_ptr  <= flush.ptr;
         ic_off  <= 0;
         ic_taken.delete();
+      end else if (flush.valid && flush.src == FL_OVERRIDE) begin
+        // The blocks from the flush on are written again. Older ones stay owed.
+        wh_ftq_ptr_t next_fch;
+        next_fch = (fetch_valid && fetch_ready) ? inc(fch_ptr) : fch_ptr;
+        if (!ftq_older(next_fch, flush.ptr)) fch_ptr <= flush.ptr;
+        bpu_ptr = flush.ptr;
+        foreach (ic_taken[p]) begin
+          if (!ftq_older(p, flush.ptr)) begin
+            ic_taken.delete(p);
+          end
+        end
       end else if (flush.valid) begin
         fch_ptr <= flush.ptr;
         exp_ptr <= flush.ptr;
@@ -728,6 +751,8 @@ module tb_uop_cache;
   task automatic reset_dut();
     rst_n = 1'b0;
     backend_valid = 1'b0;
+    ovr_flush_valid = 1'b0;
+    ovr_flush_ptr = '0;
     fence_i = 1'b0;
     ovr_valid = 1'b0;
     ovr_ptr = '0;
@@ -851,7 +876,7 @@ module tb_uop_cache;
   int ic_before;
 
   // Every scenario in turn, from reset, so that one run exercises the whole unit
-  localparam string SCENARIOS[20] = '{
+  localparam string SCENARIOS[23] = '{
       "loop",
       "restart_offset",
       "fused_cut",
@@ -871,7 +896,10 @@ module tb_uop_cache;
       "override_held",
       "disable",
       "itlb_miss",
-      "rate"
+      "rate",
+      "override_record",
+      "build_burst",
+      "taken_forward"
   };
 
   initial begin
@@ -913,6 +941,7 @@ module tb_uop_cache;
     rd_taken_log.delete();
     kill_next_rd = 0;
     forbid_pc = '1;
+    ic_span = 0;
     prog.delete();
     reset_dut();
   endtask
@@ -1761,6 +1790,101 @@ module tb_uop_cache;
         run_until_idle(400);
         if (n_rd != rd_before)
           fail("early_miss: the micro-op path redirected for a block it did not deliver");
+      end
+
+      // The translation record of a block comes in the cycle of an override
+      // flush of the next block, as after a redirect whose target block the
+      // BPU overrides with the same prediction. The flush keeps the block,
+      // so its line is built, and a redirect to it hits.
+      "override_record": begin
+        logic [VA_W-1:0] t;
+        wh_ftq_ptr_t k;
+        t = BASE + 48'h7030;
+        put_run(t, 4);
+        put_run(t + 16, 3);
+        put_cfi(t + 28, 1'b0, CFI_JUMP, t);
+        k = bpu_ptr;
+        push_block(make_block(t, 16, 1'b0, 0, CFI_NONE, '0));
+        push_block(make_block(t + 16, 16, 1'b1, 12, CFI_JUMP, t));
+        while (!(dut.u_lookup.u1_valid_q && dut.u_lookup.u1_ptr_q == k)) @(negedge clk);
+        if (!dut.info_valid) fail("override_record: no translation record in the block's U1");
+        ovr_valid = 1'b1;
+        ovr_ptr = k;
+        ovr_block = blk[k];
+        ovr_flush_valid = 1'b1;
+        ovr_flush_ptr = inc(k);
+        @(negedge clk);
+        ovr_valid = 1'b0;
+        ovr_flush_valid = 1'b0;
+        push_block(make_block(t + 16, 16, 1'b1, 12, CFI_JUMP, t));
+        run_until_idle(200);
+        if (dut.u_array.valid_q[t[LINE_OFF_W+:SET_W]] == '0) begin
+          fail("override_record: no line built for the block kept by the override flush");
+        end
+        uc_before = n_uc_uops;
+        backend_restart();
+        push_block(make_block(t, 16, 1'b0, 0, CFI_NONE, '0));
+        push_block(make_block(t + 16, 16, 1'b1, 12, CFI_JUMP, t));
+        run_until_idle(200);
+        if (n_uc_uops == uc_before) fail("override_record: the redirect to the block missed");
+      end
+
+      // Decode groups that each close two lines, one after another, while
+      // the lines of the group before still wait to install. Each block is
+      // a line of its own in a set of its own, and every line installs.
+      "build_burst": begin
+        logic [VA_W-1:0] s[6];
+        int n[6];
+        ic_span = 1;
+        for (int i = 0; i < 6; i++) begin
+          s[i] = BASE + 48'h8000 + VA_W'(i * 64);
+          n[i] = (i % 2 == 0) ? int'(IN_W) - 1 : 1;
+        end
+        for (int i = 0; i < 6; i++) begin
+          put_run(s[i], n[i] - 1);
+          put_cfi(s[i] + VA_W'(4 * (n[i] - 1)), 1'b0, CFI_JUMP, (i < 5) ? s[i+1] : s[0]);
+        end
+        uq_ready = 1'b0;
+        for (int i = 0; i < 6; i++) begin
+          push_block(make_block(s[i], 4 * n[i], 1'b1, 4 * (n[i] - 1), CFI_JUMP,
+                                (i < 5) ? s[i+1] : s[0]));
+        end
+        repeat (IC_LATENCY + 12) @(negedge clk);
+        uq_ready = 1'b1;
+        run_until_idle(200);
+        for (int i = 0; i < 6; i++) begin
+          if (dut.u_array.valid_q[s[i][LINE_OFF_W+:SET_W]] == '0) begin
+            fail($sformatf("build_burst: the line of block %0d at %h was not installed", i, s[i]));
+          end
+        end
+      end
+
+      // A block learned as a fall-through block of eight instructions is
+      // predicted taken after the code changes, to a 4-byte block just before
+      // it. The learned reach lies past that block, and the lookup of the
+      // block after a taken one starts at its target, so it is still looked
+      // up and built.
+      "taken_forward": begin
+        logic [VA_W-1:0] a;
+        logic [VA_W-1:0] b;
+        a = BASE + 48'h7100;
+        b = a - 48'h4;
+        put_loop(a, 8);
+        warm(a, 8);
+        @(negedge clk);
+        fence_i = 1'b1;
+        backend_restart();
+        fence_i = 1'b0;
+        prog.delete();
+        put_alu(a, 1'b0);
+        put_cfi(a + 4, 1'b0, CFI_JUMP, b);
+        put_cfi(b, 1'b0, CFI_JUMP, a);
+        push_block(make_block(a, 8, 1'b1, 4, CFI_JUMP, b));
+        push_block(make_block(b, 4, 1'b1, 0, CFI_JUMP, a));
+        run_until_idle(200);
+        if (dut.u_array.valid_q[b[LINE_OFF_W+:SET_W]] == '0) begin
+          fail("taken_forward: the block after the taken block was not built");
+        end
       end
 
       default: fail($sformatf("unknown test %s", name));
