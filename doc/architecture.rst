@@ -841,6 +841,14 @@ the I-cache path, tells whether a block's first instruction starts 2 bytes in.
 U3 writes an entry only when it continues the restart point. A wrong guess
 costs a refetch at the restart point, which stays in micro-op mode.
 
+The block after a predicted-taken block starts at its target, so its lookup
+starts at offset 0 whatever the table holds. A hit of a fall-through block
+ends at most 2 bytes past the block, so a learned distance that reaches
+further was learned for a longer block at the same address and is not used.
+The offset then comes from the second table. Passing such a distance on
+would skip the next block's lookup, and a block without a lookup has no
+translation record and is never built.
+
 U0 starts a lookup every cycle in both builds. The small build writes four
 micro-ops a cycle, so a line that keeps more takes two cycles in U3, and the
 lookup behind it would reach U2 in the first of them and be lost. U0 therefore
@@ -860,9 +868,13 @@ Lines are built from the micro-ops that the I-cache path writes into the queue.
 The physical page of each block comes from the translation seen at its lookup
 by a block that the I-cache path takes, kept for 16 blocks. The probe after a
 redirect is such a lookup, so a target that is only ever reached by redirects
-is built too. A lookup that meets an ITLB miss records no translation, so the
-block is not built in that pass, and a later pass with a translation builds
-it. A line starts at the first micro-op of a block or right after a full
+is built too. The record is written in a flush cycle as in any other,
+because the lookup gives none for a block that the flush drops. An override
+flushes from the block after the one it replaces, and that block is often a
+redirect's target, looked up in the same cycle. The first-instruction record
+of a kept block is kept in a flush cycle for the same reason. A lookup that
+meets an ITLB miss records no translation, so the block is not built in that
+pass, and a later pass with a translation builds it. A line starts at the first micro-op of a block or right after a full
 line, so it begins where a lookup will ask for it. It ends at the block end,
 when full, after any transfer other than a conditional branch, and before a
 page-crossing instruction. No path from the
@@ -895,14 +907,21 @@ evicted a redirect target's line. The mark is staged like the build's other
 markers, and a rewind into the block past its start keeps it.
 
 A line whose tag matches a valid way (compared on an 8-bit fold held in flops)
-is not installed again. Up to two lines close in a cycle and install one per
-cycle. When one decode group closes three (a full line, a short line after it
-and the next block's line), the third is not built, and a pass whose groups
-fall otherwise builds it. We do not close a third line, because that needs a
-third output of the line assembly, which is the unit's slowest path in
-synthesis and meets 2,500 ps by only a few picoseconds in both builds, and a
-third entry in the queue of closed lines. The dropped line costs a lookup
-miss on a later pass, not a wrong micro-op.
+is not installed again. Up to two lines close in a cycle. They wait in a queue
+of four lines, which installs one per cycle, so a decode group can close two
+lines while the lines of the groups before still wait, as when a group
+closes a return's line and the target's one-micro-op line right after a
+group that closed a full line and its tail. Only when three lines wait is
+the second line of a group dropped, which takes three groups in a row that
+close two lines each. The entries a closed line takes depend only on which
+entries were in use, so neither the I-cache line drops nor the flush of the
+cycle steer the line data. They mark the line instead, which still takes its
+entry and does not install. When one decode group closes three lines (a
+full line, a short line after it and the next block's line), the third is
+not built, and a pass whose groups fall otherwise builds it. We do not close
+a third line, because that needs a third output of the line assembly, which
+is the unit's slowest path in synthesis. A dropped line costs a lookup miss
+on a later pass, not a wrong micro-op.
 
 A new line takes the first invalid way, else the first way not marked as
 used, else a rotating one. A tag hit and an install mark their way, and a

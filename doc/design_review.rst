@@ -657,3 +657,18 @@ are in the RTL now.
      - M
      - A push never waits. It takes the slot of the call one lap older, the oldest in flight, and a lost call then predicts nothing or a wrong return until it commits. Calls in flight stay within the FTQ entries plus three, which the allocation numbers' lap bits cover in both builds (elaboration check and assertion).
      - ras/ras_full_push_large, ras/ras_full_push_small (pushes past a full stack in one cycle each, held and committed frames predicted, lost ones not); bpu/bpu_ras_large, bpu/bpu_ras_small (no bubble in a call loop); proof ras (ap_restore_lost, cover cp_push_past_full); coroutine_small, shadow_call_before_commit_small
+   * - 52
+     - A redirect's target block k is looked up in the cycle in which the BPU overrides k and flushes from k+1. The line build wrote no translation record in a flush cycle, even for a block the flush keeps, so k's micro-ops were marked bad, its line was never built and the next redirect to k took 9 cycles against 6.
+     - M
+     - The record is written in every cycle, because the lookup gives none for a block that the flush of its cycle drops (assertion). The first-instruction record of a kept block is kept in a flush cycle too.
+     - uopc/uopc_override_record_large, uopc/uopc_override_record_small; formal-uopc-build; page_ends_uc1_large
+   * - 53
+     - A decode group closes two lines while the line build's output queue still holds a second line from the group before, as a callee's return line and the one-micro-op line at the return point after a full line and its tail. The queue of two entries kept only the group's first line, so the return point's line was lost.
+     - M
+     - The queue holds four lines. The entries a line takes depend only on registered use bits, and the drop and flush of the cycle mark a closed line instead of removing it, so no late signal steers the line data. A second line is dropped only when three lines wait.
+     - uopc/uopc_build_burst_large, uopc/uopc_build_burst_small (three groups in a row that close two lines each); formal-uopc, formal-uopc-build; page_ends_large, page_ends_uc1_large
+   * - 54
+     - A block learned at one address as a long fall-through block is later predicted taken back to a 4-byte block just before it. The next-position table forwards the learned reach past the end of the taken block, which lies past the 4-byte block, so that block's lookup is skipped, it gets no translation record and is never built.
+     - M
+     - After a taken block the next lookup starts at offset 0, at the target. A learned reach more than 2 bytes past a fall-through block is not forwarded, since no hit of that block reaches further.
+     - uopc/uopc_taken_forward_large, uopc/uopc_taken_forward_small; stale_jump_smc_after_fence_small

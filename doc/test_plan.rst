@@ -255,15 +255,12 @@ give few samples. Every run reports:
 The micro-op cache class and the I-cache class are separate checks, so a
 known line for one does not excuse the other. With the micro-op path's early
 redirect, every classified micro-op cache hit of every front-end run takes at
-most 6 cycles but in five runs listed as known on ``redirect-latency-uc``.
+most 6 cycles but in two runs listed as known on ``redirect-latency-uc``.
 ``calls_redirect_latency_uc_large`` measures no micro-op cache hit at all,
 because three of its sets see more line starts than ways.
-``stale_jump_smc_after_fence_small``, ``page_ends_large`` and
-``page_ends_uc1_large`` take 9 cycles under the simulator on hits whose line
-the line build never installed, so the probe misses. ``cfi_settings_large`` takes 9
-under Verilator on a redirect after which a CTRL write clears UC_EN, which the
-design answers from the I-cache path while the checker keeps the class it
-gave at the redirect. The nine runs that
+``cfi_settings_large`` takes 9 under Verilator on a redirect after which a
+CTRL write clears UC_EN, which the design answers from the I-cache path while
+the checker keeps the class it gave at the redirect. The nine runs that
 had hits at 9 cycles (``fuse_large``, ``fuse_gap_bus_error_large``,
 ``uc_evict_large``, ``uc_beq_end_share_large``, ``uc_beq_end_small``,
 ``shadow_call_before_commit_large``, ``uc_switch_large``,
@@ -1150,6 +1147,15 @@ Unit tests
        both ways match with good parity: the lookup must trust neither, log
        UC_PARITY and clear both ways (``uopc_double_match``,
        ``uopc_double_match_small``).
+       The line build: the translation record of a block that comes in the
+       cycle of an override flush of the next block, after which the block's
+       line must be installed and a redirect to it must hit
+       (``uopc_override_record_*``); three decode groups in a row that each
+       close two lines of blocks in sets of their own, every line installed
+       (``uopc_build_burst_*``, with groups that run across blocks); and a
+       block learned as a long fall-through block and then predicted taken to
+       a 4-byte block just before it, which must still be looked up and built
+       (``uopc_taken_forward_*``).
        The early redirect: a hit that holds an unpredicted JAL, C.J and call,
        and a JAL ending 2 bytes past the block (``uopc_early_jump``), a wrong
        direct target of a jump and of a branch (``uopc_early_target``), a

@@ -117,8 +117,8 @@ another target. Accuracy is measured after the first quarter of the program.
 
 | Figure | Target | Measured | Make target, test |
 |---|---|---|---|
-| Redirect to first micro-op, I-cache hit | at most 10 cycles | every classified I-cache hit of every front-end run within 10 cycles but one, 11 cycles in page_ends_uc1_large under the simulator to a target block that holds only the first parcel of a branch split across a page end; at most 9 in the return-stack overflow runs, whose target blocks push while every slot holds an uncommitted call | `make test`, ras_push_full_*, ras_push_deep_*, and the port checker in every front-end test (page_ends_uc1_large known) |
-| Redirect to first micro-op, micro-op cache hit | at most 6 cycles | every classified hit of every front-end run within 6 cycles but four, 9 cycles in stale_jump_smc_after_fence_small, page_ends_large and page_ends_uc1_large under the simulator, where the line build dropped the target's line, and in cfi_settings_large under Verilator, where a register write clears UC_EN after the redirect and the port checker keeps the class it gave at the redirect (5 for the control-flow program, 19 of 19 under the simulator and 20 of 20 under Verilator, and for the early-redirect programs, 24 to 40 hits a run); calls_redirect_latency_uc_large has no classified hit | `make test`, cfi_redirect_latency_uc_large, uc_early_*, and the port checker in every front-end test (calls_redirect_latency_uc_large, stale_jump_smc_after_fence_small, page_ends_large, page_ends_uc1_large and cfi_settings_large known) |
+| Redirect to first micro-op, I-cache hit | at most 10 cycles | every classified I-cache hit of every front-end run within 10 cycles, page_ends_uc1_large included, which is listed known for a target block that holds only the first parcel of a branch split across a page end; at most 9 in the return-stack overflow runs, whose target blocks push while every slot holds an uncommitted call | `make test`, ras_push_full_*, ras_push_deep_*, and the port checker in every front-end test (page_ends_uc1_large known) |
+| Redirect to first micro-op, micro-op cache hit | at most 6 cycles | every classified hit of every front-end run within 6 cycles but one, 9 cycles in cfi_settings_large under Verilator, where a register write clears UC_EN after the redirect and the port checker keeps the class it gave at the redirect (5 for the control-flow program, 19 of 19 under the simulator and 20 of 20 under Verilator, and for the early-redirect programs, 24 to 40 hits a run); calls_redirect_latency_uc_large has no classified hit | `make test`, cfi_redirect_latency_uc_large, uc_early_*, and the port checker in every front-end test (calls_redirect_latency_uc_large and cfi_settings_large known) |
 | Loop with a taken branch every 8 instructions, large | at least 5.0 micro-ops per cycle from the micro-op cache | 7.45 over the whole run with the switch from the I-cache path (7.44 under Verilator); 7.21 to 7.22 from the micro-op cache at six placements in a line, 99.9% of the micro-ops from it | `make test`, kernel8_rate_large, kernel8_at*_uc_large |
 | Same loop, small build | none in the requirements; 3.68 micro-ops per cycle and 74% from the micro-op cache by the stage tables for this program | 2.66, 74.8% from the micro-op cache | `make test`, kernel8_rate_small (known) |
 | Straight-line code, large | none | 5.28 | `make test`, straight_large |
@@ -399,11 +399,10 @@ Targets missed:
 - The micro-op cache's line build closes at most two lines a cycle, so a
   third line closed in one decode group (a full line, a one-micro-op line
   after it and the next block's line) is dropped (microarchitecture, section
-  Micro-op cache). A later lookup of that line misses and the block takes
-  the I-cache path. The build also keeps only the first line of a group
-  while its output queue still holds a second line, and writes no
-  translation record for a lookup in a cycle with a flush, even one that
-  keeps the block (page_ends_large and page_ends_uc1_large below).
+  Micro-op cache). Its output queue holds four lines, so the second line of
+  a group is dropped too when three lines still wait, which takes three
+  groups in a row that close two lines each. A later lookup of such a line
+  misses and the block takes the I-cache path.
 - An early redirect from a probe costs about 2 cycles on its target block,
   because the handover refetch drops the I-cache path's copy of the
   redirecting block. A fused AUIPC and JALR that the return-stack hints make a
@@ -430,43 +429,18 @@ Targets missed:
   walker and call-report ports find no frame for it, which costs the
   call-graph prefetcher those frames. The overflow runs (ras_push_full_*,
   ras_push_deep_*) still predict 99.95% of their returns.
-- page_ends_large and page_ends_uc1_large take 9 cycles under the simulator
-  from mispredict redirects at cycles 17046 and 38407 to micro-op cache hits
-  at 0x80001294 and 0x8000130c, against 6. Both targets are the return point
-  of a call and hold a single jump, and the line keyed there was never
-  installed, so the probe misses and the I-cache path delivers at cycle 9.
-  The line build closes up to two lines in a decode group into an output
-  queue of two entries that installs one line a cycle. When the queue still
-  holds a second line, only the first line of the next group is kept. Here
-  the group before had closed a full line and its tail, and the next one
-  closed the callee's return line and the one-micro-op line at the target,
-  which was lost. In page_ends_uc1_large the third pass was lost for another
-  reason. The lookup of the target's block met the BPU override of that
-  block, and the build writes no translation record in a cycle with a
-  flush, even one that keeps the block, so it built nothing. The same run
-  takes 11 cycles from an interrupt at cycle 49146 to an I-cache hit at
-  0x8000dffe, a loop's closing BNE split across the page end, against 10.
-  Its target block holds only the branch's first parcel, and the cause was
-  not traced. Soak runs of the same generator (not in the list) showed it
-  on one more seed with UC_EN clear. Both runs pass under Verilator.
-- stale_jump_smc_after_fence_small takes 9 cycles under the simulator from a
-  mispredict redirect at cycle 2858 to a micro-op cache hit at 0x80000074
-  (the loop's JALR), against 6. After the FENCE.I at cycle 2766 the lookup
-  of the block at 0x80000078, predicted taken back to 0x80000074, forwards
-  a next-block offset of 14 from the next-position table. That lies past the
-  4-byte block at 0x80000074, so its lookup is skipped, the block gets no
-  translation record, and the line build drops it on each of the three
-  passes before the redirect. The forwarded offset does not depend on the
-  taken prediction. The run passes under Verilator. A soak of 72 seeds of
-  stale_jump_smc_small failed with the same symptom on 3, which were not
-  traced.
+- page_ends_uc1_large stays listed as known on its I-cache class
+  (`redirect-latency-ic`). A redirect to a target block that holds only the
+  first parcel of a branch split across the page end can take 11 cycles on
+  an I-cache hit, against 10, because the FTQ drops the write of the next
+  block in the cycle in which the BPU overrides the target block with the
+  same block. With this RTL the run met 10 cycles in both simulators.
 - A seed does not give the same run in both simulators. The models step on
   every falling edge of `clk`, and under the simulator the clock's change
   from X to 0 at time zero counts as one, so the models take a step at time
   zero that draws from the shared generator. Reset is then released a cycle
-  earlier and every later draw differs. Runs that fail under one simulator
-  only (page_ends_large, page_ends_uc1_large, stale_jump_smc_after_fence_small
-  and cfi_settings_large) get other stimuli under the other one.
+  earlier and every later draw differs. A run that fails under one simulator
+  only (cfi_settings_large) gets other stimuli under the other one.
 - cfi_settings_large takes 9 cycles under Verilator from a mispredict
   redirect at cycle 1136 to 0x8000008a, which the port checker classifies
   as a micro-op cache hit, against 6. A CTRL write clears UC_EN in the next
