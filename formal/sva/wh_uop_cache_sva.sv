@@ -158,7 +158,7 @@ module wh_uop_cache_build_sva #(
     input logic [IN_W-1:0] stage_valid_q,
     input logic [IN_W-1:0] prep_valid_q,
     input logic buf_open_q,
-    input logic [3:0] out_used_q
+    input logic [2:0] out_used_q
 );
 
   logic fence_q;

@@ -93,6 +93,7 @@ module wh_uop_cache_build_formal
       .info_hit(info_hit),
       .info_len(info_len),
       .in_valid(in_valid),
+      .in_offer(in_valid),
       .in_uop(in_uop),
       .uc_wr(uc_wr),
       .line_valid(line_valid),

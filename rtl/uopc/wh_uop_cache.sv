@@ -246,6 +246,7 @@ module wh_uop_cache
       .info_hit(info_hit),
       .info_len(info_len),
       .in_valid(build_valid),
+      .in_offer(ic_uop_valid),
       .in_uop(ic_uop),
       .uc_wr(u3_fire),
       .uc_wr_ptr(u3_ptr),

@@ -31,8 +31,10 @@ module wh_uop_cache_build
     input logic info_hit,  // the lookup at the block's first instruction hit
     input logic [BLOCK_OFF_W-1:0] info_len,
 
-    // Micro-ops taken by the queue from the I-cache path in this cycle
+    // Micro-ops taken by the queue from the I-cache path in this cycle, of
+    // those offered
     input logic [IN_W-1:0] in_valid,
+    input logic [IN_W-1:0] in_offer,
     input uop_t in_uop[IN_W],
     input logic uc_wr,  // the micro-op path wrote the queue in this cycle
     input wh_ftq_ptr_t uc_wr_ptr,
@@ -263,7 +265,9 @@ module wh_uop_cache_build
   prepared_t prep_q[IN_W];
   prepared_t prep_n[IN_W];
 
-  // Block of the last micro-op of this cycle, for the restart point
+  // Block of the last micro-op of this cycle, for the restart point. It is
+  // read only when the queue takes the group, so the offer is enough, and
+  // the queue's ready stays off the record search.
   wh_ftq_ptr_t last_ptr;
   /* verilator lint_off UNUSEDSIGNAL */  // only the length and the match are needed
   info_t last_info;
@@ -272,15 +276,15 @@ module wh_uop_cache_build
   always_comb begin
     last_ptr = wh_ftq_ptr_t'(in_uop[0].ftq_ptr);
     for (int j = 1; j < IN_W; j++) begin
-      if (in_valid[j]) begin
+      if (in_offer[j]) begin
         last_ptr = wh_ftq_ptr_t'(in_uop[j].ftq_ptr);
       end
     end
   end
 
   assign last_info = info_of(info_q, last_ptr);
-  assign wr_last_len = in_valid[0] ? last_info.len : '0;
-  assign wr_last_len_ok = in_valid[0] && last_info.valid;
+  assign wr_last_len = in_offer[0] ? last_info.len : '0;
+  assign wr_last_len_ok = in_offer[0] && last_info.valid;
 
   // No micro-op of an older block follows a backend flush or a rewind, nor a
   // write from the micro-op path, so a marker behind the last ones in flight
@@ -640,7 +644,7 @@ module wh_uop_cache_build
   // one. A decode group can close two lines while earlier ones still wait,
   // so the queue holds OUT_N lines, and a second line that finds every entry
   // taken is dropped.
-  localparam int unsigned OUT_N = 4;
+  localparam int unsigned OUT_N = 3;
 
   typedef struct packed {
     logic [SET_W-1:0]  set;
