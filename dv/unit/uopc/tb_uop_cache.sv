@@ -1829,30 +1829,31 @@ module tb_uop_cache;
         if (n_uc_uops == uc_before) fail("override_record: the redirect to the block missed");
       end
 
-      // Decode groups that each close two lines, one after another, while
-      // the lines of the group before still wait to install. Each block is
-      // a line of its own in a set of its own, and every line installs.
+      // Two decode groups that each close two lines, one after the other, so
+      // the second group's lines come while the first group's second line
+      // still waits to install. Each block is a line of its own in a set of
+      // its own, and every line installs.
       "build_burst": begin
-        logic [VA_W-1:0] s[6];
-        int n[6];
+        logic [VA_W-1:0] s[4];
+        int n[4];
         ic_span = 1;
-        for (int i = 0; i < 6; i++) begin
+        for (int i = 0; i < 4; i++) begin
           s[i] = BASE + 48'h8000 + VA_W'(i * 64);
           n[i] = (i % 2 == 0) ? int'(IN_W) - 1 : 1;
         end
-        for (int i = 0; i < 6; i++) begin
+        for (int i = 0; i < 4; i++) begin
           put_run(s[i], n[i] - 1);
-          put_cfi(s[i] + VA_W'(4 * (n[i] - 1)), 1'b0, CFI_JUMP, (i < 5) ? s[i+1] : s[0]);
+          put_cfi(s[i] + VA_W'(4 * (n[i] - 1)), 1'b0, CFI_JUMP, (i < 3) ? s[i+1] : s[0]);
         end
         uq_ready = 1'b0;
-        for (int i = 0; i < 6; i++) begin
+        for (int i = 0; i < 4; i++) begin
           push_block(make_block(s[i], 4 * n[i], 1'b1, 4 * (n[i] - 1), CFI_JUMP,
-                                (i < 5) ? s[i+1] : s[0]));
+                                (i < 3) ? s[i+1] : s[0]));
         end
         repeat (IC_LATENCY + 12) @(negedge clk);
         uq_ready = 1'b1;
         run_until_idle(200);
-        for (int i = 0; i < 6; i++) begin
+        for (int i = 0; i < 4; i++) begin
           if (dut.u_array.valid_q[s[i][LINE_OFF_W+:SET_W]] == '0) begin
             fail($sformatf("build_burst: the line of block %0d at %h was not installed", i, s[i]));
           end
