@@ -908,12 +908,12 @@ markers, and a rewind into the block past its start keeps it.
 
 A line whose tag matches a valid way (compared on an 8-bit fold held in flops)
 is not installed again. Up to two lines close in a cycle. They wait in a queue
-of four lines, which installs one per cycle, so a decode group can close two
-lines while the lines of the groups before still wait, as when a group
+of three lines, which installs one per cycle, so a decode group can close two
+lines while the second line of the group before still waits, as when a group
 closes a return's line and the target's one-micro-op line right after a
-group that closed a full line and its tail. Only when three lines wait is
-the second line of a group dropped, which takes three groups in a row that
-close two lines each. The entries a closed line takes depend only on which
+group that closed a full line and its tail. When two lines wait, the second
+line of a group is dropped, which takes three groups in a row that close two
+lines each. The entries a closed line takes depend only on which
 entries were in use, so neither the I-cache line drops nor the flush of the
 cycle steer the line data. They mark the line instead, which still takes its
 entry and does not install. When one decode group closes three lines (a

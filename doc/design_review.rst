@@ -665,8 +665,8 @@ are in the RTL now.
    * - 53
      - A decode group closes two lines while the line build's output queue still holds a second line from the group before, as a callee's return line and the one-micro-op line at the return point after a full line and its tail. The queue of two entries kept only the group's first line, so the return point's line was lost.
      - M
-     - The queue holds four lines. The entries a line takes depend only on registered use bits, and the drop and flush of the cycle mark a closed line instead of removing it, so no late signal steers the line data. A second line is dropped only when three lines wait.
-     - uopc/uopc_build_burst_large, uopc/uopc_build_burst_small (three groups in a row that close two lines each); formal-uopc, formal-uopc-build; page_ends_large, page_ends_uc1_large
+     - The queue holds three lines. The entries a line takes depend only on registered use bits, and the drop and flush of the cycle mark a closed line instead of removing it, so no late signal steers the line data. A second line is still dropped when two lines wait.
+     - uopc/uopc_build_burst_large, uopc/uopc_build_burst_small (two groups in a row that close two lines each); formal-uopc, formal-uopc-build; page_ends_large, page_ends_uc1_large
    * - 54
      - A block learned at one address as a long fall-through block is later predicted taken back to a 4-byte block just before it. The next-position table forwards the learned reach past the end of the taken block, which lies past the 4-byte block, so that block's lookup is skipped, it gets no translation record and is never built.
      - M

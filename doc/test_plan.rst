@@ -1150,7 +1150,7 @@ Unit tests
        The line build: the translation record of a block that comes in the
        cycle of an override flush of the next block, after which the block's
        line must be installed and a redirect to it must hit
-       (``uopc_override_record_*``); three decode groups in a row that each
+       (``uopc_override_record_*``); two decode groups in a row that each
        close two lines of blocks in sets of their own, every line installed
        (``uopc_build_burst_*``, with groups that run across blocks); and a
        block learned as a long fall-through block and then predicted taken to

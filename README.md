@@ -399,8 +399,8 @@ Targets missed:
 - The micro-op cache's line build closes at most two lines a cycle, so a
   third line closed in one decode group (a full line, a one-micro-op line
   after it and the next block's line) is dropped (microarchitecture, section
-  Micro-op cache). Its output queue holds four lines, so the second line of
-  a group is dropped too when three lines still wait, which takes three
+  Micro-op cache). Its output queue holds three lines, so the second line of
+  a group is dropped too when two lines still wait, as in the third of three
   groups in a row that close two lines each. A later lookup of such a line
   misses and the block takes the I-cache path.
 - An early redirect from a probe costs about 2 cycles on its target block,
