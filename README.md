@@ -135,7 +135,7 @@ another target. Accuracy is measured after the first quarter of the program.
 | Same, first 2,000-function program over four I-caches | at least 60% | 15.7% large (5,534 and 6,564); 8.3% small (17,430 and 19,009) | `make test`, callgraph256_miss_reduction_large, callgraph128_miss_reduction_small (known) |
 | Same, small build, first 500-function program over four of its I-caches | at least 60% | 54.2% (2,417 and 5,273) | `make test`, callgraph_s500_miss_reduction_small (known) |
 | Call-graph prefetches used | at least 50% | 87.2% large and 95.1% small on the acceptance programs; 67.9% small on the 2,000-function program over four small I-caches; 87.0% and 65.8% on the first 2,000-function program; 97.2% on the first 500-function program | `make test`, callgraph_deep2000_cgp_on_large, callgraph_deep500_cgp_on_small, callgraph_deep2000_128_cgp_on_small, callgraph256_cgp_on_large, callgraph128_cgp_on_small, callgraph_s500_cgp_on_small |
-| Clock, unit synthesis estimate with wires | 2,500 ps | under the port budgets of `syn/wh_ifu.sdc`, met by wh_ras (+15 ps large, +25 ps small), wh_cgp (+26, +40), wh_regs (+4, +10), wh_decoder (+5, +12), wh_uop_queue (+5, +2), wh_aligner (+2, +3), wh_itlb (+1, +4) and the small wh_uop_cache (+1); missed by wh_bpu (-199, -199), wh_recovery (-154, -166), wh_ftq (-49, -42), the large wh_uop_cache (-17) and wh_icache (-8, -12), each on a port path (known issues, Sign-off) | `make synth-unit UNIT=...` |
+| Clock, unit synthesis estimate with wires | 2,500 ps | under the port budgets of `syn/wh_ifu.sdc`, met by wh_ras (+15 ps large, +25 ps small), wh_cgp (+26, +40), wh_regs (+4, +10), wh_decoder (+5, +12), wh_uop_queue (+5, +2), wh_aligner (+2, +3), wh_itlb (+1, +4) and the small wh_uop_cache (+12); missed by wh_bpu (-199, -199), wh_recovery (-154, -166), wh_ftq (-49, -42), the large wh_uop_cache (-1) and wh_icache (-8, -12), each on a port path (known issues, Sign-off) | `make synth-unit UNIT=...` |
 | Clock, whole large design, synthesis estimate with wires | 2,500 ps | met with 2 ps to spare (+2 ps, the call-graph prefetcher's learning register `r_len_q` to `t_learnable_q`), without relaxing the clock; 906,299 cells, 275,463 µm² | `make synth` |
 | Clock, whole small design, synthesis estimate with wires | 2,500 ps | met with 53 ps to spare (+53 ps, the same learning path from `r_start_q`); 558,182 cells, 124,390 µm² | `make synth SYNTH_BUILD=small` |
 | Line and branch coverage of the RTL, both builds | 90% each | 99.6% of 6,838 lines, 99.2% of 2,024 branches, 46 of 46 cover points | `make coverage` |
@@ -372,7 +372,7 @@ Targets missed:
   budgets of `syn/wh_ifu.sdc` (`make synth-unit`), each on a port path that
   is part of a path through several units (see Sign-off): wh_bpu by 199 ps
   large and small, wh_recovery by 154 ps and 166 ps, wh_ftq by 49 ps
-  and 42 ps, the large wh_uop_cache by 17 ps and wh_icache by 8 ps and
+  and 42 ps, the large wh_uop_cache by 1 ps and wh_icache by 8 ps and
   12 ps. These are the best figures after two attempts. The first gave the
   budgets one crossing time per net. The second took the flush out of the
   micro-op cache's queue write, the decoder's ready and the queue's write
@@ -383,7 +383,11 @@ Targets missed:
   large, +25 ps small). The figures of wh_bpu, wh_ras, wh_ftq and
   wh_recovery are of this RTL, from the synthesis step of their layouts
   with three threads. With the return stack's wait gone from P1, the
-  large wh_bpu moved from -247 ps to -199 ps.
+  large wh_bpu moved from -247 ps to -199 ps. The wh_uop_cache figures are
+  of this RTL with the default threads. Its worst paths run from
+  `fetch_block` to `itlb_req_va` in both builds, a multiplexer between two
+  ports whose estimate moves by tens of picoseconds with changes elsewhere
+  in the unit.
 - A redirect to a micro-op cache hit must reach the queue within 6 cycles.
   The port checker classifies every redirect of every front-end test from the
   ports and the bench's own records (interface specification, section
@@ -489,8 +493,7 @@ Sign-off:
   the unit layouts and `make ci` on a machine loaded up to 46 times over.
 - Thin margins in the unit synthesis estimates: wh_itlb meets 2,500 ps by
   1 ps (4 ps small), wh_aligner by 2 ps (3 ps small), wh_regs by 4 ps,
-  wh_decoder by 5 ps, wh_uop_queue by 5 ps (2 ps small) and the small
-  wh_uop_cache by 1 ps.
+  wh_decoder by 5 ps and wh_uop_queue by 5 ps (2 ps small).
 - Some paths through several units need more than the 2,500 ps period on
   their sides together. The port budgets give each shortfall to one unit,
   which then misses by it. The worst paths of the missing units are:
@@ -501,8 +504,8 @@ Sign-off:
     at 40% of the period and broadcast as a flush in the same cycle;
   - wh_ftq: `wr_valid` to `fetch_valid`, the write bypass of the block that
     P1 writes;
-  - wh_uop_cache: its expected-length register to `redirect_valid`, the
-    early redirect into recovery's restart;
+  - wh_uop_cache: `fetch_block` to `itlb_req_va`, the block start sent to
+    the ITLB in micro-op mode;
   - wh_icache: `fetch_valid` to `itlb_dm_req_valid`, the demand translation.
 
   The budget script lists 36 paths through several units over the period
