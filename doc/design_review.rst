@@ -667,3 +667,18 @@ are in the RTL now.
      - M
      - P2 compares its block with the P1 block without the slot-0 conditional fields, which no fetch stage reads, so it no longer overrides for such a branch. The block as written keeps its history bits, as it already did for a not-taken conditional in slot 1 that only the main BTB holds, and the checkpoint takes the P1 block's conditionals in that case, so that a replay rebuilds the same history.
      - bpu/bpu_page_end_large, bpu/bpu_page_end_small (the next block is written in the cycle after the target's block); bpu/bpu_pred_large, bpu/bpu_pred_small (histories and checkpoints against the model); page_ends_uc1_large
+   * - 54
+     - A redirect's target block k is looked up in the cycle in which the BPU overrides k and flushes from k+1. The line build wrote no translation record in a flush cycle, even for a block the flush keeps, so k's micro-ops were marked bad, its line was never built and the next redirect to k took 9 cycles against 6.
+     - M
+     - The record is written in every cycle, because the lookup gives none for a block that the flush of its cycle drops (assertion). The first-instruction record of a kept block is kept in a flush cycle too.
+     - uopc/uopc_override_record_large, uopc/uopc_override_record_small; formal-uopc-build; page_ends_uc1_large
+   * - 55
+     - A decode group closes two lines while the line build's output queue still holds a second line from the group before, as a callee's return line and the one-micro-op line at the return point after a full line and its tail. The queue of two entries kept only the group's first line, so the return point's line was lost.
+     - M
+     - The queue holds three lines. The entries a line takes depend only on registered use bits, and the drop and flush of the cycle mark a closed line instead of removing it, so no late signal steers the line data. A second line is still dropped when two lines wait.
+     - uopc/uopc_build_burst_large, uopc/uopc_build_burst_small (two groups in a row that close two lines each); formal-uopc, formal-uopc-build; page_ends_large, page_ends_uc1_large
+   * - 56
+     - A block learned at one address as a long fall-through block is later predicted taken back to a 4-byte block just before it. The next-position table forwards the learned reach past the end of the taken block, which lies past the 4-byte block, so that block's lookup is skipped, it gets no translation record and is never built.
+     - M
+     - After a taken block the next lookup starts at offset 0, at the target. A learned reach more than 2 bytes past a fall-through block is not forwarded, since no hit of that block reaches further.
+     - uopc/uopc_taken_forward_large, uopc/uopc_taken_forward_small; stale_jump_smc_after_fence_small

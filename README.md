@@ -118,7 +118,7 @@ another target. Accuracy is measured after the first quarter of the program.
 | Figure | Target | Measured | Make target, test |
 |---|---|---|---|
 | Redirect to first micro-op, I-cache hit | at most 10 cycles | every classified I-cache hit of every front-end run within 10 cycles, at most 9 in the return-stack overflow runs, whose target blocks push while every slot holds an uncommitted call | `make test`, ras_push_full_*, ras_push_deep_*, and the port checker in every front-end test |
-| Redirect to first micro-op, micro-op cache hit | at most 6 cycles | every classified hit of every front-end run within 6 cycles but four, 9 cycles in stale_jump_smc_after_fence_small, page_ends_large and page_ends_uc1_large under the simulator, where the line build dropped the target's line, and in cfi_settings_large under Verilator, where a register write clears UC_EN after the redirect and the port checker keeps the class it gave at the redirect (5 for the control-flow program, 19 of 19 under the simulator and 20 of 20 under Verilator, and for the early-redirect programs, 24 to 40 hits a run); calls_redirect_latency_uc_large has no classified hit | `make test`, cfi_redirect_latency_uc_large, uc_early_*, and the port checker in every front-end test (calls_redirect_latency_uc_large, stale_jump_smc_after_fence_small, page_ends_large, page_ends_uc1_large and cfi_settings_large known) |
+| Redirect to first micro-op, micro-op cache hit | at most 6 cycles | every classified hit of every front-end run within 6 cycles but one, 9 cycles in cfi_settings_large under Verilator, where a register write clears UC_EN after the redirect and the port checker keeps the class it gave at the redirect (5 for the control-flow program, 19 of 19 under the simulator and 20 of 20 under Verilator, and for the early-redirect programs, 24 to 40 hits a run); calls_redirect_latency_uc_large has no classified hit | `make test`, cfi_redirect_latency_uc_large, uc_early_*, and the port checker in every front-end test (calls_redirect_latency_uc_large and cfi_settings_large known) |
 | Loop with a taken branch every 8 instructions, large | at least 5.0 micro-ops per cycle from the micro-op cache | 7.45 over the whole run with the switch from the I-cache path (7.44 under Verilator); 7.21 to 7.22 from the micro-op cache at six placements in a line, 99.9% of the micro-ops from it | `make test`, kernel8_rate_large, kernel8_at*_uc_large |
 | Same loop, small build | none in the requirements; 3.68 micro-ops per cycle and 74% from the micro-op cache by the stage tables for this program | 2.66, 74.8% from the micro-op cache | `make test`, kernel8_rate_small (known) |
 | Straight-line code, large | none | 5.28 | `make test`, straight_large |
@@ -135,7 +135,7 @@ another target. Accuracy is measured after the first quarter of the program.
 | Same, first 2,000-function program over four I-caches | at least 60% | 15.7% large (5,534 and 6,564); 8.3% small (17,430 and 19,009) | `make test`, callgraph256_miss_reduction_large, callgraph128_miss_reduction_small (known) |
 | Same, small build, first 500-function program over four of its I-caches | at least 60% | 54.2% (2,417 and 5,273) | `make test`, callgraph_s500_miss_reduction_small (known) |
 | Call-graph prefetches used | at least 50% | 87.2% large and 95.1% small on the acceptance programs; 67.9% small on the 2,000-function program over four small I-caches; 87.0% and 65.8% on the first 2,000-function program; 97.2% on the first 500-function program | `make test`, callgraph_deep2000_cgp_on_large, callgraph_deep500_cgp_on_small, callgraph_deep2000_128_cgp_on_small, callgraph256_cgp_on_large, callgraph128_cgp_on_small, callgraph_s500_cgp_on_small |
-| Clock, unit synthesis estimate with wires | 2,500 ps | under the port budgets of `syn/wh_ifu.sdc`, met by wh_ras (+30 ps large, +30 ps small), wh_cgp (+26, +40), wh_regs (+4, +10), wh_decoder (+5, +12), wh_uop_queue (+5, +2), wh_aligner (+2, +3), wh_itlb (+1, +4) and the small wh_uop_cache (+1); missed by wh_bpu (-199, -199), wh_recovery (-154, -166), wh_ftq (-49, -42), the large wh_uop_cache (-17) and wh_icache (-8, -12), each on a port path (known issues, Sign-off) | `make synth-unit UNIT=...` |
+| Clock, unit synthesis estimate with wires | 2,500 ps | under the port budgets of `syn/wh_ifu.sdc`, met by wh_ras (+30 ps large, +30 ps small), wh_cgp (+26, +40), wh_regs (+4, +10), wh_decoder (+5, +12), wh_uop_queue (+5, +2), wh_aligner (+2, +3), wh_itlb (+1, +4) and the small wh_uop_cache (+12); missed by wh_bpu (-199, -199), wh_recovery (-154, -166), wh_ftq (-49, -42), the large wh_uop_cache (-1) and wh_icache (-8, -12), each on a port path (known issues, Sign-off) | `make synth-unit UNIT=...` |
 | Clock, whole large design, synthesis estimate with wires | 2,500 ps | met with 2 ps to spare (+2 ps, the call-graph prefetcher's learning register `r_len_q` to `t_learnable_q`), without relaxing the clock; 906,299 cells, 275,463 µm² | `make synth` |
 | Clock, whole small design, synthesis estimate with wires | 2,500 ps | met with 53 ps to spare (+53 ps, the same learning path from `r_start_q`); 558,182 cells, 124,390 µm² | `make synth SYNTH_BUILD=small` |
 | Line and branch coverage of the RTL, both builds | 90% each | 99.6% of 6,838 lines, 99.2% of 2,024 branches, 46 of 46 cover points | `make coverage` |
@@ -372,7 +372,7 @@ Targets missed:
   budgets of `syn/wh_ifu.sdc` (`make synth-unit`), each on a port path that
   is part of a path through several units (see Sign-off): wh_bpu by 199 ps
   large and small, wh_recovery by 154 ps and 166 ps, wh_ftq by 49 ps
-  and 42 ps, the large wh_uop_cache by 17 ps and wh_icache by 8 ps and
+  and 42 ps, the large wh_uop_cache by 1 ps and wh_icache by 8 ps and
   12 ps. These are the best figures after two attempts. The first gave the
   budgets one crossing time per net. The second took the flush out of the
   micro-op cache's queue write, the decoder's ready and the queue's write
@@ -383,7 +383,11 @@ Targets missed:
   large, +30 ps small). The figures of wh_bpu, wh_ras, wh_ftq and
   wh_recovery are of this RTL, from the synthesis step of their layouts
   with three threads. With the return stack's wait gone from P1, the
-  large wh_bpu moved from -247 ps to -199 ps.
+  large wh_bpu moved from -247 ps to -199 ps. The wh_uop_cache figures are
+  of this RTL with the default threads. Its worst paths run from
+  `fetch_block` to `itlb_req_va` in both builds, a multiplexer between two
+  ports whose estimate moves by tens of picoseconds with changes elsewhere
+  in the unit.
 - A redirect to a micro-op cache hit must reach the queue within 6 cycles.
   The port checker classifies every redirect of every front-end test from the
   ports and the bench's own records (interface specification, section
@@ -399,11 +403,10 @@ Targets missed:
 - The micro-op cache's line build closes at most two lines a cycle, so a
   third line closed in one decode group (a full line, a one-micro-op line
   after it and the next block's line) is dropped (microarchitecture, section
-  Micro-op cache). A later lookup of that line misses and the block takes
-  the I-cache path. The build also keeps only the first line of a group
-  while its output queue still holds a second line, and writes no
-  translation record for a lookup in a cycle with a flush, even one that
-  keeps the block (page_ends_large and page_ends_uc1_large below).
+  Micro-op cache). Its output queue holds three lines, so the second line of
+  a group is dropped too when two lines still wait, as in the third of three
+  groups in a row that close two lines each. A later lookup of such a line
+  misses and the block takes the I-cache path.
 - An early redirect from a probe costs about 2 cycles on its target block,
   because the handover refetch drops the I-cache path's copy of the
   redirecting block. A fused AUIPC and JALR that the return-stack hints make a
@@ -433,39 +436,12 @@ Targets missed:
   call-graph prefetcher those frames. The overflow runs (ras_push_full_*,
   ras_push_deep_*) predict 99.95% to 99.98% of their returns in both
   simulators.
-- page_ends_large and page_ends_uc1_large take 9 cycles under the simulator
-  from mispredict redirects at cycles 17046 and 38407 to micro-op cache hits
-  at 0x80001294 and 0x8000130c, against 6. Both targets are the return point
-  of a call and hold a single jump, and the line keyed there was never
-  installed, so the probe misses and the I-cache path delivers at cycle 9.
-  The line build closes up to two lines in a decode group into an output
-  queue of two entries that installs one line a cycle. When the queue still
-  holds a second line, only the first line of the next group is kept. Here
-  the group before had closed a full line and its tail, and the next one
-  closed the callee's return line and the one-micro-op line at the target,
-  which was lost. In page_ends_uc1_large the third pass was lost for another
-  reason. The lookup of the target's block met the BPU override of that
-  block, and the build writes no translation record in a cycle with a
-  flush, even one that keeps the block, so it built nothing. Both runs pass
-  under Verilator.
-- stale_jump_smc_after_fence_small takes 9 cycles under the simulator from a
-  mispredict redirect at cycle 2858 to a micro-op cache hit at 0x80000074
-  (the loop's JALR), against 6. After the FENCE.I at cycle 2766 the lookup
-  of the block at 0x80000078, predicted taken back to 0x80000074, forwards
-  a next-block offset of 14 from the next-position table. That lies past the
-  4-byte block at 0x80000074, so its lookup is skipped, the block gets no
-  translation record, and the line build drops it on each of the three
-  passes before the redirect. The forwarded offset does not depend on the
-  taken prediction. The run passes under Verilator. A soak of 72 seeds of
-  stale_jump_smc_small failed with the same symptom on 3, which were not
-  traced.
 - A seed does not give the same run in both simulators. The models step on
   every falling edge of `clk`, and under the simulator the clock's change
   from X to 0 at time zero counts as one, so the models take a step at time
   zero that draws from the shared generator. Reset is then released a cycle
-  earlier and every later draw differs. Runs that fail under one simulator
-  only (page_ends_large, page_ends_uc1_large, stale_jump_smc_after_fence_small
-  and cfi_settings_large) get other stimuli under the other one.
+  earlier and every later draw differs. A run that fails under one simulator
+  only (cfi_settings_large) gets other stimuli under the other one.
 - cfi_settings_large takes 9 cycles under Verilator from a mispredict
   redirect at cycle 1136 to 0x8000008a, which the port checker classifies
   as a micro-op cache hit, against 6. A CTRL write clears UC_EN in the next
@@ -514,8 +490,7 @@ Sign-off:
   the unit layouts and `make ci` on a machine loaded up to 46 times over.
 - Thin margins in the unit synthesis estimates: wh_itlb meets 2,500 ps by
   1 ps (4 ps small), wh_aligner by 2 ps (3 ps small), wh_regs by 4 ps,
-  wh_decoder by 5 ps, wh_uop_queue by 5 ps (2 ps small) and the small
-  wh_uop_cache by 1 ps.
+  wh_decoder by 5 ps and wh_uop_queue by 5 ps (2 ps small).
 - Some paths through several units need more than the 2,500 ps period on
   their sides together. The port budgets give each shortfall to one unit,
   which then misses by it. The worst paths of the missing units are:
@@ -526,8 +501,8 @@ Sign-off:
     at 40% of the period and broadcast as a flush in the same cycle;
   - wh_ftq: `wr_valid` to `fetch_valid`, the write bypass of the block that
     P1 writes;
-  - wh_uop_cache: its expected-length register to `redirect_valid`, the
-    early redirect into recovery's restart;
+  - wh_uop_cache: `fetch_block` to `itlb_req_va`, the block start sent to
+    the ITLB in micro-op mode;
   - wh_icache: `fetch_valid` to `itlb_dm_req_valid`, the demand translation.
 
   The budget script lists 36 paths through several units over the period
