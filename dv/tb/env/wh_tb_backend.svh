@@ -614,7 +614,9 @@ class wh_tb_backend;
       end
 
       // an interrupt taken in front of the instruction, which then runs again
-      if (!item.uop.exc_valid && stream[item.position].kind == ENTRY_TRACE && random.per_mille(
+      if (!item.uop.exc_valid && stream[item.position].kind == ENTRY_TRACE
+          && (options.interrupt_pc == 0 || stream[item.position].pc == options.interrupt_pc)
+          && random.per_mille(
               options.interrupt_pm
           )) begin
         interrupts++;
