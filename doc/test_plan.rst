@@ -727,8 +727,24 @@ counter (see Return stack and predictor tests).
        a slow backend fills the queue, which clears the count (with
        ``+deliver_ready_pct=5`` and WD_LIMIT 8 the count read 0), so it is
        reached by refetches only
+   * - ``page_split_loop_*``
+     - a loop of ALU instructions from 0x80003FE0 up to a BNE at 0x80003FFE
+       that is split across the page end, then four ALU instructions and a
+       jump to a C.J at 0x80002000, which leads to the code that draws the
+       next trip count. The BNE is taken 0 to 8 times at each entry, drawn
+       by a shift register, so it is predicted either way. Interrupts are
+       taken only in front of the BNE (``+interrupt_pc``, 100 per mille of
+       its commits, ``+trap_direct``), so every interrupt restarts fetch at
+       the BNE, whose block holds only its first parcel. Both lines are
+       filled early, so each restart is an I-cache hit and must reach the
+       port within 10 cycles. The runs require an I-cache hit sample
+       (``+ic_redirect_limit=10``), and ``_ic`` runs clear UC_EN
 
-Every run of these cases passes in both simulators.
+Every run of these cases passes in both simulators, except
+``page_split_loop_large``, ``page_split_loop_ic_large`` and
+``page_split_loop_ic_small``, which are listed as known on
+``redirect-latency-ic``. In each, some restarts at the BNE predicted not
+taken deliver it 11 cycles after the redirect, 6 to 11 times a run.
 
 The bench options of these cases are:
 
@@ -745,6 +761,9 @@ The bench options of these cases are:
        that the commit is the only input
    * - ``+refetch_at_transfer``
      - a mispredicted transfer is refetched once when it commits
+   * - ``+interrupt_pc=X``
+     - interrupts (``+interrupt_pm``) are taken only in front of the
+       instruction at X
    * - ``+block_check``
      - every micro-op must lie in the window and page of its block's start
    * - ``+wrong_path_check``
