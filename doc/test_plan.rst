@@ -255,12 +255,19 @@ give few samples. Every run reports:
 The micro-op cache class and the I-cache class are separate checks, so a
 known line for one does not excuse the other. With the micro-op path's early
 redirect, every classified micro-op cache hit of every front-end run takes at
-most 6 cycles but in five runs listed as known on ``redirect-latency-uc``.
+most 6 cycles but in the runs listed as known on ``redirect-latency-uc``.
 ``calls_redirect_latency_uc_large`` measures no micro-op cache hit at all,
 because three of its sets see more line starts than ways.
 ``stale_jump_smc_after_fence_small``, ``page_ends_large`` and
 ``page_ends_uc1_large`` take 9 cycles under the simulator on hits whose line
-the line build never installed, so the probe misses. ``cfi_settings_large`` takes 9
+the line build never installed, so the probe misses. The directed runs
+``uc_next_override_*``, ``uc_short_blocks_*`` and ``uc_jump4_*`` (see
+Micro-op cache directed cases) do the same in both builds, and three seeds
+of ``page_ends.py`` in the large build. Every classified I-cache hit takes at most 10 cycles
+but at a 32-bit branch split across a page end, whose restart takes 11 in
+``page_split_loop_large``, ``page_split_loop_ic_*``, ``page_ends_uc1_large``
+and four seeds of ``page_ends.py`` (see Random programs around page ends),
+all listed as known on ``redirect-latency-ic``. ``cfi_settings_large`` takes 9
 under Verilator on a redirect after which a CTRL write clears UC_EN, which the
 design answers from the I-cache path while the checker keeps the class it
 gave at the redirect. The nine runs that
@@ -582,6 +589,32 @@ of a program's layout.
        so the BTB still holds the previous round's target and the hit redirects
        early on the differing target (``uc_early_stale_large`` and ``_small``,
        at least 10 samples).
+   * - ``uc_next_override``
+     - Eight sites, each in a line of its own, with a random BNEZ to a block
+       of C.NOP and C.JR ra two instructions on, so mispredicts redirect to
+       that block. The return lands on a block with a random BNEZ, whose
+       first prediction the direction predictor often corrects. Each site is
+       visited twice a round, and a FENCE.I empties both caches every round
+       while the predictors keep the sites, so a target's line must be built
+       in the round's first visits.
+   * - ``uc_short_blocks``
+     - Four segments, each a block of twelve micro-ops and three blocks of
+       one C.J, so that decode falls behind fetch in the long block and then
+       takes two short blocks a group. Every round runs the chain, empties
+       both caches with a FENCE.I, runs it once more, and then calls one of
+       its blocks at random through a table, so the indirect call
+       mispredicts to a block whose line only that pass could build.
+   * - ``uc_jump4``
+     - Six loops whose head is a block holding only a taken 32-bit JAL, BEQ
+       or call, run 2 to 8 times at random, so the closing branch
+       mispredicts back to the head. A FENCE.I every round empties both
+       caches while the predictors keep the loops.
+
+The ``uc_next_override``, ``uc_short_blocks`` and ``uc_jump4`` runs require
+a micro-op cache hit sample (``+uc_redirect_limit=6``), and each target they
+redirect to must be delivered within 6 cycles once the checker has seen its
+line built. All six are listed as known on ``redirect-latency-uc``. Each
+takes 9 cycles on such a redirect, and the I-cache path delivers it.
 
 We could not build the address-space case with QEMU user mode, which runs no
 SFENCE.VMA or ASID change, and the specification does not give the BTB tag
@@ -827,6 +860,13 @@ restart point:
    * - ``page_ends_ic_only_large``, ``page_ends_ic_only_small``
      - UC_EN clear, refetches at 10 and interrupts at 5 per mille, WD_LIMIT 0
        in the small build
+   * - ``page_ends_2004_large``, ``page_ends_2019_large``,
+       ``page_ends_2031_large``
+     - the settings of ``page_ends_large`` on the programs of seeds 2004,
+       2019 and 2031
+   * - ``page_ends_uc1_2013_large``, ``page_ends_uc1_2037_large``
+     - the settings of ``page_ends_uc1_large`` on the programs of seeds 2013
+       and 2037
 
 Every run also checks the wrong-path micro-ops against the code in memory
 (``+wrong_path_check``).
@@ -840,6 +880,20 @@ micro-op cache hit, takes 9 cycles, because the line build never installed
 the target's line. In ``page_ends_uc1_large`` an interrupt taken at a loop's
 closing branch split across a page end also takes 11 cycles on an I-cache
 hit, for a cause not traced. All six runs pass under Verilator.
+
+The five numbered runs come from a search of 40 programs with seeds from
+2002 to 2060, each run under the simulator on the settings of
+``page_ends_large`` and ``page_ends_uc1_large`` and, in the small build, on
+those of ``page_ends_uc1_large``. Of the 118 runs, 17 missed a redirect
+limit on a hit, all in the large build, and we kept five of those seeds. All
+five are listed as known. Micro-op cache hits
+take 9 cycles at a block of one 32-bit JAL at a call's return point
+(``page_ends_2004_large``), at a call's return point
+(``page_ends_2031_large``, under Verilator) and at a loop head entered by a
+jump after a restart (``page_ends_uc1_2037_large``). I-cache hits take 11
+cycles at a BNE split across a page end, restarted there by a refetch
+(``page_ends_2019_large``), an MRET (``page_ends_2031_large``) or an
+interrupt (``page_ends_uc1_2013_large``, ``page_ends_uc1_2037_large``).
 
 Cover points
 ~~~~~~~~~~~~
@@ -1037,7 +1091,8 @@ passes ``stream``, ``protocol`` and ``assertion``.
    * - redirect within 6 cycles on a micro-op cache hit and 10 on an I-cache
        hit
      - every test, ``cfi_redirect_latency_*``, ``calls_redirect_latency_*``
-     - ``redirect-latency-uc`` (known in five runs), ``redirect-latency-ic``
+     - ``redirect-latency-uc`` and ``redirect-latency-ic`` (known in the runs
+       named under Redirect latency)
    * - every FTQ entry commits or flushes exactly once
      - the ``ftq`` proof, and its properties bound into ``wh_ftq`` in every
        top-level test and the FTQ bench
