@@ -771,13 +771,20 @@ counter (see Return stack and predictor tests).
        the BNE, whose block holds only its first parcel. Both lines are
        filled early, so each restart is an I-cache hit and must reach the
        port within 10 cycles. The runs require an I-cache hit sample
-       (``+ic_redirect_limit=10``), and ``_ic`` runs clear UC_EN
+       (``+ic_redirect_limit=10``), and ``_ic`` runs clear UC_EN.
+       ``page_split_loop_any_small`` takes interrupts in front of any
+       instruction (20 per mille), so restarts also land on the block that
+       starts at the page end, whose JAL sits on the small build's last
+       window parcel
 
 Every run of these cases passes in both simulators, except
 ``page_split_loop_large``, ``page_split_loop_ic_large`` and
 ``page_split_loop_ic_small``, which are listed as known on
-``redirect-latency-ic``. In each, some restarts at the BNE predicted not
-taken deliver it 11 cycles after the redirect, 6 to 11 times a run.
+``redirect-latency-ic``, and ``page_split_loop_any_small``, known on
+``redirect-latency-uc``. In each of the first three, some restarts at the
+BNE predicted not taken deliver it 11 cycles after the redirect, 6 to 11
+times a run. In the last, under the simulator, one interrupt restart at
+0x80004002 takes 9 cycles on a micro-op cache hit.
 
 The bench options of these cases are:
 
