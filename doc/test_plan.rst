@@ -263,7 +263,8 @@ because three of its sets see more line starts than ways.
 the line build never installed, so the probe misses. The directed runs
 ``uc_next_override_*``, ``uc_short_blocks_*`` and ``uc_jump4_*`` (see
 Micro-op cache directed cases) do the same in both builds, and three seeds
-of ``page_ends.py`` in the large build. Every classified I-cache hit takes at most 10 cycles
+of ``page_ends.py`` in the large build and ``page_split_loop_any_small``
+under the simulator. Every classified I-cache hit takes at most 10 cycles
 but at a 32-bit branch split across a page end, whose restart takes 11 in
 ``page_split_loop_large``, ``page_split_loop_ic_*``, ``page_ends_uc1_large``
 and four seeds of ``page_ends.py`` (see Random programs around page ends),
