@@ -108,7 +108,7 @@ for a test in each build.
        limit leaves the stream unchanged
    * - return stack and predictors
      - ``recurse_sites_*``, ``correlate_*``, ``trips_*``, ``interp_*``,
-       ``shadow_*``, ``deep_*``, ``cross_*``
+       ``shadow_*``, ``deep_*``, ``cross_*``, ``recurse_bottom_*``
      - the accuracy targets below, the shadow-stack records and counter
        against the reference, recursion deeper than the shadow stack, and
        deep calls, unwinds and wrong-path calls under random latency,
@@ -1423,6 +1423,33 @@ least 99% of the returns after the warm-up must be predicted.
      - the new programs under backpressure, long resolve delays (wrong paths
        through many calls), random refetches and interrupts, Sv39, and a
        random initial state, matched one for one with the reference
+   * - ``recurse_bottom_*``
+     - random recursions whose bottom mispredicts, with wrong paths that push
+       past a full return stack, see below
+
+``recurse_bottom.py`` writes random recursions that never hold more frames
+than the return stack has slots. The number in a program's name seeds it, and the test that runs
+it has the same seed. ``recurse_bottom16`` programs are sized for the small
+build's 16 slots and ``recurse_bottom32`` programs for the large build's 32.
+In each of 240 rounds ``main`` draws a depth from a shift register and calls
+a function that calls itself down to that depth. The branch that ends the
+recursion is therefore taken at a depth that no predictor can learn, and the
+wrong path past a mispredicted bottom goes on calling, one block a cycle,
+and can push past a full stack before the branch resolves. On the way back
+each level takes a detour of one to three nested calls a few times in eight,
+drawn from the same register, and then returns.
+
+The seed also draws the range of depths, the detour's depth and rate, the
+size of the returns and the padding and alignment of the function. The
+deepest round holds one frame fewer than the slots, with the program's own
+call of ``main`` and the detour counted, so every return's frame is in the
+stack that a restore gives back. The runs use the backend of the
+return-stack restore case (always ready, branches resolved 4 to 14 cycles
+and instructions completed 2 to 4 cycles after delivery) with the micro-op
+cache on and off (``_ic``). They require no shadow-stack mismatch and 99% of
+the returns in the shadow window predicted. That share lets a few
+mispredicted returns of a restored stack pass, so a run shows only a loss
+that recurs through the program.
 
 Cases from the reviews of the plan
 ----------------------------------
