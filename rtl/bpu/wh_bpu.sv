@@ -266,6 +266,10 @@ module wh_bpu
   logic p1_target_q;  // the P1 block is the target of a restart or override
   wh_ras_op_e p1_op;
   logic p1_push;
+  // Only the transfer fields and the target are used.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wh_block_t p1_own_block;  // formed without the return stack's top
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // A full training queue takes this cycle's table ports, so P1 waits a
   // cycle. The port is given without the override, which comes from this
@@ -304,8 +308,8 @@ module wh_bpu
     end
   end
 
-  assign p1_op = ras_op_of(p1_block.cfi_kind);
-  assign p1_push = p1_block.taken && (p1_op == RAS_PUSH || p1_op == RAS_POP_PUSH);
+  assign p1_op = ras_op_of(p1_own_block.cfi_kind);
+  assign p1_push = p1_own_block.taken && (p1_op == RAS_PUSH || p1_op == RAS_POP_PUSH);
   assign ras_full_stall = p1_active && !btb_yield && !restart.valid && ras_full && !p1_target_q &&
       p1_push;
 
@@ -326,7 +330,6 @@ module wh_bpu
   // does not reach the return stack's slots through this unit. Only a
   // co-routine return's target differs, and it is then the uBTB's.
   /* verilator lint_off UNUSEDSIGNAL */
-  wh_block_t p1_own_block;
   logic [VA_W-1:0] p1_own_next_pc;
   logic p1_own_next_hi_fault;
   wh_bpu_hupd_t p1_own_hupd;
