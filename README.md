@@ -135,7 +135,7 @@ another target. Accuracy is measured after the first quarter of the program.
 | Same, first 2,000-function program over four I-caches | at least 60% | 15.7% large (5,534 and 6,564); 8.3% small (17,430 and 19,009) | `make test`, callgraph256_miss_reduction_large, callgraph128_miss_reduction_small (known) |
 | Same, small build, first 500-function program over four of its I-caches | at least 60% | 54.2% (2,417 and 5,273) | `make test`, callgraph_s500_miss_reduction_small (known) |
 | Call-graph prefetches used | at least 50% | 87.2% large and 95.1% small on the acceptance programs; 67.9% small on the 2,000-function program over four small I-caches; 87.0% and 65.8% on the first 2,000-function program; 97.2% on the first 500-function program | `make test`, callgraph_deep2000_cgp_on_large, callgraph_deep500_cgp_on_small, callgraph_deep2000_128_cgp_on_small, callgraph256_cgp_on_large, callgraph128_cgp_on_small, callgraph_s500_cgp_on_small |
-| Clock, unit synthesis estimate with wires | 2,500 ps | under the port budgets of `syn/wh_ifu.sdc`, met by wh_ras (+15 ps large, +25 ps small), wh_cgp (+26, +40), wh_regs (+4, +10), wh_decoder (+5, +12), wh_uop_queue (+5, +2), wh_aligner (+2, +3), wh_itlb (+1, +4) and the small wh_uop_cache (+1); missed by wh_bpu (-199, -199), wh_recovery (-154, -166), wh_ftq (-49, -42), the large wh_uop_cache (-17) and wh_icache (-8, -12), each on a port path (known issues, Sign-off) | `make synth-unit UNIT=...` |
+| Clock, unit synthesis estimate with wires | 2,500 ps | under the port budgets of `syn/wh_ifu.sdc`, met by wh_ras (+15 ps large, +25 ps small), wh_cgp (+26, +40), wh_regs (+4, +10), wh_decoder (+5, +12), wh_uop_queue (+5, +2), wh_aligner (+2, +3), wh_itlb (+1, +4) and the small wh_uop_cache (+1); missed by wh_bpu (-199, -199), wh_recovery (-154, -166), wh_ftq (-46, -42), the large wh_uop_cache (-17) and wh_icache (-8, -12), each on a port path (known issues, Sign-off) | `make synth-unit UNIT=...` |
 | Clock, whole large design, synthesis estimate with wires | 2,500 ps | met with 2 ps to spare (+2 ps, the call-graph prefetcher's learning register `r_len_q` to `t_learnable_q`), without relaxing the clock; 906,299 cells, 275,463 µm² | `make synth` |
 | Clock, whole small design, synthesis estimate with wires | 2,500 ps | met with 53 ps to spare (+53 ps, the same learning path from `r_start_q`); 558,182 cells, 124,390 µm² | `make synth SYNTH_BUILD=small` |
 | Line and branch coverage of the RTL, both builds | 90% each | 99.6% of 6,838 lines, 99.2% of 2,024 branches, 46 of 46 cover points | `make coverage` |
@@ -192,8 +192,8 @@ reset at the same edge. Only the whole design's reset into the synchronizer
 is a false path.
 
 Every row below is of this version's RTL under the crossing table of
-`syn/wh_ifu.sdc`. Eight of the 24 layouts miss the release check: the large
-and small wh_bpu, wh_ftq and wh_recovery and the large wh_icache miss setup,
+`syn/wh_ifu.sdc`. Six of the 24 layouts miss the release check: the large
+and small wh_bpu and wh_recovery and the large wh_icache miss setup,
 each on paths to or from ports (known issues, Sign-off), and the large wh_uop_cache misses setup and hold.
 The equivalence checks of both wh_cgp layouts ended undecided, as the large
 one's did in the previous version. Every other row passes,
@@ -206,8 +206,8 @@ equal to the RTL.
 | wh_bpu | small | 115,221 logic (296,914 in all) | **-160.8 ps** | +0.2 ps | 137 to 229 ps | pass, with traffic (control outputs known, 200 blocks, 16 overrides, 184 metadata writes, 16 calls) |
 | wh_ras | large | 95,261 logic (221,797 in all) | +57.8 ps | +7.9 ps | 213 to 263 ps | pass, with traffic (calls, a restore, an override and two frame reads) |
 | wh_ras | small | 60,281 logic (141,241 in all) | +38.2 ps | +6.2 ps | 196 to 223 ps | pass, with traffic (calls, a restore, an override and two frame reads) |
-| wh_ftq | large | 85,810 logic (178,884 in all) | **-145.8 ps** | +8.4 ps | 148 to 391 ps | pass, with traffic (control outputs known, 8 blocks fetched) |
-| wh_ftq | small | 69,617 logic (140,375 in all) | **-34.1 ps** | +7.7 ps | 136 to 312 ps | pass, with traffic (control outputs known, 8 blocks fetched) |
+| wh_ftq | large | 87,114 logic (182,201 in all) | +0.6 ps | +8.2 ps | 151 to 361 ps | pass, with traffic (control outputs known, 8 blocks fetched) |
+| wh_ftq | small | 70,937 logic (142,616 in all) | +0.7 ps | +8.1 ps | 151 to 349 ps | pass, with traffic (control outputs known, 8 blocks fetched) |
 | wh_cgp | large | 52,243 logic (194,435 in all) | +123.4 ps | +10.9 ps | 186 to 237 ps | not run (equivalence undecided) |
 | wh_cgp | small | 46,625 logic (118,081 in all) | +121.8 ps | +12.1 ps | 155 to 224 ps | not run (equivalence undecided) |
 | wh_itlb | large | 34,016 logic (79,553 in all) | +200.7 ps | +4.8 ps | 180 to 204 ps | pass, with traffic (control outputs known, 15 hits) |
@@ -260,11 +260,10 @@ Settings beyond the common ones, each for a unit whose first layout failed:
   arrived 496 ps late at the worst register. That layout missed setup by
   159.4 ps from the P2 block start to `ras_ovr_valid`, although the same
   logic meets with about 137 ps to spare on a tree that arrives at 200 ps.
-- The large wh_ftq is placed at a density of 0.50. At 0.60 its first layout
-  of this version missed hold by 31.9 ps from the `meta` and `ckpt` inputs
-  into the metadata RAMs and the checkpoint buffer, where repair found no
-  room for padding, and missed setup by 133.4 ps. At 0.50 hold is met, and
-  setup misses by 145.8 ps on a tree that arrives 28 ps later.
+- The large wh_ftq is placed at a density of 0.50. At 0.60 a layout of the
+  previous RTL missed hold by 31.9 ps from the `meta` and `ckpt` inputs into
+  the metadata RAMs and the checkpoint buffer, where repair found no room
+  for padding.
 - The large wh_ras met setup after one RTL change: the restored checkpoint's
   lookup in the held shadow entries now passes one choice on its way to
   `ras_ckpt`, instead of three in a row.
@@ -362,7 +361,7 @@ Targets missed:
   of about 24,000 refreshes were dropped after their 4-cycle window, because
   demand touches the replacement state almost every cycle.
 - The release check (`make pnr` steps, section Layout and gate level) fails
-  for eight of the 24 unit layouts of this version: wh_bpu, wh_ftq and
+  for six of the 24 unit layouts of this version: wh_bpu and
   wh_recovery in both builds and the large wh_icache miss setup on paths
   to or from ports, and the large wh_uop_cache misses setup and hold. The
   wh_cgp layouts were not signed off. Sign-off below gives each worst path.
@@ -371,7 +370,7 @@ Targets missed:
 - Five units miss 2,500 ps in their synthesis estimates under the port
   budgets of `syn/wh_ifu.sdc` (`make synth-unit`), each on a port path that
   is part of a path through several units (see Sign-off): wh_bpu by 199 ps
-  large and small, wh_recovery by 154 ps and 166 ps, wh_ftq by 49 ps
+  large and small, wh_recovery by 154 ps and 166 ps, wh_ftq by 46 ps
   and 42 ps, the large wh_uop_cache by 17 ps and wh_icache by 8 ps and
   12 ps. These are the best figures after two attempts. The first gave the
   budgets one crossing time per net. The second took the flush out of the
@@ -543,18 +542,22 @@ Sign-off:
   neither was done. The table still names the return stack's `ras_full`
   and `ras_full_stall`, which this RTL removed, so those two entries match
   no port.
+- wh_ftq meets setup by 0.6 ps large, from `wr_valid` to `fetch_valid`,
+  and by 0.7 ps small, from `wr_valid` into the entry registers through
+  hold buffers. The checkpoint bank selects reach `ckpt_rd_data` with
+  2.8 ps and 5.0 ps to spare.
 - Hold after routing is thin on the aligner (+2.1 ps large, +2.8 ps small),
   the small decoder (+2.4 ps) and the large register block (+3.3 ps),
   although repair aims 5 ps past zero, and on wh_bpu (+0.7 ps large,
   +0.2 ps small, from `ckpt_rd_data` to `ras_ckpt_rd`), which aims 25 ps
   past zero.
-- Eight layouts of this version miss the release check (make pnr steps,
+- Six layouts of this version miss the release check (make pnr steps,
   section Layout and gate level). The wh_bpu, wh_ras, wh_ftq and wh_recovery
-  rows are new layouts of this RTL, once each but the large wh_ftq (twice,
-  for hold). The large wh_uop_cache layout is the third attempt on the
-  previous changes, and the large wh_icache's the second after the previous
-  version's. The wh_bpu, wh_ftq and wh_recovery misses are on port paths that
-  no layout setting changes. Their worst paths:
+  rows are new layouts of this RTL, once each but wh_ftq (twice in each
+  build, the first on an earlier step of the RTL). The large wh_uop_cache
+  layout is the third attempt on the previous changes, and the large
+  wh_icache's the second after the previous version's. The wh_bpu and
+  wh_recovery misses are on port paths that no layout setting changes. Their worst paths:
   - wh_bpu, large -300.0 ps from `p1_pc` to `ftq_wr_block` (the launching
     register's clock arrives at 360 ps against the 200 ps of the port
     clock), then the P3 registers to `ftq_ovr_ptr` (-296.2 ps) and the
@@ -568,13 +571,6 @@ Sign-off:
     large unit found no earlier latest arrival. In the large layout, hold
     repair put 500 to 970 ps of buffers on `train_valid` and `restart`
     input paths, which miss setup by up to 69.6 ps.
-  - wh_ftq, large -145.8 ps and small -34.1 ps, from the checkpoint read's
-    forwarding register to `ckpt_rd_data`, whose crossing comes at 380 ps,
-    on trees that reach their registers at up to 391 ps and 312 ps. In the
-    large layout the write bypass (`wr_block` to `fetch_block`, -27.5 ps)
-    and the restart into the tail block's start register (-42.7 ps,
-    through about 350 ps of hold buffers) miss as well. The previous
-    layouts, without the tail block, missed by 91.7 ps and 38.4 ps.
   - wh_recovery, large -106.4 ps from `redirect` (its commit-time cause
     bit) to `flush`, and small -94.8 ps from `bpu_ovr_valid` to `flush`, the
     override and redirect paths through several units, which the budgets
