@@ -117,7 +117,7 @@ another target. Accuracy is measured after the first quarter of the program.
 
 | Figure | Target | Measured | Make target, test |
 |---|---|---|---|
-| Redirect to first micro-op, I-cache hit | at most 10 cycles | every classified I-cache hit of every front-end run within 10 cycles, page_ends_uc1_large included, which is listed known for a target block that holds only the first parcel of a branch split across a page end; at most 9 in the return-stack overflow runs, whose target blocks push while every slot holds an uncommitted call | `make test`, ras_push_full_*, ras_push_deep_*, and the port checker in every front-end test (page_ends_uc1_large known) |
+| Redirect to first micro-op, I-cache hit | at most 10 cycles | every classified I-cache hit of every front-end run within 10 cycles but two, 11 cycles in page_ends_large and uc_switch_large under Verilator on refetches to a 32-bit instruction split across a page end, whose target block holds only its first parcel; at most 9 in the return-stack overflow runs, whose target blocks push while every slot holds an uncommitted call | `make test`, ras_push_full_*, ras_push_deep_*, and the port checker in every front-end test (page_ends_uc1_large, page_ends_large and uc_switch_large known) |
 | Redirect to first micro-op, micro-op cache hit | at most 6 cycles | every classified hit of every front-end run within 6 cycles but one, 9 cycles in cfi_settings_large under Verilator, where a register write clears UC_EN after the redirect and the port checker keeps the class it gave at the redirect (5 for the control-flow program, 19 of 19 under the simulator and 20 of 20 under Verilator, and for the early-redirect programs, 24 to 40 hits a run); calls_redirect_latency_uc_large has no classified hit | `make test`, cfi_redirect_latency_uc_large, uc_early_*, and the port checker in every front-end test (calls_redirect_latency_uc_large and cfi_settings_large known) |
 | Loop with a taken branch every 8 instructions, large | at least 5.0 micro-ops per cycle from the micro-op cache | 7.45 over the whole run with the switch from the I-cache path (7.44 under Verilator); 7.21 to 7.22 from the micro-op cache at six placements in a line, 99.9% of the micro-ops from it | `make test`, kernel8_rate_large, kernel8_at*_uc_large |
 | Same loop, small build | none in the requirements; 3.68 micro-ops per cycle and 74% from the micro-op cache by the stage tables for this program | 2.66, 74.8% from the micro-op cache | `make test`, kernel8_rate_small (known) |
@@ -433,12 +433,17 @@ Targets missed:
   walker and call-report ports find no frame for it, which costs the
   call-graph prefetcher those frames. The overflow runs (ras_push_full_*,
   ras_push_deep_*) still predict 99.95% of their returns.
-- page_ends_uc1_large stays listed as known on its I-cache class
-  (`redirect-latency-ic`). A redirect to a target block that holds only the
-  first parcel of a branch split across the page end can take 11 cycles on
-  an I-cache hit, against 10, because the FTQ drops the write of the next
-  block in the cycle in which the BPU overrides the target block with the
-  same block. With this RTL the run met 10 cycles in both simulators.
+- A redirect to a target block that holds only the first parcel of an
+  instruction split across the page end can take 11 cycles on an I-cache
+  hit, against 10 (`redirect-latency-ic`). The FTQ drops the write of the
+  next block when the BPU overrides the target block with the same block in
+  the cycle after the restart. page_ends_uc1_large is listed as known for
+  it and met 10 cycles in both simulators with this RTL. page_ends_large
+  and uc_switch_large take 11 cycles under Verilator on refetches to
+  0x80007ffe and 0x80002ffe, where the BPU overrides the block after the
+  target instead. The micro-op cache passes fetch and the I-cache path's
+  writes straight through in those cycles, and the extra cycle was not
+  traced. Both runs pass under the simulator.
 - A seed does not give the same run in both simulators. The models step on
   every falling edge of `clk`, and under the simulator the clock's change
   from X to 0 at time zero counts as one, so the models take a step at time
