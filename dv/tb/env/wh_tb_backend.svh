@@ -124,6 +124,7 @@ class wh_tb_backend;
   int unsigned unwind_miss_max;
   int shadow_expect;
   int unsigned refetch_return_pm;  // per mille of committed returns followed by a refetch
+  int return_top_miss_max;  // at least 0: the most returns to the call stack's top mispredicted
   bit refetch_return_next;  // that refetch names the next block, not the return's
 
   // SPLIT PAGES UNMAPPED AGAIN
@@ -134,6 +135,12 @@ class wh_tb_backend;
   bit unmapped_pages[bit [63:0]];
   bit [63:0] cleared_pages[$];
   longint unsigned split_refaults;
+
+  // RETURNS TO THE CALL STACK'S TOP
+  // Block start and pc of every committed return, and the returns checked.
+  bit return_seen[bit [2*VA_W-1:0]];
+  longint unsigned return_top_checked;
+  longint unsigned return_top_misses;
 
   function new(wh_tb_options options, wh_tb_random random, wh_tb_memory memory,
                wh_tb_stream stream_source, wh_tb_walker walker, wh_tb_axi axi, wh_tb_check check,
@@ -157,6 +164,7 @@ class wh_tb_backend;
     unwind_miss_max = 0;
     shadow_expect = -1;
     refetch_return_pm = 0;
+    return_top_miss_max = -1;
     baseline_ctrl = '0;
     void'($value$plusargs("branch_miss_max_pm=%d", branch_miss_max_pm));
     void'($value$plusargs("indirect_miss_max_pm=%d", indirect_miss_max_pm));
@@ -165,6 +173,7 @@ class wh_tb_backend;
     void'($value$plusargs("unwind_miss_max=%d", unwind_miss_max));
     void'($value$plusargs("shadow_expect=%d", shadow_expect));
     void'($value$plusargs("refetch_return_pm=%d", refetch_return_pm));
+    void'($value$plusargs("return_top_miss_max=%d", return_top_miss_max));
     refetch_return_next = $test$plusargs("refetch_return_next");
     baseline_pass = $value$plusargs("baseline_ctrl=%h", baseline_ctrl);
     measure_accuracy = $test$plusargs("accuracy") || baseline_pass || branch_miss_max_pm != 0 ||
@@ -199,6 +208,9 @@ class wh_tb_backend;
     rate_done = 0;
     rate_uops = 0;
     accuracy = '{default: 0};
+
+    // a reset empties the BTB
+    return_seen.delete();
   endfunction
 
   function void fail(string text);
@@ -670,6 +682,7 @@ class wh_tb_backend;
     if (item.uop.cfi == CFI_RET || item.uop.cfi == CFI_CORET) begin
       returns++;
       if (!item.mispredict) returns_right++;
+      if (entry.kind == ENTRY_TRACE) check_return_top(item);
     end
     if (measure_accuracy) count_transfer(item);
     retire_through(previous_ptr(item.uop.ftq_ptr), 1);
@@ -720,6 +733,34 @@ class wh_tb_backend;
         end
       end
     endcase
+  endfunction
+
+  // A return to the top of the reference's call stack, inside the shadow
+  // window, must be predicted once a return has committed from the same block
+  // start and pc before, because the BTB then knows it. The first such miss
+  // past return_top_miss_max fails.
+  function void check_return_top(inflight_t item);
+    wh_ref_call_stack stack = check.reference.call_stack;
+    bit [2*VA_W-1:0] key = {item.uop.pc - VA_W'(item.uop.ftq_off), item.uop.pc};
+    bit seen = return_seen.exists(key);
+    return_seen[key] = 1'b1;
+    if (return_top_miss_max < 0 || !seen || !stack.last_on_top) return;
+    if (stack.shadow_entries != 0 && stack.depth() >= int'(stack.shadow_entries)) return;
+    return_top_checked++;
+    if (!item.mispredict) return;
+    return_top_misses++;
+    if (return_top_misses > longint'(return_top_miss_max)) begin
+      fail_as("prediction", $sformatf(
+              "return at %h of block %h predicted %s, the call stack's top is %h: %s",
+              item.uop.pc,
+              item.uop.ftq_ptr,
+              item.uop.pred_taken ? $sformatf("taken to %h", item.uop.pred_npc) : "not taken",
+              stack.last_top,
+              wh_tb_check::describe(
+                  item.uop
+              )
+              ));
+    end
   endfunction
 
   // ACCURACY
@@ -1120,6 +1161,14 @@ class wh_tb_backend;
                100.0 * real'(returns_right) / real'(returns));
     end
     $display("measure: returns %0d", returns);
+    if (return_top_miss_max >= 0) begin
+      $display("measure: return_top_checked %0d", return_top_checked);
+      $display("measure: return_top_misses %0d", return_top_misses);
+      if (return_top_checked == 0) begin
+        $error("prediction: no return to the call stack's top was checked");
+        errors++;
+      end
+    end
     check_accuracy();
   endfunction
 endclass

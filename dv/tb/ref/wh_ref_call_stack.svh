@@ -19,6 +19,8 @@ class wh_ref_call_stack;
   int unsigned            unwinds;  // went to a deeper frame
   int unsigned            strays;  // went to an address not on the stack
   int unsigned            max_depth;
+  logic        [VA_W-1:0] last_top;  // ideal top before the last committed micro-op
+  bit                     last_on_top;  // that micro-op was a return to it
 
   // SHADOW STACK
   int unsigned            shadow_entries;  // zero: not modelled
@@ -44,6 +46,8 @@ class wh_ref_call_stack;
     unwinds = 0;
     strays = 0;
     max_depth = 0;
+    last_top = '0;
+    last_on_top = 0;
     shadow.delete();
     unknown = 0;
     mismatch_pc.delete();
@@ -158,6 +162,8 @@ class wh_ref_call_stack;
     bit predicted;
 
     last_class = RETURN_NONE;
+    last_top = top();
+    last_on_top = 0;
     if (uop.exc_valid) return;
     if (uop.cfi == CFI_RET || uop.cfi == CFI_CORET) begin
       returns++;
@@ -173,7 +179,10 @@ class wh_ref_call_stack;
       if (found < 0) begin
         strays++;
       end else begin
-        if (found == frames.size() - 1) returns_on_top++;
+        if (found == frames.size() - 1) begin
+          returns_on_top++;
+          last_on_top = 1;
+        end
         else unwinds++;
         while (frames.size() > found) void'(frames.pop_back());
       end
