@@ -686,6 +686,26 @@ counter (see Return stack and predictor tests).
        gate, so that calls are pushed past a full stack in the chain itself
        and the returns follow at once. At least 99% of returns must be
        predicted, with no shadow-stack mismatch
+   * - ``ras_restore_*``
+     - a recursion from ``ras_restore.py`` to 12 frames with main's (6 in
+       the small build), whose BGE skips the call at the bottom and goes to
+       the return point of the call it skips. The predictors miss the
+       bottom on some passes, and the wrong path then calls on until the
+       BGE resolves, which can take it past every slot of the stack. On the
+       way back each frame takes a BNE on a xorshift generator two times in
+       five into a call of g, which calls h with JAL t0. The backend is
+       always ready, resolves branches 4 to 14 cycles and completes
+       instructions 2 to 4 cycles after delivery. Every return to the top
+       of the reference's call stack must be predicted
+       (``+return_top_miss_max=0``), the top that the BGE's restore brings
+       back among them, with no shadow-stack mismatch. The ``_deep`` runs
+       resolve branches 20 to 40 cycles after delivery, so that the wrong
+       path goes further, and the ``_deep_no_uc`` runs clear UC_EN as well.
+       ``ras_restore_1511_large`` runs the large program from another seed.
+       In the ``_lap`` runs main first calls a leaf until the call that the
+       restore brings back to the top falls in the slot given by the pass
+       count, so that over the passes it takes every slot, the last one of
+       a lap and the first of the next among them
    * - ``wd_limit0_*`` to ``wd_limit12_small``
      - WD_LIMIT at 0, 1, 3, 8, 10 and 12, all below its floor of 64, on
        ``calls``, ``indirect`` and ``uc_early`` under the bench's watchdog of
@@ -728,7 +748,10 @@ counter (see Return stack and predictor tests).
        ``+deliver_ready_pct=5`` and WD_LIMIT 8 the count read 0), so it is
        reached by refetches only
 
-Every run of these cases passes in both simulators.
+Every run of these cases passes in both simulators, except the
+``ras_restore_*`` runs. On this RTL the pop of the restored top after a wrong
+path pushed past the slots predicts the return address of main's call, so
+they are listed as known failures of ``prediction``.
 
 The bench options of these cases are:
 
@@ -760,6 +783,14 @@ The bench options of these cases are:
        every other page as the test's ASID does. It needs a translated mode
    * - ``+va_offset=X``
      - X is added to every traced address, modulo 2\ :sup:`64`
+   * - ``+return_top_miss_max=N``
+     - at most N mispredicted returns among those that go to the top of the
+       reference's call stack inside the shadow window, counted once a
+       return has committed from the same block start and address before,
+       because the BTB then holds it. The first one past N fails
+       ``prediction`` with its address, its prediction and the top. The run
+       reports ``return_top_checked`` and ``return_top_misses``, and fails
+       when it checked none
    * - ``+flip_in_turn``
      - with ``+flip_all_rams``, the RAMs take their flips in turn from a
        random first one
@@ -876,7 +907,8 @@ label.
      - register values, error log records, ``err_irq`` and counters
    * - ``prediction``
      - ``prediction:``
-     - the accuracy targets and the shadow-stack mismatch count
+     - the accuracy targets, returns to the top of the call stack and the
+       shadow-stack mismatch count
    * - ``redirect-latency-uc``
      - ``redirect-latency-uc:``
      - a classified micro-op cache hit over 6 cycles, or no such sample in a
@@ -1033,8 +1065,9 @@ passes ``stream``, ``protocol`` and ``assertion``.
      - ``stream``, whose reference applies the code stores at each FENCE.I
    * - a restored return-stack checkpoint equals the stack before the
        speculation
-     - the ``ras`` and ``ras-walk`` proofs (bounded), the return-stack bench
-     - the proofs, ``assertion``, the bench's model
+     - the ``ras`` and ``ras-walk`` proofs (bounded), the return-stack bench,
+       ``ras_restore_*`` (known failures)
+     - the proofs, ``assertion``, the bench's model, ``prediction``
    * - a 32-bit instruction across a page whose second page faults
      - ``rvc_split_page_fault_split_*``
      - ``stream``
