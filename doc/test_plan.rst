@@ -808,9 +808,26 @@ restart point:
    * - ``page_ends_ic_only_large``, ``page_ends_ic_only_small``
      - UC_EN clear, refetches at 10 and interrupts at 5 per mille, WD_LIMIT 0
        in the small build
+   * - ``page_ends_5009_large``, ``page_ends_5018_large``,
+       ``page_ends_5003_uc1_large``, ``page_ends_5005_ic_only_large``
+     - programs of other seeds under the settings of ``page_ends_large``,
+       ``page_ends_uc1_large`` and ``page_ends_ic_only_large``
+   * - ``page_ends_5016_uc3_large``
+     - UC_ENTER 3, refetches and interrupts at 5 per mille, branches resolved
+       up to 30 cycles after delivery
 
 Every run also checks the wrong-path micro-ops against the code in memory
 (``+wrong_path_check``).
+
+The runs on other seeds are listed as known, and fail in both simulators
+unless a known line says otherwise. In ``page_ends_5005_ic_only_large``,
+``page_ends_5009_large`` and ``page_ends_5018_large`` a refetch or a trap
+return to a loop's closing branch split across a page end takes 11 cycles on
+an I-cache hit. In ``page_ends_5009_large`` and ``page_ends_5016_uc3_large``
+a redirect to a JAL alone in its block takes 9 cycles on a micro-op cache
+hit. Under Verilator ``page_ends_5003_uc1_large`` stops delivering in front
+of a JAL split across a page end whose two lines are cached, and the
+watchdog does not restart fetch, so the run ends on the bench's watchdog.
 
 Under the simulator (``make top``) ``page_ends_small``,
 ``page_ends_watchdog_small`` and both ``_ic_only`` runs pass.
