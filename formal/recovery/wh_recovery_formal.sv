@@ -163,8 +163,7 @@ module wh_recovery_formal
   assign wd_pause = ic_demand_wait || itlb_walk_busy || (ftq_full && !ftq_owed);
   assign wd_counts = wd_holds && !wd_pause;
   assign wd_expect = wd_en && !boot_q && !redirect_valid && run_q >= limit;
-  assign any_redirect = boot_q || redirect_valid || wd_err.valid || pd_redirect_valid ||
-      uc_redirect_valid;
+  assign any_redirect = boot_q || redirect_valid || wd_err.valid;
 
   // The queue reports its write as offered. A watchdog flush in the same
   // cycle drops that write, so the point holds.

@@ -76,8 +76,8 @@ module wh_recovery_sva
   );
   // A wait on a fill or walk, or a full FTQ or RAS with every block
   // fetched, pauses the count. Any other failing condition, a disabled
-  // watchdog, a backend redirect, a watchdog restart or a taken early
-  // redirect restarts it. A refetch does neither.
+  // watchdog, a backend redirect or a watchdog restart restarts it. A
+  // refetch or an early redirect does neither.
   logic wd_pause;
   logic [RUN_W-1:0] limit;
 
@@ -108,7 +108,7 @@ module wh_recovery_sva
       early_valid;
   assign take_override = !boot_q && !redirect_valid && !wd_err.valid && !uc_refetch_valid &&
       !early_valid && bpu_ovr_valid;
-  assign any_redirect = boot_q || redirect_valid || wd_err.valid || take_predecode;
+  assign any_redirect = boot_q || redirect_valid || wd_err.valid;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

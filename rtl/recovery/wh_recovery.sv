@@ -352,7 +352,9 @@ module wh_recovery
   // ---------------------------------------------------------------------------
   // An FTQ-full stall is legitimate only once every block has been fetched.
   // While blocks are still owed, a full FTQ is the symptom of a delivery hang
-  // rather than a cause, so it must not stop the count.
+  // rather than a cause, so it must not stop the count. Refetches and early
+  // redirects leave the count running, because a loop of them that writes
+  // nothing to the queue is a hang too.
   logic wd_owed;
   logic wd_pending;
   logic wd_progress;
@@ -361,8 +363,8 @@ module wh_recovery
   assign wd_owed = ftq_owed || aligner_holds_parcel || uc_busy;
   assign wd_pending = ic_demand_wait || itlb_walk_busy || (ftq_full && !ftq_owed);
   assign wd_progress = uq_wr_fire || uq_deliver_fire;
-  assign wd_clear = take_boot || take_backend || take_watchdog || take_predecode || wd_progress ||
-      !wd_owed || !uq_room || !wd_en;
+  assign wd_clear = take_boot || take_backend || take_watchdog || wd_progress || !wd_owed ||
+      !uq_room || !wd_en;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

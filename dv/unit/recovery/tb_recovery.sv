@@ -516,6 +516,29 @@ module tb_recovery;
     run_until_watchdog(4 * WD_FLOOR, waited);
     check(waited == WD_FLOOR + 36 - 20, $sformatf("watchdog %0d cycles after a refetch", waited));
     ftq_owed = 1'b0;
+    @(negedge clk);
+
+    // Refetches at the restart point, each followed by an early redirect,
+    // with nothing written to the queue: a hang that the watchdog ends.
+    wd_limit = 16'(WD_FLOOR);
+    ftq_owed = 1'b1;
+    waited   = -1;
+    for (int c = 1; c <= 4 * WD_FLOOR && waited < 0; c++) begin
+      uc_refetch_valid = (c % 11) == 0;
+      uc_refetch_ptr = point_ptr();
+      uc_refetch_off = point_off();
+      pd_redirect_valid = (c % 11) == 4;
+      pd_redirect.ptr = inc(point_ptr());
+      @(posedge clk);
+      if (flush.valid && flush.src == FL_WATCHDOG) begin
+        waited = c;
+      end
+      @(negedge clk);
+    end
+    idle_inputs();
+    check(waited == WD_FLOOR + 1, $sformatf(
+          "refetch and early redirect loop: watchdog after %0d cycles", waited));
+    ftq_owed = 1'b0;
     wd_limit = 16'(WD_LIMIT);
     @(negedge clk);
 
