@@ -1080,7 +1080,12 @@ An early redirect from the I-cache path in micro-op mode while that path
 still owes a block comes from that block, such as the block after a page-end
 miss that completes a jump. Its flush ends the debt while the redirecting
 instruction is still in decode, so the mode returns to I-cache, and the
-I-cache path writes that instruction and fetches the target.
+I-cache path writes that instruction and fetches the target. An override of
+a block younger than the last one taken leaves the debt in place, because
+the early redirect of the owed block can follow it a cycle later. Had the
+override ended the debt, the decoder would drop the redirecting instruction
+as a copy, and the micro-op path would refetch at the restart point before
+it again and again.
 
 Inclusion and fences
 ^^^^^^^^^^^^^^^^^^^^
@@ -1722,7 +1727,9 @@ block waiting for a return-stack slot, counts as legitimate only while every
 FTQ block has been fetched. Otherwise a
 delivery hang would fill the FTQ and stop the count for good. At the limit it
 logs, flushes and restarts at the restart point. Limits below the parameter
-``WD_FLOOR`` of ``wh_recovery`` act as that floor.
+``WD_FLOOR`` of ``wh_recovery`` act as that floor. Refetches and early
+redirects do not restart the count, so a loop of them that writes nothing to
+the queue still ends in a watchdog restart.
 
 Errors
 ------

@@ -538,8 +538,10 @@ In each cycle the count does one of three things:
 
 - It starts again from zero when nothing is owed, the queue is full, a
   micro-op enters or leaves the queue, or WD_EN is clear, and in the cycle of
-  a redirect, of a watchdog restart and of an early redirect that fetch takes
-  from its own predecode or micro-op cache.
+  a redirect and of a watchdog restart. Refetches and early redirects that
+  fetch takes from its own predecode or micro-op cache leave it counting,
+  because the instruction of an early redirect enters the queue soon after
+  unless fetch has stopped.
 - It pauses, keeping its value, while fetch waits on a fill or a walk, and
   while the FTQ is full or the BPU holds a call for a free return-stack slot,
   and every block in the FTQ has been fetched.
