@@ -258,20 +258,19 @@ redirect, every classified micro-op cache hit of every front-end run takes at
 most 6 cycles but in the runs listed as known on ``redirect-latency-uc``.
 ``calls_redirect_latency_uc_large`` measures no micro-op cache hit at all,
 because three of its sets see more line starts than ways.
-``stale_jump_smc_after_fence_small``, ``page_ends_large`` and
-``page_ends_uc1_large`` take 9 cycles under the simulator on hits whose line
-the line build never installed, so the probe misses. The directed runs
-``uc_next_override_*``, ``uc_short_blocks_*`` and ``uc_jump4_*`` (see
-Micro-op cache directed cases) do the same in both builds, and three seeds
-of ``page_ends.py`` in the large build and ``page_split_loop_any_small``
-under the simulator. Every classified I-cache hit takes at most 10 cycles
-but at a 32-bit branch split across a page end, whose restart takes 11 in
-``page_split_loop_large``, ``page_split_loop_ic_*``, ``page_ends_uc1_large``
-and four seeds of ``page_ends.py`` (see Random programs around page ends),
-all listed as known on ``redirect-latency-ic``. ``cfi_settings_large`` takes 9
-under Verilator on a redirect after which a CTRL write clears UC_EN, which the
-design answers from the I-cache path while the checker keeps the class it
-gave at the redirect. The nine runs that
+``uc_short_blocks_large`` and four seeds of ``page_ends.py`` take 9 cycles on
+hits whose line was never installed. In ``page_ends_2004_large`` and
+``page_ends_uc1_2013_large`` the target's line was the third line that one
+decode group closed, and the line build keeps two. In
+``page_ends_2031_large`` and ``page_ends_uc1_2037_large`` the array took
+every build of the line as a line it already held, because the line's 8-bit
+tag fold matched that of another line in the set. ``page_ends_5018_large``
+was not traced. Every classified I-cache hit takes at most 10 cycles but in
+``uc_switch_large`` under Verilator, where a refetch to a 32-bit instruction
+split across a page end takes 11 (known on ``redirect-latency-ic``).
+``cfi_settings_large`` takes 9 under Verilator on a redirect after which a
+CTRL write clears UC_EN, which the design answers from the I-cache path
+while the checker keeps the class it gave at the redirect. The nine runs that
 had hits at 9 cycles (``fuse_large``, ``fuse_gap_bus_error_large``,
 ``uc_evict_large``, ``uc_beq_end_share_large``, ``uc_beq_end_small``,
 ``shadow_call_before_commit_large``, ``uc_switch_large``,
@@ -614,8 +613,10 @@ of a program's layout.
 The ``uc_next_override``, ``uc_short_blocks`` and ``uc_jump4`` runs require
 a micro-op cache hit sample (``+uc_redirect_limit=6``), and each target they
 redirect to must be delivered within 6 cycles once the checker has seen its
-line built. All six are listed as known on ``redirect-latency-uc``. Each
-takes 9 cycles on such a redirect, and the I-cache path delivers it.
+line built. On the released RTL all six took 9 cycles on such a redirect,
+and the I-cache path delivered it. With the line build's repairs only
+``uc_short_blocks_large`` still does, and it is listed as known on
+``redirect-latency-uc``.
 
 We could not build the address-space case with QEMU user mode, which runs no
 SFENCE.VMA or ASID change, and the specification does not give the BTB tag
@@ -798,19 +799,15 @@ counter (see Return stack and predictor tests).
        starts at the page end, whose JAL sits on the small build's last
        window parcel
 
-Every run of these cases passes in both simulators, except
-``page_split_loop_large``, ``page_split_loop_ic_large`` and
-``page_split_loop_ic_small``, which are listed as known on
-``redirect-latency-ic``, and ``page_split_loop_any_small``, known on
-``redirect-latency-uc``. In each of the first three, some restarts at the
-BNE predicted not taken deliver it 11 cycles after the redirect, 6 to 11
-times a run. In the last, under the simulator, one interrupt restart at
-0x80004002 takes 9 cycles on a micro-op cache hit.
+Every run of these cases passes in both simulators. On the released RTL
+``page_split_loop_large`` and ``page_split_loop_ic_*`` delivered the BNE 11
+cycles after some restarts at it, and ``page_split_loop_any_small`` took 9
+cycles on one micro-op cache hit.
 
-Every run of these cases passes in both simulators, except the
-``ras_restore_*`` runs. On this RTL the pop of the restored top after a wrong
-path pushed past the slots predicts the return address of main's call, so
-they are listed as known failures of ``prediction``.
+Every run of these cases passes in both simulators. On the released RTL
+every ``ras_restore_*`` run failed ``prediction`` in at least one simulator,
+because the pop of the restored top after a wrong path pushed past the slots
+predicted the return address of main's call.
 
 The bench options of these cases are:
 
@@ -919,37 +916,30 @@ restart point:
 Every run also checks the wrong-path micro-ops against the code in memory
 (``+wrong_path_check``).
 
-The runs on other seeds are listed as known, and fail in both simulators
-unless a known line says otherwise. In ``page_ends_5005_ic_only_large``,
-``page_ends_5009_large`` and ``page_ends_5018_large`` a refetch or a trap
-return to a loop's closing branch split across a page end takes 11 cycles on
-an I-cache hit. In ``page_ends_5009_large`` and ``page_ends_5016_uc3_large``
-a redirect to a JAL alone in its block takes 9 cycles on a micro-op cache
-hit. Under Verilator ``page_ends_5003_uc1_large`` stops delivering in front
-of a JAL split across a page end whose two lines are cached, and the
-watchdog does not restart fetch, so the run ends on the bench's watchdog.
+The runs on other seeds were found failing on the released RTL. In
+``page_ends_5005_ic_only_large``, ``page_ends_5009_large`` and
+``page_ends_5018_large`` a refetch or a trap return to a loop's closing
+branch split across a page end took 11 cycles on an I-cache hit, and in
+``page_ends_5009_large`` and ``page_ends_5016_uc3_large`` a redirect to a JAL
+alone in its block took 9 cycles on a micro-op cache hit. Under Verilator
+``page_ends_5003_uc1_large`` stopped delivering in front of a JAL split
+across a page end, in a loop of micro-op cache refetches and early
+redirects that wrote nothing to the queue, and the watchdog did not restart
+fetch. With this RTL only ``page_ends_5018_large`` still fails, under
+Verilator, on a 9-cycle micro-op cache hit (known).
 
-Under the simulator (``make top``) ``page_ends_small``,
-``page_ends_watchdog_small`` and both ``_ic_only`` runs pass.
-``page_ends_large`` and ``page_ends_uc1_large`` are listed as known on the
-redirect latency. In both, a mispredict redirect to the instruction after a
-call into a function at a page end, which the checker classifies as a
-micro-op cache hit, takes 9 cycles, because the line build never installed
-the target's line. All six runs pass under Verilator.
+Under the simulator (``make top``) and Verilator ``page_ends_small``,
+``page_ends_watchdog_small``, both ``_ic_only`` runs, ``page_ends_large``
+and ``page_ends_uc1_large`` pass.
 
 The five numbered runs come from a search of 40 programs with seeds from
 2002 to 2060, each run under the simulator on the settings of
 ``page_ends_large`` and ``page_ends_uc1_large`` and, in the small build, on
-those of ``page_ends_uc1_large``. Of the 118 runs, 17 missed a redirect
-limit on a hit, all in the large build, and we kept five of those seeds. All
-five are listed as known. Micro-op cache hits
-take 9 cycles at a block of one 32-bit JAL at a call's return point
-(``page_ends_2004_large``), at a call's return point
-(``page_ends_2031_large``, under Verilator) and at a loop head entered by a
-jump after a restart (``page_ends_uc1_2037_large``). I-cache hits take 11
-cycles at a BNE split across a page end, restarted there by a refetch
-(``page_ends_2019_large``), an MRET (``page_ends_2031_large``) or an
-interrupt (``page_ends_uc1_2013_large``, ``page_ends_uc1_2037_large``).
+those of ``page_ends_uc1_large``. Of the 118 runs on the released RTL, 17
+missed a redirect limit on a hit, all in the large build, and we kept five
+of those seeds. With this RTL ``page_ends_2019_large`` passes, and the other
+four miss the 6-cycle limit on micro-op cache hits in one simulator each,
+for the causes given under Redirect latency (known).
 
 Cover points
 ~~~~~~~~~~~~
@@ -1165,7 +1155,7 @@ passes ``stream``, ``protocol`` and ``assertion``.
    * - a restored return-stack checkpoint equals the stack before the
        speculation
      - the ``ras`` and ``ras-walk`` proofs (bounded), the return-stack bench,
-       ``ras_restore_*`` (known failures)
+       ``ras_restore_*``
      - the proofs, ``assertion``, the bench's model, ``prediction``
    * - a 32-bit instruction across a page whose second page faults
      - ``rvc_split_page_fault_split_*``
