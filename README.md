@@ -117,8 +117,8 @@ another target. Accuracy is measured after the first quarter of the program.
 
 | Figure | Target | Measured | Make target, test |
 |---|---|---|---|
-| Redirect to first micro-op, I-cache hit | at most 10 cycles | every classified I-cache hit of every front-end run within 10 cycles, at most 9 in the return-stack overflow runs, whose target blocks push while every slot holds an uncommitted call | `make test`, ras_push_full_*, ras_push_deep_*, and the port checker in every front-end test |
-| Redirect to first micro-op, micro-op cache hit | at most 6 cycles | every classified hit of every front-end run within 6 cycles but one, 9 cycles in cfi_settings_large under Verilator, where a register write clears UC_EN after the redirect and the port checker keeps the class it gave at the redirect (5 for the control-flow program, 19 of 19 under the simulator and 20 of 20 under Verilator, and for the early-redirect programs, 24 to 40 hits a run); calls_redirect_latency_uc_large has no classified hit | `make test`, cfi_redirect_latency_uc_large, uc_early_*, and the port checker in every front-end test (calls_redirect_latency_uc_large and cfi_settings_large known) |
+| Redirect to first micro-op, I-cache hit | at most 10 cycles | every classified I-cache hit of every front-end run within 10 cycles but one, 11 cycles in uc_switch_large under Verilator on a refetch to a 32-bit instruction split across a page end; at most 9 in the return-stack overflow runs, whose target blocks push while every slot holds an uncommitted call | `make test`, ras_push_full_*, ras_push_deep_*, page_split_loop_*, and the port checker in every front-end test (uc_switch_large known) |
+| Redirect to first micro-op, micro-op cache hit | at most 6 cycles | every classified hit of every front-end run within 6 cycles but in six runs, each at 9 cycles where the target's line was never installed: uc_short_blocks_large, page_ends_2004_large, page_ends_uc1_2013_large, page_ends_2031_large, page_ends_uc1_2037_large and page_ends_5018_large, the last five in one simulator each; and in cfi_settings_large under Verilator, where a register write clears UC_EN after the redirect and the port checker keeps the class it gave at the redirect (5 for the control-flow program, 19 of 19 under the simulator and 20 of 20 under Verilator, and for the early-redirect programs, 24 to 40 hits a run); calls_redirect_latency_uc_large has no classified hit | `make test`, cfi_redirect_latency_uc_large, uc_early_*, uc_next_override_*, uc_short_blocks_*, uc_jump4_*, and the port checker in every front-end test (the seven runs named and calls_redirect_latency_uc_large known) |
 | Loop with a taken branch every 8 instructions, large | at least 5.0 micro-ops per cycle from the micro-op cache | 7.45 over the whole run with the switch from the I-cache path (7.44 under Verilator); 7.21 to 7.22 from the micro-op cache at six placements in a line, 99.9% of the micro-ops from it | `make test`, kernel8_rate_large, kernel8_at*_uc_large |
 | Same loop, small build | none in the requirements; 3.68 micro-ops per cycle and 74% from the micro-op cache by the stage tables for this program | 2.66, 74.8% from the micro-op cache | `make test`, kernel8_rate_small (known) |
 | Straight-line code, large | none | 5.28 | `make test`, straight_large |
@@ -126,6 +126,7 @@ another target. Accuracy is measured after the first quarter of the program.
 | Returns predicted, recursion to depth 400, large | at least 99% | 99.57% | `make test`, recurse_returns_large |
 | Returns predicted, recursion through five call sites chosen by data, to depth 400, large | at least 99% | 99.92% | `make test`, recurse_sites_large |
 | Returns predicted inside the shadow stack's window, recursion to depth 600 | at least 99% | 100.0% large, 99.92% small | `make test`, deep_large, deep_small |
+| Returns to the top of the call stack predicted after a restore, recursion whose bottom mispredicts while a wrong path calls past every return-stack slot | every such return once its address has returned before (a restored checkpoint equals the stack before the speculation) | every one, in all nine runs of both builds and both simulators | `make test`, ras_restore_* |
 | Mispredicted branches, branches whose outcomes repeat every eight iterations (correlate) | at most 5% | 0.43% large, 0.41% small (23.4% and 22.9% with TAGE off) | `make test`, correlate_large, correlate_small |
 | Mispredicted branches, loops with trip counts up to 32 | at most 5% | 3.61% large, 1.74% small (10.9% and 12.1% with TAGE off) | `make test`, trips_large, trips_small |
 | Mispredicted dispatch jumps, bytecode interpreter in its own handler layout | at most 10% | 0.33% large, 0.0% small (94.7% and 95.0% with ITTAGE off). ITTAGE's path history keeps bits 4:1 of each taken transfer's address, so handlers whose jumps share those bits are not told apart | `make test`, interp_large, interp_small |
