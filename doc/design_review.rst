@@ -682,3 +682,23 @@ are in the RTL now.
      - M
      - After a taken block the next lookup starts at offset 0, at the target. A learned reach more than 2 bytes past a fall-through block is not forwarded, since no hit of that block reaches further.
      - uopc/uopc_taken_forward_large, uopc/uopc_taken_forward_small; stale_jump_smc_after_fence_small
+   * - 57
+     - In micro-op mode a miss at a page end hands a jump split across it to the I-cache path, which owes the block that ends on the jump's first parcel and the 2-byte tail block. A BPU override of a younger block in the cycle before the jump's predecode redirect cleared that debt, so the redirect no longer returned the mode to the I-cache path, the decoder dropped the jump as a copy, and the micro-op path refetched at the restart point, which missed at the page end again. Fetch repeated this without writing the queue, and the watchdog count started again at every early redirect, so it never restarted fetch.
+     - C
+     - An override that keeps the last block the I-cache path took leaves the debt in place. The watchdog count runs through refetches and early redirects, and only a reset, a backend redirect, a watchdog restart, queue progress or the listed idle conditions clear it.
+     - recovery/recovery_large_1, recovery/recovery_small_1 (a loop of refetches and early redirects with nothing written ends in a watchdog restart); proof recovery; page_ends_5003_uc1_large
+   * - 58
+     - A decode group closes three lines (a full line, a line closed by a jump after it and the next block's one-jump line). The line build keeps two closed lines of a group, so the third is dropped, and a later redirect to it misses the 6 cycles of a micro-op cache hit.
+     - M
+     - None yet. A third assembly output is refused for timing, and holding the decoder or the I-cache path's queue write for a partial group is a change to the delivery pipeline. Listed as a known issue.
+     - page_ends_2004_large, page_ends_uc1_2013_large (known)
+   * - 59
+     - Two lines of one micro-op cache set have the same 8-bit tag fold. The array takes every build of the second as a line it already holds, so it is never installed while the first stays, and a redirect to it misses the 6 cycles of a micro-op cache hit.
+     - M
+     - None yet. An exact duplicate check needs the full tags in flops or a second tag read, which competes with lookups, and letting duplicates in would weaken the guard against two matching ways. Listed as a known issue.
+     - page_ends_2031_large, page_ends_uc1_2037_large (known)
+   * - 60
+     - A redirect goes to a block that holds only the first parcel of an instruction split across a page end, and the BPU overrides the next block with a different block while its packet is in the I-cache's F2 stage. F2 holds the packet a cycle so that it leaves with the new block, and the instruction reaches the delivery port 11 cycles after the redirect on an I-cache hit, against 10.
+     - M
+     - None yet. Letting the packet leave in the override cycle puts the late P3 decision on the packet's valid and block on their way to the aligner. Listed as a known issue.
+     - uc_switch_large (known)

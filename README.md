@@ -136,7 +136,7 @@ another target. Accuracy is measured after the first quarter of the program.
 | Same, first 2,000-function program over four I-caches | at least 60% | 15.7% large (5,534 and 6,564); 8.3% small (17,430 and 19,009) | `make test`, callgraph256_miss_reduction_large, callgraph128_miss_reduction_small (known) |
 | Same, small build, first 500-function program over four of its I-caches | at least 60% | 54.2% (2,417 and 5,273) | `make test`, callgraph_s500_miss_reduction_small (known) |
 | Call-graph prefetches used | at least 50% | 87.2% large and 95.1% small on the acceptance programs; 67.9% small on the 2,000-function program over four small I-caches; 87.0% and 65.8% on the first 2,000-function program; 97.2% on the first 500-function program | `make test`, callgraph_deep2000_cgp_on_large, callgraph_deep500_cgp_on_small, callgraph_deep2000_128_cgp_on_small, callgraph256_cgp_on_large, callgraph128_cgp_on_small, callgraph_s500_cgp_on_small |
-| Clock, unit synthesis estimate with wires | 2,500 ps | under the port budgets of `syn/wh_ifu.sdc`, met by wh_ras (+30 ps large, +30 ps small), wh_cgp (+26, +40), wh_regs (+4, +10), wh_decoder (+5, +12), wh_uop_queue (+5, +2), wh_aligner (+2, +3), wh_itlb (+1, +4) and the small wh_uop_cache (+12); missed by wh_bpu (-199, -199), wh_recovery (-154, -166), wh_ftq (-46, -42), the large wh_uop_cache (-1) and wh_icache (-8, -12), each on a port path (known issues, Sign-off) | `make synth-unit UNIT=...` |
+| Clock, unit synthesis estimate with wires | 2,500 ps | under the port budgets of `syn/wh_ifu.sdc`, met by wh_ras (+30 ps large, +30 ps small), wh_cgp (+26, +40), wh_regs (+4, +10), wh_decoder (+5, +12), wh_uop_queue (+5, +2), wh_aligner (+2, +3), wh_itlb (+1, +4) and the small wh_uop_cache (UCSMALLEST); missed by wh_bpu (-135, -150), wh_recovery (-76, -75), wh_ftq (-46, -42), the large wh_uop_cache (UCLARGEEST) and wh_icache (-8, -12), each on a port path (known issues, Sign-off) | `make synth-unit UNIT=...` |
 | Clock, whole large design, synthesis estimate with wires | 2,500 ps | met with 2 ps to spare (+2 ps, the call-graph prefetcher's learning register `r_len_q` to `t_learnable_q`), without relaxing the clock; 906,299 cells, 275,463 µm² | `make synth` |
 | Clock, whole small design, synthesis estimate with wires | 2,500 ps | met with 53 ps to spare (+53 ps, the same learning path from `r_start_q`); 558,182 cells, 124,390 µm² | `make synth SYNTH_BUILD=small` |
 | Line and branch coverage of the RTL, both builds | 90% each | 99.6% of 6,838 lines, 99.2% of 2,024 branches, 46 of 46 cover points | `make coverage` |
@@ -203,8 +203,8 @@ equal to the RTL.
 
 | Unit | Build | Routed cells | Setup, WC | Hold, BC | Clock tree, WC | Routed netlist from X |
 |---|---|---|---|---|---|---|
-| wh_bpu | large | 133,955 logic (339,066 in all) | **-300.0 ps** | +0.7 ps | 216 to 367 ps | pass, with traffic (control outputs known, 200 blocks, 16 overrides, 184 metadata writes, 16 calls) |
-| wh_bpu | small | 115,221 logic (296,914 in all) | **-160.8 ps** | +0.2 ps | 137 to 229 ps | pass, with traffic (control outputs known, 200 blocks, 16 overrides, 184 metadata writes, 16 calls) |
+| wh_bpu | large | 133,191 logic (346,768 in all) | **-126.2 ps** | +0.4 ps | 184 to 408 ps | pass, with traffic (control outputs known, 200 blocks, 16 overrides, 184 metadata writes, 16 calls) |
+| wh_bpu | small | 118,557 logic (302,189 in all) | **-101.2 ps** | +0.3 ps | 154 to 266 ps | pass, with traffic (control outputs known, 200 blocks, 16 overrides, 184 metadata writes, 16 calls) |
 | wh_ras | large | 96,134 logic (223,342 in all) | +61.6 ps | +11.8 ps | 218 to 262 ps | pass, with traffic (calls, a restore, an override and two frame reads) |
 | wh_ras | small | 60,948 logic (142,368 in all) | +59.6 ps | +8.3 ps | 205 to 230 ps | pass, with traffic (calls, a restore, an override and two frame reads) |
 | wh_ftq | large | 87,114 logic (182,201 in all) | +0.6 ps | +8.2 ps | 151 to 361 ps | pass, with traffic (control outputs known, 8 blocks fetched) |
@@ -223,8 +223,8 @@ equal to the RTL.
 | wh_uop_cache | small | 200,102 logic (441,181 in all) | +29.6 ps | +13.0 ps | 340 to 390 ps | pass, with traffic (control outputs known, 32 micro-ops from the I-cache path and 16 from the cache, 0 refetches) |
 | wh_uop_queue | large | 90,968 logic (200,812 in all) | +33.5 ps | +14.9 ps | 197 to 224 ps | pass, with traffic (control outputs known, 144 micro-ops delivered) |
 | wh_uop_queue | small | 36,938 logic (81,358 in all) | +28.2 ps | +14.8 ps | 168 to 188 ps | pass, with traffic (control outputs known, 72 micro-ops delivered) |
-| wh_recovery | large | 2,541 logic (4,059 in all) | **-106.4 ps** | +5.4 ps | 188 to 198 ps | pass, with traffic (control outputs known, 4 restart cycles) |
-| wh_recovery | small | 2,523 logic (4,108 in all) | **-94.8 ps** | +5.5 ps | 189 to 198 ps | pass, with traffic (control outputs known, 4 restart cycles) |
+| wh_recovery | large | 2,501 logic (4,054 in all) | **-99.7 ps** | +5.0 ps | 187 to 198 ps | pass, with traffic (control outputs known, 4 restart cycles) |
+| wh_recovery | small | 2,504 logic (4,065 in all) | **-92.0 ps** | +5.4 ps | 186 to 196 ps | pass, with traffic (control outputs known, 4 restart cycles) |
 | wh_regs | large | 8,734 logic (19,013 in all) | +114.7 ps | +3.3 ps | 179 to 193 ps | pass, with traffic (control outputs known, 9 transfers) |
 | wh_regs | small | 8,799 logic (19,481 in all) | +142.4 ps | +5.3 ps | 180 to 196 ps | pass, with traffic (control outputs known, 9 transfers) |
 
@@ -370,43 +370,62 @@ Targets missed:
   by 2 ps large and 53 ps small.
 - Five units miss 2,500 ps in their synthesis estimates under the port
   budgets of `syn/wh_ifu.sdc` (`make synth-unit`), each on a port path that
-  is part of a path through several units (see Sign-off): wh_bpu by 199 ps
-  large and small, wh_recovery by 154 ps and 166 ps, wh_ftq by 46 ps
-  and 42 ps, the large wh_uop_cache by 1 ps and wh_icache by 8 ps and
-  12 ps. These are the best figures after two attempts. The first gave the
-  budgets one crossing time per net. The second took the flush out of the
-  micro-op cache's queue write, the decoder's ready and the queue's write
-  report, took the flush and FENCE.I off the I-cache's ports, registered the
-  micro-op cache's set clear after an I-cache line drop and the return
-  stack's `train_ready`, formed the BPU's P3 compare ahead of the
-  directions, and joined the port paths bit by bit. wh_ras meets (+30 ps
-  large, +30 ps small). The figures of wh_bpu, wh_ras, wh_ftq and
-  wh_recovery are of this RTL, from the synthesis step of their layouts
-  with three threads. With the return stack's wait gone from P1, the
-  large wh_bpu moved from -247 ps to -199 ps. The wh_uop_cache figures are
-  of this RTL with the default threads. Its worst paths run from
-  `fetch_block` to `itlb_req_va` in both builds, a multiplexer between two
-  ports whose estimate moves by tens of picoseconds with changes elsewhere
-  in the unit.
+  is part of a path through several units (see Sign-off): wh_bpu by 135 ps
+  large and 150 ps small, wh_recovery by 76 ps and 75 ps, wh_ftq by 46 ps
+  and 42 ps, the large wh_uop_cache by UCEST ps and wh_icache by 8 ps and
+  12 ps. The figures of wh_bpu, wh_ras, wh_ftq, wh_recovery and
+  wh_uop_cache are of this RTL, from the synthesis step of their layouts.
+  The BPU forms the blocks of the four direction pairs at P2 and lets the
+  directions pick one last, forms one P1 block and puts the return-stack top
+  in last, and recovery forms its flush and restart from one-hot selects of
+  finished results, so that the late valid bits only enable them. wh_ras
+  meets (+30 ps large, +30 ps small). The micro-op cache's worst paths run
+  from `fetch_block` to `itlb_req_va`, a multiplexer between two ports
+  whose estimate moved by tens of picoseconds between RTL variants, and the
+  BPU's estimates moved by up to about 90 ps between runs on one RTL.
 - A redirect to a micro-op cache hit must reach the queue within 6 cycles.
   The port checker classifies every redirect of every front-end test from the
   ports and the bench's own records (interface specification, section
   Redirect latency) and checks the micro-op cache class
   (`redirect-latency-uc`) and the I-cache class (`redirect-latency-ic`)
-  apart. With the micro-op path's early redirect, every classified micro-op
-  cache hit of every front-end run meets 6 cycles, among them the nine runs
-  that had hits at 9 cycles and the new early-redirect programs (uc_early_*,
-  5 cycles). calls_redirect_latency_uc_large still fails for want of a
-  sample, because three of its sets see more line starts than ways and the
-  specification leaves the victim choice open. A block whose lookup met an
-  ITLB miss is not built in that pass, and the checker follows that now.
-- The micro-op cache's line build closes at most two lines a cycle, so a
-  third line closed in one decode group (a full line, a one-micro-op line
-  after it and the next block's line) is dropped (microarchitecture, section
-  Micro-op cache). Its output queue holds three lines, so the second line of
-  a group is dropped too when two lines still wait, as in the third of three
-  groups in a row that close two lines each. A later lookup of such a line
-  misses and the block takes the I-cache path.
+  apart. Six runs still take 9 cycles on a micro-op cache hit, each on a
+  target whose line the cache never installed, for the two causes in the
+  next item: uc_short_blocks_large in both simulators, and
+  page_ends_2004_large, page_ends_uc1_2013_large, page_ends_2031_large,
+  page_ends_uc1_2037_large and page_ends_5018_large in one simulator each
+  (page_ends_5018_large and uc_short_blocks_large not traced).
+  calls_redirect_latency_uc_large still fails for want of a sample, because
+  three of its sets see more line starts than ways and the specification
+  leaves the victim choice open.
+- The micro-op cache loses lines that the interface requires it to hold,
+  so a later redirect to them misses the 6 cycles of a micro-op cache hit
+  and the block takes the I-cache path:
+  - The line build keeps at most two closed lines of a decode group, so a
+    third (a full line, a line closed by a jump after it and the next
+    block's one-jump line) is dropped (microarchitecture, section Micro-op
+    cache). page_ends_2004_large and page_ends_uc1_2013_large lose their
+    target's line this way.
+  - Its output queue holds three lines, so the second line of a group is
+    dropped too when two lines still wait, as in the third of three groups
+    in a row that close two lines each.
+  - The array takes a build as a line it already holds when a valid way of
+    the set has the same 8-bit tag fold, so a line whose fold matches
+    another line's is never installed while that line stays.
+    page_ends_2031_large and page_ends_uc1_2037_large lose their target's
+    line this way. An exact check needs the full tags in flops or a second
+    tag read.
+  A trace with counters found 45 to 91 third-line drops and 105 to 182
+  skipped installs in each page-end run and none in kernel8_rate_large.
+  None of these gives a wrong micro-op.
+- A redirect to a target block that holds only the first parcel of an
+  instruction split across a page end has no cycle to spare on the next
+  block. When the BPU overrides that block while its packet is in the
+  I-cache's F2 stage, F2 holds the packet a cycle so that it leaves with the
+  new block, and the first micro-op comes 11 cycles after the redirect on an
+  I-cache hit, against 10 (uc_switch_large under Verilator, known). The
+  override that changed only a not-taken slot-0 conditional no longer
+  happens, but a real change of the next block at P2 or P3 still costs the
+  cycle.
 - An early redirect from a probe costs about 2 cycles on its target block,
   because the handover refetch drops the I-cache path's copy of the
   redirecting block. A fused AUIPC and JALR that the return-stack hints make a
@@ -431,11 +450,12 @@ Targets missed:
   call and the call of its target block still push at once and take the
   slot of the oldest call in flight, and every other block that pushes waits
   for a commit. Until a lost call commits, a pop that reaches it predicts
-  nothing from the stack, so the return takes the BTB's target, and the
-  walker and call-report ports find no frame for it, which costs the
+  nothing from the stack, and the return then takes the BTB's target, as
+  with RAS_EN clear, which can be a wrong address. The walker and
+  call-report ports find no frame for a lost call, which costs the
   call-graph prefetcher those frames. The overflow runs (ras_push_full_*,
   ras_push_deep_*) predict 99.95% to 99.98% of their returns in both
-  simulators.
+  simulators. RBTRACE
 - A seed does not give the same run in both simulators. The models step on
   every falling edge of `clk`, and under the simulator the clock's change
   from X to 0 at time zero counts as one, so the models take a step at time
@@ -518,52 +538,52 @@ Sign-off:
   the one generated from the previous RTL's runs, under which the unit
   estimates above were measured. Closing these paths needs a register on
   the flush and restart broadcast or per-bit needs from synthesis, and
-  neither was done. The table still names the return stack's `ras_full`
-  and `ras_full_stall`, which this RTL removed, so those two entries match
-  no port.
+  neither was done. The table budgets the return stack's `ras_full` at
+  1,040 ps, from a run in which it came from logic; it now comes from
+  registers.
 - wh_ftq meets setup by 0.6 ps large, from `wr_valid` to `fetch_valid`,
   and by 0.7 ps small, from `wr_valid` into the entry registers through
   hold buffers. The checkpoint bank selects reach `ckpt_rd_data` with
   2.8 ps and 5.0 ps to spare.
 - Hold after routing is thin on the aligner (+2.1 ps large, +2.8 ps small),
   the small decoder (+2.4 ps) and the large register block (+3.3 ps),
-  although repair aims 5 ps past zero, and on wh_bpu (+0.7 ps large,
-  +0.2 ps small, from `ckpt_rd_data` to `ras_ckpt_rd`), which aims 25 ps
-  past zero.
-- Six layouts of this version miss the release check (make pnr steps,
-  section Layout and gate level). The wh_bpu, wh_ras, wh_ftq and wh_recovery
-  rows are new layouts of this RTL, once each but wh_ftq (twice in each
-  build, the first on an earlier step of the RTL). The large wh_uop_cache
-  layout is the third attempt on the previous changes, and the large
-  wh_icache's the second after the previous version's. The wh_bpu and
-  wh_recovery misses are on port paths that no layout setting changes. Their worst paths:
-  - wh_bpu, large -300.0 ps from `p1_pc` to `ftq_wr_block` (the launching
-    register's clock arrives at 360 ps against the 200 ps of the port
-    clock), then the P3 registers to `ftq_ovr_ptr` (-296.2 ps) and the
-    BTB's forwarding register to `ftq_ovr_valid` (-292.6 ps); small
-    -160.8 ps from P3 to `ftq_ovr_ptr`, then `p1_pc` to `ftq_wr_block`
-    (-119.3 ps). The previous layouts of this unit missed by 329.8 ps and
-    148.6 ps with the return stack's wait in P1, and the large one's gain
-    comes from an earlier clock, not from shorter logic. The first layouts
-    of the previous RTL, under an earlier split of the budgets, missed by
-    709.0 ps and 700.9 ps. Trials of the clock tree builder on the placed
-    large unit found no earlier latest arrival. In the large layout, hold
-    repair put 500 to 970 ps of buffers on `train_valid` and `restart`
-    input paths, which miss setup by up to 69.6 ps.
-  - wh_recovery, large -106.4 ps from `redirect` (its commit-time cause
-    bit) to `flush`, and small -94.8 ps from `bpu_ovr_valid` to `flush`, the
-    override and redirect paths through several units, which the budgets
-    give no time in this unit.
+  although repair aims 5 ps past zero, and on wh_bpu (+0.4 ps large,
+  +0.3 ps small), which aims 25 ps past zero.
+- LAYCOUNT layouts of this version miss the release check (make pnr steps,
+  section Layout and gate level). The wh_bpu, wh_ras, wh_ftq, wh_recovery
+  and wh_uop_cache rows are new layouts of this RTL. wh_bpu and wh_ras were
+  laid out once in each build, wh_ftq twice (the first on an earlier step
+  of the RTL), wh_recovery five times in each build (twice on an earlier
+  step of the RTL, then with port and hold settings that met setup closer
+  but broke hold, and once on this RTL), and wh_uop_cache UCTIMES. The
+  large wh_icache's layout is the second after the previous version's. The
+  worst paths:
+  - wh_bpu, large -126.2 ps from `p1_pc` to `ftq_wr_block` through the
+    uBTB and the block former, on a launching clock that arrives at 358 ps
+    against the 200 ps of the port clock; small -101.2 ps from the return
+    stack's `top_valid` in `ras_ckpt` to the target bits of
+    `ftq_wr_block`, three cells from input to output, then `restart` to
+    `ftq_ovr_valid` (-94.4 ps). The previous layouts missed by 300.0 ps and
+    160.8 ps.
+  - wh_recovery, large -99.7 ps and small -92.0 ps, from the redirect's
+    block offset to `flush.ptr` (the choice between the redirected block and
+    the next one) and from `bpu_ovr_valid` to `flush`, input-to-output paths
+    through several units to which the budgets give almost no time here.
+    The release figures were -114.1 ps and -89.6 ps, and the previous
+    layouts -106.4 ps and -94.8 ps, so the small unit is 2.4 ps short of its
+    release figure. Without port buffers on the late ports the same RTL met
+    setup within -52.4 ps small and -57.0 ps large, but those paths, one to
+    four cells long, then missed hold at BC by 12.4 ps, because hold repair
+    does not pad a path that misses setup. With that repair allowed to take
+    setup slack, estimates on the global route's wires came to about
+    -86 ps, and the one layout of it ended at -104.1 ps small.
   - wh_icache, large -120.1 ps, from `ra_req` into the prefetch drop
     register through 924 ps of hold buffers. Every failing end of this
     layout is an input path whose hold buffers leave 72 to 267 ps of hold
     slack at BC, because hold was repaired on the global route's wires, on
     which the tree arrives 60 to 90 ps later at BC than after extraction.
     The previous version's layout missed by 41.6 ps from `flush` into F2.
-  - wh_uop_cache, large -218.2 ps setup from `ic_inval` into the line
-    build's output queue through hold buffers, and -10.3 ps hold into its
-    data RAMs (first attempt -192.3 ps setup from its expected-length
-    register to `redirect_valid`, -13.7 ps hold and -21.4 ps recovery).
+  - UCPATHS
   The large units' trees reach their registers at 360 to 620 ps at WC,
   against the 200 ps of port clock latency that the budgets assume, which
   costs their register-to-port paths up to about 400 ps.
