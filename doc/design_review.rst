@@ -661,7 +661,7 @@ are in the RTL now.
      - A wrong path predicts calls past the real top of a recursion until every return-stack slot holds a call in flight, and its pushes go on taking the slots of the oldest calls, among them the top of the checkpoint that the branch's redirect restores. The restored top is lost, so the stack predicted nothing for its return, which took the BTB's target (main's return address) instead of the restored frame. A pop of a lost top named the call below as committed, and read a stale committed frame when the committed stack was deeper than that call.
      - C
      - P1 holds a block that pushes while every slot holds a call in flight (``full``, from registers), unless it is the first block after a restart or override, so only a redirect's call and its target block take a slot of a call in flight. A pop of a lost top names the call number one below it at the depth below, which predicts nothing until that call commits. The watchdog pauses while P1 waits for a slot and every FTQ block has been fetched.
-     - ras/ras_full_push_large, ras/ras_full_push_small (a dropped path that fills the stack waits, and the restore predicts its top and every frame under it; lost frames over a stale committed one predict nothing); bpu/bpu_ras_large, bpu/bpu_ras_small (a call block waits on a full stack, a redirect's target does not); proof ras (ap_take_by_target, ap_take_by_redirect, cover cp_restore_after_full); ras_push_full_*, ras_push_deep_* (redirect limits). A top-level test of the recursion program does not exist yet.
+     - ras/ras_full_push_large, ras/ras_full_push_small (a dropped path that fills the stack waits, and the restore predicts its top and every frame under it; lost frames over a stale committed one predict nothing); bpu/bpu_ras_large, bpu/bpu_ras_small (a call block waits on a full stack, a redirect's target does not); proof ras (ap_take_by_target, ap_take_by_redirect, cover cp_restore_after_full); ras_push_full_*, ras_push_deep_* (redirect limits); ras_restore_* (every return to the top of the call stack predicted, the restored top among them), recurse_bottom_*
    * - 53
      - A redirect goes to a block that holds only the first parcel of a branch split across a page end. The uBTB misses it, and the main BTB holds the branch as not taken, so P2 overrides the target's block with the same fall-through block plus the slot-0 conditional. The FTQ drops the next block's write of that cycle, the block holding the second parcel comes a cycle later, and the branch reaches the delivery port 11 cycles after the redirect against the 10 of an I-cache hit.
      - M
