@@ -455,7 +455,14 @@ Targets missed:
   call-report ports find no frame for a lost call, which costs the
   call-graph prefetcher those frames. The overflow runs (ras_push_full_*,
   ras_push_deep_*) predict 99.95% to 99.98% of their returns in both
-  simulators. RBTRACE
+  simulators, and every return to the top of the call stack after a
+  restore is predicted in the ras_restore_* runs. Probes of two random
+  recursions (recurse_bottom.py, small build, seeds 6006 and 6122, with the
+  restore runs' exact check, not in the list) found no lost top on this RTL
+  but two and three returns predicted not taken early in each run: main
+  BTB training dropped the return from the entry of a block whose
+  conditional branch was taken, and P2 then overrode the uBTB's correct
+  return with that entry.
 - A seed does not give the same run in both simulators. The models step on
   every falling edge of `clk`, and under the simulator the clock's change
   from X to 0 at time zero counts as one, so the models take a step at time
