@@ -136,7 +136,7 @@ another target. Accuracy is measured after the first quarter of the program.
 | Same, first 2,000-function program over four I-caches | at least 60% | 15.7% large (5,534 and 6,564); 8.3% small (17,430 and 19,009) | `make test`, callgraph256_miss_reduction_large, callgraph128_miss_reduction_small (known) |
 | Same, small build, first 500-function program over four of its I-caches | at least 60% | 54.2% (2,417 and 5,273) | `make test`, callgraph_s500_miss_reduction_small (known) |
 | Call-graph prefetches used | at least 50% | 87.2% large and 95.1% small on the acceptance programs; 67.9% small on the 2,000-function program over four small I-caches; 87.0% and 65.8% on the first 2,000-function program; 97.2% on the first 500-function program | `make test`, callgraph_deep2000_cgp_on_large, callgraph_deep500_cgp_on_small, callgraph_deep2000_128_cgp_on_small, callgraph256_cgp_on_large, callgraph128_cgp_on_small, callgraph_s500_cgp_on_small |
-| Clock, unit synthesis estimate with wires | 2,500 ps | under the port budgets of `syn/wh_ifu.sdc`, met by wh_ras (+30 ps large, +30 ps small), wh_cgp (+26, +40), wh_regs (+4, +10), wh_decoder (+5, +12), wh_uop_queue (+5, +2), wh_aligner (+2, +3), wh_itlb (+1, +4) and the small wh_uop_cache (UCSMALLEST); missed by wh_bpu (-135, -150), wh_recovery (-76, -75), wh_ftq (-46, -42), the large wh_uop_cache (UCLARGEEST) and wh_icache (-8, -12), each on a port path (known issues, Sign-off) | `make synth-unit UNIT=...` |
+| Clock, unit synthesis estimate with wires | 2,500 ps | under the port budgets of `syn/wh_ifu.sdc`, met by wh_ras (+30 ps large, +30 ps small), wh_cgp (+26, +40), wh_regs (+4, +10), wh_decoder (+5, +12), wh_uop_queue (+5, +2), wh_aligner (+2, +3), wh_itlb (+1, +4) and wh_uop_cache (+8, +20); missed by wh_bpu (-135, -150), wh_recovery (-76, -75), wh_ftq (-46, -42) and wh_icache (-8, -12), each on a port path (known issues, Sign-off) | `make synth-unit UNIT=...` |
 | Clock, whole large design, synthesis estimate with wires | 2,500 ps | met with 2 ps to spare (+2 ps, the call-graph prefetcher's learning register `r_len_q` to `t_learnable_q`), without relaxing the clock; 906,299 cells, 275,463 µm² | `make synth` |
 | Clock, whole small design, synthesis estimate with wires | 2,500 ps | met with 53 ps to spare (+53 ps, the same learning path from `r_start_q`); 558,182 cells, 124,390 µm² | `make synth SYNTH_BUILD=small` |
 | Line and branch coverage of the RTL, both builds | 90% each | 99.6% of 6,838 lines, 99.2% of 2,024 branches, 46 of 46 cover points | `make coverage` |
@@ -368,18 +368,18 @@ Targets missed:
   wh_cgp layouts were not signed off. Sign-off below gives each worst path.
   The whole design meets 2,500 ps in its synthesis estimate in both builds,
   by 2 ps large and 53 ps small.
-- Five units miss 2,500 ps in their synthesis estimates under the port
+- Four units miss 2,500 ps in their synthesis estimates under the port
   budgets of `syn/wh_ifu.sdc` (`make synth-unit`), each on a port path that
   is part of a path through several units (see Sign-off): wh_bpu by 135 ps
   large and 150 ps small, wh_recovery by 76 ps and 75 ps, wh_ftq by 46 ps
-  and 42 ps, the large wh_uop_cache by UCEST ps and wh_icache by 8 ps and
-  12 ps. The figures of wh_bpu, wh_ras, wh_ftq, wh_recovery and
+  and 42 ps, and wh_icache by 8 ps and 12 ps. wh_uop_cache meets by 8 ps
+  large and 20 ps small. The figures of wh_bpu, wh_ras, wh_ftq, wh_recovery and
   wh_uop_cache are of this RTL, from the synthesis step of their layouts.
   The BPU forms the blocks of the four direction pairs at P2 and lets the
   directions pick one last, forms one P1 block and puts the return-stack top
   in last, and recovery forms its flush and restart from one-hot selects of
   finished results, so that the late valid bits only enable them. wh_ras
-  meets (+30 ps large, +30 ps small). The micro-op cache's worst paths run
+  meets (+30 ps large, +30 ps small). The micro-op cache's worst paths ran
   from `fetch_block` to `itlb_req_va`, a multiplexer between two ports
   whose estimate moved by tens of picoseconds between RTL variants, and the
   BPU's estimates moved by up to about 90 ps between runs on one RTL.
@@ -528,8 +528,6 @@ Sign-off:
     at 40% of the period and broadcast as a flush in the same cycle;
   - wh_ftq: `wr_valid` to `fetch_valid`, the write bypass of the block that
     P1 writes;
-  - wh_uop_cache: `fetch_block` to `itlb_req_va`, the block start sent to
-    the ITLB in micro-op mode;
   - wh_icache: `fetch_valid` to `itlb_dm_req_valid`, the demand translation.
 
   The budget script lists 36 paths through several units over the period
