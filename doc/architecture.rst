@@ -1080,12 +1080,12 @@ An early redirect from the I-cache path in micro-op mode while that path
 still owes a block comes from that block, such as the block after a page-end
 miss that completes a jump. Its flush ends the debt while the redirecting
 instruction is still in decode, so the mode returns to I-cache, and the
-I-cache path writes that instruction and fetches the target. An override of
-a block younger than the last one taken leaves the debt in place, because
-the early redirect of the owed block can follow it a cycle later. Had the
-override ended the debt, the decoder would drop the redirecting instruction
-as a copy, and the micro-op path would refetch at the restart point before
-it again and again.
+I-cache path writes that instruction and fetches the target. Any flush
+ends the debt, an override of a younger block too. When such an override
+comes in the cycle before the owed block's early redirect, the mode stays
+micro-op, the decoder drops the redirecting instruction as a copy, and the
+micro-op path refetches at the restart point before it. That can repeat
+without a write to the queue until the watchdog restarts fetch.
 
 Inclusion and fences
 ^^^^^^^^^^^^^^^^^^^^

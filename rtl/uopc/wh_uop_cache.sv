@@ -724,12 +724,6 @@ module wh_uop_cache
 
   assign ic_take = ic_fetch_valid && ic_fetch_ready && !uc_killed(flush, fetch_ptr);
 
-  // An override of a younger block leaves the debt in place. Otherwise an
-  // early redirect of the owed block in the next cycle would no longer hand
-  // the mode back, and the decoder would drop the redirecting instruction.
-  logic ic_debt_kept;
-  assign ic_debt_kept = flush.src == FL_OVERRIDE && !uc_killed(flush, ic_last_q);
-
   always_comb begin
     exp_in_last  = ic_last_q == exp_ptr_q;
     exp_last_off = exp_end_q;
@@ -766,8 +760,8 @@ module wh_uop_cache
         ic_busy_q <= 1'b1;
         ic_last_q <= fetch_ptr;
         ic_last_len_q <= take_len;
-      end else if ((flush.valid && !ic_debt_kept) || u3_fire || ic_done || wait_q == '1 ||
-                   strand_q == STRAND_CYCLES) begin
+      end else if (flush.valid || u3_fire || ic_done || wait_q == '1 || strand_q == STRAND_CYCLES)
+      begin
         ic_busy_q <= 1'b0;
       end
       if (ic_strand && !flush.valid && strand_q != STRAND_CYCLES) begin
