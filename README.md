@@ -136,7 +136,7 @@ another target. Accuracy is measured after the first quarter of the program.
 | Same, first 2,000-function program over four I-caches | at least 60% | 15.7% large (5,534 and 6,564); 8.3% small (17,430 and 19,009) | `make test`, callgraph256_miss_reduction_large, callgraph128_miss_reduction_small (known) |
 | Same, small build, first 500-function program over four of its I-caches | at least 60% | 54.2% (2,417 and 5,273) | `make test`, callgraph_s500_miss_reduction_small (known) |
 | Call-graph prefetches used | at least 50% | 87.2% large and 95.1% small on the acceptance programs; 67.9% small on the 2,000-function program over four small I-caches; 87.0% and 65.8% on the first 2,000-function program; 97.2% on the first 500-function program | `make test`, callgraph_deep2000_cgp_on_large, callgraph_deep500_cgp_on_small, callgraph_deep2000_128_cgp_on_small, callgraph256_cgp_on_large, callgraph128_cgp_on_small, callgraph_s500_cgp_on_small |
-| Clock, unit synthesis estimate with wires | 2,500 ps | under the port budgets of `syn/wh_ifu.sdc`, met by wh_ras (+30 ps large, +30 ps small), wh_cgp (+26, +40), wh_regs (+4, +10), wh_decoder (+5, +12), wh_uop_queue (+5, +2), wh_aligner (+2, +3), wh_itlb (+1, +4) and wh_uop_cache (+8, +20); missed by wh_bpu (-135, -150), wh_recovery (-76, -75), wh_ftq (-46, -42) and wh_icache (-8, -12), each on a port path (known issues, Sign-off) | `make synth-unit UNIT=...` |
+| Clock, unit synthesis estimate with wires | 2,500 ps | under the port budgets of `syn/wh_ifu.sdc`, met by wh_ras (+30 ps large, +30 ps small), wh_cgp (+26, +40), wh_regs (+4, +10), wh_decoder (+5, +12), wh_uop_queue (+5, +2), wh_aligner (+2, +3), wh_itlb (+1, +4) and the small wh_uop_cache (+12); missed by wh_bpu (-135, -150), wh_recovery (-76, -75), wh_ftq (-46, -42), the large wh_uop_cache (-1) and wh_icache (-8, -12), each on a port path (known issues, Sign-off) | `make synth-unit UNIT=...` |
 | Clock, whole large design, synthesis estimate with wires | 2,500 ps | met with 2 ps to spare (+2 ps, the call-graph prefetcher's learning register `r_len_q` to `t_learnable_q`), without relaxing the clock; 906,299 cells, 275,463 µm² | `make synth` |
 | Clock, whole small design, synthesis estimate with wires | 2,500 ps | met with 53 ps to spare (+53 ps, the same learning path from `r_start_q`); 558,182 cells, 124,390 µm² | `make synth SYNTH_BUILD=small` |
 | Line and branch coverage of the RTL, both builds | 90% each | 99.6% of 6,838 lines, 99.2% of 2,024 branches, 46 of 46 cover points | `make coverage` |
@@ -193,9 +193,10 @@ reset at the same edge. Only the whole design's reset into the synchronizer
 is a false path.
 
 Every row below is of this version's RTL under the crossing table of
-`syn/wh_ifu.sdc`. Six of the 24 layouts miss the release check: the large
-and small wh_bpu and wh_recovery and the large wh_icache miss setup,
-each on paths to or from ports (known issues, Sign-off), and the large wh_uop_cache misses setup and hold.
+`syn/wh_ifu.sdc`. Seven of the 24 layouts miss the release check: the
+large and small wh_bpu and wh_recovery and the large wh_icache and
+wh_uop_cache miss setup, each on paths to or from ports (known issues,
+Sign-off), and the small wh_uop_cache misses hold by 0.7 ps.
 The equivalence checks of both wh_cgp layouts ended undecided, as the large
 one's did in the previous version. Every other row passes,
 and every routed netlist that finished its equivalence check was proved
@@ -219,8 +220,8 @@ equal to the RTL.
 | wh_aligner | small | 23,960 logic (50,597 in all) | +167.6 ps | +2.8 ps | 176 to 193 ps | pass |
 | wh_decoder | large | 37,605 logic (65,145 in all) | +60.0 ps | +10.2 ps | 163 to 184 ps | pass, with traffic (control outputs known, 96 micro-ops) |
 | wh_decoder | small | 15,788 logic (29,563 in all) | +58.9 ps | +2.4 ps | 177 to 195 ps | pass, with traffic (control outputs known, 48 micro-ops) |
-| wh_uop_cache | large | 363,721 logic (944,235 in all) | **-218.2 ps** | **-10.3 ps** | 413 to 569 ps | pass, with traffic (control outputs known, 32 micro-ops from the I-cache path and 16 from the cache, 0 refetches) |
-| wh_uop_cache | small | 200,102 logic (441,181 in all) | +29.6 ps | +13.0 ps | 340 to 390 ps | pass, with traffic (control outputs known, 32 micro-ops from the I-cache path and 16 from the cache, 0 refetches) |
+| wh_uop_cache | large | 368,234 logic (959,668 in all) | **-101.2 ps** | +11.9 ps | 376 to 443 ps | pass, with traffic (control outputs known, 32 micro-ops from the I-cache path and 16 from the cache, 0 refetches) |
+| wh_uop_cache | small | 206,720 logic (447,001 in all) | +6.7 ps | **-0.7 ps** | 328 to 377 ps | pass, with traffic (control outputs known, 32 micro-ops from the I-cache path and 16 from the cache, 0 refetches) |
 | wh_uop_queue | large | 90,968 logic (200,812 in all) | +33.5 ps | +14.9 ps | 197 to 224 ps | pass, with traffic (control outputs known, 144 micro-ops delivered) |
 | wh_uop_queue | small | 36,938 logic (81,358 in all) | +28.2 ps | +14.8 ps | 168 to 188 ps | pass, with traffic (control outputs known, 72 micro-ops delivered) |
 | wh_recovery | large | 2,501 logic (4,054 in all) | **-99.7 ps** | +5.0 ps | 187 to 198 ps | pass, with traffic (control outputs known, 4 restart cycles) |
@@ -240,11 +241,10 @@ Settings beyond the common ones, each for a unit whose first layout failed:
   the final route's wires, and so do the small wh_uop_queue (0.2 ps short
   from `count_q` to `deliver_valid` with 5 ps) and the large wh_decoder
   (3.2 ps short from its last stage to `uop`). The micro-op caches aim
-  25 ps past zero as well. The large one's write data paths into its data
-  RAMs ended 13.7 ps short with 5 ps, and with 25 ps the rows beside those
-  RAMs had no room for all of the padding, so two paths still end 10.3 ps
-  and 4.4 ps short (its row in the table). Its first layout, with 5 ps,
-  missed setup by 192.3 ps and recovery by 21.4 ps as well.
+  25 ps past zero as well, because the large one's write data paths into
+  its data RAMs ended 13.7 ps short with 5 ps. With 25 ps the large layout
+  of this RTL meets hold by 11.9 ps, and the small one ends 0.7 ps short on
+  one of those paths (its row in the table).
 - The register files of wh_icache, wh_ras and wh_uop_cache carry their pins
   on one edge. Scripts in `syn/` place them in rows or columns with every
   pin edge facing standard cells, at an offset from the M5 tracks that
@@ -368,18 +368,18 @@ Targets missed:
   wh_cgp layouts were not signed off. Sign-off below gives each worst path.
   The whole design meets 2,500 ps in its synthesis estimate in both builds,
   by 2 ps large and 53 ps small.
-- Four units miss 2,500 ps in their synthesis estimates under the port
+- Five units miss 2,500 ps in their synthesis estimates under the port
   budgets of `syn/wh_ifu.sdc` (`make synth-unit`), each on a port path that
   is part of a path through several units (see Sign-off): wh_bpu by 135 ps
   large and 150 ps small, wh_recovery by 76 ps and 75 ps, wh_ftq by 46 ps
-  and 42 ps, and wh_icache by 8 ps and 12 ps. wh_uop_cache meets by 8 ps
-  large and 20 ps small. The figures of wh_bpu, wh_ras, wh_ftq, wh_recovery and
+  and 42 ps, the large wh_uop_cache by 1 ps and wh_icache by 8 ps and
+  12 ps. The small wh_uop_cache meets by 12 ps. The figures of wh_bpu, wh_ras, wh_ftq, wh_recovery and
   wh_uop_cache are of this RTL, from the synthesis step of their layouts.
   The BPU forms the blocks of the four direction pairs at P2 and lets the
   directions pick one last, forms one P1 block and puts the return-stack top
   in last, and recovery forms its flush and restart from one-hot selects of
   finished results, so that the late valid bits only enable them. wh_ras
-  meets (+30 ps large, +30 ps small). The micro-op cache's worst paths ran
+  meets (+30 ps large, +30 ps small). The micro-op cache's worst paths run
   from `fetch_block` to `itlb_req_va`, a multiplexer between two ports
   whose estimate moved by tens of picoseconds between RTL variants, and the
   BPU's estimates moved by up to about 90 ps between runs on one RTL.
@@ -528,6 +528,8 @@ Sign-off:
     at 40% of the period and broadcast as a flush in the same cycle;
   - wh_ftq: `wr_valid` to `fetch_valid`, the write bypass of the block that
     P1 writes;
+  - wh_uop_cache: `fetch_block` to `itlb_req_va`, the block start sent to
+    the ITLB in micro-op mode;
   - wh_icache: `fetch_valid` to `itlb_dm_req_valid`, the demand translation.
 
   The budget script lists 36 paths through several units over the period
@@ -554,13 +556,15 @@ Sign-off:
   the small decoder (+2.4 ps) and the large register block (+3.3 ps),
   although repair aims 5 ps past zero, and on wh_bpu (+0.4 ps large,
   +0.3 ps small), which aims 25 ps past zero.
-- LAYCOUNT layouts of this version miss the release check (make pnr steps,
+- Seven layouts of this version miss the release check (make pnr steps,
   section Layout and gate level). The wh_bpu, wh_ras, wh_ftq, wh_recovery
   and wh_uop_cache rows are new layouts of this RTL. wh_bpu and wh_ras were
   laid out once in each build, wh_ftq twice (the first on an earlier step
   of the RTL), wh_recovery five times in each build (twice on an earlier
   step of the RTL, then with port and hold settings that met setup closer
-  but broke hold, and once on this RTL), and wh_uop_cache UCTIMES. The
+  but broke hold, and once on this RTL), and wh_uop_cache twice in each build (the first with a four-line output
+  queue, whose large layout was killed for memory in global routing; a
+  third small layout of this RTL gave the same figures). The
   large wh_icache's layout is the second after the previous version's. The
   worst paths:
   - wh_bpu, large -126.2 ps from `p1_pc` to `ftq_wr_block` through the
@@ -588,7 +592,13 @@ Sign-off:
     slack at BC, because hold was repaired on the global route's wires, on
     which the tree arrives 60 to 90 ps later at BC than after extraction.
     The previous version's layout missed by 41.6 ps from `flush` into F2.
-  - UCPATHS
+  - wh_uop_cache, large -101.2 ps from the expected-pointer register
+    `exp_ptr_q` to `redirect_valid` on a launching clock at 424 ps, then
+    `uq_wr_last_ptr` into the cut register (-85.3 ps); hold is met
+    (+11.9 ps). The previous layout missed by 218.2 ps and hold by 10.3 ps.
+    The small one meets setup by 6.7 ps, against +29.6 ps before, and
+    misses hold by 0.7 ps from `ins_data_q` into a data RAM, against
+    +13.0 ps before, with hold repair aiming 25 ps past zero.
   The large units' trees reach their registers at 360 to 620 ps at WC,
   against the 200 ps of port clock latency that the budgets assume, which
   costs their register-to-port paths up to about 400 ps.
