@@ -925,8 +925,10 @@ alone in its block took 9 cycles on a micro-op cache hit. Under Verilator
 ``page_ends_5003_uc1_large`` stopped delivering in front of a JAL split
 across a page end, in a loop of micro-op cache refetches and early
 redirects that wrote nothing to the queue, and the watchdog did not restart
-fetch. With this RTL only ``page_ends_5018_large`` still fails, under
-Verilator, on a 9-cycle micro-op cache hit (known).
+fetch. With this RTL ``page_ends_5018_large`` still fails under Verilator on
+a 9-cycle micro-op cache hit, ``page_ends_5016_uc3_large`` under the
+simulator on another, and ``page_ends_5003_uc1_large`` still stops
+delivering under Verilator (all known).
 
 Under the simulator (``make top``) and Verilator ``page_ends_small``,
 ``page_ends_watchdog_small``, both ``_ic_only`` runs, ``page_ends_large``
