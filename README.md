@@ -137,10 +137,10 @@ another target. Accuracy is measured after the first quarter of the program.
 | Same, small build, first 500-function program over four of its I-caches | at least 60% | 54.2% (2,417 and 5,273) | `make test`, callgraph_s500_miss_reduction_small (known) |
 | Call-graph prefetches used | at least 50% | 87.2% large and 95.1% small on the acceptance programs; 67.9% small on the 2,000-function program over four small I-caches; 87.0% and 65.8% on the first 2,000-function program; 97.2% on the first 500-function program | `make test`, callgraph_deep2000_cgp_on_large, callgraph_deep500_cgp_on_small, callgraph_deep2000_128_cgp_on_small, callgraph256_cgp_on_large, callgraph128_cgp_on_small, callgraph_s500_cgp_on_small |
 | Clock, unit synthesis estimate with wires | 2,500 ps | under the port budgets of `syn/wh_ifu.sdc`, met by wh_ras (+30 ps large, +30 ps small), wh_cgp (+26, +40), wh_regs (+4, +10), wh_decoder (+5, +12), wh_uop_queue (+5, +2), wh_aligner (+2, +3), wh_itlb (+1, +4) and the small wh_uop_cache (+12); missed by wh_bpu (-135, -150), wh_recovery (-76, -75), wh_ftq (-46, -42), the large wh_uop_cache (-1) and wh_icache (-8, -12), each on a port path (known issues, Sign-off) | `make synth-unit UNIT=...` |
-| Clock, whole large design, synthesis estimate with wires | 2,500 ps | met with 2 ps to spare (+2 ps, the call-graph prefetcher's learning register `r_len_q` to `t_learnable_q`), without relaxing the clock; 906,299 cells, 275,463 µm² | `make synth` |
-| Clock, whole small design, synthesis estimate with wires | 2,500 ps | met with 53 ps to spare (+53 ps, the same learning path from `r_start_q`); 558,182 cells, 124,390 µm² | `make synth SYNTH_BUILD=small` |
+| Clock, whole large design, synthesis estimate with wires | 2,500 ps | met with 82 ps to spare, without relaxing the clock; 908,122 cells, 276,617 µm² (RTL before the last watchdog change, see Sign-off) | `make synth` |
+| Clock, whole small design, synthesis estimate with wires | 2,500 ps | **missed by 5 ps**, from the return stack's walker response register to the prefetcher walker's state (`u_ras.u_walk.rsp` to `u_cgp.u_walk.st_q`); 565,045 cells, 125,700 µm² (RTL before the last watchdog change) | `make synth SYNTH_BUILD=small` |
 | Line and branch coverage of the RTL, both builds | 90% each | 99.6% of 6,838 lines, 99.2% of 2,024 branches, 46 of 46 cover points | `make coverage` |
-| `.ci/run` on 8 cores | about 30 minutes | **40 minutes** (2,390 s wall, 18,202 s of processor time for `make ci` on a clean clone of this version's RTL on 8 otherwise idle cores, 1,189 checks passed); the page-end and return-stack runs added in this version take about 1,000 s of that under the simulator | `make ci`, `.ci/run` |
+| `.ci/run` on 8 cores | about 30 minutes | **36 minutes** (2,132 s wall for `make ci`, 11,293 s of processor time, on a clean clone of this version's RTL with the micro-op cache's debt rule that was then taken back, beside two unit layouts; three checks failed there, page_ends_5016_uc3_large, recurse_small under Verilator and mutant M31, which are now a known line, the removed rule and a waiver) | `make ci`, `.ci/run` |
 
 ### Layout and gate level
 
@@ -290,7 +290,7 @@ design:
 | wh_ifu, small | pass: 67 cycles checked, 6 fills, 96 micro-ops delivered | the same with `SYNTH_BUILD=small` |
 
 These gate-level runs of the whole design, and `make gate-top` below, were
-made on this version's RTL. The whole
+made on the previous version's RTL and not repeated on this one. The whole
 design's bench answers every fill with a line of NOPs and checks the
 delivered micro-ops too. `make gate-top` runs one front-end test of
 `dv/tests/list` on the whole design's netlist from `make synth`, from X, in
@@ -320,8 +320,9 @@ hangs: page_ends_5003_uc1_large under Verilator (below).
 
 Targets missed:
 
-- `.ci/run` takes 40 minutes on 8 idle cores against about 30 (2,390 s
-  wall, 18,202 s of processor time, section Limits of the checks).
+- `.ci/run` took 36 minutes on 8 cores against about 30 (2,132 s wall for
+  `make ci`, beside two unit layouts), and 40 minutes (2,390 s) on idle cores
+  for the previous version.
 
 - The call-graph prefetcher misses the 60% target on the large build's
   acceptance program and on the small build's program of the requirements'
@@ -367,8 +368,8 @@ Targets missed:
   wh_recovery in both builds and the large wh_icache miss setup on paths
   to or from ports, and the large wh_uop_cache misses setup and hold. The
   wh_cgp layouts were not signed off. Sign-off below gives each worst path.
-  The whole design meets 2,500 ps in its synthesis estimate in both builds,
-  by 2 ps large and 53 ps small.
+  The whole design meets 2,500 ps in its synthesis estimate by 82 ps large
+  and misses it by 5 ps small, after one run of each.
 - Five units miss 2,500 ps in their synthesis estimates under the port
   budgets of `syn/wh_ifu.sdc` (`make synth-unit`), each on a port path that
   is part of a path through several units (see Sign-off): wh_bpu by 135 ps
@@ -513,21 +514,19 @@ Sign-off:
   netlist the front-end bench checks the ports and the micro-op stream only,
   without the invariants of `formal/sva`. The Verilator half of the
   gate-level runs was left out for every unit but wh_regs and wh_recovery.
-- The whole design meets 2,500 ps in its synthesis estimate by 2 ps large
-  and 53 ps small (`make synth`), both on the call-graph prefetcher's
-  learning path from its request registers to `t_learnable_q`. The
-  previous RTL missed by 522 ps large, where synthesis relaxed the clock,
-  and the release's RTL met by 54 ps. The timing analysis after synthesis,
-  with ideal clocks and no wires, shows -302.0 ps large and -405.7 ps small
-  from `redirect_valid` into the FTQ's metadata RAM. The reset
-  synchronizer's output reaches the asynchronous pins of every register
-  through one unbuffered inverter (10,566 loads on its first net), which
-  that analysis counts as -62.0 ns large and -42.9 ns small of recovery.
-  Hold is -75.2 ps large and -68.4 ps small, from the `redirect` input into
-  recovery's registers through one cell. All of these are before repair,
-  which the unit layouts do. `make synth` took 51 minutes large (6.1 GB
-  peak) and 47 minutes small (3.7 GB peak) with three threads each, beside
-  the unit layouts and `make ci` on a machine loaded up to 46 times over.
+- `make synth` ran once in each build, on the RTL before the last change of
+  the watchdog's clear (one term less in `wh_recovery`). The large design
+  meets 2,500 ps in its synthesis estimate by 82 ps; the small one misses
+  by 5 ps, from the return stack's walker response register to the
+  prefetcher walker's state, where the previous RTL met by 53 ps. No second
+  attempt was made. The timing analysis after synthesis, with ideal clocks
+  and no wires, shows -598.9 ps large and -507.9 ps small from
+  `redirect_valid` into the FTQ's metadata RAM, and hold of -69.3 ps large
+  and -68.4 ps small, before the repair that the unit layouts do. The reset
+  synchronizer's unbuffered output counts there as a large recovery
+  violation, as before. `make gate-top` and the whole design's
+  `make pnr-gate UNIT=wh_ifu GATE_NETLIST=synth` were not run on this RTL;
+  their results in section Layout and gate level are of the previous RTL.
 - Thin margins in the unit synthesis estimates: wh_itlb meets 2,500 ps by
   1 ps (4 ps small), wh_aligner by 2 ps (3 ps small), wh_regs by 4 ps,
   wh_decoder by 5 ps and wh_uop_queue by 5 ps (2 ps small).
@@ -701,7 +700,7 @@ Limits of the checks:
   arrives at 242 to 540 ps, so its input paths are credited up to 340 ps and
   its outputs charged as much, compared with a neighbour on a tree of its
   own delay.
-- The last full `.ci/run` on a clean clone of this version's RTL took
+- The last full `.ci/run` on a clean clone of the previous version's RTL took
   2,390 s of wall time and 18,202 s of processor time on 8 otherwise idle
   cores, over the 30 minutes aimed at. The Verilator runs with coverage of
   every test took 9,389 s and the simulator's front-end runs 7,521 s. The
