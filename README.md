@@ -140,7 +140,7 @@ another target. Accuracy is measured after the first quarter of the program.
 | Clock, whole large design, synthesis estimate with wires | 2,500 ps | met with 82 ps to spare, without relaxing the clock; 908,122 cells, 276,617 µm² (RTL before the last watchdog change, see Sign-off) | `make synth` |
 | Clock, whole small design, synthesis estimate with wires | 2,500 ps | **missed by 5 ps**, from the return stack's walker response register to the prefetcher walker's state (`u_ras.u_walk.rsp` to `u_cgp.u_walk.st_q`); 565,045 cells, 125,700 µm² (RTL before the last watchdog change) | `make synth SYNTH_BUILD=small` |
 | Line and branch coverage of the RTL, both builds | 90% each | 99.6% of 6,838 lines, 99.2% of 2,024 branches, 46 of 46 cover points | `make coverage` |
-| `.ci/run` on 8 cores | about 30 minutes | **36 minutes** (2,132 s wall for `make ci`, 11,293 s of processor time, on a clean clone of this version's RTL with the micro-op cache's debt rule that was then taken back, beside two unit layouts; three checks failed there, page_ends_5016_uc3_large, recurse_small under Verilator and mutant M31, which are now a known line, the removed rule and a waiver) | `make ci`, `.ci/run` |
+| `.ci/run` on 8 cores | about 30 minutes | **36 minutes** (2,132 s wall and 11,711 s of processor time for `.ci/run`, on a clean clone of this version's RTL with the micro-op cache's debt rule that was then taken back, beside two unit layouts; three checks failed there, page_ends_5016_uc3_large, recurse_small under Verilator and mutant M31, which are now a known line, the removed rule and a waiver) | `make ci`, `.ci/run` |
 
 ### Layout and gate level
 
@@ -704,8 +704,8 @@ Limits of the checks:
   2,390 s of wall time and 18,202 s of processor time on 8 otherwise idle
   cores, over the 30 minutes aimed at. The Verilator runs with coverage of
   every test took 9,389 s and the simulator's front-end runs 7,521 s. The
-  previous version's run took 1,319 s wall for 7,973 s of processor time on
-  8 idle cores. On a 2-core machine this version's run is about two and a
+  version before it took 1,319 s wall for 7,973 s of processor time on
+  8 idle cores. On a 2-core machine such a run is about two and a
   half hours.
 
 ## Folders
