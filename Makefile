@@ -148,18 +148,31 @@ pnr-unit:
 	@test -n "$(UNIT)" || { echo "usage: make pnr-unit UNIT=wh_recovery"; exit 2; }
 	@$(call PNR_RUN,$(UNIT),$(OUT)/pnr)
 
-# Release layout: each unit of PNR_UNITS synthesized, placed and routed,
-# timed at both corners and proved equal to its RTL, one line a unit. The
-# whole design is too large for one layout, so the units go one by one from
-# one configuration and one constraint file.
+# Release layout: each unit of PNR_UNITS in both builds synthesized, placed
+# and routed, timed at both corners, proved equal to its RTL and run from X,
+# then the whole design's netlist of `make synth` through one front-end test
+# and its reset from X. One line a check, and every line must pass. The whole
+# design is too large for one layout, so the units go one by one from one
+# configuration and one constraint file.
+PNR_BUILDS := large small
+PNR_CHECKS = $(words $(PNR_BUILDS) $(PNR_BUILDS) $(PNR_UNITS) $(PNR_UNITS))
+
 pnr:
 	@mkdir -p $(RESULTS) $(OUT); rm -f $(RESULTS)/pnr.txt
-	@for u in $(PNR_UNITS); do \
-	  { $(MAKE) --no-print-directory synth-unit UNIT=$$u && \
-	    $(MAKE) --no-print-directory pnr-unit UNIT=$$u; } > $(OUT)/pnr-$$u.log 2>&1; \
-	  $(call PNR_CHECK,$$u) | tee -a $(RESULTS)/pnr.txt; \
-	done
-	@! grep -q '^fail' $(RESULTS)/pnr.txt
+	@for b in $(PNR_BUILDS); do for u in $(PNR_UNITS); do \
+	  { $(MAKE) --no-print-directory synth-unit UNIT=$$u SYNTH_BUILD=$$b && \
+	    $(MAKE) --no-print-directory pnr-unit UNIT=$$u SYNTH_BUILD=$$b; } > $(OUT)/pnr-$$u-$$b.log 2>&1; \
+	  tools/pnr_check.sh $$u $(OUT) $$b | tee -a $(RESULTS)/pnr.txt; \
+	  { $(MAKE) --no-print-directory pnr-gate UNIT=$$u SYNTH_BUILD=$$b GATE_VERILATOR=no \
+	      RESULTS=$(OUT)/pnr-gate-results 2>&1 || true; } | tail -1 | tee -a $(RESULTS)/pnr.txt; \
+	done; done
+	@{ $(MAKE) --no-print-directory gate-top SYNTH_BUILD=large \
+	    RESULTS=$(OUT)/pnr-gate-results 2>&1 || true; } | tail -1 | tee -a $(RESULTS)/pnr.txt
+	@{ $(MAKE) --no-print-directory pnr-gate UNIT=$(TOP) GATE_NETLIST=synth SYNTH_BUILD=large \
+	    GATE_VERILATOR=no RESULTS=$(OUT)/pnr-gate-results 2>&1 || true; } | tail -1 | tee -a $(RESULTS)/pnr.txt
+	@lines=$$(wc -l < $(RESULTS)/pnr.txt); passed=$$(grep -c '^pass ' $(RESULTS)/pnr.txt); \
+	  echo "pnr: $$passed of $(PNR_CHECKS) checks passed"; \
+	  test "$$lines" -eq $(PNR_CHECKS) && test "$$passed" -eq $(PNR_CHECKS)
 
 # A routed unit netlist leaves reset from X with its controls known, by the
 # bench syn/gate/tb_NAME_gate.sv of unit wh_NAME (wh_recovery by default).
