@@ -38,7 +38,15 @@ endef
 PNR_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(CURDIR)/syn/config.mk DESIGN_NAME=$(1) WH_BUILD=$(SYNTH_BUILD) \
   WH_SYNTH_DIR=$(abspath $(OUT))/synth \
-  WORK_HOME=$(abspath $(2)) OPENROAD_EXE=$(LAYOUT_EXE) NUM_CORES=$(SYNTH_THREADS)
+  WORK_HOME=$(abspath $(2)) OPENROAD_EXE=$(LAYOUT_EXE) NUM_CORES=$(SYNTH_THREADS) \
+  $(if $(filter $(1)$(SYNTH_SUFFIX),$(PNR_ROUTED_REPAIR)),POST_DETAIL_ROUTE_TCL=$(CURDIR)/tools/pnr_routed_repair.tcl \
+    WH_ROUTED_HOLD_MARGIN=$(PNR_ROUTED_HOLD_MARGIN))
+
+# Layouts (unit and build) whose timing is repaired once more after the
+# detailed route, by tools/pnr_routed_repair.tcl.
+PNR_ROUTED_REPAIR ?= wh_uop_cache-small
+# Hold margin of that repair, in ps, as HOLD_SLACK_MARGIN of these layouts.
+PNR_ROUTED_HOLD_MARGIN ?= 25
 
 # $(call PNR_RUN,top,work folder)
 define PNR_RUN
