@@ -46,6 +46,13 @@ for a test in each build.
    * - backpressure
      - ``calls_pressure_large``, ``fuse_pressure_small``, ``cfi_refetch_large``
      - backpressure on every port, deep wrong paths and random refetches
+   * - redirects around overrides
+     - ``correlate_override_redirect_*``, ``correlate_override_predecode_small``,
+       ``page_ends_override_predecode_large``
+     - backend redirects one to three cycles after delivery, refetches and
+       interrupts while the direction predictor overrides many blocks,
+       predecode redirects after BTB flips among the overrides, and
+       overrides while the FTQ is full
    * - random initial state
      - ``rvc_split_init_*``, ``calls_init_large``, ``recurse_sites_init_large``,
        ``uc_drop_evict_init_large``, ``smc_uc_init_small`` (known: ``err_irq``
