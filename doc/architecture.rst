@@ -270,6 +270,16 @@ through ``ftq_ovr_*`` in the third cycle, exactly like the P2 override, and
 the P2 block is dropped. Blocks that reach P3 in the cycle after a restart
 never override.
 
+A restart outranks an override of the same cycle. The block that such an
+override names is always one that the restart drops, because a restart
+names a block that fetch has already read. ``ftq_ovr_valid`` is therefore
+raised without regard to the restart, which arrives late in the cycle, and
+every reader (recovery, the FTQ, the I-cache and the micro-op cache) lets
+the restart's flush win. The micro-op cache then leaves out the
+next-position training of the overridden block in U2, as it does in any
+override cycle. The BPU's own state and ``ras_ovr_valid`` take the override
+only without a restart.
+
 The directions come late in the P3 cycle, so the block of each of the four
 pairs of slot directions is formed at P2, with the carried top as a return's
 target, compared there with the block that goes on to P3, and registered. P3
@@ -329,6 +339,15 @@ tag it replaces is still found there, and the write that follows overwrites
 the pending one, which costs only a later miss. Until the write lands, its
 index also counts as valid and used for the victim choice, so the uBTB never
 holds a tag twice.
+
+Each uBTB entry also keeps the shape of its block: length, taken bit, kind
+and offset of the taken transfer, the slot 0 conditional, and whether a
+return in slot 1 is taken. The tag is the whole block start, so the shape
+depends on the entry alone, and it is formed from the waiting write before
+it lands. P1 sends the FTQ the shape of the hit entry, or the window on a
+miss, and forms only the target and the next start itself. The write port
+to the FTQ then leaves the start register through the tag compare and one
+select.
 
 A return that redirects (a mispredict restart of kind CFI_RET or CFI_CORET)
 is also written into the uBTB without waiting for its block to train. The

@@ -154,6 +154,7 @@ module wh_bpu
   // ---------------------------------------------------------------------------
   logic p1_active;
   logic [VA_W-1:0] p1_pc;
+  logic [VA_W-1:0] p1_pc_next;
   logic p1_hi_fault;
   logic p1_wrap_q;  // p1_hi_fault comes from straight code past the end
   logic p1_try;
@@ -174,23 +175,39 @@ module wh_bpu
   // registers.
   assign p1_limits = limits_of(p1_pc, CFG.fetch_bytes / 2);
 
+  // The uBTB compares the next start a cycle ahead.
+  always_comb begin
+    p1_pc_next = p1_pc;
+    if (restart.valid) begin
+      p1_pc_next = restart.pc;
+    end else if (ovr_fire) begin
+      p1_pc_next = ovr_next_pc;
+    end else if (p1_fire) begin
+      p1_pc_next = p1_next_pc;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      p1_pc <= '0;
+    end else begin
+      p1_pc <= p1_pc_next;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       p1_active <= 1'b0;
-      p1_pc <= '0;
       p1_hi_fault <= 1'b0;
       p1_wrap_q <= 1'b0;
     end else if (restart.valid) begin
       p1_active <= 1'b1;
-      p1_pc <= restart.pc;
       p1_hi_fault <= restart.hi_fault;
       p1_wrap_q <= 1'b0;
     end else if (ovr_fire) begin
-      p1_pc <= ovr_next_pc;
       p1_hi_fault <= ovr_next_hi_fault;
       p1_wrap_q <= ovr_next_hi_fault && !ftq_ovr_block.hi_fault;
     end else if (p1_fire) begin
-      p1_pc <= p1_next_pc;
       p1_hi_fault <= p1_next_hi_fault;
       p1_wrap_q <= p1_next_hi_fault && !p1_hi_fault;
     end
@@ -204,6 +221,7 @@ module wh_bpu
   // ---------------------------------------------------------------------------
   logic ubtb_hit;
   wh_bpu_entry_t ubtb_entry;
+  wh_bpu_shape_t ubtb_shape;
   logic [TGT_UP_W-1:0] p1_far_upper;
   logic [GH_PTR_W-1:0] hist_gh_ptr;
   logic [PATH_W-1:0] hist_path;
@@ -232,9 +250,11 @@ module wh_bpu
       .clk(clk),
       .rst_n(rst_n),
       .lookup_tag(p1_pc[VA_W-1:1]),
+      .next_tag(p1_pc_next[VA_W-1:1]),
       .lookup_fire(p1_fire),
       .lookup_hit(ubtb_hit),
       .lookup_entry(ubtb_entry),
+      .lookup_shape(ubtb_shape),
       .train_tag(ubtb_search_tag),
       .train_hit(ubtb_train_hit),
       .train_idx(ubtb_train_idx),
@@ -249,7 +269,11 @@ module wh_bpu
   // in the cycle and then passes one select into a return's target.
   wh_block_t p1_own_block;
   logic [VA_W-1:0] p1_own_next_pc;
+  // The former's target and next start are read, and its shape fields only
+  // by the assertions.
+  /* verilator lint_off UNUSEDSIGNAL */
   logic p1_tgt_taken;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic p1_top_taken;  // a taken return whose target is the top's
   // The page end of a fall-through serves the P3 pairs only.
   /* verilator lint_off UNUSEDSIGNAL */
@@ -275,20 +299,33 @@ module wh_bpu
       .conds(p1_conds)
   );
 
-  // The top's valid bit is the last select, after the block's own choice.
-  logic [VA_W-1:0] p1_top_target;
-  logic [VA_W-1:0] p1_top_next_pc;
-
-  assign p1_top_taken   = p1_tgt_taken && is_ret(ubtb_entry.slot[1].kind);
-  assign p1_top_target  = p1_top_taken ? ras_ckpt.top_addr : p1_own_block.target;
-  assign p1_top_next_pc = p1_top_taken ? ras_ckpt.top_addr : p1_own_next_pc;
+  // The block sent to the FTQ takes its shape from the uBTB, so that the
+  // start meets only the tag compare and the entry select on its way to the
+  // port. A miss falls through to the end of the window.
+  wh_block_t p1_shaped;
 
   always_comb begin
-    p1_block   = p1_own_block;
+    p1_shaped = p1_own_block;
+    p1_shaped.len = ubtb_hit ? ubtb_shape.len : BLOCK_OFF_W'({p1_limits.window, 1'b0});
+    p1_shaped.taken = ubtb_shape.taken;
+    p1_shaped.cfi_off = ubtb_shape.cfi_off;
+    p1_shaped.cfi_kind = ubtb_shape.cfi_kind;
+    p1_shaped.br_valid = ubtb_shape.br_valid;
+    p1_shaped.br_off = ubtb_shape.br_off;
+  end
+
+  // The top's valid bit is the last select, after the block's own choice.
+  logic p1_use_top;
+
+  assign p1_top_taken = ubtb_shape.ret_taken;
+  assign p1_use_top   = p1_top_taken && ras_ckpt.top_valid;
+
+  always_comb begin
+    p1_block   = p1_shaped;
     p1_next_pc = p1_own_next_pc;
-    if (ras_ckpt.top_valid) begin
-      p1_block.target = p1_top_target;
-      p1_next_pc = p1_top_next_pc;
+    if (p1_use_top) begin
+      p1_block.target = ras_ckpt.top_addr;
+      p1_next_pc = ras_ckpt.top_addr;
     end
   end
 
@@ -364,7 +401,7 @@ module wh_bpu
   // return stack's top, so that the restored checkpoint, which arrives late,
   // does not reach the return stack's slots through this unit. Only a
   // co-routine return's target differs, and it is then the uBTB's.
-  assign ras_act = ras_act_of(p1_own_block);
+  assign ras_act = ras_act_of(p1_shaped);
 
   // ---------------------------------------------------------------------------
   // P2 STAGE
@@ -839,7 +876,11 @@ module wh_bpu
   // OVERRIDE
   // ---------------------------------------------------------------------------
   // A restart outranks every override. An override at P3 names an older
-  // block than one at P2 and drops it.
+  // block than one at P2 and drops it. The FTQ's override leaves without the
+  // restart's valid, which arrives late in the cycle: every reader gives the
+  // restart precedence, and a restart drops the overridden block. This
+  // unit's own state and the return stack take the override only without a
+  // restart.
   logic [GH_PTR_W-1:0] ovr_gh_ptr;
   logic [PATH_W-1:0] ovr_path;
   wh_bpu_hupd_t ovr_hupd;
@@ -875,7 +916,7 @@ module wh_bpu
     end
   end
 
-  assign ftq_ovr_valid = ovr_fire;
+  assign ftq_ovr_valid = p3_ovr || p2_ovr;
   assign ras_ovr_valid = ovr_fire;
   assign ras_ovr_act   = ras_act_of(ftq_ovr_block);
 
@@ -1244,7 +1285,13 @@ module wh_bpu
   assert property (@(posedge clk) disable iff (!rst_n) ftq_ovr_valid |-> !p1_fire);
   a_no_write_on_restart :
   assert property (@(posedge clk) disable iff (!rst_n)
-    restart.valid |-> !ftq_wr_valid && !ftq_ovr_valid);
+    restart.valid |-> !ftq_wr_valid && !ras_ovr_valid);
+  // The override that a restart meets names a block that the restart drops.
+  a_restart_drops_override :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    restart.valid && ftq_ovr_valid |-> !survives(
+      ftq_ovr_ptr, restart.ptr, restart_drops_block
+  ));
   a_restart_flush :
   assert property (@(posedge clk) disable iff (!rst_n)
     flush.valid && (flush.src == FL_BACKEND || flush.src == FL_PREDECODE) |-> restart.valid);
@@ -1259,7 +1306,12 @@ module wh_bpu
   a_ras_wait :
   assert property (@(posedge clk) disable iff (!rst_n) ras_full_stall |-> !p1_fire);
   a_ras_ovr_every_override :
-  assert property (@(posedge clk) disable iff (!rst_n) ras_ovr_valid == ftq_ovr_valid);
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ras_ovr_valid == (ftq_ovr_valid && !restart.valid));
+  a_p1_shape :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    p1_active |-> p1_shaped == p1_own_block &&
+    p1_top_taken == (p1_tgt_taken && is_ret(ubtb_entry.slot[1].kind)));
   a_call_on_p3 :
   assert property (@(posedge clk) disable iff (!rst_n) p3_call |-> p3_valid && !p3_kill);
   a_wr_stable_start :

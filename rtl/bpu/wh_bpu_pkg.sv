@@ -252,4 +252,20 @@ package wh_bpu_pkg;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // ---------------------------------------------------------------------------
+  // P1 BLOCK SHAPE
+  // ---------------------------------------------------------------------------
+  // The fields of a uBTB hit's block that depend on its start and entry
+  // alone. The uBTB forms them when the entry is written, because its key is
+  // the whole start, and P1 then only selects them.
+  typedef struct packed {
+    logic [BLOCK_OFF_W-1:0] len;
+    logic taken;
+    logic [BLOCK_OFF_W-1:0] cfi_off;
+    wh_cfi_e cfi_kind;
+    logic br_valid;
+    logic [BLOCK_OFF_W-1:0] br_off;
+    logic ret_taken;  // slot 1 is a taken return
+  } wh_bpu_shape_t;
+
 endpackage

@@ -12,9 +12,11 @@ module wh_bpu_ubtb
 
     // Prediction lookup
     input logic [UBTB_TAG_W-1:0] lookup_tag,  // start[47:1]
+    input logic [UBTB_TAG_W-1:0] next_tag,  // the start of the next cycle's lookup
     input logic lookup_fire,  // the looked-up block was written
     output logic lookup_hit,
     output wh_bpu_entry_t lookup_entry,
+    output wh_bpu_shape_t lookup_shape,  // zero on a miss
 
     // Training search
     input logic [UBTB_TAG_W-1:0] train_tag,
@@ -36,6 +38,7 @@ module wh_bpu_ubtb
   logic [ENTRIES-1:0] used;  // not-recently-used replacement
   logic [UBTB_TAG_W-1:0] tag[ENTRIES];
   wh_bpu_entry_t entry[ENTRIES];
+  wh_bpu_shape_t shape[ENTRIES];
 
   // ---------------------------------------------------------------------------
   // WRITE REGISTER
@@ -73,16 +76,94 @@ module wh_bpu_ubtb
     end
   end
 
+  // Shape of the waiting entry's block
+  logic [VA_W-1:0] pend_start;
+  wh_bpu_limits_t pend_limits;
+  logic pend_tgt_taken;
+  wh_bpu_shape_t pend_shape;
+  // Only the fields of the shape are read from the former.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wh_block_t pend_block;
+  logic [VA_W-1:0] pend_next_pc;
+  logic pend_next_hi_fault;
+  logic pend_page_end;
+  wh_bpu_hupd_t pend_hupd;
+  wh_bpu_conds_t pend_conds;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign pend_start  = {pend_tag, 1'b0};
+  assign pend_limits = limits_of(pend_start, CFG.fetch_bytes / 2);
+
+  wh_bpu_block_form u_pend_form (
+      .start(pend_start),
+      .limits(pend_limits),
+      .hit(1'b1),
+      .entry(pend_entry),
+      .far_upper('0),
+      .hi_fault(1'b0),
+      .xlate(1'b0),
+      .tgt_valid(1'b0),
+      .tgt('0),
+      .block(pend_block),
+      .next_pc(pend_next_pc),
+      .next_hi_fault(pend_next_hi_fault),
+      .tgt_taken(pend_tgt_taken),
+      .page_end(pend_page_end),
+      .hupd(pend_hupd),
+      .conds(pend_conds)
+  );
+
+  always_comb begin
+    pend_shape.len = pend_block.len;
+    pend_shape.taken = pend_block.taken;
+    pend_shape.cfi_off = pend_block.cfi_off;
+    pend_shape.cfi_kind = pend_block.cfi_kind;
+    pend_shape.br_valid = pend_block.br_valid;
+    pend_shape.br_off = pend_block.br_off;
+    pend_shape.ret_taken = pend_tgt_taken &&
+        ((pend_entry.slot[1].kind == CFI_RET) || (pend_entry.slot[1].kind == CFI_CORET));
+  end
+
+  // Until the waiting write lands, its entry counts as valid and used here,
+  // so that the next allocation does not pick it.
+  logic [ENTRIES-1:0] valid_seen;
+  logic [ENTRIES-1:0] used_seen;
+
+  assign valid_seen = valid | pend_onehot;
+  assign used_seen  = used | pend_onehot;
+
   // ---------------------------------------------------------------------------
   // PREDICTION LOOKUP
   // ---------------------------------------------------------------------------
+  // The tags are compared a cycle ahead, with the next start and the table
+  // as this cycle's write leaves it, so that the lookup starts from the
+  // registered match.
   logic [ENTRIES-1:0] lookup_match;
+  logic [ENTRIES-1:0] next_match;
+  logic pend_next_match;
+
+  assign pend_next_match = pend_tag == next_tag;
+
+  always_comb begin
+    for (int i = 0; i < ENTRIES; i++) begin
+      next_match[i] = valid_seen[i] && (pend_onehot[i] ? pend_next_match : (tag[i] == next_tag));
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lookup_match <= '0;
+    end else begin
+      lookup_match <= next_match;
+    end
+  end
 
   always_comb begin
     lookup_entry = '0;
+    lookup_shape = '0;
     for (int i = 0; i < ENTRIES; i++) begin
-      lookup_match[i] = valid[i] && (tag[i] == lookup_tag);
       lookup_entry = lookup_entry | (lookup_match[i] ? entry[i] : '0);
+      lookup_shape = lookup_shape | (lookup_match[i] ? shape[i] : '0);
     end
   end
 
@@ -112,14 +193,6 @@ module wh_bpu_ubtb
       array_entry = array_entry | (train_match[i] ? entry[i] : '0);
     end
   end
-
-  // Until the waiting write lands, its entry counts as valid and used here,
-  // so that the next allocation does not pick it.
-  logic [ENTRIES-1:0] valid_seen;
-  logic [ENTRIES-1:0] used_seen;
-
-  assign valid_seen = valid | pend_onehot;
-  assign used_seen  = used | pend_onehot;
 
   // First invalid entry, else the first one not used since the last sweep of
   // the used bits. The search runs in groups of eight, then across groups.
@@ -191,6 +264,7 @@ module wh_bpu_ubtb
     if (pend_valid) begin
       tag[pend_idx]   <= pend_tag;
       entry[pend_idx] <= pend_entry;
+      shape[pend_idx] <= pend_shape;
     end
   end
 
@@ -206,6 +280,14 @@ module wh_bpu_ubtb
   /* verilator lint_off SYNCASYNCNET */
   a_lookup_onehot :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(lookup_match));
+  logic [ENTRIES-1:0] lookup_compare;
+  always_comb begin
+    for (int i = 0; i < ENTRIES; i++) begin
+      lookup_compare[i] = valid[i] && (tag[i] == lookup_tag);
+    end
+  end
+  a_lookup_ahead :
+  assert property (@(posedge clk) disable iff (!rst_n) lookup_match == lookup_compare);
   a_train_onehot :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(train_match));
   a_train_pend_same :

@@ -209,10 +209,13 @@ module tb;
   bit ftq_meta_written[1 << FTQ_IDX_W];
   bit booted;
 
-  // A write offered with an override is dropped, as the FTQ does.
+  // A write offered with an override is dropped, and an override that
+  // comes with a restart, as the FTQ does.
   logic ftq_wr_take;
+  logic ftq_ovr_take;
 
-  assign ftq_wr_take = ftq_wr_valid && ftq_wr_ready && !ftq_ovr_valid;
+  assign ftq_wr_take  = ftq_wr_valid && ftq_wr_ready && !ftq_ovr_valid;
+  assign ftq_ovr_take = ftq_ovr_valid && !restart.valid;
   assign ftq_wr_ptr = ptr_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -223,7 +226,7 @@ module tb;
     end else begin
       if (restart.valid) begin
         ptr_q <= booted ? ptr_inc(restart.ptr) : '0;
-      end else if (ftq_ovr_valid) begin
+      end else if (ftq_ovr_take) begin
         ptr_q <= ptr_inc(ftq_ovr_ptr);
       end else if (ftq_wr_take) begin
         ptr_q <= ptr_inc(ptr_q);
@@ -243,7 +246,7 @@ module tb;
       ftq_block[ftq_wr_ptr[FTQ_IDX_W-1:0]] <= ftq_wr_block;
       ftq_meta_written[ftq_wr_ptr[FTQ_IDX_W-1:0]] <= 1'b0;
     end
-    if (ftq_ovr_valid) begin
+    if (ftq_ovr_take) begin
       ftq_block[ftq_ovr_ptr[FTQ_IDX_W-1:0]] <= ftq_ovr_block;
     end
     if (ftq_meta_valid) begin
@@ -315,7 +318,7 @@ module tb;
       fired = ftq_wr_take;
 
       if (restart.valid) begin
-        if (ftq_wr_valid || ftq_ovr_valid) fail("write or override in a restart cycle");
+        if (ftq_wr_valid || ras_ovr_valid) fail("write or return-stack override in a restart cycle");
         have_expect = 1;
         expect_start = restart.pc;
         expect_hi_fault = restart.hi_fault;
@@ -1441,7 +1444,7 @@ module tb;
         end
         model_booted = 1;
         last_restart_cycle = cycle;
-      end else if (ftq_ovr_valid) begin
+      end else if (ftq_ovr_take) begin
         chain = m_apply_block(pre_state[ftq_ovr_ptr[FTQ_IDX_W-1:0]], ftq_ovr_block);
       end else if (ftq_wr_take) begin
         pre_state[ftq_wr_ptr[FTQ_IDX_W-1:0]] = chain;
@@ -1987,7 +1990,7 @@ module tb;
       if (call_pred_valid) begin
         wh_block_t b;
         b = ftq_block[call_pred.ptr[FTQ_IDX_W-1:0]];
-        if (ftq_ovr_valid && ftq_ovr_ptr == call_pred.ptr) b = ftq_ovr_block;
+        if (ftq_ovr_take && ftq_ovr_ptr == call_pred.ptr) b = ftq_ovr_block;
         calls_seen++;
         if (!b.taken || !(b.cfi_kind == CFI_CALL || b.cfi_kind == CFI_ICALL) ||
             call_pred.site != b.start + VA_W'(b.cfi_off) || call_pred.callee != b.target ||
@@ -2547,6 +2550,7 @@ module tb;
       btb_drain();
       ftq_wr_ready = 1'b1;
       force dut.ubtb_hit = 1'b0;
+      force dut.ubtb_shape = '0;
       do_restart(start, wh_ftq_ptr_t'(r));
       #1;
       if (!ftq_wr_take || ftq_wr_block.start != start || ftq_wr_block.len != BLOCK_OFF_W'(2)) begin
@@ -2560,6 +2564,7 @@ module tb;
                        start + VA_W'(2)));
       end
       release dut.ubtb_hit;
+      release dut.ubtb_shape;
       step(4);
       ftq_wr_ready = 1'b0;
     end
