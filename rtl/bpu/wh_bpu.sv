@@ -962,8 +962,11 @@ module wh_bpu
     end
   end
 
+  // The report is loaded from every P3 block, so that the restart's pointer
+  // compare, which kills a call and needs hold padding, reaches the valid
+  // bit alone and not the enables of the whole report.
   always_ff @(posedge clk) begin
-    if (p3_call) begin
+    if (p3_valid) begin
       call_pred.ptr <= p3.ptr;
       call_pred.site <= p3_take ? p3_new_site : p3_kept_site;
       call_pred.callee <= p3_final.target;
