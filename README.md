@@ -193,10 +193,10 @@ reset at the same edge. Only the whole design's reset into the synchronizer
 is a false path.
 
 Every row below is of this version's RTL under the crossing table of
-`syn/wh_ifu.sdc`. Seven of the 24 layouts miss the release check: the
+`syn/wh_ifu.sdc`. Six of the 24 layouts miss the release check: the
 large and small wh_bpu and wh_recovery and the large wh_icache and
 wh_uop_cache miss setup, each on paths to or from ports (known issues,
-Sign-off), and the small wh_uop_cache misses hold by 0.7 ps.
+Sign-off).
 The equivalence checks of both wh_cgp layouts ended undecided, as the large
 one's did in the previous version. Every other row passes,
 and every routed netlist that finished its equivalence check was proved
@@ -221,7 +221,7 @@ equal to the RTL.
 | wh_decoder | large | 37,605 logic (65,145 in all) | +60.0 ps | +10.2 ps | 163 to 184 ps | pass, with traffic (control outputs known, 96 micro-ops) |
 | wh_decoder | small | 15,788 logic (29,563 in all) | +58.9 ps | +2.4 ps | 177 to 195 ps | pass, with traffic (control outputs known, 48 micro-ops) |
 | wh_uop_cache | large | 368,234 logic (959,668 in all) | **-101.2 ps** | +11.9 ps | 376 to 443 ps | pass, with traffic (control outputs known, 32 micro-ops from the I-cache path and 16 from the cache, 0 refetches) |
-| wh_uop_cache | small | 206,720 logic (447,001 in all) | +6.7 ps | **-0.7 ps** | 328 to 377 ps | pass, with traffic (control outputs known, 32 micro-ops from the I-cache path and 16 from the cache, 0 refetches) |
+| wh_uop_cache | small | 211,289 logic (454,934 in all) | +6.7 ps | +25.2 ps | 328 to 377 ps | pass, with traffic (control outputs known, 32 micro-ops from the I-cache path and 16 from the cache, 0 refetches) |
 | wh_uop_queue | large | 90,968 logic (200,812 in all) | +33.5 ps | +14.9 ps | 197 to 224 ps | pass, with traffic (control outputs known, 144 micro-ops delivered) |
 | wh_uop_queue | small | 36,938 logic (81,358 in all) | +28.2 ps | +14.8 ps | 168 to 188 ps | pass, with traffic (control outputs known, 72 micro-ops delivered) |
 | wh_recovery | large | 2,501 logic (4,054 in all) | **-99.7 ps** | +5.0 ps | 187 to 198 ps | pass, with traffic (control outputs known, 4 restart cycles) |
@@ -243,8 +243,11 @@ Settings beyond the common ones, each for a unit whose first layout failed:
   (3.2 ps short from its last stage to `uop`). The micro-op caches aim
   25 ps past zero as well, because the large one's write data paths into
   its data RAMs ended 13.7 ps short with 5 ps. With 25 ps the large layout
-  of this RTL meets hold by 11.9 ps, and the small one ends 0.7 ps short on
-  one of those paths (its row in the table).
+  of this RTL meets hold by 11.9 ps. The small one met 25 ps on the global
+  route's wires, and the detailed route's extracted wires took 25.7 ps of
+  it back on one of those paths (`ins_data_q` into a data RAM's write
+  data), so its setup and hold are repaired once more on those wires after
+  the detailed route, which left +25.2 ps.
 - The register files of wh_icache, wh_ras and wh_uop_cache carry their pins
   on one edge. Scripts in `syn/` place them in rows or columns with every
   pin edge facing standard cells, at an offset from the M5 tracks that
@@ -254,7 +257,8 @@ Settings beyond the common ones, each for a unit whose first layout failed:
   columns of one way sent every data bit across the core and left the global
   route 197,000 tracks short. It is placed at a density of 0.40, because at
   0.60 hold repair found no room for its buffers beside the registers that
-  take the ports and ended at -136.1 ps.
+  take the ports and ended at -136.1 ps. The placer raises a density
+  under 0.44 to 0.44 in both of its cores, so 0.35 gives the same layout.
 - The large wh_bpu is laid out at 55% utilization with its clock pin at the
   middle of the top edge. Its RAM macros are 82% of its area, so the default
   40% left the rows 12% full, the clock pin landed at a corner, and the tree
@@ -366,7 +370,7 @@ Targets missed:
 - The release check (`make pnr` steps, section Layout and gate level) fails
   for six of the 24 unit layouts of this version: wh_bpu and
   wh_recovery in both builds and the large wh_icache miss setup on paths
-  to or from ports, and the large wh_uop_cache misses setup and hold. The
+  to or from ports, and the large wh_uop_cache misses setup. The
   wh_cgp layouts were not signed off. Sign-off below gives each worst path.
   The whole design meets 2,500 ps in its synthesis estimate by 82 ps large
   and misses it by 5 ps small, after one run of each.
@@ -568,7 +572,7 @@ Sign-off:
   the small decoder (+2.4 ps) and the large register block (+3.3 ps),
   although repair aims 5 ps past zero, and on wh_bpu (+0.4 ps large,
   +0.3 ps small), which aims 25 ps past zero.
-- Seven layouts of this version miss the release check (make pnr steps,
+- Six layouts of this version miss the release check (make pnr steps,
   section Layout and gate level). The wh_bpu, wh_ras, wh_ftq, wh_recovery
   and wh_uop_cache rows are new layouts of this RTL. wh_bpu and wh_ras were
   laid out once in each build, wh_ftq twice (the first on an earlier step
@@ -576,7 +580,8 @@ Sign-off:
   step of the RTL, then with port and hold settings that met setup closer
   but broke hold, and once on this RTL), and wh_uop_cache twice in each build (the first with a four-line output
   queue, whose large layout was killed for memory in global routing; a
-  third small layout of this RTL gave the same figures). The
+  third small layout of this RTL gave the same figures, and a fourth, with
+  the repair after the detailed route, is the row in the table). The
   large wh_icache's layout is the second after the previous version's. The
   worst paths:
   - wh_bpu, large -126.2 ps from `p1_pc` to `ftq_wr_block` through the
@@ -608,9 +613,20 @@ Sign-off:
     `exp_ptr_q` to `redirect_valid` on a launching clock at 424 ps, then
     `uq_wr_last_ptr` into the cut register (-85.3 ps); hold is met
     (+11.9 ps). The previous layout missed by 218.2 ps and hold by 10.3 ps.
-    The small one meets setup by 6.7 ps, against +29.6 ps before, and
-    misses hold by 0.7 ps from `ins_data_q` into a data RAM, against
-    +13.0 ps before, with hold repair aiming 25 ps past zero.
+    Both come from the clock tree, which reaches the registers at 376 to
+    443 ps at WC and 237 to 280 ps at BC. The redirect path starts 224 ps
+    behind the port clock. The inputs may change 150 ps after the edge at
+    BC, so hold repair puts 535 to 1,290 ps of buffers at WC on them, and
+    33 of the 35 registers that miss setup take inputs (`uq_wr_last_ptr`,
+    `uq_wr_fire`, `flush`, `ovr_block`, `ic_inval`). No setting of the
+    tree that we tried was shorter than the default, 437 to 454 ps on the
+    placed design: larger or smaller sink clusters, a looser or tighter
+    slew aim, larger buffers and inverters gave 379 to 555 ps with up to
+    101 ps of skew. A clock pin held at the middle of the left edge gave
+    the same layout, because the pin already lies there. The large layout
+    was not repeated.
+    The small one passes, +6.7 ps setup (+29.6 ps before) and +25.2 ps
+    hold, after the repair on the detailed route's wires.
   The large units' trees reach their registers at 360 to 620 ps at WC,
   against the 200 ps of port clock latency that the budgets assume, which
   costs their register-to-port paths up to about 400 ps.
