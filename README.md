@@ -144,10 +144,14 @@ another target. Accuracy is measured after the first quarter of the program.
 
 ### Layout and gate level
 
-Every unit is laid out on its own, in both builds, from one configuration
-(`syn/config.mk`) and one constraint file (`syn/wh_ifu.sdc`), by the steps of
-`make pnr`: `synth-unit`, `pnr-unit` and the release check (the small build
-with `SYNTH_BUILD=small`). The check asks for every net routed, no router DRC
+The whole design is past the size that the flow takes in one piece, so
+`make pnr` lays out every unit on its own, in both builds, from one
+configuration (`syn/config.mk`) and one constraint file (`syn/wh_ifu.sdc`).
+For each unit and build it runs `synth-unit`, `pnr-unit`, the release check
+and the routed netlist from X (`pnr-gate`), and then it runs the large
+netlist of `make synth` through one front-end test (`gate-top`) and its
+reset from X, so `make synth` goes first. It writes one line a check to
+`build/results/pnr.txt` and fails unless every line is a pass. The check asks for every net routed, no router DRC
 violation, no negative setup or recovery slack at the slow corner (WC) and
 no negative hold or removal slack at the fast corner (BC) with the extracted
 wires of the final route, and the routed netlist proved equal to the RTL.
