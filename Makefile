@@ -156,6 +156,9 @@ pnr-unit:
 # configuration and one constraint file.
 PNR_BUILDS := large small
 PNR_CHECKS = $(words $(PNR_BUILDS) $(PNR_BUILDS) $(PNR_UNITS) $(PNR_UNITS))
+# The last pass or fail line of a gate-level run, or a fail line naming the
+# run where it printed none.
+PNR_LINE = awk -v name=$(1) '/^(pass|fail) / { line = $$0 } END { print (line != "" ? line : "fail " name " (no result line)") }' | tee -a $(RESULTS)/pnr.txt
 
 pnr:
 	@mkdir -p $(RESULTS) $(OUT); rm -f $(RESULTS)/pnr.txt
@@ -163,13 +166,13 @@ pnr:
 	  { $(MAKE) --no-print-directory synth-unit UNIT=$$u SYNTH_BUILD=$$b && \
 	    $(MAKE) --no-print-directory pnr-unit UNIT=$$u SYNTH_BUILD=$$b; } > $(OUT)/pnr-$$u-$$b.log 2>&1; \
 	  tools/pnr_check.sh $$u $(OUT) $$b | tee -a $(RESULTS)/pnr.txt; \
-	  { $(MAKE) --no-print-directory pnr-gate UNIT=$$u SYNTH_BUILD=$$b GATE_VERILATOR=no \
-	      RESULTS=$(OUT)/pnr-gate-results 2>&1 || true; } | tail -1 | tee -a $(RESULTS)/pnr.txt; \
+	  $(MAKE) --no-print-directory pnr-gate UNIT=$$u SYNTH_BUILD=$$b GATE_VERILATOR=no \
+	      RESULTS=$(OUT)/pnr-gate-results 2>&1 | $(call PNR_LINE,pnr-gate-$$u-$$b); \
 	done; done
-	@{ $(MAKE) --no-print-directory gate-top SYNTH_BUILD=large \
-	    RESULTS=$(OUT)/pnr-gate-results 2>&1 || true; } | tail -1 | tee -a $(RESULTS)/pnr.txt
-	@{ $(MAKE) --no-print-directory pnr-gate UNIT=$(TOP) GATE_NETLIST=synth SYNTH_BUILD=large \
-	    GATE_VERILATOR=no RESULTS=$(OUT)/pnr-gate-results 2>&1 || true; } | tail -1 | tee -a $(RESULTS)/pnr.txt
+	@$(MAKE) --no-print-directory gate-top SYNTH_BUILD=large \
+	    RESULTS=$(OUT)/pnr-gate-results 2>&1 | $(call PNR_LINE,gate-top)
+	@$(MAKE) --no-print-directory pnr-gate UNIT=$(TOP) GATE_NETLIST=synth SYNTH_BUILD=large \
+	    GATE_VERILATOR=no RESULTS=$(OUT)/pnr-gate-results 2>&1 | $(call PNR_LINE,pnr-gate-$(TOP)-synth)
 	@lines=$$(wc -l < $(RESULTS)/pnr.txt); passed=$$(grep -c '^pass ' $(RESULTS)/pnr.txt); \
 	  echo "pnr: $$passed of $(PNR_CHECKS) checks passed"; \
 	  test "$$lines" -eq $(PNR_CHECKS) && test "$$passed" -eq $(PNR_CHECKS)
