@@ -43,9 +43,11 @@ PNR_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
     WH_ROUTED_HOLD_MARGIN=$(PNR_ROUTED_HOLD_MARGIN))
 
 # Layouts (unit and build) whose timing is repaired once more after the
-# detailed route, by tools/pnr_routed_repair.tcl.
-PNR_ROUTED_REPAIR ?= wh_uop_cache-small
-# Hold margin of that repair, in ps, as HOLD_SLACK_MARGIN of these layouts.
+# detailed route, by tools/pnr_routed_repair.tcl: those that missed setup or
+# hold on the extracted wires of the final route.
+PNR_ROUTED_REPAIR ?= wh_bpu wh_bpu-small wh_icache wh_uop_cache wh_uop_cache-small
+# Hold margin of that repair, in ps, the largest HOLD_SLACK_MARGIN of these
+# layouts.
 PNR_ROUTED_HOLD_MARGIN ?= 25
 
 # $(call PNR_RUN,top,work folder)
