@@ -40,7 +40,9 @@ PNR_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
   WH_SYNTH_DIR=$(abspath $(OUT))/synth \
   WORK_HOME=$(abspath $(2)) OPENROAD_EXE=$(LAYOUT_EXE) NUM_CORES=$(SYNTH_THREADS) \
   $(if $(filter $(1)$(SYNTH_SUFFIX),$(PNR_ROUTED_REPAIR)),POST_DETAIL_ROUTE_TCL=$(CURDIR)/tools/pnr_routed_repair.tcl \
-    WH_ROUTED_HOLD_MARGIN=$(PNR_ROUTED_HOLD_MARGIN))
+    WH_ROUTED_HOLD_MARGIN=$(PNR_ROUTED_HOLD_MARGIN)) \
+  $(if $(filter $(1)$(SYNTH_SUFFIX),$(PNR_TREE_SKEW)),CTS_ARGS="-sink_clustering_enable -repair_clock_nets \
+    -max_skew $(PNR_TREE_MAX_SKEW)")
 
 # Layouts (unit and build) whose timing is repaired once more after the
 # detailed route, by tools/pnr_routed_repair.tcl: those that missed setup or
@@ -49,6 +51,13 @@ PNR_ROUTED_REPAIR ?= wh_bpu wh_bpu-small wh_icache wh_uop_cache wh_uop_cache-sma
 # Hold margin of that repair, in ps, the largest HOLD_SLACK_MARGIN of these
 # layouts.
 PNR_ROUTED_HOLD_MARGIN ?= 25
+
+# Layouts whose clock tree is built with laypnr's bound on skew, in ps. Left
+# free, the large I-cache's tree spent 258 ps of skew on its own paths and
+# launched a register-to-port path 357 ps after the port clock. The flow's
+# other tree options stay as they are.
+PNR_TREE_SKEW ?= wh_icache
+PNR_TREE_MAX_SKEW ?= 100
 
 # $(call PNR_RUN,top,work folder)
 define PNR_RUN
