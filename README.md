@@ -136,9 +136,9 @@ another target. Accuracy is measured after the first quarter of the program.
 | Same, first 2,000-function program over four I-caches | at least 60% | 15.7% large (5,534 and 6,564); 8.3% small (17,430 and 19,009) | `make test`, callgraph256_miss_reduction_large, callgraph128_miss_reduction_small (known) |
 | Same, small build, first 500-function program over four of its I-caches | at least 60% | 54.2% (2,417 and 5,273) | `make test`, callgraph_s500_miss_reduction_small (known) |
 | Call-graph prefetches used | at least 50% | 87.2% large and 95.1% small on the acceptance programs; 67.9% small on the 2,000-function program over four small I-caches; 87.0% and 65.8% on the first 2,000-function program; 97.2% on the first 500-function program | `make test`, callgraph_deep2000_cgp_on_large, callgraph_deep500_cgp_on_small, callgraph_deep2000_128_cgp_on_small, callgraph256_cgp_on_large, callgraph128_cgp_on_small, callgraph_s500_cgp_on_small |
-| Clock, unit synthesis estimate with wires | 2,500 ps | under the port budgets of `syn/wh_ifu.sdc`, met by wh_ras (+30 ps large, +30 ps small), wh_cgp (+26, +40), wh_regs (+4, +10), wh_decoder (+5, +12), wh_uop_queue (+5, +2), wh_aligner (+2, +3), wh_itlb (+1, +4) and the small wh_uop_cache (+12); missed by wh_bpu (-135, -150), wh_recovery (-76, -75), wh_ftq (-46, -42), the large wh_uop_cache (-1) and wh_icache (-8, -12), each on a port path (known issues, Sign-off) | `make synth-unit UNIT=...` |
-| Clock, whole large design, synthesis estimate with wires | 2,500 ps | met with 82 ps to spare, without relaxing the clock; 908,122 cells, 276,617 µm² (RTL before the last watchdog change, see Sign-off) | `make synth` |
-| Clock, whole small design, synthesis estimate with wires | 2,500 ps | **missed by 5 ps**, from the return stack's walker response register to the prefetcher walker's state (`u_ras.u_walk.rsp` to `u_cgp.u_walk.st_q`); 565,045 cells, 125,700 µm² (RTL before the last watchdog change) | `make synth SYNTH_BUILD=small` |
+| Clock, unit synthesis estimate with wires | 2,500 ps | under the port budgets of `syn/wh_ifu.sdc`, met by wh_ras (+30 ps large, +30 ps small), wh_cgp (+26, +40), wh_regs (+4, +10), wh_decoder (+5, +12), wh_uop_queue (+5, +2), wh_aligner (+2, +3), wh_itlb (+1, +4) and the small wh_uop_cache (+12); missed by wh_bpu (-142, -142), wh_recovery (-76, -75), wh_ftq (-46, -42), the large wh_uop_cache (-1) and wh_icache (-8, -12), each on a port path (known issues, Sign-off) | `make synth-unit UNIT=...` |
+| Clock, whole large design, synthesis estimate with wires | 2,500 ps | met with 6 ps to spare, without relaxing the clock; 910,037 cells, 277,100 µm² | `make synth` |
+| Clock, whole small design, synthesis estimate with wires | 2,500 ps | **missed by 5 ps**, from the return stack's walker response register to the prefetcher walker's state (`u_ras.u_walk.rsp` to `u_cgp.u_walk.st_q`); 565,045 cells, 125,700 µm² (RTL before this version's BPU change, not repeated) | `make synth SYNTH_BUILD=small` |
 | Line and branch coverage of the RTL, both builds | 90% each | 99.6% of 6,838 lines, 99.2% of 2,024 branches, 46 of 46 cover points | `make coverage` |
 | `.ci/run` on 8 cores | about 30 minutes | **36 minutes** (2,132 s wall and 11,711 s of processor time for `.ci/run`, on a clean clone of this version's RTL with the micro-op cache's debt rule that was then taken back, beside two unit layouts; three checks failed there, page_ends_5016_uc3_large, recurse_small under Verilator and mutant M31, which are now a known line, the removed rule and a waiver) | `make ci`, `.ci/run` |
 
@@ -197,34 +197,34 @@ reset at the same edge. Only the whole design's reset into the synchronizer
 is a false path.
 
 Every row below is of this version's RTL under the crossing table of
-`syn/wh_ifu.sdc`. Six of the 24 layouts miss the release check: the
+`syn/wh_ifu.sdc`. Eight of the 24 layouts miss the release check: the
 large and small wh_bpu and wh_recovery and the large wh_icache and
-wh_uop_cache miss setup, each on paths to or from ports (known issues,
-Sign-off).
-The equivalence checks of both wh_cgp layouts ended undecided, as the large
-one's did in the previous version. Every other row passes,
-and every routed netlist that finished its equivalence check was proved
-equal to the RTL.
+wh_uop_cache miss setup, each on paths to or from ports, and the
+equivalence checks of both wh_cgp layouts end undecided (known issues,
+Sign-off). Every other row passes, and every routed netlist whose
+equivalence check finished was proved equal to the RTL. The wh_ftq,
+wh_uop_queue and small wh_icache rows are layouts of RTL that this version
+leaves as it was, and were not made again.
 
 | Unit | Build | Routed cells | Setup, WC | Hold, BC | Clock tree, WC | Routed netlist from X |
 |---|---|---|---|---|---|---|
-| wh_bpu | large | 133,191 logic (346,768 in all) | **-126.2 ps** | +0.4 ps | 184 to 408 ps | pass, with traffic (control outputs known, 200 blocks, 16 overrides, 184 metadata writes, 16 calls) |
-| wh_bpu | small | 118,557 logic (302,189 in all) | **-101.2 ps** | +0.3 ps | 154 to 266 ps | pass, with traffic (control outputs known, 200 blocks, 16 overrides, 184 metadata writes, 16 calls) |
+| wh_bpu | large | 144,743 logic (356,517 in all) | **-60.7 ps** | +1.1 ps | 153 to 373 ps | pass, with traffic (control outputs known, 200 blocks, 16 overrides, 184 metadata writes, 16 calls) |
+| wh_bpu | small | 125,014 logic (315,875 in all) | **-44.3 ps** | +0.9 ps | 174 to 303 ps | pass, with traffic (control outputs known, 200 blocks, 16 overrides, 184 metadata writes, 16 calls) |
 | wh_ras | large | 96,134 logic (223,342 in all) | +61.6 ps | +11.8 ps | 218 to 262 ps | pass, with traffic (calls, a restore, an override and two frame reads) |
 | wh_ras | small | 60,948 logic (142,368 in all) | +59.6 ps | +8.3 ps | 205 to 230 ps | pass, with traffic (calls, a restore, an override and two frame reads) |
 | wh_ftq | large | 87,114 logic (182,201 in all) | +0.6 ps | +8.2 ps | 151 to 361 ps | pass, with traffic (control outputs known, 8 blocks fetched) |
 | wh_ftq | small | 70,937 logic (142,616 in all) | +0.7 ps | +8.1 ps | 151 to 349 ps | pass, with traffic (control outputs known, 8 blocks fetched) |
-| wh_cgp | large | 52,243 logic (194,435 in all) | +123.4 ps | +10.9 ps | 186 to 237 ps | not run (equivalence undecided) |
-| wh_cgp | small | 46,625 logic (118,081 in all) | +121.8 ps | +12.1 ps | 155 to 224 ps | not run (equivalence undecided) |
+| wh_cgp | large | 52,243 logic (194,435 in all) | +123.4 ps | +10.9 ps | 186 to 237 ps | **fail**: `ras_rd_valid` and `cgp_valid` unknown from 5.18 us |
+| wh_cgp | small | 46,625 logic (118,081 in all) | +121.8 ps | +12.1 ps | 155 to 224 ps | **fail**: `ras_rd_valid` unknown from 1.34 us |
 | wh_itlb | large | 34,016 logic (79,553 in all) | +200.7 ps | +4.8 ps | 180 to 204 ps | pass, with traffic (control outputs known, 15 hits) |
 | wh_itlb | small | 22,726 logic (52,621 in all) | +241.0 ps | +5.0 ps | 181 to 200 ps | pass, with traffic (control outputs known, 15 hits) |
-| wh_icache | large | 310,262 logic (903,785 in all) | **-120.1 ps** | +9.5 ps | 303 to 561 ps | pass, with traffic (control outputs known, 10 packets, 8 bursts) |
+| wh_icache | large | 317,558 logic (913,907 in all) | **-23.2 ps** | +24.3 ps | 303 to 561 ps | pass, with traffic (control outputs known, 10 packets, 8 bursts) |
 | wh_icache | small | 150,084 logic (550,511 in all) | +40.2 ps | +7.1 ps | 262 to 451 ps | pass, with traffic (control outputs known, 10 packets, 6 bursts) |
 | wh_aligner | large | 39,061 logic (83,066 in all) | +120.8 ps | +2.1 ps | 177 to 196 ps | pass |
 | wh_aligner | small | 23,960 logic (50,597 in all) | +167.6 ps | +2.8 ps | 176 to 193 ps | pass |
 | wh_decoder | large | 37,605 logic (65,145 in all) | +60.0 ps | +10.2 ps | 163 to 184 ps | pass, with traffic (control outputs known, 96 micro-ops) |
 | wh_decoder | small | 15,788 logic (29,563 in all) | +58.9 ps | +2.4 ps | 177 to 195 ps | pass, with traffic (control outputs known, 48 micro-ops) |
-| wh_uop_cache | large | 368,234 logic (959,668 in all) | **-101.2 ps** | +11.9 ps | 376 to 443 ps | pass, with traffic (control outputs known, 32 micro-ops from the I-cache path and 16 from the cache, 0 refetches) |
+| wh_uop_cache | large | 378,550 logic (978,788 in all) | **-87.2 ps** | +26.0 ps | 376 to 443 ps | pass, with traffic (control outputs known, 32 micro-ops from the I-cache path and 16 from the cache, 0 refetches) |
 | wh_uop_cache | small | 211,289 logic (454,934 in all) | +6.7 ps | +25.2 ps | 328 to 377 ps | pass, with traffic (control outputs known, 32 micro-ops from the I-cache path and 16 from the cache, 0 refetches) |
 | wh_uop_queue | large | 90,968 logic (200,812 in all) | +33.5 ps | +14.9 ps | 197 to 224 ps | pass, with traffic (control outputs known, 144 micro-ops delivered) |
 | wh_uop_queue | small | 36,938 logic (81,358 in all) | +28.2 ps | +14.8 ps | 168 to 188 ps | pass, with traffic (control outputs known, 72 micro-ops delivered) |
@@ -251,7 +251,11 @@ Settings beyond the common ones, each for a unit whose first layout failed:
   route's wires, and the detailed route's extracted wires took 25.7 ps of
   it back on one of those paths (`ins_data_q` into a data RAM's write
   data), so its setup and hold are repaired once more on those wires after
-  the detailed route, which left +25.2 ps.
+  the detailed route, which left +25.2 ps. The large wh_bpu, wh_icache and
+  wh_uop_cache and the small wh_bpu take the same repair after the detailed
+  route (`PNR_ROUTED_REPAIR` in `tools/synth.mk`), because they miss setup
+  on the extracted wires. It took the large wh_icache from -120.1 ps to
+  -23.2 ps and the large wh_uop_cache from -101.2 ps to -87.2 ps.
 - The register files of wh_icache, wh_ras and wh_uop_cache carry their pins
   on one edge. Scripts in `syn/` place them in rows or columns with every
   pin edge facing standard cells, at an offset from the M5 tracks that
@@ -287,7 +291,8 @@ and checks that every control output is known from the reset edge on and
 every payload whose valid is high. Benches marked "with traffic" then drive
 known traffic and check it against their own expectations. With
 `GATE_NETLIST=synth` the same bench runs on the netlist of `synth-unit`.
-Every unit's bench passes on its netlist of synthesis in both builds, and
+Every unit's bench passes on its netlist of synthesis in both builds
+(wh_bpu's on the RTL before this version's BPU change), and
 `make pnr-gate UNIT=wh_ifu GATE_NETLIST=synth` runs the reset of the whole
 design:
 
@@ -297,8 +302,9 @@ design:
 | wh_ifu, large | pass: 67 cycles checked, 24 fills, 262 micro-ops delivered | `make pnr-gate UNIT=wh_ifu GATE_NETLIST=synth GATE_VERILATOR=no` |
 | wh_ifu, small | pass: 67 cycles checked, 6 fills, 96 micro-ops delivered | the same with `SYNTH_BUILD=small` |
 
-These gate-level runs of the whole design, and `make gate-top` below, were
-made on the previous version's RTL and not repeated on this one. The whole
+The large runs of the whole design, and `make gate-top` on straight_large
+below, are of this version's RTL; the small ones and loops_reset_large are
+of the previous version's RTL and were not repeated. The whole
 design's bench answers every fill with a line of NOPs and checks the
 delivered micro-ops too. `make gate-top` runs one front-end test of
 `dv/tests/list` on the whole design's netlist from `make synth`, from X, in
@@ -309,7 +315,7 @@ with the same cycle count as the RTL run:
 
 | Netlist and test | Result | Make target |
 |---|---|---|
-| large, straight_large | pass, 862 cycles, 2,189 of 2,189 trace entries matched (18 s, 2.1 GB peak) | `make gate-top` |
+| large, straight_large | pass, 862 cycles, 2,189 of 2,189 trace entries matched | `make gate-top` |
 | large, loops_reset_large | pass, 23,299 cycles with three resets in traffic, 17,226 of 17,226 trace entries matched (179 s, 2.8 GB peak) | `make gate-top GATE_TEST=loops_reset_large` |
 | small, straight_small | pass, 1,749 cycles, 2,189 of 2,189 trace entries matched (22 s) | `make gate-top SYNTH_BUILD=small` |
 
@@ -522,19 +528,16 @@ Sign-off:
   netlist the front-end bench checks the ports and the micro-op stream only,
   without the invariants of `formal/sva`. The Verilator half of the
   gate-level runs was left out for every unit but wh_regs and wh_recovery.
-- `make synth` ran once in each build, on the RTL before the last change of
-  the watchdog's clear (one term less in `wh_recovery`). The large design
-  meets 2,500 ps in its synthesis estimate by 82 ps; the small one misses
-  by 5 ps, from the return stack's walker response register to the
-  prefetcher walker's state, where the previous RTL met by 53 ps. No second
-  attempt was made. The timing analysis after synthesis, with ideal clocks
-  and no wires, shows -598.9 ps large and -507.9 ps small from
-  `redirect_valid` into the FTQ's metadata RAM, and hold of -69.3 ps large
-  and -68.4 ps small, before the repair that the unit layouts do. The reset
-  synchronizer's unbuffered output counts there as a large recovery
-  violation, as before. `make gate-top` and the whole design's
-  `make pnr-gate UNIT=wh_ifu GATE_NETLIST=synth` were not run on this RTL;
-  their results in section Layout and gate level are of the previous RTL.
+- `make synth` of the large build ran once on this RTL and meets 2,500 ps
+  in its synthesis estimate by 6 ps. The small build's ran on the RTL
+  before this version's BPU change and misses by 5 ps, from the return
+  stack's walker response register to the prefetcher walker's state; it
+  was not repeated. The timing analysis after synthesis, with ideal clocks
+  and no wires, shows -437.3 ps large from `redirect_valid` into the FTQ's
+  metadata RAM, and the reset synchronizer's unbuffered output counts
+  there as a large recovery violation, as before. `make gate-top` and the
+  whole design's `make pnr-gate UNIT=wh_ifu GATE_NETLIST=synth` pass on
+  the large netlist of this RTL (section Layout and gate level).
 - Thin margins in the unit synthesis estimates: wh_itlb meets 2,500 ps by
   1 ps (4 ps small), wh_aligner by 2 ps (3 ps small), wh_regs by 4 ps,
   wh_decoder by 5 ps and wh_uop_queue by 5 ps (2 ps small).
@@ -574,70 +577,54 @@ Sign-off:
   2.8 ps and 5.0 ps to spare.
 - Hold after routing is thin on the aligner (+2.1 ps large, +2.8 ps small),
   the small decoder (+2.4 ps) and the large register block (+3.3 ps),
-  although repair aims 5 ps past zero, and on wh_bpu (+0.4 ps large,
-  +0.3 ps small), which aims 25 ps past zero.
-- Six layouts of this version miss the release check (make pnr steps,
-  section Layout and gate level). The wh_bpu, wh_ras, wh_ftq, wh_recovery
-  and wh_uop_cache rows are new layouts of this RTL. wh_bpu and wh_ras were
-  laid out once in each build, wh_ftq twice (the first on an earlier step
-  of the RTL), wh_recovery five times in each build (twice on an earlier
-  step of the RTL, then with port and hold settings that met setup closer
-  but broke hold, and once on this RTL), and wh_uop_cache twice in each build (the first with a four-line output
-  queue, whose large layout was killed for memory in global routing; a
-  third small layout of this RTL gave the same figures, and a fourth, with
-  the repair after the detailed route, is the row in the table). The
-  large wh_icache's layout is the second after the previous version's. The
-  worst paths:
-  - wh_bpu, large -126.2 ps from `p1_pc` to `ftq_wr_block` through the
-    uBTB and the block former, on a launching clock that arrives at 358 ps
-    against the 200 ps of the port clock; small -101.2 ps from the return
-    stack's `top_valid` in `ras_ckpt` to the target bits of
-    `ftq_wr_block`, three cells from input to output, then `restart` to
-    `ftq_ovr_valid` (-94.4 ps). The previous layouts missed by 300.0 ps and
-    160.8 ps.
-  - wh_recovery, large -99.7 ps and small -92.0 ps, from the redirect's
-    block offset to `flush.ptr` (the choice between the redirected block and
-    the next one) and from `bpu_ovr_valid` to `flush`, input-to-output paths
-    through several units to which the budgets give almost no time here.
-    The release figures were -114.1 ps and -89.6 ps, and the previous
-    layouts -106.4 ps and -94.8 ps, so the small unit is 2.4 ps short of its
-    release figure. Without port buffers on the late ports the same RTL met
-    setup within -52.4 ps small and -57.0 ps large, but those paths, one to
-    four cells long, then missed hold at BC by 12.4 ps, because hold repair
-    does not pad a path that misses setup. With that repair allowed to take
-    setup slack, estimates on the global route's wires came to about
-    -86 ps, and the one layout of it ended at -104.1 ps small.
-  - wh_icache, large -120.1 ps, from `ra_req` into the prefetch drop
-    register through 924 ps of hold buffers. Every failing end of this
-    layout is an input path whose hold buffers leave 72 to 267 ps of hold
-    slack at BC, because hold was repaired on the global route's wires, on
-    which the tree arrives 60 to 90 ps later at BC than after extraction.
-    The previous version's layout missed by 41.6 ps from `flush` into F2.
-  - wh_uop_cache, large -101.2 ps from the expected-pointer register
-    `exp_ptr_q` to `redirect_valid` on a launching clock at 424 ps, then
-    `uq_wr_last_ptr` into the cut register (-85.3 ps); hold is met
-    (+11.9 ps). The previous layout missed by 218.2 ps and hold by 10.3 ps.
-    Both come from the clock tree, which reaches the registers at 376 to
-    443 ps at WC and 237 to 280 ps at BC. The redirect path starts 224 ps
-    behind the port clock. The inputs may change 150 ps after the edge at
-    BC, so hold repair puts 535 to 1,290 ps of buffers at WC on them, and
-    33 of the 35 registers that miss setup take inputs (`uq_wr_last_ptr`,
-    `uq_wr_fire`, `flush`, `ovr_block`, `ic_inval`). No setting of the
-    tree that we tried was shorter than the default, 437 to 454 ps on the
-    placed design: larger or smaller sink clusters, a looser or tighter
-    slew aim, larger buffers and inverters gave 379 to 555 ps with up to
-    101 ps of skew. A clock pin held at the middle of the left edge gave
-    the same layout, because the pin already lies there. The large layout
-    was not repeated.
-    The small one passes, +6.7 ps setup (+29.6 ps before) and +25.2 ps
-    hold, after the repair on the detailed route's wires.
+  although repair aims 5 ps past zero, and on wh_bpu (+1.1 ps large,
+  +0.9 ps small), which aims 25 ps past zero.
+- Eight layouts of this version miss the release check (`make pnr`,
+  section Layout and gate level), so `make pnr` fails. The worst paths:
+  - wh_bpu, large -60.7 ps and small -44.3 ps, on register-to-port and
+    port-to-port paths into `ftq_wr_block`. The BPU now forms the uBTB
+    block's shape when the entry is written, compares the uBTB tags a cycle
+    ahead and raises `ftq_ovr_valid` without the restart, which every
+    reader already ranks below it (microarchitecture, Branch prediction
+    pipeline).
+  - wh_recovery, large -99.7 ps and small -92.0 ps, from `bpu_ovr_valid`
+    and the backend `redirect` to `flush` and from `redirect_valid` to the
+    restart's valid bit. These paths are one to five cells from input to
+    output, and the crossing table gives them 0 ps (`bpu_ovr_valid` at
+    1,100 ps to `flush` at 1,150 ps, `redirect_valid` at 1,000 ps to the
+    restart's valid at 1,050 ps), less than the port buffers alone take.
+    The table hands wh_recovery the shortfall of the chains through it:
+    the backend redirect or BPU override through recovery to the registers
+    of every flush and restart reader needs more than the period in the
+    unit budgets. Closing them needs shorter flush and restart paths in the
+    readers, with a table set again from them, or the override and backend
+    valids carried to the readers themselves. Neither was done. Layouts
+    with the repair after the detailed route gave -98.4 ps and -92.5 ps.
+  - wh_icache, large -23.2 ps, from the tag bank select `u_tags.a_odd_q`
+    through the tag compare to `uc_inval`, on a launching clock that
+    arrives at 557 ps against the 200 ps of the port clock. Its tree spans
+    303 to 561 ps. A skew bound of 100 ps on the tree was tried for it and
+    for wh_bpu, and was no better.
+  - wh_uop_cache, large -87.2 ps, from `exp_ptr_q` to `redirect_valid` and
+    from `uq_wr_last_ptr` into the cut register. Its tree reaches the
+    registers at 376 to 443 ps at WC and 237 to 280 ps at BC, so the
+    register-to-port paths start about 200 ps behind the port clock, and
+    hold repair puts 535 to 1,290 ps of buffers on inputs that may change
+    150 ps after the edge at BC. Larger or smaller sink clusters, another
+    slew aim, larger buffers and inverters gave trees of 379 to 555 ps,
+    none shorter than the default.
   The large units' trees reach their registers at 360 to 620 ps at WC,
   against the 200 ps of port clock latency that the budgets assume, which
   costs their register-to-port paths up to about 400 ps.
 - The wh_cgp layouts meet setup and hold in both builds, but their
-  equivalence checks ended undecided (exit 2) after 1,200 s each, as the
-  large one's did in the previous version with 1,800 s and 3,600 s, so
-  neither is signed off and their gate benches were not run.
+  equivalence checks end undecided (exit 2). On the synthesized large
+  netlist the check also ends undecided after 1,200 s, with the registers
+  kept as written by synthesis, and after 1,500 s with the reset named, the
+  checker finding no relation between the registers of the two designs.
+  The large routed netlist also fails its reset bench: `ras_rd_valid` and
+  `cgp_valid` turn unknown from 5.18 us, and the small one's
+  `ras_rd_valid` from 1.34 us, while the synthesized netlists pass the same
+  bench. Neither was traced.
 - `make model`'s second model (the fetch pipeline) took 763 s on a loaded
   machine with its verifier held to two cores, past the five minutes that a
   model is meant to take. It was not timed on an idle machine.
