@@ -197,9 +197,9 @@ reset at the same edge. Only the whole design's reset into the synchronizer
 is a false path.
 
 Every row below is of this version's RTL under the crossing table of
-`syn/wh_ifu.sdc`. Eight of the 24 layouts miss the release check: the
-large and small wh_bpu and wh_recovery and the large wh_icache and
-wh_uop_cache miss setup, each on paths to or from ports, and the
+`syn/wh_ifu.sdc`. Seven of the 24 layouts miss the release check: the
+large and small wh_bpu and wh_recovery and the large wh_uop_cache miss
+setup, each on paths to or from ports, and the
 equivalence checks of both wh_cgp layouts end undecided (known issues,
 Sign-off). Every other row passes, and every routed netlist whose
 equivalence check finished was proved equal to the RTL. The wh_ftq,
@@ -218,7 +218,7 @@ leaves as it was, and were not made again.
 | wh_cgp | small | 46,625 logic (118,081 in all) | +121.8 ps | +12.1 ps | 155 to 224 ps | **fail**: `ras_rd_valid` unknown from 1.34 us |
 | wh_itlb | large | 34,016 logic (79,553 in all) | +200.7 ps | +4.8 ps | 180 to 204 ps | pass, with traffic (control outputs known, 15 hits) |
 | wh_itlb | small | 22,726 logic (52,621 in all) | +241.0 ps | +5.0 ps | 181 to 200 ps | pass, with traffic (control outputs known, 15 hits) |
-| wh_icache | large | 317,558 logic (913,907 in all) | **-23.2 ps** | +24.3 ps | 303 to 561 ps | pass, with traffic (control outputs known, 10 packets, 8 bursts) |
+| wh_icache | large | 289,946 logic (892,125 in all) | +1.3 ps | +23.7 ps | 399 to 513 ps | pass, with traffic (control outputs known, 10 packets, 8 bursts) |
 | wh_icache | small | 150,084 logic (550,511 in all) | +40.2 ps | +7.1 ps | 262 to 451 ps | pass, with traffic (control outputs known, 10 packets, 6 bursts) |
 | wh_aligner | large | 39,061 logic (83,066 in all) | +120.8 ps | +2.1 ps | 177 to 196 ps | pass |
 | wh_aligner | small | 23,960 logic (50,597 in all) | +167.6 ps | +2.8 ps | 176 to 193 ps | pass |
@@ -256,6 +256,13 @@ Settings beyond the common ones, each for a unit whose first layout failed:
   route (`PNR_ROUTED_REPAIR` in `tools/synth.mk`), because they miss setup
   on the extracted wires. It took the large wh_icache from -120.1 ps to
   -23.2 ps and the large wh_uop_cache from -101.2 ps to -87.2 ps.
+- The large wh_icache's clock tree is built with a bound of 100 ps on its
+  skew (`PNR_TREE_SKEW` in `tools/synth.mk`). Left free, the tree spanned
+  303 to 561 ps at WC and launched the tag bank select `u_tags.a_odd_q`,
+  on its way through the tag compare to `uc_inval`, 357 ps after the port
+  clock, which missed by 23.2 ps. With the bound the tree spans 399 to
+  513 ps and the layout meets by 1.3 ps. The same bound made wh_bpu worse
+  (-65.8 ps large, -52.3 ps small), so it is not used there.
 - The register files of wh_icache, wh_ras and wh_uop_cache carry their pins
   on one edge. Scripts in `syn/` place them in rows or columns with every
   pin edge facing standard cells, at an offset from the M5 tracks that
@@ -579,7 +586,7 @@ Sign-off:
   the small decoder (+2.4 ps) and the large register block (+3.3 ps),
   although repair aims 5 ps past zero, and on wh_bpu (+1.1 ps large,
   +0.9 ps small), which aims 25 ps past zero.
-- Eight layouts of this version miss the release check (`make pnr`,
+- Seven layouts of this version miss the release check (`make pnr`,
   section Layout and gate level), so `make pnr` fails. The worst paths:
   - wh_bpu, large -60.7 ps and small -44.3 ps, on register-to-port and
     port-to-port paths into `ftq_wr_block`. The BPU now forms the uBTB
@@ -600,11 +607,6 @@ Sign-off:
     readers, with a table set again from them, or the override and backend
     valids carried to the readers themselves. Neither was done. Layouts
     with the repair after the detailed route gave -98.4 ps and -92.5 ps.
-  - wh_icache, large -23.2 ps, from the tag bank select `u_tags.a_odd_q`
-    through the tag compare to `uc_inval`, on a launching clock that
-    arrives at 557 ps against the 200 ps of the port clock. Its tree spans
-    303 to 561 ps. A skew bound of 100 ps on the tree was tried for it and
-    for wh_bpu, and was no better.
   - wh_uop_cache, large -87.2 ps, from `exp_ptr_q` to `redirect_valid` and
     from `uq_wr_last_ptr` into the cut register. Its tree reaches the
     registers at 376 to 443 ps at WC and 237 to 280 ps at BC, so the
