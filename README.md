@@ -140,7 +140,7 @@ another target. Accuracy is measured after the first quarter of the program.
 | Clock, whole large design, synthesis estimate with wires | 2,500 ps | met with 6 ps to spare, without relaxing the clock; 910,037 cells, 277,100 µm² | `make synth` |
 | Clock, whole small design, synthesis estimate with wires | 2,500 ps | **missed by 5 ps**, from the return stack's walker response register to the prefetcher walker's state (`u_ras.u_walk.rsp` to `u_cgp.u_walk.st_q`); 565,045 cells, 125,700 µm² (RTL before this version's BPU change, not repeated) | `make synth SYNTH_BUILD=small` |
 | Line and branch coverage of the RTL, both builds | 90% each | 99.6% of 6,838 lines, 99.2% of 2,024 branches, 46 of 46 cover points | `make coverage` |
-| `.ci/run` on 8 cores | about 30 minutes | **36 minutes** (2,132 s wall and 11,711 s of processor time for `.ci/run`, on a clean clone of this version's RTL with the micro-op cache's debt rule that was then taken back, beside two unit layouts; three checks failed there, page_ends_5016_uc3_large, recurse_small under Verilator and mutant M31, which are now a known line, the removed rule and a waiver) | `make ci`, `.ci/run` |
+| `.ci/run` on 8 cores | about 30 minutes | **38 minutes** (2,271 s wall and 17,558 s of processor time, all 1,274 checks passed, on a clean clone of this version with no layout beside it; the slowest stages were the Verilator runs, 2,247 s, and the mutants, 2,233 s) | `make ci`, `.ci/run` |
 
 ### Layout and gate level
 
@@ -341,9 +341,8 @@ hangs: page_ends_5003_uc1_large under Verilator (below).
 
 Targets missed:
 
-- `.ci/run` took 36 minutes on 8 cores against about 30 (2,132 s wall for
-  `make ci`, beside two unit layouts), and 40 minutes (2,390 s) on idle cores
-  for the previous version.
+- `.ci/run` took 38 minutes on 8 cores against about 30 (2,271 s wall on
+  idle cores).
 
 - The call-graph prefetcher misses the 60% target on the large build's
   acceptance program and on the small build's program of the requirements'
