@@ -139,7 +139,7 @@ another target. Accuracy is measured after the first quarter of the program.
 | Clock, unit synthesis estimate with wires | 2,500 ps | under the port budgets of `syn/wh_ifu.sdc`, met by wh_ras (+30 ps large, +30 ps small), wh_cgp (+26, +40), wh_regs (+4, +10), wh_decoder (+5, +12), wh_uop_queue (+5, +2), wh_aligner (+2, +3), wh_itlb (+1, +4) and the small wh_uop_cache (+12); missed by wh_bpu (-142, -142), wh_recovery (-76, -75), wh_ftq (-46, -42), the large wh_uop_cache (-1) and wh_icache (-8, -12), each on a port path (known issues, Sign-off) | `make synth-unit UNIT=...` |
 | Clock, whole large design, synthesis estimate with wires | 2,500 ps | met with 6 ps to spare, without relaxing the clock; 910,037 cells, 277,100 µm² | `make synth` |
 | Clock, whole small design, synthesis estimate with wires | 2,500 ps | **missed by 5 ps**, from the return stack's walker response register to the prefetcher walker's state (`u_ras.u_walk.rsp` to `u_cgp.u_walk.st_q`); 565,045 cells, 125,700 µm² (RTL before this version's BPU change, not repeated) | `make synth SYNTH_BUILD=small` |
-| Line and branch coverage of the RTL, both builds | 90% each | 99.6% of 6,838 lines, 99.2% of 2,024 branches, 46 of 46 cover points | `make coverage` |
+| Line and branch coverage of the RTL, both builds | 90% each | 99.6% of 6,916 lines, 99.3% of 2,038 branches, 46 of 46 cover points | `make coverage` |
 | `.ci/run` on 8 cores | about 30 minutes | **38 minutes** (2,271 s wall and 17,558 s of processor time, all 1,274 checks passed, on a clean clone of this version with no layout beside it; the slowest stages were the Verilator runs, 2,247 s, and the mutants, 2,233 s) | `make ci`, `.ci/run` |
 
 ### Layout and gate level
