@@ -200,8 +200,9 @@ Every row below is of this version's RTL under the crossing table of
 `syn/wh_ifu.sdc`. Seven of the 24 layouts miss the release check: the
 large and small wh_bpu and wh_recovery and the large wh_uop_cache miss
 setup, each on paths to or from ports, and the
-equivalence checks of both wh_cgp layouts end undecided (known issues,
-Sign-off). Every other row passes, and every routed netlist whose
+equivalence checks of both wh_cgp layouts end undecided, and their routed
+netlists fail their reset benches (known issues, Sign-off). Every other row
+passes, and every routed netlist whose
 equivalence check finished was proved equal to the RTL. The wh_ftq,
 wh_uop_queue and small wh_icache rows are layouts of RTL that this version
 leaves as it was, and were not made again.
@@ -383,13 +384,13 @@ Targets missed:
 - Probe refresh often finds no free cycle: on the large acceptance run 7,142
   of about 24,000 refreshes were dropped after their 4-cycle window, because
   demand touches the replacement state almost every cycle.
-- The release check (`make pnr` steps, section Layout and gate level) fails
-  for six of the 24 unit layouts of this version: wh_bpu and
-  wh_recovery in both builds and the large wh_icache miss setup on paths
-  to or from ports, and the large wh_uop_cache misses setup. The
-  wh_cgp layouts were not signed off. Sign-off below gives each worst path.
-  The whole design meets 2,500 ps in its synthesis estimate by 82 ps large
-  and misses it by 5 ps small, after one run of each.
+- `make pnr` fails on seven of the 24 unit layouts of this version: wh_bpu
+  and wh_recovery in both builds and the large wh_uop_cache miss setup on
+  paths to or from ports, and the equivalence checks of both wh_cgp layouts
+  end undecided, whose routed netlists also fail their reset benches.
+  Sign-off below gives each worst path. The whole design meets 2,500 ps in
+  its synthesis estimate by 6 ps large, and missed it by 5 ps small on the
+  RTL before this version's BPU change.
 - Five units miss 2,500 ps in their synthesis estimates under the port
   budgets of `syn/wh_ifu.sdc` (`make synth-unit`), each on a port path that
   is part of a path through several units (see Sign-off): wh_bpu by 135 ps
