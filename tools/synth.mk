@@ -71,8 +71,8 @@ endef
 # RELEASE LAYOUT CHECK
 # Every net routed, no router violation, setup met at the slow corner and hold
 # at the fast one, and the routed netlist proved equal to the RTL.
-# $(call PNR_CHECK,top)
-PNR_CHECK = tools/pnr_check.sh $(1) $(OUT) $(SYNTH_BUILD)
+# $(call PNR_CHECK,top[,build]), the build SYNTH_BUILD's when not given
+PNR_CHECK = tools/pnr_check.sh $(1) $(OUT) $(or $(2),$(SYNTH_BUILD))
 
 # Units of the release layout check, in the order they are run. The whole
 # design is far past the size that the flow takes in one piece.
