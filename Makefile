@@ -165,7 +165,7 @@ pnr:
 	@for b in $(PNR_BUILDS); do for u in $(PNR_UNITS); do \
 	  { $(MAKE) --no-print-directory synth-unit UNIT=$$u SYNTH_BUILD=$$b && \
 	    $(MAKE) --no-print-directory pnr-unit UNIT=$$u SYNTH_BUILD=$$b; } > $(OUT)/pnr-$$u-$$b.log 2>&1; \
-	  tools/pnr_check.sh $$u $(OUT) $$b | tee -a $(RESULTS)/pnr.txt; \
+	  $(call PNR_CHECK,$$u,$$b) | tee -a $(RESULTS)/pnr.txt; \
 	  $(MAKE) --no-print-directory pnr-gate UNIT=$$u SYNTH_BUILD=$$b GATE_VERILATOR=no \
 	      RESULTS=$(OUT)/pnr-gate-results 2>&1 | $(call PNR_LINE,pnr-gate-$$u-$$b); \
 	done; done
