@@ -393,8 +393,8 @@ Targets missed:
   RTL before this version's BPU change.
 - Five units miss 2,500 ps in their synthesis estimates under the port
   budgets of `syn/wh_ifu.sdc` (`make synth-unit`), each on a port path that
-  is part of a path through several units (see Sign-off): wh_bpu by 135 ps
-  large and 150 ps small, wh_recovery by 76 ps and 75 ps, wh_ftq by 46 ps
+  is part of a path through several units (see Sign-off): wh_bpu by 142 ps
+  large and 142 ps small, wh_recovery by 76 ps and 75 ps, wh_ftq by 46 ps
   and 42 ps, the large wh_uop_cache by 1 ps and wh_icache by 8 ps and
   12 ps. The small wh_uop_cache meets by 12 ps. The figures of wh_bpu, wh_ras, wh_ftq, wh_recovery and
   wh_uop_cache are of this RTL, from the synthesis step of their layouts.
