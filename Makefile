@@ -14,7 +14,7 @@ RTL_F_small := rtl/wh_ifu_small.f
 
 export SIM SIM_SEED SIM_RANDOM_TEMPLATE
 
-.PHONY: all ci lint elab test unit top verilator formal mutants coverage coverage-report model synth synth-unit synth-units pnr-unit pnr pnr-gate gate-top summary clean
+.PHONY: all ci lint elab test unit top verilator formal mutants coverage coverage-report model synth synth-unit synth-units pnr-unit pnr pnr-tally pnr-gate gate-top summary clean
 
 all: ci
 
@@ -155,7 +155,10 @@ pnr-unit:
 # design is too large for one layout, so the units go one by one from one
 # configuration and one constraint file.
 PNR_BUILDS := large small
-PNR_CHECKS = $(words $(PNR_BUILDS) $(PNR_BUILDS) $(PNR_UNITS) $(PNR_UNITS))
+# Two lines a unit and build (release check, routed netlist from X), then
+# gate-top and the whole design's reset.
+PNR_CHECKS = $(words $(foreach b,$(PNR_BUILDS),$(foreach u,$(PNR_UNITS),$(u)-$(b)-check $(u)-$(b)-gate)) gate-top $(TOP)-synth)
+PNR_FILE ?= $(RESULTS)/pnr.txt
 # The last pass or fail line of a gate-level run, or a fail line naming the
 # run where it printed none.
 PNR_LINE = awk -v name=$(1) '/^(pass|fail) / { line = $$0 } END { print (line != "" ? line : "fail " name " (no result line)") }' | tee -a $(RESULTS)/pnr.txt
@@ -173,7 +176,12 @@ pnr:
 	    RESULTS=$(OUT)/pnr-gate-results 2>&1 | $(call PNR_LINE,gate-top)
 	@$(MAKE) --no-print-directory pnr-gate UNIT=$(TOP) GATE_NETLIST=synth SYNTH_BUILD=large \
 	    GATE_VERILATOR=no RESULTS=$(OUT)/pnr-gate-results 2>&1 | $(call PNR_LINE,pnr-gate-$(TOP)-synth)
-	@lines=$$(wc -l < $(RESULTS)/pnr.txt); passed=$$(grep -c '^pass ' $(RESULTS)/pnr.txt); \
+	@$(MAKE) --no-print-directory pnr-tally PNR_FILE=$(RESULTS)/pnr.txt
+
+# The pass step of make pnr on its result file, or on another one given as
+# PNR_FILE: passes when the file holds PNR_CHECKS lines, each a pass line.
+pnr-tally:
+	@lines=$$(wc -l < $(PNR_FILE)) || exit 1; passed=$$(grep -c '^pass ' $(PNR_FILE)); \
 	  echo "pnr: $$passed of $(PNR_CHECKS) checks passed"; \
 	  test "$$lines" -eq $(PNR_CHECKS) && test "$$passed" -eq $(PNR_CHECKS)
 

@@ -151,7 +151,10 @@ For each unit and build it runs `synth-unit`, `pnr-unit`, the release check
 and the routed netlist from X (`pnr-gate`), and then it runs the large
 netlist of `make synth` through one front-end test (`gate-top`) and its
 reset from X, so `make synth` goes first. It writes one line a check to
-`build/results/pnr.txt` and fails unless every line is a pass. The check asks for every net routed, no router DRC
+`build/results/pnr.txt`, 50 lines (two a unit and build, and the two
+whole-design runs), and fails unless it holds them all and each is a pass;
+`make pnr-tally PNR_FILE=...` counts a result file the same way. The check
+asks for every net routed, no router DRC
 violation, no negative setup or recovery slack at the slow corner (WC) and
 no negative hold or removal slack at the fast corner (BC) with the extracted
 wires of the final route, and the routed netlist proved equal to the RTL.
