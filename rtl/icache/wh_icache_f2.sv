@@ -388,14 +388,30 @@ module wh_icache_f2
   // ---------------------------------------------------------------------------
   // F2: PACKET
   // ---------------------------------------------------------------------------
+  // An override of the F2 block lets its packet leave in the same cycle with
+  // the new block when the lines of both lengths passed, because the start is
+  // kept and F1 read the bytes of any length. A block at a page end can wait
+  // on the next block for the second parcel of its last instruction, so the
+  // packet must not lose a cycle there. The new geometry enters the lookup
+  // check beside the old one, so the compare path gains no level.
+  logic  ovr_judge;
+  logic  ovr_ok;
+  geom_t pkt_geom;
+  logic  look_ok;
+  logic  ready_ok;
+
+  assign ovr_judge = ovr_f2 && xl_ok && (f2_look_q || f2_ready_q);
+  assign ovr_ok = block_ok(ovr_geom, f2_fault_q, look_cur);
+  assign pkt_geom = ovr_f2 ? (f2_geom_q | ovr_geom) : f2_geom_q;
+  assign look_ok = block_ok(pkt_geom, f2_fault_q, look_now);
+  assign ready_ok = !ovr_f2 || block_ok(ovr_geom, f2_fault_q, f2_stat_q);
+
   // Offset of line B's first byte in the block (64 minus the start offset)
   logic [BLOCK_OFF_W-1:0] b_off;
 
-  // An override of the F2 block holds its packet for a cycle, so that it
-  // leaves with the new block.
   assign b_off = BLOCK_OFF_W'(0) - BLOCK_OFF_W'(f2_block_q.start[LINE_OFF_W-1:0]);
-  assign fpkt_valid = f2_valid_q && !ovr_f2
-                   && (xl_fault || (xl_ok && ((f2_look_q && eval_ok) || f2_ready_q)));
+  assign fpkt_valid = f2_valid_q
+                   && (xl_fault || (xl_ok && ((f2_look_q && look_ok) || (f2_ready_q && ready_ok))));
   assign f2_fire = fpkt_valid && fpkt_ready;
   assign f2_kill = flushed(flush_hit_all, flush.valid, flush.ptr, f2_ptr_q);
   assign f2_open = !f2_valid_q || f2_fire;
@@ -404,7 +420,7 @@ module wh_icache_f2
   always_comb begin
     fpkt = '0;
     fpkt.ptr = f2_ptr_q;
-    fpkt.block = f2_block_q;
+    fpkt.block = ovr_f2 ? ovr_block : f2_block_q;
     fpkt.parcels = f2_look_q ? parcels : f2_parcels_q;
     if (xl_fault) begin
       fpkt.fault_valid = 1'b1;
@@ -414,7 +430,7 @@ module wh_icache_f2
       fpkt.fault_valid = 1'b1;
       fpkt.fault_cause = EXC_INSTR_ACCESS;
       fpkt.fault_off   = '0;
-    end else if (f2_fault_q[LB] && f2_geom_q.use_b) begin
+    end else if (f2_fault_q[LB] && (ovr_f2 ? ovr_geom.use_b : f2_geom_q.use_b)) begin
       fpkt.fault_valid = 1'b1;
       fpkt.fault_cause = EXC_INSTR_ACCESS;
       fpkt.fault_off   = b_off;
@@ -428,14 +444,9 @@ module wh_icache_f2
   // F2: STATE
   // ---------------------------------------------------------------------------
   // An override that finds the packet complete or nearly so judges the new
-  // length against the lookup result: the packet leaves in the next cycle
-  // when every line the new block needs hit, else the block reads again and
-  // goes through miss handling with its new length.
-  logic ovr_judge;
-  logic ovr_ok;
-
-  assign ovr_judge = ovr_f2 && xl_ok && (f2_look_q || f2_ready_q);
-  assign ovr_ok = block_ok(ovr_geom, f2_fault_q, look_cur);
+  // length against the lookup result. When every line the new block needs
+  // hit, the packet leaves with it (or stays ready under backpressure), else
+  // the block reads again and goes through miss handling with its new length.
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -615,8 +626,11 @@ module wh_icache_f2
       eval && act[l] && multi[l] |-> tag_err[l] && (inv_mask[l] & match[l]) == match[l]);
   end
 
-  a_ovr_no_packet :
-  assert property (@(posedge clk) disable iff (in_reset) ovr_f2 |-> !fpkt_valid);
+  // A packet that leaves in its override cycle carries the new block, and
+  // every line that block needs passed.
+  a_ovr_packet_new_block :
+  assert property (@(posedge clk) disable iff (in_reset)
+    ovr_f2 && fpkt_valid |-> fpkt.block == ovr_block && (xl_fault || ovr_ok));
   a_hold_one_line :
   assert property (@(posedge clk) disable iff (in_reset) $onehot0(nx_wake & {NLINE{done_valid}}));
   a_hold_distinct :

@@ -166,6 +166,7 @@ module tb_icache;
   int unsigned p_ovr;
   int unsigned overrides;
   int unsigned ovr_at[6];  // F0, F1, holding slot, F2 with data, F2 waiting, not fetched
+  int unsigned ovr_sent;  // packets that left in their override's cycle
   int unsigned ev_dm;
   int unsigned ev_issued;
   int unsigned ev_used;
@@ -182,6 +183,8 @@ module tb_icache;
   longint unsigned last_alloc_line;
   longint unsigned inval_cycle[2][$];  // cycle of every inclusion report
   longint unsigned ovr_pkt_cycle;  // cycle the last overridden block left
+  longint unsigned ovr_pkt_gap;  // cycles from the packet before it
+  longint unsigned last_pkt_cycle;
   wh_ftq_ptr_t ovr_watch;
   bit ovr_watch_valid;
 
@@ -263,7 +266,9 @@ module tb_icache;
     end
     if (ovr_watch_valid && p.ptr == ovr_watch) begin
       ovr_pkt_cycle = cycle;
+      ovr_pkt_gap   = cycle - last_pkt_cycle;
     end
+    last_pkt_cycle = cycle;
     pa = tlb.pa_of(b.start);
     line = pa >> 6;
     crossing = 32'(b.start % 64) + b.len > 64;
@@ -375,13 +380,8 @@ module tb_icache;
         last_fetch_line = 64'(fetch_block.start) >> 6;
         ftq.fetch_ptr   = ftq.inc(ftq.fetch_ptr);
       end
-      if (fpkt_valid && fpkt_ready && !is_flushed(flush, fpkt.ptr)) begin
-        if (ovr_valid && fpkt.ptr == ovr_ptr) begin
-          fail($sformatf("packet of block %0h left in the cycle of its override", ovr_ptr));
-        end
-        check_packet(fpkt);
-      end
-      // The override's own flush drops only younger blocks.
+      // The override's own flush drops only younger blocks. A packet of the
+      // overridden block that leaves in this cycle must carry the new block.
       if (ovr_valid) begin
         blk_t nb;
         nb = ftq.blk[32'(ovr_ptr)];
@@ -405,6 +405,12 @@ module tb_icache;
         end else begin
           ovr_at[5]++;
         end
+      end
+      if (fpkt_valid && fpkt_ready && !is_flushed(flush, fpkt.ptr)) begin
+        if (ovr_valid && fpkt.ptr == ovr_ptr) begin
+          ovr_sent++;
+        end
+        check_packet(fpkt);
       end
       if (flush.valid && !(ovr_valid && !flush.all && flush.ptr == ftq.inc(ovr_ptr))) begin
         if (flush.all) begin
@@ -1974,6 +1980,9 @@ module tb_icache;
     wh_ftq_ptr_t k;
     int unsigned n;
     k = ftq.write_ptr;
+    repeat (ftq.script.size()) begin
+      k = ftq.inc(k);
+    end
     send_block(start, len0);
     send_block(start + 64'(len0), 4);
     dir_ovr_blk.start = start;
@@ -2011,8 +2020,9 @@ module tb_icache;
   endtask
 
   // Shorter and longer overrides at F0, F1 and F2, on cached lines (the
-  // packet keeps its timing, or leaves one cycle late when F2 held it), with
-  // the new line cold or failing, and while F2 waits on a fill.
+  // packet keeps its timing, and leaves with the new block in the override's
+  // cycle at F2), with the new line cold or failing, and while F2 waits on a
+  // fill.
   task automatic test_override();
     longint unsigned base;
     longint unsigned start;
@@ -2038,7 +2048,7 @@ module tb_icache;
         wait_idle_axi(400);
         override_case(start, longer ? 12 : CFG.fetch_bytes, longer ? long_len : short_len, where,
                       what, delay);
-        want = (where == AT_F0) ? 2 : 1;
+        want = (where == AT_F0) ? 2 : (where == AT_F1) ? 1 : 0;
         if (where != AT_F2_HELD && delay != want) begin
           fail($sformatf(
                "override %s: packet %0d cycles after the override, expected %0d", what, delay, want
@@ -2085,6 +2095,43 @@ module tb_icache;
     axi.lat_max = 40;
     if (overrides != 13) begin
       fail($sformatf("override: %0d overrides applied, expected 13", overrides));
+    end
+  endtask
+
+  // A block that holds only the first parcel of an instruction split across
+  // a page end, and the next block, overridden in its first F2 cycle to the
+  // window, the window plus two and a shorter length. The instruction waits
+  // on the second block, so its packet must follow the first one's at once.
+  task automatic test_override_page_end();
+    longint unsigned page;
+    longint unsigned delay;
+    int unsigned lens[3];
+    directed_setup();
+    lens = '{CFG.fetch_bytes, CFG.fetch_bytes + 2, 4};
+    for (int unsigned i = 0; i < 3; i++) begin
+      for (int unsigned j = 0; j < 3; j++) begin
+        string what;
+        page = 64'h8009_1000 + 64'((i * 3 + j) * 'h1000);
+        what = $sformatf("page end %0h, next block to %0d", page, lens[i]);
+        send_block(page - 2, 2);
+        send_block(page, CFG.fetch_bytes + 2);
+        wait_delivered(400, "page end warm");
+        wait_idle_axi(400);
+        send_block(page - 2, 2);
+        override_case(page, 6, lens[i], AT_F2, what, delay);
+        if (delay != 0 || ovr_pkt_gap != 1) begin
+          fail($sformatf(
+               "override %s: packet %0d cycles after the override and %0d after the block before, expected 0 and 1",
+               what,
+               delay,
+               ovr_pkt_gap
+               ));
+        end
+      end
+    end
+    if (ovr_sent != 9) begin
+      fail($sformatf(
+           "override page end: %0d packets left in their override's cycle, expected 9", ovr_sent));
     end
   endtask
 
@@ -3023,7 +3070,10 @@ module tb_icache;
     ev_cgp_unused = 0;
     busy_lookups = 0;
     pf_xlates = 0;
+    ovr_sent = 0;
     ovr_pkt_cycle = 0;
+    ovr_pkt_gap = 0;
+    last_pkt_cycle = 0;
     ovr_watch = '0;
     ovr_watch_valid = 0;
     dir_ovr_arm = 0;
@@ -3116,6 +3166,7 @@ module tb_icache;
       "stream_interleaved": test_stream(1);
       "latency": test_latency();
       "override": test_override();
+      "override_page_end": test_override_page_end();
       "walk": test_walk();
       "events": test_events();
       "pf_cap": test_pf_cap();
@@ -3171,8 +3222,8 @@ module tb_icache;
     $display("events: demand miss %0d, prefetch issued %0d, used %0d, dropped %0d", ev_dm,
              ev_issued, ev_used, ev_dropped);
     $display(
-        "overrides at F0 %0d, F1 %0d, holding slot %0d, F2 with data %0d, F2 waiting %0d, not fetched %0d",
-        ovr_at[0], ovr_at[1], ovr_at[2], ovr_at[3], ovr_at[4], ovr_at[5]);
+        "overrides at F0 %0d, F1 %0d, holding slot %0d, F2 with data %0d, F2 waiting %0d, not fetched %0d, packets sent in the override cycle %0d",
+        ovr_at[0], ovr_at[1], ovr_at[2], ovr_at[3], ovr_at[4], ovr_at[5], ovr_sent);
     $display("errors logged: tag %0d, data %0d, demand bus %0d, prefetch bus %0d",
              err_count[ERR_IC_TAG_PARITY], err_count[ERR_IC_DATA_PARITY],
              err_count[ERR_DEMAND_BUS], err_count[ERR_PREFETCH_BUS]);
