@@ -745,6 +745,16 @@ in a packet, and that none of those ways is valid in the next cycle. A flip
 that turns a tag into that of a line held nowhere else gives a wrong hit,
 which parity cannot detect.
 
+An override of the block in F2 never delays its packet on a hit. F2 checks
+the lookup against the halves and lines of both the old and the new length,
+and when all of them hit the packet leaves in the override's cycle with the
+new block. A new length that needs a line or half that missed or failed
+parity makes the block read again and go through miss handling. The rule
+matters after a redirect to an instruction split across a page end. The
+target's block holds only the first parcel, and the next block, which the
+BPU often overrides at P2 and P3 while it is in F1 and F2, brings the
+second, so a held packet would cost the redirect a cycle.
+
 The top level of the I-cache only connects its parts. ``wh_icache_front``
 holds F0, F1, the holding slot and the choice of each lookup, and
 ``wh_icache_f2`` the compare, miss handling, hold for replay and packet.
