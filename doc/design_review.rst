@@ -367,7 +367,7 @@ got wrong, in the same form as above.
      - uc_switch_large was listed for its slow micro-op cache hits on a check that also held the I-cache limit, so a refetch to a page-crossing instruction that took 11 cycles on an I-cache hit was reported as known and not seen.
      - M
      - A check, not a design change. The two limits are the checks ``redirect-latency-uc`` and ``redirect-latency-ic``, and a known line names the one it excuses. The 11-cycle case is listed on its own.
-     - uc_switch_large (known on both, each case in its line); every front-end test
+     - uc_switch_large; every front-end test
    * - CHK-1
      - The port checker matched CTRL writes on the full APB address, while the register block ignores address bits 1:0, so in cfi_settings_large it missed a write that cleared UC_EN and took 50 redirects in I-cache mode for slow micro-op cache hits. It also claimed lines keyed after a full line of a block, which the interface specification does not claim.
      - m
@@ -700,5 +700,5 @@ are in the RTL now.
    * - 60
      - A redirect goes to a block that holds only the first parcel of an instruction split across a page end, and the BPU overrides the next block with a different block while its packet is in the I-cache's F2 stage. F2 holds the packet a cycle so that it leaves with the new block, and the instruction reaches the delivery port 11 cycles after the redirect on an I-cache hit, against 10.
      - M
-     - None yet. Letting the packet leave in the override cycle puts the late P3 decision on the packet's valid and block on their way to the aligner. Listed as a known issue.
-     - uc_switch_large (known)
+     - The packet leaves in the override's cycle with the new block when the lookup passed every line and half of both lengths, and only a new length that needs a line or half that missed or failed parity reads again. The new geometry enters the lookup check beside the old one, so the tag compare gains no level on its way to the packet's valid, and the new block reaches the packet through one select on its way to the aligner's input register.
+     - icache/override_page_end, icache/override_page_end_small (the next block overridden in its first F2 cycle follows the first parcel's block at once); icache/override, icache/override_small; icache/random_large_ovr, icache/random_small_ovr (packets that leave in their override's cycle checked against the new block); uc_switch_large
