@@ -388,12 +388,10 @@ module wh_icache_f2
   // ---------------------------------------------------------------------------
   // F2: PACKET
   // ---------------------------------------------------------------------------
-  // An override of the F2 block lets its packet leave in the same cycle with
-  // the new block when the lines of both lengths passed, because the start is
-  // kept and F1 read the bytes of any length. A block at a page end can wait
-  // on the next block for the second parcel of its last instruction, so the
-  // packet must not lose a cycle there. The new geometry enters the lookup
-  // check beside the old one, so the compare path gains no level.
+  // An override of the F2 block sends the packet in the same cycle with the
+  // new block when the lookup passed both lengths, since the start is kept
+  // and F1 read the bytes of any length. Both geometries enter one lookup
+  // check, so the compare path gains no level.
   logic  ovr_judge;
   logic  ovr_ok;
   geom_t pkt_geom;
