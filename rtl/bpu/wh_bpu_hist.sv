@@ -75,9 +75,12 @@ module wh_bpu_hist
     end
   end
 
+  // A backend restart names a fused transfer by its first instruction, and
+  // a predicted block by its second, 4 bytes on. The replay takes the second,
+  // so that the path history is the same either way.
   always_ff @(posedge clk) begin
     if (restart.valid) begin
-      replay_off <= restart.off;
+      replay_off <= restart.off + ((restart.len > 4'd4) ? BLOCK_OFF_W'(4) : BLOCK_OFF_W'(0));
       replay_branch <= restart.cfi == CFI_BRANCH;
       replay_taken <= restart.taken && (restart.cfi != CFI_NONE);
       replay_branch_taken <= restart.taken;

@@ -85,9 +85,27 @@ module wh_bpu_train
     end
   end
 
+  // The backend names a fused transfer by its first instruction, with the
+  // pair's length. Both transferring idioms start with a 32-bit instruction,
+  // so the record is moved to the second one, where predecode finds it and
+  // reports the indirect kind of a JALR. The learned block then ends past
+  // the pair, and the pair stays in one block.
+  logic fused_mis;
+
+  assign fused_mis = train.mispredict && (train.mis_len > 4'd4);
+
   always_ff @(posedge clk) begin
     if (accept) begin
       rec <= train;
+      if (fused_mis) begin
+        rec.mis_off <= train.mis_off + BLOCK_OFF_W'(4);
+        rec.mis_len <= train.mis_len - 4'd4;
+        if (train.mis_cfi == CFI_CALL) begin
+          rec.mis_cfi <= CFI_ICALL;
+        end else if (train.mis_cfi == CFI_JUMP) begin
+          rec.mis_cfi <= CFI_IND;
+        end
+      end
     end
   end
 

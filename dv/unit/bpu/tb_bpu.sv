@@ -2570,6 +2570,106 @@ module tb;
     end
   endtask
 
+  // A mispredicted fused pair (a compare and BEQ or BNE, or AUIPC and JALR)
+  // is named by its first instruction, which is 32-bit, with the pair's
+  // length. The block learned from it must end after the pair, with the
+  // transfer on the second instruction as predecode reports it, so that a
+  // later block from the same start keeps the pair in one block. Half of
+  // the records come with the predecode summary of the cut block.
+  task automatic run_fused();
+    check_on = 0;
+    ftq_wr_ready = 1'b0;
+    while (!dut.btb_sweep_done || !dut.pred_ready) step();
+    do_restart(48'h0000_8000_0000);
+    step(4);
+    check_on = 1;
+    for (int i = 0; i < 8; i++) begin
+      logic [VA_W-1:0] start;
+      logic [VA_W-1:0] target;
+      int len;
+      int off;
+      int second;
+      bit second_rvc;
+      wh_cfi_e named;
+      wh_cfi_e learned;
+      entry_t e;
+      wh_train_t t;
+      wh_bpu_meta_t meta;
+      wh_block_t got;
+      start = 48'h0000_8000_0e50 + VA_W'(i) * 48'h0000_0000_2040;
+      target = start - VA_W'('h2c) - VA_W'(i * 'h100);
+      len = (i % 2 == 0) ? 8 : 6;
+      second_rvc = len == 6;
+      off = 2 * $urandom_range(0, (W - len) / 2);
+      second = off + 4;
+      named = (i % 4 < 2) ? CFI_BRANCH : CFI_CALL;
+      learned = (named == CFI_CALL) ? CFI_ICALL : CFI_BRANCH;
+
+      e = make_entry(3, start, target);
+      if (learned == CFI_BRANCH) begin
+        e.cond_off = second;
+        e.cond_rvc = second_rvc;
+      end else begin
+        e.cond_valid = 0;
+        e.cond_taken = 0;
+        e.jump_valid = 1;
+        e.jump_off = second;
+        e.jump_kind = learned;
+        e.jump_rvc = second_rvc;
+        e.jump_target = target;
+      end
+
+      t = '0;
+      t.start = start;
+      t.len = BLOCK_OFF_W'(off + len);
+      t.pred.start = start;
+      t.pred.len = BLOCK_OFF_W'(W);
+      t.mispredict = 1'b1;
+      t.mis_off = BLOCK_OFF_W'(off);
+      t.mis_len = 4'(len);
+      t.mis_cfi = named;
+      t.mis_taken = 1'b1;
+      t.mis_target = target;
+      if (i < 4) begin
+        t.pd_valid = 1'b1;
+        t.pd.cfi_valid[0] = 1'b1;
+        t.pd.cfi_off[0] = BLOCK_OFF_W'(second);
+        t.pd.cfi_kind[0] = learned;
+        t.pd.cfi_target[0] = (learned == CFI_BRANCH) ? target : '0;
+        t.pd.cfi_len[0] = second_rvc ? 4'd2 : 4'd4;
+        t.pd.br_mask[second/2] = learned == CFI_BRANCH;
+      end
+      // The record carries the metadata of a lookup, so that the bimodal
+      // counter learns the direction and the BTB picks the way.
+      ftq_wr_ready = 1'b1;
+      do_restart(start, wh_ftq_ptr_t'(2 * i));
+      step();
+      ftq_wr_ready = 1'b0;
+      step(6);
+      meta = wh_bpu_meta_t'(ftq_meta_mem[(2*i+1)%FTQ_N][$bits(wh_bpu_meta_t)-1:0]);
+      if (!ftq_meta_written[(2*i+1)%FTQ_N] || ftq_block[(2*i+1)%FTQ_N].start != start ||
+          !meta.btb_read) begin
+        fail($sformatf("no lookup metadata for the block at %h", start));
+      end
+      t.meta = ftq_meta_mem[(2*i+1)%FTQ_N];
+      send_train(t);
+      btb_drain();
+      model.set_entry(start, e);
+
+      ftq_wr_ready = 1'b1;
+      do_restart(start, wh_ftq_ptr_t'(2 * i));
+      step(4);
+      ftq_wr_ready = 1'b0;
+      step(4);
+      got = ftq_block[(2*i+1)%FTQ_N];
+      if (got.start != start || !got.taken || got.len != BLOCK_OFF_W'(off + len) ||
+          got.cfi_off != BLOCK_OFF_W'(second) || got.cfi_kind != learned) begin
+        fail($sformatf("fused pair at +%0d, %0d bytes: block %s, expected taken at +%0d to +%0d",
+                       off, len, block_str(got), second, off + len));
+      end
+    end
+  endtask
+
   initial begin
     errors = 0;
     cycle = 0;
@@ -2630,6 +2730,7 @@ module tb;
       "wrap":   run_wrap();
       "yield":  run_yield();
       "page_end": run_page_end();
+      "fused":  run_fused();
       default:  fail($sformatf("unknown test %s", test_name));
     endcase
 
