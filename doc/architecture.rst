@@ -91,6 +91,16 @@ anywhere in a line still fits one block. A predicted-taken transfer whose first
 parcel is the window's last parcel extends the block by 2 bytes, so every
 transfer can be predicted in the block that holds its first parcel.
 
+A fused compare and branch or AUIPC and JALR is predicted at its second
+instruction, where predecode finds the transfer, so a block predicted taken
+there ends after the pair and holds both instructions. The backend
+names a fused micro-op by its first instruction and gives the pair's length.
+That instruction is 32 bits long in both idioms, so training moves such a
+mispredict 4 bytes on, with the second instruction's length and, for a JALR,
+the indirect kind that predecode reports. The history replay of the restart
+takes the same position, so the path history matches a predicted block.
+
+
 Every instruction belongs to the block that holds its first parcel. When a
 block ends on the first parcel of a 32-bit instruction, the aligner keeps the
 parcel and completes the instruction with the first parcel of the next block,

@@ -616,6 +616,14 @@ of a program's layout.
        or call, run 2 to 8 times at random, so the closing branch
        mispredicts back to the head. A FENCE.I every round empties both
        caches while the predictors keep the loops.
+   * - ``uc_fuse_branch``
+     - A loop of eight ALU instructions and two fused compare-and-branch
+       pairs. The first branch goes either way at random and skips one
+       instruction when taken, so its mispredicts redirect to the compare of
+       the closing pair, which is taken seven times in eight. A FENCE.I
+       every round empties both caches while the predictors keep the loop,
+       so the line keyed at the compare is built again each round from a
+       block that the trained BTB entry shapes.
 
 The ``uc_next_override``, ``uc_short_blocks`` and ``uc_jump4`` runs require
 a micro-op cache hit sample (``+uc_redirect_limit=6``), and each target they
@@ -624,6 +632,9 @@ line built. On the released RTL all six took 9 cycles on such a redirect,
 and the I-cache path delivered it. With the line build's repairs only
 ``uc_short_blocks_large`` still does, and it is listed as known on
 ``redirect-latency-uc``.
+
+The ``uc_fuse_branch`` runs have the same requirement, on the redirects to
+the compare.
 
 We could not build the address-space case with QEMU user mode, which runs no
 SFENCE.VMA or ASID change, and the specification does not give the BTB tag
@@ -1234,8 +1245,12 @@ Unit tests
        warm-up (``bpu_interp_large``, ``bpu_interp_small``); backend restarts
        with ``inst_pc`` at zero, as recovery sends them, with the restored path
        history checked against the model in the cycle after every restart
-       (``bpu_repath_*``); and jumps whose targets lie in the next and the
-       previous 2 MB region (``bpu_cross_large``, ``bpu_cross_small``)
+       (``bpu_repath_*``); jumps whose targets lie in the next and the
+       previous 2 MB region (``bpu_cross_large``, ``bpu_cross_small``); and
+       mispredicts of every fused transfer form, named at the pair's first
+       instruction, after which the block from the same start must end after
+       the pair, taken at its second instruction (``bpu_fused_large``,
+       ``bpu_fused_small``)
    * - ftq
      - every redirect kind, overrides of fetched blocks, rewinds, bypass, full
        queue, checkpoints, run-ahead lines, retire-through commit, a block's
