@@ -100,7 +100,6 @@ mispredict 4 bytes on, with the second instruction's length and, for a JALR,
 the indirect kind that predecode reports. The history replay of the restart
 takes the same position, so the path history matches a predicted block.
 
-
 Every instruction belongs to the block that holds its first parcel. When a
 block ends on the first parcel of a 32-bit instruction, the aligner keeps the
 parcel and completes the instruction with the first parcel of the next block,
@@ -830,9 +829,7 @@ as recovery tracks it. We keep these rules:
   end inside the pair's first instruction, whose second instruction then
   belongs to the next block, even when the pair would redirect early. The
   I-cache path then delivers the two instructions unfused, each with its own
-  block. The one exception is a pair on the predicted slot whose second
-  instruction starts within the window plus 2 bytes, because its redirect
-  moves the block's end past the pair.
+  block.
 * The offset of the next block is computed at every hit from the kept
   micro-ops (end of the last kept instruction minus the block's end), never
   from a flag fixed when the line was built, because one line serves blocks
@@ -1014,11 +1011,11 @@ the micro-op path delivers it, the handover drops the I-cache path's copy of
 k. When it is taken, the micro-op cache also drops the other copies of k in
 U0 to U2, such as the next line of a long block.
 
-A fused AUIPC and JALR matches both the kind the decoder gives it (call or
-jump) and the indirect kind that predecode reports, and a slot learned at the
-first instruction of a fused transfer counts as on it, because the backend
-names a fused micro-op by its first instruction. The micro-op path's predecode
-summary and its restart give such a pair the indirect kind.
+A fused transfer is on the predicted slot only when the slot lies at its
+second instruction, as predecode sees it (see Fetch blocks). A fused AUIPC
+and JALR matches both the kind the decoder gives it (call or jump) and the
+indirect kind that predecode reports. The micro-op path's predecode summary
+and its restart give such a pair the indirect kind.
 
 Path switching
 ^^^^^^^^^^^^^^

@@ -9,8 +9,7 @@ module wh_uop_cache_check
     localparam int unsigned SET_W = $clog2(CFG.uc_sets),
     localparam int unsigned WAY_W = (WAYS > 1) ? $clog2(WAYS) : 1,
     localparam int unsigned DATA_W = $bits(uc_head_t) + SLOTS * $bits(uc_slot_t),
-    localparam int unsigned CNT_W = $clog2(SLOTS + 1),
-    localparam int unsigned MAX_LEN = CFG.fetch_bytes + 2
+    localparam int unsigned CNT_W = $clog2(SLOTS + 1)
 ) (
     input logic clk,
     input logic rst_n,
@@ -160,7 +159,6 @@ module wh_uop_cache_check
       logic hidden_jump;
       logic wrong_target;
       logic straddles;
-      logic across;
       u = slot[i].uop;
       u2_uop[i] = u;
       any_perr = any_perr || ^slot[i];
@@ -173,10 +171,7 @@ module wh_uop_cache_check
           uc_add3(u2_va_q, VA_W'({1'b0, u.rel} + 7'(cfi_pos(u.fused, u.rvc, u.cfi))), u.delta) : '0;
       cpos = u2_start[i] + uc_off_t'(cfi_pos(u.fused, u.rvc, u.cfi));
       kept[i] = SLOT_CNT_W'(i) < head.cnt && u2_start[i] < {1'b0, u2_block_q.len};
-      // The backend names a fused transfer by its first instruction, so the
-      // predictor can learn the slot there.
-      on_slot[i] = kept[i] && u2_block_q.taken && (cpos == {1'b0, u2_block_q.cfi_off} ||
-          (cpos != u2_start[i] && u2_start[i] == {1'b0, u2_block_q.cfi_off}));
+      on_slot[i] = kept[i] && u2_block_q.taken && cpos == {1'b0, u2_block_q.cfi_off};
       u2_pred[i] = on_slot[i] && kind_ok(u, u2_block_q.cfi_kind) &&
           (!is_direct(u.cfi) || (u.tgt_rel && u.delta == exp_delta));
 
@@ -188,16 +183,11 @@ module wh_uop_cache_check
       wrong_target = on_slot[i] && kind_ok(u, u2_block_q.cfi_kind) && is_direct(u.cfi) &&
           (u.delta != exp_delta || u2_start[i] + uc_off_t'(u.len) != {1'b0, u2_block_q.len});
       // A fused pair whose first instruction reaches the block end has its
-      // second one in the next block, and the pair must not form. Only a
-      // pair on the predicted slot may still redirect, because the redirect
-      // moves the end past it, unless its second instruction starts beyond
-      // the window plus 2 bytes, where no cut can reach.
+      // second one in the next block, and the pair must not form.
       straddles = u.fused && u2_start[i] + (u.rvc ? uc_off_t'(2) : uc_off_t'(4)) >=
           {1'b0, u2_block_q.len};
-      across = straddles && (!on_slot[i] ||
-          u2_start[i] + (u.rvc ? uc_off_t'(2) : uc_off_t'(4)) >= uc_off_t'(MAX_LEN));
       u2_redirect[i] = kept[i] && !redirect_any && u.tgt_rel && (hidden_jump || wrong_target) &&
-          !across;
+          !straddles;
 
       if (kept[i] && !redirect_any) begin
         u2_nkeep  = CNT_W'(i + 1);

@@ -7,8 +7,7 @@ module wh_uop_cache_deliver
     parameter type uop_t = wh_uop_t,
     localparam int unsigned SLOTS = CFG.uc_line_uops,
     localparam int unsigned DELIVER_W = CFG.deliver_w,
-    localparam int unsigned CNT_W = $clog2(SLOTS + 1),
-    localparam int unsigned MAX_LEN = CFG.fetch_bytes + 2
+    localparam int unsigned CNT_W = $clog2(SLOTS + 1)
 ) (
     input logic clk,
     input logic rst_n,
@@ -268,7 +267,6 @@ module wh_uop_cache_deliver
     logic on_slot;
     logic flaw;
     logic straddles;
-    logic across;
     logic hidden_jump;
     logic wrong_target;
     logic stop;
@@ -283,8 +281,7 @@ module wh_uop_cache_deliver
       cpos = u3_start_q[i] + uc_off_t'(cfi_pos(u.fused, u.rvc, u.cfi));
       uop_end = u3_start_q[i] + uc_off_t'(u.len);
       kept = SLOT_CNT_W'(i) < u3_cnt_q && u3_start_q[i] < {1'b0, u3_len_q};
-      on_slot = kept && u3_taken_q && (cpos == {1'b0, u3_cfi_off_q} ||
-          (cpos != u3_start_q[i] && u3_start_q[i] == {1'b0, u3_cfi_off_q}));
+      on_slot = kept && u3_taken_q && cpos == {1'b0, u3_cfi_off_q};
       re_pred[i] = on_slot && kind_ok(u, u3_cfi_kind_q) &&
           (!is_direct(u.cfi) || (u.tgt_rel && u3_target_of_q[i] == u3_target_q));
       hidden_jump = (u.cfi == CFI_JUMP || u.cfi == CFI_CALL) && !on_slot &&
@@ -293,12 +290,10 @@ module wh_uop_cache_deliver
           (u3_target_of_q[i] != u3_target_q || uop_end != {1'b0, u3_len_q});
       straddles = u.fused && u3_start_q[i] + (u.rvc ? uc_off_t'(2) : uc_off_t'(4)) >=
           {1'b0, u3_len_q};
-      across = straddles && (!on_slot ||
-          u3_start_q[i] + (u.rvc ? uc_off_t'(2) : uc_off_t'(4)) >= uc_off_t'(MAX_LEN));
       flaw = ((u.cfi == CFI_JUMP || u.cfi == CFI_CALL) && !on_slot) ||
           (u3_taken_q && uop_end > {1'b0, u3_cfi_off_q} &&
            !(re_pred[i] && uop_end == {1'b0, u3_len_q})) || straddles;
-      re_redirect[i] = kept && !stop && u.tgt_rel && (hidden_jump || wrong_target) && !across;
+      re_redirect[i] = kept && !stop && u.tgt_rel && (hidden_jump || wrong_target) && !straddles;
       if (kept && !stop) begin
         if (re_redirect[i]) begin
           re_nkeep = CNT_W'(i + 1);

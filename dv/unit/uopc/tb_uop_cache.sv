@@ -343,10 +343,9 @@ module tb_uop_cache;
     u.cfi = in.cfi;
     u.target = in.target;
     u.instr = 32'(pc) ^ 32'hdead_0000;
-    // A fused transfer sits at its second instruction, and a slot learned at
-    // its first counts as on it.
+    // A fused transfer sits at its second instruction.
     cpos = off + ((in.fused && in.cfi != CFI_NONE) ? (in.rvc ? 2 : 4) : 0);
-    u.pred_taken = blk[p].taken && (int'(blk[p].cfi_off) == cpos || int'(blk[p].cfi_off) == off);
+    u.pred_taken = blk[p].taken && int'(blk[p].cfi_off) == cpos;
     u.pred_npc = u.pred_taken ? blk[p].target : pc + VA_W'(in.len);
     return u;
   endfunction
