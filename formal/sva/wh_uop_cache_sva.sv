@@ -150,7 +150,8 @@ endmodule
 
 // Concurrent check that a FENCE.I empties the line build, bound into it.
 module wh_uop_cache_build_sva #(
-    parameter int unsigned IN_W = 6
+    parameter int unsigned IN_W  = 6,
+    parameter int unsigned OUT_N = 6
 ) (
     input logic clk,
     input logic rst_n,
@@ -158,7 +159,7 @@ module wh_uop_cache_build_sva #(
     input logic [IN_W-1:0] stage_valid_q,
     input logic [IN_W-1:0] prep_valid_q,
     input logic buf_open_q,
-    input logic [2:0] out_used_q
+    input logic [OUT_N-1:0] out_used_q
 );
 
   logic fence_q;
@@ -195,10 +196,10 @@ module wh_uop_cache_build_incl_sva
     input wh_ftq_ptr_t buf_ptr,
     input logic [VA_W-1:0] buf_base,
     input logic [VA_W-1:0] buf_next,
-    input logic [1:0] emit,
-    input wh_ftq_ptr_t [1:0] emit_ptr,
-    input logic [1:0][VA_W-1:0] emit_base,
-    input logic [1:0][VA_W-1:0] emit_next
+    input logic [2:0] emit,
+    input wh_ftq_ptr_t [2:0] emit_ptr,
+    input logic [2:0][VA_W-1:0] emit_base,
+    input logic [2:0][VA_W-1:0] emit_next
 );
 
   // Cycle of each block's last lookup and of each I-cache set's last drop.
@@ -246,11 +247,11 @@ module wh_uop_cache_build_incl_sva
   // Taken from the tables before this cycle's update, so that a drop in the
   // cycle of the check, which the design applies at the same edge, is left out
   logic open_dropped;
-  logic [1:0] emit_dropped;
+  logic [2:0] emit_dropped;
 
   always_comb begin
     open_dropped = dropped(buf_ptr, buf_base, buf_next);
-    for (int e = 0; e < 2; e++) begin
+    for (int e = 0; e < 3; e++) begin
       emit_dropped[e] = dropped(emit_ptr[e], emit_base[e], emit_next[e]);
     end
   end
@@ -265,6 +266,8 @@ module wh_uop_cache_build_incl_sva
   assert property (@(posedge clk) disable iff (!rst_n) emit[0] |-> !emit_dropped[0]);
   sva_second_line_not_dropped :
   assert property (@(posedge clk) disable iff (!rst_n) emit[1] |-> !emit_dropped[1]);
+  sva_third_line_not_dropped :
+  assert property (@(posedge clk) disable iff (!rst_n) emit[2] |-> !emit_dropped[2]);
 
 endmodule
 
@@ -275,7 +278,12 @@ bind wh_uop_cache_array wh_uop_cache_array_sva #(
 ) u_uop_cache_array_sva (
     .*
 );
-bind wh_uop_cache_build wh_uop_cache_build_sva #(.IN_W(IN_W)) u_uop_cache_build_sva (.*);
+bind wh_uop_cache_build wh_uop_cache_build_sva #(
+    .IN_W (IN_W),
+    .OUT_N(OUT_N)
+) u_uop_cache_build_sva (
+    .*
+);
 bind wh_uop_cache_build wh_uop_cache_build_incl_sva #(.CFG(CFG)) u_uop_cache_build_incl_sva (
     .clk(clk),
     .rst_n(rst_n),
@@ -288,7 +296,7 @@ bind wh_uop_cache_build wh_uop_cache_build_incl_sva #(.CFG(CFG)) u_uop_cache_bui
     .buf_base(buf_data_q.base),
     .buf_next(buf_data_q.next_pc),
     .emit(emit),
-    .emit_ptr({emit_buf[1].ptr, emit_buf[0].ptr}),
-    .emit_base({emit_buf[1].base, emit_buf[0].base}),
-    .emit_next({emit_buf[1].next_pc, emit_buf[0].next_pc})
+    .emit_ptr({emit_buf[2].ptr, emit_buf[1].ptr, emit_buf[0].ptr}),
+    .emit_base({emit_buf[2].base, emit_buf[1].base, emit_buf[0].base}),
+    .emit_next({emit_buf[2].next_pc, emit_buf[1].next_pc, emit_buf[0].next_pc})
 );

@@ -100,6 +100,9 @@ module wh_uop_cache_build_formal
       .line_set(line_set),
       .line_tag(line_tag),
       .line_data(line_data),
+      .line_next_valid(),
+      .line_next_set(),
+      .ready(),
       .wr_last_len(),
       .wr_last_len_ok(),
       .first_valid(),
@@ -194,7 +197,7 @@ module wh_uop_cache_build_formal
   logic live_q;  // out of reset for a cycle
   logic fence_q;
   logic open_dropped;
-  logic [1:0] emit_dropped;
+  logic [2:0] emit_dropped;
 
   always_ff @(posedge clk) begin
     live_q  <= rst_n && !init;
@@ -204,7 +207,7 @@ module wh_uop_cache_build_formal
   always_comb begin
     open_dropped = u_build.buf_open_q && u_build.buf_data_q.ptr == w_ptr_q && w_dropped_q &&
         touches(u_build.buf_data_q.base, w_line_q);
-    for (int e = 0; e < 2; e++) begin
+    for (int e = 0; e < 3; e++) begin
       emit_dropped[e] = u_build.emit[e] && u_build.emit_buf[e].ptr == w_ptr_q && w_dropped_q &&
           touches(u_build.emit_buf[e].base, w_line_q);
     end

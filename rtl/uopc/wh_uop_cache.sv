@@ -156,6 +156,9 @@ module wh_uop_cache
   logic [SET_W-1:0] line_set;
   logic [TAG_W-1:0] line_tag;
   logic [DATA_W-1:0] line_data;
+  logic line_next_valid;
+  logic [SET_W-1:0] line_next_set;
+  logic build_ready;
   logic line_written;
   logic [SET_W-1:0] line_written_set;
   logic [WAY_W-1:0] line_written_way;
@@ -202,6 +205,8 @@ module wh_uop_cache
       .chk_valid(chk_valid),
       .touch_valid(touch_valid),
       .touch_way(touch_way),
+      .wr_next_valid(line_next_valid),
+      .wr_next_set(line_next_set),
       .wr_valid(line_valid),
       .wr_set(line_set),
       .wr_tag(line_tag),
@@ -254,6 +259,9 @@ module wh_uop_cache
       .line_set(line_set),
       .line_tag(line_tag),
       .line_data(line_data),
+      .line_next_valid(line_next_valid),
+      .line_next_set(line_next_set),
+      .ready(build_ready),
       .wr_last_len(ic_last_len),
       .wr_last_len_ok(ic_last_len_ok),
       .first_valid(first_valid),
@@ -700,8 +708,9 @@ module wh_uop_cache
 
   // The I-cache path yields to an entry that a flush drops in the same
   // cycle, so that the decoder's ready and the queue's write stay off the
-  // flush. The decoder drops its own flushed micro-ops.
-  assign ic_wr_en = ic_owes && !ic_stale[0] && !req_valid && !u3_offer;
+  // flush. The decoder drops its own flushed micro-ops. It also waits while
+  // the line build may have no room for the lines of its group.
+  assign ic_wr_en = ic_owes && !ic_stale[0] && !req_valid && !u3_offer && build_ready;
   assign ic_drop = !ic_owes || (ic_stale[0] && !ic_mixed);
 
   assign busy = u1_valid || u2.valid || u3_valid || need_rewind_q || ic_busy_q ||

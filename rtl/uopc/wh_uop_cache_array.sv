@@ -5,8 +5,7 @@ module wh_uop_cache_array #(
     parameter  int unsigned TAG_W  = 41,
     parameter  int unsigned DATA_W = 1024,
     localparam int unsigned SET_W  = $clog2(SETS),
-    localparam int unsigned WAY_W  = (WAYS > 1) ? $clog2(WAYS) : 1,
-    localparam int unsigned HASH_W = 8
+    localparam int unsigned WAY_W  = (WAYS > 1) ? $clog2(WAYS) : 1
 ) (
     input logic clk,
     input logic rst_n,
@@ -31,7 +30,9 @@ module wh_uop_cache_array #(
     input  logic             touch_valid,
     input  logic [WAY_W-1:0] touch_way,
 
-    // Line install
+    // Line install, with the set of the next line read a cycle ahead
+    input logic wr_next_valid,
+    input logic [SET_W-1:0] wr_next_set,
     input logic wr_valid,
     input logic [SET_W-1:0] wr_set,
     input logic [TAG_W-1:0] wr_tag,
@@ -58,31 +59,19 @@ module wh_uop_cache_array #(
   logic [SETS-1:0][WAYS-1:0] valid_q;
   logic [WAY_W-1:0] rr_q;  // victim when every way of the set is marked used
   logic [SETS-1:0][WAYS-1:0] used_q;
-  logic [SETS-1:0][WAYS-1:0][HASH_W-1:0] hash_q;
 
   logic ins_valid_q;
   logic [SET_W-1:0] ins_set_q;
   logic [WAYS-1:0][SET_W-1:0] ins_addr_q;  // write address of each way's RAMs
   logic [WAY_W-1:0] ins_way_q;
-  logic [HASH_W-1:0] ins_hash_q;
   logic [TAG_W:0] ins_entry_q;
   logic [DATA_W-1:0] ins_data_q;
 
-  logic [HASH_W-1:0] wr_hash;
   logic [WAYS-1:0] wr_view;
   logic wr_same_set;
   logic wr_dup;
   logic wr_cleared;
   logic [WAY_W-1:0] wr_way;
-
-  function automatic logic [HASH_W-1:0] fold(input logic [TAG_W-1:0] tag);
-    logic [HASH_W-1:0] h;
-    h = '0;
-    for (int i = 0; i < TAG_W; i++) begin
-      h[i%HASH_W] ^= tag[i];
-    end
-    return h;
-  endfunction
 
   // Set clears are applied to the valid bits a cycle late, from a register,
   // because the I-cache raises its drops late in its cycle. An install is
@@ -104,10 +93,18 @@ module wh_uop_cache_array #(
     clr_set_q <= clr_set;
   end
 
-  // The I-cache path builds a block again whenever it delivers it. A folded
-  // copy of each tag in flops finds the copy already installed, so the ways of
-  // a set are not filled with duplicates. A false match only skips a build.
-  assign wr_hash = fold(wr_tag);
+  // The I-cache path builds a block again whenever it delivers it, so a line
+  // whose tag a valid way of its set holds is not installed, and no lookup
+  // can match two ways. The set's tags come from a copy of the tag RAMs, read
+  // a cycle ahead for the line that checks next, so the compare starts from
+  // registers. The line written at the end of that read cycle is not in the
+  // read and is forwarded, as is the line written in the check cycle.
+  logic [WAYS-1:0][TAG_W:0] copy_word;
+  logic prev_valid_q;
+  logic [SET_W-1:0] prev_set_q;
+  logic [WAY_W-1:0] prev_way_q;
+  logic [TAG_W-1:0] prev_tag_q;
+
   assign wr_same_set = ins_valid_q && ins_set_q == wr_set;
 
   logic [WAYS-1:0] wr_set_valid;  // without a pending clear
@@ -126,9 +123,14 @@ module wh_uop_cache_array #(
     if (wr_same_set) begin
       wr_view[ins_way_q] = 1'b1;
     end
-    wr_dup = wr_same_set && ins_hash_q == wr_hash;
+    wr_dup = wr_same_set && ins_entry_q[TAG_W-1:0] == wr_tag;
     for (int w = 0; w < WAYS; w++) begin
-      if (wr_set_valid[w] && hash_q[wr_set][w] == wr_hash) begin
+      logic [TAG_W-1:0] held;
+      held = copy_word[w][TAG_W-1:0];
+      if (prev_valid_q && prev_set_q == wr_set && prev_way_q == WAY_W'(w)) begin
+        held = prev_tag_q;
+      end
+      if (wr_set_valid[w] && !(wr_same_set && ins_way_q == WAY_W'(w)) && held == wr_tag) begin
         wr_dup = 1'b1;
       end
     end
@@ -215,7 +217,7 @@ module wh_uop_cache_array #(
 
       // A mark that would fill the set resets the others. The hit is marked
       // before the install.
-      used_n[s] = used_q[s];
+      used_n[s]  = used_q[s];
       if (touch_valid && chk_set == SET_W'(s)) begin
         used_n[s] = used_n[s] | touch_way_hot;
         if (used_n[s] == '1) begin
@@ -237,7 +239,9 @@ module wh_uop_cache_array #(
       used_q <= '0;
       rr_q <= '0;
       ins_valid_q <= 1'b0;
+      prev_valid_q <= 1'b0;
     end else begin
+      prev_valid_q <= ins_valid_q;
       valid_q <= valid_n;
       used_q <= used_n;
       if (ins_valid_q) begin
@@ -258,13 +262,12 @@ module wh_uop_cache_array #(
     if (wr_valid) begin
       ins_set_q   <= wr_set;
       ins_way_q   <= wr_way;
-      ins_hash_q  <= wr_hash;
       ins_entry_q <= {^wr_tag, wr_tag};
       ins_data_q  <= wr_data;
     end
-    if (ins_valid_q) begin
-      hash_q[ins_set_q][ins_way_q] <= ins_hash_q;
-    end
+    prev_set_q <= ins_set_q;
+    prev_way_q <= ins_way_q;
+    prev_tag_q <= ins_entry_q[TAG_W-1:0];
   end
 
   // ---------------------------------------------------------------------------
@@ -304,6 +307,20 @@ module wh_uop_cache_array #(
         .wdata(ins_data_q)
     );
 
+    // Written alike, so synthesis keeps one set of flops with two read ports
+    wh_ram_1r1w #(
+        .DEPTH(SETS),
+        .WIDTH(TAG_W + 1)
+    ) u_tag_copy (
+        .clk(clk),
+        .re(wr_next_valid),
+        .raddr(wr_next_set),
+        .rdata(copy_word[w]),
+        .we(we_way),
+        .waddr(ins_addr_q[w]),
+        .wdata(ins_entry_q)
+    );
+
     assign tag_rd[w]   = tag_word[w][TAG_W-1:0];
     assign tag_perr[w] = ^tag_word[w];
   end
@@ -320,13 +337,39 @@ module wh_uop_cache_array #(
   // ASSERTIONS
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
+  // Tags as written, to check that no install places a line that another
+  // valid way of the set holds
+  logic [TAG_W-1:0] written_tag_q[SETS][WAYS];
+  logic second_copy;
+  logic read_valid_q;
+  logic [SET_W-1:0] read_set_q;
+
+  always_ff @(posedge clk) begin
+    read_valid_q <= wr_next_valid;
+    read_set_q   <= wr_next_set;
+    if (ins_valid_q) begin
+      written_tag_q[ins_set_q][ins_way_q] <= ins_entry_q[TAG_W-1:0];
+    end
+  end
+
+  always_comb begin
+    second_copy = 1'b0;
+    for (int w = 0; w < WAYS; w++) begin
+      if (ins_valid_q && WAY_W'(w) != ins_way_q && valid_q[ins_set_q][w] &&
+          written_tag_q[ins_set_q][w] == ins_entry_q[TAG_W-1:0]) begin
+        second_copy = 1'b1;
+      end
+    end
+  end
+
   // The reset in disable iff is not a synchronous reset of any flop.
   /* verilator lint_off SYNCASYNCNET */
   a_wr_way_range :
   assert property (@(posedge clk) disable iff (!rst_n) wr_valid |-> 32'(wr_way) < WAYS);
   a_no_second_copy :
-  assert property (@(posedge clk) disable iff (!rst_n) ins_valid_q |->
-    !(valid_q[ins_set_q][ins_way_q] && hash_q[ins_set_q][ins_way_q] == ins_hash_q));
+  assert property (@(posedge clk) disable iff (!rst_n) !second_copy);
+  a_read_ahead :
+  assert property (@(posedge clk) disable iff (!rst_n) wr_valid |-> read_valid_q && read_set_q == wr_set);
   a_pending_clear_not_checked :
   assert property (@(posedge clk) disable iff (!rst_n)
     clr_valid_q[0] && clr_set_q[0] == chk_set |-> chk_valid == '0);

@@ -44,6 +44,9 @@ module wh_uop_cache_build
     output logic [SET_W-1:0] line_set,
     output logic [TAG_W-1:0] line_tag,
     output logic [DATA_W-1:0] line_data,
+    output logic line_next_valid,  // line installed in the next cycle
+    output logic [SET_W-1:0] line_next_set,
+    output logic ready,  // the I-cache path may write the queue
 
     // Block of the last micro-op taken in this cycle
     output logic [BLOCK_OFF_W-1:0] wr_last_len,
@@ -59,6 +62,10 @@ module wh_uop_cache_build
   localparam int unsigned CNT_W = $clog2(SLOTS + 1);
   localparam int unsigned IC_SET_W = $clog2(CFG.ic_sets);
   localparam int unsigned DROP_CNT_W = $clog2(DROP_HIST + 2);
+  localparam int unsigned GROUP_BLOCKS = 2;  // blocks in a decode group, as the aligner forms them
+  localparam int unsigned EMIT_N = GROUP_BLOCKS + 1;  // lines closed in a cycle
+  localparam int unsigned OUT_N = 6;  // install queue entries
+  localparam int unsigned ROOM_W = $clog2(OUT_N + 2 * IN_W + 2);
 
   if (DROP_HIST < 3) begin : gen_drop_hist_check
     $error("wh_uop_cache_build: DROP_HIST must hold at least three drops");
@@ -437,13 +444,44 @@ module wh_uop_cache_build
     end
   end
 
+  // Lines a group in the preparation can add to the install queue, at most
+  // one a block. A new block whose first lookup hit builds no line. The first
+  // block may instead continue a line that fills up and starts another.
+  logic [ROOM_W-1:0] prep_starts_n;
+  logic [ROOM_W-1:0] prep_starts_q;
+  logic [ROOM_W-1:0] stage_starts;  // the same for the staged group, without its records
+
+  always_comb begin
+    prep_starts_n = '0;
+    stage_starts  = '0;
+    for (int j = 0; j < IN_W; j++) begin
+      if (stage_valid_q[j] && (j == 0 || !prep_n[j].same_ptr)) begin
+        stage_starts = stage_starts + ROOM_W'(1);
+        if (!prep_n[j].bad && (j == 0 || !prep_n[j].hit)) begin
+          prep_starts_n = prep_starts_n + ROOM_W'(1);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      prep_starts_q <= '0;
+    end else if (!en || fence_i) begin
+      prep_starts_q <= '0;
+    end else begin
+      prep_starts_q <= prep_starts_n;
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // LINE ASSEMBLY
   // ---------------------------------------------------------------------------
   // A line starts only at the first micro-op of a block or right after a full
   // line, so that it begins where a lookup at the restart point can find it.
-  // Two closed lines a cycle are kept, and a third is dropped, because a third
-  // output would lengthen the slowest path of the unit.
+  // A group holds micro-ops of at most two blocks, so it starts at most two
+  // lines and closes at most three: the line left open before it and the two
+  // it starts.
   logic buf_open_q;
   line_buf_t buf_data_q;
   line_buf_t buf_n;
@@ -451,11 +489,13 @@ module wh_uop_cache_build
   wh_ftq_ptr_t seen_ptr_q;
   logic seen_valid_n;
   wh_ftq_ptr_t seen_ptr_n;
-  logic [1:0] emit;
+  logic [EMIT_N-1:0] emit_taken;  // queue entries the closed lines take
+  logic [EMIT_N-1:0] emit;  // closed lines that go on to install
   /* verilator lint_off UNUSEDSIGNAL */  // the assembly state of a closed line
-  line_buf_t emit_buf[2];
+  line_buf_t emit_buf[EMIT_N];
   /* verilator lint_on UNUSEDSIGNAL */
-  logic [1:0] emit_ok;  // the closed line may install, after this cycle's drop and flush
+  logic [EMIT_N-1:0] emit_ok;  // the closed line may install, after this cycle's drop and flush
+  logic emit_over;  // a fourth line closed
   logic first_n;
   wh_ftq_ptr_t first_ptr_n;
   logic [14:1] first_idx_n;
@@ -497,8 +537,10 @@ module wh_uop_cache_build
     seen_valid_n = seen_valid_q;
     seen_ptr_n = seen_ptr_q;
     emit = '0;
-    emit_buf[0] = '0;
-    emit_buf[1] = '0;
+    emit_over = 1'b0;
+    for (int e = 0; e < EMIT_N; e++) begin
+      emit_buf[e] = '0;
+    end
     emit_ok = '0;
     first_n = 1'b0;
     first_ptr_n = '0;
@@ -538,6 +580,11 @@ module wh_uop_cache_build
             end else if (!emit[1]) begin
               emit[1] = 1'b1;
               emit_buf[1] = b;
+            end else if (!emit[2]) begin
+              emit[2] = 1'b1;
+              emit_buf[2] = b;
+            end else begin
+              emit_over = 1'b1;
             end
           end
           b.open = 1'b0;
@@ -568,6 +615,11 @@ module wh_uop_cache_build
               end else if (!emit[1]) begin
                 emit[1] = 1'b1;
                 emit_buf[1] = b;
+              end else if (!emit[2]) begin
+                emit[2] = 1'b1;
+                emit_buf[2] = b;
+              end else begin
+                emit_over = 1'b1;
               end
             end
             b.open = 1'b0;
@@ -584,31 +636,31 @@ module wh_uop_cache_build
         end else if (!emit[1]) begin
           emit[1] = 1'b1;
           emit_buf[1] = b;
+        end else if (!emit[2]) begin
+          emit[2] = 1'b1;
+          emit_buf[2] = b;
+        end else begin
+          emit_over = 1'b1;
         end
       end
       b.open = 1'b0;
     end
 
     // Lines of an I-cache line dropped since their micro-ops reached the
-    // queue are not installed. A drop or flush of this cycle arrives late, so
-    // it only marks the closed line, which still takes its queue entry.
+    // queue are not installed. A line hit by an earlier drop leaves its entry
+    // empty, so that no drop steers the line data. A drop or flush of this
+    // cycle arrives late, so it only marks the closed line.
     if (b.open && inval_recent(b.base[LINE_OFF_W+:SET_W])) begin
       b.open = 1'b0;
     end
-    for (int e = 0; e < 2; e++) begin
-      if (emit[e] && (inval_hits(inval_stage_q, emit_buf[e].base[LINE_OFF_W+:SET_W]) ||
-                      inval_hits(inval_prep_q, emit_buf[e].base[LINE_OFF_W+:SET_W]))) begin
+    emit_taken = emit;
+    for (int e = 0; e < EMIT_N; e++) begin
+      logic [SET_W-1:0] set;
+      set = emit_buf[e].base[LINE_OFF_W+:SET_W];
+      if (inval_hits(inval_stage_q, set) || inval_hits(inval_prep_q, set)) begin
         emit[e] = 1'b0;
       end
-    end
-
-    // The output queue fills in order.
-    if (emit == 2'b10) begin
-      emit = 2'b01;
-      emit_buf[0] = emit_buf[1];
-    end
-    for (int e = 0; e < 2; e++) begin
-      emit_ok[e] = !inval_hits(ic_inval, emit_buf[e].base[LINE_OFF_W+:SET_W]) &&
+      emit_ok[e] = !inval_hits(ic_inval, set) &&
           !(flush.valid && !ftq_older(emit_buf[e].ptr, flush.ptr));
     end
 
@@ -622,6 +674,7 @@ module wh_uop_cache_build
     if (!en || fence_i) begin
       b.open = 1'b0;
       emit = '0;
+      emit_taken = '0;
       seen_valid_n = 1'b0;
       first_n = 1'b0;
     end else if (flush.valid) begin
@@ -639,13 +692,15 @@ module wh_uop_cache_build
     buf_n = b;
   end
 
-  // Up to two lines close in a cycle. They wait here and install one per
-  // cycle, the first entry in every cycle, so every waiting line moves up by
-  // one. A decode group can close two lines while earlier ones still wait,
-  // so the queue holds OUT_N lines, and a second line that finds every entry
-  // taken is dropped.
-  localparam int unsigned OUT_N = 3;
-
+  // ---------------------------------------------------------------------------
+  // INSTALL QUEUE
+  // ---------------------------------------------------------------------------
+  // The first entry installs in every cycle and every waiting line moves up
+  // by one. Closed lines go behind the waiting ones and never straight into
+  // the first entry, so the array reads the tags of a line's set a cycle
+  // before the line installs. Six entries keep the write of every line within
+  // 9 cycles of the queue write that closed it, so a lookup 8 cycles after
+  // that micro-op reached the delivery port finds the line.
   typedef struct packed {
     logic [SET_W-1:0]  set;
     logic [TAG_W-1:0]  tag;
@@ -665,58 +720,67 @@ module wh_uop_cache_build
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  logic [OUT_N-1:0] out_used_q;  // entries in use, from the first
+  logic [OUT_N-1:0] out_used_q;  // the entry holds a line
   logic [OUT_N-1:0] out_ok_q;  // the entry's line may install
   out_line_t out_q[OUT_N];
   logic [OUT_N-1:0] out_used_n;
   logic [OUT_N-1:0] out_ok_n;
   out_line_t out_n[OUT_N];
-  out_line_t emit_line[2];
+  out_line_t emit_line[EMIT_N];
+  logic [ROOM_W-1:0] out_base;  // entry of the first line closed in this cycle
 
-  assign emit_line[0] = out_of(emit_buf[0]);
-  assign emit_line[1] = out_of(emit_buf[1]);
+  for (genvar e = 0; e < EMIT_N; e++) begin : g_emit_line
+    assign emit_line[e] = out_of(emit_buf[e]);
+  end
 
-  // The entries a line takes follow from the registered use bits alone, so
-  // neither the drops nor the flush steer the line data. A waiting line that
-  // a drop hits moves up as usual and is only marked.
-  out_line_t out_up[OUT_N];  // the line of the entry above
-  logic [OUT_N-1:0] out_up_ok;
-
+  // The entries the closed lines take follow from the registered use bits
+  // alone, so neither the drops nor the flush steer the line data. A waiting
+  // line that a drop hits moves up as usual and is only marked.
   always_comb begin
-    out_up[OUT_N-1] = '0;
-    out_up_ok = '0;
-    for (int i = 0; i + 1 < OUT_N; i++) begin
-      out_up[i] = out_q[i+1];
-      out_up_ok[i] = out_ok_q[i+1] && !inval_hits(ic_inval, out_q[i+1].set);
+    out_base = ROOM_W'(1);
+    for (int i = 2; i < OUT_N; i++) begin
+      if (out_used_q[i]) begin
+        out_base = ROOM_W'(i);
+      end
     end
   end
 
   always_comb begin
-    logic [OUT_N+1:0] held;  // held[i+2]: entry i takes the line of the entry above
-    held = {1'b0, out_used_q[OUT_N-1:1], 2'b11};
     for (int i = 0; i < OUT_N; i++) begin
-      logic to_first;
-      logic to_second;
-      to_first  = !held[i+2] && held[i+1];
-      to_second = !held[i+2] && !held[i+1] && held[i];
-      if (held[i+2]) begin
-        out_n[i] = out_up[i];
-        out_used_n[i] = 1'b1;
-        out_ok_n[i] = out_up_ok[i];
-      end else if (to_first) begin
-        out_n[i] = emit_line[0];
-        out_used_n[i] = emit[0];
-        out_ok_n[i] = emit_ok[0];
+      out_n[i] = '0;
+      out_used_n[i] = 1'b0;
+      out_ok_n[i] = 1'b0;
+      if (ROOM_W'(i) < out_base) begin
+        if (i + 1 < OUT_N) begin
+          out_n[i] = out_q[i+1];
+          out_used_n[i] = out_used_q[i+1];
+          out_ok_n[i] = out_ok_q[i+1] && !inval_hits(ic_inval, out_q[i+1].set);
+        end
       end else begin
-        out_n[i] = emit_line[1];
-        out_used_n[i] = to_second && emit[1];
-        out_ok_n[i] = emit_ok[1];
+        for (int e = 0; e < EMIT_N; e++) begin
+          if (ROOM_W'(i) == out_base + ROOM_W'(e)) begin
+            out_n[i] = emit_line[e];
+            out_used_n[i] = emit[e];
+            out_ok_n[i] = emit_ok[e];
+          end
+        end
       end
     end
     if (!en || fence_i) begin
       out_used_n = '0;
     end
   end
+
+  // ADMISSION
+  // The I-cache path writes the queue only while every line that this group
+  // and those in flight can close still finds an entry. A group closes its
+  // lines two cycles after the write, and over those cycles the first entry
+  // installs three lines. The lines to come are the open line and those the
+  // groups in flight may start, and a new group starts at most two.
+  logic [ROOM_W-1:0] out_coming;
+
+  assign out_coming = ROOM_W'(buf_open_q && !buf_data_q.skip) + prep_starts_q + stage_starts;
+  assign ready = !en || out_coming + out_base <= ROOM_W'(OUT_N);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -745,15 +809,34 @@ module wh_uop_cache_build
   end
 
   assign line_valid = out_used_q[0] && out_ok_q[0];
-  assign line_set   = out_q[0].set;
-  assign line_tag   = out_q[0].tag;
-  assign line_data  = out_q[0].data;
-
+  assign line_set = out_q[0].set;
+  assign line_tag = out_q[0].tag;
+  assign line_data = out_q[0].data;
+  assign line_next_valid = out_used_q[1];
+  assign line_next_set = out_q[1].set;
 
   // ---------------------------------------------------------------------------
   // ASSERTIONS
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
+  logic [ROOM_W-1:0] group_blocks;
+  logic emit_lost;  // a closed line past the last entry
+
+  always_comb begin
+    emit_lost = 1'b0;
+    for (int e = 0; e < EMIT_N; e++) begin
+      if (emit_taken[e] && out_base + ROOM_W'(e) >= ROOM_W'(OUT_N)) begin
+        emit_lost = 1'b1;
+      end
+    end
+    group_blocks = '0;
+    for (int j = 0; j < IN_W; j++) begin
+      if (in_valid[j] && (j == 0 || in_uop[j].ftq_ptr != in_uop[j-1].ftq_ptr)) begin
+        group_blocks = group_blocks + ROOM_W'(1);
+      end
+    end
+  end
+
   // The reset in disable iff is not a synchronous reset of any flop.
   /* verilator lint_off SYNCASYNCNET */
   a_count_range :
@@ -765,14 +848,19 @@ module wh_uop_cache_build
     (prep_valid_q & (prep_valid_q + 1'b1)) == '0);
   a_line_not_empty :
   assert property (@(posedge clk) disable iff (!rst_n) emit[0] |-> emit_buf[0].cnt != '0);
-  a_second_after_first :
-  assert property (@(posedge clk) disable iff (!rst_n) emit[1] |-> emit[0]);
-  a_queue_in_order :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    (out_used_q & (out_used_q + 1'b1)) == '0);
+  a_lines_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n) (emit_taken & (emit_taken + 1'b1)) == '0);
+  a_three_lines_at_most :
+  assert property (@(posedge clk) disable iff (!rst_n) !emit_over);
+  a_group_two_blocks :
+  assert property (@(posedge clk) disable iff (!rst_n) group_blocks <= ROOM_W'(GROUP_BLOCKS));
+  a_line_finds_entry :
+  assert property (@(posedge clk) disable iff (!rst_n) !emit_lost);
   a_record_kept :
   assert property (@(posedge clk) disable iff (!rst_n)
-    info_valid && flush.valid |-> !flush.all && ftq_older(info_ptr, flush.ptr));
+    info_valid && flush.valid |-> !flush.all && ftq_older(
+      info_ptr, flush.ptr
+  ));
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

@@ -365,15 +365,19 @@ module wh_uop_cache_lookup
 
   // The block after a taken one starts at its target, at offset 0. A hit of
   // a fall-through block ends at most 2 bytes past the block, so a reach
-  // beyond that was learned for a longer block and is not passed on.
+  // beyond that was learned for a longer block and is not passed on. A reach
+  // short of the block's end, as before an instruction that crosses the page,
+  // says nothing of the next block, whose offset then comes from the
+  // first-instruction table. Offset 0 would miss there for good when the
+  // I-cache path delivers the block.
   logic u1_reach_stale;
   assign u1_reach_stale = !u1_block_q.taken &&
-      u1_reach > uc_off_t'(u1_block_q.len) + uc_off_t'(2);
+      (u1_reach > uc_off_t'(u1_block_q.len) + uc_off_t'(2) ||
+       u1_reach < {1'b0, u1_block_q.len});
 
   assign next_fwd = u1_valid_q && u1_next_hit && !u1_stay && !u1_reach_stale;
   assign next_fwd_ptr = uc_ptr_inc(u1_ptr_q, CFG.ftq_entries);
-  assign next_fwd_off = (u1_block_q.taken || u1_reach < {1'b0, u1_block_q.len}) ? '0 :
-      u1_reach - uc_off_t'(u1_block_q.len);
+  assign next_fwd_off = u1_block_q.taken ? '0 : u1_reach - uc_off_t'(u1_block_q.len);
 
   // A held block that a flush removes is not looked up (see u0_take), and the
   // flush is kept off the port paths.
