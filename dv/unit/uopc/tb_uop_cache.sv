@@ -876,7 +876,7 @@ module tb_uop_cache;
   int ic_before;
 
   // Every scenario in turn, from reset, so that one run exercises the whole unit
-  localparam string SCENARIOS[23] = '{
+  localparam string SCENARIOS[25] = '{
       "loop",
       "restart_offset",
       "fused_cut",
@@ -899,7 +899,9 @@ module tb_uop_cache;
       "rate",
       "override_record",
       "build_burst",
-      "taken_forward"
+      "taken_forward",
+      "three_lines",
+      "fold_pair"
   };
 
   initial begin
@@ -1888,9 +1890,88 @@ module tb_uop_cache;
         end
       end
 
+      // A decode group closes three lines: a full line of block a, the line
+      // of its last micro-op, and the line of block b after it, which ends
+      // in a jump. The one-instruction block before a sets the groups so.
+      "three_lines": begin
+        logic [VA_W-1:0] a;
+        logic [VA_W-1:0] b;
+        logic [VA_W-1:0] keys[4];
+        a = BASE + 48'h9002;
+        b = a + 48'h12;
+        ic_span = 1;
+        put_alu(a - 2, 1'b1);
+        for (int i = 0; i < 9; i++) begin
+          put_alu(a + VA_W'(2 * i), 1'b1);
+        end
+        put_alu(b, 1'b1);
+        put_cfi(b + 2, 1'b1, CFI_JUMP, a - 2);
+        uq_ready = 1'b0;
+        push_block(make_block(a - 2, 2, 1'b0, 0, CFI_NONE, '0));
+        push_block(make_block(a, 18, 1'b0, 0, CFI_NONE, '0));
+        push_block(make_block(b, 4, 1'b1, 2, CFI_JUMP, a - 2));
+        repeat (IC_LATENCY + 8) @(negedge clk);
+        uq_ready = 1'b1;
+        run_until_idle(200);
+        keys = '{a - 2, a, a + 16, b};
+        foreach (keys[i]) begin
+          if (!uc_holds(keys[i])) begin
+            fail($sformatf("three_lines: the line keyed at %h was not installed", keys[i]));
+          end
+        end
+      end
+
+      // Two loops in one set whose tags differ in bits 8 apart, so their
+      // 8-bit tag folds are equal. Both lines are installed and both hit.
+      "fold_pair": begin
+        logic [VA_W-1:0] a;
+        logic [VA_W-1:0] b;
+        a = BASE + 48'h9440;
+        b = a + 48'h10_1000;
+        put_loop(a, 4);
+        put_loop(b, 4);
+        warm(a, 4);
+        warm(b, 4);
+        if (!uc_holds(a) || !uc_holds(b)) begin
+          fail($sformatf("fold_pair: the lines at %h and %h are not both held", a, b));
+        end
+        warm(a, 4);
+      end
+
       default: fail($sformatf("unknown test %s", name));
     endcase
   endtask
+
+  // Tag word of one way and set
+  function automatic logic [PA_W-1:0] way_tag(int way, int set);
+    case (way)
+      0: return PA_W'(dut.u_array.g_way[0].u_tag.g_store.mem[set]);
+      1: return PA_W'(dut.u_array.g_way[1].u_tag.g_store.mem[set]);
+      2: return PA_W'(dut.u_array.g_way[2].u_tag.g_store.mem[set]);
+      3: return PA_W'(dut.u_array.g_way[3].u_tag.g_store.mem[set]);
+      4: return PA_W'(dut.u_array.g_way[4%WAYS].u_tag.g_store.mem[set]);
+      5: return PA_W'(dut.u_array.g_way[5%WAYS].u_tag.g_store.mem[set]);
+      6: return PA_W'(dut.u_array.g_way[6%WAYS].u_tag.g_store.mem[set]);
+      default: return PA_W'(dut.u_array.g_way[7%WAYS].u_tag.g_store.mem[set]);
+    endcase
+  endfunction
+
+  // A valid way holds the line keyed at va, under the translation model
+  function automatic bit uc_holds(logic [VA_W-1:0] va);
+    logic [PA_W-1:0] pa;
+    logic [PA_W-1:0] tag;
+    int set;
+    pa = {va[VA_W-1:PAGE_OFF_W] ^ PA_FLIP, va[PAGE_OFF_W-1:0]};
+    set = int'(va[LINE_OFF_W+:SET_W]);
+    tag = PA_W'({pa[PA_W-1:LINE_OFF_W+SET_W], pa[LINE_OFF_W-1:1]});
+    for (int w = 0; w < int'(WAYS); w++) begin
+      if (dut.u_array.valid_q[set][w] &&
+          (way_tag(w, set) & ((PA_W'(1) << (PA_W - SET_W - 1)) - 1'b1)) == tag) begin
+        return 1;
+      end
+    end
+    return 0;
+  endfunction
 
   // Flips one stored bit of the tag (kind 0) or data (kind 1) word of a way
   task automatic flip(int way, int kind, int row, int bit_index);
