@@ -881,7 +881,11 @@ ends at most 2 bytes past the block, so a learned distance that reaches
 further was learned for a longer block at the same address and is not used.
 The offset then comes from the second table. Passing such a distance on
 would skip the next block's lookup, and a block without a lookup has no
-translation record and is never built.
+translation record and is never built. A distance that ends short of the
+block, as a line ends before an instruction that crosses the page, says
+nothing of the next block either, and the second table gives its offset too.
+Otherwise the I-cache path would look that block up at offset 0 although its
+first instruction starts 2 bytes in, and its line would never hit.
 
 U0 starts a lookup every cycle in both builds. The small build writes four
 micro-ops a cycle, so a line that keeps more takes two cycles in U3, and the
@@ -940,22 +944,33 @@ line would be keyed where no lookup asks, and in the control-flow program it
 evicted a redirect target's line. The mark is staged like the build's other
 markers, and a rewind into the block past its start keeps it.
 
-A line whose tag matches a valid way (compared on an 8-bit fold held in flops)
-is not installed again. Up to two lines close in a cycle. They wait in a queue
-of three lines, which installs one per cycle, so a decode group can close two
-lines while the second line of the group before still waits, as when a group
-closes a return's line and the target's one-micro-op line right after a
-group that closed a full line and its tail. When two lines wait, the second
-line of a group is dropped, which takes three groups in a row that close two
-lines each. The entries a closed line takes depend only on which
-entries were in use, so neither the I-cache line drops nor the flush of the
-cycle steer the line data. They mark the line instead, which still takes its
-entry and does not install. When one decode group closes three lines (a
-full line, a short line after it and the next block's line), the third is
-not built, and a pass whose groups fall otherwise builds it. We do not close
-a third line, because that needs a third output of the line assembly, which
-is the unit's slowest path in synthesis. A dropped line costs a lookup miss
-on a later pass, not a wrong micro-op.
+Every line that closes is installed, unless a drop or a flush removes it or
+a valid way of its set already holds its tag. A decode group holds micro-ops
+of at most two blocks, so it starts at most two lines and closes at most
+three: the line left open before it and the two it starts. The closed lines
+wait in a queue of six entries, which installs one line per cycle from its
+first entry. New lines go behind the waiting ones, never straight into the
+first entry, and every line is written at most 9 cycles after the queue write
+that closed it. A lookup 8 cycles after a later block reached the delivery
+port therefore finds the line, as the interface requires.
+
+The I-cache path holds its queue write while the lines still to close might
+not find an entry. We count the open line, one line for each block of the two
+groups in the build (none for a block whose first lookup hit, since its line
+is not built) and two for the new group, against the entries that the queue
+frees before the new group closes its lines, two cycles after its write.
+Only long runs of blocks that each fill more than one line close more lines
+than one a cycle, so the hold is rare. The entries a closed line takes depend
+only on which entries were in use, so neither the I-cache line drops nor the
+flush of the cycle steer the line data. They mark the line instead, which
+still takes its entry and does not install.
+
+The copy check compares the full tag, so no lookup can match two ways. Each
+way's tag RAM has a second copy, written alike, which synthesis keeps as a
+second read port on the same flops. The copy is read for the line in the
+queue's second entry, a cycle before that line is checked, so the compare
+starts from registers. The lines written since the read are forwarded into
+the check.
 
 A new line takes the first invalid way, else the first way not marked as
 used, else a rotating one. A tag hit and an install mark their way, and a
@@ -1120,14 +1135,14 @@ bits is taken from a register and lands a cycle after the report. The line
 build and the cancelling of an install still use the report in its own cycle.
 While a set's clear is pending, the tag lookup, the U2 data check and the
 choice of a victim and of a copy see that set as empty, so the micro-op cache
-behaves as if the clear had landed with the report. A drop that hits the
-second of two closed lines waiting to install marks that line, which moves
-up and does not install, so the drop does not steer the line data.
+behaves as if the clear had landed with the report. A drop that hits a
+closed line waiting to install marks that line, which moves up and does not
+install, so the drop does not steer the line data.
 
 Clearing the sets is not enough for the micro-ops still on their way. A block
 leaves F2 and reaches the line build 5 cycles later at the earliest, and the
-install follows 4 cycles after that, so the path from the read to the install
-takes at least 9 cycles. The aligner and the decoder can hold a block for any
+install follows 5 cycles after that, so the path from the read to the install
+takes at least 10 cycles. The aligner and the decoder can hold a block for any
 time behind a full queue or while a split instruction waits for its next
 block. The longest wait from F2 to the build seen in the runs was 71 cycles in
 the large build and 82 in the small one (``uc_read_to_build_max`` of
@@ -1226,11 +1241,12 @@ keep tables and wide adders off the paths behind them:
   mode, because only the page is used and the lookup offset comes late.
 * Micro-ops from the I-cache path are registered, then prepared (translation
   record, target offset, parity, next address, continuity with the
-  micro-op before), and only then assembled into lines. A closed line is
-  checked for a copy and given a way one cycle before it is written, with the
-  line written in that cycle forwarded into the check. A line installs three
-  cycles later than it did. I-cache line drops in these cycles are kept and
-  applied to the lines they hit.
+  micro-op before), and only then assembled into lines. A closed line waits
+  a cycle in the install queue while the copy of its set's tags is read, and
+  is then checked for a copy and given a way one cycle before it is written.
+  It is written 5 cycles after the queue write that closed it at the
+  earliest. I-cache line drops in these cycles are kept and applied to the
+  lines they hit.
 * A lookup in micro-op mode waits only on the refetch requests of micro-op
   mode. A mixed group from the I-cache path also raises one, but only while
   that path owes blocks, which stops lookups anyway. With the check of

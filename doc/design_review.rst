@@ -690,13 +690,13 @@ are in the RTL now.
    * - 58
      - A decode group closes three lines (a full line, a line closed by a jump after it and the next block's one-jump line). The line build keeps two closed lines of a group, so the third is dropped, and a later redirect to it misses the 6 cycles of a micro-op cache hit.
      - M
-     - None yet. A third assembly output is refused for timing, and holding the decoder or the I-cache path's queue write for a partial group is a change to the delivery pipeline. Listed as a known issue.
-     - page_ends_2004_large, page_ends_uc1_2013_large (known)
+     - The line assembly closes up to three lines a cycle, one more than a group of two blocks starts, into an install queue of six entries that writes every line within 9 cycles of its close. The I-cache path holds its queue write while the lines that the groups in flight can close might not find an entry.
+     - unit/uopc_three_lines_large, unit/uopc_three_lines_small; page_ends_2004_large, page_ends_uc1_2013_large
    * - 59
      - Two lines of one micro-op cache set have the same 8-bit tag fold. The array takes every build of the second as a line it already holds, so it is never installed while the first stays, and a redirect to it misses the 6 cycles of a micro-op cache hit.
      - M
-     - None yet. An exact duplicate check needs the full tags in flops or a second tag read, which competes with lookups, and letting duplicates in would weaken the guard against two matching ways. Listed as a known issue.
-     - page_ends_2031_large, page_ends_uc1_2037_large (known)
+     - The copy check compares the full tag, read a cycle ahead from a second copy of the tag RAMs that synthesis merges with the first as a second read port, with the installs since the read forwarded.
+     - unit/uopc_fold_pair_large, unit/uopc_fold_pair_small; page_ends_2031_large, page_ends_uc1_2037_large
    * - 60
      - A redirect goes to a block that holds only the first parcel of an instruction split across a page end, and the BPU overrides the next block with a different block while its packet is in the I-cache's F2 stage. F2 holds the packet a cycle so that it leaves with the new block, and the instruction reaches the delivery port 11 cycles after the redirect on an I-cache hit, against 10.
      - M

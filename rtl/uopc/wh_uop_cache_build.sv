@@ -203,11 +203,12 @@ module wh_uop_cache_build
   // INCOMING MICRO-OPS
   // ---------------------------------------------------------------------------
   // The micro-ops reach this port late in the cycle, so they are registered
-  // first and prepared in a second stage. A line installs two cycles later
-  // than it closes in the queue. Drops up to the cycle before the queue
-  // write are found through the block record in the preparation. Later ones
-  // are kept for the two stages and applied to the open line in the
-  // assembly, so that no line read before a drop installs after it.
+  // first and prepared in a second stage. A line is written 5 cycles after
+  // the queue write that closes it at the earliest. Drops up to the cycle
+  // before the queue write are found through the block record in the
+  // preparation. Later ones are kept for the two stages and applied to the
+  // open line in the assembly, so that no line read before a drop installs
+  // after it.
   //
   // A flush, the backend's included, keeps the micro-ops of blocks older than
   // its first dropped block. They were taken by the queue and are the code at
