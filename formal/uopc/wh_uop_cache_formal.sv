@@ -225,6 +225,20 @@ module wh_uop_cache_formal
       // lookup, copy check and victim choice from the next cycle on, and no
       // line built or waiting at the drop installs into them afterwards.
       assert (!pending_seen);
+
+      // No two valid ways of a set hold one tag, so no lookup matches two
+      // ways. Helper: a valid way's tag is the same in the check copy.
+      for (int s = 0; s < SETS; s++) begin
+        assert (!u_dut.u_array.valid_q[s][0] ||
+                u_dut.u_array.g_way[0].u_tag.g_store.mem[s] ==
+                u_dut.u_array.g_way[0].u_tag_copy.g_store.mem[s]);
+        assert (!u_dut.u_array.valid_q[s][1] ||
+                u_dut.u_array.g_way[1].u_tag.g_store.mem[s] ==
+                u_dut.u_array.g_way[1].u_tag_copy.g_store.mem[s]);
+        assert (!(u_dut.u_array.valid_q[s] == 2'b11 &&
+                  u_dut.u_array.g_way[0].u_tag.g_store.mem[s] ==
+                  u_dut.u_array.g_way[1].u_tag.g_store.mem[s]));
+      end
       assert (!cleared_left);
       assert (!(u_dut.u_array.ins_valid_q && install_dropped));
     end
