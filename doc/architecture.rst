@@ -261,7 +261,11 @@ The ITTAGE provider is the longest matching table, and its target is the
 prediction. Without a match, or with ``ittage_en`` low, the BTB's stored target
 stands. A return (CFI_RET or CFI_CORET) predicts the return stack's top when
 the block's ``ras_ckpt.top_valid`` is set, at P1, P2 and P3 alike, each with
-the checkpoint carried with that block.
+the checkpoint carried with that block. When ``ras_ckpt.top_lost`` is set
+instead, the top's call lost its slot and the return is not predicted. P2 and
+P3 form the block as if the entry held no return in slot 1, so the block falls
+through past it and the return is delivered with ``pred_taken`` low. P1 keeps
+the uBTB's block, which P2 or P3 then overrides.
 
 P3 forms the block again from the entry that P2 used, with the directions of
 its conditional slots and the slot 1 target replaced as above. When the
@@ -1833,16 +1837,30 @@ redirecting call of a restart or override, and the push of the redirect's
 target block, which is the first P1 block after the restart or override.
 Each of them takes the slot of the call exactly one lap older, which is the
 oldest call that still holds one. No other push takes the slot of a call in
-flight, so a dropped path never takes a slot that an older checkpoint links
-to.
+flight. The slot taken can hold the top of an older checkpoint, or a call
+under it, when the redirect's path is dropped later.
 
 Each slot keeps the allocation number of its call, and a live link whose slot
 holds another number is lost. Slots are lost in allocation order, so every
 call in flight older than a lost call is lost too, and the call below a lost
-top has either committed or lost its slot. A lost top predicts nothing
-(``top_valid`` low), and the return then takes the BTB's target. A pop of a
-lost top names the allocation number one below the lost call, at the depth
-below. That link is lost while its call is in flight and predicts nothing,
+top has either committed or lost its slot.
+
+A restore gives back the top of its checkpoint whatever took its slot. The
+checkpoint carries the top entry, so when its top call is in flight and lost,
+the restore cycle takes ``top_addr`` from the checkpoint, and the stack
+writes it back into the slot under the call's own number at the end of that
+cycle. A push of the same cycle is younger and wins the slot. The call below
+the top and the call target are not in the checkpoint. The written-back slot
+links to the call number one below at the depth below, as a pop of a lost
+top does, its copy of the return address below is marked unknown, and the
+walker and caller ports find no frame in it. Every copy of a return address
+below that a push took from an entry that was not valid is marked unknown
+too, because the call it names can be written back later.
+
+Under the restored top a lost call still predicts nothing. The stack then
+sets ``top_lost`` with ``top_valid`` low, and the BPU predicts the return
+not taken instead of taking the BTB's target. A pop of a lost top names the
+allocation number one below the lost call, at the depth below. That link is lost while its call is in flight and predicts nothing,
 and once that call commits, the call below has committed too and the link
 reads the shadow stack at its depth. When the lost call is the oldest in
 flight, the pop reads the shadow stack at once. The shadow stack follows the
@@ -1911,7 +1929,9 @@ so a restored depth meets only equality compares. The restored view's
 committed lookup, whose compare and wide select take most of the cycle's
 input-to-output budget, is chosen last of all, after every other source of
 the top entry, so it passes a single choice on its way to ``ras_ckpt``. With
-RAS_EN clear ``top_valid`` stays low and both stacks keep running.
+RAS_EN clear ``top_valid`` and ``top_lost`` stay low and both stacks keep
+running. A checkpoint taken then carries no top entry, so its restore writes
+nothing back.
 
 Shadow stack
 ^^^^^^^^^^^^

@@ -581,11 +581,13 @@ package wh_pkg;
   } wh_ras_act_t;
 
   // Return stack ahead of one block. A pop at this point predicts top_addr
-  // when top_valid is set. The BPU carries the whole struct in its
+  // when top_valid is set, and nothing at all, not even the BTB's target,
+  // when top_lost is set. The BPU carries the whole struct in its
   // checkpoint, with the start of the block filled in, and passes it back on
   // an override or a restart.
   typedef struct packed {
     logic top_valid;
+    logic top_lost;  // the top names a call in flight whose slot was taken
     logic [VA_W-1:0] top_addr;
     logic [VA_W-1:0] start;
     logic [RAS_STATE_W-1:0] state;

@@ -532,11 +532,22 @@ module wh_bpu
 
     assign cand_upper[c] = region_rows[cand_entry[c].slot[1].region];
 
+    // A return whose stack top lost its slot predicts nothing, so the block
+    // is formed as if the entry did not hold it.
+    wh_bpu_entry_t cand_form;
+
+    always_comb begin
+      cand_form = cand_entry[c];
+      if (p2.ras.top_lost && is_ret(cand_entry[c].slot[1].kind)) begin
+        cand_form.slot[1].valid = 1'b0;
+      end
+    end
+
     wh_bpu_block_form u_form (
         .start(p2.start),
         .limits(p2.limits),
         .hit(1'b1),
-        .entry(cand_entry[c]),
+        .entry(cand_form),
         .far_upper(cand_upper[c]),
         .hi_fault(p2.block.hi_fault),
         .xlate(xlate),
@@ -653,6 +664,9 @@ module wh_bpu
         if (tage_p2_read && (p2_sel_entry.slot[s].kind == CFI_BRANCH)) begin
           pair_entry.slot[s].dir = c[s];
         end
+      end
+      if (p2.ras.top_lost && is_ret(p2_sel_entry.slot[1].kind)) begin
+        pair_entry.slot[1].valid = 1'b0;
       end
     end
 

@@ -21,7 +21,7 @@ module wh_ras
     input  logic  act_valid,
     input  act_t  act,
     input  logic  ovr_valid,
-    // A restore recomputes the top entry from the state bits.
+    // A restore reads the state bits and the top entry.
     /* verilator lint_off UNUSEDSIGNAL */
     input  ckpt_t ovr_ckpt,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -156,6 +156,8 @@ module wh_ras
   link_t slot_link_q[SLOTS];
   alloc_t slot_alloc_q[SLOTS];  // call the slot holds
   logic [VA_W-1:0] slot_below_q[SLOTS];  // return address of the call below
+  logic [SLOTS-1:0] slot_below_known_q;  // slot_below_q was written from a valid entry
+  logic [SLOTS-1:0] slot_whole_q;  // written by a push, not by a restore
 
   logic rs_valid_q;
   logic rs_commit_q;
@@ -165,6 +167,7 @@ module wh_ras
 
   logic ovr_valid_q;
   state_t ovr_state_q;
+  entry_t ovr_top_q;
   wh_ras_op_e ovr_op_q;
   logic [VA_W-1:0] ovr_addr_q;
   logic [TARGET_W-1:0] ovr_target_q;
@@ -292,10 +295,12 @@ module wh_ras
   // it.
   typedef struct packed {
     logic top_kept;  // the top call is live and holds its slot
+    logic top_lost;  // the top call is live and lost its slot
     link_t top;
     link_t below;
     entry_t entry;  // top entry, or after a pop the entry below
     entry_t out;  // top entry after the push
+    logic out_lost;  // out names a call in flight without its slot
     logic lookup_pick;  // out is the committed lookup
     entry_t lookup;
     entry_t early;  // out when the lookup is not picked
@@ -303,13 +308,14 @@ module wh_ras
 
   // The call below a slot's own call is older, so it is live in a state that
   // holds the slot's call exactly when it has not committed. That is known
-  // from registers alone.
+  // from registers alone. A copy taken while the call below had lost its slot
+  // is never read, because a restore can write that call back.
   logic [SLOTS-1:0] below_lost;
   logic [SLOTS-1:0] below_live;
 
   always_comb begin
     for (int i = 0; i < SLOTS; i++) begin
-      below_lost[i] = is_lost(slot_link_q[i].alloc);
+      below_lost[i] = is_lost(slot_link_q[i].alloc) || !slot_below_known_q[i];
       below_live[i] = alloc_t'(slot_link_q[i].alloc - commit_alloc_q) <
           alloc_t'(slot_alloc_q[i] - commit_alloc_q);
     end
@@ -346,6 +352,7 @@ module wh_ras
   view_t reg_view;
   /* verilator lint_on UNUSEDSIGNAL */
   view_t rd_view;
+  logic reg_keep;  // the override's checkpoint carries a top entry
   logic use_rd;
   state_t base;
   wh_ras_op_e eff_op;
@@ -361,6 +368,8 @@ module wh_ras
           top: '{alloc: commit_alloc_q - alloc_t'(1), depth: sh_clamp_depth},
           next_alloc: commit_alloc_q
       };
+
+  assign reg_keep = ovr_valid_q && !rs_valid_q && ovr_top_q.valid;
 
   // A checkpoint of a flushed path may lie behind the commit point.
   always_comb begin
@@ -396,6 +405,8 @@ module wh_ras
       .push(eff_push),
       .push_base(ovr_addr_q),
       .push_off('0),
+      .keep_valid(reg_keep),
+      .keep_addr(ovr_top_q.addr),
       .pop(eff_pop),
       .slot_addr(slot_addr_q),
       .slot_link(slot_link_q),
@@ -408,12 +419,14 @@ module wh_ras
       .held_usable(held_usable),
       .held_value(held_value),
       .top_kept(reg_view.top_kept),
+      .top_lost(reg_view.top_lost),
       .top_link(reg_view.top),
       .below_link(reg_view.below),
       .entry_valid(reg_view.entry.valid),
       .entry_addr(reg_view.entry.addr),
       .out_valid(reg_view.out.valid),
       .out_addr(reg_view.out.addr),
+      .out_lost(reg_view.out_lost),
       .lookup_pick(reg_view.lookup_pick),
       .lookup_valid(reg_view.lookup.valid),
       .lookup_addr(reg_view.lookup.addr),
@@ -431,6 +444,8 @@ module wh_ras
       .push(eff_push),
       .push_base(ckpt_rd.start),
       .push_off(rs_end_off_q),
+      .keep_valid(ckpt_rd.top_valid),
+      .keep_addr(ckpt_rd.top_addr),
       .pop(eff_pop),
       .slot_addr(slot_addr_q),
       .slot_link(slot_link_q),
@@ -443,12 +458,14 @@ module wh_ras
       .held_usable(held_usable),
       .held_value(held_value),
       .top_kept(rd_view.top_kept),
+      .top_lost(rd_view.top_lost),
       .top_link(rd_view.top),
       .below_link(rd_view.below),
       .entry_valid(rd_view.entry.valid),
       .entry_addr(rd_view.entry.addr),
       .out_valid(rd_view.out.valid),
       .out_addr(rd_view.out.addr),
+      .out_lost(rd_view.out_lost),
       .lookup_pick(rd_view.lookup_pick),
       .lookup_valid(rd_view.lookup.valid),
       .lookup_addr(rd_view.lookup.addr),
@@ -550,9 +567,30 @@ module wh_ras
   always_comb begin
     ckpt = '0;
     ckpt.top_valid = ras_en && ckpt_entry.valid;
+    ckpt.top_lost = ras_en && (use_rd ? rd_view.out_lost : reg_view.out_lost);
     ckpt.top_addr = ckpt_entry.addr;
     ckpt.state = RAS_STATE_W'(ckpt_state);
   end
+
+  // ---------------------------------------------------------------------------
+  // TOP WRITE-BACK
+  // ---------------------------------------------------------------------------
+  // A restore whose top call is in flight but lost its slot to a younger
+  // push writes the top entry carried in the checkpoint back into the slot.
+  // The call below is not known. As for a pop of a lost top, the link names
+  // the call number one lower at the depth below, which has lost its slot
+  // while in flight or is the call below itself, and the copy of its return
+  // address is marked unknown. The call target is not known either, so the
+  // walker and caller ports find no frame in the slot.
+  logic keep_write;
+  logic [SLOT_W-1:0] keep_slot;
+  link_t keep_link;
+  logic [VA_W-1:0] keep_addr;
+
+  assign keep_write = use_rd ? rd_view.top_lost && ckpt_rd.top_valid : reg_view.top_lost && reg_keep;
+  assign keep_slot = slot_of(base.top.alloc);
+  assign keep_link = '{alloc: base.top.alloc - alloc_t'(1), depth: base.top.depth - depth_t'(1)};
+  assign keep_addr = use_rd ? ckpt_rd.top_addr : ovr_top_q.addr;
 
   // ---------------------------------------------------------------------------
   // FULL STACK
@@ -575,6 +613,7 @@ module wh_ras
   logic act_push;
   link_t act_mid;
   logic [VA_W-1:0] act_mid_addr;
+  logic act_mid_valid;
   state_t next_state;
   // Only the link and entry below are used.
   /* verilator lint_off UNUSEDSIGNAL */
@@ -593,6 +632,8 @@ module wh_ras
       .push(1'b0),
       .push_base('0),
       .push_off('0),
+      .keep_valid(1'b0),
+      .keep_addr('0),
       .pop(1'b1),
       .slot_addr(slot_addr_q),
       .slot_link(slot_link_q),
@@ -605,12 +646,14 @@ module wh_ras
       .held_usable(held_usable),
       .held_value(held_value),
       .top_kept(out_view.top_kept),
+      .top_lost(out_view.top_lost),
       .top_link(out_view.top),
       .below_link(out_view.below),
       .entry_valid(out_view.entry.valid),
       .entry_addr(out_view.entry.addr),
       .out_valid(out_view.out.valid),
       .out_addr(out_view.out.addr),
+      .out_lost(out_view.out_lost),
       .lookup_pick(out_view.lookup_pick),
       .lookup_valid(out_view.lookup.valid),
       .lookup_addr(out_view.lookup.addr),
@@ -622,13 +665,16 @@ module wh_ras
   always_comb begin
     act_mid = out.top;
     act_mid_addr = out_entry.addr;
+    act_mid_valid = out_entry.valid;
     if (act_pop) begin
       if (eff_push) begin
         act_mid = eff_mid;
         act_mid_addr = mid_addr;
+        act_mid_valid = step.mid_entry.valid;
       end else begin
         act_mid = out_view.below;
         act_mid_addr = out_view.entry.addr;
+        act_mid_valid = out_view.entry.valid;
       end
     end
     next_state = out;
@@ -662,6 +708,7 @@ module wh_ras
       .slot_target(slot_target_q),
       .slot_link(slot_link_q),
       .slot_alloc(slot_alloc_q),
+      .slot_whole(slot_whole_q),
       .unsynced(sh_unsynced),
       .held_spec(walk_spec),
       .held_in_window(walk_in_window),
@@ -699,6 +746,7 @@ module wh_ras
       .slot_target(slot_target_q),
       .slot_link(slot_link_q),
       .slot_alloc(slot_alloc_q),
+      .slot_whole(slot_whole_q),
       .unsynced(sh_unsynced),
       .held_spec(walk_spec),
       .held_in_window(walk_in_window),
@@ -757,14 +805,16 @@ module wh_ras
     end
     if (ovr_valid) begin
       ovr_state_q  <= state_t'(ovr_ckpt.state[STATE_USED-1:0]);
+      ovr_top_q    <= '{valid: ovr_ckpt.top_valid, addr: ovr_ckpt.top_addr};
       ovr_addr_q   <= ovr_act.ret_addr;
       ovr_target_q <= ovr_act.target[VA_W-1:1];
     end
   end
 
-  // Slots, written by the restart or override push and by the P1 push. A
-  // restore can hand out a call number again, so a push also refreshes the
-  // copy in every slot that links to its number.
+  // Slots, written by the restore's write-back, the restart or override push
+  // and the P1 push, younger last. A restore can hand out a call number
+  // again, so a push also refreshes the copy in every slot that links to its
+  // number.
   always_ff @(posedge clk) begin
     for (int i = 0; i < SLOTS; i++) begin
       if (eff_push && slot_link_q[i].alloc == base.next_alloc) begin
@@ -773,6 +823,10 @@ module wh_ras
       if (act_push && slot_link_q[i].alloc == out.next_alloc) begin
         slot_below_q[i] <= act.ret_addr;
       end
+    end
+    if (keep_write) begin
+      slot_addr_q[keep_slot] <= keep_addr;
+      slot_link_q[keep_slot] <= keep_link;
     end
     if (eff_push) begin
       slot_addr_q[slot_of(base.next_alloc)]   <= eff_addr;
@@ -795,12 +849,31 @@ module wh_ras
       for (int i = 0; i < SLOTS; i++) begin
         slot_alloc_q[i] <= alloc_t'(i) - alloc_t'(SLOTS);
       end
+      slot_below_known_q <= '0;
+      slot_whole_q <= '0;
     end else begin
+      for (int i = 0; i < SLOTS; i++) begin
+        if (eff_push && slot_link_q[i].alloc == base.next_alloc) begin
+          slot_below_known_q[i] <= 1'b1;
+        end
+        if (act_push && slot_link_q[i].alloc == out.next_alloc) begin
+          slot_below_known_q[i] <= 1'b1;
+        end
+      end
+      if (keep_write) begin
+        slot_alloc_q[keep_slot] <= base.top.alloc;
+        slot_below_known_q[keep_slot] <= 1'b0;
+        slot_whole_q[keep_slot] <= 1'b0;
+      end
       if (eff_push) begin
         slot_alloc_q[slot_of(base.next_alloc)] <= base.next_alloc;
+        slot_below_known_q[slot_of(base.next_alloc)] <= step.mid_entry.valid;
+        slot_whole_q[slot_of(base.next_alloc)] <= 1'b1;
       end
       if (act_push) begin
         slot_alloc_q[slot_of(out.next_alloc)] <= out.next_alloc;
+        slot_below_known_q[slot_of(out.next_alloc)] <= act_mid_valid;
+        slot_whole_q[slot_of(out.next_alloc)] <= 1'b1;
       end
     end
   end

@@ -19,6 +19,8 @@ module wh_ras_view
     input logic push,
     input logic [VA_W-1:0] push_base,  // the pushed return address is base plus offset
     input logic [BLOCK_OFF_W:0] push_off,
+    input logic keep_valid,  // top entry carried with a restored checkpoint
+    input logic [VA_W-1:0] keep_addr,
 
     // Slots
     input logic [  VA_W-1:0] slot_addr [SLOTS],
@@ -38,12 +40,14 @@ module wh_ras_view
     input logic [VA_W-1:0] held_value[HELD_ENTRIES],
 
     output logic top_kept,  // the top call is live and holds its slot
+    output logic top_lost,  // the top call is live and a younger push took its slot
     output logic [LINK_W-1:0] top_link,
     output logic [LINK_W-1:0] below_link,
     output logic entry_valid,  // top entry, or after a pop the entry below
     output logic [VA_W-1:0] entry_addr,
     output logic out_valid,  // top entry after the push
     output logic [VA_W-1:0] out_addr,
+    output logic out_lost,  // out names a live call whose slot was taken
 
     // The same top entry split at its last choice
     output logic lookup_pick,  // out is the committed lookup
@@ -60,8 +64,8 @@ module wh_ras_view
   // steers the data, so that the late compares meet a single choice.
   logic [SLOT_W-1:0] slot;
   logic top_live;
-  logic top_lost;
   logic pop_blind;
+  logic keep_use;
   logic [SLOTS-1:0] pick;
   logic [SLOTS-1:0] lap_match;
   logic [SLOTS-1:0] take;  // the entry comes from this slot when picked
@@ -70,6 +74,7 @@ module wh_ras_view
   logic from_slot;
   logic slot_valid;
   logic [VA_W-1:0] slot_addr_picked;
+  logic [VA_W-1:0] group_addr;
 
   // Every state's top is a call in flight or one a little behind the commit
   // point, never further than the calls a live checkpoint can span, so the
@@ -93,7 +98,11 @@ module wh_ras_view
   assign top_kept   = top_live && |(pick & lap_match);
   assign top_lost   = top_live && !(|(pick & lap_match));
   assign from_slot  = top_live && |(pick & take);
-  assign slot_valid = |(pick & slot_ok);
+
+  // A restored top whose slot was taken is read from its checkpoint, and the
+  // stack writes it back into the slot at the end of the cycle.
+  assign keep_use   = !pop && top_lost && keep_valid;
+  assign slot_valid = |(pick & slot_ok) || keep_use;
 
   // Every call in flight older than a lost call has lost its slot too, so
   // the call below a lost top has either committed or lost its slot. Its
@@ -114,11 +123,13 @@ module wh_ras_view
     for (int g = 0; g < GROUPS; g++) begin
       group_value[g] = slot_value[4*g+int'(slot[1:0])];
     end
-    slot_addr_picked = '0;
+    group_addr = '0;
     for (int g = 0; g < GROUPS; g++) begin
-      slot_addr_picked = slot_addr_picked | (((32'(slot) >> 2) == g) ? group_value[g] : '0);
+      group_addr = group_addr | (((32'(slot) >> 2) == g) ? group_value[g] : '0);
     end
   end
+
+  assign slot_addr_picked = keep_use ? keep_addr : group_addr;
 
   // ---------------------------------------------------------------------------
   // COMMITTED LOOKUP
@@ -172,6 +183,7 @@ module wh_ras_view
   assign push_addr = push_base + VA_W'(push_off);
   assign out_valid = push || entry_valid;
   assign out_addr = push ? push_addr : entry_addr;
+  assign out_lost = !push && (from_slot ? !slot_valid : pop_blind);
 
   // The committed lookup ends in the deepest compare and the widest select,
   // so a caller that is short of time can take it through a single choice.

@@ -28,6 +28,7 @@ module wh_ras_walk
     input logic [TARGET_W-1:0] slot_target[SLOTS],
     input logic [LINK_W-1:0] slot_link[SLOTS],
     input logic [ALLOC_W-1:0] slot_alloc[SLOTS],
+    input logic [SLOTS-1:0] slot_whole,  // the slot's call target and link are known
 
     // Committed stack, held entries by speculative depth
     input logic unsynced,
@@ -77,14 +78,16 @@ module wh_ras_walk
   // ---------------------------------------------------------------------------
   // LIVE FRAME
   // ---------------------------------------------------------------------------
-  // The slot must still hold the frame's call, by number and by depth.
+  // The slot must still hold the frame's call, by number and by depth, as
+  // written by its push.
   logic [SLOT_W-1:0] slot;
   link_t slot_below;
   logic live_found;
 
   assign slot = req_alloc[SLOT_W-1:0];
   assign slot_below = link_t'(slot_link[slot]);
-  assign live_found = slot_alloc[slot] == req_alloc && slot_below.depth + depth_t'(1) == req_depth;
+  assign live_found = slot_whole[slot] && slot_alloc[slot] == req_alloc &&
+      slot_below.depth + depth_t'(1) == req_depth;
 
   // ---------------------------------------------------------------------------
   // COMMITTED FRAME

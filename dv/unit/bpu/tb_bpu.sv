@@ -1934,6 +1934,7 @@ module tb;
   addr_q_t ras_snap[int];
   int ras_snap_n;
   bit ras_on;
+  bit ras_lost;  // the stack's top names a call that lost its slot
   wh_restart_t last_restart;
   int ras_acts;
   int ras_ovrs;
@@ -1950,7 +1951,9 @@ module tb;
     ras_snap[ras_snap_n] = ras_live;
     ras_ckpt = '0;
     ras_ckpt.state = RAS_STATE_W'(ras_snap_n);
-    if (ras_live.size() > 0) begin
+    if (ras_live.size() > 0 && ras_lost) begin
+      ras_ckpt.top_lost = 1'b1;
+    end else if (ras_live.size() > 0) begin
       ras_ckpt.top_valid = 1'b1;
       ras_ckpt.top_addr  = ras_live[$];
     end
@@ -1967,7 +1970,7 @@ module tb;
             (ras_act.op == RAS_PUSH && ras_act.target != ftq_wr_block.target)) begin
           fail($sformatf("return-stack action %p for block %s", ras_act, block_str(ftq_wr_block)));
         end
-        if (ftq_wr_block.taken && (ftq_wr_block.cfi_kind == CFI_RET) &&
+        if (!ras_lost && ftq_wr_block.taken && (ftq_wr_block.cfi_kind == CFI_RET) &&
             ftq_wr_block.target != (ras_live.size() > 0 ? ras_live[$] : ftq_wr_block.target)) begin
           fail($sformatf(
                "return at %h predicted to %h, the stack holds %h",
@@ -2198,6 +2201,28 @@ module tb;
     ras_full = 1'b0;
     if (seen < expect_seq.size()) fail("the path past the full stack stopped");
     if (held < 20) fail($sformatf("the call block waited %0d cycles, 20 expected", held));
+
+    // A return whose stack top lost its slot predicts nothing. P1 writes the
+    // uBTB's block, and P2 overrides it with one that falls through past the
+    // return, so the BTB's target is never kept.
+    ftq_wr_ready = 1'b0;
+    step(6);
+    ftq_wr_ready = 1'b1;
+    do_restart(caller[1], '0);
+    seen = 0;
+    for (int c = 0; c < 30 && seen < 3; c++) begin
+      @(posedge clk);
+      if (ftq_wr_take && ftq_wr_block.start == caller[1]) ras_lost = 1;
+      if (ftq_ovr_take && ftq_ovr_block.start == callee) begin
+        seen = 3;
+        if (ftq_ovr_block.taken) begin
+          fail($sformatf("return of a lost top predicted: %s", block_str(ftq_ovr_block)));
+        end
+      end
+      @(negedge clk);
+    end
+    ras_lost = 0;
+    if (seen < 3) fail("the return of a lost top was not overridden");
 
     ftq_wr_ready = 1'b0;
     step(8);

@@ -427,6 +427,7 @@ module tb_ras;
   bit must_predict_all;  // even one whose call lost its slot
   bit must_have_top;  // the stack ahead of P1 must predict its top
   bit must_not_predict;
+  bit must_be_lost;  // and must mark its top lost, so that the BTB's target is not taken
   bit check_top;  // off while the model runs ahead of a resynchronization
   wh_ras_op_e req_wrong_op;
   bit req_wrong_op_set;
@@ -644,6 +645,9 @@ module tb_ras;
     if (check_top && must_have_top && !ckpt.top_valid && !restart_now && !ovr_now) begin
       fail("the stack ahead of P1 predicts nothing");
     end
+    if (ckpt.top_lost && (ckpt.top_valid || !ras_en)) begin
+      fail($sformatf("top marked lost with top_valid %b, RAS_EN %b", ckpt.top_valid, ras_en));
+    end
     if (check_top && ckpt.top_valid && !restart_now && !ovr_now) begin
       if (spec.size() == 0) begin
         fail($sformatf("top %h predicted from an empty model stack", ckpt.top_addr));
@@ -720,6 +724,7 @@ module tb_ras;
           fail("return not predicted");
         end
         if (ckpt.top_valid && must_not_predict) fail("return predicted");
+        if (!ckpt.top_lost && must_be_lost) fail("return of a lost frame not marked lost");
       end
       apply_op(spec, b.pred_op, push_addr_of(b));
       if (check_top && b.pred_op == RAS_PUSH && top_frame().valid && b.pre.size() > 0) begin
@@ -1509,6 +1514,7 @@ module tb_ras;
     must_predict_all = 0;
     must_have_top = 0;
     must_not_predict = 0;
+    must_be_lost = 0;
     check_top = 1;
     p1_target = 1;
     count_misses = 0;
@@ -1959,9 +1965,11 @@ module tb_ras;
   task automatic ret_expect(bit predicted, string what);
     must_predict_all = predicted;
     must_not_predict = !predicted;
+    must_be_lost = !predicted;
     ret();
     must_predict_all = 0;
     must_not_predict = 0;
+    must_be_lost = 0;
   endtask
 
   task automatic test_full_push();
@@ -2054,6 +2062,95 @@ module tb_ras;
     for (int i = 0; i < 5; i++) ret_expect(1, "committed frames");
     drain();
     if (n_errs_logged != logged) fail("mismatch logged after pushes past a full stack");
+  endtask
+
+  // A target block's push past a full stack takes the slot of the oldest call
+  // in flight, which is the top of an older branch's checkpoint. Restoring
+  // that checkpoint, by a restart or by an override, gives its top back. A
+  // lost call under the restored top predicts nothing and is marked lost.
+  task automatic test_lost_top();
+    int logged;
+    int br;
+    int written;
+    $display("ras: restored tops whose slots a target block took");
+    logged = n_errs_logged;
+
+    // Restart: main's call is the branch's top, a wrong path fills the stack
+    // and its redirect's target block calls.
+    reset_all();
+    for (int i = 0; i < 4; i++) call();
+    drain();
+    hold_retire = 1;
+    call();
+    block(RAS_NONE, RAS_NONE);
+    br = blocks[$].seq;
+    blocks[$].mispredicted = 1;
+    on_wrong = 1;
+    offer(RAS_PUSH, 1, 2 * SLOTS, written);
+    if (written != SLOTS - 1) fail($sformatf("wrong path pushed %0d calls", written));
+    wrong_block(RAS_NONE);
+    mis_restart(blocks[$].seq);
+    call();
+    if (lost_calls(blocks[find_block(br)].pre, 1) != 1) fail("the target block kept the slot");
+    mis_restart(br);
+    ret_expect(1, "restored top");
+    for (int i = 0; i < 4; i++) ret_expect(1, "committed frames under the restored top");
+    hold_retire = 0;
+    drain();
+
+    // Override: main's call is the only frame in flight, under co-routine
+    // frames that have returned, and a restart's target block calls past the
+    // full stack. The override of that block restores its checkpoint, whose
+    // top is the call the block's own push took.
+    reset_all();
+    for (int i = 0; i < 4; i++) call();
+    drain();
+    hold_retire = 1;
+    call();
+    call();
+    for (int i = 0; i < SLOTS - 2; i++) block(RAS_POP_PUSH, RAS_POP_PUSH);
+    ret();
+    if (calls_in_flight() != SLOTS) fail($sformatf("%0d calls in flight", calls_in_flight()));
+    block(RAS_NONE, RAS_NONE);
+    br = blocks[$].seq;
+    blocks[$].mispredicted = 1;
+    on_wrong = 1;
+    wrong_block(RAS_NONE);
+    mis_restart(br);
+    block(RAS_NONE, RAS_PUSH, fresh_addr(), 0, 1);
+    ret_expect(1, "top restored by an override");
+    for (int i = 0; i < 4; i++) ret_expect(1, "committed frames under the override's top");
+    hold_retire = 0;
+    drain();
+
+    // Two frames in flight: a wrong path's redirecting call and its target
+    // block take both slots. The restore gives the top back, and the frame
+    // under it predicts nothing until it commits.
+    reset_all();
+    for (int i = 0; i < 4; i++) call();
+    drain();
+    hold_retire = 1;
+    call();
+    call();
+    block(RAS_NONE, RAS_NONE);
+    br = blocks[$].seq;
+    blocks[$].mispredicted = 1;
+    on_wrong = 1;
+    offer(RAS_PUSH, 1, 2 * SLOTS, written);
+    if (written != SLOTS - 2) fail($sformatf("wrong path pushed %0d calls", written));
+    wrong_block(RAS_NONE);
+    blocks[$].op = RAS_PUSH;
+    blocks[$].target = fresh_addr();
+    mis_restart(blocks[$].seq);
+    call();
+    if (lost_calls(blocks[find_block(br)].pre, 2) != 2) fail("the redirect kept a slot");
+    mis_restart(br);
+    ret_expect(1, "restored top");
+    ret_expect(0, "lost frame under the restored top");
+    for (int i = 0; i < 4; i++) ret_expect(1, "committed frames under the lost one");
+    hold_retire = 0;
+    drain();
+    if (n_errs_logged != logged) fail("mismatch logged after restored tops");
   endtask
 
   // ---------------------------------------------------------------------------
@@ -2312,6 +2409,7 @@ module tb_ras;
     if (name == "targets" || name == "all") test_targets();
     if (name == "coroutine" || name == "all") test_coroutine();
     if (name == "full_push" || name == "all") test_full_push();
+    if (name == "lost_top" || name == "all") test_lost_top();
     if (name == "call_length" || name == "all") test_call_length();
     if (name == "shadow_rules" || name == "all") test_shadow_rules();
     $display("ras: %0d blocks, %0d of %0d returns predicted, %0d mispredicts, %0d overrides", n_p1,
