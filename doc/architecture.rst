@@ -1739,16 +1739,18 @@ Both then redirect like any backend redirect.
 
 The watchdog counts cycles in which nothing is delivered while something is
 owed (the fetch pointer is behind the BPU pointer, the aligner holds a
-parcel, or the micro-op path holds a lookup or a pending refetch), the
-micro-op queue has room, and nothing legitimate is pending: no
+parcel, the micro-op path holds a lookup or a pending refetch, or fetch has
+taken a refetch or early redirect of its own and written nothing to the queue
+since), the micro-op queue has room, and nothing legitimate is pending: no
 fetch waiting on a fill, an MSHR or a walk. An FTQ-full stall, or a P1
 block waiting for a return-stack slot, counts as legitimate only while every
 FTQ block has been fetched. Otherwise a
 delivery hang would fill the FTQ and stop the count for good. At the limit it
 logs, flushes and restarts at the restart point. Limits below the parameter
 ``WD_FLOOR`` of ``wh_recovery`` act as that floor. Refetches and early
-redirects do not restart the count, so a loop of them that writes nothing to
-the queue still ends in a watchdog restart.
+redirects do not restart the count. Their flush can leave nothing else owed
+for a cycle, which is why they count as owed until the next queue write, and
+a loop of them that writes nothing to the queue ends in a watchdog restart.
 
 Errors
 ------

@@ -529,10 +529,12 @@ Watchdog
 
 The watchdog restarts fetch when delivery has stopped for no reason. It counts
 cycles in which the front end owes micro-ops (it holds predicted blocks not
-yet fetched, or the first half of an instruction), the micro-op queue has
-room, and nothing enters or leaves the queue. When WD_EN is set and the count
-reaches the limit, the watchdog logs a WATCHDOG record, counts it, and
-restarts fetch at the next instruction owed to the micro-op queue.
+yet fetched or the first half of an instruction, or it has taken a refetch or
+early redirect of its own and no micro-op has entered the queue since), the
+micro-op queue has room, and nothing enters or leaves the queue. When WD_EN is
+set and the count reaches the limit, the watchdog logs a WATCHDOG record,
+counts it, and restarts fetch at the next instruction owed to the micro-op
+queue.
 
 In each cycle the count does one of three things:
 

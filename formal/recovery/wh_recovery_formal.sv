@@ -144,9 +144,13 @@ module wh_recovery_formal
 
   // A cycle counts when something is owed, the queue has room and nothing
   // moves. A wait on a fill or walk, or a full FTQ or RAS with every block
-  // fetched, pauses the count, and any other failing condition, a redirect or
-  // a disabled watchdog restarts it from zero.
+  // fetched, pauses the count, and any other failing condition, a reset, a
+  // backend redirect, a watchdog restart or a disabled watchdog restarts it
+  // from zero. After an early redirect the instruction at the restart point
+  // is owed until the queue is written.
   logic wd_pause;
+  logic own_flush_q;
+  logic take_early;
   logic [RUN_W-1:0] limit;
 
   // The limit applies a cycle after the setting.
@@ -158,8 +162,10 @@ module wh_recovery_formal
     end
   end
 
-  assign wd_holds = wd_en && (ftq_owed || aligner_holds_parcel) && uq_room && !uq_wr_fire &&
-      !uq_deliver_fire;
+  assign take_early = !boot_q && !redirect_valid && !wd_err.valid &&
+      (pd_redirect_valid || uc_redirect_valid);
+  assign wd_holds = wd_en && (ftq_owed || aligner_holds_parcel || own_flush_q) && uq_room &&
+      !uq_wr_fire && !uq_deliver_fire;
   assign wd_pause = ic_demand_wait || itlb_walk_busy || (ftq_full && !ftq_owed);
   assign wd_counts = wd_holds && !wd_pause;
   assign wd_expect = wd_en && !boot_q && !redirect_valid && run_q >= limit;
@@ -173,8 +179,11 @@ module wh_recovery_formal
       point_ptr_q <= '0;
       point_off_q <= '0;
       run_q <= '0;
+      own_flush_q <= 1'b0;
     end else begin
       boot_q <= 1'b0;
+      if (take_early) own_flush_q <= 1'b1;
+      else if (any_redirect || uq_wr_fire) own_flush_q <= 1'b0;
       if (boot_q) begin
         point_ptr_q <= '0;
         point_off_q <= '0;
@@ -262,7 +271,8 @@ module wh_recovery_formal
       ap_wd_track : assert (u_dut.wd_count_q == run_q);
       ap_state_track :
       assert (u_dut.boot_q == boot_q && u_dut.point_ptr_q == point_ptr_q &&
-                               u_dut.point_off_q == point_off_q);
+                               u_dut.point_off_q == point_off_q &&
+                               u_dut.wd_own_flush_q == own_flush_q);
       ap_wd_not_early : assert (!wd_err.valid || run_q >= limit);
     end
   end

@@ -77,8 +77,10 @@ module wh_recovery_sva
   // A wait on a fill or walk, or a full FTQ or RAS with every block
   // fetched, pauses the count. Any other failing condition, a disabled
   // watchdog, a backend redirect or a watchdog restart restarts it. A
-  // refetch or an early redirect does neither.
+  // refetch or an early redirect does neither, and the instruction at its
+  // restart point is owed until the queue is written.
   logic wd_pause;
+  logic own_flush_q;
   logic [RUN_W-1:0] limit;
 
   // The limit applies a cycle after the setting.
@@ -90,8 +92,8 @@ module wh_recovery_sva
     end
   end
 
-  assign wd_holds = wd_en && (ftq_owed || aligner_holds_parcel || uc_busy) && uq_room && !uq_wr_fire &&
-      !uq_deliver_fire;
+  assign wd_holds = wd_en && (ftq_owed || aligner_holds_parcel || uc_busy || own_flush_q) &&
+      uq_room && !uq_wr_fire && !uq_deliver_fire;
   assign wd_pause = ic_demand_wait || itlb_walk_busy || (ftq_full && !ftq_owed);
   assign wd_counts = wd_holds && !wd_pause;
   assign wd_expect = wd_en && !boot_q && !redirect_valid && run_q >= limit;
@@ -116,8 +118,11 @@ module wh_recovery_sva
       point_ptr_q <= '0;
       point_off_q <= '0;
       run_q <= '0;
+      own_flush_q <= 1'b0;
     end else begin
       boot_q <= 1'b0;
+      if (take_refetch || take_predecode) own_flush_q <= 1'b1;
+      else if (any_redirect || uq_wr_fire) own_flush_q <= 1'b0;
       if (boot_q) begin
         point_ptr_q <= '0;
         point_off_q <= '0;

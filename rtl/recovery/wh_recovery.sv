@@ -355,12 +355,25 @@ module wh_recovery
   // rather than a cause, so it must not stop the count. Refetches and early
   // redirects leave the count running, because a loop of them that writes
   // nothing to the queue is a hang too.
+  logic wd_own_flush_q;  // own refetch or early redirect, no queue write since
   logic wd_owed;
   logic wd_pending;
   logic wd_progress;
   logic wd_clear;
 
-  assign wd_owed = ftq_owed || aligner_holds_parcel || uc_busy;
+  // Such a flush empties every stage for a cycle, and the instruction at the
+  // restart point stays owed until the queue is written.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wd_own_flush_q <= 1'b0;
+    end else if (take_refetch || take_predecode) begin
+      wd_own_flush_q <= 1'b1;
+    end else if (take_boot || take_backend || take_watchdog || uq_wr_fire) begin
+      wd_own_flush_q <= 1'b0;
+    end
+  end
+
+  assign wd_owed = ftq_owed || aligner_holds_parcel || uc_busy || wd_own_flush_q;
   assign wd_pending = ic_demand_wait || itlb_walk_busy || (ftq_full && !ftq_owed);
   assign wd_progress = uq_wr_fire || uq_deliver_fire;
   assign wd_clear = take_boot || take_backend || take_watchdog || wd_progress || !wd_owed ||

@@ -539,6 +539,67 @@ module tb_recovery;
     check(waited == WD_FLOOR + 1, $sformatf(
           "refetch and early redirect loop: watchdog after %0d cycles", waited));
     ftq_owed = 1'b0;
+    @(negedge clk);
+
+    // A loop of an early redirect, two refetches and an override at one
+    // restart point, with nothing owed in the cycle after each early redirect
+    // and nothing written: fetch went round its own flushes, so the cycle
+    // with nothing owed must not restart the count.
+    uq_wr_fire = 1'b1;
+    uq_wr_last_ptr = 7'h08;
+    uq_wr_last_end = 7'd8;
+    @(negedge clk);
+    idle_inputs();
+    waited = -1;
+    for (int c = 1; c <= 4 * WD_FLOOR && waited < 0; c++) begin
+      ftq_owed = (c % 16) != 2;
+      pd_redirect_valid = (c % 16) == 1;
+      pd_redirect.ptr = point_ptr();
+      pd_redirect.off = 6'(point_off());
+      uc_refetch_valid = (c % 16) == 5 || (c % 16) == 9;
+      uc_refetch_ptr = point_ptr();
+      uc_refetch_off = point_off();
+      bpu_ovr_valid = (c % 16) == 15;
+      bpu_ovr_ptr = 7'h0c;
+      @(posedge clk);
+      if (flush.valid && flush.src == FL_WATCHDOG) begin
+        waited = c;
+        fired_ptr = flush.ptr;
+        fired_off = flush.off;
+      end
+      @(negedge clk);
+    end
+    idle_inputs();
+    ftq_owed = 1'b0;
+    check(waited == WD_FLOOR + 1, $sformatf(
+          "early redirect, refetch and override loop: watchdog after %0d cycles", waited));
+    check(waited < 0 || (fired_ptr == 7'h08 && fired_off == 7'd8),
+          "watchdog restarts the loop at its restart point");
+    @(negedge clk);
+
+    // An early redirect and then nothing owed: the redirecting instruction
+    // never reached the queue, so the count runs to the limit.
+    pd_redirect_valid = 1'b1;
+    pd_redirect.ptr   = point_ptr();
+    @(negedge clk);
+    idle_inputs();
+    run_until_watchdog(2 * WD_FLOOR, waited);
+    check(waited == WD_FLOOR + 1, $sformatf(
+          "early redirect with nothing written: watchdog after %0d cycles", waited));
+
+    // Nothing owed after a queue write, with or without an early redirect
+    // before it, is idle and never ends in a restart.
+    pd_redirect_valid = 1'b1;
+    pd_redirect.ptr   = point_ptr();
+    @(negedge clk);
+    idle_inputs();
+    uq_wr_fire = 1'b1;
+    uq_wr_last_ptr = 7'h0a;
+    uq_wr_last_end = 7'd4;
+    @(negedge clk);
+    idle_inputs();
+    run_until_watchdog(4 * WD_FLOOR, waited);
+    check(waited < 0, "watchdog fired on an idle front end after a queue write");
     wd_limit = 16'(WD_LIMIT);
     @(negedge clk);
 
