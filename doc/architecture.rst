@@ -1099,12 +1099,14 @@ An early redirect from the I-cache path in micro-op mode while that path
 still owes a block comes from that block, such as the block after a page-end
 miss that completes a jump. Its flush ends the debt while the redirecting
 instruction is still in decode, so the mode returns to I-cache, and the
-I-cache path writes that instruction and fetches the target. Any flush
-ends the debt, an override of a younger block too. When such an override
-comes in the cycle before the owed block's early redirect, the mode stays
-micro-op, the decoder drops the redirecting instruction as a copy, and the
-micro-op path refetches at the restart point before it. That can repeat
-without a write to the queue until the watchdog restarts fetch.
+I-cache path writes that instruction and fetches the target. Any other
+flush ends the debt as well, except an override that keeps the last block
+taken. The owed blocks are still on their way after such an override, and an
+early redirect of one of them must still hand the mode back. Otherwise the
+redirecting instruction would be dropped as a copy, and the micro-op path
+would refetch before it without end when that instruction crosses a page. An
+override of the last block itself rewrites the block in place in the I-cache
+stages, so the debt takes the block's new length from the override.
 
 Inclusion and fences
 ^^^^^^^^^^^^^^^^^^^^

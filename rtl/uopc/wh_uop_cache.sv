@@ -724,6 +724,17 @@ module wh_uop_cache
 
   assign ic_take = ic_fetch_valid && ic_fetch_ready && !uc_killed(flush, fetch_ptr);
 
+  // An override that keeps the last block taken leaves the debt in place,
+  // and one of that block itself gives its new length. Otherwise an early
+  // redirect of the owed block right after an override of a younger one would
+  // no longer hand the mode back, and the redirecting instruction would be
+  // dropped as a copy.
+  logic ic_debt_kept;
+  logic ic_last_ovr;
+
+  assign ic_debt_kept = flush.valid && flush.src == FL_OVERRIDE && !uc_killed(flush, ic_last_q);
+  assign ic_last_ovr  = ic_debt_kept && ovr_valid && ovr_ptr == ic_last_q;
+
   always_comb begin
     exp_in_last  = ic_last_q == exp_ptr_q;
     exp_last_off = exp_end_q;
@@ -760,9 +771,14 @@ module wh_uop_cache
         ic_busy_q <= 1'b1;
         ic_last_q <= fetch_ptr;
         ic_last_len_q <= take_len;
-      end else if (flush.valid || u3_fire || ic_done || wait_q == '1 || strand_q == STRAND_CYCLES)
-      begin
-        ic_busy_q <= 1'b0;
+      end else begin
+        if ((flush.valid && !ic_debt_kept) || u3_fire || ic_done || wait_q == '1 ||
+            strand_q == STRAND_CYCLES) begin
+          ic_busy_q <= 1'b0;
+        end
+        if (ic_last_ovr) begin
+          ic_last_len_q <= ovr_block.len;
+        end
       end
       if (ic_strand && !flush.valid && strand_q != STRAND_CYCLES) begin
         strand_q <= strand_q + 3'd1;
