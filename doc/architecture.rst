@@ -1135,12 +1135,14 @@ An early redirect from the I-cache path in micro-op mode while that path
 still owes a block comes from that block, such as the block after a page-end
 miss that completes a jump. Its flush ends the debt while the redirecting
 instruction is still in decode, so the mode returns to I-cache, and the
-I-cache path writes that instruction and fetches the target. Any flush
-ends the debt, an override of a younger block too. When such an override
-comes in the cycle before the owed block's early redirect, the mode stays
-micro-op, the decoder drops the redirecting instruction as a copy, and the
-micro-op path refetches at the restart point before it. That can repeat
-without a write to the queue until the watchdog restarts fetch.
+I-cache path writes that instruction and fetches the target. Any other
+flush ends the debt as well, except an override that keeps the last block
+taken. The owed blocks are still on their way after such an override, and an
+early redirect of one of them must still hand the mode back. Otherwise the
+redirecting instruction would be dropped as a copy, and the micro-op path
+would refetch before it without end when that instruction crosses a page. An
+override of the last block itself rewrites the block in place in the I-cache
+stages, so the debt takes the block's new length from the override.
 
 Inclusion and fences
 ^^^^^^^^^^^^^^^^^^^^
@@ -1776,16 +1778,18 @@ Both then redirect like any backend redirect.
 
 The watchdog counts cycles in which nothing is delivered while something is
 owed (the fetch pointer is behind the BPU pointer, the aligner holds a
-parcel, or the micro-op path holds a lookup or a pending refetch), the
-micro-op queue has room, and nothing legitimate is pending: no
+parcel, the micro-op path holds a lookup or a pending refetch, or fetch has
+taken a refetch or early redirect of its own and written nothing to the queue
+since), the micro-op queue has room, and nothing legitimate is pending: no
 fetch waiting on a fill, an MSHR or a walk. An FTQ-full stall, or a P1
 block waiting for a return-stack slot, counts as legitimate only while every
 FTQ block has been fetched. Otherwise a
 delivery hang would fill the FTQ and stop the count for good. At the limit it
 logs, flushes and restarts at the restart point. Limits below the parameter
 ``WD_FLOOR`` of ``wh_recovery`` act as that floor. Refetches and early
-redirects do not restart the count, so a loop of them that writes nothing to
-the queue still ends in a watchdog restart.
+redirects do not restart the count. Their flush can leave nothing else owed
+for a cycle, which is why they count as owed until the next queue write, and
+a loop of them that writes nothing to the queue ends in a watchdog restart.
 
 Errors
 ------
