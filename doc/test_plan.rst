@@ -264,15 +264,7 @@ known line for one does not excuse the other. With the micro-op path's early
 redirect, every classified micro-op cache hit of every front-end run takes at
 most 6 cycles but in the runs listed as known on ``redirect-latency-uc``.
 ``calls_redirect_latency_uc_large`` measures no micro-op cache hit at all,
-because three of its sets see more line starts than ways.
-``uc_short_blocks_large`` and four seeds of ``page_ends.py`` take 9 cycles on
-hits whose line was never installed. In ``page_ends_2004_large`` and
-``page_ends_uc1_2013_large`` the target's line was the third line that one
-decode group closed, and the line build keeps two. In
-``page_ends_2031_large`` and ``page_ends_uc1_2037_large`` the array took
-every build of the line as a line it already held, because the line's 8-bit
-tag fold matched that of another line in the set. ``page_ends_5018_large``
-was not traced. Every classified I-cache hit takes at most 10 cycles but in
+because three of its sets see more line starts than ways. Every classified I-cache hit takes at most 10 cycles but in
 ``uc_switch_large`` under Verilator, where a refetch to a 32-bit instruction
 split across a page end takes 11 (known on ``redirect-latency-ic``).
 ``cfi_settings_large`` takes 9 under Verilator on a redirect after which a
@@ -621,9 +613,7 @@ The ``uc_next_override``, ``uc_short_blocks`` and ``uc_jump4`` runs require
 a micro-op cache hit sample (``+uc_redirect_limit=6``), and each target they
 redirect to must be delivered within 6 cycles once the checker has seen its
 line built. On the released RTL all six took 9 cycles on such a redirect,
-and the I-cache path delivered it. With the line build's repairs only
-``uc_short_blocks_large`` still does, and it is listed as known on
-``redirect-latency-uc``.
+and the I-cache path delivered it. All six now pass.
 
 We could not build the address-space case with QEMU user mode, which runs no
 SFENCE.VMA or ASID change, and the specification does not give the BTB tag
@@ -932,10 +922,8 @@ alone in its block took 9 cycles on a micro-op cache hit. Under Verilator
 ``page_ends_5003_uc1_large`` stopped delivering in front of a JAL split
 across a page end, in a loop of micro-op cache refetches and early
 redirects that wrote nothing to the queue, and the watchdog did not restart
-fetch. With this RTL ``page_ends_5018_large`` still fails under Verilator on
-a 9-cycle micro-op cache hit, ``page_ends_5016_uc3_large`` under the
-simulator on another, and ``page_ends_5003_uc1_large`` still stops
-delivering under Verilator (all known).
+fetch. With this RTL ``page_ends_5003_uc1_large`` still stops delivering
+under Verilator (known).
 
 Under the simulator (``make top``) and Verilator ``page_ends_small``,
 ``page_ends_watchdog_small``, both ``_ic_only`` runs, ``page_ends_large``

@@ -118,9 +118,9 @@ another target. Accuracy is measured after the first quarter of the program.
 | Figure | Target | Measured | Make target, test |
 |---|---|---|---|
 | Redirect to first micro-op, I-cache hit | at most 10 cycles | every classified I-cache hit of every front-end run within 10 cycles but one, 11 cycles in uc_switch_large under Verilator on a refetch to a 32-bit instruction split across a page end; at most 9 in the return-stack overflow runs, whose target blocks push while every slot holds an uncommitted call | `make test`, ras_push_full_*, ras_push_deep_*, page_split_loop_*, and the port checker in every front-end test (uc_switch_large known) |
-| Redirect to first micro-op, micro-op cache hit | at most 6 cycles | every classified hit of every front-end run within 6 cycles but in six runs, each at 9 cycles where the target's line was never installed: uc_short_blocks_large, page_ends_2004_large, page_ends_uc1_2013_large, page_ends_2031_large, page_ends_uc1_2037_large and page_ends_5018_large, the last five in one simulator each; and in cfi_settings_large under Verilator, where a register write clears UC_EN after the redirect and the port checker keeps the class it gave at the redirect (5 for the control-flow program, 19 of 19 under the simulator and 20 of 20 under Verilator, and for the early-redirect programs, 24 to 40 hits a run); calls_redirect_latency_uc_large has no classified hit | `make test`, cfi_redirect_latency_uc_large, uc_early_*, uc_next_override_*, uc_short_blocks_*, uc_jump4_*, and the port checker in every front-end test (the seven runs named and calls_redirect_latency_uc_large known) |
+| Redirect to first micro-op, micro-op cache hit | at most 6 cycles | every classified hit of every front-end run within 6 cycles but in cfi_settings_large under Verilator, where a register write clears UC_EN after the redirect and the port checker keeps the class it gave at the redirect (5 for the control-flow program, 19 of 19 under the simulator and 20 of 20 under Verilator, and for the early-redirect programs, 24 to 40 hits a run); calls_redirect_latency_uc_large has no classified hit | `make test`, cfi_redirect_latency_uc_large, uc_early_*, uc_next_override_*, uc_short_blocks_*, uc_jump4_*, and the port checker in every front-end test (cfi_settings_large and calls_redirect_latency_uc_large known) |
 | Loop with a taken branch every 8 instructions, large | at least 5.0 micro-ops per cycle from the micro-op cache | 7.45 over the whole run with the switch from the I-cache path (7.44 under Verilator); 7.21 to 7.22 from the micro-op cache at six placements in a line, 99.9% of the micro-ops from it | `make test`, kernel8_rate_large, kernel8_at*_uc_large |
-| Same loop, small build | none in the requirements; 3.68 micro-ops per cycle and 74% from the micro-op cache by the stage tables for this program | 2.66, 74.8% from the micro-op cache | `make test`, kernel8_rate_small (known) |
+| Same loop, small build | none in the requirements; 3.68 micro-ops per cycle and 74% from the micro-op cache by the stage tables for this program | 2.87, 81.0% from the micro-op cache | `make test`, kernel8_rate_small (known) |
 | Straight-line code, large | none | 5.28 | `make test`, straight_large |
 | Straight-line code, small | none | 1.61 (82 demand misses in 1,749 cycles) | `make test`, straight_small |
 | Returns predicted, recursion to depth 400, large | at least 99% | 99.57% | `make test`, recurse_returns_large |
@@ -411,35 +411,9 @@ Targets missed:
   ports and the bench's own records (interface specification, section
   Redirect latency) and checks the micro-op cache class
   (`redirect-latency-uc`) and the I-cache class (`redirect-latency-ic`)
-  apart. Six runs still take 9 cycles on a micro-op cache hit, each on a
-  target whose line the cache never installed, for the two causes in the
-  next item: uc_short_blocks_large in both simulators, and
-  page_ends_2004_large, page_ends_uc1_2013_large, page_ends_2031_large,
-  page_ends_uc1_2037_large and page_ends_5018_large in one simulator each
-  (page_ends_5018_large and uc_short_blocks_large not traced).
-  calls_redirect_latency_uc_large still fails for want of a sample, because
-  three of its sets see more line starts than ways and the specification
-  leaves the victim choice open.
-- The micro-op cache loses lines that the interface requires it to hold,
-  so a later redirect to them misses the 6 cycles of a micro-op cache hit
-  and the block takes the I-cache path:
-  - The line build keeps at most two closed lines of a decode group, so a
-    third (a full line, a line closed by a jump after it and the next
-    block's one-jump line) is dropped (microarchitecture, section Micro-op
-    cache). page_ends_2004_large and page_ends_uc1_2013_large lose their
-    target's line this way.
-  - Its output queue holds three lines, so the second line of a group is
-    dropped too when two lines still wait, as in the third of three groups
-    in a row that close two lines each.
-  - The array takes a build as a line it already holds when a valid way of
-    the set has the same 8-bit tag fold, so a line whose fold matches
-    another line's is never installed while that line stays.
-    page_ends_2031_large and page_ends_uc1_2037_large lose their target's
-    line this way. An exact check needs the full tags in flops or a second
-    tag read.
-  A trace with counters found 45 to 91 third-line drops and 105 to 182
-  skipped installs in each page-end run and none in kernel8_rate_large.
-  None of these gives a wrong micro-op.
+  apart. calls_redirect_latency_uc_large still fails for want of a sample,
+  because three of its sets see more line starts than ways and the
+  specification leaves the victim choice open.
 - Fetch can livelock at a jump split across a page end in micro-op mode
   (page_ends_5003_uc1_large under Verilator, known, found by a soak of the
   page-end generator and present in the released RTL). The I-cache path
@@ -465,22 +439,21 @@ Targets missed:
   because the handover refetch drops the I-cache path's copy of the
   redirecting block. A fused AUIPC and JALR that the return-stack hints make a
   return still misses the micro-op cache.
-- The small build's loop kernel runs at 2.66 micro-ops per cycle
+- The small build's loop kernel runs at 2.87 micro-ops per cycle
   (kernel8_rate_small, in both simulators), below the 3.68 that the stage
   tables give for the program (microarchitecture, section Loop kernel rate,
   small build), so the run is known on its rate check (`delivery-rate`).
-  74.8% of its micro-ops come from the micro-op cache, above the 74%
+  81.0% of its micro-ops come from the micro-op cache, above the 74%
   asserted. The first loop runs at 3.35 instead of 4.0, because the 24-entry
   FTQ holds 23 or 24 blocks in every cycle of it (full in 16.3% of cycles),
   20.0 of them between fetch and commit and 3.2 waiting for training: the
   backend model completes each instruction 2 to 20 cycles after delivery and
   commits in order. With completion in 2 to 4 cycles (`+complete_max=4`, a
-  probe that is not in the list) it runs at 4.00. The second loop runs at
-  1.35 instead of 2.67. Five of its lines fall in one set of four ways, and
-  after the UC_ENTER hits the I-cache path still owes about 9 blocks, so
-  micro-op mode starts near the line the set has just lost and misses within
-  two lookups. Three passes take 89 cycles, 47 of them idle at four path
-  switches. With UC_ENTER at 15 the second loop runs at 2.95 (probe).
+  probe that is not in the list) it runs at 4.00. The second loop falls
+  short of 2.67. Five of its lines fall in one set of four ways, and after
+  the UC_ENTER hits the I-cache path still owes about 9 blocks, so micro-op
+  mode starts near the line the set has just lost and misses within two
+  lookups.
 - While every return-stack slot holds a call in flight, a redirect's own
   call and the call of its target block still push at once and take the
   slot of the oldest call in flight, and every other block that pushes waits
