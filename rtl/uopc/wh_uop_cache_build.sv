@@ -773,11 +773,12 @@ module wh_uop_cache_build
   end
 
   // ADMISSION
-  // The I-cache path writes the queue only while every line that this group
-  // and those in flight can close still finds an entry. A group closes its
-  // lines two cycles after the write, and over those cycles the first entry
-  // installs three lines. The lines to come are the open line and those the
-  // groups in flight may start, and a new group starts at most two.
+  // The I-cache path writes the queue only while every line that can close
+  // up to this group's lines still finds an entry. The lines to come are the
+  // open line, one a block of the two groups in flight and two for the new
+  // group. The queue frees three entries before the new group closes its
+  // lines, two cycles after the write. The first entry takes no closed line,
+  // so it counts as taken when it is free.
   logic [ROOM_W-1:0] out_coming;
 
   assign out_coming = ROOM_W'(buf_open_q && !buf_data_q.skip) + prep_starts_q + stage_starts;

@@ -397,7 +397,7 @@ module tb_uop_cache;
   int ic_off;
   longint cycle = 0;
   int ic_group_n;
-  bit ic_span;  // a decode group runs on into the next block once it is read
+  bit ic_span;  // a decode group runs on into the next block once it is read, as the aligner, one block at most
 
   always_comb begin
     wh_ftq_ptr_t p;
@@ -416,12 +416,15 @@ module tb_uop_cache;
       p = inc(p);
     end
     if (rst_n && ic_taken.exists(p) && ic_taken[p] <= cycle) begin
+      bit spanned;
+      spanned = 0;
       for (int j = 0; j < IN_W; j++) begin
         logic [VA_W-1:0] pc;
-        if (ic_span && off >= int'(blk[p].len) && inc(p) != bpu_ptr && blk.exists(inc(p)) &&
-            ic_taken.exists(inc(p)) && ic_taken[inc(p)] <= cycle) begin
+        if (ic_span && !spanned && off >= int'(blk[p].len) && inc(p) != bpu_ptr &&
+            blk.exists(inc(p)) && ic_taken.exists(inc(p)) && ic_taken[inc(p)] <= cycle) begin
           off -= int'(blk[p].len);
           p = inc(p);
+          spanned = 1;
         end
         pc = blk[p].start + VA_W'(off);
         // An instruction that runs past its block waits for the next block.
@@ -876,7 +879,7 @@ module tb_uop_cache;
   int ic_before;
 
   // Every scenario in turn, from reset, so that one run exercises the whole unit
-  localparam string SCENARIOS[25] = '{
+  localparam string SCENARIOS[26] = '{
       "loop",
       "restart_offset",
       "fused_cut",
@@ -901,7 +904,8 @@ module tb_uop_cache;
       "build_burst",
       "taken_forward",
       "three_lines",
-      "fold_pair"
+      "fold_pair",
+      "build_flood"
   };
 
   initial begin
@@ -1936,6 +1940,46 @@ module tb_uop_cache;
           fail($sformatf("fold_pair: the lines at %h and %h are not both held", a, b));
         end
         warm(a, 4);
+      end
+
+      // Sixteen short blocks, each ending in a jump to the next, come in
+      // groups of two blocks, so the build closes two lines a cycle and
+      // installs one. The I-cache path waits for the queue, and every line
+      // is installed.
+      "build_flood": begin
+        logic [VA_W-1:0] s[16];
+        int n;
+        int held_cycles;
+        n = int'(IN_W) / 2;
+        ic_span = 1;
+        for (int i = 0; i < 16; i++) begin
+          s[i] = BASE + 48'ha000 + VA_W'(i * 64);
+        end
+        for (int i = 0; i < 16; i++) begin
+          for (int k = 0; k + 1 < n; k++) begin
+            put_alu(s[i] + VA_W'(2 * k), 1'b1);
+          end
+          put_cfi(s[i] + VA_W'(2 * (n - 1)), 1'b1, CFI_JUMP, (i < 15) ? s[i+1] : s[0]);
+        end
+        uq_ready = 1'b0;
+        for (int i = 0; i < 16; i++) begin
+          push_block(make_block(s[i], 2 * n, 1'b1, 2 * (n - 1), CFI_JUMP,
+                                (i < 15) ? s[i+1] : s[0]));
+        end
+        repeat (IC_LATENCY + 20) @(negedge clk);
+        uq_ready = 1'b1;
+        held_cycles = 0;
+        for (int c = 0; c < 60; c++) begin
+          @(negedge clk);
+          if (!dut.build_ready) held_cycles++;
+        end
+        run_until_idle(200);
+        if (held_cycles == 0) fail("build_flood: the I-cache path never waited for the line build");
+        for (int i = 0; i < 16; i++) begin
+          if (!uc_holds(s[i])) begin
+            fail($sformatf("build_flood: the line of block %0d at %h was not installed", i, s[i]));
+          end
+        end
       end
 
       default: fail($sformatf("unknown test %s", name));
