@@ -167,7 +167,6 @@ module wh_ras
 
   logic ovr_valid_q;
   state_t ovr_state_q;
-  entry_t ovr_top_q;
   wh_ras_op_e ovr_op_q;
   logic [VA_W-1:0] ovr_addr_q;
   logic [TARGET_W-1:0] ovr_target_q;
@@ -352,7 +351,6 @@ module wh_ras
   view_t reg_view;
   /* verilator lint_on UNUSEDSIGNAL */
   view_t rd_view;
-  logic reg_keep;  // the override's checkpoint carries a top entry
   logic use_rd;
   state_t base;
   wh_ras_op_e eff_op;
@@ -368,8 +366,6 @@ module wh_ras
           top: '{alloc: commit_alloc_q - alloc_t'(1), depth: sh_clamp_depth},
           next_alloc: commit_alloc_q
       };
-
-  assign reg_keep = ovr_valid_q && !rs_valid_q && ovr_top_q.valid;
 
   // A checkpoint of a flushed path may lie behind the commit point.
   always_comb begin
@@ -405,8 +401,8 @@ module wh_ras
       .push(eff_push),
       .push_base(ovr_addr_q),
       .push_off('0),
-      .keep_valid(reg_keep),
-      .keep_addr(ovr_top_q.addr),
+      .keep_valid(1'b0),
+      .keep_addr('0),
       .pop(eff_pop),
       .slot_addr(slot_addr_q),
       .slot_link(slot_link_q),
@@ -582,15 +578,38 @@ module wh_ras
   // while in flight or is the call below itself, and the copy of its return
   // address is marked unknown. The call target is not known either, so the
   // walker and caller ports find no frame in the slot.
-  logic keep_write;
-  logic [SLOT_W-1:0] keep_slot;
-  link_t keep_link;
-  logic [VA_W-1:0] keep_addr;
+  //
+  // A restart's checkpoint arrives late, so its top is bypassed in the
+  // restore cycle and written back at its end, before the pushes of that
+  // cycle. An override's is written back at the end of the override cycle,
+  // after a push of the override before it, which it drops. The registered
+  // view then finds the top in its slot, and keeps no bypass on its path.
+  logic rs_keep;
+  logic ovr_keep;
+  link_t rs_keep_top;
+  link_t rs_keep_link;
+  link_t ovr_keep_top;
 
-  assign keep_write = use_rd ? rd_view.top_lost && ckpt_rd.top_valid : reg_view.top_lost && reg_keep;
-  assign keep_slot = slot_of(base.top.alloc);
-  assign keep_link = '{alloc: base.top.alloc - alloc_t'(1), depth: base.top.depth - depth_t'(1)};
-  assign keep_addr = use_rd ? ckpt_rd.top_addr : ovr_top_q.addr;
+  // The restored view names a lost top and the link below it in this form
+  // already, so the checkpoint's state bits gain no load here.
+  assign rs_keep = use_rd && rd_view.top_lost && ckpt_rd.top_valid;
+  assign rs_keep_top = rd_view.top;
+  assign rs_keep_link = rd_view.below;
+  assign ovr_keep_top = link_t'(ovr_ckpt.state[STATE_USED-1:ALLOC_W]);
+
+  always_comb begin
+    alloc_t ovr_top;
+    alloc_t ovr_age;
+    ovr_top = ovr_keep_top.alloc;
+    ovr_age = ovr_top - commit_alloc_q;
+    ovr_keep = ovr_valid && ovr_ckpt.top_valid && !ovr_age[ALLOC_W-1] &&
+        (slot_alloc_q[slot_of(ovr_top)] != ovr_top ||
+         (eff_push && slot_of(base.next_alloc) == slot_of(ovr_top)));
+  end
+
+  function automatic link_t below_of(link_t top);
+    return '{alloc: top.alloc - alloc_t'(1), depth: top.depth - depth_t'(1)};
+  endfunction
 
   // ---------------------------------------------------------------------------
   // FULL STACK
@@ -805,16 +824,15 @@ module wh_ras
     end
     if (ovr_valid) begin
       ovr_state_q  <= state_t'(ovr_ckpt.state[STATE_USED-1:0]);
-      ovr_top_q    <= '{valid: ovr_ckpt.top_valid, addr: ovr_ckpt.top_addr};
       ovr_addr_q   <= ovr_act.ret_addr;
       ovr_target_q <= ovr_act.target[VA_W-1:1];
     end
   end
 
-  // Slots, written by the restore's write-back, the restart or override push
-  // and the P1 push, younger last. A restore can hand out a call number
-  // again, so a push also refreshes the copy in every slot that links to its
-  // number.
+  // Slots, written by the restart's write-back, the restart or override
+  // push, the P1 push and the override's write-back, younger last. A restore
+  // can hand out a call number again, so a push also refreshes the copy in
+  // every slot that links to its number.
   always_ff @(posedge clk) begin
     for (int i = 0; i < SLOTS; i++) begin
       if (eff_push && slot_link_q[i].alloc == base.next_alloc) begin
@@ -824,9 +842,9 @@ module wh_ras
         slot_below_q[i] <= act.ret_addr;
       end
     end
-    if (keep_write) begin
-      slot_addr_q[keep_slot] <= keep_addr;
-      slot_link_q[keep_slot] <= keep_link;
+    if (rs_keep) begin
+      slot_addr_q[slot_of(rs_keep_top.alloc)] <= ckpt_rd.top_addr;
+      slot_link_q[slot_of(rs_keep_top.alloc)] <= rs_keep_link;
     end
     if (eff_push) begin
       slot_addr_q[slot_of(base.next_alloc)]   <= eff_addr;
@@ -839,6 +857,10 @@ module wh_ras
       slot_target_q[slot_of(out.next_alloc)] <= act.target[VA_W-1:1];
       slot_link_q[slot_of(out.next_alloc)]   <= act_mid;
       slot_below_q[slot_of(out.next_alloc)]  <= act_mid_addr;
+    end
+    if (ovr_keep) begin
+      slot_addr_q[slot_of(ovr_keep_top.alloc)] <= ovr_ckpt.top_addr;
+      slot_link_q[slot_of(ovr_keep_top.alloc)] <= below_of(ovr_keep_top);
     end
   end
 
@@ -860,10 +882,10 @@ module wh_ras
           slot_below_known_q[i] <= 1'b1;
         end
       end
-      if (keep_write) begin
-        slot_alloc_q[keep_slot] <= base.top.alloc;
-        slot_below_known_q[keep_slot] <= 1'b0;
-        slot_whole_q[keep_slot] <= 1'b0;
+      if (rs_keep) begin
+        slot_alloc_q[slot_of(rs_keep_top.alloc)] <= rs_keep_top.alloc;
+        slot_below_known_q[slot_of(rs_keep_top.alloc)] <= 1'b0;
+        slot_whole_q[slot_of(rs_keep_top.alloc)] <= 1'b0;
       end
       if (eff_push) begin
         slot_alloc_q[slot_of(base.next_alloc)] <= base.next_alloc;
@@ -874,6 +896,11 @@ module wh_ras
         slot_alloc_q[slot_of(out.next_alloc)] <= out.next_alloc;
         slot_below_known_q[slot_of(out.next_alloc)] <= act_mid_valid;
         slot_whole_q[slot_of(out.next_alloc)] <= 1'b1;
+      end
+      if (ovr_keep) begin
+        slot_alloc_q[slot_of(ovr_keep_top.alloc)] <= ovr_keep_top.alloc;
+        slot_below_known_q[slot_of(ovr_keep_top.alloc)] <= 1'b0;
+        slot_whole_q[slot_of(ovr_keep_top.alloc)] <= 1'b0;
       end
     end
   end
@@ -955,6 +982,22 @@ module wh_ras
     ckpt_frame.alloc == RAS_FRAME_ALLOC_W'(out.top.alloc) &&
         ckpt_frame.depth == RAS_FRAME_DEPTH_W'(out.top.depth) &&
         ckpt_frame.valid == (out.top.depth != '0));
+
+  // A restored top that holds its slot holds the entry its checkpoint carries,
+  // which the restore reads instead of the slot.
+  a_kept_top_carried :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    use_rd && rd_view.top_kept && ckpt_rd.top_valid |->
+        slot_addr_q[slot_of(rd_base.top.alloc)] == ckpt_rd.top_addr);
+
+  // A restart's write-back links one number and one level under the top.
+  a_keep_link :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rs_keep |-> rs_keep_top == rd_base.top && rs_keep_link == below_of(rd_base.top));
+
+  // A lost top predicts nothing.
+  a_lost_top_invalid :
+  assert property (@(posedge clk) disable iff (!rst_n) ckpt.top_lost |-> !ckpt.top_valid);
 
   // Calls in flight stay within the blocks that can hold them.
   a_in_flight_bound :

@@ -99,10 +99,11 @@ module wh_ras_view
   assign top_lost   = top_live && !(|(pick & lap_match));
   assign from_slot  = top_live && |(pick & take);
 
-  // A restored top whose slot was taken is read from its checkpoint, and the
-  // stack writes it back into the slot at the end of the cycle.
-  assign keep_use   = !pop && top_lost && keep_valid;
-  assign slot_valid = |(pick & slot_ok) || keep_use;
+  // A live top that its checkpoint carries is read from the checkpoint, which
+  // holds the same entry as a kept slot, and the stack writes a lost one back
+  // at the end of the cycle. The choice does not wait for the slot compare.
+  assign keep_use   = !pop && keep_valid;
+  assign slot_valid = keep_use || |(pick & slot_ok);
 
   // Every call in flight older than a lost call has lost its slot too, so
   // the call below a lost top has either committed or lost its slot. Its
