@@ -1846,16 +1846,22 @@ call in flight older than a lost call is lost too, and the call below a lost
 top has either committed or lost its slot.
 
 A restore gives back the top of its checkpoint whatever took its slot. The
-checkpoint carries the top entry, so when its top call is in flight and lost,
-the restore cycle takes ``top_addr`` from the checkpoint, and the stack
-writes it back into the slot under the call's own number at the end of that
-cycle. A push of the same cycle is younger and wins the slot. The call below
-the top and the call target are not in the checkpoint. The written-back slot
-links to the call number one below at the depth below, as a pop of a lost
-top does, its copy of the return address below is marked unknown, and the
-walker and caller ports find no frame in it. Every copy of a return address
-below that a push took from an entry that was not valid is marked unknown
-too, because the call it names can be written back later.
+checkpoint carries the top entry, and when its top call is in flight and
+lost, the stack writes ``top_addr`` back into the slot under the call's own
+number. A restart's checkpoint arrives late, so the restore cycle takes the
+top entry from the checkpoint whenever it carries one and the redirecting
+instruction does not pop, and the write-back comes at the end of that cycle,
+before the pushes of the cycle. An override's write-back comes at the end of
+the override cycle, so the registered state finds its top in the slot in the
+next cycle. It wins over a push of the same cycle, which applies the
+override before it and is dropped by this one.
+
+The call below the top and the call target are not in the checkpoint. The
+written-back slot links to the call number one below at the depth below, as
+a pop of a lost top does, its copy of the return address below is marked
+unknown, and the walker and caller ports find no frame in it. Every copy of a
+return address below that a push took from an entry that was not valid is
+marked unknown too, because the call it names can be written back later.
 
 Under the restored top a lost call still predicts nothing. The stack then
 sets ``top_lost`` with ``top_valid`` low, and the BPU predicts the return
