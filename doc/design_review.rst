@@ -685,8 +685,8 @@ are in the RTL now.
    * - 57
      - In micro-op mode a miss at a page end hands a jump split across it to the I-cache path, which owes the block that ends on the jump's first parcel and the 2-byte tail block. A BPU override of a younger block in the cycle before the jump's predecode redirect cleared that debt, so the redirect no longer returned the mode to the I-cache path, the decoder dropped the jump as a copy, and the micro-op path refetched at the restart point, which missed at the page end again. Fetch repeated this without writing the queue, and the watchdog count started again at every early redirect, so it never restarted fetch.
      - C
-     - The watchdog count runs through refetches and early redirects, and only a reset, a backend redirect, a watchdog restart, queue progress or the listed idle conditions clear it. Keeping the debt across such an override ended the loop but made another program deliver a wrong instruction, so it was taken back; the run still stops under Verilator, not traced further.
-     - recovery/recovery_large_1, recovery/recovery_small_1 (a loop of refetches and early redirects with nothing written ends in a watchdog restart); proof recovery; page_ends_5003_uc1_large (known)
+     - An override that keeps the I-cache path's last block leaves the debt in place, and an override of that block itself gives the debt the block's new length, because it rewrites the block in place in the I-cache stages. The watchdog count runs through refetches and early redirects, and the instruction at the restart point of one stays owed until the next queue write, so a loop of them that writes nothing ends in a watchdog restart.
+     - recovery/recovery_large_1, recovery/recovery_small_1 (an early redirect, refetch and override loop with nothing owed in the cycle after each early redirect ends in a watchdog restart); proof recovery; page_ends_5003_uc1_large; recurse_small (an override that lengthens the last block taken)
    * - 58
      - A decode group closes three lines (a full line, a line closed by a jump after it and the next block's one-jump line). The line build keeps two closed lines of a group, so the third is dropped, and a later redirect to it misses the 6 cycles of a micro-op cache hit.
      - M

@@ -933,13 +933,12 @@ alone in its block took 9 cycles on a micro-op cache hit. Under Verilator
 across a page end, in a loop of micro-op cache refetches and early
 redirects that wrote nothing to the queue, and the watchdog did not restart
 fetch. With this RTL ``page_ends_5018_large`` still fails under Verilator on
-a 9-cycle micro-op cache hit, ``page_ends_5016_uc3_large`` under the
-simulator on another, and ``page_ends_5003_uc1_large`` still stops
-delivering under Verilator (all known).
+a 9-cycle micro-op cache hit and ``page_ends_5016_uc3_large`` under the
+simulator on another (both known).
 
 Under the simulator (``make top``) and Verilator ``page_ends_small``,
-``page_ends_watchdog_small``, both ``_ic_only`` runs, ``page_ends_large``
-and ``page_ends_uc1_large`` pass.
+``page_ends_watchdog_small``, both ``_ic_only`` runs, ``page_ends_large``,
+``page_ends_uc1_large`` and ``page_ends_5003_uc1_large`` pass.
 
 The five numbered runs come from a search of 40 programs with seeds from
 2002 to 2060, each run under the simulator on the settings of

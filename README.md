@@ -337,8 +337,7 @@ netlists, where it passed, and once on the large aligner.
 Failing tests stay in `dv/tests/list` with a `known` line that names the
 check it excuses and gives the reason, and `make ci` reports them without
 failing. Any other failing check of such a run fails it. Every known failing
-test fails on a latency or a figure and none on a wrong micro-op, but one
-hangs: page_ends_5003_uc1_large under Verilator (below).
+test fails on a latency or a figure, none on a wrong micro-op or a hang.
 
 Targets missed:
 
@@ -440,18 +439,6 @@ Targets missed:
   A trace with counters found 45 to 91 third-line drops and 105 to 182
   skipped installs in each page-end run and none in kernel8_rate_large.
   None of these gives a wrong micro-op.
-- Fetch can livelock at a jump split across a page end in micro-op mode
-  (page_ends_5003_uc1_large under Verilator, known, found by a soak of the
-  page-end generator and present in the released RTL). The I-cache path
-  owes the block that ends on the jump's first parcel and its tail block; a
-  BPU override of a younger block ends that debt, so the jump's early
-  redirect leaves the mode at micro-op, the decoder drops the jump as a
-  copy and the micro-op path refetches before it, again and again without
-  writing the queue. Keeping the debt across such an override ended the
-  loop but made recurse_small deliver a wrong instruction under Verilator,
-  so it was taken back. The watchdog now counts through refetches and
-  early redirects, yet it still does not restart fetch in this run, and why
-  was not traced.
 - A redirect to a target block that holds only the first parcel of an
   instruction split across a page end has no cycle to spare on the next
   block. When the BPU overrides that block while its packet is in the
