@@ -273,8 +273,9 @@ decode group closed, and the line build keeps two. In
 every build of the line as a line it already held, because the line's 8-bit
 tag fold matched that of another line in the set. ``page_ends_5018_large``
 was not traced. Every classified I-cache hit takes at most 10 cycles but in
-``uc_switch_large`` under Verilator, where a refetch to a 32-bit instruction
-split across a page end takes 11 (known on ``redirect-latency-ic``).
+``uc_switch_large`` under the simulator, where a refetch to a 32-bit
+instruction split across a page end takes 11 (known on
+``redirect-latency-ic``).
 ``cfi_settings_large`` takes 9 under Verilator on a redirect after which a
 CTRL write clears UC_EN, which the design answers from the I-cache path
 while the checker keeps the class it gave at the redirect. The nine runs that

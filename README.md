@@ -117,7 +117,7 @@ another target. Accuracy is measured after the first quarter of the program.
 
 | Figure | Target | Measured | Make target, test |
 |---|---|---|---|
-| Redirect to first micro-op, I-cache hit | at most 10 cycles | every classified I-cache hit of every front-end run within 10 cycles but one, 11 cycles in uc_switch_large under Verilator on a refetch to a 32-bit instruction split across a page end; at most 9 in the return-stack overflow runs, whose target blocks push while every slot holds an uncommitted call | `make test`, ras_push_full_*, ras_push_deep_*, page_split_loop_*, and the port checker in every front-end test (uc_switch_large known) |
+| Redirect to first micro-op, I-cache hit | at most 10 cycles | every classified I-cache hit of every front-end run within 10 cycles but one, 11 cycles in uc_switch_large under the simulator on a refetch to a 32-bit instruction split across a page end; at most 9 in the return-stack overflow runs, whose target blocks push while every slot holds an uncommitted call | `make test`, ras_push_full_*, ras_push_deep_*, page_split_loop_*, and the port checker in every front-end test (uc_switch_large known) |
 | Redirect to first micro-op, micro-op cache hit | at most 6 cycles | every classified hit of every front-end run within 6 cycles but in six runs, each at 9 cycles where the target's line was never installed: uc_short_blocks_large, page_ends_2004_large, page_ends_uc1_2013_large, page_ends_2031_large, page_ends_uc1_2037_large and page_ends_5018_large, the last five in one simulator each; and in cfi_settings_large under Verilator, where a register write clears UC_EN after the redirect and the port checker keeps the class it gave at the redirect (5 for the control-flow program, 19 of 19 under the simulator and 20 of 20 under Verilator, and for the early-redirect programs, 24 to 40 hits a run); calls_redirect_latency_uc_large has no classified hit | `make test`, cfi_redirect_latency_uc_large, uc_early_*, uc_next_override_*, uc_short_blocks_*, uc_jump4_*, and the port checker in every front-end test (the seven runs named and calls_redirect_latency_uc_large known) |
 | Loop with a taken branch every 8 instructions, large | at least 5.0 micro-ops per cycle from the micro-op cache | 7.45 over the whole run with the switch from the I-cache path (7.44 under Verilator); 7.21 to 7.22 from the micro-op cache at six placements in a line, 99.9% of the micro-ops from it | `make test`, kernel8_rate_large, kernel8_at*_uc_large |
 | Same loop, small build | none in the requirements; 3.68 micro-ops per cycle and 74% from the micro-op cache by the stage tables for this program | 2.66, 74.8% from the micro-op cache | `make test`, kernel8_rate_small (known) |
@@ -444,7 +444,7 @@ Targets missed:
   block. When the BPU overrides that block while its packet is in the
   I-cache's F2 stage, F2 holds the packet a cycle so that it leaves with the
   new block, and the first micro-op comes 11 cycles after the redirect on an
-  I-cache hit, against 10 (uc_switch_large under Verilator, known). The
+  I-cache hit, against 10 (uc_switch_large under the simulator, known). The
   override that changed only a not-taken slot-0 conditional no longer
   happens, but a real change of the next block at P2 or P3 still costs the
   cycle.
