@@ -340,8 +340,7 @@ netlists, where it passed, and once on the large aligner.
 Failing tests stay in `dv/tests/list` with a `known` line that names the
 check it excuses and gives the reason, and `make ci` reports them without
 failing. Any other failing check of such a run fails it. Every known failing
-test fails on a latency or a figure and none on a wrong micro-op, but one
-hangs: page_ends_5003_uc1_large under Verilator (below).
+test fails on a latency or a figure, none on a wrong micro-op or a hang.
 
 Targets missed:
 
@@ -417,18 +416,6 @@ Targets missed:
   apart. calls_redirect_latency_uc_large still fails for want of a sample,
   because three of its sets see more line starts than ways and the
   specification leaves the victim choice open.
-- Fetch can livelock at a jump split across a page end in micro-op mode
-  (page_ends_5003_uc1_large under Verilator, known, found by a soak of the
-  page-end generator and present in the released RTL). The I-cache path
-  owes the block that ends on the jump's first parcel and its tail block; a
-  BPU override of a younger block ends that debt, so the jump's early
-  redirect leaves the mode at micro-op, the decoder drops the jump as a
-  copy and the micro-op path refetches before it, again and again without
-  writing the queue. Keeping the debt across such an override ended the
-  loop but made recurse_small deliver a wrong instruction under Verilator,
-  so it was taken back. The watchdog now counts through refetches and
-  early redirects, yet it still does not restart fetch in this run, and why
-  was not traced.
 - An early redirect from a probe costs about 2 cycles on its target block,
   because the handover refetch drops the I-cache path's copy of the
   redirecting block. A fused AUIPC and JALR that the return-stack hints make a
