@@ -833,7 +833,11 @@ The bench options of these cases are:
      - a mispredicted transfer is refetched once when it commits
    * - ``+interrupt_pc=X``
      - interrupts (``+interrupt_pm``) are taken only in front of the
-       instruction at X
+       instruction at X, or at any address of a comma-separated list
+   * - ``+interrupt_gap=N``
+     - an interrupt is taken only N or more cycles after the last one, so the
+       instruction that it restarts runs on. With ``+interrupt_pm=1000`` the
+       first listed instruction to commit after the gap takes the next one
    * - ``+block_check``
      - every micro-op must lie in the window and page of its block's start
    * - ``+wrong_path_check``

@@ -63,6 +63,8 @@ class wh_tb_backend;
   longint unsigned mispredicts;
   longint unsigned traps;
   longint unsigned interrupts;
+  longint unsigned interrupt_cycle;  // cycle of the last interrupt in front of an instruction
+  bit interrupt_pcs[bit [63:0]];
   longint unsigned refetches;
   longint unsigned mispredict_cycle;  // cycle of the last RD_MISPREDICT
   longint unsigned refetch_gaps[8];  // refetches after a mispredicted transfer, by cycles since it
@@ -154,6 +156,25 @@ class wh_tb_backend;
     this.check = check;
     this.ftq_entries = ftq_entries;
     read_accuracy_plusargs();
+    read_interrupt_pcs();
+  endfunction
+
+  function void read_interrupt_pcs();
+    string words[$];
+    bit [63:0] pc;
+    wh_tb_split(options.interrupt_pc, words);
+    foreach (words[i]) begin
+      void'($sscanf(words[i], "%h", pc));
+      interrupt_pcs[pc] = 1'b1;
+    end
+  endfunction
+
+  // With a gap, an instruction that an interrupt has just restarted runs on
+  // without another one.
+  function bit interrupt_allowed(bit [63:0] pc);
+    if (interrupt_pcs.size() != 0 && !interrupt_pcs.exists(pc)) return 1'b0;
+    return options.interrupt_gap == 0 || interrupt_cycle == 0
+        || cycle - interrupt_cycle >= options.interrupt_gap;
   endfunction
 
   function void read_accuracy_plusargs();
@@ -626,12 +647,13 @@ class wh_tb_backend;
       end
 
       // an interrupt taken in front of the instruction, which then runs again
-      if (!item.uop.exc_valid && stream[item.position].kind == ENTRY_TRACE
-          && (options.interrupt_pc == 0 || stream[item.position].pc == options.interrupt_pc)
-          && random.per_mille(
+      if (!item.uop.exc_valid && stream[item.position].kind == ENTRY_TRACE && interrupt_allowed(
+              stream[item.position].pc
+          ) && random.per_mille(
               options.interrupt_pm
           )) begin
         interrupts++;
+        interrupt_cycle = cycle;
         take_trap(item, item.position);
         break;
       end

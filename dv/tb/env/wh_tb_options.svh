@@ -57,7 +57,8 @@ class wh_tb_options;
   int unsigned window_size = 256;
   int unsigned refetch_pm = 0;  // per mille of commits followed by a refetch
   int unsigned interrupt_pm = 0;  // per mille of commits preceded by an interrupt
-  bit [63:0] interrupt_pc = 0;  // nonzero: interrupts only in front of this pc
+  string interrupt_pc = "";  // pcs, comma-separated: interrupts only in front of these
+  int unsigned interrupt_gap = 0;  // least cycles from one interrupt to the next
   bit refetch_on_fill = 0;  // refetch in the cycle a fill's last beat lands
   int unsigned refetch_mispredicted_pm = 0;  // per mille of mispredicted transfers refetched after
   int unsigned fence_line_in_flight_min = 0;  // FENCE.I with a fill of a line it patches
@@ -162,7 +163,8 @@ class wh_tb_options;
     void'($value$plusargs("window_size=%d", window_size));
     void'($value$plusargs("refetch_pm=%d", refetch_pm));
     void'($value$plusargs("interrupt_pm=%d", interrupt_pm));
-    void'($value$plusargs("interrupt_pc=%h", interrupt_pc));
+    void'($value$plusargs("interrupt_pc=%s", interrupt_pc));
+    void'($value$plusargs("interrupt_gap=%d", interrupt_gap));
     refetch_on_fill = $test$plusargs("refetch_on_fill");
     void'($value$plusargs("refetch_mispredicted_pm=%d", refetch_mispredicted_pm));
     void'($value$plusargs("fence_line_in_flight_min=%d", fence_line_in_flight_min));
