@@ -274,7 +274,9 @@ every build of the line as a line it already held, because the line's 8-bit
 tag fold matched that of another line in the set. ``page_ends_5018_large``
 was not traced. Every classified I-cache hit takes at most 10 cycles but in
 ``uc_switch_large`` under Verilator, where a refetch to a 32-bit instruction
-split across a page end takes 11 (known on ``redirect-latency-ic``).
+split across a page end takes 11, and in the ``page_split_lui_*`` runs, where
+interrupts restart fetch at such an instruction (known on
+``redirect-latency-ic``).
 ``cfi_settings_large`` takes 9 under Verilator on a redirect after which a
 CTRL write clears UC_EN, which the design answers from the I-cache path
 while the checker keeps the class it gave at the redirect. The nine runs that
@@ -805,11 +807,29 @@ counter (see Return stack and predictor tests).
        instruction (20 per mille), so restarts also land on the block that
        starts at the page end, whose JAL sits on the small build's last
        window parcel
+   * - ``page_split_lui_*``
+     - a LUI split across each of the page ends at 0x80011000, 0x80012000
+       and 0x80013000, from ``page_split_lui.py``. ALU instructions and
+       C.NOPs lead from P-0x20 to the LUI at P-2, a BNE at P+2 is taken at
+       random to a JAL at P+0x40, and a JAL at P+6 goes to the same place, a
+       chain of 120 blocks of one ALU instruction and a jump from 0x80020020.
+       The chain ends in a countdown loop at 0x80000800, which then enters
+       the next page end in turn, 24 times each. An interrupt is taken in
+       front of the LUI on each visit (``+interrupt_pc`` with the three
+       addresses, ``+interrupt_gap=600``, ``+trap_direct``), so 72 restarts
+       land on a block that holds only the LUI's first parcel, with both
+       lines in the I-cache. The BNE's random direction makes the BPU change
+       the block at the page start at P2 and again at P3 on some visits. The
+       runs require an I-cache hit sample (``+ic_redirect_limit=10``), and
+       ``_ic`` runs clear UC_EN
 
-Every run of these cases passes in both simulators. On the released RTL
-``page_split_loop_large`` and ``page_split_loop_ic_*`` delivered the BNE 11
-cycles after some restarts at it, and ``page_split_loop_any_small`` took 9
-cycles on one micro-op cache hit.
+Every run of these cases but ``page_split_lui_*`` passes in both simulators.
+On the released RTL ``page_split_loop_large`` and ``page_split_loop_ic_*``
+delivered the BNE 11 cycles after some restarts at it, and
+``page_split_loop_any_small`` took 9 cycles on one micro-op cache hit. On this
+RTL every ``page_split_lui_*`` run delivers the LUI 11 cycles after 15 (large)
+or 16 (small) of its 72 restarts in both simulators, with UC_EN set and clear
+(known on ``redirect-latency-ic``).
 
 Every run of these cases passes in both simulators. On the released RTL
 every ``ras_restore_*`` run failed ``prediction`` in at least one simulator,
