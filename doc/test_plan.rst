@@ -272,11 +272,13 @@ decode group closed, and the line build keeps two. In
 ``page_ends_2031_large`` and ``page_ends_uc1_2037_large`` the array took
 every build of the line as a line it already held, because the line's 8-bit
 tag fold matched that of another line in the set. ``page_ends_5018_large``
-was not traced. Every classified I-cache hit takes at most 10 cycles but in
-``uc_switch_large`` under Verilator, where a refetch to a 32-bit instruction
-split across a page end takes 11, and in the ``page_split_lui_*`` runs, where
-interrupts restart fetch at such an instruction (known on
-``redirect-latency-ic``).
+was not traced. ``uc_three_lines_large``, ``uc_tag_fold_large`` and
+``uc_slt_branch_large`` take 9 cycles on the cases that they are written for
+(see Micro-op cache directed cases). Every classified I-cache hit takes at
+most 10 cycles but in ``uc_switch_large`` under Verilator, where a refetch to a
+32-bit instruction split across a page end takes 11, and in the
+``page_split_lui_*`` runs, where interrupts restart fetch at such an
+instruction (known on ``redirect-latency-ic``).
 ``cfi_settings_large`` takes 9 under Verilator on a redirect after which a
 CTRL write clears UC_EN, which the design answers from the I-cache path
 while the checker keeps the class it gave at the redirect. The nine runs that
@@ -618,6 +620,33 @@ of a program's layout.
        or call, run 2 to 8 times at random, so the closing branch
        mispredicts back to the head. A FENCE.I every round empties both
        caches while the predictors keep the loops.
+   * - ``uc_three_lines``
+     - A jump to a block of ten instructions at 0x80000FAA, eight of them in
+       its first line, which falls through to a C.NOP and a JALR at
+       0x80000FCA. Decode falls behind in the long block, so one group takes
+       its last four instructions and the next block's two and closes three
+       lines: the full line from 0x80000FAA, the two-instruction line at
+       0x80000FC4 and the line at 0x80000FCA. A BNEZ then branches to
+       0x80000FCA at random, so its mispredicts redirect to the third line.
+       A FENCE.I every round empties both caches, so each round builds the
+       lines in one pass.
+   * - ``uc_tag_fold``
+     - Two pairs of blocks of a C.ADDI and a JAL whose keys share a set and
+       differ only in address bits 15 and 1 (0x80003A44 and 0x8000BA46 in
+       set 41, 0x8000ADEC and 0x80002DEE in set 55). Every round jumps to
+       the first block of each pair and then takes a BNEZ at random to the
+       second, so its mispredicts redirect to a line that earlier rounds
+       built. The specification does not give the 8-bit fold that the array
+       compares before an install, so the pairs are those whose second line
+       ``page_ends_2031_large`` and ``page_ends_uc1_2037_large`` never
+       installed.
+   * - ``uc_slt_branch``
+     - A loop at 0x80000E24 of eight ALU instructions and two pairs that the
+       decoder fuses: an SLTI on a xorshift value with a BEQ over one
+       instruction, taken at random, and at 0x80000E50 an SLTI on a count
+       with the BNE that closes the loop, taken seven times in eight. The
+       BEQ's mispredicts redirect to the second SLTI. After each exit a
+       FENCE.I empties both caches and a JAL enters the loop again.
 
 The ``uc_next_override``, ``uc_short_blocks`` and ``uc_jump4`` runs require
 a micro-op cache hit sample (``+uc_redirect_limit=6``), and each target they
@@ -626,6 +655,13 @@ line built. On the released RTL all six took 9 cycles on such a redirect,
 and the I-cache path delivered it. With the line build's repairs only
 ``uc_short_blocks_large`` still does, and it is listed as known on
 ``redirect-latency-uc``.
+
+``uc_three_lines_large``, ``uc_tag_fold_large`` and ``uc_slt_branch_large``
+have the same requirement and fail it on this RTL in both simulators (known).
+In ``uc_three_lines_large`` 38 of about 86 hits take 9 cycles, and in
+``uc_tag_fold_large`` about half of them, on both keys that share a fold. In
+``uc_slt_branch_large`` about 480 of 1,760 hits take 9 cycles, every one of
+them a redirect to 0x80000E50.
 
 We could not build the address-space case with QEMU user mode, which runs no
 SFENCE.VMA or ASID change, and the specification does not give the BTB tag
