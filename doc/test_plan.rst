@@ -845,13 +845,13 @@ counter (see Return stack and predictor tests).
        window parcel
    * - ``page_split_lui_*``
      - a LUI split across each of the page ends at 0x80011000, 0x80012000
-       and 0x80013000, from ``page_split_lui.py``. ALU instructions and
-       C.NOPs lead from P-0x20 to the LUI at P-2, a BNE at P+2 is taken at
-       random to a JAL at P+0x40, and a JAL at P+6 goes to the same place, a
-       chain of 120 blocks of one ALU instruction and a jump from 0x80020020.
-       The chain ends in a countdown loop at 0x80000800, which then enters
-       the next page end in turn, 24 times each. An interrupt is taken in
-       front of the LUI on each visit (``+interrupt_pc`` with the three
+       and 0x80013000, from ``page_split_lui.py``, after ALU instructions
+       and C.NOPs from P-0x20. A BNE at P+2 is taken at random to a JAL at
+       P+0x40, and a JAL at P+6 goes to the same place, a chain of 120
+       blocks of one ALU instruction and a jump from 0x80020020. The chain
+       ends in a countdown loop at 0x80000800, which then jumps to the LUI at
+       P-2 of the next page end in turn, 24 times each. An interrupt is taken
+       in front of the LUI on each visit (``+interrupt_pc`` with the three
        addresses, ``+interrupt_gap=600``, ``+trap_direct``), so 72 restarts
        land on a block that holds only the LUI's first parcel, with both
        lines in the I-cache. The BNE's random direction makes the BPU change
@@ -864,7 +864,8 @@ On the released RTL ``page_split_loop_large`` and ``page_split_loop_ic_*``
 delivered the BNE 11 cycles after some restarts at it, and
 ``page_split_loop_any_small`` took 9 cycles on one micro-op cache hit. On this
 RTL every ``page_split_lui_*`` run delivers the LUI 11 cycles after 15 (large)
-or 16 (small) of its 72 restarts in both simulators, with UC_EN set and clear
+or 16 (small) of its 72 interrupt restarts and after 8 mispredicts of the
+countdown loop's jump to it, in both simulators and with UC_EN set and clear
 (known on ``redirect-latency-ic``).
 
 Every run of these cases passes in both simulators. On the released RTL

@@ -28,7 +28,8 @@ HEAD = """\
   .globl main
 """
 
-# ALU instructions and C.NOPs from P - 0x20 up to the LUI at P - 2
+# ALU instructions and C.NOPs from P - 0x20 up to the LUI at P - 2, in front
+# of the point where fetch enters
 LEAD = [
     "  wide addi x28, x28, 3",
     "  c.nop",
@@ -79,7 +80,7 @@ def program():
         "  c.addi a0, -1",
         "  c.bnez a0, 1b",
         "",
-        "  # next page end in turn, and the BNE's direction",
+        "  # the LUI of the next page end in turn, and the BNE's direction",
         "  bnez s1, 2f",
         "  beqz s0, done",
         "  addi s0, s0, -1",
@@ -87,7 +88,7 @@ def program():
         *XORSHIFT,
         "  andi x7, s2, 1",
         "  li x14, 0",
-        f"  li a1, {address(PAGES[0] - 0x20)}",
+        f"  li a1, {address(PAGES[0] - 2)}",
         "  slli a2, s1, 12",
         "  add a1, a1, a2",
         "  addi s1, s1, 1",
