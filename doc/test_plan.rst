@@ -615,6 +615,33 @@ of a program's layout.
        every round empties both caches while the predictors keep the loop,
        so the line keyed at the compare is built again each round from a
        block that the trained BTB entry shapes.
+   * - ``uc_three_lines``
+     - A jump to a block of ten instructions at 0x80000FAA, eight of them in
+       its first line, which falls through to a C.NOP and a JALR at
+       0x80000FCA. Decode falls behind in the long block, so one group takes
+       its last four instructions and the next block's two and closes three
+       lines: the full line from 0x80000FAA, the two-instruction line at
+       0x80000FC4 and the line at 0x80000FCA. A BNEZ then branches to
+       0x80000FCA at random, so its mispredicts redirect to the third line.
+       A FENCE.I every round empties both caches, so each round builds the
+       lines in one pass.
+   * - ``uc_tag_fold``
+     - Two pairs of blocks of a C.ADDI and a JAL whose keys share a set and
+       differ only in address bits 15 and 1 (0x80003A44 and 0x8000BA46 in
+       set 41, 0x8000ADEC and 0x80002DEE in set 55). Every round jumps to
+       the first block of each pair and then takes a BNEZ at random to the
+       second, so its mispredicts redirect to a line that earlier rounds
+       built. The specification does not give the 8-bit fold that the array
+       compares before an install, so the pairs are those whose second line
+       ``page_ends_2031_large`` and ``page_ends_uc1_2037_large`` never
+       installed.
+   * - ``uc_slt_branch``
+     - A loop at 0x80000E24 of eight ALU instructions and two pairs that the
+       decoder fuses: an SLTI on a xorshift value with a BEQ over one
+       instruction, taken at random, and at 0x80000E50 an SLTI on a count
+       with the BNE that closes the loop, taken seven times in eight. The
+       BEQ's mispredicts redirect to the second SLTI. After each exit a
+       FENCE.I empties both caches and a JAL enters the loop again.
 
 The ``uc_next_override``, ``uc_short_blocks`` and ``uc_jump4`` runs require
 a micro-op cache hit sample (``+uc_redirect_limit=6``), and each target they
@@ -624,6 +651,13 @@ and the I-cache path delivered it. All six now pass.
 
 The ``uc_fuse_branch`` runs have the same requirement, on the redirects to
 the compare.
+
+``uc_three_lines_large``, ``uc_tag_fold_large`` and ``uc_slt_branch_large``
+have the same requirement and fail it on this RTL in both simulators (known).
+In ``uc_three_lines_large`` 38 of about 86 hits take 9 cycles, and in
+``uc_tag_fold_large`` about half of them, on both keys that share a fold. In
+``uc_slt_branch_large`` about 480 of 1,760 hits take 9 cycles, every one of
+them a redirect to 0x80000E50.
 
 We could not build the address-space case with QEMU user mode, which runs no
 SFENCE.VMA or ASID change, and the specification does not give the BTB tag
@@ -805,11 +839,30 @@ counter (see Return stack and predictor tests).
        instruction (20 per mille), so restarts also land on the block that
        starts at the page end, whose JAL sits on the small build's last
        window parcel
+   * - ``page_split_lui_*``
+     - a LUI split across each of the page ends at 0x80011000, 0x80012000
+       and 0x80013000, from ``page_split_lui.py``, after ALU instructions
+       and C.NOPs from P-0x20. A BNE at P+2 is taken at random to a JAL at
+       P+0x40, and a JAL at P+6 goes to the same place, a chain of 120
+       blocks of one ALU instruction and a jump from 0x80020020. The chain
+       ends in a countdown loop at 0x80000800, which then jumps to the LUI at
+       P-2 of the next page end in turn, 24 times each. An interrupt is taken
+       in front of the LUI on each visit (``+interrupt_pc`` with the three
+       addresses, ``+interrupt_gap=600``, ``+trap_direct``), so 72 restarts
+       land on a block that holds only the LUI's first parcel, with both
+       lines in the I-cache. The BNE's random direction makes the BPU change
+       the block at the page start at P2 and again at P3 on some visits. The
+       runs require an I-cache hit sample (``+ic_redirect_limit=10``), and
+       ``_ic`` runs clear UC_EN
 
-Every run of these cases passes in both simulators. On the released RTL
-``page_split_loop_large`` and ``page_split_loop_ic_*`` delivered the BNE 11
-cycles after some restarts at it, and ``page_split_loop_any_small`` took 9
-cycles on one micro-op cache hit.
+Every run of these cases but ``page_split_lui_*`` passes in both simulators.
+On the released RTL ``page_split_loop_large`` and ``page_split_loop_ic_*``
+delivered the BNE 11 cycles after some restarts at it, and
+``page_split_loop_any_small`` took 9 cycles on one micro-op cache hit. On this
+RTL every ``page_split_lui_*`` run delivers the LUI 11 cycles after 15 (large)
+or 16 (small) of its 72 interrupt restarts and after 8 mispredicts of the
+countdown loop's jump to it, in both simulators and with UC_EN set and clear
+(known on ``redirect-latency-ic``).
 
 Every run of these cases passes in both simulators. On the released RTL
 every ``ras_restore_*`` run failed ``prediction`` in at least one simulator,
@@ -833,7 +886,11 @@ The bench options of these cases are:
      - a mispredicted transfer is refetched once when it commits
    * - ``+interrupt_pc=X``
      - interrupts (``+interrupt_pm``) are taken only in front of the
-       instruction at X
+       instruction at X, or at any address of a comma-separated list
+   * - ``+interrupt_gap=N``
+     - an interrupt is taken only N or more cycles after the last one, so the
+       instruction that it restarts runs on. With ``+interrupt_pm=1000`` the
+       first listed instruction to commit after the gap takes the next one
    * - ``+block_check``
      - every micro-op must lie in the window and page of its block's start
    * - ``+wrong_path_check``
