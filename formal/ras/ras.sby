@@ -12,7 +12,7 @@ cover: mode cover
 cover: depth 8
 
 [engines]
-smtbmc yices
+smtbmc bitwuzla
 
 [script]
 ~walk: read_slang -DSYNTHESIS wh_pkg.sv wh_ram_1r1w.sv wh_ras_shadow.sv wh_ras_view.sv wh_ras_walk.sv wh_ras_step.sv wh_ras.sv wh_ras_formal.sv --top wh_ras_formal

@@ -1,4 +1,4 @@
-// Formal harness of the return stack: the live top slot of a watched checkpoint is kept until a redirect's push past a full stack takes it, and restoring the checkpoint gives its top back or none.
+// Formal harness of the return stack: the live top slot of a watched checkpoint is kept until a redirect's push past a full stack takes it, and restoring the checkpoint gives its top back.
 module wh_ras_formal
   import wh_pkg::*;
 (
@@ -20,7 +20,8 @@ module wh_ras_formal
     input logic watch_now,
     input logic walk_rd_valid,
     input wh_ras_frame_t walk_rd_frame,
-    input logic [RAS_FRAME_ALLOC_W-1:0] frame_num  // call number whose frames are watched
+    input logic [RAS_FRAME_ALLOC_W-1:0] frame_num,  // call number whose frames are watched
+    input logic [RAS_FRAME_ALLOC_W-1:0] key_in  // call number of the watched checkpoint's top
 );
 
   function automatic wh_cfg_t formal_cfg();
@@ -134,11 +135,14 @@ module wh_ras_formal
     return c.state[ALLOC_W-1:0];
   endfunction
 
-  // The top of a state is a call in flight or one behind the commit point.
+  // The top of a state is a call in flight or one behind the commit point,
+  // by no more than the calls a live checkpoint spans and the call just
+  // behind the commit point that a committed top is named by.
   function automatic logic top_legal(wh_ras_ckpt_t c);
     alloc_t age;
     age = top_of(c) - commit_alloc;
-    return age < in_flight(next_of(c)) || age[ALLOC_W-1];
+    return age < in_flight(next_of(c)) ||
+        (age[ALLOC_W-1] && 32'(alloc_t'(-age)) <= FLIGHT_MAX + 1);
   endfunction
 
   function automatic logic pushes(wh_ras_op_e op);
@@ -282,6 +286,53 @@ module wh_ras_formal
     return ok;
   endfunction
 
+  // Return address of the last push under the watched call's number, a
+  // free constant. Pushed addresses fit ADDR_TRACK bits under the address
+  // assumptions.
+  localparam int unsigned ADDR_TRACK = 8;
+
+  alloc_t key_num;
+  alloc_t key_num_q;
+  logic key_valid;
+  logic [ADDR_TRACK-1:0] key_addr;
+
+  assign key_num = key_in[ALLOC_W-1:0];
+
+  always_comb if (!init) assume (key_num == key_num_q);
+  always_comb assume (!capture || top_of(ckpt) == key_num);
+
+  // A restart without a checkpoint pushes from registers that only an
+  // override has written, so their first value is bounded here too.
+  always_comb assume (!u_dut.eff_push || u_dut.eff_addr[VA_W-1:ADDR_TRACK] == '0);
+
+  always_ff @(posedge clk) begin
+    key_num_q <= key_num;
+    if (!rst_n) begin
+      key_valid <= 1'b0;
+    end else if (u_dut.act_push && u_dut.out.next_alloc == key_num) begin
+      key_valid <= 1'b1;
+      key_addr  <= act.ret_addr[ADDR_TRACK-1:0];
+    end else if (u_dut.eff_push && u_dut.base.next_alloc == key_num) begin
+      key_valid <= 1'b1;
+      key_addr  <= u_dut.eff_addr[ADDR_TRACK-1:0];
+    end
+  end
+
+  // A checkpoint carries a top entry only when its live top held its slot
+  // when the checkpoint was taken. A push that took the slot since came after
+  // the checkpoint's own calls, and the entry is the top's own push, since no
+  // later push reused its number while the checkpoint lives.
+  function automatic logic top_fresh(logic top_valid, logic [VA_W-1:0] top_addr, alloc_t top,
+                                     alloc_t next);
+    alloc_t holder;
+    alloc_t holder_age;
+    holder = u_dut.slot_alloc_q[top[SLOT_W-1:0]];
+    holder_age = holder - commit_alloc;
+    return !top_valid || !((top - commit_alloc) < in_flight(next)) ||
+        ((holder == top || (!holder_age[ALLOC_W-1] && holder_age >= in_flight(next))) &&
+         (top != key_num || (key_valid && top_addr == VA_W'(key_addr))));
+  endfunction
+
   // An override is applied in the cycle after it, and a restore at once.
   logic ovr_watched_q;
 
@@ -292,11 +343,23 @@ module wh_ras_formal
             chain_legal(u_dut.ovr_state_q.top.alloc, u_dut.ovr_state_q.next_alloc));
   always_comb
     assume (!(ckpt_rd_valid && !rd_watched) || chain_legal(top_of(rd_free), next_of(rd_free)));
+  always_comb
+    assume (!(ovr_valid && !ovr_watched) ||
+            top_fresh(ovr_free.top_valid, ovr_free.top_addr, top_of(ovr_free), next_of(ovr_free)));
+  always_comb
+    assume (!(ckpt_rd_valid && !rd_watched) ||
+            top_fresh(rd_free.top_valid, rd_free.top_addr, top_of(rd_free), next_of(rd_free)));
 
   // Restored checkpoints are legal, and while the watch lasts none is older
   // than the watched one, whose block would then be flushed.
   always_comb
     assume (!ovr_valid || 32'(ovr_in_flight) + 32'(pushes(ovr_act.op)) <= FLIGHT_MAX);
+
+  // An override in the cycle after another names the same block or an older
+  // one, because the first dropped every younger block.
+  always_comb
+    assume (!(ovr_valid && u_dut.ovr_valid_q) ||
+            ovr_in_flight <= alloc_t'(u_dut.ovr_state_q.next_alloc - commit_alloc));
   always_comb assume (!ovr_valid || top_legal(ovr_ckpt));
   always_comb assume (!ckpt_rd_valid || top_legal(ckpt_rd));
   always_comb assume (!(ovr_valid && watching) || ovr_in_flight >= watch_in_flight);
@@ -429,15 +492,19 @@ module wh_ras_formal
               u_dut.slot_alloc_q[watch_top[SLOT_W-1:0]] == watch_top);
       ap_slot_is_top :
       assert (watch_link_addr == watch.top_addr);
-      if (restore_watch) begin
-        ap_restore_top :
-        assert (ckpt.top_valid && ckpt.top_addr == watch.top_addr);
-      end
     end
-    if (rst_n && !init && watching && watch_live && !watch_committed && watch_lost &&
+    // The slot holds the watched call's own address whenever it names that
+    // call, whether kept or written back by a restore.
+    if (rst_n && !init && watching && watch_live && !watch_committed &&
+        u_dut.slot_alloc_q[watch_top[SLOT_W-1:0]] == watch_top) begin
+      ap_slot_exact :
+      assert (u_dut.slot_addr_q[watch_top[SLOT_W-1:0]] == watch.top_addr);
+    end
+    // A restore gives the top back, whatever took its slot.
+    if (rst_n && !init && watching && watch_settled && watch_live && !watch_committed &&
         restore_watch) begin
-      ap_restore_lost :
-      assert (!ckpt.top_valid);
+      ap_restore_top :
+      assert (ckpt.top_valid && !ckpt.top_lost && ckpt.top_addr == watch.top_addr);
     end
   end
 

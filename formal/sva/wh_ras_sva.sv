@@ -1,4 +1,4 @@
-// Concurrent checks that a push takes a free slot or the oldest call's, and that frame reads give the pushed frame, bound into wh_ras.
+// Concurrent checks that a push takes a free slot or the oldest call's, that slots and restores give the pushed entries, and that frame reads give the pushed frame, bound into wh_ras.
 module wh_ras_sva
   import wh_pkg::*;
 #(
@@ -21,6 +21,17 @@ module wh_ras_sva
     /* verilator lint_on UNUSEDSIGNAL */
     input logic [ALLOC_W-1:0] commit_alloc_q,
     input logic [ALLOC_W-1:0] slot_alloc_q[SLOTS],
+    input logic [VA_W-1:0] slot_addr_q[SLOTS],
+
+    // Restores
+    input logic ras_en,
+    input logic use_rd,
+    input wh_ras_op_e eff_op,
+    // Only the top entry of a checkpoint is checked.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input wh_ras_ckpt_t ckpt_rd,
+    input wh_ras_ckpt_t ckpt,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // Walker reads
     input logic [STATE_W-1:0] cur_q,
@@ -94,6 +105,29 @@ module wh_ras_sva
       end
     end
   end
+
+  // A slot that names a pushed call holds that call's return address, after
+  // a restore's write-back too.
+  always_comb begin
+    for (int i = 0; i < SLOTS; i++) begin
+      if (rst_n && pushed_valid[slot_alloc_q[i]]) begin
+        sva_slot_exact : assert (slot_addr_q[i] == pushed_addr[slot_alloc_q[i]]);
+      end
+    end
+  end
+
+  // A restart without an action of its own gives back the top entry its
+  // checkpoint carries when that top is a call in flight.
+  alloc_t base_top;
+  alloc_t base_top_age;
+
+  assign base_top = base[STATE_W-1:STATE_W-ALLOC_W];
+  assign base_top_age = base_top - commit_alloc_q;
+
+  sva_restore_top :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    use_rd && eff_op == RAS_NONE && ras_en && ckpt_rd.top_valid && base_top_age < base_in_flight
+        |-> ckpt.top_valid && !ckpt.top_lost && ckpt.top_addr == ckpt_rd.top_addr);
 
   alloc_t walk_alloc;
   alloc_t walk_age;
