@@ -78,14 +78,14 @@ set crossing {
     pd_redirect_valid 420 pd_valid 830 xlate_on 770
   }
   wh_bpu {
-    call_pred 1140 call_pred_valid 880 ckpt_rd_data[517:357] 380
-    ckpt_rd_data[543:518,356:0] 590 ckpt_rd_valid 380 flush 1150 ftq_ckpt 1140
+    call_pred 1140 call_pred_valid 880 ckpt_rd_data[518:357] 380
+    ckpt_rd_data[543:519,356:0] 590 ckpt_rd_valid 380 flush 1150 ftq_ckpt 1140
     ftq_meta 1140 ftq_meta_ptr 510 ftq_meta_valid 510 ftq_ovr_block 1280
     ftq_ovr_ptr 700 ftq_ovr_valid 1100 ftq_wr_block[119:56,7:0] 920
     ftq_wr_block[55:8] 1170 ftq_wr_ptr 1150 ftq_wr_ready 1070
     ftq_wr_valid 1400 ittage_en 380 ras_act 1380 ras_act_valid 1380
     ras_caller_rd_frame 600 ras_caller_rd_valid 980 ras_caller_rsp 1140
-    ras_ckpt[111:0] 1460 ras_ckpt[160:112] 1050 ras_ckpt_rd 450
+    ras_ckpt[111:0] 1460 ras_ckpt[161:112] 1050 ras_ckpt_rd 450
     ras_ckpt_rd_valid 520 ras_full 1040 ras_full_stall 1540 ras_ovr_act 1900
     ras_ovr_ckpt 1610 ras_ovr_valid 1740 restart[118:49,0:0] 1260
     restart[120:120] 1160 restart[121:121,119:119] 1060 restart[122:122] 1050
@@ -108,7 +108,7 @@ set crossing {
     uop_valid 740
   }
   wh_ftq {
-    ckpt 1140 ckpt_rd_data[517:357] 380 ckpt_rd_data[543:518,356:0] 590
+    ckpt 1140 ckpt_rd_data[518:357] 380 ckpt_rd_data[543:519,356:0] 590
     ckpt_rd_valid 380 commit 1000 commit_valid 1000 fetch_block[0:0] 1230
     fetch_block[119:72] 1090 fetch_block[71:1] 1340 fetch_ptr 630
     fetch_ready 1860 fetch_valid 1510 flush 1150 full 1420 meta 1140
@@ -141,7 +141,7 @@ set crossing {
   }
   wh_ras {
     act 1380 act_valid 1380 call_rd_frame 600 call_rd_valid 980 call_rsp 1140
-    ckpt[111:0] 1460 ckpt[160:112] 1050 ckpt_rd 450 ckpt_rd_valid 520 err 1140
+    ckpt[111:0] 1460 ckpt[161:112] 1050 ckpt_rd 450 ckpt_rd_valid 520 err 1140
     ev_mismatch 1140 full 1040 ovr_act 1900 ovr_ckpt 1610 ovr_valid 1740
     ras_en 380 restart[118:49,0:0] 1260 restart[120:120] 1160
     restart[121:121,119:119] 1060 restart[122:122] 1050 restart[48:1] 1230
