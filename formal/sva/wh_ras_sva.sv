@@ -108,12 +108,10 @@ module wh_ras_sva
 
   // A slot that names a pushed call holds that call's return address, after
   // a restore's write-back too.
-  always_comb begin
-    for (int i = 0; i < SLOTS; i++) begin
-      if (rst_n && pushed_valid[slot_alloc_q[i]]) begin
-        sva_slot_exact : assert (slot_addr_q[i] == pushed_addr[slot_alloc_q[i]]);
-      end
-    end
+  for (genvar i = 0; i < SLOTS; i++) begin : g_slot_exact
+    sva_slot_exact :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      pushed_valid[slot_alloc_q[i]] |-> slot_addr_q[i] == pushed_addr[slot_alloc_q[i]]);
   end
 
   // A restart without an action of its own gives back the top entry its
