@@ -1903,8 +1903,8 @@ marked unknown too, because the call it names can be written back later.
 Under the restored top a lost call still predicts nothing. The stack then
 sets ``top_lost`` with ``top_valid`` low, and the BPU predicts the return
 not taken instead of taking the BTB's target. A pop of a lost top names the
-allocation number one below the lost call, at the depth below. That link is lost while its call is in flight and predicts nothing,
-and once that call commits, the call below has committed too and the link
+allocation number one below the lost call, at the depth below. That link
+is lost while its call is in flight and predicts nothing, and once that call commits, the call below has committed too and the link
 reads the shadow stack at its depth. When the lost call is the oldest in
 flight, the pop reads the shadow stack at once. The shadow stack follows the
 training stream alone, so its return checks and error log never see a lost

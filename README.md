@@ -438,9 +438,10 @@ Targets missed:
 - While every return-stack slot holds a call in flight, a redirect's own
   call and the call of its target block still push at once and take the
   slot of the oldest call in flight, and every other block that pushes waits
-  for a commit. Until a lost call commits, a pop that reaches it predicts
-  nothing from the stack, and the return then takes the BTB's target, as
-  with RAS_EN clear, which can be a wrong address. The walker and
+  for a commit. A restore gives back its checkpoint's top whatever took its
+  slot, but a call under that top whose slot was taken stays lost until it
+  commits: a pop that reaches it predicts nothing, from the stack or from
+  the BTB, so the return is delivered not taken. The walker and
   call-report ports find no frame for a lost call, which costs the
   call-graph prefetcher those frames. The overflow runs (ras_push_full_*,
   ras_push_deep_*) predict 99.95% to 99.98% of their returns in both
