@@ -991,7 +991,9 @@ way's tag RAM has a second copy, written alike, which synthesis keeps as a
 second read port on the same flops. The copy is read for the line in the
 queue's second entry, a cycle before that line is checked, so the compare
 starts from registers. The lines written since the read are forwarded into
-the check.
+the check. A valid way whose copy fails parity may hold the line under a tag
+that the copy no longer shows, so the new line takes that way, ahead of the
+victim choice below, unless another way holds its tag.
 
 A new line takes the first invalid way, else the first way not marked as
 used, else a rotating one. A tag hit and an install mark their way, and a

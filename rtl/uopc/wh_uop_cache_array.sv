@@ -72,6 +72,7 @@ module wh_uop_cache_array #(
   logic wr_dup;
   logic wr_cleared;
   logic [WAY_W-1:0] wr_way;
+  logic [WAYS-1:0] wr_copy_bad;  // valid ways whose copy fails parity
 
   // Set clears are applied to the valid bits a cycle late, from a register,
   // because the I-cache raises its drops late in its cycle. An install is
@@ -99,6 +100,8 @@ module wh_uop_cache_array #(
   // a cycle ahead for the line that checks next, so the compare starts from
   // registers. The line written at the end of that read cycle is not in the
   // read and is forwarded, as is the line written in the check cycle.
+  // A valid way whose copy fails parity may hold the line under a tag that
+  // the copy no longer shows, so the line takes that way.
   logic [WAYS-1:0][TAG_W:0] copy_word;
   logic prev_valid_q;
   logic [SET_W-1:0] prev_set_q;
@@ -124,14 +127,22 @@ module wh_uop_cache_array #(
       wr_view[ins_way_q] = 1'b1;
     end
     wr_dup = wr_same_set && ins_entry_q[TAG_W-1:0] == wr_tag;
+    wr_copy_bad = '0;
     for (int w = 0; w < WAYS; w++) begin
       logic [TAG_W-1:0] held;
+      logic held_bad;
       held = copy_word[w][TAG_W-1:0];
+      held_bad = ^copy_word[w];
       if (prev_valid_q && prev_set_q == wr_set && prev_way_q == WAY_W'(w)) begin
         held = prev_tag_q;
+        held_bad = 1'b0;
       end
-      if (wr_set_valid[w] && !(wr_same_set && ins_way_q == WAY_W'(w)) && held == wr_tag) begin
-        wr_dup = 1'b1;
+      if (wr_set_valid[w] && !(wr_same_set && ins_way_q == WAY_W'(w))) begin
+        if (held_bad) begin
+          wr_copy_bad[w] = 1'b1;
+        end else if (held == wr_tag) begin
+          wr_dup = 1'b1;
+        end
       end
     end
   end
@@ -154,6 +165,11 @@ module wh_uop_cache_array #(
     end
     for (int w = WAYS - 1; w >= 0; w--) begin
       if (!wr_view[w]) begin
+        wr_way = WAY_W'(w);
+      end
+    end
+    for (int w = WAYS - 1; w >= 0; w--) begin
+      if (wr_copy_bad[w]) begin
         wr_way = WAY_W'(w);
       end
     end
