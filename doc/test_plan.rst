@@ -748,6 +748,26 @@ counter (see Return stack and predictor tests).
        restore brings back to the top falls in the slot given by the pass
        count, so that over the passes it takes every slot, the last one of
        a lap and the first of the next among them
+   * - ``ras_chain_restore_*``
+     - two call sites in main that call f in turn, from ``ras_chain.py``.
+       f starts with a BNE on a xorshift bit that leads to a chain of calls
+       (31 functions large in ``ras_chain32``, 15 small in ``ras_chain16``),
+       so that main's call and the chain hold every return-stack slot, and
+       otherwise falls through to a C.JR ra. The last function holds a BNE
+       that is never taken on the correct path and a C.J to a call of a
+       leaf. Main's calls complete 160 cycles after delivery and f's BNE
+       resolves 120 cycles after it (``+complete_at``, ``+resolve_at``),
+       while the last BNE is resolved on the wrong path as taken to the
+       leaf's call 2 cycles after delivery (``+wrong_path_redirect``), so
+       that the call pushes at once from a redirect target into a full
+       stack. When f's BNE was predicted taken and is not, the C.JR ra after
+       its restore must be predicted to the return address of main's call.
+       Every return to the top of the reference's call stack from cycle
+       4,000 on is checked (``+return_top_miss_max=0``,
+       ``+return_top_from=4000``). Both runs fail ``prediction`` on this RTL
+       and are listed as known: the return after the restore is predicted
+       to the other call site or not taken in 36 of 65 restores small and
+       in 27 of 70 large under the simulator (28 of 71 under Verilator)
    * - ``wd_limit0_*`` to ``wd_limit12_small``
      - WD_LIMIT at 0, 1, 3, 8, 10 and 12, all below its floor of 64, on
        ``calls``, ``indirect`` and ``uc_early`` under the bench's watchdog of
@@ -860,6 +880,21 @@ The bench options of these cases are:
    * - ``+flip_in_turn``
      - with ``+flip_all_rams``, the RAMs take their flips in turn from a
        random first one
+   * - ``+complete_at=X:N,...``, ``+resolve_at=X:N,...``
+     - the micro-op at X completes, or resolves when it is mispredicted, N
+       cycles after its delivery instead of the random delay
+   * - ``+wrong_path_redirect=X:T,...``
+     - a transfer at X delivered on a wrong path is resolved there as going
+       to T. Unless it was predicted to T, the backend sends a mispredict
+       for it after its resolve delay, and fetch stays on the wrong path
+       until the older mispredict resolves. The run fails ``case`` when no
+       such mispredict was sent
+   * - ``+return_top_from=N``
+     - ``+return_top_miss_max`` checks only returns that commit from cycle N
+       on, because the BTB's reset sweep can clear entries trained before.
+       The run also reports ``return_top_restores`` and
+       ``return_top_restore_misses``, the checked returns that were the first
+       micro-op after a mispredict redirect
 
 Random programs around page ends
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -4,12 +4,14 @@ class wh_tb_backend;
   typedef struct {
     wh_uop_t         uop;
     bit              on_path;
-    int              position;        // stream index of the first instruction
+    int              position;           // stream index of the first instruction
     int              next_position;
-    bit              serial;          // acts at commit
-    bit              switch_space;    // fetched in the other address space
+    bit              serial;             // acts at commit
+    bit              switch_space;       // fetched in the other address space
     bit              mispredict;
     bit              resolved;
+    bit [63:0]       wrong_path_target;  // a wrong-path transfer's target at its mispredict
+    bit              after_mispredict;   // first micro-op taken after a mispredict redirect
     longint unsigned resolve_cycle;
     longint unsigned complete_cycle;
   } inflight_t;
@@ -38,6 +40,7 @@ class wh_tb_backend;
 
   // block of the last micro-op delivered since the last redirect
   bit block_seen;
+  bit mispredict_fresh;  // no micro-op taken since the last redirect, a mispredict
   wh_ftq_ptr_t block_ptr;
   bit [VA_W-1:0] block_start;
 
@@ -125,6 +128,7 @@ class wh_tb_backend;
   int shadow_expect;
   int unsigned refetch_return_pm;  // per mille of committed returns followed by a refetch
   int return_top_miss_max;  // at least 0: the most returns to the call stack's top mispredicted
+  longint unsigned return_top_from;  // cycle from which those returns are checked
   bit refetch_return_next;  // that refetch names the next block, not the return's
 
   // SPLIT PAGES UNMAPPED AGAIN
@@ -141,6 +145,17 @@ class wh_tb_backend;
   bit return_seen[bit [2*VA_W-1:0]];
   longint unsigned return_top_checked;
   longint unsigned return_top_misses;
+  longint unsigned return_top_restores;  // those taken first after a mispredict redirect
+  longint unsigned return_top_restore_misses;
+
+  // TIMING BY PC
+  // Completion and resolution delays that replace the random ones for the
+  // micro-op at a pc, and transfers that the backend resolves on a wrong path
+  // too, to the target given for their pc.
+  int unsigned complete_at[bit [VA_W-1:0]];
+  int unsigned resolve_at[bit [VA_W-1:0]];
+  bit [63:0] wrong_path_target[bit [VA_W-1:0]];
+  longint unsigned wrong_path_redirects;
 
   function new(wh_tb_options options, wh_tb_random random, wh_tb_memory memory,
                wh_tb_stream stream_source, wh_tb_walker walker, wh_tb_axi axi, wh_tb_check check,
@@ -154,6 +169,51 @@ class wh_tb_backend;
     this.check = check;
     this.ftq_entries = ftq_entries;
     read_accuracy_plusargs();
+    read_timing_plusargs();
+  endfunction
+
+  // A list of pc:value items from a plusarg, the pc in hex and the value in
+  // decimal or hex.
+  function void read_pc_list(string name, bit decimal, ref bit [63:0] values[bit [VA_W-1:0]]);
+    string text;
+    string items[$];
+    values.delete();
+    if (!$value$plusargs({name, "=%s"}, text)) return;
+    wh_tb_split(text, items);
+    foreach (items[i]) begin
+      int colon = -1;
+      bit [63:0] pc;
+      bit [63:0] value;
+      for (int c = 0; c < items[i].len(); c++) if (items[i][c] == ":") colon = c;
+      if (colon <= 0 || colon == items[i].len() - 1) begin
+        fail($sformatf("+%s item %s is not pc:value", name, items[i]));
+        continue;
+      end
+      void'($sscanf(items[i].substr(0, colon - 1), "%h", pc));
+      if (decimal) void'($sscanf(items[i].substr(colon + 1, items[i].len() - 1), "%d", value));
+      else void'($sscanf(items[i].substr(colon + 1, items[i].len() - 1), "%h", value));
+      values[VA_W'(pc)] = value;
+    end
+  endfunction
+
+  function void read_timing_plusargs();
+    bit [63:0] values[bit [VA_W-1:0]];
+    read_pc_list("complete_at", 1, values);
+    foreach (values[pc]) complete_at[pc] = int'(values[pc]);
+    read_pc_list("resolve_at", 1, values);
+    foreach (values[pc]) resolve_at[pc] = int'(values[pc]);
+    read_pc_list("wrong_path_redirect", 0, wrong_path_target);
+    wrong_path_redirects = 0;
+  endfunction
+
+  function int unsigned complete_delay(bit [VA_W-1:0] pc);
+    if (complete_at.exists(pc)) return complete_at[pc];
+    return random.between(options.complete_min, options.complete_max);
+  endfunction
+
+  function int unsigned resolve_delay(bit [VA_W-1:0] pc);
+    if (resolve_at.exists(pc)) return resolve_at[pc];
+    return random.between(options.resolve_min, options.resolve_max);
   endfunction
 
   function void read_accuracy_plusargs();
@@ -165,6 +225,7 @@ class wh_tb_backend;
     shadow_expect = -1;
     refetch_return_pm = 0;
     return_top_miss_max = -1;
+    return_top_from = 0;
     baseline_ctrl = '0;
     void'($value$plusargs("branch_miss_max_pm=%d", branch_miss_max_pm));
     void'($value$plusargs("indirect_miss_max_pm=%d", indirect_miss_max_pm));
@@ -174,6 +235,7 @@ class wh_tb_backend;
     void'($value$plusargs("shadow_expect=%d", shadow_expect));
     void'($value$plusargs("refetch_return_pm=%d", refetch_return_pm));
     void'($value$plusargs("return_top_miss_max=%d", return_top_miss_max));
+    void'($value$plusargs("return_top_from=%d", return_top_from));
     refetch_return_next = $test$plusargs("refetch_return_next");
     baseline_pass = $value$plusargs("baseline_ctrl=%h", baseline_ctrl);
     measure_accuracy = $test$plusargs("accuracy") || baseline_pass || branch_miss_max_pm != 0 ||
@@ -196,6 +258,7 @@ class wh_tb_backend;
     refetched_position = -1;
     fetch_asid = options.asid;
     block_seen = 0;
+    mispredict_fresh = 0;
     deliver_ready = 0;
     redirect_valid = 0;
     redirect = '0;
@@ -361,6 +424,7 @@ class wh_tb_backend;
     redirect_valid = 1;
     redirects++;
     block_seen = 0;
+    mispredict_fresh = cause == RD_MISPREDICT;
     if (options.verbose != 0) begin
       $display("backend: cycle %0d: redirect %s ptr %h off %0d target %h", cycle + 1, cause.name(),
                redirect.ftq_ptr, redirect.ftq_off, target);
@@ -454,7 +518,7 @@ class wh_tb_backend;
     bits = 32'(memory.read_parcel(address));
     if (bits[1:0] == 2'b11) bits[31:16] = memory.read_parcel(address + 2);
     expected = check.reference.decoder.decode(bits, uop.pc);
-    fields = wh_ref_checker::differences(expected, uop);
+    fields   = wh_ref_checker::differences(expected, uop);
     if (fields != "") begin
       fail($sformatf(
            "wrong-path micro-op differs from the code in memory (fields:%s)\n  expected %s\n  seen     %s",
@@ -477,10 +541,19 @@ class wh_tb_backend;
     if (options.block_check) check_block(uop);
     item = '{uop: '0, default: 0};
     item.uop = uop;
-    item.complete_cycle = cycle + random.between(options.complete_min, options.complete_max);
+    item.after_mispredict = mispredict_fresh;
+    mispredict_fresh = 0;
+    item.complete_cycle = cycle + complete_delay(uop.pc);
     if (!path_ok || fetch_position >= stream.size()) begin
       wrong_path_uops++;
       if (options.wrong_path_check) check_wrong_path(uop);
+      if (wrong_path_target.exists(uop.pc) && !uop.exc_valid) begin
+        item.wrong_path_target = wrong_path_target[uop.pc];
+        if (uop.pred_npc != item.wrong_path_target[VA_W-1:0]) begin
+          item.mispredict = 1;
+          item.resolve_cycle = cycle + resolve_delay(uop.pc);
+        end
+      end
       window.push_back(item);
       return;
     end
@@ -545,7 +618,7 @@ class wh_tb_backend;
       end else if (item.next_position < stream.size()
                    && uop.pred_npc != stream[item.next_position].pc[VA_W-1:0]) begin
         item.mispredict = 1;
-        item.resolve_cycle = cycle + random.between(options.resolve_min, options.resolve_max);
+        item.resolve_cycle = cycle + resolve_delay(uop.pc);
         path_ok = 0;
         if (uop.cfi == CFI_NONE) begin
           fail($sformatf(
@@ -564,15 +637,34 @@ class wh_tb_backend;
   endfunction
 
   // RESOLUTION
+  // The oldest transfer due is resolved first. Only the youngest on-path
+  // transfer can be mispredicted, so a transfer due before it lies on its
+  // wrong path, whose redirect keeps fetch on that path.
   function void resolve();
     foreach (window[i]) begin
+      if (!window[i].on_path && window[i].mispredict && !window[i].resolved) begin
+        inflight_t item = window[i];
+        if (item.resolve_cycle > cycle) continue;
+        send_redirect(RD_MISPREDICT, item.uop, 0, item.wrong_path_target, priv_at(fetch_position),
+                      asid_at(fetch_position));
+        redirect.taken = (item.uop.cfi != CFI_NONE && item.uop.cfi != CFI_BRANCH)
+                         || item.wrong_path_target[VA_W-1:0] != item.uop.pc + VA_W'(item.uop.len);
+        redirect.cfi = item.uop.cfi;
+        redirect.len = item.uop.len;
+        item.resolved = 1;
+        window[i] = item;
+        while (window.size() > i + 1) window.pop_back();
+        mispredicts++;
+        wrong_path_redirects++;
+        return;
+      end
       if (window[i].on_path && window[i].mispredict && !window[i].resolved) begin
         inflight_t item = window[i];
         bit [63:0] target;
-        if (item.resolve_cycle > cycle) return;
+        if (item.resolve_cycle > cycle) continue;
         target = pc_at(item.next_position);
-        send_redirect(RD_MISPREDICT, item.uop, 0, target, priv_at(item.next_position),
-                      asid_at(item.next_position));
+        send_redirect(RD_MISPREDICT, item.uop, 0, target, priv_at(item.next_position), asid_at(
+                      item.next_position));
         redirect.taken = (item.uop.cfi != CFI_NONE && item.uop.cfi != CFI_BRANCH)
                          || target[VA_W-1:0] != item.uop.pc + VA_W'(item.uop.len);
         redirect.cfi = item.uop.cfi;
@@ -603,8 +695,8 @@ class wh_tb_backend;
 
       if (item.switch_space) begin
         interrupts++;
-        send_redirect(RD_TRAP, item.uop, 0, pc_at(item.position), priv_at(item.position),
-                      asid_at(item.position));
+        send_redirect(RD_TRAP, item.uop, 0, pc_at(item.position), priv_at(item.position), asid_at(
+                      item.position));
         window.delete();
         fetch_position = item.position;
         commit_position = item.position;
@@ -740,23 +832,29 @@ class wh_tb_backend;
   // A return to the top of the reference's call stack, inside the shadow
   // window, must be predicted once a return has committed from the same block
   // start and pc before, because the BTB then knows it. The first such miss
-  // past return_top_miss_max fails.
+  // past return_top_miss_max fails. Returns that commit before cycle
+  // return_top_from are left out, because the BTB's reset sweep can still
+  // clear what they trained.
   function void check_return_top(inflight_t item);
     wh_ref_call_stack stack = check.reference.call_stack;
     bit [2*VA_W-1:0] key = {item.uop.pc - VA_W'(item.uop.ftq_off), item.uop.pc};
     bit seen = return_seen.exists(key);
     return_seen[key] = 1'b1;
-    if (return_top_miss_max < 0 || !seen || !stack.last_on_top) return;
+    if (return_top_miss_max < 0 || !seen || !stack.last_on_top || cycle < return_top_from) return;
     if (stack.shadow_entries != 0 && stack.depth() >= int'(stack.shadow_entries)) return;
     return_top_checked++;
+    if (item.after_mispredict) return_top_restores++;
     if (!item.mispredict) return;
     return_top_misses++;
+    if (item.after_mispredict) return_top_restore_misses++;
     if (return_top_misses > longint'(return_top_miss_max)) begin
       fail_as("prediction", $sformatf(
               "return at %h of block %h predicted %s, the call stack's top is %h: %s",
               item.uop.pc,
               item.uop.ftq_ptr,
-              item.uop.pred_taken ? $sformatf("taken to %h", item.uop.pred_npc) : "not taken",
+              item.uop.pred_taken ? $sformatf(
+                  "taken to %h", item.uop.pred_npc
+              ) : "not taken",
               stack.last_top,
               wh_tb_check::describe(
                   item.uop
@@ -982,8 +1080,8 @@ class wh_tb_backend;
       commit_at(RD_REFETCH, item);
       return;
     end
-    send_redirect(RD_REFETCH, next.uop, 0, pc_at(next.position), priv_at(next.position),
-                  asid_at(next.position));
+    send_redirect(RD_REFETCH, next.uop, 0, pc_at(next.position), priv_at(next.position), asid_at(
+                  next.position));
     window.delete();
     fetch_position = next.position;
     path_ok = 1;
@@ -1116,6 +1214,13 @@ class wh_tb_backend;
       end
     end
     $display("measure: wrong_path_uops %0d", wrong_path_uops);
+    if (wrong_path_target.size() != 0) begin
+      $display("measure: wrong_path_redirects %0d", wrong_path_redirects);
+      if (wrong_path_redirects == 0) begin
+        $error("case: no wrong-path transfer was resolved to its +wrong_path_redirect target");
+        errors++;
+      end
+    end
     if (options.refetch_on_fill) begin
       $display("measure: refill_redirects %0d", refill_redirects);
       if (refill_redirects < options.refill_redirect_min) begin
@@ -1166,6 +1271,8 @@ class wh_tb_backend;
     if (return_top_miss_max >= 0) begin
       $display("measure: return_top_checked %0d", return_top_checked);
       $display("measure: return_top_misses %0d", return_top_misses);
+      $display("measure: return_top_restores %0d", return_top_restores);
+      $display("measure: return_top_restore_misses %0d", return_top_restore_misses);
       if (return_top_checked == 0) begin
         $error("prediction: no return to the call stack's top was checked");
         errors++;
