@@ -660,6 +660,17 @@ counter (see Return stack and predictor tests).
        at the C.J and through the ADDI. The predecode redirect cuts the block
        before the page end inside the ADDI, and interrupts, refetches or the
        micro-op path rewind through it
+   * - ``page_end_jal_uc1_*``
+     - a loop from ``page_end_jal.py`` that draws a bit, skips three C.NOPs
+       with a BEQ when it is clear and closes with a BNE when it is set, and
+       otherwise runs an ADDI and a JAL ra across the page end at 0x80016000
+       (small) or 0x8009E000 (large), so that the BNE's wrong path also
+       delivers the ADDI and the JAL. UC_ENTER is 1, WD_LIMIT 1024, the
+       backend is ready in 80% of cycles and resolves and completes 2 to 4
+       cycles after delivery. A hang ends on the bench's watchdog of 5,000
+       cycles, and the run needs every ADDI and JAL delivered. Both runs pass
+       on this RTL in both simulators and have not reached the fetch loop of
+       ``page_ends_5003_uc1_large``, which still shows it under Verilator
    * - ``window_end_call_large``, ``space_window_call_large``
      - a JAL at the window's last parcel, which extends its block by 2 bytes,
        and an AUIPC at offset 28 with its JALR at offset 32 of one block.
