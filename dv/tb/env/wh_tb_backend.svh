@@ -130,6 +130,7 @@ class wh_tb_backend;
   int shadow_expect;
   int unsigned refetch_return_pm;  // per mille of committed returns followed by a refetch
   int return_top_miss_max;  // at least 0: the most returns to the call stack's top mispredicted
+  int return_top_restore_miss_max;  // at least 0: the most of them mispredicted first after a restore
   longint unsigned return_top_from;  // cycle from which those returns are checked
   bit refetch_return_next;  // that refetch names the next block, not the return's
 
@@ -246,6 +247,7 @@ class wh_tb_backend;
     shadow_expect = -1;
     refetch_return_pm = 0;
     return_top_miss_max = -1;
+    return_top_restore_miss_max = -1;
     return_top_from = 0;
     baseline_ctrl = '0;
     void'($value$plusargs("branch_miss_max_pm=%d", branch_miss_max_pm));
@@ -256,6 +258,7 @@ class wh_tb_backend;
     void'($value$plusargs("shadow_expect=%d", shadow_expect));
     void'($value$plusargs("refetch_return_pm=%d", refetch_return_pm));
     void'($value$plusargs("return_top_miss_max=%d", return_top_miss_max));
+    void'($value$plusargs("return_top_restore_miss_max=%d", return_top_restore_miss_max));
     void'($value$plusargs("return_top_from=%d", return_top_from));
     refetch_return_next = $test$plusargs("refetch_return_next");
     baseline_pass = $value$plusargs("baseline_ctrl=%h", baseline_ctrl);
@@ -854,7 +857,9 @@ class wh_tb_backend;
   // A return to the top of the reference's call stack, inside the shadow
   // window, must be predicted once a return has committed from the same block
   // start and pc before, because the BTB then knows it. The first such miss
-  // past return_top_miss_max fails. Returns that commit before cycle
+  // past return_top_miss_max fails, and so does the first miss of a return
+  // taken first after a mispredict redirect past return_top_restore_miss_max.
+  // Returns that commit before cycle
   // return_top_from are left out, because the BTB's reset sweep can still
   // clear what they trained.
   function void check_return_top(inflight_t item);
@@ -862,14 +867,17 @@ class wh_tb_backend;
     bit [2*VA_W-1:0] key = {item.uop.pc - VA_W'(item.uop.ftq_off), item.uop.pc};
     bit seen = return_seen.exists(key);
     return_seen[key] = 1'b1;
-    if (return_top_miss_max < 0 || !seen || !stack.last_on_top || cycle < return_top_from) return;
+    if (return_top_miss_max < 0 && return_top_restore_miss_max < 0) return;
+    if (!seen || !stack.last_on_top || cycle < return_top_from) return;
     if (stack.shadow_entries != 0 && stack.depth() >= int'(stack.shadow_entries)) return;
     return_top_checked++;
     if (item.after_mispredict) return_top_restores++;
     if (!item.mispredict) return;
     return_top_misses++;
     if (item.after_mispredict) return_top_restore_misses++;
-    if (return_top_misses > longint'(return_top_miss_max)) begin
+    if (return_top_miss_max >= 0 && return_top_misses > longint'(return_top_miss_max) ||
+        return_top_restore_miss_max >= 0 && item.after_mispredict &&
+        return_top_restore_misses > longint'(return_top_restore_miss_max)) begin
       fail_as("prediction", $sformatf(
               "return at %h of block %h predicted %s, the call stack's top is %h: %s",
               item.uop.pc,
