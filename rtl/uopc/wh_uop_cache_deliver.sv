@@ -496,6 +496,11 @@ module wh_uop_cache_deliver
     u3_nkeep_q != '0 && u3_nkeep_q <= CNT_W'(SLOTS));
   a_write_needs_ready :
   assert property (@(posedge clk) disable iff (!rst_n) (wr_valid != '0) |-> uq_ready);
+  for (genvar s = 0; s < DELIVER_W; s++) begin : g_a_pred_on_transfer
+    a_pred_on_transfer :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      wr_valid[s] && wr_uop[s].pred_taken |-> wr_uop[s].cfi != CFI_NONE);
+  end
   a_recheck_probe :
   assert property (@(posedge clk) disable iff (!rst_n) u3_valid_q && u3_recheck_q |-> u3_probe_q);
   a_recheck_once :

@@ -113,10 +113,12 @@ package wh_uop_cache_pkg;
 
   // A fused AUIPC-JALR matches the kind the predictor learned from either
   // path: the indirect kind from predecode or the decoded kind from a
-  // redirect that named the micro-op.
+  // redirect that named the micro-op. An upset BTB entry can predict kind
+  // CFI_NONE taken, and such a slot never matches, so that a non-transfer
+  // never carries pred_taken.
   /* verilator lint_off UNUSEDSIGNAL */  // only the kind fields matter here
   function automatic logic kind_ok(input uc_uop_t u, input wh_cfi_e kind);
-    return u.cfi == kind || uc_pd_kind(u.fused, u.fuse, u.cfi) == kind;
+    return u.cfi != CFI_NONE && (u.cfi == kind || uc_pd_kind(u.fused, u.fuse, u.cfi) == kind);
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
