@@ -1046,6 +1046,11 @@ and JALR matches both the kind the decoder gives it (call or jump) and the
 indirect kind that predecode reports. The micro-op path's predecode summary
 and its restart give such a pair the indirect kind.
 
+A predicted-taken slot of kind CFI_NONE, which only an upset BTB entry
+gives, matches no micro-op. The line that holds it misses, and predecode on
+the I-cache path redirects to the fall-through, so a non-transfer is never
+delivered predicted taken.
+
 Path switching
 ^^^^^^^^^^^^^^
 
