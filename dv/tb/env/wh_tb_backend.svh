@@ -1298,13 +1298,17 @@ class wh_tb_backend;
                100.0 * real'(returns_right) / real'(returns));
     end
     $display("measure: returns %0d", returns);
-    if (return_top_miss_max >= 0) begin
+    if (return_top_miss_max >= 0 || return_top_restore_miss_max >= 0) begin
       $display("measure: return_top_checked %0d", return_top_checked);
       $display("measure: return_top_misses %0d", return_top_misses);
       $display("measure: return_top_restores %0d", return_top_restores);
       $display("measure: return_top_restore_misses %0d", return_top_restore_misses);
       if (return_top_checked == 0) begin
         $error("prediction: no return to the call stack's top was checked");
+        errors++;
+      end
+      if (return_top_restore_miss_max >= 0 && return_top_restores == 0) begin
+        $error("prediction: no return first after a restore was checked");
         errors++;
       end
     end
