@@ -793,7 +793,7 @@ counter (see Return stack and predictor tests).
        restore brings back to the top falls in the slot given by the pass
        count, so that over the passes it takes every slot, the last one of
        a lap and the first of the next among them
-   * - ``ras_chain_restore_*``
+   * - ``ras_chain_restore_*``, ``ras_chain_top_*``
      - two call sites in main that call f in turn, from ``ras_chain.py``.
        f starts with a BNE on a xorshift bit that leads to a chain of calls
        (31 functions large in ``ras_chain32``, 15 small in ``ras_chain16``),
@@ -807,12 +807,13 @@ counter (see Return stack and predictor tests).
        that the call pushes at once from a redirect target into a full
        stack. When f's BNE was predicted taken and is not, the C.JR ra after
        its restore must be predicted to the return address of main's call.
-       Every return to the top of the reference's call stack from cycle
-       4,000 on is checked (``+return_top_miss_max=0``,
-       ``+return_top_from=4000``). Both runs fail ``prediction`` on this RTL
-       and are listed as known: the return after the restore is predicted
-       to the other call site or not taken in 36 of 65 restores small and
-       in 27 of 70 large under the simulator (28 of 71 under Verilator)
+       ``ras_chain_restore_*`` checks every return first after a restore
+       from cycle 4,000 on (``+return_top_restore_miss_max=0``,
+       ``+return_top_from=4000``). ``ras_chain_top_*`` runs the same seeds
+       and checks every return to the top of the reference's call stack
+       (``+return_top_miss_max=0``); both are listed as known, because f's
+       C.JR ra is predicted not taken at times with no restore before it,
+       not traced
    * - ``wd_limit0_*`` to ``wd_limit12_small``
      - WD_LIMIT at 0, 1, 3, 8, 10 and 12, all below its floor of 64, on
        ``calls``, ``indirect`` and ``uc_early`` under the bench's watchdog of
@@ -945,6 +946,10 @@ The bench options of these cases are:
        ``prediction`` with its address, its prediction and the top. The run
        reports ``return_top_checked`` and ``return_top_misses``, and fails
        when it checked none
+   * - ``+return_top_restore_miss_max=N``
+     - the same check on the returns taken first after a mispredict
+       redirect alone: the first of them mispredicted past N fails
+       ``prediction``, and the run fails when it checked none
    * - ``+flip_in_turn``
      - with ``+flip_all_rams``, the RAMs take their flips in turn from a
        random first one
