@@ -446,7 +446,12 @@ Targets missed:
   call-graph prefetcher those frames. The overflow runs (ras_push_full_*,
   ras_push_deep_*) predict 99.95% to 99.98% of their returns in both
   simulators, and every return to the top of the call stack after a
-  restore is predicted in the ras_restore_* runs. Probes of two random
+  restore is predicted in the ras_restore_* runs, and in the call-chain
+  runs (ras_chain_restore_*), whose wrong paths push into the full stack
+  over the top of an older checkpoint. The same runs checking every return
+  to the top of the call stack (ras_chain_top_*, known) see f's return
+  predicted not taken at times with no restore before it, first at cycle
+  4,484 large and 4,086 small under the simulator; not traced. Probes of two random
   recursions (recurse_bottom.py, small build, seeds 6006 and 6122, with the
   restore runs' exact check, not in the list) found no lost top on this RTL
   but two and three returns predicted not taken early in each run: main
@@ -533,23 +538,22 @@ Sign-off:
   neither was done. The table budgets the return stack's `ras_full` at
   1,040 ps, from a run in which it came from logic; it now comes from
   registers.
-- wh_ftq meets setup by 0.6 ps large, from `wr_valid` to `fetch_valid`,
-  and by 0.7 ps small, from `wr_valid` into the entry registers through
-  hold buffers. The checkpoint bank selects reach `ckpt_rd_data` with
-  2.8 ps and 5.0 ps to spare.
+- wh_ftq meets setup by 2.1 ps large and 5.0 ps small, from `wr_valid` to
+  `fetch_valid`. The checkpoint bank selects reach `ckpt_rd_data` with
+  10.7 ps to spare large.
 - Hold after routing is thin on the aligner (+2.1 ps large, +2.8 ps small),
   the small decoder (+2.4 ps) and the large register block (+3.3 ps),
-  although repair aims 5 ps past zero, and on wh_bpu (+1.1 ps large,
-  +0.9 ps small), which aims 25 ps past zero.
+  although repair aims 5 ps past zero, and on wh_bpu (+0.3 ps large,
+  +0.8 ps small), which aims 25 ps past zero.
 - Seven layouts of this version miss the release check (`make pnr`,
   section Layout and gate level), so `make pnr` fails. The worst paths:
-  - wh_bpu, large -60.7 ps and small -44.3 ps, on register-to-port and
-    port-to-port paths into `ftq_wr_block`. The BPU now forms the uBTB
-    block's shape when the entry is written, compares the uBTB tags a cycle
-    ahead and raises `ftq_ovr_valid` without the restart, which every
-    reader already ranks below it (microarchitecture, Branch prediction
-    pipeline).
-  - wh_recovery, large -99.7 ps and small -92.0 ps, from `bpu_ovr_valid`
+  - wh_bpu, large -55.2 ps and small -48.8 ps, from the return-stack
+    checkpoint's top bits (`ras_ckpt[161]`) through the P1 block to
+    `ftq_wr_block`. The BPU forms the uBTB block's shape when the entry is
+    written, compares the uBTB tags a cycle ahead and raises
+    `ftq_ovr_valid` without the restart, which every reader already ranks
+    below it (microarchitecture, Branch prediction pipeline).
+  - wh_recovery, large -92.1 ps and small -84.2 ps, from `bpu_ovr_valid`
     and the backend `redirect` to `flush` and from `redirect_valid` to the
     restart's valid bit. These paths are one to five cells from input to
     output, and the crossing table gives them 0 ps (`bpu_ovr_valid` at
@@ -600,8 +604,8 @@ Limits of the checks:
   the ITLB at 2 entries;
   the MSHR block alone with its interface assumed. Reads of committed
   return-stack entries are checked by the unit bench only.
-- The micro-op cache proof took 71 s in its last run, and 282 s and 829 s
-  in earlier ones. `make formal` limits each prover process to 600 s of
+- The micro-op cache proof runs on boolector and took 117 s of processor
+  time in its last run; yices ran past the limit on this RTL. `make formal` limits each prover process to 600 s of
   processor time, with a wall-clock limit of 1,800 s against a hang. The
   return-stack proof, which needs about 120 s of processor time, ran out of
   the former 600 s wall-clock limit once on a machine loaded about six times
