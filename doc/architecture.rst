@@ -91,6 +91,15 @@ anywhere in a line still fits one block. A predicted-taken transfer whose first
 parcel is the window's last parcel extends the block by 2 bytes, so every
 transfer can be predicted in the block that holds its first parcel.
 
+A fused compare and branch or AUIPC and JALR is predicted at its second
+instruction, where predecode finds the transfer, so a block predicted taken
+there ends after the pair and holds both instructions. The backend
+names a fused micro-op by its first instruction and gives the pair's length.
+That instruction is 32 bits long in both idioms, so training moves such a
+mispredict 4 bytes on, with the second instruction's length and, for a JALR,
+the indirect kind that predecode reports. The history replay of the restart
+takes the same position, so the path history matches a predicted block.
+
 Every instruction belongs to the block that holds its first parcel. When a
 block ends on the first parcel of a 32-bit instruction, the aligner keeps the
 parcel and completes the instruction with the first parcel of the next block,
@@ -261,7 +270,11 @@ The ITTAGE provider is the longest matching table, and its target is the
 prediction. Without a match, or with ``ittage_en`` low, the BTB's stored target
 stands. A return (CFI_RET or CFI_CORET) predicts the return stack's top when
 the block's ``ras_ckpt.top_valid`` is set, at P1, P2 and P3 alike, each with
-the checkpoint carried with that block.
+the checkpoint carried with that block. When ``ras_ckpt.top_lost`` is set
+instead, the top's call lost its slot and the return is not predicted. P2 and
+P3 form the block as if the entry held no return in slot 1, so the block falls
+through past it and the return is delivered with ``pred_taken`` low. P1 keeps
+the uBTB's block, which P2 or P3 then overrides.
 
 P3 forms the block again from the entry that P2 used, with the directions of
 its conditional slots and the slot 1 target replaced as above. When the
@@ -745,6 +758,16 @@ in a packet, and that none of those ways is valid in the next cycle. A flip
 that turns a tag into that of a line held nowhere else gives a wrong hit,
 which parity cannot detect.
 
+An override of the block in F2 never delays its packet on a hit. F2 checks
+the lookup against the halves and lines of both the old and the new length,
+and when all of them hit the packet leaves in the override's cycle with the
+new block. A new length that needs a line or half that missed or failed
+parity makes the block read again and go through miss handling. The rule
+matters after a redirect to an instruction split across a page end. The
+target's block holds only the first parcel, and the next block, which the
+BPU often overrides at P2 and P3 while it is in F1 and F2, brings the
+second, so a held packet would cost the redirect a cycle.
+
 The top level of the I-cache only connects its parts. ``wh_icache_front``
 holds F0, F1, the holding slot and the choice of each lookup, and
 ``wh_icache_f2`` the compare, miss handling, hold for replay and packet.
@@ -820,9 +843,7 @@ as recovery tracks it. We keep these rules:
   end inside the pair's first instruction, whose second instruction then
   belongs to the next block, even when the pair would redirect early. The
   I-cache path then delivers the two instructions unfused, each with its own
-  block. The one exception is a pair on the predicted slot whose second
-  instruction starts within the window plus 2 bytes, because its redirect
-  moves the block's end past the pair.
+  block.
 * The offset of the next block is computed at every hit from the kept
   micro-ops (end of the last kept instruction minus the block's end), never
   from a flag fixed when the line was built, because one line serves blocks
@@ -881,7 +902,11 @@ ends at most 2 bytes past the block, so a learned distance that reaches
 further was learned for a longer block at the same address and is not used.
 The offset then comes from the second table. Passing such a distance on
 would skip the next block's lookup, and a block without a lookup has no
-translation record and is never built.
+translation record and is never built. A distance that ends short of the
+block, as a line ends before an instruction that crosses the page, says
+nothing of the next block either, and the second table gives its offset too.
+Otherwise the I-cache path would look that block up at offset 0 although its
+first instruction starts 2 bytes in, and its line would never hit.
 
 U0 starts a lookup every cycle in both builds. The small build writes four
 micro-ops a cycle, so a line that keeps more takes two cycles in U3, and the
@@ -940,22 +965,35 @@ line would be keyed where no lookup asks, and in the control-flow program it
 evicted a redirect target's line. The mark is staged like the build's other
 markers, and a rewind into the block past its start keeps it.
 
-A line whose tag matches a valid way (compared on an 8-bit fold held in flops)
-is not installed again. Up to two lines close in a cycle. They wait in a queue
-of three lines, which installs one per cycle, so a decode group can close two
-lines while the second line of the group before still waits, as when a group
-closes a return's line and the target's one-micro-op line right after a
-group that closed a full line and its tail. When two lines wait, the second
-line of a group is dropped, which takes three groups in a row that close two
-lines each. The entries a closed line takes depend only on which
-entries were in use, so neither the I-cache line drops nor the flush of the
-cycle steer the line data. They mark the line instead, which still takes its
-entry and does not install. When one decode group closes three lines (a
-full line, a short line after it and the next block's line), the third is
-not built, and a pass whose groups fall otherwise builds it. We do not close
-a third line, because that needs a third output of the line assembly, which
-is the unit's slowest path in synthesis. A dropped line costs a lookup miss
-on a later pass, not a wrong micro-op.
+Every line that closes is installed, unless a drop or a flush removes it or
+a valid way of its set already holds its tag. A decode group holds micro-ops
+of at most two blocks, so it starts at most two lines and closes at most
+three: the line left open before it and the two it starts. The closed lines
+wait in a queue of six entries, which installs one line per cycle from its
+first entry. New lines go behind the waiting ones, never straight into the
+first entry, and every line is written at most 9 cycles after the queue write
+that closed it. A lookup 8 cycles after a later block reached the delivery
+port therefore finds the line, as the interface requires.
+
+The I-cache path holds its queue write while the lines still to close might
+not find an entry. We count the open line, one line for each block of the two
+groups in the build (none for a block whose first lookup hit, since its line
+is not built) and two for the new group, against the entries that the queue
+frees before the new group closes its lines, two cycles after its write.
+Only long runs of blocks that each fill more than one line close more lines
+than one a cycle, so the hold is rare. The entries a closed line takes depend
+only on which entries were in use, so neither the I-cache line drops nor the
+flush of the cycle steer the line data. They mark the line instead, which
+still takes its entry and does not install.
+
+The copy check compares the full tag, so no lookup can match two ways. Each
+way's tag RAM has a second copy, written alike, which synthesis keeps as a
+second read port on the same flops. The copy is read for the line in the
+queue's second entry, a cycle before that line is checked, so the compare
+starts from registers. The lines written since the read are forwarded into
+the check. A valid way whose copy fails parity may hold the line under a tag
+that the copy no longer shows, so the new line takes that way, ahead of the
+victim choice below, unless another way holds its tag.
 
 A new line takes the first invalid way, else the first way not marked as
 used, else a rotating one. A tag hit and an install mark their way, and a
@@ -1004,11 +1042,16 @@ the micro-op path delivers it, the handover drops the I-cache path's copy of
 k. When it is taken, the micro-op cache also drops the other copies of k in
 U0 to U2, such as the next line of a long block.
 
-A fused AUIPC and JALR matches both the kind the decoder gives it (call or
-jump) and the indirect kind that predecode reports, and a slot learned at the
-first instruction of a fused transfer counts as on it, because the backend
-names a fused micro-op by its first instruction. The micro-op path's predecode
-summary and its restart give such a pair the indirect kind.
+A fused transfer is on the predicted slot only when the slot lies at its
+second instruction, as predecode sees it (see Fetch blocks). A fused AUIPC
+and JALR matches both the kind the decoder gives it (call or jump) and the
+indirect kind that predecode reports. The micro-op path's predecode summary
+and its restart give such a pair the indirect kind.
+
+A predicted-taken slot of kind CFI_NONE, which only an upset BTB entry
+gives, matches no micro-op. The line that holds it misses, and predecode on
+the I-cache path redirects to the fall-through, so a non-transfer is never
+delivered predicted taken.
 
 Path switching
 ^^^^^^^^^^^^^^
@@ -1099,12 +1142,14 @@ An early redirect from the I-cache path in micro-op mode while that path
 still owes a block comes from that block, such as the block after a page-end
 miss that completes a jump. Its flush ends the debt while the redirecting
 instruction is still in decode, so the mode returns to I-cache, and the
-I-cache path writes that instruction and fetches the target. Any flush
-ends the debt, an override of a younger block too. When such an override
-comes in the cycle before the owed block's early redirect, the mode stays
-micro-op, the decoder drops the redirecting instruction as a copy, and the
-micro-op path refetches at the restart point before it. That can repeat
-without a write to the queue until the watchdog restarts fetch.
+I-cache path writes that instruction and fetches the target. Any other
+flush ends the debt as well, except an override that keeps the last block
+taken. The owed blocks are still on their way after such an override, and an
+early redirect of one of them must still hand the mode back. Otherwise the
+redirecting instruction would be dropped as a copy, and the micro-op path
+would refetch before it without end when that instruction crosses a page. An
+override of the last block itself rewrites the block in place in the I-cache
+stages, so the debt takes the block's new length from the override.
 
 Inclusion and fences
 ^^^^^^^^^^^^^^^^^^^^
@@ -1120,14 +1165,14 @@ bits is taken from a register and lands a cycle after the report. The line
 build and the cancelling of an install still use the report in its own cycle.
 While a set's clear is pending, the tag lookup, the U2 data check and the
 choice of a victim and of a copy see that set as empty, so the micro-op cache
-behaves as if the clear had landed with the report. A drop that hits the
-second of two closed lines waiting to install marks that line, which moves
-up and does not install, so the drop does not steer the line data.
+behaves as if the clear had landed with the report. A drop that hits a
+closed line waiting to install marks that line, which moves up and does not
+install, so the drop does not steer the line data.
 
 Clearing the sets is not enough for the micro-ops still on their way. A block
 leaves F2 and reaches the line build 5 cycles later at the earliest, and the
-install follows 4 cycles after that, so the path from the read to the install
-takes at least 9 cycles. The aligner and the decoder can hold a block for any
+install follows 5 cycles after that, so the path from the read to the install
+takes at least 10 cycles. The aligner and the decoder can hold a block for any
 time behind a full queue or while a split instruction waits for its next
 block. The longest wait from F2 to the build seen in the runs was 71 cycles in
 the large build and 82 in the small one (``uc_read_to_build_max`` of
@@ -1226,11 +1271,12 @@ keep tables and wide adders off the paths behind them:
   mode, because only the page is used and the lookup offset comes late.
 * Micro-ops from the I-cache path are registered, then prepared (translation
   record, target offset, parity, next address, continuity with the
-  micro-op before), and only then assembled into lines. A closed line is
-  checked for a copy and given a way one cycle before it is written, with the
-  line written in that cycle forwarded into the check. A line installs three
-  cycles later than it did. I-cache line drops in these cycles are kept and
-  applied to the lines they hit.
+  micro-op before), and only then assembled into lines. A closed line waits
+  a cycle in the install queue while the copy of its set's tags is read, and
+  is then checked for a copy and given a way one cycle before it is written.
+  It is written 5 cycles after the queue write that closed it at the
+  earliest. I-cache line drops in these cycles are kept and applied to the
+  lines they hit.
 * A lookup in micro-op mode waits only on the refetch requests of micro-op
   mode. A mixed group from the I-cache path also raises one, but only while
   that path owes blocks, which stops lookups anyway. With the check of
@@ -1739,16 +1785,18 @@ Both then redirect like any backend redirect.
 
 The watchdog counts cycles in which nothing is delivered while something is
 owed (the fetch pointer is behind the BPU pointer, the aligner holds a
-parcel, or the micro-op path holds a lookup or a pending refetch), the
-micro-op queue has room, and nothing legitimate is pending: no
+parcel, the micro-op path holds a lookup or a pending refetch, or fetch has
+taken a refetch or early redirect of its own and written nothing to the queue
+since), the micro-op queue has room, and nothing legitimate is pending: no
 fetch waiting on a fill, an MSHR or a walk. An FTQ-full stall, or a P1
 block waiting for a return-stack slot, counts as legitimate only while every
 FTQ block has been fetched. Otherwise a
 delivery hang would fill the FTQ and stop the count for good. At the limit it
 logs, flushes and restarts at the restart point. Limits below the parameter
 ``WD_FLOOR`` of ``wh_recovery`` act as that floor. Refetches and early
-redirects do not restart the count, so a loop of them that writes nothing to
-the queue still ends in a watchdog restart.
+redirects do not restart the count. Their flush can leave nothing else owed
+for a cycle, which is why they count as owed until the next queue write, and
+a loop of them that writes nothing to the queue ends in a watchdog restart.
 
 Errors
 ------
@@ -1833,17 +1881,37 @@ redirecting call of a restart or override, and the push of the redirect's
 target block, which is the first P1 block after the restart or override.
 Each of them takes the slot of the call exactly one lap older, which is the
 oldest call that still holds one. No other push takes the slot of a call in
-flight, so a dropped path never takes a slot that an older checkpoint links
-to.
+flight. The slot taken can hold the top of an older checkpoint, or a call
+under it, when the redirect's path is dropped later.
 
 Each slot keeps the allocation number of its call, and a live link whose slot
 holds another number is lost. Slots are lost in allocation order, so every
 call in flight older than a lost call is lost too, and the call below a lost
-top has either committed or lost its slot. A lost top predicts nothing
-(``top_valid`` low), and the return then takes the BTB's target. A pop of a
-lost top names the allocation number one below the lost call, at the depth
-below. That link is lost while its call is in flight and predicts nothing,
-and once that call commits, the call below has committed too and the link
+top has either committed or lost its slot.
+
+A restore gives back the top of its checkpoint whatever took its slot. The
+checkpoint carries the top entry, and when its top call is in flight and
+lost, the stack writes ``top_addr`` back into the slot under the call's own
+number. A restart's checkpoint arrives late, so the restore cycle takes the
+top entry from the checkpoint whenever it carries one and the redirecting
+instruction does not pop, and the write-back comes at the end of that cycle,
+before the pushes of the cycle. An override's write-back comes at the end of
+the override cycle, so the registered state finds its top in the slot in the
+next cycle. It wins over a push of the same cycle, which applies the
+override before it and is dropped by this one.
+
+The call below the top and the call target are not in the checkpoint. The
+written-back slot links to the call number one below at the depth below, as
+a pop of a lost top does, its copy of the return address below is marked
+unknown, and the walker and caller ports find no frame in it. Every copy of a
+return address below that a push took from an entry that was not valid is
+marked unknown too, because the call it names can be written back later.
+
+Under the restored top a lost call still predicts nothing. The stack then
+sets ``top_lost`` with ``top_valid`` low, and the BPU predicts the return
+not taken instead of taking the BTB's target. A pop of a lost top names the
+allocation number one below the lost call, at the depth below. That link
+is lost while its call is in flight and predicts nothing, and once that call commits, the call below has committed too and the link
 reads the shadow stack at its depth. When the lost call is the oldest in
 flight, the pop reads the shadow stack at once. The shadow stack follows the
 training stream alone, so its return checks and error log never see a lost
@@ -1911,7 +1979,9 @@ so a restored depth meets only equality compares. The restored view's
 committed lookup, whose compare and wide select take most of the cycle's
 input-to-output budget, is chosen last of all, after every other source of
 the top entry, so it passes a single choice on its way to ``ras_ckpt``. With
-RAS_EN clear ``top_valid`` stays low and both stacks keep running.
+RAS_EN clear ``top_valid`` and ``top_lost`` stay low and both stacks keep
+running. A checkpoint taken then carries no top entry, so its restore writes
+nothing back.
 
 Shadow stack
 ^^^^^^^^^^^^

@@ -367,7 +367,7 @@ got wrong, in the same form as above.
      - uc_switch_large was listed for its slow micro-op cache hits on a check that also held the I-cache limit, so a refetch to a page-crossing instruction that took 11 cycles on an I-cache hit was reported as known and not seen.
      - M
      - A check, not a design change. The two limits are the checks ``redirect-latency-uc`` and ``redirect-latency-ic``, and a known line names the one it excuses. The 11-cycle case is listed on its own.
-     - uc_switch_large (known on both, each case in its line); every front-end test
+     - uc_switch_large; every front-end test
    * - CHK-1
      - The port checker matched CTRL writes on the full APB address, while the register block ignores address bits 1:0, so in cfi_settings_large it missed a write that cleared UC_EN and took 50 redirects in I-cache mode for slow micro-op cache hits. It also claimed lines keyed after a full line of a block, which the interface specification does not claim.
      - m
@@ -685,20 +685,20 @@ are in the RTL now.
    * - 57
      - In micro-op mode a miss at a page end hands a jump split across it to the I-cache path, which owes the block that ends on the jump's first parcel and the 2-byte tail block. A BPU override of a younger block in the cycle before the jump's predecode redirect cleared that debt, so the redirect no longer returned the mode to the I-cache path, the decoder dropped the jump as a copy, and the micro-op path refetched at the restart point, which missed at the page end again. Fetch repeated this without writing the queue, and the watchdog count started again at every early redirect, so it never restarted fetch.
      - C
-     - The watchdog count runs through refetches and early redirects, and only a reset, a backend redirect, a watchdog restart, queue progress or the listed idle conditions clear it. Keeping the debt across such an override ended the loop but made another program deliver a wrong instruction, so it was taken back; the run still stops under Verilator, not traced further.
-     - recovery/recovery_large_1, recovery/recovery_small_1 (a loop of refetches and early redirects with nothing written ends in a watchdog restart); proof recovery; page_ends_5003_uc1_large (known)
+     - An override that keeps the I-cache path's last block leaves the debt in place, and an override of that block itself gives the debt the block's new length, because it rewrites the block in place in the I-cache stages. The watchdog count runs through refetches and early redirects, and the instruction at the restart point of one stays owed until the next queue write, so a loop of them that writes nothing ends in a watchdog restart.
+     - recovery/recovery_large_1, recovery/recovery_small_1 (an early redirect, refetch and override loop with nothing owed in the cycle after each early redirect ends in a watchdog restart); proof recovery; page_ends_5003_uc1_large; recurse_small (an override that lengthens the last block taken)
    * - 58
      - A decode group closes three lines (a full line, a line closed by a jump after it and the next block's one-jump line). The line build keeps two closed lines of a group, so the third is dropped, and a later redirect to it misses the 6 cycles of a micro-op cache hit.
      - M
-     - None yet. A third assembly output is refused for timing, and holding the decoder or the I-cache path's queue write for a partial group is a change to the delivery pipeline. Listed as a known issue.
-     - page_ends_2004_large, page_ends_uc1_2013_large (known)
+     - The line assembly closes up to three lines a cycle, one more than a group of two blocks starts, into an install queue of six entries that writes every line within 9 cycles of its close. The I-cache path holds its queue write while the lines that the groups in flight can close might not find an entry.
+     - unit/uopc_three_lines_large, unit/uopc_three_lines_small; page_ends_2004_large, page_ends_uc1_2013_large
    * - 59
      - Two lines of one micro-op cache set have the same 8-bit tag fold. The array takes every build of the second as a line it already holds, so it is never installed while the first stays, and a redirect to it misses the 6 cycles of a micro-op cache hit.
      - M
-     - None yet. An exact duplicate check needs the full tags in flops or a second tag read, which competes with lookups, and letting duplicates in would weaken the guard against two matching ways. Listed as a known issue.
-     - page_ends_2031_large, page_ends_uc1_2037_large (known)
+     - The copy check compares the full tag, read a cycle ahead from a second copy of the tag RAMs that synthesis merges with the first as a second read port, with the installs since the read forwarded.
+     - unit/uopc_fold_pair_large, unit/uopc_fold_pair_small; page_ends_2031_large, page_ends_uc1_2037_large
    * - 60
      - A redirect goes to a block that holds only the first parcel of an instruction split across a page end, and the BPU overrides the next block with a different block while its packet is in the I-cache's F2 stage. F2 holds the packet a cycle so that it leaves with the new block, and the instruction reaches the delivery port 11 cycles after the redirect on an I-cache hit, against 10.
      - M
-     - None yet. Letting the packet leave in the override cycle puts the late P3 decision on the packet's valid and block on their way to the aligner. Listed as a known issue.
-     - uc_switch_large (known)
+     - The packet leaves in the override's cycle with the new block when the lookup passed every line and half of both lengths, and only a new length that needs a line or half that missed or failed parity reads again. The new geometry enters the lookup check beside the old one, so the tag compare gains no level on its way to the packet's valid, and the new block reaches the packet through one select on its way to the aligner's input register.
+     - icache/override_page_end, icache/override_page_end_small (the next block overridden in its first F2 cycle follows the first parcel's block at once); icache/override, icache/override_small; icache/random_large_ovr, icache/random_small_ovr (packets that leave in their override's cycle checked against the new block); uc_switch_large

@@ -264,17 +264,8 @@ known line for one does not excuse the other. With the micro-op path's early
 redirect, every classified micro-op cache hit of every front-end run takes at
 most 6 cycles but in the runs listed as known on ``redirect-latency-uc``.
 ``calls_redirect_latency_uc_large`` measures no micro-op cache hit at all,
-because three of its sets see more line starts than ways.
-``uc_short_blocks_large`` and four seeds of ``page_ends.py`` take 9 cycles on
-hits whose line was never installed. In ``page_ends_2004_large`` and
-``page_ends_uc1_2013_large`` the target's line was the third line that one
-decode group closed, and the line build keeps two. In
-``page_ends_2031_large`` and ``page_ends_uc1_2037_large`` the array took
-every build of the line as a line it already held, because the line's 8-bit
-tag fold matched that of another line in the set. ``page_ends_5018_large``
-was not traced. Every classified I-cache hit takes at most 10 cycles but in
-``uc_switch_large`` under Verilator, where a refetch to a 32-bit instruction
-split across a page end takes 11 (known on ``redirect-latency-ic``).
+because three of its sets see more line starts than ways. Every classified
+I-cache hit takes at most 10 cycles.
 ``cfi_settings_large`` takes 9 under Verilator on a redirect after which a
 CTRL write clears UC_EN, which the design answers from the I-cache path
 while the checker keeps the class it gave at the redirect. The nine runs that
@@ -616,14 +607,57 @@ of a program's layout.
        or call, run 2 to 8 times at random, so the closing branch
        mispredicts back to the head. A FENCE.I every round empties both
        caches while the predictors keep the loops.
+   * - ``uc_fuse_branch``
+     - A loop of eight ALU instructions and two fused compare-and-branch
+       pairs. The first branch goes either way at random and skips one
+       instruction when taken, so its mispredicts redirect to the compare of
+       the closing pair, which is taken seven times in eight. A FENCE.I
+       every round empties both caches while the predictors keep the loop,
+       so the line keyed at the compare is built again each round from a
+       block that the trained BTB entry shapes.
+   * - ``uc_three_lines``
+     - A jump to a block of ten instructions at 0x80000FAA, eight of them in
+       its first line, which falls through to a C.NOP and a JALR at
+       0x80000FCA. Decode falls behind in the long block, so one group takes
+       its last four instructions and the next block's two and closes three
+       lines: the full line from 0x80000FAA, the two-instruction line at
+       0x80000FC4 and the line at 0x80000FCA. A BNEZ then branches to
+       0x80000FCA at random, so its mispredicts redirect to the third line.
+       A FENCE.I every round empties both caches, so each round builds the
+       lines in one pass.
+   * - ``uc_tag_fold``
+     - Two pairs of blocks of a C.ADDI and a JAL whose keys share a set and
+       differ only in address bits 15 and 1 (0x80003A44 and 0x8000BA46 in
+       set 41, 0x8000ADEC and 0x80002DEE in set 55). Every round jumps to
+       the first block of each pair and then takes a BNEZ at random to the
+       second, so its mispredicts redirect to a line that earlier rounds
+       built. The specification does not give the 8-bit fold that the array
+       compares before an install, so the pairs are those whose second line
+       ``page_ends_2031_large`` and ``page_ends_uc1_2037_large`` never
+       installed.
+   * - ``uc_slt_branch``
+     - A loop at 0x80000E24 of eight ALU instructions and two pairs that the
+       decoder fuses: an SLTI on a xorshift value with a BEQ over one
+       instruction, taken at random, and at 0x80000E50 an SLTI on a count
+       with the BNE that closes the loop, taken seven times in eight. The
+       BEQ's mispredicts redirect to the second SLTI. After each exit a
+       FENCE.I empties both caches and a JAL enters the loop again.
 
 The ``uc_next_override``, ``uc_short_blocks`` and ``uc_jump4`` runs require
 a micro-op cache hit sample (``+uc_redirect_limit=6``), and each target they
 redirect to must be delivered within 6 cycles once the checker has seen its
 line built. On the released RTL all six took 9 cycles on such a redirect,
-and the I-cache path delivered it. With the line build's repairs only
-``uc_short_blocks_large`` still does, and it is listed as known on
-``redirect-latency-uc``.
+and the I-cache path delivered it. All six now pass.
+
+The ``uc_fuse_branch`` runs have the same requirement, on the redirects to
+the compare.
+
+``uc_three_lines_large``, ``uc_tag_fold_large`` and ``uc_slt_branch_large``
+have the same requirement and fail it on this RTL in both simulators (known).
+In ``uc_three_lines_large`` 38 of about 86 hits take 9 cycles, and in
+``uc_tag_fold_large`` about half of them, on both keys that share a fold. In
+``uc_slt_branch_large`` about 480 of 1,760 hits take 9 cycles, every one of
+them a redirect to 0x80000E50.
 
 We could not build the address-space case with QEMU user mode, which runs no
 SFENCE.VMA or ASID change, and the specification does not give the BTB tag
@@ -660,6 +694,17 @@ counter (see Return stack and predictor tests).
        at the C.J and through the ADDI. The predecode redirect cuts the block
        before the page end inside the ADDI, and interrupts, refetches or the
        micro-op path rewind through it
+   * - ``page_end_jal_uc1_*``
+     - a loop from ``page_end_jal.py`` that draws a bit, skips three C.NOPs
+       with a BEQ when it is clear and closes with a BNE when it is set, and
+       otherwise runs an ADDI and a JAL ra across the page end at 0x80016000
+       (small) or 0x8009E000 (large), so that the BNE's wrong path also
+       delivers the ADDI and the JAL. UC_ENTER is 1, WD_LIMIT 1024, the
+       backend is ready in 80% of cycles and resolves and completes 2 to 4
+       cycles after delivery. A hang ends on the bench's watchdog of 5,000
+       cycles, and the run needs every ADDI and JAL delivered. Both runs pass
+       on this RTL in both simulators and have not reached the fetch loop of
+       ``page_ends_5003_uc1_large``, which still shows it under Verilator
    * - ``window_end_call_large``, ``space_window_call_large``
      - a JAL at the window's last parcel, which extends its block by 2 bytes,
        and an AUIPC at offset 28 with its JALR at offset 32 of one block.
@@ -748,6 +793,27 @@ counter (see Return stack and predictor tests).
        restore brings back to the top falls in the slot given by the pass
        count, so that over the passes it takes every slot, the last one of
        a lap and the first of the next among them
+   * - ``ras_chain_restore_*``, ``ras_chain_top_*``
+     - two call sites in main that call f in turn, from ``ras_chain.py``.
+       f starts with a BNE on a xorshift bit that leads to a chain of calls
+       (31 functions large in ``ras_chain32``, 15 small in ``ras_chain16``),
+       so that main's call and the chain hold every return-stack slot, and
+       otherwise falls through to a C.JR ra. The last function holds a BNE
+       that is never taken on the correct path and a C.J to a call of a
+       leaf. Main's calls complete 160 cycles after delivery and f's BNE
+       resolves 120 cycles after it (``+complete_at``, ``+resolve_at``),
+       while the last BNE is resolved on the wrong path as taken to the
+       leaf's call 2 cycles after delivery (``+wrong_path_redirect``), so
+       that the call pushes at once from a redirect target into a full
+       stack. When f's BNE was predicted taken and is not, the C.JR ra after
+       its restore must be predicted to the return address of main's call.
+       ``ras_chain_restore_*`` checks every return first after a restore
+       from cycle 4,000 on (``+return_top_restore_miss_max=0``,
+       ``+return_top_from=4000``). ``ras_chain_top_*`` runs the same seeds
+       and checks every return to the top of the reference's call stack
+       (``+return_top_miss_max=0``); both are listed as known, because f's
+       C.JR ra is predicted not taken at times with no restore before it,
+       not traced
    * - ``wd_limit0_*`` to ``wd_limit12_small``
      - WD_LIMIT at 0, 1, 3, 8, 10 and 12, all below its floor of 64, on
        ``calls``, ``indirect`` and ``uc_early`` under the bench's watchdog of
@@ -805,11 +871,30 @@ counter (see Return stack and predictor tests).
        instruction (20 per mille), so restarts also land on the block that
        starts at the page end, whose JAL sits on the small build's last
        window parcel
+   * - ``page_split_lui_*``
+     - a LUI split across each of the page ends at 0x80011000, 0x80012000
+       and 0x80013000, from ``page_split_lui.py``, after ALU instructions
+       and C.NOPs from P-0x20. A BNE at P+2 is taken at random to a JAL at
+       P+0x40, and a JAL at P+6 goes to the same place, a chain of 120
+       blocks of one ALU instruction and a jump from 0x80020020. The chain
+       ends in a countdown loop at 0x80000800, which then jumps to the LUI at
+       P-2 of the next page end in turn, 24 times each. An interrupt is taken
+       in front of the LUI on each visit (``+interrupt_pc`` with the three
+       addresses, ``+interrupt_gap=600``, ``+trap_direct``), so 72 restarts
+       land on a block that holds only the LUI's first parcel, with both
+       lines in the I-cache. The BNE's random direction makes the BPU change
+       the block at the page start at P2 and again at P3 on some visits. The
+       runs require an I-cache hit sample (``+ic_redirect_limit=10``), and
+       ``_ic`` runs clear UC_EN
 
-Every run of these cases passes in both simulators. On the released RTL
-``page_split_loop_large`` and ``page_split_loop_ic_*`` delivered the BNE 11
-cycles after some restarts at it, and ``page_split_loop_any_small`` took 9
-cycles on one micro-op cache hit.
+Every run of these cases but ``page_split_lui_*`` passes in both simulators.
+On the released RTL ``page_split_loop_large`` and ``page_split_loop_ic_*``
+delivered the BNE 11 cycles after some restarts at it, and
+``page_split_loop_any_small`` took 9 cycles on one micro-op cache hit. On this
+RTL every ``page_split_lui_*`` run delivers the LUI 11 cycles after 15 (large)
+or 16 (small) of its 72 interrupt restarts and after 8 mispredicts of the
+countdown loop's jump to it, in both simulators and with UC_EN set and clear
+(known on ``redirect-latency-ic``).
 
 Every run of these cases passes in both simulators. On the released RTL
 every ``ras_restore_*`` run failed ``prediction`` in at least one simulator,
@@ -833,7 +918,11 @@ The bench options of these cases are:
      - a mispredicted transfer is refetched once when it commits
    * - ``+interrupt_pc=X``
      - interrupts (``+interrupt_pm``) are taken only in front of the
-       instruction at X
+       instruction at X, or at any address of a comma-separated list
+   * - ``+interrupt_gap=N``
+     - an interrupt is taken only N or more cycles after the last one, so the
+       instruction that it restarts runs on. With ``+interrupt_pm=1000`` the
+       first listed instruction to commit after the gap takes the next one
    * - ``+block_check``
      - every micro-op must lie in the window and page of its block's start
    * - ``+wrong_path_check``
@@ -857,9 +946,28 @@ The bench options of these cases are:
        ``prediction`` with its address, its prediction and the top. The run
        reports ``return_top_checked`` and ``return_top_misses``, and fails
        when it checked none
+   * - ``+return_top_restore_miss_max=N``
+     - the same check on the returns taken first after a mispredict
+       redirect alone: the first of them mispredicted past N fails
+       ``prediction``, and the run fails when it checked none
    * - ``+flip_in_turn``
      - with ``+flip_all_rams``, the RAMs take their flips in turn from a
        random first one
+   * - ``+complete_at=X:N,...``, ``+resolve_at=X:N,...``
+     - the micro-op at X completes, or resolves when it is mispredicted, N
+       cycles after its delivery instead of the random delay
+   * - ``+wrong_path_redirect=X:T,...``
+     - a transfer at X delivered on a wrong path is resolved there as going
+       to T. Unless it was predicted to T, the backend sends a mispredict
+       for it after its resolve delay, and fetch stays on the wrong path
+       until the older mispredict resolves. The run fails ``case`` when no
+       such mispredict was sent
+   * - ``+return_top_from=N``
+     - ``+return_top_miss_max`` checks only returns that commit from cycle N
+       on, because the BTB's reset sweep can clear entries trained before.
+       The run also reports ``return_top_restores`` and
+       ``return_top_restore_misses``, the checked returns that were the first
+       micro-op after a mispredict redirect
 
 Random programs around page ends
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -932,14 +1040,11 @@ alone in its block took 9 cycles on a micro-op cache hit. Under Verilator
 ``page_ends_5003_uc1_large`` stopped delivering in front of a JAL split
 across a page end, in a loop of micro-op cache refetches and early
 redirects that wrote nothing to the queue, and the watchdog did not restart
-fetch. With this RTL ``page_ends_5018_large`` still fails under Verilator on
-a 9-cycle micro-op cache hit, ``page_ends_5016_uc3_large`` under the
-simulator on another, and ``page_ends_5003_uc1_large`` still stops
-delivering under Verilator (all known).
+fetch. Every listed seed passes with this RTL.
 
 Under the simulator (``make top``) and Verilator ``page_ends_small``,
-``page_ends_watchdog_small``, both ``_ic_only`` runs, ``page_ends_large``
-and ``page_ends_uc1_large`` pass.
+``page_ends_watchdog_small``, both ``_ic_only`` runs, ``page_ends_large``,
+``page_ends_uc1_large`` and ``page_ends_5003_uc1_large`` pass.
 
 The five numbered runs come from a search of 40 programs with seeds from
 2002 to 2060, each run under the simulator on the settings of
@@ -1234,8 +1339,12 @@ Unit tests
        warm-up (``bpu_interp_large``, ``bpu_interp_small``); backend restarts
        with ``inst_pc`` at zero, as recovery sends them, with the restored path
        history checked against the model in the cycle after every restart
-       (``bpu_repath_*``); and jumps whose targets lie in the next and the
-       previous 2 MB region (``bpu_cross_large``, ``bpu_cross_small``)
+       (``bpu_repath_*``); jumps whose targets lie in the next and the
+       previous 2 MB region (``bpu_cross_large``, ``bpu_cross_small``); and
+       mispredicts of every fused transfer form, named at the pair's first
+       instruction, after which the block from the same start must end after
+       the pair, taken at its second instruction (``bpu_fused_large``,
+       ``bpu_fused_small``)
    * - ftq
      - every redirect kind, overrides of fetched blocks, rewinds, bypass, full
        queue, checkpoints, run-ahead lines, retire-through commit, a block's

@@ -156,6 +156,9 @@ module wh_uop_cache
   logic [SET_W-1:0] line_set;
   logic [TAG_W-1:0] line_tag;
   logic [DATA_W-1:0] line_data;
+  logic line_next_valid;
+  logic [SET_W-1:0] line_next_set;
+  logic build_ready;
   logic line_written;
   logic [SET_W-1:0] line_written_set;
   logic [WAY_W-1:0] line_written_way;
@@ -202,6 +205,8 @@ module wh_uop_cache
       .chk_valid(chk_valid),
       .touch_valid(touch_valid),
       .touch_way(touch_way),
+      .wr_next_valid(line_next_valid),
+      .wr_next_set(line_next_set),
       .wr_valid(line_valid),
       .wr_set(line_set),
       .wr_tag(line_tag),
@@ -254,6 +259,9 @@ module wh_uop_cache
       .line_set(line_set),
       .line_tag(line_tag),
       .line_data(line_data),
+      .line_next_valid(line_next_valid),
+      .line_next_set(line_next_set),
+      .ready(build_ready),
       .wr_last_len(ic_last_len),
       .wr_last_len_ok(ic_last_len_ok),
       .first_valid(first_valid),
@@ -700,8 +708,9 @@ module wh_uop_cache
 
   // The I-cache path yields to an entry that a flush drops in the same
   // cycle, so that the decoder's ready and the queue's write stay off the
-  // flush. The decoder drops its own flushed micro-ops.
-  assign ic_wr_en = ic_owes && !ic_stale[0] && !req_valid && !u3_offer;
+  // flush. The decoder drops its own flushed micro-ops. It also waits while
+  // the line build may have no room for the lines of its group.
+  assign ic_wr_en = ic_owes && !ic_stale[0] && !req_valid && !u3_offer && build_ready;
   assign ic_drop = !ic_owes || (ic_stale[0] && !ic_mixed);
 
   assign busy = u1_valid || u2.valid || u3_valid || need_rewind_q || ic_busy_q ||
@@ -723,6 +732,17 @@ module wh_uop_cache
   uc_off_t exp_last_off;  // restart point as an offset in the last block
 
   assign ic_take = ic_fetch_valid && ic_fetch_ready && !uc_killed(flush, fetch_ptr);
+
+  // An override that keeps the last block taken leaves the debt in place,
+  // and one of that block itself gives its new length. Otherwise an early
+  // redirect of the owed block right after an override of a younger one would
+  // no longer hand the mode back, and the redirecting instruction would be
+  // dropped as a copy.
+  logic ic_debt_kept;
+  logic ic_last_ovr;
+
+  assign ic_debt_kept = flush.valid && flush.src == FL_OVERRIDE && !uc_killed(flush, ic_last_q);
+  assign ic_last_ovr  = ic_debt_kept && ovr_valid && ovr_ptr == ic_last_q;
 
   always_comb begin
     exp_in_last  = ic_last_q == exp_ptr_q;
@@ -760,9 +780,14 @@ module wh_uop_cache
         ic_busy_q <= 1'b1;
         ic_last_q <= fetch_ptr;
         ic_last_len_q <= take_len;
-      end else if (flush.valid || u3_fire || ic_done || wait_q == '1 || strand_q == STRAND_CYCLES)
-      begin
-        ic_busy_q <= 1'b0;
+      end else begin
+        if ((flush.valid && !ic_debt_kept) || u3_fire || ic_done || wait_q == '1 ||
+            strand_q == STRAND_CYCLES) begin
+          ic_busy_q <= 1'b0;
+        end
+        if (ic_last_ovr) begin
+          ic_last_len_q <= ovr_block.len;
+        end
       end
       if (ic_strand && !flush.valid && strand_q != STRAND_CYCLES) begin
         strand_q <= strand_q + 3'd1;

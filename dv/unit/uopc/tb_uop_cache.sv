@@ -343,10 +343,9 @@ module tb_uop_cache;
     u.cfi = in.cfi;
     u.target = in.target;
     u.instr = 32'(pc) ^ 32'hdead_0000;
-    // A fused transfer sits at its second instruction, and a slot learned at
-    // its first counts as on it.
+    // A fused transfer sits at its second instruction.
     cpos = off + ((in.fused && in.cfi != CFI_NONE) ? (in.rvc ? 2 : 4) : 0);
-    u.pred_taken = blk[p].taken && (int'(blk[p].cfi_off) == cpos || int'(blk[p].cfi_off) == off);
+    u.pred_taken = blk[p].taken && int'(blk[p].cfi_off) == cpos;
     u.pred_npc = u.pred_taken ? blk[p].target : pc + VA_W'(in.len);
     return u;
   endfunction
@@ -397,7 +396,7 @@ module tb_uop_cache;
   int ic_off;
   longint cycle = 0;
   int ic_group_n;
-  bit ic_span;  // a decode group runs on into the next block once it is read
+  bit ic_span;  // a decode group runs on into the next block once it is read, as the aligner, one block at most
 
   always_comb begin
     wh_ftq_ptr_t p;
@@ -416,12 +415,15 @@ module tb_uop_cache;
       p = inc(p);
     end
     if (rst_n && ic_taken.exists(p) && ic_taken[p] <= cycle) begin
+      bit spanned;
+      spanned = 0;
       for (int j = 0; j < IN_W; j++) begin
         logic [VA_W-1:0] pc;
-        if (ic_span && off >= int'(blk[p].len) && inc(p) != bpu_ptr && blk.exists(inc(p)) &&
-            ic_taken.exists(inc(p)) && ic_taken[inc(p)] <= cycle) begin
+        if (ic_span && !spanned && off >= int'(blk[p].len) && inc(p) != bpu_ptr &&
+            blk.exists(inc(p)) && ic_taken.exists(inc(p)) && ic_taken[inc(p)] <= cycle) begin
           off -= int'(blk[p].len);
           p = inc(p);
+          spanned = 1;
         end
         pc = blk[p].start + VA_W'(off);
         // An instruction that runs past its block waits for the next block.
@@ -876,7 +878,7 @@ module tb_uop_cache;
   int ic_before;
 
   // Every scenario in turn, from reset, so that one run exercises the whole unit
-  localparam string SCENARIOS[23] = '{
+  localparam string SCENARIOS[26] = '{
       "loop",
       "restart_offset",
       "fused_cut",
@@ -899,7 +901,10 @@ module tb_uop_cache;
       "rate",
       "override_record",
       "build_burst",
-      "taken_forward"
+      "taken_forward",
+      "three_lines",
+      "fold_pair",
+      "build_flood"
   };
 
   initial begin
@@ -1888,9 +1893,128 @@ module tb_uop_cache;
         end
       end
 
+      // A decode group closes three lines: a full line of block a, the line
+      // of its last micro-op, and the line of block b after it, which ends
+      // in a jump. The one-instruction block before a sets the groups so.
+      "three_lines": begin
+        logic [VA_W-1:0] a;
+        logic [VA_W-1:0] b;
+        logic [VA_W-1:0] keys[4];
+        a = BASE + 48'h9002;
+        b = a + 48'h12;
+        ic_span = 1;
+        put_alu(a - 2, 1'b1);
+        for (int i = 0; i < 9; i++) begin
+          put_alu(a + VA_W'(2 * i), 1'b1);
+        end
+        put_alu(b, 1'b1);
+        put_cfi(b + 2, 1'b1, CFI_JUMP, a - 2);
+        uq_ready = 1'b0;
+        push_block(make_block(a - 2, 2, 1'b0, 0, CFI_NONE, '0));
+        push_block(make_block(a, 18, 1'b0, 0, CFI_NONE, '0));
+        push_block(make_block(b, 4, 1'b1, 2, CFI_JUMP, a - 2));
+        repeat (IC_LATENCY + 8) @(negedge clk);
+        uq_ready = 1'b1;
+        run_until_idle(200);
+        keys = '{a - 2, a, a + 16, b};
+        foreach (keys[i]) begin
+          if (!uc_holds(keys[i])) begin
+            fail($sformatf("three_lines: the line keyed at %h was not installed", keys[i]));
+          end
+        end
+      end
+
+      // Two loops in one set whose tags differ in bits 8 apart, so their
+      // 8-bit tag folds are equal. Both lines are installed and both hit.
+      "fold_pair": begin
+        logic [VA_W-1:0] a;
+        logic [VA_W-1:0] b;
+        a = BASE + 48'h9440;
+        b = a + 48'h10_1000;
+        put_loop(a, 4);
+        put_loop(b, 4);
+        warm(a, 4);
+        warm(b, 4);
+        if (!uc_holds(a) || !uc_holds(b)) begin
+          fail($sformatf("fold_pair: the lines at %h and %h are not both held", a, b));
+        end
+        warm(a, 4);
+      end
+
+      // Sixteen short blocks, each ending in a jump to the next, come in
+      // groups of two blocks, so the build closes two lines a cycle and
+      // installs one. The I-cache path waits for the queue, and every line
+      // is installed.
+      "build_flood": begin
+        logic [VA_W-1:0] s[16];
+        int n;
+        int held_cycles;
+        n = int'(IN_W) / 2;
+        ic_span = 1;
+        for (int i = 0; i < 16; i++) begin
+          s[i] = BASE + 48'ha000 + VA_W'(i * 64);
+        end
+        for (int i = 0; i < 16; i++) begin
+          for (int k = 0; k + 1 < n; k++) begin
+            put_alu(s[i] + VA_W'(2 * k), 1'b1);
+          end
+          put_cfi(s[i] + VA_W'(2 * (n - 1)), 1'b1, CFI_JUMP, (i < 15) ? s[i+1] : s[0]);
+        end
+        uq_ready = 1'b0;
+        for (int i = 0; i < 16; i++) begin
+          push_block(make_block(s[i], 2 * n, 1'b1, 2 * (n - 1), CFI_JUMP,
+                                (i < 15) ? s[i+1] : s[0]));
+        end
+        repeat (IC_LATENCY + 20) @(negedge clk);
+        uq_ready = 1'b1;
+        held_cycles = 0;
+        for (int c = 0; c < 60; c++) begin
+          @(negedge clk);
+          if (!dut.build_ready) held_cycles++;
+        end
+        run_until_idle(200);
+        if (held_cycles == 0) fail("build_flood: the I-cache path never waited for the line build");
+        for (int i = 0; i < 16; i++) begin
+          if (!uc_holds(s[i])) begin
+            fail($sformatf("build_flood: the line of block %0d at %h was not installed", i, s[i]));
+          end
+        end
+      end
+
       default: fail($sformatf("unknown test %s", name));
     endcase
   endtask
+
+  // Tag word of one way and set
+  function automatic logic [PA_W-1:0] way_tag(int way, int set);
+    case (way)
+      0: return PA_W'(dut.u_array.g_way[0].u_tag.g_store.mem[set]);
+      1: return PA_W'(dut.u_array.g_way[1].u_tag.g_store.mem[set]);
+      2: return PA_W'(dut.u_array.g_way[2].u_tag.g_store.mem[set]);
+      3: return PA_W'(dut.u_array.g_way[3].u_tag.g_store.mem[set]);
+      4: return PA_W'(dut.u_array.g_way[4%WAYS].u_tag.g_store.mem[set]);
+      5: return PA_W'(dut.u_array.g_way[5%WAYS].u_tag.g_store.mem[set]);
+      6: return PA_W'(dut.u_array.g_way[6%WAYS].u_tag.g_store.mem[set]);
+      default: return PA_W'(dut.u_array.g_way[7%WAYS].u_tag.g_store.mem[set]);
+    endcase
+  endfunction
+
+  // A valid way holds the line keyed at va, under the translation model
+  function automatic bit uc_holds(logic [VA_W-1:0] va);
+    logic [PA_W-1:0] pa;
+    logic [PA_W-1:0] tag;
+    int set;
+    pa = {va[VA_W-1:PAGE_OFF_W] ^ PA_FLIP, va[PAGE_OFF_W-1:0]};
+    set = int'(va[LINE_OFF_W+:SET_W]);
+    tag = PA_W'({pa[PA_W-1:LINE_OFF_W+SET_W], pa[LINE_OFF_W-1:1]});
+    for (int w = 0; w < int'(WAYS); w++) begin
+      if (dut.u_array.valid_q[set][w] &&
+          (way_tag(w, set) & ((PA_W'(1) << (PA_W - SET_W - 1)) - 1'b1)) == tag) begin
+        return 1;
+      end
+    end
+    return 0;
+  endfunction
 
   // Flips one stored bit of the tag (kind 0) or data (kind 1) word of a way
   task automatic flip(int way, int kind, int row, int bit_index);

@@ -117,10 +117,10 @@ another target. Accuracy is measured after the first quarter of the program.
 
 | Figure | Target | Measured | Make target, test |
 |---|---|---|---|
-| Redirect to first micro-op, I-cache hit | at most 10 cycles | every classified I-cache hit of every front-end run within 10 cycles but one, 11 cycles in uc_switch_large under Verilator on a refetch to a 32-bit instruction split across a page end; at most 9 in the return-stack overflow runs, whose target blocks push while every slot holds an uncommitted call | `make test`, ras_push_full_*, ras_push_deep_*, page_split_loop_*, and the port checker in every front-end test (uc_switch_large known) |
-| Redirect to first micro-op, micro-op cache hit | at most 6 cycles | every classified hit of every front-end run within 6 cycles but in six runs, each at 9 cycles where the target's line was never installed: uc_short_blocks_large, page_ends_2004_large, page_ends_uc1_2013_large, page_ends_2031_large, page_ends_uc1_2037_large and page_ends_5018_large, the last five in one simulator each; and in cfi_settings_large under Verilator, where a register write clears UC_EN after the redirect and the port checker keeps the class it gave at the redirect (5 for the control-flow program, 19 of 19 under the simulator and 20 of 20 under Verilator, and for the early-redirect programs, 24 to 40 hits a run); calls_redirect_latency_uc_large has no classified hit | `make test`, cfi_redirect_latency_uc_large, uc_early_*, uc_next_override_*, uc_short_blocks_*, uc_jump4_*, and the port checker in every front-end test (the seven runs named and calls_redirect_latency_uc_large known) |
+| Redirect to first micro-op, I-cache hit | at most 10 cycles | every classified I-cache hit of every front-end run within 10 cycles; at most 9 in the return-stack overflow runs, whose target blocks push while every slot holds an uncommitted call | `make test`, ras_push_full_*, ras_push_deep_*, page_split_loop_*, and the port checker in every front-end test |
+| Redirect to first micro-op, micro-op cache hit | at most 6 cycles | every classified hit of every front-end run within 6 cycles but in cfi_settings_large under Verilator, where a register write clears UC_EN after the redirect and the port checker keeps the class it gave at the redirect (5 for the control-flow program, 19 of 19 under the simulator and 20 of 20 under Verilator, and for the early-redirect programs, 24 to 40 hits a run); calls_redirect_latency_uc_large has no classified hit | `make test`, cfi_redirect_latency_uc_large, uc_early_*, uc_next_override_*, uc_short_blocks_*, uc_jump4_*, and the port checker in every front-end test (cfi_settings_large and calls_redirect_latency_uc_large known) |
 | Loop with a taken branch every 8 instructions, large | at least 5.0 micro-ops per cycle from the micro-op cache | 7.45 over the whole run with the switch from the I-cache path (7.44 under Verilator); 7.21 to 7.22 from the micro-op cache at six placements in a line, 99.9% of the micro-ops from it | `make test`, kernel8_rate_large, kernel8_at*_uc_large |
-| Same loop, small build | none in the requirements; 3.68 micro-ops per cycle and 74% from the micro-op cache by the stage tables for this program | 2.66, 74.8% from the micro-op cache | `make test`, kernel8_rate_small (known) |
+| Same loop, small build | none in the requirements; 3.68 micro-ops per cycle and 74% from the micro-op cache by the stage tables for this program | 2.87, 81.0% from the micro-op cache | `make test`, kernel8_rate_small (known) |
 | Straight-line code, large | none | 5.28 | `make test`, straight_large |
 | Straight-line code, small | none | 1.61 (82 demand misses in 1,749 cycles) | `make test`, straight_small |
 | Returns predicted, recursion to depth 400, large | at least 99% | 99.57% | `make test`, recurse_returns_large |
@@ -340,8 +340,7 @@ netlists, where it passed, and once on the large aligner.
 Failing tests stay in `dv/tests/list` with a `known` line that names the
 check it excuses and gives the reason, and `make ci` reports them without
 failing. Any other failing check of such a run fails it. Every known failing
-test fails on a latency or a figure and none on a wrong micro-op, but one
-hangs: page_ends_5003_uc1_large under Verilator (below).
+test fails on a latency or a figure, none on a wrong micro-op or a hang.
 
 Targets missed:
 
@@ -414,87 +413,45 @@ Targets missed:
   ports and the bench's own records (interface specification, section
   Redirect latency) and checks the micro-op cache class
   (`redirect-latency-uc`) and the I-cache class (`redirect-latency-ic`)
-  apart. Six runs still take 9 cycles on a micro-op cache hit, each on a
-  target whose line the cache never installed, for the two causes in the
-  next item: uc_short_blocks_large in both simulators, and
-  page_ends_2004_large, page_ends_uc1_2013_large, page_ends_2031_large,
-  page_ends_uc1_2037_large and page_ends_5018_large in one simulator each
-  (page_ends_5018_large and uc_short_blocks_large not traced).
-  calls_redirect_latency_uc_large still fails for want of a sample, because
-  three of its sets see more line starts than ways and the specification
-  leaves the victim choice open.
-- The micro-op cache loses lines that the interface requires it to hold,
-  so a later redirect to them misses the 6 cycles of a micro-op cache hit
-  and the block takes the I-cache path:
-  - The line build keeps at most two closed lines of a decode group, so a
-    third (a full line, a line closed by a jump after it and the next
-    block's one-jump line) is dropped (microarchitecture, section Micro-op
-    cache). page_ends_2004_large and page_ends_uc1_2013_large lose their
-    target's line this way.
-  - Its output queue holds three lines, so the second line of a group is
-    dropped too when two lines still wait, as in the third of three groups
-    in a row that close two lines each.
-  - The array takes a build as a line it already holds when a valid way of
-    the set has the same 8-bit tag fold, so a line whose fold matches
-    another line's is never installed while that line stays.
-    page_ends_2031_large and page_ends_uc1_2037_large lose their target's
-    line this way. An exact check needs the full tags in flops or a second
-    tag read.
-  A trace with counters found 45 to 91 third-line drops and 105 to 182
-  skipped installs in each page-end run and none in kernel8_rate_large.
-  None of these gives a wrong micro-op.
-- Fetch can livelock at a jump split across a page end in micro-op mode
-  (page_ends_5003_uc1_large under Verilator, known, found by a soak of the
-  page-end generator and present in the released RTL). The I-cache path
-  owes the block that ends on the jump's first parcel and its tail block; a
-  BPU override of a younger block ends that debt, so the jump's early
-  redirect leaves the mode at micro-op, the decoder drops the jump as a
-  copy and the micro-op path refetches before it, again and again without
-  writing the queue. Keeping the debt across such an override ended the
-  loop but made recurse_small deliver a wrong instruction under Verilator,
-  so it was taken back. The watchdog now counts through refetches and
-  early redirects, yet it still does not restart fetch in this run, and why
-  was not traced.
-- A redirect to a target block that holds only the first parcel of an
-  instruction split across a page end has no cycle to spare on the next
-  block. When the BPU overrides that block while its packet is in the
-  I-cache's F2 stage, F2 holds the packet a cycle so that it leaves with the
-  new block, and the first micro-op comes 11 cycles after the redirect on an
-  I-cache hit, against 10 (uc_switch_large under Verilator, known). The
-  override that changed only a not-taken slot-0 conditional no longer
-  happens, but a real change of the next block at P2 or P3 still costs the
-  cycle.
+  apart. calls_redirect_latency_uc_large still fails for want of a sample,
+  because three of its sets see more line starts than ways and the
+  specification leaves the victim choice open.
 - An early redirect from a probe costs about 2 cycles on its target block,
   because the handover refetch drops the I-cache path's copy of the
   redirecting block. A fused AUIPC and JALR that the return-stack hints make a
   return still misses the micro-op cache.
-- The small build's loop kernel runs at 2.66 micro-ops per cycle
+- The small build's loop kernel runs at 2.87 micro-ops per cycle
   (kernel8_rate_small, in both simulators), below the 3.68 that the stage
   tables give for the program (microarchitecture, section Loop kernel rate,
   small build), so the run is known on its rate check (`delivery-rate`).
-  74.8% of its micro-ops come from the micro-op cache, above the 74%
+  81.0% of its micro-ops come from the micro-op cache, above the 74%
   asserted. The first loop runs at 3.35 instead of 4.0, because the 24-entry
   FTQ holds 23 or 24 blocks in every cycle of it (full in 16.3% of cycles),
   20.0 of them between fetch and commit and 3.2 waiting for training: the
   backend model completes each instruction 2 to 20 cycles after delivery and
   commits in order. With completion in 2 to 4 cycles (`+complete_max=4`, a
-  probe that is not in the list) it runs at 4.00. The second loop runs at
-  1.35 instead of 2.67. Five of its lines fall in one set of four ways, and
-  after the UC_ENTER hits the I-cache path still owes about 9 blocks, so
-  micro-op mode starts near the line the set has just lost and misses within
-  two lookups. Three passes take 89 cycles, 47 of them idle at four path
-  switches. With UC_ENTER at 15 the second loop runs at 2.95 (probe).
+  probe that is not in the list) it runs at 4.00. The second loop falls
+  short of 2.67. Five of its lines fall in one set of four ways, and after
+  the UC_ENTER hits the I-cache path still owes about 9 blocks, so micro-op
+  mode starts near the line the set has just lost and misses within two
+  lookups.
 - While every return-stack slot holds a call in flight, a redirect's own
   call and the call of its target block still push at once and take the
   slot of the oldest call in flight, and every other block that pushes waits
-  for a commit. Until a lost call commits, a pop that reaches it predicts
-  nothing from the stack, and the return then takes the BTB's target, as
-  with RAS_EN clear, which can be a wrong address. The walker and
+  for a commit. A restore gives back its checkpoint's top whatever took its
+  slot, but a call under that top whose slot was taken stays lost until it
+  commits: a pop that reaches it predicts nothing, from the stack or from
+  the BTB, so the return is delivered not taken. The walker and
   call-report ports find no frame for a lost call, which costs the
   call-graph prefetcher those frames. The overflow runs (ras_push_full_*,
   ras_push_deep_*) predict 99.95% to 99.98% of their returns in both
   simulators, and every return to the top of the call stack after a
-  restore is predicted in the ras_restore_* runs. Probes of two random
+  restore is predicted in the ras_restore_* runs, and in the call-chain
+  runs (ras_chain_restore_*), whose wrong paths push into the full stack
+  over the top of an older checkpoint. The same runs checking every return
+  to the top of the call stack (ras_chain_top_*, known) see f's return
+  predicted not taken at times with no restore before it, first at cycle
+  4,484 large and 4,086 small under the simulator; not traced. Probes of two random
   recursions (recurse_bottom.py, small build, seeds 6006 and 6122, with the
   restore runs' exact check, not in the list) found no lost top on this RTL
   but two and three returns predicted not taken early in each run: main
@@ -581,23 +538,22 @@ Sign-off:
   neither was done. The table budgets the return stack's `ras_full` at
   1,040 ps, from a run in which it came from logic; it now comes from
   registers.
-- wh_ftq meets setup by 0.6 ps large, from `wr_valid` to `fetch_valid`,
-  and by 0.7 ps small, from `wr_valid` into the entry registers through
-  hold buffers. The checkpoint bank selects reach `ckpt_rd_data` with
-  2.8 ps and 5.0 ps to spare.
+- wh_ftq meets setup by 2.1 ps large and 5.0 ps small, from `wr_valid` to
+  `fetch_valid`. The checkpoint bank selects reach `ckpt_rd_data` with
+  10.7 ps to spare large.
 - Hold after routing is thin on the aligner (+2.1 ps large, +2.8 ps small),
   the small decoder (+2.4 ps) and the large register block (+3.3 ps),
-  although repair aims 5 ps past zero, and on wh_bpu (+1.1 ps large,
-  +0.9 ps small), which aims 25 ps past zero.
+  although repair aims 5 ps past zero, and on wh_bpu (+0.3 ps large,
+  +0.8 ps small), which aims 25 ps past zero.
 - Seven layouts of this version miss the release check (`make pnr`,
   section Layout and gate level), so `make pnr` fails. The worst paths:
-  - wh_bpu, large -60.7 ps and small -44.3 ps, on register-to-port and
-    port-to-port paths into `ftq_wr_block`. The BPU now forms the uBTB
-    block's shape when the entry is written, compares the uBTB tags a cycle
-    ahead and raises `ftq_ovr_valid` without the restart, which every
-    reader already ranks below it (microarchitecture, Branch prediction
-    pipeline).
-  - wh_recovery, large -99.7 ps and small -92.0 ps, from `bpu_ovr_valid`
+  - wh_bpu, large -55.2 ps and small -48.8 ps, from the return-stack
+    checkpoint's top bits (`ras_ckpt[161]`) through the P1 block to
+    `ftq_wr_block`. The BPU forms the uBTB block's shape when the entry is
+    written, compares the uBTB tags a cycle ahead and raises
+    `ftq_ovr_valid` without the restart, which every reader already ranks
+    below it (microarchitecture, Branch prediction pipeline).
+  - wh_recovery, large -92.1 ps and small -84.2 ps, from `bpu_ovr_valid`
     and the backend `redirect` to `flush` and from `redirect_valid` to the
     restart's valid bit. These paths are one to five cells from input to
     output, and the crossing table gives them 0 ps (`bpu_ovr_valid` at
@@ -648,8 +604,8 @@ Limits of the checks:
   the ITLB at 2 entries;
   the MSHR block alone with its interface assumed. Reads of committed
   return-stack entries are checked by the unit bench only.
-- The micro-op cache proof took 71 s in its last run, and 282 s and 829 s
-  in earlier ones. `make formal` limits each prover process to 600 s of
+- The micro-op cache proof runs on boolector and took 117 s of processor
+  time in its last run; yices ran past the limit on this RTL. `make formal` limits each prover process to 600 s of
   processor time, with a wall-clock limit of 1,800 s against a hang. The
   return-stack proof, which needs about 120 s of processor time, ran out of
   the former 600 s wall-clock limit once on a machine loaded about six times
