@@ -50,7 +50,13 @@ reset ports. After an early redirect at an instruction split across a page
 end, the FTQ keeps the instruction's second parcel in a block of its own, so
 a later rewind completes it with the right parcel, and a call predicted while
 every return-stack slot holds an uncommitted call no longer waits for a
-commit. The unit constraints now split every boundary's period between
+commit. Fetch no longer loops in micro-op mode before a jump split across
+a page end, and the watchdog counts through fetch's own refetches and early
+redirects; a restore gives back its checkpoint's return-stack top whatever a
+dropped path pushed; the micro-op cache installs every line that a decode
+group closes and checks installs for a copy on the whole tag; the I-cache
+sends a packet in the cycle of its block's override; and the BPU learns a
+fused transfer at its second instruction. The unit constraints now split every boundary's period between
 its two sides and time the reset release. The layout table says which rows
 are of which RTL. The tables below give each target beside its measured
 figure and the make target that measured it. The known issues list the
