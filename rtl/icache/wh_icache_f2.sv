@@ -390,8 +390,8 @@ module wh_icache_f2
   // ---------------------------------------------------------------------------
   // An override of the F2 block sends the packet in the same cycle with the
   // new block when the lookup passed both lengths, since the start is kept
-  // and F1 read the bytes of any length. Both geometries enter one lookup
-  // check, so the compare path gains no level.
+  // and F1 read the bytes of any length. Both geometries share one lookup
+  // check.
   logic  ovr_judge;
   logic  ovr_ok;
   geom_t pkt_geom;

@@ -734,10 +734,9 @@ module wh_uop_cache
   assign ic_take = ic_fetch_valid && ic_fetch_ready && !uc_killed(flush, fetch_ptr);
 
   // An override that keeps the last block taken leaves the debt in place,
-  // and one of that block itself gives its new length. Otherwise an early
-  // redirect of the owed block right after an override of a younger one would
-  // no longer hand the mode back, and the redirecting instruction would be
-  // dropped as a copy.
+  // and one of that block itself gives its new length. The owed block can
+  // still raise an early redirect after an override of a younger one, and
+  // its redirecting instruction must then come from the I-cache path.
   logic ic_debt_kept;
   logic ic_last_ovr;
 

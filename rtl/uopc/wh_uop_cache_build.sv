@@ -772,7 +772,9 @@ module wh_uop_cache_build
     end
   end
 
+  // ---------------------------------------------------------------------------
   // ADMISSION
+  // ---------------------------------------------------------------------------
   // The I-cache path writes the queue only while every line that can close
   // up to this group's lines still finds an entry. The lines to come are the
   // open line, one a block of the two groups in flight and two for the new

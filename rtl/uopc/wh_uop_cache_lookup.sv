@@ -368,8 +368,7 @@ module wh_uop_cache_lookup
   // beyond that was learned for a longer block and is not passed on. A reach
   // short of the block's end, as before an instruction that crosses the page,
   // says nothing of the next block, whose offset then comes from the
-  // first-instruction table. Offset 0 would miss there for good when the
-  // I-cache path delivers the block.
+  // first-instruction table.
   logic u1_reach_stale;
   assign u1_reach_stale = !u1_block_q.taken &&
       (u1_reach > uc_off_t'(u1_block_q.len) + uc_off_t'(2) ||
