@@ -96,8 +96,8 @@ for a test in each build.
        ``kernel8_rate_*``, ``kernel8_pressure_large``,
        ``recurse_returns_large``, ``unwind_returns_large``
      - redirect latency on an I-cache hit (limit 10), micro-ops per cycle on
-       the loop kernel (at least 5.0 in the large build, and the 3.81 with
-       85% from the micro-op cache that the stage tables give for the small
+       the loop kernel (at least 5.0 in the large build, and the 3.68 with
+       74% from the micro-op cache that the stage tables give for the small
        build), returns predicted on recursion to depth 400 (at least 99% in
        the large build), one SHADOW_MISMATCH per unwind
    * - registers, error log, interrupt, counters, watchdog
@@ -149,7 +149,8 @@ for a test in each build.
        cache, a redirect in the cycle a fill lands, SFENCE.VMA during a
        page-crossing fetch
    * - directed front-end cases
-     - the last block of ``dv/tests/list`` (seeds 1401 to 1465)
+     - the block of ``dv/tests/list`` on directed inputs at page, window and
+       block ends
      - see Directed front-end cases below
    * - random programs around page ends
      - ``page_ends_*``
@@ -259,32 +260,21 @@ give few samples. Every run reports:
        ``set_full``, ``ftq_full``, ``fetch_fault``, ``fill_into_set``,
        ``superseded``
 
-The micro-op cache class and the I-cache class are separate checks, so a
-known line for one does not excuse the other. With the micro-op path's early
-redirect, every classified micro-op cache hit of every front-end run takes at
-most 6 cycles but in the runs listed as known on ``redirect-latency-uc``.
-``calls_redirect_latency_uc_large`` measures no micro-op cache hit at all,
-because three of its sets see more line starts than ways. Every classified
-I-cache hit takes at most 10 cycles.
-``cfi_settings_large`` takes 9 under Verilator on a redirect after which a
-CTRL write clears UC_EN, which the design answers from the I-cache path
-while the checker keeps the class it gave at the redirect. The nine runs that
-had hits at 9 cycles (``fuse_large``, ``fuse_gap_bus_error_large``,
-``uc_evict_large``, ``uc_beq_end_share_large``, ``uc_beq_end_small``,
-``shadow_call_before_commit_large``, ``uc_switch_large``,
-``uc_switch_sv39_large`` and ``uc_switch_sv39_small``) pass in both
-simulators, the two Sv39 runs once the checker left out the blocks of a
-page walked since the redirect, which the line build does not build in that
-pass.
+The checker matches CTRL writes on the word address, as the register block
+ignores address bits 1:0. It claims no micro-op cache line keyed after a full
+line of a block, which the specification does not claim, and it leaves out
+the blocks of a page walked since the redirect, which the line build does not
+build in that pass.
 
-Seven runs that were known on this check
-(``interp_large``, ``interp_pressure_large``, ``indirect_large``,
-``indirect_fast_l2_large``, ``indirect_mispredicts_large``,
-``indirect_pages_large`` and ``cfi_settings_large``) pass in both
-simulators since two checker faults were fixed. The checker missed CTRL
-writes whose address had bits 1:0 set, which the register block ignores,
-and it claimed lines keyed after a full line of a block, which this
-specification does not claim.
+The micro-op cache class and the I-cache class are separate checks, so a
+known line for one does not excuse the other. Every classified I-cache hit of
+every front-end run takes at most 10 cycles, and every classified micro-op
+cache hit at most 6, but in the runs listed as known on
+``redirect-latency-uc``. ``calls_redirect_latency_uc_large`` measures no
+micro-op cache hit at all, because three of its sets see more line starts
+than ways. ``cfi_settings_large`` takes 9 under Verilator on a redirect after
+which a CTRL write clears UC_EN, which the design answers from the I-cache
+path while the checker keeps the class it gave at the redirect.
 
 Micro-op cache and prefetch measurements
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -631,10 +621,9 @@ of a program's layout.
        set 41, 0x8000ADEC and 0x80002DEE in set 55). Every round jumps to
        the first block of each pair and then takes a BNEZ at random to the
        second, so its mispredicts redirect to a line that earlier rounds
-       built. The specification does not give the 8-bit fold that the array
-       compares before an install, so the pairs are those whose second line
-       ``page_ends_2031_large`` and ``page_ends_uc1_2037_large`` never
-       installed.
+       built. The two tags of a pair fold to the same 8 bits, so a copy
+       check on less than the full tag would take the second line as held
+       and never install it.
    * - ``uc_slt_branch``
      - A loop at 0x80000E24 of eight ALU instructions and two pairs that the
        decoder fuses: an SLTI on a xorshift value with a BEQ over one
@@ -643,21 +632,12 @@ of a program's layout.
        BEQ's mispredicts redirect to the second SLTI. After each exit a
        FENCE.I empties both caches and a JAL enters the loop again.
 
-The ``uc_next_override``, ``uc_short_blocks`` and ``uc_jump4`` runs require
-a micro-op cache hit sample (``+uc_redirect_limit=6``), and each target they
-redirect to must be delivered within 6 cycles once the checker has seen its
-line built. On the released RTL all six took 9 cycles on such a redirect,
-and the I-cache path delivered it. All six now pass.
-
-The ``uc_fuse_branch`` runs have the same requirement, on the redirects to
-the compare.
-
-``uc_three_lines_large``, ``uc_tag_fold_large`` and ``uc_slt_branch_large``
-have the same requirement and fail it on this RTL in both simulators (known).
-In ``uc_three_lines_large`` 38 of about 86 hits take 9 cycles, and in
-``uc_tag_fold_large`` about half of them, on both keys that share a fold. In
-``uc_slt_branch_large`` about 480 of 1,760 hits take 9 cycles, every one of
-them a redirect to 0x80000E50.
+The ``uc_next_override``, ``uc_short_blocks``, ``uc_jump4``,
+``uc_fuse_branch``, ``uc_three_lines``, ``uc_tag_fold`` and ``uc_slt_branch``
+runs require a micro-op cache hit sample (``+uc_redirect_limit=6``), and each
+target they redirect to must be delivered within 6 cycles once the checker
+has seen its line built. A miss on such a target takes 9 cycles from the
+I-cache path. None of these runs is listed as known.
 
 We could not build the address-space case with QEMU user mode, which runs no
 SFENCE.VMA or ASID change, and the specification does not give the BTB tag
@@ -702,9 +682,7 @@ counter (see Return stack and predictor tests).
        delivers the ADDI and the JAL. UC_ENTER is 1, WD_LIMIT 1024, the
        backend is ready in 80% of cycles and resolves and completes 2 to 4
        cycles after delivery. A hang ends on the bench's watchdog of 5,000
-       cycles, and the run needs every ADDI and JAL delivered. Both runs pass
-       on this RTL in both simulators and have not reached the fetch loop of
-       ``page_ends_5003_uc1_large``, which still shows it under Verilator
+       cycles, and the run needs every ADDI and JAL delivered
    * - ``window_end_call_large``, ``space_window_call_large``
      - a JAL at the window's last parcel, which extends its block by 2 bytes,
        and an AUIPC at offset 28 with its JALR at offset 32 of one block.
@@ -811,9 +789,9 @@ counter (see Return stack and predictor tests).
        from cycle 4,000 on (``+return_top_restore_miss_max=0``,
        ``+return_top_from=4000``). ``ras_chain_top_*`` runs the same seeds
        and checks every return to the top of the reference's call stack
-       (``+return_top_miss_max=0``); both are listed as known, because f's
-       C.JR ra is predicted not taken at times with no restore before it,
-       not traced
+       (``+return_top_miss_max=0``). Both ``ras_chain_top_*`` runs are listed
+       as known on ``prediction``, because f's C.JR ra is predicted not taken
+       at times with no restore before it, for a cause not traced
    * - ``wd_limit0_*`` to ``wd_limit12_small``
      - WD_LIMIT at 0, 1, 3, 8, 10 and 12, all below its floor of 64, on
        ``calls``, ``indirect`` and ``uc_early`` under the bench's watchdog of
@@ -887,19 +865,7 @@ counter (see Return stack and predictor tests).
        runs require an I-cache hit sample (``+ic_redirect_limit=10``), and
        ``_ic`` runs clear UC_EN
 
-Every run of these cases but ``page_split_lui_*`` passes in both simulators.
-On the released RTL ``page_split_loop_large`` and ``page_split_loop_ic_*``
-delivered the BNE 11 cycles after some restarts at it, and
-``page_split_loop_any_small`` took 9 cycles on one micro-op cache hit. On this
-RTL every ``page_split_lui_*`` run delivers the LUI 11 cycles after 15 (large)
-or 16 (small) of its 72 interrupt restarts and after 8 mispredicts of the
-countdown loop's jump to it, in both simulators and with UC_EN set and clear
-(known on ``redirect-latency-ic``).
-
-Every run of these cases passes in both simulators. On the released RTL
-every ``ras_restore_*`` run failed ``prediction`` in at least one simulator,
-because the pop of the restored top after a wrong path pushed past the slots
-predicted the return address of main's call.
+No run of these cases is listed as known but ``ras_chain_top_*``.
 
 The bench options of these cases are:
 
@@ -1031,29 +997,16 @@ restart point:
 Every run also checks the wrong-path micro-ops against the code in memory
 (``+wrong_path_check``).
 
-The runs on other seeds were found failing on the released RTL. In
-``page_ends_5005_ic_only_large``, ``page_ends_5009_large`` and
-``page_ends_5018_large`` a refetch or a trap return to a loop's closing
-branch split across a page end took 11 cycles on an I-cache hit, and in
-``page_ends_5009_large`` and ``page_ends_5016_uc3_large`` a redirect to a JAL
-alone in its block took 9 cycles on a micro-op cache hit. Under Verilator
-``page_ends_5003_uc1_large`` stopped delivering in front of a JAL split
-across a page end, in a loop of micro-op cache refetches and early
-redirects that wrote nothing to the queue, and the watchdog did not restart
-fetch. Every listed seed passes with this RTL.
-
-Under the simulator (``make top``) and Verilator ``page_ends_small``,
-``page_ends_watchdog_small``, both ``_ic_only`` runs, ``page_ends_large``,
-``page_ends_uc1_large`` and ``page_ends_5003_uc1_large`` pass.
-
-The five numbered runs come from a search of 40 programs with seeds from
-2002 to 2060, each run under the simulator on the settings of
-``page_ends_large`` and ``page_ends_uc1_large`` and, in the small build, on
-those of ``page_ends_uc1_large``. Of the 118 runs on the released RTL, 17
-missed a redirect limit on a hit, all in the large build, and we kept five
-of those seeds. With this RTL ``page_ends_2019_large`` passes, and the other
-four miss the 6-cycle limit on micro-op cache hits in one simulator each,
-for the causes given under Redirect latency (known).
+The numbered runs keep seeds whose programs reach rare redirects at page
+ends. In ``page_ends_2004_large`` and ``page_ends_uc1_2013_large`` a
+redirect target's line is the third line that one decode group closes, and
+in ``page_ends_2031_large`` and ``page_ends_uc1_2037_large`` it shares its
+set with a line whose tag folds to the same 8 bits. ``page_ends_2019_large``
+and the seeds from 5003 reach redirects to a loop's closing branch split
+across a page end after a refetch, an interrupt or a trap return, and to a
+JAL alone in its block. In ``page_ends_5003_uc1_large`` the I-cache path
+owes a JAL split across a page end in micro-op mode while the BPU overrides
+a younger block. No run of the table is listed as known.
 
 Cover points
 ~~~~~~~~~~~~
@@ -1269,7 +1222,7 @@ passes ``stream``, ``protocol`` and ``assertion``.
    * - a restored return-stack checkpoint equals the stack before the
        speculation
      - the ``ras`` and ``ras-walk`` proofs (bounded), the return-stack bench,
-       ``ras_restore_*``
+       ``ras_restore_*``, ``ras_chain_restore_*``
      - the proofs, ``assertion``, the bench's model, ``prediction``
    * - a 32-bit instruction across a page whose second page faults
      - ``rvc_split_page_fault_split_*``
@@ -1344,7 +1297,9 @@ Unit tests
        mispredicts of every fused transfer form, named at the pair's first
        instruction, after which the block from the same start must end after
        the pair, taken at its second instruction (``bpu_fused_large``,
-       ``bpu_fused_small``)
+       ``bpu_fused_small``). ``bpu_ras_*`` also require a return under a
+       return-stack top marked lost to be overridden to fall through, so the
+       BTB's target is never kept
    * - ftq
      - every redirect kind, overrides of fetched blocks, rewinds, bypass, full
        queue, checkpoints, run-ahead lines, retire-through commit, a block's
@@ -1369,7 +1324,10 @@ Unit tests
        a reserved victim that is invalid at once, reported on the inclusion
        port, and fetched into another way by a probe and by a lookup
        (``cgp_pair``, ``cgp_ra_pair``, ``probe_refresh``, ``victim_reserve``,
-       each also ``_small``)
+       each also ``_small``); a block that holds the first parcel of an
+       instruction split across a page end, followed by the block that holds
+       the second, which is overridden in its first F2 cycle and must leave F2
+       in the next cycle (``override_page_end``, ``override_page_end_small``)
    * - aligner
      - splits across block, line and page, split faults, half blocks, every
        early-redirect case, C.ADDIW, throughput, the held-parcel signal
@@ -1395,10 +1353,19 @@ Unit tests
        line must be installed and a redirect to it must hit
        (``uopc_override_record_*``); two decode groups in a row that each
        close two lines of blocks in sets of their own, every line installed
-       (``uopc_build_burst_*``, with groups that run across blocks); and a
+       (``uopc_build_burst_*``, with groups that run across blocks); a
        block learned as a long fall-through block and then predicted taken to
        a 4-byte block just before it, which must still be looked up and built
-       (``uopc_taken_forward_*``).
+       (``uopc_taken_forward_*``); a one-instruction block, a block of nine
+       compressed instructions and a block that ends in a jump, so that one
+       decode group closes a full line, the line of the long block's last
+       instruction and the next block's line, every one installed
+       (``uopc_three_lines_*``); two loops of one set whose tags differ in two
+       bits 8 apart, so that their 8-bit folds are equal, both held and both
+       run from the micro-op cache (``uopc_fold_pair_*``); and sixteen short
+       blocks that each end in a jump, two to a decode group, so that the build
+       closes two lines a cycle against one install, where the I-cache path
+       must wait and every line must be installed (``uopc_build_flood_*``).
        The early redirect: a hit that holds an unpredicted JAL, C.J and call,
        and a JAL ending 2 bytes past the block (``uopc_early_jump``), a wrong
        direct target of a jump and of a branch (``uopc_early_target``), a
@@ -1411,9 +1378,12 @@ Unit tests
        alone, against predecode in both orders (the older block wins),
        against a backend redirect and against an override
    * - uopq, recovery, regs, ram
-     - queue order under flushes; source priority and the watchdog hang with
-       a full FTQ; the register map, log and counters; the RAM tiling, and
-       read data that changes in every cycle after no read
+     - queue order under flushes; source priority, the watchdog hang with
+       a full FTQ, a loop of early redirects, refetches and overrides that
+       writes nothing and an early redirect followed by nothing, each ending
+       in a watchdog restart, and an idle front end after a queue write,
+       which never restarts; the register map, log and counters; the RAM
+       tiling, and read data that changes in every cycle after no read
    * - cgp
      - the cases of the table below, section Call-graph prefetcher
    * - ras
@@ -1435,7 +1405,12 @@ Unit tests
        the targets of frames in flight, committed frames inside and beyond
        the held window, frames refilled after 16 returns, frames after a
        mispredict restore, an override, a commit-time restore and an early
-       redirect of an unpredicted call, and none while unsynchronized
+       redirect of an unpredicted call, and none while unsynchronized.
+       ``ras_lost_top_large`` and ``ras_lost_top_small`` let a redirect
+       target's push into a full stack take the slot of an older checkpoint's
+       top, then restore that checkpoint by a restart and by an override,
+       each of which must give the top back. A third case leaves a lost frame
+       under the restored top, which must predict nothing and be marked lost
 
 Call-graph prefetcher
 ~~~~~~~~~~~~~~~~~~~~~
