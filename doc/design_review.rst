@@ -116,7 +116,7 @@ M major (a budget or a recovery fails), m minor.
      - RAS slots are freed when their calls commit while older checkpoints still link to them; a wrong path then overwrites them.
      - C
      - Links and checkpoints carry an allocation number and absolute depth, and a link to a committed call reads the shadow stack.
-     - ras/ras_large_1 (freed-slot case), random restore walks; proof ras (ap_slot_kept until a push past a full stack takes the slot, ap_restore_lost after that)
+     - ras/ras_large_1 (freed-slot case), random restore walks; proof ras (ap_slot_kept until a push past a full stack takes the slot, ap_restore_top before and after)
    * - R2-5
      - Fill writes take priority over lookups, so sixteen fills in flight push the redirect latency to 41 cycles and halve the streaming rate.
      - M
@@ -312,7 +312,7 @@ got wrong, in the same form as above.
      - The small build writes four micro-ops a cycle, so a line that keeps more takes two cycles in U3, and U0 waited until U1 to U3 were empty before every lookup. A loop of four-micro-op blocks then ran from the micro-op cache at one block every four cycles, and kernel8_rate_small delivered 1.02 micro-ops per cycle, below the 2.8 of its I-cache path alone.
      - M
      - U0 starts a lookup every cycle and leaves a cycle idle only while U1 holds a lookup expected to need two writes, from a per-way record of its last hit and a per-set record of its last install (microarchitecture, section Micro-op cache).
-     - kernel8_rate_small (known below the 3.81 of the stage tables, FTQ-bound at 3.20; 89% from the micro-op cache), uc_*_small; uopc/uopc_loop_small, uopc/uopc_multi_line_small, uopc/uopc_all_small
+     - kernel8_rate_small (known, below the rate of the stage tables), uc_*_small; uopc/uopc_loop_small, uopc/uopc_multi_line_small, uopc/uopc_all_small
    * - FTQ-1
      - With the FTQ full, the metadata write of the P3 block and the training read of the oldest retired block lie an even distance apart and meet in one bank in every cycle. The write went first, so training ran at half rate and retired blocks held entries that prediction needed.
      - M
@@ -366,12 +366,12 @@ got wrong, in the same form as above.
    * - KNOWN-2
      - uc_switch_large was listed for its slow micro-op cache hits on a check that also held the I-cache limit, so a refetch to a page-crossing instruction that took 11 cycles on an I-cache hit was reported as known and not seen.
      - M
-     - A check, not a design change. The two limits are the checks ``redirect-latency-uc`` and ``redirect-latency-ic``, and a known line names the one it excuses. The 11-cycle case is listed on its own.
+     - A check, not a design change. The two limits are the checks ``redirect-latency-uc`` and ``redirect-latency-ic``, and a known line names the one it excuses.
      - uc_switch_large; every front-end test
    * - CHK-1
      - The port checker matched CTRL writes on the full APB address, while the register block ignores address bits 1:0, so in cfi_settings_large it missed a write that cleared UC_EN and took 50 redirects in I-cache mode for slow micro-op cache hits. It also claimed lines keyed after a full line of a block, which the interface specification does not claim.
      - m
-     - The checker matches CTRL on the word address and claims a line only where a block started. Seven runs listed for the redirect latency pass in both simulators. Redirects to lines keyed after a full line are listed as a known weakness, because nine of ten took 9 cycles.
+     - A check, not a design change. The checker matches CTRL on the word address and claims a line only where a block started.
      - cfi_settings_large, interp_large, interp_pressure_large, indirect_large, indirect_fast_l2_large, indirect_mispredicts_large, indirect_pages_large
    * - CHK-2
      - bpu_ras_large raised the return stack's full flag on a random one cycle in four, and a call block sits in P1 for one cycle, so under Verilator's random stream no call ever met the flag and the test ended on too few return-stack events.
@@ -655,8 +655,8 @@ are in the RTL now.
    * - 51
      - Every return-stack slot holds a call that has not committed, and a redirect's target block holds a call or a co-routine return. P1 held the block until a commit reached the stack, so the redirect took 12 to 14 cycles against the 10 of an I-cache hit.
      - M
-     - The redirecting call and the target block's push never wait. Each takes the slot of the call one lap older, the oldest in flight, and a lost call then predicts nothing until it commits (52). Calls in flight stay within the FTQ entries plus three, which the allocation numbers' lap bits cover in both builds (elaboration check and assertion).
-     - ras/ras_full_push_large, ras/ras_full_push_small (a redirect's call and its target block's call push past a full stack at once); bpu/bpu_ras_large, bpu/bpu_ras_small (no bubble in a call loop, the restart's target call written past a full stack); proof ras (ap_restore_lost, cover cp_push_past_full); coroutine_small, shadow_call_before_commit_small
+     - The redirecting call and the target block's push never wait. Each takes the slot of the call one lap older, the oldest in flight. A restore gives back its checkpoint's top whatever took its slot (61), and any other lost call predicts nothing until it commits (52). Calls in flight stay within the FTQ entries plus three, which the allocation numbers' lap bits cover in both builds (elaboration check and assertion).
+     - ras/ras_full_push_large, ras/ras_full_push_small (a redirect's call and its target block's call push past a full stack at once); bpu/bpu_ras_large, bpu/bpu_ras_small (no bubble in a call loop, the restart's target call written past a full stack); proof ras (ap_take_by_redirect, cover cp_push_past_full); coroutine_small, shadow_call_before_commit_small
    * - 52
      - A wrong path predicts calls past the real top of a recursion until every return-stack slot holds a call in flight, and its pushes go on taking the slots of the oldest calls, among them the top of the checkpoint that the branch's redirect restores. The restored top is lost, so the stack predicted nothing for its return, which took the BTB's target (main's return address) instead of the restored frame. A pop of a lost top named the call below as committed, and read a stale committed frame when the committed stack was deeper than that call.
      - C
@@ -675,7 +675,7 @@ are in the RTL now.
    * - 55
      - A decode group closes two lines while the line build's output queue still holds a second line from the group before, as a callee's return line and the one-micro-op line at the return point after a full line and its tail. The queue of two entries kept only the group's first line, so the return point's line was lost.
      - M
-     - The queue holds three lines. The entries a line takes depend only on registered use bits, and the drop and flush of the cycle mark a closed line instead of removing it, so no late signal steers the line data. A second line is still dropped when two lines wait.
+     - Closed lines wait in an install queue, which holds six lines and drops none (58). The entries a line takes depend only on registered use bits, and the drop and flush of the cycle mark a closed line instead of removing it, so no late signal steers the line data.
      - uopc/uopc_build_burst_large, uopc/uopc_build_burst_small (two groups in a row that close two lines each); formal-uopc, formal-uopc-build; page_ends_large, page_ends_uc1_large
    * - 56
      - A block learned at one address as a long fall-through block is later predicted taken back to a 4-byte block just before it. The next-position table forwards the learned reach past the end of the taken block, which lies past the 4-byte block, so that block's lookup is skipped, it gets no translation record and is never built.
@@ -686,19 +686,39 @@ are in the RTL now.
      - In micro-op mode a miss at a page end hands a jump split across it to the I-cache path, which owes the block that ends on the jump's first parcel and the 2-byte tail block. A BPU override of a younger block in the cycle before the jump's predecode redirect cleared that debt, so the redirect no longer returned the mode to the I-cache path, the decoder dropped the jump as a copy, and the micro-op path refetched at the restart point, which missed at the page end again. Fetch repeated this without writing the queue, and the watchdog count started again at every early redirect, so it never restarted fetch.
      - C
      - An override that keeps the I-cache path's last block leaves the debt in place, and an override of that block itself gives the debt the block's new length, because it rewrites the block in place in the I-cache stages. The watchdog count runs through refetches and early redirects, and the instruction at the restart point of one stays owed until the next queue write, so a loop of them that writes nothing ends in a watchdog restart.
-     - recovery/recovery_large_1, recovery/recovery_small_1 (an early redirect, refetch and override loop with nothing owed in the cycle after each early redirect ends in a watchdog restart); proof recovery; page_ends_5003_uc1_large; recurse_small (an override that lengthens the last block taken)
+     - recovery/recovery_large_1, recovery/recovery_small_1 (an early redirect, refetch and override loop with nothing owed in the cycle after each early redirect ends in a watchdog restart); proof recovery; page_ends_5003_uc1_large, page_end_jal_uc1_large, page_end_jal_uc1_small; recurse_small (an override that lengthens the last block taken)
    * - 58
      - A decode group closes three lines (a full line, a line closed by a jump after it and the next block's one-jump line). The line build keeps two closed lines of a group, so the third is dropped, and a later redirect to it misses the 6 cycles of a micro-op cache hit.
      - M
      - The line assembly closes up to three lines a cycle, one more than a group of two blocks starts, into an install queue of six entries that writes every line within 9 cycles of its close. The I-cache path holds its queue write while the lines that the groups in flight can close might not find an entry.
-     - unit/uopc_three_lines_large, unit/uopc_three_lines_small; page_ends_2004_large, page_ends_uc1_2013_large
+     - uopc/uopc_three_lines_large, uopc/uopc_three_lines_small; uopc/uopc_build_flood_large, uopc/uopc_build_flood_small (groups that close two lines a cycle, where the I-cache path waits); proof uopc-build (the third closed line); uc_three_lines_large, page_ends_2004_large, page_ends_uc1_2013_large
    * - 59
      - Two lines of one micro-op cache set have the same 8-bit tag fold. The array takes every build of the second as a line it already holds, so it is never installed while the first stays, and a redirect to it misses the 6 cycles of a micro-op cache hit.
      - M
-     - The copy check compares the full tag, read a cycle ahead from a second copy of the tag RAMs that synthesis merges with the first as a second read port, with the installs since the read forwarded.
-     - unit/uopc_fold_pair_large, unit/uopc_fold_pair_small; page_ends_2031_large, page_ends_uc1_2037_large
+     - The copy check compares the full tag, read a cycle ahead from a second copy of the tag RAMs that synthesis merges with the first as a second read port, with the installs since the read forwarded. A valid way whose copy fails parity takes the new line, unless another way holds its tag, so no two valid ways of a set hold one tag.
+     - uopc/uopc_fold_pair_large, uopc/uopc_fold_pair_small; proof uopc (no two valid ways of a set hold one tag); uc_tag_fold_large, page_ends_2031_large, page_ends_uc1_2037_large
    * - 60
      - A redirect goes to a block that holds only the first parcel of an instruction split across a page end, and the BPU overrides the next block with a different block while its packet is in the I-cache's F2 stage. F2 holds the packet a cycle so that it leaves with the new block, and the instruction reaches the delivery port 11 cycles after the redirect on an I-cache hit, against 10.
      - M
      - The packet leaves in the override's cycle with the new block when the lookup passed every line and half of both lengths, and only a new length that needs a line or half that missed or failed parity reads again. The new geometry enters the lookup check beside the old one, so the tag compare gains no level on its way to the packet's valid, and the new block reaches the packet through one select on its way to the aligner's input register.
-     - icache/override_page_end, icache/override_page_end_small (the next block overridden in its first F2 cycle follows the first parcel's block at once); icache/override, icache/override_small; icache/random_large_ovr, icache/random_small_ovr (packets that leave in their override's cycle checked against the new block); uc_switch_large
+     - icache/override_page_end, icache/override_page_end_small (the next block overridden in its first F2 cycle follows the first parcel's block at once); icache/override, icache/override_small; icache/random_large_ovr, icache/random_small_ovr (packets that leave in their override's cycle checked against the new block); uc_switch_large, page_split_lui_large, page_split_lui_small, page_split_lui_ic_large, page_split_lui_ic_small
+   * - 61
+     - A wrong path fills every return-stack slot with calls in flight, and its redirect's target block pushes at once and takes the slot of the oldest call in flight, which is the top of an older branch's checkpoint. Restoring that checkpoint found the slot under another call number, so the top predicted nothing and the return took the BTB's target, which can be the return address of another call site.
+     - C
+     - A restore, by a restart or an override, whose top call is in flight and lost takes the top entry carried in the checkpoint and writes it back into the slot under the call's own number at the end of the restore cycle. The written-back slot links to the call number one below at the depth below, and its copy of the address below is marked unknown, as is every copy that a push took from an entry that was not valid. A lost call under the restored top sets ``top_lost``, and P2 and P3 form the block as if the entry held no return, so the return is delivered not taken.
+     - ras/ras_lost_top_large, ras/ras_lost_top_small (restart and override restores of a top whose slot a target block's push took, and a lost frame under the restored top); bpu/bpu_ras_large, bpu/bpu_ras_small (a return under a lost top overridden to fall through); proof ras (ap_restore_top, ap_slot_exact, cover cp_restore_lost); ras_chain_restore_large, ras_chain_restore_small
+   * - 62
+     - The backend names a fused compare and branch or AUIPC and JALR by its first instruction and gives the pair's length. Training took a mispredict of the pair as a transfer of one instruction's length at the first instruction, so the learned block ended between the two instructions. The I-cache path cut the pair, predecode fell through past the slot, and the micro-op line keyed at the pair's start held the compare alone, so a redirect to the compare missed the prediction check and took 9 cycles from the I-cache path.
+     - M
+     - A fused transfer is predicted at its second instruction, where predecode finds it. Training moves such a mispredict 4 bytes on, with the second instruction's length and, for a JALR, the indirect kind, before the training input register, and the history replay of a backend restart takes the same position. The micro-op path's check takes a slot only at the transfer's own position, so a pair across the block end is always a miss.
+     - bpu/bpu_fused_large, bpu/bpu_fused_small (every fused form, with and without the predecode summary); the expected predictions of every uopc unit test; uc_fuse_branch_large, uc_fuse_branch_small, uc_slt_branch_large
+   * - 63
+     - An upset BTB entry predicts a block taken at a slot of kind CFI_NONE. Predecode on the I-cache path refuses such a slot and redirects to the fall-through, but the micro-op path's prediction check compared the micro-op's kind with the slot's, so every non-transfer matched, and U3 delivered the instruction with ``pred_taken`` set and the entry's target as ``pred_npc``.
+     - C
+     - A slot of kind CFI_NONE matches no micro-op, so the line misses and the I-cache path's predecode makes the redirect, and U3 counts such a slot as a flaw. An assertion at U3's write port checks that ``pred_taken`` rides only on a transfer.
+     - correlate_override_predecode_small (BTB flips among overrides); assertion a_pred_on_transfer and the front-end check of ``pred_taken`` on a non-transfer in every test
+   * - 64
+     - A lookup hits a line that ends short of its block, as a line ends before an instruction that crosses the page. The lookup passed offset 0 on to the next block, whose first instruction starts 2 bytes in, so the I-cache path looked that block up at its start and its line never hit.
+     - M
+     - A learned distance that ends short of the block is not forwarded, and the next block's offset comes from the table of first-instruction offsets, as after a distance that reaches past a fall-through block (56).
+     - No directed test. The page-end programs (page_ends_*) run such lines.
