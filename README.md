@@ -50,18 +50,21 @@ reset ports. After an early redirect at an instruction split across a page
 end, the FTQ keeps the instruction's second parcel in a block of its own, so
 a later rewind completes it with the right parcel, and a call predicted while
 every return-stack slot holds an uncommitted call no longer waits for a
-commit. Fetch no longer loops in micro-op mode before a jump split across
-a page end, and the watchdog counts through fetch's own refetches and early
-redirects; a restore gives back its checkpoint's return-stack top whatever a
-dropped path pushed; the micro-op cache installs every line that a decode
-group closes and checks installs for a copy on the whole tag; the I-cache
-sends a packet in the cycle of its block's override; and the BPU learns a
-fused transfer at its second instruction. The unit constraints now split every boundary's period between
-its two sides and time the reset release. The layout table says which rows
-are of which RTL. The tables below give each target beside its measured
-figure and the make target that measured it. The known issues list the
-targets that are missed and the limits of the checks. None of them is a
-wrong micro-op, a data corruption or a hang.
+commit. In micro-op mode a jump split across a page end goes to the I-cache
+path even when the BPU overrides a younger block, and the watchdog counts
+through fetch's own refetches and early redirects. A restore gives back its
+checkpoint's return-stack top whatever a dropped path pushed, and a return
+under a call that lost its slot is delivered not taken. The micro-op cache
+installs every line that a decode group closes, checks installs for a copy
+on the full tag and never matches a predicted slot of kind CFI_NONE. The
+I-cache sends a packet in the cycle of its block's override, and the BPU
+learns a fused transfer at its second instruction. The unit constraints now
+split every boundary's period between its two sides and time the reset
+release. The layout table says which rows are of which RTL. The tables below
+give each target beside its measured figure and the make target that
+measured it. The known issues list the targets that are missed and the
+limits of the checks. None of them is a wrong micro-op, a data corruption or
+a hang.
 
 ### Features
 
@@ -123,8 +126,8 @@ another target. Accuracy is measured after the first quarter of the program.
 
 | Figure | Target | Measured | Make target, test |
 |---|---|---|---|
-| Redirect to first micro-op, I-cache hit | at most 10 cycles | every classified I-cache hit of every front-end run within 10 cycles; at most 9 in the return-stack overflow runs, whose target blocks push while every slot holds an uncommitted call | `make test`, ras_push_full_*, ras_push_deep_*, page_split_loop_*, and the port checker in every front-end test |
-| Redirect to first micro-op, micro-op cache hit | at most 6 cycles | every classified hit of every front-end run within 6 cycles but in cfi_settings_large under Verilator, where a register write clears UC_EN after the redirect and the port checker keeps the class it gave at the redirect (5 for the control-flow program, 19 of 19 under the simulator and 20 of 20 under Verilator, and for the early-redirect programs, 24 to 40 hits a run); calls_redirect_latency_uc_large has no classified hit | `make test`, cfi_redirect_latency_uc_large, uc_early_*, uc_next_override_*, uc_short_blocks_*, uc_jump4_*, and the port checker in every front-end test (cfi_settings_large and calls_redirect_latency_uc_large known) |
+| Redirect to first micro-op, I-cache hit | at most 10 cycles | every classified I-cache hit of every front-end run within 10 cycles; at most 9 in the return-stack overflow runs, whose target blocks push while every slot holds an uncommitted call | `make test`, ras_push_full_*, ras_push_deep_*, page_split_loop_*, page_split_lui_*, and the port checker in every front-end test |
+| Redirect to first micro-op, micro-op cache hit | at most 6 cycles | every classified hit of every front-end run within 6 cycles but in cfi_settings_large under Verilator, where a register write clears UC_EN after the redirect and the port checker keeps the class it gave at the redirect (5 for the control-flow program, 19 of 19 under the simulator and 20 of 20 under Verilator, and for the early-redirect programs, 24 to 40 hits a run); calls_redirect_latency_uc_large has no classified hit | `make test`, cfi_redirect_latency_uc_large, uc_early_*, uc_next_override_*, uc_short_blocks_*, uc_jump4_*, uc_fuse_branch_*, uc_three_lines_large, uc_tag_fold_large, uc_slt_branch_large, and the port checker in every front-end test (cfi_settings_large and calls_redirect_latency_uc_large known) |
 | Loop with a taken branch every 8 instructions, large | at least 5.0 micro-ops per cycle from the micro-op cache | 7.45 over the whole run with the switch from the I-cache path (7.44 under Verilator); 7.21 to 7.22 from the micro-op cache at six placements in a line, 99.9% of the micro-ops from it | `make test`, kernel8_rate_large, kernel8_at*_uc_large |
 | Same loop, small build | none in the requirements; 3.68 micro-ops per cycle and 74% from the micro-op cache by the stage tables for this program | 2.87, 81.0% from the micro-op cache | `make test`, kernel8_rate_small (known) |
 | Straight-line code, large | none | 5.28 | `make test`, straight_large |
@@ -132,7 +135,7 @@ another target. Accuracy is measured after the first quarter of the program.
 | Returns predicted, recursion to depth 400, large | at least 99% | 99.57% | `make test`, recurse_returns_large |
 | Returns predicted, recursion through five call sites chosen by data, to depth 400, large | at least 99% | 99.92% | `make test`, recurse_sites_large |
 | Returns predicted inside the shadow stack's window, recursion to depth 600 | at least 99% | 100.0% large, 99.92% small | `make test`, deep_large, deep_small |
-| Returns to the top of the call stack predicted after a restore, recursion whose bottom mispredicts while a wrong path calls past every return-stack slot | every such return once its address has returned before (a restored checkpoint equals the stack before the speculation) | every one, in all nine runs of both builds and both simulators | `make test`, ras_restore_* |
+| Returns to the top of the call stack predicted after a restore, recursion whose bottom mispredicts while a wrong path calls past every return-stack slot | every such return once its address has returned before (a restored checkpoint equals the stack before the speculation) | every one, in the nine ras_restore_* runs and the two ras_chain_restore_* runs, in both simulators | `make test`, ras_restore_*, ras_chain_restore_* |
 | Mispredicted branches, branches whose outcomes repeat every eight iterations (correlate) | at most 5% | 0.43% large, 0.41% small (23.4% and 22.9% with TAGE off) | `make test`, correlate_large, correlate_small |
 | Mispredicted branches, loops with trip counts up to 32 | at most 5% | 3.61% large, 1.74% small (10.9% and 12.1% with TAGE off) | `make test`, trips_large, trips_small |
 | Mispredicted dispatch jumps, bytecode interpreter in its own handler layout | at most 10% | 0.33% large, 0.0% small (94.7% and 95.0% with ITTAGE off). ITTAGE's path history keeps bits 4:1 of each taken transfer's address, so handlers whose jumps share those bits are not told apart | `make test`, interp_large, interp_small |
@@ -346,7 +349,9 @@ netlists, where it passed, and once on the large aligner.
 Failing tests stay in `dv/tests/list` with a `known` line that names the
 check it excuses and gives the reason, and `make ci` reports them without
 failing. Any other failing check of such a run fails it. Every known failing
-test fails on a latency or a figure, none on a wrong micro-op or a hang.
+test fails on a latency, a prediction or a figure, but smc_uc_init_small,
+which fails on `err_irq` in the first cycle of reset (below), and none on a
+wrong micro-op or a hang.
 
 Targets missed:
 
@@ -446,7 +451,7 @@ Targets missed:
   slot of the oldest call in flight, and every other block that pushes waits
   for a commit. A restore gives back its checkpoint's top whatever took its
   slot, but a call under that top whose slot was taken stays lost until it
-  commits: a pop that reaches it predicts nothing, from the stack or from
+  commits. A pop that reaches it predicts nothing, from the stack or from
   the BTB, so the return is delivered not taken. The walker and
   call-report ports find no frame for a lost call, which costs the
   call-graph prefetcher those frames. The overflow runs (ras_push_full_*,
@@ -457,13 +462,14 @@ Targets missed:
   over the top of an older checkpoint. The same runs checking every return
   to the top of the call stack (ras_chain_top_*, known) see f's return
   predicted not taken at times with no restore before it, first at cycle
-  4,484 large and 4,086 small under the simulator; not traced. Probes of two random
-  recursions (recurse_bottom.py, small build, seeds 6006 and 6122, with the
-  restore runs' exact check, not in the list) found no lost top on this RTL
-  but two and three returns predicted not taken early in each run: main
-  BTB training dropped the return from the entry of a block whose
-  conditional branch was taken, and P2 then overrode the uBTB's correct
-  return with that entry.
+  4,484 large and 4,086 small under the simulator. The cause was not traced.
+  Main BTB training can drop the return from the entry of a block whose
+  conditional branch was taken, and P2 then overrides the uBTB's correct
+  return with that entry, so the return is predicted not taken. Probes of
+  two random recursions (recurse_bottom.py, small build, seeds 6006 and
+  6122, with the restore runs' exact check, not in the list) saw two and
+  three such returns early in each run, on the RTL before this version's
+  return-stack change.
 - A seed does not give the same run in both simulators. The models step on
   every falling edge of `clk`, and under the simulator the clock's change
   from X to 0 at time zero counts as one, so the models take a step at time
@@ -610,14 +616,13 @@ Limits of the checks:
   the ITLB at 2 entries;
   the MSHR block alone with its interface assumed. Reads of committed
   return-stack entries are checked by the unit bench only.
-- The micro-op cache proof runs on boolector and took 117 s of processor
-  time in its last run; yices ran past the limit on this RTL. `make formal` limits each prover process to 600 s of
-  processor time, with a wall-clock limit of 1,800 s against a hang. The
-  return-stack proof, which needs about 120 s of processor time, ran out of
-  the former 600 s wall-clock limit once on a machine loaded about six times
-  over, which is why the limit counts processor time now. The limits of the
-  tests and mutants are still wall-clock, so a heavily loaded machine can
-  turn a long mutant run (M19) or a long test into a failure.
+- `make formal` limits each prover process to 600 s of processor time, with
+  a wall-clock limit of 1,800 s against a hang. The return-stack runs use
+  bitwuzla and the micro-op cache proof boolector, because yices runs past
+  that limit on them (Formal proofs, section Sizes and results, gives each
+  run's time). The limits of the tests and mutants are wall-clock, so a
+  heavily loaded machine can turn a long mutant run (M19) or a long test
+  into a failure.
 - The call-graph bench checks the set and order of the requested pairs
   after each predicted call, not their cycle, and the table only through the
   walks it produces. It accepts up to two requests of an older walk after a
@@ -688,7 +693,7 @@ Limits of the checks:
 |---|---|
 | rtl/ | the design, one module per file, and the two file lists |
 | dv/ | unit testbenches, the top-level testbench and reference model, test programs, mutant table |
-| doc/ | interface specification, microarchitecture, design review |
+| doc/ | interface specification, microarchitecture, design review, test plan |
 | formal/ | proofs at small sizes and their assertions for simulation |
 | model/ | protocol models of the I-cache fill path |
 | syn/ | constraints, layout settings and the RAM macro mapping |
