@@ -980,8 +980,9 @@ not find an entry. We count the open line, one line for each block of the two
 groups in the build (none for a block whose first lookup hit, since its line
 is not built) and two for the new group, against the entries that the queue
 frees before the new group closes its lines, two cycles after its write.
-Only long runs of blocks that each fill more than one line close more lines
-than one a cycle, so the hold is rare. The entries a closed line takes depend
+The queue installs one line a cycle, so a run of groups that each close two
+lines (two short blocks that both miss, for example) holds the I-cache path
+about every other cycle. The entries a closed line takes depend
 only on which entries were in use, so neither the I-cache line drops nor the
 flush of the cycle steer the line data. They mark the line instead, which
 still takes its entry and does not install.
@@ -1885,9 +1886,13 @@ flight. The slot taken can hold the top of an older checkpoint, or a call
 under it, when the redirect's path is dropped later.
 
 Each slot keeps the allocation number of its call, and a live link whose slot
-holds another number is lost. Slots are lost in allocation order, so every
-call in flight older than a lost call is lost too, and the call below a lost
-top has either committed or lost its slot.
+holds another number is lost. Pushes take slots in allocation order, so
+without a write-back (below) every call in flight older than a lost call is
+lost too, and the call below a lost top has either committed or lost its
+slot. A write-back puts an older call over a younger one that is still in
+flight, and after it that order no longer holds. A pop of a lost call names
+the call number below it, which can then be a kept call of another path.
+That costs a mispredicted return, never a wrong instruction.
 
 A restore gives back the top of its checkpoint whatever took its slot. The
 checkpoint carries the top entry, and when its top call is in flight and
