@@ -498,6 +498,20 @@ Targets missed:
   eight I-cache line drops while its micro-ops were in flight, or whose own
   miss evicted a line of its set. That costs a pass on the I-cache path, not
   a wrong micro-op.
+- Two weaknesses were found by reading this version's RTL and were not run
+  or mended. In the micro-op cache, the I-cache path's debt is kept across
+  an override only when the override keeps the last block that the path
+  took. If the path has taken X and X+1, the mode has gone to the micro-op
+  cache and P3 then overrides X, the override squashes X+1 and the debt ends
+  while X is still in F1 or F2, so X's micro-ops are dropped as copies. An
+  early redirect from X then brings back the loop of the micro-op path's
+  refetch before it, which the watchdog ends (it counts through fetch's own
+  flushes). In the return stack, an override's or restart's write-back of a
+  lost top puts an older call over a younger call still in flight, so slots
+  are no longer lost in allocation order, and a later pop of a lost call
+  names the call number below it, which can be a kept call of another path.
+  That return is then mispredicted. It needs more calls in flight than the
+  stack has slots.
 
 Sign-off:
 
