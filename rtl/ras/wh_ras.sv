@@ -995,9 +995,40 @@ module wh_ras
   assert property (@(posedge clk) disable iff (!rst_n)
     rs_keep |-> rs_keep_top == rd_base.top && rs_keep_link == below_of(rd_base.top));
 
-  // A lost top predicts nothing.
-  a_lost_top_invalid :
-  assert property (@(posedge clk) disable iff (!rst_n) ckpt.top_lost |-> !ckpt.top_valid);
+  // A lost top names a call in flight. A committed call is read from the
+  // shadow stack, and so is the pop of a lost top that is the oldest call in
+  // flight.
+  alloc_t out_age;
+
+  assign out_age = out.top.alloc - commit_alloc_q;
+
+  a_lost_top_in_flight :
+  assert property (@(posedge clk) disable iff (!rst_n) ckpt.top_lost |-> !out_age[ALLOC_W-1]);
+
+  // Override write-back
+  logic [SLOT_W-1:0] ovr_top_slot;
+
+  assign ovr_top_slot = slot_of(ovr_state_q.top.alloc);
+
+  a_ovr_keep_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ovr_valid_q && $past(ovr_keep) |->
+        slot_alloc_q[ovr_top_slot] == ovr_state_q.top.alloc &&
+        slot_addr_q[ovr_top_slot] == $past(ovr_ckpt.top_addr) &&
+        slot_link_q[ovr_top_slot] == below_of(ovr_state_q.top) &&
+        !slot_below_known_q[ovr_top_slot] && !slot_whole_q[ovr_top_slot]);
+
+  // The top may commit at the edge after the write-back, so the view finds
+  // it kept or committed, and a kept top that is not popped reads the entry
+  // the checkpoint carried.
+  a_ovr_keep_view :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ovr_valid_q && $past(ovr_keep) |-> !reg_view.top_lost);
+
+  a_ovr_keep_entry :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ovr_valid_q && $past(ovr_keep) && reg_view.top_kept && !eff_pop |->
+        reg_view.entry.valid && reg_view.entry.addr == $past(ovr_ckpt.top_addr));
 
   // Calls in flight stay within the blocks that can hold them.
   a_in_flight_bound :
