@@ -474,6 +474,27 @@ module wh_recovery
   a_point_ptr_range :
   assert property (@(posedge clk) disable iff (!rst_n)
     32'(point_ptr_q[FTQ_IDX_W-1:0]) < FTQ_ENTRIES);
+
+  // An own refetch or early redirect leaves micro-ops owed until one enters
+  // the queue. A restart from outside or from the watchdog drops what was
+  // owed, and the count starts again from zero there anyway. The window is
+  // split in two because Verilator ends an empty repetition a cycle late.
+  a_wd_own_flush_owes :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    take_refetch || take_predecode |=> wd_owed);
+  a_wd_own_flush_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (take_refetch || take_predecode) ##1
+        !(uq_wr_fire || take_boot || take_backend || take_watchdog) [*1:$] |=> wd_owed);
+
+  // Such a flush does not clear the count itself. The limit is not reached
+  // in its cycle, so the count cannot wrap.
+  a_wd_own_flush_counts :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (take_refetch || take_predecode) && wd_en && wd_owed && uq_room && !uq_wr_fire &&
+        !uq_deliver_fire |=> wd_count_q >= $past(
+      wd_count_q
+  ));
   /* verilator lint_on SYNCASYNCNET */
 `endif
 
