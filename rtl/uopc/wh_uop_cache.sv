@@ -967,6 +967,34 @@ module wh_uop_cache
   assert property (@(posedge clk) disable iff (!rst_n) wait_q == '1 |=> !ic_busy_q || $past(
       ic_take
   ));
+
+  // I-cache path debt. Every flush ends it, except an override that keeps
+  // the last block taken, and an override of that block gives its new length.
+  logic ovr_keeps_last;
+
+  assign ovr_keeps_last = flush.valid && flush.src == FL_OVERRIDE &&
+      ftq_older(ic_last_q, flush.ptr);
+
+  a_flush_ends_debt :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    flush.valid && !ovr_keeps_last && !ic_take |=> !ic_busy_q);
+  a_override_keeps_debt :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ic_busy_q && ovr_keeps_last && !ic_take |=> ic_busy_q || $past(
+      u3_fire || ic_done || wait_q == '1 || strand_q == STRAND_CYCLES
+  ));
+  a_override_last_len :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    flush.valid && flush.src == FL_OVERRIDE && ovr_valid && ovr_ptr == ic_last_q && !ic_take |=>
+        ic_last_len_q == $past(
+      ovr_block.len
+  ));
+
+  // An early redirect of an owed block in micro-op mode hands the mode back,
+  // also after an override that kept the debt.
+  a_owed_redirect_to_ic :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    flush_redirect && !redirect_taken && mode_q == MODE_UC && ic_busy_q |=> mode_q == MODE_IC);
   /* verilator lint_on SYNCASYNCNET */
 `endif
 
