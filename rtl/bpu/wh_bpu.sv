@@ -1337,6 +1337,12 @@ module wh_bpu
     ftq_wr_block.start == $past(
       ftq_wr_block.start
   ));
+  // A return whose stack top lost its slot predicts nothing, so no block
+  // leaves P3 taken on it.
+  a_lost_top_return_not_taken :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    p3_valid && !p3_quiet && !restart.valid && p3.ras.top_lost |->
+        !(p3_final.taken && is_ret(p3_final.cfi_kind)));
   /* verilator lint_on SYNCASYNCNET */
 `endif
 
