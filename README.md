@@ -145,9 +145,9 @@ another target. Accuracy is measured after the first quarter of the program.
 | Same, first 2,000-function program over four I-caches | at least 60% | 15.7% large (5,534 and 6,564); 8.3% small (17,430 and 19,009) | `make test`, callgraph256_miss_reduction_large, callgraph128_miss_reduction_small (known) |
 | Same, small build, first 500-function program over four of its I-caches | at least 60% | 54.2% (2,417 and 5,273) | `make test`, callgraph_s500_miss_reduction_small (known) |
 | Call-graph prefetches used | at least 50% | 87.2% large and 95.1% small on the acceptance programs; 67.9% small on the 2,000-function program over four small I-caches; 87.0% and 65.8% on the first 2,000-function program; 97.2% on the first 500-function program | `make test`, callgraph_deep2000_cgp_on_large, callgraph_deep500_cgp_on_small, callgraph_deep2000_128_cgp_on_small, callgraph256_cgp_on_large, callgraph128_cgp_on_small, callgraph_s500_cgp_on_small |
-| Clock, unit synthesis estimate with wires | 2,500 ps | under the port budgets of `syn/wh_ifu.sdc`, met by wh_ras (+30 ps large, +30 ps small), wh_cgp (+26, +40), wh_regs (+4, +10), wh_decoder (+5, +12), wh_uop_queue (+5, +2), wh_aligner (+2, +3), wh_itlb (+1, +4) and the small wh_uop_cache (+12); missed by wh_bpu (-142, -142), wh_recovery (-76, -75), wh_ftq (-46, -42), the large wh_uop_cache (-1) and wh_icache (-8, -12), each on a port path (known issues, Sign-off) | `make synth-unit UNIT=...` |
-| Clock, whole large design, synthesis estimate with wires | 2,500 ps | met with 6 ps to spare, without relaxing the clock; 910,037 cells, 277,100 µm² | `make synth` |
-| Clock, whole small design, synthesis estimate with wires | 2,500 ps | **missed by 5 ps**, from the return stack's walker response register to the prefetcher walker's state (`u_ras.u_walk.rsp` to `u_cgp.u_walk.st_q`); 565,045 cells, 125,700 µm² (RTL before this version's BPU change, not repeated) | `make synth SYNTH_BUILD=small` |
+| Clock, unit synthesis estimate with wires | 2,500 ps | under the port budgets of `syn/wh_ifu.sdc`, met by wh_cgp (+52 ps large, +17 ps small), wh_ras (+24, +34), wh_regs (+4, +10), wh_decoder (+5, +12), wh_uop_queue (+5, +2), wh_aligner (+2, +3) and wh_itlb (+1, +4); missed by wh_bpu (-124, -148), wh_recovery (-70, -65), wh_ftq (-46, -46), wh_icache (-44, -24) and wh_uop_cache (-77, -4), each on a port path (known issues, Sign-off) | `make synth-unit UNIT=...` |
+| Clock, whole large design, synthesis estimate with wires | 2,500 ps | met with 83 ps to spare, without relaxing the clock; 940,427 cells, 281,353 µm² | `make synth` |
+| Clock, whole small design, synthesis estimate with wires | 2,500 ps | met with 0 ps to spare, without relaxing the clock; 595,104 cells, 129,761 µm² | `make synth SYNTH_BUILD=small` |
 | Line and branch coverage of the RTL, both builds | 90% each | 99.6% of 6,916 lines, 99.3% of 2,038 branches, 46 of 46 cover points | `make coverage` |
 | `.ci/run` on 8 cores | about 30 minutes | **38 minutes** (2,271 s wall and 17,558 s of processor time, all 1,274 checks passed, on a clean clone of this version with no layout beside it; the slowest stages were the Verilator runs, 2,247 s, and the mutants, 2,233 s) | `make ci`, `.ci/run` |
 
@@ -215,34 +215,35 @@ setup, each on paths to or from ports, and the
 equivalence checks of both wh_cgp layouts end undecided, and their routed
 netlists fail their reset benches (known issues, Sign-off). Every other row
 passes, and every routed netlist whose
-equivalence check finished was proved equal to the RTL. The wh_ftq,
-wh_uop_queue and small wh_icache rows are layouts of RTL that this version
-leaves as it was, and were not made again.
+equivalence check finished was proved equal to the RTL. The wh_itlb,
+wh_decoder, wh_aligner, wh_uop_queue and wh_regs rows are layouts of RTL
+that this version leaves as it was, and were not made again; every other
+unit was laid out again in both builds.
 
 | Unit | Build | Routed cells | Setup, WC | Hold, BC | Clock tree, WC | Routed netlist from X |
 |---|---|---|---|---|---|---|
-| wh_bpu | large | 144,743 logic (356,517 in all) | **-60.7 ps** | +1.1 ps | 153 to 373 ps | pass, with traffic (control outputs known, 200 blocks, 16 overrides, 184 metadata writes, 16 calls) |
-| wh_bpu | small | 125,014 logic (315,875 in all) | **-44.3 ps** | +0.9 ps | 174 to 303 ps | pass, with traffic (control outputs known, 200 blocks, 16 overrides, 184 metadata writes, 16 calls) |
-| wh_ras | large | 96,134 logic (223,342 in all) | +61.6 ps | +11.8 ps | 218 to 262 ps | pass, with traffic (calls, a restore, an override and two frame reads) |
-| wh_ras | small | 60,948 logic (142,368 in all) | +59.6 ps | +8.3 ps | 205 to 230 ps | pass, with traffic (calls, a restore, an override and two frame reads) |
-| wh_ftq | large | 87,114 logic (182,201 in all) | +0.6 ps | +8.2 ps | 151 to 361 ps | pass, with traffic (control outputs known, 8 blocks fetched) |
-| wh_ftq | small | 70,937 logic (142,616 in all) | +0.7 ps | +8.1 ps | 151 to 349 ps | pass, with traffic (control outputs known, 8 blocks fetched) |
-| wh_cgp | large | 52,243 logic (194,435 in all) | +123.4 ps | +10.9 ps | 186 to 237 ps | **fail**: `ras_rd_valid` and `cgp_valid` unknown from 5.18 us |
-| wh_cgp | small | 46,625 logic (118,081 in all) | +121.8 ps | +12.1 ps | 155 to 224 ps | **fail**: `ras_rd_valid` unknown from 1.34 us |
+| wh_bpu | large | 129,148 logic (348,286 in all) | **-55.2 ps** | +0.3 ps | 141 to 298 ps | pass, with traffic (control outputs known, 200 blocks, 16 overrides, 184 metadata writes, 16 calls) |
+| wh_bpu | small | 116,661 logic (307,687 in all) | **-48.8 ps** | +0.8 ps | 144 to 230 ps | pass, with traffic (control outputs known, 200 blocks, 16 overrides, 184 metadata writes, 16 calls) |
+| wh_ras | large | 101,914 logic (235,254 in all) | +23.9 ps | +7.5 ps | 244 to 280 ps | pass, with traffic (calls, a restore, an override and two frame reads) |
+| wh_ras | small | 63,510 logic (146,635 in all) | +52.1 ps | +3.8 ps | 196 to 225 ps | pass, with traffic (calls, a restore, an override and two frame reads) |
+| wh_ftq | large | 86,389 logic (181,502 in all) | +2.1 ps | +8.3 ps | 128 to 361 ps | pass, with traffic (control outputs known, 8 blocks fetched) |
+| wh_ftq | small | 59,805 logic (136,064 in all) | +5.0 ps | +6.2 ps | 100 to 234 ps | pass, with traffic (control outputs known, 8 blocks fetched) |
+| wh_cgp | large | 51,903 logic (193,708 in all) | +175.9 ps | +0.5 ps | 178 to 217 ps | **fail**: `ras_rd_valid` unknown from 5.18 us and `cgp_valid` from 5.21 us |
+| wh_cgp | small | 45,645 logic (116,806 in all) | +122.0 ps | +9.7 ps | 142 to 216 ps | **fail**: `ras_rd_valid` unknown from 1.34 us and `cgp_valid` from 1.38 us |
 | wh_itlb | large | 34,016 logic (79,553 in all) | +200.7 ps | +4.8 ps | 180 to 204 ps | pass, with traffic (control outputs known, 15 hits) |
 | wh_itlb | small | 22,726 logic (52,621 in all) | +241.0 ps | +5.0 ps | 181 to 200 ps | pass, with traffic (control outputs known, 15 hits) |
-| wh_icache | large | 289,946 logic (892,125 in all) | +1.3 ps | +23.7 ps | 399 to 513 ps | pass, with traffic (control outputs known, 10 packets, 8 bursts) |
-| wh_icache | small | 150,084 logic (550,511 in all) | +40.2 ps | +7.1 ps | 262 to 451 ps | pass, with traffic (control outputs known, 10 packets, 6 bursts) |
+| wh_icache | large | 312,332 logic (903,051 in all) | +1.5 ps | +13.2 ps | 400 to 520 ps | pass, with traffic (control outputs known, 10 packets, 8 bursts) |
+| wh_icache | small | 149,760 logic (547,097 in all) | +2.6 ps | +7.0 ps | 225 to 423 ps | pass, with traffic (control outputs known, 10 packets, 6 bursts) |
 | wh_aligner | large | 39,061 logic (83,066 in all) | +120.8 ps | +2.1 ps | 177 to 196 ps | pass |
 | wh_aligner | small | 23,960 logic (50,597 in all) | +167.6 ps | +2.8 ps | 176 to 193 ps | pass |
 | wh_decoder | large | 37,605 logic (65,145 in all) | +60.0 ps | +10.2 ps | 163 to 184 ps | pass, with traffic (control outputs known, 96 micro-ops) |
 | wh_decoder | small | 15,788 logic (29,563 in all) | +58.9 ps | +2.4 ps | 177 to 195 ps | pass, with traffic (control outputs known, 48 micro-ops) |
-| wh_uop_cache | large | 378,550 logic (978,788 in all) | **-87.2 ps** | +26.0 ps | 376 to 443 ps | pass, with traffic (control outputs known, 32 micro-ops from the I-cache path and 16 from the cache, 0 refetches) |
-| wh_uop_cache | small | 211,289 logic (454,934 in all) | +6.7 ps | +25.2 ps | 328 to 377 ps | pass, with traffic (control outputs known, 32 micro-ops from the I-cache path and 16 from the cache, 0 refetches) |
+| wh_uop_cache | large | 397,175 logic (1,010,890 in all) | **-14.3 ps** | +25.6 ps | 356 to 403 ps | pass, with traffic (control outputs known, 32 micro-ops from the I-cache path and 16 from the cache, 0 refetches) |
+| wh_uop_cache | small | 236,866 logic (475,447 in all) | +4.2 ps | +25.1 ps | 298 to 387 ps | pass, with traffic (control outputs known, 40 micro-ops from the I-cache path and 16 from the cache, 0 refetches) |
 | wh_uop_queue | large | 90,968 logic (200,812 in all) | +33.5 ps | +14.9 ps | 197 to 224 ps | pass, with traffic (control outputs known, 144 micro-ops delivered) |
 | wh_uop_queue | small | 36,938 logic (81,358 in all) | +28.2 ps | +14.8 ps | 168 to 188 ps | pass, with traffic (control outputs known, 72 micro-ops delivered) |
-| wh_recovery | large | 2,501 logic (4,054 in all) | **-99.7 ps** | +5.0 ps | 187 to 198 ps | pass, with traffic (control outputs known, 4 restart cycles) |
-| wh_recovery | small | 2,504 logic (4,065 in all) | **-92.0 ps** | +5.4 ps | 186 to 196 ps | pass, with traffic (control outputs known, 4 restart cycles) |
+| wh_recovery | large | 2,543 logic (4,154 in all) | **-92.1 ps** | +4.9 ps | 185 to 196 ps | pass, with traffic (control outputs known, 4 restart cycles) |
+| wh_recovery | small | 2,539 logic (4,142 in all) | **-84.2 ps** | +5.2 ps | 186 to 197 ps | pass, with traffic (control outputs known, 4 restart cycles) |
 | wh_regs | large | 8,734 logic (19,013 in all) | +114.7 ps | +3.3 ps | 179 to 193 ps | pass, with traffic (control outputs known, 9 transfers) |
 | wh_regs | small | 8,799 logic (19,481 in all) | +142.4 ps | +5.3 ps | 180 to 196 ps | pass, with traffic (control outputs known, 9 transfers) |
 
@@ -260,7 +261,7 @@ Settings beyond the common ones, each for a unit whose first layout failed:
   (3.2 ps short from its last stage to `uop`). The micro-op caches aim
   25 ps past zero as well, because the large one's write data paths into
   its data RAMs ended 13.7 ps short with 5 ps. With 25 ps the large layout
-  of this RTL meets hold by 11.9 ps. The small one met 25 ps on the global
+  of this RTL meets hold by 25.6 ps. The small one met 25 ps on the global
   route's wires, and the detailed route's extracted wires took 25.7 ps of
   it back on one of those paths (`ins_data_q` into a data RAM's write
   data), so its setup and hold are repaired once more on those wires after
@@ -268,7 +269,8 @@ Settings beyond the common ones, each for a unit whose first layout failed:
   wh_uop_cache and the small wh_bpu take the same repair after the detailed
   route (`PNR_ROUTED_REPAIR` in `tools/synth.mk`), because they miss setup
   on the extracted wires. It took the large wh_icache from -120.1 ps to
-  -23.2 ps and the large wh_uop_cache from -101.2 ps to -87.2 ps.
+  -23.2 ps, and the large wh_uop_cache's layout of this RTL ends at
+  -14.3 ps with it.
 - The large wh_icache's clock tree is built with a bound of 100 ps on its
   skew (`PNR_TREE_SKEW` in `tools/synth.mk`). Left free, the tree spanned
   303 to 561 ps at WC and launched the tag bank select `u_tags.a_odd_q`,
@@ -311,8 +313,10 @@ and checks that every control output is known from the reset edge on and
 every payload whose valid is high. Benches marked "with traffic" then drive
 known traffic and check it against their own expectations. With
 `GATE_NETLIST=synth` the same bench runs on the netlist of `synth-unit`.
-Every unit's bench passes on its netlist of synthesis in both builds
-(wh_bpu's on the RTL before this version's BPU change), and
+Every unit's bench passed on its netlist of synthesis in both builds, on
+the previous RTL for wh_bpu, wh_ras, wh_ftq, wh_cgp, wh_icache,
+wh_recovery and wh_uop_cache (not repeated on this RTL, whose routed
+netlists are in the table above), and
 `make pnr-gate UNIT=wh_ifu GATE_NETLIST=synth` runs the reset of the whole
 design:
 
@@ -322,9 +326,9 @@ design:
 | wh_ifu, large | pass: 67 cycles checked, 24 fills, 262 micro-ops delivered | `make pnr-gate UNIT=wh_ifu GATE_NETLIST=synth GATE_VERILATOR=no` |
 | wh_ifu, small | pass: 67 cycles checked, 6 fills, 96 micro-ops delivered | the same with `SYNTH_BUILD=small` |
 
-The large runs of the whole design, and `make gate-top` on straight_large
-below, are of this version's RTL; the small ones and loops_reset_large are
-of the previous version's RTL and were not repeated. The whole
+The runs of the whole design, and `make gate-top` on straight_large and
+straight_small below, are of this version's RTL. loops_reset_large is of
+the previous version's RTL and was not repeated. The whole
 design's bench answers every fill with a line of NOPs and checks the
 delivered micro-ops too. `make gate-top` runs one front-end test of
 `dv/tests/list` on the whole design's netlist from `make synth`, from X, in
@@ -335,9 +339,9 @@ with the same cycle count as the RTL run:
 
 | Netlist and test | Result | Make target |
 |---|---|---|
-| large, straight_large | pass, 862 cycles, 2,189 of 2,189 trace entries matched | `make gate-top` |
+| large, straight_large | pass, 886 cycles, 2,189 of 2,189 trace entries matched | `make gate-top` |
 | large, loops_reset_large | pass, 23,299 cycles with three resets in traffic, 17,226 of 17,226 trace entries matched (179 s, 2.8 GB peak) | `make gate-top GATE_TEST=loops_reset_large` |
-| small, straight_small | pass, 1,749 cycles, 2,189 of 2,189 trace entries matched (22 s) | `make gate-top SYNTH_BUILD=small` |
+| small, straight_small | pass, 1,749 cycles, 2,189 of 2,189 trace entries matched (12 s) | `make gate-top SYNTH_BUILD=small` |
 
 The gate-level runs above leave out the Verilator build of their benches,
 which takes over an hour on a netlist of 80,000 cells. It was run on
@@ -402,20 +406,20 @@ Targets missed:
   paths to or from ports, and the equivalence checks of both wh_cgp layouts
   end undecided, whose routed netlists also fail their reset benches.
   Sign-off below gives each worst path. The whole design meets 2,500 ps in
-  its synthesis estimate by 6 ps large, and missed it by 5 ps small on the
-  RTL before this version's BPU change.
+  its synthesis estimate by 83 ps large and 0 ps small.
 - Five units miss 2,500 ps in their synthesis estimates under the port
   budgets of `syn/wh_ifu.sdc` (`make synth-unit`), each on a port path that
-  is part of a path through several units (see Sign-off): wh_bpu by 142 ps
-  large and 142 ps small, wh_recovery by 76 ps and 75 ps, wh_ftq by 46 ps
-  and 42 ps, the large wh_uop_cache by 1 ps and wh_icache by 8 ps and
-  12 ps. The small wh_uop_cache meets by 12 ps. The figures of wh_bpu, wh_ras, wh_ftq, wh_recovery and
-  wh_uop_cache are of this RTL, from the synthesis step of their layouts.
+  is part of a path through several units (see Sign-off): wh_bpu by 124 ps
+  large and 148 ps small, wh_recovery by 70 ps and 65 ps, wh_ftq by 46 ps
+  in both, wh_icache by 44 ps and 24 ps, and wh_uop_cache by 77 ps and
+  4 ps. These figures are of this RTL, from the synthesis step of its
+  layouts; the I-cache's and the micro-op cache's layouts meet setup in
+  spite of them, but for the large micro-op cache.
   The BPU forms the blocks of the four direction pairs at P2 and lets the
   directions pick one last, forms one P1 block and puts the return-stack top
   in last, and recovery forms its flush and restart from one-hot selects of
   finished results, so that the late valid bits only enable them. wh_ras
-  meets (+30 ps large, +30 ps small). The micro-op cache's worst paths run
+  meets (+24 ps large, +34 ps small). The micro-op cache's worst paths run
   from `fetch_block` to `itlb_req_va`, a multiplexer between two ports
   whose estimate moved by tens of picoseconds between RTL variants, and the
   BPU's estimates moved by up to about 90 ps between runs on one RTL.
@@ -521,32 +525,32 @@ Sign-off:
   netlist the front-end bench checks the ports and the micro-op stream only,
   without the invariants of `formal/sva`. The Verilator half of the
   gate-level runs was left out for every unit but wh_regs and wh_recovery.
-- `make synth` of the large build ran once on this RTL and meets 2,500 ps
-  in its synthesis estimate by 6 ps. The small build's ran on the RTL
-  before this version's BPU change and misses by 5 ps, from the return
-  stack's walker response register to the prefetcher walker's state; it
-  was not repeated. The timing analysis after synthesis, with ideal clocks
-  and no wires, shows -437.3 ps large from `redirect_valid` into the FTQ's
-  metadata RAM, and the reset synchronizer's unbuffered output counts
-  there as a large recovery violation, as before. `make gate-top` and the
-  whole design's `make pnr-gate UNIT=wh_ifu GATE_NETLIST=synth` pass on
-  the large netlist of this RTL (section Layout and gate level).
+- `make synth` ran once on this RTL in each build and meets 2,500 ps in its
+  synthesis estimate by 83 ps large and by 0 ps small, whose latest path
+  runs from `u_bpu.learn_q` to the uBTB's `pend_idx`. The timing analysis
+  after synthesis, with ideal clocks and no wires, shows -467.6 ps large
+  and -408.0 ps small from `redirect_valid` into the FTQ's metadata RAM,
+  and the reset synchronizer's unbuffered output counts there as a large
+  recovery violation, as before. `make gate-top` and the whole design's
+  `make pnr-gate UNIT=wh_ifu GATE_NETLIST=synth` pass on the netlists of
+  this RTL in both builds (section Layout and gate level).
 - Thin margins in the unit synthesis estimates: wh_itlb meets 2,500 ps by
   1 ps (4 ps small), wh_aligner by 2 ps (3 ps small), wh_regs by 4 ps,
   wh_decoder by 5 ps and wh_uop_queue by 5 ps (2 ps small).
 - Some paths through several units need more than the 2,500 ps period on
   their sides together. The port budgets give each shortfall to one unit,
   which then misses by it. The worst paths of the missing units are:
-  - wh_bpu: the TAGE base table and the P3 registers through the override
-    compare to `ftq_ovr_ptr`, which the FTQ and the micro-op cache take
-    into their pointer logic in the same cycle;
-  - wh_recovery: `redirect_valid` to `flush`, the backend redirect arriving
-    at 40% of the period and broadcast as a flush in the same cycle;
+  - wh_bpu: the return-stack checkpoint's top bits (`ras_ckpt[161]`, in at
+    1,050 ps) through the P1 block's return target to `ftq_wr_block`;
+  - wh_recovery: `bpu_ovr_valid` to `flush`, the override arriving at
+    1,100 ps and broadcast as a flush in the same cycle;
   - wh_ftq: `wr_valid` to `fetch_valid`, the write bypass of the block that
     P1 writes;
   - wh_uop_cache: `fetch_block` to `itlb_req_va`, the block start sent to
     the ITLB in micro-op mode;
-  - wh_icache: `fetch_valid` to `itlb_dm_req_valid`, the demand translation.
+  - wh_icache: `ovr_block` to `fpkt_valid`, the overridden block's length
+    checked against the lines F2 holds, so that the packet leaves in the
+    override's cycle.
 
   The budget script lists 36 paths through several units over the period
   at bit level, among them the override and restart valid bits through
@@ -568,8 +572,9 @@ Sign-off:
   `fetch_valid`. The checkpoint bank selects reach `ckpt_rd_data` with
   10.7 ps to spare large.
 - Hold after routing is thin on the aligner (+2.1 ps large, +2.8 ps small),
-  the small decoder (+2.4 ps) and the large register block (+3.3 ps),
-  although repair aims 5 ps past zero, and on wh_bpu (+0.3 ps large,
+  the small decoder (+2.4 ps), the large register block (+3.3 ps), the
+  small return stack (+3.8 ps) and the large call-graph prefetcher
+  (+0.5 ps), although repair aims 5 ps past zero, and on wh_bpu (+0.3 ps large,
   +0.8 ps small), which aims 25 ps past zero.
 - Seven layouts of this version miss the release check (`make pnr`,
   section Layout and gate level), so `make pnr` fails. The worst paths:
@@ -592,9 +597,9 @@ Sign-off:
     readers, with a table set again from them, or the override and backend
     valids carried to the readers themselves. Neither was done. Layouts
     with the repair after the detailed route gave -98.4 ps and -92.5 ps.
-  - wh_uop_cache, large -87.2 ps, from `exp_ptr_q` to `redirect_valid` and
-    from `uq_wr_last_ptr` into the cut register. Its tree reaches the
-    registers at 376 to 443 ps at WC and 237 to 280 ps at BC, so the
+  - wh_uop_cache, large -14.3 ps, from `fetch_block` to `itlb_req_va`, the
+    only failing endpoint, the block start sent to the ITLB in micro-op
+    mode. Its tree reaches the registers at 356 to 403 ps at WC, so the
     register-to-port paths start about 200 ps behind the port clock, and
     hold repair puts 535 to 1,290 ps of buffers on inputs that may change
     150 ps after the edge at BC. Larger or smaller sink clusters, another
@@ -608,9 +613,9 @@ Sign-off:
   netlist the check also ends undecided after 1,200 s, with the registers
   kept as written by synthesis, and after 1,500 s with the reset named, the
   checker finding no relation between the registers of the two designs.
-  The large routed netlist also fails its reset bench: `ras_rd_valid` and
-  `cgp_valid` turn unknown from 5.18 us, and the small one's
-  `ras_rd_valid` from 1.34 us, while the synthesized netlists pass the same
+  The large routed netlist also fails its reset bench: `ras_rd_valid`
+  turns unknown from 5.18 us and `cgp_valid` from 5.21 us, and on the small
+  one from 1.34 us and 1.38 us, while the synthesized netlists pass the same
   bench. Neither was traced.
 - `make model`'s second model (the fetch pipeline) took 763 s on a loaded
   machine with its verifier held to two cores, past the five minutes that a
