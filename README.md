@@ -148,8 +148,8 @@ another target. Accuracy is measured after the first quarter of the program.
 | Clock, unit synthesis estimate with wires | 2,500 ps | under the port budgets of `syn/wh_ifu.sdc`, met by wh_cgp (+52 ps large, +17 ps small), wh_ras (+24, +34), wh_regs (+4, +10), wh_decoder (+5, +12), wh_uop_queue (+5, +2), wh_aligner (+2, +3) and wh_itlb (+1, +4); missed by wh_bpu (-124, -148), wh_recovery (-70, -65), wh_ftq (-46, -46), wh_icache (-44, -24) and wh_uop_cache (-77, -4), each on a port path (known issues, Sign-off) | `make synth-unit UNIT=...` |
 | Clock, whole large design, synthesis estimate with wires | 2,500 ps | met with 83 ps to spare, without relaxing the clock; 940,427 cells, 281,353 µm² | `make synth` |
 | Clock, whole small design, synthesis estimate with wires | 2,500 ps | met with 0 ps to spare, without relaxing the clock; 595,104 cells, 129,761 µm² | `make synth SYNTH_BUILD=small` |
-| Line and branch coverage of the RTL, both builds | 90% each | 99.6% of 6,916 lines, 99.3% of 2,038 branches, 46 of 46 cover points | `make coverage` |
-| `.ci/run` on 8 cores | about 30 minutes | **38 minutes** (2,271 s wall and 17,558 s of processor time, all 1,274 checks passed, on a clean clone of this version with no layout beside it; the slowest stages were the Verilator runs, 2,247 s, and the mutants, 2,233 s) | `make ci`, `.ci/run` |
+| Line and branch coverage of the RTL, both builds | 90% each | 99.6% of 7,008 lines, 99.3% of 2,078 branches, 46 of 46 cover points | `make coverage` |
+| `.ci/run` on 8 cores | about 30 minutes | 22 minutes (1,328 s wall and 10,219 s of processor time, all 1,333 checks passed, on a clean clone of this version with no layout beside it; the slowest stages were the Verilator runs, 1,313 s, and the mutants, 1,308 s) | `make ci`, `.ci/run` |
 
 ### Layout and gate level
 
@@ -358,9 +358,6 @@ which fails on `err_irq` in the first cycle of reset (below), and none on a
 wrong micro-op or a hang.
 
 Targets missed:
-
-- `.ci/run` took 38 minutes on 8 cores against about 30 (2,271 s wall on
-  idle cores).
 
 - The call-graph prefetcher misses the 60% target on the large build's
   acceptance program and on the small build's program of the requirements'
@@ -698,13 +695,9 @@ Limits of the checks:
   arrives at 242 to 540 ps, so its input paths are credited up to 340 ps and
   its outputs charged as much, compared with a neighbour on a tree of its
   own delay.
-- The last full `.ci/run` on a clean clone of the previous version's RTL took
-  2,390 s of wall time and 18,202 s of processor time on 8 otherwise idle
-  cores, over the 30 minutes aimed at. The Verilator runs with coverage of
-  every test took 9,389 s and the simulator's front-end runs 7,521 s. The
-  version before it took 1,319 s wall for 7,973 s of processor time on
-  8 idle cores. On a 2-core machine such a run is about two and a
-  half hours.
+- A full `.ci/run` takes 1,328 s of wall time for 10,219 s of processor
+  time on 8 otherwise idle cores, so on a 2-core machine it is about an hour
+  and a half.
 
 ## Folders
 
