@@ -595,13 +595,11 @@ Sign-off:
     valids carried to the readers themselves. Neither was done. Layouts
     with the repair after the detailed route gave -98.4 ps and -92.5 ps.
   - wh_uop_cache, large -14.3 ps, from `fetch_block` to `itlb_req_va`, the
-    only failing endpoint, the block start sent to the ITLB in micro-op
-    mode. Its tree reaches the registers at 356 to 403 ps at WC, so the
-    register-to-port paths start about 200 ps behind the port clock, and
-    hold repair puts 535 to 1,290 ps of buffers on inputs that may change
-    150 ps after the edge at BC. Larger or smaller sink clusters, another
-    slew aim, larger buffers and inverters gave trees of 379 to 555 ps,
-    none shorter than the default.
+    block start sent to the ITLB in micro-op mode. This path runs from port
+    to port and is the only failing endpoint. The unit's tree reaches its
+    registers at 356 to 403 ps at WC. On earlier RTL, larger or smaller sink
+    clusters, another slew aim, larger buffers and inverters gave trees of
+    379 to 555 ps, none shorter than the default.
   The large units' trees reach their registers at 360 to 620 ps at WC,
   against the 200 ps of port clock latency that the budgets assume, which
   costs their register-to-port paths up to about 400 ps.
